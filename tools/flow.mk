@@ -1,0 +1,13 @@
+# Commands of the team's simulator and synthesis tool, included by the Makefile.
+
+SIM_EXE ?= poppy
+SYN_EXE ?= gatesyn
+
+# $(1) file list, $(2) top, $(3) seed, $(4) plusargs and options
+sim_run = $(SIM_EXE) sim -f $(1) --top $(2) --seed $(3) $(4)
+
+# Random two-state start of every register under $(2)
+sim_random_start = --two-state=random:$(1) --two-state-module $(2)
+
+# Design check for latches, loops and undriven or multiply driven nets
+elab_cmd = $(SYN_EXE) lint --top $(1) --rules chip --no-latches --ours rtl/macros/fakeram7_2048x39.sv --ours rtl/macros/fakeram7_256x32.sv -f $(2)
