@@ -1,0 +1,215 @@
+// Shared constants, sample formats and the streams between the receiver units.
+package cup_pkg;
+
+  // WAVEFORM
+  localparam int unsigned FFT_N = 4096;
+  localparam int unsigned FFT_LOG2 = 12;
+  localparam int unsigned CP_LEN = 512;
+  localparam int unsigned SYM_LEN = 4608;
+  localparam int unsigned SYMS_PER_FRAME = 128;
+  localparam int unsigned FRAME_LEN = 589824;
+  localparam int unsigned ACTIVE_HALF = 1600;
+  localparam int unsigned ACTIVE_BINS = 3200;
+  localparam int unsigned PILOT_SPACING = 12;
+  localparam int unsigned PILOT_SHIFT = 3;
+  localparam int unsigned PILOT_PHASES = 4;
+  localparam int unsigned COMB_ENTRIES = 1067;
+  localparam int unsigned ZC_LEN = 1601;
+  localparam int unsigned MAX_DATA_BINS = 2934;
+  localparam int unsigned MAX_SYM_BEATS = 2934;
+  localparam int unsigned LLRS_PER_BEAT = 8;
+  localparam int unsigned BACKOFF_DEFAULT = 128;
+
+  // WIDTHS
+  localparam int unsigned SAMPLE_W = 16;
+  localparam int unsigned T_W = 64;
+  localparam int unsigned T_FRAC_W = 16;
+  localparam int unsigned PHASE_W = 48;
+  localparam int unsigned DELAY_W = 64;
+  localparam int unsigned DELAY_FRAC_W = 40;
+  localparam int unsigned COEF_W = 64;
+  localparam int unsigned BIN_W = 12;
+  localparam int unsigned SAMPLE_IDX_W = 13;
+  localparam int unsigned SYMBOL_W = 7;
+  localparam int unsigned FRAME_W = 16;
+  localparam int unsigned FFT_EXP_W = 4;
+  localparam int unsigned LLR_W = 6;
+  localparam int unsigned LLR_SCALE_W = 12;
+  localparam int unsigned BACKOFF_W = 9;
+  localparam int unsigned ROOT_W = 11;
+  localparam int unsigned NVAR_W = 32;
+  localparam int unsigned CNT_W = 32;
+
+  // Minimum lead of an armed segment start or switch time ahead of T, in samples
+  localparam int unsigned MIN_LEAD = 65536;
+
+  // SCALAR TYPES
+  typedef logic signed [SAMPLE_W-1:0] sample_t;
+  typedef logic [T_W-1:0] tstamp_t;  // Q48.16 nominal sample periods
+  typedef logic signed [PHASE_W-1:0] fcw_t;  // cycles per sample, 2^-48 units
+  typedef logic signed [DELAY_W-1:0] delay_t;  // samples, Q24.40
+  typedef logic signed [COEF_W-1:0] coef_t;
+  typedef logic [CNT_W-1:0] count_t;
+
+  // I in the low half, as in the input word
+  typedef struct packed {
+    sample_t q;
+    sample_t i;
+  } cplx16_t;
+
+  typedef enum logic [1:0] {
+    MOD_QPSK   = 2'd0,
+    MOD_16QAM  = 2'd1,
+    MOD_64QAM  = 2'd2,
+    MOD_256QAM = 2'd3
+  } mod_e;
+
+  typedef enum logic [2:0] {
+    MODE_DISABLED = 3'd0,
+    MODE_ACQUIRE  = 3'd1,
+    MODE_SYNC     = 3'd2,
+    MODE_TRACK    = 3'd3,
+    MODE_HOLDOVER = 3'd4
+  } mode_e;
+
+  // PER-FRAME CONFIGURATION
+  // Committed by the resampler on a frame's first TX-grid sample into entry
+  // frame_gen of a two-entry table; later units index the table with the tag.
+  typedef struct packed {
+    mod_e                   modulation;
+    logic [ROOT_W-1:0]      zc_root;
+    logic                   wiener_set;
+    logic [LLR_SCALE_W-1:0] llr_scale;   // unsigned Q6.6
+    logic [BACKOFF_W-1:0]   backoff;
+  } frame_cfg_t;
+
+  typedef frame_cfg_t [1:0] frame_cfg_tab_t;
+
+  // SYMBOL TAG
+  typedef struct packed {
+    logic                frame_gen;
+    logic [FRAME_W-1:0]  frame;
+    logic [SYMBOL_W-1:0] symbol;
+  } sym_tag_t;
+
+  // EPHEMERIS SEGMENT
+  // Doppler in FCW units with 16 extra fraction bits, delay in Q24.40 samples,
+  // both cubic in tau = (T - start) / 2^24 samples.
+  typedef struct packed {
+    tstamp_t     start;
+    coef_t [3:0] doppler;
+    coef_t [3:0] delay;
+  } eph_seg_t;
+
+  // STREAMS
+  // Input slot, one per cycle from ingest
+  typedef struct packed {
+    logic    valid;
+    logic    gap;
+    cplx16_t data;
+    tstamp_t t;
+  } slot_t;
+
+  // Slot with the ephemeris prediction for its T
+  typedef struct packed {
+    slot_t  slot;
+    fcw_t   fcw;
+    delay_t delay;
+  } eslot_t;
+
+  // TX-grid sample from the resampler
+  typedef struct packed {
+    logic                            valid;
+    logic                            disc;   // first sample after a re-anchor
+    cplx16_t                         data;
+    sym_tag_t                        tag;
+    logic [SAMPLE_IDX_W-1:0] sample;
+  } txs_t;
+
+  // Natural-order block from the channel estimator for an inverse transform
+  typedef struct packed {
+    logic    valid;
+    logic    first;
+    logic    last;
+    cplx16_t data;
+  } finv_t;
+
+  // FFT output bin, bit-reversed order, DFT sum = data * 2^exponent
+  typedef struct packed {
+    logic                 valid;
+    logic                 first;
+    logic                 last;
+    logic                 inverse;
+    logic                 disc;      // first block after a discontinuity
+    cplx16_t              data;
+    logic [BIN_W-1:0]     bin;
+    sym_tag_t             tag;
+    logic [FFT_EXP_W-1:0] exponent;
+  } fbin_t;
+
+  // Equalizer input, natural order, active bins only
+  typedef struct packed {
+    logic              valid;
+    logic              first;
+    logic              last;
+    logic              pilot;
+    logic              demap;  // symbol produces LLRs
+    cplx16_t           y;
+    cplx16_t           h;      // includes the symbol's CPE rotation
+    logic [NVAR_W-1:0] nvar;   // unsigned Q24.8 in LSB^2 of y
+    logic [BIN_W-1:0]  bin;
+    sym_tag_t          tag;
+  } eqin_t;
+
+  // Loop discriminators and per-symbol measurements
+  typedef struct packed {
+    logic               valid;
+    logic               preamble;
+    sym_tag_t           tag;
+    logic signed [15:0] cpe;          // 2^-16 cycles
+    logic signed [15:0] timing;       // samples, Q8.8
+    logic [NVAR_W-1:0]  nvar;
+    logic [NVAR_W-1:0]  pilot_power;
+  } disc_t;
+
+  // Demapped data bin
+  typedef struct packed {
+    logic                                valid;
+    logic                                first;
+    logic                                last;
+    logic [LLRS_PER_BEAT-1:0][LLR_W-1:0] llr;         // bit b_i of the bin in llr[i]
+    mod_e                                modulation;
+    sym_tag_t                            tag;
+  } llrbin_t;
+
+  // Equalized data symbol, 1.0 = 4096
+  typedef struct packed {
+    logic             valid;
+    cplx16_t          data;
+    logic [BIN_W-1:0] bin;
+    sym_tag_t         tag;
+  } obs_t;
+
+  // TIME-BASE STATUS
+  typedef struct packed {
+    logic               locked;
+    logic               pps_missing;
+    logic               holdover;
+    count_t             pps_count;
+    count_t             outlier_count;
+    count_t             missing_count;
+    logic signed [31:0] last_error;     // T at the last PPS minus its target, Q16.16
+    logic signed [31:0] rate_offset;    // rate word minus 1.0, 2^-40 units
+  } tb_status_t;
+
+  // HELPERS
+  function automatic int unsigned bits_per_bin(mod_e modulation);
+    return 2 * (int'(modulation) + 1);
+  endfunction
+
+  // Pilot phase of data symbol s (1..127)
+  function automatic logic [1:0] pilot_phase(logic [SYMBOL_W-1:0] symbol);
+    return 2'(symbol - 7'd1);
+  endfunction
+
+endpackage
