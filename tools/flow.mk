@@ -11,3 +11,8 @@ sim_random_start = --two-state=random:$(1) --two-state-module $(2)
 
 # Design check for latches, loops and undriven or multiply driven nets
 elab_cmd = $(SYN_EXE) lint --top $(1) --rules chip --no-latches --ours rtl/macros/fakeram7_2048x39.sv --ours rtl/macros/fakeram7_256x32.sv -f $(2)
+
+# Presence of the team's tools, checked before any run
+tools-check:
+	@command -v $(SIM_EXE) >/dev/null || { echo "missing simulator"; exit 1; }
+	@command -v $(SYN_EXE) >/dev/null || { echo "missing synthesis tool"; exit 1; }
