@@ -9,6 +9,7 @@ SIM_F := rtl/sim.f
 JOBS ?= $(shell nproc)
 
 include tools/flow.mk
+include tools/synth.mk
 
 TESTS :=
 LONG_TESTS :=
@@ -24,7 +25,7 @@ define run_test
 	fi
 endef
 
-.PHONY: all lint test test-long elab format clean $(TESTS) $(LONG_TESTS)
+.PHONY: synth tools-check all lint test test-long elab format clean $(TESTS) $(LONG_TESTS)
 
 all: lint test elab
 

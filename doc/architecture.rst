@@ -1,0 +1,118 @@
+Microarchitecture
+=================
+
+Cupola-OFDMRX is one streaming pipeline on a single 400 MHz clock, equal to
+the sample rate. Every unit handles one sample, bin or LLR group per cycle
+and none of them stalls its input. Two feedback paths (the tracking loops)
+and one control plane (register file and switch controller) sit beside the
+pipeline.
+
+::
+
+   i_pps --> timebase --T-------------------------------------------+
+                |                                                   |
+   rx in --> ingest --> ephem --> derot --+--> resamp --> fft --> chest --> eq --> llr_out --> LLR out
+                                    ^     |       ^  ^     ^ |       |  |     |
+                                    |     +-> acq |  |     | +--CIR--+--+->acq|
+                                    |             |  |     +--inverse-+       |
+                                  loops (freq) <--+--+---- discriminators <---+
+                                        (timing) ----+
+   APB --> regs (shadow, frame table, events, metrics, irq) <--> switch (modes, table)
+
+The tracking loops, acquisition, the switch table, the event FIFO, the
+per-frame metrics and the interrupt sources are not built yet (see the
+known-issues list). Their ports into the existing units are present and are
+tied to zero at the top level.
+
+Units and streams
+-----------------
+
+The streams between units are packed structures from ``cup_pkg``. Each
+carries its own sideband, so no unit has to align a side signal with a
+pipeline delay of another unit.
+
+============  ==================  ====================================================
+from          to                  stream (``cup_pkg`` type) and content
+============  ==================  ====================================================
+ingest        ephem               ``slot_t``: one slot per cycle, sample, gap flag, T
+ephem         derot               ``eslot_t``: slot with predicted FCW and delay
+derot         resamp              ``eslot_t``: derotated slot
+resamp        fft                 ``txs_t``: TX-grid sample with symbol tag, sample
+                                  index and discontinuity flag
+chest         fft                 ``finv_t``: natural-order block for an inverse FFT
+fft           chest (and acq)     ``fbin_t``: bit-reversed bins with natural index,
+                                  tag, block exponent, framing and direction
+chest         eq                  ``eqin_t``: active bins in natural order with
+                                  ``Y``, ``G``, noise variance and demap flag
+chest         regs (and loops)    ``disc_t``: per-symbol CPE, timing discriminator,
+                                  noise variance, pilot power
+eq            llr_out             ``llrbin_t``: LLRs of one data bin
+eq            top trace port      ``obs_t``: equalized data symbol
+============  ==================  ====================================================
+
+The symbol tag ``sym_tag_t`` holds the frame number, the symbol number and the
+frame-generation bit (the frame number's least significant bit).
+
+Per-frame configuration
+-----------------------
+
+Modulation, ZC root, Wiener set, LLR scaling and the backoff B are per-frame
+fields. The host writes them into a shadow in the register file. The
+resampler pulses a commit on the first TX-grid sample it emits of every frame,
+and the register file copies the shadow into entry ``frame_gen`` of a
+two-entry table in that cycle. While the chain is disabled or in datapath
+reset both entries follow the shadow. Every unit after the resampler reads
+its fields from the table entry selected by the tag of the symbol it is
+working on, never from the shadow. A change therefore applies from exactly
+the first symbol of its frame in every unit, although the FFT and the symbol
+buffer put two symbols of latency between the resampler and the demapper.
+An entry is rewritten only two frames after it was last committed, far more
+than the pipeline latency.
+
+Resets
+------
+
+``i_rst_n`` resets the whole block. The datapath-reset bit of the control
+register holds the receive chain in reset: derotator, resampler, FFT, channel
+estimator, equalizer, the input side of the LLR output, and the mode machine.
+The time base, the register file, the ingest counters and the loaded
+ephemeris segments keep their state. The top level registers the combined
+reset ``dp_rst_n = i_rst_n & ~datapath_reset`` once and fans it out. While
+the chain is disabled or in datapath reset, ingest counts every input sample
+as dropped and the LLR port only completes a packet that had already
+started.
+
+Receiver modes
+--------------
+
+The mode machine in ``cup_switch`` owns the receiver mode. With acquisition
+bypassed, enabling the chain moves DISABLED to SYNC and re-anchors the
+resampler on the predicted timing. The next preamble initializes the comb and
+the mode moves to TRACK, where LLRs flow. Without the bypass the mode waits
+in ACQUIRE, which is left only by disabling the chain until acquisition is
+built. A data symbol is demapped only if the comb is valid and the mode is
+TRACK when its natural-order pass starts, and it then leaves the block whole
+or is dropped whole.
+
+Budgets
+-------
+
+=====================================  ==============================================
+item                                   figure
+=====================================  ==============================================
+front end, FFT, equalizer              one sample or bin per cycle, no stall
+FFT duty                               4,096 of every 4,608 cycles
+LLR beats per symbol                   up to 2,934 (256-QAM) in 4,608 cycles
+estimator work per symbol              at most 4,608 cycles, pass included
+gap from FFT write end to pass start   at most about 500 cycles
+clock                                  400 MHz, ASAP7 slow corner: one 16x16
+                                       multiply or one 32-bit add per stage
+SRAM                                   every array above 4,096 bits in
+                                       ``cup_ram_sp``, tiled onto one-port macros
+=====================================  ==============================================
+
+Unit notes
+----------
+
+Each unit has a note under ``doc/units`` with its formats, latency, error
+cases and tests.

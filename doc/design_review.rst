@@ -1,0 +1,156 @@
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who had only the
+requirements and the plan. Each of them worked concrete cases through it and
+reported faults they could show. A second review of the plan added the
+cases S1 to S5. The table keeps the failing case, its severity, the fix, and
+the test or run that covers it. A covering test marked "not built yet" does
+not exist in the suite today, and the case is in the known-issues list.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 30 17
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - R1
+     - A satellite switch is rejected as late, but its segment was armed on
+       its own start time, so the ephemeris still swaps Doppler and delay on
+       that sample while epoch, root, loops and mode stay with the old
+       satellite.
+     - serious
+     - Switch-carried segments live in their switch-table entry and reach the
+       active bank only on the switch's apply strobe (see S4). The pending
+       bank serves time-started segments only.
+     - ``ephem_switch_load``; switch rejection: not built yet
+   * - R2
+     - Frame f is QPSK and f+1 is 256-QAM. The shadow commits at f+1's first
+       resampler sample while symbols 126 and 127 of f are still in the FFT
+       and the symbol buffer, so they are demapped as 256-QAM.
+     - serious
+     - Per-frame fields commit at the resampler into a two-entry table and
+       every later unit selects its entry by the tag's frame-generation bit.
+     - ``eq_mod_change``, ``regs_commit_cycle``, ``top_mod_change``
+   * - R3
+     - With a FIFO of one symbol plus a few beats, a 1,000-cycle sink stall
+       leaves 180 beats queued when the next 2,934-beat symbol arrives, and
+       the symbol is dropped although the queue would drain in 180 cycles.
+     - serious
+     - FIFO of 2 x 2,934 beats with admission by reservation.
+     - ``llr_out_backlog``
+   * - R4
+     - After a switch, acquisition succeeds in symbol 4 and the mode goes
+       straight to TRACK while the comb still holds the old satellite's
+       channel, so about 120 symbols of wrong LLRs leave as valid.
+     - serious
+     - SYNC mode after acquisition with no LLRs and the comb invalid until
+       the next preamble. Every re-anchor, switch and datapath reset
+       invalidates the comb.
+     - ``switch_bypass_modes``, ``chest_disc_invalidates``; after a switch:
+       not built yet
+   * - R5
+     - The autocorrelation metric at n covers n-4,095..n but the window was
+       placed on the predicted preamble start, so a late preamble's plateau
+       falls outside it and a preamble-like data symbol's falls inside.
+     - serious
+     - The metric is gated on candidate arrivals n-4,095 within W of the
+       prediction, and the best plateau in the gate is kept.
+     - not built yet (acquisition)
+   * - R6
+     - A pass schedule of 5,120 cycles per symbol as a latency overruns the
+       4,608-cycle symbol period by more every symbol until the pass reads a
+       bank that the FFT is overwriting.
+     - serious
+     - Throughput budget of 4,608 cycles per symbol for all estimator work,
+       with sums accumulated as pilots arrive and the comb update inside the
+       pass.
+     - ``chest_budget_256qam`` (bank-conflict assertion)
+   * - R7
+     - A 20 kHz correction held in the frequency loop through a blockage is
+       discarded when reacquisition loads the measured residual as the loop
+       state.
+     - serious
+     - Acquisition results are added to the current loop states.
+     - not built yet (loops, acquisition)
+   * - R8
+     - Measured against the comb, the timing discriminator sees only the
+       change over four symbols, and a constant offset is never removed.
+     - serious
+     - Absolute pilot delay from the phase slope over 12 bins with the
+       backoff removed, zero at the power centroid B samples into the window.
+     - ``chest_timing_disc``; the loop: not built yet
+   * - R9
+     - T in Q48.16 with a 16-bit fraction rate word steers only in 15 ppm
+       steps.
+     - serious
+     - 40 fraction bits in the time-base accumulator, the rate word and the
+       ephemeris ramp slopes. The PPS loop averages over at least 20 edges.
+     - ``timebase_ppm_sweep``, ``ephem_accuracy``
+   * - R10
+     - A 4-tap Lagrange cubic Farrow loses 6.3 dB at bin 1,600, far above
+       the EVM floor that the 0.5 dB margin allows.
+     - serious
+     - Cubic Farrow with four 8-tap branches designed flat to 0.39 fs.
+     - ``resamp_response``
+   * - R11
+     - The target measurements need about 62 M cycles of top-level
+       simulation, beyond the ten-minute CI aim at an assumed speed.
+     - minor
+     - Jobs of at most four frames in parallel, long runs in a separate
+       target, speed measured on the first full-chain build.
+     - ``make test`` and ``make test-long`` layout
+   * - R12
+     - The waveform table counted DC plus 896 guard bins as null.
+     - minor
+     - 896 null bins in all, 895 of them guard bins.
+     - Waveform and receiver algorithm specification, Symbols and bins
+   * - S1
+     - A 256-QAM symbol is being delivered with TREADY low when the
+       datapath reset is set. TVALID falls without a handshake, TLAST never
+       comes, and the next symbol's beats join the partial packet at the
+       decoder. A switch that moves the mode to ACQUIRE can cut a symbol in
+       the same way.
+     - serious
+     - A symbol is released to the port only when it is complete in the
+       FIFO. A datapath reset discards every symbol not yet started, and a
+       packet already started finishes through TLAST. Mode changes act at the
+       start of a symbol's pass, never inside a symbol.
+     - ``llr_out_dp_reset_mid_packet``, ``top_dp_reset``
+   * - S2
+     - After a preamble, the first data symbol's CPE and noise sums read comb
+       entries that the preamble's pass has not rewritten yet, so the symbol
+       is rotated by a wrong CPE and the frequency loop sees a false step.
+     - serious
+     - The symbol's pilots are kept in a pilot buffer and the sums run after
+       the previous symbol's pass has finished with the entries they read.
+     - ``chest_first_data_after_preamble``
+   * - S3
+     - With a -6 dB echo 40 samples after the main path, acquisition anchors
+       on the peak while the timing loop settles on the power centroid 8
+       samples later. The pull-in turns the phase at the band edge by about
+       1 rad per symbol while LLRs already flow.
+     - serious
+     - Acquisition evaluates the timing discriminator on the preamble
+       estimate, resolved by the CIR peak, and re-anchors on the centroid.
+     - not built yet (acquisition, timing loop); rule in the waveform
+       specification's definition of arrival time
+   * - S4
+     - One pending ephemeris bank cannot hold both a time-started segment and
+       an armed satellite switch's segment, and two satellite switches cannot
+       be armed together.
+     - serious
+     - Each satellite-switch table entry carries its own polynomials, loaded
+       into the active bank on apply, which also discards a pending segment.
+     - ``ephem_switch_load``; the switch table: not built yet
+   * - S5
+     - The host reads one half of the 64-bit arrival time of frame N and,
+       after the frame-end latch, the other half and the CFO and SNR of
+       frame N+1.
+     - serious
+     - Reading the metric frame number copies the latched set into a read
+       bank held until the frame number is read again.
+     - not built yet (metrics); rule in the interface specification
