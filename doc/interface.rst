@@ -1,0 +1,699 @@
+Interface specification
+=======================
+
+Cupola-OFDMRX has one clock, ``i_clk`` at 400 MHz, equal to the sample rate.
+The sample input, the LLR output, the trace port and the APB4 register port
+all run on it. The only asynchronous input is ``i_pps``. This note specifies
+what is seen at the ports and in the registers, fully enough to verify the
+block from. Where requests can meet on one address or resource, the outcome
+is given in the section on collisions.
+
+Ports
+-----
+
+========================  ====  =====  ==================================================
+port                      dir   width  meaning
+========================  ====  =====  ==================================================
+``i_clk``                 in    1      clock, 400 MHz
+``i_rst_n``               in    1      synchronous active-low reset of the whole block
+``i_pps``                 in    1      GNSS pulse per second, asynchronous, rising edge
+``i_rx_tvalid``           in    1      AXI4-Stream TVALID of the sample input (no TREADY)
+``i_rx_tdata``            in    32     sample word, I in 15:0, Q in 31:16
+``o_llr_tvalid``          out   1      AXI4-Stream TVALID of the LLR output
+``i_llr_tready``          in    1      TREADY of the LLR output
+``o_llr_tdata``           out   48     eight LLRs, LLR j in bits 6j+5:6j
+``o_llr_tlast``           out   1      last beat of a symbol
+``o_llr_tuser``           out   32     symbol, frame, modulation, drop flag, LLR count
+``i_apb_psel``            in    1      APB4 PSEL
+``i_apb_penable``         in    1      APB4 PENABLE
+``i_apb_pwrite``          in    1      APB4 PWRITE
+``i_apb_paddr``           in    16     APB4 PADDR, byte address
+``i_apb_pwdata``          in    32     APB4 PWDATA
+``i_apb_pstrb``           in    4      APB4 PSTRB, byte lane 0 is bits 7:0
+``i_apb_pprot``           in    3      APB4 PPROT, ignored
+``o_apb_pready``          out   1      APB4 PREADY
+``o_apb_prdata``          out   32     APB4 PRDATA
+``o_apb_pslverr``         out   1      APB4 PSLVERR
+``o_irq``                 out   1      interrupt, active high level
+``o_obs_valid``           out   1      equalized-symbol trace valid
+``o_obs_data``            out   32     equalized symbol, I in 15:0, Q in 31:16, 1.0 = 4096
+``o_obs_bin``             out   12     natural FFT bin n of the traced symbol
+``o_obs_tag``             out   24     symbol tag {frame_gen, frame[15:0], symbol[6:0]}
+========================  ====  =====  ==================================================
+
+Sample input
+~~~~~~~~~~~~
+
+The input is AXI4-Stream without TREADY, one complex sample per cycle at
+most. I and Q are 16-bit two's complement. A cycle with ``i_rx_tvalid`` low
+is a gap. The block inserts a zero sample in its place, so the time base and
+the sample stream stay aligned, and counts it (``IN_GAP_COUNT``). While the
+chain is disabled or in datapath reset every input cycle with
+``i_rx_tvalid`` high is counted as dropped (``IN_DROP_COUNT``) and discarded.
+A sample with I or Q at -32768 or 32767 is counted in ``IN_FULLSCALE_COUNT``.
+
+LLR output
+~~~~~~~~~~
+
+The LLR output is AXI4-Stream with TREADY. A beat is transferred in a cycle
+with ``o_llr_tvalid`` and ``i_llr_tready`` both high. One packet is one data
+symbol, and ``o_llr_tlast`` marks its last beat. A beat carries eight 6-bit
+two's-complement LLRs in the range -31 to 31. A positive LLR favours bit
+value 0. LLRs are in bin order and, within a bin, in bit order with b0 first.
+A symbol with ``data_bins`` data bins and ``q`` bits per bin has
+``ceil(data_bins * q / 8)`` beats. Unused LLR slots of a partial last beat are
+zero. Once TVALID is high it stays high, with the beat unchanged, until the
+beat is transferred.
+
+=======  ==========  ==========================================================
+bits     field       meaning
+=======  ==========  ==========================================================
+6:0      symbol      symbol number in the frame, 1 to 127
+22:7     frame       frame number modulo 2^16
+24:23    modulation  0 QPSK, 1 16-QAM, 2 64-QAM, 3 256-QAM
+25       drop        set on every beat of the first delivered symbol after one
+                     or more dropped symbols
+28:26    count       number of valid LLRs in the beat minus 1
+31:29    zero
+=======  ==========  ==========================================================
+
+A symbol is admitted to the output FIFO only if the FIFO has room for all of
+its beats. Otherwise it is dropped whole and counted in ``LLR_DROP_COUNT``.
+A packet is never cut. The trace port ``o_obs_*`` shows every data bin of
+every demapped symbol, in bin order, without flow control. It is meant for
+test and bring-up.
+
+Times and formats
+~~~~~~~~~~~~~~~~~
+
+Every time in the register map is in the time-base unit T, an unsigned
+64-bit Q48.16 count of nominal sample periods (1.0 = 2.5 ns). Times are
+compared by their signed 64-bit difference, so T may wrap. A 64-bit value
+is split into a ``_LO`` register (bits 31:0) and a ``_HI`` register
+(bits 63:32).
+
+========================  ============================================================
+field                     format
+========================  ============================================================
+``TB_T``                  current T, Q48.16
+``TB_EPOCH``              T given to the next PPS edge after a load command, Q48.16
+``TB_LAST_ERROR``         T at the last accepted PPS edge minus its target, signed Q16.16
+``TB_RATE_OFFSET``        rate word minus 1.0, signed, 2^-40 per cycle
+``EPH_START``             segment start time, Q48.16
+``EPH_DOPPLERk``          coefficient of tau^k, FCW units with 16 extra fraction bits
+                          (2^-64 cycles per sample), signed
+``EPH_DELAYk``            coefficient of tau^k, samples, signed Q24.40
+``DEROT_PHASE``           NCO phase, unsigned, 2^-48 cycles
+``TX_EPOCH``              T of TX sample 0, Q48.16
+``RS_PREAMBLE_T``         predicted receive T of the next preamble's first sample, Q48.16
+``SW_TIME``               switch apply time, Q48.16, applied on the first sample with
+                          T >= SW_TIME
+``MET_ARRIVAL``           T of the frame's power centroid, Q48.16
+``EVQ_T``                 T of the cycle in which the event was raised, Q48.16
+========================  ============================================================
+
+In the ephemeris polynomials ``tau = (T - start) / 2^24`` samples. The
+segment's Doppler in FCW units is ``sum of EPH_DOPPLERk * tau^k`` and its
+delay ``sum of EPH_DELAYk * tau^k``.
+
+Register access
+---------------
+
+The register port is an APB4 slave on ``i_clk``. Registers are 32 bits wide
+at word addresses. ``PADDR[1:0]`` is ignored. ``PPROT`` is ignored, and every
+access is allowed whatever its protection type.
+
+* A write completes with no wait state: PREADY is high in the first access
+  cycle. The register takes the new value at the end of that cycle.
+* A read completes with exactly one wait state: PREADY is low in the first
+  access cycle and high in the second. PRDATA is the register's value in the
+  first access cycle.
+* PSLVERR is high with PREADY for an access to an unmapped address, for a
+  write to an RO register, and for a write of ``WIENER_DATA`` or
+  ``DEROT_CMD`` while the datapath reset is in effect (see Resets). A write
+  that completes with PSLVERR changes nothing. A read with PSLVERR returns
+  zero.
+* PSTRB selects the byte lanes that a write changes. A byte lane whose PSTRB
+  bit is low keeps its old value on RW registers and counts as zero on W1C
+  and command (WO) registers. A write with PSTRB zero therefore changes
+  nothing and completes without error.
+* A read of a WO register returns zero without error. Reserved bits read
+  zero and ignore writes.
+* Registers marked "not implemented yet" are mapped: they read zero, accept
+  writes without effect, and give PSLVERR only where their access type
+  does (a write to RO). Their offsets, fields and reset values are fixed
+  now so that software and the host model can be written against them.
+
+Access types: RW read and write, RO read only, W1C read, write 1 to clear,
+WO write only command (each written 1 acts once, the register holds nothing).
+
+Register map
+------------
+
+Offsets are byte offsets from the block's base. Every counter is 32 bits,
+unsigned and saturates at 2^32 - 1 in its unit. The counters of the time
+base, ingest and LLR output are cleared only by ``i_rst_n``. Those of the
+derotator, resampler, FFT and channel estimator are also cleared by the
+datapath reset. Fields not listed are reserved. The column "impl" is "no" for
+registers that are not implemented yet.
+
+Global control and status
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+======  ==============  ======  ===========  ====  ==============================================
+offset  name            access  reset        impl  fields
+======  ==============  ======  ===========  ====  ==============================================
+0x000   ID              RO      0x43550001   yes   block identifier and version
+0x004   CTRL            RW      0x00000000   yes   [0] ENABLE, [1] DP_RESET, [2] ACQ_BYPASS
+0x008   STATUS          RO      0x00000000   yes   [2:0] MODE, [3] COMB_VALID, [4] TB_LOCKED,
+                                                   [5] PPS_MISSING, [6] TB_HOLDOVER,
+                                                   [7] EPH_ACTIVE, [8] EPH_PENDING,
+                                                   [9] DP_RESET_ACTIVE, [10] FREQ_LOCKED (no),
+                                                   [11] TIMING_LOCKED (no)
+0x00C   ERR_STATUS      W1C     0x00000000   yes   sticky error bits, table below
+0x010   ERR_ENABLE      RW      0x00000000   yes   interrupt enable per ERR_STATUS bit
+0x014   EVT_STATUS      W1C     0x00000000   yes   sticky event bits, table below
+0x018   EVT_ENABLE      RW      0x00000000   yes   interrupt enable per EVT_STATUS bit
+======  ==============  ======  ===========  ====  ==============================================
+
+MODE uses the receiver-mode codes: 0 DISABLED, 1 ACQUIRE, 2 SYNC, 3 TRACK,
+4 HOLDOVER. DP_RESET_ACTIVE is high while the datapath reset is in effect.
+
+``o_irq`` is ``OR(ERR_STATUS & ERR_ENABLE) | OR(EVT_STATUS & EVT_ENABLE)``,
+registered, so it rises one cycle after the sticky bit or the enable bit is
+set and falls one cycle after the last enabled bit is cleared.
+
+===  ====================  ====  ==============================================================
+bit  ERR_STATUS field      impl  set when
+===  ====================  ====  ==============================================================
+0    SEG_REJECTED          yes   the ephemeris rejects an armed segment (late or refused ARM)
+1    PPS_MISSING           yes   the time base reports a missing PPS edge
+2    PPS_OUTLIER           yes   the time base rejects a PPS edge outside its window
+3    GAP                   yes   ``IN_GAP_COUNT`` changes
+4    DROP                  yes   ``IN_DROP_COUNT`` changes
+5    DEROT_SAT             yes   ``DEROT_SAT_COUNT`` changes
+6    FFT_SAT               yes   ``FFT_SAT_COUNT`` changes
+7    FFT_DISCARD           yes   ``FFT_DISCARD_COUNT`` changes
+8    RESAMP_WINDOW         yes   ``RS_WINDOW_ERROR_COUNT`` changes
+9    CHEST_OVERRUN         yes   ``CH_OVERRUN_COUNT`` changes
+10   LLR_DROP              yes   ``LLR_DROP_COUNT`` changes
+11   SW_REJECTED           no    a switch command is rejected
+12   ACQ_FAIL              no    acquisition fails on a frame
+13   LOCK_LOST             no    loss of lock moves TRACK to HOLDOVER
+14   HOLDOVER_TIMEOUT      no    the holdover timeout expires
+15   EVQ_OVERFLOW          no    the event FIFO drops an event
+===  ====================  ====  ==============================================================
+
+A bit set from a counter change is set two cycles after the counter's new
+value appears at the unit's port, and only if the new value is not zero, so
+a counter cleared by the datapath reset sets nothing. A counter that has
+saturated sets no further bits.
+
+===  ====================  ====  ==============================================================
+bit  EVT_STATUS field      impl  set when
+===  ====================  ====  ==============================================================
+0    MODE_CHANGE           yes   the receiver mode changes (not by a reset)
+1    EPOCH_LOADED          yes   the time base loads ``TB_EPOCH`` at a PPS edge
+2    SEG_ACTIVATED         yes   a pending ephemeris segment becomes active
+3    SEG_EXPIRED           yes   the ephemeris reports that the active segment has expired
+4    SW_APPLIED            no    a scheduled switch is applied
+5    ACQ_DONE              no    acquisition succeeds
+6    METRICS_READY         no    a new per-frame metric set is latched
+7    EVQ_NOT_EMPTY         no    the event FIFO holds an entry (level, cannot be cleared)
+===  ====================  ====  ==============================================================
+
+Time base
+~~~~~~~~~
+
+======  ==================  ======  ===========  ====  ==========================================
+offset  name                access  reset        impl  fields
+======  ==================  ======  ===========  ====  ==========================================
+0x100   TB_EPOCH_LO         RW      0x00000000   yes   epoch bits 31:0
+0x104   TB_EPOCH_HI         RW      0x00000000   yes   epoch bits 63:32
+0x108   TB_CMD              WO      0x00000000   yes   [0] LOAD_EPOCH
+0x10C   TB_KP               RW      0x00000100   yes   [15:0] proportional gain
+0x110   TB_KI               RW      0x00000010   yes   [15:0] integral gain
+0x114   TB_PPS_WINDOW       RW      0x00001000   yes   [15:0] accepted edge distance, cycles
+0x118   TB_GOOD_EDGES       RW      0x00000003   yes   [3:0] good edges to leave holdover
+0x120   TB_T_LO             RO      0x00000000   yes   T bits 31:0, snapshot of TB_T_HI
+0x124   TB_T_HI             RO      0x00000000   yes   T bits 63:32 from the snapshot
+0x128   TB_STATUS           RO      0x00000000   yes   [0] LOCKED, [1] PPS_MISSING, [2] HOLDOVER
+0x12C   TB_PPS_COUNT        RO      0x00000000   yes   accepted PPS edges
+0x130   TB_OUTLIER_COUNT    RO      0x00000000   yes   rejected PPS edges
+0x134   TB_MISSING_COUNT    RO      0x00000000   yes   missing PPS edges
+0x138   TB_LAST_ERROR       RO      0x00000000   yes   signed Q16.16
+0x13C   TB_RATE_OFFSET      RO      0x00000000   yes   signed, 2^-40 per cycle
+======  ==================  ======  ===========  ====  ==========================================
+
+LOAD_EPOCH copies ``TB_EPOCH`` into a load register that the time base takes
+at its next PPS edge, so a later write of ``TB_EPOCH`` does not change a
+load already commanded. The gain formats are in the time-base unit note.
+The reset values above are the register file's and are the ones the time
+base must work with.
+
+Ingest
+~~~~~~
+
+======  ==================  ======  ===========  ====  ==========================================
+offset  name                access  reset        impl  fields
+======  ==================  ======  ===========  ====  ==========================================
+0x180   IN_GAP_COUNT        RO      0x00000000   yes   gap cycles while accepting
+0x184   IN_DROP_COUNT       RO      0x00000000   yes   samples dropped while not accepting
+0x188   IN_FULLSCALE_COUNT  RO      0x00000000   yes   full-scale samples
+======  ==================  ======  ===========  ====  ==========================================
+
+Ephemeris
+~~~~~~~~~
+
+The staging registers hold one segment. ARM copies them into the pending
+bank of the ephemeris, which activates the segment on the first sample with
+``T >= EPH_START``. An ARM whose start is not at least 65,536 samples
+(``MIN_LEAD``) ahead of T is rejected whole.
+
+======  ==================  ======  ===========  ====  ==========================================
+offset  name                access  reset        impl  fields
+======  ==================  ======  ===========  ====  ==========================================
+0x200   EPH_START_LO        RW      0x00000000   yes   start bits 31:0
+0x204   EPH_START_HI        RW      0x00000000   yes   start bits 63:32
+0x208   EPH_DOPPLER0_LO     RW      0x00000000   yes   c0 bits 31:0
+0x20C   EPH_DOPPLER0_HI     RW      0x00000000   yes   c0 bits 63:32
+0x210   EPH_DOPPLER1_LO     RW      0x00000000   yes   c1 bits 31:0
+0x214   EPH_DOPPLER1_HI     RW      0x00000000   yes   c1 bits 63:32
+0x218   EPH_DOPPLER2_LO     RW      0x00000000   yes   c2 bits 31:0
+0x21C   EPH_DOPPLER2_HI     RW      0x00000000   yes   c2 bits 63:32
+0x220   EPH_DOPPLER3_LO     RW      0x00000000   yes   c3 bits 31:0
+0x224   EPH_DOPPLER3_HI     RW      0x00000000   yes   c3 bits 63:32
+0x228   EPH_DELAY0_LO       RW      0x00000000   yes   d0 bits 31:0
+0x22C   EPH_DELAY0_HI       RW      0x00000000   yes   d0 bits 63:32
+0x230   EPH_DELAY1_LO       RW      0x00000000   yes   d1 bits 31:0
+0x234   EPH_DELAY1_HI       RW      0x00000000   yes   d1 bits 63:32
+0x238   EPH_DELAY2_LO       RW      0x00000000   yes   d2 bits 31:0
+0x23C   EPH_DELAY2_HI       RW      0x00000000   yes   d2 bits 63:32
+0x240   EPH_DELAY3_LO       RW      0x00000000   yes   d3 bits 31:0
+0x244   EPH_DELAY3_HI       RW      0x00000000   yes   d3 bits 63:32
+0x248   EPH_CMD             WO      0x00000000   yes   [0] ARM, [1] CANCEL
+0x24C   EPH_STATUS          RO      0x00000000   yes   [0] ACTIVE_VALID, [1] PENDING_ARMED
+======  ==================  ======  ===========  ====  ==========================================
+
+A write with both ARM and CANCEL set acts as CANCEL alone.
+
+Derotator
+~~~~~~~~~
+
+======  ==================  ======  ===========  ====  ==========================================
+offset  name                access  reset        impl  fields
+======  ==================  ======  ===========  ====  ==========================================
+0x280   DEROT_PHASE_LO      RW      0x00000000   yes   phase bits 31:0
+0x284   DEROT_PHASE_HI      RW      0x00000000   yes   [15:0] phase bits 47:32
+0x288   DEROT_CMD           WO      0x00000000   yes   [0] LOAD_PHASE
+0x28C   DEROT_SAT_COUNT     RO      0x00000000   yes   saturated output samples
+======  ==================  ======  ===========  ====  ==========================================
+
+LOAD_PHASE sets the NCO phase to ``DEROT_PHASE`` on one sample, the one
+commanded step of the phase.
+
+Resampler and TX epoch
+~~~~~~~~~~~~~~~~~~~~~~
+
+======  =====================  ======  ===========  ====  =======================================
+offset  name                   access  reset        impl  fields
+======  =====================  ======  ===========  ====  =======================================
+0x2C0   TX_EPOCH_LO            RW      0x00000000   yes   TX epoch bits 31:0
+0x2C4   TX_EPOCH_HI            RW      0x00000000   yes   TX epoch bits 63:32
+0x2C8   RS_SKIP_COUNT          RO      0x00000000   yes   skipped input slots
+0x2CC   RS_OMIT_COUNT          RO      0x00000000   yes   omitted prefix samples
+0x2D0   RS_ANCHOR_COUNT        RO      0x00000000   yes   re-anchors
+0x2D4   RS_WINDOW_ERROR_COUNT  RO      0x00000000   yes   FFT windows that could not be kept whole
+0x2D8   RS_PREAMBLE_T_LO       RO      0x00000000   yes   bits 31:0, snapshot of RS_PREAMBLE_T_HI
+0x2DC   RS_PREAMBLE_T_HI       RO      0x00000000   yes   bits 63:32 from the snapshot
+======  =====================  ======  ===========  ====  =======================================
+
+The resampler uses a working copy of ``TX_EPOCH``. The copy follows the
+register while the chain is disabled (ENABLE low or the datapath reset in
+effect) and holds while the chain runs, so the host sets the epoch before it
+enables the chain. A write while the chain runs takes effect at the next
+disable. A switch that carries an epoch loads it at the switch.
+
+Per-frame configuration
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The per-frame fields are shadowed. Host writes land in the shadow
+(``FRAME_CFG0``, ``FRAME_CFG1``). The resampler pulses a commit on the first
+TX-grid sample of every frame, and in that cycle the register file copies
+the shadow into entry ``o_commit_gen`` of the two-entry table that the later
+units read. While the chain is disabled both entries follow the shadow, one
+cycle behind it.
+
+======  ==================  ======  ===========  ====  ==========================================
+offset  name                access  reset        impl  fields
+======  ==================  ======  ===========  ====  ==========================================
+0x300   FRAME_CFG0          RW      0x00010000   yes   [1:0] MODULATION, [4] WIENER_SET,
+                                                       [26:16] ZC_ROOT
+0x304   FRAME_CFG1          RW      0x00800040   yes   [11:0] LLR_SCALE, [24:16] BACKOFF
+0x308   FRAME_TAB0_CFG0     RO      0x00010000   yes   table entry 0, layout of FRAME_CFG0
+0x30C   FRAME_TAB0_CFG1     RO      0x00800040   yes   table entry 0, layout of FRAME_CFG1
+0x310   FRAME_TAB1_CFG0     RO      0x00010000   yes   table entry 1, layout of FRAME_CFG0
+0x314   FRAME_TAB1_CFG1     RO      0x00800040   yes   table entry 1, layout of FRAME_CFG1
+======  ==================  ======  ===========  ====  ==========================================
+
+The defaults are QPSK, ZC root 1, Wiener set 0, LLR scale 64 (1.0 in
+unsigned Q6.6) and backoff 128. The register file does not check the
+fields. The host keeps ZC_ROOT in 1 to 1600 and BACKOFF below 512.
+
+Channel estimator
+~~~~~~~~~~~~~~~~~
+
+======  ==================  ======  ===========  ====  ==========================================
+offset  name                access  reset        impl  fields
+======  ==================  ======  ===========  ====  ==========================================
+0x400   WIENER_ADDR         RW      0x00000000   yes   [9:0] coefficient address
+0x404   WIENER_DATA         WO      0x00000000   yes   [15:0] coefficient word
+0x408   CH_DISC_TAG         RO      0x00000000   yes   [6:0] SYMBOL, [22:7] FRAME, [23] FRAME_GEN,
+                                                       [24] PREAMBLE, [31] VALID
+0x40C   CH_CPE              RO      0x00000000   yes   CPE, 2^-16 cycles, sign-extended
+0x410   CH_TIMING           RO      0x00000000   yes   timing discriminator, Q8.8 samples,
+                                                       sign-extended
+0x414   CH_NVAR             RO      0x00000000   yes   noise variance
+0x418   CH_PILOT_POWER      RO      0x00000000   yes   pilot power
+0x41C   CH_OVERRUN_COUNT    RO      0x00000000   yes   estimator overruns
+======  ==================  ======  ===========  ====  ==========================================
+
+A write of ``WIENER_DATA`` writes its low 16 bits to coefficient address
+``WIENER_ADDR`` of the channel estimator, one cycle after the APB access, and
+then increments ``WIENER_ADDR`` (1023 wraps to 0). The coefficient layout is
+in the channel estimator's unit note.
+
+The measurement registers show the last discriminator set that the channel
+estimator delivered. Reading ``CH_DISC_TAG`` copies the current set into a
+read bank and returns its tag. ``CH_CPE`` to ``CH_PILOT_POWER`` read from the
+bank, so reading the tag first and the others after it gives one symbol's
+set. VALID is set once the first set has been received after ``i_rst_n``.
+
+FFT and LLR output
+~~~~~~~~~~~~~~~~~~
+
+======  ==================  ======  ===========  ====  ==========================================
+offset  name                access  reset        impl  fields
+======  ==================  ======  ===========  ====  ==========================================
+0x440   FFT_SAT_COUNT       RO      0x00000000   yes   saturated butterfly outputs
+0x444   FFT_DISCARD_COUNT   RO      0x00000000   yes   discarded partial windows
+0x480   LLR_DROP_COUNT      RO      0x00000000   yes   symbols dropped whole
+0x484   LLR_SYMBOL_COUNT    RO      0x00000000   yes   symbols delivered
+======  ==================  ======  ===========  ====  ==========================================
+
+Acquisition
+~~~~~~~~~~~
+
+======  ==================  ======  ===========  ====  ==========================================
+offset  name                access  reset        impl  fields
+======  ==================  ======  ===========  ====  ==========================================
+0x500   ACQ_WINDOW          RW      0x000003E8   no    [9:0] W in samples, values above 1000
+                                                       act as 1000
+0x504   ACQ_AC_THRESHOLD    RW      0x00004CCD   no    [15:0] thr of ``|P|^2 >= thr * R^2``,
+                                                       unsigned Q1.15
+0x508   ACQ_PEAK_THRESHOLD  RW      0x00001000   no    [15:0] CIR peak over mean, unsigned Q8.8
+0x50C   ACQ_AGREE_TOL       RW      0x00000010   no    [9:0] peak and plateau agreement, samples
+0x510   ACQ_STATUS          RO      0x00000000   no    [0] BUSY, [1] LAST_OK
+0x514   ACQ_CFO             RO      0x00000000   no    last measured CFO, signed, 2^-40 cycles
+                                                       per sample
+0x518   ACQ_TIMING          RO      0x00000000   no    last timing offset, signed Q16.16 samples
+0x51C   ACQ_FAIL_COUNT      RO      0x00000000   no    failed attempts
+0x520   ACQ_SUCCESS_COUNT   RO      0x00000000   no    successful attempts
+======  ==================  ======  ===========  ====  ==========================================
+
+Tracking loops
+~~~~~~~~~~~~~~
+
+Gains are powers of two, given as right shifts.
+
+======  ==================  ======  ===========  ====  ==========================================
+offset  name                access  reset        impl  fields
+======  ==================  ======  ===========  ====  ==========================================
+0x600   LOOP_CTRL           RW      0x00000000   no    [0] FREQ_HOLD, [1] TIMING_HOLD
+0x604   FL_GEAR0            RW      0x000E0804   no    [4:0] K1, [12:8] K2, [20:16] K3 shifts
+0x608   FL_GEAR1            RW      0x00100A05   no    as FL_GEAR0
+0x60C   FL_GEAR2            RW      0x00120C06   no    as FL_GEAR0
+0x610   FL_GEAR3            RW      0x00140E07   no    as FL_GEAR0
+0x614   TL_GEAR0            RW      0x00000804   no    [4:0] K1, [12:8] K2 shifts
+0x618   TL_GEAR1            RW      0x00000A05   no    as TL_GEAR0
+0x61C   TL_GEAR2            RW      0x00000C06   no    as TL_GEAR0
+0x620   TL_GEAR3            RW      0x00000E07   no    as TL_GEAR0
+0x624   GEAR_SCHED0         RW      0x00400010   no    [15:0] symbols in gear 0,
+                                                       [31:16] symbols in gear 1
+0x628   GEAR_SCHED1         RW      0x00000100   no    [15:0] symbols in gear 2, then gear 3
+0x62C   LOCK_CFG            RW      0x00080400   no    [15:0] pilot SNR threshold, unsigned Q8.8,
+                                                       [23:16] symbols
+0x630   LOL_CFG             RW      0x00100100   no    [15:0] pilot SNR threshold, unsigned Q8.8,
+                                                       [23:16] symbols
+0x634   HOLDOVER_TIMEOUT    RW      0x00000044   no    [15:0] frames
+0x638   LOOP_STATUS         RO      0x00000000   no    [0] FREQ_LOCKED, [1] TIMING_LOCKED,
+                                                       [3:2] FREQ_GEAR, [5:4] TIMING_GEAR
+0x63C   FL_CORR_LO          RO      0x00000000   no    frequency correction bits 31:0, snapshot
+0x640   FL_CORR_HI          RO      0x00000000   no    [15:0] bits 47:32 (FCW units), sign-extended
+0x644   TL_CORR_LO          RO      0x00000000   no    delay correction bits 31:0, snapshot
+0x648   TL_CORR_HI          RO      0x00000000   no    bits 63:32, Q24.40 samples
+0x64C   LOCK_LOST_COUNT     RO      0x00000000   no    TRACK to HOLDOVER transitions
+======  ==================  ======  ===========  ====  ==========================================
+
+The pilot SNR is ``CH_PILOT_POWER / CH_NVAR`` and is compared as
+``pilot_power * 256 >= threshold * nvar``, without a division.
+
+Switch table
+~~~~~~~~~~~~
+
+The switch table has four entries. The staging registers describe one
+switch. ARM copies them, and for a satellite switch also the ephemeris
+staging registers, into a free entry.
+
+======  ==================  ======  ===========  ====  ==========================================
+offset  name                access  reset        impl  fields
+======  ==================  ======  ===========  ====  ==========================================
+0x700   SW_TIME_LO          RW      0x00000000   no    apply time bits 31:0
+0x704   SW_TIME_HI          RW      0x00000000   no    apply time bits 63:32
+0x708   SW_TX_EPOCH_LO      RW      0x00000000   no    new TX epoch bits 31:0
+0x70C   SW_TX_EPOCH_HI      RW      0x00000000   no    new TX epoch bits 63:32
+0x710   SW_CFG              RW      0x00010000   no    [0] SATELLITE, [1] NEW_EPOCH,
+                                                       [2] NEW_ROOT, [26:16] ZC_ROOT
+0x714   SW_CMD              WO      0x00000000   no    [0] ARM, [1] CANCEL, [5:4] CANCEL_INDEX,
+                                                       [8] CLEAR_ALL
+0x718   SW_STATUS           RO      0x00000000   no    [3:0] ARMED, [5:4] LAST_INDEX,
+                                                       [8] LAST_REJECTED, [9] LAST_LATE,
+                                                       [10] LAST_CONFLICT
+0x71C   SW_APPLIED_COUNT    RO      0x00000000   no    applied switches
+0x720   SW_REJECTED_COUNT   RO      0x00000000   no    rejected switch commands
+======  ==================  ======  ===========  ====  ==========================================
+
+A switch command is rejected whole if its time is not at least ``MIN_LEAD``
+ahead of T when it is armed, if no entry is free, or if its time is within
+one frame of an armed entry's.
+
+Event FIFO
+~~~~~~~~~~
+
+The event FIFO holds 32 entries of a code, a T stamp and a data word.
+
+======  ==================  ======  ===========  ====  ==========================================
+offset  name                access  reset        impl  fields
+======  ==================  ======  ===========  ====  ==========================================
+0x780   EVQ_STATUS          RO      0x00000100   no    [5:0] COUNT, [8] EMPTY, [9] FULL
+0x784   EVQ_CODE            RO      0x00000000   no    head entry [7:0] CODE, [31] VALID
+0x788   EVQ_T_LO            RO      0x00000000   no    head entry stamp bits 31:0
+0x78C   EVQ_T_HI            RO      0x00000000   no    head entry stamp bits 63:32
+0x790   EVQ_DATA            RO      0x00000000   no    head entry data word
+0x794   EVQ_POP             WO      0x00000000   no    [0] POP, removes the head entry
+0x798   EVQ_DROP_COUNT      RO      0x00000000   no    events dropped on a full FIFO
+======  ==================  ======  ===========  ====  ==========================================
+
+====  ==================  ==============================================
+code  event               data word
+====  ==================  ==============================================
+0x01  MODE_CHANGE         new mode
+0x02  PPS_MISSING         missing count
+0x03  PPS_OUTLIER         edge error, signed Q16.16
+0x04  EPOCH_LOADED        zero
+0x05  SEG_ACTIVATED       zero
+0x06  SEG_REJECTED        zero
+0x07  SEG_EXPIRED         zero
+0x08  SEG_DISCARDED       switch entry index
+0x09  SW_APPLIED          switch entry index
+0x0A  SW_REJECTED         [0] late, [1] conflict, [2] table full
+0x0B  SW_CANCELLED        switch entry index
+0x0C  ACQ_DONE            timing offset, signed Q16.16
+0x0D  ACQ_FAIL            frame number
+0x0E  LOCK_LOST           frame number
+0x0F  HOLDOVER_TIMEOUT    frame number
+0x10  LLR_DROP            frame and symbol, as TUSER bits 22:0
+0x11  CHEST_OVERRUN       frame and symbol, as TUSER bits 22:0
+====  ==================  ==============================================
+
+Events raised in the same cycle are all written, in increasing code order.
+
+Per-frame metrics
+~~~~~~~~~~~~~~~~~
+
+The metrics of a frame are latched together at its end into a live set.
+
+======  ==================  ======  ===========  ====  ==========================================
+offset  name                access  reset        impl  fields
+======  ==================  ======  ===========  ====  ==========================================
+0x800   MET_FRAME           RO      0x00000000   no    [15:0] frame number, [31] VALID,
+                                                       copies the live set into the read bank
+0x804   MET_ARRIVAL_LO      RO      0x00000000   no    arrival T bits 31:0
+0x808   MET_ARRIVAL_HI      RO      0x00000000   no    arrival T bits 63:32
+0x80C   MET_CFO             RO      0x00000000   no    total frequency correction, signed,
+                                                       2^-40 cycles per sample
+0x810   MET_PPOW            RO      0x00000000   no    mean pilot power
+0x814   MET_NVAR            RO      0x00000000   no    mean noise variance
+0x818   MET_EVM_ERR         RO      0x00000000   no    sum of ``|x - d|^2`` over decided symbols
+0x81C   MET_EVM_REF         RO      0x00000000   no    sum of ``|d|^2`` over the same symbols
+0x820   MET_DROP_COUNT      RO      0x00000000   no    LLR symbols dropped in the frame
+0x824   MET_GAP_COUNT       RO      0x00000000   no    input gaps in the frame
+======  ==================  ======  ===========  ====  ==========================================
+
+Every address from 0x000 to 0xFFFC that is not listed above is unmapped.
+
+Resets
+------
+
+``i_rst_n`` is synchronous and active low. It resets the whole block: every
+register takes its reset value, the time base restarts, the ephemeris banks
+are emptied, the mode machine is DISABLED and every FIFO is emptied. While
+``i_rst_n`` is low the block accepts no transfer on any port:
+
+* ``o_apb_pready`` is low, so no APB transfer completes. The first cycle with
+  ``i_rst_n`` high may be the setup phase of a transfer, which then completes
+  normally. A transfer whose setup phase lay inside the reset is never
+  completed, and the master must not keep PSEL high across the end of a
+  reset.
+* Input samples are ignored and not counted.
+* ``o_llr_tvalid`` is low and ``o_irq`` is low.
+
+The datapath reset is the DP_RESET bit of ``CTRL``. The top level forms
+``dp_rst_n = i_rst_n & ~DP_RESET`` in a register and resets the receive chain
+with it: derotator, resampler, FFT, channel estimator, equalizer, the input
+side of the LLR output, the mode machine, the tracking loops, acquisition
+and the armed switch entries. The register file, the time base, the ingest
+counters, the loaded ephemeris segments, the event FIFO and the metrics keep
+their state. If the write of DP_RESET = 1 completes in cycle n and the write
+of DP_RESET = 0 in cycle m, the chain is in reset from cycle n + 2 to cycle
+m + 1. The datapath reset is said to be in effect from cycle n + 1 to cycle
+m + 1, and ``STATUS.DP_RESET_ACTIVE`` is high in exactly those cycles.
+
+* The APB port works normally through a datapath reset, and an access in the
+  first cycle after it ends completes normally.
+* While the datapath reset is in effect, writes of ``WIENER_DATA`` and
+  ``DEROT_CMD`` complete with PSLVERR and do nothing, because the logic
+  behind them is in reset.
+* Input samples are counted as dropped, as while the chain is disabled.
+* The LLR port finishes a packet that it had already started, through
+  TLAST, with TREADY honoured. It then presents nothing (TVALID low) until
+  symbols arrive again after the reset. Symbols that had not started are
+  discarded.
+* The mode returns to DISABLED without a MODE_CHANGE event. When the reset
+  ends with ENABLE set, the mode machine starts as after an enable.
+* Both per-frame table entries follow the shadow, and the TX epoch working
+  copy follows ``TX_EPOCH``.
+* Armed switch entries are cleared and their segments discarded.
+
+Clearing ENABLE without the datapath reset stops the chain at the input (every
+sample is counted as dropped) and returns the mode to DISABLED with a
+MODE_CHANGE event. The chain units are not reset by it.
+
+Receiver modes
+--------------
+
+The mode machine has the states DISABLED, ACQUIRE, SYNC, TRACK and
+HOLDOVER. ``STATUS.MODE`` shows the state.
+
+============  ===================================  ============  =================
+from          condition                            to            re-anchor pulse
+============  ===================================  ============  =================
+DISABLED      ENABLE and ACQ_BYPASS                SYNC          yes
+DISABLED      ENABLE and not ACQ_BYPASS            ACQUIRE       no
+SYNC          a preamble initializes the comb      TRACK         no
+any           ENABLE low                           DISABLED      no
+any           datapath reset                       DISABLED      no (reset)
+============  ===================================  ============  =================
+
+The mode changes one cycle after its condition is seen. ACQ_BYPASS is looked
+at only when leaving DISABLED. ACQUIRE is left only by disable or the
+datapath reset until acquisition is built, which will move it to SYNC.
+HOLDOVER is entered on loss of lock once the loops exist, and is left by
+acquisition (to SYNC) or by disable. In ACQUIRE, SYNC and HOLDOVER no LLRs
+are produced.
+
+Collisions and ordering
+-----------------------
+
+APB transfers are serial, so two host accesses never meet. The cases below
+are where a host access meets the hardware, or two hardware requests meet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - case
+     - outcome
+   * - shadow write in the commit cycle (the APB write completes in the
+       cycle of the resampler's commit pulse)
+     - The table entry takes the shadow as it was before the write. The
+       write lands in the shadow after the commit copy, so it applies from
+       the next frame.
+   * - shadow write while the chain is disabled
+     - Both table entries take the new value one cycle after the write.
+   * - commit pulse while the chain is disabled
+     - No effect beyond the following of the shadow.
+   * - W1C write in a cycle where hardware sets the same bit
+     - The set wins and the bit stays 1, so no event is lost.
+   * - ephemeris ARM in the cycle in which the pending segment fires
+       (becomes active)
+     - The firing segment becomes active and the new segment is armed into
+       the pending bank, which is free from that cycle. Both take effect.
+   * - ephemeris ARM while a segment is armed (not firing)
+     - The ARM is rejected (SEG_REJECTED) and the armed segment stays. The
+       host cancels first to replace it.
+   * - ephemeris CANCEL in the fire cycle
+     - The firing segment becomes active. The cancel finds the pending bank
+       empty and does nothing.
+   * - write of the ephemeris staging registers while a segment is armed
+     - The armed segment is a copy taken at ARM and is unchanged. The
+       staging registers are used again only by the next ARM.
+   * - switch entry with its own ephemeris polynomials (satellite switch)
+     - The entry holds its own copy of the polynomials, taken at its ARM. On
+       apply they are loaded into the active bank and a pending time-started
+       segment is discarded. The pending bank serves time-started segments
+       only, so an armed satellite switch never blocks it or is blocked by it.
+   * - switch ARM in the apply cycle of another entry
+     - The applying entry is freed in that cycle and is no longer a conflict.
+   * - 64-bit counter or time read in two halves (``TB_T``,
+       ``RS_PREAMBLE_T``, ``FL_CORR``, ``TL_CORR``)
+     - Reading ``_LO`` returns the live low half and copies the live high
+       half into a snapshot in the same cycle. Reading ``_HI`` returns the
+       snapshot. The host reads ``_LO`` first. A ``_HI`` read without a
+       ``_LO`` read returns the last snapshot (zero after reset).
+   * - 64-bit RW value written in two halves (``TB_EPOCH``, ``EPH_*``,
+       ``TX_EPOCH``, ``DEROT_PHASE``, ``SW_*``)
+     - Each half is used only by a later command or while the chain is
+       disabled, so the order of the two writes is free.
+   * - metric set read across a frame end
+     - Reading ``MET_FRAME`` copies the latched set into a read bank, which
+       is held until ``MET_FRAME`` is read again. A frame end between the
+       host's reads changes only the live set.
+   * - discriminator set read across a symbol end
+     - As for the metrics, with ``CH_DISC_TAG`` as the first register.
+   * - event push and pop on a full FIFO in one cycle
+     - The push is dropped and counted, because fullness is judged before
+       the pop. The pop removes the head entry.
+   * - events raised in one cycle
+     - All are written, in increasing code order, as long as there is room.
+       Those that find the FIFO full are dropped and counted.
+   * - ``WIENER_DATA`` write while the chain runs
+     - The coefficient changes from the next bin that reads it. The host
+       writes the Wiener set that no frame in flight uses, or writes while
+       the chain is disabled.
+   * - ENABLE and DP_RESET both set
+     - The datapath reset wins.
+   * - LOAD_EPOCH written twice before a PPS edge
+     - The second value is loaded.
+   * - ``TB_EPOCH`` written after LOAD_EPOCH and before the PPS edge
+     - The load uses the value at the command.
