@@ -1,0 +1,3 @@
+rtl/pkg/cup_pkg.sv
+rtl/ingest/cup_ingest.sv
+dv/ingest/tb_ingest.sv

@@ -1,0 +1,1 @@
+rtl/ingest/cup_ingest.sv
