@@ -1,0 +1,735 @@
+// Models of the world around the receiver: orbit, channel, ephemeris fit and helpers.
+package tb_top_pkg;
+
+  // CONSTANTS
+  localparam real PI = 3.14159265358979323846;
+  localparam real LIGHT_SPEED = 299792458.0;  // m/s
+  localparam real EARTH_RADIUS = 6371.0e3;  // m
+  localparam real EARTH_MU = 3.986004418e14;  // m^3/s^2
+  localparam real SAMPLE_RATE = 400.0e6;
+  localparam real FULL_SCALE = 32767.0;
+  localparam real T_ONE = 65536.0;  // one sample period in T units
+  localparam longint FRAME_SAMPLES = 589824;
+  localparam longint SYMBOL_SAMPLES = 4608;
+  localparam real TAU_UNIT = 16777216.0;  // ephemeris polynomial variable, samples
+
+  // HELPERS
+  function automatic string trim(string text);
+    int first = 0;
+    int last = text.len() - 1;
+    while (first <= last && (text[first] == " " || text[first] == "\t" ||
+                             text[first] == "\n" || text[first] == "\r"))
+    first++;
+    while (last >= first && (text[last] == " " || text[last] == "\t" ||
+                             text[last] == "\n" || text[last] == "\r"))
+    last--;
+    if (first > last) return "";
+    return text.substr(first, last);
+  endfunction
+
+  // Comma- or space-separated items
+  function automatic void split_list(string text, ref string items[$]);
+    string item = "";
+    items.delete();
+    for (int k = 0; k < text.len(); k++) begin
+      if (text[k] == "," || text[k] == " " || text[k] == "\t") begin
+        if (item.len() > 0) items.push_back(item);
+        item = "";
+      end else begin
+        item = {item, string'(text[k])};
+      end
+    end
+    if (item.len() > 0) items.push_back(item);
+  endfunction
+
+  // Fields of an item such as 20:-6:45
+  function automatic void split_fields(string text, ref real fields[$]);
+    int  start = 0;
+    real value;
+    fields.delete();
+    for (int k = 0; k <= text.len(); k++) begin
+      if (k == text.len() || text[k] == ":") begin
+        void'($sscanf(text.substr(start, k - 1), "%f", value));
+        fields.push_back(value);
+        start = k + 1;
+      end
+    end
+  endfunction
+
+  function automatic real abs_real(real value);
+    return (value < 0.0) ? -value : value;
+  endfunction
+
+  function automatic real max_real(real a, real b);
+    return (a > b) ? a : b;
+  endfunction
+
+  function automatic real to_real(string text);
+    real value = 0.0;
+    void'($sscanf(text, "%f", value));
+    return value;
+  endfunction
+
+  function automatic longint to_long(string text);
+    longint value = 0;
+    void'($sscanf(text, "%d", value));
+    return value;
+  endfunction
+
+  // Round half away from zero
+  function automatic longint round_long(real value);
+    if (value >= 0.0) return longint'($floor(value + 0.5));
+    return -longint'($floor(-value + 0.5));
+  endfunction
+
+  function automatic shortint saturate16(real value);
+    longint rounded = round_long(value);
+    if (rounded > 32767) return 16'sd32767;
+    if (rounded < -32768) return -16'sd32768;
+    return shortint'(rounded);
+  endfunction
+
+  // Modulation code of the tuser field and the register
+  function automatic int mod_code(string name);
+    case (name)
+      "qpsk":   return 0;
+      "16qam":  return 1;
+      "64qam":  return 2;
+      "256qam": return 3;
+      default:  return -1;
+    endcase
+  endfunction
+
+  // Data bins of data symbol s (1..127)
+  function automatic int data_bins(int symbol);
+    return ((symbol - 1) % 4 == 3) ? 2934 : 2933;
+  endfunction
+
+  function automatic int beats_per_symbol(int symbol, int modulation);
+    int bits = data_bins(symbol) * 2 * (modulation + 1);
+    return (bits + 7) / 8;
+  endfunction
+
+  // RANDOM NUMBERS
+  // xorshift64* of our own, so that a seed gives one stream in every simulator
+  class tb_rng;
+    local bit [63:0] state;
+    local bit have_spare;
+    local real spare;
+
+    function new(longint unsigned seed);
+      state = seed * 64'h9E3779B97F4A7C15 + 64'h632BE59BD9B4E019;
+      if (state == 0) state = 1;
+      have_spare = 0;
+    endfunction
+
+    function bit [63:0] next();
+      state ^= state >> 12;
+      state ^= state << 25;
+      state ^= state >> 27;
+      return state * 64'h2545F4914F6CDD1D;
+    endfunction
+
+    // uniform on [0, 1)
+    function real uniform();
+      bit [63:0] word = next();
+      return real'(word[63:11]) / 9007199254740992.0;
+    endfunction
+
+    function int unsigned below(int unsigned limit);
+      bit [63:0] word = next();
+      return int'(word[63:32] % limit);
+    endfunction
+
+    function real gauss();
+      real u1, u2, radius;
+      if (have_spare) begin
+        have_spare = 0;
+        return spare;
+      end
+      do u1 = uniform(); while (u1 <= 0.0);
+      u2 = uniform();
+      radius = $sqrt(-2.0 * $ln(u1));
+      spare = radius * $sin(2.0 * PI * u2);
+      have_spare = 1;
+      return radius * $cos(2.0 * PI * u2);
+    endfunction
+  endclass
+
+  // CASE FILE
+  class tb_case;
+    string values[string];
+
+    function bit load(string path);
+      int fd;
+      string line;
+      string key;
+      int cut;
+      fd = $fopen(path, "r");
+      if (fd == 0) return 0;
+      while ($fgets(
+          line, fd
+      ) > 0) begin
+        for (int k = 0; k < line.len(); k++)
+        if (line[k] == "#") begin
+          line = (k == 0) ? "" : line.substr(0, k - 1);
+          break;
+        end
+        line = trim(line);
+        if (line.len() == 0) continue;
+        cut = line.len();
+        for (int k = 0; k < line.len(); k++)
+        if (line[k] == " " || line[k] == "\t") begin
+          cut = k;
+          break;
+        end
+        key = line.substr(0, cut - 1);
+        values[key] = (cut >= line.len()) ? "" : trim(line.substr(cut, line.len() - 1));
+      end
+      $fclose(fd);
+      return 1;
+    endfunction
+
+    function string text(string key, string fallback);
+      if (values.exists(key) && values[key] != "") return values[key];
+      return fallback;
+    endfunction
+
+    function bit is_set(string key);
+      return values.exists(key) && values[key] != "" && values[key] != "none" &&
+          values[key] != "off" && values[key] != "0";
+    endfunction
+
+    function real number(string key, real fallback);
+      if (!is_set(key)) return (values.exists(key) && values[key] == "0") ? 0.0 : fallback;
+      return to_real(values[key]);
+    endfunction
+
+    function longint whole(string key, longint fallback);
+      if (!values.exists(key) || values[key] == "" || values[key] == "none") return fallback;
+      return to_long(values[key]);
+    endfunction
+
+    // Entry of a per-frame list; the last entry repeats
+    function string per_frame(string key, string fallback, int frame);
+      string items[$];
+      split_list(text(key, fallback), items);
+      if (items.size() == 0) return fallback;
+      return items[(frame<items.size())?frame : items.size()-1];
+    endfunction
+  endclass
+
+  // ORBIT GEOMETRY
+  // Circular orbit in the x-z plane over a non-rotating Earth. The terminal
+  // sits cross_angle off the ground track, so 0 gives a pass through zenith.
+  class tb_orbit;
+    real sat_radius;
+    real angular_rate;  // rad/s
+    real cross_angle;
+    real term_y;
+    real term_z;
+    real pass_time;  // orbit time at reset release, s from closest approach
+
+    function new(real altitude_km, real offset_km, real pass_time_s);
+      sat_radius = EARTH_RADIUS + altitude_km * 1.0e3;
+      angular_rate = $sqrt(EARTH_MU / (sat_radius * sat_radius * sat_radius));
+      cross_angle = offset_km * 1.0e3 / EARTH_RADIUS;
+      term_y = EARTH_RADIUS * $sin(cross_angle);
+      term_z = EARTH_RADIUS * $cos(cross_angle);
+      pass_time = pass_time_s;
+    endfunction
+
+    function real range_m(real orbit_time);
+      real angle = angular_rate * orbit_time;
+      real dx = sat_radius * $sin(angle);
+      real dy = -term_y;
+      real dz = sat_radius * $cos(angle) - term_z;
+      return $sqrt(dx * dx + dy * dy + dz * dz);
+    endfunction
+
+    // Light time of the signal received at time t (s since reset release)
+    function real delay_s(real t);
+      real rx_time = pass_time + t;
+      real delay = range_m(rx_time) / LIGHT_SPEED;
+      repeat (4) delay = range_m(rx_time - delay) / LIGHT_SPEED;
+      return delay;
+    endfunction
+
+    function real doppler_hz(real t, real carrier_hz);
+      real step = 1.0e-4;
+      return -carrier_hz * (delay_s(t + step) - delay_s(t - step)) / (2.0 * step);
+    endfunction
+
+    function real doppler_rate_hz_s(real t, real carrier_hz);
+      real step = 1.0e-2;
+      return -carrier_hz * (delay_s(
+          t + step
+      ) - 2.0 * delay_s(
+          t
+      ) + delay_s(
+          t - step
+      )) / (step * step);
+    endfunction
+
+    function real elevation_deg(real t);
+      real angle = angular_rate * (pass_time + t);
+      real dx = sat_radius * $sin(angle);
+      real dy = -term_y;
+      real dz = sat_radius * $cos(angle) - term_z;
+      real along_up = (dy * term_y + dz * term_z) / EARTH_RADIUS;
+      return $asin(along_up / $sqrt(dx * dx + dy * dy + dz * dz)) * 180.0 / PI;
+    endfunction
+  endclass
+
+  // SATELLITE CHANNEL
+  // The TX stream s[m] left the satellite at TX time tx_epoch + m. Cycle c of
+  // the receiver samples at true time c / (1 + ppm) and sees
+  //   sum_i g_i * s(x_i) * exp(-j*2*pi*fc*(D + tau_i/fs)) * exp(j*phi_pn) + noise
+  // with x_i = c / (1 + ppm) - D*fs - tau_i - tx_epoch and D the light time.
+  class tb_channel;
+    localparam int HALF = 24;  // interpolator taps on each side
+    localparam int PHASES = 1024;
+    localparam real KAISER_BETA = 9.0;
+
+    // TX stream
+    real tx_re[];
+    real tx_im[];
+    int tx_length;
+    real tx_power;
+
+    // geometry and clock
+    tb_orbit orbit;
+    real carrier_hz;
+    real clock_ppm;
+    real tx_epoch;
+
+    // multipath
+    real tap_delay[$];
+    real tap_re[$];
+    real tap_im[$];
+    real centroid;
+
+    // impairments
+    real snr_db;
+    bit noise_on;
+    real noise_sigma;  // per component
+    real pn_linewidth_hz;
+    real pn_sigma;
+    real pn_phase;
+    longint block_start[$];
+    longint block_end[$];
+    real gain;
+    tb_rng rng;
+    longint next_cycle;
+
+    // interpolator kernel, (PHASES + 1) rows of 2 * HALF taps
+    real kernel[];
+
+    function new(tb_orbit orbit, real carrier_hz, real tx_epoch, real clock_ppm,
+                 longint unsigned seed);
+      this.orbit = orbit;
+      this.carrier_hz = carrier_hz;
+      this.tx_epoch = tx_epoch;
+      this.clock_ppm = clock_ppm;
+      rng = new(seed);
+      noise_on = 0;
+      noise_sigma = 0.0;
+      pn_linewidth_hz = 0.0;
+      pn_sigma = 0.0;
+      pn_phase = 0.0;
+      next_cycle = 0;
+      tx_length = 0;
+      tx_power = 1.0;
+      set_taps("0:0:0");
+      build_kernel();
+    endfunction
+
+    // BUILD
+    static function real bessel_i0(real x);
+      real sum = 1.0;
+      real term = 1.0;
+      for (int k = 1; k < 40; k++) begin
+        term = term * (x / (2.0 * k)) * (x / (2.0 * k));
+        sum += term;
+      end
+      return sum;
+    endfunction
+
+    function void build_kernel();
+      real norm = bessel_i0(KAISER_BETA);
+      kernel = new[(PHASES + 1) * 2 * HALF];
+      for (int p = 0; p <= PHASES; p++)
+      for (int k = -HALF + 1; k <= HALF; k++) begin
+        real u = real'(p) / PHASES - k;
+        real sinc = (u == 0.0) ? 1.0 : $sin(PI * u) / (PI * u);
+        real ratio = u / HALF;
+        real window = (ratio * ratio >= 1.0) ? 0.0 : bessel_i0(
+            KAISER_BETA * $sqrt(1.0 - ratio * ratio)
+        ) / norm;
+        kernel[p*2*HALF+k+HALF-1] = sinc * window;
+      end
+    endfunction
+
+    // Taps as delay_samples:gain_db:phase_deg, scaled to unit total power
+    function void set_taps(string spec);
+      string items[$];
+      real fields[$];
+      real power = 0.0;
+      real weighted = 0.0;
+      tap_delay.delete();
+      tap_re.delete();
+      tap_im.delete();
+      split_list(spec, items);
+      foreach (items[n]) begin
+        real amplitude;
+        split_fields(items[n], fields);
+        while (fields.size() < 3) fields.push_back(0.0);
+        amplitude = $pow(10.0, fields[1] / 20.0);
+        tap_delay.push_back(fields[0]);
+        tap_re.push_back(amplitude * $cos(fields[2] * PI / 180.0));
+        tap_im.push_back(amplitude * $sin(fields[2] * PI / 180.0));
+        power += amplitude * amplitude;
+        weighted += amplitude * amplitude * fields[0];
+      end
+      foreach (tap_re[n]) begin
+        tap_re[n] /= $sqrt(power);
+        tap_im[n] /= $sqrt(power);
+      end
+      centroid = weighted / power;
+    endfunction
+
+    function void set_blockage(string spec);
+      string items [$];
+      real   fields[$];
+      block_start.delete();
+      block_end.delete();
+      split_list(spec, items);
+      foreach (items[n]) begin
+        split_fields(items[n], fields);
+        if (fields.size() < 2) continue;
+        block_start.push_back(longint'(fields[0]));
+        block_end.push_back(longint'(fields[1]));
+      end
+    endfunction
+
+    function bit load_tx(string path);
+      int fd;
+      int count;
+      real re, im;
+      real buf_re[$], buf_im[$];
+      fd = $fopen(path, "r");
+      if (fd == 0) return 0;
+      while (1) begin
+        count = $fscanf(fd, "%f %f", re, im);
+        if (count != 2) break;
+        buf_re.push_back(re);
+        buf_im.push_back(im);
+      end
+      $fclose(fd);
+      set_tx(buf_re, buf_im);
+      return tx_length > 0;
+    endfunction
+
+    function void set_tx(ref real re[$], ref real im[$]);
+      real energy = 0.0;
+      tx_length = re.size();
+      tx_re = new[tx_length];
+      tx_im = new[tx_length];
+      foreach (re[m]) begin
+        tx_re[m] = re[m];
+        tx_im[m] = im[m];
+        energy += re[m] * re[m] + im[m] * im[m];
+      end
+      tx_power = (tx_length > 0) ? energy / tx_length : 1.0;
+    endfunction
+
+    // Noise and scaling: SNR is the mean TX sample power over the noise power
+    // that falls inside the 3,200 occupied bins of the 4,096, and the sum of
+    // signal and noise is scaled to -12 dBFS RMS.
+    function void set_impairments(real snr_db, bit noise_on, real linewidth_hz);
+      real noise_power = 0.0;
+      this.snr_db   = snr_db;
+      this.noise_on = noise_on;
+      if (noise_on) noise_power = tx_power * (4096.0 / 3200.0) / $pow(10.0, snr_db / 10.0);
+      noise_sigma = $sqrt(noise_power / 2.0);
+      gain = FULL_SCALE * $pow(10.0, -12.0 / 20.0) / $sqrt(tx_power + noise_power);
+      pn_linewidth_hz = linewidth_hz;
+      pn_sigma = $sqrt(2.0 * PI * linewidth_hz / SAMPLE_RATE);
+    endfunction
+
+    // TIME MAPPING
+    function real true_samples(real cycle);
+      return cycle / (1.0 + clock_ppm * 1.0e-6);
+    endfunction
+
+    function real delay_samples(real cycle);
+      return orbit.delay_s(true_samples(cycle) / SAMPLE_RATE) * SAMPLE_RATE;
+    endfunction
+
+    // TX index, real, seen through a tap of extra delay tau at a cycle
+    function real tx_position(real cycle, real tau);
+      return true_samples(cycle) - delay_samples(cycle) - tau - tx_epoch;
+    endfunction
+
+    // Receive cycle of TX sample m through the power centroid of the taps
+    function real arrival_cycle(real m);
+      real cycle = m + tx_epoch + delay_samples(m + tx_epoch) + centroid;
+      repeat (6) cycle += (m - tx_position(cycle, centroid)) * (1.0 + clock_ppm * 1.0e-6);
+      return cycle;
+    endfunction
+
+    // INTERPOLATION
+    function void interpolate(real x, output real re, output real im);
+      longint base = longint'($floor(x));
+      real mu = (x - base) * PHASES;
+      int row = int'($floor(mu));
+      real weight = mu - row;
+      re = 0.0;
+      im = 0.0;
+      if (base + HALF < 0 || base - HALF >= tx_length) return;
+      if (row >= PHASES) begin
+        row = PHASES - 1;
+        weight = 1.0;
+      end
+      for (int k = -HALF + 1; k <= HALF; k++) begin
+        longint m = base + k;
+        real h;
+        if (m < 0 || m >= tx_length) continue;
+        h = kernel[row*2*HALF+k+HALF-1] * (1.0 - weight) + kernel[(row+1)*2*HALF+k+HALF-1] * weight;
+        re += tx_re[m] * h;
+        im += tx_im[m] * h;
+      end
+    endfunction
+
+    function bit blocked(longint cycle);
+      foreach (block_start[n]) if (cycle >= block_start[n] && cycle < block_end[n]) return 1;
+      return 0;
+    endfunction
+
+    // Noise-free received baseband at a cycle, before scaling
+    function void clean(real cycle, output real re, output real im);
+      real delay = delay_samples(cycle);
+      real timing = true_samples(cycle) - delay - tx_epoch;
+      real cycles_per_sample = carrier_hz / SAMPLE_RATE;
+      re = 0.0;
+      im = 0.0;
+      foreach (tap_delay[n]) begin
+        real s_re, s_im, turns, angle, c_re, c_im;
+        interpolate(timing - tap_delay[n], s_re, s_im);
+        turns = cycles_per_sample * (delay + tap_delay[n]);
+        turns = turns - $floor(turns);
+        angle = -2.0 * PI * turns;
+        c_re  = tap_re[n] * $cos(angle) - tap_im[n] * $sin(angle);
+        c_im  = tap_re[n] * $sin(angle) + tap_im[n] * $cos(angle);
+        re += c_re * s_re - c_im * s_im;
+        im += c_re * s_im + c_im * s_re;
+      end
+    endfunction
+
+    // Input word of the next cycle; call once per cycle, in order
+    function void receive(output shortint out_i, output shortint out_q);
+      real re = 0.0;
+      real im = 0.0;
+      if (!blocked(next_cycle)) begin
+        real rot_re, rot_im;
+        clean(real'(next_cycle), re, im);
+        if (pn_sigma > 0.0) begin
+          rot_re = re * $cos(pn_phase) - im * $sin(pn_phase);
+          rot_im = re * $sin(pn_phase) + im * $cos(pn_phase);
+          re = rot_re;
+          im = rot_im;
+        end
+      end
+      if (pn_sigma > 0.0) pn_phase += pn_sigma * rng.gauss();
+      if (noise_on) begin
+        re += noise_sigma * rng.gauss();
+        im += noise_sigma * rng.gauss();
+      end
+      out_i = saturate16(gain * re);
+      out_q = saturate16(gain * im);
+      next_cycle++;
+    endfunction
+  endclass
+
+  // EPHEMERIS FIT
+  // The host fits a cubic in tau = (T - start) / 2^24 samples to the orbit's
+  // Doppler (cycles per sample) and delay (samples) by least squares. It
+  // knows no clock error and no multipath.
+  class tb_ephem_fit;
+    tb_orbit orbit;
+    real carrier_hz;
+    real doppler_error_hz;
+    real delay_error;
+    bit predict_rate;
+    real doppler[4];  // cycles per sample per tau^k
+    real delay[4];  // samples per tau^k
+
+    function new(tb_orbit orbit, real carrier_hz, real doppler_error_hz, real delay_error,
+                 bit predict_rate);
+      this.orbit = orbit;
+      this.carrier_hz = carrier_hz;
+      this.doppler_error_hz = doppler_error_hz;
+      this.delay_error = delay_error;
+      this.predict_rate = predict_rate;
+    endfunction
+
+    // Host's prediction at receive time t_samples
+    function real predicted_doppler(real t_samples, real start);
+      real t = (predict_rate ? t_samples : start) / SAMPLE_RATE;
+      return (orbit.doppler_hz(t, carrier_hz) + doppler_error_hz) / SAMPLE_RATE;
+    endfunction
+
+    function real predicted_delay(real t_samples);
+      return orbit.delay_s(t_samples / SAMPLE_RATE) * SAMPLE_RATE + delay_error;
+    endfunction
+
+    static function void solve4(ref real matrix[4][4], ref real rhs[4], output real x[4]);
+      real a[4][5];
+      for (int r = 0; r < 4; r++) begin
+        for (int c = 0; c < 4; c++) a[r][c] = matrix[r][c];
+        a[r][4] = rhs[r];
+      end
+      for (int col = 0; col < 4; col++) begin
+        int pivot = col;
+        for (int r = col + 1; r < 4; r++)
+        if (abs_real(a[r][col]) > abs_real(a[pivot][col])) pivot = r;
+        for (int c = 0; c < 5; c++) begin
+          real swap = a[col][c];
+          a[col][c]   = a[pivot][c];
+          a[pivot][c] = swap;
+        end
+        for (int r = 0; r < 4; r++)
+        if (r != col) begin
+          real factor = a[r][col] / a[col][col];
+          for (int c = col; c < 5; c++) a[r][c] -= factor * a[col][c];
+        end
+      end
+      for (int r = 0; r < 4; r++) x[r] = a[r][4] / a[r][r];
+    endfunction
+
+    // Fit over [start, start + span] in samples of the receive time. The fit
+    // runs in u = (t - start) / span and is then rescaled to tau, which keeps
+    // the normal equations well conditioned for short spans.
+    function void fit(real start, real span);
+      localparam int POINTS = 65;
+      real normal[4][4];
+      real rhs_doppler[4];
+      real rhs_delay[4];
+      real base_doppler = predicted_doppler(start, start);
+      real base_delay = predicted_delay(start);
+      real scale = TAU_UNIT / span;
+      for (int r = 0; r < 4; r++) begin
+        rhs_doppler[r] = 0.0;
+        rhs_delay[r]   = 0.0;
+        for (int c = 0; c < 4; c++) normal[r][c] = 0.0;
+      end
+      for (int n = 0; n < POINTS; n++) begin
+        real u = 0.5 - 0.5 * $cos(PI * (n + 0.5) / POINTS);  // Chebyshev nodes
+        real t = start + u * span;
+        real power[4];
+        real value_doppler = predicted_doppler(t, start) - base_doppler;
+        real value_delay = predicted_delay(t) - base_delay;
+        power[0] = 1.0;
+        for (int k = 1; k < 4; k++) power[k] = power[k-1] * u;
+        for (int r = 0; r < 4; r++) begin
+          rhs_doppler[r] += power[r] * value_doppler;
+          rhs_delay[r] += power[r] * value_delay;
+          for (int c = 0; c < 4; c++) normal[r][c] += power[r] * power[c];
+        end
+      end
+      solve4(normal, rhs_doppler, doppler);
+      solve4(normal, rhs_delay, delay);
+      for (int k = 1; k < 4; k++) begin
+        doppler[k] *= scale ** k;
+        delay[k] *= scale ** k;
+      end
+      doppler[0] += base_doppler;
+      delay[0] += base_delay;
+    endfunction
+
+    function real eval_doppler(real t, real start);
+      real tau = (t - start) / TAU_UNIT;
+      return ((doppler[3] * tau + doppler[2]) * tau + doppler[1]) * tau + doppler[0];
+    endfunction
+
+    function real eval_delay(real t, real start);
+      real tau = (t - start) / TAU_UNIT;
+      return ((delay[3] * tau + delay[2]) * tau + delay[1]) * tau + delay[0];
+    endfunction
+  endclass
+
+  // LLR SINK STALLS
+  // none: always ready. short: stalls of 1 to 16 cycles, about 17 % of the
+  // time. long: the short stalls plus, about every 150,000 cycles, a stall of
+  // 4,000 to 12,000 cycles, which overflows the FIFO at 256-QAM.
+  class tb_stall_profile;
+    string name;
+    tb_rng rng;
+    int remaining;
+
+    function new(string name, longint unsigned seed);
+      this.name = name;
+      rng = new(seed);
+      remaining = 0;
+    endfunction
+
+    function bit known();
+      return name == "none" || name == "short" || name == "long";
+    endfunction
+
+    // Ready of the next cycle. Every stall is followed by one ready cycle.
+    function bit next_ready();
+      if (remaining == 0 && name != "none") begin
+        if (name == "long" && rng.below(150000) == 0) remaining = 4000 + int'(rng.below(8001));
+        else if (rng.below(40) == 0) remaining = 1 + int'(rng.below(16));
+      end
+      if (remaining > 0) begin
+        remaining--;
+        if (remaining == 0) remaining = -1;
+        return 0;
+      end
+      remaining = 0;
+      return 1;
+    endfunction
+  endclass
+
+  // PPS SOURCE
+  // Edge k comes at true time first + k * period (in nominal cycles), which
+  // the sample clock with its ppm error sees stretched, plus Gaussian jitter.
+  class tb_pps_source;
+    real first;
+    real period;
+    real jitter_ns;
+    real clock_ppm;
+    int dropped[$];
+    real drop_chance;
+    tb_rng rng;
+
+    function new(real first, real period, real jitter_ns, real clock_ppm, string drops,
+                 real drop_chance, longint unsigned seed);
+      string items[$];
+      this.first = first;
+      this.period = period;
+      this.jitter_ns = jitter_ns;
+      this.clock_ppm = clock_ppm;
+      this.drop_chance = drop_chance;
+      rng = new(seed);
+      split_list(drops, items);
+      foreach (items[n]) dropped.push_back(int'(to_long(items[n])));
+    endfunction
+
+    // Nominal cycle of edge k on the receiver clock, without jitter
+    function real edge_cycle(int k);
+      return (first + k * period) * (1.0 + clock_ppm * 1.0e-6);
+    endfunction
+
+    // Edge time in ps from reset release, or -1 for a dropped edge
+    function real edge_time_ps(int k);
+      real jitter = jitter_ns * 1000.0 * rng.gauss();
+      foreach (dropped[n]) if (dropped[n] == k) return -1.0;
+      if (drop_chance > 0.0 && rng.uniform() < drop_chance) return -1.0;
+      return edge_cycle(k) * 2500.0 + jitter;
+    endfunction
+  endclass
+
+endpackage
