@@ -1,0 +1,49 @@
+import numpy as np
+from scipy import special
+
+from . import waveform as wf
+
+# Windowed-sinc interpolator standing in for an ideal one
+HALF_TAPS = 32
+KAISER_BETA = 9.0
+
+
+def derotate(samples, fcw):
+    """Multiply by exp(-j*2*pi*phase), the phase integrating fcw (cycles per sample) per sample."""
+    phase = np.concatenate([[0.0], np.cumsum(fcw[:-1])])
+    phase = np.mod(phase, 1.0)
+    return samples * np.exp(-2j * np.pi * phase)
+
+
+def interpolate(samples, position):
+    """Samples at fractional indices; NaN where the kernel leaves the record."""
+    position = np.asarray(position, dtype=float)
+    base = np.floor(position).astype(np.int64)
+    mu = position - base
+    taps = np.arange(-HALF_TAPS + 1, HALF_TAPS + 1)
+    out = np.full(position.shape, np.nan + 0j)
+    inside = (base + taps[0] >= 0) & (base + taps[-1] < samples.size)
+    if not np.any(inside):
+        return out
+    b = base[inside]
+    t = taps[None, :] - mu[inside][:, None]
+    window = special.i0(KAISER_BETA * np.sqrt(np.clip(1.0 - (t / HALF_TAPS) ** 2, 0.0, None)))
+    kernel = np.sinc(t) * window / special.i0(KAISER_BETA)
+    out[inside] = np.sum(samples[b[:, None] + taps[None, :]] * kernel, axis=1)
+    return out
+
+
+def rx_position(m, tx_epoch, delay_fn, extra_delay=None, iterations=3):
+    """RX time (samples) of TX sample m: T_rx = tx_epoch + m + d(T_rx)."""
+    m = np.asarray(m, dtype=float)
+    t = tx_epoch + m
+    extra = 0.0 if extra_delay is None else extra_delay(m)
+    for _ in range(iterations):
+        t = tx_epoch + m + delay_fn(t) + extra
+    return t
+
+
+def window_indices(frame, symbol, backoff):
+    """TX sample indices of the FFT window of one symbol."""
+    first = frame * wf.FRAME_LEN + symbol * wf.SYM_LEN + wf.CP_LEN - backoff
+    return first + np.arange(wf.FFT_N)
