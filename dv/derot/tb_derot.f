@@ -1,0 +1,3 @@
+rtl/pkg/cup_pkg.sv
+-f rtl/derot/cup_derot.f
+dv/derot/tb_derot.sv

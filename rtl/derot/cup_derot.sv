@@ -1,0 +1,263 @@
+// Derotator that removes the predicted and tracked Doppler from the slot stream.
+module cup_derot
+  import cup_pkg::*;
+  import cup_derot_cordic_pkg::*;
+(
+    input  logic                 i_clk,
+    input  logic                 i_rst_n,
+    input  eslot_t               i_eslot,
+    input  fcw_t                 i_fcw_loop,
+    input  logic                 i_phase_load,
+    input  logic   [PHASE_W-1:0] i_phase_value,
+    output eslot_t               o_eslot,
+    output count_t               o_sat_count
+);
+
+  // PIPELINE GEOMETRY
+  localparam int unsigned HALF_W = PHASE_W / 2;
+  localparam int unsigned CORDIC_LATENCY = CORDIC_STAGES + 2;
+  localparam int unsigned PHASE_STAGE = 4;  // register that holds the phase of a slot
+  localparam int unsigned MIX_STAGE = PHASE_STAGE + CORDIC_LATENCY;  // cos and sin ready
+  localparam int unsigned PIPE_DEPTH = MIX_STAGE + 2;  // output register follows
+  localparam int unsigned PRODUCT_W = 2 * SAMPLE_W;
+  localparam int unsigned PRODUCT_DROP = 7;  // low product bits dropped before the sum
+  localparam int unsigned SUM_W = PRODUCT_W - PRODUCT_DROP + 1;
+  localparam int unsigned SUM_SHIFT = SAMPLE_W - 1 - PRODUCT_DROP;
+
+  typedef logic [HALF_W-1:0] half_t;
+  typedef logic signed [PRODUCT_W-1:0] product_t;
+  typedef logic signed [SUM_W-1:0] sum_t;
+
+  localparam sum_t SUM_ROUND = sum_t'(1) <<< (SUM_SHIFT - 1);
+  localparam sum_t SAMPLE_MAX = sum_t'((1 << (SAMPLE_W - 1)) - 1);
+  localparam sum_t SAMPLE_MIN = -sum_t'(1 << (SAMPLE_W - 1));
+
+  // SLOT DELAY LINE
+  eslot_t eslot_r[1:PIPE_DEPTH];
+  logic   valid_r[1:PIPE_DEPTH];
+
+  always_ff @(posedge i_clk) begin
+    eslot_r[1] <= i_eslot;
+    for (int stage = 2; stage <= PIPE_DEPTH; stage++) begin
+      eslot_r[stage] <= eslot_r[stage-1];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int stage = 1; stage <= PIPE_DEPTH; stage++) begin
+        valid_r[stage] <= 1'b0;
+      end
+    end else begin
+      valid_r[1] <= i_eslot.slot.valid;
+      for (int stage = 2; stage <= PIPE_DEPTH; stage++) begin
+        valid_r[stage] <= valid_r[stage-1];
+      end
+    end
+  end
+
+  // FREQUENCY WORD
+  // The 48-bit sums are split into halves, the upper half one cycle behind.
+  fcw_t                loop_1_r;
+  logic  [PHASE_W-1:0] value_1_r;
+  logic  [PHASE_W-1:0] value_2_r;
+  logic  [PHASE_W-1:0] value_3_r;
+  logic                load_1_r;
+  logic                load_2_r;
+  logic                load_3_r;
+  half_t               inc_lo_2_r;
+  logic                inc_carry_2_r;
+  half_t               fcw_hi_2_r;
+  half_t               loop_hi_2_r;
+  half_t               inc_hi_3_r;
+  logic  [   HALF_W:0] inc_lo_sum;
+
+  always_ff @(posedge i_clk) begin
+    loop_1_r    <= i_fcw_loop;
+    value_1_r   <= i_phase_value;
+    value_2_r   <= value_1_r;
+    value_3_r   <= value_2_r;
+    inc_lo_2_r  <= inc_lo_sum[HALF_W-1:0];
+    inc_carry_2_r <= inc_lo_sum[HALF_W];
+    fcw_hi_2_r  <= eslot_r[1].fcw[PHASE_W-1:HALF_W];
+    loop_hi_2_r <= loop_1_r[PHASE_W-1:HALF_W];
+    inc_hi_3_r  <= fcw_hi_2_r + loop_hi_2_r + half_t'(inc_carry_2_r);
+  end
+
+  assign inc_lo_sum = {1'b0, eslot_r[1].fcw[HALF_W-1:0]} + {1'b0, loop_1_r[HALF_W-1:0]};
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      load_1_r <= 1'b0;
+      load_2_r <= 1'b0;
+      load_3_r <= 1'b0;
+    end else begin
+      load_1_r <= i_phase_load;
+      load_2_r <= load_1_r;
+      load_3_r <= load_2_r;
+    end
+  end
+
+  // PHASE ACCUMULATOR
+  half_t            acc_lo_r;
+  half_t            acc_hi_r;
+  logic             acc_carry_r;
+  half_t            phase_lo;
+  half_t            phase_hi;
+  half_t            phase_hi_4_r;
+  logic  [HALF_W:0] acc_lo_sum;
+
+  assign phase_lo   = load_2_r ? value_2_r[HALF_W-1:0] : acc_lo_r;
+  assign phase_hi   = load_3_r ? value_3_r[PHASE_W-1:HALF_W] : acc_hi_r;
+  assign acc_lo_sum = {1'b0, phase_lo} + {1'b0, inc_lo_2_r};
+
+  // Invalid slots are not sample periods and leave the phase where it is.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      acc_lo_r    <= '0;
+      acc_hi_r    <= '0;
+      acc_carry_r <= 1'b0;
+    end else begin
+      acc_lo_r    <= valid_r[2] ? acc_lo_sum[HALF_W-1:0] : phase_lo;
+      acc_carry_r <= valid_r[2] && acc_lo_sum[HALF_W];
+      acc_hi_r    <= valid_r[3] ? phase_hi + inc_hi_3_r + half_t'(acc_carry_r) : phase_hi;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    phase_hi_4_r <= phase_hi;
+  end
+
+  // COSINE AND SINE
+  sample_t nco_cos;
+  sample_t nco_sin;
+
+  cup_derot_cordic u_cordic (
+      .i_clk  (i_clk),
+      .i_phase(phase_hi_4_r),
+      .o_cos  (nco_cos),
+      .o_sin  (nco_sin)
+  );
+
+  // COMPLEX MULTIPLY
+  // The product is x * (cos - j sin), so a positive phase ramp is removed.
+  product_t prod_ic_r;
+  product_t prod_qs_r;
+  product_t prod_qc_r;
+  product_t prod_is_r;
+  sum_t     sum_i_r;
+  sum_t     sum_q_r;
+  sum_t     out_i;
+  sum_t     out_q;
+
+  always_ff @(posedge i_clk) begin
+    prod_ic_r <= eslot_r[MIX_STAGE].slot.data.i * nco_cos;
+    prod_qs_r <= eslot_r[MIX_STAGE].slot.data.q * nco_sin;
+    prod_qc_r <= eslot_r[MIX_STAGE].slot.data.q * nco_cos;
+    prod_is_r <= eslot_r[MIX_STAGE].slot.data.i * nco_sin;
+  end
+
+  always_ff @(posedge i_clk) begin
+    sum_i_r <= sum_t'(prod_ic_r >>> PRODUCT_DROP) + sum_t'(prod_qs_r >>> PRODUCT_DROP) + SUM_ROUND;
+    sum_q_r <= sum_t'(prod_qc_r >>> PRODUCT_DROP) - sum_t'(prod_is_r >>> PRODUCT_DROP) + SUM_ROUND;
+  end
+
+  assign out_i = sum_i_r >>> SUM_SHIFT;
+  assign out_q = sum_q_r >>> SUM_SHIFT;
+
+  // SATURATION AND OUTPUT
+  eslot_t  eslot_out_r;
+  logic    valid_out_r;
+  logic    sat_i;
+  logic    sat_q;
+  logic    sat_r;
+  count_t  sat_count_r;
+  cplx16_t data_out;
+
+  assign sat_i = out_i > SAMPLE_MAX || out_i < SAMPLE_MIN;
+  assign sat_q = out_q > SAMPLE_MAX || out_q < SAMPLE_MIN;
+
+  always_comb begin
+    data_out.i = out_i[SAMPLE_W-1:0];
+    data_out.q = out_q[SAMPLE_W-1:0];
+    if (sat_i) begin
+      data_out.i = out_i[SUM_W-1] ? SAMPLE_MIN[SAMPLE_W-1:0] : SAMPLE_MAX[SAMPLE_W-1:0];
+    end
+    if (sat_q) begin
+      data_out.q = out_q[SUM_W-1] ? SAMPLE_MIN[SAMPLE_W-1:0] : SAMPLE_MAX[SAMPLE_W-1:0];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    eslot_out_r           <= eslot_r[PIPE_DEPTH];
+    eslot_out_r.slot.data <= data_out;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      valid_out_r <= 1'b0;
+    end else begin
+      valid_out_r <= valid_r[PIPE_DEPTH];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sat_r       <= 1'b0;
+      sat_count_r <= '0;
+    end else begin
+      sat_r       <= valid_r[PIPE_DEPTH] && (sat_i || sat_q);
+      sat_count_r <= sat_count_r + count_t'(sat_r);
+    end
+  end
+
+  always_comb begin
+    o_eslot            = eslot_out_r;
+    o_eslot.slot.valid = valid_out_r;
+  end
+
+  assign o_sat_count = sat_count_r;
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  // Full phase and increment of the slot in stage 4, rebuilt for the checks
+  half_t               check_lo_3_r;
+  half_t               check_lo_4_r;
+  half_t               check_inc_lo_3_r;
+  logic  [PHASE_W-1:0] check_inc_4_r;
+  logic  [PHASE_W-1:0] check_value_4_r;
+  logic                check_load_4_r;
+  logic  [PHASE_W-1:0] check_phase;
+  logic  [PHASE_W-1:0] check_step;
+  logic  [        3:0] check_armed_r;
+
+  always_ff @(posedge i_clk) begin
+    check_lo_3_r     <= phase_lo;
+    check_lo_4_r     <= check_lo_3_r;
+    check_inc_lo_3_r <= inc_lo_2_r;
+    check_inc_4_r    <= {inc_hi_3_r, check_inc_lo_3_r};
+    check_value_4_r  <= value_3_r;
+    check_load_4_r   <= load_3_r && i_rst_n;
+    check_armed_r    <= i_rst_n ? {check_armed_r[2:0], 1'b1} : '0;
+  end
+
+  assign check_phase = {phase_hi_4_r, check_lo_4_r};
+  assign check_step  = valid_r[4] ? check_inc_4_r : '0;
+
+  // No phase step except the increment of the previous slot or a load
+  a_phase_continuous :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) check_armed_r[3] && !check_load_4_r
+      |-> check_phase == $past(
+      check_phase + check_step
+  ));
+  a_phase_load :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) check_armed_r[3] && check_load_4_r
+      |-> check_phase == check_value_4_r);
+  a_phase_reset :
+  assert property (@(posedge i_clk) check_armed_r[3:2] == 2'b01 && !check_load_4_r
+      |-> check_phase == '0);
+  a_out_valid_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(o_eslot.slot.valid));
+`endif
+
+endmodule
