@@ -1,0 +1,384 @@
+// Control, interrupt, time-base, ephemeris, derotator and TX-epoch registers.
+module cup_regs_core
+  import cup_pkg::*;
+  import cup_reg_pkg::*;
+(
+    input  logic                    i_clk,
+    input  logic                    i_rst_n,
+    // register access
+    input  logic                    i_wr_en,
+    input  reg_addr_t               i_wr_addr,
+    input  reg_data_t               i_wr_data,
+    input  reg_data_t               i_wr_mask,
+    input  reg_addr_t               i_rd_addr,
+    output reg_data_t               o_rd_data,
+    // chain control
+    output logic                    o_enable,
+    output logic                    o_dp_reset,
+    output logic                    o_acq_bypass,
+    output logic                    o_dp_active,
+    output logic                    o_chain_off,
+    output logic                    o_irq,
+    // receiver mode
+    input  mode_e                   i_mode,
+    input  logic                    i_ev_mode,
+    input  logic                    i_comb_valid,
+    // time base
+    input  logic                    i_tb_locked,
+    input  logic                    i_tb_pps_missing,
+    input  logic                    i_tb_holdover,
+    input  logic                    i_tb_ev_pps_missing,
+    input  logic                    i_tb_ev_pps_outlier,
+    input  logic                    i_tb_ev_epoch_loaded,
+    output tstamp_t                 o_tb_epoch,
+    output logic                    o_tb_epoch_load,
+    output logic      [       15:0] o_tb_kp,
+    output logic      [       15:0] o_tb_ki,
+    output logic      [       15:0] o_tb_pps_window,
+    output logic      [        3:0] o_tb_good_edges,
+    // ephemeris
+    output eph_seg_t                o_eph_seg,
+    output logic                    o_eph_arm,
+    output logic                    o_eph_cancel,
+    input  logic                    i_eph_active_valid,
+    input  logic                    i_eph_pending_armed,
+    input  logic                    i_eph_ev_rejected,
+    input  logic                    i_eph_ev_activated,
+    input  logic                    i_eph_ev_expired,
+    // derotator and resampler
+    output logic                    o_phase_load,
+    output logic      [PHASE_W-1:0] o_phase_value,
+    output tstamp_t                 o_tx_epoch,
+    // counter changes from the status bank
+    input  logic      [  ERR_W-1:0] i_err_count_set
+);
+
+  localparam int unsigned EPH_WORDS = 18;
+  localparam int unsigned EPH_IDX_W = 5;
+  localparam int unsigned PHASE_HI_W = PHASE_W - DATA_W;
+
+  // Masked write of the fields in field_bits
+  function automatic reg_data_t rw_merge(reg_data_t old_value, reg_data_t data, reg_data_t mask,
+                                         reg_data_t field_bits);
+    reg_data_t write_bits;
+    write_bits = mask & field_bits;
+    return (old_value & ~write_bits) | (data & write_bits);
+  endfunction
+
+  // WRITE DECODE
+  logic wr_ctrl;
+  logic wr_err_status;
+  logic wr_err_enable;
+  logic wr_evt_status;
+  logic wr_evt_enable;
+  logic wr_tb_cmd;
+  logic wr_eph_cmd;
+  logic wr_derot_cmd;
+  logic wr_eph_word;
+  logic [EPH_IDX_W-1:0] eph_index;
+  reg_data_t wr_bits;
+
+  assign wr_ctrl = i_wr_en && (i_wr_addr == ADDR_CTRL);
+  assign wr_err_status = i_wr_en && (i_wr_addr == ADDR_ERR_STATUS);
+  assign wr_err_enable = i_wr_en && (i_wr_addr == ADDR_ERR_ENABLE);
+  assign wr_evt_status = i_wr_en && (i_wr_addr == ADDR_EVT_STATUS);
+  assign wr_evt_enable = i_wr_en && (i_wr_addr == ADDR_EVT_ENABLE);
+  assign wr_tb_cmd = i_wr_en && (i_wr_addr == ADDR_TB_CMD);
+  assign wr_eph_cmd = i_wr_en && (i_wr_addr == ADDR_EPH_CMD);
+  assign wr_derot_cmd = i_wr_en && (i_wr_addr == ADDR_DEROT_CMD);
+  assign wr_eph_word   = i_wr_en && (i_wr_addr >= ADDR_EPH_START_LO)
+                         && (i_wr_addr <= ADDR_EPH_DELAY3_HI);
+  assign eph_index = EPH_IDX_W'((i_wr_addr - ADDR_EPH_START_LO) >> 2);
+  assign wr_bits = i_wr_data & i_wr_mask;
+
+  // CONTROL
+  logic enable_r;
+  logic dp_reset_r;
+  logic dp_reset_d_r;
+  logic acq_bypass_r;
+  reg_data_t ctrl_value;
+
+  assign ctrl_value = rw_merge(
+      {
+        29'd0, acq_bypass_r, dp_reset_r, enable_r
+      },
+      i_wr_data,
+      i_wr_mask,
+      field_mask(
+          CTRL_ENABLE_LSB, 3)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      enable_r     <= 1'b0;
+      dp_reset_r   <= 1'b0;
+      dp_reset_d_r <= 1'b0;
+      acq_bypass_r <= 1'b0;
+    end else begin
+      dp_reset_d_r <= dp_reset_r;
+      if (wr_ctrl) begin
+        enable_r     <= ctrl_value[CTRL_ENABLE_LSB];
+        dp_reset_r   <= ctrl_value[CTRL_DP_RESET_LSB];
+        acq_bypass_r <= ctrl_value[CTRL_ACQ_BYPASS_LSB];
+      end
+    end
+  end
+
+  // The top registers the reset bit once more, so it acts one cycle later
+  assign o_enable     = enable_r;
+  assign o_dp_reset   = dp_reset_r;
+  assign o_acq_bypass = acq_bypass_r;
+  assign o_dp_active  = dp_reset_r || dp_reset_d_r;
+  assign o_chain_off  = !enable_r || o_dp_active;
+
+  // STICKY STATUS AND INTERRUPT
+  logic [ERR_W-1:0] err_r;
+  logic [ERR_W-1:0] err_nxt;
+  logic [ERR_W-1:0] err_set_r;
+  logic [ERR_W-1:0] err_enable_r;
+  logic [EVT_W-1:0] evt_r;
+  logic [EVT_W-1:0] evt_nxt;
+  logic [EVT_W-1:0] evt_set_r;
+  logic [EVT_W-1:0] evt_enable_r;
+  logic [ERR_W-1:0] err_clear;
+  logic [EVT_W-1:0] evt_clear;
+  logic irq_r;
+
+  assign err_clear = wr_err_status ? wr_bits[ERR_W-1:0] : '0;
+  assign evt_clear = wr_evt_status ? wr_bits[EVT_W-1:0] : '0;
+
+  // A set in the clearing cycle wins
+  assign err_nxt   = (err_r & ~err_clear) | err_set_r | i_err_count_set;
+  assign evt_nxt   = (evt_r & ~evt_clear) | evt_set_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      err_set_r    <= '0;
+      evt_set_r    <= '0;
+      err_r        <= '0;
+      evt_r        <= '0;
+      err_enable_r <= '0;
+      evt_enable_r <= '0;
+      irq_r        <= 1'b0;
+    end else begin
+      err_set_r                        <= '0;
+      err_set_r[ERR_SEG_REJECTED_BIT]  <= i_eph_ev_rejected;
+      err_set_r[ERR_PPS_MISSING_BIT]   <= i_tb_ev_pps_missing;
+      err_set_r[ERR_PPS_OUTLIER_BIT]   <= i_tb_ev_pps_outlier;
+      evt_set_r                        <= '0;
+      evt_set_r[EVT_MODE_CHANGE_BIT]   <= i_ev_mode;
+      evt_set_r[EVT_EPOCH_LOADED_BIT]  <= i_tb_ev_epoch_loaded;
+      evt_set_r[EVT_SEG_ACTIVATED_BIT] <= i_eph_ev_activated;
+      evt_set_r[EVT_SEG_EXPIRED_BIT]   <= i_eph_ev_expired;
+      err_r                            <= err_nxt;
+      evt_r                            <= evt_nxt;
+      if (wr_err_enable) begin
+        err_enable_r <=
+            ERR_W'(rw_merge(DATA_W'(err_enable_r), i_wr_data, i_wr_mask, field_mask(0, ERR_W)));
+      end
+      if (wr_evt_enable) begin
+        evt_enable_r <=
+            EVT_W'(rw_merge(DATA_W'(evt_enable_r), i_wr_data, i_wr_mask, field_mask(0, EVT_W)));
+      end
+      irq_r <= |(err_r & err_enable_r) || |(evt_r & evt_enable_r);
+    end
+  end
+
+  assign o_irq = irq_r;
+
+  // TIME BASE
+  tstamp_t tb_epoch_r;
+  tstamp_t tb_epoch_load_r;
+  logic tb_epoch_load_r_pulse;
+  logic [15:0] tb_kp_r;
+  logic [15:0] tb_ki_r;
+  logic [15:0] tb_pps_window_r;
+  logic [3:0] tb_good_edges_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      tb_epoch_r            <= '0;
+      tb_epoch_load_r       <= '0;
+      tb_epoch_load_r_pulse <= 1'b0;
+      tb_kp_r               <= RST_TB_KP[15:0];
+      tb_ki_r               <= RST_TB_KI[15:0];
+      tb_pps_window_r       <= RST_TB_PPS_WINDOW[15:0];
+      tb_good_edges_r       <= RST_TB_GOOD_EDGES[3:0];
+    end else begin
+      tb_epoch_load_r_pulse <= wr_tb_cmd && wr_bits[TB_CMD_LOAD_EPOCH_LSB];
+      if (wr_tb_cmd && wr_bits[TB_CMD_LOAD_EPOCH_LSB]) begin
+        tb_epoch_load_r <= tb_epoch_r;
+      end
+      if (i_wr_en) begin
+        case (i_wr_addr)
+          ADDR_TB_EPOCH_LO:
+          tb_epoch_r[31:0] <= rw_merge(tb_epoch_r[31:0], i_wr_data, i_wr_mask, '1);
+          ADDR_TB_EPOCH_HI:
+          tb_epoch_r[63:32] <= rw_merge(tb_epoch_r[63:32], i_wr_data, i_wr_mask, '1);
+          ADDR_TB_KP:
+          tb_kp_r <= 16'(rw_merge(DATA_W'(tb_kp_r), i_wr_data, i_wr_mask, field_mask(0, 16)));
+          ADDR_TB_KI:
+          tb_ki_r <= 16'(rw_merge(DATA_W'(tb_ki_r), i_wr_data, i_wr_mask, field_mask(0, 16)));
+          ADDR_TB_PPS_WINDOW:
+          tb_pps_window_r <= 16'(rw_merge(
+              DATA_W'(tb_pps_window_r), i_wr_data, i_wr_mask, field_mask(0, 16)
+          ));
+          ADDR_TB_GOOD_EDGES:
+          tb_good_edges_r <= 4'(rw_merge(
+              DATA_W'(tb_good_edges_r), i_wr_data, i_wr_mask, field_mask(0, 4)
+          ));
+          default: ;
+        endcase
+      end
+    end
+  end
+
+  assign o_tb_epoch      = tb_epoch_load_r;
+  assign o_tb_epoch_load = tb_epoch_load_r_pulse;
+  assign o_tb_kp         = tb_kp_r;
+  assign o_tb_ki         = tb_ki_r;
+  assign o_tb_pps_window = tb_pps_window_r;
+  assign o_tb_good_edges = tb_good_edges_r;
+
+  // EPHEMERIS STAGING
+  logic [EPH_WORDS-1:0][DATA_W-1:0] eph_words_r;
+  logic eph_arm_r;
+  logic eph_cancel_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      eph_words_r  <= '0;
+      eph_arm_r    <= 1'b0;
+      eph_cancel_r <= 1'b0;
+    end else begin
+      if (wr_eph_word) begin
+        eph_words_r[eph_index] <= rw_merge(eph_words_r[eph_index], i_wr_data, i_wr_mask, '1);
+      end
+      eph_arm_r    <= wr_eph_cmd && wr_bits[EPH_CMD_ARM_LSB] && !wr_bits[EPH_CMD_CANCEL_LSB];
+      eph_cancel_r <= wr_eph_cmd && wr_bits[EPH_CMD_CANCEL_LSB];
+    end
+  end
+
+  always_comb begin
+    o_eph_seg.start = {eph_words_r[1], eph_words_r[0]};
+    for (int k = 0; k < 4; k++) begin
+      o_eph_seg.doppler[k] = {eph_words_r[3+2*k], eph_words_r[2+2*k]};
+      o_eph_seg.delay[k]   = {eph_words_r[11+2*k], eph_words_r[10+2*k]};
+    end
+  end
+
+  assign o_eph_arm    = eph_arm_r;
+  assign o_eph_cancel = eph_cancel_r;
+
+  // DEROTATOR PHASE
+  logic [PHASE_W-1:0] phase_r;
+  logic phase_load_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      phase_r      <= '0;
+      phase_load_r <= 1'b0;
+    end else begin
+      phase_load_r <= wr_derot_cmd && wr_bits[DEROT_CMD_LOAD_PHASE_LSB];
+      if (i_wr_en && (i_wr_addr == ADDR_DEROT_PHASE_LO)) begin
+        phase_r[31:0] <= rw_merge(phase_r[31:0], i_wr_data, i_wr_mask, '1);
+      end
+      if (i_wr_en && (i_wr_addr == ADDR_DEROT_PHASE_HI)) begin
+        phase_r[PHASE_W-1:32] <= PHASE_HI_W'(rw_merge(DATA_W'(phase_r[PHASE_W-1:32]), i_wr_data,
+                                                      i_wr_mask, field_mask(0, PHASE_HI_W)));
+      end
+    end
+  end
+
+  assign o_phase_load  = phase_load_r;
+  assign o_phase_value = phase_r;
+
+  // TX EPOCH
+  tstamp_t tx_epoch_r;
+  tstamp_t tx_epoch_work_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      tx_epoch_r      <= '0;
+      tx_epoch_work_r <= '0;
+    end else begin
+      if (i_wr_en && (i_wr_addr == ADDR_TX_EPOCH_LO)) begin
+        tx_epoch_r[31:0] <= rw_merge(tx_epoch_r[31:0], i_wr_data, i_wr_mask, '1);
+      end
+      if (i_wr_en && (i_wr_addr == ADDR_TX_EPOCH_HI)) begin
+        tx_epoch_r[63:32] <= rw_merge(tx_epoch_r[63:32], i_wr_data, i_wr_mask, '1);
+      end
+      if (o_chain_off) begin
+        tx_epoch_work_r <= tx_epoch_r;
+      end
+    end
+  end
+
+  assign o_tx_epoch = tx_epoch_work_r;
+
+  // READ
+  logic [EPH_IDX_W-1:0] rd_eph_index;
+  assign rd_eph_index = EPH_IDX_W'((i_rd_addr - ADDR_EPH_START_LO) >> 2);
+
+  always_comb begin
+    o_rd_data = '0;
+    case (i_rd_addr)
+      ADDR_ID: o_rd_data = RST_ID;
+      ADDR_CTRL: begin
+        o_rd_data[CTRL_ENABLE_LSB]     = enable_r;
+        o_rd_data[CTRL_DP_RESET_LSB]   = dp_reset_r;
+        o_rd_data[CTRL_ACQ_BYPASS_LSB] = acq_bypass_r;
+      end
+      ADDR_STATUS: begin
+        o_rd_data[STATUS_MODE_LSB+:STATUS_MODE_W] = i_mode;
+        o_rd_data[STATUS_COMB_VALID_LSB]          = i_comb_valid;
+        o_rd_data[STATUS_TB_LOCKED_LSB]           = i_tb_locked;
+        o_rd_data[STATUS_PPS_MISSING_LSB]         = i_tb_pps_missing;
+        o_rd_data[STATUS_TB_HOLDOVER_LSB]         = i_tb_holdover;
+        o_rd_data[STATUS_EPH_ACTIVE_LSB]          = i_eph_active_valid;
+        o_rd_data[STATUS_EPH_PENDING_LSB]         = i_eph_pending_armed;
+        o_rd_data[STATUS_DP_RESET_ACTIVE_LSB]     = o_dp_active;
+      end
+      ADDR_ERR_STATUS: o_rd_data = DATA_W'(err_r);
+      ADDR_ERR_ENABLE: o_rd_data = DATA_W'(err_enable_r);
+      ADDR_EVT_STATUS: o_rd_data = DATA_W'(evt_r);
+      ADDR_EVT_ENABLE: o_rd_data = DATA_W'(evt_enable_r);
+      ADDR_TB_EPOCH_LO: o_rd_data = tb_epoch_r[31:0];
+      ADDR_TB_EPOCH_HI: o_rd_data = tb_epoch_r[63:32];
+      ADDR_TB_KP: o_rd_data = DATA_W'(tb_kp_r);
+      ADDR_TB_KI: o_rd_data = DATA_W'(tb_ki_r);
+      ADDR_TB_PPS_WINDOW: o_rd_data = DATA_W'(tb_pps_window_r);
+      ADDR_TB_GOOD_EDGES: o_rd_data = DATA_W'(tb_good_edges_r);
+      ADDR_EPH_START_LO, ADDR_EPH_START_HI,
+      ADDR_EPH_DOPPLER0_LO, ADDR_EPH_DOPPLER0_HI, ADDR_EPH_DOPPLER1_LO, ADDR_EPH_DOPPLER1_HI,
+      ADDR_EPH_DOPPLER2_LO, ADDR_EPH_DOPPLER2_HI, ADDR_EPH_DOPPLER3_LO, ADDR_EPH_DOPPLER3_HI,
+      ADDR_EPH_DELAY0_LO, ADDR_EPH_DELAY0_HI, ADDR_EPH_DELAY1_LO, ADDR_EPH_DELAY1_HI,
+      ADDR_EPH_DELAY2_LO, ADDR_EPH_DELAY2_HI, ADDR_EPH_DELAY3_LO, ADDR_EPH_DELAY3_HI:
+      o_rd_data = eph_words_r[rd_eph_index];
+      ADDR_EPH_STATUS: begin
+        o_rd_data[EPH_STATUS_ACTIVE_VALID_LSB]  = i_eph_active_valid;
+        o_rd_data[EPH_STATUS_PENDING_ARMED_LSB] = i_eph_pending_armed;
+      end
+      ADDR_DEROT_PHASE_LO: o_rd_data = phase_r[31:0];
+      ADDR_DEROT_PHASE_HI: o_rd_data = DATA_W'(phase_r[PHASE_W-1:32]);
+      ADDR_TX_EPOCH_LO: o_rd_data = tx_epoch_r[31:0];
+      ADDR_TX_EPOCH_HI: o_rd_data = tx_epoch_r[63:32];
+      default: o_rd_data = '0;
+    endcase
+  end
+
+  // ASSERTIONS
+  a_arm_cancel_exclusive :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_eph_arm && o_eph_cancel))
+  else $error("ephemeris ARM and CANCEL in one cycle");
+
+  a_phase_load_outside_reset :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_phase_load |-> !dp_reset_d_r)
+  else $error("phase load issued into the datapath reset");
+
+  a_irq_follows_status :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (|(err_r & err_enable_r) || |(evt_r & evt_enable_r)) |=> o_irq)
+  else $error("enabled sticky bit without interrupt");
+
+endmodule
