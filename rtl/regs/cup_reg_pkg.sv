@@ -512,7 +512,7 @@ package cup_reg_pkg;
 
   // Field mask from position and width
   function automatic reg_data_t field_mask(int unsigned lsb, int unsigned width);
-    return ((DATA_W'(1) << width) - 1) << lsb;
+    return ((reg_data_t'(1) << width) - reg_data_t'(1)) << lsb;
   endfunction
 
   /* verilator lint_on UNUSEDPARAM */

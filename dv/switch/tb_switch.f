@@ -1,0 +1,3 @@
+rtl/pkg/cup_pkg.sv
+rtl/switch/cup_switch.sv
+dv/switch/tb_switch.sv

@@ -1,0 +1,1 @@
+rtl/switch/cup_switch.sv
