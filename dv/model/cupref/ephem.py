@@ -53,9 +53,9 @@ class Ephemeris:
             index = np.where(t >= seg.start, n, index)
         return index
 
-    def _eval(self, t, method):
+    def _eval(self, t, method, idle):
         t = np.asarray(t, dtype=float)
-        out = np.full(t.shape, np.nan)
+        out = np.full(t.shape, idle)
         index = self._select(t)
         for n, seg in enumerate(self.segments):
             sel = index == n
@@ -63,11 +63,12 @@ class Ephemeris:
                 out[sel] = getattr(seg, method)(t[sel])
         return out
 
+    # no Doppler and no usable delay before the first segment
     def fcw(self, t):
-        return self._eval(t, "fcw")
+        return self._eval(t, "fcw", 0.0)
 
     def delay(self, t):
-        return self._eval(t, "delay_samples")
+        return self._eval(t, "delay_samples", np.nan)
 
 
 def read_eph(path):

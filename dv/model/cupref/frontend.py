@@ -18,7 +18,8 @@ def derotate(samples, fcw):
 def interpolate(samples, position):
     """Samples at fractional indices; NaN where the kernel leaves the record."""
     position = np.asarray(position, dtype=float)
-    base = np.floor(position).astype(np.int64)
+    finite = np.isfinite(position)
+    base = np.floor(np.where(finite, position, -1.0e9)).astype(np.int64)
     mu = position - base
     taps = np.arange(-HALF_TAPS + 1, HALF_TAPS + 1)
     out = np.full(position.shape, np.nan + 0j)
@@ -33,12 +34,21 @@ def interpolate(samples, position):
     return out
 
 
-def rx_position(m, tx_epoch, delay_fn, extra_delay=None, iterations=3):
-    """RX time (samples) of TX sample m: T_rx = tx_epoch + m + d(T_rx)."""
+def rx_position(m, tx_epoch, delay_fn, extra_delay=None, times=None):
+    """RX time (samples) of TX sample m, T_rx = tx_epoch + m + d(T_rx), d taken at RX time.
+
+    With times (the slot times of a record) the TX position of every slot is
+    inverted by interpolation, otherwise by fixed-point iteration.
+    """
     m = np.asarray(m, dtype=float)
-    t = tx_epoch + m
     extra = 0.0 if extra_delay is None else extra_delay(m)
-    for _ in range(iterations):
+    if times is not None:
+        tx_pos = times - tx_epoch - delay_fn(times)
+        known = np.isfinite(tx_pos)
+        t = np.interp(m, tx_pos[known], times[known], left=np.nan, right=np.nan)
+        return t + extra
+    t = tx_epoch + m
+    for _ in range(4):
         t = tx_epoch + m + delay_fn(t) + extra
     return t
 

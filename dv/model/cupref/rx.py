@@ -95,7 +95,7 @@ def fft_window(samples):
 
 
 def receive(slots, t0, tx_epoch, fcw_fn, delay_fn, frame_cfgs, receiver=None,
-            extra_delay=None, first_frame=0):
+            extra_delay=None, first_frame=0, last_symbol=wf.SYMS_PER_FRAME - 1):
     """Reference receiver over a record of RX slots.
 
     slots: complex samples, one per slot; slot c at time t0 + c (samples).
@@ -106,13 +106,14 @@ def receive(slots, t0, tx_epoch, fcw_fn, delay_fn, frame_cfgs, receiver=None,
         receiver = Receiver()
     times = t0 + np.arange(slots.size, dtype=float)
     derotated = frontend.derotate(slots, fcw_fn(times))
+    grid_times = times[::64]
     results = []
     started = False
     for f in range(first_frame, len(frame_cfgs)):
         cfg = frame_cfgs[f]
-        for s in range(wf.SYMS_PER_FRAME):
+        for s in range(last_symbol + 1):
             m = frontend.window_indices(f, s, cfg["backoff"])
-            pos = frontend.rx_position(m, tx_epoch, delay_fn, extra_delay) - t0
+            pos = frontend.rx_position(m, tx_epoch, delay_fn, extra_delay, times=grid_times) - t0
             window = frontend.interpolate(derotated, pos)
             if np.any(np.isnan(window)):
                 if started:

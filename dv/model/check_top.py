@@ -1,0 +1,348 @@
+#!/usr/bin/env python3
+import argparse
+import json
+import math
+import pathlib
+import sys
+
+import numpy as np
+
+sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent))
+
+from cupref import config, ephem, files, frontend, rx  # noqa: E402
+from cupref import waveform as wf  # noqa: E402
+
+SAMPLE_RATE = 400e6
+CHECKS = ("framing", "llr", "evm", "window")
+
+# LIMITS
+SIGN_MIN_MAGNITUDE = 4
+SIGN_AGREEMENT = 0.999
+MEAN_ABS_DIFF = 1.0
+EVM_MARGIN_DB = 0.5
+
+
+def frame_configs(cfg):
+    frames = int(cfg["frames"])
+    mods = wf_list(cfg["mods"], frames)
+    roots = [int(r) for r in wf_list(cfg["zc_root"], frames)]
+    return [dict(modulation=mods[f], zc_root=roots[f], backoff=int(cfg["backoff"]),
+                 llr_scale=int(cfg["llr_scale"]), wiener_set=int(cfg["wiener_set"]))
+            for f in range(frames)]
+
+
+def wf_list(value, frames):
+    items = config.as_list(value)
+    return [items[min(f, len(items) - 1)] for f in range(frames)]
+
+
+def tap_offsets(cfg):
+    """Tap delays relative to the power centroid, from 'taps delay:gain_db:phase_deg,...'."""
+    spec = cfg.get("taps", "0:0:0")
+    delays, powers = [], []
+    for item in spec.replace(" ", "").split(","):
+        if not item:
+            continue
+        fields = [float(v) for v in item.split(":")] + [0.0, 0.0]
+        delays.append(fields[0])
+        powers.append(10.0 ** (fields[1] / 10.0))
+    delays, powers = np.array(delays), np.array(powers)
+    centroid = np.sum(delays * powers) / np.sum(powers)
+    return delays.min() - centroid, delays.max() - centroid
+
+
+def db(value):
+    return 10.0 * math.log10(value) if value > 0 else -math.inf
+
+
+# REFERENCE RUN
+def run_reference(run, cfg, truth, sync):
+    first_cycle, slots = files.read_input(run / "in.txt")
+    eph = ephem.read_eph(run / "eph.txt")
+    if not eph.segments:
+        raise SystemExit("no ephemeris segment in eph.txt")
+    tx_epoch = float(cfg["tx_epoch"])
+    t_one = float(ephem.T_ONE)
+
+    def delay_fn(t):
+        return eph.delay(np.asarray(t) * t_one)
+
+    def fcw_fn(t):
+        return eph.fcw(np.asarray(t) * t_one)
+
+    extra_delay = None
+    if sync == "truth" and truth:
+        frames = sorted(truth)
+        m_start = np.array([f * wf.FRAME_LEN for f in frames], dtype=float)
+        arrival = np.array([truth[f]["arrival_t"] / t_one for f in frames])
+        grid_times = first_cycle + np.arange(0, slots.size, 64, dtype=float)
+        predicted = frontend.rx_position(m_start, tx_epoch, delay_fn, times=grid_times)
+        correction = arrival - predicted
+
+        def extra_delay(m):
+            return np.interp(m, m_start, correction)
+
+        doppler_at = arrival
+        doppler = np.array([truth[f]["doppler_hz"] for f in frames]) / SAMPLE_RATE
+        rate = np.array([truth[f]["doppler_rate"] for f in frames]) / SAMPLE_RATE / SAMPLE_RATE
+
+        def fcw_fn(t):  # noqa: F811
+            t = np.asarray(t, dtype=float)
+            index = np.clip(np.searchsorted(doppler_at, t) - 1, 0, len(frames) - 1)
+            return doppler[index] + rate[index] * (t - doppler_at[index])
+
+    results = rx.receive(slots, float(first_cycle), tx_epoch, fcw_fn, delay_fn,
+                         frame_configs(cfg), extra_delay=extra_delay)
+    return results, dict(first_cycle=first_cycle, cycles=int(slots.size),
+                         segments=len(eph.segments), rejected_segments=len(eph.rejected))
+
+
+# FRAMING
+def check_framing(beats, cfgs, status):
+    errors = []
+    symbols = {}
+    current = []
+    previous = None
+    drops = 0
+    for beat in beats:
+        current.append(beat)
+        if beat[3]:
+            key, llrs, err = parse_symbol(current, cfgs)
+            errors += err
+            current = []
+            if key is None:
+                continue
+            if key in symbols:
+                errors.append(f"symbol {key} delivered twice")
+            order = key[0] * wf.SYMS_PER_FRAME + key[1]
+            user = files.unpack_tuser(beat[2])
+            if previous is not None and order <= previous:
+                errors.append(f"symbol {key} out of order")
+            if user["drop"]:
+                drops += 1
+                expected = previous + 1 if previous is not None else None
+                if expected is not None and expected % wf.SYMS_PER_FRAME == 0:
+                    expected += 1
+                if expected is not None and order == expected:
+                    errors.append(f"symbol {key} has the drop flag without a missing symbol")
+            previous = order
+            symbols[key] = llrs
+    if current:
+        errors.append(f"{len(current)} beats after the last TLAST")
+    count = status.get("LLR_DROP_COUNT")
+    if count is not None and drops > count:
+        errors.append(f"{drops} drop flags against a drop count of {count}")
+    return symbols, errors, drops
+
+
+def parse_symbol(beats, cfgs):
+    errors = []
+    users = [files.unpack_tuser(b[2]) for b in beats]
+    first = users[0]
+    key = (first["frame"], first["symbol"])
+    for u in users:
+        if (u["frame"], u["symbol"], u["modulation"], u["drop"]) != \
+                (first["frame"], first["symbol"], first["modulation"], first["drop"]):
+            errors.append(f"symbol {key}: TUSER changes inside the packet")
+            break
+        if u["zero"]:
+            errors.append(f"symbol {key}: TUSER bits 31:29 not zero")
+            break
+    if not 1 <= key[1] < wf.SYMS_PER_FRAME or key[0] >= len(cfgs):
+        return None, errors + [f"symbol {key}: no such transmitted data symbol"], None
+    modulation = cfgs[key[0]]["modulation"]
+    if first["modulation"] != wf.MOD_CODE[modulation]:
+        errors.append(f"symbol {key}: modulation {first['modulation']}, transmitted {modulation}")
+    q = wf.BITS_PER_BIN[wf.MODULATIONS[first["modulation"]]]
+    total = wf.data_bins(key[1]).size * q
+    expected_beats = -(-total // 8)
+    if len(beats) != expected_beats:
+        errors.append(f"symbol {key}: {len(beats)} beats, expected {expected_beats}")
+    llrs = []
+    for n, (beat, u) in enumerate(zip(beats, users)):
+        want = min(8, total - 8 * n) if n < expected_beats else 0
+        if u["count"] != want:
+            errors.append(f"symbol {key} beat {n}: count {u['count']}, expected {want}")
+        values = files.unpack_llrs(beat[1])
+        if any(v == -32 for v in values):
+            errors.append(f"symbol {key} beat {n}: code -32")
+        if any(v != 0 for v in values[u["count"]:]):
+            errors.append(f"symbol {key} beat {n}: unused LLR slots not zero")
+        llrs += values[:u["count"]]
+    if len(llrs) != total:
+        return None, errors, None
+    return key, np.array(llrs).reshape(-1, q), errors
+
+
+# LLR COMPARISON
+def compare_llr(dut, ref_by_key, bits):
+    rows = []
+    for key, codes in sorted(dut.items()):
+        ref = ref_by_key.get(key)
+        if ref is None or ref.codes.shape != codes.shape:
+            continue
+        q = codes.shape[1]
+        sent = bits[key[0], key[1] - 1, : codes.shape[0], :q]
+        rows.append((codes.ravel(), ref.codes.ravel(), sent.ravel()))
+    if not rows:
+        return None
+    dut_all = np.concatenate([r[0] for r in rows])
+    ref_all = np.concatenate([r[1] for r in rows])
+    sent = np.concatenate([r[2] for r in rows])
+    strong = np.abs(ref_all) >= SIGN_MIN_MAGNITUDE
+    agree = np.mean(np.sign(dut_all[strong]) == np.sign(ref_all[strong])) if np.any(strong) else 1.0
+    return dict(symbols=len(rows), llrs=int(dut_all.size), strong=int(np.sum(strong)),
+                sign_agreement=float(agree), mean_abs_diff=float(np.mean(np.abs(dut_all - ref_all))),
+                max_abs_diff=int(np.max(np.abs(dut_all - ref_all))),
+                ber_dut=float(np.mean((dut_all < 0) != (sent == 1))),
+                ber_ref=float(np.mean((ref_all < 0) != (sent == 1))))
+
+
+# EVM
+def compare_evm(obs, ref_by_key, grid):
+    err_dut = err_ref = power = 0.0
+    symbols = 0
+    missing = 0
+    for key in sorted(set(zip(obs["frame"].tolist(), obs["symbol"].tolist()))):
+        ref = ref_by_key.get(key)
+        if ref is None:
+            missing += 1
+            continue
+        sel = (obs["frame"] == key[0]) & (obs["symbol"] == key[1])
+        bins = obs["bin"][sel]
+        a = wf.active_of_bin(bins)
+        lookup = {int(n): i for i, n in enumerate(ref.bins)}
+        index = np.array([lookup.get(int(n), -1) for n in bins])
+        if np.any(index < 0) or np.any(a < 0):
+            missing += 1
+            continue
+        d = grid[key[0], key[1], a]
+        err_dut += np.sum(np.abs(obs["x"][sel] - d) ** 2)
+        err_ref += np.sum(np.abs(ref.x[index] - d) ** 2)
+        power += np.sum(np.abs(d) ** 2)
+        symbols += 1
+    if symbols == 0:
+        return None
+    return dict(symbols=symbols, unmatched_symbols=missing, evm_dut_db=db(err_dut / power),
+                evm_ref_db=db(err_ref / power), difference_db=db(err_dut / power) - db(err_ref / power))
+
+
+# TIMING AND WINDOW
+def window_figures(results, truth, cfg):
+    lo, hi = tap_offsets(cfg)
+    backoff = int(cfg["backoff"])
+    frames = {}
+    for r in results:
+        start = r.window_start - r.symbol * wf.SYM_LEN
+        frames.setdefault(r.frame, []).append((start, r.disc))
+    rows = []
+    for f, items in sorted(frames.items()):
+        if f not in truth:
+            continue
+        arrival = truth[f]["arrival_t"] / ephem.T_ONE
+        starts = np.array([s for s, _ in items])
+        offset = starts - arrival
+        estimate = np.mean(starts - (wf.CP_LEN - backoff) + np.array([d for _, d in items]))
+        margin_early = offset - hi
+        margin_late = wf.CP_LEN + lo - offset
+        rows.append(dict(frame=f, window_offset=float(np.mean(offset)),
+                         margin=float(min(margin_early.min(), margin_late.min())),
+                         model_arrival_error=float(estimate - arrival)))
+    return rows
+
+
+def residual_cfo_hz(results):
+    values = []
+    for a, b in zip(results[:-1], results[1:]):
+        if a.frame == b.frame and b.symbol == a.symbol + 1:
+            step = np.angle(np.exp(1j * (b.phi - a.phi)))
+            values.append(step / (2 * np.pi * wf.SYM_LEN) * SAMPLE_RATE)
+    return float(np.sqrt(np.mean(np.square(values)))) if values else None
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("run")
+    parser.add_argument("--checks", default=",".join(CHECKS))
+    parser.add_argument("--sync", choices=("ephem", "truth"), default="ephem")
+    args = parser.parse_args()
+    run = pathlib.Path(args.run)
+    checks = [c for c in args.checks.split(",") if c]
+    for c in checks:
+        if c not in CHECKS:
+            raise SystemExit(f"unknown check {c}")
+
+    cfg = config.with_defaults(config.read(run / "case.cfg"))
+    cfgs = frame_configs(cfg)
+    truth = files.read_truth(run / "truth.txt")
+    status = files.read_pairs(run / "status.txt")
+    bits = np.load(run / "tx_bits.npz")["bits"]
+    grid = np.load(run / "tx_syms.npz")["grid"]
+
+    results, meta = run_reference(run, cfg, truth, args.sync)
+    ref_by_key = {(r.frame, r.symbol): r for r in results}
+    report = dict(sync=args.sync, reference=dict(meta, symbols=len(results)))
+    failures = []
+
+    if results:
+        report["reference"]["snr_db"] = db(np.mean([r.ppow for r in results]) /
+                                           np.mean([r.nvar for r in results]))
+        report["reference"]["residual_cfo_hz_rms"] = residual_cfo_hz(results)
+
+    if "framing" in checks or "llr" in checks:
+        dut, errors, drops = check_framing(files.read_llr(run / "llr.txt"), cfgs, status)
+        report["framing"] = dict(symbols=len(dut), drop_flags=drops, errors=errors[:20],
+                                 error_count=len(errors))
+        if "framing" in checks:
+            if errors:
+                failures.append(f"framing: {len(errors)} errors, first: {errors[0]}")
+            if not dut:
+                failures.append("framing: no LLR symbol delivered")
+        if "llr" in checks:
+            llr = compare_llr(dut, ref_by_key, bits)
+            report["llr"] = llr
+            if llr is None:
+                failures.append("llr: no delivered symbol matches a reference symbol")
+            else:
+                if llr["sign_agreement"] < SIGN_AGREEMENT:
+                    failures.append(f"llr: sign agreement {llr['sign_agreement']:.5f}")
+                if llr["mean_abs_diff"] > MEAN_ABS_DIFF:
+                    failures.append(f"llr: mean |diff| {llr['mean_abs_diff']:.3f} LSB")
+
+    if "evm" in checks:
+        obs = files.read_obs(run / "obs.txt")
+        evm = compare_evm(obs, ref_by_key, grid) if obs is not None else None
+        report["evm"] = evm
+        if evm is None:
+            failures.append("evm: no traced symbol matches a reference symbol")
+        elif abs(evm["difference_db"]) > EVM_MARGIN_DB:
+            failures.append(f"evm: DUT {evm['evm_dut_db']:.2f} dB, model {evm['evm_ref_db']:.2f} dB")
+
+    if "window" in checks:
+        rows = window_figures(results, truth, cfg)
+        report["window"] = rows
+        if not rows:
+            failures.append("window: no frame with truth")
+        for row in rows:
+            if row["margin"] < 0:
+                failures.append(f"window: frame {row['frame']} leaves the prefix by {-row['margin']:.2f}")
+        if rows:
+            errs = np.array([r["model_arrival_error"] for r in rows])
+            report["timing"] = dict(model_arrival_error_rms=float(np.sqrt(np.mean(errs ** 2))))
+        if status.get("MET_FRAME", 0) >> 31:
+            frame = status["MET_FRAME"] & 0xFFFF
+            arrival = status.get("MET_ARRIVAL_LO", 0) | (status.get("MET_ARRIVAL_HI", 0) << 32)
+            if frame in truth:
+                report.setdefault("timing", {})["dut_arrival_error"] = \
+                    files.to_signed(arrival - truth[frame]["arrival_t"], 64) / ephem.T_ONE
+
+    report["failures"] = failures
+    (run / "report.json").write_text(json.dumps(report, indent=2) + "\n")
+    for line in failures:
+        print("FAIL", line)
+    print(json.dumps({k: v for k, v in report.items() if k not in ("window",)}, indent=1)[:3000])
+    sys.exit(1 if failures else 0)
+
+
+if __name__ == "__main__":
+    main()

@@ -1,0 +1,107 @@
+import pathlib
+
+import numpy as np
+
+FULL_SCALE = 32768.0
+
+
+def _numbers(path, columns, base=10):
+    text = pathlib.Path(path).read_text()
+    if base == 10:
+        values = np.array(text.split(), dtype=np.int64)
+        return values.reshape(-1, columns)
+    rows = [line.split() for line in text.splitlines() if line.strip()]
+    return rows
+
+
+def read_input(path):
+    """in.txt as (first cycle, complex samples per cycle); gaps and missing cycles are zero."""
+    rows = _numbers(path, 4)
+    if rows.size == 0:
+        return 0, np.zeros(0, dtype=complex)
+    first = int(rows[0, 0])
+    samples = np.zeros(int(rows[-1, 0]) - first + 1, dtype=complex)
+    valid = rows[:, 1] != 0
+    index = rows[valid, 0] - first
+    samples[index] = (rows[valid, 2] + 1j * rows[valid, 3]) / FULL_SCALE
+    return first, samples
+
+
+def read_truth(path):
+    """truth.txt: frame tx_start_T true_arrival_T doppler_hz delay_samples doppler_rate_hz_s."""
+    truth = {}
+    p = pathlib.Path(path)
+    if not p.exists():
+        return truth
+    for line in p.read_text().splitlines():
+        f = line.split()
+        if len(f) < 6:
+            continue
+        truth[int(f[0])] = dict(tx_start_t=int(f[1]), arrival_t=int(f[2]), doppler_hz=float(f[3]),
+                                delay=float(f[4]), doppler_rate=float(f[5]))
+    return truth
+
+
+def read_pairs(path):
+    """'name value' or 'cycle name value' lines into a dict of the last value per name."""
+    out = {}
+    p = pathlib.Path(path)
+    if not p.exists():
+        return out
+    for line in p.read_text().splitlines():
+        f = line.split()
+        if len(f) == 2:
+            out[f[0]] = int(f[1], 0)
+        elif len(f) >= 3:
+            out[f[1]] = int(f[2], 0)
+    return out
+
+
+def to_signed(value, width):
+    value &= (1 << width) - 1
+    return value - (1 << width) if value >> (width - 1) else value
+
+
+def read_llr(path):
+    """llr.txt beats: (cycle, tdata, tuser, tlast) as Python ints."""
+    beats = []
+    p = pathlib.Path(path)
+    if not p.exists():
+        return beats
+    for line in p.read_text().splitlines():
+        f = line.split()
+        if len(f) == 4:
+            beats.append((int(f[0]), int(f[1], 16), int(f[2], 16), int(f[3])))
+    return beats
+
+
+def unpack_tuser(tuser):
+    return dict(symbol=tuser & 0x7F, frame=(tuser >> 7) & 0xFFFF, modulation=(tuser >> 23) & 3,
+                drop=(tuser >> 25) & 1, count=((tuser >> 26) & 7) + 1, zero=(tuser >> 29) & 7)
+
+
+def unpack_llrs(tdata):
+    return [to_signed(tdata >> (6 * j), 6) for j in range(8)]
+
+
+def pack_beat(llrs, symbol, frame, modulation, drop):
+    tdata = 0
+    for j, v in enumerate(llrs):
+        tdata |= (int(v) & 0x3F) << (6 * j)
+    tuser = (symbol & 0x7F) | ((frame & 0xFFFF) << 7) | ((modulation & 3) << 23) \
+        | ((drop & 1) << 25) | (((len(llrs) - 1) & 7) << 26)
+    return tdata, tuser
+
+
+def read_obs(path):
+    """obs.txt: arrays cycle, complex value (1.0 = 4096), bin, frame, symbol."""
+    p = pathlib.Path(path)
+    rows = [line.split() for line in p.read_text().splitlines() if line.strip()] if p.exists() else []
+    if not rows:
+        return None
+    data = np.array([int(r[1], 16) for r in rows], dtype=np.int64)
+    tag = np.array([int(r[3], 16) for r in rows], dtype=np.int64)
+    re = np.where(data & 0x8000, (data & 0xFFFF) - 0x10000, data & 0xFFFF)
+    im = np.where(data & 0x80000000, ((data >> 16) & 0xFFFF) - 0x10000, (data >> 16) & 0xFFFF)
+    return dict(cycle=np.array([int(r[0]) for r in rows]), x=(re + 1j * im) / 4096.0,
+                bin=np.array([int(r[2]) for r in rows]), frame=(tag >> 7) & 0xFFFF, symbol=tag & 0x7F)
