@@ -1,0 +1,183 @@
+Time base
+=========
+
+The time base (``cup_timebase``) keeps the sample time T and steers its rate
+so that T at every PPS edge is the host epoch plus a whole number of
+nominal seconds (400,000,000 samples). It sees only the block reset.
+
+Counter
+-------
+
+The accumulator X has 88 bits, 48 integer and 40 fraction, and adds the rate
+word ``2^40 + rate_offset`` every cycle. ``o_t`` publishes X[87:24] as
+Q48.16. X is held as three chunks of 24, 32 and 32 bits that step one cycle
+apart, each adding the registered carry of the chunk below, so no adder is
+wider than 32 bits and T still advances every cycle. ``o_t`` of cycle n is
+X of step n - 2, which costs nothing but a fixed offset.
+
+- After ``i_rst_n`` is released, ``o_t`` is 0 in the first cycle and
+  advances by exactly 1.0 per cycle (rate offset zero) until the loop
+  steers it.
+- ``rate_offset`` is a signed 32-bit word in units of 2^-40 (about
+  1e-12 per unit, range +-1953 ppm). It is published in the status.
+- Ingest stamps a sample that is on the input port in cycle c with ``o_t``
+  of cycle c.
+
+PPS edge stamp
+--------------
+
+``i_pps`` passes through the two-flop synchronizer wrapper and a rising-edge
+register. The stamp of an edge is ``o_t`` of cycle c, the cycle whose
+closing clock edge first samples ``i_pps`` high. The two synchronizer cycles
+are removed by taking T from a two-deep delay line, so nothing else is
+subtracted. The edge quantization is therefore one cycle.
+
+Loop states
+-----------
+
+=========  ================================================================
+state      behaviour
+=========  ================================================================
+FREE       no reference. The first edge becomes the reference and the next
+           edge is expected one period later. No missing-edge check.
+ACQ        the next edge measures the frequency. If it lies within
+           ``ACQ_WINDOW`` cycles (default 50,000, 125 ppm) of the expected
+           time, the rate is set from the measured interval and the state
+           goes to LOCK. Otherwise it is an outlier and becomes the new
+           reference.
+LOCK       every edge within ``i_pps_window`` cycles of the expected time
+           updates the PI loop. The expected time then advances by one
+           period.
+HOLD       holdover after a missing edge. The rate is frozen. The expected
+           time advances by one period per edge or missing edge.
+=========  ================================================================
+
+The reference set in FREE and ACQ is the stamp of that edge (or the epoch,
+below), so before the first epoch load the phase of T is free and only the
+rate is disciplined.
+
+The frequency step is ``rate_offset -= e * 2^24 / PPS_PERIOD`` for an edge
+error e in Q16.16 samples, computed as a multiply by the constant
+``round(2^(24 + FREQ_SHIFT) / PPS_PERIOD)`` with ``FREQ_SHIFT = 20``. The
+integrator is loaded with the new rate.
+
+PI loop
+-------
+
+For an edge error e (stamp minus expected, Q16.16, clipped to 32 bits):
+
+- integrator (48 bits, 2^-56 units): ``I -= e * i_ki / 2^(KI_SHIFT - 16)``
+- rate: ``rate_offset = I / 2^16 - e * i_kp / 2^KP_SHIFT``, saturated to
+  32 bits
+
+with ``KP_SHIFT = 24`` and ``KI_SHIFT = 30``. One sample of error per edge
+corresponds to a rate change of ``2^40 / PPS_PERIOD`` units, so the gains
+per edge are ``Kp = i_kp * PPS_PERIOD / 2^(KP_SHIFT + 24)`` and
+``Ki = i_ki * PPS_PERIOD / 2^(KI_SHIFT + 24)``.
+
+===========  =============  =================================================
+register     reset value    meaning
+===========  =============  =================================================
+``kp``       43,980         Kp = 1/16 per edge
+``ki``       43,980         Ki = 1/1024 per edge
+``window``   64             cycles around the expected edge (160 ns)
+``good``     3              good edges in a row to leave holdover
+===========  =============  =================================================
+
+With these values the loop has a damping of 1.0, a natural frequency of
+1/32 rad per edge and a noise bandwidth of 0.0195 per edge, so it averages
+over about 26 edges. For the first ``FAST_EDGES`` (16) loop updates after
+the frequency step the loop uses Kp x 4 and Ki x 16 (damping 1.0,
+1/8 rad per edge) to pull in the error left by a one-interval frequency
+measurement, which is up to about 2.5 cycles per second with a few
+nanoseconds of PPS jitter.
+
+The loop arithmetic runs once per edge in a sequencer of 13 cycles: two
+32-bit subtracts for the error, a classification step, a two-stage 32x16
+multiplier per gain, two 24-bit halves of the integrator add, the rate and
+its application. The expected time and the missing-edge deadline are added
+in 32-bit halves in the same steps. The new rate is used from about 15
+cycles after the edge is detected.
+
+Missing edges and outliers
+--------------------------
+
+- An edge farther than the window from its expected time (``i_pps_window``
+  in LOCK and HOLD, ``ACQ_WINDOW`` in ACQ) is an outlier. It is counted,
+  pulses ``o_ev_pps_outlier`` and is otherwise ignored, so the expected
+  time stays.
+- When T passes the expected time plus the window without an accepted
+  edge, the edge is missing. It is counted and pulses ``o_ev_pps_missing``.
+  In LOCK and HOLD it sets ``pps_missing`` and ``holdover``, freezes the
+  rate and advances the expected time by one period. In ACQ the state goes
+  back to FREE.
+- ``pps_missing`` clears at the next good edge. ``holdover`` clears, and the
+  loop resumes, after ``i_good_edges`` good edges in a row (0 counts as 1).
+  An outlier or a missing edge restarts that count.
+- An edge that arrives while the sequencer is busy waits in a one-entry
+  holding register with its stamp. A further edge in that time is counted
+  as an outlier without evaluation.
+- ``pps_count`` counts every rising edge. All counters saturate.
+- ``last_error`` is the error of the last edge evaluated in ACQ, LOCK or
+  HOLD, in Q16.16 samples, clipped.
+- ``locked`` is set in LOCK.
+
+After a holdover longer than the window allows, every edge is an outlier.
+An epoch load recovers, because a load edge is accepted whatever its
+distance (below).
+
+Epoch load
+----------
+
+``i_epoch_load`` captures ``i_epoch`` and arms a load. The load is applied
+at the next edge detected in ACQ, LOCK or HOLD (in FREE it waits, so that
+the frequency step that follows does not move the loaded phase). The load
+sets the counter so that the load edge's cycle c reads exactly the epoch:
+``o_t`` of cycle c + j is ``epoch + floor(j * (2^40 + rate_offset) / 2^24)``
+for j >= 8, and cycles c + 1 to c + 7 still show the old time line.
+``o_ev_epoch_loaded`` pulses in cycle c + 6. The expected time becomes the
+epoch plus one period, and the load edge starts no loop update. A load
+that moves T backwards breaks the monotonic slot times that ingest checks,
+so the host loads the epoch while the chain is disabled, or moves it
+forward.
+
+Tests
+-----
+
+The testbench ``tb_timebase`` counts time in block cycles. A clock error of
+``ppm`` makes the true second ``PPS_PERIOD * (1 + ppm * 1e-6)`` cycles, and
+each PPS pulse is placed at its true instant plus uniform jitter of
++-1.2 cycles (3 ns). The behavioural model is the ideal time line: the
+target of true second k is ``epoch + (k - k_load) * PPS_PERIOD``. The
+testbench runs the block with ``PPS_PERIOD = 200,000`` and the gains scaled
+to give the same Kp and Ki per edge as the reset values above.
+
+The T error bound is 5 samples at every edge from the 100th edge after the
+frequency step: 2 samples of loop residual plus 1.2 cycles of jitter and
+one cycle of stamp quantization. During holdover the bound grows by one
+sample per missing edge, which covers a rate error of 5 ppm at the scaled
+period (it is 2.5 ppb at 400,000,000). The rate must be within 2 ppm of
+``1 / (1 + ppm) - 1`` at the scaled period.
+
+========================  ====================================================
+test                      what it checks
+========================  ====================================================
+timebase_lock_fast        +49.8 ppm: epoch load at the frequency edge with
+                          the exact T after the load, 160 edges, T error
+                          bound, rate, counts, states
+timebase_lock_slow        the same at -49.9 ppm
+timebase_lock_random      the same at a clock error drawn from +-50 ppm
+timebase_holdover         -31.25 ppm: four missing edges (flags, counts,
+                          events, T drift at the missing instants), return
+                          after three good edges, a glitch pulse in
+                          mid-second (outlier), an edge 300 cycles late
+                          (outlier and missing), a second epoch load while
+                          locked
+timebase_reset            block reset in mid-run: T is 0 in the first cycle
+                          and steps by 1.0, status cleared, a host load in
+                          that first cycle is kept and applied at the second
+                          edge, relock within the bound
+========================  ====================================================
+
+Every test starts the block from a random register state and runs with
+the assertions on. ``make test-timebase`` runs them all, in about 5 s each.

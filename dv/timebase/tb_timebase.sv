@@ -1,0 +1,415 @@
+// Self-checking testbench of the PPS-disciplined time base.
+`timescale 1ns / 1ps
+module tb_timebase;
+  import cup_pkg::*;
+
+  // Scaled second, so that a run of a few hundred edges stays short
+  localparam int unsigned PERIOD = 200_000;
+  localparam int unsigned ACQ_WINDOW = 40;
+  localparam int unsigned KP_SHIFT = 13;
+  localparam int unsigned KI_SHIFT = 19;
+  localparam int unsigned FREQ_SHIFT = 9;
+  // Kp = 1/16 and Ki = 1/1024 per edge at this period
+  localparam logic [15:0] KP = 16'd42950;
+  localparam logic [15:0] KI = 16'd42950;
+  localparam logic [15:0] WINDOW = 16'd64;
+  localparam logic [3:0] GOOD_EDGES = 4'd3;
+  localparam real LOCK_BOUND = 5.0;  // samples, edge error after settling
+  localparam real HOLD_BOUND_PER_EDGE = 1.0;  // samples of extra drift per missing edge
+  localparam real RATE_BOUND_PPM = 2.0;
+  localparam int unsigned SETTLE_EDGES = 100;
+
+  logic              clk;
+  logic              rst_n;
+  logic              pps;
+  tstamp_t           epoch;
+  logic              epoch_load;
+  logic       [15:0] kp;
+  logic       [15:0] ki;
+  logic       [15:0] pps_window;
+  logic       [ 3:0] good_edges;
+  tstamp_t           t;
+  tb_status_t        status;
+  logic              ev_missing;
+  logic              ev_outlier;
+  logic              ev_loaded;
+
+  cup_timebase #(
+      .PPS_PERIOD(PERIOD),
+      .ACQ_WINDOW(ACQ_WINDOW),
+      .KP_SHIFT  (KP_SHIFT),
+      .KI_SHIFT  (KI_SHIFT),
+      .FREQ_SHIFT(FREQ_SHIFT)
+  ) dut (
+      .i_clk            (clk),
+      .i_rst_n          (rst_n),
+      .i_pps            (pps),
+      .i_epoch          (epoch),
+      .i_epoch_load     (epoch_load),
+      .i_kp             (kp),
+      .i_ki             (ki),
+      .i_pps_window     (pps_window),
+      .i_good_edges     (good_edges),
+      .o_t              (t),
+      .o_status         (status),
+      .o_ev_pps_missing (ev_missing),
+      .o_ev_pps_outlier (ev_outlier),
+      .o_ev_epoch_loaded(ev_loaded)
+  );
+
+  // CLOCK AND CYCLE COUNT
+  // Time in the testbench is counted in block cycles, so a clock error is a
+  // PPS period of PERIOD * (1 + ppm) cycles.
+  longint cycle;
+  initial clk = 1'b0;
+  always #1.25 clk = ~clk;
+  always @(posedge clk) cycle <= cycle + 1;
+
+  int unsigned errors;
+  bit verbose;
+  int unsigned checks;
+  int unsigned events_missing;
+  int unsigned events_outlier;
+  int unsigned events_loaded;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      events_missing += ev_missing;
+      events_outlier += ev_outlier;
+      events_loaded += ev_loaded;
+    end
+  end
+
+  task automatic fail(string message);
+    errors++;
+    if (errors < 20) $error("%s", message);
+  endtask
+
+  // PPS MODEL
+  real    ppm;
+  real    jitter_cycles;
+  real    edge_origin;  // cycle of true second 0
+  longint target_origin;  // Q48.16 target of true second 0
+  longint second_of_load;
+
+  function automatic real edge_time(int second);
+    return edge_origin + real'(second) * real'(PERIOD) * (1.0 + ppm * 1.0e-6);
+  endfunction
+
+  // Error of T in samples at the cycle that samples the true instant
+  function automatic real t_error(tstamp_t stamp, int second);
+    longint target;
+    target = target_origin + longint'(second) * (longint'(PERIOD) <<< 16);
+    return real'($signed(stamp - tstamp_t'(target))) / 65536.0;
+  endfunction
+
+  task automatic wait_cycle(longint limit);
+    while (cycle < limit) @(posedge clk);
+  endtask
+
+  // Drive one pulse inside cycle floor(instant); return T of that cycle
+  task automatic pulse_at(real instant, output tstamp_t stamp);
+    wait_cycle(longint'($floor(instant)));
+    #0.4;
+    pps = 1'b1;
+    @(posedge clk);
+    stamp = t;
+    repeat (200) @(posedge clk);
+    pps = 1'b0;
+  endtask
+
+  // T sampled in the cycle of an instant without a pulse
+  task automatic sample_at(real instant, output tstamp_t stamp);
+    wait_cycle(longint'($floor(instant)));
+    @(posedge clk);
+    stamp = t;
+  endtask
+
+  function automatic real jitter();
+    return real'(int'($urandom_range(0, 2000)) - 1000) / 1000.0 * jitter_cycles;
+  endfunction
+
+  task automatic host_load(tstamp_t value);
+    @(negedge clk);
+    epoch = value;
+    epoch_load = 1'b1;
+    @(negedge clk);
+    epoch_load = 1'b0;
+  endtask
+
+  // Run true seconds first..last, checking each after settling
+  task automatic run_seconds(int first, int last, int check_from, ref real worst);
+    tstamp_t stamp;
+    real error;
+    for (int second = first; second <= last; second++) begin
+      pulse_at(edge_time(second) + jitter(), stamp);
+      error = t_error(stamp, second);
+      if (verbose)
+        $display(
+            "second %0d error %f rate %0d last %0d locked %b",
+            second,
+            error,
+            status.rate_offset,
+            status.last_error,
+            status.locked
+        );
+      if (second >= check_from) begin
+        checks++;
+        if (error > worst) worst = error;
+        if (-error > worst) worst = -error;
+        if ((error > LOCK_BOUND) || (error < -LOCK_BOUND))
+          fail($sformatf("second %0d T error %f samples", second, error));
+      end
+    end
+  endtask
+
+  // Epoch load at the second after the pulse, checked against the counter math
+  task automatic check_load(int second, tstamp_t value);
+    tstamp_t stamp;
+    longint  step;
+    real     instant;
+    host_load(value);
+    instant = edge_time(second) + jitter();
+    wait_cycle(longint'($floor(instant)));
+    #0.4;
+    pps = 1'b1;
+    @(posedge clk);
+    // T of the edge cycle is c; o_t follows the new time line from c + 8
+    repeat (7) @(posedge clk);
+    for (int j = 8; j <= 10; j++) begin
+      @(posedge clk);
+      step = (longint'(j) * ((64'sd1 <<< 40) + longint'(status.rate_offset))) >>> 24;
+      if (t !== value + tstamp_t'(step))
+        fail($sformatf("load: T %h at edge + %0d, expected %h", t, j, value + tstamp_t'(step)));
+    end
+    repeat (190) @(posedge clk);
+    pps = 1'b0;
+    target_origin = longint'(value) - longint'(second) * (longint'(PERIOD) <<< 16);
+  endtask
+
+  task automatic check_status(string where, logic locked, logic missing, logic holdover);
+    if ((status.locked !== locked) || (status.pps_missing !== missing) ||
+        (status.holdover !== holdover))
+      fail($sformatf(
+           "%s: locked %b missing %b holdover %b, expected %b %b %b",
+           where,
+           status.locked,
+           status.pps_missing,
+           status.holdover,
+           locked,
+           missing,
+           holdover
+           ));
+  endtask
+
+  task automatic check_counts(string where, int unsigned pulses, int unsigned outliers,
+                              int unsigned missing);
+    if (status.pps_count != pulses)
+      fail($sformatf("%s: pps count %0d expected %0d", where, status.pps_count, pulses));
+    if ((status.outlier_count != outliers) || (events_outlier != outliers))
+      fail($sformatf(
+           "%s: outliers %0d events %0d expected %0d",
+           where,
+           status.outlier_count,
+           events_outlier,
+           outliers
+           ));
+    if ((status.missing_count != missing) || (events_missing != missing))
+      fail($sformatf(
+           "%s: missing %0d events %0d expected %0d",
+           where,
+           status.missing_count,
+           events_missing,
+           missing
+           ));
+  endtask
+
+  task automatic check_rate(string where);
+    real rate_ppm;
+    real ideal_ppm;
+    rate_ppm  = real'(status.rate_offset) / (2.0 ** 40) * 1.0e6;
+    ideal_ppm = (1.0 / (1.0 + ppm * 1.0e-6) - 1.0) * 1.0e6;
+    if ((rate_ppm - ideal_ppm > RATE_BOUND_PPM) || (ideal_ppm - rate_ppm > RATE_BOUND_PPM))
+      fail($sformatf("%s: rate %f ppm, ideal %f ppm", where, rate_ppm, ideal_ppm));
+  endtask
+
+  task automatic reset_block();
+    rst_n = 1'b0;
+    repeat (4) @(posedge clk);
+    #0.1;
+    rst_n = 1'b1;
+    events_missing = 0;
+    events_outlier = 0;
+    events_loaded = 0;
+  endtask
+
+  // SCENARIOS
+  task automatic scenario_lock();
+    real worst;
+    tstamp_t stamp;
+    worst = 0.0;
+    edge_origin = real'(cycle) + 5000.0;
+    pulse_at(edge_time(0) + jitter(), stamp);
+    check_status("after first edge", 1'b0, 1'b0, 1'b0);
+    check_load(1, 64'h0000_1234_0000_0000);
+    check_status("after frequency edge", 1'b1, 1'b0, 1'b0);
+    run_seconds(2, SETTLE_EDGES + 60, SETTLE_EDGES, worst);
+    check_rate("locked");
+    check_counts("locked", SETTLE_EDGES + 61, 0, 0);
+    if (events_loaded != 1) fail("epoch load event missing");
+    $display("lock: ppm %f worst error %f samples over %0d edges", ppm, worst, checks);
+  endtask
+
+  task automatic scenario_holdover();
+    real worst;
+    real error;
+    tstamp_t stamp;
+    int unsigned pulses;
+    int unsigned outliers;
+    int unsigned missing;
+    int second;
+    worst = 0.0;
+    edge_origin = real'(cycle) + 5000.0;
+    pulse_at(edge_time(0) + jitter(), stamp);
+    check_load(1, 64'h0000_0100_0000_0000);
+    run_seconds(2, SETTLE_EDGES, SETTLE_EDGES, worst);
+    pulses   = SETTLE_EDGES + 1;
+    outliers = 0;
+    missing  = 0;
+    second   = SETTLE_EDGES + 1;
+
+    // dropout of four seconds
+    for (int k = 1; k <= 4; k++) begin
+      sample_at(edge_time(second) + jitter(), stamp);
+      error = t_error(stamp, second);
+      if ((error > LOCK_BOUND + k * HOLD_BOUND_PER_EDGE) ||
+          (error < -(LOCK_BOUND + k * HOLD_BOUND_PER_EDGE)))
+        fail($sformatf("holdover second %0d T error %f", k, error));
+      $display("holdover: second %0d error %f samples", k, error);
+      second++;
+      missing++;
+    end
+    wait_cycle(longint'(edge_time(second) - 1000.0));
+    check_status("holdover", 1'b0, 1'b1, 1'b1);
+    check_counts("holdover", pulses, outliers, missing);
+
+    // return: the flag clears on the first good edge, holdover after three
+    run_seconds(second, second, second, worst);
+    second++;
+    pulses++;
+    check_status("first good edge", 1'b0, 1'b0, 1'b1);
+    run_seconds(second, second + 1, second, worst);
+    second += 2;
+    pulses += 2;
+    check_status("back to discipline", 1'b1, 1'b0, 1'b0);
+
+    // glitch pulse in mid-second, then a late edge outside the window
+    run_seconds(second, second + 20, second, worst);
+    second += 21;
+    pulses += 21;
+    pulse_at(edge_time(second) - real'(PERIOD) / 2.0, stamp);
+    pulses++;
+    outliers++;
+    run_seconds(second, second, second, worst);
+    second++;
+    pulses++;
+    pulse_at(edge_time(second) + 300.0, stamp);
+    pulses++;
+    outliers++;
+    missing++;
+    second++;
+    run_seconds(second, second + 5, second, worst);
+    second += 6;
+    pulses += 6;
+    check_counts("outliers", pulses, outliers, missing);
+
+    // a second epoch load while disciplined
+    check_load(second, 64'h0000_0200_0000_0000 + (tstamp_t'(second) << 16));
+    pulses++;
+    second++;
+    run_seconds(second, second + 10, second, worst);
+    pulses += 11;
+    check_counts("second load", pulses, outliers, missing);
+    check_rate("after holdover");
+    $display("holdover: ppm %f worst error %f samples", ppm, worst);
+  endtask
+
+  // Reset in mid-run: T restarts at zero in the first cycle, and a host load
+  // in that first cycle is kept for the next edge
+  task automatic scenario_reset();
+    real worst;
+    tstamp_t stamp;
+    tstamp_t first;
+    worst = 0.0;
+    edge_origin = real'(cycle) + 5000.0;
+    pulse_at(edge_time(0) + jitter(), stamp);
+    check_load(1, 64'h0000_0300_0000_0000);
+    run_seconds(2, 40, 41, worst);
+    wait_cycle(longint'(edge_time(41) - real'(PERIOD) / 3.0));
+    rst_n = 1'b0;
+    repeat (3) @(posedge clk);
+    #0.1;
+    rst_n = 1'b1;
+    events_missing = 0;
+    events_outlier = 0;
+    events_loaded = 0;
+    // first cycle after reset: T reads 0, then steps by exactly 1.0
+    epoch = 64'h0000_0400_0000_0000;
+    epoch_load = 1'b1;
+    @(posedge clk);
+    first = t;
+    #0.1;
+    epoch_load = 1'b0;
+    if (first !== '0) fail($sformatf("T %h in the first cycle after reset", first));
+    for (int j = 1; j <= 5; j++) begin
+      @(posedge clk);
+      if (t !== tstamp_t'(j) << 16) fail($sformatf("T %h in cycle %0d after reset", t, j));
+    end
+    if (status !== '0) fail("status not cleared by reset");
+    // the pending load applies at the second edge, the first one after the reference
+    pulse_at(edge_time(41) + jitter(), stamp);
+    pulse_at(edge_time(42) + jitter(), stamp);
+    target_origin = longint'(64'h0000_0400_0000_0000) - 42 * (longint'(PERIOD) <<< 16);
+    if (events_loaded != 1) fail("load after reset not applied");
+    run_seconds(43, 43 + SETTLE_EDGES + 20, 43 + SETTLE_EDGES, worst);
+    check_counts("after reset", SETTLE_EDGES + 23, 0, 0);
+    $display("reset: worst error %f samples", worst);
+  endtask
+
+  initial begin
+    string scenario;
+    int seed;
+    int ppm_milli;
+    errors  = 0;
+    checks  = 0;
+    cycle   = 0;
+    verbose = $test$plusargs("verbose");
+    if (!$value$plusargs("scenario=%s", scenario)) scenario = "lock";
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("ppm_milli=%d", ppm_milli)) ppm_milli = 0;
+    void'($urandom(seed));
+    ppm = real'(ppm_milli) / 1000.0;
+    if (ppm_milli == 0) ppm = real'($urandom_range(0, 100000)) / 1000.0 - 50.0;
+    jitter_cycles = 1.2;  // 3 ns
+    pps = 1'b0;
+    epoch = '0;
+    epoch_load = 1'b0;
+    kp = KP;
+    ki = KI;
+    pps_window = WINDOW;
+    good_edges = GOOD_EDGES;
+    reset_block();
+    case (scenario)
+      "lock": scenario_lock();
+      "holdover": scenario_holdover();
+      "reset": scenario_reset();
+      default: fail({"unknown scenario ", scenario});
+    endcase
+    $display("tb_timebase %s ppm %f checks %0d errors %0d", scenario, ppm, checks, errors);
+    if (checks == 0) fail("no edge was checked");
+    if (errors != 0) $fatal(1, "tb_timebase FAILED");
+    $display("tb_timebase PASSED");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,23 @@
+TESTS += timebase_lock_fast timebase_lock_slow timebase_lock_random timebase_holdover timebase_reset
+
+TB_TIMEBASE = $(call sim_run,dv/timebase/tb_timebase.f,tb_timebase,1,$(call sim_random_start,$(1),cup_timebase) $(2))
+
+.PHONY: test-timebase
+
+timebase_lock_fast:
+	$(call run_test,timebase_lock_fast,$(call TB_TIMEBASE,21,+scenario=lock +ppm_milli=49800 +seed=3))
+
+timebase_lock_slow:
+	$(call run_test,timebase_lock_slow,$(call TB_TIMEBASE,22,+scenario=lock +ppm_milli=-49900 +seed=4))
+
+timebase_lock_random:
+	$(call run_test,timebase_lock_random,$(call TB_TIMEBASE,23,+scenario=lock +seed=5))
+
+timebase_holdover:
+	$(call run_test,timebase_holdover,$(call TB_TIMEBASE,24,+scenario=holdover +ppm_milli=-31250 +seed=6))
+
+timebase_reset:
+	$(call run_test,timebase_reset,$(call TB_TIMEBASE,25,+scenario=reset +ppm_milli=12500 +seed=7))
+
+test-timebase:
+	$(MAKE) --no-print-directory -k timebase_lock_fast timebase_lock_slow timebase_lock_random timebase_holdover timebase_reset
