@@ -1,0 +1,599 @@
+// Resampler that maps the slot stream onto the TX sample grid.
+module cup_resamp
+  import cup_pkg::*;
+(
+    input  logic           i_clk,
+    input  logic           i_rst_n,
+    input  eslot_t         i_eslot,
+    input  tstamp_t        i_tx_epoch,
+    input  delay_t         i_delay_loop,
+    input  logic           i_anchor,
+    input  frame_cfg_tab_t i_frame_cfg,
+    output txs_t           o_txs,
+    output logic           o_commit,
+    output logic           o_commit_gen,
+    output tstamp_t        o_preamble_t,
+    output count_t         o_skip_count,
+    output count_t         o_omit_count,
+    output count_t         o_anchor_count,
+    output count_t         o_window_error_count
+);
+
+  // CONSTANTS
+  localparam int unsigned TAPS = 8;
+  localparam int unsigned CENTER = 4;  // window position of the base sample
+  localparam int unsigned WINDOW = TAPS + 1;
+  localparam int unsigned MU_W = T_FRAC_W;
+  localparam int unsigned INDEX_W = 16;  // low bits of TX indices in the decision
+  localparam int unsigned DELAY_SHIFT = DELAY_FRAC_W - T_FRAC_W;
+  localparam int unsigned ALIGN = 4;  // input register to time-offset result
+  localparam int unsigned OUT_DELAY = 11;  // decision to interpolated sample
+  localparam int unsigned QUOTIENT_W = 39;
+  localparam int unsigned HALF_INDEX_W = 24;
+  localparam int unsigned FRAME_START_STEP = FRAME_LEN >> T_FRAC_W;
+  localparam int unsigned PROTECT = 32;  // first samples of a frame are never omitted
+  localparam logic [INDEX_W-1:0] ANCHOR_LEAD = 16'd64;
+  localparam logic [3:0] DIVISOR = 4'd9;
+
+  typedef logic signed [INDEX_W-1:0] index_t;
+
+  typedef struct packed {
+    logic [FRAME_W-1:0]              frame;
+    logic [SYMBOL_W-1:0]             symbol;
+    logic [SAMPLE_IDX_W-1:0] sample;
+  } txtag_t;
+
+  typedef enum logic {
+    ST_WAIT = 1'b0,
+    ST_RUN  = 1'b1
+  } state_e;
+
+  typedef enum logic [2:0] {
+    DIV_IDLE  = 3'd0,
+    DIV_LOW   = 3'd1,
+    DIV_HIGH  = 3'd2,
+    DIV_RUN   = 3'd3,
+    DIV_FRAME = 3'd4,
+    DIV_START = 3'd5
+  } div_state_e;
+
+  // TAG ARITHMETIC
+  function automatic txtag_t advance(txtag_t tag, logic [1:0] count);
+    txtag_t                  next;
+    logic   [SAMPLE_IDX_W:0] sum;
+    next = tag;
+    sum  = {1'b0, tag.sample} + (SAMPLE_IDX_W + 1)'(count);
+    if (sum >= (SAMPLE_IDX_W + 1)'(SYM_LEN)) begin
+      next.sample = SAMPLE_IDX_W'(sum - (SAMPLE_IDX_W + 1)'(SYM_LEN));
+      if (tag.symbol == SYMBOL_W'(SYMS_PER_FRAME - 1)) begin
+        next.symbol = '0;
+        next.frame  = tag.frame + 1'b1;
+      end else begin
+        next.symbol = tag.symbol + 1'b1;
+      end
+    end else begin
+      next.sample = sum[SAMPLE_IDX_W-1:0];
+    end
+    return next;
+  endfunction
+
+  // INPUT REGISTERS
+  logic    in_valid_r;
+  cplx16_t in_data_r;
+  tstamp_t in_t_r;
+  delay_t  in_delay_r;
+  tstamp_t epoch_r;
+  delay_t  loop_r;
+
+  always_ff @(posedge i_clk) begin
+    in_data_r  <= i_eslot.slot.data;
+    in_t_r     <= i_eslot.slot.t;
+    in_delay_r <= i_eslot.delay;
+    epoch_r    <= i_tx_epoch;
+    loop_r     <= i_delay_loop;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      in_valid_r <= 1'b0;
+    end else begin
+      in_valid_r <= i_eslot.slot.valid;
+    end
+  end
+
+  // TX TIME OF EACH SLOT
+  // u = T - epoch - delay - delay_loop in Q48.16, the delays truncated to 16 fraction bits.
+  logic [T_W-1:0] elapsed;
+  logic [T_W-1:0] delay_sum;
+  logic [T_W-1:0] tx_time;
+  logic [T_W-1:0] delay_q;
+  logic [T_W-1:0] loop_q;
+
+  assign delay_q = T_W'(in_delay_r >>> DELAY_SHIFT);
+  assign loop_q  = T_W'(loop_r >>> DELAY_SHIFT);
+
+  cup_resamp_add64 #(
+      .SUBTRACT(1'b1)
+  ) u_elapsed (
+      .i_clk(i_clk),
+      .i_a  (in_t_r),
+      .i_b  (epoch_r),
+      .o_sum(elapsed)
+  );
+
+  cup_resamp_add64 #(
+      .SUBTRACT(1'b0)
+  ) u_delay_sum (
+      .i_clk(i_clk),
+      .i_a  (delay_q),
+      .i_b  (loop_q),
+      .o_sum(delay_sum)
+  );
+
+  cup_resamp_add64 #(
+      .SUBTRACT(1'b1)
+  ) u_tx_time (
+      .i_clk(i_clk),
+      .i_a  (elapsed),
+      .i_b  (delay_sum),
+      .o_sum(tx_time)
+  );
+
+  // SLOT ALIGNMENT
+  logic    align_valid_r[1:ALIGN];
+  cplx16_t align_data_r [1:ALIGN];
+
+  always_ff @(posedge i_clk) begin
+    align_data_r[1] <= in_data_r;
+    for (int stage = 2; stage <= ALIGN; stage++) begin
+      align_data_r[stage] <= align_data_r[stage-1];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int stage = 1; stage <= ALIGN; stage++) begin
+        align_valid_r[stage] <= 1'b0;
+      end
+    end else begin
+      align_valid_r[1] <= in_valid_r;
+      for (int stage = 2; stage <= ALIGN; stage++) begin
+        align_valid_r[stage] <= align_valid_r[stage-1];
+      end
+    end
+  end
+
+  // CEILING AND FRACTION
+  // TX sample ceil(u) lies mu = ceil(u) - u after this slot.
+  logic                  slot_valid_r;
+  cplx16_t               slot_data_r;
+  logic    [INDEX_W-1:0] slot_ceil_r;
+  logic    [   MU_W-1:0] slot_mu_r;
+  logic    [    T_W-1:0] slot_time_r;
+
+  always_ff @(posedge i_clk) begin
+    slot_data_r <= align_data_r[ALIGN];
+    slot_ceil_r <= tx_time[T_FRAC_W+:INDEX_W] + INDEX_W'(tx_time[T_FRAC_W-1:0] != '0);
+    slot_mu_r   <= -tx_time[T_FRAC_W-1:0];
+    slot_time_r <= tx_time;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      slot_valid_r <= 1'b0;
+    end else begin
+      slot_valid_r <= align_valid_r[ALIGN];
+    end
+  end
+
+  // SAMPLE WINDOW
+  // Shifts on valid slots only; position 0 is the newest, CENTER the base sample.
+  cplx16_t               window_r  [  WINDOW];
+  logic    [INDEX_W-1:0] win_ceil_r[CENTER+1];
+  logic    [   MU_W-1:0] win_mu_r  [CENTER+1];
+  logic    [    T_W-1:0] win_time_r[CENTER+1];
+  logic                  item_r;
+
+  always_ff @(posedge i_clk) begin
+    if (slot_valid_r) begin
+      window_r[0]   <= slot_data_r;
+      win_ceil_r[0] <= slot_ceil_r;
+      win_mu_r[0]   <= slot_mu_r;
+      win_time_r[0] <= slot_time_r;
+      for (int pos = 1; pos < WINDOW; pos++) begin
+        window_r[pos] <= window_r[pos-1];
+      end
+      for (int pos = 1; pos <= CENTER; pos++) begin
+        win_ceil_r[pos] <= win_ceil_r[pos-1];
+        win_mu_r[pos]   <= win_mu_r[pos-1];
+        win_time_r[pos] <= win_time_r[pos-1];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      item_r <= 1'b0;
+    end else begin
+      item_r <= slot_valid_r;
+    end
+  end
+
+  // WINDOW LIMITS PER FRAME GENERATION
+  logic [SAMPLE_IDX_W-1:0] win_start_r[2];
+  logic [SAMPLE_IDX_W-1:0] win_end_r  [2];
+
+  always_ff @(posedge i_clk) begin
+    for (int gen = 0; gen < 2; gen++) begin
+      win_start_r[gen] <= SAMPLE_IDX_W'(CP_LEN) - SAMPLE_IDX_W'(i_frame_cfg[gen].backoff);
+      win_end_r[gen]   <= SAMPLE_IDX_W'(SYM_LEN) - SAMPLE_IDX_W'(i_frame_cfg[gen].backoff);
+    end
+  end
+
+  function automatic logic in_window(
+      txtag_t tag, logic [SAMPLE_IDX_W-1:0] start_0, logic [SAMPLE_IDX_W-1:0] end_0,
+      logic [SAMPLE_IDX_W-1:0] start_1, logic [SAMPLE_IDX_W-1:0] end_1);
+    logic [SAMPLE_IDX_W-1:0] start;
+    logic [SAMPLE_IDX_W-1:0] stop;
+    start = tag.frame[0] ? start_1 : start_0;
+    stop  = tag.frame[0] ? end_1 : end_0;
+    // The backoff of a new frame is committed with its first sample, later than
+    // this decision, so its first samples count as window samples.
+    return (tag.sample >= start && tag.sample < stop) ||
+        (tag.symbol == '0 && tag.sample < SAMPLE_IDX_W'(PROTECT));
+  endfunction
+
+  // DECISION STATE
+  state_e               state_r;
+  logic                 anchor_req_r;
+  logic                 tags_ready_r;
+  logic                 disc_pending_r;
+  logic   [INDEX_W-1:0] next_index_r;  // low bits of the next TX index m
+  txtag_t               tag_r;
+  logic   [       31:0] frame_start_r;  // next frame start, 2^16 samples
+  count_t               skip_count_r;
+  count_t               omit_count_r;
+  count_t               anchor_count_r;
+  count_t               window_error_count_r;
+
+  // DECISION
+  index_t               lag;
+  txtag_t               tag_plus                                         [4];
+  logic                 window_flag                                      [2];
+  logic                 do_anchor;
+  logic                 do_emit;
+  logic                 do_skip;
+  logic                 use_prev;
+  logic                 window_error;
+  logic   [        1:0] omitted;
+  logic   [        1:0] step;
+  txtag_t               emit_tag;
+  state_e               state_nxt;
+
+  assign lag = index_t'(next_index_r - win_ceil_r[CENTER]);
+
+  always_comb begin
+    tag_plus[0] = tag_r;
+    for (int k = 1; k < 4; k++) begin
+      tag_plus[k] = advance(tag_r, 2'(k));
+    end
+    window_flag[0] =
+        in_window(tag_plus[0], win_start_r[0], win_end_r[0], win_start_r[1], win_end_r[1]);
+    window_flag[1] =
+        in_window(tag_plus[1], win_start_r[0], win_end_r[0], win_start_r[1], win_end_r[1]);
+  end
+
+  always_comb begin
+    do_anchor    = 1'b0;
+    do_emit      = 1'b0;
+    do_skip      = 1'b0;
+    use_prev     = 1'b0;
+    window_error = 1'b0;
+    omitted      = 2'd0;
+    step         = 2'd0;
+    emit_tag     = tag_r;
+    state_nxt    = state_r;
+
+    if (item_r) begin
+      if (anchor_req_r) begin
+        do_anchor = 1'b1;
+        state_nxt = ST_WAIT;
+      end else if (state_r == ST_RUN || (tags_ready_r && lag <= 0)) begin
+        state_nxt = ST_RUN;
+        if (lag > 2 || lag < -2) begin
+          do_anchor = 1'b1;
+          state_nxt = ST_WAIT;
+        end else if (lag > 0) begin
+          do_skip = 1'b1;
+        end else if (lag == 0) begin
+          do_emit = 1'b1;
+          step    = 2'd1;
+        end else if (lag == -1) begin
+          do_emit = 1'b1;
+          if (!window_flag[0]) begin
+            omitted  = 2'd1;
+            step     = 2'd2;
+            emit_tag = tag_plus[1];
+          end else begin
+            use_prev = 1'b1;
+            step     = 2'd1;
+          end
+        end else begin
+          do_emit  = 1'b1;
+          use_prev = 1'b1;
+          step     = 2'd2;
+          emit_tag = tag_plus[1];
+          if (window_flag[0]) begin
+            window_error = 1'b1;
+          end else if (!window_flag[1]) begin
+            omitted  = 2'd2;
+            use_prev = 1'b0;
+            step     = 2'd3;
+            emit_tag = tag_plus[2];
+          end else begin
+            omitted = 2'd1;
+          end
+        end
+      end
+    end
+  end
+
+  // ANCHOR DIVIDER
+  // m0 = ceil(u) + ANCHOR_LEAD, split into frame, symbol and sample by a serial
+  // division of m0 / 512 by 9; the lead covers the division time.
+  div_state_e                    div_state_r;
+  logic       [         T_W-1:0] div_time_r;
+  logic       [HALF_INDEX_W-1:0] start_low_r;
+  logic                          start_carry_r;
+  logic       [  QUOTIENT_W-1:0] quotient_r;
+  logic       [             3:0] remainder_r;
+  logic       [             5:0] div_count_r;
+  logic       [            31:0] frame_next_r;
+  logic       [  HALF_INDEX_W:0] start_low_sum;
+  logic       [             4:0] remainder_shift;
+  logic                          div_done;
+
+  assign start_low_sum = {1'b0, div_time_r[T_FRAC_W+:HALF_INDEX_W]} +
+      (HALF_INDEX_W + 1)'(ANCHOR_LEAD) + (HALF_INDEX_W + 1)'(div_time_r[T_FRAC_W-1:0] != '0);
+  assign remainder_shift = {remainder_r, quotient_r[QUOTIENT_W-1]};
+  assign div_done = div_state_r == DIV_START;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      div_state_r <= DIV_IDLE;
+      div_count_r <= '0;
+    end else if (do_anchor) begin
+      div_state_r <= DIV_LOW;
+    end else begin
+      case (div_state_r)
+        DIV_LOW:   div_state_r <= DIV_HIGH;
+        DIV_HIGH: begin
+          div_state_r <= DIV_RUN;
+          div_count_r <= '0;
+        end
+        DIV_RUN: begin
+          div_count_r <= div_count_r + 1'b1;
+          if (div_count_r == 6'(QUOTIENT_W - 1)) begin
+            div_state_r <= DIV_FRAME;
+          end
+        end
+        DIV_FRAME: div_state_r <= DIV_START;
+        DIV_START: div_state_r <= DIV_IDLE;
+        default:   div_state_r <= DIV_IDLE;
+      endcase
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (do_anchor) begin
+      div_time_r <= win_time_r[CENTER];
+    end
+    case (div_state_r)
+      DIV_LOW: begin
+        start_low_r   <= start_low_sum[HALF_INDEX_W-1:0];
+        start_carry_r <= start_low_sum[HALF_INDEX_W];
+      end
+      DIV_HIGH: begin
+        quotient_r <= {
+          div_time_r[T_FRAC_W+HALF_INDEX_W+:HALF_INDEX_W] + HALF_INDEX_W'(start_carry_r),
+          start_low_r[HALF_INDEX_W-1:SAMPLE_IDX_W-4]
+        };
+        remainder_r <= '0;
+      end
+      DIV_RUN: begin
+        if (remainder_shift >= {1'b0, DIVISOR}) begin
+          remainder_r <= 4'(remainder_shift - {1'b0, DIVISOR});
+          quotient_r  <= {quotient_r[QUOTIENT_W-2:0], 1'b1};
+        end else begin
+          remainder_r <= remainder_shift[3:0];
+          quotient_r  <= {quotient_r[QUOTIENT_W-2:0], 1'b0};
+        end
+      end
+      DIV_FRAME: frame_next_r <= quotient_r[QUOTIENT_W-1:SYMBOL_W] + 1'b1;
+      default:   ;
+    endcase
+  end
+
+  // DECISION REGISTERS
+  txtag_t step_tag;
+
+  always_comb begin
+    case (step)
+      2'd1:    step_tag = tag_plus[1];
+      2'd2:    step_tag = tag_plus[2];
+      2'd3:    step_tag = tag_plus[3];
+      default: step_tag = tag_r;
+    endcase
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      state_r              <= ST_WAIT;
+      anchor_req_r         <= 1'b1;
+      tags_ready_r         <= 1'b0;
+      disc_pending_r       <= 1'b0;
+      next_index_r         <= '0;
+      tag_r                <= '0;
+      frame_start_r        <= '0;
+      skip_count_r         <= '0;
+      omit_count_r         <= '0;
+      anchor_count_r       <= '0;
+      window_error_count_r <= '0;
+    end else begin
+      state_r      <= state_nxt;
+      anchor_req_r <= i_anchor || (anchor_req_r && !(item_r && anchor_req_r));
+
+      if (do_anchor) begin
+        next_index_r   <= win_ceil_r[CENTER] + ANCHOR_LEAD;
+        tags_ready_r   <= 1'b0;
+        disc_pending_r <= 1'b1;
+        anchor_count_r <= anchor_count_r + 1'b1;
+      end else if (div_done) begin
+        tags_ready_r  <= 1'b1;
+        tag_r.frame   <= quotient_r[SYMBOL_W+:FRAME_W];
+        tag_r.symbol  <= quotient_r[SYMBOL_W-1:0];
+        tag_r.sample  <= {remainder_r, start_low_r[SAMPLE_IDX_W-5:0]};
+        frame_start_r <= {frame_next_r[28:0], 3'b000} + frame_next_r;
+      end else begin
+        next_index_r <= next_index_r + INDEX_W'(step);
+        tag_r        <= step_tag;
+        if (step_tag.frame != tag_r.frame) begin
+          frame_start_r <= frame_start_r + FRAME_START_STEP;
+        end
+      end
+
+      if (do_emit) begin
+        disc_pending_r <= 1'b0;
+      end
+      skip_count_r         <= skip_count_r + count_t'(do_skip);
+      omit_count_r         <= omit_count_r + count_t'(omitted);
+      window_error_count_r <= window_error_count_r + count_t'(window_error);
+    end
+  end
+
+  // EMISSION PIPELINE
+  logic              emit_r         [1:OUT_DELAY+1];
+  logic              commit_r       [1:OUT_DELAY+1];
+  logic              disc_r         [1:OUT_DELAY+1];
+  txtag_t            emit_tag_r     [1:OUT_DELAY+1];
+  logic              use_prev_r;
+  logic   [MU_W-1:0] mu_r;
+  logic              first_of_frame;
+
+  assign first_of_frame = emit_tag.symbol == '0 && emit_tag.sample == '0;
+
+  always_ff @(posedge i_clk) begin
+    use_prev_r    <= use_prev;
+    mu_r          <= win_mu_r[CENTER];
+    disc_r[1]     <= disc_pending_r || (state_r == ST_WAIT);
+    emit_tag_r[1] <= emit_tag;
+    for (int stage = 2; stage <= OUT_DELAY + 1; stage++) begin
+      disc_r[stage]     <= disc_r[stage-1];
+      emit_tag_r[stage] <= emit_tag_r[stage-1];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int stage = 1; stage <= OUT_DELAY + 1; stage++) begin
+        emit_r[stage]   <= 1'b0;
+        commit_r[stage] <= 1'b0;
+      end
+    end else begin
+      emit_r[1]   <= do_emit;
+      commit_r[1] <= do_emit && (first_of_frame || disc_pending_r || state_r == ST_WAIT);
+      for (int stage = 2; stage <= OUT_DELAY + 1; stage++) begin
+        emit_r[stage]   <= emit_r[stage-1];
+        commit_r[stage] <= commit_r[stage-1];
+      end
+    end
+  end
+
+  // INTERPOLATOR
+  cplx16_t farrow_window[TAPS];
+  cplx16_t farrow_data;
+  logic    unused_fcw;
+
+  // The frequency word is not used here
+  assign unused_fcw = ^i_eslot.fcw;
+
+  always_comb begin
+    for (int pos = 0; pos < TAPS; pos++) begin
+      farrow_window[pos] = window_r[pos];
+    end
+  end
+
+  cup_resamp_farrow #(
+      .MU_W(MU_W)
+  ) u_farrow (
+      .i_clk     (i_clk),
+      .i_item    (item_r),
+      .i_window  (farrow_window),
+      .i_use_prev(use_prev_r),
+      .i_mu      (mu_r),
+      .o_data    (farrow_data)
+  );
+
+  // OUTPUTS
+  always_comb begin
+    o_txs               = '0;
+    o_txs.valid         = emit_r[OUT_DELAY+1];
+    o_txs.disc          = disc_r[OUT_DELAY+1];
+    o_txs.data          = farrow_data;
+    o_txs.tag.frame_gen = emit_tag_r[OUT_DELAY+1].frame[0];
+    o_txs.tag.frame     = emit_tag_r[OUT_DELAY+1].frame;
+    o_txs.tag.symbol    = emit_tag_r[OUT_DELAY+1].symbol;
+    o_txs.sample        = emit_tag_r[OUT_DELAY+1].sample;
+  end
+
+  assign o_commit             = commit_r[OUT_DELAY+1];
+  assign o_commit_gen         = emit_tag_r[OUT_DELAY+1].frame[0];
+  assign o_skip_count         = skip_count_r;
+  assign o_omit_count         = omit_count_r;
+  assign o_anchor_count       = anchor_count_r;
+  assign o_window_error_count = window_error_count_r;
+
+  // PREAMBLE PREDICTION
+  logic [T_W-1:0] preamble_base;
+
+  cup_resamp_add64 #(
+      .SUBTRACT(1'b0)
+  ) u_preamble_base (
+      .i_clk(i_clk),
+      .i_a  (epoch_r),
+      .i_b  ({frame_start_r, 32'd0} >> (32 - T_FRAC_W)),
+      .o_sum(preamble_base)
+  );
+
+  cup_resamp_add64 #(
+      .SUBTRACT(1'b0)
+  ) u_preamble (
+      .i_clk(i_clk),
+      .i_a  (preamble_base),
+      .i_b  (delay_sum),
+      .o_sum(o_preamble_t)
+  );
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  a_run_has_tags :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) state_r == ST_RUN |-> tags_ready_r);
+  a_lead_covers_division :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      item_r && !anchor_req_r && state_r == ST_WAIT && !tags_ready_r |-> lag > 0);
+  a_one_action :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0({do_anchor, do_emit, do_skip}));
+  a_commit_with_sample :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_commit |-> o_txs.valid);
+  a_disc_commits :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_txs.valid && o_txs.disc |-> o_commit);
+  a_sample_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_txs.valid |-> o_txs.sample < SAMPLE_IDX_W'(SYM_LEN));
+  // A window sample is dropped only with a window error
+  a_window_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      do_emit && omitted != 2'd0 |-> !window_flag[0]);
+`endif
+
+endmodule

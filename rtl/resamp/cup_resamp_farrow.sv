@@ -1,0 +1,143 @@
+// Cubic Farrow interpolator with four 8-tap branch filters and a Horner evaluation.
+module cup_resamp_farrow
+  import cup_pkg::*;
+  import cup_resamp_farrow_pkg::*;
+#(
+    parameter int unsigned MU_W = 16
+) (
+    input  logic               i_clk,
+    input  logic               i_item,                   // new base sample in the window
+    input  cplx16_t            i_window  [FARROW_TAPS],  // x[n+4] first, x[n-3] last
+    input  logic               i_use_prev,               // one cycle after the window
+    input  logic    [MU_W-1:0] i_mu,                     // one cycle after the window
+    output cplx16_t            o_data                    // eleven cycles after the decision
+);
+
+  // FORMATS
+  localparam int unsigned PRODUCT_W = SAMPLE_W + FARROW_COEF_W;
+  localparam int unsigned PRODUCT_DROP = FARROW_FRAC_W - 4;  // branch values in 2^-4 LSB
+  localparam int unsigned TERM_W = PRODUCT_W - PRODUCT_DROP;
+  localparam int unsigned BRANCH_W = TERM_W + 3;
+  localparam int unsigned BRANCH_SHIFT = 2;  // Horner values in 2^-2 LSB
+  localparam int unsigned HORNER_W = 22;
+  localparam int unsigned HORNER_PRODUCT_W = HORNER_W + MU_W + 1;
+  localparam int unsigned PAIRS = FARROW_TAPS / 2;
+  localparam int unsigned QUADS = FARROW_TAPS / 4;
+  localparam int unsigned PARTS = 2;  // I and Q
+
+  typedef logic signed [TERM_W-1:0] term_t;
+  typedef logic signed [BRANCH_W-1:0] branch_t;
+  typedef logic signed [HORNER_W-1:0] horner_t;
+  typedef logic signed [HORNER_PRODUCT_W-1:0] horner_product_t;
+
+  localparam horner_t OUT_ROUND = horner_t'(1) <<< (BRANCH_SHIFT - 1);
+  localparam horner_t SAMPLE_MAX = horner_t'((1 << (SAMPLE_W - 1)) - 1);
+  localparam horner_t SAMPLE_MIN = -horner_t'(1 << (SAMPLE_W - 1));
+
+  // BRANCH FILTERS
+  term_t   term_r  [PARTS][FARROW_ORDER][FARROW_TAPS];
+  branch_t pair_r  [PARTS][FARROW_ORDER][PAIRS];
+  branch_t quad_r  [PARTS][FARROW_ORDER][QUADS];
+  branch_t branch_r[PARTS][FARROW_ORDER];
+  horner_t prev_r  [PARTS][FARROW_ORDER];
+  logic    item_r  [1:4];
+
+  for (genvar part = 0; part < PARTS; part++) begin : g_part
+    for (genvar k = 0; k < FARROW_ORDER; k++) begin : g_branch
+      for (genvar tap = 0; tap < FARROW_TAPS; tap++) begin : g_tap
+        logic signed [ SAMPLE_W-1:0] sample;
+        logic signed [PRODUCT_W-1:0] product;
+
+        // Tap j of the table multiplies x[n-3+j], which sits at window[7-j]
+        assign sample  = part == 0 ? i_window[FARROW_TAPS-1-tap].i : i_window[FARROW_TAPS-1-tap].q;
+        assign product = sample * FARROW_COEF[k][tap];
+
+        always_ff @(posedge i_clk) begin
+          term_r[part][k][tap] <= term_t'(product >>> PRODUCT_DROP);
+        end
+      end
+
+      always_ff @(posedge i_clk) begin
+        for (int pair = 0; pair < PAIRS; pair++) begin
+          pair_r[part][k][pair] <= branch_t'(term_r[part][k][2*pair]) +
+              branch_t'(term_r[part][k][2*pair+1]);
+        end
+        for (int quad = 0; quad < QUADS; quad++) begin
+          quad_r[part][k][quad] <= pair_r[part][k][2*quad] + pair_r[part][k][2*quad+1];
+        end
+        branch_r[part][k] <= quad_r[part][k][0] + quad_r[part][k][1];
+      end
+
+      // Branch values of the previous base sample
+      always_ff @(posedge i_clk) begin
+        if (item_r[4]) begin
+          prev_r[part][k] <= horner_t'(branch_r[part][k] >>> BRANCH_SHIFT);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    item_r[1] <= i_item;
+    item_r[2] <= item_r[1];
+    item_r[3] <= item_r[2];
+    item_r[4] <= item_r[3];
+  end
+
+  // DECISION ALIGNMENT
+  logic            use_prev_r[ 2:4];
+  logic [MU_W-1:0] mu_r      [2:10];
+
+  always_ff @(posedge i_clk) begin
+    use_prev_r[2] <= i_use_prev;
+    use_prev_r[3] <= use_prev_r[2];
+    use_prev_r[4] <= use_prev_r[3];
+    mu_r[2]       <= i_mu;
+    for (int stage = 3; stage <= 10; stage++) begin
+      mu_r[stage] <= mu_r[stage-1];
+    end
+  end
+
+  // HORNER EVALUATION
+  // Stage 5 selects the base, then three multiply and add pairs follow.
+  horner_t                        coef_r   [PARTS] [5:10] [FARROW_ORDER];
+  horner_product_t                product_r[PARTS] [   3];
+  horner_t                        acc_r    [PARTS] [   3];
+  horner_t                        out_round[PARTS];
+  cplx16_t                        data_r;
+  logic                           sat      [PARTS];
+  logic            [SAMPLE_W-1:0] clamped  [PARTS];
+
+  for (genvar part = 0; part < PARTS; part++) begin : g_horner
+    always_ff @(posedge i_clk) begin
+      for (int k = 0; k < FARROW_ORDER; k++) begin
+        coef_r[part][5][k] <= use_prev_r[4] ? prev_r[part][k] :
+            horner_t'(branch_r[part][k] >>> BRANCH_SHIFT);
+      end
+      for (int stage = 6; stage <= 10; stage++) begin
+        coef_r[part][stage] <= coef_r[part][stage-1];
+      end
+
+      product_r[part][0] <= coef_r[part][5][3] * $signed({1'b0, mu_r[5]});
+      acc_r[part][0]     <= horner_t'(product_r[part][0] >>> MU_W) + coef_r[part][6][2];
+      product_r[part][1] <= acc_r[part][0] * $signed({1'b0, mu_r[7]});
+      acc_r[part][1]     <= horner_t'(product_r[part][1] >>> MU_W) + coef_r[part][8][1];
+      product_r[part][2] <= acc_r[part][1] * $signed({1'b0, mu_r[9]});
+      acc_r[part][2]     <= horner_t'(product_r[part][2] >>> MU_W) + coef_r[part][10][0];
+    end
+
+    assign out_round[part] = (acc_r[part][2] + OUT_ROUND) >>> BRANCH_SHIFT;
+    assign sat[part] = out_round[part] > SAMPLE_MAX || out_round[part] < SAMPLE_MIN;
+    assign clamped[part] = sat[part] ? (out_round[part][HORNER_W-1] ? SAMPLE_MIN[SAMPLE_W-1:0] :
+        SAMPLE_MAX[SAMPLE_W-1:0]) : out_round[part][SAMPLE_W-1:0];
+  end
+
+  // OUTPUT
+  always_ff @(posedge i_clk) begin
+    data_r.i <= clamped[0];
+    data_r.q <= clamped[1];
+  end
+
+  assign o_data = data_r;
+
+endmodule
