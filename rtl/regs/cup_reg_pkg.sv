@@ -54,6 +54,13 @@ package cup_reg_pkg;
   localparam int unsigned STATUS_EPH_PENDING_W = 1;
   localparam int unsigned STATUS_DP_RESET_ACTIVE_LSB = 9;
   localparam int unsigned STATUS_DP_RESET_ACTIVE_W = 1;
+  // STATUS.MODE codes, equal to cup_pkg::mode_e
+  localparam int unsigned MODECODE_DISABLED = 0;
+  localparam int unsigned MODECODE_ACQUIRE = 1;
+  localparam int unsigned MODECODE_SYNC = 2;
+  localparam int unsigned MODECODE_TRACK = 3;
+  localparam int unsigned MODECODE_HOLDOVER = 4;
+
   localparam int unsigned STATUS_FREQ_LOCKED_LSB = 10;
   localparam int unsigned STATUS_FREQ_LOCKED_W = 1;
   localparam int unsigned STATUS_TIMING_LOCKED_LSB = 11;

@@ -1,0 +1,96 @@
+#!/usr/bin/env python3
+"""Turn every #define of the C register header into a check against the register package."""
+import argparse
+import os
+import re
+import subprocess
+import sys
+import tempfile
+
+DEFINE = re.compile(r"^#define\s+(CUP_\w+)\s+(0x[0-9A-Fa-f]+|\d+)u\s*$")
+PKG_NAME = re.compile(r"localparam\s+[^=]*?\b(\w+)\s*=")
+P = "cup_reg_pkg::"
+
+
+def expression(name, pkg):
+    """SystemVerilog expression of the package value that a header name stands for."""
+    body = name[4:]
+    for suffix, prefix in (("_OFFSET", "ADDR_"), ("_RESET", "RST_")):
+        if body.endswith(suffix) and prefix + body[: -len(suffix)] in pkg:
+            return f"64'({P}{prefix}{body[:-len(suffix)]})", prefix + body[: -len(suffix)]
+    if body.endswith("_SHIFT") or body.endswith("_MASK"):
+        base = body.rsplit("_", 1)[0]
+        shift = body.endswith("_SHIFT")
+        if base + "_LSB" in pkg:
+            if shift:
+                return f"64'({P}{base}_LSB)", base + "_LSB"
+            return f"64'({P}field_mask({P}{base}_LSB, {P}{base}_W))", base + "_W"
+        if base + "_BIT" in pkg:
+            if shift:
+                return f"64'({P}{base}_BIT)", base + "_BIT"
+            return f"64'(1) << {P}{base}_BIT", base + "_BIT"
+    if body.startswith("EVCODE_") and body in pkg:
+        return f"64'({P}{body})", body
+    if body.startswith("MODE_") and "MODECODE_" + body[5:] in pkg:
+        return f"64'({P}MODECODE_{body[5:]})", "MODECODE_" + body[5:]
+    return None, None
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("header")
+    parser.add_argument("package")
+    parser.add_argument("out")
+    args = parser.parse_args()
+
+    with open(args.package) as handle:
+        pkg = set(PKG_NAME.findall(handle.read()))
+    defines = []
+    with open(args.header) as handle:
+        for line in handle:
+            match = DEFINE.match(line.strip())
+            if match:
+                defines.append((match.group(1), int(match.group(2), 0)))
+    if len(defines) < 300:
+        sys.exit(f"only {len(defines)} defines in {args.header}")
+
+    failures = 0
+    covered = set()
+    lines = []
+    for name, value in defines:
+        expr, source = expression(name, pkg)
+        if expr is None:
+            print(f"{name} has no counterpart in the register package")
+            failures += 1
+            continue
+        covered.add(source)
+        lines.append(f'check_value("{name}", 64\'h{value:X}, {expr});\n')
+
+    # Every offset, reset value, field and code of the package must be in the header
+    wanted = {n for n in pkg if (n.startswith(("ADDR_", "RST_", "EVCODE_", "MODECODE_"))
+                                 or n.endswith(("_LSB", "_BIT"))) and n != "ADDR_W"}
+    missing = [n for n in sorted(wanted) if n not in covered]
+    for name in missing:
+        print(f"{name} of the register package is missing from the header")
+    failures += len(missing)
+
+    # The header must compile as C
+    with tempfile.TemporaryDirectory() as folder:
+        source = os.path.join(folder, "use.c")
+        with open(source, "w") as handle:
+            handle.write(f'#include "{os.path.abspath(args.header)}"\n'
+                         "unsigned offset_of_ctrl(void) { return CUP_CTRL_OFFSET; }\n")
+        result = subprocess.run(["gcc", "-std=c99", "-Wall", "-Werror", "-fsyntax-only", source],
+                                capture_output=True, text=True)
+        if result.returncode != 0:
+            print(result.stderr)
+            failures += 1
+
+    with open(args.out, "w") as out:
+        out.writelines(lines)
+    print(f"{len(lines)} header values to check")
+    sys.exit(1 if failures else 0)
+
+
+if __name__ == "__main__":
+    main()
