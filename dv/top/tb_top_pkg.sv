@@ -732,4 +732,173 @@ package tb_top_pkg;
     endfunction
   endclass
 
+  // LLR SCOREBOARD
+  // Checks every accepted beat: whole symbols with the beat count and LLR
+  // counts of their modulation, TLAST on the last beat only, symbols in
+  // increasing order, and the drop flag against the gaps in the sequence.
+  class tb_llr_board;
+    tb_case cfg;
+    int frames;
+    bit strict;  // no reset or disable, so every gap is a drop
+    bit gap_excused;  // a reset or disable came since the last symbol
+
+    // packet in progress
+    bit in_packet;
+    int beat;
+    int beats;
+    int llrs;
+    bit [31:0] first_user;
+
+    // sequence
+    bit have_last;
+    int last_frame;
+    int last_symbol;
+    int first_frame;
+    int first_symbol;
+    int delivered;
+    int delivered_since_reset;
+    int flagged;
+    int missing;
+    int beats_total;
+    int errors;
+
+    function new(tb_case cfg, bit strict);
+      this.cfg = cfg;
+      this.strict = strict;
+      frames = int'(cfg.whole("frames", 2));
+      in_packet = 0;
+      have_last = 0;
+      gap_excused = 0;
+      first_frame = -1;
+      first_symbol = -1;
+      delivered = 0;
+      delivered_since_reset = 0;
+      flagged = 0;
+      missing = 0;
+      beats_total = 0;
+      errors = 0;
+    endfunction
+
+    function void fail(string text);
+      errors++;
+      $error("LLR: %s", text);
+    endfunction
+
+    static function int position(int frame, int symbol);
+      return frame * 127 + symbol - 1;
+    endfunction
+
+    function void start_symbol(longint cycle, bit [31:0] user);
+      int symbol = int'(user[6:0]);
+      int frame = int'(user[22:7]);
+      int modulation = int'(user[24:23]);
+      bit drop = user[25];
+      int expected_mod;
+      int gap;
+      if (symbol < 1 || symbol > 127) fail($sformatf("cycle %0d: symbol %0d", cycle, symbol));
+      if (frame >= frames) fail($sformatf("cycle %0d: frame %0d not sent", cycle, frame));
+      expected_mod = mod_code(cfg.per_frame("mods", "qpsk", frame));
+      if (modulation != expected_mod)
+        fail($sformatf(
+             "cycle %0d: frame %0d symbol %0d modulation %0d, sent %0d",
+             cycle,
+             frame,
+             symbol,
+             modulation,
+             expected_mod
+             ));
+      if (have_last) begin
+        gap = position(frame, symbol) - position(last_frame, last_symbol) - 1;
+        if (gap < 0)
+          fail($sformatf(
+               "cycle %0d: frame %0d symbol %0d after frame %0d symbol %0d",
+               cycle,
+               frame,
+               symbol,
+               last_frame,
+               last_symbol
+               ));
+        else begin
+          missing += gap;
+          if (drop && gap == 0)
+            fail($sformatf(
+                 "cycle %0d: drop flag on frame %0d symbol %0d with no symbol missing",
+                 cycle,
+                 frame,
+                 symbol
+                 ));
+          if (!drop && gap > 0 && !gap_excused)
+            fail($sformatf(
+                 "cycle %0d: %0d symbols missing before frame %0d symbol %0d, no flag",
+                 cycle,
+                 gap,
+                 frame,
+                 symbol
+                 ));
+        end
+      end else if (first_frame < 0) begin
+        first_frame  = frame;
+        first_symbol = symbol;
+      end
+      gap_excused = 0;
+      beats = beats_per_symbol(symbol, modulation);
+      llrs = data_bins(symbol) * 2 * (modulation + 1);
+      beat = 0;
+      first_user = user;
+      in_packet = 1;
+    endfunction
+
+    function void accept(longint cycle, bit [47:0] data, bit [31:0] user, bit last);
+      int count = int'(user[28:26]) + 1;
+      int expected_count;
+      beats_total++;
+      if (user[31:29] != 0) fail($sformatf("cycle %0d: TUSER 31:29 = %0d", cycle, user[31:29]));
+      if (!in_packet) start_symbol(cycle, user);
+      else if ((user & ~32'h1C00_0000) != (first_user & ~32'h1C00_0000))
+        fail($sformatf(
+             "cycle %0d: TUSER 0x%08x changed inside a symbol (0x%08x)", cycle, user, first_user));
+      expected_count = (llrs - 8 * beat < 8) ? llrs - 8 * beat : 8;
+      if (count != expected_count)
+        fail($sformatf(
+             "cycle %0d: beat %0d of %0d holds %0d LLRs, expected %0d",
+             cycle,
+             beat,
+             beats,
+             count,
+             expected_count
+             ));
+      for (int j = 0; j < 8; j++) begin
+        bit [5:0] value = data[6*j+:6];
+        if (j >= expected_count && value != 0)
+          fail($sformatf("cycle %0d: unused LLR slot %0d is %0d", cycle, j, value));
+        if (value == 6'b100000) fail($sformatf("cycle %0d: LLR code -32", cycle));
+      end
+      if (last != (beat == beats - 1))
+        fail($sformatf("cycle %0d: TLAST %0d on beat %0d of %0d", cycle, last, beat, beats));
+      beat++;
+      if (last || beat >= beats) begin
+        in_packet   = 0;
+        have_last   = 1;
+        last_frame  = int'(first_user[22:7]);
+        last_symbol = int'(first_user[6:0]);
+        delivered++;
+        delivered_since_reset++;
+        if (first_user[25]) flagged++;
+      end
+    endfunction
+
+    // Block reset: a packet in progress is abandoned
+    function void block_reset();
+      in_packet = 0;
+      gap_excused = 1;
+      delivered_since_reset = 0;
+    endfunction
+
+    // Symbols after the last delivered one up to the last one sent
+    function int missing_at_end();
+      if (!have_last) return 0;
+      return position(frames - 1, 127) - position(last_frame, last_symbol);
+    endfunction
+  endclass
+
 endpackage

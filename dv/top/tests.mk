@@ -1,17 +1,32 @@
 # TOP-LEVEL TESTS
-TOP_TESTS :=
-TOP_LONG_TESTS :=
+# Each chain test generates the TX stream, runs the testbench on it and checks
+# the run folder against the reference receiver. Jobs hold at most 4 frames.
+TOP_CHAIN_TESTS := top_bypass_qpsk top_bypass_16qam top_bypass_64qam top_bypass_256qam \
+  top_evm_snr00 top_evm_snr05 top_evm_snr10 top_evm_snr15 top_evm_snr20 top_evm_snr25 \
+  top_drift23 top_mod_change top_sink_short top_sink_long top_reset_dp top_reset_block
+TOP_LONG_CHAIN_TESTS := top_blockage
+TOP_TESTS := top_models $(TOP_CHAIN_TESTS)
+TOP_LONG_TESTS := $(TOP_LONG_CHAIN_TESTS)
+TOP_SIM_SEED ?= 1
 
-TOP_TESTS += top_models
+# $(1) test name; run folder $(BUILD)/top/$(1)
+top_gen = $(PYTHON) dv/model/gen_tx.py dv/tests/cases/$(1).cfg $(BUILD)/top/$(1)
+top_sim = $(call sim_run,dv/top/tb_top.f,tb_top,$(TOP_SIM_SEED),+dir=$(BUILD)/top/$(1) \
+  $(call sim_random_start,$(TOP_SIM_SEED),cup_rx_top))
+top_check = $(PYTHON) dv/model/check_top.py $(BUILD)/top/$(1)
+
 top_models:
 	$(call run_test,top_models,$(call sim_run,dv/top/tb_top_models.f,tb_top_models,1,))
+
+$(TOP_CHAIN_TESTS) $(TOP_LONG_CHAIN_TESTS): top_%:
+	$(call run_test,$@,$(call top_gen,$@) && $(call top_sim,$@) && $(call top_check,$@))
 
 TESTS += $(TOP_TESTS)
 LONG_TESTS += $(TOP_LONG_TESTS)
 
 .PHONY: test-top test-top-long $(TOP_TESTS) $(TOP_LONG_TESTS)
 test-top:
-	@$(MAKE) --no-print-directory -k $(TOP_TESTS)
+	@$(MAKE) --no-print-directory -k -j $(JOBS) $(TOP_TESTS)
 
 test-top-long:
-	@$(MAKE) --no-print-directory -k $(TOP_LONG_TESTS)
+	@$(MAKE) --no-print-directory -k -j $(JOBS) $(TOP_LONG_TESTS)
