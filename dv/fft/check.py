@@ -1,0 +1,93 @@
+"""Check the recorded FFT output against NumPy and the expected framing and counts."""
+import json
+import pathlib
+import sys
+
+import numpy as np
+
+N = 4096
+SQNR_MIN_DB = 50.0
+
+
+def bit_reversed(n):
+    return int(format(n, "012b")[::-1], 2)
+
+
+def read_output(path):
+    blocks, current, counts = [], None, None
+    for line in path.read_text().splitlines():
+        fields = line.split()
+        if fields[0] == "COUNTS":
+            counts = (int(fields[1]), int(fields[2]))
+            continue
+        first, last, inverse, disc, re, im, index, gen, frame, symbol, exponent = map(int, fields)
+        if first:
+            current = {"inverse": inverse, "disc": disc, "tag": [gen, frame, symbol],
+                       "exponent": exponent, "bins": np.zeros(N, complex), "seen": []}
+        current["bins"][index] = re + 1j * im
+        current["seen"].append(index)
+        if (inverse, disc, exponent) != (current["inverse"], current["disc"], current["exponent"]):
+            raise SystemExit("block fields change inside a block")
+        if last:
+            blocks.append(current)
+            current = None
+    return blocks, counts
+
+
+def main():
+    folder = pathlib.Path(sys.argv[1])
+    expected = json.loads((folder / "expected.json").read_text())
+    blocks, counts = read_output(folder / "out.txt")
+    if counts is None:
+        raise SystemExit("no final counts")
+    failures = []
+    order = [bit_reversed(n) for n in range(N)]
+    position = 0
+    skipped = 0
+    worst = None
+    for want in expected["blocks"]:
+        data = np.array(want["re"]) + 1j * np.array(want["im"])
+        reference = N * np.fft.ifft(data) if want["inverse"] else np.fft.fft(data)
+        got = blocks[position] if position < len(blocks) else None
+        tag_ok = got is not None and (want["inverse"] or got["tag"] == want["tag"])
+        if got is None or not tag_ok or got["inverse"] != want["inverse"]:
+            if want["optional"]:
+                skipped += 1
+                continue
+            failures.append(f"block {want['tag']} inverse={want['inverse']} missing")
+            continue
+        position += 1
+        label = f"{'inverse' if want['inverse'] else 'forward'} {want['tag']}"
+        if got["seen"] != order:
+            failures.append(f"{label}: bins not in bit-reversed order")
+        if got["exponent"] != want["exponent"]:
+            failures.append(f"{label}: exponent {got['exponent']} expected {want['exponent']}")
+        if bool(got["disc"]) != want["disc"]:
+            failures.append(f"{label}: disc {got['disc']} expected {int(want['disc'])}")
+        value = got["bins"] * 2.0 ** got["exponent"]
+        signal = np.sum(np.abs(reference) ** 2)
+        noise = np.sum(np.abs(value - reference) ** 2)
+        if signal == 0:
+            if noise != 0:
+                failures.append(f"{label}: zero block gave nonzero bins")
+            print(f"{label}: exponent {got['exponent']} zero block exact")
+            continue
+        sqnr = 10 * np.log10(signal / max(noise, 1e-30))
+        worst = sqnr if worst is None else min(worst, sqnr)
+        print(f"{label}: exponent {got['exponent']} SQNR {sqnr:.1f} dB")
+        if sqnr < SQNR_MIN_DB:
+            failures.append(f"{label}: SQNR {sqnr:.1f} dB below {SQNR_MIN_DB} dB")
+    if position != len(blocks):
+        failures.append(f"{len(blocks) - position} unexpected output blocks")
+    discards = expected["discards"] + skipped * 0
+    if counts[1] != discards:
+        failures.append(f"discard count {counts[1]} expected {discards}")
+    print(f"blocks {position}, optional blocks absent {skipped}, saturations {counts[0]}, "
+          f"discards {counts[1]}, worst SQNR {worst if worst is None else round(worst, 1)} dB")
+    for failure in failures:
+        print("FAIL", failure)
+    sys.exit(1 if failures else 0)
+
+
+if __name__ == "__main__":
+    main()

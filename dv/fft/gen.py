@@ -1,0 +1,215 @@
+"""Write the FFT testbench stimulus and the expected blocks of one test case."""
+import argparse
+import json
+import pathlib
+
+import numpy as np
+
+N = 4096
+CP = 512
+SYM = 4608
+
+
+def exponent_rule(block):
+    """Smallest e in 0..12 with sum(max + ceil(min / 2)) of |I|, |Q| below 2^(15 + e)."""
+    a = np.abs(block.real).astype(np.int64)
+    b = np.abs(block.imag).astype(np.int64)
+    bound = int(np.sum(np.maximum(a, b) + ((np.minimum(a, b) + 1) >> 1)))
+    e = 0
+    while e < 12 and bound >= 1 << (15 + e):
+        e += 1
+    return e
+
+
+class Stimulus:
+    def __init__(self, rng, backoff=(128, 128)):
+        self.rng = rng
+        self.backoff = backoff
+        self.rows = []
+        self.blocks = []
+        self.discards = 0
+        self.optional_discards = 0
+        self.pending_disc = False
+        self.last_tag = (0, 0, 0)
+
+    def idle(self, cycles, reset=0):
+        self.rows += [[reset] + [0] * 13 for _ in range(cycles)]
+
+    def _expect(self, data, inverse, tag, optional=False):
+        self.blocks.append({"inverse": inverse, "tag": list(tag), "disc": self.pending_disc,
+                            "optional": optional, "exponent": exponent_rule(data),
+                            "re": data.real.astype(int).tolist(),
+                            "im": data.imag.astype(int).tolist()})
+        self.pending_disc = False
+
+    def lose(self):
+        self.discards += 1
+        self.pending_disc = True
+
+    def symbol(self, body, frame=0, symbol=0, bubbles=0.0, cut=None, optional=False):
+        """TX symbol with its cyclic prefix; cut = (kind, window index) breaks the window."""
+        gen = frame & 1
+        start = CP - self.backoff[gen]
+        tx = [body[(i - CP) % N] for i in range(SYM)]
+        i = 0
+        broken = False
+        while i < SYM:
+            if bubbles and self.rng.random() < bubbles:
+                self.rows.append([0] + [0] * 13)
+                continue
+            w = i - start
+            disc = 0
+            sample = i
+            tag = (gen, frame, symbol)
+            if cut is not None and w == cut[1] and not broken:
+                broken = True
+                self.lose()
+                kind = cut[0]
+                if kind == "disc":
+                    disc = 1
+                    self.pending_disc = True
+                elif kind == "skip":
+                    i += 1
+                    continue
+                elif kind == "repeat":
+                    sample = i - 1
+                elif kind == "tag":
+                    # the rest arrives as the next symbol's samples, a second lost window
+                    self.lose()
+                    symbol = (symbol + 1) % 128
+                    tag = (gen, frame, symbol)
+                elif kind == "stop":
+                    return
+            v = tx[i]
+            self.rows.append([0, 1, disc, int(v.real), int(v.imag), tag[0], tag[1], tag[2],
+                              sample, 0, 0, 0, 0, 0])
+            i += 1
+        if not broken:
+            window = np.roll(body, self.backoff[gen])
+            self.last_tag = (gen, frame, symbol)
+            self._expect(window, False, (gen, frame, symbol), optional)
+
+    def inverse(self, body, bubbles=0.0, optional=False):
+        i = 0
+        while i < N:
+            if bubbles and self.rng.random() < bubbles:
+                self.rows.append([0] + [0] * 13)
+                continue
+            v = body[i]
+            self.rows.append([0, 0, 0, 0, 0, 0, 0, 0, 0, 1, int(i == 0), int(i == N - 1),
+                              int(v.real), int(v.imag)])
+            i += 1
+        self._expect(body, True, self.last_tag, optional)
+
+    def write(self, out, drain):
+        out.mkdir(parents=True, exist_ok=True)
+        with open(out / "stim.txt", "w", encoding="ascii") as handle:
+            handle.write(f"{self.backoff[0]} {self.backoff[1]} {drain}\n")
+            for row in self.rows:
+                handle.write(" ".join(str(v) for v in row) + "\n")
+        with open(out / "expected.json", "w", encoding="ascii") as handle:
+            json.dump({"blocks": self.blocks, "discards": self.discards,
+                       "optional_discards": self.optional_discards}, handle)
+
+
+def ofdm(rng, dbfs=-12.0):
+    spectrum = np.zeros(N, complex)
+    active = np.r_[1:1601, N - 1600:N]
+    levels = np.array([-3, -1, 1, 3])
+    spectrum[active] = rng.choice(levels, active.size) + 1j * rng.choice(levels, active.size)
+    x = np.fft.ifft(spectrum)
+    x *= 32768 * 10 ** (dbfs / 20) / np.sqrt(np.mean(np.abs(x) ** 2))
+    return np.round(x)
+
+
+def uniform(rng):
+    return rng.integers(-32768, 32768, N) + 1j * rng.integers(-32768, 32768, N)
+
+
+def tone(rng, amplitude):
+    k = rng.integers(0, N)
+    phase = rng.uniform(0, 2 * np.pi)
+    x = np.round(amplitude * np.exp(1j * (2 * np.pi * k * np.arange(N) / N + phase)))
+    return np.clip(x.real, -32768, 32767) + 1j * np.clip(x.imag, -32768, 32767)
+
+
+def impulse(rng, value):
+    x = np.zeros(N, complex)
+    x[rng.integers(0, N)] = value
+    return x
+
+
+def build(case, rng):
+    stim = Stimulus(rng)
+    if case == "random":
+        for s in range(6):
+            stim.symbol(uniform(rng), frame=4, symbol=s + 1, bubbles=0.002)
+    elif case == "ofdm":
+        for s in range(6):
+            stim.symbol(ofdm(rng), frame=5, symbol=s + 1, bubbles=0.01)
+    elif case == "tones":
+        bodies = [tone(rng, 32767 * 2.0 ** -k) for k in range(16)]
+        bodies += [tone(rng, 32767), impulse(rng, 32767 + 32767j), impulse(rng, -32768 - 32768j),
+                   impulse(rng, 1), np.zeros(N, complex)]
+        for s, body in enumerate(bodies):
+            stim.symbol(body, frame=7, symbol=s)
+    elif case == "inverse":
+        stim.symbol(ofdm(rng), frame=2, symbol=1)
+        stim.inverse(ofdm(rng))
+        stim.inverse(uniform(rng), bubbles=0.01)
+        stim.inverse(tone(rng, 20000))
+        stim.idle(9000)
+        stim.symbol(ofdm(rng), frame=2, symbol=5)
+        stim.symbol(ofdm(rng), frame=2, symbol=6)
+        stim.inverse(ofdm(rng))
+        stim.idle(9000)
+        stim.symbol(uniform(rng), frame=3, symbol=0)
+        # inverse block starting inside a window: the window is dropped
+        stim.symbol(ofdm(rng), frame=3, symbol=1, cut=("stop", 1000))
+        stim.inverse(ofdm(rng))
+        stim.idle(9000)
+        stim.symbol(ofdm(rng), frame=3, symbol=3)
+    elif case == "abort":
+        stim.symbol(ofdm(rng), frame=9, symbol=1, bubbles=0.01)
+        stim.symbol(ofdm(rng), frame=9, symbol=2, cut=("disc", 1500))
+        stim.symbol(ofdm(rng), frame=9, symbol=3, bubbles=0.01)
+        stim.symbol(ofdm(rng), frame=9, symbol=4, cut=("skip", 4095))
+        stim.symbol(ofdm(rng), frame=9, symbol=5, cut=("repeat", 17))
+        stim.symbol(ofdm(rng), frame=9, symbol=6)
+        stim.symbol(ofdm(rng), frame=9, symbol=7, cut=("tag", 3000))
+        stim.symbol(ofdm(rng), frame=9, symbol=9, cut=("stop", 2222))
+        stim.symbol(ofdm(rng), frame=10, symbol=0, bubbles=0.02)
+        stim.symbol(ofdm(rng), frame=10, symbol=1)
+    elif case == "reset":
+        stim.symbol(ofdm(rng), frame=11, symbol=1, optional=True)
+        stim.symbol(ofdm(rng), frame=11, symbol=2, optional=True)
+        part = len(stim.rows)
+        stim.symbol(ofdm(rng), frame=11, symbol=3)
+        stim.blocks.pop()
+        stim.rows = stim.rows[:part + 3000]
+        stim.idle(20, reset=1)
+        stim.pending_disc = False
+        # the first cycle after the reset carries window sample 0
+        body = ofdm(rng)
+        start = CP - stim.backoff[0]
+        first = len(stim.rows)
+        stim.symbol(body, frame=12, symbol=1)
+        stim.rows = stim.rows[:first] + stim.rows[first + start:]
+        stim.symbol(ofdm(rng), frame=12, symbol=2)
+    else:
+        raise SystemExit(f"unknown case {case}")
+    return stim
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--case", required=True)
+    parser.add_argument("--out", required=True)
+    parser.add_argument("--seed", type=int, default=1)
+    args = parser.parse_args()
+    rng = np.random.default_rng(args.seed)
+    build(args.case, rng).write(pathlib.Path(args.out), drain=14000)
+
+
+if __name__ == "__main__":
+    main()

@@ -1,0 +1,32 @@
+FFT_CASES := random ofdm tones inverse abort reset
+FFT_TESTS := $(addprefix fft_,$(FFT_CASES))
+TESTS += $(FFT_TESTS)
+
+.PHONY: test-fft $(FFT_TESTS)
+
+# $(1) case, $(2) seed
+define fft_case
+	$(call run_test,fft_$(1),$(PYTHON) dv/fft/gen.py --case $(1) --seed $(2) --out $(BUILD)/fft/$(1) && $(call sim_run,dv/fft/tb_fft.f,tb_fft,$(2),+dir=$(BUILD)/fft/$(1) $(call sim_random_start,$(2),cup_fft)) && $(PYTHON) dv/fft/check.py $(BUILD)/fft/$(1))
+endef
+
+fft_random:
+	$(call fft_case,random,3)
+
+fft_ofdm:
+	$(call fft_case,ofdm,5)
+
+fft_tones:
+	$(call fft_case,tones,7)
+
+fft_inverse:
+	$(call fft_case,inverse,11)
+
+fft_abort:
+	$(call fft_case,abort,13)
+
+fft_reset:
+	$(call fft_case,reset,17)
+
+test-fft:
+	@mkdir -p $(BUILD)/test
+	@$(MAKE) --no-print-directory -k -j 6 $(FFT_TESTS)

@@ -1,0 +1,178 @@
+// Twiddle multiplier between two radix-2^2 stage pairs.
+module cup_fft_twiddle #(
+    parameter int unsigned PAIR = 0  // 0..4, after butterfly stages 2 * PAIR + 1 and 2 * PAIR + 2
+) (
+    input  logic                i_clk,
+    input  logic                i_rst_n,
+    input  cup_fft_pkg::fbeat_t i_beat,
+    output cup_fft_pkg::fbeat_t o_beat
+);
+
+  import cup_pkg::*;
+  import cup_fft_pkg::*;
+  import cup_fft_twiddle_pkg::*;
+
+  localparam int unsigned SPAN_LOG2 = FFT_LOG2 - 2 * PAIR;  // sub-transform size
+  localparam int unsigned QUARTER_LOG2 = SPAN_LOG2 - 2;
+  localparam int unsigned LATENCY = 7;
+  localparam int unsigned PART_W = DATA_W + TW_W;
+  localparam int unsigned PRODUCT_W = PART_W + 1;
+
+  // INDEX
+  logic [POS_W-1:0] count_r;
+  logic [SPAN_LOG2-1:0] position;
+  logic [1:0] quarter;
+  logic [1:0] row;
+  logic [TW_INDEX_W-1:0] step;
+  logic [TW_INDEX_W-1:0] index_nxt;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      count_r <= '0;
+    end else if (i_beat.valid) begin
+      count_r <= count_r + 1'b1;
+    end
+  end
+
+  // The delays ahead put the sub-transform start three quarters into the count
+  assign position = SPAN_LOG2'(count_r) + SPAN_LOG2'(1 << QUARTER_LOG2);
+  assign quarter = position[SPAN_LOG2-1-:2];
+  assign row = {quarter[0], quarter[1]};
+  assign step = TW_INDEX_W'(position[QUARTER_LOG2-1:0]);
+
+  always_comb begin
+    case (row)
+      2'd0: index_nxt = '0;
+      2'd1: index_nxt = step;
+      2'd2: index_nxt = step << 1;
+      default: index_nxt = (step << 1) + step;
+    endcase
+    index_nxt = index_nxt << (2 * PAIR);
+  end
+
+  // VALID AND DATA PIPELINE
+  logic [LATENCY-1:0] valid_r;
+  fcplx_t data_r[4];
+  logic [FFT_EXP_W-1:0] exponent_r[LATENCY];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      valid_r <= '0;
+    end else begin
+      valid_r <= {valid_r[LATENCY-2:0], i_beat.valid};
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    data_r[0] <= i_beat.data;
+    for (int i = 1; i < 4; i++) begin
+      data_r[i] <= data_r[i-1];
+    end
+    exponent_r[0] <= i_beat.exponent;
+    for (int i = 1; i < LATENCY; i++) begin
+      exponent_r[i] <= exponent_r[i-1];
+    end
+  end
+
+  // TABLE LOOKUP
+  logic [TW_INDEX_W-1:0] index_r;
+  logic [1:0] quadrant_r;
+  logic signed [TW_W-1:0] cos_near_r;
+  logic signed [TW_W-1:0] cos_far_r;
+  logic signed [TW_W-1:0] cosine_r;
+  logic signed [TW_W-1:0] sine_r;
+  logic [TW_QUARTER_W:0] near;
+  logic [TW_QUARTER_W:0] far;
+
+  assign near = {1'b0, index_r[TW_QUARTER_W-1:0]};
+  assign far  = (TW_QUARTER_W + 1)'(1 << TW_QUARTER_W) - near;
+
+  always_ff @(posedge i_clk) begin
+    index_r <= index_nxt;
+    quadrant_r <= index_r[TW_INDEX_W-1-:2];
+    cos_near_r <= QUARTER_COS[near];
+    cos_far_r <= QUARTER_COS[far];
+  end
+
+  // W = cos - j sin by quadrant
+  always_ff @(posedge i_clk) begin
+    case (quadrant_r)
+      2'd0: begin
+        cosine_r <= cos_near_r;
+        sine_r   <= cos_far_r;
+      end
+      2'd1: begin
+        cosine_r <= -cos_far_r;
+        sine_r   <= cos_near_r;
+      end
+      2'd2: begin
+        cosine_r <= -cos_near_r;
+        sine_r   <= -cos_far_r;
+      end
+      default: begin
+        cosine_r <= cos_far_r;
+        sine_r   <= -cos_near_r;
+      end
+    endcase
+  end
+
+  // PARTIAL PRODUCTS
+  // Each real product is split into a 16x16 high part and a narrow low part.
+  function automatic logic signed [TW_W+TW_W-1:0] high_part(fdata_t value,
+                                                            logic signed [TW_W-1:0] factor);
+    logic signed [TW_W-1:0] high;
+    high = value[DATA_W-1-:TW_W];
+    return high * factor;
+  endfunction
+
+  function automatic logic signed [SPLIT_W+TW_W:0] low_part(fdata_t value,
+                                                            logic signed [TW_W-1:0] factor);
+    logic signed [SPLIT_W:0] low;
+    low = {1'b0, value[SPLIT_W-1:0]};
+    return low * factor;
+  endfunction
+
+  logic signed [TW_W+TW_W-1:0] high_r[4];
+  logic signed [SPLIT_W+TW_W:0] low_r[4];
+  logic signed [PART_W-1:0] part_r[4];
+  logic signed [PRODUCT_W-1:0] real_r;
+  logic signed [PRODUCT_W-1:0] imag_r;
+  fcplx_t result_r;
+
+  always_ff @(posedge i_clk) begin
+    high_r[0] <= high_part(data_r[2].re, cosine_r);
+    high_r[1] <= high_part(data_r[2].im, sine_r);
+    high_r[2] <= high_part(data_r[2].im, cosine_r);
+    high_r[3] <= high_part(data_r[2].re, sine_r);
+    low_r[0]  <= low_part(data_r[2].re, cosine_r);
+    low_r[1]  <= low_part(data_r[2].im, sine_r);
+    low_r[2]  <= low_part(data_r[2].im, cosine_r);
+    low_r[3]  <= low_part(data_r[2].re, sine_r);
+  end
+
+  // PRODUCTS
+  always_ff @(posedge i_clk) begin
+    for (int i = 0; i < 4; i++) begin
+      part_r[i] <= (PART_W'(high_r[i]) <<< SPLIT_W) + PART_W'(low_r[i]);
+    end
+  end
+
+  // COMPLEX SUM
+  always_ff @(posedge i_clk) begin
+    real_r <= PRODUCT_W'(part_r[0]) + PRODUCT_W'(part_r[1]);
+    imag_r <= PRODUCT_W'(part_r[2]) - PRODUCT_W'(part_r[3]);
+  end
+
+  // ROUNDING
+  localparam logic signed [PRODUCT_W-1:0] HALF = PRODUCT_W'(1 << (TW_FRAC_W - 1));
+
+  always_ff @(posedge i_clk) begin
+    result_r.re <= fdata_t'((real_r + HALF) >>> TW_FRAC_W);
+    result_r.im <= fdata_t'((imag_r + HALF) >>> TW_FRAC_W);
+  end
+
+  assign o_beat.valid = valid_r[LATENCY-1];
+  assign o_beat.data = result_r;
+  assign o_beat.exponent = exponent_r[LATENCY-1];
+
+endmodule

@@ -1,0 +1,213 @@
+// Window selection of the FFT input: CP removal and inverse blocks.
+module cup_fft_window (
+    input  logic                          i_clk,
+    input  logic                          i_rst_n,
+    input  cup_pkg::txs_t                 i_txs,
+    input  cup_pkg::finv_t                i_finv,
+    input  cup_pkg::frame_cfg_tab_t       i_frame_cfg,
+    input  logic                          i_free,        // a new block may start
+    output cup_fft_pkg::fwrite_t          o_write,
+    output logic                          o_write_last,  // with o_write: block complete
+    output logic                    [1:0] o_discards     // windows or blocks dropped this cycle
+);
+
+  import cup_pkg::*;
+  import cup_fft_pkg::*;
+
+  typedef enum logic [1:0] {
+    FWD_IDLE    = 2'd0,
+    FWD_COLLECT = 2'd1,
+    FWD_SKIP    = 2'd2
+  } fwd_state_e;
+
+  localparam logic [POS_W-1:0] LAST_INDEX = POS_W'(FFT_N - 1);
+  localparam int unsigned OFFSET_W = SAMPLE_IDX_W + 1;
+
+  // INPUT REGISTERS
+  txs_t  txs_r;
+  finv_t finv_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      txs_r.valid  <= 1'b0;
+      finv_r.valid <= 1'b0;
+    end else begin
+      txs_r.valid  <= i_txs.valid;
+      finv_r.valid <= i_finv.valid;
+    end
+    txs_r.disc <= i_txs.disc;
+    txs_r.data <= i_txs.data;
+    txs_r.tag <= i_txs.tag;
+    txs_r.sample <= i_txs.sample;
+    finv_r.first <= i_finv.first;
+    finv_r.last <= i_finv.last;
+    finv_r.data <= i_finv.data;
+  end
+
+  // WINDOW POSITION
+  logic [BACKOFF_W-1:0] backoff;
+  logic signed [OFFSET_W-1:0] offset;
+  logic in_window;
+  logic [POS_W-1:0] window_index;
+
+  assign backoff = i_frame_cfg[txs_r.tag.frame_gen].backoff;
+  assign offset = signed'(OFFSET_W'(txs_r.sample)) - signed'(OFFSET_W'(CP_LEN)) + signed'(OFFSET_W'(backoff));
+  assign in_window = (offset >= 0) && (offset < signed'(OFFSET_W'(FFT_N)));
+  assign window_index = POS_W'(offset);
+
+  // STATE
+  fwd_state_e fwd_state_r;
+  fwd_state_e fwd_state_nxt;
+  logic inv_active_r;
+  logic inv_active_nxt;
+  logic [POS_W-1:0] index_r;
+  logic [POS_W-1:0] index_nxt;
+  sym_tag_t tag_r;
+  sym_tag_t tag_nxt;
+  sym_tag_t skip_tag_r;
+  sym_tag_t skip_tag_nxt;
+  logic disc_pending_r;
+  logic disc_pending_nxt;
+
+  // INVERSE BLOCKS
+  logic inv_start;
+  logic inv_continue;
+  logic inv_abort;
+  logic inv_accept;
+  logic inv_refuse;
+
+  assign inv_start = finv_r.valid && finv_r.first;
+  assign inv_continue = inv_active_r && finv_r.valid && !finv_r.first
+                     && (!finv_r.last || index_r == LAST_INDEX);
+  assign inv_abort = inv_active_r && finv_r.valid && !inv_continue;
+  assign inv_accept = inv_start && i_free;
+  assign inv_refuse = inv_start && !i_free;
+
+  // RESAMPLER WINDOWS
+  logic fwd_continue;
+  logic fwd_abort;
+  logic fwd_fresh;
+  logic fwd_start;
+  logic fwd_new_loss;
+  fwd_state_e state_after_abort;
+  sym_tag_t skip_tag_after_abort;
+
+  assign fwd_continue = fwd_state_r == FWD_COLLECT && txs_r.valid && !txs_r.disc && !inv_start
+                     && txs_r.tag == tag_r && in_window && window_index == index_r;
+  assign fwd_abort = fwd_state_r == FWD_COLLECT && !fwd_continue && (txs_r.valid || inv_start);
+  assign state_after_abort = fwd_abort ? FWD_SKIP : fwd_state_r;
+  assign skip_tag_after_abort = fwd_abort ? tag_r : skip_tag_r;
+  assign fwd_fresh = txs_r.valid && !fwd_continue && in_window;
+  assign fwd_start = fwd_fresh && window_index == '0 && !inv_start && !inv_active_r && i_free;
+  assign fwd_new_loss = fwd_fresh && !fwd_start
+                     && !(state_after_abort == FWD_SKIP && skip_tag_after_abort == txs_r.tag);
+
+  always_comb begin
+    fwd_state_nxt = state_after_abort;
+    skip_tag_nxt  = skip_tag_after_abort;
+    if (fwd_continue && window_index == LAST_INDEX) begin
+      fwd_state_nxt = FWD_IDLE;
+    end else if (fwd_start) begin
+      fwd_state_nxt = FWD_COLLECT;
+    end else if (fwd_fresh) begin
+      fwd_state_nxt = FWD_SKIP;
+      skip_tag_nxt  = txs_r.tag;
+    end else if (txs_r.valid && !fwd_continue) begin
+      fwd_state_nxt = FWD_IDLE;
+    end
+  end
+
+  // WRITE STREAM
+  fwrite_t write_nxt;
+  logic last_nxt;
+
+  always_comb begin
+    inv_active_nxt = inv_active_r;
+    index_nxt = index_r;
+    tag_nxt = tag_r;
+    write_nxt = '0;
+    write_nxt.tag = tag_r;
+    write_nxt.disc = disc_pending_r;
+    if (inv_accept) begin
+      inv_active_nxt = 1'b1;
+      write_nxt.valid = 1'b1;
+      write_nxt.inverse = 1'b1;
+      write_nxt.data = finv_r.data;
+      write_nxt.index = '0;
+    end else if (inv_continue) begin
+      write_nxt.valid = 1'b1;
+      write_nxt.inverse = 1'b1;
+      write_nxt.data = finv_r.data;
+      write_nxt.index = index_r;
+    end else if (fwd_start) begin
+      write_nxt.valid = 1'b1;
+      write_nxt.data = txs_r.data;
+      write_nxt.index = '0;
+      write_nxt.tag = txs_r.tag;
+      tag_nxt = txs_r.tag;
+    end else if (fwd_continue) begin
+      write_nxt.valid = 1'b1;
+      write_nxt.data  = txs_r.data;
+      write_nxt.index = index_r;
+    end
+    if ((inv_abort && !inv_accept) || inv_refuse) begin
+      inv_active_nxt = 1'b0;
+    end
+    if (write_nxt.valid) begin
+      index_nxt = write_nxt.index + 1'b1;
+    end
+    if (write_nxt.valid && write_nxt.inverse && write_nxt.index == LAST_INDEX) begin
+      inv_active_nxt = 1'b0;
+    end
+  end
+
+  assign last_nxt = write_nxt.valid && write_nxt.index == LAST_INDEX;
+
+  // DISCONTINUITY
+  logic [1:0] losses;
+
+  assign losses = 2'(fwd_abort) + 2'(fwd_new_loss) + 2'(inv_abort || inv_refuse);
+  assign disc_pending_nxt = (disc_pending_r && !last_nxt) || (txs_r.valid && txs_r.disc)
+                         || losses != '0;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fwd_state_r <= FWD_IDLE;
+      inv_active_r <= 1'b0;
+      index_r <= '0;
+      tag_r <= '0;
+      skip_tag_r <= '0;
+      disc_pending_r <= 1'b0;
+      o_write.valid <= 1'b0;
+      o_write_last <= 1'b0;
+      o_discards <= '0;
+    end else begin
+      fwd_state_r <= fwd_state_nxt;
+      inv_active_r <= inv_active_nxt;
+      index_r <= index_nxt;
+      tag_r <= tag_nxt;
+      skip_tag_r <= skip_tag_nxt;
+      disc_pending_r <= disc_pending_nxt;
+      o_write.valid <= write_nxt.valid;
+      o_write_last <= last_nxt;
+      o_discards <= losses;
+    end
+    o_write.index <= write_nxt.index;
+    o_write.data <= write_nxt.data;
+    o_write.inverse <= write_nxt.inverse;
+    o_write.tag <= write_nxt.tag;
+    o_write.disc <= write_nxt.disc;
+  end
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  a_one_owner :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(inv_active_r && fwd_state_r == FWD_COLLECT))
+  else $error("cup_fft_window: inverse block and window collected together");
+
+  a_start_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (inv_accept || fwd_start) |-> i_free)
+  else $error("cup_fft_window: block started while the ring is not free");
+`endif
+
+endmodule
