@@ -251,8 +251,10 @@ module cup_regs_core
       eph_arm_r    <= 1'b0;
       eph_cancel_r <= 1'b0;
     end else begin
-      if (wr_eph_word) begin
-        eph_words_r[eph_index] <= rw_merge(eph_words_r[eph_index], i_wr_data, i_wr_mask, '1);
+      for (int k = 0; k < EPH_WORDS; k++) begin
+        if (wr_eph_word && (eph_index == EPH_IDX_W'(k))) begin
+          eph_words_r[k] <= rw_merge(eph_words_r[k], i_wr_data, i_wr_mask, '1);
+        end
       end
       eph_arm_r    <= wr_eph_cmd && wr_bits[EPH_CMD_ARM_LSB] && !wr_bits[EPH_CMD_CANCEL_LSB];
       eph_cancel_r <= wr_eph_cmd && wr_bits[EPH_CMD_CANCEL_LSB];
@@ -354,7 +356,7 @@ module cup_regs_core
       ADDR_EPH_DOPPLER2_LO, ADDR_EPH_DOPPLER2_HI, ADDR_EPH_DOPPLER3_LO, ADDR_EPH_DOPPLER3_HI,
       ADDR_EPH_DELAY0_LO, ADDR_EPH_DELAY0_HI, ADDR_EPH_DELAY1_LO, ADDR_EPH_DELAY1_HI,
       ADDR_EPH_DELAY2_LO, ADDR_EPH_DELAY2_HI, ADDR_EPH_DELAY3_LO, ADDR_EPH_DELAY3_HI:
-      o_rd_data = eph_words_r[rd_eph_index];
+      o_rd_data = (rd_eph_index < EPH_IDX_W'(EPH_WORDS)) ? eph_words_r[rd_eph_index] : '0;
       ADDR_EPH_STATUS: begin
         o_rd_data[EPH_STATUS_ACTIVE_VALID_LSB]  = i_eph_active_valid;
         o_rd_data[EPH_STATUS_PENDING_ARMED_LSB] = i_eph_pending_armed;
