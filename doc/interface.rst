@@ -136,7 +136,8 @@ access is allowed whatever its protection type.
 * PSTRB selects the byte lanes that a write changes. A byte lane whose PSTRB
   bit is low keeps its old value on RW registers and counts as zero on W1C
   and command (WO) registers. A write with PSTRB zero therefore changes
-  nothing and completes without error.
+  nothing and completes without error. ``WIENER_DATA`` is written to the
+  coefficient memory only when PSTRB[1:0] are both high.
 * A read of a WO register returns zero without error. Reserved bits read
   zero and ignore writes.
 * Registers marked "not implemented yet" are mapped: they read zero, accept
@@ -170,10 +171,10 @@ offset  name            access  reset        impl  fields
                                                    [7] EPH_ACTIVE, [8] EPH_PENDING,
                                                    [9] DP_RESET_ACTIVE, [10] FREQ_LOCKED (no),
                                                    [11] TIMING_LOCKED (no)
-0x00C   ERR_STATUS      W1C     0x00000000   yes   sticky error bits, table below
-0x010   ERR_ENABLE      RW      0x00000000   yes   interrupt enable per ERR_STATUS bit
-0x014   EVT_STATUS      W1C     0x00000000   yes   sticky event bits, table below
-0x018   EVT_ENABLE      RW      0x00000000   yes   interrupt enable per EVT_STATUS bit
+0x00C   ERR_STATUS      W1C     0x00000000   yes   [15:0] sticky error bits, table below
+0x010   ERR_ENABLE      RW      0x00000000   yes   [15:0] interrupt enable per ERR_STATUS bit
+0x014   EVT_STATUS      W1C     0x00000000   yes   [7:0] sticky event bits, table below
+0x018   EVT_ENABLE      RW      0x00000000   yes   [7:0] interrupt enable per EVT_STATUS bit
 ======  ==============  ======  ===========  ====  ==============================================
 
 MODE uses the receiver-mode codes: 0 DISABLED, 1 ACQUIRE, 2 SYNC, 3 TRACK,
@@ -566,7 +567,8 @@ are emptied, the mode machine is DISABLED and every FIFO is emptied. While
   completed, and the master must not keep PSEL high across the end of a
   reset.
 * Input samples are ignored and not counted.
-* ``o_llr_tvalid`` is low and ``o_irq`` is low.
+* From the first clock edge inside the reset, ``o_llr_tvalid`` and ``o_irq``
+  are low.
 
 The datapath reset is the DP_RESET bit of ``CTRL``. The top level forms
 ``dp_rst_n = i_rst_n & ~DP_RESET`` in a register and resets the receive chain
