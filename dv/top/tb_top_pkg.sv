@@ -18,10 +18,10 @@ package tb_top_pkg;
     int first = 0;
     int last = text.len() - 1;
     while (first <= last && (text[first] == " " || text[first] == "\t" ||
-                             text[first] == "\n" || text[first] == "\r"))
+                             text[first] == "\n" || text[first] == 8'd13))
     first++;
     while (last >= first && (text[last] == " " || text[last] == "\t" ||
-                             text[last] == "\n" || text[last] == "\r"))
+                             text[last] == "\n" || text[last] == 8'd13))
     last--;
     if (first > last) return "";
     return text.substr(first, last);
