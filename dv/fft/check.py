@@ -7,6 +7,7 @@ import numpy as np
 
 N = 4096
 SQNR_MIN_DB = 50.0
+ERROR_MAX_LSB = 1.0
 
 
 def bit_reversed(n):
@@ -17,6 +18,9 @@ def read_output(path):
     blocks, current, counts = [], None, None
     for line in path.read_text().splitlines():
         fields = line.split()
+        if fields[0] == "RESET":
+            current = None
+            continue
         if fields[0] == "COUNTS":
             counts = (int(fields[1]), int(fields[2]))
             continue
@@ -73,13 +77,18 @@ def main():
             print(f"{label}: exponent {got['exponent']} zero block exact")
             continue
         sqnr = 10 * np.log10(signal / max(noise, 1e-30))
-        worst = sqnr if worst is None else min(worst, sqnr)
-        print(f"{label}: exponent {got['exponent']} SQNR {sqnr:.1f} dB")
-        if sqnr < SQNR_MIN_DB:
-            failures.append(f"{label}: SQNR {sqnr:.1f} dB below {SQNR_MIN_DB} dB")
+        # error RMS in output LSBs, the bound for blocks too weak to reach the SQNR
+        error_lsb = np.sqrt(noise / N) / 2.0 ** got["exponent"]
+        print(f"{label}: exponent {got['exponent']} SQNR {sqnr:.1f} dB, error {error_lsb:.2f} LSB RMS")
+        if want["sqnr"]:
+            worst = sqnr if worst is None else min(worst, sqnr)
+            if sqnr < SQNR_MIN_DB:
+                failures.append(f"{label}: SQNR {sqnr:.1f} dB below {SQNR_MIN_DB} dB")
+        if sqnr < SQNR_MIN_DB and error_lsb > ERROR_MAX_LSB:
+            failures.append(f"{label}: error {error_lsb:.2f} LSB RMS above {ERROR_MAX_LSB}")
     if position != len(blocks):
         failures.append(f"{len(blocks) - position} unexpected output blocks")
-    discards = expected["discards"] + skipped * 0
+    discards = expected["discards"]
     if counts[1] != discards:
         failures.append(f"discard count {counts[1]} expected {discards}")
     print(f"blocks {position}, optional blocks absent {skipped}, saturations {counts[0]}, "

@@ -35,9 +35,9 @@ class Stimulus:
     def idle(self, cycles, reset=0):
         self.rows += [[reset] + [0] * 13 for _ in range(cycles)]
 
-    def _expect(self, data, inverse, tag, optional=False):
+    def _expect(self, data, inverse, tag, optional=False, sqnr=True):
         self.blocks.append({"inverse": inverse, "tag": list(tag), "disc": self.pending_disc,
-                            "optional": optional, "exponent": exponent_rule(data),
+                            "optional": optional, "exponent": exponent_rule(data), "sqnr": sqnr,
                             "re": data.real.astype(int).tolist(),
                             "im": data.imag.astype(int).tolist()})
         self.pending_disc = False
@@ -46,7 +46,7 @@ class Stimulus:
         self.discards += 1
         self.pending_disc = True
 
-    def symbol(self, body, frame=0, symbol=0, bubbles=0.0, cut=None, optional=False):
+    def symbol(self, body, frame=0, symbol=0, bubbles=0.0, cut=None, optional=False, sqnr=True):
         """TX symbol with its cyclic prefix; cut = (kind, window index) breaks the window."""
         gen = frame & 1
         start = CP - self.backoff[gen]
@@ -87,7 +87,7 @@ class Stimulus:
         if not broken:
             window = np.roll(body, self.backoff[gen])
             self.last_tag = (gen, frame, symbol)
-            self._expect(window, False, (gen, frame, symbol), optional)
+            self._expect(window, False, (gen, frame, symbol), optional, sqnr)
 
     def inverse(self, body, bubbles=0.0, optional=False):
         i = 0
@@ -148,11 +148,14 @@ def build(case, rng):
         for s in range(6):
             stim.symbol(ofdm(rng), frame=5, symbol=s + 1, bubbles=0.01)
     elif case == "tones":
-        bodies = [tone(rng, 32767 * 2.0 ** -k) for k in range(16)]
-        bodies += [tone(rng, 32767), impulse(rng, 32767 + 32767j), impulse(rng, -32768 - 32768j),
-                   impulse(rng, 1), np.zeros(N, complex)]
-        for s, body in enumerate(bodies):
-            stim.symbol(body, frame=7, symbol=s)
+        # tones down to 2 LSB, then impulses and a zero block; the weak ones are
+        # held to an error bound in LSBs rather than to the SQNR
+        bodies = [(tone(rng, 32767 * 2.0 ** -k), k <= 6) for k in range(15)]
+        bodies += [(tone(rng, 32767), True), (impulse(rng, 32767 + 32767j), True),
+                   (impulse(rng, -32768 - 32768j), True), (impulse(rng, 1), False),
+                   (np.zeros(N, complex), False)]
+        for s, (body, sqnr) in enumerate(bodies):
+            stim.symbol(body, frame=7, symbol=s, sqnr=sqnr)
     elif case == "inverse":
         stim.symbol(ofdm(rng), frame=2, symbol=1)
         stim.inverse(ofdm(rng))

@@ -45,7 +45,12 @@ module tb_fft;
     return result;
   endfunction
 
+  // A reset cuts the block in flight
   always @(posedge i_clk) begin
+    if (!i_rst_n && in_block) begin
+      $fdisplay(out_file, "RESET");
+      in_block = 1'b0;
+    end
     if (i_rst_n && o_bin.valid) begin
       $fdisplay(out_file, "%0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d", o_bin.first, o_bin.last,
                 o_bin.inverse, o_bin.disc, o_bin.data.i, o_bin.data.q, o_bin.bin,

@@ -22,6 +22,7 @@ module cup_fft (
   fwrite_t write;
   logic write_last;
   logic free;
+  logic busy;
   logic [1:0] discards;
 
   cup_fft_window u_window (
@@ -33,6 +34,7 @@ module cup_fft (
       .i_free      (free),
       .o_write     (write),
       .o_write_last(write_last),
+      .o_busy      (busy),
       .o_discards  (discards)
   );
 
@@ -45,6 +47,7 @@ module cup_fft (
       .i_rst_n     (i_rst_n),
       .i_write     (write),
       .i_write_last(write_last),
+      .i_busy      (busy),
       .o_free      (free),
       .o_beat      (feed),
       .o_run_start (run_start),

@@ -4,7 +4,7 @@ package cup_fft_pkg;
   import cup_pkg::*;
 
   // DATAPATH
-  localparam int unsigned FRAC_W = 3;
+  localparam int unsigned FRAC_W = 4;
   localparam int unsigned DATA_W = SAMPLE_W + 1 + FRAC_W;  // 17 integer bits hold sqrt(2) * full scale
   localparam int unsigned TW_W = 16;
   localparam int unsigned TW_FRAC_W = 14;

@@ -4,6 +4,7 @@ module cup_fft_ring (
     input  logic                 i_rst_n,
     input  cup_fft_pkg::fwrite_t i_write,
     input  logic                 i_write_last,
+    input  logic                 i_busy,        // the window side is collecting a block
     output logic                 o_free,        // a new block may start writing
     output cup_fft_pkg::fbeat_t  o_beat,
     output logic                 o_run_start,   // pulse, with o_run
@@ -199,7 +200,9 @@ module cup_fft_ring (
   fblock_t run_r;
 
   assign start_read = read_slot && read_state_r == RD_IDLE && ready_r;
-  assign start_flush = read_slot && read_state_r == RD_IDLE && !pend_block && undrained_r
+  // A flush starts only while no block is being collected, so any block that
+  // starts during it completes after it.
+  assign start_flush = read_slot && read_state_r == RD_IDLE && !pend_block && !i_busy && undrained_r
                     && (last_inverse_r || idle_r == IDLE_W'(IDLE_LIMIT));
   assign issue = read_slot && (read_state_r != RD_IDLE || start_read || start_flush);
   assign issue_ram = read_slot && (read_state_r == RD_READ || start_read);

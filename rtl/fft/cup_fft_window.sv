@@ -8,6 +8,7 @@ module cup_fft_window (
     input  logic                          i_free,        // a new block may start
     output cup_fft_pkg::fwrite_t          o_write,
     output logic                          o_write_last,  // with o_write: block complete
+    output logic                          o_busy,        // a block is being collected
     output logic                    [1:0] o_discards     // windows or blocks dropped this cycle
 );
 
@@ -198,6 +199,8 @@ module cup_fft_window (
     o_write.tag <= write_nxt.tag;
     o_write.disc <= write_nxt.disc;
   end
+
+  assign o_busy = fwd_state_r == FWD_COLLECT || inv_active_r;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
