@@ -1,0 +1,388 @@
+// One-tap MMSE equalizer and max-log demapper, one bin per cycle.
+module cup_eq
+  import cup_pkg::*;
+  import cup_eq_pkg::*;
+(
+    input  logic           i_clk,
+    input  logic           i_rst_n,
+    input  eqin_t          i_eq,
+    input  frame_cfg_tab_t i_frame_cfg,
+    output llrbin_t        o_llr,
+    output obs_t           o_obs
+);
+
+  localparam int unsigned SCALE_LAT = 10;
+  localparam int unsigned RECIP_LAT = 6;
+  localparam int unsigned MSB_W = $clog2(U_W);
+  localparam int unsigned XPROD_W = NORM_W + MANT_W;
+  localparam int unsigned XROUND_W = SAMPLE_W + 1;
+  localparam int unsigned XMAX = (1 << (SAMPLE_W - 1)) - 1;
+
+  typedef struct packed {
+    logic             valid;
+    logic             first;
+    logic             last;
+    mod_e             modulation;
+    logic [BIN_W-1:0] bin;
+    sym_tag_t         tag;
+  } info_t;
+
+  // INPUT STAGE
+  /* verilator lint_off UNUSEDSIGNAL */
+  frame_cfg_t frame_cfg;  // modulation and LLR scale only
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic data_bin;
+  logic seen_data_r;
+  logic seen_data_nxt;
+  info_t info_nxt;
+  info_t info_r0;
+  cplx16_t y_r0;
+  cplx16_t h_r0;
+  logic [NVAR_W-1:0] nvar_r0;
+  logic [LLR_SCALE_W-1:0] llr_scale_r0;
+
+  assign frame_cfg = i_frame_cfg[i_eq.tag.frame_gen];
+  assign data_bin  = i_eq.valid && !i_eq.pilot;
+
+  always_comb begin
+    seen_data_nxt = seen_data_r;
+    if (i_eq.valid) begin
+      seen_data_nxt = i_eq.first ? !i_eq.pilot : (seen_data_r || !i_eq.pilot);
+    end
+  end
+
+  // The last active bin of a symbol is never a pilot, so it marks the last data bin
+  always_comb begin
+    info_nxt.valid      = data_bin && i_eq.demap;
+    info_nxt.first      = info_nxt.valid && (i_eq.first || !seen_data_r);
+    info_nxt.last       = info_nxt.valid && i_eq.last;
+    info_nxt.modulation = frame_cfg.modulation;
+    info_nxt.bin        = i_eq.bin;
+    info_nxt.tag        = i_eq.tag;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      seen_data_r <= 1'b0;
+      info_r0     <= '0;
+    end else begin
+      seen_data_r <= seen_data_nxt;
+      info_r0     <= info_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    y_r0         <= i_eq.y;
+    h_r0         <= i_eq.h;
+    nvar_r0      <= i_eq.nvar;
+    llr_scale_r0 <= frame_cfg.llr_scale;
+  end
+
+  // PRODUCTS
+  logic signed [PROD_W-1:0] hi_yi_r1;
+  logic signed [PROD_W-1:0] hq_yq_r1;
+  logic signed [PROD_W-1:0] hi_yq_r1;
+  logic signed [PROD_W-1:0] hq_yi_r1;
+  logic signed [PROD_W-1:0] hi_hi_r1;
+  logic signed [PROD_W-1:0] hq_hq_r1;
+
+  always_ff @(posedge i_clk) begin
+    hi_yi_r1 <= h_r0.i * y_r0.i;
+    hq_yq_r1 <= h_r0.q * y_r0.q;
+    hi_yq_r1 <= h_r0.i * y_r0.q;
+    hq_yi_r1 <= h_r0.q * y_r0.i;
+    hi_hi_r1 <= h_r0.i * h_r0.i;
+    hq_hq_r1 <= h_r0.q * h_r0.q;
+  end
+
+  // CONJ(H) * Y AND |H|^2
+  logic signed [U_W-1:0] u_i_r2;
+  logic signed [U_W-1:0] u_q_r2;
+  logic [POW_W-1:0] power_r2;
+
+  always_ff @(posedge i_clk) begin
+    u_i_r2   <= U_W'(hi_yi_r1) + U_W'(hq_yq_r1);
+    u_q_r2   <= U_W'(hi_yq_r1) - U_W'(hq_yi_r1);
+    power_r2 <= hi_hi_r1 + hq_hq_r1;
+  end
+
+  // NORMALIZATION SHIFT
+  // A signed shift puts the largest of |u| and P just below 2^17, so small
+  // channels keep the same relative precision as large ones.
+  logic [U_W-1:0] span;
+  logic [MSB_W-1:0] span_msb;
+  logic signed [SHIFT_W-1:0] shift;
+  logic signed [SHIFT_W-1:0] shift_r3;
+  logic signed [U_W-1:0] u_i_r3;
+  logic signed [U_W-1:0] u_q_r3;
+  logic [POW_W-1:0] power_r3;
+
+  assign span = (u_i_r2 ^ {U_W{u_i_r2[U_W-1]}}) | (u_q_r2 ^ {U_W{u_q_r2[U_W-1]}}) | U_W'(power_r2);
+
+  always_comb begin
+    span_msb = '0;
+    for (int i = 0; i < U_W; i++) begin
+      if (span[i]) begin
+        span_msb = MSB_W'(i);
+      end
+    end
+    shift = $signed(span_msb) - $signed(SHIFT_W'(NORM_W - 2));
+  end
+
+  always_ff @(posedge i_clk) begin
+    shift_r3 <= shift;
+    u_i_r3   <= u_i_r2;
+    u_q_r3   <= u_q_r2;
+    power_r3 <= power_r2;
+  end
+
+  // NORMALIZE
+  logic signed [NORM_W-1:0] un_i_r4;
+  logic signed [NORM_W-1:0] un_q_r4;
+  logic [NORM_W-2:0] pn_r4;
+  logic [DEN_W-1:0] nvar_shifted_r4;
+  logic [NVAR_W-1:0] nvar_d3;
+  logic [3:0][1:0] modulation_r;
+
+  logic [SHIFT_W-2:0] shift_left;
+  logic [SHIFT_W-2:0] shift_right;
+
+  assign shift_left  = shift_r3 < 0 ? (SHIFT_W - 1)'(-shift_r3) : '0;
+  assign shift_right = shift_r3 < 0 ? '0 : (SHIFT_W - 1)'(shift_r3);
+
+  always_ff @(posedge i_clk) begin
+    un_i_r4         <= NORM_W'((u_i_r3 <<< shift_left) >>> shift_right);
+    un_q_r4         <= NORM_W'((u_q_r3 <<< shift_left) >>> shift_right);
+    pn_r4           <= (NORM_W - 1)'((power_r3 << shift_left) >> shift_right);
+    nvar_shifted_r4 <= (DEN_W'(nvar_d3) << shift_left) >> shift_right;
+  end
+
+  // AMPLITUDE AND DENOMINATOR
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [NORM_W+AMP_W-2:0] wp_product;  // low bits below Q.4
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [WP_W-1:0] wp_r5;
+  logic signed [UF_W-1:0] uf_i_r5;
+  logic signed [UF_W-1:0] uf_q_r5;
+  logic [DEN_W-1:0] denominator_r5;
+  logic signed [NORM_W-1:0] un_i_r5;
+  logic signed [NORM_W-1:0] un_q_r5;
+
+  assign wp_product = pn_r4 * amplitude(mod_e'(modulation_r[3]));
+
+  always_ff @(posedge i_clk) begin
+    wp_r5          <= wp_product[AMP_W-GUARD_W+:WP_W];
+    uf_i_r5        <= UF_W'(un_i_r4) <<< GUARD_W;
+    uf_q_r5        <= UF_W'(un_q_r4) <<< GUARD_W;
+    denominator_r5 <= (DEN_W'(pn_r4) << 8) + nvar_shifted_r4;
+    un_i_r5        <= un_i_r4;
+    un_q_r5        <= un_q_r4;
+  end
+
+  // DATA DELAYS
+  logic [2:0][NVAR_W-1:0] nvar_r;
+  logic [SCALE_LAT-4:0][SHIFT_W-1:0] shift_r;
+  logic [RECIP_LAT-1:0][NORM_W-1:0] un_i_r;
+  logic [RECIP_LAT-1:0][NORM_W-1:0] un_q_r;
+
+  always_ff @(posedge i_clk) begin
+    nvar_r[0]       <= nvar_r0;
+    modulation_r[0] <= info_r0.modulation;
+    shift_r[0]      <= shift_r3;
+    un_i_r[0]       <= un_i_r5;
+    un_q_r[0]       <= un_q_r5;
+    for (int i = 1; i < 3; i++) begin
+      nvar_r[i] <= nvar_r[i-1];
+    end
+    for (int i = 1; i < 4; i++) begin
+      modulation_r[i] <= modulation_r[i-1];
+    end
+    for (int i = 1; i < SCALE_LAT - 3; i++) begin
+      shift_r[i] <= shift_r[i-1];
+    end
+    for (int i = 1; i < RECIP_LAT; i++) begin
+      un_i_r[i] <= un_i_r[i-1];
+      un_q_r[i] <= un_q_r[i-1];
+    end
+  end
+
+  assign nvar_d3 = nvar_r[2];
+
+  // LLR SCALE
+  logic [SCALE_W-1:0] scale;
+  logic signed [NEXP_W+1:0] scale_exponent;
+  logic [2:0][SR_W-1:0] final_shift_r;
+
+  cup_eq_scale u_scale (
+      .i_clk       (i_clk),
+      .i_nvar      (nvar_r0),
+      .i_llr_scale (llr_scale_r0),
+      .i_modulation(info_r0.modulation),
+      .o_scale     (scale),
+      .o_exponent  (scale_exponent)
+  );
+
+  // Final shift = SR_BASE + nvar exponent - scale exponent - normalization shift
+  always_ff @(posedge i_clk) begin
+    final_shift_r[0] <= SR_W'(8'(SR_BASE) + 8'(scale_exponent) - 8'($signed(shift_r[SCALE_LAT-4])));
+    final_shift_r[1] <= final_shift_r[0];
+    final_shift_r[2] <= final_shift_r[1];
+  end
+
+  // DEMAPPER
+  logic [3:0][LLR_W-1:0] llr_i;
+  logic [3:0][LLR_W-1:0] llr_q;
+  logic [1:0] modulation_d5;
+
+  always_ff @(posedge i_clk) begin
+    modulation_d5 <= modulation_r[3];
+  end
+
+  cup_eq_llr_dim u_llr_i (
+      .i_clk       (i_clk),
+      .i_uf        (uf_i_r5),
+      .i_wp        (wp_r5),
+      .i_modulation(mod_e'(modulation_d5)),
+      .i_scale     (scale),
+      .i_shift     (final_shift_r[2]),
+      .o_llr       (llr_i)
+  );
+
+  cup_eq_llr_dim u_llr_q (
+      .i_clk       (i_clk),
+      .i_uf        (uf_q_r5),
+      .i_wp        (wp_r5),
+      .i_modulation(mod_e'(modulation_d5)),
+      .i_scale     (scale),
+      .i_shift     (final_shift_r[2]),
+      .o_llr       (llr_q)
+  );
+
+  // MMSE RECIPROCAL
+  logic [MANT_W-1:0] den_recip;
+  logic [DEXP_W-1:0] den_exp;
+
+  cup_eq_recip #(
+      .IN_W (DEN_W),
+      .EXP_W(DEXP_W)
+  ) u_recip (
+      .i_clk     (i_clk),
+      .i_value   (denominator_r5),
+      .o_recip   (den_recip),
+      .o_exponent(den_exp)
+  );
+
+  // EQUALIZED PRODUCT
+  logic signed [XPROD_W-1:0] x_i_r12;
+  logic signed [XPROD_W-1:0] x_q_r12;
+  logic [DEXP_W-1:0] den_exp_r12;
+
+  always_ff @(posedge i_clk) begin
+    x_i_r12 <= XPROD_W'($signed(un_i_r[RECIP_LAT-1])) * XPROD_W'($signed({1'b0, den_recip}));
+    x_q_r12 <= XPROD_W'($signed(un_q_r[RECIP_LAT-1])) * XPROD_W'($signed({1'b0, den_recip}));
+    den_exp_r12 <= den_exp;
+  end
+
+  // EQUALIZED MAGNITUDE
+  logic [XPROD_W-1:0] x_i_mag_r13;
+  logic [XPROD_W-1:0] x_q_mag_r13;
+  logic x_i_neg_r13;
+  logic x_q_neg_r13;
+  logic [DEXP_W-1:0] den_exp_r13;
+
+  always_ff @(posedge i_clk) begin
+    x_i_neg_r13 <= x_i_r12 < 0;
+    x_q_neg_r13 <= x_q_r12 < 0;
+    x_i_mag_r13 <= x_i_r12 < 0 ? -x_i_r12 : x_i_r12;
+    x_q_mag_r13 <= x_q_r12 < 0 ? -x_q_r12 : x_q_r12;
+    den_exp_r13 <= den_exp_r12;
+  end
+
+  // EQUALIZED SHIFT
+  // x in Q3.12 is u * recip * 2^(3 - exponent); one extra bit is kept for rounding.
+  logic [XPROD_W+3:0] x_i_doubled;
+  logic [XPROD_W+3:0] x_q_doubled;
+  logic [XROUND_W-1:0] x_i_halves_r14;
+  logic [XROUND_W-1:0] x_q_halves_r14;
+  logic x_i_neg_r14;
+  logic x_q_neg_r14;
+
+  assign x_i_doubled = {x_i_mag_r13, 4'b0} >> den_exp_r13;
+  assign x_q_doubled = {x_q_mag_r13, 4'b0} >> den_exp_r13;
+
+  always_ff @(posedge i_clk) begin
+    x_i_halves_r14 <= x_i_doubled > (XPROD_W + 4)'(2 * XMAX) ? XROUND_W'(2 * XMAX) :
+        XROUND_W'(x_i_doubled);
+    x_q_halves_r14 <= x_q_doubled > (XPROD_W + 4)'(2 * XMAX) ? XROUND_W'(2 * XMAX) :
+        XROUND_W'(x_q_doubled);
+    x_i_neg_r14 <= x_i_neg_r13;
+    x_q_neg_r14 <= x_q_neg_r13;
+  end
+
+  // EQUALIZED ROUND
+  logic [SAMPLE_W-1:0] x_i_rounded;
+  logic [SAMPLE_W-1:0] x_q_rounded;
+  cplx16_t x_r15;
+
+  assign x_i_rounded = SAMPLE_W'((x_i_halves_r14 + XROUND_W'(1)) >> 1);
+  assign x_q_rounded = SAMPLE_W'((x_q_halves_r14 + XROUND_W'(1)) >> 1);
+
+  always_ff @(posedge i_clk) begin
+    x_r15.i <= x_i_neg_r14 ? -sample_t'(x_i_rounded) : sample_t'(x_i_rounded);
+    x_r15.q <= x_q_neg_r14 ? -sample_t'(x_q_rounded) : sample_t'(x_q_rounded);
+  end
+
+  // BIN INFORMATION
+  info_t info_out;
+
+  cup_eq_delay #(
+      .WIDTH($bits(info_t)),
+      .DEPTH(LATENCY - 1)
+  ) u_info_delay (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_data (info_r0),
+      .o_data (info_out)
+  );
+
+  // OUTPUTS
+  always_comb begin
+    o_llr.valid      = info_out.valid;
+    o_llr.first      = info_out.first;
+    o_llr.last       = info_out.last;
+    o_llr.modulation = info_out.modulation;
+    o_llr.tag        = info_out.tag;
+    for (int j = 0; j < 4; j++) begin
+      o_llr.llr[2*j]   = llr_i[j];
+      o_llr.llr[2*j+1] = llr_q[j];
+    end
+    o_obs.valid = info_out.valid;
+    o_obs.data  = x_r15;
+    o_obs.bin   = info_out.bin;
+    o_obs.tag   = info_out.tag;
+  end
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  a_last_is_data :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_eq.valid && i_eq.last |-> !i_eq.pilot)
+  else $error("cup_eq: last active bin flagged as pilot");
+
+  a_nvar_steady :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_eq.valid && !i_eq.first && info_r0.valid |-> i_eq.nvar == nvar_r0 || !i_eq.demap)
+  else $error("cup_eq: nvar changed inside a symbol");
+
+  for (genvar j = 0; j < LLRS_PER_BEAT; j++) begin : g_llr_range
+    a_llr_range :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        o_llr.valid |-> o_llr.llr[j] != LLR_W'(1 << (LLR_W - 1)))
+    else $error("cup_eq: LLR %0d out of range", j);
+  end
+
+  a_first_last_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_llr.first || o_llr.last) |-> o_llr.valid)
+  else $error("cup_eq: first or last without a bin");
+`endif
+
+endmodule
