@@ -149,7 +149,7 @@ def parse_symbol(beats, cfgs):
             errors.append(f"symbol {key}: TUSER bits 31:29 not zero")
             break
     if not 1 <= key[1] < wf.SYMS_PER_FRAME or key[0] >= len(cfgs):
-        return None, errors + [f"symbol {key}: no such transmitted data symbol"], None
+        return None, None, errors + [f"symbol {key}: no such transmitted data symbol"]
     modulation = cfgs[key[0]]["modulation"]
     if first["modulation"] != wf.MOD_CODE[modulation]:
         errors.append(f"symbol {key}: modulation {first['modulation']}, transmitted {modulation}")
@@ -170,7 +170,7 @@ def parse_symbol(beats, cfgs):
             errors.append(f"symbol {key} beat {n}: unused LLR slots not zero")
         llrs += values[:u["count"]]
     if len(llrs) != total:
-        return None, errors, None
+        return None, None, errors
     return key, np.array(llrs).reshape(-1, q), errors
 
 

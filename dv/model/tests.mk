@@ -1,0 +1,17 @@
+# REFERENCE MODEL SELF-TESTS
+MODEL_TESTS := model_waveform model_receiver model_checker
+TESTS += $(MODEL_TESTS)
+
+.PHONY: test-model $(MODEL_TESTS)
+
+model_waveform:
+	$(call run_test,model_waveform,$(PYTHON) dv/model/tests/test_waveform.py)
+
+model_receiver:
+	$(call run_test,model_receiver,$(PYTHON) dv/model/tests/test_receiver.py)
+
+model_checker:
+	$(call run_test,model_checker,$(PYTHON) dv/model/tests/test_checker.py $(BUILD)/model/checker)
+
+test-model:
+	@$(MAKE) --no-print-directory -k -j 3 $(MODEL_TESTS)

@@ -1,0 +1,85 @@
+import pathlib
+import sys
+import unittest
+
+import numpy as np
+
+sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[1]))
+
+from cupref import channel, rx, tx, wiener  # noqa: E402
+from cupref import waveform as wf  # noqa: E402
+
+SYMBOLS = 40
+# Symbol 1 near DC uses the preamble's k = -1 entry, a copy of k = -2, which
+# is off by the phase ramp of one bin; 256-QAM can lose bits there.
+DC_AREA = np.arange(1590, 1610)
+
+
+def run(modulations, snr_db, delay=10.3, rx_delay=None, taps=((0.0, 1.0),), cfo=0.0, seed=1,
+        backoff=128):
+    frames = tx.transmit(len(modulations), modulations, [25, 1201], seed)
+    sent = np.concatenate([f.samples() for f in frames])
+    record = channel.awgn_channel(sent, delay=delay, cfo=cfo, phase=0.7, snr_db=snr_db, taps=taps,
+                                  seed=seed)
+    cfgs = [dict(modulation=f.modulation, zc_root=f.root, backoff=backoff, llr_scale=64, wiener_set=0)
+            for f in frames]
+    rx_delay = delay if rx_delay is None else rx_delay
+    results = rx.receive(record, 0.0, 0.0, lambda t: np.full_like(t, cfo),
+                         lambda t: np.full_like(t, rx_delay), cfgs, last_symbol=SYMBOLS)
+    return frames, results
+
+
+def data_snr_db(snr_db):
+    """The SNR counts the boosted pilots in the signal power."""
+    mean_power = (2933 + 267 * 16.0 / 9.0) / 3200
+    return snr_db - 10 * np.log10(mean_power)
+
+
+class IdealChannel(unittest.TestCase):
+    def test_no_bit_errors(self):
+        frames, results = run(list(wf.MODULATIONS), None, taps=((0.0, 1.0), (37.0, 0.5j)),
+                              cfo=2e-6)
+        self.assertEqual(len(results), 4 * SYMBOLS)
+        for r in results:
+            q = wf.BITS_PER_BIN[r.modulation]
+            sent = frames[r.frame].bits[r.symbol - 1, : r.bins.size, :q]
+            wrong = np.any((r.llr < 0) != (sent == 1), axis=1)
+            if r.symbol == 1:
+                wrong &= ~np.isin(r.active, DC_AREA)
+            self.assertEqual(int(np.sum(wrong)), 0, f"frame {r.frame} symbol {r.symbol}")
+            self.assertTrue(np.all(np.abs(r.codes) <= 31))
+
+    def test_timing_discriminator(self):
+        for rx_delay, expected in ((10.3, 0.0), (14.3, -4.0), (2.3, 8.0)):
+            _, results = run(["qpsk"], 30, rx_delay=rx_delay)
+            disc = np.mean([r.disc for r in results])
+            self.assertAlmostEqual(disc, expected, delta=0.05)
+
+    def test_two_paths_centroid(self):
+        taps = ((0.0, 1.0), (40.0, 1.0))
+        _, results = run(["qpsk"], 30, taps=taps)
+        self.assertAlmostEqual(np.mean([r.disc for r in results]), 20.0, delta=0.5)
+
+
+class Awgn(unittest.TestCase):
+    def test_evm_against_theory(self):
+        taps, _ = wiener.design(wf.BACKOFF_DEFAULT, wiener.DEFAULT_SPREAD, wiener.DEFAULT_SNR_DB)
+        estimate_noise = np.mean(np.sum(np.abs(taps) ** 2, axis=1)) * 9.0 / 16.0
+        for snr in (0, 10, 20, 25):
+            frames, results = run(["16qam"], snr, seed=snr + 3)
+            err = err_u = power = 0.0
+            for r in results:
+                d = frames[0].data[r.symbol - 1, : r.bins.size]
+                err += np.sum(np.abs(r.x - d) ** 2)
+                err_u += np.sum(np.abs(r.x_u - d) ** 2)
+                power += np.sum(np.abs(d) ** 2)
+            sigma2 = 10 ** (-data_snr_db(snr) / 10) * (1 + estimate_noise)
+            mmse = 10 * np.log10(sigma2 / (1 + sigma2))
+            self.assertAlmostEqual(10 * np.log10(err / power), mmse, delta=0.6, msg=f"{snr} dB")
+            if snr >= 10:
+                self.assertAlmostEqual(10 * np.log10(err_u / power), 10 * np.log10(sigma2),
+                                       delta=0.3, msg=f"{snr} dB")
+
+
+if __name__ == "__main__":
+    unittest.main()
