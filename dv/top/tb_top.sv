@@ -81,6 +81,7 @@ module tb_top;
   // TICK STATE
   bit release_request;
   bit started;
+  bit was_running;  // i_rst_n was high in the cycle before
   longint cycle_now;
   bit input_on;
   realtime release_time;
@@ -259,16 +260,18 @@ module tb_top;
         expect_fullscale++;
     end
 
-    // ports inside the block reset
+    // ports inside the block reset, low from its first clock edge on
     if (!bus.rst_n) begin
-      if (llr_tvalid !== 1'b0)
+      if (!was_running && llr_tvalid !== 1'b0)
         fail($sformatf("cycle %0d: LLR TVALID %b in reset", cycle, llr_tvalid));
       if (bus.pready !== 1'b0) fail($sformatf("cycle %0d: PREADY %b in reset", cycle, bus.pready));
-      if (irq !== 1'b0) fail($sformatf("cycle %0d: IRQ %b in reset", cycle, irq));
+      if (!was_running && irq !== 1'b0) fail($sformatf("cycle %0d: IRQ %b in reset", cycle, irq));
+      was_running = 0;
       if (board.in_packet) board.block_reset();
       bus.mid_packet <= 0;
       return;
     end
+    was_running = 1;
 
     // LLR output
     if ($isunknown(llr_tvalid)) fail($sformatf("cycle %0d: LLR TVALID unknown", cycle));
