@@ -1,0 +1,159 @@
+"""Compare the testbench log of one case against the floating-point model."""
+import json
+import os
+import sys
+
+import numpy as np
+
+import chest_model as cm
+
+U32 = 2 ** 32 - 1
+
+
+def parse(path):
+    eq, disc, finv, inits, comb, final = {}, [], [], 0, [], None
+    with open(path) as handle:
+        for line in handle:
+            f = line.split()
+            if f[0] == "Q":
+                key = (int(f[1]), int(f[2]), int(f[3]))
+                eq.setdefault(key, []).append([int(v) for v in f[4:]])
+            elif f[0] == "D":
+                disc.append([int(v) for v in f[1:]])
+            elif f[0] == "V":
+                finv.append([int(v) for v in f[1:]])
+            elif f[0] == "I":
+                inits += 1
+            elif f[0] == "C":
+                comb.append(int(f[1]))
+            elif f[0] == "O":
+                final = [int(v) for v in f[1:]]
+    return eq, disc, finv, inits, comb, final
+
+
+class Checker:
+    def __init__(self):
+        self.errors = 0
+        self.checks = 0
+
+    def expect(self, condition, message):
+        self.checks += 1
+        if not condition:
+            self.errors += 1
+            if self.errors < 30:
+                print("ERROR " + message)
+
+
+def err_db(got, want):
+    return 10 * np.log10(np.sum(np.abs(got - want) ** 2) / max(np.sum(np.abs(want) ** 2), 1e-30) + 1e-30)
+
+
+def main():
+    folder = sys.argv[1]
+    case = json.load(open(os.path.join(folder, "case.json")))
+    data = np.load(os.path.join(folder, "data.npy"))
+    settings = case["settings"]
+    eq, disc, finv, inits, comb_trace, final = parse(os.path.join(folder, "out.txt"))
+    sets = cm.default_sets()
+    if settings["coef"] is not None:
+        pairs = np.array(settings["coef"])
+        sets[1] = pairs[..., 0] + 1j * pairs[..., 1]
+    model = cm.Model(sets)
+    chk = Checker()
+    disc_rows = {(row[1], row[2], row[3]): row for row in disc}
+    expected_inits = 0
+    finv_at = 0
+    worst_h = -300.0
+    reset_after = settings.get("reset_after")
+    cpe_errors = []
+
+    for index, (info, y) in enumerate(zip(case["blocks"], data)):
+        if reset_after is not None and index == reset_after:
+            model.reset()
+        if info["inverse"] or not info["complete"]:
+            continue
+        key = (info["gen"], info["frame"], info["symbol"])
+        scale = 2.0 ** info["exponent"]
+        ydft = y * scale
+        if info["disc"]:
+            model.valid = False
+        if info["symbol"] == 0:
+            hp = model.preamble(ydft, settings["root"][info["gen"]])
+            expected_inits += 1
+            chk.expect(key in disc_rows and disc_rows[key][0] == 1, "preamble disc missing for %s" % (key,))
+            chk.expect(key not in eq, "preamble produced eq output %s" % (key,))
+            if info["mode"] == cm.MODE_ACQUIRE:
+                rows = np.array(finv[finv_at:finv_at + cm.N])
+                finv_at += cm.N
+                chk.expect(len(rows) == cm.N, "finv length %d" % len(rows))
+                if len(rows) == cm.N:
+                    got = rows[:, 2] + 1j * rows[:, 3]
+                    want = hp / scale
+                    e = err_db(got, want)
+                    print("finv %s error %.1f dB" % (key, e))
+                    chk.expect(e < -50, "finv error %.1f dB" % e)
+                    chk.expect(rows[0, 0] == 1 and rows[-1, 1] == 1 and rows[:, 0].sum() == 1 and rows[:, 1].sum() == 1,
+                               "finv first/last flags")
+                    chk.expect(np.all(got[hp == 0] == 0), "finv nonzero off the even active bins")
+            continue
+
+        res = model.data(ydft, info["symbol"], settings["set"][info["gen"]], settings["backoff"][info["gen"]])
+        if list(key) in settings.get("cut", []):
+            continue
+        demap = model.valid and info["mode"] == cm.MODE_TRACK
+        rows = eq.get(key)
+        chk.expect(rows is not None and len(rows) == 3200, "symbol %s has %s eq bins" % (key, None if rows is None else len(rows)))
+        if rows is None or len(rows) != 3200:
+            continue
+        rows = np.array(rows)
+        bins = cm.active_to_bin(np.arange(3200))
+        chk.expect(np.array_equal(rows[:, 0], bins), "bin order %s" % (key,))
+        pilot = np.zeros(3200, dtype=int)
+        pilot[res["pilots"]] = 1
+        chk.expect(np.array_equal(rows[:, 1], pilot), "pilot flags %s" % (key,))
+        chk.expect(np.all(rows[:, 2] == int(demap)), "demap %s want %d" % (key, demap))
+        chk.expect(rows[0, 3] == 1 and rows[-1, 4] == 1 and rows[:, 3].sum() == 1 and rows[:, 4].sum() == 1,
+                   "first/last %s" % (key,))
+        ygot = rows[:, 5] + 1j * rows[:, 6]
+        chk.expect(np.array_equal(ygot, y[bins]), "y differs %s" % (key,))
+        hgot = (rows[:, 7] + 1j * rows[:, 8]) * scale
+        # h saturates per component at the 16-bit range of y
+        g = res["g"] / scale
+        g = (np.clip(g.real, -32767, 32767) + 1j * np.clip(g.imag, -32767, 32767)) * scale
+        saturated = np.sum(np.abs(res["g"] - g) > 0)
+        if saturated:
+            print("symbol %s: %d saturated h components expected" % (key, saturated))
+        e = err_db(hgot, g)
+        worst_h = max(worst_h, e)
+        chk.expect(e < settings["h_tol_db"], "G error %.1f dB at %s" % (e, key))
+        nvar_want = min(res["nvar"] / scale ** 2 * 256, U32)
+        chk.expect(np.all(rows[:, 9] == rows[0, 9]), "nvar not constant %s" % (key,))
+        chk.expect(abs(rows[0, 9] - nvar_want) <= 0.01 * nvar_want + 4, "eq nvar %d want %.0f %s" % (rows[0, 9], nvar_want, key))
+        d = disc_rows.get(key)
+        chk.expect(d is not None, "no disc for %s" % (key,))
+        if d is None:
+            continue
+        cpe_want = res["phi"] / (2 * np.pi) * 65536
+        cpe_err = (d[4] - cpe_want + 32768) % 65536 - 32768
+        cpe_errors.append(cpe_err)
+        print("symbol %s cpe error %.2f LSB" % (key, cpe_err))
+        chk.expect(abs(cpe_err) <= 4, "cpe %d want %.1f %s" % (d[4], cpe_want, key))
+        timing_want = float(np.clip(res["timing"] * 256, -32768, 32767))
+        chk.expect(abs(d[5] - timing_want) <= 3, "timing %d want %.1f %s" % (d[5], timing_want, key))
+        if settings["truth_timing"] is not None:
+            chk.expect(abs(d[5] / 256 - settings["truth_timing"]) < 0.5, "timing %.2f vs truth %s" % (d[5] / 256, settings["truth_timing"]))
+        chk.expect(abs(d[6] - nvar_want) <= 0.01 * nvar_want + 4, "disc nvar %d want %.0f %s" % (d[6], nvar_want, key))
+        ppow_want = min(res["ppow"] / scale ** 2 * 256, U32)
+        chk.expect(abs(d[7] - ppow_want) <= 0.002 * ppow_want + 4, "ppow %d want %.0f %s" % (d[7], ppow_want, key))
+
+    chk.expect(inits == expected_inits, "comb_init pulses %d want %d" % (inits, expected_inits))
+    chk.expect(finv_at == len(finv), "finv rows %d want %d" % (len(finv), finv_at))
+    chk.expect(final is not None and final[0] == settings["overrun"], "overrun count %s" % (final,))
+    chk.expect(final is not None and final[1] == int(model.valid), "final comb_valid %s want %d" % (final, model.valid))
+    print("worst G error %.1f dB, cpe error max %.2f LSB" % (worst_h, max(np.abs(cpe_errors)) if cpe_errors else 0))
+    print("%d checks, %d errors" % (chk.checks, chk.errors))
+    sys.exit(1 if chk.errors or chk.checks == 0 else 0)
+
+
+if __name__ == "__main__":
+    main()

@@ -1,0 +1,192 @@
+"""Block scripts for the channel estimator testbench, one per case."""
+import argparse
+import json
+import os
+
+import numpy as np
+
+import chest_model as cm
+
+CASES = ["flat", "twopath", "first", "disc", "mode", "acq", "coef", "long", "reset", "timing"]
+
+
+def bitrev(count, bits=12):
+    out = np.zeros(count, dtype=int)
+    for i in range(count):
+        out[i] = int(format(i, "0%db" % bits)[::-1], 2)
+    return out
+
+
+ORDER = bitrev(cm.N)
+
+
+class Script:
+    def __init__(self, rng):
+        self.rng = rng
+        self.lines = []
+        self.blocks = []
+
+    def cmd(self, text):
+        self.lines.append(text)
+
+    def block(self, y_dft, gen, frame, symbol, inverse=0, disc=0, count=cm.N, gap=512, **meta):
+        peak = max(np.abs(y_dft.real).max(), np.abs(y_dft.imag).max())
+        exponent = 0
+        while peak / 2 ** exponent > 32000:
+            exponent += 1
+        data = np.round(y_dft / 2 ** exponent)
+        data = np.clip(data.real, -32768, 32767) + 1j * np.clip(data.imag, -32768, 32767)
+        self.cmd("B %d %d %d %d %d %d %d" % (inverse, disc, gen, frame, symbol, exponent, count))
+        for n in ORDER[:count]:
+            self.lines.append("%d %d %d" % (n, data[n].real, data[n].imag))
+        if gap:
+            self.cmd("G %d" % gap)
+        info = dict(inverse=inverse, disc=disc, gen=gen, frame=frame, symbol=symbol, exponent=exponent,
+                    complete=count == cm.N)
+        info.update(meta)
+        self.blocks.append((info, data))
+
+
+def channel(paths):
+    k = cm.active_to_k(np.arange(3200))
+    h = np.zeros(cm.N, dtype=complex)
+    for delay, gain in paths:
+        h[cm.k_to_bin(k)] += gain * np.exp(-2j * np.pi * k * delay / cm.N)
+    return h
+
+
+def data_symbol(rng, symbol, qam=4):
+    x = np.zeros(cm.N, dtype=complex)
+    levels = int(np.sqrt(qam))
+    points = (2 * np.arange(levels) - levels + 1)
+    norm = np.sqrt(np.mean(points ** 2) * 2)
+    values = (rng.choice(points, 3200) + 1j * rng.choice(points, 3200)) / norm
+    pilots = cm.pilot_set(symbol)
+    values[pilots] = cm.PILOT_VALUE[pilots]
+    x[cm.active_to_bin(np.arange(3200))] = values
+    return x
+
+
+def received(rng, x, h, snr_db, cpe=0.0, level=2.0 ** 19):
+    noise = np.sqrt(10 ** (-snr_db / 10) / 2) * (rng.standard_normal(cm.N) + 1j * rng.standard_normal(cm.N))
+    return level * (h * x * np.exp(1j * cpe) + noise)
+
+
+def frame(script, rng, gen, frame_no, symbols, h, snr_db=25.0, root=25, cpe_step=0.05, level=2.0 ** 19,
+          qam=4, level_jitter=0.0, mode=cm.MODE_TRACK, first_mode=None):
+    script.cmd("M %d" % (first_mode if first_mode is not None else mode))
+    script.block(received(rng, cm.preamble_x(root) , h, snr_db, 0.0, level), gen, frame_no, 0,
+                 root=root, mode=first_mode if first_mode is not None else mode)
+    script.cmd("M %d" % mode)
+    for symbol in range(1, symbols + 1):
+        cpe = cpe_step * symbol + rng.uniform(-0.02, 0.02)
+        scale = level * 2 ** rng.uniform(-level_jitter, level_jitter)
+        script.block(received(rng, data_symbol(rng, symbol, qam), h, snr_db, cpe, scale), gen, frame_no, symbol,
+                     mode=mode, cpe=cpe)
+
+
+def build(case, rng):
+    script = Script(rng)
+    settings = dict(set=[0, 1], backoff=[128, 128], root=[25, 25], coef=None, truth_timing=None,
+                    overrun=0, comb_valid=1, h_tol_db=-40.0)
+
+    def cfg(gen, root, wiener, backoff):
+        script.cmd("F %d %d %d %d" % (gen, root, wiener, backoff))
+        settings["root"][gen] = root
+        settings["set"][gen] = wiener
+        settings["backoff"][gen] = backoff
+
+    if case == "flat":
+        cfg(0, 25, 0, 128)
+        frame(script, rng, 0, 7, 8, channel([(128, 1.0)]))
+    elif case == "twopath":
+        cfg(0, 101, 1, 128)
+        cfg(1, 1433, 1, 128)
+        h = channel([(100, 0.8), (260, 0.6 * np.exp(1j))])
+        frame(script, rng, 0, 1, 5, h, root=101, level_jitter=1.0)
+        frame(script, rng, 1, 2, 5, h, root=1433, level_jitter=1.0, cpe_step=-0.3)
+    elif case == "first":
+        cfg(0, 7, 0, 128)
+        cfg(1, 1600, 0, 128)
+        frame(script, rng, 0, 4, 4, channel([(128, 1.0)]), root=7)
+        frame(script, rng, 1, 5, 2, channel([(140, 0.9 * np.exp(2j))]), root=1600, cpe_step=0.4)
+    elif case == "disc":
+        cfg(0, 33, 0, 128)
+        cfg(1, 33, 0, 128)
+        h = channel([(128, 1.0)])
+        frame(script, rng, 0, 3, 3, h, root=33)
+        script.block(received(rng, data_symbol(rng, 4), h, 25.0, 0.1), 0, 3, 4, disc=1, mode=cm.MODE_TRACK)
+        script.block(received(rng, data_symbol(rng, 5), h, 25.0, 0.1), 0, 3, 5, mode=cm.MODE_TRACK)
+        frame(script, rng, 1, 4, 2, h, root=33)
+    elif case == "mode":
+        cfg(0, 500, 0, 128)
+        h = channel([(120, 1.0)])
+        frame(script, rng, 0, 9, 2, h, root=500, mode=cm.MODE_SYNC)
+        script.cmd("M %d" % cm.MODE_TRACK)
+        for symbol in (3, 4):
+            script.block(received(rng, data_symbol(rng, symbol), h, 25.0, 0.0), 0, 9, symbol, mode=cm.MODE_TRACK)
+        script.cmd("M %d" % cm.MODE_HOLDOVER)
+        script.block(received(rng, data_symbol(rng, 5), h, 25.0, 0.0), 0, 9, 5, mode=cm.MODE_HOLDOVER)
+    elif case == "acq":
+        cfg(0, 1201, 0, 128)
+        h = channel([(60, 1.0), (200, 0.5)])
+        script.cmd("M %d" % cm.MODE_ACQUIRE)
+        script.block(received(rng, cm.preamble_x(1201), h, 20.0), 0, 11, 0, root=1201, mode=cm.MODE_ACQUIRE)
+        script.block(received(rng, data_symbol(rng, 1), h, 20.0), 0, 11, 1, inverse=1, mode=cm.MODE_ACQUIRE)
+        script.block(received(rng, data_symbol(rng, 2), h, 20.0), 0, 11, 2, mode=cm.MODE_ACQUIRE)
+        script.cmd("M %d" % cm.MODE_SYNC)
+        script.block(received(rng, data_symbol(rng, 3), h, 20.0), 0, 11, 3, mode=cm.MODE_SYNC)
+    elif case == "coef":
+        cfg(0, 77, 1, 128)
+        taps = cm.quantize_q14(cm.wiener_rule(110, 150, 20.0) * np.exp(0.1j))
+        settings["coef"] = [[[v.real, v.imag] for v in row] for row in taps]
+        for j in range(cm.POSITIONS):
+            for t in range(cm.TAPS):
+                value = taps[j, t]
+                for part, number in ((0, value.real), (1, value.imag)):
+                    script.cmd("W %d %d" % ((1 << 9) | (j << 4) | (t << 1) | part, int(round(number * 2 ** 14)) & 0xFFFF))
+        frame(script, rng, 0, 12, 4, channel([(128, 1.0), (140, 0.3)]), root=77)
+    elif case == "long":
+        cfg(0, 999, 1, 128)
+        cfg(1, 998, 0, 128)
+        h = channel([(90, 0.9), (180, 0.4j)])
+        frame(script, rng, 0, 20, 40, h, root=999, qam=256, snr_db=30.0, cpe_step=0.01)
+        frame(script, rng, 1, 21, 6, h, root=998, qam=256, snr_db=30.0, cpe_step=0.01)
+    elif case == "reset":
+        cfg(0, 5, 0, 128)
+        h = channel([(128, 1.0)])
+        frame(script, rng, 0, 13, 3, h, root=5)
+        script.block(received(rng, data_symbol(rng, 4), h, 25.0), 0, 13, 4, count=2000, gap=0, mode=cm.MODE_TRACK)
+        script.cmd("R 16")
+        settings["reset_after"] = len(script.blocks)
+        settings["cut"] = [[0, 13, 3], [0, 13, 4]]
+        frame(script, rng, 0, 14, 3, h, root=5)
+    elif case == "timing":
+        cfg(0, 321, 0, 100)
+        settings["truth_timing"] = 148 - 100
+        frame(script, rng, 0, 15, 4, channel([(148, 1.0)]), root=321)
+    else:
+        raise ValueError(case)
+    return script, settings
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--case", required=True, choices=CASES)
+    parser.add_argument("--out", required=True)
+    parser.add_argument("--seed", type=int, default=1)
+    args = parser.parse_args()
+    rng = np.random.default_rng(args.seed)
+    script, settings = build(args.case, rng)
+    os.makedirs(args.out, exist_ok=True)
+    with open(os.path.join(args.out, "stim.txt"), "w") as handle:
+        handle.write("\n".join(script.lines) + "\n")
+    blocks = [info for info, _ in script.blocks]
+    data = np.array([d for _, d in script.blocks])
+    np.save(os.path.join(args.out, "data.npy"), data)
+    with open(os.path.join(args.out, "case.json"), "w") as handle:
+        json.dump(dict(case=args.case, blocks=blocks, settings=settings), handle)
+
+
+if __name__ == "__main__":
+    main()

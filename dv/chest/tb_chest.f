@@ -1,0 +1,6 @@
+rtl/pkg/cup_pkg.sv
+rtl/macros/fakeram7_2048x39.sv
+rtl/macros/fakeram7_256x32.sv
+rtl/common/cup_ram_sp.sv
+-f rtl/chest/cup_chest.f
+dv/chest/tb_chest.sv

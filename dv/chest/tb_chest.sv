@@ -1,0 +1,195 @@
+// Testbench of the channel estimator: drives a block script, logs every output stream.
+module tb_chest;
+  import cup_pkg::*;
+
+  logic clk = 1'b0;
+  logic rst_n;
+  fbin_t bin;
+  frame_cfg_tab_t frame_cfg;
+  mode_e mode;
+  logic coef_we;
+  logic [9:0] coef_addr;
+  logic [15:0] coef_wdata;
+  eqin_t eq;
+  finv_t finv;
+  disc_t disc;
+  logic comb_init;
+  logic comb_valid;
+  count_t overrun_count;
+
+  always #1 clk = !clk;
+
+  cup_chest u_dut (
+      .i_clk          (clk),
+      .i_rst_n        (rst_n),
+      .i_bin          (bin),
+      .i_frame_cfg    (frame_cfg),
+      .i_mode         (mode),
+      .i_coef_we      (coef_we),
+      .i_coef_addr    (coef_addr),
+      .i_coef_wdata   (coef_wdata),
+      .o_eq           (eq),
+      .o_finv         (finv),
+      .o_disc         (disc),
+      .o_comb_init    (comb_init),
+      .o_comb_valid   (comb_valid),
+      .o_overrun_count(overrun_count)
+  );
+
+  // OUTPUT LOG
+  integer out_fd;
+  longint cycle = 0;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (rst_n && eq.valid) begin
+      $fdisplay(out_fd, "Q %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d", eq.tag.frame_gen,
+                eq.tag.frame, eq.tag.symbol, eq.bin, eq.pilot, eq.demap, eq.first, eq.last,
+                $signed(eq.y.i), $signed(eq.y.q), $signed(eq.h.i), $signed(eq.h.q), eq.nvar);
+    end
+    if (rst_n && disc.valid) begin
+      $fdisplay(out_fd, "D %0d %0d %0d %0d %0d %0d %0d %0d %0d", disc.preamble, disc.tag.frame_gen,
+                disc.tag.frame, disc.tag.symbol, $signed(disc.cpe), $signed(disc.timing),
+                disc.nvar, disc.pilot_power, cycle);
+    end
+    if (rst_n && finv.valid) begin
+      $fdisplay(out_fd, "V %0d %0d %0d %0d", finv.first, finv.last, $signed(finv.data.i),
+                $signed(finv.data.q));
+    end
+    if (rst_n && comb_init) begin
+      $fdisplay(out_fd, "I %0d", cycle);
+    end
+  end
+
+  // COMB VALID TRACE
+  logic comb_valid_d;
+  always @(posedge clk) begin
+    comb_valid_d <= comb_valid;
+    if (rst_n && comb_valid !== comb_valid_d) begin
+      $fdisplay(out_fd, "C %0d %0d", comb_valid, cycle);
+    end
+  end
+
+  // SCRIPT
+  string dir;
+  integer in_fd;
+  string cmd;
+  integer code;
+  integer value[8];
+  integer bin_index;
+  integer re;
+  integer im;
+
+  task automatic idle_bin();
+    bin <= '0;
+  endtask
+
+  initial begin
+    if (!$value$plusargs("dir=%s", dir)) begin
+      $fatal(1, "missing +dir");
+    end
+    in_fd  = $fopen({dir, "/stim.txt"}, "r");
+    out_fd = $fopen({dir, "/out.txt"}, "w");
+    if (in_fd == 0 || out_fd == 0) begin
+      $fatal(1, "cannot open files in %s", dir);
+    end
+    rst_n = 1'b0;
+    bin = '0;
+    mode = MODE_TRACK;
+    coef_we = 1'b0;
+    coef_addr = '0;
+    coef_wdata = '0;
+    for (int entry = 0; entry < 2; entry++) begin
+      frame_cfg[entry] = '{
+          modulation: MOD_QPSK,
+          zc_root: 11'd1,
+          wiener_set: 1'b0,
+          llr_scale: 12'd64,
+          backoff: 9'd128
+      };
+    end
+    repeat (8) @(posedge clk);
+    rst_n <= 1'b1;
+    @(posedge clk);
+    while (!$feof(
+        in_fd
+    )) begin
+      code = $fscanf(in_fd, "%s", cmd);
+      if (code != 1) begin
+        break;
+      end
+      case (cmd)
+        "R": begin
+          code = $fscanf(in_fd, "%d", value[0]);
+          rst_n <= 1'b0;
+          idle_bin();
+          repeat (value[0]) @(posedge clk);
+          rst_n <= 1'b1;
+        end
+        "G": begin
+          code = $fscanf(in_fd, "%d", value[0]);
+          idle_bin();
+          repeat (value[0]) @(posedge clk);
+        end
+        "M": begin
+          code = $fscanf(in_fd, "%d", value[0]);
+          mode <= mode_e'(value[0]);
+        end
+        "F": begin
+          code = $fscanf(in_fd, "%d %d %d %d", value[0], value[1], value[2], value[3]);
+          frame_cfg[value[0]].zc_root <= 11'(value[1]);
+          frame_cfg[value[0]].wiener_set <= value[2][0];
+          frame_cfg[value[0]].backoff <= 9'(value[3]);
+        end
+        "W": begin
+          code = $fscanf(in_fd, "%d %d", value[0], value[1]);
+          coef_we <= 1'b1;
+          coef_addr <= 10'(value[0]);
+          coef_wdata <= 16'(value[1]);
+          @(posedge clk);
+          coef_we <= 1'b0;
+        end
+        "B": begin
+          code = $fscanf(
+              in_fd,
+              "%d %d %d %d %d %d %d",
+              value[0],
+              value[1],
+              value[2],
+              value[3],
+              value[4],
+              value[5],
+              value[6]
+          );
+          for (int index = 0; index < value[6]; index++) begin
+            code = $fscanf(in_fd, "%d %d %d", bin_index, re, im);
+            bin.valid <= 1'b1;
+            bin.first <= index == 0;
+            bin.last <= index == FFT_N - 1;
+            bin.inverse <= value[0][0];
+            bin.disc <= value[1][0];
+            bin.data.i <= 16'(re);
+            bin.data.q <= 16'(im);
+            bin.bin <= 12'(bin_index);
+            bin.tag.frame_gen <= value[2][0];
+            bin.tag.frame <= 16'(value[3]);
+            bin.tag.symbol <= 7'(value[4]);
+            bin.exponent <= 4'(value[5]);
+            @(posedge clk);
+          end
+          idle_bin();
+        end
+        default: begin
+          $fatal(1, "unknown script command %s", cmd);
+        end
+      endcase
+    end
+    idle_bin();
+    repeat (12000) @(posedge clk);
+    $fdisplay(out_fd, "O %0d %0d", overrun_count, comb_valid);
+    $fclose(out_fd);
+    $display("tb_chest: script done after %0d cycles", cycle);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,14 @@
+CHEST_CASES := flat twopath first disc mode acq coef long reset timing
+CHEST_TESTS := $(addprefix chest_,$(CHEST_CASES))
+TESTS += $(CHEST_TESTS)
+
+.PHONY: test-chest chest-tables $(CHEST_TESTS)
+
+$(CHEST_TESTS): chest_%:
+	$(call run_test,chest_$*,$(PYTHON) dv/chest/gen.py --case $* --seed 7 --out $(BUILD)/chest/$* && $(call sim_run,dv/chest/tb_chest.f,tb_chest,7,$(call sim_random_start,7,cup_chest) +dir=$(BUILD)/chest/$*) && $(PYTHON) dv/chest/check.py $(BUILD)/chest/$*)
+
+test-chest:
+	@$(MAKE) --no-print-directory -k $(CHEST_TESTS)
+
+chest-tables:
+	$(PYTHON) rtl/chest/gen/gen_tables.py

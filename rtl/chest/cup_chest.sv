@@ -1,0 +1,207 @@
+// Channel estimator: symbol buffer, pilot engine, natural-order pass and their schedule.
+module cup_chest
+  import cup_pkg::*;
+  import cup_chest_pkg::*;
+(
+    input  logic                  i_clk,
+    input  logic                  i_rst_n,
+    input  fbin_t                 i_bin,
+    input  frame_cfg_tab_t        i_frame_cfg,
+    input  mode_e                 i_mode,
+    input  logic                  i_coef_we,
+    input  logic           [ 9:0] i_coef_addr,
+    input  logic           [15:0] i_coef_wdata,
+    output eqin_t                 o_eq,
+    output finv_t                 o_finv,
+    output disc_t                 o_disc,
+    output logic                  o_comb_init,
+    output logic                  o_comb_valid,
+    output count_t                o_overrun_count
+);
+
+  // WRITE SIDE
+  logic [1:0] wr_we;
+  logic [BIN_W-1:0] wr_addr;
+  logic [31:0] wr_wdata;
+  logic [1:0] bank_full;
+  logic [1:0] bank_writing;
+  job_t [1:0] bank_job;
+  logic release_bank;
+  logic pass_bank_r;
+
+  cup_chest_wr u_wr (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_bin          (i_bin),
+      .i_release      (release_bank),
+      .i_release_bank (pass_bank_r),
+      .o_we           (wr_we),
+      .o_addr         (wr_addr),
+      .o_wdata        (wr_wdata),
+      .o_full         (bank_full),
+      .o_writing      (bank_writing),
+      .o_job          (bank_job),
+      .o_overrun_count(o_overrun_count)
+  );
+
+  // SCHEDULE
+  // Jobs take the banks in turn. The pilot engine of a symbol starts only once the
+  // previous pass has made its last comb access, so its sums see the comb as left
+  // by every earlier symbol.
+  logic job_bank_r;
+  logic pilot_bank_r;
+  logic [1:0] claimed_r;
+  logic pilot_start;
+  logic pilot_busy;
+  logic pilot_reading;
+  logic cfg_valid;
+  pass_cfg_t cfg;
+  logic pass_start;
+  logic pass_busy;
+  logic pass_comb_busy;
+  logic [FFT_EXP_W-1:0] comb_exp;
+  job_t next_job;
+
+  assign next_job = bank_job[job_bank_r];
+  assign pilot_start = bank_full[job_bank_r] && !claimed_r[job_bank_r] && !pilot_busy && !pass_comb_busy;
+  assign pass_start = cfg_valid && !pass_busy;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      job_bank_r <= 1'b0;
+      pilot_bank_r <= 1'b0;
+      pass_bank_r <= 1'b0;
+      claimed_r <= '0;
+    end else begin
+      if (pilot_start) begin
+        job_bank_r   <= !job_bank_r;
+        pilot_bank_r <= job_bank_r;
+      end
+      if (pass_start) begin
+        pass_bank_r <= pilot_bank_r;
+      end
+      for (int bank = 0; bank < 2; bank++) begin
+        if (pilot_start && job_bank_r == 1'(bank)) begin
+          claimed_r[bank] <= 1'b1;
+        end else if (release_bank && pass_bank_r == 1'(bank)) begin
+          claimed_r[bank] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // SYMBOL BUFFER
+  logic pilot_rd;
+  logic [BIN_W-1:0] pilot_addr;
+  logic pass_rd;
+  logic [BIN_W-1:0] pass_addr;
+  logic [1:0][31:0] bank_rdata;
+
+  for (genvar bank = 0; bank < 2; bank++) begin : g_bank
+    logic read_pilot;
+    logic read_pass;
+
+    assign read_pilot = pilot_rd && (pilot_bank_r == 1'(bank));
+    assign read_pass  = pass_rd && (pass_bank_r == 1'(bank));
+
+    cup_ram_sp #(
+        .DEPTH(FFT_N),
+        .WIDTH(32)
+    ) u_ram (
+        .i_clk  (i_clk),
+        .i_en   (wr_we[bank] || read_pilot || read_pass),
+        .i_we   (wr_we[bank]),
+        .i_addr (wr_we[bank] ? wr_addr : (read_pilot ? pilot_addr : pass_addr)),
+        .i_wdata(wr_wdata),
+        .o_rdata(bank_rdata[bank])
+    );
+  end
+
+  // COMB
+  logic pilot_comb_rd;
+  logic [COMB_W-1:0] pilot_comb_addr;
+  logic pass_comb_en;
+  logic pass_comb_we;
+  logic [COMB_W-1:0] pass_comb_addr;
+  logic [31:0] pass_comb_wdata;
+  logic [31:0] comb_rdata;
+
+  cup_ram_sp #(
+      .DEPTH(COMB_ENTRIES),
+      .WIDTH(32)
+  ) u_comb (
+      .i_clk  (i_clk),
+      .i_en   (pilot_comb_rd || pass_comb_en),
+      .i_we   (pass_comb_we),
+      .i_addr (pilot_comb_rd ? pilot_comb_addr : pass_comb_addr),
+      .i_wdata(pass_comb_wdata),
+      .o_rdata(comb_rdata)
+  );
+
+  // PILOT ENGINE
+  cup_chest_pilot u_pilot (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_start     (pilot_start),
+      .i_job       (next_job),
+      .i_backoff   (i_frame_cfg[next_job.tag.frame_gen].backoff),
+      .i_comb_exp  (comb_exp),
+      .o_bank_rd   (pilot_rd),
+      .o_bank_addr (pilot_addr),
+      .i_bank_rdata(bank_rdata[pilot_bank_r]),
+      .o_comb_rd   (pilot_comb_rd),
+      .o_comb_addr (pilot_comb_addr),
+      .i_comb_rdata(comb_rdata),
+      .o_busy      (pilot_busy),
+      .o_reading   (pilot_reading),
+      .o_cfg_valid (cfg_valid),
+      .o_cfg       (cfg),
+      .i_cfg_take  (pass_start),
+      .o_disc      (o_disc)
+  );
+
+  // PASS
+  cup_chest_pass u_pass (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_start     (pass_start),
+      .i_cfg       (cfg),
+      .i_frame_cfg (i_frame_cfg),
+      .i_mode      (i_mode),
+      .i_disc_clear(pilot_start && next_job.disc),
+      .o_bank_rd   (pass_rd),
+      .o_bank_addr (pass_addr),
+      .i_bank_rdata(bank_rdata[pass_bank_r]),
+      .o_comb_en   (pass_comb_en),
+      .o_comb_we   (pass_comb_we),
+      .o_comb_addr (pass_comb_addr),
+      .o_comb_wdata(pass_comb_wdata),
+      .i_comb_rdata(comb_rdata),
+      .i_coef_we   (i_coef_we),
+      .i_coef_addr (i_coef_addr),
+      .i_coef_wdata(i_coef_wdata),
+      .o_eq        (o_eq),
+      .o_finv      (o_finv),
+      .o_comb_init (o_comb_init),
+      .o_comb_valid(o_comb_valid),
+      .o_comb_exp  (comb_exp),
+      .o_busy      (pass_busy),
+      .o_comb_busy (pass_comb_busy),
+      .o_bank_done (release_bank)
+  );
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  a_pass_bank_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pass_rd |-> !bank_writing[pass_bank_r]);
+  a_pilot_bank_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pilot_rd |-> !bank_writing[pilot_bank_r]);
+  a_banks_apart :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pilot_rd && pass_rd |-> pilot_bank_r != pass_bank_r);
+  a_comb_one_user :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(pilot_comb_rd && pass_comb_en));
+  a_pilot_reads_full :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pilot_reading |-> bank_full[pilot_bank_r]);
+`endif
+
+endmodule

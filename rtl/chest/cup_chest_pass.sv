@@ -1,0 +1,324 @@
+// Natural-order pass: comb update, Wiener output stream and preamble comb initialization.
+module cup_chest_pass
+  import cup_pkg::*;
+  import cup_chest_pkg::*;
+  import cup_chest_tables_pkg::*;
+(
+    input  logic                           i_clk,
+    input  logic                           i_rst_n,
+    input  logic                           i_start,
+    input  pass_cfg_t                      i_cfg,
+    input  frame_cfg_tab_t                 i_frame_cfg,
+    input  mode_e                          i_mode,
+    input  logic                           i_disc_clear,
+    output logic                           o_bank_rd,
+    output logic           [    BIN_W-1:0] o_bank_addr,
+    input  cplx16_t                        i_bank_rdata,
+    output logic                           o_comb_en,
+    output logic                           o_comb_we,
+    output logic           [   COMB_W-1:0] o_comb_addr,
+    output logic           [         31:0] o_comb_wdata,
+    input  logic           [         31:0] i_comb_rdata,
+    input  logic                           i_coef_we,
+    input  logic           [          9:0] i_coef_addr,
+    input  logic           [         15:0] i_coef_wdata,
+    output eqin_t                          o_eq,
+    output finv_t                          o_finv,
+    output logic                           o_comb_init,
+    output logic                           o_comb_valid,
+    output logic           [FFT_EXP_W-1:0] o_comb_exp,
+    output logic                           o_busy,
+    output logic                           o_comb_busy,
+    output logic                           o_bank_done
+);
+
+  localparam int unsigned PIPE = 40;  // read issue to FIR output
+  localparam int unsigned LS_STAGE = 5;  // new comb value ready
+  localparam int unsigned FIR_STAGE = 29;  // output front enters the FIR
+  localparam int unsigned PRE_STAGE = 27;  // preamble comb write
+
+  typedef enum logic [1:0] {
+    ST_IDLE,
+    ST_PREP,
+    ST_RUN,
+    ST_DRAIN
+  } state_e;
+
+  // JOB
+  state_e state_r;
+  pass_cfg_t cfg_r;
+  logic preamble_r;
+  logic set_r;
+  logic [ROOT_W-1:0] root_r;
+  logic demap_r;
+  logic finv_on_r;
+  logic signed [4:0] diff_r;
+  logic signed [TRIG_W-1:0] ls_cos_r;  // 3/4 cos, Q2.14
+  logic signed [TRIG_W-1:0] ls_sin_r;
+  logic comb_valid_r;
+  logic [FFT_EXP_W-1:0] comb_exp_r;
+
+  logic [BIN_W-1:0] t_r;
+  logic [BIN_W-1:0] addr_r;
+  logic [1:0] r3_r;
+  logic [COMB_W-1:0] c_r;
+  logic [PIPE:0] live_r;
+  logic running;
+  logic last_issue;
+  logic pre_done;
+  frame_cfg_t frame;
+
+  assign frame = i_frame_cfg[i_cfg.job.tag.frame_gen];
+  assign running = state_r == ST_RUN;
+  assign last_issue = running && (t_r == (preamble_r ? BIN_W'(FFT_N - 1) : BIN_W'(ACTIVE_BINS - 1)));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      state_r <= ST_IDLE;
+    end else begin
+      case (state_r)
+        ST_IDLE:  if (i_start) state_r <= ST_PREP;
+        ST_PREP:  state_r <= ST_RUN;
+        ST_RUN:   if (last_issue) state_r <= ST_DRAIN;
+        ST_DRAIN: if (live_r == '0) state_r <= ST_IDLE;
+        default:  state_r <= ST_IDLE;
+      endcase
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (state_r == ST_IDLE && i_start) begin
+      cfg_r <= i_cfg;
+      preamble_r <= i_cfg.job.preamble;
+      set_r <= frame.wiener_set;
+      root_r <= frame.zc_root;
+      demap_r <= comb_valid_r && !i_disc_clear && (i_mode == MODE_TRACK);
+      finv_on_r <= i_cfg.job.preamble && (i_mode == MODE_ACQUIRE);
+      diff_r <= exp_diff(i_cfg.job.exponent, comb_exp_r);
+      ls_cos_r <= TRIG_W'((18'(i_cfg.cos_phi) * 18'sd3 + 18'sd2) >>> 2);
+      ls_sin_r <= TRIG_W'((18'(i_cfg.sin_phi) * 18'sd3 + 18'sd2) >>> 2);
+    end
+  end
+
+  // COMB STATE
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      comb_valid_r <= 1'b0;
+      comb_exp_r   <= '0;
+      o_comb_init  <= 1'b0;
+    end else begin
+      o_comb_init <= pre_done;
+      if (i_disc_clear) begin
+        comb_valid_r <= 1'b0;
+      end else if (pre_done) begin
+        comb_valid_r <= 1'b1;
+      end
+      if (state_r == ST_IDLE && i_start && i_cfg.job.preamble) begin
+        comb_exp_r <= i_cfg.job.exponent;
+      end
+    end
+  end
+
+  assign o_comb_valid = comb_valid_r;
+  assign o_comb_exp   = comb_exp_r;
+
+  // READ FRONT
+  logic [BIN_W-1:0] t_next;
+
+  assign t_next = t_r + 1'b1;
+
+  always_ff @(posedge i_clk) begin
+    if (state_r == ST_PREP) begin
+      t_r <= '0;
+      addr_r <= preamble_r ? '0 : bin_of_active('0);
+      r3_r <= '0;
+      c_r <= '0;
+    end else if (running) begin
+      t_r <= t_next;
+      addr_r <= preamble_r ? t_next : bin_of_active(t_next);
+      r3_r <= (r3_r == 2'd2) ? 2'd0 : r3_r + 2'd1;
+      c_r <= (r3_r == 2'd2) ? c_r + 1'b1 : c_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      live_r <= '0;
+    end else begin
+      live_r <= {live_r[PIPE-1:0], running};
+    end
+  end
+
+  assign o_bank_rd   = running;
+  assign o_bank_addr = addr_r;
+  assign o_bank_done = last_issue;
+
+  // DATA STAGES 0 TO 5
+  // Reads sit on stages with a = 0 mod 3 and writes five stages later, so the
+  // one-port comb never sees both in one cycle.
+  logic entry0;
+  logic pilot0;
+  logic [LS_STAGE:1] entry_r;
+  logic [LS_STAGE:1] pilot_r;
+  logic [LS_STAGE:1] neg_r;
+  logic [COMB_W-1:0] entry_c_r[LS_STAGE+1];
+  cplx16_t y2_r;
+  logic [31:0] old_r[2:LS_STAGE];
+
+  assign entry0 = !preamble_r && (r3_r == 2'd0);
+  assign pilot0 = entry0 && (c_r[1:0] == cfg_r.phase);
+
+  always_ff @(posedge i_clk) begin
+    entry_r <= {entry_r[LS_STAGE-1:1], running && entry0};
+    pilot_r <= {pilot_r[LS_STAGE-1:1], running && pilot0};
+    neg_r <= {neg_r[LS_STAGE-1:1], PILOT_NEG[c_r]};
+    entry_c_r[1] <= c_r;
+    for (int stage = 2; stage <= LS_STAGE; stage++) begin
+      entry_c_r[stage] <= entry_c_r[stage-1];
+    end
+    y2_r <= i_bank_rdata;
+    old_r[2] <= i_comb_rdata;
+    for (int stage = 3; stage <= LS_STAGE; stage++) begin
+      old_r[stage] <= old_r[stage-1];
+    end
+  end
+
+  // LEAST SQUARES
+  // L = Y / X * exp(-j phi) with 1 / X = +-3/4
+  logic signed [31:0] ls_rc_r;
+  logic signed [31:0] ls_is_r;
+  logic signed [31:0] ls_ic_r;
+  logic signed [31:0] ls_rs_r;
+  logic signed [47:0] ls_re_r;
+  logic signed [47:0] ls_im_r;
+  cplx16_t ls_r;
+  logic signed [47:0] ls_re_sum;
+  logic signed [47:0] ls_im_sum;
+
+  assign ls_re_sum = 48'(ls_rc_r) + 48'(ls_is_r);
+  assign ls_im_sum = 48'(ls_ic_r) - 48'(ls_rs_r);
+
+  always_ff @(posedge i_clk) begin
+    ls_rc_r <= y2_r.i * ls_cos_r;
+    ls_is_r <= y2_r.q * ls_sin_r;
+    ls_ic_r <= y2_r.q * ls_cos_r;
+    ls_rs_r <= y2_r.i * ls_sin_r;
+    ls_re_r <= neg_r[3] ? -ls_re_sum : ls_re_sum;
+    ls_im_r <= neg_r[3] ? -ls_im_sum : ls_im_sum;
+    ls_r.i  <= round_sat16(ls_re_r, 5'(6'sd14 + 6'(COMB_HEADROOM) - 6'(diff_r)));
+    ls_r.q  <= round_sat16(ls_im_r, 5'(6'sd14 + 6'(COMB_HEADROOM) - 6'(diff_r)));
+  end
+
+  // COMB UPDATE
+  logic [31:0] new_value;
+  logic data_shift;
+  logic data_write;
+
+  assign new_value  = pilot_r[LS_STAGE] ? ls_r : old_r[LS_STAGE];
+  assign data_shift = entry_r[LS_STAGE];
+  assign data_write = pilot_r[LS_STAGE];
+
+  // PREAMBLE PATH
+  logic pre_we;
+  logic [COMB_W-1:0] pre_addr;
+  logic [31:0] pre_wdata;
+  finv_t pre_finv;
+
+  cup_chest_pre u_pre (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_root      (root_r),
+      .i_load      (state_r == ST_PREP),
+      .i_finv_on   (finv_on_r),
+      .i_bin       (running && preamble_r),
+      .i_n         (addr_r),
+      .i_y         (y2_r),
+      .o_comb_we   (pre_we),
+      .o_comb_addr (pre_addr),
+      .o_comb_wdata(pre_wdata),
+      .o_done      (pre_done),
+      .o_finv      (pre_finv)
+  );
+
+  assign o_finv = pre_finv;
+
+  // COMB PORT
+  assign o_comb_en = (running && entry0 && !pilot0) || data_write || pre_we;
+  assign o_comb_we = data_write || pre_we;
+  assign o_comb_addr = pre_we ? pre_addr : (data_write ? entry_c_r[LS_STAGE] : c_r);
+  assign o_comb_wdata = pre_we ? pre_wdata : new_value;
+  assign o_comb_busy = running || (preamble_r ? (live_r[PRE_STAGE:0] != '0) : (live_r[LS_STAGE:0] != '0));
+
+  // WIENER INTERPOLATION
+  logic fir_valid;
+  cplx16_t fir_h;
+  logic [ACTIVE_W-1:0] fir_a;
+
+  cup_chest_fir u_fir (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_start      (state_r == ST_PREP),
+      .i_set        (set_r),
+      .i_cos        (cfg_r.cos_phi),
+      .i_sin        (cfg_r.sin_phi),
+      .i_diff       (diff_r),
+      .i_shift      (data_shift),
+      .i_shift_value(new_value),
+      .i_bin        (live_r[FIR_STAGE-1] && !preamble_r),
+      .i_coef_we    (i_coef_we),
+      .i_coef_addr  (i_coef_addr),
+      .i_coef_wdata (i_coef_wdata),
+      .o_valid      (fir_valid),
+      .o_h          (fir_h),
+      .o_a          (fir_a)
+  );
+
+  // Y AND PILOT FLAG TO THE OUTPUT
+  localparam int unsigned Y_DELAY = PIPE - 2;
+  logic [32:0] y_pipe_r[Y_DELAY];
+  logic pilot2_r;
+
+  always_ff @(posedge i_clk) begin
+    pilot2_r <= pilot_r[1];
+    y_pipe_r[0] <= {pilot2_r, y2_r};
+    for (int stage = 1; stage < Y_DELAY; stage++) begin
+      y_pipe_r[stage] <= y_pipe_r[stage-1];
+    end
+  end
+
+  // OUTPUT
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_eq.valid <= 1'b0;
+    end else begin
+      o_eq.valid <= fir_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    o_eq.first <= fir_a == '0;
+    o_eq.last <= fir_a == ACTIVE_W'(ACTIVE_BINS - 1);
+    o_eq.pilot <= y_pipe_r[Y_DELAY-1][32];
+    o_eq.demap <= demap_r;
+    o_eq.y <= y_pipe_r[Y_DELAY-1][31:0];
+    o_eq.h <= fir_h;
+    o_eq.nvar <= cfg_r.nvar;
+    o_eq.bin <= bin_of_active(fir_a);
+    o_eq.tag <= cfg_r.job.tag;
+  end
+
+  assign o_busy = state_r != ST_IDLE;
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  a_start_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> state_r == ST_IDLE);
+  a_comb_one_user :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(data_write && running && entry0 && !pilot0));
+  a_comb_no_mix :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(pre_we && data_write));
+  a_fir_aligned :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) fir_valid == (live_r[PIPE-1] && !preamble_r));
+`endif
+
+endmodule
