@@ -179,7 +179,9 @@ test                     checks
                          header, and the header compiled as C
 =======================  ==========================================================================
 
-All tests pass with ``make test-regs``. The header is regenerated with
+All tests pass with ``make test-regs``. The testbenches of both units also
+build and pass in Verilator 5.052 (``--binary --timing --assert``), which
+the coverage run will use. The header is regenerated with
 ``python3 dv/regs/gen_header.py rtl/regs/cup_reg_pkg.sv sw/cup_rx_regs.h``.
 
 Not built yet
