@@ -91,18 +91,20 @@ module cup_fft (
   // OUTPUT ALIGNMENT
   // The pipeline delays total 4,095 pushes. One more push of delay here puts
   // every bin of a block inside the next run, so a block leaves without a gap.
-  fbeat_t held_r;
+  fcplx_t held_data_r;
+  logic [FFT_EXP_W-1:0] held_exponent_r;
   fbeat_t aligned;
 
   always_ff @(posedge i_clk) begin
     if (result.valid) begin
-      held_r <= result;
+      held_data_r <= result.data;
+      held_exponent_r <= result.exponent;
     end
   end
 
   assign aligned.valid = result.valid;
-  assign aligned.data = held_r.data;
-  assign aligned.exponent = held_r.exponent;
+  assign aligned.data = held_data_r;
+  assign aligned.exponent = held_exponent_r;
 
   // OUTPUT POSITION
   logic [POS_W-1:0] position_r;
@@ -213,6 +215,15 @@ module cup_fft (
   else $error("cup_fft: block leaves the pipeline without its run");
 
   // A block is emitted whole: a bin follows every bin until the last one
+  a_two_in_flight :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) queue_count <= 2)
+  else $error("cup_fft: more than two runs in flight");
+
+  // The exponent that scaled the stages is the one reported with the block
+  a_exponent_used :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) emit |-> aligned.exponent == block.exponent)
+  else $error("cup_fft: stage scaling differs from the block exponent");
+
   a_block_whole :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_bin.valid && !o_bin.last) |=> o_bin.valid)
   else $error("cup_fft: block interrupted at the output");

@@ -4,7 +4,9 @@ module cup_fft_delay #(
     parameter int unsigned WIDTH = 40
 ) (
     input  logic             i_clk,
+    /* verilator lint_off UNUSEDSIGNAL */  // only the RAM form has control state
     input  logic             i_rst_n,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic             i_push,
     input  logic [WIDTH-1:0] i_data,
     output logic [WIDTH-1:0] o_data    // entry pushed DEPTH pushes ago

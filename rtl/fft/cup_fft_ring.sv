@@ -56,38 +56,33 @@ module cup_fft_ring (
   // Writes trail the block completion by a few cycles, which lets the reader
   // start a block after its exponent is known and still stay ahead of the
   // next block's writes.
-  fwrite_t write_delay_r[WRITE_DELAY];
+  logic [WRITE_DELAY-1:0] late_valid_r;
+  logic [POS_W-1:0] late_index_r[WRITE_DELAY];
+  cplx16_t late_data_r[WRITE_DELAY];
   logic [WRITE_DELAY-1:0] parity_delay_r;
-  fwrite_t write_late;
+  logic late_valid;
+  logic [POS_W-1:0] late_index;
+  cplx16_t late_data;
   logic parity_late;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      for (int i = 0; i < WRITE_DELAY; i++) begin
-        write_delay_r[i].valid <= 1'b0;
-      end
+      late_valid_r <= '0;
     end else begin
-      write_delay_r[0].valid <= i_write.valid;
-      for (int i = 1; i < WRITE_DELAY; i++) begin
-        write_delay_r[i].valid <= write_delay_r[i-1].valid;
-      end
+      late_valid_r <= {late_valid_r[WRITE_DELAY-2:0], i_write.valid};
     end
-    write_delay_r[0].index <= i_write.index;
-    write_delay_r[0].data <= i_write.data;
-    write_delay_r[0].inverse <= i_write.inverse;
-    write_delay_r[0].tag <= i_write.tag;
-    write_delay_r[0].disc <= i_write.disc;
+    late_index_r[0] <= i_write.index;
+    late_data_r[0]  <= i_write.data;
     for (int i = 1; i < WRITE_DELAY; i++) begin
-      write_delay_r[i].index <= write_delay_r[i-1].index;
-      write_delay_r[i].data <= write_delay_r[i-1].data;
-      write_delay_r[i].inverse <= write_delay_r[i-1].inverse;
-      write_delay_r[i].tag <= write_delay_r[i-1].tag;
-      write_delay_r[i].disc <= write_delay_r[i-1].disc;
+      late_index_r[i] <= late_index_r[i-1];
+      late_data_r[i]  <= late_data_r[i-1];
     end
     parity_delay_r <= {parity_delay_r[WRITE_DELAY-2:0], parity};
   end
 
-  assign write_late  = write_delay_r[WRITE_DELAY-1];
+  assign late_valid  = late_valid_r[WRITE_DELAY-1];
+  assign late_index  = late_index_r[WRITE_DELAY-1];
+  assign late_data   = late_data_r[WRITE_DELAY-1];
   assign parity_late = parity_delay_r[WRITE_DELAY-1];
 
   // WORD ASSEMBLY
@@ -103,7 +98,7 @@ module cup_fft_ring (
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       pend_valid_r <= 1'b0;
-    end else if (write_late.valid && write_late.index[0]) begin
+    end else if (late_valid && late_index[0]) begin
       pend_valid_r <= 1'b1;
     end else if (write_now) begin
       pend_valid_r <= 1'b0;
@@ -111,12 +106,12 @@ module cup_fft_ring (
   end
 
   always_ff @(posedge i_clk) begin
-    if (write_late.valid && !write_late.index[0]) begin
-      low_r <= write_late.data;
+    if (late_valid && !late_index[0]) begin
+      low_r <= late_data;
     end
-    if (write_late.valid && write_late.index[0]) begin
-      pend_word_r   <= {write_late.data, low_r};
-      pend_addr_r   <= write_late.index[POS_W-1:1];
+    if (late_valid && late_index[0]) begin
+      pend_word_r   <= {late_data, low_r};
+      pend_addr_r   <= late_index[POS_W-1:1];
       pend_parity_r <= parity_late;
     end
   end
@@ -134,7 +129,9 @@ module cup_fft_ring (
   logic [2:0] info_parity_r;
 
   function automatic logic [MAG_W-2:0] magnitude(sample_t value);
-    return value[SAMPLE_W-1] ? (MAG_W - 1)'(-signed'((MAG_W - 1)'(value))) : (MAG_W - 1)'(value);
+    logic signed [MAG_W-2:0] wide;
+    wide = value;
+    return value[SAMPLE_W-1] ? -wide : wide;
   endfunction
 
   always_ff @(posedge i_clk) begin
@@ -197,7 +194,8 @@ module cup_fft_ring (
   logic issue;
   logic issue_ram;
   logic [RING_ADDR_W-1:0] issue_word;
-  fblock_t run_r;
+  logic run_inverse_r;
+  logic [FFT_EXP_W-1:0] run_exponent_r;
 
   assign start_read = read_slot && read_state_r == RD_IDLE && ready_r;
   // A flush starts only while no block is being collected, so any block that
@@ -259,10 +257,12 @@ module cup_fft_ring (
       ready_parity_r <= info_parity_r[2];
     end
     if (start_read) begin
-      run_r <= ready_block_r;
-      read_parity_r <= ready_parity_r;
+      run_inverse_r  <= ready_block_r.inverse;
+      run_exponent_r <= ready_block_r.exponent;
+      read_parity_r  <= ready_parity_r;
     end else if (start_flush) begin
-      run_r <= '0;
+      run_inverse_r  <= 1'b0;
+      run_exponent_r <= '0;
     end
   end
 
@@ -328,9 +328,9 @@ module cup_fft_ring (
     end else begin
       beat_r.valid <= lane0_valid_r || lane1_valid_r;
     end
-    beat_r.data.re  <= fdata_t'(signed'({run_r.inverse ? sample.q : sample.i, FRAC_W'(0)}));
-    beat_r.data.im  <= fdata_t'(signed'({run_r.inverse ? sample.i : sample.q, FRAC_W'(0)}));
-    beat_r.exponent <= run_r.exponent;
+    beat_r.data.re  <= fdata_t'(signed'({run_inverse_r ? sample.q : sample.i, FRAC_W'(0)}));
+    beat_r.data.im  <= fdata_t'(signed'({run_inverse_r ? sample.i : sample.q, FRAC_W'(0)}));
+    beat_r.exponent <= run_exponent_r;
   end
 
   assign o_beat = beat_r;

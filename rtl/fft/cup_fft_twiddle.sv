@@ -35,7 +35,7 @@ module cup_fft_twiddle #(
   end
 
   // The delays ahead put the sub-transform start three quarters into the count
-  assign position = SPAN_LOG2'(count_r) + SPAN_LOG2'(1 << QUARTER_LOG2);
+  assign position = count_r[SPAN_LOG2-1:0] + SPAN_LOG2'(1 << QUARTER_LOG2);
   assign quarter = position[SPAN_LOG2-1-:2];
   assign row = {quarter[0], quarter[1]};
   assign step = TW_INDEX_W'(position[QUARTER_LOG2-1:0]);
@@ -118,18 +118,14 @@ module cup_fft_twiddle #(
 
   // PARTIAL PRODUCTS
   // Each real product is split into a 16x16 high part and a narrow low part.
-  function automatic logic signed [TW_W+TW_W-1:0] high_part(fdata_t value,
+  function automatic logic signed [TW_W+TW_W-1:0] high_part(logic signed [TW_W-1:0] high,
                                                             logic signed [TW_W-1:0] factor);
-    logic signed [TW_W-1:0] high;
-    high = value[DATA_W-1-:TW_W];
     return high * factor;
   endfunction
 
-  function automatic logic signed [SPLIT_W+TW_W:0] low_part(fdata_t value,
+  function automatic logic signed [SPLIT_W+TW_W:0] low_part(logic [SPLIT_W-1:0] low,
                                                             logic signed [TW_W-1:0] factor);
-    logic signed [SPLIT_W:0] low;
-    low = {1'b0, value[SPLIT_W-1:0]};
-    return low * factor;
+    return signed'({1'b0, low}) * factor;
   endfunction
 
   logic signed [TW_W+TW_W-1:0] high_r[4];
@@ -140,14 +136,14 @@ module cup_fft_twiddle #(
   fcplx_t result_r;
 
   always_ff @(posedge i_clk) begin
-    high_r[0] <= high_part(data_r[2].re, cosine_r);
-    high_r[1] <= high_part(data_r[2].im, sine_r);
-    high_r[2] <= high_part(data_r[2].im, cosine_r);
-    high_r[3] <= high_part(data_r[2].re, sine_r);
-    low_r[0]  <= low_part(data_r[2].re, cosine_r);
-    low_r[1]  <= low_part(data_r[2].im, sine_r);
-    low_r[2]  <= low_part(data_r[2].im, cosine_r);
-    low_r[3]  <= low_part(data_r[2].re, sine_r);
+    high_r[0] <= high_part(data_r[2].re[DATA_W-1-:TW_W], cosine_r);
+    high_r[1] <= high_part(data_r[2].im[DATA_W-1-:TW_W], sine_r);
+    high_r[2] <= high_part(data_r[2].im[DATA_W-1-:TW_W], cosine_r);
+    high_r[3] <= high_part(data_r[2].re[DATA_W-1-:TW_W], sine_r);
+    low_r[0]  <= low_part(data_r[2].re[SPLIT_W-1:0], cosine_r);
+    low_r[1]  <= low_part(data_r[2].im[SPLIT_W-1:0], sine_r);
+    low_r[2]  <= low_part(data_r[2].im[SPLIT_W-1:0], cosine_r);
+    low_r[3]  <= low_part(data_r[2].re[SPLIT_W-1:0], sine_r);
   end
 
   // PRODUCTS
