@@ -130,7 +130,7 @@ module cup_fft_ring (
 
   function automatic logic [MAG_W-2:0] magnitude(sample_t value);
     logic signed [MAG_W-2:0] wide;
-    wide = value;
+    wide = {value[SAMPLE_W-1], value};
     return value[SAMPLE_W-1] ? -wide : wide;
   endfunction
 
