@@ -225,7 +225,7 @@ module tb_top;
     rx_tdata  <= valid ? {sample_q, sample_i} : 32'h0;
     if (valid) $fdisplay(in_fd, "%0d 1 %0d %0d", cycle, sample_i, sample_q);
     else $fdisplay(in_fd, "%0d 0 0 0", cycle);
-    llr_tready <= sink.next_ready() && !bus.sink_hold;
+    llr_tready <= (sink.next_ready() || cycle == first_dp_cycle) && !bus.sink_hold;
   endtask
 
   // Everything below reads the values of the cycle that just ended
@@ -240,7 +240,7 @@ module tb_top;
     if (!bus.rst_n) ctrl_now = 0;
     if (ctrl_now[0] != ctrl_before[0]) enable_edge = cycle;
     dp_active = ctrl_now[1] || ctrl_before[1];
-    accepting = bus.rst_n && ctrl_now[0] && !ctrl_now[1];
+    accepting = bus.rst_n && ctrl_now[0] && !dp_active;
 
     // ingest counters
     if (!bus.rst_n) begin
