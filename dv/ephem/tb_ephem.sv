@@ -1,0 +1,237 @@
+// Testbench of the ephemeris predictor: drives slots and host commands and logs the outputs.
+`timescale 1ns / 1ps
+module tb_ephem;
+  import cup_pkg::*;
+
+  localparam int unsigned SEGMENTS = 3;
+  localparam tstamp_t RATE_STEP = 64'h1_0003;  // T per slot, about +46 ppm
+  localparam tstamp_t SAMPLE = 64'h1_0000;
+
+  logic     clk;
+  logic     rst_n;
+  slot_t    slot;
+  eph_seg_t seg;
+  logic     arm;
+  logic     cancel;
+  logic     sw_apply;
+  logic     sw_load;
+  eph_seg_t sw_seg;
+  eslot_t   eslot;
+  logic     active_valid;
+  logic     pending_armed;
+  logic     ev_rejected;
+  logic     ev_activated;
+  logic     ev_expired;
+
+  cup_ephem dut (
+      .i_clk          (clk),
+      .i_rst_n        (rst_n),
+      .i_slot         (slot),
+      .i_seg          (seg),
+      .i_arm          (arm),
+      .i_cancel       (cancel),
+      .i_sw_apply     (sw_apply),
+      .i_sw_load      (sw_load),
+      .i_sw_seg       (sw_seg),
+      .o_eslot        (eslot),
+      .o_active_valid (active_valid),
+      .o_pending_armed(pending_armed),
+      .o_ev_rejected  (ev_rejected),
+      .o_ev_activated (ev_activated),
+      .o_ev_expired   (ev_expired)
+  );
+
+  initial clk = 1'b0;
+  always #1.25 clk = ~clk;
+
+  eph_seg_t        segments        [SEGMENTS];
+  int              log_file;
+  bit              dump_all;
+  int unsigned     count_rejected;
+  int unsigned     count_activated;
+  int unsigned     count_expired;
+  int unsigned     errors;
+  longint unsigned out_count;
+
+  // OUTPUT LOG
+  always @(posedge clk) begin
+    if (rst_n) begin
+      count_rejected += ev_rejected;
+      count_activated += ev_activated;
+      count_expired += ev_expired;
+      if (eslot.slot.valid) begin
+        out_count++;
+        if (dump_all || (out_count % 16 == 0))
+          $fdisplay(log_file, "S %h %h %h", eslot.slot.t, eslot.fcw, eslot.delay);
+      end
+    end
+  end
+
+  task automatic step(int n);
+    repeat (n) begin
+      @(posedge clk);
+      #0.2;
+      arm        = 1'b0;
+      cancel     = 1'b0;
+      sw_apply   = 1'b0;
+      sw_load    = 1'b0;
+      slot.t     = slot.t + RATE_STEP;
+      slot.valid = ($urandom_range(0, 9) != 0);
+      slot.gap   = !slot.valid;
+      slot.data  = cplx16_t'($urandom);
+    end
+  endtask
+
+  task automatic jump(tstamp_t to);
+    slot.t = to;
+    $fdisplay(log_file, "J %h", to);
+  endtask
+
+  task automatic host_arm(int index, tstamp_t start);
+    seg = segments[index];
+    seg.start = start;
+    arm = 1'b1;
+    $fdisplay(log_file, "A %0d %h %h", index, slot.t, start);
+    step(1);
+  endtask
+
+  task automatic host_cancel();
+    cancel = 1'b1;
+    $fdisplay(log_file, "C %h", slot.t);
+    step(1);
+  endtask
+
+  task automatic switch_load(int index, tstamp_t start);
+    sw_seg = segments[index];
+    sw_seg.start = start;
+    sw_apply = 1'b1;
+    sw_load = 1'b1;
+    $fdisplay(log_file, "W %0d %h %h", index, slot.t, start);
+    step(1);
+  endtask
+
+  task automatic expect_count(string what, int unsigned seen, int unsigned wanted);
+    if (seen != wanted) begin
+      errors++;
+      $error("%s: %0d events, expected %0d", what, seen, wanted);
+    end
+  endtask
+
+  initial begin
+    string dir;
+    int    file;
+    tstamp_t start;
+    logic [63:0] words[8];
+    errors = 0;
+    out_count = 0;
+    count_rejected = 0;
+    count_activated = 0;
+    count_expired = 0;
+    if (!$value$plusargs("dir=%s", dir)) $fatal(1, "missing +dir");
+    file = $fopen({dir, "/segments.txt"}, "r");
+    for (int s = 0; s < SEGMENTS; s++) begin
+      void'($fscanf(
+          file,
+          "%h %h %h %h %h %h %h %h",
+          words[0],
+          words[1],
+          words[2],
+          words[3],
+          words[4],
+          words[5],
+          words[6],
+          words[7]
+      ));
+      segments[s] = '0;
+      for (int i = 0; i < 4; i++) begin
+        segments[s].doppler[i] = words[i];
+        segments[s].delay[i]   = words[4+i];
+      end
+    end
+    $fclose(file);
+    log_file = $fopen({dir, "/out.txt"}, "w");
+
+    rst_n = 1'b0;
+    slot = '0;
+    slot.t = 64'h0000_0100_0000_0000;
+    seg = '0;
+    sw_seg = '0;
+    arm = 1'b0;
+    cancel = 1'b0;
+    sw_apply = 1'b0;
+    sw_load = 1'b0;
+    dump_all = 1'b1;
+    repeat (3) @(posedge clk);
+    #0.2;
+    rst_n = 1'b1;
+
+    // an arm in the first cycle after reset, too late, then one in time
+    host_arm(0, slot.t + 64'd50_000 * SAMPLE);
+    step(20);
+    start = slot.t + 64'd70_000 * SAMPLE + 64'h1234;
+    host_arm(0, start);
+    step(20);
+    if (!pending_armed) begin
+      errors++;
+      $error("pending not armed");
+    end
+    dump_all = 1'b0;
+    step(69_000);
+    dump_all = 1'b1;
+    step(4000);
+    dump_all = 1'b0;
+    expect_count("activation", count_activated, 1);
+
+    // spots across the segment, up to the end of its validity
+    foreach (words[i]) words[i] = '0;
+    for (int k = 0; k < 5; k++) begin
+      case (k)
+        0: jump(start + 64'd100_000_000 * SAMPLE);
+        1: jump(start + 64'd1_000_000_000 * SAMPLE);
+        2: jump(start + 64'd2_147_483_648 * SAMPLE);
+        3: jump(start + 64'd3_000_000_000 * SAMPLE);
+        default: jump(start + 64'd4_294_960_000 * SAMPLE);
+      endcase
+      step(600);
+      dump_all = 1'b1;
+      step(k == 4 ? 12_000 : 1500);
+      dump_all = 1'b0;
+    end
+    expect_count("expiry", count_expired, 1);
+
+    // cancel, then a new segment that activates exactly
+    host_arm(1, slot.t + 64'd90_000 * SAMPLE);
+    step(100);
+    host_cancel();
+    step(5);
+    if (pending_armed) begin
+      errors++;
+      $error("cancel did not disarm");
+    end
+    start = slot.t + 64'd66_000 * SAMPLE + 64'h8000;
+    host_arm(1, start);
+    step(65_900);
+    dump_all = 1'b1;
+    step(3000);
+    dump_all = 1'b0;
+    expect_count("second activation", count_activated, 2);
+
+    // a switch load discards a pending segment and applies on its own slot
+    host_arm(0, slot.t + 64'd70_000 * SAMPLE);
+    step(1000);
+    dump_all = 1'b1;
+    step(100);
+    switch_load(2, slot.t);
+    step(3000);
+    dump_all = 1'b0;
+    step(70_000);
+    expect_count("no activation after switch", count_activated, 2);
+    expect_count("rejections", count_rejected, 1);
+    step(10);
+    $fclose(log_file);
+    if (errors != 0) $fatal(1, "tb_ephem FAILED");
+    $display("tb_ephem done, outputs checked by the model");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,9 @@
+TESTS += ephem_segments
+
+.PHONY: test-ephem
+
+ephem_segments:
+	$(call run_test,ephem_segments,$(PYTHON) dv/ephem/gen.py --out $(BUILD)/ephem/segments && $(call sim_run,dv/ephem/tb_ephem.f,tb_ephem,1,$(call sim_random_start,31,cup_ephem) +dir=$(BUILD)/ephem/segments) && $(PYTHON) dv/ephem/check.py $(BUILD)/ephem/segments)
+
+test-ephem:
+	$(MAKE) --no-print-directory -k ephem_segments

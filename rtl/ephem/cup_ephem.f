@@ -1,0 +1,4 @@
+rtl/ephem/cup_ephem_mul.sv
+rtl/ephem/cup_ephem_eval.sv
+rtl/ephem/cup_ephem_ramp.sv
+rtl/ephem/cup_ephem.sv

@@ -1,0 +1,87 @@
+// Pipelined signed 64 by unsigned 48 multiplier returning the product over 2^40.
+module cup_ephem_mul (
+    input  logic               i_clk,
+    input  logic signed [63:0] i_a,
+    input  logic        [47:0] i_b,
+    output logic signed [63:0] o_p     // bits 103:40 of the product, LATENCY cycles later
+);
+
+  // Twelve 16x16 partial products are summed by 16-bit column, then the
+  // column sums are carried upwards one column per stage.
+  localparam int unsigned A_DIGITS = 4;
+  localparam int unsigned B_DIGITS = 3;
+  localparam int unsigned COLUMNS = A_DIGITS + B_DIGITS - 1;
+  localparam int unsigned SUM_W = 36;
+
+  // PARTIAL PRODUCTS
+  logic signed [SUM_W-1:0] product_r[A_DIGITS][B_DIGITS];
+
+  always_ff @(posedge i_clk) begin
+    for (int i = 0; i < A_DIGITS; i++) begin
+      for (int j = 0; j < B_DIGITS; j++) begin
+        if (i == A_DIGITS - 1) begin
+          product_r[i][j] <= SUM_W'($signed(i_a[16*i+:16]) * $signed({1'b0, i_b[16*j+:16]}));
+        end else begin
+          product_r[i][j] <=
+              SUM_W'($signed({1'b0, i_a[16*i+:16]}) * $signed({1'b0, i_b[16*j+:16]}));
+        end
+      end
+    end
+  end
+
+  // COLUMN SUMS
+  // first stage adds two products of a column, the second adds the third
+  logic signed [SUM_W-1:0] pair_r[COLUMNS];
+  logic signed [SUM_W-1:0] third_r[COLUMNS];
+  logic signed [SUM_W-1:0] column_r[COLUMNS];
+
+  logic signed [SUM_W-1:0] pair[COLUMNS];
+  logic signed [SUM_W-1:0] third[COLUMNS];
+
+  always_comb begin
+    for (int k = 0; k < COLUMNS; k++) begin
+      pair[k]  = '0;
+      third[k] = '0;
+      for (int i = 0; i < A_DIGITS; i++) begin
+        for (int j = 0; j < B_DIGITS; j++) begin
+          if ((i + j == k) && (j < 2)) pair[k] = pair[k] + product_r[i][j];
+          if ((i + j == k) && (j == 2)) third[k] = product_r[i][j];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    pair_r  <= pair;
+    third_r <= third;
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int k = 0; k < COLUMNS; k++) begin
+      column_r[k] <= pair_r[k] + third_r[k];
+    end
+  end
+
+  // CARRY RIPPLE
+  // ripple_r[s] holds the columns after s carry steps: columns below s are
+  // final 16-bit digits, column s holds its sum with the carry from below.
+  logic signed [SUM_W-1:0] ripple_r[COLUMNS][COLUMNS];
+
+  always_ff @(posedge i_clk) begin
+    ripple_r[0] <= column_r;
+    for (int s = 1; s < COLUMNS; s++) begin
+      ripple_r[s] <= ripple_r[s-1];
+      ripple_r[s][s-1] <= {{(SUM_W - 16) {1'b0}}, ripple_r[s-1][s-1][15:0]};
+      ripple_r[s][s] <= ripple_r[s-1][s] + (ripple_r[s-1][s-1] >>> 16);
+    end
+  end
+
+  // bits 103:40 are digit 2 [15:8], digits 3 and 4 and the top column [23:0]
+  assign o_p = {
+    ripple_r[COLUMNS-1][5][23:0],
+    ripple_r[COLUMNS-1][4][15:0],
+    ripple_r[COLUMNS-1][3][15:0],
+    ripple_r[COLUMNS-1][2][15:8]
+  };
+
+endmodule
