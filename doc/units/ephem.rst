@@ -1,0 +1,133 @@
+Ephemeris predictor
+===================
+
+The ephemeris predictor (``cup_ephem``) turns the host's cubic Doppler and
+delay segments into an FCW and a delay for every slot. It holds two banks,
+active and pending, and switches between them on the exact slot. It sees
+only the block reset, so loaded segments survive the datapath reset.
+
+Formats
+-------
+
+A segment (``eph_seg_t``) has a start time in T units and two cubics in
+``tau = (T - start) / 2^24`` samples, which has 40 fraction bits when T is
+Q48.16.
+
+================  ==========================================================
+quantity          format
+================  ==========================================================
+Doppler ``c_i``   signed 64 bits, FCW units (cycles per sample x 2^48) with
+                  16 extra fraction bits
+delay ``d_i``     signed 64 bits, samples in Q24.40
+``o_eslot.fcw``   ``round(f / 2^16)``, 48 bits, ties towards plus infinity
+``o_eslot.delay`` ``d``, Q24.40
+================  ==========================================================
+
+The segment is valid for ``T - start`` in [0, 2^32) samples. The host must
+keep every Horner intermediate (for example ``3 c3 tau + 2 c2``) within
+64 bits over that range; the sums wrap.
+
+Slot path and latency
+---------------------
+
+``o_eslot`` of cycle n + 4 carries ``i_slot`` of cycle n with the FCW and
+delay for its T. The latency is 4 cycles: one to register the slot and the
+low halves of the time differences, one for the high halves and the bank
+decision, and three in the split-carry ramp, of which the first is shared.
+Slots are processed in every cycle whether ``valid`` is set or not.
+
+Evaluation and ramp
+-------------------
+
+Every ``BLOCK`` (256) cycles a boundary slot starts an evaluation. It adds
+256.0 to the boundary slot's T, selects the segment that will be active then
+(the pending one if it is armed and its start is not later), computes
+``tau`` and runs Horner on one pipelined 64x48 multiplier (twelve 16x16
+partial products, column sums and a 16-bit carry ripple, 9 cycles). Each
+polynomial needs five steps of ``h = h * tau / 2^40 + c``: three for the
+value and two for the derivative ``3 c3 tau^2 + 2 c2 tau + c1``. The ten
+steps take 110 cycles, well inside a block.
+
+At the next boundary the results are loaded into two ramp accumulators
+(88 bits, 24 fraction bits) if the evaluated segment is still the active one.
+The derivative per ``tau`` unit is, read with 24 fraction bits, the slope per
+sample, and every slot adds it once. The rate of the time base is handled
+this way: slot T advances by the rate (about 1.0, up to 50 ppm off), while
+the ramp assumes 1.0 per slot. The evaluation point is taken from the real T
+of the previous boundary, so the difference never accumulates beyond one
+block. It is at most ``256 x 2 x 50e-6`` samples of time, which is
+below 1e-9 Hz and 1e-9 samples at the worst coefficients.
+
+The Doppler ramp adds 2^15 on every load, so its bits 63:16 are the rounded
+FCW without a further adder.
+
+Banks and switching
+-------------------
+
+``i_arm`` copies ``i_seg`` into the pending bank and arms it if
+``start - T >= MIN_LEAD`` samples, with T taken from ``i_slot`` of the same
+cycle and the signed 64-bit difference. Otherwise the arm is rejected whole
+(``o_ev_rejected``), and neither bank changes. ``i_cancel`` disarms the
+pending bank and wins over an arm in the same cycle.
+
+An armed pending segment becomes active on the first slot with
+``T - start >= 0`` (``o_ev_activated``). On that slot the ramps are loaded
+with ``c0`` and ``c1``, its value and slope at ``tau = 0``. Because the
+boundary before the activation already evaluated the pending segment, the
+values are exact again from the next boundary. The error of the switch slot
+itself is at most one slope times the part of a sample by which T passed
+the start.
+
+``i_sw_apply`` with ``i_sw_load`` loads ``i_sw_seg`` into the active bank on
+that exact slot and discards the pending bank. An arm in the same cycle is
+rejected. The ramps restart from ``c0`` and ``c1`` as above. The switch
+controller should give a switch-owned segment a start equal to the switch
+time. Otherwise the values are extrapolated from ``tau = 0`` until the
+second boundary after the switch, which is the first one evaluated for the
+new segment.
+
+Once ``T - start`` reaches 2^32 samples the ramps hold their last value and
+``o_ev_expired`` pulses once. Loading a new segment clears the state. A
+segment whose start lies after T (only possible through a switch load) is
+evaluated at ``tau = 0`` with zero slope.
+
+Before any segment is active, ``o_active_valid`` is low and the FCW and delay
+are zero. ``o_active_valid`` and ``o_pending_armed`` show the banks'
+present state, not that of the slot on ``o_eslot``.
+
+Accuracy
+--------
+
+The Horner steps truncate at 2^-40 of ``tau``, so the evaluation error stays
+below a few LSBs of the coefficient units. Against exact rational
+evaluation over the segment the test measured:
+
+=====================  ======================  =========================
+quantity               bound checked           worst measured
+=====================  ======================  =========================
+Doppler                16 FCW LSB (2.3e-5 Hz)  8.5e-6 Hz
+delay                  2^-14 samples           1.2e-5 samples
+=====================  ======================  =========================
+
+The bounds include the switch slot, where the error is one slope (about
+10 FCW LSB and 2.3e-5 samples at 6 kHz/s and 23 ppm).
+
+Tests
+-----
+
+``make test-ephem`` runs ``ephem_segments``. ``gen.py`` writes three
+segments at the worst coefficients (+-600 kHz, +-6 kHz/s, 40 Hz/s^2,
+3 Hz/s^3, 23 ppm of delay rate with second and third order terms), the
+testbench drives slots with T advancing by 1.0 + 46 ppm and random gaps,
+and ``check.py`` replays the host commands by T and compares every logged
+slot with an exact evaluation in Python fractions. It covers:
+
+- an arm in the first cycle after reset that is too late (rejected)
+- activation on the exact slot, with the slot before it still at zero
+- spot checks across the segment at 1e8, 1e9, 2^31, 3e9 and
+  2^32 - 7,000 samples, skipping the two blocks after each jump of T
+- expiry at 2^32 samples, one event and held values
+- cancel, then a second activation of another segment
+- a switch load that discards an armed pending segment and applies on its
+  own slot
+- the numbers of rejected, activated and expired events
