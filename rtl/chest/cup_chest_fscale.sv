@@ -86,7 +86,11 @@ module cup_chest_fscale #(
   end
 
   always_ff @(posedge i_clk) begin
-    o_value <= OUT_W'(rounded);
+    if (rounded > 64'(OUT_W'('1))) begin
+      o_value <= '1;
+    end else begin
+      o_value <= OUT_W'(rounded);
+    end
   end
 
   // VALID PIPE

@@ -27,8 +27,8 @@ module cup_chest_norm #(
   logic signed [IN_W-1:0] re_a_r;
   logic signed [IN_W-1:0] im_a_r;
 
-  assign abs_re = i_re[IN_W-1] ? IN_W'(-i_re) : IN_W'(i_re);
-  assign abs_im = i_im[IN_W-1] ? IN_W'(-i_im) : IN_W'(i_im);
+  assign abs_re = i_re[IN_W-1] ? -i_re : i_re;
+  assign abs_im = i_im[IN_W-1] ? -i_im : i_im;
 
   always_ff @(posedge i_clk) begin
     bound_r <= abs_re | abs_im;
@@ -60,7 +60,7 @@ module cup_chest_norm #(
   // SHIFT
   logic signed [SH_W-1:0] shift;
 
-  assign shift = SH_W'($signed({1'b0, msb_r})) - SH_W'(TARGET);
+  assign shift = $signed(SH_W'(msb_r)) - SH_W'(TARGET);
 
   always_ff @(posedge i_clk) begin
     if (shift > 0) begin

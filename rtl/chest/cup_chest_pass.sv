@@ -66,9 +66,7 @@ module cup_chest_pass
   logic running;
   logic last_issue;
   logic pre_done;
-  frame_cfg_t frame;
 
-  assign frame = i_frame_cfg[i_cfg.job.tag.frame_gen];
   assign running = state_r == ST_RUN;
   assign last_issue = running && (t_r == (preamble_r ? BIN_W'(FFT_N - 1) : BIN_W'(ACTIVE_BINS - 1)));
 
@@ -90,8 +88,8 @@ module cup_chest_pass
     if (state_r == ST_IDLE && i_start) begin
       cfg_r <= i_cfg;
       preamble_r <= i_cfg.job.preamble;
-      set_r <= frame.wiener_set;
-      root_r <= frame.zc_root;
+      set_r <= i_frame_cfg[i_cfg.job.tag.frame_gen].wiener_set;
+      root_r <= i_frame_cfg[i_cfg.job.tag.frame_gen].zc_root;
       demap_r <= comb_valid_r && !i_disc_clear && (i_mode == MODE_TRACK);
       finv_on_r <= i_cfg.job.preamble && (i_mode == MODE_ACQUIRE);
       diff_r <= exp_diff(i_cfg.job.exponent, comb_exp_r);
@@ -160,7 +158,7 @@ module cup_chest_pass
   logic pilot0;
   logic [LS_STAGE:1] entry_r;
   logic [LS_STAGE:1] pilot_r;
-  logic [LS_STAGE:1] neg_r;
+  logic [3:1] neg_r;
   logic [COMB_W-1:0] entry_c_r[LS_STAGE+1];
   cplx16_t y2_r;
   logic [31:0] old_r[2:LS_STAGE];
@@ -171,7 +169,7 @@ module cup_chest_pass
   always_ff @(posedge i_clk) begin
     entry_r <= {entry_r[LS_STAGE-1:1], running && entry0};
     pilot_r <= {pilot_r[LS_STAGE-1:1], running && pilot0};
-    neg_r <= {neg_r[LS_STAGE-1:1], PILOT_NEG[c_r]};
+    neg_r <= {neg_r[2:1], (c_r < COMB_W'(COMB_ENTRIES)) && PILOT_NEG[c_r]};
     entry_c_r[1] <= c_r;
     for (int stage = 2; stage <= LS_STAGE; stage++) begin
       entry_c_r[stage] <= entry_c_r[stage-1];

@@ -142,7 +142,7 @@ module cup_chest_pilot
 
   // Pairs 12 bins apart must lie on one side of DC
   always_ff @(posedge i_clk) begin
-    neg1_r <= PILOT_NEG[c_r];
+    neg1_r <= (c_r < COMB_W'(COMB_ENTRIES)) && PILOT_NEG[c_r];
     pair1_r <= !first_r && !((a_r >= ACTIVE_W'(ACTIVE_HALF)) && (a_r < ACTIVE_W'(ACTIVE_HALF + PILOT_SPACING)));
   end
 
@@ -446,7 +446,7 @@ module cup_chest_pilot
   logic [3:0] mag_valid_r;
   logic [31:0] mag_hi_r;
   logic [25:0] mag_lo_r;
-  logic [25:0] mag_r;
+  logic signed [WIDE_W-1:0] mag_r;
   logic signed [WIDE_W-1:0] mag_scaled_r;
   logic signed [WIDE_W-1:0] energy_r;
   logic signed [WIDE_W-1:0] numerator_r;
@@ -463,11 +463,11 @@ module cup_chest_pilot
     energy_r <= (WIDE_W'(yy_r) <<< 3) + WIDE_W'(yy_r) + (WIDE_W'(cc_r) <<< 4);
     mag_hi_r <= 16'(r_mag[25:10]) * MAG_SCALE;
     mag_lo_r <= 26'(r_mag[9:0]) * 26'(MAG_SCALE);
-    mag_r <= 26'(((42'(mag_hi_r) << 10) + 42'(mag_lo_r)) >> 16);
+    mag_r <= $signed(((WIDE_W'(mag_hi_r) << 10) + WIDE_W'(mag_lo_r)) >> 16);
     if (r_shift_hold_r >= 0) begin
-      mag_scaled_r <= WIDE_W'(mag_r) <<< r_shift_hold_r;
+      mag_scaled_r <= mag_r <<< r_shift_hold_r;
     end else begin
-      mag_scaled_r <= WIDE_W'(mag_r) >>> (-r_shift_hold_r);
+      mag_scaled_r <= mag_r >>> (-r_shift_hold_r);
     end
     numerator_r <= energy_r - (mag_scaled_r <<< 4) - (mag_scaled_r <<< 3);
   end
@@ -478,7 +478,7 @@ module cup_chest_pilot
   logic [NVAR_W-1:0] ppow_value;
   logic [WIDE_W-1:0] numerator_clip;
 
-  assign numerator_clip = numerator_r[WIDE_W-1] ? '0 : WIDE_W'(numerator_r);
+  assign numerator_clip = numerator_r[WIDE_W-1] ? '0 : numerator_r;
 
   cup_chest_fscale #(
       .IN_W   (WIDE_W),

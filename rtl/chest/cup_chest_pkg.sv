@@ -6,11 +6,9 @@ package cup_chest_pkg;
   // SIZES
   localparam int unsigned COMB_W = 11;  // comb entry index
   localparam int unsigned ACTIVE_W = 12;  // active index a
-  localparam int unsigned COEF_SETS = 2;
   localparam int unsigned ACC_W = 48;  // pilot sums
   localparam int unsigned WIDE_W = 56;  // noise numerator
   localparam int unsigned TRIG_W = 16;  // cos and sin, Q2.14
-  localparam int unsigned TRIG_FRAC = 14;
   localparam int unsigned COEF_FRAC = 14;
   localparam int unsigned CSHIFT_W = 19;  // comb entry scaled to the symbol, 18 bits used
   localparam int unsigned SR_DEPTH = 16;  // comb entries visible to the Wiener window
@@ -28,9 +26,9 @@ package cup_chest_pkg;
   // Symbol-buffer address of active index a
   function automatic logic [BIN_W-1:0] bin_of_active(logic [ACTIVE_W-1:0] a);
     if (a < ACTIVE_W'(ACTIVE_HALF)) begin
-      return BIN_W'(a + ACTIVE_W'(FFT_N - ACTIVE_HALF));
+      return a + ACTIVE_W'(FFT_N - ACTIVE_HALF);
     end
-    return BIN_W'(a - ACTIVE_W'(ACTIVE_HALF - 1));
+    return a - ACTIVE_W'(ACTIVE_HALF - 1);
   endfunction
 
   // Round half up, shift right by amount and saturate to a 16-bit sample

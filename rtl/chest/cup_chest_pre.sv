@@ -187,8 +187,10 @@ module cup_chest_pre
   sample_t comb_im;
   cplx16_t comb1_r;  // comb units, previous bins
   cplx16_t comb2_r;
-  logic signed [16:0] avg_re;
-  logic signed [16:0] avg_im;
+  logic signed [16:0] pair_re;
+  logic signed [16:0] pair_im;
+  sample_t avg_re;
+  sample_t avg_im;
   meta_t meta;
 
   assign meta = meta_r[META_STAGES-1];
@@ -196,8 +198,10 @@ module cup_chest_pre
   assign hp_im = round_sat16(48'(hp_im_wide), 5'd4);
   assign comb_re = round_sat16(48'(hp_re_wide), 5'(4 + COMB_HEADROOM));
   assign comb_im = round_sat16(48'(hp_im_wide), 5'(4 + COMB_HEADROOM));
-  assign avg_re = (17'(comb2_r.i) + 17'(comb_re) + 17'sd1) >>> 1;
-  assign avg_im = (17'(comb2_r.q) + 17'(comb_im) + 17'sd1) >>> 1;
+  assign pair_re = 17'(comb2_r.i) + 17'(comb_re) + 17'sd1;
+  assign pair_im = 17'(comb2_r.q) + 17'(comb_im) + 17'sd1;
+  assign avg_re = sample_t'(pair_re >>> 1);
+  assign avg_im = sample_t'(pair_im >>> 1);
 
   always_ff @(posedge i_clk) begin
     if (rot_valid) begin
@@ -220,7 +224,7 @@ module cup_chest_pre
 
   always_ff @(posedge i_clk) begin
     o_comb_addr  <= meta.entry;
-    o_comb_wdata <= meta.take_prev ? comb1_r : {16'(avg_im), 16'(avg_re)};
+    o_comb_wdata <= meta.take_prev ? comb1_r : {avg_im, avg_re};
     o_finv.first <= meta.first;
     o_finv.last  <= meta.last;
     o_finv.data  <= meta.even_active ? {hp_im, hp_re} : '0;
