@@ -172,6 +172,10 @@ def build(case, rng):
         stim.inverse(ofdm(rng))
         stim.idle(9000)
         stim.symbol(ofdm(rng), frame=3, symbol=3)
+        # windows right behind an inverse block push it out, nothing is dropped
+        stim.inverse(ofdm(rng))
+        stim.symbol(ofdm(rng), frame=3, symbol=5)
+        stim.symbol(ofdm(rng), frame=3, symbol=6, bubbles=0.01)
     elif case == "abort":
         stim.symbol(ofdm(rng), frame=9, symbol=1, bubbles=0.01)
         stim.symbol(ofdm(rng), frame=9, symbol=2, cut=("disc", 1500))
