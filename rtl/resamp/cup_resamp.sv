@@ -23,6 +23,7 @@ module cup_resamp
   localparam int unsigned TAPS = 8;
   localparam int unsigned CENTER = 4;  // window position of the base sample
   localparam int unsigned WINDOW = TAPS + 1;
+  localparam int unsigned FILL_W = 3;
   localparam int unsigned MU_W = T_FRAC_W;
   localparam int unsigned INDEX_W = 16;  // low bits of TX indices in the decision
   localparam int unsigned DELAY_SHIFT = DELAY_FRAC_W - T_FRAC_W;
@@ -193,6 +194,7 @@ module cup_resamp
   logic    [   MU_W-1:0] win_mu_r  [CENTER+1];
   logic    [    T_W-1:0] win_time_r[CENTER+1];
   logic                  item_r;
+  logic    [ FILL_W-1:0] fill_r;
 
   always_ff @(posedge i_clk) begin
     if (slot_valid_r) begin
@@ -211,11 +213,16 @@ module cup_resamp
     end
   end
 
+  // The first CENTER slots after a reset fill the window and have no decision
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       item_r <= 1'b0;
+      fill_r <= '0;
     end else begin
-      item_r <= slot_valid_r;
+      item_r <= slot_valid_r && fill_r == FILL_W'(CENTER);
+      if (slot_valid_r && fill_r != FILL_W'(CENTER)) begin
+        fill_r <= fill_r + 1'b1;
+      end
     end
   end
 
@@ -561,7 +568,7 @@ module cup_resamp
   ) u_preamble_base (
       .i_clk(i_clk),
       .i_a  (epoch_r),
-      .i_b  ({frame_start_r, 32'd0} >> (32 - T_FRAC_W)),
+      .i_b  ({frame_start_r, 32'd0}),
       .o_sum(preamble_base)
   );
 

@@ -30,6 +30,9 @@ module cup_resamp_farrow
   typedef logic signed [HORNER_W-1:0] horner_t;
   typedef logic signed [HORNER_PRODUCT_W-1:0] horner_product_t;
 
+  // Bias corrections for the truncations: half an LSB for each of the eight
+  // terms plus the rounding of the branch shift.
+  localparam branch_t BRANCH_ROUND = branch_t'(FARROW_TAPS / 2 + (1 << (BRANCH_SHIFT - 1)));
   localparam horner_t OUT_ROUND = horner_t'(1) <<< (BRANCH_SHIFT - 1);
   localparam horner_t SAMPLE_MAX = horner_t'((1 << (SAMPLE_W - 1)) - 1);
   localparam horner_t SAMPLE_MIN = -horner_t'(1 << (SAMPLE_W - 1));
@@ -65,7 +68,7 @@ module cup_resamp_farrow
         for (int quad = 0; quad < QUADS; quad++) begin
           quad_r[part][k][quad] <= pair_r[part][k][2*quad] + pair_r[part][k][2*quad+1];
         end
-        branch_r[part][k] <= quad_r[part][k][0] + quad_r[part][k][1];
+        branch_r[part][k] <= quad_r[part][k][0] + quad_r[part][k][1] + BRANCH_ROUND;
       end
 
       // Branch values of the previous base sample

@@ -1,0 +1,155 @@
+"""Compare the resampler's recorded output with the behavioral model and the analytic signal."""
+import json
+import pathlib
+import sys
+
+import numpy as np
+
+import model
+
+sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[2] / "rtl" / "resamp" / "gen"))
+import farrow_coeffs  # noqa: E402
+
+SLOT_TO_ITEM = 7
+MAX_FARROW_ERROR = 2.0  # LSB against the floating-point Farrow with the specified table
+MAX_NMSE_DB = -34.0  # against the analytic signal at the exact TX times
+
+
+def word_value(word):
+    return -1 if any(c in "xXzZ" for c in word) else int(word, 16)
+
+
+def signed(value, width):
+    return value - (1 << width) if value >> (width - 1) else value
+
+
+def main():
+    folder = pathlib.Path(sys.argv[1])
+    meta = json.loads((folder / "meta.json").read_text())
+    stim = [[int(w, 16) for w in line.split()] for line in open(folder / "stim.txt")]
+    out = [[word_value(w) for w in line.split()] for line in open(folder / "out.txt")]
+    cycles = len(stim)
+    reset = [row[0] == 0 for row in stim] + [False] * 200
+
+    # Slots that enter the window, grouped by reset epochs
+    epochs = [[]]
+    for c in range(cycles):
+        if reset[c]:
+            if epochs[-1]:
+                epochs.append([])
+            continue
+        if stim[c][1] != 1 or any(reset[c:c + SLOT_TO_ITEM]):
+            continue
+        _, _, gap, xi, xq, t, delay, epoch, loop, _, _ = stim[c]
+        u = model.tx_time(t, signed(delay, 64), epoch, signed(loop, 64))
+        epochs[-1].append(dict(cycle=c, u=u, gap=gap, x=complex(signed(xi, 16), signed(xq, 16))))
+    anchors = [c for c in range(cycles) if stim[c][9] == 1]
+
+    shadow = lambda cycle: stim[min(cycle, cycles - 1)][10]
+    entries = [stim[0][10], stim[0][10]]
+    emissions = []
+    counts = None
+    m_next = None
+    pending = list(anchors)
+    for slots in epochs:
+        decided = []
+        for i in range(len(slots) - 4):
+            decision = slots[i + 4]["cycle"] + SLOT_TO_ITEM
+            if any(reset[slots[i + 4]["cycle"]:decision + 1]):
+                break
+            slot = dict(n=i, u=slots[i]["u"], cycle=decision)
+            while pending and pending[0] + 1 <= decision:
+                pending.pop(0)
+                slot["anchor"] = True
+            decided.append(slot)
+        if not decided:
+            continue
+        decided[0]["reset_before"] = True
+        found, counts, m_next = model.run(decided, shadow, entries)
+        for item in found:
+            item["slots"] = slots
+            if not any(reset[item["cycle"]:item["cycle"] + model.DECISION_TO_OUTPUT]):
+                emissions.append(item)
+
+    errors = []
+    got = [(c, row) for c, row in enumerate(out) if row[0] != 0]
+    print(f"{len(got)} samples out, {len(emissions)} expected, counts {counts}")
+    if len(got) != len(emissions):
+        errors.append(f"sample count {len(got)} != {len(emissions)}")
+    coef = farrow_coeffs.quantized() / 2.0**farrow_coeffs.FRAC_W
+    sig = meta["signal"]
+    diff_power = 0.0
+    sig_power = 0.0
+    worst = 0.0
+    deltas = []
+    for (cycle, row), want in zip(got, emissions):
+        valid, disc, xi, xq, frame, symbol, sample, gen, commit, commit_gen = row[:10]
+        f, s, i = model.split(want["m"])
+        if cycle != want["cycle"] + model.DECISION_TO_OUTPUT:
+            errors.append(f"cycle {cycle}: sample m={want['m']} due in {want['cycle'] + 12}")
+        if (frame, symbol, sample, gen) != (f, s, i, f & 1):
+            errors.append(f"cycle {cycle}: tag {frame},{symbol},{sample} expected {f},{s},{i}")
+        if (disc, commit) != (int(want["disc"]), int(want["commit"])):
+            errors.append(f"cycle {cycle}: disc/commit {disc},{commit} expected "
+                          f"{int(want['disc'])},{int(want['commit'])}")
+        if commit and commit_gen != (f & 1):
+            errors.append(f"cycle {cycle}: commit generation {commit_gen}")
+        slots = want["slots"]
+        base = want["base"]
+        if base - 3 < 0 or base + 5 > len(slots):
+            continue
+        window = np.array([slots[k]["x"] for k in range(base - 3, base + 5)])
+        expect = model.farrow(coef, window, 3, want["mu"])
+        y = complex(signed(xi, 16), signed(xq, 16))
+        error = max(abs(y.real - expect.real), abs(y.imag - expect.imag))
+        worst = max(worst, error)
+        deltas.append((y - expect, want["mu"], abs(expect)))
+        if error > MAX_FARROW_ERROR:
+            errors.append(f"cycle {cycle}: data {y} expected {expect:.2f}")
+        if not any(slots[k]["gap"] for k in range(base - 3, base + 5)):
+            exact = sum(sig["amp"] * np.exp(1j * (2 * np.pi * fr * want["m"] + ph))
+                        for fr, ph in zip(sig["freqs"], sig["phases"]))
+            diff_power += abs(y - exact) ** 2
+            sig_power += abs(exact) ** 2
+    if deltas:
+        mean = np.mean([v[0] for v in deltas])
+        print(f"mean difference to the Farrow model {mean:.3f}")
+    nmse = 10 * np.log10(diff_power / sig_power) if sig_power else 0.0
+    print(f"largest difference to the Farrow model {worst:.2f} LSB, "
+          f"error to the exact signal {nmse:.1f} dB")
+    if nmse > MAX_NMSE_DB:
+        errors.append(f"interpolation error {nmse:.1f} dB above {MAX_NMSE_DB}")
+
+    # Order of the TX indices between re-anchors
+    ms = [w["m"] for w in emissions]
+    for k in range(1, len(ms)):
+        if emissions[k]["disc"]:
+            continue
+        if ms[k] <= ms[k - 1]:
+            errors.append(f"TX index not increasing at {ms[k]}")
+    last = out[-1]
+    skip, omit = last[11], last[12]
+    anchor_count, window_errors = last[13] >> 16, last[13] & 0xFFFF
+    print(f"skips {skip}, omitted {omit}, anchors {anchor_count}, window errors {window_errors}")
+    if counts and (skip, omit, anchor_count, window_errors) != (
+            counts["skip"], counts["omit"], counts["anchor"], counts["window_error"]):
+        errors.append(f"counts differ from model {counts}")
+
+    # Preamble prediction after the last sample
+    row = stim[-1]
+    frame_start = (m_next // model.FRAME_LEN + 1) * model.FRAME_LEN
+    expect_t = (row[7] + frame_start * 65536 + (signed(row[6], 64) >> 24)
+                + (signed(row[8], 64) >> 24)) % 2**64
+    if last[10] != expect_t:
+        errors.append(f"preamble time {last[10]:x} expected {expect_t:x}")
+
+    for line in errors[:20]:
+        print(line)
+    if errors:
+        print(f"FAIL: {len(errors)} errors")
+        sys.exit(1)
+    print("PASS")
+
+
+if __name__ == "__main__":
+    main()

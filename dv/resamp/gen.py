@@ -1,0 +1,145 @@
+"""Write cycle-by-cycle stimulus files for the resampler testbench."""
+import argparse
+import json
+import pathlib
+
+import numpy as np
+
+import model
+
+TONES = 40
+BAND = 0.39
+
+
+def signal(rng, band):
+    freqs = rng.uniform(-band, band, TONES)
+    phases = rng.uniform(0, 2 * np.pi, TONES)
+    amp = 8000.0 / np.sqrt(TONES)
+    return dict(freqs=freqs.tolist(), phases=phases.tolist(), amp=amp)
+
+
+def evaluate(sig, tau):
+    tau = np.asarray(tau, dtype=float)
+    out = np.zeros(tau.shape, dtype=complex)
+    for f, p in zip(sig["freqs"], sig["phases"]):
+        out += sig["amp"] * np.exp(1j * (2 * np.pi * f * tau + p))
+    return out
+
+
+def scenario(case, rng):
+    """Per-cycle controls of each case."""
+    p = dict(cycles=60000, t_rate=0, delay0=1234.25, rate=23e-6, curve=0.0, valid_p=1.0,
+             gap_p=0.0, resets=[], anchors=[], loop_steps=[], epoch_steps=[], backoff=[128, 128],
+             backoff_switch=None, align=None, band=BAND)
+    if case == "values":
+        p.update(t_rate=3, rate=23e-6, cycles=50000)
+    elif case == "insert_boundary":
+        p.update(t_rate=3, rate=-23e-6, cycles=40000, align="insert")
+    elif case == "skip_boundary":
+        p.update(t_rate=-3, rate=23e-6, cycles=40000, align="skip")
+    elif case == "insert_late_window":
+        p.update(t_rate=3, rate=-23e-6, cycles=40000, align="insert_window")
+    elif case == "sign_change":
+        # delay rate +46 ppm at the start, -46 ppm at the end, zero at the middle
+        p.update(cycles=120000, rate=46e-6, curve=-46e-6 / 60000, t_rate=0)
+    elif case == "anchor":
+        p.update(cycles=60000, t_rate=2, rate=23e-6, anchors=[15000, 15001, 40000],
+                 loop_steps=[(22000, int(500.3 * 2**40)), (30000, int(-1.6 * 2**40)),
+                             (50000, int(0.9 * 2**40))],
+                 epoch_steps=[(39990, 7 * 65536 + 12345)], backoff=[100, 300],
+                 backoff_switch=25000, align="frame")
+    elif case == "reset":
+        p.update(cycles=60000, t_rate=-2, rate=-23e-6, valid_p=0.9, gap_p=0.02,
+                 resets=[(12000, 3), (12500, 1), (30000, 5)], anchors=[45000], backoff=[200, 200])
+    return p
+
+
+def build(case, seed):
+    rng = np.random.default_rng(seed)
+    p = scenario(case, rng)
+    sig = signal(rng, p["band"])
+    cycles = p["cycles"]
+    valid = rng.random(cycles) < p["valid_p"]
+    valid[:4] = False
+    rst = np.ones(cycles, dtype=int)
+    rst[:4] = 0
+    for start, length in p["resets"]:
+        rst[start:start + length] = 0
+        valid[start + length] = True
+    gap = valid & (rng.random(cycles) < p["gap_p"])
+    # T advances on valid slots only
+    t0 = (0x0000_0123_4567 << 16) + 0x3A5C
+    step = 65536 + p["t_rate"]
+    t = t0 + step * np.cumsum(valid.astype(np.int64)).astype(object)
+    k = np.arange(cycles, dtype=float)
+    delay = p["delay0"] + p["rate"] * k + 0.5 * p["curve"] * k**2
+    delay_q = [int(round(d * 2**40)) for d in delay]
+    loop = np.zeros(cycles, dtype=object)
+    for cycle, value in p["loop_steps"]:
+        loop[cycle:] += value
+    epoch = np.full(cycles, 0x0000_0100_0000 << 16, dtype=object)
+    for cycle, value in p["epoch_steps"]:
+        epoch[cycle:] += value
+    anchor = np.zeros(cycles, dtype=int)
+    for cycle in p["anchors"]:
+        anchor[cycle] = 1
+
+    u = np.array([model.tx_time(int(t[c]), delay_q[c], int(epoch[c]), int(loop[c]))
+                  for c in range(cycles)], dtype=object)
+    if p["align"]:
+        ceil_u = np.array([-((-int(x)) >> 16) for x in u], dtype=object)
+        first = 300
+        diffs = [int(ceil_u[c] - ceil_u[c - 1]) for c in range(first, cycles)]
+        shift = 0
+        if p["align"] in ("insert", "insert_window"):
+            index = first + diffs.index(2)
+            late = int(ceil_u[index]) - 1
+            target = late - late % model.SYM_LEN
+            if (target % model.FRAME_LEN) // model.SYM_LEN == 0:
+                target -= model.SYM_LEN
+            if p["align"] == "insert_window":
+                target -= 1000  # late sample 1000 samples into a window
+            shift = late - target
+        elif p["align"] == "skip":
+            index = first + diffs.index(0)
+            c = int(ceil_u[index])
+            target = (c + 1) - (c + 1) % model.SYM_LEN - 1
+            shift = c - target
+        elif p["align"] == "frame":
+            c = int(ceil_u[20000])
+            target = c - c % model.FRAME_LEN
+            shift = c - target
+        epoch = epoch + shift * 65536
+        u = u - shift * 65536
+    tau = np.array([float(int(x)) / 65536.0 for x in u]) \
+        + np.array([(dq % (1 << 24)) / 2.0**40 for dq in delay_q]) \
+        + np.array([(int(lp) % (1 << 24)) / 2.0**40 for lp in loop])
+    x = evaluate(sig, tau)
+    rows = []
+    for c in range(cycles):
+        xi, xq = (0, 0) if gap[c] else (int(round(x[c].real)), int(round(x[c].imag)))
+        b = p["backoff"][1] if p["backoff_switch"] and c >= p["backoff_switch"] else p["backoff"][0]
+        rows.append([int(rst[c]), int(valid[c]), int(gap[c]), xi % 65536, xq % 65536,
+                     int(t[c]) % 2**64, delay_q[c] % 2**64, int(epoch[c]) % 2**64,
+                     int(loop[c]) % 2**64, int(anchor[c]), b])
+    meta = dict(case=case, signal=sig, backoff=p["backoff"])
+    return rows, meta
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--case", required=True)
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--out", required=True)
+    args = parser.parse_args()
+    rows, meta = build(args.case, args.seed)
+    out = pathlib.Path(args.out)
+    out.mkdir(parents=True, exist_ok=True)
+    with open(out / "stim.txt", "w") as handle:
+        for row in rows:
+            handle.write(" ".join(f"{v:x}" for v in row) + "\n")
+    (out / "meta.json").write_text(json.dumps(meta))
+
+
+if __name__ == "__main__":
+    main()

@@ -1,0 +1,113 @@
+"""Behavioral model of the resampler, written from the unit note."""
+import numpy as np
+
+FRAME_LEN = 589824
+SYM_LEN = 4608
+CP_LEN = 512
+ANCHOR_LEAD = 64
+PROTECT = 32
+SLOT_TO_DECISION = 7  # port cycle of a slot to its decision cycle
+DECISION_TO_OUTPUT = 12
+ANCHOR_BACK = 6  # an anchor pulse applies to slots presented this many cycles before it
+
+
+def tx_time(t, delay, epoch, loop):
+    """u = T - epoch - delay - delay_loop in 2^-16 samples, delays truncated."""
+    return (t - epoch - (delay >> 24) - (loop >> 24))
+
+
+def split(m):
+    return (m // FRAME_LEN) % 65536, (m % FRAME_LEN) // SYM_LEN, m % SYM_LEN
+
+
+def in_window(m, entries):
+    frame, symbol, sample = split(m)
+    backoff = entries[(m // FRAME_LEN) & 1]
+    if symbol == 0 and sample < PROTECT:
+        return True
+    return CP_LEN - backoff <= sample < SYM_LEN - backoff
+
+
+def run(slots, shadow, entries):
+    """slots: list of dict(n, u, cycle, anchor) for surviving valid slots in order.
+
+    shadow(cycle) gives the backoff that a commit in that cycle copies into
+    entries[frame & 1]. Returns emissions and counts. Each emission: m, base (slot index), mu (2^-16),
+    disc, commit, cycle (decision cycle).
+    """
+    emissions = []
+    counts = dict(skip=0, omit=0, anchor=0, window_error=0)
+    state = "wait"
+    anchor_req = True
+    m_next = None
+    disc = False
+    for slot in slots:
+        if slot.get("reset_before"):
+            state, anchor_req, m_next, disc = "wait", True, None, False
+            counts = dict(skip=0, omit=0, anchor=0, window_error=0)
+        if slot.get("anchor"):
+            anchor_req = True
+        u = slot["u"]
+        ceil_u = -((-u) >> 16)
+        mu = (ceil_u << 16) - u
+
+        def emit(m, use_prev):
+            nonlocal disc
+            frame, symbol, sample = split(m)
+            commit = disc or (symbol == 0 and sample == 0)
+            if commit:
+                entries[(m // FRAME_LEN) & 1] = shadow(slot["cycle"])
+            emissions.append(dict(m=m, base=slot["n"] - (1 if use_prev else 0), mu=mu,
+                                  disc=disc, commit=commit, cycle=slot["cycle"]))
+            disc = False
+
+        if anchor_req:
+            anchor_req = False
+            m_next = ceil_u + ANCHOR_LEAD
+            state, disc = "wait", True
+            counts["anchor"] += 1
+            continue
+        lag = m_next - ceil_u
+        if state == "wait":
+            if lag > 0:
+                continue
+            state = "run"
+        if lag > 2 or lag < -2:
+            m_next = ceil_u + ANCHOR_LEAD
+            state, disc = "wait", True
+            counts["anchor"] += 1
+        elif lag > 0:
+            counts["skip"] += 1
+        elif lag == 0:
+            emit(m_next, False)
+            m_next += 1
+        elif lag == -1:
+            if not in_window(m_next, entries):
+                counts["omit"] += 1
+                emit(m_next + 1, False)
+                m_next += 2
+            else:
+                emit(m_next, True)
+                m_next += 1
+        else:
+            if in_window(m_next, entries):
+                counts["window_error"] += 1
+                emit(m_next + 1, True)
+                m_next += 2
+            elif not in_window(m_next + 1, entries):
+                counts["omit"] += 2
+                emit(m_next + 2, False)
+                m_next += 3
+            else:
+                counts["omit"] += 1
+                emit(m_next + 1, True)
+                m_next += 2
+    return emissions, counts, m_next
+
+
+def farrow(coef, samples, base, mu):
+    """Interpolate at base + mu from x[base-3 .. base+4] with the specified table."""
+    window = samples[base - 3:base + 5]
+    x = mu / 65536.0
+    taps = sum(coef[k] * x**k for k in range(len(coef)))
+    return np.dot(taps, window)

@@ -1,0 +1,30 @@
+RESAMP_TESTS := resamp_values resamp_insert_boundary resamp_skip_boundary resamp_insert_late_window resamp_sign_change resamp_anchor resamp_reset
+TESTS += $(RESAMP_TESTS)
+
+# $(1) case, $(2) seed
+resamp_case = $(PYTHON) dv/resamp/gen.py --case $(1) --seed $(2) --out $(BUILD)/resamp/$(1) && $(call sim_run,dv/resamp/tb_resamp.f,tb_resamp,$(2),$(call sim_random_start,$(2),cup_resamp) +dir=$(BUILD)/resamp/$(1)) && $(PYTHON) dv/resamp/check.py $(BUILD)/resamp/$(1)
+
+.PHONY: test-resamp
+test-resamp:
+	@$(MAKE) --no-print-directory -k $(RESAMP_TESTS)
+
+resamp_values:
+	$(call run_test,resamp_values,$(call resamp_case,values,21))
+
+resamp_insert_boundary:
+	$(call run_test,resamp_insert_boundary,$(call resamp_case,insert_boundary,22))
+
+resamp_skip_boundary:
+	$(call run_test,resamp_skip_boundary,$(call resamp_case,skip_boundary,23))
+
+resamp_insert_late_window:
+	$(call run_test,resamp_insert_late_window,$(call resamp_case,insert_late_window,24))
+
+resamp_sign_change:
+	$(call run_test,resamp_sign_change,$(call resamp_case,sign_change,25))
+
+resamp_anchor:
+	$(call run_test,resamp_anchor,$(call resamp_case,anchor,26))
+
+resamp_reset:
+	$(call run_test,resamp_reset,$(call resamp_case,reset,27))
