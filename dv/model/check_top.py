@@ -56,12 +56,45 @@ def db(value):
 
 
 # REFERENCE RUN
+def epoch_tx_epoch(regs, first, end, default):
+    """TX_EPOCH written last before the end of the epoch, in samples."""
+    low = high = None
+    for cycle, name, value in regs:
+        if first <= cycle < end or (first == 0 and cycle < end):
+            if name == "TX_EPOCH_LO":
+                low = value
+            elif name == "TX_EPOCH_HI":
+                high = value
+    if low is None and high is None:
+        return default
+    word = ((high or 0) << 32) | (low or 0)
+    return files.to_signed(word, 64) / ephem.T_ONE
+
+
 def run_reference(run, cfg, truth, sync):
     first_cycle, slots = files.read_input(run / "in.txt")
-    eph = ephem.read_eph(run / "eph.txt")
-    if not eph.segments:
+    regs = files.read_regs(run / "regs.txt")
+    segments = ephem.read_eph(run / "eph.txt").segments
+    if not segments:
         raise SystemExit("no ephemeris segment in eph.txt")
-    tx_epoch = float(cfg["tx_epoch"])
+    results = []
+    meta = dict(first_cycle=first_cycle, cycles=int(slots.size), epochs=[])
+    for first, end in files.epochs(regs, first_cycle + slots.size):
+        mine = [ephem.Segment(s.start, s.doppler, s.delay, s.arm_t - first * ephem.T_ONE)
+                for s in segments
+                if (first == 0 or s.arm_t >= first * ephem.T_ONE) and s.arm_t < end * ephem.T_ONE]
+        eph = ephem.Ephemeris(mine)
+        tx_epoch = epoch_tx_epoch(regs, first, end, float(cfg["tx_epoch"]))
+        record = slots[max(first - first_cycle, 0):end - first_cycle]
+        t0 = float(max(first_cycle - first, 0))
+        meta["epochs"].append(dict(first=first, end=end, tx_epoch=tx_epoch,
+                                   segments=len(eph.segments), rejected=len(eph.rejected)))
+        if eph.segments:
+            results += run_epoch(record, t0, tx_epoch, eph, cfg, truth if first == 0 else {}, sync)
+    return results, meta
+
+
+def run_epoch(slots, t0, tx_epoch, eph, cfg, truth, sync):
     t_one = float(ephem.T_ONE)
 
     def delay_fn(t):
@@ -75,26 +108,23 @@ def run_reference(run, cfg, truth, sync):
         frames = sorted(truth)
         m_start = np.array([f * wf.FRAME_LEN for f in frames], dtype=float)
         arrival = np.array([truth[f]["arrival_t"] / t_one for f in frames])
-        grid_times = first_cycle + np.arange(0, slots.size, 64, dtype=float)
+        grid_times = t0 + np.arange(0, slots.size, 64, dtype=float)
         predicted = frontend.rx_position(m_start, tx_epoch, delay_fn, times=grid_times)
         correction = arrival - predicted
 
         def extra_delay(m):
             return np.interp(m, m_start, correction)
 
-        doppler_at = arrival
         doppler = np.array([truth[f]["doppler_hz"] for f in frames]) / SAMPLE_RATE
         rate = np.array([truth[f]["doppler_rate"] for f in frames]) / SAMPLE_RATE / SAMPLE_RATE
 
         def fcw_fn(t):  # noqa: F811
             t = np.asarray(t, dtype=float)
-            index = np.clip(np.searchsorted(doppler_at, t) - 1, 0, len(frames) - 1)
-            return doppler[index] + rate[index] * (t - doppler_at[index])
+            index = np.clip(np.searchsorted(arrival, t) - 1, 0, len(frames) - 1)
+            return doppler[index] + rate[index] * (t - arrival[index])
 
-    results = rx.receive(slots, float(first_cycle), tx_epoch, fcw_fn, delay_fn,
-                         frame_configs(cfg), extra_delay=extra_delay)
-    return results, dict(first_cycle=first_cycle, cycles=int(slots.size),
-                         segments=len(eph.segments), rejected_segments=len(eph.rejected))
+    return rx.receive(slots, t0, tx_epoch, fcw_fn, delay_fn, frame_configs(cfg),
+                      extra_delay=extra_delay)
 
 
 # FRAMING
@@ -281,8 +311,10 @@ def main():
 
     results, meta = run_reference(run, cfg, truth, args.sync)
     ref_by_key = {(r.frame, r.symbol): r for r in results}
-    report = dict(sync=args.sync, reference=dict(meta, symbols=len(results)))
     failures = []
+    report = dict(sync=args.sync, reference=dict(meta, symbols=len(results)))
+    if not results:
+        failures.append("reference: no symbol could be received")
 
     if results:
         report["reference"]["snr_db"] = db(np.mean([r.ppow for r in results]) /

@@ -80,5 +80,5 @@ def read_eph(path):
             if len(fields) != 10:
                 continue
             v = [int(x) for x in fields]
-            eph.arm(Segment(v[1], v[2:6], v[6:10], arm_t=v[0] * T_ONE))
+            eph.segments.append(Segment(v[1], v[2:6], v[6:10], arm_t=v[0] * T_ONE))
     return eph

@@ -105,3 +105,31 @@ def read_obs(path):
     im = np.where(data & 0x80000000, ((data >> 16) & 0xFFFF) - 0x10000, (data >> 16) & 0xFFFF)
     return dict(cycle=np.array([int(r[0]) for r in rows]), x=(re + 1j * im) / 4096.0,
                 bin=np.array([int(r[2]) for r in rows]), frame=(tag >> 7) & 0xFFFF, symbol=tag & 0x7F)
+
+
+def read_regs(path):
+    """regs.txt as a list of (cycle, name, value)."""
+    rows = []
+    p = pathlib.Path(path)
+    if not p.exists():
+        return rows
+    for line in p.read_text().splitlines():
+        f = line.split()
+        if len(f) == 3:
+            rows.append((int(f[0]), f[1], int(f[2], 0)))
+    return rows
+
+
+def epochs(regs, cycles):
+    """(first, end) cycle ranges of the time base between block resets; T is 0 at first."""
+    ranges = []
+    start = 0
+    for cycle, name, value in regs:
+        if name == "RESET" and value == 0:
+            ranges.append((start, cycle))
+            start = None
+        elif name == "RESET" and value == 1:
+            start = cycle
+    if start is not None:
+        ranges.append((start, cycles))
+    return [(a, b) for a, b in ranges if b > a]
