@@ -72,6 +72,10 @@ def main():
             model.reset()
         if info["inverse"] or not info["complete"]:
             continue
+        if [info["gen"], info["frame"], info["symbol"]] in settings.get("dropped", []):
+            key = (info["gen"], info["frame"], info["symbol"])
+            chk.expect(key not in eq and key not in disc_rows, "dropped symbol %s has output" % (key,))
+            continue
         key = (info["gen"], info["frame"], info["symbol"])
         scale = 2.0 ** info["exponent"]
         ydft = y * scale

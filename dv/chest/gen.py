@@ -7,7 +7,7 @@ import numpy as np
 
 import chest_model as cm
 
-CASES = ["flat", "twopath", "first", "disc", "mode", "acq", "coef", "long", "reset", "timing"]
+CASES = ["flat", "twopath", "first", "disc", "mode", "acq", "coef", "long", "reset", "timing", "overrun"]
 
 
 def bitrev(count, bits=12):
@@ -73,16 +73,16 @@ def received(rng, x, h, snr_db, cpe=0.0, level=2.0 ** 19):
 
 
 def frame(script, rng, gen, frame_no, symbols, h, snr_db=25.0, root=25, cpe_step=0.05, level=2.0 ** 19,
-          qam=4, level_jitter=0.0, mode=cm.MODE_TRACK, first_mode=None):
+          qam=4, level_jitter=0.0, mode=cm.MODE_TRACK, first_mode=None, gap=512):
     script.cmd("M %d" % (first_mode if first_mode is not None else mode))
-    script.block(received(rng, cm.preamble_x(root) , h, snr_db, 0.0, level), gen, frame_no, 0,
-                 root=root, mode=first_mode if first_mode is not None else mode)
+    script.block(received(rng, cm.preamble_x(root), h, snr_db, 0.0, level), gen, frame_no, 0,
+                 root=root, mode=first_mode if first_mode is not None else mode, gap=gap)
     script.cmd("M %d" % mode)
     for symbol in range(1, symbols + 1):
         cpe = cpe_step * symbol + rng.uniform(-0.02, 0.02)
         scale = level * 2 ** rng.uniform(-level_jitter, level_jitter)
         script.block(received(rng, data_symbol(rng, symbol, qam), h, snr_db, cpe, scale), gen, frame_no, symbol,
-                     mode=mode, cpe=cpe)
+                     mode=mode, cpe=cpe, gap=gap)
 
 
 def build(case, rng):
@@ -165,6 +165,13 @@ def build(case, rng):
         cfg(0, 321, 0, 100)
         settings["truth_timing"] = 148 - 100
         frame(script, rng, 0, 15, 4, channel([(148, 1.0)]), root=321)
+    elif case == "overrun":
+        # Back-to-back blocks: the preamble pass still holds its bank when symbol 2 arrives
+        cfg(0, 17, 0, 128)
+        frame(script, rng, 0, 16, 6, channel([(128, 1.0)]), root=17, gap=0)
+        script.cmd("G 512")
+        settings["overrun"] = 1
+        settings["dropped"] = [[0, 16, 2]]
     else:
         raise ValueError(case)
     return script, settings

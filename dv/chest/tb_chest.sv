@@ -56,6 +56,15 @@ module tb_chest;
       $fdisplay(out_fd, "V %0d %0d %0d %0d", finv.first, finv.last, $signed(finv.data.i),
                 $signed(finv.data.q));
     end
+    if (rst_n && bin.valid && bin.last) begin
+      $fdisplay(out_fd, "L %0d %0d", bin.tag.symbol, cycle);
+    end
+    if (rst_n && eq.valid && (eq.first || eq.last)) begin
+      $fdisplay(out_fd, "T %0d %0d %0d", eq.tag.symbol, eq.first, cycle);
+    end
+    if (rst_n && finv.valid && (finv.first || finv.last)) begin
+      $fdisplay(out_fd, "U %0d %0d", finv.first, cycle);
+    end
     if (rst_n && comb_init) begin
       $fdisplay(out_fd, "I %0d", cycle);
     end
