@@ -1,0 +1,170 @@
+Resampler
+=========
+
+The resampler reads the TX sample grid out of the derotated slot stream. TX
+sample ``m`` is due at ``T_rx(m) = i_tx_epoch + m + delay + i_delay_loop``,
+with ``delay`` the ephemeris prediction carried by each slot. We turn this
+around and compute for every valid slot its TX time
+
+    ``u = T - i_tx_epoch - floor(delay / 2^24) - floor(i_delay_loop / 2^24)``
+
+in Q48.16 samples, that is with both delays truncated to 16 fraction bits.
+The TX sample ``c = ceil(u)`` follows the slot by ``mu = c - u`` samples, and
+the cubic Farrow interpolator produces it from the eight slots around the
+slot. Invalid slots are not samples and are skipped. Gap slots are samples
+with zero data.
+
+Design
+------
+
+* Three split 64-bit adders (two cycles each) form ``u``. The ceiling, the
+  low 16 bits of ``c`` and ``mu`` are registered next.
+* A window of nine slots shifts on valid slots. The slot in position 4 is the
+  base sample ``n``. The first four slots after a reset only fill the window.
+* The decision stage keeps the low 16 bits of the next TX index ``m`` and its
+  tag (frame, symbol, sample), and compares ``lag = m - c`` (rules below).
+  The loop is a 16-bit subtract and a few compares.
+* The Farrow filter forms the four branch values of every base sample and
+  keeps those of the previous one, so a sample can also be taken from base
+  ``n - 1``.
+
+We treat the slot step as exactly 1.0 in ``mu``. The true step differs by
+up to 73 ppm (50 ppm time base, 23 ppm delay rate), so the interpolation
+point is off by at most 7.3e-5 samples. That is -73 dB of phase error at
+0.39 fs.
+
+Decision rules
+--------------
+
+For every base slot, with ``lag = m - ceil(u)``:
+
+======================  ===============================================================
+lag                     action
+======================  ===============================================================
+1 or 2                  skip: no sample this slot (a bubble), counted
+0                       emit ``m`` from base ``n``
+-1, ``m`` not window    omit ``m`` (counted), emit ``m + 1`` from base ``n``
+-1, ``m`` in window     emit ``m`` late from base ``n - 1``
+-2                      if ``m`` and ``m + 1`` are outside the window, omit both and
+                        emit ``m + 2`` from base ``n``. If only ``m`` is outside,
+                        omit it and emit ``m + 1`` from base ``n - 1``. If ``m`` is in
+                        the window, drop it with a window error and emit ``m + 1``
+                        from base ``n - 1``
+above 2 or below -2     re-anchor
+======================  ===============================================================
+
+The FFT window of every symbol is ``[512 - B, 4608 - B)`` in symbol samples,
+with B from ``i_frame_cfg[frame & 1].backoff``. Samples 0 to 31 of symbol 0
+also count as window samples, because the new frame's backoff is committed
+with its first sample, after these decisions. Under drift, a late window
+sample is emitted from base ``n - 1`` until the next sample outside the window,
+where one omission catches up. Over one window the lag grows by at most
+0.3 samples at 73 ppm, so base ``n - 1`` always covers it.
+
+Re-anchor
+---------
+
+A re-anchor happens on the first base slot after the datapath reset, after an
+``i_anchor`` pulse and on a lag outside [-2, 2]. It sets
+``m = ceil(u) + 64`` for that slot, counts an anchor and stops emission.
+A serial division by 9 of ``m / 512`` then gives frame, symbol and sample in
+44 cycles. The lead of 64 samples covers the division (assertion
+``a_lead_covers_division``). Emission restarts at the slot where
+``lag <= 0`` under the rules above, and the first sample carries ``disc``.
+An ``i_anchor`` pulse in cycle ``k`` applies to the first base slot decided
+after cycle ``k``.
+
+Outputs
+-------
+
+* ``o_txs`` carries ``frame = floor(m / 589824) mod 2^16``, symbol, sample,
+  ``frame_gen = frame & 1`` and ``disc``. At most one sample per cycle.
+* ``o_commit`` pulses with the sample that is sample 0 of symbol 0, and with
+  the first sample after a re-anchor. ``o_commit_gen`` is its frame_gen.
+* ``o_preamble_t = i_tx_epoch + M + floor(delay / 2^24) + floor(i_delay_loop / 2^24)``
+  in Q48.16, where ``M`` is the first TX index of the frame after the next
+  sample ``m``, and delay is that of the latest slot. It is valid after the
+  first re-anchor and follows the delay with a few cycles of latency.
+* Counters: skips, omitted samples, anchors and window errors, cleared by
+  reset.
+
+Latency
+-------
+
+A slot presented in cycle ``k`` reaches the decision stage in cycle ``k + 7``
+as slot ``n + 4``, that is the decision for base slot ``n`` is made in the
+cycle ``7`` after slot ``n + 4`` arrives. The sample leaves on ``o_txs`` 12
+cycles after its decision. The datapath reset removes every slot and sample
+in flight and starts again with a re-anchor. The first valid slot after
+the reset is accepted.
+
+Farrow interpolator
+-------------------
+
+The output is ``y = sum over k of mu^k * v_k`` with
+``v_k = sum over j of C[k][j] * x[n - 3 + j]``. We designed ``C`` by least
+squares over ``mu`` in [0, 1] (41 points) and frequency in [0, 0.39] fs
+(300 points) on the error ``sum_j h_j(mu) * exp(j*w*j) - exp(j*w*mu)``, and
+rounded it to 16 fraction bits (script ``rtl/resamp/gen/farrow_coeffs.py``,
+generated package ``cup_resamp_farrow_pkg``). Table in units of 2^-16:
+
+=====  ======  ======  ======  =======  ======  ======  ======  ======
+k      j=0     j=1     j=2     j=3      j=4     j=5     j=6     j=7
+=====  ======  ======  ======  =======  ======  ======  ======  ======
+0      76      -181    267     65360    -63     196     -152    68
+1      -8821   23925   -62127  -740     66648   -32341  16854   -7139
+2      10481   -30908  91699   -128142  62234   2769    -9871   5479
+3      -1667   7012    -29643  63459    -63459  29643   -7012   1667
+=====  ======  ======  ======  =======  ======  ======  ======  ======
+
+Error of the quantized table against an ideal fractional delay for a flat
+signal up to 0.39 fs:
+
+=========================================  =========
+figure                                     value
+=========================================  =========
+worst ``mu``, averaged over the band       -34.9 dB
+averaged over ``mu`` and the band          -37.9 dB
+peak, at the band edge near ``mu = 0.5``   -21.3 dB
+=========================================  =========
+
+Eight taps cannot do better. The best unconstrained 8-tap fractional delay
+filter at ``mu = 0.5`` also reaches only -35.0 dB over the band, so the
+cubic costs nothing at the worst point. The -34 dB budget is met with little
+margin, and the error sits at the band edge, on the outermost subcarriers.
+Measured on the test signal (40 tones up to 0.39 fs) the error against the
+exact TX samples is -39.7 to -42.6 dB.
+
+Formats: products are truncated to 2^-4 LSB, branch values to 2^-2 LSB
+(22 bits), ``mu`` has 16 bits, and each Horner step is one 22x17 product and
+one add. Constant offsets in the branch sums cancel the mean truncation
+error. The result is rounded and saturated to 16 bits.
+
+Tests
+-----
+
+The checker compares every sample with a behavioral model of the rules
+above (``dv/resamp/model.py``): TX index, tags, ``disc``, ``o_commit``,
+output cycle, counters and ``o_preamble_t``. Values are compared with the
+floating-point Farrow sum (bound 2 LSB) and with the analytic signal at the
+exact TX times (limit -34 dB). Runs start from a random register state.
+
+==============================  ==============================================================
+test                            content
+==============================  ==============================================================
+``resamp_values``               +23 ppm delay rate and +46 ppm time base, 50,000 slots
+``resamp_insert_boundary``      inserts at -23 ppm, the first late sample is sample 0 of a
+                                symbol and is omitted on the boundary
+``resamp_insert_late_window``   the first late sample falls 1,000 samples into a window,
+                                emitted late until the next prefix
+``resamp_skip_boundary``        skips at +23 ppm, the first bubble falls between sample
+                                4,607 and sample 0
+``resamp_sign_change``          delay rate from +46 ppm to -46 ppm, skip and insert
+``resamp_anchor``               frame boundary and commit, backoff 100 then 300, anchor
+                                pulses (two in a row), a 500-sample loop step (self
+                                re-anchor), a -1.6 sample step, epoch step
+``resamp_reset``                three datapath resets in traffic, 10 % invalid and 2 % gap
+                                slots, a valid slot in the first cycle after each reset
+==============================  ==============================================================
+
+Run them with ``make test-resamp``.
