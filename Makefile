@@ -31,8 +31,8 @@ all: lint test elab
 
 # LINT
 lint:
-	verilator --lint-only -Wall --top-module $(TOP) rtl/lint/waivers.vlt -f $(RTL_F)
-	slang --top $(TOP) -f $(RTL_F) rtl/macros/fakeram7_2048x39.sv rtl/macros/fakeram7_256x32.sv -Wextra --error-limit 50
+	verilator --lint-only -Wall --top-module $(TOP) rtl/lint/waivers.vlt -f $(SIM_F)
+	slang --top $(TOP) -f $(SIM_F) -Wextra --error-limit 50
 
 # TESTS
 test:

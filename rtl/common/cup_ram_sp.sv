@@ -46,21 +46,27 @@ module cup_ram_sp #(
     logic [ROWS-1:0][COLS*TILE_WIDTH-1:0] tile_rdata;
     logic [COLS*TILE_WIDTH-1:0] wdata_pad;
     logic [ROW_W-1:0] row_sel;
-    logic [ROW_W-1:0] row_sel_r;
     logic [TILE_ADDR_W-1:0] tile_addr;
 
     assign wdata_pad = (COLS * TILE_WIDTH)'(i_wdata);
-    assign tile_addr = TILE_ADDR_W'(i_addr);
+    assign tile_addr = TILE_ADDR_W'({{TILE_ADDR_W{1'b0}}, i_addr});
+
+    // ROW SELECT
     if (ROWS > 1) begin : g_rows
+      logic [ROW_W-1:0] row_sel_r;
+
       assign row_sel = ROW_W'(i_addr >> TILE_ADDR_W);
+
+      always_ff @(posedge i_clk) begin
+        if (i_en) begin
+          row_sel_r <= row_sel;
+        end
+      end
+
+      assign o_rdata = WIDTH'(tile_rdata[row_sel_r]);
     end else begin : g_one_row
       assign row_sel = '0;
-    end
-
-    always_ff @(posedge i_clk) begin
-      if (i_en) begin
-        row_sel_r <= row_sel;
-      end
+      assign o_rdata = WIDTH'(tile_rdata[0]);
     end
 
     for (genvar row = 0; row < ROWS; row++) begin : g_row
@@ -89,7 +95,6 @@ module cup_ram_sp #(
       end
     end
 
-    assign o_rdata = WIDTH'(tile_rdata[row_sel_r]);
 
   end
 
