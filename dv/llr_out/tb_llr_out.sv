@@ -1,0 +1,508 @@
+// LLR output testbench: symbol driver, stalling sink and a packing scoreboard.
+module tb_llr_out;
+  import cup_pkg::*;
+
+  localparam int unsigned PERIOD = SYM_LEN;
+  localparam int unsigned BEAT_W = LLRS_PER_BEAT * LLR_W;
+
+  logic           clk;
+  logic           rst_n;
+  logic           dp_rst_n;
+  llrbin_t        llr;
+  logic           tvalid;
+  logic           tready;
+  logic    [47:0] tdata;
+  logic           tlast;
+  logic    [31:0] tuser;
+  count_t         drop_count;
+  count_t         symbol_count;
+
+  cup_llr_out u_dut (
+      .i_clk         (clk),
+      .i_rst_n       (rst_n),
+      .i_dp_rst_n    (dp_rst_n),
+      .i_llr         (llr),
+      .o_tvalid      (tvalid),
+      .i_tready      (tready),
+      .o_tdata       (tdata),
+      .o_tlast       (tlast),
+      .o_tuser       (tuser),
+      .o_drop_count  (drop_count),
+      .o_symbol_count(symbol_count)
+  );
+
+  initial begin
+    clk = 1'b0;
+    forever #1 clk = ~clk;
+  end
+
+  // REFERENCE PACKER
+  // Built from the output format alone: LLRs in bin order, b0 first, eight per
+  // beat, the last beat padded with zeros.
+  typedef struct {
+    int unsigned frame;
+    int unsigned symbol;
+    mod_e modulation;
+    bit must_deliver;
+    int epoch;
+    logic [BEAT_W-1:0] beats[$];
+    int counts[$];
+  } packet_t;
+
+  packet_t expected[$];
+  int errors;
+  int epoch;
+  int cycle;
+  int delivered;
+  int dropped_now;  // symbols skipped in the current epoch
+  int delivered_epoch;
+  int drops_seen;
+  string test_case;
+
+  function automatic int data_bin_count(int symbol);
+    return ((symbol - 1) % 4 == 3) ? 2934 : 2933;
+  endfunction
+
+  function automatic void check(bit condition, string message);
+    if (!condition) begin
+      errors++;
+      if (errors < 20) begin
+        $error("tb_llr_out: cycle %0d: %s", cycle, message);
+      end
+    end
+  endfunction
+
+  // DRIVER
+  bit abort_symbol;
+
+  task automatic idle(int count);
+    repeat (count) begin
+      @(posedge clk);
+      #0.1;
+      llr = '0;
+    end
+  endtask
+
+  task automatic send_symbol(int frame, int symbol, mod_e modulation, bit must_deliver,
+                             int period = PERIOD);
+    packet_t packet;
+    int bits;
+    int phase;
+    int sent;
+    int llr_index;
+    logic [BEAT_W-1:0] beat;
+    bits = 2 * (int'(modulation) + 1);
+    phase = (symbol - 1) % 4;
+    packet.frame = frame;
+    packet.symbol = symbol;
+    packet.modulation = modulation;
+    packet.must_deliver = must_deliver;
+    packet.epoch = epoch;
+    beat = '0;
+    llr_index = 0;
+    sent = 0;
+    abort_symbol = 1'b0;
+    for (int a = 0; a < ACTIVE_BINS; a++) begin
+      @(posedge clk);
+      #0.1;
+      llr = '0;
+      if (abort_symbol) begin
+        continue;
+      end
+      if (a % 12 == 3 * phase) begin
+        continue;
+      end
+      llr.valid = 1'b1;
+      llr.first = (sent == 0);
+      llr.last = (sent == data_bin_count(symbol) - 1);
+      llr.modulation = modulation;
+      llr.tag.frame = FRAME_W'(frame);
+      llr.tag.symbol = SYMBOL_W'(symbol);
+      llr.tag.frame_gen = frame[0];
+      for (int i = 0; i < LLRS_PER_BEAT; i++) begin
+        llr.llr[i] = LLR_W'($urandom_range(0, 62) - 31);
+        if (i < bits) begin
+          beat[(llr_index%LLRS_PER_BEAT)*LLR_W+:LLR_W] = llr.llr[i];
+          llr_index++;
+          if (llr_index % LLRS_PER_BEAT == 0) begin
+            packet.beats.push_back(beat);
+            packet.counts.push_back(LLRS_PER_BEAT);
+            beat = '0;
+          end
+        end
+      end
+      if (sent == 0) begin
+        expected.push_back(packet);
+      end
+      sent++;
+    end
+    if (!abort_symbol && llr_index % LLRS_PER_BEAT != 0) begin
+      expected[$].beats  = packet.beats;
+      expected[$].counts = packet.counts;
+      expected[$].beats.push_back(beat);
+      expected[$].counts.push_back(llr_index % LLRS_PER_BEAT);
+    end else if (!abort_symbol) begin
+      expected[$].beats  = packet.beats;
+      expected[$].counts = packet.counts;
+    end
+    idle(period - ACTIVE_BINS);
+  endtask
+
+  // MONITOR
+  bit in_packet;
+  bit prev_stall;
+  logic [47:0] prev_data;
+  logic [31:0] prev_user;
+  logic prev_last;
+  int beat_index;
+  packet_t current;
+  bit dp_reset_seen;
+  bit hold_quiet;  // TVALID must stay low until the datapath reset ends
+  int kept_packets;  // packets shown when a datapath reset began
+  logic dp_rst_n_prev;
+
+  task automatic start_packet();
+    int frame;
+    int symbol;
+    bit found;
+    bit flag_expected;
+    frame = int'(tuser[22:7]);
+    symbol = int'(tuser[6:0]);
+    found = 1'b0;
+    flag_expected = (dropped_now != 0);
+    while (expected.size() != 0) begin
+      packet_t head;
+      head = expected.pop_front();
+      if (head.frame == frame && head.symbol == symbol) begin
+        current = head;
+        found   = 1'b1;
+        break;
+      end
+      check(!head.must_deliver, $sformatf("symbol %0d.%0d missing", head.frame, head.symbol));
+      if (head.epoch == epoch) begin
+        drops_seen++;
+        flag_expected = 1'b1;
+      end
+    end
+    check(found, $sformatf("unexpected packet %0d.%0d", frame, symbol));
+    check(tuser[25] == flag_expected, $sformatf(
+          "drop flag %0d, expected %0d on %0d.%0d", tuser[25], flag_expected, frame, symbol));
+    dropped_now = 0;
+    beat_index  = 0;
+    in_packet   = found;
+  endtask
+
+  always @(posedge clk) begin
+    cycle++;
+    if (!rst_n) begin
+      check(!tvalid, "TVALID during block reset");
+      in_packet  = 1'b0;
+      prev_stall = 1'b0;
+      hold_quiet = 1'b0;
+    end else begin
+      if (prev_stall) begin
+        check(tvalid && tdata == prev_data && tuser == prev_user && tlast == prev_last,
+              "beat changed while stalled");
+      end
+      if (!dp_rst_n && dp_rst_n_prev) begin
+        if (in_packet || tvalid) begin
+          kept_packets++;
+        end else begin
+          hold_quiet = 1'b1;
+        end
+      end
+      if (hold_quiet) begin
+        check(!tvalid, "TVALID after a packet ended in datapath reset");
+      end
+      if (tvalid && tready) begin
+        if (!in_packet) begin
+          start_packet();
+        end
+        if (in_packet) begin
+          check(beat_index < current.beats.size(), "too many beats");
+          if (beat_index < current.beats.size()) begin
+            check(tdata == current.beats[beat_index], $sformatf(
+                  "data of beat %0d of %0d.%0d", beat_index, current.frame, current.symbol));
+            check(int'(tuser[28:26]) == current.counts[beat_index] - 1, "LLR count");
+            check(tuser[6:0] == current.symbol[6:0] && tuser[22:7] == current.frame[15:0],
+                  "packet tag changed");
+            check(tuser[24:23] == current.modulation, "modulation");
+            check(tuser[31:29] == 3'b000, "TUSER high bits");
+            check(tlast == (beat_index == current.beats.size() - 1), "TLAST position");
+          end
+          beat_index++;
+          if (tlast) begin
+            in_packet = 1'b0;
+            delivered++;
+            delivered_epoch++;
+            if (!dp_rst_n) begin
+              hold_quiet = 1'b1;
+            end
+          end
+        end
+      end
+      prev_stall = tvalid && !tready;
+      prev_data  = tdata;
+      prev_user  = tuser;
+      prev_last  = tlast;
+      if (dp_rst_n) begin
+        hold_quiet = 1'b0;
+      end
+    end
+    dp_rst_n_prev = dp_rst_n;
+  end
+
+  // SINK
+  int stall_min;
+  int stall_max;
+  int ready_percent;
+
+  initial begin
+    tready = 1'b1;
+    forever begin
+      @(posedge clk);
+      #0.2;
+      if (ready_percent < 100) begin
+        tready = ($urandom_range(0, 99) < ready_percent);
+      end
+    end
+  end
+
+  task automatic stall(int count);
+    int saved;
+    saved = ready_percent;
+    ready_percent = 100;
+    @(posedge clk);
+    #0.3;
+    tready = 1'b0;
+    repeat (count) @(posedge clk);
+    #0.3;
+    tready = 1'b1;
+    ready_percent = saved;
+  endtask
+
+  // RESETS
+  task automatic block_reset(int count);
+    @(posedge clk);
+    #0.1;
+    rst_n = 1'b0;
+    abort_symbol = 1'b1;
+    foreach (expected[i]) begin
+      expected[i].epoch = -1;
+      expected[i].must_deliver = 1'b0;
+    end
+    repeat (count) @(posedge clk);
+    #0.1;
+    rst_n = 1'b1;
+    epoch++;
+    dropped_now = 0;
+    delivered_epoch = 0;
+  endtask
+
+  task automatic dp_reset(int count);
+    @(posedge clk);
+    #0.1;
+    dp_rst_n = 1'b0;
+    abort_symbol = 1'b1;
+    foreach (expected[i]) begin
+      expected[i].epoch = -1;
+      expected[i].must_deliver = 1'b0;
+    end
+    repeat (count) @(posedge clk);
+    #0.1;
+    dp_rst_n = 1'b1;
+    epoch++;
+    dropped_now = 0;
+  endtask
+
+  function automatic bit pending();
+    foreach (expected[i]) begin
+      if (expected[i].epoch == epoch) begin
+        return 1'b1;
+      end
+    end
+    return in_packet;
+  endfunction
+
+  task automatic wait_drain(int limit);
+    int waited;
+    waited = 0;
+    while (pending() && waited < limit) begin
+      @(posedge clk);
+      waited++;
+    end
+  endtask
+
+  // CASES
+  function automatic mod_e random_mod();
+    return mod_e'($urandom_range(0, 3));
+  endfunction
+
+  task automatic run_short_stalls();
+    ready_percent = 75;
+    for (int s = 0; s < 24; s++) begin
+      send_symbol(100 + s / 4, 1 + (s * 5) % 127, mod_e'((s / 4) % 4), 1'b1);
+    end
+  endtask
+
+  task automatic run_qpsk();
+    ready_percent = 100;
+    for (int s = 1; s <= 8; s++) begin
+      send_symbol(7, s, MOD_QPSK, 1'b1, 3300);
+    end
+    for (int s = 1; s <= 4; s++) begin
+      send_symbol(8, s, MOD_64QAM, 1'b1, 3300);
+    end
+  endtask
+
+  // A stall between a symbol's completion and the next admission grows the
+  // backlog; up to about 1,400 cycles it stays within one 256-QAM symbol.
+  task automatic run_backlog();
+    ready_percent = 100;
+    for (int s = 0; s < 16; s++) begin
+      fork
+        send_symbol(200, 1 + s, MOD_256QAM, 1'b1);
+        begin
+          repeat ($urandom_range(ACTIVE_BINS + 10, ACTIVE_BINS + 60)) @(posedge clk);
+          stall(int'($urandom_range(200, 1340)));
+        end
+      join
+    end
+  endtask
+
+  task automatic run_long_stall();
+    ready_percent = 90;
+    for (int s = 0; s < 14; s++) begin
+      if (s == 1 || s == 8) begin
+        fork
+          stall(int'($urandom_range(3 * PERIOD, 4 * PERIOD)));
+        join_none
+      end
+      send_symbol(300 + s / 7, 1 + s, (s < 7) ? MOD_256QAM : MOD_64QAM, 1'b0);
+    end
+    for (int s = 0; s < 3; s++) begin
+      send_symbol(310, 20 + s, MOD_16QAM, 1'b1);
+    end
+  endtask
+
+  task automatic run_dp_reset();
+    ready_percent = 100;
+    for (int round = 0; round < 4; round++) begin
+      // backlog, then a reset while a packet is shown with TREADY low
+      fork
+        begin
+          send_symbol(400 + round, 1, MOD_256QAM, 1'b0);
+          send_symbol(400 + round, 2, MOD_64QAM, 1'b0, 3400);
+        end
+        stall(PERIOD + 2000);
+      join_any
+      wait (tvalid);
+      repeat ($urandom_range(0, 200)) @(posedge clk);
+      #0.3;
+      tready = 1'b0;
+      ready_percent = 100;
+      fork
+        begin
+          dp_reset(int'($urandom_range(1, 3000)) * (round % 2 == 0 ? 1 : 0) + 1);
+        end
+        begin
+          repeat ($urandom_range(1, 400)) @(posedge clk);
+          #0.3;
+          tready = 1'b1;
+        end
+      join
+      disable fork;
+      // first bin in the first cycle after the reset
+      send_symbol(410 + round, 3, random_mod(), 1'b1);
+      wait_drain(4 * PERIOD);
+      // a reset while a symbol is arriving and the port is idle
+      fork
+        send_symbol(420 + round, 4, random_mod(), 1'b0);
+        begin
+          repeat ($urandom_range(10, 3000)) @(posedge clk);
+          dp_reset(int'($urandom_range(1, 20)));
+        end
+      join
+      send_symbol(430 + round, 5, random_mod(), 1'b1, 3300);
+      wait_drain(4 * PERIOD);
+    end
+  endtask
+
+  task automatic run_block_reset();
+    ready_percent = 70;
+    for (int round = 0; round < 3; round++) begin
+      fork
+        begin
+          send_symbol(500 + round, 1, MOD_256QAM, 1'b0);
+          send_symbol(500 + round, 2, MOD_16QAM, 1'b0);
+        end
+        begin
+          wait (tvalid);
+          repeat ($urandom_range(0, 1500)) @(posedge clk);
+          block_reset(int'($urandom_range(1, 10)));
+        end
+      join
+      send_symbol(510 + round, 3, random_mod(), 1'b1, 3300);
+      wait_drain(4 * PERIOD);
+      check(symbol_count == delivered_epoch, "symbol count after block reset");
+      check(drop_count == 0, "drop count after block reset");
+    end
+  endtask
+
+  // MAIN
+  initial begin
+    if (!$value$plusargs("case=%s", test_case)) begin
+      $fatal(1, "tb_llr_out: +case missing");
+    end
+    llr = '0;
+    rst_n = 1'b0;
+    dp_rst_n = 1'b0;
+    ready_percent = 100;
+    errors = 0;
+    epoch = 0;
+    cycle = 0;
+    repeat (4) @(posedge clk);
+    #0.1;
+    rst_n = 1'b1;
+    dp_rst_n = 1'b1;
+    case (test_case)
+      "short_stalls": run_short_stalls();
+      "qpsk": run_qpsk();
+      "backlog": run_backlog();
+      "long_stall": run_long_stall();
+      "dp_reset": run_dp_reset();
+      "block_reset": run_block_reset();
+      default: $fatal(1, "tb_llr_out: unknown case %s", test_case);
+    endcase
+    ready_percent = 100;
+    tready = 1'b1;
+    wait_drain(8 * PERIOD);
+    idle(50);
+    foreach (expected[i]) begin
+      check(!expected[i].must_deliver, $sformatf(
+            "symbol %0d.%0d never delivered", expected[i].frame, expected[i].symbol));
+      if (expected[i].epoch == epoch) begin
+        drops_seen++;
+      end
+    end
+    check(!in_packet, "packet left open");
+    if (test_case == "dp_reset") begin
+      check(kept_packets >= 2, "no datapath reset met a shown packet");
+    end
+    check(delivered > 0, "nothing delivered");
+    if (test_case == "long_stall") begin
+      check(drops_seen > 0, "long stall dropped nothing");
+      check(drop_count == drops_seen, $sformatf(
+            "drop count %0d, skipped %0d", drop_count, drops_seen));
+    end else if (test_case != "dp_reset" && test_case != "block_reset") begin
+      check(drop_count == 0, "unexpected drops");
+    end
+    $display("tb_llr_out %s: %0d cycles, %0d packets delivered, %0d dropped, %0d kept, %0d errors",
+             test_case, cycle, delivered, drop_count, kept_packets, errors);
+    if (errors != 0) begin
+      $error("tb_llr_out: %0d errors", errors);
+    end
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,184 @@
+// Symbol admission and packing of bin LLRs into two-beat RAM words.
+module cup_llr_out_pack
+  import cup_pkg::*;
+  import cup_llr_out_pkg::*;
+(
+    input  logic                  i_clk,
+    input  logic                  i_rst_n,        // block and datapath reset
+    input  llrbin_t               i_llr,
+    input  logic    [WORDS_W-1:0] i_free_words,
+    input  logic                  i_symbol_room,  // a descriptor slot is free
+    output logic                  o_admit,        // reserve o_admit_words
+    output logic    [WORDS_W-1:0] o_admit_words,
+    output logic                  o_drop,
+    output logic                  o_push,
+    output logic    [ WORD_W-1:0] o_word,
+    output logic                  o_word_last,
+    output desc_t                 o_word_desc     // descriptor, valid with o_word_last
+);
+
+  localparam int unsigned SLOT_W = $clog2(WORD_LLRS);
+  localparam int unsigned WIDE_LLRS = WORD_LLRS + LLRS_PER_BEAT;
+  localparam int unsigned WIDE_W = WIDE_LLRS * LLR_W;
+  localparam int unsigned TOTAL_W = SLOT_W + 1;
+
+  // ADMISSION
+  logic first_bin;
+  logic [BEATS_W-1:0] beats;
+  logic [WORDS_W-1:0] words;
+  logic fits;
+  logic active_r;
+  logic active_nxt;
+  logic drop_pending_r;
+  logic drop_pending_nxt;
+  desc_t desc_r;
+  desc_t desc_nxt;
+  logic accept;
+
+  assign first_bin = i_rst_n && i_llr.valid && i_llr.first;
+  assign beats = symbol_beats(i_llr.modulation, i_llr.tag.symbol);
+  assign words = symbol_words(beats);
+  assign fits = (i_free_words >= words) && i_symbol_room;
+  assign o_admit = first_bin && fits;
+  assign o_admit_words = words;
+  assign o_drop = first_bin && !fits;
+
+  always_comb begin
+    active_nxt       = active_r;
+    drop_pending_nxt = drop_pending_r;
+    desc_nxt         = desc_r;
+    if (first_bin) begin
+      active_nxt = fits;
+      if (fits) begin
+        drop_pending_nxt    = 1'b0;
+        desc_nxt.symbol     = i_llr.tag.symbol;
+        desc_nxt.frame      = i_llr.tag.frame;
+        desc_nxt.modulation = i_llr.modulation;
+        desc_nxt.drop       = drop_pending_r;
+        desc_nxt.beats      = beats;
+        desc_nxt.last_count = COUNT_W'(symbol_llrs(i_llr.modulation, i_llr.tag.symbol) - 1);
+      end else begin
+        drop_pending_nxt = 1'b1;
+      end
+    end else if (i_llr.valid && i_llr.last) begin
+      active_nxt = 1'b0;
+    end
+  end
+
+  assign accept = i_rst_n && i_llr.valid && (first_bin ? fits : active_r);
+
+  // PACKING
+  logic [SLOT_W-1:0] held_r;  // LLRs waiting for a full word
+  logic [SLOT_W-1:0] held_nxt;
+  logic [SLOT_W-1:0] start_slot;
+  logic [WORD_W-1:0] acc_r;
+  logic [WORD_W-1:0] acc_nxt;
+  logic [BEAT_W-1:0] incoming;
+  logic [WIDE_W-1:0] merged;
+  logic [TOTAL_W-1:0] total;
+  logic [3:0] bits;
+  logic flush_r;
+  logic flush_nxt;
+  logic [WORD_W-1:0] flush_word_r;
+  logic [WORD_W-1:0] flush_word_nxt;
+
+  assign bits = 4'(bits_per_bin(i_llr.modulation));
+
+  always_comb begin
+    for (int i = 0; i < LLRS_PER_BEAT; i++) begin
+      incoming[i*LLR_W+:LLR_W] = (4'(i) < bits) ? i_llr.llr[i] : '0;
+    end
+  end
+
+  // A symbol starts on an empty accumulator, so its first bin never fills a word
+  assign start_slot = first_bin ? '0 : held_r;
+  assign merged = WIDE_W'(first_bin ? '0 : acc_r) | (WIDE_W'(incoming) << (LLR_W * start_slot));
+  assign total = TOTAL_W'(start_slot) + TOTAL_W'(bits);
+
+  always_comb begin
+    held_nxt       = held_r;
+    acc_nxt        = acc_r;
+    flush_nxt      = 1'b0;
+    flush_word_nxt = flush_word_r;
+    o_push         = flush_r;
+    o_word         = flush_word_r;
+    o_word_last    = flush_r;
+    if (accept) begin
+      if (total >= TOTAL_W'(WORD_LLRS)) begin
+        o_push      = 1'b1;
+        o_word      = merged[WORD_W-1:0];
+        o_word_last = i_llr.last && (total == TOTAL_W'(WORD_LLRS));
+        acc_nxt     = WORD_W'(merged >> WORD_W);
+        held_nxt    = SLOT_W'(total - TOTAL_W'(WORD_LLRS));
+      end else begin
+        acc_nxt  = merged[WORD_W-1:0];
+        held_nxt = SLOT_W'(total);
+      end
+      if (i_llr.last) begin
+        if (total < TOTAL_W'(WORD_LLRS)) begin
+          o_push      = 1'b1;
+          o_word      = merged[WORD_W-1:0];
+          o_word_last = 1'b1;
+        end else if (total > TOTAL_W'(WORD_LLRS)) begin
+          flush_nxt      = 1'b1;
+          flush_word_nxt = WORD_W'(merged >> WORD_W);
+        end
+        held_nxt = '0;
+        acc_nxt  = '0;
+      end
+    end
+  end
+
+  // The flushed word belongs to the symbol whose descriptor is still in desc_r
+  assign o_word_desc = desc_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      active_r       <= 1'b0;
+      drop_pending_r <= 1'b0;
+      held_r         <= '0;
+      flush_r        <= 1'b0;
+    end else begin
+      active_r       <= active_nxt;
+      drop_pending_r <= drop_pending_nxt;
+      held_r         <= held_nxt;
+      flush_r        <= flush_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    acc_r        <= acc_nxt;
+    flush_word_r <= flush_word_nxt;
+    desc_r       <= desc_nxt;
+  end
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  logic [WORDS_W-1:0] words_pushed_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      words_pushed_r <= '0;
+    end else if (o_push) begin
+      words_pushed_r <= o_word_last ? '0 : words_pushed_r + 1'b1;
+    end
+  end
+
+  a_word_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_push && o_word_last |-> words_pushed_r + 1'b1 == symbol_words(
+      o_word_desc.beats
+  ))
+  else $error("cup_llr_out_pack: symbol word count differs from its reservation");
+
+  a_flush_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      flush_r && accept |-> total < TOTAL_W'(WORD_LLRS))
+  else $error("cup_llr_out_pack: flush met a full word");
+
+  a_first_after_last :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) first_bin |-> !active_r)
+  else $error("cup_llr_out_pack: symbol started before the last one ended");
+`endif
+
+endmodule
