@@ -30,9 +30,14 @@ class Script:
         self.lines.append(text)
 
     def block(self, y_dft, gen, frame, symbol, inverse=0, disc=0, count=cm.N, gap=512, **meta):
-        peak = max(np.abs(y_dft.real).max(), np.abs(y_dft.imag).max())
+        # Block exponent by the FFT rule: smallest e with S < 2^(15 + e), S the sum of the
+        # magnitude bounds of the time samples
+        x = np.fft.ifft(y_dft)
+        big = np.maximum(np.abs(x.real), np.abs(x.imag))
+        small = np.minimum(np.abs(x.real), np.abs(x.imag))
+        bound = np.sum(np.round(big) + np.ceil(np.round(small) / 2))
         exponent = 0
-        while peak / 2 ** exponent > 32000:
+        while bound >= 2 ** (15 + exponent):
             exponent += 1
         data = np.round(y_dft / 2 ** exponent)
         data = np.clip(data.real, -32768, 32767) + 1j * np.clip(data.imag, -32768, 32767)
@@ -67,12 +72,15 @@ def data_symbol(rng, symbol, qam=4):
     return x
 
 
-def received(rng, x, h, snr_db, cpe=0.0, level=2.0 ** 19):
+def received(rng, x, h, snr_db, cpe=0.0, level=1.0):
+    """DFT sums of a window at -12 dBFS RMS (times level) in the time domain."""
     noise = np.sqrt(10 ** (-snr_db / 10) / 2) * (rng.standard_normal(cm.N) + 1j * rng.standard_normal(cm.N))
-    return level * (h * x * np.exp(1j * cpe) + noise)
+    y = h * x * np.exp(1j * cpe) + noise
+    rms = np.sqrt(np.mean(np.abs(np.fft.ifft(y)) ** 2))
+    return level * 8192.0 / rms * y
 
 
-def frame(script, rng, gen, frame_no, symbols, h, snr_db=25.0, root=25, cpe_step=0.05, level=2.0 ** 19,
+def frame(script, rng, gen, frame_no, symbols, h, snr_db=25.0, root=25, cpe_step=0.05, level=1.0,
           qam=4, level_jitter=0.0, mode=cm.MODE_TRACK, first_mode=None, gap=512):
     script.cmd("M %d" % (first_mode if first_mode is not None else mode))
     script.block(received(rng, cm.preamble_x(root), h, snr_db, 0.0, level), gen, frame_no, 0,

@@ -178,7 +178,7 @@ module cup_chest_fir
   // SCALE TO THE SYMBOL
   logic [4:0] out_shift;
 
-  assign out_shift = 5'(6'sd14 - 6'(COMB_HEADROOM) + 6'(i_diff));
+  assign out_shift = 5'(6'sd14 + 6'(COMB_FRAC) + 6'(i_diff));
 
   always_ff @(posedge i_clk) begin
     o_h.i <= round_sat16(g_re_r, out_shift);

@@ -203,8 +203,8 @@ module cup_chest_pass
     ls_rs_r <= y2_r.i * ls_sin_r;
     ls_re_r <= neg_r[3] ? -ls_re_sum : ls_re_sum;
     ls_im_r <= neg_r[3] ? -ls_im_sum : ls_im_sum;
-    ls_r.i  <= round_sat16(ls_re_r, 5'(6'sd14 + 6'(COMB_HEADROOM) - 6'(diff_r)));
-    ls_r.q  <= round_sat16(ls_im_r, 5'(6'sd14 + 6'(COMB_HEADROOM) - 6'(diff_r)));
+    ls_r.i  <= round_sat16(ls_re_r, 5'(6'sd14 - 6'(COMB_FRAC) - 6'(diff_r)));
+    ls_r.q  <= round_sat16(ls_im_r, 5'(6'sd14 - 6'(COMB_FRAC) - 6'(diff_r)));
   end
 
   // COMB UPDATE

@@ -29,6 +29,7 @@ module cup_chest_pilot
   localparam logic [15:0] MAG_SCALE = 16'd39797;  // 2^16 / CORDIC gain
   localparam logic [15:0] NVAR_K_FULL = 16'd55853;  // 2^28 / (18 * 267)
   localparam logic [15:0] NVAR_K_SHORT = 16'd56064;  // 2^28 / (18 * 266)
+  localparam int unsigned NVAR_SHIFT = 20 + 2 * COMB_FRAC;
   localparam logic [15:0] PPOW_K_FULL = 16'd35345;  // 144 * 2^16 / 267
   localparam logic [15:0] PPOW_K_SHORT = 16'd35478;  // 144 * 2^16 / 266
   localparam logic [12:0] TAU_SCALE = 13'd5461;  // 2^16 / 12
@@ -158,12 +159,12 @@ module cup_chest_pilot
   logic signed [CSHIFT_W-1:0] cim2_r;
   logic prev_neg_r;
 
-  // C * 2^(COMB_HEADROOM - diff), rounded
+  // C * 2^-diff, rounded, keeping the comb fraction bits
   function automatic logic signed [CSHIFT_W-1:0] comb_to_symbol(sample_t value,
                                                                 logic signed [4:0] diff);
     logic signed [ 5:0] left;
     logic signed [31:0] wide;
-    left = 6'(COMB_HEADROOM) - 6'(diff);
+    left = -6'(diff);
     if (left >= 0) begin
       wide = 32'(value) <<< left;
     end else begin
@@ -442,7 +443,8 @@ module cup_chest_pilot
   );
 
   // NOISE NUMERATOR
-  // nvar * 18 * |P| = 9 * sum|Y|^2 + 16 * sum|C|^2 - 24 * |R|, with R and C in symbol units
+  // nvar * 18 * |P| = 9 * sum|Y|^2 + 16 * sum|C|^2 - 24 * |R|, with R and C in symbol units.
+  // C and R carry the comb fraction bits, so the terms are aligned to 2^(-2 * COMB_FRAC).
   logic [3:0] mag_valid_r;
   logic [31:0] mag_hi_r;
   logic [25:0] mag_lo_r;
@@ -460,7 +462,7 @@ module cup_chest_pilot
   end
 
   always_ff @(posedge i_clk) begin
-    energy_r <= (WIDE_W'(yy_r) <<< 3) + WIDE_W'(yy_r) + (WIDE_W'(cc_r) <<< 4);
+    energy_r <= (((WIDE_W'(yy_r) <<< 3) + WIDE_W'(yy_r)) <<< (2 * COMB_FRAC)) + (WIDE_W'(cc_r) <<< 4);
     mag_hi_r <= 16'(r_mag[25:10]) * MAG_SCALE;
     mag_lo_r <= 26'(r_mag[9:0]) * 26'(MAG_SCALE);
     mag_r <= $signed(((WIDE_W'(mag_hi_r) << 10) + WIDE_W'(mag_lo_r)) >> 16);
@@ -469,7 +471,7 @@ module cup_chest_pilot
     end else begin
       mag_scaled_r <= mag_r >>> (-r_shift_hold_r);
     end
-    numerator_r <= energy_r - (mag_scaled_r <<< 4) - (mag_scaled_r <<< 3);
+    numerator_r <= energy_r - (mag_scaled_r <<< (4 + COMB_FRAC)) - (mag_scaled_r <<< (3 + COMB_FRAC));
   end
 
   logic nvar_valid;
@@ -483,7 +485,7 @@ module cup_chest_pilot
   cup_chest_fscale #(
       .IN_W   (WIDE_W),
       .OUT_W  (NVAR_W),
-      .K_SHIFT(20)
+      .K_SHIFT(NVAR_SHIFT)
   ) u_scale_nvar (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),

@@ -13,8 +13,8 @@ package cup_chest_pkg;
   localparam int unsigned CSHIFT_W = 19;  // comb entry scaled to the symbol, 18 bits used
   localparam int unsigned SR_DEPTH = 16;  // comb entries visible to the Wiener window
 
-  // Comb entries are kept in units of 2^(preamble exponent + COMB_HEADROOM)
-  localparam int unsigned COMB_HEADROOM = 2;
+  // Comb entries carry COMB_FRAC bits below the LSB of the last preamble
+  localparam int unsigned COMB_FRAC = 3;
 
   // Exponent difference between a symbol and the comb is clamped to this range
   localparam int signed EXP_DIFF_MAX = 8;

@@ -196,8 +196,8 @@ module cup_chest_pre
   assign meta = meta_r[META_STAGES-1];
   assign hp_re = round_sat16(48'(hp_re_wide), 5'd4);
   assign hp_im = round_sat16(48'(hp_im_wide), 5'd4);
-  assign comb_re = round_sat16(48'(hp_re_wide), 5'(4 + COMB_HEADROOM));
-  assign comb_im = round_sat16(48'(hp_im_wide), 5'(4 + COMB_HEADROOM));
+  assign comb_re = round_sat16(48'(hp_re_wide), 5'(4 - COMB_FRAC));
+  assign comb_im = round_sat16(48'(hp_im_wide), 5'(4 - COMB_FRAC));
   assign pair_re = 17'(comb2_r.i) + 17'(comb_re) + 17'sd1;
   assign pair_im = 17'(comb2_r.q) + 17'(comb_im) + 17'sd1;
   assign avg_re = sample_t'(pair_re >>> 1);
