@@ -45,16 +45,16 @@ module tb_chest;
     if (rst_n && eq.valid) begin
       $fdisplay(out_fd, "Q %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d", eq.tag.frame_gen,
                 eq.tag.frame, eq.tag.symbol, eq.bin, eq.pilot, eq.demap, eq.first, eq.last,
-                $signed(eq.y.i), $signed(eq.y.q), $signed(eq.h.i), $signed(eq.h.q), eq.nvar);
+                int'(eq.y.i), int'(eq.y.q), int'(eq.h.i), int'(eq.h.q), eq.nvar);
     end
     if (rst_n && disc.valid) begin
       $fdisplay(out_fd, "D %0d %0d %0d %0d %0d %0d %0d %0d %0d", disc.preamble, disc.tag.frame_gen,
-                disc.tag.frame, disc.tag.symbol, $signed(disc.cpe), $signed(disc.timing),
+                disc.tag.frame, disc.tag.symbol, int'(disc.cpe), int'(disc.timing),
                 disc.nvar, disc.pilot_power, cycle);
     end
     if (rst_n && finv.valid) begin
-      $fdisplay(out_fd, "V %0d %0d %0d %0d", finv.first, finv.last, $signed(finv.data.i),
-                $signed(finv.data.q));
+      $fdisplay(out_fd, "V %0d %0d %0d %0d", finv.first, finv.last, int'(finv.data.i),
+                int'(finv.data.q));
     end
     if (rst_n && bin.valid && bin.last) begin
       $fdisplay(out_fd, "L %0d %0d", bin.tag.symbol, cycle);
