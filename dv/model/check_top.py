@@ -13,6 +13,7 @@ from cupref import config, ephem, files, frontend, rx  # noqa: E402
 from cupref import waveform as wf  # noqa: E402
 
 SAMPLE_RATE = 400e6
+CARRIER_HZ = {"ka": 20e9, "ku": 12e9}
 CHECKS = ("framing", "llr", "evm", "window")
 
 # LIMITS
@@ -258,27 +259,49 @@ def compare_evm(obs, ref_by_key, grid):
 
 
 # TIMING AND WINDOW
+def true_arrival(truth, carrier_hz):
+    """RX time (samples) of TX sample m through the power centroid, linear between frames."""
+    frames = sorted(truth)
+    m = np.array([f * wf.FRAME_LEN for f in frames], dtype=float)
+    t = np.array([truth[f]["arrival_t"] / ephem.T_ONE for f in frames])
+    if len(frames) == 1:
+        rate = 1.0 - truth[frames[0]]["doppler_hz"] / carrier_hz
+        return lambda x: t[0] + (np.asarray(x, dtype=float) - m[0]) * rate
+    slope_first = (t[1] - t[0]) / (m[1] - m[0])
+    slope_last = (t[-1] - t[-2]) / (m[-1] - m[-2])
+
+    def arrival(x):
+        x = np.asarray(x, dtype=float)
+        inside = np.interp(x, m, t)
+        inside = np.where(x < m[0], t[0] + (x - m[0]) * slope_first, inside)
+        return np.where(x > m[-1], t[-1] + (x - m[-1]) * slope_last, inside)
+
+    return arrival
+
+
 def window_figures(results, truth, cfg):
+    """Per frame: mean window offset into the prefix, worst path margin, model arrival error."""
+    if not truth:
+        return []
     lo, hi = tap_offsets(cfg)
     backoff = int(cfg["backoff"])
-    frames = {}
+    arrival = true_arrival(truth, CARRIER_HZ.get(cfg.get("carrier", "ka"), 20e9))
+    rows = {}
     for r in results:
-        start = r.window_start - r.symbol * wf.SYM_LEN
-        frames.setdefault(r.frame, []).append((start, r.disc))
-    rows = []
-    for f, items in sorted(frames.items()):
-        if f not in truth:
+        if r.frame not in truth:
             continue
-        arrival = truth[f]["arrival_t"] / ephem.T_ONE
-        starts = np.array([s for s, _ in items])
-        offset = starts - arrival
-        estimate = np.mean(starts - (wf.CP_LEN - backoff) + np.array([d for _, d in items]))
-        margin_early = offset - hi
-        margin_late = wf.CP_LEN + lo - offset
-        rows.append(dict(frame=f, window_offset=float(np.mean(offset)),
-                         margin=float(min(margin_early.min(), margin_late.min())),
-                         model_arrival_error=float(estimate - arrival)))
-    return rows
+        symbol_start = arrival(r.frame * wf.FRAME_LEN + r.symbol * wf.SYM_LEN)
+        offset = r.window_start - symbol_start
+        rows.setdefault(r.frame, []).append((offset, offset - (wf.CP_LEN - backoff) + r.disc))
+    out = []
+    for f, items in sorted(rows.items()):
+        offset = np.array([o for o, _ in items])
+        error = np.array([e for _, e in items])
+        margin = min(np.min(offset - hi), np.min(wf.CP_LEN + lo - offset))
+        out.append(dict(frame=f, window_offset=float(np.mean(offset)), margin=float(margin),
+                        model_arrival_error=float(np.mean(error)),
+                        model_arrival_error_rms=float(np.sqrt(np.mean(error ** 2)))))
+    return out
 
 
 def residual_cfo_hz(results):
@@ -359,7 +382,7 @@ def main():
             if row["margin"] < 0:
                 failures.append(f"window: frame {row['frame']} leaves the prefix by {-row['margin']:.2f}")
         if rows:
-            errs = np.array([r["model_arrival_error"] for r in rows])
+            errs = np.array([r["model_arrival_error_rms"] for r in rows])
             report["timing"] = dict(model_arrival_error_rms=float(np.sqrt(np.mean(errs ** 2))))
         if status.get("MET_FRAME", 0) >> 31:
             frame = status["MET_FRAME"] & 0xFFFF
