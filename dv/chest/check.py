@@ -1,4 +1,3 @@
-"""Compare the testbench log of one case against the floating-point model."""
 import json
 import os
 import sys

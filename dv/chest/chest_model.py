@@ -1,5 +1,3 @@
-"""Floating-point model of the channel estimator, written from the waveform specification
-and the Wiener rule of the channel estimator note."""
 import numpy as np
 
 N = 4096

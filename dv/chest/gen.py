@@ -1,4 +1,3 @@
-"""Block scripts for the channel estimator testbench, one per case."""
 import argparse
 import json
 import os

@@ -12,3 +12,4 @@ test-chest:
 
 chest-tables:
 	$(PYTHON) rtl/chest/gen/gen_tables.py
+	verible-verilog-format --inplace rtl/chest/cup_chest_tables_pkg.sv

@@ -1,11 +1,4 @@
 #!/usr/bin/env python3
-"""Generate the constant tables of the channel estimator.
-
-Writes rtl/chest/cup_chest_tables_pkg.sv: the pilot sign of every comb
-entry, the CORDIC arctangent table and the two default Wiener coefficient
-sets. The Wiener design rule is the one of the channel estimator note and is
-shared with the testbench model through wiener_default().
-"""
 import argparse
 import os
 

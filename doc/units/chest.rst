@@ -1,0 +1,300 @@
+Channel estimator
+=================
+
+The channel estimator (``cup_chest``) stores every FFT block of the data path
+in a ping-pong symbol buffer, measures the common phase, noise variance, pilot
+power and timing of each data symbol from its pilots, keeps the comb of pilot
+estimates, and streams every active bin in natural order with its Wiener
+estimate to the equalizer. A preamble initializes the comb and, in ACQUIRE,
+is streamed back to the FFT as the product for the inverse transform.
+
+Structure
+---------
+
+::
+
+   i_bin --> cup_chest_wr --> bank 0 / bank 1 (2 x 4,096 x 32, cup_ram_sp)
+                                   |                    |
+                   cup_chest_pilot (pilot sums,   cup_chest_pass (natural order)
+                   CORDIC, nvar, timing) --cfg-->   LS, comb update --> comb (1,067 x 32)
+                              |                     cup_chest_fir (Wiener, G) --> o_eq
+                           o_disc                   cup_chest_pre (preamble) --> o_finv
+
+* ``cup_chest_wr`` writes a block at its natural bin index into the bank
+  that is free, keeps the block's job (tag, exponent, disc, preamble) and
+  counts overruns.
+* ``cup_chest_pilot`` reads the symbol's pilots and their comb entries once,
+  accumulates the sums, and computes the angles, noise variance and pilot
+  power. It hands the pass its cos/sin and noise variance and emits
+  ``o_disc``.
+* ``cup_chest_pass`` reads the bank in increasing active index ``a``, forms
+  the least-squares estimate of each pilot, updates the comb and feeds the
+  comb stream to ``cup_chest_fir``, which interpolates, rotates by the common
+  phase and scales to the symbol.
+* ``cup_chest_pre`` handles the preamble pass in natural bin order.
+* ``cup_chest_cordic`` (unrolled, 22 micro-rotations, angle in 2^-24 cycles),
+  ``cup_chest_norm`` (block normalization) and ``cup_chest_fscale``
+  (multiplication of a wide value by a constant) serve the pilot engine.
+* ``cup_chest_coef`` holds the Wiener coefficients.
+
+Inverse blocks (``inverse = 1``) are ignored, except that a ``disc`` flag on
+one is carried to the next forward block.
+
+Schedule
+--------
+
+Jobs take the banks in turn. The pilot engine starts a symbol when its bank
+is complete, the engine is free, and the previous pass has made its last
+comb access. The last condition makes every sum of data symbol s use the comb
+as left by all earlier symbols, including the preamble whose pass rewrites
+every entry while the first data symbol arrives. We read the pilots back from
+the complete bank instead of a separate pilot buffer, which costs 267 reads
+in the gap and saves a RAM.
+
+The pass starts when the pilot engine has finished and the previous pass has
+drained. The bank is released with the pass's last read.
+
+=====================================  =============================
+event (from the last bin written)      cycles
+=====================================  =============================
+``o_disc`` of a data symbol            324
+pass start                             325
+first ``o_eq`` bin                     367
+last ``o_eq`` bin                      3,566
+bank released                          about 3,527
+preamble ``o_disc``                    3
+first ``o_finv`` bin                   32
+last ``o_finv`` bin, ``o_comb_init``   4,127, 4,128
+=====================================  =============================
+
+A data symbol therefore occupies the unit for about 3,570 cycles and a
+preamble for about 4,130, against 4,608 cycles per symbol. The pass starts
+325 cycles after the end of the FFT write, inside the 500-cycle allowance.
+
+Overrun
+-------
+
+A block whose first bin arrives while the target bank still belongs to an
+unfinished job is dropped whole and ``o_overrun_count`` is incremented. Its
+disc flag is carried to the next block. Nothing of the dropped block reaches
+the outputs, and the pass never reads a bank that is being written (an
+assertion checks this). With the FFT's 4,608-cycle symbol spacing no overrun
+occurs. Back-to-back blocks (no gap) drop the second data symbol after a
+preamble, because the preamble pass holds its bank for 4,096 reads.
+
+Fixed-point formats
+-------------------
+
+The FFT delivers ``y`` with ``DFT sum = y * 2^e``. The comb is kept in
+units of ``2^(E_c - 3)``, where ``E_c`` is the exponent of the last preamble,
+so entries carry three fraction bits below the preamble's LSB. Each data
+symbol brings its own estimates to that scale with ``d = e_s - E_c``,
+clamped to [-8, 8].
+
+======================  =====================================================
+quantity                format
+======================  =====================================================
+``o_eq.y``              FFT data as received
+``o_eq.h``              ``G = H * exp(j phi)`` in units of ``2^e_s``,
+                        rounded, each component saturated to +-32,767
+``o_eq.nvar``           noise variance in LSB^2 of ``y``, unsigned Q24.8,
+                        saturated
+``o_disc.nvar``         same value
+``o_disc.pilot_power``  ``sum |Y|^2 / (|P| * 16/9)`` in LSB^2 of ``y``,
+                        Q24.8, saturated
+``o_disc.cpe``          ``phi`` in 2^-16 cycles, rounded
+``o_disc.timing``       ``tau - B`` in samples, Q8.8, saturated
+``o_finv.data``         ``Hp(k) = Y(k) conj(X_0(k)) / 2`` in units of the
+                        preamble's ``2^e``, zero off the even active bins
+comb entry              16-bit components, units ``2^(E_c - 3)``
+cos and sin             Q2.14 from a rotation CORDIC with 8 guard bits
+Wiener coefficients     16-bit components, Q1.14
+======================  =====================================================
+
+Note that Q24.8 holds powers up to 2^24 LSB^2. With the FFT's block exponent
+rule, OFDM at -12 dBFS gives ``y`` near 600 LSB RMS and a pilot power near
+2^18.3, well inside the range.
+
+Pilot sums
+----------
+
+For pilot phase ``p = (s - 1) mod 4`` the engine reads ``a = 3p + 12i``
+(267 pilots, 266 for p = 3) and comb entry ``c = p + 4i``. With
+``C'`` the comb entry scaled to the symbol and ``s_a = 1 - 2 w[a]``:
+
+* ``R' = sum s_a Y conj(C')``, ``R = (4/3) R'``, ``phi = angle(R')``,
+* ``SY = sum |Y|^2``, ``SC = sum |C'|^2``,
+* ``S = sum s_a s_(a-12) Y(a) conj(Y(a-12))`` over pairs on one side of DC.
+
+The noise variance of the specification expands without a second pass to
+``nvar = (9 SY + 16 SC - 24 |R'|) / (18 |P|)``, since
+``sum |Y - X C exp(j phi)|^2 = SY + (16/9) SC - 2 |R|``. ``|R'|`` is the
+vectoring CORDIC's magnitude times ``2^16 / 1.6468`` after block
+normalization to 24 bits. ``tau = -angle(S) * 4096 / (2 pi 12)``, computed as
+``-theta / 12`` with ``theta`` in 2^-20 cycles. The factor 9/16 of
+``L(a+12) conj(L(a))`` and the CPE rotation cancel in the angle.
+
+Preamble
+--------
+
+The preamble pass reads all 4,096 bins in natural order. ``Hp`` is ``Y``
+scaled by ``1 / (sqrt 2 * 1.6468)`` and rotated by ``+2 pi q / 1601`` in a
+rotation CORDIC, where ``q(m) = u m (m+1) / 2 mod 1601`` is stepped exactly
+(positive bins start at m = 800 with q = -u/8 and step u/2 mod 1601). Comb
+entries follow the specification: even ``k`` takes ``Hp(k)``, odd ``k``
+takes ``(Hp(k-1) + Hp(k+1)) / 2`` rounded half up, and ``k = -1`` takes
+``Hp(-2)``. ``E_c`` is set at the start of the pass. The comb becomes valid
+and ``o_comb_init`` pulses one cycle after the last comb write.
+
+In ACQUIRE (``i_mode`` at the start of the pass) every bin of the preamble is
+sent on ``o_finv``, ``first`` on bin 0 and ``last`` on bin 4,095, in 4,096
+consecutive cycles. The comb is initialized in every mode.
+
+Data pass
+---------
+
+The pass reads ``a = 0 .. 3199`` in consecutive cycles. Each pilot of the
+symbol gives ``L(a) = s_a (3/4) Y exp(-j phi)``, which replaces its comb
+entry. Every comb entry, new or old, enters the Wiener window store in entry
+order, 23 bins ahead of the bin being interpolated, so the window always
+sees this symbol's updates. Comb reads fall on cycles with ``a mod 3 = 0`` and
+writes five cycles later, so the one-port comb never sees both in one cycle.
+
+``o_eq`` carries all 3,200 active bins of every data symbol in increasing
+``a`` (natural order of ``k``, bins 2,496 .. 4,095 then 1 .. 1,600), with
+``first`` on ``a = 0``, ``last`` on ``a = 3199``, ``pilot`` on the symbol's
+pilots, ``nvar`` and the tag. The preamble produces no ``o_eq`` bins.
+
+``demap`` is ``comb valid and i_mode == MODE_TRACK`` at the start of the
+symbol's pass. The comb becomes invalid on reset and when the pilot engine
+starts a job whose block carried ``disc`` (before that symbol's pass), and
+valid one cycle after a preamble's last comb write.
+
+The Wiener set of the pass, the ZC root of the preamble and the backoff of
+the timing discriminator come from ``i_frame_cfg[tag.frame_gen]`` when the
+job starts.
+
+Wiener interpolation
+--------------------
+
+The comb is split at DC into two uniform halves, entries 0 .. 533 (``k < 0``)
+and 534 .. 1,066 (``k > 0``). Within a half, entry ``c`` sits at active index
+``3c`` and the bins are uniform in ``a``, so DC is treated as a band edge.
+For active index ``a`` in the half ``[lo, hi]`` the window starts at
+
+``w = min(max(floor(a / 3) - 3, lo), hi - 7)``
+
+and the estimate is ``H(a) = sum over t = 0..7 of coef[set][j][t] * C(w + t)``
+with position ``j = a - 3w + 2`` (0 .. 24). Interior bins use ``j`` = 11, 12
+and 13, bins near an edge use the others. The product is complex, summed in
+full precision, rounded to the comb format and then rotated by the common
+phase.
+
+The default sets are MMSE interpolators. For a uniform power-delay profile
+over delays ``[t1, t2)`` samples after the window start, the frequency
+correlation is
+
+``r(D) = exp(-j 2 pi D (t1 + t2) / 8192) * sinc(D (t2 - t1) / 4096)``
+
+with ``sinc(x) = sin(pi x) / (pi x)``. With ``R[t1, t2] = r(3 (t1 - t2)) +
+n I`` (8 x 8) and ``rho[t] = r(j - 2 - 3t)``, the taps of position ``j`` solve
+``R^T coef = rho``. The noise term is ``n = 10^(-25/10)``. Each component is
+``round(value * 2^14)``. ``rtl/chest/gen/gen_tables.py`` computes them into
+``rtl/chest/cup_chest_tables_pkg.sv``.
+
+===  =====================  ===========================================
+set  profile ``[t1, t2)``   use
+===  =====================  ===========================================
+0    [96, 160)              short delay spread around the default B
+1    [0, 512)               paths anywhere in the cyclic prefix
+===  =====================  ===========================================
+
+The largest default component is 1.21, inside Q1.14.
+
+Coefficient memory
+------------------
+
+The sets are reset to the defaults and can be overwritten one 16-bit word at
+a time with ``i_coef_we``. The address is
+``{set[9], position[8:4], tap[3:1], imag[0]}``, so word
+``512 set + 16 j + 2 t + part`` holds the real (part 0) or imaginary
+(part 1) component of ``coef[set][j][t]`` in Q1.14. Positions 25 to 31 are
+ignored. A write takes effect in the next cycle. A pass that reads the same
+set during the writes mixes old and new taps, so the host rewrites a set only
+while no frame uses it.
+
+Reset
+-----
+
+``i_rst_n`` is the datapath reset. It clears the bank state, the job queue,
+the comb valid flag, ``E_c``, the overrun count, all valid pipelines and the
+coefficient sets (back to the defaults). Work in flight is lost and no output
+of it appears after the reset. The comb RAM keeps its contents, but the comb
+is invalid until the next preamble. A block may start in the first cycle
+after the reset.
+
+Ports
+-----
+
+===================  ===  ===================================================
+port                 dir  use
+===================  ===  ===================================================
+``i_bin``            in   FFT bins, bit-reversed order, no backpressure
+``i_frame_cfg``      in   Wiener set, ZC root and backoff per frame generation
+``i_mode``           in   ACQUIRE (``o_finv``) and TRACK (``demap``), sampled
+                          at the start of each pass
+``i_coef_*``         in   coefficient memory write port
+``o_eq``             out  active bins of data symbols with ``y``, ``h``,
+                          ``nvar``
+``o_finv``           out  preamble product in ACQUIRE
+``o_disc``           out  one per job, ``preamble`` set for a preamble (other
+                          fields zero)
+``o_comb_init``      out  one-cycle pulse after a preamble's comb write
+``o_comb_valid``     out  comb valid flag
+``o_overrun_count``  out  dropped blocks
+===================  ===  ===================================================
+
+Verification
+------------
+
+The testbench (``dv/chest``) drives block scripts made by ``gen.py``: frames
+built in the frequency domain with a channel of given paths, additive noise,
+a common phase per symbol, exponents from the FFT's block-exponent rule, and
+bins in bit-reversed order. ``check.py`` runs ``chest_model.py``, a
+floating-point model written from the waveform specification and the rule
+above, on the same 16-bit inputs and compares every output. Every test
+starts from a random two-state register state, with assertions on.
+
+=================  ==========================================================
+test               checks
+=================  ==========================================================
+chest_flat         one path, eight data symbols, all pilot phases
+chest_twopath      two paths inside the CP, two frames, set 1, exponents
+                   varying by one or two per symbol, CPE steps of 0.3 rad
+chest_first        second frame with a new channel and root: the first data
+                   symbol's CPE and noise use the new preamble's comb
+chest_disc         disc clears the comb valid flag and ``demap`` until the
+                   next preamble
+chest_mode         ``demap`` follows SYNC, TRACK and HOLDOVER
+chest_acq          ``o_finv`` in ACQUIRE against ``Hp``, inverse block
+                   ignored
+chest_coef         coefficient writes to set 1 used by a frame
+chest_long         46 data symbols of 256-QAM at the normal spacing, bank
+                   and comb assertions, no overrun
+chest_reset        reset in the middle of a block and a pass, new block in
+                   the first cycle after it
+chest_timing       timing discriminator against a known delay of 48 samples
+                   (B = 100)
+chest_overrun      back-to-back blocks, one dropped block and its count
+=================  ==========================================================
+
+Each test compares, per data symbol: bin order, pilot flags, first and last,
+``demap``, ``y`` exactly, ``G`` with an error below -40 dB (measured -55 to
+-62 dB), ``nvar`` within 1 % and pilot power within 0.2 %, CPE within 4 LSB
+and timing within 3 LSB. The CPE margin covers the chain of comb updates
+over ten symbols of one phase, where the RTL and the model drift apart by up
+to 3.2 LSB (5e-5 cycles). ``o_finv`` is compared with an error below -50 dB
+(measured -55.7 dB).
+
+``make test-chest`` runs the tests in about 15 seconds. The testbench also
+runs in Verilator (``chest_flat`` checked).
