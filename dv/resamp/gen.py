@@ -30,7 +30,7 @@ def scenario(case, rng):
     """Per-cycle controls of each case."""
     p = dict(cycles=60000, t_rate=0, delay0=1234.25, rate=23e-6, curve=0.0, valid_p=1.0,
              gap_p=0.0, resets=[], anchors=[], loop_steps=[], epoch_steps=[], backoff=[128, 128],
-             backoff_switch=None, align=None, band=BAND)
+             backoff_switch=None, align=None, band=BAND, start_index=None)
     if case == "values":
         p.update(t_rate=3, rate=23e-6, cycles=50000)
     elif case == "insert_boundary":
@@ -48,6 +48,9 @@ def scenario(case, rng):
                              (50000, int(0.9 * 2**40))],
                  epoch_steps=[(39990, 7 * 65536 + 12345)], backoff=[100, 300],
                  backoff_switch=25000, align="frame")
+    elif case == "negative_index":
+        # TX index negative at the anchor, crossing zero (the epoch) during the run
+        p.update(cycles=60000, t_rate=1, rate=23e-6, start_index=-20000)
     elif case == "reset":
         p.update(cycles=60000, t_rate=-2, rate=-23e-6, valid_p=0.9, gap_p=0.02,
                  resets=[(12000, 3), (12500, 1), (30000, 5)], anchors=[45000], backoff=[200, 200])
@@ -77,7 +80,10 @@ def build(case, seed):
     loop = np.zeros(cycles, dtype=object)
     for cycle, value in p["loop_steps"]:
         loop[cycle:] += value
-    epoch = np.full(cycles, 0x0000_0100_0000 << 16, dtype=object)
+    epoch0 = 0x0000_0100_0000 << 16
+    if p["start_index"] is not None:
+        epoch0 = int(t0) - int(round(p["delay0"] * 65536)) - p["start_index"] * 65536
+    epoch = np.full(cycles, epoch0, dtype=object)
     for cycle, value in p["epoch_steps"]:
         epoch[cycle:] += value
     anchor = np.zeros(cycles, dtype=int)

@@ -1,4 +1,4 @@
-RESAMP_TESTS := resamp_values resamp_insert_boundary resamp_skip_boundary resamp_insert_late_window resamp_sign_change resamp_anchor resamp_reset
+RESAMP_TESTS := resamp_values resamp_insert_boundary resamp_skip_boundary resamp_insert_late_window resamp_sign_change resamp_anchor resamp_reset resamp_negative_index
 TESTS += $(RESAMP_TESTS)
 
 # $(1) case, $(2) seed
@@ -28,3 +28,6 @@ resamp_anchor:
 
 resamp_reset:
 	$(call run_test,resamp_reset,$(call resamp_case,reset,27))
+
+resamp_negative_index:
+	$(call run_test,resamp_negative_index,$(call resamp_case,negative_index,28))

@@ -35,6 +35,10 @@ module cup_resamp
   localparam int unsigned PROTECT = 32;  // first samples of a frame are never omitted
   localparam logic [INDEX_W-1:0] ANCHOR_LEAD = 16'd64;
   localparam logic [3:0] DIVISOR = 4'd9;
+  // A negative TX index is divided as index + 32769 * 2^32, a multiple of
+  // 2^16 frames, so the tag stays right and the dividend stays below 2^48.
+  localparam logic [HALF_INDEX_W-1:0] NEGATIVE_OFFSET = 24'h800100;
+  localparam logic [31:0] NEGATIVE_FRAME_START = 32'h8001_0000;
 
   typedef logic signed [INDEX_W-1:0] index_t;
 
@@ -402,7 +406,8 @@ module cup_resamp
       end
       DIV_HIGH: begin
         quotient_r <= {
-          div_time_r[T_FRAC_W+HALF_INDEX_W+:HALF_INDEX_W] + HALF_INDEX_W'(start_carry_r),
+          div_time_r[T_FRAC_W+HALF_INDEX_W+:HALF_INDEX_W] + HALF_INDEX_W'(start_carry_r) +
+              (div_time_r[T_W-1] ? NEGATIVE_OFFSET : '0),
           start_low_r[HALF_INDEX_W-1:SAMPLE_IDX_W-4]
         };
         remainder_r <= '0;
@@ -456,11 +461,12 @@ module cup_resamp
         disc_pending_r <= 1'b1;
         anchor_count_r <= anchor_count_r + 1'b1;
       end else if (div_done) begin
-        tags_ready_r  <= 1'b1;
-        tag_r.frame   <= quotient_r[SYMBOL_W+:FRAME_W];
-        tag_r.symbol  <= quotient_r[SYMBOL_W-1:0];
-        tag_r.sample  <= {remainder_r, start_low_r[SAMPLE_IDX_W-5:0]};
-        frame_start_r <= {frame_next_r[28:0], 3'b000} + frame_next_r;
+        tags_ready_r <= 1'b1;
+        tag_r.frame <= quotient_r[SYMBOL_W+:FRAME_W];
+        tag_r.symbol <= quotient_r[SYMBOL_W-1:0];
+        tag_r.sample <= {remainder_r, start_low_r[SAMPLE_IDX_W-5:0]};
+        frame_start_r <= {frame_next_r[28:0], 3'b000} + frame_next_r -
+            (div_time_r[T_W-1] ? NEGATIVE_FRAME_START : '0);
       end else begin
         next_index_r <= next_index_r + INDEX_W'(step);
         tag_r        <= step_tag;
