@@ -73,24 +73,30 @@ module tb_llr_out;
   endfunction
 
   // DRIVER
-  bit abort_symbol;
+  // A reset takes the input away from the symbol being sent, as it would
+  // from the upstream unit, by moving the owner number on.
+  int owner;
 
-  task automatic idle(int count);
+  task automatic idle(int count, int id = owner);
     repeat (count) begin
       @(posedge clk);
       #0.1;
-      llr = '0;
+      if (id == owner) begin
+        llr = '0;
+      end
     end
   endtask
 
   task automatic send_symbol(int frame, int symbol, mod_e modulation, bit must_deliver,
-                             int period = PERIOD);
+                             int period = PERIOD, bit immediate = 1'b0);
     packet_t packet;
     int bits;
     int phase;
     int sent;
     int llr_index;
     logic [BEAT_W-1:0] beat;
+    int id;
+    id = owner;
     bits = 2 * (int'(modulation) + 1);
     phase = (symbol - 1) % 4;
     packet.frame = frame;
@@ -101,14 +107,16 @@ module tb_llr_out;
     beat = '0;
     llr_index = 0;
     sent = 0;
-    abort_symbol = 1'b0;
     for (int a = 0; a < ACTIVE_BINS; a++) begin
-      @(posedge clk);
-      #0.1;
-      llr = '0;
-      if (abort_symbol) begin
+      // an immediate symbol puts its first bin in the current cycle
+      if (!(immediate && a == 0)) begin
+        @(posedge clk);
+        #0.1;
+      end
+      if (id != owner) begin
         continue;
       end
+      llr = '0;
       if (a % 12 == 3 * phase) begin
         continue;
       end
@@ -136,16 +144,16 @@ module tb_llr_out;
       end
       sent++;
     end
-    if (!abort_symbol && llr_index % LLRS_PER_BEAT != 0) begin
+    if (id == owner && llr_index % LLRS_PER_BEAT != 0) begin
       expected[$].beats  = packet.beats;
       expected[$].counts = packet.counts;
       expected[$].beats.push_back(beat);
       expected[$].counts.push_back(llr_index % LLRS_PER_BEAT);
-    end else if (!abort_symbol) begin
+    end else if (id == owner) begin
       expected[$].beats  = packet.beats;
       expected[$].counts = packet.counts;
     end
-    idle(period - ACTIVE_BINS);
+    idle(period - ACTIVE_BINS, id);
   endtask
 
   // MONITOR
@@ -282,17 +290,33 @@ module tb_llr_out;
   endtask
 
   // RESETS
+  // Bins offered during a reset must be ignored; any packet of frame 999 fails
+  task automatic offer_in_reset(int count);
+    repeat (count) begin
+      llr = '0;
+      llr.valid = 1'b1;
+      llr.first = 1'b1;
+      llr.last = ($urandom_range(0, 1) == 0);
+      llr.modulation = MOD_QPSK;
+      llr.tag.frame = FRAME_W'(999);
+      llr.tag.symbol = SYMBOL_W'($urandom_range(1, 127));
+      @(posedge clk);
+      #0.1;
+    end
+    llr = '0;
+  endtask
+
   task automatic block_reset(int count);
     @(posedge clk);
     #0.1;
     rst_n = 1'b0;
-    abort_symbol = 1'b1;
+    owner++;
+    llr = '0;
     foreach (expected[i]) begin
       expected[i].epoch = -1;
       expected[i].must_deliver = 1'b0;
     end
-    repeat (count) @(posedge clk);
-    #0.1;
+    offer_in_reset(count);
     rst_n = 1'b1;
     epoch++;
     dropped_now = 0;
@@ -303,13 +327,13 @@ module tb_llr_out;
     @(posedge clk);
     #0.1;
     dp_rst_n = 1'b0;
-    abort_symbol = 1'b1;
+    owner++;
+    llr = '0;
     foreach (expected[i]) begin
       expected[i].epoch = -1;
       expected[i].must_deliver = 1'b0;
     end
-    repeat (count) @(posedge clk);
-    #0.1;
+    offer_in_reset(count);
     dp_rst_n = 1'b1;
     epoch++;
     dropped_now = 0;
@@ -391,11 +415,15 @@ module tb_llr_out;
       // backlog, then a reset while a packet is shown with TREADY low
       fork
         begin
+          int id;
+          id = owner;
           send_symbol(400 + round, 1, MOD_256QAM, 1'b0);
-          send_symbol(400 + round, 2, MOD_64QAM, 1'b0, 3400);
+          if (id == owner) begin
+            send_symbol(400 + round, 2, MOD_64QAM, 1'b0, 3400);
+          end
         end
-        stall(PERIOD + 2000);
-      join_any
+      join_none
+      stall(PERIOD + 2000);
       wait (tvalid);
       repeat ($urandom_range(0, 200)) @(posedge clk);
       #0.3;
@@ -403,27 +431,22 @@ module tb_llr_out;
       ready_percent = 100;
       fork
         begin
-          dp_reset(int'($urandom_range(1, 3000)) * (round % 2 == 0 ? 1 : 0) + 1);
-        end
-        begin
           repeat ($urandom_range(1, 400)) @(posedge clk);
           #0.3;
           tready = 1'b1;
         end
-      join
-      disable fork;
-      // first bin in the first cycle after the reset
-      send_symbol(410 + round, 3, random_mod(), 1'b1);
+      join_none
+      // long resets outlast the shown packet, one-cycle resets do not
+      dp_reset((round % 2 == 0) ? int'($urandom_range(500, 3000)) : 1);
+      send_symbol(410 + round, 3, random_mod(), 1'b1, PERIOD, 1'b1);
       wait_drain(4 * PERIOD);
       // a reset while a symbol is arriving and the port is idle
       fork
         send_symbol(420 + round, 4, random_mod(), 1'b0);
-        begin
-          repeat ($urandom_range(10, 3000)) @(posedge clk);
-          dp_reset(int'($urandom_range(1, 20)));
-        end
-      join
-      send_symbol(430 + round, 5, random_mod(), 1'b1, 3300);
+      join_none
+      repeat ($urandom_range(10, 3000)) @(posedge clk);
+      dp_reset(int'($urandom_range(1, 20)));
+      send_symbol(430 + round, 6, random_mod(), 1'b1, 3300, 1'b1);
       wait_drain(4 * PERIOD);
     end
   endtask
@@ -433,16 +456,18 @@ module tb_llr_out;
     for (int round = 0; round < 3; round++) begin
       fork
         begin
+          int id;
+          id = owner;
           send_symbol(500 + round, 1, MOD_256QAM, 1'b0);
-          send_symbol(500 + round, 2, MOD_16QAM, 1'b0);
+          if (id == owner) begin
+            send_symbol(500 + round, 2, MOD_16QAM, 1'b0);
+          end
         end
-        begin
-          wait (tvalid);
-          repeat ($urandom_range(0, 1500)) @(posedge clk);
-          block_reset(int'($urandom_range(1, 10)));
-        end
-      join
-      send_symbol(510 + round, 3, random_mod(), 1'b1, 3300);
+      join_none
+      wait (tvalid);
+      repeat ($urandom_range(0, 1500)) @(posedge clk);
+      block_reset(int'($urandom_range(1, 10)));
+      send_symbol(510 + round, 3, random_mod(), 1'b1, 3300, 1'b1);
       wait_drain(4 * PERIOD);
       check(symbol_count == delivered_epoch, "symbol count after block reset");
       check(drop_count == 0, "drop count after block reset");
