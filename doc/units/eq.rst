@@ -151,7 +151,7 @@ test              content                                             result
 eq_random         four modulations, random channels, SNR -5..35 dB,   pass, 1 LSB, x -79.6 dB
                   random ``llr_scale``, a ``demap = 0`` symbol, gaps
 eq_saturation     SNR 25..60 dB, large ``llr_scale``, ``h = 0`` bins  pass, 1 LSB, x -80.0 dB
-eq_extremes       random ``y``, tiny to full-scale ``h``, SNR -20..60  pass, 2 LSB (bound), x -77.9 dB
+eq_extremes       random ``y``, tiny to large ``h``, SNR -20..60 dB    pass, 2 LSB (bound), x -77.9 dB
 eq_modchange      frames alternating table entries, modulation        pass, 1 LSB
                   changes, new entry written before the old frame ends
 eq_reset          datapath reset in mid-symbol with bins offered      pass
