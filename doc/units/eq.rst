@@ -64,7 +64,88 @@ entries are ``alpha = 32`` and ``beta = 224``.
 Fixed-point formats
 -------------------
 
-==================  ==================================================  ===============================
+==================  ==============  ===============================================
+quantity            format          notes
+==================  ==============  ===============================================
+``y``, ``h``        s16             LSBs of the FFT output
+``u``               s33             ``conj(h) y``, exact
+``P``               u32             ``|h|^2``, exact
+shift ``k``         s6, -16..15     leading one of ``|u_i|``, ``|u_q|``, ``P`` at bit 16
+``un``, ``Pn``      s18, u17        ``u * 2^-k``, ``P * 2^-k``, truncated
+``A``               u0.20           741455, 331588, 161798, 80422
+``W``               u17.4           ``Pn * A``, truncated
+``uf``              s18.4           ``un``
+``Dq``              u42.8 (50 b)    ``Pn + nvar * 2^-(8+k)``, MMSE denominator
+reciprocal          u1.17 + exp     ``1/v = r * 2^-(e + 17)``
+LLR line            s27.4 (31 b)    ``alpha * uf + beta * W``
+LLR scale           u20 + exp       ``A * llr_scale / nvar`` mantissa
+``o_obs.data``      s3.12           1.0 = 4096, saturated at +-32767
+``o_llr.llr``       s6              -31..31
+==================  ==============  ===============================================
+
+The signed normalization keeps 17 significant bits for every channel level,
+small or large. The LLR product ``line * scale`` is shifted right by
+``44 + e_nvar - e_scale - k - 6`` with one extra bit, rounded half away from
+zero and saturated at 31. The MMSE product ``un * r`` is shifted right by
+``e_Dq - 3`` the same way and saturated at 32767 in each component.
+
+Output rules
+------------
+
+* ``o_llr`` and ``o_obs`` are valid together, once per data bin (``pilot = 0``)
+  of a symbol with ``demap = 1``, in input order.
+* ``o_llr.first`` is set on the symbol's first data bin and ``o_llr.last`` on
+  the bin with ``i_eq.last``. The last active bin (``a = 3199``) is never a
+  pilot, so it is the last data bin. An assertion checks this.
+* ``llr[i]`` is bit ``b_i`` of the bin. Even bits come from the I dimension and
+  odd bits from Q.
+* The modulation and ``llr_scale`` are read from ``i_frame_cfg[tag.frame_gen]``
+  in the bin's input cycle and travel with it. The two table entries can
+  therefore hold different frames, and a symbol of the old frame is demapped
+  at the old modulation after the new frame's entry has been written.
+* The output is ``clamp(round(L * llr_scale / 64), -31, 31)`` with
+  ``llr_scale`` the raw Q6.6 field (64 is a gain of 1.0).
+* ``nvar = 0`` is taken as one Q24.8 LSB (1/256). ``P = 0`` gives
+  ``x = 0`` and zero LLRs. ``llr_scale = 0`` gives zero LLRs.
+* ``nvar`` must be constant through a symbol (asserted).
+
+Latency and reset
+-----------------
+
+The latency from ``i_eq`` to ``o_llr`` and ``o_obs`` is 16 cycles for every
+bin (``cup_eq_pkg::LATENCY``). ``i_rst_n`` is the datapath reset. It clears
+the bin flags of every stage, so bins in flight are lost and nothing is
+presented after it. A bin in the first cycle after the reset is processed
+normally. Bins offered during the reset are ignored. The data registers are
+not reset.
+
+Accuracy
+--------
+
+Against the floating-point formula, computed by brute force over the
+constellation:
+
+* LLR: at most 1 LSB apart from clamping in every test with an SNR up to
+  60 dB. Near a decision threshold the LLR is a small difference of two large
+  line terms. Where ``P/nvar`` is very large, the bound is 1 LSB plus 2^-13 of
+  the larger term (``(P/nvar) * llr_scale/64 * (2|x_u||c0 - c1| + |c0|^2 +
+  |c1|^2)``). The extreme test reached 2 LSB there.
+* ``x``: error power -78 to -80 dB below the signal over each test. Per bin
+  the error is at most ``1 + |x|^2 / 8`` LSB, which is 1 LSB inside the
+  constellation. It grows outside because ``Pn`` then has fewer significant
+  bits than ``un``.
+
+Tests
+-----
+
+Each test drives full symbols (3,200 active bins in natural order, pilots by
+phase) from a stimulus written by ``dv/eq/eq_model.py``, records every output
+bin and compares it with the NumPy model in the same script. The model checks
+the count of output bins, the bin, tag, first, last, modulation, all eight
+LLRs and ``x``. The testbench also checks that ``o_obs`` and ``o_llr`` agree
+every cycle. Every test starts from a random register state.
+
+================  ==================================================  ===============================
 test              content                                             result
 ================  ==================================================  ===============================
 eq_random         four modulations, random channels, SNR -5..35 dB,   pass, 1 LSB, x -79.6 dB
