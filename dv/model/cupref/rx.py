@@ -12,10 +12,7 @@ class Receiver:
     """Per-symbol algorithm of the specification, from the FFT output onwards."""
 
     def __init__(self, wiener_sets=None):
-        if wiener_sets is None:
-            default = wiener.design(wf.BACKOFF_DEFAULT, wiener.DEFAULT_SPREAD, wiener.DEFAULT_SNR_DB)
-            wiener_sets = {0: default, 1: default}
-        self.wiener_sets = wiener_sets
+        self.wiener_sets = wiener.default_sets() if wiener_sets is None else wiener_sets
         self.comb = None
 
     def invalidate(self):
@@ -94,6 +91,15 @@ def fft_window(samples):
     return np.fft.fft(samples)
 
 
+_DEFAULT_SETS = {}
+
+
+def default_receiver():
+    if not _DEFAULT_SETS:
+        _DEFAULT_SETS.update(wiener.default_sets())
+    return Receiver(_DEFAULT_SETS)
+
+
 def receive(slots, t0, tx_epoch, fcw_fn, delay_fn, frame_cfgs, receiver=None,
             extra_delay=None, first_frame=0, last_symbol=wf.SYMS_PER_FRAME - 1):
     """Reference receiver over a record of RX slots.
@@ -103,7 +109,7 @@ def receive(slots, t0, tx_epoch, fcw_fn, delay_fn, frame_cfgs, receiver=None,
     frame_cfgs: one dict per TX frame. Returns the SymbolResults in order.
     """
     if receiver is None:
-        receiver = Receiver()
+        receiver = default_receiver()
     times = t0 + np.arange(slots.size, dtype=float)
     derotated = frontend.derotate(slots, fcw_fn(times))
     grid_times = times[::64]

@@ -3,43 +3,52 @@ import numpy as np
 from . import waveform as wf
 
 TAPS = 8
+POSITIONS = 25
+NOISE = 10.0 ** (-25.0 / 10.0)
 
-# Design used until the channel estimator note fixes its own rule: uniform
-# power-delay profile of SPREAD samples centred on the backoff, at SNR_DB.
-DEFAULT_SPREAD = 256.0
-DEFAULT_SNR_DB = 30.0
+# Default sets: uniform power-delay profile [t1, t2) samples after the window start
+PROFILES = {0: (96.0, 160.0), 1: (0.0, 512.0)}
 
-
-def comb_k():
-    return wf.ACTIVE_K[wf.COMB_A]
-
-
-def correlation(dk, centre, spread):
-    """Frequency correlation of a uniform delay profile over centre +- spread/2."""
-    dk = np.asarray(dk, dtype=float)
-    return np.exp(-2j * np.pi * dk * centre / wf.FFT_N) * np.sinc(dk * spread / wf.FFT_N)
+# Comb halves split at DC, as entry ranges [lo, hi]
+HALVES = ((0, 533), (534, wf.COMB_ENTRIES - 1))
 
 
-def window_start(a):
-    """First of the TAPS comb entries nearest to active index a, clipped at the band edges."""
-    centre = a // 3
-    first = centre - TAPS // 2 + 1 if a % 3 else centre - TAPS // 2
-    return int(np.clip(first, 0, wf.COMB_ENTRIES - TAPS))
+def correlation(distance, t1, t2):
+    """Frequency correlation at a distance in bins of a uniform profile over [t1, t2)."""
+    distance = np.asarray(distance, dtype=float)
+    return np.exp(-2j * np.pi * distance * (t1 + t2) / 8192.0) * np.sinc(distance * (t2 - t1) / 4096.0)
 
 
-def design(centre, spread, snr_db):
-    """Taps (3200, TAPS) and first comb entry (3200,) for every active index."""
-    k_comb = comb_k()
-    noise = 10.0 ** (-snr_db / 10.0)
-    first = np.array([window_start(a) for a in range(wf.ACTIVE_BINS)])
-    taps = np.zeros((wf.ACTIVE_BINS, TAPS), dtype=complex)
+def position_taps(t1, t2):
+    """coef[j][t] for the 25 positions j = a - 3w + 2."""
+    tap = np.arange(TAPS)
+    matrix = correlation(3.0 * (tap[:, None] - tap[None, :]), t1, t2) + NOISE * np.eye(TAPS)
+    coef = np.empty((POSITIONS, TAPS), dtype=complex)
+    for j in range(POSITIONS):
+        coef[j] = np.linalg.solve(matrix.T, correlation(j - 2 - 3 * tap, t1, t2))
+    return coef
+
+
+def window(a):
+    """First comb entry and position of the 8-entry window of active index a."""
+    lo, hi = HALVES[0] if a < wf.ACTIVE_HALF else HALVES[1]
+    first = min(max(a // 3 - 3, lo), hi - 7)
+    return first, a - 3 * first + 2
+
+
+def design(t1, t2):
+    """Taps (3200, 8) and first comb entry (3200,) for every active index."""
+    coef = position_taps(t1, t2)
+    first = np.empty(wf.ACTIVE_BINS, dtype=np.int64)
+    taps = np.empty((wf.ACTIVE_BINS, TAPS), dtype=complex)
     for a in range(wf.ACTIVE_BINS):
-        kk = k_comb[first[a]:first[a] + TAPS]
-        r_pp = correlation(kk[:, None] - kk[None, :], centre, spread) + noise * np.eye(TAPS)
-        r_hp = correlation(wf.ACTIVE_K[a] - kk, centre, spread)
-        # w^T p estimates h, so w = R_pp^-T r_hp (R_pp is Hermitian)
-        taps[a] = np.linalg.solve(r_pp.T, r_hp)
+        first[a], j = window(a)
+        taps[a] = coef[j]
     return taps, first
+
+
+def default_sets():
+    return {s: design(*profile) for s, profile in PROFILES.items()}
 
 
 def interpolate(comb, taps, first):

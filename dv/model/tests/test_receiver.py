@@ -37,8 +37,9 @@ def data_snr_db(snr_db):
 
 class IdealChannel(unittest.TestCase):
     def test_no_bit_errors(self):
-        frames, results = run(list(wf.MODULATIONS), None, taps=((0.0, 1.0), (37.0, 0.5j)),
-                              cfo=2e-6)
+        # paths at B - 8 and B + 16, inside the profile of Wiener set 0
+        frames, results = run(list(wf.MODULATIONS), None, taps=((0.0, 1.0), (24.0, 0.5j)),
+                              rx_delay=18.3, cfo=2e-6)
         self.assertEqual(len(results), 4 * SYMBOLS)
         for r in results:
             q = wf.BITS_PER_BIN[r.modulation]
@@ -63,7 +64,7 @@ class IdealChannel(unittest.TestCase):
 
 class Awgn(unittest.TestCase):
     def test_evm_against_theory(self):
-        taps, _ = wiener.design(wf.BACKOFF_DEFAULT, wiener.DEFAULT_SPREAD, wiener.DEFAULT_SNR_DB)
+        taps, _ = wiener.design(*wiener.PROFILES[0])
         estimate_noise = np.mean(np.sum(np.abs(taps) ** 2, axis=1)) * 9.0 / 16.0
         for snr in (0, 10, 20, 25):
             frames, results = run(["16qam"], snr, seed=snr + 3)
