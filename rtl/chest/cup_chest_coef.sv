@@ -26,7 +26,8 @@ module cup_chest_coef
   assign wr_imag = i_addr[0];
 
   // STORE
-  row_t coef_r[2][WIENER_POSITIONS];
+  // Packed, so that synthesis keeps the sets in flops with their reset values
+  row_t [1:0][WIENER_POSITIONS-1:0] coef_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
