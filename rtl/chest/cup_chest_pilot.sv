@@ -445,24 +445,27 @@ module cup_chest_pilot
   // NOISE NUMERATOR
   // nvar * 18 * |P| = 9 * sum|Y|^2 + 16 * sum|C|^2 - 24 * |R|, with R and C in symbol units.
   // C and R carry the comb fraction bits, so the terms are aligned to 2^(-2 * COMB_FRAC).
-  logic [3:0] mag_valid_r;
+  logic [4:0] mag_valid_r;
   logic [31:0] mag_hi_r;
   logic [25:0] mag_lo_r;
   logic signed [WIDE_W-1:0] mag_r;
   logic signed [WIDE_W-1:0] mag_scaled_r;
+  logic signed [WIDE_W-1:0] signal_r;
   logic signed [WIDE_W-1:0] energy_r;
+  logic signed [WIDE_W-1:0] mag_term_r;
   logic signed [WIDE_W-1:0] numerator_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       mag_valid_r <= '0;
     end else begin
-      mag_valid_r <= {mag_valid_r[2:0], phi_valid};
+      mag_valid_r <= {mag_valid_r[3:0], phi_valid};
     end
   end
 
   always_ff @(posedge i_clk) begin
-    energy_r <= (((WIDE_W'(yy_r) <<< 3) + WIDE_W'(yy_r)) <<< (2 * COMB_FRAC)) + (WIDE_W'(cc_r) <<< 4);
+    signal_r <= (WIDE_W'(yy_r) <<< (3 + 2 * COMB_FRAC)) + (WIDE_W'(yy_r) <<< (2 * COMB_FRAC));
+    energy_r <= signal_r + (WIDE_W'(cc_r) <<< 4);
     mag_hi_r <= 16'(r_mag[25:10]) * MAG_SCALE;
     mag_lo_r <= 26'(r_mag[9:0]) * 26'(MAG_SCALE);
     mag_r <= $signed(((WIDE_W'(mag_hi_r) << 10) + WIDE_W'(mag_lo_r)) >> 16);
@@ -471,7 +474,8 @@ module cup_chest_pilot
     end else begin
       mag_scaled_r <= mag_r >>> (-r_shift_hold_r);
     end
-    numerator_r <= energy_r - (mag_scaled_r <<< (4 + COMB_FRAC)) - (mag_scaled_r <<< (3 + COMB_FRAC));
+    mag_term_r  <= (mag_scaled_r <<< (4 + COMB_FRAC)) + (mag_scaled_r <<< (3 + COMB_FRAC));
+    numerator_r <= energy_r - mag_term_r;
   end
 
   logic nvar_valid;
@@ -489,7 +493,7 @@ module cup_chest_pilot
   ) u_scale_nvar (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_valid(mag_valid_r[3]),
+      .i_valid(mag_valid_r[4]),
       .i_value(numerator_clip),
       .i_k    (phase_r == 2'd3 ? NVAR_K_SHORT : NVAR_K_FULL),
       .o_valid(nvar_valid),
@@ -613,7 +617,7 @@ module cup_chest_pilot
   a_take_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_cfg_take |-> o_cfg_valid);
   a_results_first :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) rot_valid |-> !mag_valid_r[3] && !nvar_valid && !theta_d_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rot_valid |-> !mag_valid_r[4] && !nvar_valid && !theta_d_r);
 `endif
 
 endmodule
