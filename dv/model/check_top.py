@@ -72,7 +72,7 @@ def epoch_tx_epoch(regs, first, end, default):
     return files.to_signed(word, 64) / ephem.T_ONE
 
 
-def run_reference(run, cfg, truth, sync):
+def run_reference(run, cfg, truth, sync, interpolator="ideal"):
     first_cycle, slots = files.read_input(run / "in.txt")
     regs = files.read_regs(run / "regs.txt")
     segments = ephem.read_eph(run / "eph.txt").segments
@@ -91,11 +91,12 @@ def run_reference(run, cfg, truth, sync):
         meta["epochs"].append(dict(first=first, end=end, tx_epoch=tx_epoch,
                                    segments=len(eph.segments), rejected=len(eph.rejected)))
         if eph.segments:
-            results += run_epoch(record, t0, tx_epoch, eph, cfg, truth if first == 0 else {}, sync)
+            results += run_epoch(record, t0, tx_epoch, eph, cfg, truth if first == 0 else {}, sync,
+                                 interpolator)
     return results, meta
 
 
-def run_epoch(slots, t0, tx_epoch, eph, cfg, truth, sync):
+def run_epoch(slots, t0, tx_epoch, eph, cfg, truth, sync, interpolator):
     t_one = float(ephem.T_ONE)
 
     def delay_fn(t):
@@ -125,7 +126,7 @@ def run_epoch(slots, t0, tx_epoch, eph, cfg, truth, sync):
             return doppler[index] + rate[index] * (t - arrival[index])
 
     return rx.receive(slots, t0, tx_epoch, fcw_fn, delay_fn, frame_configs(cfg),
-                      extra_delay=extra_delay)
+                      extra_delay=extra_delay, interpolator=interpolator)
 
 
 # FRAMING
@@ -318,6 +319,7 @@ def main():
     parser.add_argument("run")
     parser.add_argument("--checks", default=",".join(CHECKS))
     parser.add_argument("--sync", choices=("ephem", "truth"), default="ephem")
+    parser.add_argument("--interp", choices=("ideal", "farrow"), default="ideal")
     args = parser.parse_args()
     run = pathlib.Path(args.run)
     checks = [c for c in args.checks.split(",") if c]
@@ -332,10 +334,10 @@ def main():
     bits = np.load(run / "tx_bits.npz")["bits"]
     grid = np.load(run / "tx_syms.npz")["grid"]
 
-    results, meta = run_reference(run, cfg, truth, args.sync)
+    results, meta = run_reference(run, cfg, truth, args.sync, args.interp)
     ref_by_key = {(r.frame, r.symbol): r for r in results}
     failures = []
-    report = dict(sync=args.sync, reference=dict(meta, symbols=len(results)))
+    report = dict(sync=args.sync, interpolator=args.interp, reference=dict(meta, symbols=len(results)))
     if not results:
         failures.append("reference: no symbol could be received")
 

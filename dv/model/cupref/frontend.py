@@ -8,6 +8,15 @@ HALF_TAPS = 32
 KAISER_BETA = 9.0
 
 
+# Farrow branch filters of the resampler note, 2^-16 units, taps x[n - 3 + j]
+FARROW = np.array([
+    [76, -181, 267, 65360, -63, 196, -152, 68],
+    [-8821, 23925, -62127, -740, 66648, -32341, 16854, -7139],
+    [10481, -30908, 91699, -128142, 62234, 2769, -9871, 5479],
+    [-1667, 7012, -29643, 63459, -63459, 29643, -7012, 1667],
+]) / 65536.0
+
+
 def derotate(samples, fcw):
     """Multiply by exp(-j*2*pi*phase), the phase integrating fcw (cycles per sample) per sample."""
     phase = np.concatenate([[0.0], np.cumsum(fcw[:-1])])
@@ -15,8 +24,10 @@ def derotate(samples, fcw):
     return samples * np.exp(-2j * np.pi * phase)
 
 
-def interpolate(samples, position):
+def interpolate(samples, position, method="ideal"):
     """Samples at fractional indices; NaN where the kernel leaves the record."""
+    if method == "farrow":
+        return farrow(samples, position)
     position = np.asarray(position, dtype=float)
     finite = np.isfinite(position)
     base = np.floor(np.where(finite, position, -1.0e9)).astype(np.int64)
@@ -31,6 +42,22 @@ def interpolate(samples, position):
     window = special.i0(KAISER_BETA * np.sqrt(np.clip(1.0 - (t / HALF_TAPS) ** 2, 0.0, None)))
     kernel = np.sinc(t) * window / special.i0(KAISER_BETA)
     out[inside] = np.sum(samples[b[:, None] + taps[None, :]] * kernel, axis=1)
+    return out
+
+
+def farrow(samples, position):
+    """Cubic Farrow sum in floating point with the resampler's table."""
+    position = np.asarray(position, dtype=float)
+    finite = np.isfinite(position)
+    base = np.floor(np.where(finite, position, -1.0e9)).astype(np.int64)
+    mu = position - base
+    taps = np.arange(-3, 5)
+    out = np.full(position.shape, np.nan + 0j)
+    inside = finite & (base - 3 >= 0) & (base + 4 < samples.size)
+    x = samples[base[inside][:, None] + taps[None, :]]
+    branch = x @ FARROW.T
+    m = mu[inside][:, None] ** np.arange(4)[None, :]
+    out[inside] = np.sum(branch * m, axis=1)
     return out
 
 

@@ -101,7 +101,8 @@ def default_receiver():
 
 
 def receive(slots, t0, tx_epoch, fcw_fn, delay_fn, frame_cfgs, receiver=None,
-            extra_delay=None, first_frame=0, last_symbol=wf.SYMS_PER_FRAME - 1):
+            extra_delay=None, first_frame=0, last_symbol=wf.SYMS_PER_FRAME - 1,
+            interpolator="ideal"):
     """Reference receiver over a record of RX slots.
 
     slots: complex samples, one per slot; slot c at time t0 + c (samples).
@@ -120,7 +121,7 @@ def receive(slots, t0, tx_epoch, fcw_fn, delay_fn, frame_cfgs, receiver=None,
         for s in range(last_symbol + 1):
             m = frontend.window_indices(f, s, cfg["backoff"])
             pos = frontend.rx_position(m, tx_epoch, delay_fn, extra_delay, times=grid_times) - t0
-            window = frontend.interpolate(derotated, pos)
+            window = frontend.interpolate(derotated, pos, interpolator)
             if np.any(np.isnan(window)):
                 if started:
                     return results

@@ -6,7 +6,7 @@ import numpy as np
 
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[1]))
 
-from cupref import channel, rx, tx, wiener  # noqa: E402
+from cupref import channel, frontend, rx, tx, wiener  # noqa: E402
 from cupref import waveform as wf  # noqa: E402
 
 SYMBOLS = 40
@@ -60,6 +60,24 @@ class IdealChannel(unittest.TestCase):
         taps = ((0.0, 1.0), (40.0, 1.0))
         _, results = run(["qpsk"], 30, taps=taps)
         self.assertAlmostEqual(np.mean([r.disc for r in results]), 20.0, delta=0.5)
+
+
+class Interpolators(unittest.TestCase):
+    def test_tones_to_band_edge(self):
+        rng = np.random.default_rng(1)
+        freq = rng.uniform(-0.39, 0.39, 40)
+        phase = rng.uniform(0.0, 1.0, 40)
+
+        def tones(t):
+            return np.sum(np.exp(2j * np.pi * (freq[:, None] * t[None, :] + phase[:, None])), axis=0)
+
+        samples = tones(np.arange(4000.0))
+        position = np.arange(100, 3900) + rng.uniform(0.0, 1.0, 3800)
+        exact = tones(position)
+        for method, low, high in (("ideal", -200.0, -90.0), ("farrow", -43.0, -39.0)):
+            error = frontend.interpolate(samples, position, method) - exact
+            error_db = 10 * np.log10(np.mean(np.abs(error) ** 2) / np.mean(np.abs(exact) ** 2))
+            self.assertTrue(low < error_db < high, f"{method} {error_db:.1f} dB")
 
 
 class Awgn(unittest.TestCase):
