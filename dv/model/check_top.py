@@ -392,6 +392,9 @@ def main():
             if frame in truth:
                 report.setdefault("timing", {})["dut_arrival_error"] = \
                     files.to_signed(arrival - truth[frame]["arrival_t"], 64) / ephem.T_ONE
+                if "MET_CFO" in status:
+                    correction = files.to_signed(status["MET_CFO"], 32) * 2.0 ** -40 * SAMPLE_RATE
+                    report["timing"]["dut_frequency_error_hz"] = correction - truth[frame]["doppler_hz"]
 
     report["failures"] = failures
     (run / "report.json").write_text(json.dumps(report, indent=2) + "\n")
