@@ -233,6 +233,17 @@ of it appears after the reset. The comb RAM keeps its contents, but the comb
 is invalid until the next preamble. A block may start in the first cycle
 after the reset.
 
+Synthesis
+---------
+
+The unit alone was synthesized at the ASAP7 slow corner with a 2.5 ns clock
+and the top level's port delays. It has 120,679 cells, 27,942 of them
+registers (12,800 in the coefficient sets), and a reported area of
+35,026 um^2 beside its five macro arrays. The clock is met by the layout
+estimate. Synthesis trades spare time for area here, and by its estimate a
+build for speed would have about 1 ns to spare. The latest path is the
+56-bit sum of the noise numerator.
+
 Ports
 -----
 
