@@ -1,5 +1,6 @@
 // Equalizer testbench: drives a stimulus file and records every demapped bin.
 module tb_eq;
+  timeunit 1ns; timeprecision 10ps;
   import cup_pkg::*;
 
   localparam int unsigned FIELDS = 19;
@@ -101,15 +102,22 @@ module tb_eq;
   end
 
   // RECORD
+  int value;
+  int x_i;
+  int x_q;
+
   always @(posedge clk) begin
     if (!done && rst_n && llr.valid) begin
       outputs++;
       $fwrite(out_fd, "%0d %0d %0d %0d %0d %0d %0d", obs.bin, llr.tag.frame, llr.tag.symbol,
               llr.tag.frame_gen, llr.first, llr.last, llr.modulation);
       for (int i = 0; i < LLRS_PER_BEAT; i++) begin
-        $fwrite(out_fd, " %0d", $signed(llr.llr[i]));
+        value = int'($signed(llr.llr[i]));
+        $fwrite(out_fd, " %0d", value);
       end
-      $fwrite(out_fd, " %0d %0d\n", obs.data.i, obs.data.q);
+      x_i = int'(obs.data.i);
+      x_q = int'(obs.data.q);
+      $fwrite(out_fd, " %0d %0d\n", x_i, x_q);
     end
     if (!done && rst_n && (obs.valid !== llr.valid || (llr.valid && obs.tag !== llr.tag))) begin
       errors++;

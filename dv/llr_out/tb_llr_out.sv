@@ -1,5 +1,6 @@
 // LLR output testbench: symbol driver, stalling sink and a packing scoreboard.
 module tb_llr_out;
+  timeunit 1ns; timeprecision 10ps;
   import cup_pkg::*;
 
   localparam int unsigned PERIOD = SYM_LEN;
