@@ -132,6 +132,8 @@ def run_epoch(slots, t0, tx_epoch, eph, cfg, truth, sync, interpolator):
 # FRAMING
 def check_framing(beats, cfgs, status):
     errors = []
+    warnings = []
+    beyond = 0
     symbols = {}
     current = []
     previous = None
@@ -158,13 +160,18 @@ def check_framing(beats, cfgs, status):
                 if expected is not None and order == expected:
                     errors.append(f"symbol {key} has the drop flag without a missing symbol")
             previous = order
-            symbols[key] = llrs
+            if key[0] >= len(cfgs):
+                beyond += 1
+            else:
+                symbols[key] = llrs
     if current:
-        errors.append(f"{len(current)} beats after the last TLAST")
+        warnings.append(f"{len(current)} beats after the last TLAST, the run ended inside a packet")
+    if beyond:
+        warnings.append(f"{beyond} symbols of frames after the transmitted ones")
     count = status.get("LLR_DROP_COUNT")
     if count is not None and drops > count:
         errors.append(f"{drops} drop flags against a drop count of {count}")
-    return symbols, errors, drops
+    return symbols, errors, drops, warnings
 
 
 def parse_symbol(beats, cfgs):
@@ -180,9 +187,10 @@ def parse_symbol(beats, cfgs):
         if u["zero"]:
             errors.append(f"symbol {key}: TUSER bits 31:29 not zero")
             break
-    if not 1 <= key[1] < wf.SYMS_PER_FRAME or key[0] >= len(cfgs):
-        return None, None, errors + [f"symbol {key}: no such transmitted data symbol"]
-    modulation = cfgs[key[0]]["modulation"]
+    if not 1 <= key[1] < wf.SYMS_PER_FRAME:
+        return None, None, errors + [f"symbol {key}: no such data symbol"]
+    # frames after the transmitted ones carry noise only; their framing is still checked
+    modulation = cfgs[min(key[0], len(cfgs) - 1)]["modulation"]
     if first["modulation"] != wf.MOD_CODE[modulation]:
         errors.append(f"symbol {key}: modulation {first['modulation']}, transmitted {modulation}")
     q = wf.BITS_PER_BIN[wf.MODULATIONS[first["modulation"]]]
@@ -347,9 +355,9 @@ def main():
         report["reference"]["residual_cfo_hz_rms"] = residual_cfo_hz(results)
 
     if "framing" in checks or "llr" in checks:
-        dut, errors, drops = check_framing(files.read_llr(run / "llr.txt"), cfgs, status)
+        dut, errors, drops, warnings = check_framing(files.read_llr(run / "llr.txt"), cfgs, status)
         report["framing"] = dict(symbols=len(dut), drop_flags=drops, errors=errors[:20],
-                                 error_count=len(errors))
+                                 error_count=len(errors), warnings=warnings)
         if "framing" in checks:
             if errors:
                 failures.append(f"framing: {len(errors)} errors, first: {errors[0]}")
