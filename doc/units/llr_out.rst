@@ -132,6 +132,14 @@ Assertions
   a full word.
 * TVALID is low during the block reset.
 
+Synthesis
+---------
+
+The unit alone was synthesized at the ASAP7 slow corner with a 2,500 ps
+clock: about 7,360 cells, 1,960 of them registers, plus the six RAM macros,
+and the clock met by the layout estimate. The longest path runs from the
+reservation count through the admission compare into the write queue.
+
 Tests
 -----
 

@@ -130,10 +130,11 @@ def build(case, seed):
     cfg = [0, 64, 0, 64]
     for index, (frame, gen, modulation, scale) in enumerate(frames):
         cfg[2 * gen], cfg[2 * gen + 1] = modulation, scale
-        count = 3 if case != "modchange" else 2
+        # a modulation change puts a frame's last symbols next to the first of the next
+        count = 3 if case != "modchange" else 4
         for position in range(count):
             number = [1, 2, 3, 126, 127][(position + index) % 5] if case != "modchange" \
-                else [126, 127][position]
+                else [1, 2, 126, 127][position]
             demap = 1
             if case == "random" and position == 1 and index == 1:
                 demap = 0
