@@ -66,11 +66,18 @@ def main():
     reset_after = settings.get("reset_after")
     cpe_errors = []
 
+    pending_disc = False
     for index, (info, y) in enumerate(zip(case["blocks"], data)):
         if reset_after is not None and index == reset_after:
             model.reset()
-        if info["inverse"] or not info["complete"]:
+            pending_disc = False
+        if info["inverse"]:
+            pending_disc = pending_disc or bool(info["disc"])
             continue
+        if not info["complete"]:
+            continue
+        disc_flag = bool(info["disc"]) or pending_disc
+        pending_disc = False
         if [info["gen"], info["frame"], info["symbol"]] in settings.get("dropped", []):
             key = (info["gen"], info["frame"], info["symbol"])
             chk.expect(key not in eq and key not in disc_rows, "dropped symbol %s has output" % (key,))
@@ -78,10 +85,10 @@ def main():
         key = (info["gen"], info["frame"], info["symbol"])
         scale = 2.0 ** info["exponent"]
         ydft = y * scale
-        if info["disc"]:
+        if disc_flag:
             model.valid = False
         if info["symbol"] == 0:
-            hp = model.preamble(ydft, settings["root"][info["gen"]])
+            hp = model.preamble(ydft, info["cfg"]["root"])
             expected_inits += 1
             chk.expect(key in disc_rows and disc_rows[key][0] == 1, "preamble disc missing for %s" % (key,))
             chk.expect(key not in eq, "preamble produced eq output %s" % (key,))
@@ -100,7 +107,7 @@ def main():
                     chk.expect(np.all(got[hp == 0] == 0), "finv nonzero off the even active bins")
             continue
 
-        res = model.data(ydft, info["symbol"], settings["set"][info["gen"]], settings["backoff"][info["gen"]])
+        res = model.data(ydft, info["symbol"], info["cfg"]["set"], info["cfg"]["backoff"])
         if list(key) in settings.get("cut", []):
             continue
         demap = model.valid and info["mode"] == cm.MODE_TRACK

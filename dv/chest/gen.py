@@ -6,7 +6,7 @@ import numpy as np
 
 import chest_model as cm
 
-CASES = ["flat", "twopath", "first", "disc", "mode", "acq", "coef", "long", "reset", "timing", "overrun"]
+CASES = ["flat", "twopath", "first", "disc", "mode", "acq", "coef", "long", "reset", "timing", "overrun", "random"]
 
 
 def bitrev(count, bits=12):
@@ -24,6 +24,7 @@ class Script:
         self.rng = rng
         self.lines = []
         self.blocks = []
+        self.cfg = {}
 
     def cmd(self, text):
         self.lines.append(text)
@@ -46,7 +47,7 @@ class Script:
         if gap:
             self.cmd("G %d" % gap)
         info = dict(inverse=inverse, disc=disc, gen=gen, frame=frame, symbol=symbol, exponent=exponent,
-                    complete=count == cm.N)
+                    complete=count == cm.N, cfg=dict(self.cfg.get(gen, {})))
         info.update(meta)
         self.blocks.append((info, data))
 
@@ -99,6 +100,7 @@ def build(case, rng):
 
     def cfg(gen, root, wiener, backoff):
         script.cmd("F %d %d %d %d" % (gen, root, wiener, backoff))
+        script.cfg[gen] = dict(root=root, set=wiener, backoff=backoff)
         settings["root"][gen] = root
         settings["set"][gen] = wiener
         settings["backoff"][gen] = backoff
@@ -139,7 +141,7 @@ def build(case, rng):
         h = channel([(60, 1.0), (200, 0.5)])
         script.cmd("M %d" % cm.MODE_ACQUIRE)
         script.block(received(rng, cm.preamble_x(1201), h, 20.0), 0, 11, 0, root=1201, mode=cm.MODE_ACQUIRE)
-        script.block(received(rng, data_symbol(rng, 1), h, 20.0), 0, 11, 1, inverse=1, mode=cm.MODE_ACQUIRE)
+        script.block(received(rng, data_symbol(rng, 1), h, 20.0), 0, 11, 1, inverse=1, disc=1, mode=cm.MODE_ACQUIRE)
         script.block(received(rng, data_symbol(rng, 2), h, 20.0), 0, 11, 2, mode=cm.MODE_ACQUIRE)
         script.cmd("M %d" % cm.MODE_SYNC)
         script.block(received(rng, data_symbol(rng, 3), h, 20.0), 0, 11, 3, mode=cm.MODE_SYNC)
@@ -179,6 +181,19 @@ def build(case, rng):
         script.cmd("G 512")
         settings["overrun"] = 1
         settings["dropped"] = [[0, 16, 2]]
+    elif case == "random":
+        # Short channels go with set 0, channels spread over the prefix with set 1
+        for gen, frame_no in ((0, 30), (1, 31), (0, 32), (1, 33)):
+            root = int(rng.integers(1, 1601))
+            short = bool(rng.integers(0, 2))
+            backoff = int(rng.integers(64, 200))
+            lo, hi = (backoff - 28, backoff + 28) if short else (0, 480)
+            cfg(gen, root, 0 if short else 1, backoff)
+            paths = [(float(rng.uniform(lo, hi)), complex(rng.standard_normal(), rng.standard_normal()))
+                     for _ in range(int(rng.integers(1, 4)))]
+            frame(script, rng, gen, frame_no, int(rng.integers(3, 9)), channel(paths), snr_db=float(rng.uniform(10, 35)),
+                  root=root, cpe_step=float(rng.uniform(-0.5, 0.5)), qam=int(rng.choice([4, 16, 64, 256])),
+                  level_jitter=0.7)
     else:
         raise ValueError(case)
     return script, settings

@@ -91,6 +91,7 @@ module cup_chest
   end
 
   // SYMBOL BUFFER
+  // RAM enables are held low in reset, so a random power-up state writes nothing
   logic pilot_rd;
   logic [BIN_W-1:0] pilot_addr;
   logic pass_rd;
@@ -109,7 +110,7 @@ module cup_chest
         .WIDTH(32)
     ) u_ram (
         .i_clk  (i_clk),
-        .i_en   (wr_we[bank] || read_pilot || read_pass),
+        .i_en   (i_rst_n && (wr_we[bank] || read_pilot || read_pass)),
         .i_we   (wr_we[bank]),
         .i_addr (wr_we[bank] ? wr_addr : (read_pilot ? pilot_addr : pass_addr)),
         .i_wdata(wr_wdata),
@@ -131,7 +132,7 @@ module cup_chest
       .WIDTH(32)
   ) u_comb (
       .i_clk  (i_clk),
-      .i_en   (pilot_comb_rd || pass_comb_en),
+      .i_en   (i_rst_n && (pilot_comb_rd || pass_comb_en)),
       .i_we   (pass_comb_we),
       .i_addr (pilot_comb_rd ? pilot_comb_addr : pass_comb_addr),
       .i_wdata(pass_comb_wdata),

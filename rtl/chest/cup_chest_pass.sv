@@ -167,8 +167,16 @@ module cup_chest_pass
   assign pilot0 = entry0 && (c_r[1:0] == cfg_r.phase);
 
   always_ff @(posedge i_clk) begin
-    entry_r <= {entry_r[LS_STAGE-1:1], running && entry0};
-    pilot_r <= {pilot_r[LS_STAGE-1:1], running && pilot0};
+    if (!i_rst_n) begin
+      entry_r <= '0;
+      pilot_r <= '0;
+    end else begin
+      entry_r <= {entry_r[LS_STAGE-1:1], running && entry0};
+      pilot_r <= {pilot_r[LS_STAGE-1:1], running && pilot0};
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
     neg_r <= {neg_r[2:1], (c_r < COMB_W'(COMB_ENTRIES)) && PILOT_NEG[c_r]};
     entry_c_r[1] <= c_r;
     for (int stage = 2; stage <= LS_STAGE; stage++) begin
