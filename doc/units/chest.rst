@@ -229,7 +229,7 @@ Reset
 ``i_rst_n`` is the datapath reset. It clears the bank state, the job queue,
 the comb valid flag, ``E_c``, the overrun count, all valid pipelines and the
 coefficient sets (back to the defaults). Work in flight is lost and no output
-of it appears after the reset. The comb RAM keeps its contents, but the comb
+of it appears after the reset. The RAM enables are held low during reset. The comb RAM keeps its contents, but the comb
 is invalid until the next preamble. A block may start in the first cycle
 after the reset.
 
@@ -239,7 +239,7 @@ Synthesis
 The unit alone was synthesized at the ASAP7 slow corner with a 2.5 ns clock
 and the top level's port delays. It has 120,679 cells, 27,942 of them
 registers (12,800 in the coefficient sets), and a reported area of
-35,026 um^2 beside its five macro arrays. The clock is met by the layout
+35,026 um^2 beside its five SRAM macros. The clock is met by the layout
 estimate. Synthesis trades spare time for area here, and by its estimate a
 build for speed would have about 1 ns to spare. The latest path is the
 56-bit sum of the noise numerator.
@@ -288,7 +288,7 @@ chest_disc         disc clears the comb valid flag and ``demap`` until the
                    next preamble
 chest_mode         ``demap`` follows SYNC, TRACK and HOLDOVER
 chest_acq          ``o_finv`` in ACQUIRE against ``Hp``, inverse block
-                   ignored
+                   ignored, its disc flag carried to the next block
 chest_coef         coefficient writes to set 1 used by a frame
 chest_long         46 data symbols of 256-QAM at the normal spacing, bank
                    and comb assertions, no overrun
@@ -297,6 +297,9 @@ chest_reset        reset in the middle of a block and a pass, new block in
 chest_timing       timing discriminator against a known delay of 48 samples
                    (B = 100)
 chest_overrun      back-to-back blocks, one dropped block and its count
+chest_random       four frames with random roots, backoffs, paths, SNR (10
+                   to 35 dB), modulation and CPE steps, set 0 for short and
+                   set 1 for long channels
 =================  ==========================================================
 
 Each test compares, per data symbol: bin order, pilot flags, first and last,
@@ -307,5 +310,6 @@ over ten symbols of one phase, where the RTL and the model drift apart by up
 to 3.2 LSB (5e-5 cycles). ``o_finv`` is compared with an error below -50 dB
 (measured -55.7 dB).
 
-``make test-chest`` runs the tests in about 15 seconds. The testbench also
+Twenty further seeds of chest_random were run once with no error. ``make
+test-chest`` runs the tests in about 15 seconds. The testbench also
 runs in Verilator (``chest_flat`` checked).
