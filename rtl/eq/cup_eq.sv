@@ -299,7 +299,7 @@ module cup_eq
   end
 
   // EQUALIZED SHIFT
-  // x in Q3.12 is u * recip * 2^(3 - exponent); one extra bit is kept for rounding.
+  // x in Q3.12 is u * recip * 2^(3 - exponent). One extra bit is kept for rounding.
   logic [XPROD_W+3:0] x_i_doubled;
   logic [XPROD_W+3:0] x_q_doubled;
   logic [XROUND_W-1:0] x_i_halves_r14;

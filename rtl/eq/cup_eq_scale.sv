@@ -31,7 +31,7 @@ module cup_eq_scale
       .o_exponent(nvar_exp)
   );
 
-  // Data-only delay lines; the bins' valid flags travel in the parent
+  // Data delays without reset, because the valid flags travel in the parent
   logic [RECIP_LAT-1:0][LLR_SCALE_W-1:0] llr_scale_r;
   logic [RECIP_LAT+2:0][1:0] modulation_r;
 
