@@ -21,6 +21,7 @@ Structure
 
 * ``cup_llr_out_pack`` decides admission, packs LLRs into words of two beats
   (16 LLRs) and pushes them, the last word of a symbol with its descriptor.
+  A malformed symbol is replaced by an abort marker (see below).
 * The write queue (``cup_fifo``, 4 words) feeds the RAM. The packer makes at
   most one word every other cycle, except at a symbol end, where the
   remainder is flushed in the next cycle. The first bin of the next symbol
@@ -116,9 +117,18 @@ A symbol whose first bin arrives in the first cycle after either reset is
 admitted normally. The counters are cleared only by ``i_rst_n`` and saturate
 at 2^32 - 1. ``o_symbol_count`` counts packets whose TLAST was transferred.
 
-The input must send the bins of a symbol between its first and last bin, at
-most one per cycle, with the bin count of its pilot phase. The word count of
-every symbol is checked against its reservation by an assertion.
+Malformed symbols
+-----------------
+
+The packer counts the data bins of an admitted symbol against the count of
+its pilot phase, and the symbol ends with its last due bin. A symbol that
+ends early, by a last flag before its due count or by a new first bin, is
+aborted: an abort marker goes through the write queue, rewinds the write
+pointer to the end of the last complete symbol and releases the symbol's
+reservation. It is counted in ``o_drop_count`` and flagged like a dropped
+symbol. Bins beyond the due count are ignored, so a long symbol is delivered
+with its due bins. A partial symbol therefore never reaches the port and no
+reservation is lost.
 
 Assertions
 ----------
@@ -128,8 +138,8 @@ Assertions
   modulation and symbol number.
 * Reservations never exceed the capacity, and nothing is admitted in reset.
 * No overflow of the write, read and descriptor queues.
-* Every symbol's written words equal its reservation, and a flush never meets
-  a full word.
+* Every symbol's pushed words equal its reservation (fewer for an aborted
+  one), and a flush or abort marker never meets a full word.
 * TVALID is low during the block reset.
 
 Synthesis
@@ -169,6 +179,10 @@ llr_out_dp_reset      datapath reset with a shown packet and TREADY low      pas
                       bin in the first cycle after
 llr_out_block_reset   block reset in mid-packet, bins offered during it,     pass
                       counters cleared, first bin in the first cycle after
+llr_out_malformed     short symbols (early last flag, new first bin) are     pass
+                      dropped with the flag on the next, a long symbol
+                      keeps its due bins, 256-QAM symbols after them all
+                      arrive
 ====================  =====================================================  ======
 
 ``make test-llr_out`` runs them.

@@ -88,8 +88,11 @@ module tb_llr_out;
     end
   endtask
 
+  // bins_sent below the symbol's data bins makes it short (the last flag on
+  // the final bin only with flag_short), above it long (extra bins at the end)
   task automatic send_symbol(int frame, int symbol, mod_e modulation, bit must_deliver,
-                             int period = PERIOD, bit immediate = 1'b0);
+                             int period = PERIOD, bit immediate = 1'b0, int bins_sent = -1,
+                             bit flag_short = 1'b1);
     packet_t packet;
     int bits;
     int phase;
@@ -97,7 +100,14 @@ module tb_llr_out;
     int llr_index;
     logic [BEAT_W-1:0] beat;
     int id;
-    id = owner;
+    int due;
+    int extra;
+    id  = owner;
+    due = data_bin_count(symbol);
+    if (bins_sent < 0) begin
+      bins_sent = due;
+    end
+    extra = (bins_sent > due) ? bins_sent - due : 0;
     bits = 2 * (int'(modulation) + 1);
     phase = (symbol - 1) % 4;
     packet.frame = frame;
@@ -108,7 +118,7 @@ module tb_llr_out;
     beat = '0;
     llr_index = 0;
     sent = 0;
-    for (int a = 0; a < ACTIVE_BINS; a++) begin
+    for (int a = 0; a < ACTIVE_BINS + extra; a++) begin
       // an immediate symbol puts its first bin in the current cycle
       if (!(immediate && a == 0)) begin
         @(posedge clk);
@@ -118,19 +128,19 @@ module tb_llr_out;
         continue;
       end
       llr = '0;
-      if (a % 12 == 3 * phase) begin
+      if ((a < ACTIVE_BINS && a % 12 == 3 * phase) || sent >= bins_sent) begin
         continue;
       end
       llr.valid = 1'b1;
       llr.first = (sent == 0);
-      llr.last = (sent == data_bin_count(symbol) - 1);
+      llr.last = (sent == bins_sent - 1) && (bins_sent >= due || flag_short);
       llr.modulation = modulation;
       llr.tag.frame = FRAME_W'(frame);
       llr.tag.symbol = SYMBOL_W'(symbol);
       llr.tag.frame_gen = frame[0];
       for (int i = 0; i < LLRS_PER_BEAT; i++) begin
         llr.llr[i] = LLR_W'($urandom_range(0, 62) - 31);
-        if (i < bits) begin
+        if (i < bits && sent < due) begin
           beat[(llr_index%LLRS_PER_BEAT)*LLR_W+:LLR_W] = llr.llr[i];
           llr_index++;
           if (llr_index % LLRS_PER_BEAT == 0) begin
@@ -140,21 +150,21 @@ module tb_llr_out;
           end
         end
       end
-      if (sent == 0) begin
+      sent++;
+      // the packet is complete in the model with its last due bin
+      if (sent == due) begin
+        if (llr_index % LLRS_PER_BEAT != 0) begin
+          packet.beats.push_back(beat);
+          packet.counts.push_back(llr_index % LLRS_PER_BEAT);
+        end
+        expected[$].beats  = packet.beats;
+        expected[$].counts = packet.counts;
+      end
+      if (sent == 1) begin
         expected.push_back(packet);
       end
-      sent++;
     end
-    if (id == owner && llr_index % LLRS_PER_BEAT != 0) begin
-      expected[$].beats  = packet.beats;
-      expected[$].counts = packet.counts;
-      expected[$].beats.push_back(beat);
-      expected[$].counts.push_back(llr_index % LLRS_PER_BEAT);
-    end else if (id == owner) begin
-      expected[$].beats  = packet.beats;
-      expected[$].counts = packet.counts;
-    end
-    idle(period - ACTIVE_BINS, id);
+    idle(period - ACTIVE_BINS - extra, id);
   endtask
 
   // MONITOR
@@ -475,6 +485,22 @@ module tb_llr_out;
     end
   endtask
 
+  // Short symbols are dropped whole with the flag on the next one, a long one
+  // keeps its due bins, and no reservation may leak.
+  task automatic run_malformed();
+    ready_percent = 100;
+    send_symbol(600, 1, MOD_16QAM, 1'b1);
+    send_symbol(600, 2, MOD_256QAM, 1'b0, PERIOD, 1'b0, 1000, 1'b1);
+    send_symbol(600, 3, MOD_64QAM, 1'b1);
+    send_symbol(600, 4, MOD_256QAM, 1'b0, 600, 1'b0, 500, 1'b0);
+    send_symbol(600, 5, MOD_256QAM, 1'b1);
+    send_symbol(600, 6, MOD_QPSK, 1'b1, PERIOD, 1'b0, 2945);
+    send_symbol(600, 7, MOD_256QAM, 1'b0, PERIOD, 1'b0, 2000, 1'b0);
+    for (int s = 8; s < 14; s++) begin
+      send_symbol(601, s, MOD_256QAM, 1'b1);
+    end
+  endtask
+
   // MAIN
   initial begin
     if (!$value$plusargs("case=%s", test_case)) begin
@@ -498,6 +524,7 @@ module tb_llr_out;
       "long_stall": run_long_stall();
       "dp_reset": run_dp_reset();
       "block_reset": run_block_reset();
+      "malformed": run_malformed();
       default: $fatal(1, "tb_llr_out: unknown case %s", test_case);
     endcase
     ready_percent = 100;
@@ -516,7 +543,7 @@ module tb_llr_out;
       check(kept_packets >= 2, "no datapath reset met a shown packet");
     end
     check(delivered > 0, "nothing delivered");
-    if (test_case == "long_stall") begin
+    if (test_case == "long_stall" || test_case == "malformed") begin
       check(drops_seen > 0, "long stall dropped nothing");
       check(drop_count == drops_seen, $sformatf(
             "drop count %0d, skipped %0d", drop_count, drops_seen));

@@ -1,4 +1,4 @@
-LLR_OUT_TESTS := llr_out_short_stalls llr_out_qpsk llr_out_backlog llr_out_long_stall llr_out_dp_reset llr_out_block_reset
+LLR_OUT_TESTS := llr_out_short_stalls llr_out_qpsk llr_out_backlog llr_out_long_stall llr_out_dp_reset llr_out_block_reset llr_out_malformed
 TESTS += $(LLR_OUT_TESTS)
 
 # $(1) case, $(2) seed
@@ -25,3 +25,6 @@ llr_out_dp_reset:
 
 llr_out_block_reset:
 	$(call run_test,llr_out_block_reset,$(call llr_out_case,block_reset,36))
+
+llr_out_malformed:
+	$(call run_test,llr_out_malformed,$(call llr_out_case,malformed,37))

@@ -19,7 +19,7 @@ module cup_llr_out
   localparam int unsigned WQ_DEPTH = 4;
   localparam int unsigned RQ_DEPTH = 4;
   localparam int unsigned DESC_DEPTH = 16;
-  localparam int unsigned WQ_W = WORD_W + 1 + $bits(desc_t);
+  localparam int unsigned WQ_W = WORD_W + 2 + $bits(desc_t);
   localparam int unsigned RQ_COUNT_W = $clog2(RQ_DEPTH + 1);
   localparam int unsigned DESC_COUNT_W = $clog2(DESC_DEPTH + 1);
 
@@ -35,9 +35,11 @@ module cup_llr_out
   logic admit;
   logic [WORDS_W-1:0] admit_words;
   logic drop;
+  logic abort;
   logic pack_push;
   logic [WORD_W-1:0] pack_word;
   logic pack_last;
+  logic pack_abort;
   desc_t pack_desc;
   logic [WORDS_W-1:0] reserved_r;
   logic [WORDS_W-1:0] reserved_nxt;
@@ -53,9 +55,11 @@ module cup_llr_out
       .o_admit      (admit),
       .o_admit_words(admit_words),
       .o_drop       (drop),
+      .o_abort      (abort),
       .o_push       (pack_push),
       .o_word       (pack_word),
       .o_word_last  (pack_last),
+      .o_word_abort (pack_abort),
       .o_word_desc  (pack_desc)
   );
 
@@ -67,6 +71,7 @@ module cup_llr_out
   logic [$clog2(WQ_DEPTH+1)-1:0] wq_count;
   logic [WORD_W-1:0] wq_word;
   logic wq_last;
+  logic wq_abort;
   desc_t wq_desc;
 
   cup_fifo #(
@@ -76,7 +81,7 @@ module cup_llr_out
       .i_clk  (i_clk),
       .i_rst_n(run),
       .i_push (pack_push),
-      .i_data ({pack_word, pack_last, pack_desc}),
+      .i_data ({pack_word, pack_last, pack_abort, pack_desc}),
       .i_pop  (wq_pop),
       .o_data (wq_data),
       .o_empty(wq_empty),
@@ -84,7 +89,7 @@ module cup_llr_out
       .o_count(wq_count)
   );
 
-  assign {wq_word, wq_last, wq_desc} = wq_data;
+  assign {wq_word, wq_last, wq_abort, wq_desc} = wq_data;
 
   // RAM SCHEDULE
   // Writes take every other cycle while the reader wants the RAM, which is
@@ -93,6 +98,9 @@ module cup_llr_out
   logic read_want;
   logic ram_write;
   logic ram_read;
+  logic discard;
+  logic [ADDR_W-1:0] commit_ptr_r;  // end of the last complete symbol
+  logic [ADDR_W-1:0] commit_ptr_nxt;
   logic [ADDR_W-1:0] wr_ptr_r;
   logic [ADDR_W-1:0] wr_ptr_nxt;
   logic [ADDR_W-1:0] rd_ptr_r;
@@ -107,9 +115,12 @@ module cup_llr_out
 
   assign read_want = active_r && (read_left_r != '0) &&
       (32'(rq_count) + 32'(inflight_r) < RQ_DEPTH);
-  assign ram_write = run && !wq_empty && (phase_r || !read_want);
-  assign ram_read = !ram_write && read_want;
-  assign wq_pop = ram_write;
+  // An abort marker takes a write slot without touching the RAM and rewinds
+  // the write pointer over the symbol's words.
+  assign wq_pop = run && !wq_empty && (phase_r || !read_want);
+  assign discard = wq_pop && wq_abort;
+  assign ram_write = wq_pop && !wq_abort;
+  assign ram_read = !wq_pop && read_want;
 
   function automatic logic [ADDR_W-1:0] next_addr(logic [ADDR_W-1:0] addr);
     return (addr == ADDR_W'(CAP_WORDS - 1)) ? '0 : addr + 1'b1;
@@ -253,19 +264,26 @@ module cup_llr_out
 
   // POINTERS AND SPACE
   always_comb begin
-    wr_ptr_nxt   = ram_write ? next_addr(wr_ptr_r) : wr_ptr_r;
-    rd_ptr_nxt   = ram_read ? rd_ptr_inc : rd_ptr_r;
-    reserved_nxt = reserved_r + (admit ? admit_words : '0) - WORDS_W'(ram_read);
-    symbols_nxt  = symbols_r + DESC_COUNT_W'(admit) - DESC_COUNT_W'(load);
+    wr_ptr_nxt = ram_write ? next_addr(wr_ptr_r) : wr_ptr_r;
+    rd_ptr_nxt = ram_read ? rd_ptr_inc : rd_ptr_r;
+    commit_ptr_nxt = (ram_write && wq_last) ? next_addr(wr_ptr_r) : commit_ptr_r;
+    reserved_nxt = reserved_r + (admit ? admit_words : '0) - WORDS_W'(ram_read) -
+        (discard ? symbol_words(wq_desc.beats) : '0);
+    symbols_nxt = symbols_r + DESC_COUNT_W'(admit) - DESC_COUNT_W'(load) - DESC_COUNT_W'(discard);
+    if (discard) begin
+      wr_ptr_nxt = commit_ptr_r;
+    end
     if (!i_dp_rst_n) begin
       symbols_nxt = '0;
       if (keep) begin
-        wr_ptr_nxt   = end_ptr_r;
-        reserved_nxt = read_left_nxt;
+        wr_ptr_nxt     = end_ptr_r;
+        commit_ptr_nxt = end_ptr_r;
+        reserved_nxt   = read_left_nxt;
       end else begin
-        wr_ptr_nxt   = '0;
-        rd_ptr_nxt   = '0;
-        reserved_nxt = '0;
+        wr_ptr_nxt     = '0;
+        commit_ptr_nxt = '0;
+        rd_ptr_nxt     = '0;
+        reserved_nxt   = '0;
       end
     end
   end
@@ -274,6 +292,7 @@ module cup_llr_out
     if (!i_rst_n) begin
       phase_r       <= 1'b0;
       wr_ptr_r      <= '0;
+      commit_ptr_r  <= '0;
       rd_ptr_r      <= '0;
       reserved_r    <= '0;
       symbols_r     <= '0;
@@ -286,17 +305,18 @@ module cup_llr_out
       end_ptr_r     <= '0;
       active_desc_r <= '0;
     end else begin
-      phase_r     <= !phase_r;
-      wr_ptr_r    <= wr_ptr_nxt;
-      rd_ptr_r    <= rd_ptr_nxt;
-      reserved_r  <= reserved_nxt;
-      symbols_r   <= symbols_nxt;
-      inflight_r  <= ram_read && (i_dp_rst_n || keep);
-      active_r    <= active_nxt;
-      beat_r      <= beat_nxt;
-      half_r      <= half_nxt;
-      shown_r     <= shown_nxt;
-      read_left_r <= read_left_nxt;
+      phase_r      <= !phase_r;
+      wr_ptr_r     <= wr_ptr_nxt;
+      commit_ptr_r <= commit_ptr_nxt;
+      rd_ptr_r     <= rd_ptr_nxt;
+      reserved_r   <= reserved_nxt;
+      symbols_r    <= symbols_nxt;
+      inflight_r   <= ram_read && (i_dp_rst_n || keep);
+      active_r     <= active_nxt;
+      beat_r       <= beat_nxt;
+      half_r       <= half_nxt;
+      shown_r      <= shown_nxt;
+      read_left_r  <= read_left_nxt;
       if (load) begin
         end_ptr_r     <= end_ptr_sum;
         active_desc_r <= desc_head;
@@ -313,8 +333,10 @@ module cup_llr_out
       drop_count_r   <= '0;
       symbol_count_r <= '0;
     end else begin
-      if (drop && run && drop_count_r != '1) begin
-        drop_count_r <= drop_count_r + 1'b1;
+      // A cycle can refuse one symbol and abort the one before it
+      if (run && (drop || abort)) begin
+        drop_count_r <= (drop_count_r > count_t'('1) - count_t'(2)) ? '1 :
+            drop_count_r + count_t'(drop) + count_t'(abort);
       end
       if (handshake && last_beat && symbol_count_r != '1) begin
         symbol_count_r <= symbol_count_r + 1'b1;

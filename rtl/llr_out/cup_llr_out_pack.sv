@@ -10,11 +10,13 @@ module cup_llr_out_pack
     input  logic                  i_symbol_room,  // a descriptor slot is free
     output logic                  o_admit,        // reserve o_admit_words
     output logic    [WORDS_W-1:0] o_admit_words,
-    output logic                  o_drop,
+    output logic                  o_drop,         // a symbol refused at its first bin
+    output logic                  o_abort,        // an admitted symbol ended malformed
     output logic                  o_push,
     output logic    [ WORD_W-1:0] o_word,
     output logic                  o_word_last,
-    output desc_t                 o_word_desc     // descriptor, valid with o_word_last
+    output logic                  o_word_abort,   // marker without data: discard the symbol
+    output desc_t                 o_word_desc     // descriptor, valid with last or abort
 );
 
   localparam int unsigned SLOT_W = $clog2(WORD_LLRS);
@@ -33,7 +35,10 @@ module cup_llr_out_pack
   logic drop_pending_nxt;
   desc_t desc_r;
   desc_t desc_nxt;
+  logic [BEATS_W-1:0] bins_left_r;  // data bins still due from the active symbol
+  logic [BEATS_W-1:0] bins_left_nxt;
   logic accept;
+  logic final_bin;
 
   assign first_bin = i_rst_n && i_llr.valid && i_llr.first;
   assign beats = symbol_beats(i_llr.modulation, i_llr.tag.symbol);
@@ -43,10 +48,19 @@ module cup_llr_out_pack
   assign o_admit_words = words;
   assign o_drop = first_bin && !fits;
 
+  // A symbol ends with its last due bin. A new first bin or a last flag
+  // before that aborts it, and bins after it are ignored, so a malformed
+  // stream never leaves a partial symbol in the FIFO.
+  assign o_abort = i_rst_n && i_llr.valid && active_r &&
+      (i_llr.first || (i_llr.last && bins_left_r != BEATS_W'(1)));
+  assign accept = i_rst_n && i_llr.valid && (first_bin ? fits : active_r && !o_abort);
+  assign final_bin = accept && !first_bin && (bins_left_r == BEATS_W'(1));
+
   always_comb begin
     active_nxt       = active_r;
-    drop_pending_nxt = drop_pending_r;
+    drop_pending_nxt = drop_pending_r || o_abort;
     desc_nxt         = desc_r;
+    bins_left_nxt    = bins_left_r - BEATS_W'(accept);
     if (first_bin) begin
       active_nxt = fits;
       if (fits) begin
@@ -54,18 +68,17 @@ module cup_llr_out_pack
         desc_nxt.symbol     = i_llr.tag.symbol;
         desc_nxt.frame      = i_llr.tag.frame;
         desc_nxt.modulation = i_llr.modulation;
-        desc_nxt.drop       = drop_pending_r;
+        desc_nxt.drop       = drop_pending_r || o_abort;
         desc_nxt.beats      = beats;
         desc_nxt.last_count = COUNT_W'(symbol_llrs(i_llr.modulation, i_llr.tag.symbol) - 1);
+        bins_left_nxt       = data_bins(i_llr.tag.symbol) - 1'b1;
       end else begin
         drop_pending_nxt = 1'b1;
       end
-    end else if (i_llr.valid && i_llr.last) begin
+    end else if (o_abort || final_bin) begin
       active_nxt = 1'b0;
     end
   end
-
-  assign accept = i_rst_n && i_llr.valid && (first_bin ? fits : active_r);
 
   // PACKING
   logic [SLOT_W-1:0] held_r;  // LLRs waiting for a full word
@@ -100,21 +113,22 @@ module cup_llr_out_pack
     acc_nxt        = acc_r;
     flush_nxt      = 1'b0;
     flush_word_nxt = flush_word_r;
-    o_push         = flush_r;
+    o_push         = flush_r || o_abort;
     o_word         = flush_word_r;
     o_word_last    = flush_r;
+    o_word_abort   = o_abort;
     if (accept) begin
       if (total >= TOTAL_W'(WORD_LLRS)) begin
         o_push      = 1'b1;
         o_word      = merged[WORD_W-1:0];
-        o_word_last = i_llr.last && (total == TOTAL_W'(WORD_LLRS));
+        o_word_last = final_bin && (total == TOTAL_W'(WORD_LLRS));
         acc_nxt     = WORD_W'(merged >> WORD_W);
         held_nxt    = SLOT_W'(total - TOTAL_W'(WORD_LLRS));
       end else begin
         acc_nxt  = merged[WORD_W-1:0];
         held_nxt = SLOT_W'(total);
       end
-      if (i_llr.last) begin
+      if (final_bin) begin
         if (total < TOTAL_W'(WORD_LLRS)) begin
           o_push      = 1'b1;
           o_word      = merged[WORD_W-1:0];
@@ -129,7 +143,7 @@ module cup_llr_out_pack
     end
   end
 
-  // The flushed word belongs to the symbol whose descriptor is still in desc_r
+  // The flushed or aborted symbol's descriptor is still in desc_r
   assign o_word_desc = desc_r;
 
   always_ff @(posedge i_clk) begin
@@ -150,6 +164,7 @@ module cup_llr_out_pack
     acc_r        <= acc_nxt;
     flush_word_r <= flush_word_nxt;
     desc_r       <= desc_nxt;
+    bins_left_r  <= bins_left_nxt;
   end
 
   // ASSERTIONS
@@ -160,7 +175,7 @@ module cup_llr_out_pack
     if (!i_rst_n) begin
       words_pushed_r <= '0;
     end else if (o_push) begin
-      words_pushed_r <= o_word_last ? '0 : words_pushed_r + 1'b1;
+      words_pushed_r <= (o_word_last || o_word_abort) ? '0 : words_pushed_r + 1'b1;
     end
   end
 
@@ -171,14 +186,21 @@ module cup_llr_out_pack
   ))
   else $error("cup_llr_out_pack: symbol word count differs from its reservation");
 
-  a_flush_free :
+  a_short_abort :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      flush_r && accept |-> total < TOTAL_W'(WORD_LLRS))
-  else $error("cup_llr_out_pack: flush met a full word");
+      o_push && o_word_abort |-> words_pushed_r < symbol_words(
+      o_word_desc.beats
+  ))
+  else $error("cup_llr_out_pack: aborted symbol filled its reservation");
 
-  a_first_after_last :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) first_bin |-> !active_r)
-  else $error("cup_llr_out_pack: symbol started before the last one ended");
+  a_one_push :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (flush_r || o_abort) |-> !(accept && total >= TOTAL_W'(WORD_LLRS)))
+  else $error("cup_llr_out_pack: flush or abort met a full word");
+
+  a_exclusive :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(flush_r && o_abort))
+  else $error("cup_llr_out_pack: flush and abort together");
 `endif
 
 endmodule
