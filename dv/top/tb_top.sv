@@ -126,7 +126,7 @@ module tb_top;
     if (!channel.load_tx({dir, "/tx.txt"})) $fatal(1, "cannot read %s/tx.txt", dir);
     channel.set_taps(cfg.text("taps", "0:0:0"));
     channel.set_blockage(cfg.text("blockage", ""));
-    channel.set_impairments(cfg.number("snr_db", 0.0), cfg.is_set("snr_db"), cfg.number(
+    channel.set_impairments(cfg.number("snr_db", 0.0), cfg.has_value("snr_db"), cfg.number(
                             "phase_noise_hz", 0.0));
     fit = new(
         orbit,
@@ -415,6 +415,8 @@ module tb_top;
     end
     bus.sink_hold <= 1;
     set_ctrl(running | CTRL_DP_RESET, done);
+    // The mode machine is reset from cycle done + 2 and shows DISABLED a cycle later
+    host.wait_cycle(done + 3);
     host.read(STATUS, value);
     if (!value[9]) fail($sformatf("STATUS 0x%08x: DP_RESET_ACTIVE low during the reset", value));
     if (value[2:0] != 0) fail($sformatf("STATUS 0x%08x: mode not DISABLED in reset", value));
@@ -521,7 +523,7 @@ module tb_top;
            seen["LLR_SYMBOL_COUNT"],
            board.delivered_since_reset
            ));
-    if (board.in_packet) fail("an LLR packet was left open");
+    if (board.open_in_sent_frame()) fail("an LLR packet was left open");
     if (board.delivered == 0 && cfg.text("expect_llr", "on") == "on")
       fail("no LLR symbol was delivered");
     if (sink.name != "long" && seen["LLR_DROP_COUNT"] != 0)

@@ -200,6 +200,12 @@ package tb_top_pkg;
           values[key] != "off" && values[key] != "0";
     endfunction
 
+    // A key that holds a value, zero included
+    function bit has_value(string key);
+      return values.exists(key) && values[key] != "" && values[key] != "none" &&
+          values[key] != "off";
+    endfunction
+
     function real number(string key, real fallback);
       if (!is_set(key)) return (values.exists(key) && values[key] == "0") ? 0.0 : fallback;
       return to_real(values[key]);
@@ -760,6 +766,7 @@ package tb_top_pkg;
     int flagged;
     int missing;
     int beats_total;
+    int extra;  // symbols of frames after the transmitted ones, framing checked only
     int errors;
 
     function new(tb_case cfg, bit strict);
@@ -776,6 +783,7 @@ package tb_top_pkg;
       flagged = 0;
       missing = 0;
       beats_total = 0;
+      extra = 0;
       errors = 0;
     endfunction
 
@@ -796,9 +804,10 @@ package tb_top_pkg;
       int expected_mod;
       int gap;
       if (symbol < 1 || symbol > 127) fail($sformatf("cycle %0d: symbol %0d", cycle, symbol));
-      if (frame >= frames) fail($sformatf("cycle %0d: frame %0d not sent", cycle, frame));
+      // The receiver goes on after the transmitted frames end, on noise
+      if (frame >= frames) extra++;
       expected_mod = mod_code(cfg.per_frame("mods", "qpsk", frame));
-      if (modulation != expected_mod)
+      if (frame < frames && modulation != expected_mod)
         fail($sformatf(
              "cycle %0d: frame %0d symbol %0d modulation %0d, sent %0d",
              cycle,
@@ -887,6 +896,11 @@ package tb_top_pkg;
       end
     endfunction
 
+    // A packet still open at the end is excused only after the transmitted frames
+    function bit open_in_sent_frame();
+      return in_packet && int'(first_user[22:7]) < frames;
+    endfunction
+
     // Block reset: a packet in progress is abandoned
     function void block_reset();
       in_packet = 0;
@@ -896,7 +910,7 @@ package tb_top_pkg;
 
     // Symbols after the last delivered one up to the last one sent
     function int missing_at_end();
-      if (!have_last) return 0;
+      if (!have_last || last_frame >= frames) return 0;
       return position(frames - 1, 127) - position(last_frame, last_symbol);
     endfunction
   endclass
