@@ -146,7 +146,7 @@ Synthesis
 ---------
 
 The unit alone was synthesized at the ASAP7 slow corner with a 2,500 ps
-clock: about 7,360 cells, 1,960 of them registers, plus the six RAM macros,
+clock: about 8,170 cells, 1,990 of them registers, plus the six RAM macros,
 and the clock met by the layout estimate. The longest path runs from the
 reservation count through the admission compare into the write queue.
 
