@@ -13,7 +13,9 @@ TOP_SIM_SEED ?= 1
 top_gen = $(PYTHON) dv/model/gen_tx.py dv/tests/cases/$(1).cfg $(BUILD)/top/$(1)
 top_sim = $(call sim_run,dv/top/tb_top.f,tb_top,$(TOP_SIM_SEED),+dir=$(BUILD)/top/$(1) \
   $(call sim_random_start,$(TOP_SIM_SEED),cup_rx_top))
-top_check = $(PYTHON) dv/model/check_top.py $(BUILD)/top/$(1)
+# The EVM sweep measures against the ideal floating-point receiver; the other
+# chain tests compare LLRs against a model with the specified Farrow interpolator.
+top_check = $(PYTHON) dv/model/check_top.py $(BUILD)/top/$(1) $(if $(filter top_evm_%,$(1)),,--interp farrow)
 
 top_models:
 	$(call run_test,top_models,$(call sim_run,dv/top/tb_top_models.f,tb_top_models,1,))
