@@ -91,8 +91,12 @@ def run_reference(run, cfg, truth, sync, interpolator="ideal"):
         meta["epochs"].append(dict(first=first, end=end, tx_epoch=tx_epoch,
                                    segments=len(eph.segments), rejected=len(eph.rejected)))
         if eph.segments:
-            results += run_epoch(record, t0, tx_epoch, eph, cfg, truth if first == 0 else {}, sync,
-                                 interpolator)
+            epoch_results = run_epoch(record, t0, tx_epoch, eph, cfg, truth if first == 0 else {},
+                                      sync, interpolator)
+            # Window starts on the testbench's cycle line, which the truth uses
+            for r in epoch_results:
+                r.window_start += first
+            results += epoch_results
     return results, meta
 
 
