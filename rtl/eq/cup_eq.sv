@@ -142,7 +142,7 @@ module cup_eq
   logic [NORM_W-2:0] pn_r4;
   logic [DEN_W-1:0] nvar_shifted_r4;
   logic [NVAR_W-1:0] nvar_d3;
-  logic [3:0][1:0] modulation_r;
+  mod_e modulation_r[4];
 
   logic [SHIFT_W-2:0] shift_left;
   logic [SHIFT_W-2:0] shift_right;
@@ -168,13 +168,13 @@ module cup_eq
   logic signed [NORM_W-1:0] un_i_r5;
   logic signed [NORM_W-1:0] un_q_r5;
 
-  assign wp_product = pn_r4 * amplitude(mod_e'(modulation_r[3]));
+  assign wp_product = pn_r4 * amplitude(modulation_r[3]);
 
   always_ff @(posedge i_clk) begin
     wp_r5          <= wp_product[AMP_W-GUARD_W+:WP_W];
     uf_i_r5        <= UF_W'(un_i_r4) <<< GUARD_W;
     uf_q_r5        <= UF_W'(un_q_r4) <<< GUARD_W;
-    denominator_r5 <= (DEN_W'(pn_r4) << 8) + nvar_shifted_r4;
+    denominator_r5 <= (DEN_W'(pn_r4) << NVAR_FRAC_W) + nvar_shifted_r4;
     un_i_r5        <= un_i_r4;
     un_q_r5        <= un_q_r4;
   end
@@ -224,15 +224,18 @@ module cup_eq
 
   // Final shift = SR_BASE + nvar exponent - scale exponent - normalization shift
   always_ff @(posedge i_clk) begin
-    final_shift_r[0] <= SR_W'(8'(SR_BASE) + 8'(scale_exponent) - 8'($signed(shift_r[SCALE_LAT-4])));
+    final_shift_r[0] <= SR_W'((SR_W + 1)'(SR_BASE) + (SR_W + 1)'(scale_exponent) -
+                             (SR_W + 1)'($signed(
+        shift_r[SCALE_LAT-4]
+    )));
     final_shift_r[1] <= final_shift_r[0];
     final_shift_r[2] <= final_shift_r[1];
   end
 
   // DEMAPPER
-  logic [3:0][LLR_W-1:0] llr_i;
-  logic [3:0][LLR_W-1:0] llr_q;
-  logic [1:0] modulation_d5;
+  logic [DIM_BITS-1:0][LLR_W-1:0] llr_i;
+  logic [DIM_BITS-1:0][LLR_W-1:0] llr_q;
+  mod_e modulation_d5;
 
   always_ff @(posedge i_clk) begin
     modulation_d5 <= modulation_r[3];
@@ -242,7 +245,7 @@ module cup_eq
       .i_clk       (i_clk),
       .i_uf        (uf_i_r5),
       .i_wp        (wp_r5),
-      .i_modulation(mod_e'(modulation_d5)),
+      .i_modulation(modulation_d5),
       .i_scale     (scale),
       .i_shift     (final_shift_r[2]),
       .o_llr       (llr_i)
@@ -252,7 +255,7 @@ module cup_eq
       .i_clk       (i_clk),
       .i_uf        (uf_q_r5),
       .i_wp        (wp_r5),
-      .i_modulation(mod_e'(modulation_d5)),
+      .i_modulation(modulation_d5),
       .i_scale     (scale),
       .i_shift     (final_shift_r[2]),
       .o_llr       (llr_q)
@@ -352,7 +355,7 @@ module cup_eq
     o_llr.last       = info_out.last;
     o_llr.modulation = info_out.modulation;
     o_llr.tag        = info_out.tag;
-    for (int j = 0; j < 4; j++) begin
+    for (int j = 0; j < DIM_BITS; j++) begin
       o_llr.llr[2*j]   = llr_i[j];
       o_llr.llr[2*j+1] = llr_q[j];
     end

@@ -3,13 +3,13 @@ module cup_eq_llr_dim
   import cup_pkg::*;
   import cup_eq_pkg::*;
 (
-    input  logic                                 i_clk,
-    input  logic signed [   UF_W-1:0]            i_uf,          // A-free symbol, Q.4
-    input  logic        [   WP_W-1:0]            i_wp,          // A * P, Q.4
-    input  mod_e                                 i_modulation,
-    input  logic        [SCALE_W-1:0]            i_scale,       // five stages after i_uf
-    input  logic        [   SR_W-1:0]            i_shift,       // eight stages after i_uf
-    output logic        [        3:0][LLR_W-1:0] o_llr          // ten stages after i_uf
+    input  logic                                  i_clk,
+    input  logic signed [    UF_W-1:0]            i_uf,          // A-free symbol, Q.4
+    input  logic        [    WP_W-1:0]            i_wp,          // A * P, Q.4
+    input  mod_e                                  i_modulation,
+    input  logic        [ SCALE_W-1:0]            i_scale,       // five stages after i_uf
+    input  logic        [    SR_W-1:0]            i_shift,       // eight stages after i_uf
+    output logic        [DIM_BITS-1:0][LLR_W-1:0] o_llr          // ten stages after i_uf
 );
 
   localparam int unsigned LEVELS = 7;
@@ -28,7 +28,7 @@ module cup_eq_llr_dim
   logic [CMP_W-1:0] wp4;
   logic [CMP_W-1:0] wp8;
   logic [CMP_W-1:0] wp16;
-  logic [1:0] modulation_r6;
+  mod_e modulation_r6;
 
   assign wp2  = CMP_W'(i_wp) << 1;
   assign wp4  = CMP_W'(i_wp) << 2;
@@ -54,7 +54,7 @@ module cup_eq_llr_dim
   logic [REGION_W-1:0] region_r7;
   logic signed [UF_W-1:0] uf_r7;
   logic [WP_W-1:0] wp_r7;
-  logic [1:0] modulation_r7;
+  mod_e modulation_r7;
 
   // Region r covers 2(r-8) <= u/w < 2(r-7) in level units, clamped to 0..15
   assign uf_wide = (CMP_W + 1)'(uf_r6);
@@ -75,16 +75,16 @@ module cup_eq_llr_dim
   end
 
   // LINE TABLE
-  logic signed [ALPHA_W-1:0] alpha[4];
-  logic signed [BETA_W-1:0] beta[4];
-  logic signed [ALPHA_W-1:0] alpha_r8[4];
-  logic signed [BETA_W-1:0] beta_r8[4];
+  logic signed [ALPHA_W-1:0] alpha[DIM_BITS];
+  logic signed [BETA_W-1:0] beta[DIM_BITS];
+  logic signed [ALPHA_W-1:0] alpha_r8[DIM_BITS];
+  logic signed [BETA_W-1:0] beta_r8[DIM_BITS];
   logic signed [UF_W-1:0] uf_r8;
   logic [WP_W-1:0] wp_r8;
 
-  for (genvar b = 0; b < 4; b++) begin : g_table
+  for (genvar b = 0; b < DIM_BITS; b++) begin : g_table
     cup_eq_llr_table u_table (
-        .i_modulation(mod_e'(modulation_r7)),
+        .i_modulation(modulation_r7),
         .i_bit       (2'(b)),
         .i_region    (region_r7),
         .o_alpha     (alpha[b]),
@@ -100,31 +100,31 @@ module cup_eq_llr_dim
   end
 
   // LINE TERMS
-  logic signed [LINE_W-1:0] slope_r9 [4];
-  logic signed [LINE_W-1:0] offset_r9[4];
+  logic signed [LINE_W-1:0] slope_r9 [DIM_BITS];
+  logic signed [LINE_W-1:0] offset_r9[DIM_BITS];
 
   always_ff @(posedge i_clk) begin
-    for (int b = 0; b < 4; b++) begin
+    for (int b = 0; b < DIM_BITS; b++) begin
       slope_r9[b]  <= LINE_W'(alpha_r8[b]) * LINE_W'(uf_r8);
       offset_r9[b] <= LINE_W'(beta_r8[b]) * LINE_W'($signed({1'b0, wp_r8}));
     end
   end
 
   // LINE VALUE
-  logic signed [LINE_W-1:0] line_r10[4];
+  logic signed [LINE_W-1:0] line_r10[DIM_BITS];
 
   always_ff @(posedge i_clk) begin
-    for (int b = 0; b < 4; b++) begin
+    for (int b = 0; b < DIM_BITS; b++) begin
       line_r10[b] <= slope_r9[b] + offset_r9[b];
     end
   end
 
   // SCALE PARTIAL PRODUCTS
-  logic signed [PART_W-1:0] part_low_r11 [4];
-  logic signed [PART_W-1:0] part_high_r11[4];
+  logic signed [PART_W-1:0] part_low_r11 [DIM_BITS];
+  logic signed [PART_W-1:0] part_high_r11[DIM_BITS];
 
   always_ff @(posedge i_clk) begin
-    for (int b = 0; b < 4; b++) begin
+    for (int b = 0; b < DIM_BITS; b++) begin
       part_low_r11[b] <= PART_W'(line_r10[b]) * PART_W'($signed({1'b0, i_scale[HALF_W-1:0]}));
       part_high_r11[b] <= PART_W'(line_r10[b]) * PART_W'($signed(
           {1'b0, i_scale[SCALE_W-1:HALF_W]}
@@ -133,20 +133,20 @@ module cup_eq_llr_dim
   end
 
   // SCALE SUM
-  logic signed [MAG_W-1:0] product_r12[4];
+  logic signed [MAG_W-1:0] product_r12[DIM_BITS];
 
   always_ff @(posedge i_clk) begin
-    for (int b = 0; b < 4; b++) begin
+    for (int b = 0; b < DIM_BITS; b++) begin
       product_r12[b] <= (MAG_W'(part_high_r11[b]) <<< HALF_W) + MAG_W'(part_low_r11[b]);
     end
   end
 
   // MAGNITUDE
-  logic [3:0][MAG_W-1:0] magnitude_r13;
-  logic [3:0] negative_r13;
+  logic [DIM_BITS-1:0][MAG_W-1:0] magnitude_r13;
+  logic [DIM_BITS-1:0] negative_r13;
 
   always_ff @(posedge i_clk) begin
-    for (int b = 0; b < 4; b++) begin
+    for (int b = 0; b < DIM_BITS; b++) begin
       negative_r13[b]  <= product_r12[b] < 0;
       magnitude_r13[b] <= product_r12[b] < 0 ? -product_r12[b] : product_r12[b];
     end
@@ -154,18 +154,18 @@ module cup_eq_llr_dim
 
   // SHIFT AND SATURATE
   // The padding holds the scale's six fraction bits and one rounding bit.
-  logic [3:0][MAG_W+PAD_W-1:0] doubled;
-  logic [3:0][ROUND_W-1:0] halves_r14;
-  logic [3:0] negative_r14;
+  logic [DIM_BITS-1:0][MAG_W+PAD_W-1:0] doubled;
+  logic [DIM_BITS-1:0][ROUND_W-1:0] halves_r14;
+  logic [DIM_BITS-1:0] negative_r14;
 
   always_comb begin
-    for (int b = 0; b < 4; b++) begin
+    for (int b = 0; b < DIM_BITS; b++) begin
       doubled[b] = {magnitude_r13[b], PAD_W'(0)} >> i_shift;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    for (int b = 0; b < 4; b++) begin
+    for (int b = 0; b < DIM_BITS; b++) begin
       halves_r14[b]   <= doubled[b] > (MAG_W + PAD_W)'(2 * LLR_MAX) ? ROUND_W'(2 * LLR_MAX) :
           ROUND_W'(doubled[b]);
       negative_r14[b] <= negative_r13[b];
@@ -173,17 +173,17 @@ module cup_eq_llr_dim
   end
 
   // ROUND
-  logic [3:0][LLR_W-1:0] rounded;
-  logic [3:0][LLR_W-1:0] llr_r15;
+  logic [DIM_BITS-1:0][LLR_W-1:0] rounded;
+  logic [DIM_BITS-1:0][LLR_W-1:0] llr_r15;
 
   always_comb begin
-    for (int b = 0; b < 4; b++) begin
+    for (int b = 0; b < DIM_BITS; b++) begin
       rounded[b] = LLR_W'((halves_r14[b] + ROUND_W'(1)) >> 1);
     end
   end
 
   always_ff @(posedge i_clk) begin
-    for (int b = 0; b < 4; b++) begin
+    for (int b = 0; b < DIM_BITS; b++) begin
       llr_r15[b] <= negative_r14[b] ? -rounded[b] : rounded[b];
     end
   end

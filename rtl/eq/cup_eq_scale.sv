@@ -33,7 +33,7 @@ module cup_eq_scale
 
   // Data delays without reset, because the valid flags travel in the parent
   logic [RECIP_LAT-1:0][LLR_SCALE_W-1:0] llr_scale_r;
-  logic [RECIP_LAT+2:0][1:0] modulation_r;
+  mod_e modulation_r[RECIP_LAT+3];
 
   always_ff @(posedge i_clk) begin
     llr_scale_r[0]  <= i_llr_scale;
@@ -47,7 +47,7 @@ module cup_eq_scale
   end
 
   assign llr_scale_d  = llr_scale_r[RECIP_LAT-1];
-  assign modulation_d = mod_e'(modulation_r[RECIP_LAT+2]);
+  assign modulation_d = modulation_r[RECIP_LAT+2];
 
   // SCALE PRODUCT
   logic [  S1_W-1:0] s1_r7;

@@ -23,6 +23,7 @@ module cup_llr_out_pack
   localparam int unsigned WIDE_LLRS = WORD_LLRS + LLRS_PER_BEAT;
   localparam int unsigned WIDE_W = WIDE_LLRS * LLR_W;
   localparam int unsigned TOTAL_W = SLOT_W + 1;
+  localparam int unsigned LLR_COUNT_W = $clog2(LLRS_PER_BEAT + 1);
 
   // ADMISSION
   logic first_bin;
@@ -89,17 +90,17 @@ module cup_llr_out_pack
   logic [BEAT_W-1:0] incoming;
   logic [WIDE_W-1:0] merged;
   logic [TOTAL_W-1:0] total;
-  logic [3:0] bits;
+  logic [LLR_COUNT_W-1:0] bits;
   logic flush_r;
   logic flush_nxt;
   logic [WORD_W-1:0] flush_word_r;
   logic [WORD_W-1:0] flush_word_nxt;
 
-  assign bits = 4'(bits_per_bin(i_llr.modulation));
+  assign bits = LLR_COUNT_W'(bits_per_bin(i_llr.modulation));
 
   always_comb begin
     for (int i = 0; i < LLRS_PER_BEAT; i++) begin
-      incoming[i*LLR_W+:LLR_W] = (4'(i) < bits) ? i_llr.llr[i] : '0;
+      incoming[i*LLR_W+:LLR_W] = (LLR_COUNT_W'(i) < bits) ? i_llr.llr[i] : '0;
     end
   end
 
