@@ -25,7 +25,7 @@ define run_test
 	fi
 endef
 
-.PHONY: synth tools-check all lint test test-long elab format clean $(TESTS) $(LONG_TESTS)
+.PHONY: mutants synth tools-check all lint test test-long elab format clean $(TESTS) $(LONG_TESTS)
 
 all: lint test elab
 
@@ -54,3 +54,10 @@ format:
 
 clean:
 	rm -rf $(BUILD)
+
+# MUTANTS
+# Units whose share of the mutant table runs in every CI pass
+MUTANT_UNITS ?= timebase ingest ephem derot resamp fft regs switch
+
+mutants:
+	$(PYTHON) dv/mutants/run.py --units "$(MUTANT_UNITS)" --jobs $(JOBS)

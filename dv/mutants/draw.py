@@ -25,7 +25,8 @@ OPERATORS = [
 
 CONTROL = re.compile(
     r"valid|state|mode|first|last|count|ptr|enable|armed|commit|ready|drop|"
-    r"flag|busy|load|anchor|sel|start|done|ovf|full|empty|bank|gen|idx|addr")
+    r"flag|busy|load|anchor|sel|start|done|ovf|full|empty|bank|gen|idx|addr|"
+    r"if \(|rst|gear|held|req|_en\b|<= 1'b[01];")
 SKIP = re.compile(r"^\s*(//|`|assert|assume|cover|a_\w+\s*:|\$|import|module|"
                   r"input|output|parameter|localparam|typedef|logic|wire|"
                   r"genvar|end|begin|else\s*$|case|default)")

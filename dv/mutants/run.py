@@ -1,18 +1,22 @@
-"""Apply each mutant to a copy of the tree and run its test against it."""
+"""Apply each mutant to a copy of the tree and run its test against the copy."""
 import argparse
 import csv
 import pathlib
 import shutil
 import subprocess
 import sys
+from concurrent.futures import ThreadPoolExecutor
+
+COPIED = ["rtl", "dv", "tools", "Makefile"]
+TIME_LIMIT_S = 1200
 
 
-def run_one(row, root, work):
+def prepare(row, root, work):
     copy = work / row["id"]
     if copy.exists():
         shutil.rmtree(copy)
     copy.mkdir(parents=True)
-    for item in ["rtl", "dv", "tools", "Makefile"]:
+    for item in COPIED:
         source = root / item
         if source.is_dir():
             shutil.copytree(source, copy / item)
@@ -21,44 +25,58 @@ def run_one(row, root, work):
     target = copy / row["file"]
     lines = target.read_text().splitlines(keepends=True)
     index = int(row["line"]) - 1
-    if lines[index].strip() != row["old"]:
-        return "line gone"
+    if index >= len(lines) or lines[index].strip() != row["old"]:
+        return None
     indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"] + "\n"
     target.write_text("".join(lines))
-    result = subprocess.run(["make", "--no-print-directory", "BUILD=build",
-                             row["test"]], cwd=copy, capture_output=True,
-                            text=True)
-    log = copy / "build" / "test" / f"{row['test']}.log"
-    text = log.read_text() if log.exists() else ""
-    if (copy / "build" / "test" / f"{row['test']}.ok").exists():
+    return copy
+
+
+def verdict(row, root, work):
+    copy = prepare(row, root, work)
+    if copy is None:
+        return "line gone"
+    build = subprocess.run(
+        ["verilator", "--lint-only", "-Wno-fatal", "-Wno-lint", "-Wno-style",
+         "--top-module", "cup_rx_top", "-f", "rtl/sim.f"],
+        cwd=copy, capture_output=True, text=True)
+    if build.returncode != 0:
+        return "does not build"
+    try:
+        subprocess.run(["make", "--no-print-directory", "BUILD=build", row["test"]],
+                       cwd=copy, capture_output=True, text=True, timeout=TIME_LIMIT_S)
+    except subprocess.TimeoutExpired:
+        return "no verdict (time limit)"
+    results = copy / "build" / "test"
+    if (results / f"{row['test']}.ok").exists():
         return "survived"
-    if "WATCHDOG" in text or "Error" in text or "error" in text.lower():
-        if "%Error" in text and "Exiting due to" in text and "Assertion" not in text:
-            return "build error"
+    if (results / f"{row['test']}.fail").exists():
         return "killed"
-    return "no verdict: " + result.stdout[-200:]
+    return "no verdict (no result)"
 
 
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--table", default="dv/mutants/mutants.csv")
-    parser.add_argument("--units", default="")
+    parser.add_argument("--units", default="", help="space-separated units, all if empty")
     parser.add_argument("--work", default="build/mutants")
+    parser.add_argument("--jobs", type=int, default=4)
     args = parser.parse_args()
     root = pathlib.Path.cwd()
     work = root / args.work
-    units = set(args.units.split()) if args.units else None
+    units = set(args.units.split())
     rows = [r for r in csv.DictReader(open(args.table))
-            if units is None or r["unit"] in units]
-    failed = 0
-    for row in rows:
-        verdict = run_one(row, root, work)
-        print(f"{row['id']} {row['unit']} {row['file']}:{row['line']} {verdict}")
-        if verdict != "killed":
-            failed += 1
-    print(f"{len(rows) - failed} passed, {failed} failed")
-    sys.exit(1 if failed else 0)
+            if not units or r["unit"] in units]
+    with ThreadPoolExecutor(args.jobs) as pool:
+        verdicts = list(pool.map(lambda r: verdict(r, root, work), rows))
+    killed = 0
+    for row, result in zip(rows, verdicts):
+        print(f"{row['id']} {row['unit']} {row['kind']} {row['file']}:{row['line']} "
+              f"{row['test']}: {result}")
+        killed += result == "killed"
+    print(f"{killed} passed, {len(rows) - killed} failed")
+    sys.exit(0 if rows and killed == len(rows) else 1)
 
 
 if __name__ == "__main__":
