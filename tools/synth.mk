@@ -17,8 +17,7 @@ synth:
 	$(SYN_EXE) --top $(TOP) $(addprefix --lib ,$(SLOW_LIBS)) \
 	  --threads $(JOBS) --dont-use '*x1p*_ASAP7*' --dont-use '*xp*_ASAP7*' \
 	  --dont-use 'SDF*' --dont-use 'ICG*' --same-polarity \
-	  --blackbox fakeram7_2048x39 --blackbox fakeram7_256x32 \
 	  --sdc syn/$(TOP).sdc -o $(SYN_DIR)/$(TOP).v \
-	  -f $(RTL_F) rtl/macros/fakeram7_2048x39.sv rtl/macros/fakeram7_256x32.sv \
+	  -f $(RTL_F) \
 	  > $(SYN_DIR)/synth.log 2>&1 || { tail -30 $(SYN_DIR)/synth.log; exit 1; }
 	@grep -iE "slack|cells|area|WNS|TNS" $(SYN_DIR)/synth.log | tail -20
