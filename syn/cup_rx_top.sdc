@@ -4,7 +4,7 @@ create_clock -name clk -period 2500 [get_ports i_clk]
 set_clock_uncertainty 50 [get_clocks clk]
 
 # Every synchronous port, with separate maximum and minimum delays
-set sync_inputs [remove_from_collection [all_inputs] [get_ports {i_clk i_pps}]]
+set sync_inputs [get_ports {i_rst_n i_rx_* i_llr_tready i_apb_*}]
 set_input_delay -max 750 -clock clk $sync_inputs
 set_input_delay -min 50 -clock clk $sync_inputs
 set_output_delay -max 750 -clock clk [all_outputs]
