@@ -130,7 +130,7 @@ constellation:
   line terms. Where ``P/nvar`` is very large, the bound is 1 LSB plus 2^-13 of
   the larger term (``(P/nvar) * llr_scale/64 * (2|x_u||c0 - c1| + |c0|^2 +
   |c1|^2)``). The extreme test reached 2 LSB there.
-* ``x``: error power 78 to 80 dB below the signal in every test. Per bin
+* ``x``: error power 77 to 80 dB below the signal in every test. Per bin
   the error is at most ``1 + |x|^2 / 8`` LSB, which is 1 LSB inside the
   constellation. It grows outside because ``Pn`` then has fewer significant
   bits than ``un``.
@@ -159,11 +159,11 @@ test              content                                             result
 eq_random         four modulations, random channels, SNR -5..35 dB,   pass, 1 LSB, x -79.5 dB
                   random ``llr_scale``, a ``demap = 0`` symbol, gaps
 eq_saturation     SNR 25..60 dB, large ``llr_scale``, ``h = 0`` bins  pass, 1 LSB, x -80.0 dB
-eq_extremes       random ``y``, tiny to large ``h``, SNR -20..60 dB   pass, 2 LSB (bound), x -77.9 dB
-eq_modchange      symbols 1, 2, 126, 127 of frames on alternating     pass, 1 LSB, x -79.7 dB
+eq_extremes       random ``y``, tiny to large ``h``, SNR -20..60 dB   pass, 2 LSB (bound), x -77.3 dB
+eq_modchange      symbols 1, 2, 126, 127 of frames on alternating     pass, 1 LSB, x -79.8 dB
                   table entries, the modulation changing, the next
                   entry written before the old frame ends
-eq_reset          datapath reset in mid-symbol with bins offered      pass, 1 LSB, x -79.8 dB
+eq_reset          datapath reset in mid-symbol with bins offered      pass, 1 LSB, x -79.9 dB
                   during it, next symbol in the first cycle after
 eq_back2back      symbols back to back without gaps                   pass, 1 LSB, x -79.6 dB
 ================  ==================================================  ===============================

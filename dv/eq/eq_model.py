@@ -72,7 +72,7 @@ class Stimulus:
         freq = freq / np.sqrt(np.mean(np.abs(freq) ** 2))
         bins = []
         for a in range(ACTIVE):
-            if rng.random() < gap_prob:
+            if a > 0 and rng.random() < gap_prob:
                 self.idle(int(rng.integers(1, 4)), cfg)
             pilot = int(a % 12 == 3 * phase)
             h = gain * freq[a]
