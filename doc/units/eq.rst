@@ -125,11 +125,12 @@ Accuracy
 Against the floating-point formula, computed by brute force over the
 constellation:
 
-* LLR: at most 1 LSB apart from clamping in every test with an SNR up to
-  60 dB. Near a decision threshold the LLR is a small difference of two large
-  line terms. Where ``P/nvar`` is very large, the bound is 1 LSB plus 2^-13 of
-  the larger term (``(P/nvar) * llr_scale/64 * (2|x_u||c0 - c1| + |c0|^2 +
-  |c1|^2)``). The extreme test reached 2 LSB there.
+* LLR: at most 1 LSB apart from clamping for received points that are
+  constellation points plus noise, at SNRs up to 60 dB. Near a decision
+  threshold the LLR is a small difference of two large line terms. Where
+  ``P/nvar`` is very large and the point lies far out, the bound is 1 LSB plus
+  2^-13 of the larger term (``(P/nvar) * llr_scale/64 * (2|x_u||c0 - c1| +
+  |c0|^2 + |c1|^2)``). The test with random ``y`` reached 2 LSB there.
 * ``x``: error power 77 to 80 dB below the signal in every test. Per bin
   the error is at most ``1 + |x|^2 / 8`` LSB, which is 1 LSB inside the
   constellation. It grows outside because ``Pn`` then has fewer significant
