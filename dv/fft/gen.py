@@ -187,6 +187,17 @@ def build(case, rng):
         stim.symbol(ofdm(rng), frame=9, symbol=9, cut=("stop", 2222))
         stim.symbol(ofdm(rng), frame=10, symbol=0, bubbles=0.02)
         stim.symbol(ofdm(rng), frame=10, symbol=1)
+    elif case == "exponent_edge":
+        # magnitude bound exactly at 2^18, then one below it: the exponent turns on
+        # the rounding of min(|I|, |Q|) / 2; at -54 dBFS they are held to the LSB bound
+        for s, trim in enumerate((0, 1)):
+            big = np.full(N, 62)
+            big[0] -= trim
+            small = np.full(N, 3)
+            swap = rng.random(N) < 0.5
+            re = np.where(swap, small, big) * rng.choice([-1, 1], N)
+            im = np.where(swap, big, small) * rng.choice([-1, 1], N)
+            stim.symbol(re + 1j * im, frame=13, symbol=s + 1, sqnr=False)
     elif case == "reset":
         stim.symbol(ofdm(rng), frame=11, symbol=1, optional=True)
         stim.symbol(ofdm(rng), frame=11, symbol=2, optional=True)

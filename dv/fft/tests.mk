@@ -1,4 +1,4 @@
-FFT_CASES := random ofdm tones inverse abort reset
+FFT_CASES := random ofdm tones inverse abort reset exponent_edge
 FFT_TESTS := $(addprefix fft_,$(FFT_CASES))
 TESTS += $(FFT_TESTS)
 
@@ -26,6 +26,9 @@ fft_abort:
 
 fft_reset:
 	$(call fft_case,reset,17)
+
+fft_exponent_edge:
+	$(call fft_case,exponent_edge,19)
 
 test-fft:
 	@mkdir -p $(BUILD)/test

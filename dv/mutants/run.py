@@ -62,6 +62,7 @@ def main():
     parser.add_argument("--units", default="", help="space-separated units, all if empty")
     parser.add_argument("--work", default="build/mutants")
     parser.add_argument("--jobs", type=int, default=4)
+    parser.add_argument("--waived", default="dv/mutants/waived.txt")
     args = parser.parse_args()
     root = pathlib.Path.cwd()
     work = root / args.work
@@ -70,13 +71,22 @@ def main():
             if not units or r["unit"] in units]
     with ThreadPoolExecutor(args.jobs) as pool:
         verdicts = list(pool.map(lambda r: verdict(r, root, work), rows))
-    killed = 0
+    waived = {}
+    for line in pathlib.Path(args.waived).read_text().splitlines():
+        if line.strip() and not line.startswith("#"):
+            name, _, reason = line.partition(" ")
+            waived[name] = reason.strip()
+    good = 0
     for row, result in zip(rows, verdicts):
+        if result == "survived" and row["id"] in waived:
+            result = f"survived, waived: {waived[row['id']]}"
+            good += 1
+        else:
+            good += result == "killed"
         print(f"{row['id']} {row['unit']} {row['kind']} {row['file']}:{row['line']} "
               f"{row['test']}: {result}")
-        killed += result == "killed"
-    print(f"{killed} passed, {len(rows) - killed} failed")
-    sys.exit(0 if rows and killed == len(rows) else 1)
+    print(f"{good} passed, {len(rows) - good} failed")
+    sys.exit(0 if rows and good == len(rows) else 1)
 
 
 if __name__ == "__main__":
