@@ -1,7 +1,14 @@
 // OFDM downlink receiver from raw samples to per-subcarrier LLRs.
 module cup_rx_top
   import cup_pkg::*;
-(
+#(
+    // Time-base scaling; simulations of the PPS loop use a shortened second
+    parameter int unsigned PPS_PERIOD = 400_000_000,
+    parameter int unsigned ACQ_WINDOW = 50_000,
+    parameter int unsigned KP_SHIFT   = 24,
+    parameter int unsigned KI_SHIFT   = 30,
+    parameter int unsigned FREQ_SHIFT = 20
+) (
     input  logic        i_clk,
     input  logic        i_rst_n,
     input  logic        i_pps,
@@ -199,7 +206,13 @@ module cup_rx_top
   );
 
   // TIME BASE
-  cup_timebase u_timebase (
+  cup_timebase #(
+      .PPS_PERIOD(PPS_PERIOD),
+      .ACQ_WINDOW(ACQ_WINDOW),
+      .KP_SHIFT  (KP_SHIFT),
+      .KI_SHIFT  (KI_SHIFT),
+      .FREQ_SHIFT(FREQ_SHIFT)
+  ) u_timebase (
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
       .i_pps            (i_pps),
