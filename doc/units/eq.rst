@@ -169,4 +169,7 @@ eq_reset          datapath reset in mid-symbol with bins offered      pass, 1 LS
 eq_back2back      symbols back to back without gaps                   pass, 1 LSB, x -79.6 dB
 ================  ==================================================  ===============================
 
-``make test-eq`` runs them.
+``make test-eq`` runs them. The same testbench also runs in Verilator, where
+the six tests together covered every line of the unit except the default
+branches of the two generated tables (measured once, not part of the test
+target).

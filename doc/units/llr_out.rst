@@ -185,4 +185,6 @@ llr_out_malformed     short symbols (early last flag, new first bin) are     pas
                       arrive
 ====================  =====================================================  ======
 
-``make test-llr_out`` runs them.
+``make test-llr_out`` runs them. The same testbench also runs in Verilator,
+where the seven tests together covered every line of the unit (measured once,
+not part of the test target).
