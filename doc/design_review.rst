@@ -26,7 +26,7 @@ not exist in the suite today, and the case is in the known-issues list.
      - Switch-carried segments live in their switch-table entry and reach the
        active bank only on the switch's apply strobe (see S4). The pending
        bank serves time-started segments only.
-     - ``ephem_switch_load``; switch rejection: not built yet
+     - ``ephem_segments`` (switch load discards the pending segment); switch rejection: not built yet
    * - R2
      - Frame f is QPSK and f+1 is 256-QAM. The shadow commits at f+1's first
        resampler sample while symbols 126 and 127 of f are still in the FFT
@@ -34,7 +34,7 @@ not exist in the suite today, and the case is in the known-issues list.
      - serious
      - Per-frame fields commit at the resampler into a two-entry table and
        every later unit selects its entry by the tag's frame-generation bit.
-     - ``eq_mod_change``, ``regs_commit_cycle``, ``top_mod_change``
+     - ``eq_modchange``, ``regs_commit_cycle``, ``top_mod_change``
    * - R3
      - With a FIFO of one symbol plus a few beats, a 1,000-cycle sink stall
        leaves 180 beats queued when the next 2,934-beat symbol arrives, and
@@ -50,7 +50,7 @@ not exist in the suite today, and the case is in the known-issues list.
      - SYNC mode after acquisition with no LLRs and the comb invalid until
        the next preamble. Every re-anchor, switch and datapath reset
        invalidates the comb.
-     - ``switch_bypass_modes``, ``chest_disc_invalidates``; after a switch:
+     - ``switch_bypass_modes``, ``chest_disc``, ``chest_mode``; after a switch:
        not built yet
    * - R5
      - The autocorrelation metric at n covers n-4,095..n but the window was
@@ -68,7 +68,7 @@ not exist in the suite today, and the case is in the known-issues list.
      - Throughput budget of 4,608 cycles per symbol for all estimator work,
        with sums accumulated as pilots arrive and the comb update inside the
        pass.
-     - ``chest_budget_256qam`` (bank-conflict assertion)
+     - ``chest_long`` (bank assertions over a long 256-QAM run)
    * - R7
      - A 20 kHz correction held in the frequency loop through a blockage is
        discarded when reacquisition loads the measured residual as the loop
@@ -82,20 +82,20 @@ not exist in the suite today, and the case is in the known-issues list.
      - serious
      - Absolute pilot delay from the phase slope over 12 bins with the
        backoff removed, zero at the power centroid B samples into the window.
-     - ``chest_timing_disc``; the loop: not built yet
+     - ``chest_timing``; the loop: not built yet
    * - R9
      - T in Q48.16 with a 16-bit fraction rate word steers only in 15 ppm
        steps.
      - serious
      - 40 fraction bits in the time-base accumulator, the rate word and the
        ephemeris ramp slopes. The PPS loop averages over at least 20 edges.
-     - ``timebase_ppm_sweep``, ``ephem_accuracy``
+     - ``timebase_lock_fast``, ``timebase_lock_slow``, ``timebase_lock_random``, ``ephem_segments``
    * - R10
      - A 4-tap Lagrange cubic Farrow loses 6.3 dB at bin 1,600, far above
        the EVM floor that the 0.5 dB margin allows.
      - serious
      - Cubic Farrow with four 8-tap branches designed flat to 0.39 fs.
-     - ``resamp_response``
+     - ``resamp_values``, ``resamp_sign_change``
    * - R11
      - The target measurements need about 62 M cycles of top-level
        simulation, beyond the ten-minute CI aim at an assumed speed.
@@ -119,7 +119,7 @@ not exist in the suite today, and the case is in the known-issues list.
        FIFO. A datapath reset discards every symbol not yet started, and a
        packet already started finishes through TLAST. Mode changes act at the
        start of a symbol's pass, never inside a symbol.
-     - ``llr_out_dp_reset_mid_packet``, ``top_dp_reset``
+     - ``llr_out_dp_reset``, ``top_reset_dp``
    * - S2
      - After a preamble, the first data symbol's CPE and noise sums read comb
        entries that the preamble's pass has not rewritten yet, so the symbol
@@ -127,7 +127,7 @@ not exist in the suite today, and the case is in the known-issues list.
      - serious
      - The symbol's pilots are kept in a pilot buffer and the sums run after
        the previous symbol's pass has finished with the entries they read.
-     - ``chest_first_data_after_preamble``
+     - ``chest_first``
    * - S3
      - With a -6 dB echo 40 samples after the main path, acquisition anchors
        on the peak while the timing loop settles on the power centroid 8
@@ -145,7 +145,7 @@ not exist in the suite today, and the case is in the known-issues list.
      - serious
      - Each satellite-switch table entry carries its own polynomials, loaded
        into the active bank on apply, which also discards a pending segment.
-     - ``ephem_switch_load``; the switch table: not built yet
+     - ``ephem_segments``; the switch table: not built yet
    * - S5
      - The host reads one half of the 64-bit arrival time of frame N and,
        after the frame-end latch, the other half and the CFO and SNR of
