@@ -596,6 +596,8 @@ m + 1, and ``STATUS.DP_RESET_ACTIVE`` is high in exactly those cycles.
 * Both per-frame table entries follow the shadow, and the TX epoch working
   copy follows ``TX_EPOCH``.
 * Armed switch entries are cleared and their segments discarded.
+* The Wiener coefficient sets return to their defaults, because they live in
+  the channel estimator. The host rewrites any custom set after the reset.
 
 Clearing ENABLE without the datapath reset stops the chain at the input (every
 sample is counted as dropped) and returns the mode to DISABLED with a
