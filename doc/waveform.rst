@@ -196,3 +196,20 @@ EVM
 A data symbol produces LLRs only when the comb is valid at the start of its
 natural-order pass and the receiver is in TRACK then. A symbol whose LLRs
 are produced is always delivered whole or dropped whole.
+
+Arrival time and acquisition
+----------------------------
+
+The arrival time of a frame is the receive time of its first TX sample
+through the power centroid of the channel, everywhere: in the timing loop,
+in the per-frame metric and in the testbench's truth. The timing loop drives
+the discriminator above to zero, so the centroid sits B samples after every
+window start.
+
+Acquisition (not built yet) finds the preamble's channel impulse response
+peak, which can lie well away from the centroid when echoes are strong. It
+therefore also evaluates the timing discriminator on the preamble's estimate
+(over pairs of even bins, with the CIR peak resolving its ambiguity) and
+re-anchors the resampler on the discriminator's zero rather than on the peak.
+The timing loop then starts with no pull-in while LLRs flow, so the comb
+never mixes estimates taken at different timing.
