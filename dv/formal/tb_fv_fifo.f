@@ -1,0 +1,3 @@
+rtl/common/cup_fifo.sv
+dv/formal/fv_fifo.sv
+dv/formal/tb_fv_fifo.sv

@@ -1,0 +1,4 @@
+rtl/pkg/cup_pkg.sv
+rtl/switch/cup_switch.sv
+dv/formal/fv_switch.sv
+dv/formal/tb_fv_switch.sv

@@ -1,0 +1,52 @@
+# Formal proofs (not part of TESTS) and simulation runs of the same properties.
+
+FORMAL_DIR := $(BUILD)/formal
+FORMAL_JOBS := fifo ingest switch regs_frame
+FORMAL_RTL := rtl/pkg/cup_pkg.sv rtl/common/cup_fifo.sv rtl/ingest/cup_ingest.sv \
+  rtl/switch/cup_switch.sv rtl/regs/cup_reg_pkg.sv rtl/regs/cup_regs_frame.sv
+
+.PHONY: formal formal-src $(addprefix formal-,$(FORMAL_JOBS))
+
+# The proof reader takes no implication or sequence, so the units' own
+# assertion sections are cut from a build copy of each file. The wrappers
+# carry the properties instead.
+formal-src:
+	@rm -rf $(FORMAL_DIR); mkdir -p $(FORMAL_DIR)/src
+	@for f in $(FORMAL_RTL); do \
+	  sed '/\/\/ ASSERTIONS/,/^endmodule/{/^endmodule/!d}' $$f > $(FORMAL_DIR)/src/$$(basename $$f); \
+	done
+	@cp dv/formal/fv_*.sv $(FORMAL_DIR)/src/
+	@cp dv/formal/*.sby $(FORMAL_DIR)/
+
+$(addprefix formal-,$(FORMAL_JOBS)): formal-%:
+	@if ( cd $(FORMAL_DIR) && sby -f $*.sby ) > $(FORMAL_DIR)/$*.log 2>&1; then \
+	  echo "PASS formal $*"; \
+	else \
+	  echo "FAIL formal $* (log: $(FORMAL_DIR)/$*.log)"; exit 1; \
+	fi
+
+formal:
+	@$(MAKE) --no-print-directory formal-src
+	@$(MAKE) --no-print-directory -k -j $(JOBS) $(addprefix formal-,$(FORMAL_JOBS))
+
+# SIMULATION TWINS
+FORMAL_SIM = $(call sim_run,dv/formal/tb_fv_$(1).f,tb_fv_$(1),$(2),$(call sim_random_start,$(2),$(3)))
+
+TESTS += formal_sim_fifo formal_sim_ingest formal_sim_switch formal_sim_regs_frame
+
+formal_sim_fifo:
+	$(call run_test,formal_sim_fifo,$(call FORMAL_SIM,fifo,11,cup_fifo))
+
+formal_sim_ingest:
+	$(call run_test,formal_sim_ingest,$(call FORMAL_SIM,ingest,12,cup_ingest))
+
+formal_sim_switch:
+	$(call run_test,formal_sim_switch,$(call FORMAL_SIM,switch,13,cup_switch))
+
+formal_sim_regs_frame:
+	$(call run_test,formal_sim_regs_frame,$(call FORMAL_SIM,regs_frame,14,cup_regs_frame))
+
+.PHONY: test-formal
+test-formal:
+	@$(MAKE) --no-print-directory -k formal_sim_fifo formal_sim_ingest formal_sim_switch \
+	  formal_sim_regs_frame
