@@ -98,7 +98,11 @@ module tb_top;
   longint first_dp_cycle;  // first cycle after the last datapath reset
 
   // reset test observations
+  longint first_block_cycle;  // first cycle after the last block reset
+  longint quiet_from, quiet_to;  // input held invalid in these cycles
   bit llr_after_dp_reset;
+  bit packet_open_after_dp;
+  bit first_cycle_seen;
 
   // CONFIGURATION OF THE CASE
   function automatic void build();
@@ -195,6 +199,22 @@ module tb_top;
                 round_long(arrival * T_ONE), orbit.doppler_hz(seconds, carrier_hz),
                 arrival - tx_epoch - m, orbit.doppler_rate_hz_s(seconds, carrier_hz));
     end
+
+    // The case must place the Doppler zero crossing inside the preamble it names
+    if (cfg.is_set("doppler_zero_frame")) begin
+      int f = int'(cfg.whole("doppler_zero_frame", 0));
+      real first = channel.true_samples(channel.arrival_cycle(real'(f) * FRAME_SAMPLES));
+      real last = channel.true_samples(
+          channel.arrival_cycle(real'(f) * FRAME_SAMPLES + SYMBOL_SAMPLES - 1)
+      );
+      real doppler_first = orbit.doppler_hz(first / SAMPLE_RATE, carrier_hz);
+      real doppler_last = orbit.doppler_hz(last / SAMPLE_RATE, carrier_hz);
+      real rate = orbit.doppler_rate_hz_s(first / SAMPLE_RATE, carrier_hz);
+      $display("frame %0d preamble: Doppler %.4f Hz to %.4f Hz, rate %.1f Hz/s", f, doppler_first,
+               doppler_last, rate);
+      if (doppler_first * doppler_last > 0.0 || abs_real(rate) < 6000.0)
+        fail($sformatf("no Doppler zero crossing at peak rate in the preamble of frame %0d", f));
+    end
   endfunction
 
   // TICK
@@ -221,11 +241,14 @@ module tb_top;
     bit valid;
     channel.receive(sample_i, sample_q);
     valid = input_on && !(gap_chance > 0.0 && gap_rng.uniform() < gap_chance);
+    if (cycle >= quiet_from && cycle <= quiet_to) valid = 0;
+    if (cycle == first_dp_cycle || cycle == first_block_cycle) valid = input_on;
     rx_tvalid <= valid;
     rx_tdata  <= valid ? {sample_q, sample_i} : 32'h0;
     if (valid) $fdisplay(in_fd, "%0d 1 %0d %0d", cycle, sample_i, sample_q);
     else $fdisplay(in_fd, "%0d 0 0 0", cycle);
-    llr_tready <= (sink.next_ready() || cycle == first_dp_cycle) && !bus.sink_hold;
+    llr_tready <= (sink.next_ready() || cycle == first_dp_cycle || cycle == first_block_cycle) &&
+        !bus.sink_hold;
   endtask
 
   // Everything below reads the values of the cycle that just ended
@@ -272,6 +295,23 @@ module tb_top;
       return;
     end
     was_running = 1;
+
+    // first cycle after a reset: APB setup phase, input sample, LLR handshake
+    if (cycle == first_dp_cycle || cycle == first_block_cycle) begin
+      string kind = (cycle == first_dp_cycle) ? "datapath" : "block";
+      first_cycle_seen = 1;
+      if (!(bus.psel && !bus.penable))
+        fail($sformatf(
+             "cycle %0d: no APB setup phase in the first cycle after the %s reset", cycle, kind));
+      if (rx_tvalid !== 1'b1)
+        fail($sformatf(
+             "cycle %0d: no input sample in the first cycle after the %s reset", cycle, kind));
+      if (llr_tready !== 1'b1)
+        fail($sformatf("cycle %0d: TREADY low in the first cycle after the %s reset", cycle, kind));
+      if (cycle == first_dp_cycle) packet_open_after_dp = board.in_packet;
+      if (cycle == first_block_cycle && llr_tvalid !== 1'b0)
+        fail($sformatf("cycle %0d: LLR TVALID in the first cycle after the block reset", cycle));
+    end
 
     // LLR output
     if ($isunknown(llr_tvalid)) fail($sformatf("cycle %0d: LLR TVALID unknown", cycle));
@@ -407,14 +447,24 @@ module tb_top;
     bit [31:0] value;
     longint done;
     bit [31:0] running = host.ctrl;
+    bit [31:0] drops_before, drops_after;
+    longint reset_done;
     // Start in the middle of a packet and hold TREADY low, so that the
-    // packet is finished after the reset, in its first cycle.
+    // packet is finished after the reset, in its first cycle. A packet that
+    // ends while TREADY goes low is let go and the next one is tried.
     repeat (20000) begin
-      if (bus.mid_packet) break;
+      if (bus.mid_packet) begin
+        bus.sink_hold <= 1;
+        repeat (2) @(posedge clk);
+        if (bus.mid_packet) break;
+        bus.sink_hold <= 0;
+      end
       @(posedge clk);
     end
-    bus.sink_hold <= 1;
+    if (!bus.mid_packet) fail("no LLR packet open before the datapath reset");
+    host.read(IN_DROP_COUNT, drops_before);
     set_ctrl(running | CTRL_DP_RESET, done);
+    reset_done = done;
     // The mode machine is reset from cycle done + 2 and shows DISABLED a cycle later
     host.wait_cycle(done + 3);
     host.read(STATUS, value);
@@ -422,6 +472,7 @@ module tb_top;
     if (value[2:0] != 0) fail($sformatf("STATUS 0x%08x: mode not DISABLED in reset", value));
     board.gap_excused = 1;
     host.wait_cycle(done + length);
+    first_cycle_seen = 0;
     set_ctrl(running, done);
     first_dp_cycle = done + 2;
     bus.sink_hold <= 0;
@@ -429,8 +480,24 @@ module tb_top;
     // setup phase in cycle done + 2, the first cycle after the reset
     host.read(STATUS, value);
     if (value[9]) fail($sformatf("STATUS 0x%08x: DP_RESET_ACTIVE after the reset", value));
-    $display("datapath reset: cycles %0d to %0d, LLR handshake in the first cycle after: %0d",
-             first_dp_cycle - length - 1, first_dp_cycle - 1, llr_after_dp_reset);
+    if (!first_cycle_seen) fail("first cycle after the datapath reset not monitored");
+    if (!packet_open_after_dp) fail("no LLR packet open at the end of the datapath reset");
+    else if (!llr_after_dp_reset)
+      fail($sformatf(
+           "cycle %0d: no LLR handshake in the first cycle after the datapath reset", first_dp_cycle
+           ));
+
+    // Every sample of the cycles in effect is dropped, and only those
+    host.read(IN_DROP_COUNT, drops_after);
+    if (drops_after - drops_before != first_dp_cycle - 1 - reset_done)
+      fail($sformatf(
+           "IN_DROP_COUNT rose by %0d over the datapath reset, %0d samples driven in effect",
+           drops_after - drops_before,
+           first_dp_cycle - 1 - reset_done
+           ));
+    $display(
+        "datapath reset: in effect cycles %0d to %0d, LLR handshake in the first cycle after: %0d",
+        reset_done + 1, first_dp_cycle - 1, llr_after_dp_reset);
   endtask
 
   task automatic block_reset(longint length);
@@ -439,6 +506,12 @@ module tb_top;
     @(posedge clk);
     bus.rst_n <= 0;
     $fdisplay(regs_fd, "%0d RESET 0", bus.cycle + 1);
+    // The first cycle after the reset carries a sample and TREADY, and the
+    // input stays quiet until the drop count is read, so that it reads 1.
+    first_block_cycle = bus.cycle + 1 + length;
+    quiet_from = first_block_cycle + 1;
+    quiet_to = first_block_cycle + 12;
+    first_cycle_seen = 0;
     repeat (length) @(posedge clk);
     bus.rst_n <= 1;
     release_cycle = bus.cycle + 1;
@@ -449,6 +522,10 @@ module tb_top;
     // setup phase in the first cycle after the reset
     host.read(ID, value);
     if (value != 32'h43550001) fail($sformatf("ID 0x%08x after the block reset", value));
+    host.read(IN_DROP_COUNT, value);
+    if (value != 1)
+      fail($sformatf("IN_DROP_COUNT %0d after the block reset, one sample driven since", value));
+    if (!first_cycle_seen) fail("first cycle after the block reset not monitored");
     bring_up();
   endtask
 
@@ -597,7 +674,12 @@ module tb_top;
     ctrl_now = 0;
     enable_edge = -100;
     first_dp_cycle = -1;
+    first_block_cycle = -1;
+    quiet_from = -1;
+    quiet_to = -2;
     llr_after_dp_reset = 0;
+    packet_open_after_dp = 0;
+    first_cycle_seen = 0;
     build();
     write_truth();
     plan_resets();

@@ -3,9 +3,11 @@
 # the run folder against the reference receiver. Jobs hold at most 4 frames.
 TOP_CHAIN_TESTS := top_bypass_qpsk top_bypass_16qam top_bypass_64qam top_bypass_256qam \
   top_evm_snr00 top_evm_snr05 top_evm_snr10 top_evm_snr15 top_evm_snr20 top_evm_snr25 \
-  top_drift23 top_mod_change top_sink_short top_sink_long top_reset_dp top_reset_block
+  top_drift23 top_mod_change top_sink_short top_sink_long top_reset_dp top_reset_block \
+  top_doppler_zero top_eph_error
 TOP_LONG_CHAIN_TESTS := top_blockage
-TOP_TESTS := top_models $(TOP_CHAIN_TESTS)
+TOP_PPS_TESTS := top_pps top_pps_outlier
+TOP_TESTS := top_models $(TOP_CHAIN_TESTS) top_skip_boundary $(TOP_PPS_TESTS)
 TOP_LONG_TESTS := $(TOP_LONG_CHAIN_TESTS)
 TOP_SIM_SEED ?= 1
 
@@ -21,7 +23,18 @@ top_models:
 	$(call run_test,top_models,$(call sim_run,dv/top/tb_top_models.f,tb_top_models,1,))
 
 $(TOP_CHAIN_TESTS) $(TOP_LONG_CHAIN_TESTS): top_%:
-	$(call run_test,$@,$(call top_gen,$@) && $(call top_sim,$@) && $(call top_check,$@))
+	$(call run_test,$@,$(call top_gen,$@) && $(call top_sim,$@) && $(call top_check,$@)$(if $(filter top_eph_error,$@), && $(call top_check,$@) --sync truth))
+
+# The skip must fall on a symbol boundary, placed from the run's own ephemeris
+top_skip_boundary:
+	$(call run_test,$@,$(call top_gen,$@) && $(call top_sim,$@) && $(call top_check,$@) && \
+	  $(PYTHON) dv/top/resamp_skips.py $(BUILD)/top/$@ --frames 2)
+
+# Time base on a shortened second, chain disabled; no TX stream is needed
+$(TOP_PPS_TESTS):
+	$(call run_test,$@,mkdir -p $(BUILD)/top/$@ && cp dv/tests/cases/$@.cfg $(BUILD)/top/$@/case.cfg && \
+	  $(call sim_run,dv/top/tb_top_pps.f,tb_top_pps,$(TOP_SIM_SEED),+dir=$(BUILD)/top/$@ \
+	  $(call sim_random_start,$(TOP_SIM_SEED),cup_rx_top)))
 
 TESTS += $(TOP_TESTS)
 LONG_TESTS += $(TOP_LONG_TESTS)
