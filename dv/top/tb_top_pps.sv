@@ -152,7 +152,10 @@ module tb_top_pps;
     begin
       string items[$];
       split_list(cfg.text("pps_glitch", ""), items);
-      foreach (items[n]) glitch_after[int'(to_long(items[n]))] = 1;
+      foreach (items[n]) begin
+        int k = int'(to_long(items[n]));
+        glitch_after[k] = 1;
+      end
     end
     regs_fd = $fopen({dir, "/regs.txt"}, "w");
     eph_fd = $fopen({dir, "/eph.txt"}, "w");
