@@ -350,6 +350,7 @@ module tb_top_pps;
     end
     if (s.err_status[1] != (dropped[k] && k_load >= 0))
       fail($sformatf("edge %0d: ERR_STATUS.PPS_MISSING %0d", k, s.err_status[1]));
+    if (s.err_status[2]) fail($sformatf("edge %0d: ERR_STATUS.PPS_OUTLIER on a true edge", k));
 
     // rate frozen in holdover
     if (holdover && s.rate != frozen_rate)
