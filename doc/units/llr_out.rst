@@ -17,7 +17,7 @@ Structure
    i_llr --> cup_llr_out_pack --> write queue --> RAM 2,934 x 96 --> read queue --> port
              admission, packing   (4 words)       (one port)         (4 words)      TVALID/TREADY
                                        |                                  ^
-                                       +--> descriptor queue (16) --------+
+                                       +--> descriptor queue (8) ---------+
 
 * ``cup_llr_out_pack`` decides admission, packs LLRs into words of two beats
   (16 LLRs) and pushes them, the last word of a symbol with its descriptor.
@@ -62,13 +62,10 @@ Admission and drops
 -------------------
 
 At a symbol's first bin the packer computes its words from the modulation and
-the symbol number. The symbol is admitted if
-
-* the free space, 2,934 words minus the words reserved, covers all its words,
-  and
-* fewer than 16 admitted symbols are waiting for the port.
-
-An admitted symbol reserves its words at once. A word's reservation is
+the symbol number. The symbol is admitted if the free space, 2,934 words minus
+the words reserved, covers all its words. An admitted symbol reserves its
+words at once. Every waiting symbol holds at least 367 words, so at most seven
+descriptors wait and the descriptor queue has eight entries. A word's reservation is
 released when the word is read from the RAM. A symbol that is not admitted is
 dropped whole: its bins are ignored up to the next first bin,
 ``o_drop_count`` counts it, and the next admitted symbol carries the drop
@@ -136,7 +133,8 @@ Assertions
 * AXI4-Stream stability while TVALID is high and TREADY low.
 * TLAST exactly on the symbol's last beat, counted independently from the
   modulation and symbol number.
-* Reservations never exceed the capacity, and nothing is admitted in reset.
+* Reservations never exceed the capacity, nothing is admitted in reset, and
+  the descriptor queue never fills.
 * No overflow of the write, read and descriptor queues.
 * Every symbol's pushed words equal its reservation (fewer for an aborted
   one), and a flush or abort marker never meets a full word.
@@ -146,7 +144,7 @@ Synthesis
 ---------
 
 The unit alone was synthesized at the ASAP7 slow corner with a 2,500 ps
-clock: about 8,170 cells, 1,990 of them registers, plus the six RAM macros,
+clock: about 6,980 cells, 1,660 of them registers, plus the six RAM macros,
 and the clock met by the layout estimate. The longest path runs from the
 reservation count through the admission compare into the write queue.
 
@@ -174,15 +172,18 @@ llr_out_long_stall    stalls of three to four symbol periods, whole          pas
 llr_out_dp_reset      datapath reset with a shown packet and TREADY low      pass
                       (completes through TLAST, nothing after it until the
                       reset ends), one-cycle resets that end before the
-                      packet does, reset while a symbol arrives and the
-                      port is idle, bins offered during the reset, first
-                      bin in the first cycle after
+                      packet does, a reset in the cycle a packet is first
+                      shown, resets swept over the cycles from a symbol's
+                      last bin to its first beat, a reset while a symbol
+                      arrives, bins offered during the reset, first bin in
+                      the first cycle after
 llr_out_block_reset   block reset in mid-packet, bins offered during it,     pass
                       counters cleared, first bin in the first cycle after
 llr_out_malformed     short symbols (early last flag, new first bin) are     pass
                       dropped with the flag on the next, a long symbol
                       keeps its due bins, 256-QAM symbols after them all
-                      arrive
+                      arrive, an early last flag in a full FIFO frees room
+                      for the next symbol at once
 ====================  =====================================================  ======
 
 ``make test-llr_out`` runs them. The same testbench also runs in Verilator,

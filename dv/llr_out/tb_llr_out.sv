@@ -76,7 +76,8 @@ module tb_llr_out;
   // DRIVER
   // A reset takes the input away from the symbol being sent, as it would
   // from the upstream unit, by moving the owner number on.
-  int owner;
+  int   owner;
+  event last_bin_sent;
 
   task automatic idle(int count, int id = owner);
     repeat (count) begin
@@ -133,7 +134,10 @@ module tb_llr_out;
       end
       llr.valid = 1'b1;
       llr.first = (sent == 0);
-      llr.last = (sent == bins_sent - 1) && (bins_sent >= due || flag_short);
+      llr.last  = (sent == bins_sent - 1) && (bins_sent >= due || flag_short);
+      if (llr.last) begin
+        ->last_bin_sent;
+      end
       llr.modulation = modulation;
       llr.tag.frame = FRAME_W'(frame);
       llr.tag.symbol = SYMBOL_W'(symbol);
@@ -334,9 +338,12 @@ module tb_llr_out;
     delivered_epoch = 0;
   endtask
 
-  task automatic dp_reset(int count);
-    @(posedge clk);
-    #0.1;
+  // now starts the reset in the current cycle instead of the next one
+  task automatic dp_reset(int count, bit now = 1'b0);
+    if (!now) begin
+      @(posedge clk);
+      #0.1;
+    end
     dp_rst_n = 1'b0;
     owner++;
     llr = '0;
@@ -459,6 +466,34 @@ module tb_llr_out;
       dp_reset(int'($urandom_range(1, 20)));
       send_symbol(430 + round, 6, random_mod(), 1'b1, 3300, 1'b1);
       wait_drain(4 * PERIOD);
+      // a reset in the very cycle a packet is first shown, TREADY low
+      #0.3;
+      tready = 1'b0;
+      fork
+        send_symbol(440 + round, 7, random_mod(), 1'b0, 3300);
+      join_none
+      wait (tvalid);
+      fork
+        begin
+          repeat ($urandom_range(1, 50)) @(posedge clk);
+          #0.3;
+          tready = 1'b1;
+        end
+      join_none
+      dp_reset(int'($urandom_range(1, 100)), 1'b1);
+      send_symbol(450 + round, 8, random_mod(), 1'b1, 3300, 1'b1);
+      wait_drain(4 * PERIOD);
+    end
+    // resets swept over the cycles from a symbol's last bin to its first beat
+    for (int offset = 0; offset < 10; offset++) begin
+      fork
+        send_symbol(460, 10 + offset, random_mod(), 1'b0, 3300);
+      join_none
+      @(last_bin_sent);
+      repeat (offset) @(posedge clk);
+      dp_reset(1 + offset % 3);
+      send_symbol(470, 30 + offset, random_mod(), 1'b1, 3300, 1'b1);
+      wait_drain(4 * PERIOD);
     end
   endtask
 
@@ -499,7 +534,22 @@ module tb_llr_out;
     for (int s = 8; s < 14; s++) begin
       send_symbol(601, s, MOD_256QAM, 1'b1);
     end
+    wait_drain(4 * PERIOD);
+    // an early last flag frees the reservation at once, so the next symbol
+    // fits even though the FIFO was full
+    fork
+      stall(2 * PERIOD + 200);
+    join_none
+    send_symbol(602, 1, MOD_256QAM, 1'b1);
+    send_symbol(602, 2, MOD_256QAM, 1'b0, PERIOD, 1'b0, 1000, 1'b1);
+    send_symbol(602, 3, MOD_256QAM, 1'b1);
   endtask
+
+  // WATCHDOG
+  initial begin
+    repeat (2_000_000) @(posedge clk);
+    $fatal(1, "tb_llr_out: timeout");
+  end
 
   // MAIN
   initial begin
@@ -540,7 +590,7 @@ module tb_llr_out;
     end
     check(!in_packet, "packet left open");
     if (test_case == "dp_reset") begin
-      check(kept_packets >= 2, "no datapath reset met a shown packet");
+      check(kept_packets >= 8, "too few datapath resets met a shown packet");
     end
     check(delivered > 0, "nothing delivered");
     if (test_case == "long_stall" || test_case == "malformed") begin

@@ -18,7 +18,10 @@ module cup_llr_out
 
   localparam int unsigned WQ_DEPTH = 4;
   localparam int unsigned RQ_DEPTH = 4;
-  localparam int unsigned DESC_DEPTH = 16;
+  // Each queued symbol holds at least a QPSK symbol's words, which bounds the
+  // descriptors, so admission needs no check of its own for them.
+  localparam int unsigned MIN_SYM_WORDS = 32'(symbol_words(symbol_beats(MOD_QPSK, SYMBOL_W'(1))));
+  localparam int unsigned DESC_DEPTH = CAP_WORDS / MIN_SYM_WORDS + 1;
   localparam int unsigned WQ_W = WORD_W + 2 + $bits(desc_t);
   localparam int unsigned RQ_COUNT_W = $clog2(RQ_DEPTH + 1);
   localparam int unsigned DESC_COUNT_W = $clog2(DESC_DEPTH + 1);
@@ -43,15 +46,12 @@ module cup_llr_out
   desc_t pack_desc;
   logic [WORDS_W-1:0] reserved_r;
   logic [WORDS_W-1:0] reserved_nxt;
-  logic [DESC_COUNT_W-1:0] symbols_r;
-  logic [DESC_COUNT_W-1:0] symbols_nxt;
 
   cup_llr_out_pack u_pack (
       .i_clk        (i_clk),
       .i_rst_n      (run),
       .i_llr        (i_llr),
       .i_free_words (WORDS_W'(CAP_WORDS) - reserved_r),
-      .i_symbol_room(symbols_r < DESC_COUNT_W'(DESC_DEPTH)),
       .o_admit      (admit),
       .o_admit_words(admit_words),
       .o_drop       (drop),
@@ -203,7 +203,7 @@ module cup_llr_out
   assign last_beat = (beat_r == active_desc_r.beats - 1'b1);
   assign handshake = o_tvalid && i_tready;
   assign rq_pop = handshake && (half_r || last_beat);
-  assign load = run && !active_r && !desc_empty;
+  assign load = !active_r && !desc_empty;
   assign desc_pop = load;
   assign keep = active_r && (shown_r || o_tvalid);
 
@@ -256,9 +256,9 @@ module cup_llr_out
       shown_nxt     = 1'b0;
       read_left_nxt = symbol_words(desc_head.beats);
     end
+    // a packet not yet shown is dropped by the datapath reset
     if (!i_dp_rst_n && !keep) begin
       active_nxt = 1'b0;
-      shown_nxt  = 1'b0;
     end
   end
 
@@ -269,12 +269,10 @@ module cup_llr_out
     commit_ptr_nxt = (ram_write && wq_last) ? next_addr(wr_ptr_r) : commit_ptr_r;
     reserved_nxt = reserved_r + (admit ? admit_words : '0) - WORDS_W'(ram_read) -
         (discard ? symbol_words(wq_desc.beats) : '0);
-    symbols_nxt = symbols_r + DESC_COUNT_W'(admit) - DESC_COUNT_W'(load) - DESC_COUNT_W'(discard);
     if (discard) begin
       wr_ptr_nxt = commit_ptr_r;
     end
     if (!i_dp_rst_n) begin
-      symbols_nxt = '0;
       if (keep) begin
         wr_ptr_nxt     = end_ptr_r;
         commit_ptr_nxt = end_ptr_r;
@@ -295,7 +293,6 @@ module cup_llr_out
       commit_ptr_r  <= '0;
       rd_ptr_r      <= '0;
       reserved_r    <= '0;
-      symbols_r     <= '0;
       inflight_r    <= 1'b0;
       active_r      <= 1'b0;
       beat_r        <= '0;
@@ -310,7 +307,6 @@ module cup_llr_out
       commit_ptr_r <= commit_ptr_nxt;
       rd_ptr_r     <= rd_ptr_nxt;
       reserved_r   <= reserved_nxt;
-      symbols_r    <= symbols_nxt;
       inflight_r   <= ram_read && (i_dp_rst_n || keep);
       active_r     <= active_nxt;
       beat_r       <= beat_nxt;
@@ -401,13 +397,14 @@ module cup_llr_out
   assert property (@(posedge i_clk) admit |-> run)
   else $error("cup_llr_out: admission during reset");
 
+  a_desc_bound :
+  assert property (@(posedge i_clk) disable iff (!run) 32'(desc_count) < DESC_DEPTH)
+  else $error("cup_llr_out: more queued symbols than the capacity allows");
+
   a_write_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(wq_count) <= WQ_DEPTH)
   else $error("cup_llr_out: write queue count out of range");
 
-  a_desc_count :
-  assert property (@(posedge i_clk) disable iff (!run) desc_count <= symbols_r)
-  else $error("cup_llr_out: more descriptors than admitted symbols");
 `endif
 
 endmodule

@@ -7,7 +7,6 @@ module cup_llr_out_pack
     input  logic                  i_rst_n,        // block and datapath reset
     input  llrbin_t               i_llr,
     input  logic    [WORDS_W-1:0] i_free_words,
-    input  logic                  i_symbol_room,  // a descriptor slot is free
     output logic                  o_admit,        // reserve o_admit_words
     output logic    [WORDS_W-1:0] o_admit_words,
     output logic                  o_drop,         // a symbol refused at its first bin
@@ -44,7 +43,7 @@ module cup_llr_out_pack
   assign first_bin = i_rst_n && i_llr.valid && i_llr.first;
   assign beats = symbol_beats(i_llr.modulation, i_llr.tag.symbol);
   assign words = symbol_words(beats);
-  assign fits = (i_free_words >= words) && i_symbol_room;
+  assign fits = i_free_words >= words;
   assign o_admit = first_bin && fits;
   assign o_admit_words = words;
   assign o_drop = first_bin && !fits;
