@@ -1,9 +1,11 @@
 #!/usr/bin/env python3
-"""Places the resampler's skips of a top-level run from its ephemeris and TX epoch.
+"""Places the resampler's skips and omissions of a top-level run from its ephemeris and TX epoch.
 
 Follows the resampler note: u = T - TX_EPOCH - floor(delay to 16 fraction
-bits), a skip (bubble) falls on the slot whose ceil(u) repeats the one
-before, and the TX index before the bubble is that repeated value.
+bits). A skip (bubble) falls on the slot whose ceil(u) repeats the one
+before, after the TX index of that value. Where ceil(u) advances by two, the
+index in between is late, and it is omitted at once when it lies outside the
+FFT window, as sample 0 of a symbol does.
 """
 import argparse
 import pathlib
@@ -59,8 +61,11 @@ def skips(run):
     cycles, t, delay = cycles[valid], t[valid], delay[valid]
     u = t - epoch - np.floor(delay * T_ONE).astype(np.int64)
     ceil_u = -((-u) // T_ONE)
-    repeat = np.nonzero(ceil_u[1:] == ceil_u[:-1])[0] + 1
-    return [(int(cycles[k]), int(ceil_u[k])) for k in repeat]
+    step = ceil_u[1:] - ceil_u[:-1]
+    repeat = np.nonzero(step == 0)[0] + 1
+    jump = np.nonzero(step == 2)[0] + 1
+    return ([(int(cycles[k]), int(ceil_u[k])) for k in repeat],
+            [(int(cycles[k]), int(ceil_u[k]) - 1) for k in jump])
 
 
 def position(m):
@@ -79,30 +84,39 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("run", type=pathlib.Path)
     parser.add_argument("--frames", type=int, required=True)
+    parser.add_argument("--kind", choices=("skip", "omit"), default="skip")
     parser.add_argument("--list", action="store_true")
     args = parser.parse_args()
 
-    found = skips(args.run)
+    skipped, omitted = skips(args.run)
+    found = skipped if args.kind == "skip" else omitted
+    boundary_sample = SYMBOL - 1 if args.kind == "skip" else 0
     on_boundary = []
     for cycle, m in found:
         frame, symbol, sample = position(m)
         if args.list:
-            print(f"skip at cycle {cycle} after TX sample {m}: frame {frame} symbol {symbol} sample {sample}")
-        if sample == SYMBOL - 1 and 0 <= frame < args.frames:
+            print(f"{args.kind} at cycle {cycle}, TX sample {m}: frame {frame} symbol {symbol} sample {sample}")
+        if sample == boundary_sample and 0 <= frame < args.frames:
             on_boundary.append((cycle, frame, symbol))
     failures = []
     for cycle, frame, symbol in on_boundary:
-        print(f"bubble at cycle {cycle} between frame {frame} symbol {symbol} sample 4607 and the next sample 0")
+        if args.kind == "skip":
+            print(f"bubble at cycle {cycle} between frame {frame} symbol {symbol} sample 4607 and the next sample 0")
+        else:
+            print(f"omission at cycle {cycle} of frame {frame} symbol {symbol} sample 0")
     if not on_boundary:
-        failures.append("no skip falls on a symbol boundary of a transmitted frame")
+        failures.append(f"no {args.kind} falls on a symbol boundary of a transmitted frame")
 
     seen = status(args.run)
-    if abs(seen["RS_SKIP_COUNT"] - len(found)) > 1:
-        failures.append(f"RS_SKIP_COUNT {seen['RS_SKIP_COUNT']}, skips placed {len(found)}")
-    for name in ("RS_OMIT_COUNT", "RS_WINDOW_ERROR_COUNT"):
+    counted, other = ("RS_SKIP_COUNT", "RS_OMIT_COUNT") if args.kind == "skip" else ("RS_OMIT_COUNT", "RS_SKIP_COUNT")
+    if abs(seen[counted] - len(found)) > 1:
+        failures.append(f"{counted} {seen[counted]}, placed {len(found)}")
+    if skipped and omitted:
+        failures.append("the delay both grows and shrinks in this run")
+    for name in (other, "RS_WINDOW_ERROR_COUNT"):
         if seen[name] != 0:
-            failures.append(f"{name} {seen[name]} with the delay only growing")
-    print(f"skips placed {len(found)}, RS_SKIP_COUNT {seen['RS_SKIP_COUNT']}")
+            failures.append(f"{name} {seen[name]}, expected 0")
+    print(f"{args.kind} placed {len(found)}, {counted} {seen[counted]}")
     for text in failures:
         print("FAIL", text)
     return 1 if failures else 0

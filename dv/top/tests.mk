@@ -7,7 +7,7 @@ TOP_CHAIN_TESTS := top_bypass_qpsk top_bypass_16qam top_bypass_64qam top_bypass_
   top_doppler_zero top_eph_error
 TOP_LONG_CHAIN_TESTS := top_blockage
 TOP_PPS_TESTS := top_pps top_pps_outlier
-TOP_TESTS := top_models $(TOP_CHAIN_TESTS) top_skip_boundary $(TOP_PPS_TESTS)
+TOP_TESTS := top_models $(TOP_CHAIN_TESTS) top_skip_boundary top_omit_boundary $(TOP_PPS_TESTS)
 TOP_LONG_TESTS := $(TOP_LONG_CHAIN_TESTS)
 TOP_SIM_SEED ?= 1
 
@@ -25,10 +25,10 @@ top_models:
 $(TOP_CHAIN_TESTS) $(TOP_LONG_CHAIN_TESTS): top_%:
 	$(call run_test,$@,$(call top_gen,$@) && $(call top_sim,$@) && $(call top_check,$@)$(if $(filter top_eph_error,$@), && $(call top_check,$@) --sync truth))
 
-# The skip must fall on a symbol boundary, placed from the run's own ephemeris
-top_skip_boundary:
+# The skip or omission must fall on a symbol boundary, placed from the run's own ephemeris
+top_skip_boundary top_omit_boundary: top_%_boundary:
 	$(call run_test,$@,$(call top_gen,$@) && $(call top_sim,$@) && $(call top_check,$@) && \
-	  $(PYTHON) dv/top/resamp_skips.py $(BUILD)/top/$@ --frames 2)
+	  $(PYTHON) dv/top/resamp_skips.py $(BUILD)/top/$@ --frames 2 --kind $*)
 
 # Time base on a shortened second, chain disabled; no TX stream is needed
 $(TOP_PPS_TESTS):
