@@ -117,7 +117,8 @@ Missing edges and outliers
 - An edge that arrives while the sequencer is busy waits in a one-entry
   holding register with its stamp. A further edge in that time is counted
   as an outlier without evaluation.
-- ``pps_count`` counts every rising edge. All counters saturate.
+- ``pps_count`` counts accepted edges: every edge that reaches the classify
+  step and is not an outlier. All counters saturate.
 - ``last_error`` is the error of the last edge evaluated in ACQ, LOCK or
   HOLD, in Q16.16 samples, clipped.
 - ``locked`` is set in LOCK.

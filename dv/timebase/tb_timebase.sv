@@ -204,8 +204,9 @@ module tb_timebase;
 
   task automatic check_counts(string where, int unsigned pulses, int unsigned outliers,
                               int unsigned missing);
-    if (status.pps_count != pulses)
-      fail($sformatf("%s: pps count %0d expected %0d", where, status.pps_count, pulses));
+    // Accepted edges: every pulse but the outliers
+    if (status.pps_count != pulses - outliers)
+      fail($sformatf("%s: pps count %0d expected %0d", where, status.pps_count, pulses - outliers));
     if ((status.outlier_count != outliers) || (events_outlier != outliers))
       fail($sformatf(
            "%s: outliers %0d events %0d expected %0d",

@@ -603,7 +603,9 @@ module cup_timebase
       ev_outlier_out_r <= 1'b0;
       ev_loaded_out_r  <= 1'b0;
     end else begin
-      pps_count_r <= count_add(pps_count_r, {1'b0, rise});
+      pps_count_r <= count_add(
+          pps_count_r, {1'b0, (step_r == STEP_CLASSIFY) && !ev_missing_r && !is_outlier}
+      );
       outlier_count_r <= count_add(outlier_count_r, outlier_add);
       missing_count_r <= count_add(
           missing_count_r, {1'b0, (step_r == STEP_CLASSIFY) && is_missing}
