@@ -232,9 +232,9 @@ offset  name                access  reset        impl  fields
 0x100   TB_EPOCH_LO         RW      0x00000000   yes   epoch bits 31:0
 0x104   TB_EPOCH_HI         RW      0x00000000   yes   epoch bits 63:32
 0x108   TB_CMD              WO      0x00000000   yes   [0] LOAD_EPOCH
-0x10C   TB_KP               RW      0x00000100   yes   [15:0] proportional gain
-0x110   TB_KI               RW      0x00000010   yes   [15:0] integral gain
-0x114   TB_PPS_WINDOW       RW      0x00001000   yes   [15:0] accepted edge distance, cycles
+0x10C   TB_KP               RW      0x0000ABCC   yes   [15:0] proportional gain
+0x110   TB_KI               RW      0x0000ABCC   yes   [15:0] integral gain
+0x114   TB_PPS_WINDOW       RW      0x00000040   yes   [15:0] accepted edge distance, cycles
 0x118   TB_GOOD_EDGES       RW      0x00000003   yes   [3:0] good edges to leave holdover
 0x120   TB_T_LO             RO      0x00000000   yes   T bits 31:0, snapshot of TB_T_HI
 0x124   TB_T_HI             RO      0x00000000   yes   T bits 63:32 from the snapshot

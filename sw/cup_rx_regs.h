@@ -122,9 +122,9 @@
 #define CUP_TB_STATUS_PPS_MISSING_MASK      0x00000002u
 #define CUP_TB_STATUS_HOLDOVER_SHIFT        2u
 #define CUP_TB_STATUS_HOLDOVER_MASK         0x00000004u
-#define CUP_TB_KP_RESET                     0x00000100u
-#define CUP_TB_KI_RESET                     0x00000010u
-#define CUP_TB_PPS_WINDOW_RESET             0x00001000u
+#define CUP_TB_KP_RESET                     0x0000ABCCu
+#define CUP_TB_KI_RESET                     0x0000ABCCu
+#define CUP_TB_PPS_WINDOW_RESET             0x00000040u
 #define CUP_TB_GOOD_EDGES_RESET             0x00000003u
 #define CUP_IN_GAP_COUNT_OFFSET             0x0180u
 #define CUP_IN_DROP_COUNT_OFFSET            0x0184u

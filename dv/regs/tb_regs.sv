@@ -663,7 +663,7 @@ module tb_regs;
     reset_block();
     idle(1);
     check(
-        tb_kp === 16'h0100 && tb_ki === 16'h0010 && tb_pps_window === 16'h1000
+        tb_kp === 16'hABCC && tb_ki === 16'hABCC && tb_pps_window === 16'h0040
           && tb_good_edges === 4'h3,
         "time-base defaults at the outputs");
 
@@ -796,7 +796,7 @@ module tb_regs;
 
     // access in the first cycle after the reset ends
     rst_n = 1'b1;
-    expect_reg("TB_KP", 32'h0000_0100);
+    expect_reg("TB_KP", 32'h0000_ABCC);
     check(last_access_cycle > 0, "first access completed");
 
     // block reset in a write access cycle: the reset wins
@@ -815,7 +815,7 @@ module tb_regs;
     @(negedge clk);
     rst_n = 1'b1;
     write_reg(addr_of("FRAME_CFG1"), 32'h0011_0022);
-    expect_reg("TB_KI", 32'h0000_0010);
+    expect_reg("TB_KI", 32'h0000_ABCC);
 
     // datapath reset refuses chain commands and keeps the register file
     write_reg(addr_of("EPH_START_LO"), 32'hCAFE_0001);

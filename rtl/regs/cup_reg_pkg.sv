@@ -130,9 +130,9 @@ package cup_reg_pkg;
   localparam int unsigned TB_STATUS_HOLDOVER_LSB = 2;
   localparam int unsigned TB_STATUS_HOLDOVER_W = 1;
 
-  localparam reg_data_t RST_TB_KP = 32'h0000_0100;
-  localparam reg_data_t RST_TB_KI = 32'h0000_0010;
-  localparam reg_data_t RST_TB_PPS_WINDOW = 32'h0000_1000;
+  localparam reg_data_t RST_TB_KP = 32'h0000_ABCC;
+  localparam reg_data_t RST_TB_KI = 32'h0000_ABCC;
+  localparam reg_data_t RST_TB_PPS_WINDOW = 32'h0000_0040;
   localparam reg_data_t RST_TB_GOOD_EDGES = 32'h0000_0003;
 
   // INGEST
