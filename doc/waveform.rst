@@ -142,8 +142,11 @@ Preamble (symbol 0)
   The LS estimate on the even subcarriers is
   ``Hp(k) = Y_0(k) * conj(X_0(k)) / 2``. Every comb entry is replaced: an entry
   on an even ``k`` takes ``Hp(k)``, an entry on an odd ``k`` takes
-  ``(Hp(k-1) + Hp(k+1)) / 2``, except ``k = -1``, which takes ``Hp(-2)``. The
-  comb becomes valid.
+  ``(Hp(k-1) * exp(-j*theta) + Hp(k+1) * exp(j*theta)) / 2``, except
+  ``k = -1``, which takes ``Hp(-2) * exp(-j*theta)``. The angle
+  ``theta = 2*pi*B/4096`` takes the backoff's known ramp out of the step to the
+  neighbouring bin, so an odd entry is neither attenuated nor turned by it.
+  The comb becomes valid.
 
 Data symbol ``s`` with pilot set ``P``
   Every quantity below uses the comb as left by all earlier symbols, the
