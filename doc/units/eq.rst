@@ -131,7 +131,10 @@ constellation:
   ``P/nvar`` is very large and the point lies far out, the bound is 1 LSB plus
   2^-13 of the larger term (``(P/nvar) * llr_scale/64 * (2|x_u||c0 - c1| +
   |c0|^2 + |c1|^2)``). The test with random ``y`` reached 2 LSB there.
-* ``x``: error power 77 to 80 dB below the signal in every test. Per bin
+* Rounding: at most 0.21 % of the unclamped LLRs differ from the rounded
+  float value in any test (they sit next to a half LSB). The tests allow 1 %.
+* ``x``: error power 77 to 80 dB below the signal in every test. The tests
+  allow -70 dB, well inside the -50 dB that the receiver needs. Per bin
   the error is at most ``1 + |x|^2 / 8`` LSB, which is 1 LSB inside the
   constellation. It grows outside because ``Pn`` then has fewer significant
   bits than ``un``.

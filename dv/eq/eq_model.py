@@ -200,6 +200,7 @@ def check(directory, expected):
     if len(rows) != len(expected):
         errors.append(f"{len(rows)} output bins, expected {len(expected)}")
     worst_llr = 0.0
+    unclamped = differing = 0
     err_power = sig_power = 0.0
     mismatch_fields = 0
     for row, exp in zip(rows, expected):
@@ -215,6 +216,9 @@ def check(directory, expected):
         ref = np.clip(round_away(exp["llr"]), -31, 31)
         diff = np.abs(llr - ref)
         worst_llr = max(worst_llr, diff.max())
+        inner = (np.abs(ref) < 31) & (np.arange(8) < BITS[exp["modulation"]])
+        unclamped += int(inner.sum())
+        differing += int((diff[inner] > 0).sum())
         if (diff > 1 + exp["terms"] / 2**13).any():
             if len(errors) < 20:
                 errors.append(f"bin {bin_} sym {symbol}: llr {llr.tolist()} ref {exp['llr'].round(2).tolist()}")
@@ -229,9 +233,14 @@ def check(directory, expected):
             if len(errors) < 20:
                 errors.append(f"bin {bin_} sym {symbol}: x ({xi},{xq}) ref {exp['x']:.2f}")
     x_db = 10 * np.log10(err_power / sig_power) if sig_power and err_power else -999
-    print(f"bins {len(rows)}, worst LLR error {worst_llr} LSB, x error {x_db:.1f} dB")
-    if x_db > -50:
-        errors.append(f"x error {x_db:.1f} dB above -50 dB")
+    rate = differing / max(unclamped, 1)
+    print(f"bins {len(rows)}, worst LLR error {worst_llr} LSB, "
+          f"{100 * rate:.3f} % of unclamped LLRs off, x error {x_db:.1f} dB")
+    # the unit's own accuracy: rounding differs only next to a half LSB
+    if rate > 0.01:
+        errors.append(f"{100 * rate:.2f} % of unclamped LLRs differ from the rounded model")
+    if x_db > -70:
+        errors.append(f"x error {x_db:.1f} dB above -70 dB")
     if len(expected) == 0:
         errors.append("no expected bins")
     for line in errors:
