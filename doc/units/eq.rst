@@ -160,6 +160,7 @@ every cycle. Every test starts from a random register state.
 ================  ==================================================  ===============================
 test              content                                             result
 ================  ==================================================  ===============================
+eq_tables         the committed tables equal the generator output     pass
 eq_random         four modulations, random channels, SNR -5..35 dB,   pass, 1 LSB, x -79.5 dB
                   random ``llr_scale``, a ``demap = 0`` symbol, gaps
 eq_saturation     SNR 25..60 dB, large ``llr_scale``, ``h = 0`` bins  pass, 1 LSB, x -80.0 dB
@@ -173,6 +174,6 @@ eq_back2back      symbols back to back without gaps                   pass, 1 LS
 ================  ==================================================  ===============================
 
 ``make test-eq`` runs them. The same testbench also runs in Verilator, where
-the six tests together covered every line of the unit except the default
+the six simulation tests together covered every line of the unit except the default
 branches of the two generated tables (measured once, not part of the test
 target).

@@ -1,4 +1,4 @@
-EQ_TESTS := eq_random eq_saturation eq_extremes eq_modchange eq_reset eq_back2back
+EQ_TESTS := eq_tables eq_random eq_saturation eq_extremes eq_modchange eq_reset eq_back2back
 TESTS += $(EQ_TESTS)
 
 # $(1) case, $(2) seed
@@ -25,3 +25,7 @@ eq_reset:
 
 eq_back2back:
 	$(call run_test,eq_back2back,$(call eq_case,back2back,26))
+
+# the committed tables must be what their generator writes
+eq_tables:
+	$(call run_test,eq_tables,mkdir -p $(BUILD)/eq/tables && $(PYTHON) rtl/eq/gen/gen_tables.py --out $(BUILD)/eq/tables && diff rtl/eq/cup_eq_recip_seed.sv $(BUILD)/eq/tables/cup_eq_recip_seed.sv && diff rtl/eq/cup_eq_llr_table.sv $(BUILD)/eq/tables/cup_eq_llr_table.sv)
