@@ -24,9 +24,12 @@ def prepare(row, root, work):
             shutil.copy(source, copy / item)
     target = copy / row["file"]
     lines = target.read_text().splitlines(keepends=True)
-    index = int(row["line"]) - 1
-    if index >= len(lines) or lines[index].strip() != row["old"]:
+    # The drawn line may have moved; take the nearest line with the same text
+    recorded = int(row["line"]) - 1
+    matches = [n for n, text in enumerate(lines) if text.strip() == row["old"]]
+    if not matches:
         return None
+    index = min(matches, key=lambda n: abs(n - recorded))
     indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"] + "\n"
     target.write_text("".join(lines))
