@@ -18,25 +18,27 @@ class Receiver:
     def invalidate(self):
         self.comb = None
 
-    def preamble(self, y, root):
+    def preamble(self, y, root, backoff):
         x0 = wf.preamble_grid(root)
         hp = y * np.conj(x0) / 2.0
+        theta = 2 * np.pi * backoff / wf.FFT_N
+        down, up = np.exp(-1j * theta), np.exp(1j * theta)
         comb = np.empty(wf.COMB_ENTRIES, dtype=complex)
         for c, a in enumerate(wf.COMB_A):
             k = wf.ACTIVE_K[a]
             if k % 2 == 0:
                 comb[c] = hp[a]
             elif k == -1:
-                comb[c] = hp[a - 1]
+                comb[c] = hp[a - 1] * down
             else:
-                comb[c] = (hp[a - 1] + hp[a + 1]) / 2.0
+                comb[c] = (hp[a - 1] * down + hp[a + 1] * up) / 2.0
         self.comb = comb
 
     def symbol(self, spectrum, frame, symbol, cfg):
         """spectrum: FFT of the window in natural bin order. Returns a SymbolResult or None."""
         y = spectrum[wf.ACTIVE_BIN]
         if symbol == 0:
-            self.preamble(y, cfg["zc_root"])
+            self.preamble(y, cfg["zc_root"], cfg["backoff"])
             return None
         if self.comb is None:
             return None

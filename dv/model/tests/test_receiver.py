@@ -10,9 +10,6 @@ from cupref import channel, frontend, rx, tx, wiener  # noqa: E402
 from cupref import waveform as wf  # noqa: E402
 
 SYMBOLS = 40
-# Symbol 1 near DC uses the preamble's k = -1 entry, a copy of k = -2, which
-# is off by the phase ramp of one bin; 256-QAM can lose bits there.
-DC_AREA = np.arange(1590, 1610)
 
 
 def run(modulations, snr_db, delay=10.3, rx_delay=None, taps=((0.0, 1.0),), cfo=0.0, seed=1,
@@ -45,8 +42,6 @@ class IdealChannel(unittest.TestCase):
             q = wf.BITS_PER_BIN[r.modulation]
             sent = frames[r.frame].bits[r.symbol - 1, : r.bins.size, :q]
             wrong = np.any((r.llr < 0) != (sent == 1), axis=1)
-            if r.symbol == 1:
-                wrong &= ~np.isin(r.active, DC_AREA)
             self.assertEqual(int(np.sum(wrong)), 0, f"frame {r.frame} symbol {r.symbol}")
             self.assertTrue(np.all(np.abs(r.codes) <= 31))
 
@@ -60,6 +55,32 @@ class IdealChannel(unittest.TestCase):
         taps = ((0.0, 1.0), (40.0, 1.0))
         _, results = run(["qpsk"], 30, taps=taps)
         self.assertAlmostEqual(np.mean([r.disc for r in results]), 20.0, delta=0.5)
+
+
+class PreambleComb(unittest.TestCase):
+    def comb_ratio(self, backoff):
+        gain = 0.8 * np.exp(2j * np.pi * 0.7)
+        frames = tx.transmit(1, ["qpsk"], [25], 1)
+        record = channel.awgn_channel(frames[0].samples(), phase=0.7, taps=((0.0, 0.8),))
+        cfgs = [dict(modulation="qpsk", zc_root=25, backoff=backoff, llr_scale=64, wiener_set=0)]
+        receiver = rx.default_receiver()
+        rx.receive(record, 0.0, 0.0, np.zeros_like, np.zeros_like, cfgs, receiver=receiver,
+                   last_symbol=0)
+
+        # channel with the window's ramp, in receiver units
+        k = wf.ACTIVE_K[wf.COMB_A]
+        ramp = np.exp(-2j * np.pi * k * backoff / wf.FFT_N)
+        truth = gain * ramp * wf.FFT_N * wf.TX_SCALE
+        return k, receiver.comb / truth
+
+    def test_flat_channel(self):
+        for backoff in (128, 0, 300):
+            k, ratio = self.comb_ratio(backoff)
+            for name, entries in (("even", k % 2 == 0), ("odd", (k % 2 == 1) & (k != -1)),
+                                  ("k = -1", k == -1)):
+                self.assertTrue(np.any(entries))
+                worst = np.max(np.abs(ratio[entries] - 1))
+                self.assertLess(worst, 1e-9, f"B = {backoff}, {name} entries")
 
 
 class Interpolators(unittest.TestCase):
