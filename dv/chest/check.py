@@ -88,7 +88,7 @@ def main():
         if disc_flag:
             model.valid = False
         if info["symbol"] == 0:
-            hp = model.preamble(ydft, info["cfg"]["root"])
+            hp = model.preamble(ydft, info["cfg"]["root"], info["cfg"]["backoff"])
             expected_inits += 1
             chk.expect(key in disc_rows and disc_rows[key][0] == 1, "preamble disc missing for %s" % (key,))
             chk.expect(key not in eq, "preamble produced eq output %s" % (key,))

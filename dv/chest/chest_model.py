@@ -84,19 +84,21 @@ class Model:
     def reset(self):
         self.valid = False
 
-    def preamble(self, y, root):
+    def preamble(self, y, root, backoff):
         """y: DFT values by bin. Returns Hp by bin (zero off the even active bins)."""
         x0 = preamble_x(root)
         hp = y * np.conj(x0) / 2
         hp[x0 == 0] = 0
+        # One bin step of the backoff ramp is taken out of each neighbour
+        step = np.exp(2j * np.pi * backoff / N)
         for c in range(COMB):
             k = int(active_to_k(3 * c))
             if k % 2 == 0:
                 self.comb[c] = hp[k_to_bin(k)]
             elif k == -1:
-                self.comb[c] = hp[k_to_bin(-2)]
+                self.comb[c] = hp[k_to_bin(-2)] / step
             else:
-                self.comb[c] = (hp[k_to_bin(k - 1)] + hp[k_to_bin(k + 1)]) / 2
+                self.comb[c] = (hp[k_to_bin(k - 1)] / step + hp[k_to_bin(k + 1)] * step) / 2
         self.valid = True
         return hp
 

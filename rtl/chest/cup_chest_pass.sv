@@ -35,7 +35,7 @@ module cup_chest_pass
   localparam int unsigned PIPE = 40;  // read issue to FIR output
   localparam int unsigned LS_STAGE = 5;  // new comb value ready
   localparam int unsigned FIR_STAGE = 29;  // output front enters the FIR
-  localparam int unsigned PRE_STAGE = 27;  // preamble comb write
+  localparam int unsigned PRE_STAGE = 30;  // preamble comb write
 
   typedef enum logic [1:0] {
     ST_IDLE,
@@ -50,6 +50,7 @@ module cup_chest_pass
   logic preamble_r;
   logic set_r;
   logic [ROOT_W-1:0] root_r;
+  logic [BACKOFF_W-1:0] backoff_r;
   logic demap_r;
   logic finv_on_r;
   logic signed [4:0] diff_r;
@@ -90,6 +91,7 @@ module cup_chest_pass
       preamble_r <= i_cfg.job.preamble;
       set_r <= i_frame_cfg[i_cfg.job.tag.frame_gen].wiener_set;
       root_r <= i_frame_cfg[i_cfg.job.tag.frame_gen].zc_root;
+      backoff_r <= i_frame_cfg[i_cfg.job.tag.frame_gen].backoff;
       demap_r <= comb_valid_r && !i_disc_clear && (i_mode == MODE_TRACK);
       finv_on_r <= i_cfg.job.preamble && (i_mode == MODE_ACQUIRE);
       diff_r <= exp_diff(i_cfg.job.exponent, comb_exp_r);
@@ -234,6 +236,7 @@ module cup_chest_pass
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
       .i_root      (root_r),
+      .i_backoff   (backoff_r),
       .i_load      (state_r == ST_PREP),
       .i_finv_on   (finv_on_r),
       .i_bin       (running && preamble_r),

@@ -9,6 +9,7 @@ package cup_chest_pkg;
   localparam int unsigned ACC_W = 48;  // pilot sums
   localparam int unsigned WIDE_W = 56;  // noise numerator
   localparam int unsigned TRIG_W = 16;  // cos and sin, Q2.14
+  localparam int unsigned TRIG_FRAC = 14;
   localparam int unsigned COEF_FRAC = 14;
   localparam int unsigned CSHIFT_W = 19;  // comb entry scaled to the symbol, 18 bits used
   localparam int unsigned SR_DEPTH = 16;  // comb entries visible to the Wiener window

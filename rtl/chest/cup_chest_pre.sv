@@ -4,25 +4,27 @@ module cup_chest_pre
   import cup_chest_pkg::*;
   import cup_chest_tables_pkg::*;
 (
-    input  logic                 i_clk,
-    input  logic                 i_rst_n,
-    input  logic    [ROOT_W-1:0] i_root,
-    input  logic                 i_load,        // root valid, one cycle before the first bin
-    input  logic                 i_finv_on,
-    input  logic                 i_bin,         // bin n issued to the buffer this cycle
-    input  logic    [ BIN_W-1:0] i_n,
-    input  cplx16_t              i_y,           // buffer data, two cycles after i_bin
-    output logic                 o_comb_we,
-    output logic    [COMB_W-1:0] o_comb_addr,
-    output logic    [      31:0] o_comb_wdata,
-    output logic                 o_done,        // last comb write issued
-    output finv_t                o_finv
+    input  logic                    i_clk,
+    input  logic                    i_rst_n,
+    input  logic    [   ROOT_W-1:0] i_root,
+    input  logic    [BACKOFF_W-1:0] i_backoff,
+    input  logic                    i_load,        // root valid, one cycle before the first bin
+    input  logic                    i_finv_on,
+    input  logic                    i_bin,         // bin n issued to the buffer this cycle
+    input  logic    [    BIN_W-1:0] i_n,
+    input  cplx16_t                 i_y,           // buffer data, two cycles after i_bin
+    output logic                    o_comb_we,
+    output logic    [   COMB_W-1:0] o_comb_addr,
+    output logic    [         31:0] o_comb_wdata,
+    output logic                    o_done,        // last comb write issued
+    output finv_t                   o_finv
 );
 
   localparam logic [ROOT_W-1:0] ZC_MOD = ROOT_W'(ZC_LEN);
   localparam logic [13:0] ZC_TO_ANGLE = 14'd10479;  // 2^24 / 1601
   localparam logic signed [15:0] PRE_SCALE = 16'sd28140;  // 2^16 / (sqrt(2) * CORDIC gain)
   localparam int unsigned META_STAGES = 26;
+  localparam int unsigned RAMP_STAGES = 3;  // odd-entry rotation after the CORDIC
 
   // ZADOFF-CHU INDEX
   // Phase index q(m) = u*m*(m+1)/2 mod 1601 is stepped in natural bin order. Positive
@@ -71,6 +73,7 @@ module cup_chest_pre
   logic signed [BIN_W:0] k;
   logic write_now;
   logic take_prev;
+  logic dc_edge;
 
   assign k = (i_n < BIN_W'(FFT_N / 2)) ? $signed({1'b0, i_n}) : $signed({1'b0, i_n}) - 13'sd4096;
 
@@ -92,6 +95,7 @@ module cup_chest_pre
   always_comb begin
     write_now = 1'b0;
     take_prev = 1'b0;
+    dc_edge   = 1'b0;
     if ((k >= 13'sd2 && k <= 13'sd1600) || (k >= -13'sd1599 && k <= -13'sd1)) begin
       if (r3_r == 2'd1) begin
         write_now = 1'b1;
@@ -99,7 +103,7 @@ module cup_chest_pre
       end
       if (k == -13'sd1) begin
         write_now = 1'b1;
-        take_prev = 1'b1;
+        dc_edge   = 1'b1;
       end
     end
   end
@@ -108,6 +112,7 @@ module cup_chest_pre
   typedef struct packed {
     logic              write;
     logic              take_prev;
+    logic              dc_edge;
     logic [COMB_W-1:0] entry;
     logic              even_active;
     logic              first;
@@ -120,6 +125,7 @@ module cup_chest_pre
   always_ff @(posedge i_clk) begin
     meta_r[0].write <= write_now;
     meta_r[0].take_prev <= take_prev;
+    meta_r[0].dc_edge <= dc_edge;
     meta_r[0].entry <= c_r;
     meta_r[0].even_active <= even_active;
     meta_r[0].first <= i_n == '0;
@@ -180,28 +186,20 @@ module cup_chest_pre
       .o_z    (rot_z_unused)
   );
 
-  // EVEN-BIN ESTIMATE AND COMB VALUE
+  // EVEN-BIN ESTIMATE
   sample_t hp_re;
   sample_t hp_im;
   sample_t comb_re;
   sample_t comb_im;
   cplx16_t comb1_r;  // comb units, previous bins
   cplx16_t comb2_r;
-  logic signed [16:0] pair_re;
-  logic signed [16:0] pair_im;
-  sample_t avg_re;
-  sample_t avg_im;
-  meta_t meta;
+  meta_t   meta;
 
   assign meta = meta_r[META_STAGES-1];
   assign hp_re = round_sat16(48'(hp_re_wide), 5'd4);
   assign hp_im = round_sat16(48'(hp_im_wide), 5'd4);
   assign comb_re = round_sat16(48'(hp_re_wide), 5'(4 - COMB_FRAC));
   assign comb_im = round_sat16(48'(hp_im_wide), 5'(4 - COMB_FRAC));
-  assign pair_re = 17'(comb2_r.i) + 17'(comb_re) + 17'sd1;
-  assign pair_im = 17'(comb2_r.q) + 17'(comb_im) + 17'sd1;
-  assign avg_re = sample_t'(pair_re >>> 1);
-  assign avg_im = sample_t'(pair_im >>> 1);
 
   always_ff @(posedge i_clk) begin
     if (rot_valid) begin
@@ -212,28 +210,124 @@ module cup_chest_pre
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      o_comb_we <= 1'b0;
-      o_done <= 1'b0;
       o_finv.valid <= 1'b0;
     end else begin
-      o_comb_we <= rot_valid && meta.write;
-      o_done <= rot_valid && meta.last;
       o_finv.valid <= rot_valid && i_finv_on;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    o_comb_addr  <= meta.entry;
-    o_comb_wdata <= meta.take_prev ? comb1_r : {avg_im, avg_re};
     o_finv.first <= meta.first;
     o_finv.last  <= meta.last;
     o_finv.data  <= meta.even_active ? {hp_im, hp_re} : '0;
+  end
+
+  // RAMP STEP OF THE FRAME
+  logic signed [TRIG_W-1:0] ramp_cos_r;  // Q2.14
+  logic signed [TRIG_W-1:0] ramp_sin_r;
+
+  always_ff @(posedge i_clk) begin
+    if (i_load) begin
+      ramp_cos_r <= BACKOFF_TRIG[i_backoff][TRIG_W-1:0];
+      ramp_sin_r <= BACKOFF_TRIG[i_backoff][2*TRIG_W-1:TRIG_W];
+    end
+  end
+
+  // ODD-ENTRY OPERANDS
+  // With A = Hp(k-1) and B = Hp(k+1), A exp(-j theta) + B exp(j theta) is
+  // cos (A + B) + j sin (B - A). At k = -1, A = 2 Hp(-2) and B = 0 give the
+  // single-sided value with the same final halving.
+  localparam int unsigned PAIR_W = SAMPLE_W + 2;
+  localparam int unsigned PROD_W = PAIR_W + TRIG_W;
+
+  logic signed [PAIR_W-1:0] sum_re_r;
+  logic signed [PAIR_W-1:0] sum_im_r;
+  logic signed [PAIR_W-1:0] dif_re_r;
+  logic signed [PAIR_W-1:0] dif_im_r;
+  cplx16_t plain_r[1:RAMP_STAGES];
+  logic [RAMP_STAGES:1] rotate_r;
+  logic [COMB_W-1:0] entry_r[1:RAMP_STAGES];
+  logic [RAMP_STAGES:1] write_r;
+  logic [RAMP_STAGES:1] last_r;
+
+  always_ff @(posedge i_clk) begin
+    if (meta.dc_edge) begin
+      sum_re_r <= PAIR_W'(comb1_r.i) <<< 1;
+      sum_im_r <= PAIR_W'(comb1_r.q) <<< 1;
+      dif_re_r <= -(PAIR_W'(comb1_r.i) <<< 1);
+      dif_im_r <= -(PAIR_W'(comb1_r.q) <<< 1);
+    end else begin
+      sum_re_r <= PAIR_W'(comb2_r.i) + PAIR_W'(comb_re);
+      sum_im_r <= PAIR_W'(comb2_r.q) + PAIR_W'(comb_im);
+      dif_re_r <= PAIR_W'(comb_re) - PAIR_W'(comb2_r.i);
+      dif_im_r <= PAIR_W'(comb_im) - PAIR_W'(comb2_r.q);
+    end
+    plain_r[1]  <= comb1_r;
+    rotate_r[1] <= !meta.take_prev;
+    entry_r[1]  <= meta.entry;
+    last_r[1]   <= meta.last;
+    for (int stage = 2; stage <= RAMP_STAGES; stage++) begin
+      plain_r[stage]  <= plain_r[stage-1];
+      rotate_r[stage] <= rotate_r[stage-1];
+      entry_r[stage]  <= entry_r[stage-1];
+      last_r[stage]   <= last_r[stage-1];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      write_r <= '0;
+    end else begin
+      write_r <= {write_r[RAMP_STAGES-1:1], rot_valid && meta.write};
+    end
+  end
+
+  // ODD-ENTRY ROTATION
+  logic signed [PROD_W-1:0] cos_re_r;
+  logic signed [PROD_W-1:0] cos_im_r;
+  logic signed [PROD_W-1:0] sin_re_r;
+  logic signed [PROD_W-1:0] sin_im_r;
+  logic signed [  PROD_W:0] turn_re_r;  // Q.14, twice the entry
+  logic signed [  PROD_W:0] turn_im_r;
+
+  always_ff @(posedge i_clk) begin
+    cos_re_r  <= sum_re_r * ramp_cos_r;
+    cos_im_r  <= sum_im_r * ramp_cos_r;
+    sin_re_r  <= dif_re_r * ramp_sin_r;
+    sin_im_r  <= dif_im_r * ramp_sin_r;
+    turn_re_r <= (PROD_W + 1)'(cos_re_r) - (PROD_W + 1)'(sin_im_r);
+    turn_im_r <= (PROD_W + 1)'(cos_im_r) + (PROD_W + 1)'(sin_re_r);
+  end
+
+  // COMB WRITE
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_comb_we <= 1'b0;
+      o_done <= 1'b0;
+    end else begin
+      o_comb_we <= write_r[RAMP_STAGES];
+      o_done <= write_r[RAMP_STAGES] && last_r[RAMP_STAGES];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    o_comb_addr <= entry_r[RAMP_STAGES];
+    if (rotate_r[RAMP_STAGES]) begin
+      o_comb_wdata <= {
+        round_sat16(48'(turn_im_r), 5'(TRIG_FRAC + 1)),
+        round_sat16(48'(turn_re_r), 5'(TRIG_FRAC + 1))
+      };
+    end else begin
+      o_comb_wdata <= plain_r[RAMP_STAGES];
+    end
   end
 
   // ASSERTIONS
 `ifndef SYNTHESIS
   a_meta_aligned :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) rot_valid == live_r[META_STAGES-1]);
+  a_last_written :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rot_valid && meta.last |-> meta.write);
 `endif
 
 endmodule

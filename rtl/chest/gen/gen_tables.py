@@ -12,6 +12,8 @@ POSITIONS = 25
 COEF_FRAC = 14
 ANGLE_W = 24
 CORDIC_STAGES = 22
+BACKOFFS = 512
+TRIG_FRAC = 14
 
 # (delay start, delay end) of the uniform power-delay profile, samples
 DEFAULT_PROFILES = ((96, 160), (0, 512))
@@ -58,6 +60,13 @@ def wiener_default():
     return np.array([s[0] for s in sets]), np.array([s[1] for s in sets])
 
 
+def backoff_trig():
+    """cos and sin of 2 pi B / 4096 for every backoff B, quantized to Q2.14."""
+    angle = 2 * np.pi * np.arange(BACKOFFS) / FFT_N
+    scale = 1 << TRIG_FRAC
+    return np.round(np.cos(angle) * scale).astype(int), np.round(np.sin(angle) * scale).astype(int)
+
+
 def hex16(value):
     return "16'h%04x" % (value & 0xFFFF)
 
@@ -93,6 +102,13 @@ def render(script_name):
             words = ", ".join("{%s, %s}" % (hex16(im[s, p, t]), hex16(re[s, p, t])) for t in reversed(range(TAPS)))
             entries.append("      {%s}" % words)
     lines.append(",\n".join(entries))
+    lines.append("  };")
+    lines.append("")
+    cos, sin = backoff_trig()
+    lines.append("  // BACKOFF RAMP STEP, [B] = {sin, cos} of 2 pi B / %d, Q2.%d" % (FFT_N, TRIG_FRAC))
+    lines.append("  localparam logic [%d:0][31:0] BACKOFF_TRIG = {" % (BACKOFFS - 1))
+    body = ["      {%s, %s}" % (hex16(sin[b]), hex16(cos[b])) for b in reversed(range(BACKOFFS))]
+    lines.append(",\n".join(body))
     lines.append("  };")
     lines.append("")
     lines.append("endpackage")
