@@ -78,8 +78,8 @@ module tb_derot;
       end
       @(negedge clk);
       $fwrite(out_file, "%0h %0h %0h %0h %0h %0h %0h %0h\n", eslot_out.slot.valid,
-              eslot_out.slot.gap, eslot_out.slot.data.i, eslot_out.slot.data.q, eslot_out.slot.t,
-              eslot_out.fcw, eslot_out.delay, sat_count);
+              eslot_out.slot.gap, eslot_out.slot.data.i[15:0], eslot_out.slot.data.q[15:0],
+              eslot_out.slot.t, eslot_out.fcw, eslot_out.delay, sat_count);
       rst_n                = word[0][0];
       eslot_in.slot.valid  = word[1][0];
       eslot_in.slot.gap    = word[2][0];
@@ -100,8 +100,8 @@ module tb_derot;
       eslot_in.slot.valid = 1'b0;
       phase_load = 1'b0;
       $fwrite(out_file, "%0h %0h %0h %0h %0h %0h %0h %0h\n", eslot_out.slot.valid,
-              eslot_out.slot.gap, eslot_out.slot.data.i, eslot_out.slot.data.q, eslot_out.slot.t,
-              eslot_out.fcw, eslot_out.delay, sat_count);
+              eslot_out.slot.gap, eslot_out.slot.data.i[15:0], eslot_out.slot.data.q[15:0],
+              eslot_out.slot.t, eslot_out.fcw, eslot_out.delay, sat_count);
     end
     $fclose(out_file);
     $display("tb_derot: %0d cycles played", cycles);

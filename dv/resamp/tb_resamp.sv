@@ -56,9 +56,9 @@ module tb_resamp;
   // STIMULUS AND RECORD
   task automatic record(int out_file);
     $fwrite(out_file, "%0h %0h %0h %0h %0h %0h %0h %0h %0h %0h %0h %0h %0h %0h\n", txs.valid,
-            txs.disc, txs.data.i, txs.data.q, txs.tag.frame, txs.tag.symbol, txs.sample,
-            txs.tag.frame_gen, commit, commit_gen, preamble_t, skip_count, omit_count, {
-            anchor_count[15:0], window_error_count[15:0]});
+            txs.disc, txs.data.i[15:0], txs.data.q[15:0], txs.tag.frame, txs.tag.symbol,
+            txs.sample, txs.tag.frame_gen, commit, commit_gen, preamble_t, skip_count, omit_count,
+            {anchor_count[15:0], window_error_count[15:0]});
   endtask
 
   initial begin
