@@ -79,7 +79,10 @@ bits     field       meaning
 
 A symbol is admitted to the output FIFO only if the FIFO has room for all of
 its beats. Otherwise it is dropped whole and counted in ``LLR_DROP_COUNT``.
-A packet is never cut. The trace port ``o_obs_*`` shows every data bin of
+A symbol that reaches the output with fewer data bins than its pilot phase
+gives is discarded whole in the same way. The next delivered symbol carries
+the drop flag in both cases. A symbol is released to the port only when all
+of it is in the FIFO, so a packet is never cut. The trace port ``o_obs_*`` shows every data bin of
 every demapped symbol, in bin order, without flow control. It is meant for
 test and bring-up.
 
