@@ -1,0 +1,37 @@
+#!/usr/bin/env bash
+# Builds a testbench in Verilator with line, branch and user coverage, then runs it.
+# Usage: sim.sh COVERAGE_DIR FILE_LIST TOP SEED [plusargs]
+set -euo pipefail
+
+cov_dir=$1
+file_list=$2
+top=$3
+seed=$4
+shift 4
+
+obj_dir=$cov_dir/obj/$top
+mkdir -p "$obj_dir" "$cov_dir/dat"
+
+# BUILD
+# One build per testbench top, shared by its tests; the lock keeps parallel
+# tests from building the same model twice.
+(
+  flock 9
+  if [ ! -x "$obj_dir/V$top" ]; then
+    verilator --binary --timing --assert \
+      --coverage-line --coverage-user \
+      --timescale 1ns/1ps \
+      --x-initial unique --x-assign unique \
+      -Wno-fatal -Wno-lint -Wno-style \
+      -j 4 --build-jobs 4 \
+      ${COV_VFLAGS:-} \
+      dv/coverage/cup_coverage.vlt \
+      -f "$file_list" --top-module "$top" \
+      -Mdir "$obj_dir" >"$obj_dir/build.log" 2>&1 ||
+      { tail -40 "$obj_dir/build.log"; exit 1; }
+  fi
+) 9>"$obj_dir.lock"
+
+# RUN
+exec "$obj_dir/V$top" +verilator+seed+"$seed" "$@" \
+  +verilator+coverage+file+"$cov_dir/dat/$top.$seed.$$.dat"
