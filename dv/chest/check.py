@@ -7,10 +7,11 @@ import numpy as np
 import chest_model as cm
 
 U32 = 2 ** 32 - 1
+COMB_FRAC = 3  # comb fraction bits below the preamble's LSB
 
 
 def parse(path):
-    eq, disc, finv, inits, comb, final = {}, [], [], 0, [], None
+    eq, disc, finv, inits, comb, final, pre = {}, [], [], 0, [], None, []
     with open(path) as handle:
         for line in handle:
             f = line.split()
@@ -27,7 +28,9 @@ def parse(path):
                 comb.append(int(f[1]))
             elif f[0] == "O":
                 final = [int(v) for v in f[1:]]
-    return eq, disc, finv, inits, comb, final
+            elif f[0] == "P":
+                pre.append([int(v) for v in f[1:]])
+    return eq, disc, finv, inits, comb, final, pre
 
 
 class Checker:
@@ -47,12 +50,52 @@ def err_db(got, want):
     return 10 * np.log10(np.sum(np.abs(got - want) ** 2) / max(np.sum(np.abs(want) ** 2), 1e-30) + 1e-30)
 
 
+def odd_entry_errors(comb, truth):
+    """Largest magnitude and angle error of the odd-k comb entries against the true channel."""
+    odd = cm.active_to_k(3 * np.arange(cm.COMB)) % 2 == 1
+    ratio = comb[odd] / truth[odd]
+    return np.max(np.abs(np.abs(ratio) - 1)), np.max(np.abs(np.angle(ratio)))
+
+
+def check_truth(chk, key, hp, comb, paths, scale):
+    """Flat channel without noise: the preamble's comb against the channel it was built from."""
+    k = cm.active_to_k(3 * np.arange(cm.COMB))
+    even_k = np.concatenate([np.arange(-1600, 0, 2), np.arange(2, 1601, 2)])
+
+    def channel(ks):
+        return sum(complex(re, im) * np.exp(-2j * np.pi * ks * delay / cm.N) for delay, re, im in paths)
+
+    # Gain of the received preamble, fitted on the even bins of the input
+    h_even = channel(even_k)
+    gain = np.sum(hp[cm.k_to_bin(even_k)] * np.conj(h_even)) / np.sum(np.abs(h_even) ** 2)
+    truth = gain * channel(k) * 2 ** COMB_FRAC / scale
+
+    # Former rule: plain average of the neighbours, Hp(-2) alone at k = -1
+    plain = np.zeros(cm.COMB, dtype=complex)
+    for c, kk in enumerate(k):
+        if kk % 2 == 0:
+            plain[c] = hp[cm.k_to_bin(kk)]
+        elif kk == -1:
+            plain[c] = hp[cm.k_to_bin(-2)]
+        else:
+            plain[c] = (hp[cm.k_to_bin(kk - 1)] + hp[cm.k_to_bin(kk + 1)]) / 2
+    plain *= 2 ** COMB_FRAC / scale
+    mag, ang = odd_entry_errors(comb, truth)
+    plain_mag, plain_ang = odd_entry_errors(plain, truth)
+    print("comb %s odd entries vs truth: magnitude %.2e angle %.2e rad (plain average %.2e, %.2e rad)"
+          % (key, mag, ang, plain_mag, plain_ang))
+    # The limits sit above the rounding of 16-bit input bins near 400 LSB and well
+    # below the former rule's 2 % and 0.2 rad at B = 128
+    chk.expect(mag < 5e-3 and ang < 5e-3, "comb %s odd entries off the true channel" % (key,))
+    chk.expect(plain_mag > 5e-3 and plain_ang > 5e-3, "comb %s ramp too small to show" % (key,))
+
+
 def main():
     folder = sys.argv[1]
     case = json.load(open(os.path.join(folder, "case.json")))
     data = np.load(os.path.join(folder, "data.npy"))
     settings = case["settings"]
-    eq, disc, finv, inits, comb_trace, final = parse(os.path.join(folder, "out.txt"))
+    eq, disc, finv, inits, comb_trace, final, pre = parse(os.path.join(folder, "out.txt"))
     sets = cm.default_sets()
     if settings["coef"] is not None:
         pairs = np.array(settings["coef"])
@@ -62,6 +105,9 @@ def main():
     disc_rows = {(row[1], row[2], row[3]): row for row in disc}
     expected_inits = 0
     finv_at = 0
+    pre_at = 0
+    truth_done = 0
+    truth_paths = settings.get("truth_paths", {})
     worst_h = -300.0
     reset_after = settings.get("reset_after")
     cpe_errors = []
@@ -90,6 +136,19 @@ def main():
         if info["symbol"] == 0:
             hp = model.preamble(ydft, info["cfg"]["root"], info["cfg"]["backoff"])
             expected_inits += 1
+            rows = np.array(pre[pre_at:pre_at + cm.COMB]).reshape(-1, 3)
+            pre_at += cm.COMB
+            chk.expect(len(rows) == cm.COMB and np.array_equal(np.sort(rows[:, 0]), np.arange(cm.COMB)),
+                       "preamble %s comb writes" % (key,))
+            if len(rows) == cm.COMB:
+                comb = np.zeros(cm.COMB, dtype=complex)
+                comb[rows[:, 0]] = rows[:, 1] + 1j * rows[:, 2]
+                e = err_db(comb, model.comb * 2 ** COMB_FRAC / scale)
+                print("comb %s error %.1f dB" % (key, e))
+                chk.expect(e < -50, "comb %s error %.1f dB" % (key, e))
+                if str(info["frame"]) in truth_paths:
+                    check_truth(chk, key, hp, comb, truth_paths[str(info["frame"])], scale)
+                    truth_done += 1
             chk.expect(key in disc_rows and disc_rows[key][0] == 1, "preamble disc missing for %s" % (key,))
             chk.expect(key not in eq, "preamble produced eq output %s" % (key,))
             if info["mode"] == cm.MODE_ACQUIRE:
@@ -158,6 +217,8 @@ def main():
 
     chk.expect(inits == expected_inits, "comb_init pulses %d want %d" % (inits, expected_inits))
     chk.expect(finv_at == len(finv), "finv rows %d want %d" % (len(finv), finv_at))
+    chk.expect(pre_at == len(pre), "preamble comb writes %d want %d" % (len(pre), pre_at))
+    chk.expect(truth_done == len(truth_paths), "true-channel comb checks %d want %d" % (truth_done, len(truth_paths)))
     chk.expect(final is not None and final[0] == settings["overrun"], "overrun count %s" % (final,))
     chk.expect(final is not None and final[1] == int(model.valid), "final comb_valid %s want %d" % (final, model.valid))
     print("worst G error %.1f dB, cpe error max %.2f LSB" % (worst_h, max(np.abs(cpe_errors)) if cpe_errors else 0))

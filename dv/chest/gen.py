@@ -6,7 +6,8 @@ import numpy as np
 
 import chest_model as cm
 
-CASES = ["flat", "twopath", "first", "disc", "mode", "acq", "coef", "long", "reset", "timing", "overrun", "random"]
+CASES = ["flat", "twopath", "first", "disc", "mode", "acq", "coef", "long", "reset", "timing", "overrun", "random",
+         "ramp"]
 
 
 def bitrev(count, bits=12):
@@ -73,8 +74,10 @@ def data_symbol(rng, symbol, qam=4):
 
 
 def received(rng, x, h, snr_db, cpe=0.0, level=1.0):
-    """DFT sums of a window at -12 dBFS RMS (times level) in the time domain."""
-    noise = np.sqrt(10 ** (-snr_db / 10) / 2) * (rng.standard_normal(cm.N) + 1j * rng.standard_normal(cm.N))
+    """DFT sums of a window at -12 dBFS RMS (times level) in the time domain, no noise for snr_db None."""
+    noise = 0.0
+    if snr_db is not None:
+        noise = np.sqrt(10 ** (-snr_db / 10) / 2) * (rng.standard_normal(cm.N) + 1j * rng.standard_normal(cm.N))
     y = h * x * np.exp(1j * cpe) + noise
     rms = np.sqrt(np.mean(np.abs(np.fft.ifft(y)) ** 2))
     return level * 8192.0 / rms * y
@@ -96,7 +99,7 @@ def frame(script, rng, gen, frame_no, symbols, h, snr_db=25.0, root=25, cpe_step
 def build(case, rng):
     script = Script(rng)
     settings = dict(set=[0, 1], backoff=[128, 128], root=[25, 25], coef=None, truth_timing=None,
-                    overrun=0, comb_valid=1, h_tol_db=-40.0)
+                    overrun=0, comb_valid=1, h_tol_db=-40.0, truth_paths={})
 
     def cfg(gen, root, wiener, backoff):
         script.cmd("F %d %d %d %d" % (gen, root, wiener, backoff))
@@ -194,6 +197,13 @@ def build(case, rng):
             frame(script, rng, gen, frame_no, int(rng.integers(3, 9)), channel(paths), snr_db=float(rng.uniform(10, 35)),
                   root=root, cpe_step=float(rng.uniform(-0.5, 0.5)), qam=int(rng.choice([4, 16, 64, 256])),
                   level_jitter=0.7)
+    elif case == "ramp":
+        # A flat channel seen through the window is the backoff ramp alone, so the
+        # preamble's comb must hold exp(-j 2 pi k B / 4096) on every entry
+        for gen, frame_no, backoff in ((0, 40, 128), (1, 41, 300)):
+            cfg(gen, 613 + gen, 0, backoff)
+            settings["truth_paths"][frame_no] = [[backoff, 1.0, 0.0]]
+            frame(script, rng, gen, frame_no, 2, channel([(backoff, 1.0)]), snr_db=None, root=613 + gen)
     else:
         raise ValueError(case)
     return script, settings

@@ -49,8 +49,8 @@ module tb_chest;
     end
     if (rst_n && disc.valid) begin
       $fdisplay(out_fd, "D %0d %0d %0d %0d %0d %0d %0d %0d %0d", disc.preamble, disc.tag.frame_gen,
-                disc.tag.frame, disc.tag.symbol, int'(disc.cpe), int'(disc.timing),
-                disc.nvar, disc.pilot_power, cycle);
+                disc.tag.frame, disc.tag.symbol, int'(disc.cpe), int'(disc.timing), disc.nvar,
+                disc.pilot_power, cycle);
     end
     if (rst_n && finv.valid) begin
       $fdisplay(out_fd, "V %0d %0d %0d %0d", finv.first, finv.last, int'(finv.data.i),
@@ -67,6 +67,19 @@ module tb_chest;
     end
     if (rst_n && comb_init) begin
       $fdisplay(out_fd, "I %0d", cycle);
+    end
+  end
+
+  // PREAMBLE COMB WRITES
+  // Probed inside the pass, because the comb itself is not visible at the ports
+  cplx16_t pre_value;
+
+  assign pre_value = u_dut.u_pass.pre_wdata;
+
+  always @(posedge clk) begin
+    if (rst_n && u_dut.u_pass.pre_we) begin
+      $fdisplay(out_fd, "P %0d %0d %0d", u_dut.u_pass.pre_addr, int'(pre_value.i),
+                int'(pre_value.q));
     end
   end
 
