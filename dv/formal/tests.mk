@@ -1,21 +1,31 @@
 # Formal proofs (not part of TESTS) and simulation runs of the same properties.
 
 FORMAL_DIR := $(BUILD)/formal
-FORMAL_JOBS := fifo ingest switch regs_frame
+FORMAL_JOBS := fifo ingest switch regs_frame llr_out
 FORMAL_RTL := rtl/pkg/cup_pkg.sv rtl/common/cup_fifo.sv rtl/ingest/cup_ingest.sv \
-  rtl/switch/cup_switch.sv rtl/regs/cup_reg_pkg.sv rtl/regs/cup_regs_frame.sv
+  rtl/switch/cup_switch.sv rtl/regs/cup_reg_pkg.sv rtl/regs/cup_regs_frame.sv \
+  rtl/llr_out/cup_llr_out_pkg.sv rtl/llr_out/cup_llr_out_pack.sv rtl/llr_out/cup_llr_out.sv \
+  rtl/common/cup_ram_sp.sv rtl/macros/fakeram7_2048x39.sv
 
 .PHONY: formal formal-src $(addprefix formal-,$(FORMAL_JOBS))
 
 # The proof reader takes no implication or sequence, so the units' own
 # assertion sections are cut from a build copy of each file. The wrappers
-# carry the properties instead.
+# carry the properties instead. The LLR output also gets a copy of its
+# package at 6 words of capacity and 3 or 4 bins a symbol.
 formal-src:
 	@rm -rf $(FORMAL_DIR); mkdir -p $(FORMAL_DIR)/src
 	@for f in $(FORMAL_RTL); do \
 	  sed '/\/\/ ASSERTIONS/,/^endmodule/{/^endmodule/!d}' $$f > $(FORMAL_DIR)/src/$$(basename $$f); \
 	done
 	@cp dv/formal/fv_*.sv $(FORMAL_DIR)/src/
+	@mkdir -p $(FORMAL_DIR)/src/reduced
+	@sed -e 's/CAP_WORDS = MAX_SYM_BEATS;/CAP_WORDS = 6;/' \
+	  -e 's/DATA_BINS_SHORT = 2933;/DATA_BINS_SHORT = 3;/' \
+	  -e "s/BEATS_W'(MAX_DATA_BINS)/BEATS_W'(4)/" \
+	  $(FORMAL_DIR)/src/cup_llr_out_pkg.sv > $(FORMAL_DIR)/src/reduced/cup_llr_out_pkg.sv
+	@test $$(diff $(FORMAL_DIR)/src/cup_llr_out_pkg.sv $(FORMAL_DIR)/src/reduced/cup_llr_out_pkg.sv | grep -c '^>') -eq 3 \
+	  || { echo "FAIL formal llr_out: size constants not found in the LLR output package"; exit 1; }
 	@cp dv/formal/*.sby $(FORMAL_DIR)/
 
 $(addprefix formal-,$(FORMAL_JOBS)): formal-%:
@@ -32,7 +42,8 @@ formal:
 # SIMULATION TWINS
 FORMAL_SIM = $(call sim_run,dv/formal/tb_fv_$(1).f,tb_fv_$(1),$(2),$(call sim_random_start,$(2),$(3)))
 
-TESTS += formal_sim_fifo formal_sim_ingest formal_sim_switch formal_sim_regs_frame
+TESTS += formal_sim_fifo formal_sim_ingest formal_sim_switch formal_sim_regs_frame \
+  formal_sim_llr_out
 
 formal_sim_fifo:
 	$(call run_test,formal_sim_fifo,$(call FORMAL_SIM,fifo,11,cup_fifo))
@@ -46,7 +57,10 @@ formal_sim_switch:
 formal_sim_regs_frame:
 	$(call run_test,formal_sim_regs_frame,$(call FORMAL_SIM,regs_frame,14,cup_regs_frame))
 
+formal_sim_llr_out:
+	$(call run_test,formal_sim_llr_out,$(call FORMAL_SIM,llr_out,15,cup_llr_out))
+
 .PHONY: test-formal
 test-formal:
 	@$(MAKE) --no-print-directory -k formal_sim_fifo formal_sim_ingest formal_sim_switch \
-	  formal_sim_regs_frame
+	  formal_sim_regs_frame formal_sim_llr_out
