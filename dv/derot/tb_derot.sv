@@ -79,7 +79,7 @@ module tb_derot;
       @(negedge clk);
       $fwrite(out_file, "%0h %0h %0h %0h %0h %0h %0h %0h\n", eslot_out.slot.valid,
               eslot_out.slot.gap, eslot_out.slot.data.i[15:0], eslot_out.slot.data.q[15:0],
-              eslot_out.slot.t, eslot_out.fcw, eslot_out.delay, sat_count);
+              eslot_out.slot.t, $unsigned(eslot_out.fcw), $unsigned(eslot_out.delay), sat_count);
       rst_n                = word[0][0];
       eslot_in.slot.valid  = word[1][0];
       eslot_in.slot.gap    = word[2][0];
@@ -101,7 +101,7 @@ module tb_derot;
       phase_load = 1'b0;
       $fwrite(out_file, "%0h %0h %0h %0h %0h %0h %0h %0h\n", eslot_out.slot.valid,
               eslot_out.slot.gap, eslot_out.slot.data.i[15:0], eslot_out.slot.data.q[15:0],
-              eslot_out.slot.t, eslot_out.fcw, eslot_out.delay, sat_count);
+              eslot_out.slot.t, $unsigned(eslot_out.fcw), $unsigned(eslot_out.delay), sat_count);
     end
     $fclose(out_file);
     $display("tb_derot: %0d cycles played", cycles);
