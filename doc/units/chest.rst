@@ -64,7 +64,8 @@ last ``o_eq`` bin                      3,566
 bank released                          about 3,527
 preamble ``o_disc``                    3
 first ``o_finv`` bin                   32
-last ``o_finv`` bin, ``o_comb_init``   4,127, 4,128
+last ``o_finv`` bin                    4,127
+``o_comb_init``                        4,131
 =====================================  =============================
 
 A data symbol therefore occupies the unit for about 3,570 cycles and a
@@ -107,7 +108,9 @@ quantity                format
 ``o_finv.data``         ``Hp(k) = Y(k) conj(X_0(k)) / 2`` in units of the
                         preamble's ``2^e``, zero off the even active bins
 comb entry              16-bit components, units ``2^(E_c - 3)``
-cos and sin             Q2.14 from a rotation CORDIC with 8 guard bits
+cos and sin of ``phi``  Q2.14 from a rotation CORDIC with 8 guard bits
+ramp step               cos and sin of ``2 pi B / 4096``, Q2.14, from a
+                        table of 512 entries
 Wiener coefficients     16-bit components, Q1.14
 ======================  =====================================================
 
@@ -140,11 +143,23 @@ Preamble
 The preamble pass reads all 4,096 bins in natural order. ``Hp`` is ``Y``
 scaled by ``1 / (sqrt 2 * 1.6468)`` and rotated by ``+2 pi q / 1601`` in a
 rotation CORDIC, where ``q(m) = u m (m+1) / 2 mod 1601`` is stepped exactly
-(positive bins start at m = 800 with q = -u/8 and step u/2 mod 1601). Comb
-entries follow the specification: even ``k`` takes ``Hp(k)``, odd ``k``
-takes ``(Hp(k-1) + Hp(k+1)) / 2`` rounded half up, and ``k = -1`` takes
-``Hp(-2)``. ``E_c`` is set at the start of the pass. The comb becomes valid
-and ``o_comb_init`` pulses one cycle after the last comb write.
+(positive bins start at m = 800 with q = -u/8 and step u/2 mod 1601).
+
+Comb entries follow the specification. An even ``k`` takes ``Hp(k)``
+rounded to the comb format. An odd ``k`` takes
+``(Hp(k-1) exp(-j theta) + Hp(k+1) exp(j theta)) / 2`` with
+``theta = 2 pi B / 4096``, and ``k = -1`` takes ``Hp(-2) exp(-j theta)``.
+``B`` is the backoff of the preamble's frame generation, read when the pass
+starts, and its cos and sin come from the ramp-step table. We form the odd
+entry as ``cos (A + B) + j sin (B - A)`` from the two neighbours A and B in
+comb format, which needs four real multiplies of 17 by 16 bits in one
+stage. The edge entry uses ``A = 2 Hp(-2)`` and ``B = 0``. The sum is
+rounded half up after the halving and saturated to +-32,767. The rotation
+adds three stages, so the comb writes trail the ``o_finv`` stream by three
+cycles.
+
+``E_c`` is set at the start of the pass. The comb becomes valid and
+``o_comb_init`` pulses one cycle after the last comb write.
 
 In ACQUIRE (``i_mode`` at the start of the pass) every bin of the preamble is
 sent on ``o_finv``, ``first`` on bin 0 and ``last`` on bin 4,095, in 4,096
@@ -237,9 +252,9 @@ Synthesis
 ---------
 
 The unit alone was synthesized at the ASAP7 slow corner with a 2.5 ns clock
-and the top level's port delays. It has 120,679 cells, 27,942 of them
+and the top level's port delays. It has 123,810 cells, 28,381 of them
 registers (12,800 in the coefficient sets), and a reported area of
-35,026 um^2 beside its five SRAM macros. The clock is met by the layout
+35,456 um^2 beside its five SRAM macros. The clock is met by the layout
 estimate. Synthesis trades spare time for area here, and by its estimate a
 build for speed would have about 1 ns to spare. The latest path is the
 56-bit sum of the noise numerator.
@@ -273,7 +288,10 @@ built in the frequency domain with a channel of given paths, additive noise,
 a common phase per symbol, exponents from the FFT's block-exponent rule, and
 bins in bit-reversed order. ``check.py`` runs ``chest_model.py``, a
 floating-point model written from the waveform specification and the rule
-above, on the same 16-bit inputs and compares every output. Every test
+above, on the same 16-bit inputs and compares every output. The testbench
+also logs the preamble's comb writes from inside the pass, because the comb
+is not visible at the ports, and every preamble's 1,067 entries are compared
+with the model's comb. Every test
 starts from a random two-state register state, with assertions on.
 
 =================  ==========================================================
@@ -300,6 +318,8 @@ chest_overrun      back-to-back blocks, one dropped block and its count
 chest_random       four frames with random roots, backoffs, paths, SNR (10
                    to 35 dB), modulation and CPE steps, set 0 for short and
                    set 1 for long channels
+chest_ramp         flat channel without noise at B = 128 and B = 300: the
+                   odd and ``k = -1`` comb entries against the true channel
 =================  ==========================================================
 
 Each test compares, per data symbol: bin order, pilot flags, first and last,
@@ -307,9 +327,29 @@ Each test compares, per data symbol: bin order, pilot flags, first and last,
 -62 dB), ``nvar`` within 1 % and pilot power within 0.2 %, CPE within 4 LSB
 and timing within 3 LSB. The CPE margin covers the chain of comb updates
 over ten symbols of one phase, where the RTL and the model drift apart by up
-to 3.2 LSB (5e-5 cycles). ``o_finv`` is compared with an error below -50 dB
-(measured -55.7 dB).
+to 3.2 LSB (5e-5 cycles). ``o_finv`` and the preamble's comb are compared
+with an error below -50 dB (measured -55.7 dB and -61.7 to -68.6 dB).
 
-Twenty further seeds of chest_random were run once with no error. ``make
-test-chest`` runs the tests in about 15 seconds. The testbench also
+In chest_ramp the true comb entry is ``g exp(-j 2 pi k B / 4096)``, with the
+gain ``g`` fitted on the even bins of the input. Every odd entry and the
+``k = -1`` entry must be within 0.5 % in magnitude and 5 mrad in angle, and
+the former plain average must miss one of the limits, so the test can tell
+the two rules apart. The limits sit above the rounding of the 16-bit input
+bins, which are near 400 LSB here.
+
+=====  ===============================  ===============================
+B      odd entries, this rule           plain average (former rule)
+=====  ===============================  ===============================
+128    2.4e-3 magnitude, 2.2e-3 rad     2.1e-2 magnitude, 0.197 rad
+300    2.2e-3 magnitude, 2.5e-3 rad     0.105 magnitude, 0.461 rad
+=====  ===============================  ===============================
+
+Twenty further seeds of chest_random (101 to 120) were run once. Seventeen
+pass. Seeds 111, 113 and 119 miss the 1 % ``nvar`` limit on one data
+symbol each (by 1.4 % to 4.3 %), on a high-SNR frame whose pilots fall on
+odd comb entries. Those entries are now close to the true channel, so
+``nvar`` is small and the remaining difference between RTL and model shows.
+The comb itself matches the model there at -62 dB, which points to the
+precision of the noise numerator ``9 SY + 16 SC - 24 |R'|`` at high SNR.
+``make test-chest`` runs the tests in about 30 seconds. The testbench also
 runs in Verilator (``chest_flat`` checked).

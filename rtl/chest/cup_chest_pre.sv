@@ -237,7 +237,7 @@ module cup_chest_pre
   // With A = Hp(k-1) and B = Hp(k+1), A exp(-j theta) + B exp(j theta) is
   // cos (A + B) + j sin (B - A). At k = -1, A = 2 Hp(-2) and B = 0 give the
   // single-sided value with the same final halving.
-  localparam int unsigned PAIR_W = SAMPLE_W + 2;
+  localparam int unsigned PAIR_W = SAMPLE_W + 1;  // neighbours are saturated to +-32,767
   localparam int unsigned PROD_W = PAIR_W + TRIG_W;
 
   logic signed [PAIR_W-1:0] sum_re_r;
