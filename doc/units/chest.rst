@@ -252,9 +252,9 @@ Synthesis
 ---------
 
 The unit alone was synthesized at the ASAP7 slow corner with a 2.5 ns clock
-and the top level's port delays. It has 123,810 cells, 28,381 of them
+and the top level's port delays. It has 123,708 cells, 28,377 of them
 registers (12,800 in the coefficient sets), and a reported area of
-35,456 um^2 beside its five SRAM macros. The clock is met by the layout
+35,453 um^2 beside its five SRAM macros. The clock is met by the layout
 estimate. Synthesis trades spare time for area here, and by its estimate a
 build for speed would have about 1 ns to spare. The latest path is the
 56-bit sum of the noise numerator.
