@@ -116,6 +116,7 @@ module cup_regs_frame
   end
 
   // ASSERTIONS
+`ifndef SYNTHESIS
   a_commit_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(i_commit))
   else $error("commit pulse unknown");
@@ -128,5 +129,6 @@ module cup_regs_frame
       shadow
   )))
   else $error("commit did not copy the shadow");
+`endif
 
 endmodule

@@ -64,6 +64,7 @@ module cup_switch
   assign o_ev_mode = ev_mode_r;
 
   // ASSERTIONS
+`ifndef SYNTHESIS
   a_mode_legal :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     mode_r inside {MODE_DISABLED, MODE_ACQUIRE, MODE_SYNC, MODE_TRACK, MODE_HOLDOVER})
@@ -91,5 +92,6 @@ module cup_switch
   a_disable_wins :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_enable |=> (mode_r == MODE_DISABLED))
   else $error("mode not DISABLED after disable");
+`endif
 
 endmodule
