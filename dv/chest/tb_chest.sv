@@ -40,6 +40,15 @@ module tb_chest;
   integer out_fd;
   longint cycle = 0;
 
+  // Outputs stay quiet in the cycle after every reset cycle
+  logic   in_reset_d = 1'b0;
+
+  always @(posedge clk) begin
+    in_reset_d <= !rst_n;
+    if (in_reset_d && (eq.valid || disc.valid || finv.valid || comb_init))
+      $error("output valid at cycle %0d, right after a reset cycle", cycle);
+  end
+
   always @(posedge clk) begin
     cycle <= cycle + 1;
     if (rst_n && eq.valid) begin
