@@ -4,7 +4,7 @@ Known issues
 Each line names a missing feature, a missed or unmeasured target, a failing
 test or a known weakness, with its reason. A failing test listed here is
 also in ``dv/xfail.txt``, so that it runs in every CI pass without failing
-it. No test is listed there today.
+it.
 
 Features not built yet
 ----------------------
@@ -32,6 +32,17 @@ Targets not measured yet
   the loops, acquisition and the switch table.
 * The 100 ms blockage with reacquisition needs acquisition. ``top_blockage``
   in ``make test-long`` covers a shorter blockage without reacquisition.
+
+Failing tests
+-------------
+
+* ``chest_random_seed111``, ``chest_random_seed113`` and
+  ``chest_random_seed119``: on one high-SNR data symbol of each run the
+  channel estimator's noise variance is 1.4 % to 4.3 % below the model, beyond
+  the unit test's 1 % limit. The noise sum is formed as a difference of large
+  pilot sums, and at high SNR the precision of the correlation magnitude
+  shows. The effect on the LLRs is a small scale error, and the chain tests
+  pass.
 
 Known weaknesses
 ----------------
