@@ -161,7 +161,7 @@ Data symbol ``s`` with pilot set ``P``
   * Comb update: ``C(a/3) = L(a)`` for every ``a`` in ``P``.
   * Frequency interpolation: for every active index ``a``, ``H(a)`` is an
     8-tap FIR over the updated comb, with the taps and the band-edge rule of
-    the channel estimator note (``doc/units/chest.rst``), selected by the
+    the channel estimator note (section "Wiener interpolation"), selected by the
     frame's Wiener set.
   * The equalizer receives ``G(a) = H(a) * exp(j*phi)`` with ``Y(a)`` and
     ``nvar``.
