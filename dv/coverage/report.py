@@ -5,44 +5,45 @@ import pathlib
 import re
 import sys
 
-# Branch kinds that are the line itself rather than one arm of a decision
-LINE_KINDS = {"block"}
+# Point kinds that are one arm of a decision; "block" is straight-line code
+BRANCH_KINDS = {"if", "else", "elsif", "case", "cond_then", "cond_else"}
 
-
-def read_info(path):
-    files = collections.OrderedDict()
+def read_lines(path):
+    files = collections.defaultdict(dict)
     name = None
     for line in pathlib.Path(path).read_text().splitlines():
         if line.startswith("SF:"):
             name = line[3:]
-            files.setdefault(name, {"lines": {}, "branches": {}})
         elif line.startswith("DA:") and name:
-            number, count = line[3:].split(",")[:2]
-            lines = files[name]["lines"]
-            lines[int(number)] = lines.get(int(number), 0) + int(count)
-        elif line.startswith("BRDA:") and name:
-            number, block, kind, count = line[5:].split(",")
-            if kind in LINE_KINDS:
-                continue
-            key = (int(number), block, kind)
-            branches = files[name]["branches"]
-            branches[key] = branches.get(key, 0) + (0 if count == "-" else int(count))
+            number, count = (int(x) for x in line[3:].split(",")[:2])
+            files[name][number] = files[name].get(number, 0) + count
     return files
 
 
-def read_user_points(paths):
-    points = collections.Counter()
+def read_points(paths):
+    """Branch arms per file and user cover points, merged over instances and tests."""
+    branches = collections.defaultdict(dict)
+    points = collections.OrderedDict()
     for path in paths:
+        test = pathlib.Path(path).name.split(".")[0]
         for line in pathlib.Path(path).read_text(errors="replace").splitlines():
             if not line.startswith("C '"):
                 continue
             body, count = line[3:].rsplit("' ", 1)
+            count = int(count)
             fields = dict(re.findall(r"\x01(\w+)\x02([^\x01]*)", body))
-            if fields.get("t") != "user" and not fields.get("page", "").startswith("v_user"):
-                continue
-            where = f"{fields.get('f', '?')}:{fields.get('l', '?')}"
-            points[(fields.get("h", "?"), fields.get("o", "?"), where)] += int(count)
-    return points
+            kind = fields.get("t")
+            if kind in ("line", "branch") and fields.get("o") in BRANCH_KINDS:
+                key = (int(fields["l"]), fields["n"], fields["o"])
+                arms = branches[fields["f"]]
+                arms[key] = arms.get(key, 0) + count
+            elif kind == "user":
+                module = fields.get("page", "").split("/")[-1]
+                point = points.setdefault((module, fields.get("o", "?")), [0, set()])
+                point[0] += count
+                if count:
+                    point[1].add(test)
+    return branches, points
 
 
 def percent(hit, total):
@@ -72,17 +73,19 @@ def main():
     parser.add_argument("--target", type=float, default=90.0)
     args = parser.parse_args()
 
-    files = {
-        name: data
-        for name, data in read_info(args.info).items()
-        if name.startswith("rtl/") and not name.startswith("rtl/macros/")
-    }
+    all_lines = read_lines(args.info)
+    all_branches, points = read_points(args.dat)
+
+    def is_rtl(name):
+        return name.startswith("rtl/") and not name.startswith("rtl/macros/")
+
+    names = sorted(n for n in set(all_lines) | set(all_branches) if is_rtl(n))
     file_rows, missed = [], []
     units = collections.OrderedDict()
     total = [0, 0, 0, 0]
-    for name in sorted(files):
-        lines = files[name]["lines"]
-        branches = files[name]["branches"]
+    for name in names:
+        lines = all_lines.get(name, {})
+        branches = all_branches.get(name, {})
         counts = [
             sum(1 for c in lines.values() if c),
             len(lines),
@@ -119,10 +122,12 @@ def main():
     text = ["Per unit", "", table(unit_rows, ["unit"] + header[1:]), "",
             "Per file", "", table(file_rows, ["file"] + header[1:]), ""]
 
-    points = read_user_points(args.dat)
     if points:
-        point_rows = [[h, o or "-", w, c] for (h, o, w), c in sorted(points.items())]
-        text += ["Cover points", "", table(point_rows, ["instance", "point", "where", "count"]), ""]
+        point_rows = [[f"{module}.{name}", count, " ".join(sorted(tests)) or "-"]
+                      for (module, name), (count, tests) in sorted(points.items())]
+        text += ["Cover points", "", table(point_rows, ["point", "count", "tests"]), ""]
+        hit = sum(1 for count, _ in points.values() if count)
+        print(f"cover points hit: {hit} of {len(points)}")
     report = "\n".join(text)
     pathlib.Path(args.out).write_text(report + "\n")
     pathlib.Path(args.out).with_suffix(".missed").write_text("\n".join(missed) + "\n")

@@ -1,16 +1,39 @@
 #!/usr/bin/env bash
 # Builds a testbench in Verilator with line, branch and user coverage, then runs it.
-# Usage: sim.sh COVERAGE_DIR FILE_LIST TOP SEED [plusargs]
+# Usage: sim.sh COVERAGE_DIR TEST FILE_LIST TOP SEED [plusargs]
 set -euo pipefail
 
 cov_dir=$1
-file_list=$2
-top=$3
-seed=$4
-shift 4
+test=$2
+file_list=$3
+top=$4
+seed=$5
+shift 5
 
 obj_dir=$cov_dir/obj/$top
 mkdir -p "$obj_dir" "$cov_dir/dat"
+
+# Source files of a file list, nested lists included
+sources() {
+  local line
+  while read -r line; do
+    case "$line" in
+      -f\ *) sources "${line#-f }" ;;
+      "" | //* | +*) ;;
+      *) echo "$line" ;;
+    esac
+  done <"$1"
+}
+
+# COVER POINTS
+# A cover file joins the build when the module it binds to is in the list.
+cover_files=()
+for cover in dv/coverage/cover/*.sv; do
+  target=$(sed -n 's/^bind \([a-z0-9_]*\) .*/\1/p' "$cover")
+  if sources "$file_list" | grep -q "/$target\.sv$"; then
+    cover_files+=("$cover")
+  fi
+done
 
 # BUILD
 # One build per testbench top, shared by its tests; the lock keeps parallel
@@ -26,7 +49,7 @@ mkdir -p "$obj_dir" "$cov_dir/dat"
       -j 4 --build-jobs 4 \
       ${COV_VFLAGS:-} \
       dv/coverage/cup_coverage.vlt \
-      -f "$file_list" --top-module "$top" \
+      -f "$file_list" "${cover_files[@]}" --top-module "$top" \
       -Mdir "$obj_dir" >"$obj_dir/build.log" 2>&1 ||
       { tail -40 "$obj_dir/build.log"; exit 1; }
   fi
@@ -34,4 +57,4 @@ mkdir -p "$obj_dir" "$cov_dir/dat"
 
 # RUN
 exec "$obj_dir/V$top" +verilator+seed+"$seed" "$@" \
-  +verilator+coverage+file+"$cov_dir/dat/$top.$seed.$$.dat"
+  +verilator+coverage+file+"$cov_dir/dat/$test.$$.dat"

@@ -9,9 +9,9 @@ COV_RUN := $(COV_BUILD)/run
 COV_TOP_TESTS := top_models top_bypass_qpsk top_bypass_16qam top_bypass_64qam top_bypass_256qam \
   top_mod_change top_sink_long top_reset_dp top_reset_block
 COV_UNIT_TESTS = $(filter-out model_% formal_% top_%,$(TESTS))
-COV_TESTS = $(COV_UNIT_TESTS) $(COV_TOP_TESTS)
+COV_TESTS = $(COV_TOP_TESTS) $(COV_UNIT_TESTS)
 
-COV_SIM = dv/coverage/sim.sh $(COV_BUILD) $$(1) $$(2) $$(3) $$(4)
+COV_SIM = dv/coverage/sim.sh $(COV_BUILD) $$@ $$(1) $$(2) $$(3) $$(4)
 
 # Tests start from random state, except where a RAM enable is not gated by
 # reset (the LLR FIFO, and the channel estimator behind the top's registered
