@@ -26,8 +26,8 @@ module cup_chest_pilot
 
   localparam int unsigned NP_MAX = 267;
   localparam logic signed [TRIG_W-1:0] INV_GAIN = 16'sd9949;  // 2^14 / CORDIC gain
-  localparam logic [15:0] MAG_SCALE = 16'd39797;  // 2^16 / CORDIC gain
-  localparam logic [15:0] NVAR_K_FULL = 16'd55853;  // 2^28 / (18 * 267)
+  localparam logic [31:0] MAG_SCALE = 32'd3912197244;  // 1.5 * 2^32 / CORDIC gain
+  localparam logic [15:0] NVAR_K_FULL = 16'd55854;  // 2^28 / (18 * 267)
   localparam logic [15:0] NVAR_K_SHORT = 16'd56064;  // 2^28 / (18 * 266)
   localparam int unsigned NVAR_SHIFT = 20 + 2 * COMB_FRAC;
   localparam logic [15:0] PPOW_K_FULL = 16'd35345;  // 144 * 2^16 / 267
@@ -331,8 +331,8 @@ module cup_chest_pilot
 
   // ANGLES
   logic r_norm_valid;
-  logic signed [23:0] r_norm_re;
-  logic signed [23:0] r_norm_im;
+  logic signed [MAG_W-3:0] r_norm_re;
+  logic signed [MAG_W-3:0] r_norm_im;
   logic signed [6:0] r_shift;
   logic s_norm_valid;
   logic signed [23:0] s_norm_re;
@@ -341,7 +341,7 @@ module cup_chest_pilot
 
   cup_chest_norm #(
       .IN_W (ACC_W),
-      .OUT_W(24),
+      .OUT_W(MAG_W - 2),
       .SH_W (7)
   ) u_norm_r (
       .i_clk  (i_clk),
@@ -372,8 +372,8 @@ module cup_chest_pilot
   );
 
   logic phi_valid;
-  logic signed [25:0] r_mag;
-  logic signed [25:0] r_y_unused;
+  logic signed [MAG_W-1:0] r_mag;
+  logic signed [MAG_W-1:0] r_y_unused;
   logic signed [ANGLE_W-1:0] phi;
   logic signed [6:0] r_shift_hold_r;
 
@@ -383,8 +383,10 @@ module cup_chest_pilot
     end
   end
 
+  // The magnitude needs 32-bit mantissas, because at high SNR the noise numerator
+  // is a few 1e-5 of the correlation term and inherits its relative error.
   cup_chest_cordic #(
-      .DATA_W   (24),
+      .DATA_W   (MAG_W - 2),
       .VECTORING(1'b1)
   ) u_cordic_phi (
       .i_clk  (i_clk),
@@ -445,38 +447,90 @@ module cup_chest_pilot
   // NOISE NUMERATOR
   // nvar * 18 * |P| = 9 * sum|Y|^2 + 16 * sum|C|^2 - 24 * |R|, with R and C in symbol units.
   // C and R carry the comb fraction bits, so the terms are aligned to 2^(-2 * COMB_FRAC).
-  logic [4:0] mag_valid_r;
-  logic [31:0] mag_hi_r;
-  logic [25:0] mag_lo_r;
-  logic signed [WIDE_W-1:0] mag_r;
-  logic signed [WIDE_W-1:0] mag_scaled_r;
-  logic signed [WIDE_W-1:0] signal_r;
-  logic signed [WIDE_W-1:0] energy_r;
+  logic nine_valid;
+  logic energy_valid_unused;
+  logic signed [WIDE_W-1:0] nine_sum;
+  logic signed [WIDE_W-1:0] energy_sum;
+
+  // 36 * sum|Y|^2 + sum|C|^2, times 16 below
+  cup_chest_add #(
+      .WIDTH   (WIDE_W),
+      .SUBTRACT(1'b0)
+  ) u_add_nine (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(done_r),
+      .i_a    (WIDE_W'(yy_r) <<< 5),
+      .i_b    (WIDE_W'(yy_r) <<< 2),
+      .o_valid(nine_valid),
+      .o_sum  (nine_sum)
+  );
+
+  cup_chest_add #(
+      .WIDTH   (WIDE_W),
+      .SUBTRACT(1'b0)
+  ) u_add_energy (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(nine_valid),
+      .i_a    (nine_sum),
+      .i_b    (WIDE_W'(cc_r)),
+      .o_valid(energy_valid_unused),
+      .o_sum  (energy_sum)
+  );
+
+  // 24 * |R| in 2^(-2 * COMB_FRAC) is 1.5 * |R| * 2^7, and MAG_SCALE also takes out the gain
+  logic [3:0] mag_valid_r;
+  logic [MAG_W-2:0] mag_unsigned;
+  logic [MAG_W-2:0] part_hh_r;
+  logic [MAG_W-2:0] part_hl_r;
+  logic [31:0] part_lh_r;
+  logic [MAG_W-2:0] part_hh2_r;
+  logic [MAG_W-17:0] cross_r;
+  logic [MAG_W-1:0] mag_r;
+  logic signed [7:0] mag_shift;
   logic signed [WIDE_W-1:0] mag_term_r;
-  logic signed [WIDE_W-1:0] numerator_r;
+
+  assign mag_unsigned = r_mag[MAG_W-2:0];
+  assign mag_shift = 8'($signed(r_shift_hold_r)) + 8'sd7;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       mag_valid_r <= '0;
     end else begin
-      mag_valid_r <= {mag_valid_r[3:0], phi_valid};
+      mag_valid_r <= {mag_valid_r[2:0], phi_valid};
     end
   end
 
   always_ff @(posedge i_clk) begin
-    signal_r <= (WIDE_W'(yy_r) <<< (3 + 2 * COMB_FRAC)) + (WIDE_W'(yy_r) <<< (2 * COMB_FRAC));
-    energy_r <= signal_r + (WIDE_W'(cc_r) <<< 4);
-    mag_hi_r <= 16'(r_mag[25:10]) * MAG_SCALE;
-    mag_lo_r <= 26'(r_mag[9:0]) * 26'(MAG_SCALE);
-    mag_r <= $signed(((WIDE_W'(mag_hi_r) << 10) + WIDE_W'(mag_lo_r)) >> 16);
-    if (r_shift_hold_r >= 0) begin
-      mag_scaled_r <= mag_r <<< r_shift_hold_r;
+    part_hh_r  <= mag_unsigned[MAG_W-2:16] * MAG_SCALE[31:16];
+    part_hl_r  <= mag_unsigned[MAG_W-2:16] * MAG_SCALE[15:0];
+    part_lh_r  <= mag_unsigned[15:0] * MAG_SCALE[31:16];
+    part_hh2_r <= part_hh_r;
+    cross_r    <= (MAG_W - 16)'((MAG_W'(part_hl_r) + MAG_W'(part_lh_r)) >> 16);
+    mag_r      <= MAG_W'(part_hh2_r) + MAG_W'(cross_r);
+    if (mag_shift >= 0) begin
+      mag_term_r <= $signed(WIDE_W'(mag_r) << mag_shift);
     end else begin
-      mag_scaled_r <= mag_r >>> (-r_shift_hold_r);
+      mag_term_r <= $signed(WIDE_W'(mag_r) >> (-mag_shift));
     end
-    mag_term_r  <= (mag_scaled_r <<< (4 + COMB_FRAC)) + (mag_scaled_r <<< (3 + COMB_FRAC));
-    numerator_r <= energy_r - mag_term_r;
   end
+
+  logic numerator_valid;
+  logic signed [WIDE_W-1:0] numerator;
+
+  cup_chest_add #(
+      .WIDTH   (WIDE_W),
+      .SUBTRACT(1'b1)
+  ) u_add_numerator (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(mag_valid_r[3]),
+      .i_a    (energy_sum <<< 4),
+      .i_b    (mag_term_r),
+      .o_valid(numerator_valid),
+      .o_sum  (numerator)
+  );
 
   logic nvar_valid;
   logic [NVAR_W-1:0] nvar_value;
@@ -484,7 +538,7 @@ module cup_chest_pilot
   logic [NVAR_W-1:0] ppow_value;
   logic [WIDE_W-1:0] numerator_clip;
 
-  assign numerator_clip = numerator_r[WIDE_W-1] ? '0 : numerator_r;
+  assign numerator_clip = numerator[WIDE_W-1] ? '0 : numerator;
 
   cup_chest_fscale #(
       .IN_W   (WIDE_W),
@@ -493,7 +547,7 @@ module cup_chest_pilot
   ) u_scale_nvar (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_valid(mag_valid_r[4]),
+      .i_valid(numerator_valid),
       .i_value(numerator_clip),
       .i_k    (phase_r == 2'd3 ? NVAR_K_SHORT : NVAR_K_FULL),
       .o_valid(nvar_valid),
@@ -617,7 +671,9 @@ module cup_chest_pilot
   a_take_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_cfg_take |-> o_cfg_valid);
   a_results_first :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) rot_valid |-> !mag_valid_r[4] && !nvar_valid && !theta_d_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rot_valid |-> !numerator_valid && !nvar_valid && !theta_d_r);
+  a_mag_positive :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) phi_valid |-> !r_mag[MAG_W-1]);
 `endif
 
 endmodule

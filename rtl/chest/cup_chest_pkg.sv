@@ -8,6 +8,7 @@ package cup_chest_pkg;
   localparam int unsigned ACTIVE_W = 12;  // active index a
   localparam int unsigned ACC_W = 48;  // pilot sums
   localparam int unsigned WIDE_W = 56;  // noise numerator
+  localparam int unsigned MAG_W = 34;  // correlation magnitude from the CORDIC
   localparam int unsigned TRIG_W = 16;  // cos and sin, Q2.14
   localparam int unsigned TRIG_FRAC = 14;
   localparam int unsigned COEF_FRAC = 14;
