@@ -33,8 +33,9 @@ Structure
   phase and scales to the symbol.
 * ``cup_chest_pre`` handles the preamble pass in natural bin order.
 * ``cup_chest_cordic`` (unrolled, 22 micro-rotations, angle in 2^-24 cycles),
-  ``cup_chest_norm`` (block normalization) and ``cup_chest_fscale``
-  (multiplication of a wide value by a constant) serve the pilot engine.
+  ``cup_chest_norm`` (block normalization), ``cup_chest_fscale``
+  (multiplication of a wide value by a constant) and ``cup_chest_add`` (a
+  wide add split at its middle bit over two stages) serve the pilot engine.
 * ``cup_chest_coef`` holds the Wiener coefficients.
 
 Inverse blocks (``inverse = 1``) are ignored, except that a ``disc`` flag on
@@ -71,6 +72,8 @@ last ``o_finv`` bin                    4,127
 A data symbol therefore occupies the unit for about 3,570 cycles and a
 preamble for about 4,130, against 4,608 cycles per symbol. The pass starts
 325 cycles after the end of the FFT write, inside the 500-cycle allowance.
+The noise variance is ready before the cos and sin of the common phase, so
+it does not set the pass start.
 
 Overrun
 -------
@@ -108,6 +111,12 @@ quantity                format
 ``o_finv.data``         ``Hp(k) = Y(k) conj(X_0(k)) / 2`` in units of the
                         preamble's ``2^e``, zero off the even active bins
 comb entry              16-bit components, units ``2^(E_c - 3)``
+pilot sums              exact, 48 bits
+``R'`` for the CORDIC   normalized to 32-bit components
+``24 |R'|``             34-bit CORDIC magnitude times ``1.5 * 2^32 / K``
+                        (32-bit constant), shifted back by the
+                        normalization and by 7
+noise numerator         56 bits, units ``2^-6`` LSB^2 of ``y``
 cos and sin of ``phi``  Q2.14 from a rotation CORDIC with 8 guard bits
 ramp step               cos and sin of ``2 pi B / 4096``, Q2.14, from a
                         table of 512 entries
@@ -131,11 +140,25 @@ For pilot phase ``p = (s - 1) mod 4`` the engine reads ``a = 3p + 12i``
 
 The noise variance of the specification expands without a second pass to
 ``nvar = (9 SY + 16 SC - 24 |R'|) / (18 |P|)``, since
-``sum |Y - X C exp(j phi)|^2 = SY + (16/9) SC - 2 |R|``. ``|R'|`` is the
-vectoring CORDIC's magnitude times ``2^16 / 1.6468`` after block
-normalization to 24 bits. ``tau = -angle(S) * 4096 / (2 pi 12)``, computed as
-``-theta / 12`` with ``theta`` in 2^-20 cycles. The factor 9/16 of
-``L(a+12) conj(L(a))`` and the CPE rotation cancel in the angle.
+``sum |Y - X C exp(j phi)|^2 = SY + (16/9) SC - 2 |R|``. The sums are exact,
+and the numerator is formed as ``16 (36 SY + SC) - 24 |R'|`` in 56 bits,
+every add split over two stages of 28 bits. ``tau = -angle(S) * 4096 /
+(2 pi 12)``, computed as ``-theta / 12`` with ``theta`` in 2^-20 cycles. The
+factor 9/16 of ``L(a+12) conj(L(a))`` and the CPE rotation cancel in the
+angle.
+
+At high SNR the numerator is only a few 1e-5 of ``24 |R'|``, so it carries
+the relative error of ``|R'|`` magnified by several 1e4. We therefore
+normalize ``R'`` to 32-bit components, run the vectoring CORDIC with a 34-bit
+data path, and take out the gain ``K = 1.6467603`` of the 22 micro-rotations
+with the 32-bit constant 3,912,197,244 (``1.5 * 2^32 / K``), multiplied as
+three 16-bit partial products. The residual angle of the CORDIC changes the
+magnitude only in second order, below 1e-12. The magnitude then has a
+relative error near 1e-9, and the numerator matches the exact value of the
+engine's own sums to 3e-5. Note that a 16-bit gain constant alone is off by
+1.8e-6, which is enough to put ``nvar`` 4 % low on the worst symbols.
+``nvar`` is scaled by ``2^28 / (18 |P|)`` as a 16-bit constant and a 16-bit
+mantissa of the numerator, which adds at most 7e-5.
 
 Preamble
 --------
@@ -252,12 +275,13 @@ Synthesis
 ---------
 
 The unit alone was synthesized at the ASAP7 slow corner with a 2.5 ns clock
-and the top level's port delays. It has 123,708 cells, 28,377 of them
+and the top level's port delays. It has 126,499 cells, 28,997 of them
 registers (12,800 in the coefficient sets), and a reported area of
-35,453 um^2 beside its five SRAM macros. The clock is met by the layout
-estimate. Synthesis trades spare time for area here, and by its estimate a
-build for speed would have about 1 ns to spare. The latest path is the
-56-bit sum of the noise numerator.
+35,854 um^2 beside its five SRAM macros. The clock is met by the layout
+estimate with 73 ps to spare. Synthesis trades spare time for area here, and
+by its estimate a build for speed would have about 1 ns to spare. The latest
+path is the correlation term of one pilot, a 48-bit difference of two
+products followed by its conditional negation.
 
 Ports
 -----
@@ -294,33 +318,36 @@ is not visible at the ports, and every preamble's 1,067 entries are compared
 with the model's comb. Every test
 starts from a random two-state register state, with assertions on.
 
-=================  ==========================================================
-test               checks
-=================  ==========================================================
-chest_flat         one path, eight data symbols, all pilot phases
-chest_twopath      two paths inside the CP, two frames, set 1, exponents
-                   varying by one or two per symbol, CPE steps of 0.3 rad
-chest_first        second frame with a new channel and root: the first data
-                   symbol's CPE and noise use the new preamble's comb
-chest_disc         disc clears the comb valid flag and ``demap`` until the
-                   next preamble
-chest_mode         ``demap`` follows SYNC, TRACK and HOLDOVER
-chest_acq          ``o_finv`` in ACQUIRE against ``Hp``, inverse block
-                   ignored, its disc flag carried to the next block
-chest_coef         coefficient writes to set 1 used by a frame
-chest_long         46 data symbols of 256-QAM at the normal spacing, bank
-                   and comb assertions, no overrun
-chest_reset        reset in the middle of a block and a pass, new block in
-                   the first cycle after it
-chest_timing       timing discriminator against a known delay of 48 samples
-                   (B = 100)
-chest_overrun      back-to-back blocks, one dropped block and its count
-chest_random       four frames with random roots, backoffs, paths, SNR (10
-                   to 35 dB), modulation and CPE steps, set 0 for short and
-                   set 1 for long channels
-chest_ramp         flat channel without noise at B = 128 and B = 300: the
-                   odd and ``k = -1`` comb entries against the true channel
-=================  ==========================================================
+====================  ==========================================================
+test                  checks
+====================  ==========================================================
+chest_flat            one path, eight data symbols, all pilot phases
+chest_twopath         two paths inside the CP, two frames, set 1, exponents
+                      varying by one or two per symbol, CPE steps of 0.3 rad
+chest_first           second frame with a new channel and root: the first data
+                      symbol's CPE and noise use the new preamble's comb
+chest_disc            disc clears the comb valid flag and ``demap`` until the
+                      next preamble
+chest_mode            ``demap`` follows SYNC, TRACK and HOLDOVER
+chest_acq             ``o_finv`` in ACQUIRE against ``Hp``, inverse block
+                      ignored, its disc flag carried to the next block
+chest_coef            coefficient writes to set 1 used by a frame
+chest_long            46 data symbols of 256-QAM at the normal spacing, bank
+                      and comb assertions, no overrun
+chest_reset           reset in the middle of a block and a pass, new block in
+                      the first cycle after it
+chest_timing          timing discriminator against a known delay of 48 samples
+                      (B = 100)
+chest_overrun         back-to-back blocks, one dropped block and its count
+chest_random          four frames with random roots, backoffs, paths, SNR (10
+                      to 35 dB), modulation and CPE steps, set 0 for short and
+                      set 1 for long channels
+chest_ramp            flat channel without noise at B = 128 and B = 300: the
+                      odd and ``k = -1`` comb entries against the true channel
+chest_random_seed111  chest_random on seed 111, high-SNR ``nvar``
+chest_random_seed113  the same on seed 113
+chest_random_seed119  the same on seed 119
+====================  ==========================================================
 
 Each test compares, per data symbol: bin order, pilot flags, first and last,
 ``demap``, ``y`` exactly, ``G`` with an error below -40 dB (measured -55 to
@@ -344,12 +371,13 @@ B      odd entries, this rule           plain average (former rule)
 300    2.2e-3 magnitude, 2.5e-3 rad     0.105 magnitude, 0.461 rad
 =====  ===============================  ===============================
 
-Twenty further seeds of chest_random (101 to 120) were run once. Seventeen
-pass. Seeds 111, 113 and 119 miss the 1 % ``nvar`` limit on one data
-symbol each (by 1.4 % to 4.3 %), on a high-SNR frame whose pilots fall on
-odd comb entries. Those entries are now close to the true channel, so
-``nvar`` is small and the remaining difference between RTL and model shows.
-The comb itself matches the model there at -62 dB, which points to the
-precision of the noise numerator ``9 SY + 16 SC - 24 |R'|`` at high SNR.
-``make test-chest`` runs the tests in about 30 seconds. The testbench also
+Forty further seeds of chest_random (101 to 140) were run once on the
+current design, and all pass. The largest ``nvar`` difference to the model
+is 0.47 % (seed 135), and 0.28 % on seeds 111, 113 and 119. On the symbols
+we probed, the RTL's ``nvar`` equals the residual computed in floating point
+from the engine's own inputs within 7e-5. What remains against the model
+comes from the 16-bit comb entries, which the model keeps in floating point.
+Seeds 111, 113 and 119 are kept as tests because their high-SNR frames give
+the smallest noise numerators against ``24 |R'|`` that we have seen.
+``make test-chest`` runs all the tests in about 35 seconds. The testbench also
 runs in Verilator (``chest_flat`` checked).

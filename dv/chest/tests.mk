@@ -8,7 +8,7 @@ $(CHEST_TESTS): chest_%:
 	$(call run_test,chest_$*,$(PYTHON) dv/chest/gen.py --case $* --seed 7 --out $(BUILD)/chest/$* && $(call sim_run,dv/chest/tb_chest.f,tb_chest,7,$(call sim_random_start,7,cup_chest) +dir=$(BUILD)/chest/$*) && $(PYTHON) dv/chest/check.py $(BUILD)/chest/$*)
 
 test-chest:
-	@$(MAKE) --no-print-directory -k $(CHEST_TESTS)
+	@$(MAKE) --no-print-directory -k $(CHEST_TESTS) $(CHEST_SEED_TESTS)
 
 chest-tables:
 	$(PYTHON) rtl/chest/gen/gen_tables.py

@@ -480,6 +480,7 @@ module cup_chest_pilot
   );
 
   // 24 * |R| in 2^(-2 * COMB_FRAC) is 1.5 * |R| * 2^7, and MAG_SCALE also takes out the gain
+  // The product of the two low halves only reaches bits below the result, so it is left out.
   logic [3:0] mag_valid_r;
   logic [MAG_W-2:0] mag_unsigned;
   logic [MAG_W-2:0] part_hh_r;
