@@ -33,17 +33,6 @@ Targets not measured yet
 * The 100 ms blockage with reacquisition needs acquisition. ``top_blockage``
   in ``make test-long`` covers a shorter blockage without reacquisition.
 
-Failing tests
--------------
-
-* ``chest_random_seed111``, ``chest_random_seed113`` and
-  ``chest_random_seed119``: on one high-SNR data symbol of each run the
-  channel estimator's noise variance is 1.4 % to 4.3 % below the model, beyond
-  the unit test's 1 % limit. The noise sum is formed as a difference of large
-  pilot sums, and at high SNR the precision of the correlation magnitude
-  shows. The effect on the LLRs is a small scale error, and the chain tests
-  pass.
-
 Known weaknesses
 ----------------
 
