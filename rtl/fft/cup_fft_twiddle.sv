@@ -81,17 +81,19 @@ module cup_fft_twiddle #(
   logic signed [TW_W-1:0] cos_far_r;
   logic signed [TW_W-1:0] cosine_r;
   logic signed [TW_W-1:0] sine_r;
-  logic [TW_QUARTER_W:0] near;
-  logic [TW_QUARTER_W:0] far;
+  logic [TW_QUARTER_W-1:0] near;
+  logic [TW_QUARTER_W-1:0] far;
 
-  assign near = {1'b0, index_r[TW_QUARTER_W-1:0]};
-  assign far  = (TW_QUARTER_W + 1)'(1 << TW_QUARTER_W) - near;
+  // far = quarter - near, modulo the quarter
+  assign near = index_r[TW_QUARTER_W-1:0];
+  assign far  = -near;
 
   always_ff @(posedge i_clk) begin
     index_r <= index_nxt;
     quadrant_r <= index_r[TW_INDEX_W-1-:2];
-    cos_near_r <= QUARTER_COS[near];
-    cos_far_r <= QUARTER_COS[far];
+    cos_near_r <= QUARTER_COS[{1'b0, near}];
+    // The quarter's end, cos(pi/2) = 0, is the only far value past the index width
+    cos_far_r <= (near == '0) ? '0 : QUARTER_COS[{1'b0, far}];
   end
 
   // W = cos - j sin by quadrant
