@@ -12,3 +12,6 @@ coverage_off -file "*rtl/regs/cup_regs_apb.sv" -lines 77
 // The mode register is reset and loaded with listed modes only, so the
 // three unused encodings never occur
 coverage_off -file "*rtl/switch/cup_switch.sv" -lines 44
+// Named property declarations, which Verilator counts as lines that never
+// run; the assertions that use them are checked in every test
+coverage_off -file "*rtl/regs/cup_regs_apb.sv" -lines 117-145

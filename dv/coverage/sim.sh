@@ -1,6 +1,6 @@
 #!/usr/bin/env bash
 # Builds a testbench in Verilator with line, branch and user coverage, then runs it.
-# Usage: sim.sh COVERAGE_DIR TEST FILE_LIST TOP SEED [plusargs]
+# Usage: sim.sh COVERAGE_DIR TEST FILE_LIST TOP SEED [plusargs], or SEED build to only build
 set -euo pipefail
 
 cov_dir=$1
@@ -56,5 +56,8 @@ done
 ) 9>"$obj_dir.lock"
 
 # RUN
+if [ "$seed" = build ]; then
+  exit 0
+fi
 exec "$obj_dir/V$top" +verilator+seed+"$seed" "$@" \
   +verilator+coverage+file+"$cov_dir/dat/$test.$$.dat"

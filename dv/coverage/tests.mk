@@ -9,7 +9,9 @@ COV_RUN := $(COV_BUILD)/run
 COV_TOP_TESTS := top_models top_bypass_qpsk top_bypass_16qam top_bypass_64qam top_bypass_256qam \
   top_mod_change top_sink_long top_reset_dp top_reset_block
 COV_UNIT_TESTS = $(filter-out model_% formal_% top_%,$(TESTS))
-COV_TESTS = $(COV_TOP_TESTS) $(COV_UNIT_TESTS)
+# Directed cases that the unit tests do not reach, run with make coverage only
+COV_OWN_TESTS := coverage_fft_inverse_abort
+COV_TESTS = $(COV_UNIT_TESTS) $(COV_OWN_TESTS) $(COV_TOP_TESTS)
 
 COV_SIM = dv/coverage/sim.sh $(COV_BUILD) $$@ $$(1) $$(2) $$(3) $$(4)
 
@@ -20,13 +22,17 @@ COV_SIM = dv/coverage/sim.sh $(COV_BUILD) $$@ $$(1) $$(2) $$(3) $$(4)
 COV_ZERO_START := cup_rx_top cup_llr_out
 COV_START = $$(if $$(filter $(COV_ZERO_START),$$(2)),+verilator+rand+reset+0,+verilator+rand+reset+2)
 
-.PHONY: coverage coverage-report
+.PHONY: coverage coverage-report cov-build-top $(COV_OWN_TESTS)
+
+# The top-level model takes longest to build, so it starts ahead of the unit tests
+cov-build-top:
+	@dv/coverage/sim.sh $(COV_BUILD) - dv/top/tb_top.f tb_top build
 
 coverage:
 	@rm -rf $(COV_RUN) $(COV_BUILD)/dat $(COV_BUILD)/obj; mkdir -p $(COV_RUN)/test
 	@COV_VFLAGS=+incdir+$(COV_RUN)/regs $(MAKE) --no-print-directory -k -j $(JOBS) \
-	  BUILD=$(COV_RUN) 'sim_run=$(COV_SIM)' 'sim_random_start=$(COV_START)' \
-	  $(COV_TESTS) || true
+	  BUILD=$(COV_RUN) COV_BUILD=$(COV_BUILD) 'sim_run=$(COV_SIM)' 'sim_random_start=$(COV_START)' \
+	  cov-build-top $(COV_TESTS) || true
 	@cat dv/xfail.txt dv/coverage/xfail.txt > $(COV_BUILD)/xfail.txt
 	@status=0; \
 	$(PYTHON) dv/common/summary.py $(COV_RUN)/test $(COV_BUILD)/xfail.txt $(COV_TESTS) || status=1; \
@@ -37,3 +43,8 @@ coverage-report:
 	verilator_coverage --write-info $(COV_BUILD)/coverage.info $(COV_BUILD)/dat/*.dat
 	$(PYTHON) dv/coverage/report.py $(COV_BUILD)/coverage.info --dat $(COV_BUILD)/dat/*.dat \
 	  --out $(COV_BUILD)/report.rst
+
+# DIRECTED TESTS
+
+coverage_fft_inverse_abort:
+	$(call run_test,$@,$(PYTHON) dv/coverage/fft_cases.py --case inverse_abort --seed 29 --out $(BUILD)/coverage_fft/inverse_abort && $(call sim_run,dv/fft/tb_fft.f,tb_fft,29,+dir=$(BUILD)/coverage_fft/inverse_abort $(call sim_random_start,29,cup_fft)) && $(PYTHON) dv/fft/check.py $(BUILD)/coverage_fft/inverse_abort)
