@@ -60,7 +60,9 @@ Known weaknesses
 * Several arithmetic stages (FFT twiddle rounding, resampler Horner products,
   channel-estimator pilot sums) use adders or multipliers wider than the
   one-32-bit-add-per-stage guide. Synthesis at the slow corner still meets
-  2.5 ns (``make synth``), but with only about 50 ps of estimated margin.
+  2.5 ns (``make synth``) with 12 ps of estimated margin, because synthesis
+  trades spare time for area. By its own guess a build for speed would have
+  about 740 ps to spare.
 * The channel estimator's CPE drifts from the model by up to 3 LSB
   (5e-5 cycles) over about ten comb updates.
 * Where P/nvar is very large and the received point lies far outside the
