@@ -53,9 +53,9 @@ def percent(hit, total):
 def table(rows, header):
     widths = [max(len(str(r[i])) for r in rows + [header]) for i in range(len(header))]
     rule = "  ".join("=" * w for w in widths)
-    out = [rule, "  ".join(str(h).ljust(w) for h, w in zip(header, widths)), rule]
+    out = [rule, "  ".join(str(h).ljust(w) for h, w in zip(header, widths)).rstrip(), rule]
     for row in rows:
-        out.append("  ".join(str(c).ljust(w) for c, w in zip(row, widths)))
+        out.append("  ".join(str(c).ljust(w) for c, w in zip(row, widths)).rstrip())
     out.append(rule)
     return "\n".join(out)
 

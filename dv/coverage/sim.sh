@@ -1,5 +1,4 @@
 #!/usr/bin/env bash
-# Builds a testbench in Verilator with line, branch and user coverage, then runs it.
 # Usage: sim.sh COVERAGE_DIR TEST FILE_LIST TOP SEED [plusargs], or SEED build to only build
 set -euo pipefail
 
