@@ -145,6 +145,10 @@ module tb_chest;
     while (!$feof(
         in_fd
     )) begin
+      // Clear the write strobe here, ahead of the set in the source. Version
+      // 5.052 of Verilator commits the nonblocking writes of one time step in
+      // source order, so a clear placed after the set would win.
+      coef_we <= 1'b0;
       code = $fscanf(in_fd, "%s", cmd);
       if (code != 1) begin
         break;
@@ -178,7 +182,6 @@ module tb_chest;
           coef_addr <= 10'(value[0]);
           coef_wdata <= 16'(value[1]);
           @(posedge clk);
-          coef_we <= 1'b0;
         end
         "B": begin
           code = $fscanf(
