@@ -145,10 +145,12 @@ module tb_chest;
     while (!$feof(
         in_fd
     )) begin
-      // Clear the write strobe here, ahead of the set in the source. Version
+      // Strobes and the bin are cleared here, ahead of their sets in the
+      // source, and the frame table is written with constant indices. Version
       // 5.052 of Verilator commits the nonblocking writes of one time step in
-      // source order, so a clear placed after the set would win.
+      // source order and takes a variable index at the commit.
       coef_we <= 1'b0;
+      bin <= '0;
       code = $fscanf(in_fd, "%s", cmd);
       if (code != 1) begin
         break;
@@ -172,9 +174,13 @@ module tb_chest;
         end
         "F": begin
           code = $fscanf(in_fd, "%d %d %d %d", value[0], value[1], value[2], value[3]);
-          frame_cfg[value[0]].zc_root <= 11'(value[1]);
-          frame_cfg[value[0]].wiener_set <= value[2][0];
-          frame_cfg[value[0]].backoff <= 9'(value[3]);
+          for (int entry = 0; entry < 2; entry++) begin
+            if (entry == value[0]) begin
+              frame_cfg[entry].zc_root <= 11'(value[1]);
+              frame_cfg[entry].wiener_set <= value[2][0];
+              frame_cfg[entry].backoff <= 9'(value[3]);
+            end
+          end
         end
         "W": begin
           code = $fscanf(in_fd, "%d %d", value[0], value[1]);
@@ -211,7 +217,6 @@ module tb_chest;
             bin.exponent <= 4'(value[5]);
             @(posedge clk);
           end
-          idle_bin();
         end
         default: begin
           $fatal(1, "unknown script command %s", cmd);
