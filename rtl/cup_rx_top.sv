@@ -46,6 +46,7 @@ module cup_rx_top
   logic                  ctrl_acq_bypass;
   logic                  ctrl_accept;
   logic                  dp_rst_n_r;
+  logic                  dp_rst_n;
   mode_e                 mode;
   logic                  mode_event;
   logic                  anchor;
@@ -116,8 +117,9 @@ module cup_rx_top
   localparam eph_seg_t SW_SEG_NONE = '0;
 
   // DATAPATH RESET
-  // One register fans the combined reset out to the chain, so the chain
-  // leaves reset one cycle after the block does.
+  // The chain leaves reset one cycle after the block does. The block reset
+  // also acts on it directly, so that the chain is reset from the first edge
+  // of a block reset, whatever the register holds at power-up.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       dp_rst_n_r <= 1'b0;
@@ -125,6 +127,8 @@ module cup_rx_top
       dp_rst_n_r <= !ctrl_dp_reset;
     end
   end
+
+  assign dp_rst_n = dp_rst_n_r && i_rst_n;
 
   // REGISTER FILE
   cup_regs u_regs (
@@ -196,7 +200,7 @@ module cup_rx_top
   // RECEIVER MODE
   cup_switch u_switch (
       .i_clk       (i_clk),
-      .i_rst_n     (dp_rst_n_r),
+      .i_rst_n     (dp_rst_n),
       .i_enable    (ctrl_enable),
       .i_acq_bypass(ctrl_acq_bypass),
       .i_comb_init (comb_init),
@@ -265,7 +269,7 @@ module cup_rx_top
   // DEROTATOR
   cup_derot u_derot (
       .i_clk        (i_clk),
-      .i_rst_n      (dp_rst_n_r),
+      .i_rst_n      (dp_rst_n),
       .i_eslot      (eph_eslot),
       .i_fcw_loop   (FCW_LOOP_NONE),
       .i_phase_load (phase_load),
@@ -277,7 +281,7 @@ module cup_rx_top
   // RESAMPLER
   cup_resamp u_resamp (
       .i_clk               (i_clk),
-      .i_rst_n             (dp_rst_n_r),
+      .i_rst_n             (dp_rst_n),
       .i_eslot             (derot_eslot),
       .i_tx_epoch          (tx_epoch),
       .i_delay_loop        (DELAY_LOOP_NONE),
@@ -296,7 +300,7 @@ module cup_rx_top
   // FFT
   cup_fft u_fft (
       .i_clk          (i_clk),
-      .i_rst_n        (dp_rst_n_r),
+      .i_rst_n        (dp_rst_n),
       .i_txs          (txs),
       .i_finv         (finv),
       .i_frame_cfg    (frame_cfg),
@@ -308,7 +312,7 @@ module cup_rx_top
   // CHANNEL ESTIMATION
   cup_chest u_chest (
       .i_clk          (i_clk),
-      .i_rst_n        (dp_rst_n_r),
+      .i_rst_n        (dp_rst_n),
       .i_bin          (fft_bin),
       .i_frame_cfg    (frame_cfg),
       .i_mode         (mode),
@@ -326,7 +330,7 @@ module cup_rx_top
   // EQUALIZER AND DEMAPPER
   cup_eq u_eq (
       .i_clk      (i_clk),
-      .i_rst_n    (dp_rst_n_r),
+      .i_rst_n    (dp_rst_n),
       .i_eq       (eq_in),
       .i_frame_cfg(frame_cfg),
       .o_llr      (llr_bin),
@@ -337,7 +341,7 @@ module cup_rx_top
   cup_llr_out u_llr_out (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
-      .i_dp_rst_n    (dp_rst_n_r),
+      .i_dp_rst_n    (dp_rst_n),
       .i_llr         (llr_bin),
       .o_tvalid      (o_llr_tvalid),
       .i_tready      (i_llr_tready),

@@ -133,7 +133,7 @@ module cup_llr_out
       .WIDTH(WORD_W)
   ) u_ram (
       .i_clk  (i_clk),
-      .i_en   (ram_write || ram_read),
+      .i_en   ((ram_write || ram_read) && i_rst_n),
       .i_we   (ram_write),
       .i_addr (ram_write ? wr_ptr_r : rd_ptr_r),
       .i_wdata(wq_word),
