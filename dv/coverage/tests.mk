@@ -15,12 +15,8 @@ COV_TESTS = $(COV_UNIT_TESTS) $(COV_OWN_TESTS) $(COV_TOP_TESTS)
 
 COV_SIM = dv/coverage/sim.sh $(COV_BUILD) $$@ $$(1) $$(2) $$(3) $$(4)
 
-# Tests start from random state, except where a RAM enable is not gated by
-# reset (the LLR FIFO, and the channel estimator behind the top's registered
-# datapath reset). There a random start can enable the RAM at an address out of
-# range on the first clock edge, which the RAM wrapper's assertion refuses.
-COV_ZERO_START := cup_rx_top cup_llr_out
-COV_START = $$(if $$(filter $(COV_ZERO_START),$$(2)),+verilator+rand+reset+0,+verilator+rand+reset+2)
+# Every test starts from random register state
+COV_START = +verilator+rand+reset+2
 
 .PHONY: coverage coverage-report cov-build-top $(COV_OWN_TESTS)
 
