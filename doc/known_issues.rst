@@ -71,6 +71,11 @@ Known weaknesses
 * Top-level runs with PPS steering log no per-slot T, so the reference model
   assumes the nominal time base and the chain is not compared against the
   model under PPS steering.
+* The cover point of an inverse FFT block refused while the FFT flushes is
+  never reached, and the time base's branch coverage is 89.6 % (an edge
+  arriving while another is processed, a missing edge during acquisition,
+  rate saturation). The whole RTL is at 98.0 % of branches
+  (``make coverage``).
 * Two surviving mutants are waived (``dv/mutants/waived.txt``): both change
   a reset value that is never observed.
 
