@@ -135,3 +135,32 @@ Not run
 
 Place and route, the equivalence check of the routed netlist, and the
 gate-level test from an unknown start state have not been run.
+
+Planned tests
+-------------
+
+These tests wait for units that are not built yet. Their rules are already
+in the specification.
+
+=====================  ====================================================
+test                   case
+=====================  ====================================================
+acquisition echo       a direct path and a -6 dB echo 40 samples later:
+                       acquisition re-anchors on the power centroid, the
+                       timing loop sees no pull-in, and LLRs of the first
+                       TRACK frame match the model at the band edge
+metrics read bank      the host reads the metric frame number, then the
+                       other metrics a whole frame later: every value
+                       belongs to the frame of the number read
+switch late by one     a switch armed one cycle inside the minimum lead is
+cycle                  rejected whole with its segment and an event
+switch mid-symbol      applied on its sample, the partial symbol discarded,
+                       LLRs again by the second full frame
+two satellite          two armed switches, each with its own polynomials,
+switches               beside a time-started pending segment
+preamble-like data     a data pattern that mimics the preamble inside the
+                       search window is not taken
+100 ms blockage        holdover on the ephemeris and reacquisition
+residual CFO, timing   the requirement targets, measured against the
+                       channel's truth
+=====================  ====================================================
