@@ -4,7 +4,7 @@ Known issues
 Each line names a missing feature, a missed or unmeasured target, a failing
 test or a known weakness, with its reason. A failing test listed here is
 also in ``dv/xfail.txt``, so that it runs in every CI pass without failing
-it.
+it. No test fails today.
 
 Features not built yet
 ----------------------
