@@ -13,15 +13,15 @@ A segment (``eph_seg_t``) has a start time in T units and two cubics in
 ``tau = (T - start) / 2^24`` samples, which has 40 fraction bits when T is
 Q48.16.
 
-================  ==========================================================
-quantity          format
-================  ==========================================================
-Doppler ``c_i``   signed 64 bits, FCW units (cycles per sample x 2^48) with
-                  16 extra fraction bits
-delay ``d_i``     signed 64 bits, samples in Q24.40
-``o_eslot.fcw``   ``round(f / 2^16)``, 48 bits, ties towards plus infinity
-``o_eslot.delay`` ``d``, Q24.40
-================  ==========================================================
+==================  ==========================================================
+quantity            format
+==================  ==========================================================
+Doppler ``c_i``     signed 64 bits, FCW units (cycles per sample x 2^48) with
+                    16 extra fraction bits
+delay ``d_i``       signed 64 bits, samples in Q24.40
+``o_eslot.fcw``     ``round(f / 2^16)``, 48 bits, ties towards plus infinity
+``o_eslot.delay``   ``d``, Q24.40
+==================  ==========================================================
 
 The segment is valid for ``T - start`` in [0, 2^32) samples. The host must
 keep every Horner intermediate (for example ``3 c3 tau + 2 c2``) within

@@ -37,73 +37,73 @@ Ports
 The unit streams are ``cup_pkg`` types. All outputs are registered unless
 the table says otherwise.
 
-==========================  ====  ================  =====================================================
-port                        dir   type              meaning
-==========================  ====  ================  =====================================================
-``i_clk``                   in    logic             clock
-``i_rst_n``                 in    logic             block reset (never the datapath reset)
-``i_apb_psel``              in    logic             APB4
-``i_apb_penable``           in    logic             APB4
-``i_apb_pwrite``            in    logic             APB4
-``i_apb_paddr``             in    [15:0]            APB4
-``i_apb_pwdata``            in    [31:0]            APB4
-``i_apb_pstrb``             in    [3:0]             APB4
-``i_apb_pprot``             in    [2:0]             APB4, ignored
-``o_apb_pready``            out   logic             APB4, flop gated by ``i_rst_n``
-``o_apb_prdata``            out   [31:0]            APB4, zero outside the completing cycle of a read
-``o_apb_pslverr``           out   logic             APB4, with PREADY
-``o_irq``                   out   logic             interrupt level
-``o_enable``                out   logic             CTRL.ENABLE, to ``cup_switch`` ``i_enable``
-``o_dp_reset``              out   logic             CTRL.DP_RESET, the top registers ``i_rst_n & ~o_dp_reset``
-``o_acq_bypass``            out   logic             CTRL.ACQ_BYPASS, to ``cup_switch``
-``o_accept``                out   logic             ENABLE and no datapath reset in effect, to ``cup_ingest``
-``i_t``                     in    tstamp_t          time base T
-``i_tb_status``             in    tb_status_t       time-base status
-``i_tb_ev_pps_missing``     in    logic             time-base event pulse
-``i_tb_ev_pps_outlier``     in    logic             time-base event pulse
-``i_tb_ev_epoch_loaded``    in    logic             time-base event pulse
-``o_tb_epoch``              out   tstamp_t          epoch copied at LOAD_EPOCH
-``o_tb_epoch_load``         out   logic             LOAD_EPOCH pulse
-``o_tb_kp``                 out   [15:0]            TB_KP
-``o_tb_ki``                 out   [15:0]            TB_KI
-``o_tb_pps_window``         out   [15:0]            TB_PPS_WINDOW
-``o_tb_good_edges``         out   [3:0]             TB_GOOD_EDGES
-``i_in_gap_count``          in    count_t           ingest counter
-``i_in_drop_count``         in    count_t           ingest counter
-``i_in_fullscale_count``    in    count_t           ingest counter
-``o_eph_seg``               out   eph_seg_t         ephemeris staging registers
-``o_eph_arm``               out   logic             ARM pulse
-``o_eph_cancel``            out   logic             CANCEL pulse
-``i_eph_active_valid``      in    logic             ephemeris status
-``i_eph_pending_armed``     in    logic             ephemeris status
-``i_eph_ev_rejected``       in    logic             ephemeris event pulse
-``i_eph_ev_activated``      in    logic             ephemeris event pulse
-``i_eph_ev_expired``        in    logic             ephemeris event pulse
-``o_phase_load``            out   logic             LOAD_PHASE pulse to ``cup_derot``
-``o_phase_value``           out   [47:0]            DEROT_PHASE
-``i_derot_sat_count``       in    count_t           derotator counter
-``o_tx_epoch``              out   tstamp_t          TX epoch working copy to ``cup_resamp``
-``i_commit``                in    logic             resampler commit pulse
-``i_commit_gen``            in    logic             table entry of the commit
-``i_preamble_t``            in    tstamp_t          resampler ``o_preamble_t``
-``i_rs_skip_count``         in    count_t           resampler counter
-``i_rs_omit_count``         in    count_t           resampler counter
-``i_rs_anchor_count``       in    count_t           resampler counter
-``i_rs_window_error_count`` in    count_t           resampler counter
-``o_frame_cfg``             out   frame_cfg_tab_t   frame table to the resampler and every later unit
-``i_fft_sat_count``         in    count_t           FFT counter
-``i_fft_discard_count``     in    count_t           FFT counter
-``o_coef_we``               out   logic             Wiener coefficient write to ``cup_chest``
-``o_coef_addr``             out   [9:0]             coefficient address
-``o_coef_wdata``            out   [15:0]            coefficient word
-``i_disc``                  in    disc_t            channel estimator discriminators
-``i_comb_valid``            in    logic             channel estimator comb status
-``i_ch_overrun_count``      in    count_t           channel estimator counter
-``i_llr_drop_count``        in    count_t           LLR output counter
-``i_llr_symbol_count``      in    count_t           LLR output counter
-``i_mode``                  in    mode_e            ``cup_switch`` mode
-``i_ev_mode``               in    logic             ``cup_switch`` mode-change pulse
-==========================  ====  ================  =====================================================
+============================  ====  ================  =====================================================
+port                          dir   type              meaning
+============================  ====  ================  =====================================================
+``i_clk``                     in    logic             clock
+``i_rst_n``                   in    logic             block reset (never the datapath reset)
+``i_apb_psel``                in    logic             APB4
+``i_apb_penable``             in    logic             APB4
+``i_apb_pwrite``              in    logic             APB4
+``i_apb_paddr``               in    [15:0]            APB4
+``i_apb_pwdata``              in    [31:0]            APB4
+``i_apb_pstrb``               in    [3:0]             APB4
+``i_apb_pprot``               in    [2:0]             APB4, ignored
+``o_apb_pready``              out   logic             APB4, flop gated by ``i_rst_n``
+``o_apb_prdata``              out   [31:0]            APB4, zero outside the completing cycle of a read
+``o_apb_pslverr``             out   logic             APB4, with PREADY
+``o_irq``                     out   logic             interrupt level
+``o_enable``                  out   logic             CTRL.ENABLE, to ``cup_switch`` ``i_enable``
+``o_dp_reset``                out   logic             CTRL.DP_RESET, the top registers ``i_rst_n & ~o_dp_reset``
+``o_acq_bypass``              out   logic             CTRL.ACQ_BYPASS, to ``cup_switch``
+``o_accept``                  out   logic             ENABLE and no datapath reset in effect, to ``cup_ingest``
+``i_t``                       in    tstamp_t          time base T
+``i_tb_status``               in    tb_status_t       time-base status
+``i_tb_ev_pps_missing``       in    logic             time-base event pulse
+``i_tb_ev_pps_outlier``       in    logic             time-base event pulse
+``i_tb_ev_epoch_loaded``      in    logic             time-base event pulse
+``o_tb_epoch``                out   tstamp_t          epoch copied at LOAD_EPOCH
+``o_tb_epoch_load``           out   logic             LOAD_EPOCH pulse
+``o_tb_kp``                   out   [15:0]            TB_KP
+``o_tb_ki``                   out   [15:0]            TB_KI
+``o_tb_pps_window``           out   [15:0]            TB_PPS_WINDOW
+``o_tb_good_edges``           out   [3:0]             TB_GOOD_EDGES
+``i_in_gap_count``            in    count_t           ingest counter
+``i_in_drop_count``           in    count_t           ingest counter
+``i_in_fullscale_count``      in    count_t           ingest counter
+``o_eph_seg``                 out   eph_seg_t         ephemeris staging registers
+``o_eph_arm``                 out   logic             ARM pulse
+``o_eph_cancel``              out   logic             CANCEL pulse
+``i_eph_active_valid``        in    logic             ephemeris status
+``i_eph_pending_armed``       in    logic             ephemeris status
+``i_eph_ev_rejected``         in    logic             ephemeris event pulse
+``i_eph_ev_activated``        in    logic             ephemeris event pulse
+``i_eph_ev_expired``          in    logic             ephemeris event pulse
+``o_phase_load``              out   logic             LOAD_PHASE pulse to ``cup_derot``
+``o_phase_value``             out   [47:0]            DEROT_PHASE
+``i_derot_sat_count``         in    count_t           derotator counter
+``o_tx_epoch``                out   tstamp_t          TX epoch working copy to ``cup_resamp``
+``i_commit``                  in    logic             resampler commit pulse
+``i_commit_gen``              in    logic             table entry of the commit
+``i_preamble_t``              in    tstamp_t          resampler ``o_preamble_t``
+``i_rs_skip_count``           in    count_t           resampler counter
+``i_rs_omit_count``           in    count_t           resampler counter
+``i_rs_anchor_count``         in    count_t           resampler counter
+``i_rs_window_error_count``   in    count_t           resampler counter
+``o_frame_cfg``               out   frame_cfg_tab_t   frame table to the resampler and every later unit
+``i_fft_sat_count``           in    count_t           FFT counter
+``i_fft_discard_count``       in    count_t           FFT counter
+``o_coef_we``                 out   logic             Wiener coefficient write to ``cup_chest``
+``o_coef_addr``               out   [9:0]             coefficient address
+``o_coef_wdata``              out   [15:0]            coefficient word
+``i_disc``                    in    disc_t            channel estimator discriminators
+``i_comb_valid``              in    logic             channel estimator comb status
+``i_ch_overrun_count``        in    count_t           channel estimator counter
+``i_llr_drop_count``          in    count_t           LLR output counter
+``i_llr_symbol_count``        in    count_t           LLR output counter
+``i_mode``                    in    mode_e            ``cup_switch`` mode
+``i_ev_mode``                 in    logic             ``cup_switch`` mode-change pulse
+============================  ====  ================  =====================================================
 
 ``o_accept`` and ``o_dp_reset`` are combined from flops. ``o_accept`` is low
 from the cycle after the DP_RESET write until the cycle after the clearing

@@ -46,16 +46,16 @@ from DISABLED, and that disable reaches DISABLED in one cycle.
 Tests
 -----
 
-======================  ==========================================================================
-test                    checks
-======================  ==========================================================================
-``switch_bypass_modes`` enable with bypass to SYNC with exactly one anchor, comb init to TRACK,
-                        bypass changes in TRACK and ACQUIRE ignored, disable from TRACK, enable
-                        without bypass to ACQUIRE, datapath reset from ACQUIRE and from TRACK,
-                        SYNC in the first cycle after the reset with ENABLE high
-``switch_random``       20,000 cycles of random enable, bypass, comb-init and reset, with every
-                        output compared each cycle to a model of the transition table
-======================  ==========================================================================
+========================  ==========================================================================
+test                      checks
+========================  ==========================================================================
+``switch_bypass_modes``   enable with bypass to SYNC with exactly one anchor, comb init to TRACK,
+                          bypass changes in TRACK and ACQUIRE ignored, disable from TRACK, enable
+                          without bypass to ACQUIRE, datapath reset from ACQUIRE and from TRACK,
+                          SYNC in the first cycle after the reset with ENABLE high
+``switch_random``         20,000 cycles of random enable, bypass, comb-init and reset, with every
+                          output compared each cycle to a model of the transition table
+========================  ==========================================================================
 
 Both start from a random state of ``cup_switch`` and pass with
 ``make test-switch``.
