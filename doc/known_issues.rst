@@ -42,7 +42,8 @@ Known weaknesses
   floating-point model (``make test``), because the worst position is rare.
 * A frame whose first TX-grid sample is lost to a resampler window error
   gets no commit pulse, so its per-frame table entry keeps the values of two
-  frames earlier. No test produces a window error yet.
+  frames earlier. ``resamp_window_error`` produces window errors inside
+  symbols, but none on a frame's first sample.
 * The time base accepts the load edge in holdover at any distance, and counts
   an edge that arrives while two are waiting as an outlier without
   evaluating it. Neither path is tested. The PPS-loop tests run on a

@@ -48,6 +48,13 @@ def scenario(case, rng):
                              (50000, int(0.9 * 2**40))],
                  epoch_steps=[(39990, 7 * 65536 + 12345)], backoff=[100, 300],
                  backoff_switch=25000, align="frame")
+    elif case == "window_error":
+        # timing-loop steps of about -1.7 samples: the read point runs ahead by
+        # two samples at once, inside a window as often as not
+        p.update(cycles=60000, t_rate=1, rate=23e-6,
+                 loop_steps=[(15000, int(-1.6 * 2**40)), (23500, int(-1.7 * 2**40)),
+                             (31700, int(-1.8 * 2**40)), (40900, int(-1.6 * 2**40)),
+                             (52300, int(-1.7 * 2**40))])
     elif case == "negative_index":
         # TX index negative at the anchor, crossing zero (the epoch) during the run
         p.update(cycles=60000, t_rate=1, rate=23e-6, start_index=-20000)

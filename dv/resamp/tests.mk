@@ -1,4 +1,4 @@
-RESAMP_TESTS := resamp_values resamp_insert_boundary resamp_skip_boundary resamp_insert_late_window resamp_sign_change resamp_anchor resamp_reset resamp_negative_index
+RESAMP_TESTS := resamp_values resamp_insert_boundary resamp_skip_boundary resamp_insert_late_window resamp_sign_change resamp_anchor resamp_reset resamp_negative_index resamp_window_error
 TESTS += $(RESAMP_TESTS)
 
 # $(1) case, $(2) seed
@@ -31,3 +31,6 @@ resamp_reset:
 
 resamp_negative_index:
 	$(call run_test,resamp_negative_index,$(call resamp_case,negative_index,28))
+
+resamp_window_error:
+	$(call run_test,resamp_window_error,$(call resamp_case,window_error,29))
