@@ -165,6 +165,10 @@ test                            content
                                 re-anchor), a -1.6 sample step, epoch step
 ``resamp_reset``                three datapath resets in traffic, 10 % invalid and 2 % gap
                                 slots, a valid slot in the first cycle after each reset
+``resamp_negative_index``       the TX index is negative at the anchor and crosses the
+                                epoch, frames -1 and 0
+``resamp_window_error``         five timing-loop steps of about -1.7 samples, three of them
+                                inside a window (window errors counted against the model)
 ==============================  ==============================================================
 
 Run them with ``make test-resamp``.
