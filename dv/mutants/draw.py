@@ -35,14 +35,12 @@ FIELDS = ["id", "unit", "kind", "file", "line", "old", "new", "test"]
 
 def candidates(files):
     rows = []
-    in_assert = False
     for path in files:
         lines = pathlib.Path(path).read_text().splitlines()
+        in_assert = False
         for number, text in enumerate(lines, 1):
             if "ASSERTIONS" in text:
                 in_assert = True
-            if number == 1:
-                in_assert = False
             if in_assert or SKIP.match(text) or not text.strip():
                 continue
             if any(re.search(op, text) for op, _ in OPERATORS):
