@@ -106,6 +106,7 @@ package cup_pkg;
   typedef struct packed {
     logic    valid;
     logic    gap;
+    logic    sw;     // first slot of an applied switch
     cplx16_t data;
     tstamp_t t;
   } slot_t;
@@ -201,6 +202,136 @@ package cup_pkg;
     logic signed [31:0] last_error;     // T at the last PPS minus its target, Q16.16
     logic signed [31:0] rate_offset;    // rate word minus 1.0, 2^-40 units
   } tb_status_t;
+
+  // ACQUISITION
+  typedef struct packed {
+    logic [9:0]  window;          // W in samples, above 1000 acts as 1000
+    logic [15:0] ac_threshold;    // unsigned Q1.15
+    logic [15:0] peak_threshold;  // unsigned Q8.8
+    logic [9:0]  agree_tol;       // samples
+  } acq_cfg_t;
+
+  // One pulse per attempt. The corrections are relative to the loop state
+  // that produced the measured stream and are added to it, never loaded.
+  typedef struct packed {
+    logic               valid;
+    logic               ok;
+    fcw_t               cfo;     // frequency correction, 2^-48 cycles per sample
+    delay_t             timing;  // delay correction, Q24.40 samples
+    logic [FRAME_W-1:0] frame;   // frame of the measured preamble
+  } acq_result_t;
+
+  typedef struct packed {
+    logic               busy;
+    logic               last_ok;
+    logic signed [31:0] cfo;       // 2^-40 cycles per sample
+    logic signed [31:0] timing;    // Q16.16 samples
+    count_t             fail_count;
+    count_t             success_count;
+  } acq_status_t;
+
+  // TRACKING LOOPS
+  typedef struct packed {
+    logic [4:0] k3;
+    logic [4:0] k2;
+    logic [4:0] k1;
+  } fl_gear_t;
+
+  typedef struct packed {
+    logic [4:0] k2;
+    logic [4:0] k1;
+  } tl_gear_t;
+
+  typedef struct packed {
+    logic                 freq_hold;
+    logic                 timing_hold;
+    fl_gear_t [3:0]       fl_gear;
+    tl_gear_t [3:0]       tl_gear;
+    logic [2:0][15:0]     gear_len;        // symbols in gears 0, 1 and 2
+    logic [15:0]          lock_threshold;  // pilot SNR, unsigned Q8.8
+    logic [7:0]           lock_count;
+    logic [15:0]          lol_threshold;   // pilot SNR, unsigned Q8.8
+    logic [7:0]           lol_count;
+  } loop_cfg_t;
+
+  // Corrections held by the derotator and the resampler. They take fcw and
+  // delay in a cycle with update high; a switch slot clears their copies.
+  typedef struct packed {
+    logic   update;
+    fcw_t   fcw;    // added to the ephemeris FCW
+    delay_t delay;  // added to the predicted delay
+  } loop_corr_t;
+
+  typedef struct packed {
+    logic       freq_locked;
+    logic       timing_locked;
+    logic [1:0] freq_gear;
+    logic [1:0] timing_gear;
+    fcw_t       freq_corr;
+    delay_t     delay_corr;
+    count_t     lock_lost_count;
+  } loop_status_t;
+
+  // SWITCH TABLE
+  localparam int unsigned SW_ENTRIES = 4;
+
+  typedef struct packed {
+    tstamp_t           apply_time;
+    tstamp_t           tx_epoch;
+    logic              satellite;
+    logic              new_epoch;
+    logic              new_root;
+    logic [ROOT_W-1:0] zc_root;
+  } sw_cfg_t;
+
+  typedef struct packed {
+    logic       arm;
+    logic       cancel;
+    logic [1:0] cancel_index;
+    logic       clear_all;
+  } sw_cmd_t;
+
+  // Fields that the register file takes on a switch, valid with apply
+  typedef struct packed {
+    logic              apply;
+    logic              new_epoch;
+    tstamp_t           tx_epoch;
+    logic              new_root;
+    logic [ROOT_W-1:0] zc_root;
+  } sw_apply_t;
+
+  typedef struct packed {
+    logic [SW_ENTRIES-1:0] armed;
+    logic [1:0]            last_index;
+    logic                  last_rejected;
+    logic                  last_late;
+    logic                  last_conflict;
+    count_t                applied_count;
+    count_t                rejected_count;
+  } sw_status_t;
+
+  // Switch-controller events, each a one-cycle pulse
+  typedef struct packed {
+    logic                  applied;
+    logic [1:0]            applied_index;
+    logic                  rejected;
+    logic [2:0]            reject_reason;    // [0] late, [1] conflict, [2] table full
+    logic                  cancelled;
+    logic [SW_ENTRIES-1:0] cancel_mask;
+    logic                  discarded;        // switch-owned segments discarded
+    logic [SW_ENTRIES-1:0] discard_mask;
+    logic                  lock_lost;        // TRACK to HOLDOVER
+    logic                  holdover_timeout;
+  } sw_ev_t;
+
+  // EVENTS
+  // One raise bit and one data word per event code; bit c - 1 raises code c.
+  localparam int unsigned EV_CODES = 17;
+
+  typedef struct packed {
+    logic [EV_CODES-1:0]       raise;
+    logic [EV_CODES-1:0][31:0] data;
+  } ev_vec_t;
 
   // HELPERS
   function automatic int unsigned bits_per_bin(mod_e modulation);
