@@ -224,8 +224,8 @@ package cup_pkg;
   typedef struct packed {
     logic               busy;
     logic               last_ok;
-    logic signed [31:0] cfo;       // 2^-40 cycles per sample
-    logic signed [31:0] timing;    // Q16.16 samples
+    logic signed [31:0] cfo;            // 2^-40 cycles per sample
+    logic signed [31:0] timing;         // Q16.16 samples
     count_t             fail_count;
     count_t             success_count;
   } acq_status_t;
@@ -243,22 +243,22 @@ package cup_pkg;
   } tl_gear_t;
 
   typedef struct packed {
-    logic                 freq_hold;
-    logic                 timing_hold;
-    fl_gear_t [3:0]       fl_gear;
-    tl_gear_t [3:0]       tl_gear;
-    logic [2:0][15:0]     gear_len;        // symbols in gears 0, 1 and 2
-    logic [15:0]          lock_threshold;  // pilot SNR, unsigned Q8.8
-    logic [7:0]           lock_count;
-    logic [15:0]          lol_threshold;   // pilot SNR, unsigned Q8.8
-    logic [7:0]           lol_count;
+    logic             freq_hold;
+    logic             timing_hold;
+    fl_gear_t [3:0]   fl_gear;
+    tl_gear_t [3:0]   tl_gear;
+    logic [2:0][15:0] gear_len;        // symbols in gears 0, 1 and 2
+    logic [15:0]      lock_threshold;  // pilot SNR, unsigned Q8.8
+    logic [7:0]       lock_count;
+    logic [15:0]      lol_threshold;   // pilot SNR, unsigned Q8.8
+    logic [7:0]       lol_count;
   } loop_cfg_t;
 
   // Corrections held by the derotator and the resampler. They take fcw and
   // delay in a cycle with update high; a switch slot clears their copies.
   typedef struct packed {
-    logic   update;
-    fcw_t   fcw;    // added to the ephemeris FCW
+    logic update;
+    fcw_t fcw;  // added to the ephemeris FCW
     delay_t delay;  // added to the predicted delay
   } loop_corr_t;
 
@@ -315,18 +315,37 @@ package cup_pkg;
     logic                  applied;
     logic [1:0]            applied_index;
     logic                  rejected;
-    logic [2:0]            reject_reason;    // [0] late, [1] conflict, [2] table full
+    logic [2:0]            reject_reason;     // [0] late, [1] conflict, [2] table full
     logic                  cancelled;
     logic [SW_ENTRIES-1:0] cancel_mask;
-    logic                  discarded;        // switch-owned segments discarded
+    logic                  discarded;         // switch-owned segments discarded
     logic [SW_ENTRIES-1:0] discard_mask;
-    logic                  lock_lost;        // TRACK to HOLDOVER
+    logic                  lock_lost;         // TRACK to HOLDOVER
     logic                  holdover_timeout;
   } sw_ev_t;
 
   // EVENTS
   // One raise bit and one data word per event code; bit c - 1 raises code c.
   localparam int unsigned EV_CODES = 17;
+
+  // Raise-bit index of each event code (code minus one)
+  localparam int unsigned EV_MODE_CHANGE = 0;
+  localparam int unsigned EV_PPS_MISSING = 1;
+  localparam int unsigned EV_PPS_OUTLIER = 2;
+  localparam int unsigned EV_EPOCH_LOADED = 3;
+  localparam int unsigned EV_SEG_ACTIVATED = 4;
+  localparam int unsigned EV_SEG_REJECTED = 5;
+  localparam int unsigned EV_SEG_EXPIRED = 6;
+  localparam int unsigned EV_SEG_DISCARDED = 7;
+  localparam int unsigned EV_SW_APPLIED = 8;
+  localparam int unsigned EV_SW_REJECTED = 9;
+  localparam int unsigned EV_SW_CANCELLED = 10;
+  localparam int unsigned EV_ACQ_DONE = 11;
+  localparam int unsigned EV_ACQ_FAIL = 12;
+  localparam int unsigned EV_LOCK_LOST = 13;
+  localparam int unsigned EV_HOLDOVER_TIMEOUT = 14;
+  localparam int unsigned EV_LLR_DROP = 15;
+  localparam int unsigned EV_CHEST_OVERRUN = 16;
 
   typedef struct packed {
     logic [EV_CODES-1:0]       raise;
