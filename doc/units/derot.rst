@@ -3,10 +3,10 @@ Derotator
 
 The derotator multiplies every slot by ``exp(-j*2*pi*phase/2^48)``, where the
 phase is a 48-bit accumulator advanced by the sum of the ephemeris frequency
-word of the slot (``fcw``) and the frequency-loop correction
-(``i_fcw_loop``). Both words are signed cycles per sample in units of 2^-48,
-so any frequency in [-fs/2, fs/2) can be removed and the accumulator wraps
-without a fault. A positive frequency word removes a positive Doppler shift.
+word of the slot (``fcw``) and the frequency-loop correction, which the
+derotator holds in its own register. Both words are signed cycles per sample
+in units of 2^-48, so any frequency in [-fs/2, fs/2) can be removed and the
+accumulator wraps without a fault. A positive frequency word removes a positive Doppler shift.
 
 Design
 ------
@@ -15,8 +15,8 @@ The slot flows through a fixed pipeline of 27 registers. We split every
 48-bit sum into two 24-bit halves, the upper half one cycle behind the lower
 one, so no stage holds more than one 24-bit add.
 
-* Stage 1 registers the inputs.
-* Stage 2 adds the low halves of ``fcw`` and ``i_fcw_loop``.
+* Stage 1 registers the inputs next to the held loop correction.
+* Stage 2 adds the low halves of ``fcw`` and the loop correction.
 * Stages 3 and 4 hold the accumulator halves. The phase of a slot is the
   accumulator value before its own increment is added.
 * The upper 24 bits of the phase drive an 18-stage CORDIC. The top two bits
@@ -38,7 +38,8 @@ Ports
 port               dir  use
 =================  ===  ==========================================================
 ``i_eslot``        in   slot with ephemeris ``fcw`` and ``delay``
-``i_fcw_loop``     in   frequency-loop correction, added to ``fcw`` of each slot
+``i_loop``         in   loop corrections. ``fcw`` is taken in a cycle with
+                        ``update`` high, ``delay`` is not used
 ``i_phase_load``   in   pulse: the slot presented in the same cycle takes
                         ``i_phase_value`` as its phase
 ``i_phase_value``  in   phase to load, 2^-48 cycles
@@ -53,8 +54,16 @@ Behaviour
   All fields except the data pass unchanged. Invalid slots pass with valid
   low and garbage data.
 * The phase of a slot is the phase of the previous slot plus that slot's
-  ``fcw + i_fcw_loop`` if the previous slot was valid, and unchanged if it was
+  ``fcw + L`` if the previous slot was valid, and unchanged if it was
   invalid. Gap slots are sample periods and advance the phase.
+* ``L`` is the held loop correction of the slot. The slot presented in cycle
+  ``k`` uses ``i_loop.fcw`` of cycle ``k`` if ``i_loop.update`` is high.
+  Otherwise it uses zero if it carries ``slot.sw``, and otherwise the ``L`` of
+  the slot presented in cycle ``k - 1``. The flagged slot of a switch is thus
+  the first that advances the phase without the old correction, and the
+  change of frequency takes effect on a sample boundary with no phase step.
+  ``L`` is zero after reset.
+* ``slot.sw`` and every other field except the data pass unchanged.
 * A load replaces the phase of its own slot. The slot's increment is added
   on top as usual, so the next slot continues from the loaded value.
 * The datapath reset clears the accumulator to zero and removes every slot in
@@ -67,6 +76,8 @@ Behaviour
 
 The assertion ``a_phase_continuous`` checks in simulation that the phase has
 no step other than the increment of the previous valid slot or a load.
+``a_switch_clears_loop`` and ``a_loop_held`` check that the held correction
+changes only on an update or a switch slot.
 
 Accuracy
 --------
@@ -106,12 +117,14 @@ cycle. The unit starts from a random register state.
 test                   content
 =====================  ============================================================
 ``derot_tone``         coherent tone, NCO at 611 kHz split between ``fcw`` and the
-                       loop word, gain and SFDR from the FFT, every sample checked
+                       held loop word, gain and SFDR from the FFT, every sample
+                       checked
 ``derot_tone_high``    the same with the NCO at -0.4 fs and a negative loop word
 ``derot_random``       60,000 cycles of random data with 30 % full-scale corners,
                        frequency steps over the whole 48-bit range, +-700 kHz
-                       steps, a 6 kHz/s ramp, loop steps, 10 % invalid and 5 %
-                       gap slots, phase loads; saturation count checked
+                       steps, a 6 kHz/s ramp, loop updates, switch slots (alone,
+                       with an update and with a load), 10 % invalid and 5 % gap
+                       slots, phase loads. The saturation count is checked
 ``derot_reset``        the same with datapath resets of 1 to 6 cycles in traffic
                        and a valid slot in the first cycle after each reset
 =====================  ============================================================

@@ -34,6 +34,7 @@ def model(stim):
     """Expected output per cycle index, None where no valid slot is due."""
     cycles = len(stim)
     phase = 0
+    held = 0
     expected = [None] * (cycles + LATENCY + 64)
     reset_cycles = [c for c in range(cycles) if stim[c][0] == 0]
     killed_until = -1
@@ -41,15 +42,22 @@ def model(stim):
     for c in reset_cycles:
         reset_marks[c] = True
     for cycle in range(cycles):
-        rst, valid, gap, i, q, t, fcw, delay, loop, load_cmd, value = stim[cycle]
+        rst, valid, gap, i, q, t, fcw, delay, loop, load_cmd, value, update, sw = stim[cycle]
         if rst == 0:
             phase = 0
+            held = 0
             continue
+        # The loop word is held from its update; a switch slot clears it for itself
+        # and later slots unless an update comes in the same cycle.
+        if update:
+            held = loop
+        elif sw:
+            held = 0
         if load_cmd:
             phase = value
         this_phase = phase
         if valid:
-            phase = (phase + fcw + loop) % PHASE_MOD
+            phase = (phase + fcw + held) % PHASE_MOD
         # A reset while the slot is in flight removes it
         if reset_marks[cycle:cycle + LATENCY].any():
             continue
@@ -57,7 +65,8 @@ def model(stim):
             continue
         x = complex(signed(i, 16), signed(q, 16))
         y = x * np.exp(-2j * np.pi * this_phase / PHASE_MOD) * GAIN
-        expected[cycle + LATENCY] = dict(y=y, gap=gap, t=t, fcw=fcw, delay=delay, cycle=cycle)
+        expected[cycle + LATENCY] = dict(y=y, gap=gap, sw=sw, t=t, fcw=fcw, delay=delay,
+                                         cycle=cycle)
     del killed_until
     return expected
 
@@ -69,8 +78,8 @@ def clamp(value):
 def main():
     folder = pathlib.Path(sys.argv[1])
     meta = json.loads((folder / "meta.json").read_text())
-    stim = load(folder / "stim.txt", 11)
-    out = load(folder / "out.txt", 8)
+    stim = load(folder / "stim.txt", 13)
+    out = load(folder / "out.txt", 9)
     expected = model(stim)
     resets = [c for c in range(len(stim)) if stim[c][0] == 0]
     last_reset = resets[-1] if resets else -1
@@ -80,7 +89,7 @@ def main():
     got = []
     max_error = 0.0
     for index in range(len(out)):
-        valid, gap, i, q, t, fcw, delay, _ = out[index]
+        valid, gap, i, q, t, fcw, delay, _, sw = out[index]
         want = expected[index] if index < len(expected) else None
         if want is None:
             if valid != 0:
@@ -89,7 +98,8 @@ def main():
         if valid != 1:
             errors.append(f"cycle {index}: slot of input cycle {want['cycle']} missing")
             continue
-        if (gap, t, fcw, delay) != (want["gap"], want["t"], want["fcw"], want["delay"]):
+        if (gap, sw, t, fcw, delay) != (want["gap"], want["sw"], want["t"], want["fcw"],
+                                        want["delay"]):
             errors.append(f"cycle {index}: tag fields differ")
         y = want["y"]
         ri, rq = y.real, y.imag

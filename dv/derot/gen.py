@@ -38,6 +38,8 @@ def tone(rng, bin_in, bin_fcw, amplitude, loop_part):
             loop=loop_part % PHASE_MOD,
             load=1 if cycle == 8 else 0,
             value=0,
+            update=1 if cycle == 6 else 0,
+            sw=0,
         ))
     meta = dict(case="tone", lead=lead, fft_len=FFT_LEN, bin_in=bin_in, bin_fcw=bin_fcw,
                 amplitude=amplitude)
@@ -45,7 +47,8 @@ def tone(rng, bin_in, bin_fcw, amplitude, loop_part):
 
 
 def traffic(rng, count, resets):
-    """Random data, FCW steps and ramps over the full range, gaps, holes, loads and resets."""
+    """Random data, FCW steps and ramps over the full range, gaps, holes, loads, switch
+    slots, loop updates and resets."""
     rows = []
     fcw = fcw_of(470e3)
     loop = 0
@@ -53,12 +56,14 @@ def traffic(rng, count, resets):
     reset_left = 0
     for cycle in range(count):
         event = rng.random()
+        update = 1 if rng.random() < 0.003 else 0
         if event < 0.002:
             fcw = int(rng.integers(0, PHASE_MOD))
         elif event < 0.006:
             fcw = fcw_of(rng.uniform(-700e3, 700e3))
         elif event < 0.010:
             loop = fcw_of(rng.uniform(-30e3, 30e3))
+            update = 1
         else:
             fcw += rate * int(rng.integers(0, 3))
         kind = rng.random()
@@ -88,7 +93,15 @@ def traffic(rng, count, resets):
             loop=loop % PHASE_MOD,
             load=1 if rng.random() < 0.002 else 0,
             value=int(rng.integers(0, PHASE_MOD)),
+            update=update,
+            sw=1 if rng.random() < 0.001 else 0,
         ))
+    # Switch slots that meet an update, and switch slots with a load
+    for cycle in range(500, count, 7919):
+        rows[cycle]["sw"] = 1
+        rows[cycle]["update"] = 1
+        rows[cycle + 1000]["sw"] = 1
+        rows[cycle + 1000]["load"] = 1
     # An access in the first cycle after a reset ends, and a load on it
     if resets:
         for cycle in range(1, count):
@@ -117,7 +130,8 @@ def main():
         rows, meta = traffic(rng, 60000, resets=True)
     out = pathlib.Path(args.out)
     out.mkdir(parents=True, exist_ok=True)
-    keys = ["rst", "valid", "gap", "i", "q", "t", "fcw", "delay", "loop", "load", "value"]
+    keys = ["rst", "valid", "gap", "i", "q", "t", "fcw", "delay", "loop", "load", "value",
+            "update", "sw"]
     widths = dict(i=16, q=16, t=64, fcw=48, delay=64, loop=48, value=48)
     with open(out / "stim.txt", "w") as handle:
         for row in rows:

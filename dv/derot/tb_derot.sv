@@ -2,22 +2,22 @@
 module tb_derot;
   import cup_pkg::*;
 
-  localparam int unsigned FIELDS = 11;
+  localparam int unsigned FIELDS = 13;
 
-  logic                 clk;
-  logic                 rst_n;
-  eslot_t               eslot_in;
-  fcw_t                 fcw_loop;
-  logic                 phase_load;
-  logic   [PHASE_W-1:0] phase_value;
-  eslot_t               eslot_out;
-  count_t               sat_count;
+  logic                     clk;
+  logic                     rst_n;
+  eslot_t                   eslot_in;
+  loop_corr_t               loop;
+  logic                     phase_load;
+  logic       [PHASE_W-1:0] phase_value;
+  eslot_t                   eslot_out;
+  count_t                   sat_count;
 
   cup_derot u_dut (
       .i_clk        (clk),
       .i_rst_n      (rst_n),
       .i_eslot      (eslot_in),
-      .i_fcw_loop   (fcw_loop),
+      .i_loop       (loop),
       .i_phase_load (phase_load),
       .i_phase_value(phase_value),
       .o_eslot      (eslot_out),
@@ -31,6 +31,13 @@ module tb_derot;
   end
 
   // STIMULUS AND RECORD
+  task automatic record(int out_file);
+    $fwrite(out_file, "%0h %0h %0h %0h %0h %0h %0h %0h %0h\n", eslot_out.slot.valid,
+            eslot_out.slot.gap, eslot_out.slot.data.i[15:0], eslot_out.slot.data.q[15:0],
+            eslot_out.slot.t, $unsigned(eslot_out.fcw), $unsigned(eslot_out.delay), sat_count,
+            eslot_out.slot.sw);
+  endtask
+
   initial begin
     string dir;
     int    stim_file;
@@ -50,7 +57,7 @@ module tb_derot;
 
     rst_n       = 1'b0;
     eslot_in    = '0;
-    fcw_loop    = '0;
+    loop        = '0;
     phase_load  = 1'b0;
     phase_value = '0;
     cycles      = 0;
@@ -60,7 +67,7 @@ module tb_derot;
     )) begin
       fields = $fscanf(
           stim_file,
-          "%h %h %h %h %h %h %h %h %h %h %h\n",
+          "%h %h %h %h %h %h %h %h %h %h %h %h %h\n",
           word[0],
           word[1],
           word[2],
@@ -71,15 +78,15 @@ module tb_derot;
           word[7],
           word[8],
           word[9],
-          word[10]
+          word[10],
+          word[11],
+          word[12]
       );
       if (fields != FIELDS) begin
         break;
       end
       @(negedge clk);
-      $fwrite(out_file, "%0h %0h %0h %0h %0h %0h %0h %0h\n", eslot_out.slot.valid,
-              eslot_out.slot.gap, eslot_out.slot.data.i[15:0], eslot_out.slot.data.q[15:0],
-              eslot_out.slot.t, $unsigned(eslot_out.fcw), $unsigned(eslot_out.delay), sat_count);
+      record(out_file);
       rst_n                = word[0][0];
       eslot_in.slot.valid  = word[1][0];
       eslot_in.slot.gap    = word[2][0];
@@ -88,9 +95,11 @@ module tb_derot;
       eslot_in.slot.t      = word[5];
       eslot_in.fcw         = word[6][47:0];
       eslot_in.delay       = word[7];
-      fcw_loop             = word[8][47:0];
+      loop.fcw             = word[8][47:0];
       phase_load           = word[9][0];
       phase_value          = word[10][47:0];
+      loop.update          = word[11][0];
+      eslot_in.slot.sw     = word[12][0];
       cycles++;
     end
 
@@ -98,10 +107,10 @@ module tb_derot;
     repeat (64) begin
       @(negedge clk);
       eslot_in.slot.valid = 1'b0;
+      eslot_in.slot.sw = 1'b0;
+      loop.update = 1'b0;
       phase_load = 1'b0;
-      $fwrite(out_file, "%0h %0h %0h %0h %0h %0h %0h %0h\n", eslot_out.slot.valid,
-              eslot_out.slot.gap, eslot_out.slot.data.i[15:0], eslot_out.slot.data.q[15:0],
-              eslot_out.slot.t, $unsigned(eslot_out.fcw), $unsigned(eslot_out.delay), sat_count);
+      record(out_file);
     end
     $fclose(out_file);
     $display("tb_derot: %0d cycles played", cycles);

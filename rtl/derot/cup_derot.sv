@@ -3,14 +3,14 @@ module cup_derot
   import cup_pkg::*;
   import cup_derot_cordic_pkg::*;
 (
-    input  logic                 i_clk,
-    input  logic                 i_rst_n,
-    input  eslot_t               i_eslot,
-    input  fcw_t                 i_fcw_loop,
-    input  logic                 i_phase_load,
-    input  logic   [PHASE_W-1:0] i_phase_value,
-    output eslot_t               o_eslot,
-    output count_t               o_sat_count
+    input  logic                     i_clk,
+    input  logic                     i_rst_n,
+    input  eslot_t                   i_eslot,
+    input  loop_corr_t               i_loop,
+    input  logic                     i_phase_load,
+    input  logic       [PHASE_W-1:0] i_phase_value,
+    output eslot_t                   o_eslot,
+    output count_t                   o_sat_count
 );
 
   // PIPELINE GEOMETRY
@@ -56,9 +56,28 @@ module cup_derot
     end
   end
 
+  // LOOP CORRECTION
+  // The held copy pairs with the slot in stage 1. An update in the same cycle as
+  // a switch slot wins, because the loops reset before the slot gets here.
+  fcw_t loop_fcw_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      loop_fcw_r <= '0;
+    end else if (i_loop.update) begin
+      loop_fcw_r <= i_loop.fcw;
+    end else if (i_eslot.slot.sw) begin
+      loop_fcw_r <= '0;
+    end
+  end
+
+  // The delay correction belongs to the resampler
+  logic unused_delay;
+
+  assign unused_delay = ^i_loop.delay;
+
   // FREQUENCY WORD
   // The 48-bit sums are split into halves, the upper half one cycle behind.
-  fcw_t                loop_1_r;
   logic  [PHASE_W-1:0] value_1_r;
   logic  [PHASE_W-1:0] value_2_r;
   logic  [PHASE_W-1:0] value_3_r;
@@ -73,18 +92,17 @@ module cup_derot
   logic  [   HALF_W:0] inc_lo_sum;
 
   always_ff @(posedge i_clk) begin
-    loop_1_r    <= i_fcw_loop;
-    value_1_r   <= i_phase_value;
-    value_2_r   <= value_1_r;
-    value_3_r   <= value_2_r;
-    inc_lo_2_r  <= inc_lo_sum[HALF_W-1:0];
+    value_1_r <= i_phase_value;
+    value_2_r <= value_1_r;
+    value_3_r <= value_2_r;
+    inc_lo_2_r <= inc_lo_sum[HALF_W-1:0];
     inc_carry_2_r <= inc_lo_sum[HALF_W];
-    fcw_hi_2_r  <= eslot_r[1].fcw[PHASE_W-1:HALF_W];
-    loop_hi_2_r <= loop_1_r[PHASE_W-1:HALF_W];
-    inc_hi_3_r  <= fcw_hi_2_r + loop_hi_2_r + half_t'(inc_carry_2_r);
+    fcw_hi_2_r <= eslot_r[1].fcw[PHASE_W-1:HALF_W];
+    loop_hi_2_r <= loop_fcw_r[PHASE_W-1:HALF_W];
+    inc_hi_3_r <= fcw_hi_2_r + loop_hi_2_r + half_t'(inc_carry_2_r);
   end
 
-  assign inc_lo_sum = {1'b0, eslot_r[1].fcw[HALF_W-1:0]} + {1'b0, loop_1_r[HALF_W-1:0]};
+  assign inc_lo_sum = {1'b0, eslot_r[1].fcw[HALF_W-1:0]} + {1'b0, loop_fcw_r[HALF_W-1:0]};
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -256,6 +274,15 @@ module cup_derot
   a_phase_reset :
   assert property (@(posedge i_clk) check_armed_r[3:2] == 2'b01 && !check_load_4_r
       |-> check_phase == '0);
+  // A switch slot is the first to advance the phase without the old correction
+  a_switch_clears_loop :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_eslot.slot.sw && !i_loop.update
+      |=> loop_fcw_r == '0);
+  a_loop_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_eslot.slot.sw && !i_loop.update
+      |=> $stable(
+      loop_fcw_r
+  ));
   a_out_valid_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(o_eslot.slot.valid));
 `endif
