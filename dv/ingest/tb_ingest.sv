@@ -11,6 +11,7 @@ module tb_ingest;
   logic    [31:0] rx_tdata;
   tstamp_t t;
   logic    accept;
+  logic    sw_mark;
   slot_t   slot;
   count_t  gap_count;
   count_t  drop_count;
@@ -25,6 +26,7 @@ module tb_ingest;
   int unsigned slots_seen;
   int unsigned gaps_seen;
   int unsigned drops_seen;
+  int unsigned marks_seen;
 
   cup_ingest dut (
       .i_clk            (clk),
@@ -33,6 +35,7 @@ module tb_ingest;
       .i_rx_tdata       (rx_tdata),
       .i_t              (t),
       .i_accept         (accept),
+      .i_sw_mark        (sw_mark),
       .o_slot           (slot),
       .o_gap_count      (gap_count),
       .o_drop_count     (drop_count),
@@ -71,6 +74,7 @@ module tb_ingest;
     rx_tvalid <= ($urandom_range(0, 99) < valid_pct);
     rx_tdata  <= {q_part, i_part};
     if ($urandom_range(0, 63) == 0) accept <= ($urandom_range(0, 99) < accept_pct);
+    sw_mark <= ($urandom_range(0, 499) == 0);
     t <= t + 64'h1_0000 + 64'($urandom_range(0, 3));
   endtask
 
@@ -98,6 +102,7 @@ module tb_ingest;
       end
       if (slot.valid) slots_seen++;
       if (slot.valid && slot.gap) gaps_seen++;
+      if (slot.sw) marks_seen++;
     end
     if (!rst_n) begin
       exp_slot      <= '0;
@@ -107,6 +112,7 @@ module tb_ingest;
     end else begin
       exp_slot.valid <= accept;
       exp_slot.gap   <= accept && !rx_tvalid;
+      exp_slot.sw    <= sw_mark;
       exp_slot.data  <= (accept && rx_tvalid) ? rx_tdata : '0;
       exp_slot.t     <= t;
       if (accept && !rx_tvalid) exp_gap <= sat_inc(exp_gap);
@@ -141,7 +147,9 @@ module tb_ingest;
     slots_seen = 0;
     gaps_seen = 0;
     drops_seen = 0;
+    marks_seen = 0;
     rst_n = 1'b0;
+    sw_mark = 1'b0;
     rx_tvalid = 1'b0;
     rx_tdata = '0;
     accept = 1'b0;
@@ -190,12 +198,12 @@ module tb_ingest;
     end
     @(posedge clk);
 
-    if (slots_seen == 0 || gaps_seen == 0 || drops_seen == 0) begin
+    if (slots_seen == 0 || gaps_seen == 0 || drops_seen == 0 || marks_seen == 0) begin
       errors++;
       $error("traffic did not reach every case");
     end
-    $display("tb_ingest slots %0d gaps %0d drops %0d errors %0d", slots_seen, gaps_seen,
-             drops_seen, errors);
+    $display("tb_ingest slots %0d gaps %0d drops %0d marks %0d errors %0d", slots_seen, gaps_seen,
+             drops_seen, marks_seen, errors);
     if (errors != 0) $fatal(1, "tb_ingest FAILED");
     $display("tb_ingest PASSED");
     $finish;

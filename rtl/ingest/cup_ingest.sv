@@ -8,6 +8,7 @@ module cup_ingest
     input  logic    [31:0] i_rx_tdata,
     input  tstamp_t i_t,
     input  logic    i_accept,
+    input  logic    i_sw_mark,
     output slot_t   o_slot,
     output count_t  o_gap_count,
     output count_t  o_drop_count,
@@ -46,6 +47,7 @@ module cup_ingest
     slot_nxt       = '0;
     slot_nxt.valid = i_accept;
     slot_nxt.gap   = take_gap;
+    slot_nxt.sw    = i_sw_mark;
     slot_nxt.data  = take_sample ? in_sample : '0;
     slot_nxt.t     = i_t;
   end
@@ -127,6 +129,13 @@ module cup_ingest
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && !i_accept |=> !slot_r.valid);
 
   assign t_step = slot_r.t - slot_t_q;
+
+  // The switch flag travels with the T of its cycle, accepted or not
+  a_sw_mark_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && i_sw_mark |=> slot_r.sw);
+
+  a_sw_mark_only :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && !i_sw_mark |=> !slot_r.sw);
 
   // Successive slots carry increasing T (signed difference, so T may wrap)
   a_t_increases :
