@@ -1,0 +1,399 @@
+// Frequency and timing tracking loops with gears and lock detection.
+module cup_loops
+  import cup_pkg::*;
+(
+    input  logic         i_clk,
+    input  logic         i_rst_n,
+    // The symbol tag and the measured frame are not needed by the loops
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  disc_t        i_disc,
+    input  mode_e        i_mode,
+    input  acq_result_t  i_acq,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic         i_sw_reset,
+    input  loop_cfg_t    i_cfg,
+    output loop_corr_t   o_corr,
+    output logic         o_acq_applied,
+    output logic         o_lol,
+    output loop_status_t o_status
+);
+
+  localparam int unsigned STATE_W = 64;
+  localparam int unsigned FCW_FRAC_W = STATE_W - PHASE_W;  // below the FCW LSB
+  localparam int unsigned SPEED_FRAC_W = 8;  // below the delay LSB
+  localparam int unsigned SHIFT_W = 6;
+
+  // Gain shifts are taken from these bases, which set the loop shape of the
+  // register defaults (see the unit note for the normalized gains).
+  localparam logic [SHIFT_W-1:0] FL_PROP_BASE = 6'd37;
+  localparam logic [SHIFT_W-1:0] FL_INT_BASE = 6'd36;
+  localparam logic [SHIFT_W-1:0] FL_RATE_BASE = 6'd34;
+  localparam logic [SHIFT_W-1:0] TL_PROP_BASE = 6'd31;
+  localparam logic [SHIFT_W-1:0] TL_INT_BASE = 6'd37;
+
+  typedef logic signed [STATE_W-1:0] state_t;
+
+  function automatic state_t scale(logic signed [15:0] value, logic [SHIFT_W-1:0] shift);
+    return state_t'(value) <<< shift;
+  endfunction
+
+  // REQUESTS
+  logic       track;
+  logic       data_disc;
+  logic       freq_run;
+  logic       timing_run;
+  logic       update_accept;
+  logic       acq_accept;
+  logic [1:0] freq_gear;
+  logic [1:0] timing_gear;
+
+  assign track = (i_mode == MODE_TRACK);
+  assign data_disc = i_disc.valid && !i_disc.preamble;
+  assign freq_run = !i_cfg.freq_hold;
+  assign timing_run = !i_cfg.timing_hold;
+  assign update_accept = data_disc && track && (freq_run || timing_run) && !i_sw_reset;
+  assign acq_accept = i_acq.valid && i_acq.ok && !i_sw_reset;
+
+  // PENDING JOBS
+  logic               update_pend_r;
+  logic signed [15:0] update_cpe_r;
+  logic signed [15:0] update_timing_r;
+  logic               update_freq_r;
+  logic               update_timing_en_r;
+  fl_gear_t           update_fl_gear_r;
+  tl_gear_t           update_tl_gear_r;
+  logic               acq_pend_r;
+  fcw_t               acq_cfo_r;
+  delay_t             acq_delay_r;
+  logic               busy_r;
+  logic               start_update;
+  logic               start_acq;
+  logic               commit;
+
+  assign start_update = !busy_r && update_pend_r;
+  assign start_acq    = !busy_r && !update_pend_r && acq_pend_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_sw_reset) begin
+      update_pend_r <= 1'b0;
+      acq_pend_r    <= 1'b0;
+      busy_r        <= 1'b0;
+    end else begin
+      if (update_accept) begin
+        update_pend_r <= 1'b1;
+      end else if (start_update) begin
+        update_pend_r <= 1'b0;
+      end
+      if (acq_accept) begin
+        acq_pend_r <= 1'b1;
+      end else if (start_acq) begin
+        acq_pend_r <= 1'b0;
+      end
+      if (start_update || start_acq) begin
+        busy_r <= 1'b1;
+      end else if (commit) begin
+        busy_r <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (update_accept) begin
+      update_cpe_r       <= i_disc.cpe;
+      update_timing_r    <= i_disc.timing;
+      update_freq_r      <= freq_run;
+      update_timing_en_r <= timing_run;
+      update_fl_gear_r   <= i_cfg.fl_gear[freq_gear];
+      update_tl_gear_r   <= i_cfg.tl_gear[timing_gear];
+    end
+    if (acq_accept) begin
+      acq_cfo_r   <= i_acq.cfo;
+      acq_delay_r <= i_acq.timing;
+    end
+  end
+
+  // GEARS
+  logic track_clear;
+
+  assign track_clear = i_sw_reset || !track;
+
+  cup_loops_gear u_freq_gear (
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .i_clear (track_clear),
+      .i_step  (update_accept && freq_run),
+      .i_length(i_cfg.gear_len),
+      .o_gear  (freq_gear)
+  );
+
+  cup_loops_gear u_timing_gear (
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .i_clear (track_clear),
+      .i_step  (update_accept && timing_run),
+      .i_length(i_cfg.gear_len),
+      .o_gear  (timing_gear)
+  );
+
+  // LOOP STATES
+  state_t       rate_r;  // 2^-64 cycles per sample, per symbol
+  state_t       freq_r;  // 2^-64 cycles per sample, integral path only
+  state_t       fcw_r;  // 2^-64 cycles per sample, loop output
+  state_t       speed_r;  // 2^-48 samples per symbol
+  delay_t       delay_r;
+
+  // JOB TERMS
+  logic         job_acq_r;
+  logic         job_freq_r;
+  logic         job_timing_r;
+  logic   [6:0] stage_r;  // cycles since the terms were registered
+  state_t       freq_prop_r;
+  state_t       freq_int_r;
+  state_t       freq_rate_r;
+  state_t       timing_prop_r;
+  state_t       timing_int_r;
+
+  assign commit = stage_r[6];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_sw_reset) begin
+      stage_r      <= '0;
+      job_acq_r    <= 1'b0;
+      job_freq_r   <= 1'b0;
+      job_timing_r <= 1'b0;
+    end else begin
+      stage_r <= {stage_r[5:0], start_update || start_acq};
+      if (start_update || start_acq) begin
+        job_acq_r    <= start_acq;
+        job_freq_r   <= start_acq || update_freq_r;
+        job_timing_r <= start_acq || update_timing_en_r;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (start_acq) begin
+      freq_prop_r   <= '0;
+      freq_int_r    <= {acq_cfo_r, FCW_FRAC_W'(0)};
+      freq_rate_r   <= '0;
+      timing_prop_r <= acq_delay_r;
+      timing_int_r  <= '0;
+    end else if (start_update) begin
+      freq_prop_r   <= scale(update_cpe_r, FL_PROP_BASE - SHIFT_W'(update_fl_gear_r.k1));
+      freq_int_r    <= scale(update_cpe_r, FL_INT_BASE - SHIFT_W'(update_fl_gear_r.k2));
+      freq_rate_r   <= scale(update_cpe_r, FL_RATE_BASE - SHIFT_W'(update_fl_gear_r.k3));
+      timing_prop_r <= scale(update_timing_r, TL_PROP_BASE - SHIFT_W'(update_tl_gear_r.k1));
+      timing_int_r  <= scale(update_timing_r, TL_INT_BASE - SHIFT_W'(update_tl_gear_r.k2));
+    end
+  end
+
+  // FIRST ADDS
+  // An acquisition result adds to the output word, which folds the last
+  // proportional term into the integral path.
+  state_t rate_sum;
+  state_t freq_sum;
+  state_t speed_sum;
+  state_t delay_sum;
+
+  cup_loops_add u_add_rate (
+      .i_clk(i_clk),
+      .i_a  (rate_r),
+      .i_b  (freq_rate_r),
+      .o_sum(rate_sum)
+  );
+
+  cup_loops_add u_add_freq (
+      .i_clk(i_clk),
+      .i_a  (job_acq_r ? fcw_r : freq_r),
+      .i_b  (freq_int_r),
+      .o_sum(freq_sum)
+  );
+
+  cup_loops_add u_add_speed (
+      .i_clk(i_clk),
+      .i_a  (speed_r),
+      .i_b  (timing_int_r),
+      .o_sum(speed_sum)
+  );
+
+  cup_loops_add u_add_delay (
+      .i_clk(i_clk),
+      .i_a  (delay_r),
+      .i_b  (timing_prop_r),
+      .o_sum(delay_sum)
+  );
+
+  // SECOND ADDS
+  state_t freq_total;
+  state_t speed_step;
+  state_t delay_total;
+
+  cup_loops_add u_add_freq_rate (
+      .i_clk(i_clk),
+      .i_a  (freq_sum),
+      .i_b  (job_acq_r ? '0 : rate_sum),
+      .o_sum(freq_total)
+  );
+
+  assign speed_step = speed_sum >>> SPEED_FRAC_W;
+
+  cup_loops_add u_add_delay_speed (
+      .i_clk(i_clk),
+      .i_a  (delay_sum),
+      .i_b  (job_acq_r ? '0 : speed_step),
+      .o_sum(delay_total)
+  );
+
+  // OUTPUT ADD
+  state_t fcw_total;
+
+  cup_loops_add u_add_fcw (
+      .i_clk(i_clk),
+      .i_a  (freq_total),
+      .i_b  (freq_prop_r),
+      .o_sum(fcw_total)
+  );
+
+  // COMMIT
+  // A switch reset presents zero corrections with an update pulse; the
+  // datapath reset clears them without one.
+  logic update_r;
+  logic acq_applied_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      update_r      <= 1'b0;
+      acq_applied_r <= 1'b0;
+    end else begin
+      update_r      <= commit || i_sw_reset;
+      acq_applied_r <= commit && job_acq_r && !i_sw_reset;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_sw_reset) begin
+      rate_r  <= '0;
+      freq_r  <= '0;
+      fcw_r   <= '0;
+      speed_r <= '0;
+      delay_r <= '0;
+    end else begin
+      if (commit && job_freq_r) begin
+        rate_r <= rate_sum;
+        freq_r <= freq_total;
+        fcw_r  <= fcw_total;
+      end
+      if (commit && job_timing_r) begin
+        speed_r <= speed_sum;
+        delay_r <= delay_total;
+      end
+    end
+  end
+
+  assign o_corr.update = update_r;
+  assign o_corr.fcw    = fcw_r[STATE_W-1:FCW_FRAC_W];
+  assign o_corr.delay  = delay_r;
+  assign o_acq_applied = acq_applied_r;
+
+  // LOCK DETECTION
+  logic   snr_valid;
+  logic   lock_pass;
+  logic   lol_pass;
+  logic   locked;
+  count_t lost_count;
+
+  cup_loops_snr u_snr (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_flush         (i_sw_reset),
+      .i_valid         (data_disc && track && !i_sw_reset),
+      .i_power         (i_disc.pilot_power),
+      .i_nvar          (i_disc.nvar),
+      .i_lock_threshold(i_cfg.lock_threshold),
+      .i_lol_threshold (i_cfg.lol_threshold),
+      .o_valid         (snr_valid),
+      .o_lock_pass     (lock_pass),
+      .o_lol_pass      (lol_pass)
+  );
+
+  cup_loops_lock u_lock (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_clear     (track_clear),
+      .i_valid     (snr_valid),
+      .i_lock_pass (lock_pass),
+      .i_lol_pass  (lol_pass),
+      .i_lock_count(i_cfg.lock_count),
+      .i_lol_count (i_cfg.lol_count),
+      .o_locked    (locked),
+      .o_lol       (o_lol),
+      .o_lost_count(lost_count)
+  );
+
+  // STATUS
+  assign o_status.freq_locked     = locked && freq_run;
+  assign o_status.timing_locked   = locked && timing_run;
+  assign o_status.freq_gear       = freq_gear;
+  assign o_status.timing_gear     = timing_gear;
+  assign o_status.freq_corr       = o_corr.fcw;
+  assign o_status.delay_corr      = o_corr.delay;
+  assign o_status.lock_lost_count = lost_count;
+
+`ifndef SYNTHESIS
+  // Jobs accepted and not yet presented, for the source check
+  logic [1:0] open_jobs_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_sw_reset) begin
+      open_jobs_r <= '0;
+    end else begin
+      open_jobs_r <= open_jobs_r + 2'(update_accept) + 2'(acq_accept) - 2'(commit);
+    end
+  end
+
+  a_update_source :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_corr.update && !$past(
+      i_sw_reset
+  ) |-> $past(
+      open_jobs_r
+  ) != 2'd0)
+  else $error("correction update without a discriminator, acquisition or reset");
+
+  a_update_in_track :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    update_accept |-> (i_mode == MODE_TRACK) && i_disc.valid && !i_disc.preamble)
+  else $error("loop update accepted outside TRACK");
+
+  a_corr_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) && !o_corr.update |-> $stable(
+      o_corr.fcw
+  ) && $stable(
+      o_corr.delay
+  ))
+  else $error("correction changed without an update pulse");
+
+  a_reset_presents_zero :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_sw_reset |=> o_corr.update && (o_corr.fcw == '0) && (o_corr.delay == '0) && !o_acq_applied)
+  else $error("switch reset did not present zero corrections");
+
+  a_acq_with_update :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_acq_applied |-> o_corr.update)
+  else $error("acquisition applied without an update pulse");
+
+  a_update_not_lost :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) update_accept |-> !update_pend_r)
+  else $error("discriminator arrived while the previous one was still pending");
+
+  a_acq_not_lost :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) acq_accept |-> !acq_pend_r)
+  else $error("acquisition result arrived while the previous one was still pending");
+
+  a_lol_in_track :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_lol |-> track)
+  else $error("loss of lock outside TRACK");
+`endif
+
+endmodule

@@ -1,0 +1,83 @@
+// Pilot SNR tests against the lock and loss-of-lock thresholds.
+module cup_loops_snr
+  import cup_pkg::*;
+(
+    input  logic              i_clk,
+    input  logic              i_rst_n,
+    input  logic              i_flush,
+    input  logic              i_valid,
+    input  logic [NVAR_W-1:0] i_power,
+    input  logic [NVAR_W-1:0] i_nvar,
+    input  logic [      15:0] i_lock_threshold,  // unsigned Q8.8
+    input  logic [      15:0] i_lol_threshold,   // unsigned Q8.8
+    output logic              o_valid,
+    output logic              o_lock_pass,       // power * 256 >= threshold * nvar
+    output logic              o_lol_pass
+);
+
+  localparam int unsigned PRODUCT_W = 48;
+  localparam int unsigned HALF_W = PRODUCT_W / 2;
+  localparam int unsigned TESTS = 2;
+
+  logic [3:0] valid_r;
+  logic [NVAR_W-1:0] power_r;
+  logic [PRODUCT_W-1:0] scaled_r;
+  logic [TESTS-1:0][15:0] threshold;
+  logic [TESTS-1:0][31:0] partial_low_r;
+  logic [TESTS-1:0][31:0] partial_high_r;
+  logic [TESTS-1:0][PRODUCT_W-1:0] product_r;
+  logic [TESTS-1:0] high_greater_r;
+  logic [TESTS-1:0] high_equal_r;
+  logic [TESTS-1:0] low_not_less_r;
+  logic [TESTS-1:0] pass_r;
+
+  assign threshold = {i_lol_threshold, i_lock_threshold};
+
+  // VALID
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      valid_r <= '0;
+    end else begin
+      valid_r <= {valid_r[2:0], i_valid};
+    end
+  end
+
+  // SCALED POWER
+  always_ff @(posedge i_clk) begin
+    power_r  <= i_power;
+    scaled_r <= {8'd0, power_r, 8'd0};
+  end
+
+  for (genvar t = 0; t < TESTS; t++) begin : g_test
+
+    // PARTIAL PRODUCTS
+    always_ff @(posedge i_clk) begin
+      partial_low_r[t]  <= threshold[t] * i_nvar[15:0];
+      partial_high_r[t] <= threshold[t] * i_nvar[31:16];
+    end
+
+    // PRODUCT
+    always_ff @(posedge i_clk) begin
+      product_r[t] <= {
+        partial_high_r[t] + {16'd0, partial_low_r[t][31:16]}, partial_low_r[t][15:0]
+      };
+    end
+
+    // COMPARE BY HALVES
+    always_ff @(posedge i_clk) begin
+      high_greater_r[t] <= scaled_r[PRODUCT_W-1:HALF_W] > product_r[t][PRODUCT_W-1:HALF_W];
+      high_equal_r[t]   <= scaled_r[PRODUCT_W-1:HALF_W] == product_r[t][PRODUCT_W-1:HALF_W];
+      low_not_less_r[t] <= scaled_r[HALF_W-1:0] >= product_r[t][HALF_W-1:0];
+    end
+
+    always_ff @(posedge i_clk) begin
+      pass_r[t] <= high_greater_r[t] || (high_equal_r[t] && low_not_less_r[t]);
+    end
+
+  end
+
+  assign o_valid     = valid_r[3];
+  assign o_lock_pass = pass_r[0];
+  assign o_lol_pass  = pass_r[1];
+
+endmodule
