@@ -2,11 +2,13 @@ Resampler
 =========
 
 The resampler reads the TX sample grid out of the derotated slot stream. TX
-sample ``m`` is due at ``T_rx(m) = i_tx_epoch + m + delay + i_delay_loop``,
-with ``delay`` the ephemeris prediction carried by each slot. We turn this
-around and compute for every valid slot its TX time
+sample ``m`` is due at ``T_rx(m) = E + m + delay + L``, with ``delay`` the
+ephemeris prediction carried by each slot, ``E`` the resampler's copy of the
+TX epoch and ``L`` its copy of the delay-loop correction (see Switches and
+loop corrections). We turn this around and compute for every valid slot its
+TX time
 
-    ``u = T - i_tx_epoch - floor(delay / 2^24) - floor(i_delay_loop / 2^24)``
+    ``u = T - E - floor(delay / 2^24) - floor(L / 2^24)``
 
 in Q48.16 samples, that is with both delays truncated to 16 fraction bits.
 The TX sample ``c = ceil(u)`` follows the slot by ``mu = c - u`` samples, and
@@ -51,6 +53,7 @@ lag                     action
                         the window, drop it with a window error and emit ``m + 1``
                         from base ``n - 1``
 above 2 or below -2     re-anchor
+switch slot as base     re-anchor on this slot
 ======================  ===============================================================
 
 The FFT window of every symbol is ``[512 - B, 4608 - B)`` in symbol samples,
@@ -65,7 +68,8 @@ Re-anchor
 ---------
 
 A re-anchor happens on the first base slot after the datapath reset, after an
-``i_anchor`` pulse and on a lag outside [-2, 2]. It sets
+``i_anchor`` pulse, on a lag outside [-2, 2] and on the base slot that
+carries a switch flag. It sets
 ``m = ceil(u) + 64`` for that slot, counts an anchor and stops emission.
 A serial division by 9 of ``m / 512`` then gives frame, symbol and sample in
 44 cycles. The lead of 64 samples covers the division (assertion
@@ -74,14 +78,35 @@ A serial division by 9 of ``m / 512`` then gives frame, symbol and sample in
 An ``i_anchor`` pulse in cycle ``k`` applies to the first base slot decided
 after cycle ``k``.
 
+Switches and loop corrections
+-----------------------------
+
+The slot that carries ``slot.sw`` is the commanded sample of a switch. It is
+decided like any base slot, but it re-anchors with its own ``u``, which uses
+its own delay and the epoch copy taken with it. Any partly emitted window is
+dropped and the next sample carries ``disc``, as for every re-anchor. A
+switch flag on an invalid slot moves to the next valid slot.
+
+* ``E`` follows ``i_tx_epoch`` while the datapath reset is asserted, on every
+  invalid slot and on a switch slot, and holds otherwise. The register file
+  loads a switch's epoch some cycles before the flagged slot arrives, and the
+  slots still ahead of it keep the old epoch.
+* ``L`` takes ``i_loop.delay`` in a cycle with ``i_loop.update`` high and is
+  cleared by a switch slot, so the flagged slot is the first without the old
+  correction. An update in the same cycle as a switch slot wins. ``L`` is zero
+  after reset.
+* The slot presented in cycle ``k`` uses the ``E`` and ``L`` that these rules
+  give in cycle ``k``.
+
 Outputs
 -------
 
 * ``o_txs`` carries ``frame = floor(m / 589824) mod 2^16``, symbol, sample,
   ``frame_gen = frame & 1`` and ``disc``. At most one sample per cycle.
-* ``o_commit`` pulses with the sample that is sample 0 of symbol 0, and with
-  the first sample after a re-anchor. ``o_commit_gen`` is its frame_gen.
-* ``o_preamble_t = i_tx_epoch + M + floor(delay / 2^24) + floor(i_delay_loop / 2^24)``
+* ``o_commit`` pulses with the first emitted sample of every frame, which
+  is sample 0 of symbol 0 unless a window error dropped it, and with the
+  first sample after a re-anchor. ``o_commit_gen`` is its frame_gen.
+* ``o_preamble_t = E + M + floor(delay / 2^24) + floor(L / 2^24)``
   in Q48.16, where ``M`` is the first TX index of the frame after the next
   sample ``m``, and delay is that of the latest slot. It is valid after the
   first re-anchor and follows the delay with a few cycles of latency.
@@ -162,13 +187,19 @@ test                            content
 ``resamp_sign_change``          delay rate from +46 ppm to -46 ppm, skip and insert
 ``resamp_anchor``               frame boundary and commit, backoff 100 then 300, anchor
                                 pulses (two in a row), a 500-sample loop step (self
-                                re-anchor), a -1.6 sample step, epoch step
+                                re-anchor), a -1.6 sample step, epoch step on an invalid
+                                slot
 ``resamp_reset``                three datapath resets in traffic, 10 % invalid and 2 % gap
                                 slots, a valid slot in the first cycle after each reset
 ``resamp_negative_index``       the TX index is negative at the anchor and crosses the
                                 epoch, frames -1 and 0
 ``resamp_window_error``         five timing-loop steps of about -1.7 samples, three of them
                                 inside a window (window errors counted against the model)
+``resamp_window_error_frame``   a -2 sample loop step drops sample 0 of a frame by a window
+                                error, the frame still commits its new backoff
+``resamp_switch``               four switch slots: with epoch and delay steps, with a loop
+                                update in the same cycle, on an invalid slot, with an epoch
+                                step back. Loop updates and an anchor pulse between them
 ==============================  ==============================================================
 
 Run them with ``make test-resamp``.

@@ -30,6 +30,21 @@ def main():
     out = [[word_value(w) for w in line.split()] for line in open(folder / "out.txt")]
     cycles = len(stim)
     reset = [row[0] == 0 for row in stim] + [False] * 200
+    epoch_used, loop_used = model.effective(
+        [dict(rst=row[0], valid=row[1], epoch=row[7], loop=signed(row[8], 64), update=row[11],
+              sw=row[12]) for row in stim])
+    # A switch flag on an invalid slot moves to the next valid slot
+    switch = [0] * cycles
+    carry = 0
+    for c in range(cycles):
+        flag = stim[c][12] or carry
+        carry = 0
+        if reset[c]:
+            continue
+        if stim[c][1]:
+            switch[c] = int(bool(flag))
+        else:
+            carry = int(bool(flag))
 
     # Slots that enter the window, grouped by reset epochs
     epochs = [[]]
@@ -40,9 +55,10 @@ def main():
             continue
         if stim[c][1] != 1 or any(reset[c:c + SLOT_TO_ITEM]):
             continue
-        _, _, gap, xi, xq, t, delay, epoch, loop, _, _ = stim[c]
-        u = model.tx_time(t, signed(delay, 64), epoch, signed(loop, 64))
-        epochs[-1].append(dict(cycle=c, u=u, gap=gap, x=complex(signed(xi, 16), signed(xq, 16))))
+        gap, xi, xq, t, delay = stim[c][2:7]
+        u = model.tx_time(t, signed(delay, 64), epoch_used[c], loop_used[c])
+        epochs[-1].append(dict(cycle=c, u=u, gap=gap, sw=switch[c],
+                               x=complex(signed(xi, 16), signed(xq, 16))))
     anchors = [c for c in range(cycles) if stim[c][9] == 1]
 
     shadow = lambda cycle: stim[min(cycle, cycles - 1)][10]
@@ -51,13 +67,14 @@ def main():
     counts = None
     m_next = None
     pending = list(anchors)
+    lost = []
     for slots in epochs:
         decided = []
         for i in range(len(slots) - 4):
             decision = slots[i + 4]["cycle"] + SLOT_TO_ITEM
             if any(reset[slots[i + 4]["cycle"]:decision + 1]):
                 break
-            slot = dict(n=i, u=slots[i]["u"], cycle=decision)
+            slot = dict(n=i, u=slots[i]["u"], cycle=decision, anchor=bool(slots[i]["sw"]))
             while pending and pending[0] + 1 <= decision:
                 pending.pop(0)
                 slot["anchor"] = True
@@ -65,7 +82,8 @@ def main():
         if not decided:
             continue
         decided[0]["reset_before"] = True
-        found, counts, m_next = model.run(decided, shadow, entries)
+        found, counts, m_next, lost_here = model.run(decided, shadow, entries)
+        lost += lost_here
         for item in found:
             item["slots"] = slots
             if not any(reset[item["cycle"]:item["cycle"] + model.DECISION_TO_OUTPUT]):
@@ -135,11 +153,22 @@ def main():
             counts["skip"], counts["omit"], counts["anchor"], counts["window_error"]):
         errors.append(f"counts differ from model {counts}")
 
+    # The case must reach its corner
+    if meta["case"] == "window_error_frame":
+        first = [m for m in lost if m % model.FRAME_LEN == 0]
+        print(f"window errors on a frame's first sample: {len(first)}")
+        if not first:
+            errors.append("no window error on a frame's first sample")
+    if meta["case"] == "switch":
+        print(f"switch slots {sum(switch)}")
+        if sum(switch) != 4:
+            errors.append("switch slots missing")
+
     # Preamble prediction after the last sample
     row = stim[-1]
     frame_start = (m_next // model.FRAME_LEN + 1) * model.FRAME_LEN
-    expect_t = (row[7] + frame_start * 65536 + (signed(row[6], 64) >> 24)
-                + (signed(row[8], 64) >> 24)) % 2**64
+    expect_t = (epoch_used[-1] + frame_start * 65536 + (signed(row[6], 64) >> 24)
+                + (loop_used[-1] >> 24)) % 2**64
     if last[10] != expect_t:
         errors.append(f"preamble time {last[10]:x} expected {expect_t:x}")
 

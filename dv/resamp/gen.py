@@ -30,7 +30,8 @@ def scenario(case, rng):
     """Per-cycle controls of each case."""
     p = dict(cycles=60000, t_rate=0, delay0=1234.25, rate=23e-6, curve=0.0, valid_p=1.0,
              gap_p=0.0, resets=[], anchors=[], loop_steps=[], epoch_steps=[], backoff=[128, 128],
-             backoff_switch=None, align=None, band=BAND, start_index=None)
+             backoff_switch=None, align=None, band=BAND, start_index=None, switches=[],
+             delay_steps=[], holes=[], step_cycle=None)
     if case == "values":
         p.update(t_rate=3, rate=23e-6, cycles=50000)
     elif case == "insert_boundary":
@@ -46,7 +47,7 @@ def scenario(case, rng):
         p.update(cycles=60000, t_rate=2, rate=23e-6, anchors=[15000, 15001, 40000],
                  loop_steps=[(22000, int(500.3 * 2**40)), (30000, int(-1.6 * 2**40)),
                              (50000, int(0.9 * 2**40))],
-                 epoch_steps=[(39990, 7 * 65536 + 12345)], backoff=[100, 300],
+                 epoch_steps=[(39990, 7 * 65536 + 12345)], holes=[39990], backoff=[100, 300],
                  backoff_switch=25000, align="frame")
     elif case == "window_error":
         # timing-loop steps of about -1.7 samples: the read point runs ahead by
@@ -55,6 +56,21 @@ def scenario(case, rng):
                  loop_steps=[(15000, int(-1.6 * 2**40)), (23500, int(-1.7 * 2**40)),
                              (31700, int(-1.8 * 2**40)), (40900, int(-1.6 * 2**40)),
                              (52300, int(-1.7 * 2**40))])
+    elif case == "window_error_frame":
+        # a timing-loop step of -2 samples lands on sample 0 of a frame, which is
+        # a window sample; the backoff changes for that frame
+        p.update(cycles=40000, t_rate=0, rate=0.0, loop_steps=[(20000, int(-2.0 * 2**40))],
+                 backoff=[100, 300], backoff_switch=15000, align="frame_error", step_cycle=20000)
+    elif case == "switch":
+        # switch slots: with an epoch and delay step, with a loop update in the same
+        # cycle, on an invalid slot, with an epoch step back; loop updates between
+        p.update(cycles=90000, t_rate=2, rate=23e-6,
+                 loop_steps=[(8000, int(0.7 * 2**40)), (30000, int(-0.4 * 2**40)),
+                             (35000, int(0.25 * 2**40)), (60000, int(1.3 * 2**40))],
+                 switches=[20000, 35000, 50000, 71234],
+                 epoch_steps=[(19960, 3 * 4608 * 65536 + 777), (71200, -2000 * 65536)],
+                 delay_steps=[(20000, 1234.5), (50000, -3.25), (71234, 0.5)],
+                 holes=[50000], anchors=[45000])
     elif case == "negative_index":
         # TX index negative at the anchor, crossing zero (the epoch) during the run
         p.update(cycles=60000, t_rate=1, rate=23e-6, start_index=-20000)
@@ -71,6 +87,8 @@ def build(case, seed):
     cycles = p["cycles"]
     valid = rng.random(cycles) < p["valid_p"]
     valid[:4] = False
+    for cycle in p["holes"]:
+        valid[cycle] = False
     rst = np.ones(cycles, dtype=int)
     rst[:4] = 0
     for start, length in p["resets"]:
@@ -83,6 +101,8 @@ def build(case, seed):
     t = t0 + step * np.cumsum(valid.astype(np.int64)).astype(object)
     k = np.arange(cycles, dtype=float)
     delay = p["delay0"] + p["rate"] * k + 0.5 * p["curve"] * k**2
+    for cycle, value in p["delay_steps"]:
+        delay[cycle:] += value
     delay_q = [int(round(d * 2**40)) for d in delay]
     loop = np.zeros(cycles, dtype=object)
     for cycle, value in p["loop_steps"]:
@@ -96,8 +116,23 @@ def build(case, seed):
     anchor = np.zeros(cycles, dtype=int)
     for cycle in p["anchors"]:
         anchor[cycle] = 1
+    sw = np.zeros(cycles, dtype=int)
+    for cycle in p["switches"]:
+        sw[cycle] = 1
+    # The loop word is offered with an update on each step
+    update = np.zeros(cycles, dtype=int)
+    update[5] = 1
+    for cycle, _ in p["loop_steps"]:
+        update[cycle] = 1
 
-    u = np.array([model.tx_time(int(t[c]), delay_q[c], int(epoch[c]), int(loop[c]))
+    def held():
+        rows = [dict(rst=int(rst[c]), valid=bool(valid[c]), epoch=int(epoch[c]),
+                     loop=int(loop[c]), update=int(update[c]), sw=int(sw[c]))
+                for c in range(cycles)]
+        return model.effective(rows)
+
+    epoch_used, loop_used = held()
+    u = np.array([model.tx_time(int(t[c]), delay_q[c], epoch_used[c], loop_used[c])
                   for c in range(cycles)], dtype=object)
     if p["align"]:
         ceil_u = np.array([-((-int(x)) >> 16) for x in u], dtype=object)
@@ -122,11 +157,16 @@ def build(case, seed):
             c = int(ceil_u[20000])
             target = c - c % model.FRAME_LEN
             shift = c - target
+        elif p["align"] == "frame_error":
+            # the step slot reads two samples past a frame start
+            c = int(ceil_u[p["step_cycle"]])
+            shift = (c - 2) % model.FRAME_LEN
         epoch = epoch + shift * 65536
         u = u - shift * 65536
+        epoch_used = [e + shift * 65536 for e in epoch_used]
     tau = np.array([float(int(x)) / 65536.0 for x in u]) \
         + np.array([(dq % (1 << 24)) / 2.0**40 for dq in delay_q]) \
-        + np.array([(int(lp) % (1 << 24)) / 2.0**40 for lp in loop])
+        + np.array([(int(lp) % (1 << 24)) / 2.0**40 for lp in loop_used])
     x = evaluate(sig, tau)
     rows = []
     for c in range(cycles):
@@ -134,7 +174,7 @@ def build(case, seed):
         b = p["backoff"][1] if p["backoff_switch"] and c >= p["backoff_switch"] else p["backoff"][0]
         rows.append([int(rst[c]), int(valid[c]), int(gap[c]), xi % 65536, xq % 65536,
                      int(t[c]) % 2**64, delay_q[c] % 2**64, int(epoch[c]) % 2**64,
-                     int(loop[c]) % 2**64, int(anchor[c]), b])
+                     int(loop[c]) % 2**64, int(anchor[c]), b, int(update[c]), int(sw[c])])
     meta = dict(case=case, signal=sig, backoff=p["backoff"])
     return rows, meta
 

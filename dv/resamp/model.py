@@ -16,6 +16,29 @@ def tx_time(t, delay, epoch, loop):
     return (t - epoch - (delay >> 24) - (loop >> 24))
 
 
+def effective(rows):
+    """Epoch and loop correction that each cycle's slot uses.
+
+    rows hold rst, valid, epoch, loop, update and sw per cycle. The loop copy
+    takes an update and is cleared by a switch slot; the epoch copy follows the
+    input on reset, on an invalid slot and on a switch slot.
+    """
+    epochs, loops = [], []
+    epoch, loop = 0, 0
+    for row in rows:
+        if row["rst"] == 0:
+            loop = 0
+        elif row["update"]:
+            loop = row["loop"]
+        elif row["sw"]:
+            loop = 0
+        if row["rst"] == 0 or not row["valid"] or row["sw"]:
+            epoch = row["epoch"]
+        epochs.append(epoch)
+        loops.append(loop)
+    return epochs, loops
+
+
 def split(m):
     return (m // FRAME_LEN) % 65536, (m % FRAME_LEN) // SYM_LEN, m % SYM_LEN
 
@@ -30,6 +53,7 @@ def in_window(m, entries):
 
 def run(slots, shadow, entries):
     """slots: list of dict(n, u, cycle, anchor) for surviving valid slots in order.
+    A slot with anchor set (an anchor pulse or a switch slot) re-anchors on itself.
 
     shadow(cycle) gives the backoff that a commit in that cycle copies into
     entries[frame & 1]. Returns emissions and counts. Each emission: m, base (slot index), mu (2^-16),
@@ -37,6 +61,8 @@ def run(slots, shadow, entries):
     """
     emissions = []
     counts = dict(skip=0, omit=0, anchor=0, window_error=0)
+    lost = []  # window samples dropped by a window error
+    last_frame = None
     state = "wait"
     anchor_req = True
     m_next = None
@@ -44,6 +70,7 @@ def run(slots, shadow, entries):
     for slot in slots:
         if slot.get("reset_before"):
             state, anchor_req, m_next, disc = "wait", True, None, False
+            last_frame = None
             counts = dict(skip=0, omit=0, anchor=0, window_error=0)
         if slot.get("anchor"):
             anchor_req = True
@@ -52,9 +79,10 @@ def run(slots, shadow, entries):
         mu = (ceil_u << 16) - u
 
         def emit(m, use_prev):
-            nonlocal disc
-            frame, symbol, sample = split(m)
-            commit = disc or (symbol == 0 and sample == 0)
+            nonlocal disc, last_frame
+            # The first emitted sample of each frame commits
+            commit = disc or m // FRAME_LEN != last_frame
+            last_frame = m // FRAME_LEN
             if commit:
                 entries[(m // FRAME_LEN) & 1] = shadow(slot["cycle"])
             emissions.append(dict(m=m, base=slot["n"] - (1 if use_prev else 0), mu=mu,
@@ -92,6 +120,7 @@ def run(slots, shadow, entries):
         else:
             if in_window(m_next, entries):
                 counts["window_error"] += 1
+                lost.append(m_next)
                 emit(m_next + 1, True)
                 m_next += 2
             elif not in_window(m_next + 1, entries):
@@ -102,7 +131,7 @@ def run(slots, shadow, entries):
                 counts["omit"] += 1
                 emit(m_next + 1, True)
                 m_next += 2
-    return emissions, counts, m_next
+    return emissions, counts, m_next, lost
 
 
 def farrow(coef, samples, base, mu):

@@ -2,13 +2,13 @@
 module tb_resamp;
   import cup_pkg::*;
 
-  localparam int unsigned FIELDS = 11;
+  localparam int unsigned FIELDS = 13;
 
   logic           clk;
   logic           rst_n;
   eslot_t         eslot_in;
   tstamp_t        tx_epoch;
-  delay_t         delay_loop;
+  loop_corr_t     loop;
   logic           anchor;
   frame_cfg_tab_t frame_cfg;
   frame_cfg_t     shadow;
@@ -26,7 +26,7 @@ module tb_resamp;
       .i_rst_n             (rst_n),
       .i_eslot             (eslot_in),
       .i_tx_epoch          (tx_epoch),
-      .i_delay_loop        (delay_loop),
+      .i_loop              (loop),
       .i_anchor            (anchor),
       .i_frame_cfg         (frame_cfg),
       .o_txs               (txs),
@@ -78,20 +78,20 @@ module tb_resamp;
       $fatal(1, "cannot open files in %s", dir);
     end
 
-    rst_n      = 1'b0;
-    eslot_in   = '0;
-    tx_epoch   = '0;
-    delay_loop = '0;
-    anchor     = 1'b0;
-    shadow     = '0;
-    cycles     = 0;
+    rst_n    = 1'b0;
+    eslot_in = '0;
+    tx_epoch = '0;
+    loop     = '0;
+    anchor   = 1'b0;
+    shadow   = '0;
+    cycles   = 0;
 
     while (!$feof(
         stim_file
     )) begin
       fields = $fscanf(
           stim_file,
-          "%h %h %h %h %h %h %h %h %h %h %h\n",
+          "%h %h %h %h %h %h %h %h %h %h %h %h %h\n",
           word[0],
           word[1],
           word[2],
@@ -102,7 +102,9 @@ module tb_resamp;
           word[7],
           word[8],
           word[9],
-          word[10]
+          word[10],
+          word[11],
+          word[12]
       );
       if (fields != FIELDS) begin
         break;
@@ -117,7 +119,9 @@ module tb_resamp;
       eslot_in.slot.t      = word[5];
       eslot_in.delay       = word[6];
       tx_epoch             = word[7];
-      delay_loop           = word[8];
+      loop.delay           = word[8];
+      loop.update          = word[11][0];
+      eslot_in.slot.sw     = word[12][0];
       anchor               = word[9][0];
       shadow.backoff       = word[10][BACKOFF_W-1:0];
       if (cycles == 0) begin
@@ -130,6 +134,8 @@ module tb_resamp;
     repeat (64) begin
       @(negedge clk);
       eslot_in.slot.valid = 1'b0;
+      eslot_in.slot.sw = 1'b0;
+      loop.update = 1'b0;
       anchor = 1'b0;
       record(out_file);
     end

@@ -1,4 +1,4 @@
-RESAMP_TESTS := resamp_values resamp_insert_boundary resamp_skip_boundary resamp_insert_late_window resamp_sign_change resamp_anchor resamp_reset resamp_negative_index resamp_window_error
+RESAMP_TESTS := resamp_values resamp_insert_boundary resamp_skip_boundary resamp_insert_late_window resamp_sign_change resamp_anchor resamp_reset resamp_negative_index resamp_window_error resamp_window_error_frame resamp_switch
 TESTS += $(RESAMP_TESTS)
 
 # $(1) case, $(2) seed
@@ -34,3 +34,9 @@ resamp_negative_index:
 
 resamp_window_error:
 	$(call run_test,resamp_window_error,$(call resamp_case,window_error,29))
+
+resamp_window_error_frame:
+	$(call run_test,resamp_window_error_frame,$(call resamp_case,window_error_frame,30))
+
+resamp_switch:
+	$(call run_test,resamp_switch,$(call resamp_case,switch,31))

@@ -6,7 +6,7 @@ module cup_resamp
     input  logic           i_rst_n,
     input  eslot_t         i_eslot,
     input  tstamp_t        i_tx_epoch,
-    input  delay_t         i_delay_loop,
+    input  loop_corr_t     i_loop,
     input  logic           i_anchor,
     input  frame_cfg_tab_t i_frame_cfg,
     output txs_t           o_txs,
@@ -84,25 +84,54 @@ module cup_resamp
 
   // INPUT REGISTERS
   logic    in_valid_r;
+  logic    in_switch_r;  // base slot of a switch re-anchor
+  logic    switch_carry_r;
   cplx16_t in_data_r;
   tstamp_t in_t_r;
   delay_t  in_delay_r;
   tstamp_t epoch_r;
   delay_t  loop_r;
+  logic    switch_in;
+
+  assign switch_in = i_eslot.slot.sw || switch_carry_r;
 
   always_ff @(posedge i_clk) begin
     in_data_r  <= i_eslot.slot.data;
     in_t_r     <= i_eslot.slot.t;
     in_delay_r <= i_eslot.delay;
-    epoch_r    <= i_tx_epoch;
-    loop_r     <= i_delay_loop;
   end
 
+  // The epoch copy changes only on a slot that is no sample or on a switch slot,
+  // so the slots still in flight ahead of a switch keep the old epoch.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !i_eslot.slot.valid || i_eslot.slot.sw) begin
+      epoch_r <= i_tx_epoch;
+    end
+  end
+
+  // A switch flag on an invalid slot moves to the next valid one
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      in_valid_r <= 1'b0;
+      in_valid_r     <= 1'b0;
+      in_switch_r    <= 1'b0;
+      switch_carry_r <= 1'b0;
     end else begin
-      in_valid_r <= i_eslot.slot.valid;
+      in_valid_r     <= i_eslot.slot.valid;
+      in_switch_r    <= switch_in && i_eslot.slot.valid;
+      switch_carry_r <= switch_in && !i_eslot.slot.valid;
+    end
+  end
+
+  // LOOP CORRECTION
+  // An update in the same cycle as a switch slot wins, because the loops reset
+  // before the slot gets here.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      loop_r <= '0;
+    end else if (i_loop.update) begin
+      loop_r <= i_loop.delay;
+    end else if (i_eslot.slot.sw) begin
+      loop_r <= '0;
     end
   end
 
@@ -145,8 +174,9 @@ module cup_resamp
   );
 
   // SLOT ALIGNMENT
-  logic    align_valid_r[1:ALIGN];
-  cplx16_t align_data_r [1:ALIGN];
+  logic    align_valid_r [1:ALIGN];
+  logic    align_switch_r[1:ALIGN];
+  cplx16_t align_data_r  [1:ALIGN];
 
   always_ff @(posedge i_clk) begin
     align_data_r[1] <= in_data_r;
@@ -158,12 +188,15 @@ module cup_resamp
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       for (int stage = 1; stage <= ALIGN; stage++) begin
-        align_valid_r[stage] <= 1'b0;
+        align_valid_r[stage]  <= 1'b0;
+        align_switch_r[stage] <= 1'b0;
       end
     end else begin
-      align_valid_r[1] <= in_valid_r;
+      align_valid_r[1]  <= in_valid_r;
+      align_switch_r[1] <= in_switch_r;
       for (int stage = 2; stage <= ALIGN; stage++) begin
-        align_valid_r[stage] <= align_valid_r[stage-1];
+        align_valid_r[stage]  <= align_valid_r[stage-1];
+        align_switch_r[stage] <= align_switch_r[stage-1];
       end
     end
   end
@@ -171,6 +204,7 @@ module cup_resamp
   // CEILING AND FRACTION
   // TX sample ceil(u) lies mu = ceil(u) - u after this slot.
   logic                  slot_valid_r;
+  logic                  slot_switch_r;
   cplx16_t               slot_data_r;
   logic    [INDEX_W-1:0] slot_ceil_r;
   logic    [   MU_W-1:0] slot_mu_r;
@@ -185,20 +219,36 @@ module cup_resamp
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      slot_valid_r <= 1'b0;
+      slot_valid_r  <= 1'b0;
+      slot_switch_r <= 1'b0;
     end else begin
-      slot_valid_r <= align_valid_r[ALIGN];
+      slot_valid_r  <= align_valid_r[ALIGN];
+      slot_switch_r <= align_switch_r[ALIGN];
     end
   end
 
   // SAMPLE WINDOW
   // Shifts on valid slots only; position 0 is the newest, CENTER the base sample.
-  cplx16_t               window_r  [  WINDOW];
-  logic    [INDEX_W-1:0] win_ceil_r[CENTER+1];
-  logic    [   MU_W-1:0] win_mu_r  [CENTER+1];
-  logic    [    T_W-1:0] win_time_r[CENTER+1];
+  cplx16_t               window_r    [  WINDOW];
+  logic    [INDEX_W-1:0] win_ceil_r  [CENTER+1];
+  logic    [   MU_W-1:0] win_mu_r    [CENTER+1];
+  logic    [    T_W-1:0] win_time_r  [CENTER+1];
+  logic                  win_switch_r[CENTER+1];
   logic                  item_r;
   logic    [ FILL_W-1:0] fill_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int pos = 0; pos <= CENTER; pos++) begin
+        win_switch_r[pos] <= 1'b0;
+      end
+    end else if (slot_valid_r) begin
+      win_switch_r[0] <= slot_switch_r;
+      for (int pos = 1; pos <= CENTER; pos++) begin
+        win_switch_r[pos] <= win_switch_r[pos-1];
+      end
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (slot_valid_r) begin
@@ -306,7 +356,7 @@ module cup_resamp
     state_nxt    = state_r;
 
     if (item_r) begin
-      if (anchor_req_r) begin
+      if (anchor_req_r || win_switch_r[CENTER]) begin
         do_anchor = 1'b1;
         state_nxt = ST_WAIT;
       end else if (state_r == ST_RUN || (tags_ready_r && lag <= 0)) begin
@@ -485,15 +535,26 @@ module cup_resamp
   end
 
   // EMISSION PIPELINE
-  logic              emit_r         [1:OUT_DELAY+1];
-  logic              commit_r       [1:OUT_DELAY+1];
-  logic              disc_r         [1:OUT_DELAY+1];
-  txtag_t            emit_tag_r     [1:OUT_DELAY+1];
+  logic              emit_r                                                     [1:OUT_DELAY+1];
+  logic              commit_r                                                   [1:OUT_DELAY+1];
+  logic              disc_r                                                     [1:OUT_DELAY+1];
+  txtag_t            emit_tag_r                                                 [1:OUT_DELAY+1];
   logic              use_prev_r;
   logic   [MU_W-1:0] mu_r;
+  logic              last_gen_r;  // frame generation of the last emitted sample
   logic              first_of_frame;
 
-  assign first_of_frame = emit_tag.symbol == '0 && emit_tag.sample == '0;
+  // The first emitted sample of a frame commits, also when a window error
+  // dropped sample 0 of symbol 0.
+  assign first_of_frame = emit_tag.frame[0] != last_gen_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      last_gen_r <= 1'b0;
+    end else if (do_emit) begin
+      last_gen_r <= emit_tag.frame[0];
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     use_prev_r    <= use_prev;
@@ -527,8 +588,8 @@ module cup_resamp
   cplx16_t farrow_data;
   logic    unused_fcw;
 
-  // The frequency word is not used here
-  assign unused_fcw = ^i_eslot.fcw;
+  // The frequency words are not used here
+  assign unused_fcw = ^{i_eslot.fcw, i_loop.fcw};
 
   always_comb begin
     for (int pos = 0; pos < TAPS; pos++) begin
@@ -598,6 +659,8 @@ module cup_resamp
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0({do_anchor, do_emit, do_skip}));
   a_commit_with_sample :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_commit |-> o_txs.valid);
+  a_switch_anchors :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) item_r && win_switch_r[CENTER] |-> do_anchor);
   a_disc_commits :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_txs.valid && o_txs.disc |-> o_commit);
   a_sample_range :
