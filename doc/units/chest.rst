@@ -5,8 +5,9 @@ The channel estimator (``cup_chest``) stores every FFT block of the data path
 in a ping-pong symbol buffer, measures the common phase, noise variance, pilot
 power and timing of each data symbol from its pilots, keeps the comb of pilot
 estimates, and streams every active bin in natural order with its Wiener
-estimate to the equalizer. A preamble initializes the comb and, in ACQUIRE,
-is streamed back to the FFT as the product for the inverse transform.
+estimate to the equalizer. A preamble initializes the comb and, in ACQUIRE
+and HOLDOVER, is streamed back to the FFT as the product for the inverse
+transform, because acquisition runs on every frame in both modes.
 
 Structure
 ---------
@@ -79,8 +80,9 @@ Overrun
 -------
 
 A block whose first bin arrives while the target bank still belongs to an
-unfinished job is dropped whole and ``o_overrun_count`` is incremented. Its
-disc flag is carried to the next block. Nothing of the dropped block reaches
+unfinished job is dropped whole and ``o_overrun_count`` is incremented. In
+the same cycle ``o_overrun_tag`` takes the tag of the dropped block and holds
+it until the next overrun. Its disc flag is carried to the next block. Nothing of the dropped block reaches
 the outputs, and the pass never reads a bank that is being written (an
 assertion checks this). With the FFT's 4,608-cycle symbol spacing no overrun
 occurs. Back-to-back blocks (no gap) drop the second data symbol after a
@@ -184,8 +186,9 @@ cycles.
 ``E_c`` is set at the start of the pass. The comb becomes valid and
 ``o_comb_init`` pulses one cycle after the last comb write.
 
-In ACQUIRE (``i_mode`` at the start of the pass) every bin of the preamble is
-sent on ``o_finv``, ``first`` on bin 0 and ``last`` on bin 4,095, in 4,096
+In ACQUIRE or HOLDOVER (``i_mode`` at the start of the pass) every bin of
+the preamble is sent on ``o_finv``, ``first`` on bin 0 and ``last`` on bin
+4,095, in 4,096
 consecutive cycles. The comb is initialized in every mode.
 
 Data pass
@@ -291,17 +294,19 @@ port                 dir  use
 ===================  ===  ===================================================
 ``i_bin``            in   FFT bins, bit-reversed order, no backpressure
 ``i_frame_cfg``      in   Wiener set, ZC root and backoff per frame generation
-``i_mode``           in   ACQUIRE (``o_finv``) and TRACK (``demap``), sampled
-                          at the start of each pass
+``i_mode``           in   ACQUIRE and HOLDOVER (``o_finv``), TRACK
+                          (``demap``), sampled at the start of each pass
 ``i_coef_*``         in   coefficient memory write port
 ``o_eq``             out  active bins of data symbols with ``y``, ``h``,
                           ``nvar``
-``o_finv``           out  preamble product in ACQUIRE
+``o_finv``           out  preamble product in ACQUIRE and HOLDOVER
 ``o_disc``           out  one per job, ``preamble`` set for a preamble (other
                           fields zero)
 ``o_comb_init``      out  one-cycle pulse after a preamble's comb write
 ``o_comb_valid``     out  comb valid flag
 ``o_overrun_count``  out  dropped blocks
+``o_overrun_tag``    out  tag of the last dropped block, valid from the cycle
+                          in which the count changes
 ===================  ===  ===================================================
 
 Verification
@@ -328,7 +333,8 @@ chest_first           second frame with a new channel and root: the first data
                       symbol's CPE and noise use the new preamble's comb
 chest_disc            disc clears the comb valid flag and ``demap`` until the
                       next preamble
-chest_mode            ``demap`` follows SYNC, TRACK and HOLDOVER
+chest_mode            ``demap`` follows SYNC, TRACK and HOLDOVER, a preamble in
+                      HOLDOVER is sent on ``o_finv``
 chest_acq             ``o_finv`` in ACQUIRE against ``Hp``, inverse block
                       ignored, its disc flag carried to the next block
 chest_coef            coefficient writes to set 1 used by a frame
@@ -338,7 +344,8 @@ chest_reset           reset in the middle of a block and a pass, new block in
                       the first cycle after it
 chest_timing          timing discriminator against a known delay of 48 samples
                       (B = 100)
-chest_overrun         back-to-back blocks, one dropped block and its count
+chest_overrun         back-to-back blocks, one dropped block, its count and its
+                      tag
 chest_random          four frames with random roots, backoffs, paths, SNR (10
                       to 35 dB), modulation and CPE steps, set 0 for short and
                       set 1 for long channels

@@ -12,6 +12,7 @@ COMB_FRAC = 3  # comb fraction bits below the preamble's LSB
 
 def parse(path):
     eq, disc, finv, inits, comb, final, pre = {}, [], [], 0, [], None, []
+    overruns = []
     with open(path) as handle:
         for line in handle:
             f = line.split()
@@ -30,7 +31,9 @@ def parse(path):
                 final = [int(v) for v in f[1:]]
             elif f[0] == "P":
                 pre.append([int(v) for v in f[1:]])
-    return eq, disc, finv, inits, comb, final, pre
+            elif f[0] == "X":
+                overruns.append([int(v) for v in f[1:]])
+    return eq, disc, finv, inits, comb, final, pre, overruns
 
 
 class Checker:
@@ -95,7 +98,7 @@ def main():
     case = json.load(open(os.path.join(folder, "case.json")))
     data = np.load(os.path.join(folder, "data.npy"))
     settings = case["settings"]
-    eq, disc, finv, inits, comb_trace, final, pre = parse(os.path.join(folder, "out.txt"))
+    eq, disc, finv, inits, comb_trace, final, pre, overruns = parse(os.path.join(folder, "out.txt"))
     sets = cm.default_sets()
     if settings["coef"] is not None:
         pairs = np.array(settings["coef"])
@@ -151,7 +154,8 @@ def main():
                     truth_done += 1
             chk.expect(key in disc_rows and disc_rows[key][0] == 1, "preamble disc missing for %s" % (key,))
             chk.expect(key not in eq, "preamble produced eq output %s" % (key,))
-            if info["mode"] == cm.MODE_ACQUIRE:
+            # Acquisition runs on the preambles of ACQUIRE and HOLDOVER
+            if info["mode"] in (cm.MODE_ACQUIRE, cm.MODE_HOLDOVER):
                 rows = np.array(finv[finv_at:finv_at + cm.N])
                 finv_at += cm.N
                 chk.expect(len(rows) == cm.N, "finv length %d" % len(rows))
@@ -220,6 +224,9 @@ def main():
     chk.expect(pre_at == len(pre), "preamble comb writes %d want %d" % (len(pre), pre_at))
     chk.expect(truth_done == len(truth_paths), "true-channel comb checks %d want %d" % (truth_done, len(truth_paths)))
     chk.expect(final is not None and final[0] == settings["overrun"], "overrun count %s" % (final,))
+    # Each overrun count change shows the tag of the symbol lost
+    want_overruns = [[n + 1] + tag for n, tag in enumerate(settings.get("dropped", []))]
+    chk.expect(overruns == want_overruns, "overrun tags %s want %s" % (overruns, want_overruns))
     chk.expect(final is not None and final[1] == int(model.valid), "final comb_valid %s want %d" % (final, model.valid))
     print("worst G error %.1f dB, cpe error max %.2f LSB" % (worst_h, max(np.abs(cpe_errors)) if cpe_errors else 0))
     print("%d checks, %d errors" % (chk.checks, chk.errors))

@@ -132,6 +132,7 @@ def build(case, rng):
         frame(script, rng, 1, 4, 2, h, root=33)
     elif case == "mode":
         cfg(0, 500, 0, 128)
+        cfg(1, 500, 0, 128)
         h = channel([(120, 1.0)])
         frame(script, rng, 0, 9, 2, h, root=500, mode=cm.MODE_SYNC)
         script.cmd("M %d" % cm.MODE_TRACK)
@@ -139,6 +140,8 @@ def build(case, rng):
             script.block(received(rng, data_symbol(rng, symbol), h, 25.0, 0.0), 0, 9, symbol, mode=cm.MODE_TRACK)
         script.cmd("M %d" % cm.MODE_HOLDOVER)
         script.block(received(rng, data_symbol(rng, 5), h, 25.0, 0.0), 0, 9, 5, mode=cm.MODE_HOLDOVER)
+        # In HOLDOVER every preamble also feeds acquisition
+        frame(script, rng, 1, 10, 2, h, root=500, mode=cm.MODE_HOLDOVER)
     elif case == "acq":
         cfg(0, 1201, 0, 128)
         h = channel([(60, 1.0), (200, 0.5)])

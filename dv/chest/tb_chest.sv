@@ -16,6 +16,7 @@ module tb_chest;
   logic comb_init;
   logic comb_valid;
   count_t overrun_count;
+  sym_tag_t overrun_tag;
 
   always #1 clk = !clk;
 
@@ -33,7 +34,8 @@ module tb_chest;
       .o_disc         (disc),
       .o_comb_init    (comb_init),
       .o_comb_valid   (comb_valid),
-      .o_overrun_count(overrun_count)
+      .o_overrun_count(overrun_count),
+      .o_overrun_tag  (overrun_tag)
   );
 
   // OUTPUT LOG
@@ -76,6 +78,17 @@ module tb_chest;
     end
     if (rst_n && comb_init) begin
       $fdisplay(out_fd, "I %0d", cycle);
+    end
+  end
+
+  // OVERRUNS
+  count_t overrun_count_d;
+
+  always @(posedge clk) begin
+    overrun_count_d <= overrun_count;
+    if (rst_n && overrun_count !== overrun_count_d) begin
+      $fdisplay(out_fd, "X %0d %0d %0d %0d", overrun_count, overrun_tag.frame_gen,
+                overrun_tag.frame, overrun_tag.symbol);
     end
   end
 

@@ -16,7 +16,8 @@ module cup_chest
     output disc_t                 o_disc,
     output logic                  o_comb_init,
     output logic                  o_comb_valid,
-    output count_t                o_overrun_count
+    output count_t                o_overrun_count,
+    output sym_tag_t              o_overrun_tag
 );
 
   // WRITE SIDE
@@ -41,7 +42,8 @@ module cup_chest
       .o_full         (bank_full),
       .o_writing      (bank_writing),
       .o_job          (bank_job),
-      .o_overrun_count(o_overrun_count)
+      .o_overrun_count(o_overrun_count),
+      .o_overrun_tag  (o_overrun_tag)
   );
 
   // SCHEDULE

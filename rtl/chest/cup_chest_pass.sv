@@ -93,7 +93,7 @@ module cup_chest_pass
       root_r <= i_frame_cfg[i_cfg.job.tag.frame_gen].zc_root;
       backoff_r <= i_frame_cfg[i_cfg.job.tag.frame_gen].backoff;
       demap_r <= comb_valid_r && !i_disc_clear && (i_mode == MODE_TRACK);
-      finv_on_r <= i_cfg.job.preamble && (i_mode == MODE_ACQUIRE);
+      finv_on_r <= i_cfg.job.preamble && (i_mode == MODE_ACQUIRE || i_mode == MODE_HOLDOVER);
       diff_r <= exp_diff(i_cfg.job.exponent, comb_exp_r);
       ls_cos_r <= TRIG_W'((18'(i_cfg.cos_phi) * 18'sd3 + 18'sd2) >>> 2);
       ls_sin_r <= TRIG_W'((18'(i_cfg.sin_phi) * 18'sd3 + 18'sd2) >>> 2);

@@ -3,18 +3,19 @@ module cup_chest_wr
   import cup_pkg::*;
   import cup_chest_pkg::*;
 (
-    input  logic               i_clk,
-    input  logic               i_rst_n,
-    input  fbin_t              i_bin,
-    input  logic               i_release,       // pass has finished reading i_release_bank
-    input  logic               i_release_bank,
-    output logic   [      1:0] o_we,
-    output logic   [BIN_W-1:0] o_addr,
-    output logic   [     31:0] o_wdata,
-    output logic   [      1:0] o_full,          // bank holds a whole symbol not yet released
-    output logic   [      1:0] o_writing,
-    output job_t   [      1:0] o_job,
-    output count_t             o_overrun_count
+    input  logic                 i_clk,
+    input  logic                 i_rst_n,
+    input  fbin_t                i_bin,
+    input  logic                 i_release,        // pass has finished reading i_release_bank
+    input  logic                 i_release_bank,
+    output logic     [      1:0] o_we,
+    output logic     [BIN_W-1:0] o_addr,
+    output logic     [     31:0] o_wdata,
+    output logic     [      1:0] o_full,           // bank holds a whole symbol not yet released
+    output logic     [      1:0] o_writing,
+    output job_t     [      1:0] o_job,
+    output count_t               o_overrun_count,
+    output sym_tag_t             o_overrun_tag     // symbol of the last overrun
 );
 
   // BLOCK STATE
@@ -24,6 +25,7 @@ module cup_chest_wr
   logic [1:0] full_r;
   job_t [1:0] job_r;
   count_t overrun_count_r;
+  sym_tag_t overrun_tag_r;
 
   logic data_bin;
   logic block_start;
@@ -65,6 +67,7 @@ module cup_chest_wr
       full_r <= '0;
       job_r <= '0;
       overrun_count_r <= '0;
+      overrun_tag_r <= '0;
     end else begin
       if (i_release) begin
         full_r[i_release_bank] <= 1'b0;
@@ -79,6 +82,7 @@ module cup_chest_wr
           writing_r <= 1'b0;
           disc_pending_r <= disc_pending_r || i_bin.disc;
           overrun_count_r <= overrun_count_r + 1'b1;
+          overrun_tag_r <= i_bin.tag;
         end else begin
           writing_r <= !i_bin.last;
           wr_bank_r <= i_bin.last ? !wr_bank_r : wr_bank_r;
@@ -104,6 +108,7 @@ module cup_chest_wr
   assign o_writing = {writing_r && wr_bank_r, writing_r && !wr_bank_r} | o_we;
   assign o_job = job_r;
   assign o_overrun_count = overrun_count_r;
+  assign o_overrun_tag = overrun_tag_r;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
