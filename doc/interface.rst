@@ -172,16 +172,17 @@ offset  name            access  reset        impl  fields
 0x008   STATUS          RO      0x00000000   yes   [2:0] MODE, [3] COMB_VALID, [4] TB_LOCKED,
                                                    [5] PPS_MISSING, [6] TB_HOLDOVER,
                                                    [7] EPH_ACTIVE, [8] EPH_PENDING,
-                                                   [9] DP_RESET_ACTIVE, [10] FREQ_LOCKED (no),
-                                                   [11] TIMING_LOCKED (no)
+                                                   [9] DP_RESET_ACTIVE, [10] FREQ_LOCKED,
+                                                   [11] TIMING_LOCKED
 0x00C   ERR_STATUS      W1C     0x00000000   yes   [15:0] sticky error bits, table below
 0x010   ERR_ENABLE      RW      0x00000000   yes   [15:0] interrupt enable per ERR_STATUS bit
-0x014   EVT_STATUS      W1C     0x00000000   yes   [7:0] sticky event bits, table below
-0x018   EVT_ENABLE      RW      0x00000000   yes   [7:0] interrupt enable per EVT_STATUS bit
+0x014   EVT_STATUS      W1C     0x00000000   yes   [8:0] sticky and level event bits, table below
+0x018   EVT_ENABLE      RW      0x00000000   yes   [8:0] interrupt enable per EVT_STATUS bit
 ======  ==============  ======  ===========  ====  ==============================================
 
 MODE uses the receiver-mode codes: 0 DISABLED, 1 ACQUIRE, 2 SYNC, 3 TRACK,
 4 HOLDOVER. DP_RESET_ACTIVE is high while the datapath reset is in effect.
+FREQ_LOCKED and TIMING_LOCKED are the lock flags of ``LOOP_STATUS``.
 
 ``o_irq`` is ``OR(ERR_STATUS & ERR_ENABLE) | OR(EVT_STATUS & EVT_ENABLE)``,
 registered, so it rises one cycle after the sticky bit or the enable bit is
@@ -201,17 +202,18 @@ bit  ERR_STATUS field      impl  set when
 8    RESAMP_WINDOW         yes   ``RS_WINDOW_ERROR_COUNT`` changes
 9    CHEST_OVERRUN         yes   ``CH_OVERRUN_COUNT`` changes
 10   LLR_DROP              yes   ``LLR_DROP_COUNT`` changes
-11   SW_REJECTED           no    a switch command is rejected
-12   ACQ_FAIL              no    acquisition fails on a frame
-13   LOCK_LOST             no    loss of lock moves TRACK to HOLDOVER
-14   HOLDOVER_TIMEOUT      no    the holdover timeout expires
-15   EVQ_OVERFLOW          no    the event FIFO drops an event
+11   SW_REJECTED           yes   a switch command is rejected (event 0x0A)
+12   ACQ_FAIL              yes   acquisition fails on a frame (event 0x0D)
+13   LOCK_LOST             yes   loss of lock moves TRACK to HOLDOVER (event 0x0E)
+14   HOLDOVER_TIMEOUT      yes   the holdover timeout expires (event 0x0F)
+15   EVQ_OVERFLOW          yes   the event FIFO drops one or more events
 ===  ====================  ====  ==============================================================
 
 A bit set from a counter change is set two cycles after the counter's new
 value appears at the unit's port, and only if the new value is not zero, so
 a counter cleared by the datapath reset sets nothing. A counter that has
-saturated sets no further bits.
+saturated sets no further bits. A bit set from a unit's event is set two
+cycles after the unit raises the event.
 
 ===  ====================  ====  ==============================================================
 bit  EVT_STATUS field      impl  set when
@@ -220,11 +222,18 @@ bit  EVT_STATUS field      impl  set when
 1    EPOCH_LOADED          yes   the time base loads ``TB_EPOCH`` at a PPS edge
 2    SEG_ACTIVATED         yes   a pending ephemeris segment becomes active
 3    SEG_EXPIRED           yes   the ephemeris reports that the active segment has expired
-4    SW_APPLIED            no    a scheduled switch is applied
-5    ACQ_DONE              no    acquisition succeeds
-6    METRICS_READY         no    a new per-frame metric set is latched
-7    EVQ_NOT_EMPTY         no    the event FIFO holds an entry (level, cannot be cleared)
+4    SW_APPLIED            yes   a scheduled switch is applied (event 0x09)
+5    ACQ_DONE              yes   acquisition succeeds (event 0x0C)
+6    METRICS_READY         yes   a new per-frame metric set is latched
+7    EVQ_NOT_EMPTY         yes   the event FIFO holds an entry (level)
+8    EVQ_LEVEL             yes   ``EVQ_LEVEL`` is not zero and ``EVQ_STATUS.COUNT`` is at least
+                                 ``EVQ_LEVEL`` (level)
 ===  ====================  ====  ==============================================================
+
+EVQ_NOT_EMPTY and EVQ_LEVEL are not sticky. They show the event FIFO in the
+cycle of the read, a write of 1 does not clear them, and they enter ``o_irq``
+like the sticky bits. METRICS_READY is set two cycles after the new live set
+can be read.
 
 Time base
 ~~~~~~~~~
@@ -411,18 +420,18 @@ Acquisition
 ======  ==================  ======  ===========  ====  ==========================================
 offset  name                access  reset        impl  fields
 ======  ==================  ======  ===========  ====  ==========================================
-0x500   ACQ_WINDOW          RW      0x000003E8   no    [9:0] W in samples, values above 1000
+0x500   ACQ_WINDOW          RW      0x000003E8   yes   [9:0] W in samples, values above 1000
                                                        act as 1000
-0x504   ACQ_AC_THRESHOLD    RW      0x00004CCD   no    [15:0] thr of ``|P|^2 >= thr * R^2``,
+0x504   ACQ_AC_THRESHOLD    RW      0x00004CCD   yes   [15:0] thr of ``|P|^2 >= thr * R^2``,
                                                        unsigned Q1.15
-0x508   ACQ_PEAK_THRESHOLD  RW      0x00001000   no    [15:0] CIR peak over mean, unsigned Q8.8
-0x50C   ACQ_AGREE_TOL       RW      0x00000010   no    [9:0] peak and plateau agreement, samples
-0x510   ACQ_STATUS          RO      0x00000000   no    [0] BUSY, [1] LAST_OK
-0x514   ACQ_CFO             RO      0x00000000   no    last measured CFO, signed, 2^-40 cycles
+0x508   ACQ_PEAK_THRESHOLD  RW      0x00001000   yes   [15:0] CIR peak over mean, unsigned Q8.8
+0x50C   ACQ_AGREE_TOL       RW      0x00000010   yes   [9:0] peak and plateau agreement, samples
+0x510   ACQ_STATUS          RO      0x00000000   yes   [0] BUSY, [1] LAST_OK
+0x514   ACQ_CFO             RO      0x00000000   yes   last measured CFO, signed, 2^-40 cycles
                                                        per sample
-0x518   ACQ_TIMING          RO      0x00000000   no    last timing offset, signed Q16.16 samples
-0x51C   ACQ_FAIL_COUNT      RO      0x00000000   no    failed attempts
-0x520   ACQ_SUCCESS_COUNT   RO      0x00000000   no    successful attempts
+0x518   ACQ_TIMING          RO      0x00000000   yes   last timing offset, signed Q16.16 samples
+0x51C   ACQ_FAIL_COUNT      RO      0x00000000   yes   failed attempts
+0x520   ACQ_SUCCESS_COUNT   RO      0x00000000   yes   successful attempts
 ======  ==================  ======  ===========  ====  ==========================================
 
 Tracking loops
@@ -433,30 +442,30 @@ Gains are powers of two, given as right shifts.
 ======  ==================  ======  ===========  ====  ==========================================
 offset  name                access  reset        impl  fields
 ======  ==================  ======  ===========  ====  ==========================================
-0x600   LOOP_CTRL           RW      0x00000000   no    [0] FREQ_HOLD, [1] TIMING_HOLD
-0x604   FL_GEAR0            RW      0x000E0804   no    [4:0] K1, [12:8] K2, [20:16] K3 shifts
-0x608   FL_GEAR1            RW      0x00100A05   no    as FL_GEAR0
-0x60C   FL_GEAR2            RW      0x00120C06   no    as FL_GEAR0
-0x610   FL_GEAR3            RW      0x00140E07   no    as FL_GEAR0
-0x614   TL_GEAR0            RW      0x00000804   no    [4:0] K1, [12:8] K2 shifts
-0x618   TL_GEAR1            RW      0x00000A05   no    as TL_GEAR0
-0x61C   TL_GEAR2            RW      0x00000C06   no    as TL_GEAR0
-0x620   TL_GEAR3            RW      0x00000E07   no    as TL_GEAR0
-0x624   GEAR_SCHED0         RW      0x00400010   no    [15:0] symbols in gear 0,
+0x600   LOOP_CTRL           RW      0x00000000   yes   [0] FREQ_HOLD, [1] TIMING_HOLD
+0x604   FL_GEAR0            RW      0x000E0804   yes   [4:0] K1, [12:8] K2, [20:16] K3 shifts
+0x608   FL_GEAR1            RW      0x00100A05   yes   as FL_GEAR0
+0x60C   FL_GEAR2            RW      0x00120C06   yes   as FL_GEAR0
+0x610   FL_GEAR3            RW      0x00140E07   yes   as FL_GEAR0
+0x614   TL_GEAR0            RW      0x00000804   yes   [4:0] K1, [12:8] K2 shifts
+0x618   TL_GEAR1            RW      0x00000A05   yes   as TL_GEAR0
+0x61C   TL_GEAR2            RW      0x00000C06   yes   as TL_GEAR0
+0x620   TL_GEAR3            RW      0x00000E07   yes   as TL_GEAR0
+0x624   GEAR_SCHED0         RW      0x00400010   yes   [15:0] symbols in gear 0,
                                                        [31:16] symbols in gear 1
-0x628   GEAR_SCHED1         RW      0x00000100   no    [15:0] symbols in gear 2, then gear 3
-0x62C   LOCK_CFG            RW      0x00080400   no    [15:0] pilot SNR threshold, unsigned Q8.8,
+0x628   GEAR_SCHED1         RW      0x00000100   yes   [15:0] symbols in gear 2, then gear 3
+0x62C   LOCK_CFG            RW      0x00080400   yes   [15:0] pilot SNR threshold, unsigned Q8.8,
                                                        [23:16] symbols
-0x630   LOL_CFG             RW      0x00100100   no    [15:0] pilot SNR threshold, unsigned Q8.8,
+0x630   LOL_CFG             RW      0x00100100   yes   [15:0] pilot SNR threshold, unsigned Q8.8,
                                                        [23:16] symbols
-0x634   HOLDOVER_TIMEOUT    RW      0x00000044   no    [15:0] frames
-0x638   LOOP_STATUS         RO      0x00000000   no    [0] FREQ_LOCKED, [1] TIMING_LOCKED,
+0x634   HOLDOVER_TIMEOUT    RW      0x00000044   yes   [15:0] frames
+0x638   LOOP_STATUS         RO      0x00000000   yes   [0] FREQ_LOCKED, [1] TIMING_LOCKED,
                                                        [3:2] FREQ_GEAR, [5:4] TIMING_GEAR
-0x63C   FL_CORR_LO          RO      0x00000000   no    frequency correction bits 31:0, snapshot
-0x640   FL_CORR_HI          RO      0x00000000   no    [15:0] bits 47:32 (FCW units), sign-extended
-0x644   TL_CORR_LO          RO      0x00000000   no    delay correction bits 31:0, snapshot
-0x648   TL_CORR_HI          RO      0x00000000   no    bits 63:32, Q24.40 samples
-0x64C   LOCK_LOST_COUNT     RO      0x00000000   no    TRACK to HOLDOVER transitions
+0x63C   FL_CORR_LO          RO      0x00000000   yes   frequency correction bits 31:0, snapshot
+0x640   FL_CORR_HI          RO      0x00000000   yes   [15:0] bits 47:32 (FCW units), sign-extended
+0x644   TL_CORR_LO          RO      0x00000000   yes   delay correction bits 31:0, snapshot
+0x648   TL_CORR_HI          RO      0x00000000   yes   bits 63:32, Q24.40 samples
+0x64C   LOCK_LOST_COUNT     RO      0x00000000   yes   TRACK to HOLDOVER transitions
 ======  ==================  ======  ===========  ====  ==========================================
 
 The pilot SNR is ``CH_PILOT_POWER / CH_NVAR`` and is compared as
@@ -472,19 +481,19 @@ staging registers, into a free entry.
 ======  ==================  ======  ===========  ====  ==========================================
 offset  name                access  reset        impl  fields
 ======  ==================  ======  ===========  ====  ==========================================
-0x700   SW_TIME_LO          RW      0x00000000   no    apply time bits 31:0
-0x704   SW_TIME_HI          RW      0x00000000   no    apply time bits 63:32
-0x708   SW_TX_EPOCH_LO      RW      0x00000000   no    new TX epoch bits 31:0
-0x70C   SW_TX_EPOCH_HI      RW      0x00000000   no    new TX epoch bits 63:32
-0x710   SW_CFG              RW      0x00010000   no    [0] SATELLITE, [1] NEW_EPOCH,
+0x700   SW_TIME_LO          RW      0x00000000   yes   apply time bits 31:0
+0x704   SW_TIME_HI          RW      0x00000000   yes   apply time bits 63:32
+0x708   SW_TX_EPOCH_LO      RW      0x00000000   yes   new TX epoch bits 31:0
+0x70C   SW_TX_EPOCH_HI      RW      0x00000000   yes   new TX epoch bits 63:32
+0x710   SW_CFG              RW      0x00010000   yes   [0] SATELLITE, [1] NEW_EPOCH,
                                                        [2] NEW_ROOT, [26:16] ZC_ROOT
-0x714   SW_CMD              WO      0x00000000   no    [0] ARM, [1] CANCEL, [5:4] CANCEL_INDEX,
+0x714   SW_CMD              WO      0x00000000   yes   [0] ARM, [1] CANCEL, [5:4] CANCEL_INDEX,
                                                        [8] CLEAR_ALL
-0x718   SW_STATUS           RO      0x00000000   no    [3:0] ARMED, [5:4] LAST_INDEX,
+0x718   SW_STATUS           RO      0x00000000   yes   [3:0] ARMED, [5:4] LAST_INDEX,
                                                        [8] LAST_REJECTED, [9] LAST_LATE,
                                                        [10] LAST_CONFLICT
-0x71C   SW_APPLIED_COUNT    RO      0x00000000   no    applied switches
-0x720   SW_REJECTED_COUNT   RO      0x00000000   no    rejected switch commands
+0x71C   SW_APPLIED_COUNT    RO      0x00000000   yes   applied switches
+0x720   SW_REJECTED_COUNT   RO      0x00000000   yes   rejected switch commands
 ======  ==================  ======  ===========  ====  ==========================================
 
 A switch command is rejected whole if its time is not at least ``MIN_LEAD``
@@ -494,18 +503,25 @@ one frame of an armed entry's.
 Event FIFO
 ~~~~~~~~~~
 
-The event FIFO holds 32 entries of a code, a T stamp and a data word.
+The event FIFO holds 32 entries. An entry is an event code, the T of the
+cycle in which the event was raised and a data word. The units raise events
+with the codes of the table below. The host reads the head entry through
+``EVQ_CODE``, ``EVQ_T_LO``, ``EVQ_T_HI`` and ``EVQ_DATA`` and removes it by
+writing ``EVQ_POP``. A host that services the FIFO reads ``EVQ_CODE``, and
+while VALID is set it reads the other head registers and pops.
 
 ======  ==================  ======  ===========  ====  ==========================================
 offset  name                access  reset        impl  fields
 ======  ==================  ======  ===========  ====  ==========================================
-0x780   EVQ_STATUS          RO      0x00000100   no    [5:0] COUNT, [8] EMPTY, [9] FULL
-0x784   EVQ_CODE            RO      0x00000000   no    head entry [7:0] CODE, [31] VALID
-0x788   EVQ_T_LO            RO      0x00000000   no    head entry stamp bits 31:0
-0x78C   EVQ_T_HI            RO      0x00000000   no    head entry stamp bits 63:32
-0x790   EVQ_DATA            RO      0x00000000   no    head entry data word
-0x794   EVQ_POP             WO      0x00000000   no    [0] POP, removes the head entry
-0x798   EVQ_DROP_COUNT      RO      0x00000000   no    events dropped on a full FIFO
+0x780   EVQ_STATUS          RO      0x00000100   yes   [5:0] COUNT, [8] EMPTY, [9] FULL
+0x784   EVQ_CODE            RO      0x00000000   yes   head entry [7:0] CODE, [31] VALID
+0x788   EVQ_T_LO            RO      0x00000000   yes   head entry stamp bits 31:0
+0x78C   EVQ_T_HI            RO      0x00000000   yes   head entry stamp bits 63:32
+0x790   EVQ_DATA            RO      0x00000000   yes   head entry data word
+0x794   EVQ_POP             WO      0x00000000   yes   [0] POP, removes the head entry
+0x798   EVQ_DROP_COUNT      RO      0x00000000   yes   events dropped on a full FIFO
+0x79C   EVQ_LEVEL           RW      0x00000000   yes   [5:0] LEVEL of the EVQ_LEVEL interrupt,
+                                                       0 turns it off
 ======  ==================  ======  ===========  ====  ==========================================
 
 ====  ==================  ==============================================
@@ -530,29 +546,126 @@ code  event               data word
 0x11  CHEST_OVERRUN       frame and symbol, as TUSER bits 22:0
 ====  ==================  ==============================================
 
-Events raised in the same cycle are all written, in increasing code order.
+An event raised in cycle n is stamped with the T of cycle n and is in the
+FIFO (counted in COUNT, and at the head if the FIFO was empty) from cycle
+n + 4. Every event raised in one cycle is written in the same cycle, in
+increasing code order, behind every event of earlier cycles, so the FIFO
+holds the events in the order in which they were raised. The head registers
+change only by a pop, or when an entry enters an empty FIFO, so the host
+can read them in any order. While the FIFO is empty they read zero (VALID
+is zero).
+
+Room for the events of one cycle is judged in the cycle in which they are
+written, as 32 minus COUNT before any pop of that cycle. If the cycle raised
+k events and the room is r, the first min(k, r) of them in code order are
+written and the other k - min(k, r) are dropped. The dropped events are
+added to ``EVQ_DROP_COUNT`` (cycle n + 4, saturating at 2^32 - 1) and set
+ERR_STATUS EVQ_OVERFLOW (cycle n + 5). A burst of all 17 codes therefore
+fits whole in a FIFO that holds at most 15 entries.
+
+* A write of ``EVQ_POP`` with bit 0 set (byte lane 0 enabled) removes the
+  head entry at the end of its write cycle. The next read sees the next
+  entry.
+* A pop of an empty FIFO does nothing. This holds also when events enter
+  the empty FIFO in the same cycle: none of them is removed.
+* A pop and a write of events in one cycle both take effect. Because the
+  room is judged before the pop, a full FIFO drops every event of that
+  cycle while the pop removes the head entry.
+* METRICS_READY has no event code and does not enter the FIFO.
+
+``i_rst_n`` empties the FIFO, clears ``EVQ_DROP_COUNT`` and ``EVQ_LEVEL``
+and loses events raised in the three cycles before it. The datapath reset
+leaves the FIFO, its count and its level untouched, and the FIFO keeps
+taking events through it.
 
 Per-frame metrics
 ~~~~~~~~~~~~~~~~~
 
-The metrics of a frame are latched together at its end into a live set.
+The register file measures each frame over a frame interval. The interval
+of frame F opens with the first discriminator set that the channel
+estimator delivers for F (normally the preamble's) and closes with the
+first set delivered for another frame (normally the preamble of F + 1). At
+the close the metrics of F are computed and latched together, within
+50 cycles, into the live set, and EVT_STATUS METRICS_READY is set. A frame
+whose interval is open when the chain is disabled or enters the datapath
+reset is dropped without a set.
 
 ======  ==================  ======  ===========  ====  ==========================================
 offset  name                access  reset        impl  fields
 ======  ==================  ======  ===========  ====  ==========================================
-0x800   MET_FRAME           RO      0x00000000   no    [15:0] frame number, [31] VALID,
+0x800   MET_FRAME           RO      0x00000000   yes   [15:0] frame number, [31] VALID,
                                                        copies the live set into the read bank
-0x804   MET_ARRIVAL_LO      RO      0x00000000   no    arrival T bits 31:0
-0x808   MET_ARRIVAL_HI      RO      0x00000000   no    arrival T bits 63:32
-0x80C   MET_CFO             RO      0x00000000   no    total frequency correction, signed,
+0x804   MET_ARRIVAL_LO      RO      0x00000000   yes   arrival T bits 31:0
+0x808   MET_ARRIVAL_HI      RO      0x00000000   yes   arrival T bits 63:32
+0x80C   MET_CFO             RO      0x00000000   yes   total frequency correction, signed,
                                                        2^-40 cycles per sample
-0x810   MET_PPOW            RO      0x00000000   no    mean pilot power
-0x814   MET_NVAR            RO      0x00000000   no    mean noise variance
-0x818   MET_EVM_ERR         RO      0x00000000   no    sum of ``|x - d|^2`` over decided symbols
-0x81C   MET_EVM_REF         RO      0x00000000   no    sum of ``|d|^2`` over the same symbols
-0x820   MET_DROP_COUNT      RO      0x00000000   no    LLR symbols dropped in the frame
-0x824   MET_GAP_COUNT       RO      0x00000000   no    input gaps in the frame
+0x810   MET_PPOW            RO      0x00000000   yes   mean pilot power
+0x814   MET_NVAR            RO      0x00000000   yes   mean noise variance
+0x818   MET_EVM_ERR         RO      0x00000000   yes   sum of ``|x - d|^2`` over decided symbols
+0x81C   MET_EVM_REF         RO      0x00000000   yes   sum of ``|d|^2`` over the same symbols
+0x820   MET_DROP_COUNT      RO      0x00000000   yes   LLR symbols dropped in the frame
+0x824   MET_GAP_COUNT       RO      0x00000000   yes   input gaps in the frame
 ======  ==================  ======  ===========  ====  ==========================================
+
+Reading ``MET_FRAME`` returns the frame number of the live set and copies
+the live set into a read bank in the same cycle. The other metric registers
+read the bank, which holds until ``MET_FRAME`` is read again, so a host that
+reads ``MET_FRAME`` first gets one frame's set however late it reads the
+rest. If the live set is latched in the cycle of a ``MET_FRAME`` read, the
+read returns and copies the set before the latch. VALID is set by the first
+latch after ``i_rst_n``. The bank reads zero until the first ``MET_FRAME``
+read.
+
+The definitions below use the data-symbol sets of the interval, that is
+the discriminator sets of frame F without the preamble flag. ``n`` is their
+number and every sum runs over them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - register
+     - value
+   * - ``MET_ARRIVAL``
+     - ``P - 589,824 * 2^16 + 2^8 * tm``, modulo 2^64. P is
+       ``RS_PREAMBLE_T`` in the cycle of the last resampler commit of
+       F's frame generation before the close, which is the commit of F's
+       first emitted sample. At that commit the prediction already points
+       at the preamble of F + 1, hence the frame subtracted. ``tm`` is
+       ``sum(CH_TIMING) / n`` rounded toward zero, in Q8.8 samples, and zero
+       when n is zero.
+   * - ``MET_CFO``
+     - ``floor((E + L) / 2^8)``, saturated to the signed 32-bit range. E is
+       the ephemeris FCW and L the frequency-loop correction (``FL_CORR``),
+       both in 2^-48 cycles per sample, in the cycle of the same commit.
+   * - ``MET_PPOW``
+     - ``floor(sum(CH_PILOT_POWER) / n)``, in the format of
+       ``CH_PILOT_POWER``, zero when n is zero.
+   * - ``MET_NVAR``
+     - ``floor(sum(CH_NVAR) / n)``, in the format of ``CH_NVAR``, zero when
+       n is zero.
+   * - ``MET_EVM_ERR``
+     - ``floor(sum(|x - d|^2) / 2^12)``, saturated at 2^32 - 1, over every
+       trace bin (``o_obs``) that carries frame F while the interval is
+       open. x is the traced symbol and d its decision.
+   * - ``MET_EVM_REF``
+     - ``floor(sum(|d|^2) / 2^12)`` over the same bins, saturated likewise.
+   * - ``MET_DROP_COUNT``
+     - ``LLR_DROP_COUNT`` at the close minus its value at the open,
+       modulo 2^32.
+   * - ``MET_GAP_COUNT``
+     - ``IN_GAP_COUNT`` at the close minus its value at the open,
+       modulo 2^32.
+
+The decision d is taken on I and Q separately, in the constellation of the
+bin's frame generation in the frame table, at the trace scale 1.0 = 4096.
+The levels of a constellation of N points per unit power (N = 2, 10, 42 and
+170 for QPSK, 16-QAM, 64-QAM and 256-QAM) are
+``+-round((2j + 1) * 4096 / sqrt(N))`` and the thresholds between them
+``+-round(2j * 4096 / sqrt(N))``. A component takes the nearest level. A
+component on a threshold, or zero, takes the level farther from zero. Each
+component of ``x - d`` is saturated to +-32,767 before it is squared. The
+frame's EVM is ``MET_EVM_ERR / MET_EVM_REF``.
 
 Every address from 0x000 to 0xFFFC that is not listed above is unmapped.
 

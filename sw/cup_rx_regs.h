@@ -91,6 +91,8 @@
 #define CUP_EVT_METRICS_READY_MASK          0x00000040u
 #define CUP_EVT_EVQ_NOT_EMPTY_SHIFT         7u
 #define CUP_EVT_EVQ_NOT_EMPTY_MASK          0x00000080u
+#define CUP_EVT_EVQ_LEVEL_SHIFT             8u
+#define CUP_EVT_EVQ_LEVEL_MASK              0x00000100u
 #define CUP_TB_EPOCH_LO_OFFSET              0x0100u
 #define CUP_TB_EPOCH_HI_OFFSET              0x0104u
 #define CUP_TB_CMD_OFFSET                   0x0108u
@@ -356,6 +358,7 @@
 #define CUP_EVQ_DATA_OFFSET                 0x0790u
 #define CUP_EVQ_POP_OFFSET                  0x0794u
 #define CUP_EVQ_DROP_COUNT_OFFSET           0x0798u
+#define CUP_EVQ_LEVEL_OFFSET                0x079Cu
 #define CUP_EVQ_STATUS_COUNT_SHIFT          0u
 #define CUP_EVQ_STATUS_COUNT_MASK           0x0000003Fu
 #define CUP_EVQ_STATUS_EMPTY_SHIFT          8u
@@ -368,6 +371,8 @@
 #define CUP_EVQ_CODE_VALID_MASK             0x80000000u
 #define CUP_EVQ_POP_POP_SHIFT               0u
 #define CUP_EVQ_POP_POP_MASK                0x00000001u
+#define CUP_EVQ_LEVEL_LEVEL_SHIFT           0u
+#define CUP_EVQ_LEVEL_LEVEL_MASK            0x0000003Fu
 #define CUP_EVQ_STATUS_RESET                0x00000100u
 #define CUP_EVCODE_MODE_CHANGE              0x01u
 #define CUP_EVCODE_PPS_MISSING              0x02u

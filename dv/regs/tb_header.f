@@ -1,4 +1,3 @@
 rtl/pkg/cup_pkg.sv
 rtl/regs/cup_reg_pkg.sv
-+incdir+build/regs
 dv/regs/tb_header.sv

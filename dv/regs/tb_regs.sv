@@ -106,6 +106,18 @@ module tb_regs;
   count_t llr_symbol_count;
   mode_e mode;
   logic ev_mode;
+  acq_cfg_t acq_cfg;
+  acq_status_t acq_status;
+  loop_cfg_t loop_cfg;
+  loop_status_t loop_status;
+  logic [15:0] holdover_timeout;
+  sw_cfg_t sw_cfg;
+  sw_cmd_t sw_cmd;
+  sw_status_t sw_status;
+  sw_apply_t sw_apply;
+  ev_vec_t events;
+  obs_t obs;
+  fcw_t fcw_ephem;
 
   cup_regs dut (
       .i_clk                  (clk),
@@ -170,7 +182,19 @@ module tb_regs;
       .i_llr_drop_count       (llr_drop_count),
       .i_llr_symbol_count     (llr_symbol_count),
       .i_mode                 (mode),
-      .i_ev_mode              (ev_mode)
+      .i_ev_mode              (ev_mode),
+      .o_acq_cfg              (acq_cfg),
+      .i_acq_status           (acq_status),
+      .o_loop_cfg             (loop_cfg),
+      .i_loop_status          (loop_status),
+      .o_holdover_timeout     (holdover_timeout),
+      .o_sw_cfg               (sw_cfg),
+      .o_sw_cmd               (sw_cmd),
+      .i_sw_status            (sw_status),
+      .i_sw_apply             (sw_apply),
+      .i_events               (events),
+      .i_obs                  (obs),
+      .i_fcw_ephem            (fcw_ephem)
   );
 
   initial clk = 1'b0;
@@ -289,6 +313,13 @@ module tb_regs;
     {ch_overrun_count, llr_drop_count, llr_symbol_count} = '0;
     mode = MODE_DISABLED;
     ev_mode = 1'b0;
+    acq_status = '0;
+    loop_status = '0;
+    sw_status = '0;
+    sw_apply = '0;
+    events = '0;
+    obs = '0;
+    fcw_ephem = '0;
   endtask
 
   task automatic reset_block();

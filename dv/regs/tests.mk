@@ -1,6 +1,6 @@
 REGS_BUILD = $(BUILD)/regs
 REGS_MODEL = $(PYTHON) dv/regs/regmodel.py doc/interface.rst $(REGS_BUILD)/regmodel.svh
-REGS_SIM = mkdir -p $(REGS_BUILD) && $(REGS_MODEL) && $(call sim_run,dv/regs/tb_regs.f,tb_regs,$(1),+case=$(2) $(call sim_random_start,$(1),cup_regs))
+REGS_SIM = mkdir -p $(REGS_BUILD) && $(REGS_MODEL) && $(call sim_run,dv/regs/tb_regs.f,tb_regs,$(1),+incdir+$(REGS_BUILD) +case=$(2) $(call sim_random_start,$(1),cup_regs))
 
 REGS_TESTS := regs_map regs_commit_cycle regs_sticky regs_snapshot regs_commands regs_resets regs_header
 TESTS += $(REGS_TESTS)
@@ -24,7 +24,7 @@ regs_resets:
 	$(call run_test,regs_resets,$(call REGS_SIM,6,resets))
 
 regs_header:
-	$(call run_test,regs_header,mkdir -p $(REGS_BUILD) && $(PYTHON) dv/regs/header_check.py sw/cup_rx_regs.h rtl/regs/cup_reg_pkg.sv $(REGS_BUILD)/header_values.svh && $(call sim_run,dv/regs/tb_header.f,tb_header,1,))
+	$(call run_test,regs_header,mkdir -p $(REGS_BUILD) && $(PYTHON) dv/regs/header_check.py sw/cup_rx_regs.h rtl/regs/cup_reg_pkg.sv $(REGS_BUILD)/header_values.svh && $(call sim_run,dv/regs/tb_header.f,tb_header,1,+incdir+$(REGS_BUILD)))
 
 .PHONY: test-regs
 test-regs:

@@ -86,7 +86,7 @@ package cup_reg_pkg;
   localparam int unsigned ERR_EVQ_OVERFLOW_BIT = 15;
 
   // EVT_STATUS and EVT_ENABLE bits
-  localparam int unsigned EVT_W = 8;
+  localparam int unsigned EVT_W = 9;
   localparam int unsigned EVT_MODE_CHANGE_BIT = 0;
   localparam int unsigned EVT_EPOCH_LOADED_BIT = 1;
   localparam int unsigned EVT_SEG_ACTIVATED_BIT = 2;
@@ -95,6 +95,7 @@ package cup_reg_pkg;
   localparam int unsigned EVT_ACQ_DONE_BIT = 5;
   localparam int unsigned EVT_METRICS_READY_BIT = 6;
   localparam int unsigned EVT_EVQ_NOT_EMPTY_BIT = 7;
+  localparam int unsigned EVT_EVQ_LEVEL_BIT = 8;
 
   // TIME BASE
   localparam reg_addr_t ADDR_TB_EPOCH_LO = 16'h0100;
@@ -245,7 +246,7 @@ package cup_reg_pkg;
   localparam reg_addr_t ADDR_LLR_DROP_COUNT = 16'h0480;
   localparam reg_addr_t ADDR_LLR_SYMBOL_COUNT = 16'h0484;
 
-  // ACQUISITION, NOT IMPLEMENTED YET
+  // ACQUISITION
   localparam reg_addr_t ADDR_ACQ_WINDOW = 16'h0500;
   localparam reg_addr_t ADDR_ACQ_AC_THRESHOLD = 16'h0504;
   localparam reg_addr_t ADDR_ACQ_PEAK_THRESHOLD = 16'h0508;
@@ -274,7 +275,7 @@ package cup_reg_pkg;
   localparam reg_data_t RST_ACQ_PEAK_THRESHOLD = 32'h0000_1000;
   localparam reg_data_t RST_ACQ_AGREE_TOL = 32'h0000_0010;
 
-  // TRACKING LOOPS, NOT IMPLEMENTED YET
+  // TRACKING LOOPS
   localparam reg_addr_t ADDR_LOOP_CTRL = 16'h0600;
   localparam reg_addr_t ADDR_FL_GEAR0 = 16'h0604;
   localparam reg_addr_t ADDR_FL_GEAR1 = 16'h0608;
@@ -349,7 +350,7 @@ package cup_reg_pkg;
   localparam reg_data_t RST_LOL_CFG = 32'h0010_0100;
   localparam reg_data_t RST_HOLDOVER_TIMEOUT = 32'h0000_0044;
 
-  // SWITCH TABLE, NOT IMPLEMENTED YET
+  // SWITCH TABLE
   localparam reg_addr_t ADDR_SW_TIME_LO = 16'h0700;
   localparam reg_addr_t ADDR_SW_TIME_HI = 16'h0704;
   localparam reg_addr_t ADDR_SW_TX_EPOCH_LO = 16'h0708;
@@ -389,7 +390,7 @@ package cup_reg_pkg;
 
   localparam reg_data_t RST_SW_CFG = 32'h0001_0000;
 
-  // EVENT FIFO, NOT IMPLEMENTED YET
+  // EVENT FIFO
   localparam reg_addr_t ADDR_EVQ_STATUS = 16'h0780;
   localparam reg_addr_t ADDR_EVQ_CODE = 16'h0784;
   localparam reg_addr_t ADDR_EVQ_T_LO = 16'h0788;
@@ -397,6 +398,7 @@ package cup_reg_pkg;
   localparam reg_addr_t ADDR_EVQ_DATA = 16'h0790;
   localparam reg_addr_t ADDR_EVQ_POP = 16'h0794;
   localparam reg_addr_t ADDR_EVQ_DROP_COUNT = 16'h0798;
+  localparam reg_addr_t ADDR_EVQ_LEVEL = 16'h079C;
 
   localparam int unsigned EVQ_STATUS_COUNT_LSB = 0;
   localparam int unsigned EVQ_STATUS_COUNT_W = 6;
@@ -410,6 +412,9 @@ package cup_reg_pkg;
   localparam int unsigned EVQ_CODE_VALID_W = 1;
   localparam int unsigned EVQ_POP_POP_LSB = 0;
   localparam int unsigned EVQ_POP_POP_W = 1;
+  localparam int unsigned EVQ_LEVEL_LEVEL_LSB = 0;
+  localparam int unsigned EVQ_LEVEL_LEVEL_W = 6;
+  localparam int unsigned EVQ_DEPTH = 32;
 
   localparam reg_data_t RST_EVQ_STATUS = 32'h0000_0100;
 
@@ -432,7 +437,7 @@ package cup_reg_pkg;
   localparam logic [7:0] EVCODE_LLR_DROP = 8'h10;
   localparam logic [7:0] EVCODE_CHEST_OVERRUN = 8'h11;
 
-  // PER-FRAME METRICS, NOT IMPLEMENTED YET
+  // PER-FRAME METRICS
   localparam reg_addr_t ADDR_MET_FRAME = 16'h0800;
   localparam reg_addr_t ADDR_MET_ARRIVAL_LO = 16'h0804;
   localparam reg_addr_t ADDR_MET_ARRIVAL_HI = 16'h0808;
@@ -470,7 +475,8 @@ package cup_reg_pkg;
       ADDR_LOOP_CTRL, ADDR_FL_GEAR0, ADDR_FL_GEAR1, ADDR_FL_GEAR2, ADDR_FL_GEAR3,
       ADDR_TL_GEAR0, ADDR_TL_GEAR1, ADDR_TL_GEAR2, ADDR_TL_GEAR3,
       ADDR_GEAR_SCHED0, ADDR_GEAR_SCHED1, ADDR_LOCK_CFG, ADDR_LOL_CFG, ADDR_HOLDOVER_TIMEOUT,
-      ADDR_SW_TIME_LO, ADDR_SW_TIME_HI, ADDR_SW_TX_EPOCH_LO, ADDR_SW_TX_EPOCH_HI, ADDR_SW_CFG:
+      ADDR_SW_TIME_LO, ADDR_SW_TIME_HI, ADDR_SW_TX_EPOCH_LO, ADDR_SW_TX_EPOCH_HI, ADDR_SW_CFG,
+      ADDR_EVQ_LEVEL:
       return ACC_RW;
       ADDR_ID, ADDR_STATUS,
       ADDR_TB_T_LO, ADDR_TB_T_HI, ADDR_TB_STATUS, ADDR_TB_PPS_COUNT, ADDR_TB_OUTLIER_COUNT,
@@ -503,7 +509,7 @@ package cup_reg_pkg;
   function automatic logic reg_chain_cmd(reg_addr_t addr);
     reg_addr_t word;
     word = {addr[ADDR_W-1:2], 2'b00};
-    return (word == ADDR_WIENER_DATA) || (word == ADDR_DEROT_CMD);
+    return (word == ADDR_WIENER_DATA) || (word == ADDR_DEROT_CMD) || (word == ADDR_SW_CMD);
   endfunction
 
   /* verilator lint_on UNUSEDSIGNAL */

@@ -76,7 +76,23 @@ module cup_regs
     input  count_t                i_llr_symbol_count,
     // receiver mode
     input  mode_e                 i_mode,
-    input  logic                  i_ev_mode
+    input  logic                  i_ev_mode,
+    // acquisition
+    output acq_cfg_t              o_acq_cfg,
+    input  acq_status_t           i_acq_status,
+    // tracking loops
+    output loop_cfg_t             o_loop_cfg,
+    input  loop_status_t          i_loop_status,
+    // switch controller
+    output logic           [15:0] o_holdover_timeout,
+    output sw_cfg_t               o_sw_cfg,
+    output sw_cmd_t               o_sw_cmd,
+    input  sw_status_t            i_sw_status,
+    input  sw_apply_t             i_sw_apply,
+    // events and metrics
+    input  ev_vec_t               i_events,
+    input  obs_t                  i_obs,
+    input  fcw_t                  i_fcw_ephem
 );
 
   logic wr_en;
@@ -89,6 +105,13 @@ module cup_regs
   reg_data_t core_rd_data;
   reg_data_t stat_rd_data;
   reg_data_t frame_rd_data;
+  reg_data_t chain_rd_data;
+  reg_data_t evq_rd_data;
+  reg_data_t met_rd_data;
+  logic evq_not_empty;
+  logic evq_level;
+  logic evq_overflow;
+  logic metrics_ready;
   logic dp_active;
   logic chain_off;
   logic [ERR_W-1:0] err_count_set;
@@ -117,7 +140,8 @@ module cup_regs
       .i_rd_data  (rd_data)
   );
 
-  assign rd_data = core_rd_data | stat_rd_data | frame_rd_data;
+  assign rd_data = core_rd_data | stat_rd_data | frame_rd_data | chain_rd_data | evq_rd_data
+      | met_rd_data;
 
   // CONTROL BANK
   cup_regs_core u_core (
@@ -138,6 +162,8 @@ module cup_regs
       .i_mode              (i_mode),
       .i_ev_mode           (i_ev_mode),
       .i_comb_valid        (i_comb_valid),
+      .i_freq_locked       (i_loop_status.freq_locked),
+      .i_timing_locked     (i_loop_status.timing_locked),
       .i_tb_locked         (i_tb_status.locked),
       .i_tb_pps_missing    (i_tb_status.pps_missing),
       .i_tb_holdover       (i_tb_status.holdover),
@@ -161,7 +187,14 @@ module cup_regs
       .o_phase_load        (o_phase_load),
       .o_phase_value       (o_phase_value),
       .o_tx_epoch          (o_tx_epoch),
-      .i_err_count_set     (err_count_set)
+      .i_epoch_apply       (i_sw_apply.apply && i_sw_apply.new_epoch),
+      .i_epoch_value       (i_sw_apply.tx_epoch),
+      .i_err_count_set     (err_count_set),
+      .i_ev_raise          (i_events.raise),
+      .i_evq_overflow      (evq_overflow),
+      .i_evq_not_empty     (evq_not_empty),
+      .i_evq_level         (evq_level),
+      .i_metrics_ready     (metrics_ready)
   );
 
   assign o_accept = !chain_off;
@@ -213,15 +246,85 @@ module cup_regs
       .i_chain_off (chain_off),
       .i_commit    (i_commit),
       .i_commit_gen(i_commit_gen),
+      .i_root_apply(i_sw_apply.apply && i_sw_apply.new_root),
+      .i_root_value(i_sw_apply.zc_root),
       .o_frame_cfg (o_frame_cfg)
   );
 
+  // ACQUISITION, LOOPS AND SWITCH TABLE
+  cup_regs_chain u_chain (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_wr_en           (wr_en),
+      .i_wr_addr         (wr_addr),
+      .i_wr_data         (wr_data),
+      .i_wr_mask         (wr_mask),
+      .i_rd_en           (rd_en),
+      .i_rd_addr         (rd_addr),
+      .o_rd_data         (chain_rd_data),
+      .o_acq_cfg         (o_acq_cfg),
+      .i_acq_status      (i_acq_status),
+      .o_loop_cfg        (o_loop_cfg),
+      .i_loop_status     (i_loop_status),
+      .o_holdover_timeout(o_holdover_timeout),
+      .o_sw_cfg          (o_sw_cfg),
+      .o_sw_cmd          (o_sw_cmd),
+      .i_sw_status       (i_sw_status)
+  );
+
+  // EVENT FIFO
+  cup_regs_evq u_evq (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_wr_en        (wr_en),
+      .i_wr_addr      (wr_addr),
+      .i_wr_data      (wr_data),
+      .i_wr_mask      (wr_mask),
+      .i_rd_addr      (rd_addr),
+      .o_rd_data      (evq_rd_data),
+      .i_t            (i_t),
+      .i_events       (i_events),
+      .o_not_empty    (evq_not_empty),
+      .o_level_reached(evq_level),
+      .o_overflow     (evq_overflow)
+  );
+
+  // PER-FRAME METRICS
+  cup_regs_met u_met (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_rd_en         (rd_en),
+      .i_rd_addr       (rd_addr),
+      .o_rd_data       (met_rd_data),
+      .i_chain_off     (chain_off),
+      .i_commit        (i_commit),
+      .i_commit_gen    (i_commit_gen),
+      .i_preamble_t    (i_preamble_t),
+      .i_fcw_ephem     (i_fcw_ephem),
+      .i_freq_corr     (i_loop_status.freq_corr),
+      .i_frame_cfg     (o_frame_cfg),
+      .i_disc          (i_disc),
+      .i_obs           (i_obs),
+      .i_llr_drop_count(i_llr_drop_count),
+      .i_in_gap_count  (i_in_gap_count),
+      .o_ready         (metrics_ready)
+  );
+
   // ASSERTIONS
+`ifndef SYNTHESIS
   a_no_accept_in_dp_reset :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_dp_reset |-> !o_accept)
   else $error("ingest accepting during the datapath reset");
 
   a_pprot_ignored :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) 1'b1 || |i_apb_pprot);
+
+  a_sw_cmd_outside_reset :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (o_sw_cmd.arm || o_sw_cmd.cancel || o_sw_cmd.clear_all) |-> !$past(
+      o_dp_reset
+  ))
+  else $error("switch command issued into the datapath reset");
+`endif
 
 endmodule

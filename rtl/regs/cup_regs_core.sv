@@ -3,54 +3,65 @@ module cup_regs_core
   import cup_pkg::*;
   import cup_reg_pkg::*;
 (
-    input  logic                    i_clk,
-    input  logic                    i_rst_n,
+    input  logic                     i_clk,
+    input  logic                     i_rst_n,
     // register access
-    input  logic                    i_wr_en,
-    input  reg_addr_t               i_wr_addr,
-    input  reg_data_t               i_wr_data,
-    input  reg_data_t               i_wr_mask,
-    input  reg_addr_t               i_rd_addr,
-    output reg_data_t               o_rd_data,
+    input  logic                     i_wr_en,
+    input  reg_addr_t                i_wr_addr,
+    input  reg_data_t                i_wr_data,
+    input  reg_data_t                i_wr_mask,
+    input  reg_addr_t                i_rd_addr,
+    output reg_data_t                o_rd_data,
     // chain control
-    output logic                    o_enable,
-    output logic                    o_dp_reset,
-    output logic                    o_acq_bypass,
-    output logic                    o_dp_active,
-    output logic                    o_chain_off,
-    output logic                    o_irq,
+    output logic                     o_enable,
+    output logic                     o_dp_reset,
+    output logic                     o_acq_bypass,
+    output logic                     o_dp_active,
+    output logic                     o_chain_off,
+    output logic                     o_irq,
     // receiver mode
-    input  mode_e                   i_mode,
-    input  logic                    i_ev_mode,
-    input  logic                    i_comb_valid,
+    input  mode_e                    i_mode,
+    input  logic                     i_ev_mode,
+    input  logic                     i_comb_valid,
+    input  logic                     i_freq_locked,
+    input  logic                     i_timing_locked,
     // time base
-    input  logic                    i_tb_locked,
-    input  logic                    i_tb_pps_missing,
-    input  logic                    i_tb_holdover,
-    input  logic                    i_tb_ev_pps_missing,
-    input  logic                    i_tb_ev_pps_outlier,
-    input  logic                    i_tb_ev_epoch_loaded,
-    output tstamp_t                 o_tb_epoch,
-    output logic                    o_tb_epoch_load,
-    output logic      [       15:0] o_tb_kp,
-    output logic      [       15:0] o_tb_ki,
-    output logic      [       15:0] o_tb_pps_window,
-    output logic      [        3:0] o_tb_good_edges,
+    input  logic                     i_tb_locked,
+    input  logic                     i_tb_pps_missing,
+    input  logic                     i_tb_holdover,
+    input  logic                     i_tb_ev_pps_missing,
+    input  logic                     i_tb_ev_pps_outlier,
+    input  logic                     i_tb_ev_epoch_loaded,
+    output tstamp_t                  o_tb_epoch,
+    output logic                     o_tb_epoch_load,
+    output logic      [        15:0] o_tb_kp,
+    output logic      [        15:0] o_tb_ki,
+    output logic      [        15:0] o_tb_pps_window,
+    output logic      [         3:0] o_tb_good_edges,
     // ephemeris
-    output eph_seg_t                o_eph_seg,
-    output logic                    o_eph_arm,
-    output logic                    o_eph_cancel,
-    input  logic                    i_eph_active_valid,
-    input  logic                    i_eph_pending_armed,
-    input  logic                    i_eph_ev_rejected,
-    input  logic                    i_eph_ev_activated,
-    input  logic                    i_eph_ev_expired,
+    output eph_seg_t                 o_eph_seg,
+    output logic                     o_eph_arm,
+    output logic                     o_eph_cancel,
+    input  logic                     i_eph_active_valid,
+    input  logic                     i_eph_pending_armed,
+    input  logic                     i_eph_ev_rejected,
+    input  logic                     i_eph_ev_activated,
+    input  logic                     i_eph_ev_expired,
     // derotator and resampler
-    output logic                    o_phase_load,
-    output logic      [PHASE_W-1:0] o_phase_value,
-    output tstamp_t                 o_tx_epoch,
+    output logic                     o_phase_load,
+    output logic      [ PHASE_W-1:0] o_phase_value,
+    output tstamp_t                  o_tx_epoch,
+    // switch apply
+    input  logic                     i_epoch_apply,
+    input  tstamp_t                  i_epoch_value,
     // counter changes from the status bank
-    input  logic      [  ERR_W-1:0] i_err_count_set
+    input  logic      [   ERR_W-1:0] i_err_count_set,
+    // events, event FIFO and metrics
+    input  logic      [EV_CODES-1:0] i_ev_raise,
+    input  logic                     i_evq_overflow,
+    input  logic                     i_evq_not_empty,
+    input  logic                     i_evq_level,
+    input  logic                     i_metrics_ready
 );
 
   localparam int unsigned EPH_WORDS = 18;
@@ -142,7 +153,14 @@ module cup_regs_core
   logic [EVT_W-1:0] evt_enable_r;
   logic [ERR_W-1:0] err_clear;
   logic [EVT_W-1:0] evt_clear;
+  logic [EVT_W-1:0] evt_level;
+  logic [EVT_W-1:0] evt_view;
   logic irq_r;
+
+  // Event codes count from 1, the raise vector from 0
+  function automatic logic raised(logic [EV_CODES-1:0] raise, logic [7:0] code);
+    return raise[5'(code-8'd1)];
+  endfunction
 
   assign err_clear = wr_err_status ? wr_bits[ERR_W-1:0] : '0;
   assign evt_clear = wr_evt_status ? wr_bits[EVT_W-1:0] : '0;
@@ -150,6 +168,15 @@ module cup_regs_core
   // A set in the clearing cycle wins
   assign err_nxt   = (err_r & ~err_clear) | err_set_r | i_err_count_set;
   assign evt_nxt   = (evt_r & ~evt_clear) | evt_set_r;
+
+  // The FIFO level bits follow the FIFO and cannot be cleared
+  always_comb begin
+    evt_level                        = '0;
+    evt_level[EVT_EVQ_NOT_EMPTY_BIT] = i_evq_not_empty;
+    evt_level[EVT_EVQ_LEVEL_BIT]     = i_evq_level;
+  end
+
+  assign evt_view = evt_r | evt_level;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -161,17 +188,25 @@ module cup_regs_core
       evt_enable_r <= '0;
       irq_r        <= 1'b0;
     end else begin
-      err_set_r                        <= '0;
-      err_set_r[ERR_SEG_REJECTED_BIT]  <= i_eph_ev_rejected;
-      err_set_r[ERR_PPS_MISSING_BIT]   <= i_tb_ev_pps_missing;
-      err_set_r[ERR_PPS_OUTLIER_BIT]   <= i_tb_ev_pps_outlier;
-      evt_set_r                        <= '0;
-      evt_set_r[EVT_MODE_CHANGE_BIT]   <= i_ev_mode;
-      evt_set_r[EVT_EPOCH_LOADED_BIT]  <= i_tb_ev_epoch_loaded;
-      evt_set_r[EVT_SEG_ACTIVATED_BIT] <= i_eph_ev_activated;
-      evt_set_r[EVT_SEG_EXPIRED_BIT]   <= i_eph_ev_expired;
-      err_r                            <= err_nxt;
-      evt_r                            <= evt_nxt;
+      err_set_r                           <= '0;
+      err_set_r[ERR_SEG_REJECTED_BIT]     <= i_eph_ev_rejected;
+      err_set_r[ERR_PPS_MISSING_BIT]      <= i_tb_ev_pps_missing;
+      err_set_r[ERR_PPS_OUTLIER_BIT]      <= i_tb_ev_pps_outlier;
+      err_set_r[ERR_SW_REJECTED_BIT]      <= raised(i_ev_raise, EVCODE_SW_REJECTED);
+      err_set_r[ERR_ACQ_FAIL_BIT]         <= raised(i_ev_raise, EVCODE_ACQ_FAIL);
+      err_set_r[ERR_LOCK_LOST_BIT]        <= raised(i_ev_raise, EVCODE_LOCK_LOST);
+      err_set_r[ERR_HOLDOVER_TIMEOUT_BIT] <= raised(i_ev_raise, EVCODE_HOLDOVER_TIMEOUT);
+      err_set_r[ERR_EVQ_OVERFLOW_BIT]     <= i_evq_overflow;
+      evt_set_r                           <= '0;
+      evt_set_r[EVT_MODE_CHANGE_BIT]      <= i_ev_mode;
+      evt_set_r[EVT_EPOCH_LOADED_BIT]     <= i_tb_ev_epoch_loaded;
+      evt_set_r[EVT_SEG_ACTIVATED_BIT]    <= i_eph_ev_activated;
+      evt_set_r[EVT_SEG_EXPIRED_BIT]      <= i_eph_ev_expired;
+      evt_set_r[EVT_SW_APPLIED_BIT]       <= raised(i_ev_raise, EVCODE_SW_APPLIED);
+      evt_set_r[EVT_ACQ_DONE_BIT]         <= raised(i_ev_raise, EVCODE_ACQ_DONE);
+      evt_set_r[EVT_METRICS_READY_BIT]    <= i_metrics_ready;
+      err_r                               <= err_nxt;
+      evt_r                               <= evt_nxt;
       if (wr_err_enable) begin
         err_enable_r <=
             ERR_W'(rw_merge(DATA_W'(err_enable_r), i_wr_data, i_wr_mask, field_mask(0, ERR_W)));
@@ -180,7 +215,7 @@ module cup_regs_core
         evt_enable_r <=
             EVT_W'(rw_merge(DATA_W'(evt_enable_r), i_wr_data, i_wr_mask, field_mask(0, EVT_W)));
       end
-      irq_r <= |(err_r & err_enable_r) || |(evt_r & evt_enable_r);
+      irq_r <= |(err_r & err_enable_r) || |(evt_view & evt_enable_r);
     end
   end
 
@@ -296,6 +331,7 @@ module cup_regs_core
   assign o_phase_value = phase_r;
 
   // TX EPOCH
+  // A switch that carries an epoch loads the working copy while the chain runs
   tstamp_t tx_epoch_r;
   tstamp_t tx_epoch_work_r;
 
@@ -312,6 +348,8 @@ module cup_regs_core
       end
       if (o_chain_off) begin
         tx_epoch_work_r <= tx_epoch_r;
+      end else if (i_epoch_apply) begin
+        tx_epoch_work_r <= i_epoch_value;
       end
     end
   end
@@ -340,10 +378,12 @@ module cup_regs_core
         o_rd_data[STATUS_EPH_ACTIVE_LSB]          = i_eph_active_valid;
         o_rd_data[STATUS_EPH_PENDING_LSB]         = i_eph_pending_armed;
         o_rd_data[STATUS_DP_RESET_ACTIVE_LSB]     = o_dp_active;
+        o_rd_data[STATUS_FREQ_LOCKED_LSB]         = i_freq_locked;
+        o_rd_data[STATUS_TIMING_LOCKED_LSB]       = i_timing_locked;
       end
       ADDR_ERR_STATUS: o_rd_data = DATA_W'(err_r);
       ADDR_ERR_ENABLE: o_rd_data = DATA_W'(err_enable_r);
-      ADDR_EVT_STATUS: o_rd_data = DATA_W'(evt_r);
+      ADDR_EVT_STATUS: o_rd_data = DATA_W'(evt_view);
       ADDR_EVT_ENABLE: o_rd_data = DATA_W'(evt_enable_r);
       ADDR_TB_EPOCH_LO: o_rd_data = tb_epoch_r[31:0];
       ADDR_TB_EPOCH_HI: o_rd_data = tb_epoch_r[63:32];
@@ -380,7 +420,7 @@ module cup_regs_core
 
   a_irq_follows_status :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (|(err_r & err_enable_r) || |(evt_r & evt_enable_r)) |=> o_irq)
+    (|(err_r & err_enable_r) || |(evt_view & evt_enable_r)) |=> o_irq)
   else $error("enabled sticky bit without interrupt");
 
 endmodule

@@ -3,20 +3,23 @@ module cup_regs_frame
   import cup_pkg::*;
   import cup_reg_pkg::*;
 (
-    input  logic           i_clk,
-    input  logic           i_rst_n,
+    input  logic                  i_clk,
+    input  logic                  i_rst_n,
     // register access
-    input  logic           i_wr_en,
-    input  reg_addr_t      i_wr_addr,
-    input  reg_data_t      i_wr_data,
-    input  reg_data_t      i_wr_mask,
-    input  reg_addr_t      i_rd_addr,
-    output reg_data_t      o_rd_data,
+    input  logic                  i_wr_en,
+    input  reg_addr_t             i_wr_addr,
+    input  reg_data_t             i_wr_data,
+    input  reg_data_t             i_wr_mask,
+    input  reg_addr_t             i_rd_addr,
+    output reg_data_t             o_rd_data,
     // commit from the resampler
-    input  logic           i_chain_off,
-    input  logic           i_commit,
-    input  logic           i_commit_gen,
-    output frame_cfg_tab_t o_frame_cfg
+    input  logic                  i_chain_off,
+    input  logic                  i_commit,
+    input  logic                  i_commit_gen,
+    // switch apply
+    input  logic                  i_root_apply,
+    input  logic           [10:0] i_root_value,
+    output frame_cfg_tab_t        o_frame_cfg
 );
 
   localparam reg_data_t CFG0_FIELDS = field_mask(
@@ -63,20 +66,29 @@ module cup_regs_frame
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
+  localparam reg_data_t ROOT_FIELD = field_mask(FRAME_CFG0_ZC_ROOT_LSB, FRAME_CFG0_ZC_ROOT_W);
+
   // SHADOW
+  // A switch root and a host write in one cycle: the root wins its field,
+  // the write lands in the others
   reg_data_t  shadow0_r;
+  reg_data_t  shadow0_written;
   reg_data_t  shadow1_r;
+  reg_data_t  root_word;
   frame_cfg_t shadow;
+
+  assign shadow0_written = (i_wr_en && (i_wr_addr == ADDR_FRAME_CFG0)) ?
+      ((shadow0_r & ~(i_wr_mask & CFG0_FIELDS)) | (i_wr_data & i_wr_mask & CFG0_FIELDS)) :
+      shadow0_r;
+  assign root_word = DATA_W'(i_root_value) << FRAME_CFG0_ZC_ROOT_LSB;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       shadow0_r <= RST_FRAME_CFG0;
       shadow1_r <= RST_FRAME_CFG1;
-    end else if (i_wr_en) begin
-      if (i_wr_addr == ADDR_FRAME_CFG0) begin
-        shadow0_r <= (shadow0_r & ~(i_wr_mask & CFG0_FIELDS)) | (i_wr_data & i_wr_mask & CFG0_FIELDS);
-      end
-      if (i_wr_addr == ADDR_FRAME_CFG1) begin
+    end else begin
+      shadow0_r <= i_root_apply ? ((shadow0_written & ~ROOT_FIELD) | root_word) : shadow0_written;
+      if (i_wr_en && (i_wr_addr == ADDR_FRAME_CFG1)) begin
         shadow1_r <= (shadow1_r & ~(i_wr_mask & CFG1_FIELDS)) | (i_wr_data & i_wr_mask & CFG1_FIELDS);
       end
     end

@@ -1,0 +1,311 @@
+// Acquisition, tracking-loop and switch-table registers.
+module cup_regs_chain
+  import cup_pkg::*;
+  import cup_reg_pkg::*;
+(
+    input  logic                i_clk,
+    input  logic                i_rst_n,
+    // register access
+    input  logic                i_wr_en,
+    input  reg_addr_t           i_wr_addr,
+    input  reg_data_t           i_wr_data,
+    input  reg_data_t           i_wr_mask,
+    input  logic                i_rd_en,
+    input  reg_addr_t           i_rd_addr,
+    output reg_data_t           o_rd_data,
+    // acquisition
+    output acq_cfg_t            o_acq_cfg,
+    input  acq_status_t         i_acq_status,
+    // tracking loops
+    output loop_cfg_t           o_loop_cfg,
+    input  loop_status_t        i_loop_status,
+    // switch controller
+    output logic         [15:0] o_holdover_timeout,
+    output sw_cfg_t             o_sw_cfg,
+    output sw_cmd_t             o_sw_cmd,
+    input  sw_status_t          i_sw_status
+);
+
+  localparam int unsigned WORDS = 23;
+
+  typedef enum int unsigned {
+    W_ACQ_WINDOW,
+    W_ACQ_AC_THRESHOLD,
+    W_ACQ_PEAK_THRESHOLD,
+    W_ACQ_AGREE_TOL,
+    W_LOOP_CTRL,
+    W_FL_GEAR0,
+    W_FL_GEAR1,
+    W_FL_GEAR2,
+    W_FL_GEAR3,
+    W_TL_GEAR0,
+    W_TL_GEAR1,
+    W_TL_GEAR2,
+    W_TL_GEAR3,
+    W_GEAR_SCHED0,
+    W_GEAR_SCHED1,
+    W_LOCK_CFG,
+    W_LOL_CFG,
+    W_HOLDOVER_TIMEOUT,
+    W_SW_TIME_LO,
+    W_SW_TIME_HI,
+    W_SW_TX_EPOCH_LO,
+    W_SW_TX_EPOCH_HI,
+    W_SW_CFG
+  } word_e;
+
+  localparam reg_data_t FL_GEAR_FIELDS = field_mask(
+      FL_GEAR_K1_LSB, FL_GEAR_K1_W
+  ) | field_mask(
+      FL_GEAR_K2_LSB, FL_GEAR_K2_W
+  ) | field_mask(
+      FL_GEAR_K3_LSB, FL_GEAR_K3_W
+  );
+  localparam reg_data_t TL_GEAR_FIELDS = field_mask(
+      TL_GEAR_K1_LSB, TL_GEAR_K1_W
+  ) | field_mask(
+      TL_GEAR_K2_LSB, TL_GEAR_K2_W
+  );
+  localparam reg_data_t LOCK_FIELDS = field_mask(
+      LOCK_CFG_THRESHOLD_LSB, LOCK_CFG_THRESHOLD_W
+  ) | field_mask(
+      LOCK_CFG_COUNT_LSB, LOCK_CFG_COUNT_W
+  );
+  localparam reg_data_t SW_CFG_FIELDS = field_mask(
+      SW_CFG_SATELLITE_LSB, SW_CFG_SATELLITE_W
+  ) | field_mask(
+      SW_CFG_NEW_EPOCH_LSB, SW_CFG_NEW_EPOCH_W
+  ) | field_mask(
+      SW_CFG_NEW_ROOT_LSB, SW_CFG_NEW_ROOT_W
+  ) | field_mask(
+      SW_CFG_ZC_ROOT_LSB, SW_CFG_ZC_ROOT_W
+  );
+
+  localparam reg_addr_t [WORDS-1:0] WORD_ADDR = {
+    ADDR_SW_CFG,
+    ADDR_SW_TX_EPOCH_HI,
+    ADDR_SW_TX_EPOCH_LO,
+    ADDR_SW_TIME_HI,
+    ADDR_SW_TIME_LO,
+    ADDR_HOLDOVER_TIMEOUT,
+    ADDR_LOL_CFG,
+    ADDR_LOCK_CFG,
+    ADDR_GEAR_SCHED1,
+    ADDR_GEAR_SCHED0,
+    ADDR_TL_GEAR3,
+    ADDR_TL_GEAR2,
+    ADDR_TL_GEAR1,
+    ADDR_TL_GEAR0,
+    ADDR_FL_GEAR3,
+    ADDR_FL_GEAR2,
+    ADDR_FL_GEAR1,
+    ADDR_FL_GEAR0,
+    ADDR_LOOP_CTRL,
+    ADDR_ACQ_AGREE_TOL,
+    ADDR_ACQ_PEAK_THRESHOLD,
+    ADDR_ACQ_AC_THRESHOLD,
+    ADDR_ACQ_WINDOW
+  };
+
+  localparam reg_data_t [WORDS-1:0] WORD_RESET = {
+    RST_SW_CFG,
+    32'd0,
+    32'd0,
+    32'd0,
+    32'd0,
+    RST_HOLDOVER_TIMEOUT,
+    RST_LOL_CFG,
+    RST_LOCK_CFG,
+    RST_GEAR_SCHED1,
+    RST_GEAR_SCHED0,
+    RST_TL_GEAR3,
+    RST_TL_GEAR2,
+    RST_TL_GEAR1,
+    RST_TL_GEAR0,
+    RST_FL_GEAR3,
+    RST_FL_GEAR2,
+    RST_FL_GEAR1,
+    RST_FL_GEAR0,
+    32'd0,
+    RST_ACQ_AGREE_TOL,
+    RST_ACQ_PEAK_THRESHOLD,
+    RST_ACQ_AC_THRESHOLD,
+    RST_ACQ_WINDOW
+  };
+
+  localparam reg_data_t [WORDS-1:0] WORD_FIELDS = {
+    SW_CFG_FIELDS,
+    32'hFFFF_FFFF,
+    32'hFFFF_FFFF,
+    32'hFFFF_FFFF,
+    32'hFFFF_FFFF,
+    field_mask(HOLDOVER_TIMEOUT_VALUE_LSB, HOLDOVER_TIMEOUT_VALUE_W),
+    LOCK_FIELDS,
+    LOCK_FIELDS,
+    field_mask(GEAR_SCHED1_GEAR2_LSB, GEAR_SCHED1_GEAR2_W),
+    32'hFFFF_FFFF,
+    TL_GEAR_FIELDS,
+    TL_GEAR_FIELDS,
+    TL_GEAR_FIELDS,
+    TL_GEAR_FIELDS,
+    FL_GEAR_FIELDS,
+    FL_GEAR_FIELDS,
+    FL_GEAR_FIELDS,
+    FL_GEAR_FIELDS,
+    field_mask(LOOP_CTRL_FREQ_HOLD_LSB, 2),
+    field_mask(ACQ_AGREE_TOL_VALUE_LSB, ACQ_AGREE_TOL_VALUE_W),
+    field_mask(ACQ_PEAK_THRESHOLD_VALUE_LSB, ACQ_PEAK_THRESHOLD_VALUE_W),
+    field_mask(ACQ_AC_THRESHOLD_VALUE_LSB, ACQ_AC_THRESHOLD_VALUE_W),
+    field_mask(ACQ_WINDOW_VALUE_LSB, ACQ_WINDOW_VALUE_W)
+  };
+
+  // CONFIGURATION WORDS
+  // Bits outside a word's fields keep their reset value and drop out in synthesis
+  reg_data_t [WORDS-1:0] word_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      word_r <= WORD_RESET;
+    end else if (i_wr_en) begin
+      for (int k = 0; k < WORDS; k++) begin
+        if (i_wr_addr == WORD_ADDR[k]) begin
+          word_r[k] <= (word_r[k] & ~(i_wr_mask & WORD_FIELDS[k]))
+              | (i_wr_data & i_wr_mask & WORD_FIELDS[k]);
+        end
+      end
+    end
+  end
+
+  // ACQUISITION CONFIGURATION
+  assign o_acq_cfg.window = word_r[W_ACQ_WINDOW][ACQ_WINDOW_VALUE_LSB+:ACQ_WINDOW_VALUE_W];
+  assign o_acq_cfg.ac_threshold =
+      word_r[W_ACQ_AC_THRESHOLD][ACQ_AC_THRESHOLD_VALUE_LSB+:ACQ_AC_THRESHOLD_VALUE_W];
+  assign o_acq_cfg.peak_threshold =
+      word_r[W_ACQ_PEAK_THRESHOLD][ACQ_PEAK_THRESHOLD_VALUE_LSB+:ACQ_PEAK_THRESHOLD_VALUE_W];
+  assign o_acq_cfg.agree_tol =
+      word_r[W_ACQ_AGREE_TOL][ACQ_AGREE_TOL_VALUE_LSB+:ACQ_AGREE_TOL_VALUE_W];
+
+  // LOOP CONFIGURATION
+  always_comb begin
+    o_loop_cfg.freq_hold   = word_r[W_LOOP_CTRL][LOOP_CTRL_FREQ_HOLD_LSB];
+    o_loop_cfg.timing_hold = word_r[W_LOOP_CTRL][LOOP_CTRL_TIMING_HOLD_LSB];
+    for (int gear = 0; gear < 4; gear++) begin
+      o_loop_cfg.fl_gear[gear].k1 = word_r[W_FL_GEAR0+gear][FL_GEAR_K1_LSB+:FL_GEAR_K1_W];
+      o_loop_cfg.fl_gear[gear].k2 = word_r[W_FL_GEAR0+gear][FL_GEAR_K2_LSB+:FL_GEAR_K2_W];
+      o_loop_cfg.fl_gear[gear].k3 = word_r[W_FL_GEAR0+gear][FL_GEAR_K3_LSB+:FL_GEAR_K3_W];
+      o_loop_cfg.tl_gear[gear].k1 = word_r[W_TL_GEAR0+gear][TL_GEAR_K1_LSB+:TL_GEAR_K1_W];
+      o_loop_cfg.tl_gear[gear].k2 = word_r[W_TL_GEAR0+gear][TL_GEAR_K2_LSB+:TL_GEAR_K2_W];
+    end
+    o_loop_cfg.gear_len[0] = word_r[W_GEAR_SCHED0][GEAR_SCHED0_GEAR0_LSB+:GEAR_SCHED0_GEAR0_W];
+    o_loop_cfg.gear_len[1] = word_r[W_GEAR_SCHED0][GEAR_SCHED0_GEAR1_LSB+:GEAR_SCHED0_GEAR1_W];
+    o_loop_cfg.gear_len[2] = word_r[W_GEAR_SCHED1][GEAR_SCHED1_GEAR2_LSB+:GEAR_SCHED1_GEAR2_W];
+    o_loop_cfg.lock_threshold = word_r[W_LOCK_CFG][LOCK_CFG_THRESHOLD_LSB+:LOCK_CFG_THRESHOLD_W];
+    o_loop_cfg.lock_count = word_r[W_LOCK_CFG][LOCK_CFG_COUNT_LSB+:LOCK_CFG_COUNT_W];
+    o_loop_cfg.lol_threshold = word_r[W_LOL_CFG][LOL_CFG_THRESHOLD_LSB+:LOL_CFG_THRESHOLD_W];
+    o_loop_cfg.lol_count = word_r[W_LOL_CFG][LOL_CFG_COUNT_LSB+:LOL_CFG_COUNT_W];
+  end
+
+  assign o_holdover_timeout =
+      word_r[W_HOLDOVER_TIMEOUT][HOLDOVER_TIMEOUT_VALUE_LSB+:HOLDOVER_TIMEOUT_VALUE_W];
+
+  // SWITCH STAGING
+  assign o_sw_cfg.apply_time = {word_r[W_SW_TIME_HI], word_r[W_SW_TIME_LO]};
+  assign o_sw_cfg.tx_epoch = {word_r[W_SW_TX_EPOCH_HI], word_r[W_SW_TX_EPOCH_LO]};
+  assign o_sw_cfg.satellite = word_r[W_SW_CFG][SW_CFG_SATELLITE_LSB];
+  assign o_sw_cfg.new_epoch = word_r[W_SW_CFG][SW_CFG_NEW_EPOCH_LSB];
+  assign o_sw_cfg.new_root = word_r[W_SW_CFG][SW_CFG_NEW_ROOT_LSB];
+  assign o_sw_cfg.zc_root = word_r[W_SW_CFG][SW_CFG_ZC_ROOT_LSB+:SW_CFG_ZC_ROOT_W];
+
+  // SWITCH COMMANDS
+  // Every bit written 1 becomes a pulse; the switch controller ranks bits written together
+  sw_cmd_t   sw_cmd_r;
+  reg_data_t cmd_bits;
+
+  assign cmd_bits = (i_wr_en && (i_wr_addr == ADDR_SW_CMD)) ? (i_wr_data & i_wr_mask) : '0;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sw_cmd_r <= '0;
+    end else begin
+      sw_cmd_r.arm          <= cmd_bits[SW_CMD_ARM_LSB];
+      sw_cmd_r.cancel       <= cmd_bits[SW_CMD_CANCEL_LSB];
+      sw_cmd_r.cancel_index <= cmd_bits[SW_CMD_CANCEL_INDEX_LSB+:SW_CMD_CANCEL_INDEX_W];
+      sw_cmd_r.clear_all    <= cmd_bits[SW_CMD_CLEAR_ALL_LSB];
+    end
+  end
+
+  assign o_sw_cmd = sw_cmd_r;
+
+  // 64-BIT SNAPSHOTS
+  logic [31:0] fl_corr_hi_snap_r;
+  logic [31:0] tl_corr_hi_snap_r;
+  logic [63:0] fl_corr_wide;
+
+  assign fl_corr_wide = 64'(signed'(i_loop_status.freq_corr));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fl_corr_hi_snap_r <= '0;
+      tl_corr_hi_snap_r <= '0;
+    end else if (i_rd_en) begin
+      if (i_rd_addr == ADDR_FL_CORR_LO) begin
+        fl_corr_hi_snap_r <= fl_corr_wide[63:32];
+      end
+      if (i_rd_addr == ADDR_TL_CORR_LO) begin
+        tl_corr_hi_snap_r <= i_loop_status.delay_corr[63:32];
+      end
+    end
+  end
+
+  // READ
+  always_comb begin
+    o_rd_data = '0;
+    for (int k = 0; k < WORDS; k++) begin
+      if (i_rd_addr == WORD_ADDR[k]) begin
+        o_rd_data = word_r[k];
+      end
+    end
+    case (i_rd_addr)
+      ADDR_ACQ_STATUS: begin
+        o_rd_data[ACQ_STATUS_BUSY_LSB]    = i_acq_status.busy;
+        o_rd_data[ACQ_STATUS_LAST_OK_LSB] = i_acq_status.last_ok;
+      end
+      ADDR_ACQ_CFO: o_rd_data = i_acq_status.cfo;
+      ADDR_ACQ_TIMING: o_rd_data = i_acq_status.timing;
+      ADDR_ACQ_FAIL_COUNT: o_rd_data = i_acq_status.fail_count;
+      ADDR_ACQ_SUCCESS_COUNT: o_rd_data = i_acq_status.success_count;
+      ADDR_LOOP_STATUS: begin
+        o_rd_data[LOOP_STATUS_FREQ_LOCKED_LSB] = i_loop_status.freq_locked;
+        o_rd_data[LOOP_STATUS_TIMING_LOCKED_LSB] = i_loop_status.timing_locked;
+        o_rd_data[LOOP_STATUS_FREQ_GEAR_LSB+:LOOP_STATUS_FREQ_GEAR_W] = i_loop_status.freq_gear;
+        o_rd_data[LOOP_STATUS_TIMING_GEAR_LSB+:LOOP_STATUS_TIMING_GEAR_W] =
+            i_loop_status.timing_gear;
+      end
+      ADDR_FL_CORR_LO: o_rd_data = fl_corr_wide[31:0];
+      ADDR_FL_CORR_HI: o_rd_data = fl_corr_hi_snap_r;
+      ADDR_TL_CORR_LO: o_rd_data = i_loop_status.delay_corr[31:0];
+      ADDR_TL_CORR_HI: o_rd_data = tl_corr_hi_snap_r;
+      ADDR_LOCK_LOST_COUNT: o_rd_data = i_loop_status.lock_lost_count;
+      ADDR_SW_STATUS: begin
+        o_rd_data[SW_STATUS_ARMED_LSB+:SW_STATUS_ARMED_W] = i_sw_status.armed;
+        o_rd_data[SW_STATUS_LAST_INDEX_LSB+:SW_STATUS_LAST_INDEX_W] = i_sw_status.last_index;
+        o_rd_data[SW_STATUS_LAST_REJECTED_LSB] = i_sw_status.last_rejected;
+        o_rd_data[SW_STATUS_LAST_LATE_LSB] = i_sw_status.last_late;
+        o_rd_data[SW_STATUS_LAST_CONFLICT_LSB] = i_sw_status.last_conflict;
+      end
+      ADDR_SW_APPLIED_COUNT: o_rd_data = i_sw_status.applied_count;
+      ADDR_SW_REJECTED_COUNT: o_rd_data = i_sw_status.rejected_count;
+      default: ;
+    endcase
+  end
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  a_command_pulse :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (o_sw_cmd.arm || o_sw_cmd.cancel || o_sw_cmd.clear_all) |=> !(o_sw_cmd.arm || o_sw_cmd.cancel
+      || o_sw_cmd.clear_all))
+  else $error("switch command longer than one cycle");
+`endif
+
+endmodule
