@@ -1,0 +1,3 @@
+-f rtl/sim.f
+dv/top/tb_top_pkg.sv
+dv/ctrl/tb_ctrl.sv

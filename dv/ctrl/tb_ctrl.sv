@@ -1,0 +1,1596 @@
+// Control-plane testbench: registers, event FIFO, switch table, interrupts and metrics at the top-level ports.
+`timescale 1ps / 1ps
+module tb_ctrl;
+  import tb_top_pkg::*;
+
+  localparam int PERIOD_PS = 2500;
+  localparam longint MIN_LEAD = 65536;  // samples
+  localparam longint FRAME = 589824;  // samples
+  localparam int EVQ_DEPTH = 32;
+  localparam int EVENT_SLACK = 4;  // cycles accepted after the earliest raise cycle
+  localparam longint SEGMENT_LEAD = 70000;  // first segment start after a release
+
+  localparam int ACCESS_RW = 0;
+  localparam int ACCESS_RO = 1;
+  localparam int ACCESS_WO = 2;
+  localparam int ACCESS_W1C = 3;
+
+  // EVENT CODES
+  localparam int EV_MODE_CHANGE = 'h01;
+  localparam int EV_SEG_ACTIVATED = 'h05;
+  localparam int EV_SEG_REJECTED = 'h06;
+  localparam int EV_SEG_DISCARDED = 'h08;
+  localparam int EV_SW_APPLIED = 'h09;
+  localparam int EV_SW_REJECTED = 'h0A;
+  localparam int EV_SW_CANCELLED = 'h0B;
+  localparam int EV_ACQ_DONE = 'h0C;
+  localparam int EV_ACQ_FAIL = 'h0D;
+
+  // RECEIVER MODES
+  localparam int MODE_DISABLED = 0;
+  localparam int MODE_ACQUIRE = 1;
+  localparam int MODE_SYNC = 2;
+  localparam int MODE_TRACK = 3;
+
+  // STICKY BITS
+  localparam int ERR_SEG_REJECTED = 0;
+  localparam int ERR_DROP = 4;
+  localparam int ERR_SW_REJECTED = 11;
+  localparam int ERR_ACQ_FAIL = 12;
+  localparam int ERR_EVQ_OVERFLOW = 15;
+  localparam int EVT_MODE_CHANGE = 0;
+  localparam int EVT_SEG_ACTIVATED = 2;
+  localparam int EVT_SW_APPLIED = 4;
+  localparam int EVT_ACQ_DONE = 5;
+  localparam int EVT_METRICS_READY = 6;
+  localparam int EVT_EVQ_NOT_EMPTY = 7;
+
+  // CTRL AND COMMAND FIELDS
+  localparam bit [31:0] CTRL_ENABLE = 32'h1;
+  localparam bit [31:0] CTRL_DP_RESET = 32'h2;
+  localparam bit [31:0] CTRL_ACQ_BYPASS = 32'h4;
+  localparam bit [31:0] EPH_ARM = 32'h1;
+  localparam bit [31:0] EPH_CANCEL = 32'h2;
+  localparam bit [31:0] SW_ARM = 32'h1;
+  localparam bit [31:0] SW_CANCEL = 32'h2;
+  localparam bit [31:0] SW_CLEAR_ALL = 32'h100;
+  localparam bit [31:0] SW_SATELLITE = 32'h1;
+  localparam bit [31:0] SW_REASON_LATE = 32'h1;
+  localparam bit [31:0] SW_REASON_CONFLICT = 32'h2;
+  localparam bit [31:0] SW_REASON_FULL = 32'h4;
+
+  // REGISTER TABLE
+  typedef struct {
+    int unsigned offset;
+    string name;
+    int access;
+    bit [31:0] reset;
+    bit [31:0] mask;
+    bit implemented;
+  } register_t;
+
+  register_t registers[$];
+  int register_index[string];
+
+  function automatic void add_register(int unsigned offset, string name, int access,
+                                       bit [31:0] reset, bit [31:0] mask, bit implemented);
+    register_t entry;
+    entry.offset = offset;
+    entry.name = name;
+    entry.access = access;
+    entry.reset = reset;
+    entry.mask = mask;
+    entry.implemented = implemented;
+    register_index[name] = registers.size();
+    registers.push_back(entry);
+  endfunction
+
+  `include "regtable.svh"
+
+  function automatic int unsigned addr(string name);
+    if (!register_index.exists(name)) $fatal(1, "register %s is not in the register map", name);
+    return registers[register_index[name]].offset;
+  endfunction
+
+  function automatic bit mapped(int unsigned offset);
+    foreach (registers[n]) if (registers[n].offset == offset) return 1;
+    return 0;
+  endfunction
+
+  // CLOCK AND PORTS
+  logic clk = 0;
+  always #(PERIOD_PS / 2) clk = ~clk;
+
+  logic rst_n;
+  logic pps;
+  logic rx_tvalid;
+  logic [31:0] rx_tdata;
+  logic llr_tvalid;
+  logic llr_tready;
+  logic [47:0] llr_tdata;
+  logic llr_tlast;
+  logic [31:0] llr_tuser;
+  logic psel;
+  logic penable;
+  logic pwrite;
+  logic [15:0] paddr;
+  logic [31:0] pwdata;
+  logic [3:0] pstrb;
+  logic [2:0] pprot;
+  logic pready;
+  logic [31:0] prdata;
+  logic pslverr;
+  logic irq;
+  logic obs_valid;
+  logic [31:0] obs_data;
+  logic [11:0] obs_bin;
+  logic [23:0] obs_tag;
+
+  cup_rx_top dut (
+      .i_clk        (clk),
+      .i_rst_n      (rst_n),
+      .i_pps        (pps),
+      .i_rx_tvalid  (rx_tvalid),
+      .i_rx_tdata   (rx_tdata),
+      .o_llr_tvalid (llr_tvalid),
+      .i_llr_tready (llr_tready),
+      .o_llr_tdata  (llr_tdata),
+      .o_llr_tlast  (llr_tlast),
+      .o_llr_tuser  (llr_tuser),
+      .i_apb_psel   (psel),
+      .i_apb_penable(penable),
+      .i_apb_pwrite (pwrite),
+      .i_apb_paddr  (paddr),
+      .i_apb_pwdata (pwdata),
+      .i_apb_pstrb  (pstrb),
+      .i_apb_pprot  (pprot),
+      .o_apb_pready (pready),
+      .o_apb_prdata (prdata),
+      .o_apb_pslverr(pslverr),
+      .o_irq        (irq),
+      .o_obs_valid  (obs_valid),
+      .o_obs_data   (obs_data),
+      .o_obs_bin    (obs_bin),
+      .o_obs_tag    (obs_tag)
+  );
+
+  // CYCLES AND TIME
+  // Right after a clock edge, cycle is the number of the cycle that just
+  // ended and every port still shows that cycle's values.
+  longint cycle = -1;
+  longint origin;  // first cycle after the last block-reset release
+  longint watchdog = 20_000_000;
+  int failures;
+  string test_case;
+  tb_rng rng;
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  function automatic bit [63:0] t_of(longint at);
+    return 64'(at - origin) << 16;
+  endfunction
+
+  function automatic longint cycle_of(bit [63:0] stamp);
+    return longint'(stamp >> 16) + origin;
+  endfunction
+
+  function automatic void fail(string text);
+    failures++;
+    $error("cycle %0d: %s", cycle, text);
+  endfunction
+
+  task automatic tick(longint count = 1);
+    repeat (count) @(posedge clk);
+  endtask
+
+  task automatic wait_until(longint at);
+    while (cycle < at) @(posedge clk);
+  endtask
+
+  // PORT MONITOR
+  bit in_reset_before;
+  bit irq_watch;
+  bit irq_log[longint];
+  int source_kind;  // 0 idle, 1 noise, 2 channel
+  real noise_sigma;
+  tb_channel channel;
+  bit channel_on;
+  longint gap_from;
+  longint gap_to;
+  longint drive_at;  // one valid sample is driven in this cycle
+
+  always @(posedge clk) begin
+    if (rst_n === 1'b0) begin
+      if (pready !== 1'b0) fail("PREADY high inside the block reset");
+      if (in_reset_before && irq !== 1'b0)
+        fail("o_irq high after the first edge of the block reset");
+      if (in_reset_before && llr_tvalid !== 1'b0) fail("LLR TVALID high inside the block reset");
+      in_reset_before = 1;
+    end else begin
+      in_reset_before = 0;
+      if ($isunknown(irq)) fail("o_irq unknown");
+      if ($isunknown(pready)) fail("PREADY unknown");
+      if (irq_watch) irq_log[cycle] = irq;
+    end
+    if (cycle > watchdog) $fatal(1, "watchdog at cycle %0d", cycle);
+  end
+
+  // SAMPLE INPUT
+  always @(posedge clk) begin
+    shortint sample_i, sample_q;
+    bit valid;
+    longint next;
+    next = cycle + 1;
+    sample_i = 0;
+    sample_q = 0;
+    valid = 0;
+    // The channel's cycle 0 is the second cycle after the release, whatever
+    // the order of processes at the release edge.
+    if (channel_on && channel != null && rst_n === 1'b1) begin
+      channel.receive(sample_i, sample_q);
+      valid = !(next >= gap_from && next <= gap_to);
+    end else if (source_kind == 1) begin
+      sample_i = saturate16(noise_sigma * rng.gauss());
+      sample_q = saturate16(noise_sigma * rng.gauss());
+      valid = 1;
+    end
+    if (next == drive_at) valid = 1;
+    rx_tvalid <= valid;
+    rx_tdata  <= valid ? {sample_q, sample_i} : 32'h0;
+  end
+
+  // APB HOST
+  bit [31:0] ctrl_value;
+  longint last_done;
+
+  task automatic bus_idle();
+    psel <= 0;
+    penable <= 0;
+    pwrite <= 0;
+    paddr <= 0;
+    pwdata <= 0;
+    pstrb <= 0;
+    pprot <= 0;
+  endtask
+
+  // Starts right after an edge, so the setup phase is cycle + 1
+  task automatic transfer(bit write, int unsigned offset, bit [31:0] wdata, bit [3:0] strobe,
+                          output bit [31:0] rdata, output bit slverr);
+    int waits = 0;
+    psel <= 1;
+    penable <= 0;
+    pwrite <= write;
+    paddr <= 16'(offset);
+    pwdata <= wdata;
+    pstrb <= write ? strobe : 4'h0;
+    pprot <= 3'(rng.below(8));
+    @(posedge clk);
+    penable <= 1;
+    @(posedge clk);
+    while (pready !== 1'b1) begin
+      waits++;
+      if (waits > 8) $fatal(1, "APB access to 0x%03x never completed", offset);
+      @(posedge clk);
+    end
+    rdata = prdata;
+    slverr = pslverr;
+    last_done = cycle;
+    if (waits != (write ? 0 : 1))
+      fail($sformatf("%s of 0x%03x took %0d wait states", write ? "write" : "read", offset, waits));
+    bus_idle();
+  endtask
+
+  task automatic write_offset(int unsigned offset, bit [31:0] value, bit [3:0] strobe,
+                              bit error_expected);
+    bit [31:0] rdata;
+    bit slverr;
+    transfer(1, offset, value, strobe, rdata, slverr);
+    if (slverr !== error_expected)
+      fail($sformatf("write of 0x%03x: PSLVERR %b, expected %b", offset, slverr, error_expected));
+  endtask
+
+  task automatic read_offset(int unsigned offset, output bit [31:0] value,
+                             input bit error_expected);
+    bit slverr;
+    transfer(0, offset, 0, 4'h0, value, slverr);
+    if (slverr !== error_expected)
+      fail($sformatf("read of 0x%03x: PSLVERR %b, expected %b", offset, slverr, error_expected));
+    if (error_expected && value != 0)
+      fail($sformatf("read of 0x%03x with PSLVERR returned 0x%08x", offset, value));
+  endtask
+
+  task automatic write(string name, bit [31:0] value);
+    write_offset(addr(name), value, 4'hF, 0);
+    if (name == "CTRL") ctrl_value = value;
+  endtask
+
+  task automatic read(string name, output bit [31:0] value);
+    read_offset(addr(name), value, 0);
+  endtask
+
+  task automatic write64(string name, bit [63:0] value);
+    write({name, "_LO"}, value[31:0]);
+    write({name, "_HI"}, value[63:32]);
+  endtask
+
+  task automatic read64(string name, output bit [63:0] value);
+    bit [31:0] low, high;
+    read({name, "_LO"}, low);
+    read({name, "_HI"}, high);
+    value = {high, low};
+  endtask
+
+  // A write that completes exactly in cycle done
+  task automatic write_at(longint done, string name, bit [31:0] value);
+    if (cycle > done - 2) $fatal(1, "write of %s due in cycle %0d is too late", name, done);
+    wait_until(done - 2);
+    write(name, value);
+    if (last_done != done)
+      fail($sformatf("write of %s completed in %0d, not %0d", name, last_done, done));
+  endtask
+
+  // A read whose first access cycle is exactly at
+  task automatic read_at(longint at, string name, output bit [31:0] value);
+    if (cycle > at - 2) $fatal(1, "read of %s due in cycle %0d is too late", name, at);
+    wait_until(at - 2);
+    read(name, value);
+    if (last_done != at + 1) fail($sformatf("read of %s completed in %0d", name, last_done));
+  endtask
+
+  task automatic expect_value(string name, bit [31:0] mask, bit [31:0] value, string why);
+    bit [31:0] seen;
+    read(name, seen);
+    if ((seen & mask) != (value & mask))
+      fail($sformatf(
+           "%s: %s reads 0x%08x, expected 0x%08x under mask 0x%08x", why, name, seen, value, mask));
+  endtask
+
+  task automatic expect_bit(string name, int position, bit value, string why);
+    expect_value(name, 32'h1 << position, 32'(value) << position, why);
+  endtask
+
+  task automatic clear_sticky();
+    write("ERR_STATUS", 32'hFFFF);
+    write("EVT_STATUS", 32'hFF);
+  endtask
+
+  // EVENT MODEL
+  // Expected entries in FIFO order. An optional entry may be absent. Entries
+  // of one group may appear in any order among themselves.
+  typedef struct {
+    int code;
+    bit [31:0] data;
+    bit [31:0] care;
+    longint first;
+    longint last;
+    bit optional;
+    int group;
+    string what;
+  } expected_event_t;
+
+  typedef struct {
+    int code;
+    bit [31:0] data;
+    bit [63:0] stamp;
+  } event_t;
+
+  expected_event_t expected[$];
+  bit background[int];  // codes checked by their own rule
+  event_t background_seen[$];
+  event_t popped[$];
+  bit [63:0] previous_stamp;
+  int previous_code;
+  int model_count;  // entries the model puts in the FIFO
+  longint model_drops;
+
+  function automatic void expect_event(int code, bit [31:0] data, longint first, longint span,
+                                       string what, bit optional = 0, int group = 0,
+                                       bit [31:0] care = 32'hFFFFFFFF);
+    expected_event_t entry;
+    entry.code = code;
+    entry.data = data;
+    entry.care = care;
+    entry.first = first;
+    entry.last = first + span;
+    entry.optional = optional;
+    entry.group = group;
+    entry.what = what;
+    expected.push_back(entry);
+  endfunction
+
+  function automatic bit fits(expected_event_t entry, int code, bit [31:0] data);
+    return entry.code == code && (entry.data & entry.care) == (data & entry.care);
+  endfunction
+
+  function automatic void check_event(int code, bit [31:0] data, bit [63:0] stamp);
+    event_t seen;
+    int found = -1;
+    seen.code  = code;
+    seen.data  = data;
+    seen.stamp = stamp;
+    popped.push_back(seen);
+    $display("event 0x%02x data 0x%08x T 0x%016x (cycle %0d)", code, data, stamp, cycle_of(stamp));
+
+    if (stamp[15:0] != 0)
+      fail($sformatf("event 0x%02x stamp 0x%016x is not a whole sample", code, stamp));
+    if (popped.size() > 1) begin
+      if ($signed(stamp - previous_stamp) < 0)
+        fail($sformatf("event 0x%02x stamped before the entry ahead of it", code));
+      else if (stamp == previous_stamp && code <= previous_code)
+        fail($sformatf(
+             "events 0x%02x and 0x%02x of one cycle out of code order", previous_code, code));
+    end
+    previous_stamp = stamp;
+    previous_code  = code;
+
+    if (background.exists(code)) begin
+      background_seen.push_back(seen);
+      return;
+    end
+    while (expected.size() > 0) begin
+      if (fits(expected[0], code, data)) begin
+        found = 0;
+        break;
+      end
+      if (expected[0].group != 0) begin
+        for (int n = 1; n < expected.size() && expected[n].group == expected[0].group; n++)
+        if (fits(expected[n], code, data)) begin
+          found = n;
+          break;
+        end
+        if (found >= 0) break;
+      end
+      if (!expected[0].optional) break;
+      $display("optional event 0x%02x (%s) absent", expected[0].code, expected[0].what);
+      expected.delete(0);
+    end
+    if (found < 0) begin
+      if (expected.size() == 0) fail($sformatf("unexpected event 0x%02x data 0x%08x", code, data));
+      else begin
+        fail($sformatf(
+             "event 0x%02x data 0x%08x where 0x%02x data 0x%08x (%s) was expected",
+             code,
+             data,
+             expected[0].code,
+             expected[0].data,
+             expected[0].what
+             ));
+        expected.delete(0);
+      end
+      return;
+    end
+    if (cycle_of(stamp) < expected[found].first || cycle_of(stamp) > expected[found].last)
+      fail($sformatf(
+           "event 0x%02x (%s) stamped in cycle %0d, expected %0d to %0d",
+           code,
+           expected[found].what,
+           cycle_of(
+               stamp
+           ),
+           expected[found].first,
+           expected[found].last
+           ));
+    else
+      $display(
+          "event 0x%02x (%s) raised %0d cycles after cycle %0d",
+          code,
+          expected[found].what,
+          cycle_of(
+              stamp
+          ) - expected[found].first,
+          expected[found].first
+      );
+    expected.delete(found);
+  endfunction
+
+  function automatic void expect_all_seen(string where);
+    foreach (expected[n])
+    if (!expected[n].optional)
+      fail($sformatf(
+           "%s: event 0x%02x data 0x%08x (%s) never read",
+           where,
+           expected[n].code,
+           expected[n].data,
+           expected[n].what
+           ));
+    expected.delete();
+  endfunction
+
+  task automatic read_head(output int code, output bit [31:0] data, output bit [63:0] stamp,
+                           output bit valid);
+    bit [31:0] value, low, high;
+    read("EVQ_CODE", value);
+    valid = value[31];
+    code  = int'(value[7:0]);
+    if (value[30:8] != 0) fail($sformatf("EVQ_CODE 0x%08x has reserved bits set", value));
+    read("EVQ_T_LO", low);
+    read("EVQ_T_HI", high);
+    read("EVQ_DATA", data);
+    stamp = {high, low};
+  endtask
+
+  task automatic check_evq_status(int count, string where);
+    bit [31:0] value;
+    read("EVQ_STATUS", value);
+    if (value != ((32'(count == EVQ_DEPTH) << 9) | (32'(count == 0) << 8) | 32'(count)))
+      fail($sformatf("%s: EVQ_STATUS 0x%08x, expected %0d entries", where, value, count));
+  endtask
+
+  // Read and pop every entry; the model count is checked when no background code runs
+  task automatic drain(string where, bit check_count = 1);
+    bit [31:0] status, data;
+    bit [63:0] stamp;
+    int code;
+    bit valid;
+    int count;
+    read("EVQ_STATUS", status);
+    count = int'(status[5:0]);
+    if (status[8] != (count == 0) || status[9] != (count == EVQ_DEPTH))
+      fail($sformatf("%s: EVQ_STATUS 0x%08x flags disagree with its count", where, status));
+    if (check_count && count != model_count)
+      fail($sformatf("%s: EVQ_STATUS count %0d, model %0d", where, count, model_count));
+    for (int n = 0; n < count; n++) begin
+      read_head(code, data, stamp, valid);
+      if (!valid) fail($sformatf("%s: head entry %0d not valid", where, n));
+      write("EVQ_POP", 32'h1);
+      check_event(code, data, stamp);
+    end
+    model_count = 0;
+    expect_all_seen(where);
+  endtask
+
+  task automatic expect_drops(string where);
+    bit [31:0] value;
+    read("EVQ_DROP_COUNT", value);
+    if (value != model_drops)
+      fail($sformatf("%s: EVQ_DROP_COUNT %0d, model %0d", where, value, model_drops));
+  endtask
+
+  // Expected entry that also lands in the model count, dropped when the FIFO is full
+  function automatic void push_event(int code, bit [31:0] data, longint first, string what,
+                                     int group = 0);
+    if (model_count >= EVQ_DEPTH) begin
+      model_drops++;
+      return;
+    end
+    model_count++;
+    expect_event(code, data, first, EVENT_SLACK, what, 0, group);
+  endfunction
+
+  // RESETS
+  task automatic block_reset(int length);
+    rst_n <= 0;
+    tick(length);
+    rst_n <= 1;
+    origin = cycle + 1;
+    ctrl_value = 0;
+    model_count = 0;
+    model_drops = 0;
+    expected.delete();
+    popped.delete();
+  endtask
+
+  // DP_RESET set in cycle set_done and cleared in clear_done
+  task automatic datapath_reset(longint length, output longint set_done, output longint clear_done);
+    bit [31:0] running = ctrl_value;
+    write("CTRL", running | CTRL_DP_RESET);
+    set_done = last_done;
+    wait_until(set_done + length);
+    write("CTRL", running);
+    clear_done = last_done;
+  endtask
+
+  // EPHEMERIS AND SWITCH HELPERS
+  task automatic stage_segment(bit [63:0] start, longint doppler0, longint delay0);
+    write64("EPH_START", start);
+    write64("EPH_DOPPLER0", doppler0);
+    for (int k = 1; k < 4; k++) write64($sformatf("EPH_DOPPLER%0d", k), 0);
+    write64("EPH_DELAY0", delay0);
+    for (int k = 1; k < 4; k++) write64($sformatf("EPH_DELAY%0d", k), 0);
+  endtask
+
+  // Switch ARM completing in cycle done, its time lead samples after T(done)
+  task automatic arm_switch_at(longint done, longint lead, bit satellite, output bit [63:0] when);
+    when = t_of(done) + 64'(lead) * 65536;
+    write64("SW_TIME", when);
+    write64("SW_TX_EPOCH", 64'h0);
+    write("SW_CFG", (32'd1 << 16) | (satellite ? SW_SATELLITE : 32'h0));
+    write_at(done, "SW_CMD", SW_ARM);
+  endtask
+
+  task automatic arm_switch(longint lead, bit satellite, output bit [63:0] when);
+    arm_switch_at(cycle + 40, lead, satellite, when);
+  endtask
+
+  task automatic switch_status(output bit [31:0] value);
+    read("SW_STATUS", value);
+  endtask
+
+  // REGISTER MAP
+  task automatic case_regmap();
+    bit [31:0] value, prior, later, model;
+    int unmapped_reads = 0;
+
+    // reset values, every register
+    foreach (registers[n]) begin
+      if (registers[n].name == "TB_T_LO") continue;
+      read_offset(registers[n].offset, value, 0);
+      model = (registers[n].access == ACCESS_WO) ? 32'h0 : registers[n].reset;
+      if (value != model)
+        fail($sformatf(
+             "%s reads 0x%08x after reset, specified 0x%08x", registers[n].name, value, model));
+    end
+
+    // unmapped words, and the ignored address bits
+    for (int unsigned offset = 0; offset < 'h1000; offset += 4)
+      if (!mapped(offset)) begin
+        read_offset(offset, value, 1);
+        write_offset(offset, rng.next(), 4'hF, 1);
+        unmapped_reads++;
+      end
+    for (int unsigned offset = 'h1000; offset < 'h10000; offset += 'h1234) begin
+      read_offset(offset & 'hFFFC, value, 1);
+      unmapped_reads++;
+    end
+    $display("%0d unmapped words refused", unmapped_reads);
+    for (int low = 1; low < 4; low++) begin
+      read_offset(addr("ID") + low, value, 0);
+      if (value != registers[register_index["ID"]].reset)
+        fail($sformatf("ID at byte address %0d reads 0x%08x", low, value));
+    end
+
+    // RW fields with byte strobes, three rounds
+    foreach (registers[n]) begin
+      if (registers[n].access != ACCESS_RW || registers[n].name == "CTRL") continue;
+      model = registers[n].reset;
+      repeat (3) begin
+        bit [31:0] data = rng.next();
+        bit [ 3:0] strobe = 4'(rng.below(16));
+        bit [31:0] lanes = {{8{strobe[3]}}, {8{strobe[2]}}, {8{strobe[1]}}, {8{strobe[0]}}};
+        write_offset(registers[n].offset, data, strobe, 0);
+        model = ((model & ~lanes) | (data & lanes)) & registers[n].mask;
+        read_offset(registers[n].offset, value, 0);
+        if (value != model)
+          fail($sformatf(
+               "%s reads 0x%08x after a write of 0x%08x with strobe %b, model 0x%08x",
+               registers[n].name,
+               value,
+               data,
+               strobe,
+               model
+               ));
+      end
+      write_offset(registers[n].offset, registers[n].reset, 4'hF, 0);
+    end
+
+    // RO registers refuse writes; their value stays
+    foreach (registers[n]) begin
+      string name = registers[n].name;
+      if (registers[n].access != ACCESS_RO || name == "TB_T_LO") continue;
+      read_offset(registers[n].offset, prior, 0);
+      write_offset(registers[n].offset, ~prior, 4'hF, 1);
+      read_offset(registers[n].offset, later, 0);
+      if (later != prior)
+        fail($sformatf("%s changed from 0x%08x to 0x%08x by a refused write", name, prior, later));
+    end
+
+    // CTRL fields
+    write("CTRL", CTRL_ACQ_BYPASS);
+    expect_value("CTRL", 32'hFFFFFFFF, CTRL_ACQ_BYPASS, "CTRL write");
+    write("CTRL", 32'hFFFFFFF8);
+    expect_value("CTRL", 32'hFFFFFFFF, 32'h0, "CTRL reserved bits");
+    expect_value("STATUS", 32'hFFFFFFFF, 32'h0, "idle block");
+  endtask
+
+  // RECEIVER MODES AND MODE_CHANGE EVENTS
+  task automatic mode_step(bit [31:0] ctrl, int mode_before, int mode_after, bit event_expected,
+                           string what);
+    bit [31:0] value;
+    longint done = cycle + 3;
+    write_at(done, "CTRL", ctrl);
+    read_at(done + 2, "STATUS", value);
+    if (mode_after == mode_before) begin
+      tick(40);
+      read("STATUS", value);
+    end
+    if (value[2:0] != mode_after)
+      fail($sformatf("%s: STATUS.MODE %0d, expected %0d", what, value[2:0], mode_after));
+    if (event_expected) push_event(EV_MODE_CHANGE, mode_after, done + 2, what);
+  endtask
+
+  task automatic case_modes();
+    bit [31:0] value;
+    longint set_done, clear_done;
+    background[EV_ACQ_FAIL] = 1;
+
+    // The mode reads new from two cycles after the write
+    mode_step(CTRL_ENABLE, MODE_DISABLED, MODE_ACQUIRE, 1, "enable without bypass");
+    mode_step(CTRL_ENABLE | CTRL_ACQ_BYPASS, MODE_ACQUIRE, MODE_ACQUIRE, 0,
+              "bypass set in ACQUIRE");
+    mode_step(32'h0, MODE_ACQUIRE, MODE_DISABLED, 1, "disable from ACQUIRE");
+    mode_step(CTRL_ENABLE | CTRL_ACQ_BYPASS, MODE_DISABLED, MODE_SYNC, 1, "enable with bypass");
+    expect_event(EV_MODE_CHANGE, MODE_TRACK, cycle, 400, "SYNC to TRACK", 1);
+    tick(200);
+    read("STATUS", value);
+    begin
+      int now = int'(value[2:0]);
+      if (now != MODE_SYNC && now != MODE_TRACK) fail($sformatf("STATUS.MODE %0d after SYNC", now));
+      if (now == MODE_TRACK) model_count++;
+      mode_step(32'h0, now, MODE_DISABLED, 1, "disable from SYNC or TRACK");
+    end
+    drain("modes, enable and disable");
+    expect_bit("EVT_STATUS", EVT_MODE_CHANGE, 1, "mode changes");
+
+    // Datapath reset: DISABLED without an event, DP_RESET_ACTIVE from n + 1 to m + 1
+    write("CTRL", CTRL_ENABLE);
+    push_event(EV_MODE_CHANGE, MODE_ACQUIRE, last_done + 2, "enable before the datapath reset");
+    tick(20);
+    read("STATUS", value);
+    if (value[9]) fail("DP_RESET_ACTIVE before the write");
+    set_done = cycle + 3;
+    write_at(set_done, "CTRL", CTRL_ENABLE | CTRL_DP_RESET);
+    read_at(set_done + 2, "STATUS", value);
+    if (!value[9]) fail("DP_RESET_ACTIVE low in cycle n + 2");
+    read_at(set_done + 5, "STATUS", value);
+    if (value[2:0] != MODE_DISABLED)
+      fail($sformatf("STATUS.MODE %0d in the datapath reset", value[2:0]));
+    clear_done = cycle + 6;
+    write_at(clear_done, "CTRL", CTRL_ENABLE);
+    read_at(clear_done + 2, "STATUS", value);
+    if (value[9]) fail("DP_RESET_ACTIVE high in cycle m + 2");
+    // The chain leaves the reset in m + 2 and starts as after an enable
+    push_event(EV_MODE_CHANGE, MODE_ACQUIRE, clear_done + 3,
+               "enable at the end of the datapath reset");
+    tick(10);
+    expect_value("STATUS", 32'h7, MODE_ACQUIRE, "after the datapath reset");
+
+    // ENABLE and DP_RESET together: the reset wins
+    write("CTRL", 32'h0);
+    push_event(EV_MODE_CHANGE, MODE_DISABLED, last_done + 2, "disable");
+    tick(10);
+    write("CTRL", CTRL_ENABLE | CTRL_DP_RESET);
+    tick(20);
+    expect_value("STATUS", 32'h207, 32'h200, "ENABLE with DP_RESET");
+    write("CTRL", CTRL_ENABLE);
+    push_event(EV_MODE_CHANGE, MODE_ACQUIRE, last_done + 3,
+               "end of the datapath reset with ENABLE");
+    tick(10);
+    write("CTRL", 32'h0);
+    push_event(EV_MODE_CHANGE, MODE_DISABLED, last_done + 2, "disable");
+    tick(10);
+    drain("modes and the datapath reset");
+  endtask
+
+  // EVENT FIFO WITH REAL CAUSES
+  task automatic case_events();
+    bit [31:0] value, status_before;
+    bit [63:0] when;
+    longint done;
+    int index;
+
+    // pop of an empty FIFO
+    check_evq_status(0, "empty after reset");
+    read("EVQ_CODE", value);
+    if (value[31]) fail("EVQ_CODE valid on an empty FIFO");
+    write("EVQ_POP", 32'h1);
+    check_evq_status(0, "pop of an empty FIFO");
+    expect_drops("pop of an empty FIFO");
+    expect_bit("EVT_STATUS", EVT_EVQ_NOT_EMPTY, 0, "empty FIFO");
+
+    // ephemeris ARM one cycle inside the minimum lead, then exactly at it
+    done = cycle + 60;
+    stage_segment(t_of(done) + 64'(MIN_LEAD - 1) * 65536, 0, 0);
+    write_at(done, "EPH_CMD", EPH_ARM);
+    push_event(EV_SEG_REJECTED, 0, done + 1, "ephemeris ARM one cycle late");
+    tick(10);
+    expect_value("EPH_STATUS", 32'h3, 32'h0, "rejected ARM");
+    expect_bit("ERR_STATUS", ERR_SEG_REJECTED, 1, "rejected ARM");
+    expect_bit("EVT_STATUS", EVT_EVQ_NOT_EMPTY, 1, "FIFO with an entry");
+    check_evq_status(1, "one entry");
+
+    done = cycle + 60;
+    stage_segment(t_of(done) + 64'(MIN_LEAD) * 65536, 0, 0);
+    write_at(done, "EPH_CMD", EPH_ARM);
+    tick(10);
+    expect_value("EPH_STATUS", 32'h3, 32'h2, "ARM exactly at the minimum lead");
+
+    // a second ARM while one is pending is refused; the first becomes active
+    stage_segment(t_of(cycle) + 64'(4 * MIN_LEAD) * 65536, 0, 0);
+    write("EPH_CMD", EPH_ARM);
+    push_event(EV_SEG_REJECTED, 0, last_done + 1, "ARM while a segment is pending");
+    push_event(EV_SEG_ACTIVATED, 0, done + MIN_LEAD, "segment start");
+    tick(10);
+    expect_value("EPH_STATUS", 32'h3, 32'h2, "refused second ARM");
+    wait_until(done + MIN_LEAD + 20);
+    expect_value("EPH_STATUS", 32'h3, 32'h1, "segment active at its start");
+    expect_bit("EVT_STATUS", EVT_SEG_ACTIVATED, 1, "segment active");
+
+    // ARM with CANCEL acts as CANCEL alone
+    stage_segment(t_of(cycle) + 64'(4 * MIN_LEAD) * 65536, 0, 0);
+    write("EPH_CMD", EPH_ARM);
+    tick(10);
+    expect_value("EPH_STATUS", 32'h3, 32'h3, "pending segment behind the active one");
+    write("EPH_CMD", EPH_ARM | EPH_CANCEL);
+    tick(10);
+    expect_value("EPH_STATUS", 32'h3, 32'h1, "ARM with CANCEL");
+    drain("ephemeris events");
+
+    // switch armed one cycle late: rejected whole, nothing changes
+    read("SW_STATUS", status_before);
+    done = cycle + 80;
+    arm_switch_at(done, MIN_LEAD - 1, 1, when);
+    push_event(EV_SW_REJECTED, SW_REASON_LATE, done + 1, "switch one cycle late");
+    expect_event(EV_SEG_DISCARDED, 0, done + 1, EVENT_SLACK, "segment of a rejected switch", 1, 0,
+                 0);
+    tick(10);
+    read("SW_STATUS", value);
+    if (value[3:0] != status_before[3:0])
+      fail($sformatf("ARMED changed to %b by a late switch", value[3:0]));
+    if (value[10:8] != 3'b011) fail($sformatf("SW_STATUS 0x%08x after a late switch", value));
+    expect_value("SW_REJECTED_COUNT", 32'hFFFFFFFF, 32'h1, "late switch");
+    expect_value("EPH_STATUS", 32'h3, 32'h1, "late satellite switch leaves the ephemeris");
+    expect_value("STATUS", 32'h7, MODE_DISABLED, "late switch leaves the mode");
+    expect_bit("ERR_STATUS", ERR_SW_REJECTED, 1, "late switch");
+
+    // switch armed exactly at the minimum lead, then cancelled by index
+    done = cycle + 80;
+    arm_switch_at(done, MIN_LEAD, 0, when);
+    tick(10);
+    read("SW_STATUS", value);
+    index = int'(value[5:4]);
+    if (value[3:0] != (4'b1 << index) || value[8])
+      fail($sformatf("SW_STATUS 0x%08x after a switch armed exactly at the minimum lead", value));
+    write("SW_CMD", SW_CANCEL | (32'(index) << 4));
+    push_event(EV_SW_CANCELLED, index, last_done + 1, "beam switch cancelled");
+    tick(10);
+    expect_value("SW_STATUS", 32'hF, 32'h0, "cancelled switch");
+
+    // a satellite switch cancelled: SEG_DISCARDED and SW_CANCELLED in one cycle
+    arm_switch(4 * MIN_LEAD, 1, when);
+    tick(10);
+    read("SW_STATUS", value);
+    index = int'(value[5:4]);
+    write("SW_CMD", SW_CANCEL | (32'(index) << 4));
+    push_event(EV_SEG_DISCARDED, index, last_done + 1, "segment of the cancelled switch");
+    push_event(EV_SW_CANCELLED, index, last_done + 1, "satellite switch cancelled");
+    tick(10);
+    drain("switch events");
+    if (popped.size() >= 2 && popped[popped.size()-2].code == EV_SEG_DISCARDED &&
+        popped[popped.size()-1].stamp != popped[popped.size()-2].stamp)
+      fail("SEG_DISCARDED and SW_CANCELLED of one cancel in different cycles");
+    expect_drops("real causes");
+    tick(10);
+    expect_bit("EVT_STATUS", EVT_EVQ_NOT_EMPTY, 0, "NOT_EMPTY after the last pop");
+  endtask
+
+  // FULL FIFO, DROPS AND POP WITH PUSH
+  task automatic case_evq_full();
+    bit [31:0] value;
+    bit [63:0] stamp;
+    int code;
+    bit valid;
+    longint enable_done;
+    longint latency;
+
+    // measure the raise cycle of MODE_CHANGE, ENABLE without bypass
+    background[EV_ACQ_FAIL] = 1;
+    write("CTRL", CTRL_ENABLE);
+    enable_done = last_done;
+    push_event(EV_MODE_CHANGE, MODE_ACQUIRE, enable_done + 2, "enable");
+    tick(10);
+    read_head(code, value, stamp, valid);
+    latency = cycle_of(stamp) - enable_done;
+    $display("MODE_CHANGE raised %0d cycles after the ENABLE write", latency);
+    if (latency < 2) $fatal(1, "MODE_CHANGE stamped %0d cycles after the ENABLE write", latency);
+
+    // fill with late ephemeris ARMs; the rest are dropped and counted
+    stage_segment(64'h0, 0, 0);
+    for (int n = 0; n < EVQ_DEPTH + 2; n++) begin
+      write("EPH_CMD", EPH_ARM);
+      push_event(EV_SEG_REJECTED, 0, last_done + 1, $sformatf("late ARM %0d", n));
+    end
+    tick(10);
+    check_evq_status(EVQ_DEPTH, "full FIFO");
+    expect_drops("full FIFO");
+    expect_bit("ERR_STATUS", ERR_EVQ_OVERFLOW, 1, "dropped events");
+    write("EVT_STATUS", 32'h1 << EVT_EVQ_NOT_EMPTY);
+    expect_bit("EVT_STATUS", EVT_EVQ_NOT_EMPTY, 1, "NOT_EMPTY cannot be cleared");
+
+    // pop in the raise cycle of a MODE_CHANGE on a full FIFO: the push is dropped
+    begin
+      longint disable_done = cycle + 6;
+      write_at(disable_done, "CTRL", 32'h0);
+      write_at(disable_done + latency, "EVQ_POP", 32'h1);
+      model_drops++;
+      model_count--;
+      void'(expected.pop_front());
+      tick(10);
+      check_evq_status(EVQ_DEPTH - 1, "pop and push in one cycle");
+      expect_drops("pop and push in one cycle");
+    end
+
+    // one more MODE_CHANGE now finds room
+    write("CTRL", CTRL_ENABLE);
+    push_event(EV_MODE_CHANGE, MODE_ACQUIRE, last_done + 2, "enable after the pop");
+    tick(10);
+    check_evq_status(EVQ_DEPTH, "full again");
+    drain("full FIFO");
+    expect_drops("after the drain");
+    tick(10);
+    expect_bit("EVT_STATUS", EVT_EVQ_NOT_EMPTY, 0, "NOT_EMPTY falls with the last pop");
+    write("CTRL", 32'h0);
+  endtask
+
+  // RESETS WITH ENTRIES QUEUED
+  task automatic case_resets();
+    bit [31:0] value;
+    bit [63:0] stamp;
+    int code;
+    bit valid;
+    longint set_done, clear_done;
+    event_t kept[$];
+
+    stage_segment(64'h0, 0, 0);
+    for (int n = 0; n < 3; n++) begin
+      write("EPH_CMD", EPH_ARM);
+      push_event(EV_SEG_REJECTED, 0, last_done + 1, "late ARM before the resets");
+    end
+    tick(10);
+    read_head(code, value, stamp, valid);
+
+    // datapath reset: the FIFO keeps its entries, first access right after it
+    datapath_reset(200, set_done, clear_done);
+    wait_until(clear_done + 1);
+    read("EVQ_STATUS", value);
+    if (last_done != clear_done + 4)
+      fail("no setup phase in the first cycle after the datapath reset");
+    if (value != 32'h3)
+      fail($sformatf("EVQ_STATUS 0x%08x after the datapath reset, 3 entries queued", value));
+    begin
+      bit [31:0] data_after;
+      bit [63:0] stamp_after;
+      int code_after;
+      read_head(code_after, data_after, stamp_after, valid);
+      if (!valid || code_after != code || stamp_after != stamp)
+        fail("head entry changed across the datapath reset");
+    end
+    drain("datapath reset");
+
+    // block reset with entries queued and the interrupt high
+    write("ERR_ENABLE", 32'h1 << ERR_SEG_REJECTED);
+    write("EPH_CMD", EPH_ARM);
+    tick(10);
+    if (irq !== 1'b1) fail("o_irq low with an enabled sticky bit before the block reset");
+    block_reset(7);
+    read("EVQ_STATUS", value);
+    if (last_done != origin + 2) fail("no setup phase in the first cycle after the block reset");
+    if (value != 32'h100) fail($sformatf("EVQ_STATUS 0x%08x after the block reset", value));
+    expect_value("EVQ_DROP_COUNT", 32'hFFFFFFFF, 0, "block reset");
+    expect_value("ERR_STATUS", 32'hFFFFFFFF, 0, "block reset");
+    expect_value("ERR_ENABLE", 32'hFFFFFFFF, 0, "block reset");
+    expect_value("EVQ_CODE", 32'hFFFFFFFF, 0, "block reset");
+    if (irq !== 1'b0) fail("o_irq high after the block reset");
+
+    // T restarts at the release: a new event is stamped from it
+    write("EPH_CMD", EPH_ARM);
+    push_event(EV_SEG_REJECTED, 0, last_done + 1, "late ARM after the block reset");
+    tick(10);
+    drain("block reset");
+  endtask
+
+  // INTERRUPTS
+  // Each action completes in its own cycle; the sticky bit it raises is
+  // located by reads placed one cycle apart.
+  task automatic raise(int source, output longint done);
+    done = cycle + 4;
+    case (source)
+      0: write_at(done, "EPH_CMD", EPH_ARM);
+      1: write_at(done, "SW_CMD", SW_ARM);
+      2: write_at(done, "CTRL", ctrl_value ^ CTRL_ENABLE);
+      default: begin
+        drive_at = done;
+        wait_until(done);
+      end
+    endcase
+  endtask
+
+  task automatic case_irq();
+    string status_name[4] = '{"ERR_STATUS", "ERR_STATUS", "EVT_STATUS", "ERR_STATUS"};
+    string enable_name[4] = '{"ERR_ENABLE", "ERR_ENABLE", "EVT_ENABLE", "ERR_ENABLE"};
+    int position[4] = '{ERR_SEG_REJECTED, ERR_SW_REJECTED, EVT_MODE_CHANGE, ERR_DROP};
+    bit [31:0] value;
+    longint done;
+    background[EV_SEG_REJECTED] = 1;
+    background[EV_SW_REJECTED] = 1;
+    background[EV_MODE_CHANGE] = 1;
+    background[EV_SEG_DISCARDED] = 1;
+    background[EV_ACQ_FAIL] = 1;
+    stage_segment(64'h0, 0, 0);
+    write64("SW_TIME", 64'h0);
+    irq_watch = 1;
+
+    for (int source = 0; source < 4; source++) begin
+      string status = status_name[source];
+      int bit_at = position[source];
+      int set_offset = -1;
+      longint set_cycle;
+
+      // locate the set cycle with the source masked
+      for (int offset = 2; offset <= 10 && set_offset < 0; offset++) begin
+        clear_sticky();
+        raise(source, done);
+        read_at(done + offset, status, value);
+        if (value[bit_at]) set_offset = offset;
+        tick(12);
+      end
+      if (set_offset < 0) begin
+        fail($sformatf("%s bit %0d never set by source %0d", status, bit_at, source));
+        continue;
+      end
+      $display("source %0d sets %s bit %0d %0d cycles after its action", source, status, bit_at,
+               set_offset);
+      read(status, value);
+      for (longint c = done; c <= cycle; c++)
+      if (irq_log.exists(c) && irq_log[c])
+        fail($sformatf("o_irq high in cycle %0d with the source masked", c));
+
+      // enabled: o_irq rises one cycle after the bit
+      clear_sticky();
+      write(enable_name[source], 32'h1 << bit_at);
+      tick(4);
+      if (irq !== 1'b0) fail("o_irq high with the enabled bit clear");
+      raise(source, done);
+      set_cycle = done + set_offset;
+      tick(12);
+      for (longint c = (set_offset > 2) ? done : set_cycle + 1; c <= done + 12; c++)
+      if (irq_log.exists(c) && irq_log[c] != (c >= set_cycle + 1))
+        fail($sformatf(
+             "source %0d: o_irq %b in cycle %0d, bit set from %0d", source, irq_log[c], c, set_cycle
+             ));
+
+      // W1C: o_irq falls one cycle after the bit clears
+      done = cycle + 4;
+      write_at(done, status, 32'h1 << bit_at);
+      tick(6);
+      for (longint c = done; c <= done + 5; c++)
+      if (irq_log.exists(c) && irq_log[c] != (c < done + 2))
+        fail($sformatf(
+             "source %0d: o_irq %b in cycle %0d after the W1C write in %0d",
+             source,
+             irq_log[c],
+             c,
+             done
+             ));
+      expect_bit(status, bit_at, 0, "after W1C");
+
+      // raised again, then masked by its enable bit
+      raise(source, done);
+      tick(12);
+      if (irq !== 1'b1) fail($sformatf("source %0d: o_irq low after the second raise", source));
+      done = cycle + 4;
+      write_at(done, enable_name[source], 32'h0);
+      tick(6);
+      for (longint c = done; c <= done + 5; c++)
+      if (irq_log.exists(c) && irq_log[c] != (c < done + 2))
+        fail($sformatf(
+             "source %0d: o_irq %b in cycle %0d after the enable clear in %0d",
+             source,
+             irq_log[c],
+             c,
+             done
+             ));
+      expect_bit(status, bit_at, 1, "masked bit stays set");
+
+      // enable write raises o_irq on a bit already set, one cycle after the enable
+      done = cycle + 4;
+      write_at(done, enable_name[source], 32'h1 << bit_at);
+      tick(6);
+      for (longint c = done; c <= done + 5; c++)
+      if (irq_log.exists(c) && irq_log[c] != (c >= done + 2))
+        fail($sformatf(
+             "source %0d: o_irq %b in cycle %0d after the enable write in %0d",
+             source,
+             irq_log[c],
+             c,
+             done
+             ));
+
+      // W1C in the cycle that sets the bit again: the set wins
+      if (set_offset >= 3) begin
+        raise(source, done);
+        wait_until(done);
+        write_at(done + set_offset - 1, status, 32'h1 << bit_at);
+        tick(4);
+        expect_bit(status, bit_at, 1, $sformatf("W1C meeting a set of source %0d", source));
+        if (irq !== 1'b1)
+          fail($sformatf("source %0d: o_irq low after a W1C lost to a set", source));
+      end else
+        $display("source %0d: the set is too close to its action for a W1C in its cycle", source);
+      write(enable_name[source], 32'h0);
+      clear_sticky();
+      if (source == 2 && ctrl_value != 0) write("CTRL", 32'h0);
+      drain_background();
+    end
+
+    // EVQ_NOT_EMPTY is a level: enabled, it holds o_irq until the FIFO is empty
+    clear_sticky();
+    write("EVT_ENABLE", 32'h1 << EVT_EVQ_NOT_EMPTY);
+    raise(0, done);
+    tick(12);
+    if (irq !== 1'b1) fail("o_irq low with an entry queued and EVQ_NOT_EMPTY enabled");
+    drain_background();
+    tick(6);
+    if (irq !== 1'b0) fail("o_irq high with the FIFO empty");
+    irq_watch = 0;
+  endtask
+
+  task automatic drain_background();
+    bit [31:0] status, data;
+    bit [63:0] stamp;
+    int code;
+    bit valid;
+    read("EVQ_STATUS", status);
+    repeat (int'(status[5:0])) begin
+      read_head(code, data, stamp, valid);
+      write("EVQ_POP", 32'h1);
+      check_event(code, data, stamp);
+    end
+  endtask
+
+  // SWITCH TABLE THROUGH REGISTERS
+  task automatic arm_and_learn(longint lead, bit satellite, output int index,
+                               output bit [63:0] when, input string what);
+    bit [31:0] prior, later;
+    read("SW_STATUS", prior);
+    arm_switch(lead, satellite, when);
+    tick(6);
+    read("SW_STATUS", later);
+    index = int'(later[5:4]);
+    if (later[8]) fail($sformatf("%s rejected (SW_STATUS 0x%08x)", what, later));
+    else if (prior[index]) fail($sformatf("%s took entry %0d, which was armed", what, index));
+    else if (later[3:0] != (prior[3:0] | (4'b1 << index)))
+      fail($sformatf("%s: ARMED %b, was %b, entry %0d", what, later[3:0], prior[3:0], index));
+  endtask
+
+  task automatic expect_reject(longint lead, bit satellite, bit [31:0] reason, string what,
+                               ref int rejected);
+    bit [31:0] prior, later;
+    bit [63:0] when;
+    read("SW_STATUS", prior);
+    arm_switch(lead, satellite, when);
+    push_event(EV_SW_REJECTED, reason, last_done + 1, what);
+    if (satellite)
+      expect_event(EV_SEG_DISCARDED, 0, last_done + 1, EVENT_SLACK, "segment of a rejected switch",
+                   1, 0, 0);
+    rejected++;
+    tick(6);
+    read("SW_STATUS", later);
+    if (later[3:0] != prior[3:0])
+      fail($sformatf("%s changed ARMED from %b to %b", what, prior[3:0], later[3:0]));
+    if (!later[8] || later[9] != reason[0] || later[10] != reason[1])
+      fail($sformatf("%s: SW_STATUS 0x%08x", what, later));
+    expect_value("SW_REJECTED_COUNT", 32'hFFFFFFFF, rejected, what);
+  endtask
+
+  task automatic case_switch();
+    int entry[4];
+    int spare;
+    bit satellite[4] = '{1, 0, 0, 1};
+    bit [63:0] when[4];
+    bit [63:0] spare_when;
+    bit [31:0] value;
+    int rejected = 0;
+    longint far = 20 * FRAME;
+    longint set_done, clear_done;
+
+    // four entries two frames apart, far ahead
+    for (int n = 0; n < 4; n++)
+      arm_and_learn(far + 2 * n * FRAME, satellite[n], entry[n], when[n], $sformatf("entry %0d", n
+                    ));
+    expect_value("SW_STATUS", 32'hF, 32'hF, "four entries");
+    expect_reject(far + 10 * FRAME, 0, SW_REASON_FULL, "fifth switch", rejected);
+
+    // cancel a beam entry by index, then a conflict within one frame
+    write("SW_CMD", SW_CANCEL | (32'(entry[1]) << 4));
+    push_event(EV_SW_CANCELLED, entry[1], last_done + 1, "cancel by index");
+    tick(6);
+    expect_value("SW_STATUS", 32'hF, 32'hF & ~(32'h1 << entry[1]), "cancelled entry");
+    expect_reject(far + 4 * FRAME + FRAME / 2, 0, SW_REASON_CONFLICT,
+                  "switch half a frame from another", rejected);
+    expect_reject(MIN_LEAD - 1, 0, SW_REASON_LATE, "switch one cycle late", rejected);
+    arm_and_learn(far + 12 * FRAME, 0, spare, spare_when,
+                  "switch three frames clear of the others");
+    if (spare != entry[1])
+      $display("the freed entry %0d was not reused (took %0d)", entry[1], spare);
+
+    // cancel a satellite entry: segment discarded and cancel event in one cycle
+    write("SW_CMD", SW_CANCEL | (32'(entry[0]) << 4));
+    push_event(EV_SEG_DISCARDED, entry[0], last_done + 1,
+               "segment of the cancelled satellite switch");
+    push_event(EV_SW_CANCELLED, entry[0], last_done + 1, "satellite switch cancelled");
+    write("SW_CMD", SW_CANCEL | (32'(entry[2]) << 4));
+    push_event(EV_SW_CANCELLED, entry[2], last_done + 1, "beam switch cancelled");
+    write("SW_CMD", SW_CANCEL | (32'(spare) << 4));
+    push_event(EV_SW_CANCELLED, spare, last_done + 1, "beam switch cancelled");
+    tick(6);
+    expect_value("SW_STATUS", 32'hF, 32'h1 << entry[3], "one satellite entry left");
+
+    // clear-all with one satellite entry left
+    write("SW_CMD", SW_CLEAR_ALL);
+    push_event(EV_SEG_DISCARDED, entry[3], last_done + 1, "segment of the cleared switch");
+    push_event(EV_SW_CANCELLED, entry[3], last_done + 1, "switch cleared");
+    tick(6);
+    expect_value("SW_STATUS", 32'hF, 32'h0, "clear-all");
+    expect_value("SW_APPLIED_COUNT", 32'hFFFFFFFF, 0, "nothing applied");
+    drain("switch table");
+
+    // datapath reset clears the table
+    arm_and_learn(far, 1, entry[0], when[0], "satellite entry before the datapath reset");
+    arm_and_learn(far + 2 * FRAME, 0, entry[1], when[1], "beam entry before the datapath reset");
+    datapath_reset(100, set_done, clear_done);
+    expect_event(EV_SEG_DISCARDED, entry[0], set_done, 8, "segment cleared by the datapath reset",
+                 1);
+    expect_event(EV_SW_CANCELLED, 0, set_done, 8, "switches cleared by the datapath reset", 1, 0,
+                 0);
+    tick(6);
+    expect_value("SW_STATUS", 32'hF, 32'h0, "datapath reset");
+    drain("datapath reset", 0);
+    expect_value("SW_REJECTED_COUNT", 32'hFFFFFFFF, rejected, "counts through the datapath reset");
+
+    // a beam switch applied while the chain runs with the bypass
+    write("CTRL", CTRL_ENABLE | CTRL_ACQ_BYPASS);
+    push_event(EV_MODE_CHANGE, MODE_SYNC, last_done + 2, "enable with bypass");
+    expect_event(EV_MODE_CHANGE, MODE_TRACK, cycle, 2 * MIN_LEAD, "SYNC to TRACK", 1);
+    background[EV_ACQ_FAIL] = 1;
+    arm_and_learn(MIN_LEAD + 2000, 0, entry[0], when[0], "beam switch to apply");
+    push_event(EV_SW_APPLIED, entry[0], cycle_of(when[0]), "switch applied", 1);
+    push_event(EV_MODE_CHANGE, MODE_ACQUIRE, cycle_of(when[0]) + 1, "ACQUIRE on the switch", 1);
+    wait_until(cycle_of(when[0]) + 40);
+    expect_value("SW_STATUS", 32'h1 << entry[0], 32'h0, "applied entry freed");
+    expect_value("SW_APPLIED_COUNT", 32'hFFFFFFFF, 1, "one switch applied");
+    expect_value("STATUS", 32'h7, MODE_ACQUIRE, "mode after the switch");
+    expect_bit("EVT_STATUS", EVT_SW_APPLIED, 1, "switch applied");
+    drain("switch applied", 0);
+    begin
+      int applied = -1, changed = -1;
+      foreach (popped[n]) begin
+        if (popped[n].code == EV_SW_APPLIED) applied = n;
+        if (popped[n].code == EV_MODE_CHANGE && popped[n].data == MODE_ACQUIRE) changed = n;
+      end
+      if (applied >= 0 && changed >= 0 && (cycle_of(
+              popped[changed].stamp
+          ) - cycle_of(
+              popped[applied].stamp
+          ) > 1 || cycle_of(
+              popped[changed].stamp
+          ) < cycle_of(
+              popped[applied].stamp
+          )))
+        fail("MODE_CHANGE to ACQUIRE not in the cycle of SW_APPLIED or the next");
+    end
+
+    // a satellite switch applied beside a pending time-started segment
+    stage_segment(t_of(cycle) + 64'(30 * MIN_LEAD) * 65536, 0, 0);
+    write("EPH_CMD", EPH_ARM);
+    tick(6);
+    expect_value("EPH_STATUS", 32'h3, 32'h2, "pending segment beside a satellite switch");
+    arm_and_learn(MIN_LEAD + 3000, 1, entry[0], when[0], "satellite switch to apply");
+    push_event(EV_SW_APPLIED, entry[0], cycle_of(when[0]), "satellite switch applied");
+    expect_event(EV_SEG_DISCARDED, 0, cycle_of(when[0]), 8, "pending segment discarded", 1, 0, 0);
+    wait_until(cycle_of(when[0]) + 40);
+    expect_value("EPH_STATUS", 32'h3, 32'h1, "switch segment active, pending discarded");
+    expect_value("SW_APPLIED_COUNT", 32'hFFFFFFFF, 2, "two switches applied");
+    write("CTRL", 32'h0);
+    push_event(EV_MODE_CHANGE, MODE_DISABLED, last_done + 2, "disable");
+    tick(10);
+    drain("satellite switch applied", 0);
+  endtask
+
+  // ACQUISITION ON NOISE
+  task automatic bring_up_segment(bit [63:0] tx_epoch, longint delay0);
+    bit [31:0] value;
+    write64("TX_EPOCH", tx_epoch);
+    stage_segment(t_of(origin + SEGMENT_LEAD), 0, delay0);
+    write("EPH_CMD", EPH_ARM);
+    wait_until(origin + SEGMENT_LEAD + 20);
+    read("EPH_STATUS", value);
+    if (!value[0]) fail($sformatf("ephemeris segment not active (EPH_STATUS 0x%08x)", value));
+  endtask
+
+  task automatic case_acq_noise();
+    bit [31:0] value;
+    bit [31:0] failures_counted;
+    bit [63:0] tx_epoch = t_of(origin + 2 * SEGMENT_LEAD);
+    int frames = 3;
+    int last_frame = -1;
+    event_t fails[$];
+    noise_sigma = 0.25 * FULL_SCALE / $sqrt(2.0);
+    source_kind = 1;
+    bring_up_segment(tx_epoch, 0);
+    write("CTRL", CTRL_ENABLE);
+    push_event(EV_MODE_CHANGE, MODE_ACQUIRE, last_done + 2, "enable without bypass");
+    background[EV_ACQ_FAIL] = 1;
+    wait_until(origin + 2 * SEGMENT_LEAD + frames * FRAME + FRAME / 2);
+    expect_value("STATUS", 32'h7, MODE_ACQUIRE, "acquisition on noise");
+    read("ACQ_FAIL_COUNT", failures_counted);
+    expect_value("ACQ_SUCCESS_COUNT", 32'hFFFFFFFF, 0, "noise");
+    expect_value("ACQ_STATUS", 32'h2, 32'h0, "noise");
+    expect_value("LOOP_STATUS", 32'hFFFFFFFF, 0, "loops frozen in ACQUIRE");
+    expect_bit("ERR_STATUS", ERR_ACQ_FAIL, 1, "acquisition failures");
+    expect_bit("EVT_STATUS", EVT_ACQ_DONE, 0, "noise");
+    drain("acquisition on noise", 0);
+
+    // one ACQ_FAIL per frame, numbered by the frame, inside that frame
+    foreach (background_seen[n])
+      if (background_seen[n].code == EV_ACQ_FAIL) fails.push_back(background_seen[n]);
+    if (fails.size() < frames || fails.size() > frames + 1)
+      fail($sformatf("%0d ACQ_FAIL events over %0d frames", fails.size(), frames + 1));
+    if (failures_counted != fails.size())
+      fail($sformatf("ACQ_FAIL_COUNT %0d, %0d events", failures_counted, fails.size()));
+    foreach (fails[n]) begin
+      longint frame = longint'(fails[n].data);
+      bit [63:0] preamble = tx_epoch + 64'(frame * FRAME) * 65536;
+      if (last_frame >= 0 && frame != last_frame + 1)
+        fail($sformatf("ACQ_FAIL for frame %0d after frame %0d", frame, last_frame));
+      if ($signed(
+              fails[n].stamp - preamble
+          ) < 0 || $signed(
+              fails[n].stamp - preamble
+          ) >= FRAME * 65536)
+        fail($sformatf("ACQ_FAIL of frame %0d stamped outside its frame", frame));
+      last_frame = int'(frame);
+    end
+    source_kind = 0;
+    write("CTRL", 32'h0);
+  endtask
+
+  // PER-FRAME METRICS
+  string metric_name[10] = '{
+      "MET_FRAME",
+      "MET_ARRIVAL_LO",
+      "MET_ARRIVAL_HI",
+      "MET_CFO",
+      "MET_PPOW",
+      "MET_NVAR",
+      "MET_EVM_ERR",
+      "MET_EVM_REF",
+      "MET_DROP_COUNT",
+      "MET_GAP_COUNT"
+  };
+
+  task automatic wait_metrics(longint limit, output bit ready);
+    bit [31:0] value;
+    ready = 0;
+    while (cycle < limit) begin
+      tick(2000);
+      read("EVT_STATUS", value);
+      if (value[EVT_METRICS_READY]) begin
+        write("EVT_STATUS", 32'h1 << EVT_METRICS_READY);
+        ready = 1;
+        return;
+      end
+    end
+  endtask
+
+  task automatic read_metrics(output bit [31:0] set[10]);
+    foreach (metric_name[n]) read(metric_name[n], set[n]);
+  endtask
+
+  task automatic case_metrics();
+    string dir;
+    tb_case cfg;
+    tb_orbit orbit;
+    tb_ephem_fit fit;
+    real carrier_hz;
+    longint tx_epoch;
+    longint segment_start;
+    longint segment_span = 1048576;
+    int frames;
+    bit [31:0] set[10], again[10], late[10], next[10];
+    bit ready;
+    int sets = 0;
+    int last_frame = -1;
+    bit [63:0] last_arrival;
+    longint end_cycle;
+    int gap_frame = 2;
+
+    if (!$value$plusargs("dir=%s", dir)) $fatal(1, "+dir=<run folder> is required");
+    cfg = new();
+    if (!cfg.load({dir, "/case.cfg"})) $fatal(1, "cannot read %s/case.cfg", dir);
+    frames = int'(cfg.whole("frames", 4));
+    carrier_hz = (cfg.text("carrier", "ka") == "ku") ? 12.0e9 : 20.0e9;
+    tx_epoch = cfg.whole("tx_epoch", 0);
+    orbit = new(
+        cfg.number(
+            "orbit_alt_km", 550.0
+        ),
+        cfg.number(
+            "terminal_offset_km", 0.0
+        ),
+        cfg.number(
+            "pass_time_s", 0.0
+        )
+    );
+    channel = new(orbit, carrier_hz, real'(tx_epoch), 0.0, 64'(cfg.whole("seed", 1)) + 101);
+    if (!channel.load_tx({dir, "/tx.txt"})) $fatal(1, "cannot read %s/tx.txt", dir);
+    channel.set_taps(cfg.text("taps", "0:0:0"));
+    channel.set_blockage("");
+    channel.set_impairments(cfg.number("snr_db", 0.0), cfg.has_value("snr_db"), 0.0);
+    fit = new(orbit, carrier_hz, 0.0, 0.0, 1);
+    end_cycle = longint'(channel.arrival_cycle(real'(frames) * FRAME)) + 20000;
+
+    // known gaps in the middle of one frame
+    gap_from = channel_origin() + longint'(channel.arrival_cycle((real'(gap_frame) + 0.5) * FRAME));
+    gap_to = gap_from + 4;
+    end_cycle += channel_origin();
+    watchdog = end_cycle + 400000;
+
+    // bring-up as after any release: configuration, epoch, two segments, enable
+    write("FRAME_CFG0", (32'd25 << 16));
+    write("FRAME_CFG1", (32'd128 << 16) | 32'd64);
+    write64("TX_EPOCH", t_of(channel_origin() + tx_epoch));
+    segment_start = SEGMENT_LEAD;
+    fit.fit(real'(segment_start), real'(segment_span));
+    arm_fitted(fit, segment_start);
+    wait_until(channel_origin() + segment_start + 20);
+    expect_value("EPH_STATUS", 32'h1, 32'h1, "first segment active");
+    segment_start += segment_span;
+    fit.fit(real'(segment_start), real'(segment_span));
+    arm_fitted(fit, segment_start);
+    write("CTRL", CTRL_ENABLE | CTRL_ACQ_BYPASS);
+    background[EV_MODE_CHANGE] = 1;
+    background[EV_ACQ_FAIL] = 1;
+    background[EV_SEG_ACTIVATED] = 1;
+    background[EV_ACQ_DONE] = 1;
+
+    while (cycle < end_cycle) begin
+      bit [31:0] status;
+      wait_metrics(end_cycle, ready);
+      read("EPH_STATUS", status);
+      if (!status[1] && cycle - channel_origin() + MIN_LEAD + 1000 < segment_start + segment_span) begin
+        segment_start += segment_span;
+        fit.fit(real'(segment_start), real'(segment_span));
+        arm_fitted(fit, segment_start);
+      end
+      if (!ready) break;
+      read_metrics(set);
+      check_metric_set(set, last_frame, last_arrival, gap_frame);
+      sets++;
+
+      // S5: half read before the next frame end, the rest after it
+      if (sets == 2) begin
+        read_metrics(again);
+        foreach (again[n])
+        if (again[n] != set[n])
+          fail($sformatf(
+               "%s 0x%08x on a second read of the same frame, first 0x%08x",
+               metric_name[n],
+               again[n],
+               set[n]
+               ));
+        foreach (split_first[n]) read(metric_name[split_first[n]], late[split_first[n]]);
+        wait_metrics(end_cycle, ready);
+        if (!ready) fail("no frame end during the split read");
+        foreach (split_second[n]) read(metric_name[split_second[n]], late[split_second[n]]);
+        foreach (late[n])
+        if (late[n] != set[n])
+          fail($sformatf(
+               "split read: %s 0x%08x, the set of frame %0d had 0x%08x",
+               metric_name[n],
+               late[n],
+               set[0][15:0],
+               set[n]
+               ));
+        read_metrics(next);
+        check_metric_set(next, last_frame, last_arrival, gap_frame);
+        sets++;
+      end
+    end
+    if (sets < frames - 2) fail($sformatf("%0d metric sets over %0d frames", sets, frames));
+    drain("metrics", 0);
+    channel_on = 0;
+    write("CTRL", 32'h0);
+  endtask
+
+  // The channel model counts its cycles from the second cycle after the release
+  function automatic longint channel_origin();
+    return origin + 1;
+  endfunction
+
+  // The split read takes the low half of the arrival before a frame end and the high half after it
+  int split_first [4] = '{0, 1, 3, 4};
+  int split_second[6] = '{2, 5, 6, 7, 8, 9};
+
+  task automatic arm_fitted(tb_ephem_fit fit, longint start);
+    write64("EPH_START", t_of(channel_origin() + start));
+    for (int k = 0; k < 4; k++) begin
+      write64($sformatf("EPH_DOPPLER%0d", k), round_long(fit.doppler[k] * 18446744073709551616.0));
+      write64($sformatf("EPH_DELAY%0d", k), round_long(fit.delay[k] * 1099511627776.0));
+    end
+    write("EPH_CMD", EPH_ARM);
+  endtask
+
+  function automatic void check_metric_set(bit [31:0] set[10], ref int last_frame,
+                                           ref bit [63:0] last_arrival, input int gap_frame);
+    int frame = int'(set[0][15:0]);
+    bit [63:0] arrival = {set[2], set[1]};
+    real truth = channel.arrival_cycle(real'(frame) * FRAME);
+    real error = real'(longint'(arrival - t_of(channel_origin()))) / 65536.0 - truth;
+    $display("metrics of frame %0d: arrival error %.3f samples, CFO %0d, drop %0d, gap %0d", frame,
+             error, $signed(set[3]), set[8], set[9]);
+    if (!set[0][31]) fail($sformatf("MET_FRAME 0x%08x not valid", set[0]));
+    if (set[0][30:16] != 0) fail($sformatf("MET_FRAME 0x%08x has reserved bits set", set[0]));
+    if (last_frame >= 0 && frame != last_frame + 1)
+      fail($sformatf("metrics of frame %0d after frame %0d", frame, last_frame));
+    if (error > 16.0 || error < -16.0)
+      fail($sformatf(
+           "MET_ARRIVAL of frame %0d is %.1f samples from the channel's arrival", frame, error));
+    if (last_frame >= 0 && frame == last_frame + 1) begin
+      longint step = longint'(arrival - last_arrival);
+      if (step < (FRAME - 4) * 65536 || step > (FRAME + 4) * 65536)
+        fail($sformatf(
+             "arrival step %.3f samples between frames %0d and %0d",
+             real'(step) / 65536.0,
+             last_frame,
+             frame
+             ));
+    end
+    if (set[8] != 0) fail($sformatf("MET_DROP_COUNT %0d with a sink that never stalls", set[8]));
+    if (set[9] != ((frame == gap_frame) ? 5 : 0))
+      fail($sformatf("MET_GAP_COUNT %0d in frame %0d", set[9], frame));
+    if (set[7] == 0) fail($sformatf("MET_EVM_REF zero in frame %0d", frame));
+    if (set[6] >= set[7])
+      fail($sformatf("MET_EVM_ERR %0d not below MET_EVM_REF %0d", set[6], set[7]));
+    last_frame   = frame;
+    last_arrival = arrival;
+  endfunction
+
+  // MAIN
+  initial begin
+    rst_n = 0;
+    pps = 0;
+    llr_tready = 1;
+    bus_idle();
+    failures = 0;
+    source_kind = 0;
+    channel_on = 0;
+    gap_from = -1;
+    gap_to = -2;
+    drive_at = -1;
+    irq_watch = 0;
+    in_reset_before = 0;
+    ctrl_value = 0;
+    model_count = 0;
+    model_drops = 0;
+    load_register_table();
+    if (!$value$plusargs("case=%s", test_case)) $fatal(1, "+case=<name> is required");
+    begin
+      int seed = 1;
+      void'($value$plusargs("seed=%d", seed));
+      rng = new(64'(seed));
+    end
+
+    channel_on = (test_case == "metrics");
+    tick(16);
+    block_reset(0);
+
+    case (test_case)
+      "regmap": case_regmap();
+      "modes": case_modes();
+      "events": case_events();
+      "evq_full": case_evq_full();
+      "resets": case_resets();
+      "irq": case_irq();
+      "switch": case_switch();
+      "acq_noise": case_acq_noise();
+      "metrics": case_metrics();
+      default: $fatal(1, "unknown case %s", test_case);
+    endcase
+
+    tick(20);
+    if (failures == 0) $display("PASS tb_ctrl %s", test_case);
+    else $error("FAIL tb_ctrl %s: %0d failures", test_case, failures);
+    $finish;
+  end
+
+endmodule

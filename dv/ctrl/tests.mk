@@ -1,0 +1,46 @@
+# CONTROL-PLANE TESTS
+# The register table comes from the interface specification; parallel tests
+# share it, so it is replaced in one step.
+CTRL_BUILD = $(BUILD)/ctrl
+CTRL_TABLE = mkdir -p $(CTRL_BUILD) && $(PYTHON) dv/ctrl/regmap.py doc/interface.rst $(CTRL_BUILD)/regtable.svh
+CTRL_SIM = $(call sim_run,dv/ctrl/tb_ctrl.f,tb_ctrl,$(1),+incdir+$(CTRL_BUILD) +case=$(2) +seed=$(1) $(3) \
+  $(call sim_random_start,$(1),cup_rx_top))
+
+CTRL_TESTS := ctrl_regmap ctrl_modes ctrl_events ctrl_evq_full ctrl_resets ctrl_irq ctrl_switch \
+  ctrl_acq_noise ctrl_metrics
+TESTS += $(CTRL_TESTS)
+
+ctrl_regmap:
+	$(call run_test,$@,$(CTRL_TABLE) && $(call CTRL_SIM,31,regmap))
+
+ctrl_modes:
+	$(call run_test,$@,$(CTRL_TABLE) && $(call CTRL_SIM,32,modes))
+
+ctrl_events:
+	$(call run_test,$@,$(CTRL_TABLE) && $(call CTRL_SIM,33,events))
+
+ctrl_evq_full:
+	$(call run_test,$@,$(CTRL_TABLE) && $(call CTRL_SIM,34,evq_full))
+
+ctrl_resets:
+	$(call run_test,$@,$(CTRL_TABLE) && $(call CTRL_SIM,35,resets))
+
+ctrl_irq:
+	$(call run_test,$@,$(CTRL_TABLE) && $(call CTRL_SIM,36,irq))
+
+ctrl_switch:
+	$(call run_test,$@,$(CTRL_TABLE) && $(call CTRL_SIM,37,switch))
+
+ctrl_acq_noise:
+	$(call run_test,$@,$(CTRL_TABLE) && $(call CTRL_SIM,38,acq_noise))
+
+# Chain on a generated QPSK stream with acquisition bypassed
+ctrl_metrics:
+	$(call run_test,$@,$(CTRL_TABLE) && \
+	  $(PYTHON) dv/model/gen_tx.py dv/tests/cases/ctrl_metrics.cfg $(CTRL_BUILD)/ctrl_metrics && \
+	  $(call CTRL_SIM,39,metrics,+dir=$(CTRL_BUILD)/ctrl_metrics))
+
+.PHONY: test-ctrl $(CTRL_TESTS)
+test-ctrl:
+	@$(MAKE) --no-print-directory -k -j $(JOBS) $(CTRL_TESTS)
+	@$(PYTHON) dv/common/summary.py $(BUILD)/test dv/xfail.txt $(CTRL_TESTS)
