@@ -15,8 +15,11 @@ module cup_fft_twiddle #(
   localparam int unsigned SPAN_LOG2 = FFT_LOG2 - 2 * PAIR;  // sub-transform size
   localparam int unsigned QUARTER_LOG2 = SPAN_LOG2 - 2;
   localparam int unsigned LATENCY = 7;
-  localparam int unsigned PART_W = DATA_W + TW_W;
-  localparam int unsigned PRODUCT_W = PART_W + 1;
+  localparam int unsigned HIGH_W = TW_W + TW_W;
+  localparam int unsigned LOW_W = SPLIT_W + TW_W + 1;
+  localparam int unsigned PART_W = HIGH_W + 1;  // product above its SPLIT_W low bits
+  localparam int unsigned ROUND_W = TW_FRAC_W - SPLIT_W;  // part bits below the result
+  localparam int unsigned TOP_W = PART_W - ROUND_W;  // part bits at and above the result
 
   // INDEX
   logic [POS_W-1:0] count_r;
@@ -81,6 +84,7 @@ module cup_fft_twiddle #(
   logic signed [TW_W-1:0] cos_far_r;
   logic signed [TW_W-1:0] cosine_r;
   logic signed [TW_W-1:0] sine_r;
+  logic signed [TW_W-1:0] minus_sine_r;
   logic [TW_QUARTER_W-1:0] near;
   logic [TW_QUARTER_W-1:0] far;
 
@@ -97,76 +101,113 @@ module cup_fft_twiddle #(
   end
 
   // W = cos - j sin by quadrant
+  // The negated sine turns the imaginary difference into a sum. Table values
+  // stay within +-2^14, so every negation fits.
   always_ff @(posedge i_clk) begin
     case (quadrant_r)
       2'd0: begin
-        cosine_r <= cos_near_r;
-        sine_r   <= cos_far_r;
+        cosine_r     <= cos_near_r;
+        sine_r       <= cos_far_r;
+        minus_sine_r <= -cos_far_r;
       end
       2'd1: begin
-        cosine_r <= -cos_far_r;
-        sine_r   <= cos_near_r;
+        cosine_r     <= -cos_far_r;
+        sine_r       <= cos_near_r;
+        minus_sine_r <= -cos_near_r;
       end
       2'd2: begin
-        cosine_r <= -cos_near_r;
-        sine_r   <= -cos_far_r;
+        cosine_r     <= -cos_near_r;
+        sine_r       <= -cos_far_r;
+        minus_sine_r <= cos_far_r;
       end
       default: begin
-        cosine_r <= cos_far_r;
-        sine_r   <= -cos_near_r;
+        cosine_r     <= cos_far_r;
+        sine_r       <= -cos_near_r;
+        minus_sine_r <= cos_near_r;
       end
     endcase
   end
 
   // PARTIAL PRODUCTS
   // Each real product is split into a 16x16 high part and a narrow low part.
-  function automatic logic signed [TW_W+TW_W-1:0] high_part(logic signed [TW_W-1:0] high,
-                                                            logic signed [TW_W-1:0] factor);
+  function automatic logic signed [HIGH_W-1:0] high_part(logic signed [TW_W-1:0] high,
+                                                         logic signed [TW_W-1:0] factor);
     return high * factor;
   endfunction
 
-  function automatic logic signed [SPLIT_W+TW_W:0] low_part(logic [SPLIT_W-1:0] low,
-                                                            logic signed [TW_W-1:0] factor);
+  function automatic logic signed [LOW_W-1:0] low_part(logic [SPLIT_W-1:0] low,
+                                                       logic signed [TW_W-1:0] factor);
     return signed'({1'b0, low}) * factor;
   endfunction
 
-  logic signed [TW_W+TW_W-1:0] high_r[4];
-  logic signed [SPLIT_W+TW_W:0] low_r[4];
-  logic signed [PART_W-1:0] part_r[4];
-  logic signed [PRODUCT_W-1:0] real_r;
-  logic signed [PRODUCT_W-1:0] imag_r;
-  fcplx_t result_r;
+  logic signed [HIGH_W-1:0] high_r[4];
+  logic signed [ LOW_W-1:0] low_r [4];
 
   always_ff @(posedge i_clk) begin
     high_r[0] <= high_part(data_r[2].re[DATA_W-1-:TW_W], cosine_r);
     high_r[1] <= high_part(data_r[2].im[DATA_W-1-:TW_W], sine_r);
     high_r[2] <= high_part(data_r[2].im[DATA_W-1-:TW_W], cosine_r);
-    high_r[3] <= high_part(data_r[2].re[DATA_W-1-:TW_W], sine_r);
+    high_r[3] <= high_part(data_r[2].re[DATA_W-1-:TW_W], minus_sine_r);
     low_r[0]  <= low_part(data_r[2].re[SPLIT_W-1:0], cosine_r);
     low_r[1]  <= low_part(data_r[2].im[SPLIT_W-1:0], sine_r);
     low_r[2]  <= low_part(data_r[2].im[SPLIT_W-1:0], cosine_r);
-    low_r[3]  <= low_part(data_r[2].re[SPLIT_W-1:0], sine_r);
+    low_r[3]  <= low_part(data_r[2].re[SPLIT_W-1:0], minus_sine_r);
   end
 
   // PRODUCTS
+  // Only the bits above the low part take an add, the low SPLIT_W bits pass.
+  logic signed [PART_W-1:0] part_r[4];
+  logic [SPLIT_W-1:0] part_low_r[4];
+
   always_ff @(posedge i_clk) begin
     for (int i = 0; i < 4; i++) begin
-      part_r[i] <= (PART_W'(high_r[i]) <<< SPLIT_W) + PART_W'(low_r[i]);
+      part_r[i] <= PART_W'(high_r[i]) + PART_W'(low_r[i] >>> SPLIT_W);
+      part_low_r[i] <= low_r[i][SPLIT_W-1:0];
     end
   end
 
-  // COMPLEX SUM
-  always_ff @(posedge i_clk) begin
-    real_r <= PRODUCT_W'(part_r[0]) + PRODUCT_W'(part_r[1]);
-    imag_r <= PRODUCT_W'(part_r[2]) - PRODUCT_W'(part_r[3]);
+  // COMPLEX SUM AND ROUNDING
+  // The bits below the result and the rounding half are summed apart, and their
+  // carry (0 to 2) joins the upper sum one stage later. Adding the half to a
+  // fraction of TW_FRAC_W bits only flips its top bit and sets the next.
+  typedef logic [TW_FRAC_W+1:0] fraction_t;
+  typedef logic signed [TOP_W:0] top_t;
+
+  fraction_t fraction[4];
+  logic [1:0] carry_re;
+  logic [1:0] carry_im;
+  top_t top[4];
+
+  always_comb begin
+    for (int i = 0; i < 4; i++) begin
+      fraction[i] = fraction_t'({part_r[i][ROUND_W-1:0], part_low_r[i]});
+      top[i] = top_t'(part_r[i] >>> ROUND_W);
+    end
+    fraction[1][TW_FRAC_W]   = fraction[1][TW_FRAC_W-1];
+    fraction[1][TW_FRAC_W-1] = !fraction[1][TW_FRAC_W-1];
+    fraction[3][TW_FRAC_W]   = fraction[3][TW_FRAC_W-1];
+    fraction[3][TW_FRAC_W-1] = !fraction[3][TW_FRAC_W-1];
   end
 
-  // ROUNDING
-  localparam logic signed [PRODUCT_W-1:0] HALF = PRODUCT_W'(1 << (TW_FRAC_W - 1));
+  assign carry_re = 2'((fraction[0] + fraction[1]) >> TW_FRAC_W);
+  assign carry_im = 2'((fraction[2] + fraction[3]) >> TW_FRAC_W);
+
+  logic [1:0] carry_re_r;
+  logic [1:0] carry_im_r;
+  top_t top_re_r;
+  top_t top_im_r;
+  fcplx_t result_r;
 
   always_ff @(posedge i_clk) begin
-    result_r.re <= fdata_t'((real_r + HALF) >>> TW_FRAC_W);
-    result_r.im <= fdata_t'((imag_r + HALF) >>> TW_FRAC_W);
+    carry_re_r <= carry_re;
+    carry_im_r <= carry_im;
+    top_re_r   <= top[0] + top[1];
+    top_im_r   <= top[2] + top[3];
+  end
+
+  always_ff @(posedge i_clk) begin
+    result_r.re <= fdata_t'(top_re_r + top_t'(carry_re_r));
+    result_r.im <= fdata_t'(top_im_r + top_t'(carry_im_r));
   end
 
   assign o_beat.valid = valid_r[LATENCY-1];
