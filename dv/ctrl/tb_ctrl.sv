@@ -215,6 +215,11 @@ module tb_ctrl;
     if (cycle > watchdog) $fatal(1, "watchdog at cycle %0d", cycle);
   end
 
+  // LLR OUTPUT
+  int llr_symbols;
+
+  always @(posedge clk) if (rst_n === 1'b1 && llr_tvalid && llr_tready && llr_tlast) llr_symbols++;
+
   // SAMPLE INPUT
   always @(posedge clk) begin
     shortint sample_i, sample_q;
@@ -879,6 +884,7 @@ module tb_ctrl;
     push_event(EV_MODE_CHANGE, MODE_ACQUIRE, enable_done + 2, "enable");
     tick(10);
     read_head(code, value, stamp, valid);
+    if (!valid || code != EV_MODE_CHANGE) $fatal(1, "no MODE_CHANGE at the head after ENABLE");
     latency = cycle_of(stamp) - enable_done;
     $display("MODE_CHANGE raised %0d cycles after the ENABLE write", latency);
     if (latency < 2) $fatal(1, "MODE_CHANGE stamped %0d cycles after the ENABLE write", latency);
@@ -1486,6 +1492,8 @@ module tb_ctrl;
         sets++;
       end
     end
+    $display("%0d LLR symbols delivered, %0d metric sets", llr_symbols, sets);
+    if (llr_symbols == 0) fail("no LLR symbol delivered");
     if (sets < frames - 2) fail($sformatf("%0d metric sets over %0d frames", sets, frames));
     drain("metrics", 0);
     channel_on = 0;
@@ -1552,6 +1560,7 @@ module tb_ctrl;
     llr_tready = 1;
     bus_idle();
     failures = 0;
+    llr_symbols = 0;
     source_kind = 0;
     channel_on = 0;
     gap_from = -1;
