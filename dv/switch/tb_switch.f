@@ -1,3 +1,3 @@
 rtl/pkg/cup_pkg.sv
-rtl/switch/cup_switch.sv
+-f rtl/switch/cup_switch.f
 dv/switch/tb_switch.sv

@@ -1,97 +1,100 @@
-// Receiver-mode machine of the switch controller.
+// Switch controller: switch table and receiver-mode machine.
 module cup_switch
   import cup_pkg::*;
 (
-    input  logic  i_clk,
-    input  logic  i_rst_n,
-    input  logic  i_enable,
-    input  logic  i_acq_bypass,
-    input  logic  i_comb_init,
-    output mode_e o_mode,
-    output logic  o_anchor,
-    output logic  o_ev_mode
+    input  logic               i_clk,
+    input  logic               i_rst_n,
+    input  logic               i_enable,
+    input  logic               i_acq_bypass,
+    input  logic               i_comb_init,
+    input  tstamp_t            i_t,
+    input  sw_cfg_t            i_cfg,
+    input  eph_seg_t           i_eph_seg,
+    input  sw_cmd_t            i_cmd,
+    // The loops report a result through i_acq_applied, so the raw result is not used
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  acq_result_t        i_acq,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic               i_acq_applied,
+    input  logic               i_lol,
+    input  logic               i_frame_start,
+    input  logic        [15:0] i_holdover_timeout,
+    output mode_e              o_mode,
+    output logic               o_anchor,
+    output logic               o_ev_mode,
+    output logic               o_mark,
+    output logic               o_sw_load,
+    output eph_seg_t           o_sw_seg,
+    output sw_apply_t          o_apply,
+    output sw_status_t         o_status,
+    output sw_ev_t             o_ev
 );
 
-  mode_e mode_r;
-  mode_e mode_nxt;
-  logic  anchor_r;
-  logic  anchor_nxt;
-  logic  ev_mode_r;
+  sw_apply_t apply;
+  sw_ev_t    table_ev;
+  logic      lock_lost;
+  logic      holdover_timeout;
 
-  // NEXT MODE
-  // HOLDOVER has no entry yet; disable is its exit
+  // TABLE
+  cup_switch_table u_table (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_t      (i_t),
+      .i_cfg    (i_cfg),
+      .i_eph_seg(i_eph_seg),
+      .i_cmd    (i_cmd),
+      .o_mark   (o_mark),
+      .o_sw_load(o_sw_load),
+      .o_sw_seg (o_sw_seg),
+      .o_apply  (apply),
+      .o_status (o_status),
+      .o_ev     (table_ev)
+  );
+
+  // MODE
+  cup_switch_mode u_mode (
+      .i_clk                (i_clk),
+      .i_rst_n              (i_rst_n),
+      .i_enable             (i_enable),
+      .i_acq_bypass         (i_acq_bypass),
+      .i_comb_init          (i_comb_init),
+      .i_acq_applied        (i_acq_applied),
+      .i_lol                (i_lol),
+      .i_frame_start        (i_frame_start),
+      .i_holdover_timeout   (i_holdover_timeout),
+      .i_apply              (apply.apply),
+      .o_mode               (o_mode),
+      .o_anchor             (o_anchor),
+      .o_ev_mode            (o_ev_mode),
+      .o_ev_lock_lost       (lock_lost),
+      .o_ev_holdover_timeout(holdover_timeout)
+  );
+
+  assign o_apply = apply;
+
   always_comb begin
-    mode_nxt   = mode_r;
-    anchor_nxt = 1'b0;
-    if (!i_enable) begin
-      mode_nxt = MODE_DISABLED;
-    end else begin
-      case (mode_r)
-        MODE_DISABLED: begin
-          if (i_acq_bypass) begin
-            mode_nxt   = MODE_SYNC;
-            anchor_nxt = 1'b1;
-          end else begin
-            mode_nxt = MODE_ACQUIRE;
-          end
-        end
-        MODE_SYNC: begin
-          if (i_comb_init) begin
-            mode_nxt = MODE_TRACK;
-          end
-        end
-        MODE_ACQUIRE, MODE_TRACK, MODE_HOLDOVER: mode_nxt = mode_r;
-        default: mode_nxt = MODE_DISABLED;
-      endcase
-    end
+    o_ev                  = table_ev;
+    o_ev.lock_lost        = lock_lost;
+    o_ev.holdover_timeout = holdover_timeout;
   end
-
-  // STATE
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      mode_r    <= MODE_DISABLED;
-      anchor_r  <= 1'b0;
-      ev_mode_r <= 1'b0;
-    end else begin
-      mode_r    <= mode_nxt;
-      anchor_r  <= anchor_nxt;
-      ev_mode_r <= (mode_nxt != mode_r);
-    end
-  end
-
-  assign o_mode    = mode_r;
-  assign o_anchor  = anchor_r;
-  assign o_ev_mode = ev_mode_r;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  a_mode_legal :
+  // One switch moves the sample flag, the apply strobe, the ephemeris load
+  // and the mode together, or none of them
+  a_switch_atomic :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    mode_r inside {MODE_DISABLED, MODE_ACQUIRE, MODE_SYNC, MODE_TRACK, MODE_HOLDOVER})
-  else $error("illegal receiver mode");
+      o_mark |=> o_apply.apply && o_ev.applied ##1
+      (o_mode == ($past(
+      i_enable
+  ) ? MODE_ACQUIRE : MODE_DISABLED)));
 
-  a_event_on_change :
+  a_apply_needs_mark :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
       i_rst_n
-  ) && (mode_r != $past(
-      mode_r
-  )) |-> o_ev_mode)
-  else $error("mode change without event");
-
-  a_event_only_on_change :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_ev_mode |-> (mode_r != $past(mode_r)))
-  else $error("mode event without change");
-
-  a_anchor_enters_sync :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_anchor |-> (mode_r == MODE_SYNC) && ($past(
-      mode_r
-  ) == MODE_DISABLED))
-  else $error("anchor pulse outside the entry to SYNC");
-
-  a_disable_wins :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_enable |=> (mode_r == MODE_DISABLED))
-  else $error("mode not DISABLED after disable");
+  ) && o_apply.apply |-> $past(
+      o_mark
+  ));
 `endif
 
 endmodule

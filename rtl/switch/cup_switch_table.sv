@@ -1,0 +1,456 @@
+// Switch table: arming checks, cancel, and application on the commanded sample.
+module cup_switch_table
+  import cup_pkg::*;
+(
+    input  logic       i_clk,
+    input  logic       i_rst_n,
+    input  tstamp_t    i_t,
+    input  sw_cfg_t    i_cfg,
+    // A switch segment starts at its switch time, so the staged start is not used
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  eph_seg_t   i_eph_seg,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  sw_cmd_t    i_cmd,
+    output logic       o_mark,
+    output logic       o_sw_load,
+    output eph_seg_t   o_sw_seg,
+    output sw_apply_t  o_apply,
+    output sw_status_t o_status,
+    output sw_ev_t     o_ev
+);
+
+  localparam int unsigned HALF_W = T_W / 2;
+  localparam int unsigned INDEX_W = $clog2(SW_ENTRIES);
+  localparam int unsigned WINDOW_LOG2 = 20;
+  localparam int unsigned SOON_LOG2 = 28;
+  localparam tstamp_t LEAD_Q = tstamp_t'(MIN_LEAD) << T_FRAC_W;
+  localparam tstamp_t FRAME_Q = tstamp_t'(FRAME_LEN) << T_FRAC_W;
+  localparam tstamp_t FRAME_NEG_Q = -FRAME_Q;
+  localparam tstamp_t FRAME_NEG_NEXT_Q = FRAME_NEG_Q + 1'b1;
+
+  typedef logic [SW_ENTRIES-1:0] mask_t;
+  typedef logic [INDEX_W-1:0] index_t;
+  typedef logic [HALF_W:0] low_t;
+  typedef logic [HALF_W-1:0] high_t;
+
+  function automatic index_t lowest(mask_t mask);
+    index_t index = '0;
+    for (int e = SW_ENTRIES - 1; e >= 0; e--) begin
+      if (mask[e]) index = index_t'(e);
+    end
+    return index;
+  endfunction
+
+  function automatic low_t sub_low(high_t a, high_t b);
+    return {1'b0, a} - {1'b0, b};
+  endfunction
+
+  function automatic high_t sub_high(high_t a, high_t b, logic borrow);
+    return a - b - {{(HALF_W - 1) {1'b0}}, borrow};
+  endfunction
+
+  // {high, low} >= bound, signed
+  function automatic logic at_least(high_t high, high_t low, tstamp_t bound);
+    return ($signed(high) > $signed(bound[T_W-1:HALF_W])) ||
+        ((high == bound[T_W-1:HALF_W]) && (low >= bound[HALF_W-1:0]));
+  endfunction
+
+  // ENTRIES
+  mask_t         armed_r;
+  mask_t         armed_nxt;
+  sw_cfg_t       entry_cfg_r    [SW_ENTRIES];
+  coef_t   [3:0] entry_doppler_r[SW_ENTRIES];
+  coef_t   [3:0] entry_delay_r  [SW_ENTRIES];
+  mask_t         satellite_mask;
+
+  always_comb begin
+    for (int e = 0; e < SW_ENTRIES; e++) satellite_mask[e] = entry_cfg_r[e].satellite;
+  end
+
+  // DUE TIMES
+  mask_t soon;
+  mask_t window;
+  mask_t late;
+
+  for (genvar e = 0; e < SW_ENTRIES; e++) begin : g_due
+    cup_switch_due #(
+        .WINDOW_LOG2(WINDOW_LOG2),
+        .SOON_LOG2  (SOON_LOG2)
+    ) u_due (
+        .i_clk   (i_clk),
+        .i_rst_n (i_rst_n),
+        .i_t     (i_t),
+        .i_armed (armed_r[e]),
+        .i_time  (entry_cfg_r[e].apply_time),
+        .o_soon  (soon[e]),
+        .o_window(window[e]),
+        .o_late  (late[e])
+    );
+  end
+
+  // NEXT SWITCH
+  // The conflict rule keeps armed times a frame apart, so at most one entry
+  // is soon and its fields are copied ahead of the mark.
+  mask_t         soon_armed;
+  index_t        soon_index;
+  logic          next_valid_r;
+  index_t        next_index_r;
+  sw_cfg_t       next_cfg_r;
+  coef_t   [3:0] next_doppler_r;
+  coef_t   [3:0] next_delay_r;
+
+  assign soon_armed = soon & armed_r;
+  assign soon_index = lowest(soon_armed);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      next_valid_r <= 1'b0;
+      next_index_r <= '0;
+    end else begin
+      next_valid_r <= |soon_armed;
+      next_index_r <= soon_index;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    next_cfg_r     <= entry_cfg_r[soon_index];
+    next_doppler_r <= entry_doppler_r[soon_index];
+    next_delay_r   <= entry_delay_r[soon_index];
+  end
+
+  // MARK
+  // The pipelined flags place T within a few samples of the switch time, so
+  // the low halves alone decide the crossing in the current cycle.
+  logic  [HALF_W-1:0] low_now;
+  logic               mark;
+  mask_t              mark_mask;
+
+  assign low_now = i_t[HALF_W-1:0] - next_cfg_r.apply_time[HALF_W-1:0];
+  assign mark = i_rst_n && next_valid_r && armed_r[next_index_r] &&
+      (late[next_index_r] || (window[next_index_r] && !low_now[HALF_W-1]));
+  assign mark_mask = mark ? mask_t'(1) << next_index_r : '0;
+
+  // CANCEL AND CLEAR
+  // Both act in the cycle of the command. An entry that marks in that cycle
+  // is applied instead.
+  mask_t cancel_request;
+  mask_t cancel_mask;
+
+  always_comb begin
+    cancel_request = '0;
+    if (i_cmd.cancel) cancel_request[i_cmd.cancel_index] = 1'b1;
+    if (i_cmd.clear_all) cancel_request = '1;
+  end
+
+  assign cancel_mask = cancel_request & armed_r & ~mark_mask;
+
+  // ARM STAGE A: copy and split differences
+  logic          arm_a_r;
+  sw_cfg_t       cfg_a_r;
+  coef_t   [3:0] doppler_a_r;
+  coef_t   [3:0] delay_a_r;
+  low_t          lead_low_a_r;
+  high_t         lead_high_a_r;
+  high_t         lead_high_borrow_a_r;
+  low_t          gap_low_a_r           [SW_ENTRIES];
+  high_t         gap_high_a_r          [SW_ENTRIES];
+  high_t         gap_high_borrow_a_r   [SW_ENTRIES];
+  low_t          prior_low_a_r;
+  high_t         prior_high_a_r;
+  high_t         prior_high_borrow_a_r;
+  mask_t         written_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      arm_a_r <= 1'b0;
+    end else begin
+      arm_a_r <= i_cmd.arm;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    cfg_a_r <= i_cfg;
+    doppler_a_r <= i_eph_seg.doppler;
+    delay_a_r <= i_eph_seg.delay;
+    lead_low_a_r <= sub_low(i_cfg.apply_time[HALF_W-1:0], i_t[HALF_W-1:0]);
+    lead_high_a_r <= sub_high(i_cfg.apply_time[T_W-1:HALF_W], i_t[T_W-1:HALF_W], 1'b0);
+    lead_high_borrow_a_r <= sub_high(i_cfg.apply_time[T_W-1:HALF_W], i_t[T_W-1:HALF_W], 1'b1);
+    prior_low_a_r <= sub_low(i_cfg.apply_time[HALF_W-1:0], cfg_a_r.apply_time[HALF_W-1:0]);
+    prior_high_a_r <= sub_high(
+        i_cfg.apply_time[T_W-1:HALF_W], cfg_a_r.apply_time[T_W-1:HALF_W], 1'b0
+    );
+    prior_high_borrow_a_r <= sub_high(
+        i_cfg.apply_time[T_W-1:HALF_W], cfg_a_r.apply_time[T_W-1:HALF_W], 1'b1
+    );
+    for (int e = 0; e < SW_ENTRIES; e++) begin
+      gap_low_a_r[e] <= sub_low(
+          i_cfg.apply_time[HALF_W-1:0], entry_cfg_r[e].apply_time[HALF_W-1:0]
+      );
+      gap_high_a_r[e] <= sub_high(
+          i_cfg.apply_time[T_W-1:HALF_W], entry_cfg_r[e].apply_time[T_W-1:HALF_W], 1'b0
+      );
+      gap_high_borrow_a_r[e] <= sub_high(
+          i_cfg.apply_time[T_W-1:HALF_W], entry_cfg_r[e].apply_time[T_W-1:HALF_W], 1'b1
+      );
+    end
+  end
+
+  // ARM STAGE B: decision
+  // An entry written by the command one cycle ahead was compared with its
+  // old time in stage A, so the difference to that command is used instead.
+  high_t        lead_high;
+  logic         arm_late;
+  mask_t        conflict_mask;
+  logic         arm_conflict;
+  logic         arm_full;
+  logic         arm_accept;
+  index_t       free_index;
+  mask_t        write_mask;
+  logic   [2:0] reject_reason;
+
+  assign lead_high = lead_low_a_r[HALF_W] ? lead_high_borrow_a_r : lead_high_a_r;
+  assign arm_late  = !at_least(lead_high, lead_low_a_r[HALF_W-1:0], LEAD_Q);
+
+  always_comb begin
+    high_t gap_low;
+    high_t gap_high;
+    for (int e = 0; e < SW_ENTRIES; e++) begin
+      if (written_r[e]) begin
+        gap_low  = prior_low_a_r[HALF_W-1:0];
+        gap_high = prior_low_a_r[HALF_W] ? prior_high_borrow_a_r : prior_high_a_r;
+      end else begin
+        gap_low  = gap_low_a_r[e][HALF_W-1:0];
+        gap_high = gap_low_a_r[e][HALF_W] ? gap_high_borrow_a_r[e] : gap_high_a_r[e];
+      end
+      conflict_mask[e] = armed_r[e] && !at_least(gap_high, gap_low, FRAME_Q) &&
+          at_least(gap_high, gap_low, FRAME_NEG_NEXT_Q);
+    end
+  end
+
+  assign arm_conflict = |conflict_mask;
+  assign arm_full = &armed_r;
+  assign arm_accept = arm_a_r && !arm_late && !arm_conflict && !arm_full;
+  assign free_index = lowest(~armed_r);
+  assign write_mask = arm_accept ? mask_t'(1) << free_index : '0;
+  assign reject_reason = {arm_full, arm_conflict, arm_late};
+
+  // TABLE STATE
+  assign armed_nxt = (armed_r & ~cancel_mask & ~mark_mask) | write_mask;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      armed_r   <= '0;
+      written_r <= '0;
+    end else begin
+      armed_r   <= armed_nxt;
+      written_r <= write_mask;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int e = 0; e < SW_ENTRIES; e++) begin
+      if (write_mask[e]) begin
+        entry_cfg_r[e]     <= cfg_a_r;
+        entry_doppler_r[e] <= doppler_a_r;
+        entry_delay_r[e]   <= delay_a_r;
+      end
+    end
+  end
+
+  // APPLY
+  sw_apply_t apply_r;
+  logic      sw_load_r;
+  eph_seg_t  sw_seg_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      apply_r   <= '0;
+      sw_load_r <= 1'b0;
+      sw_seg_r  <= '0;
+    end else begin
+      apply_r <= '0;
+      if (mark) begin
+        apply_r.apply     <= 1'b1;
+        apply_r.new_epoch <= next_cfg_r.new_epoch;
+        apply_r.tx_epoch  <= next_cfg_r.tx_epoch;
+        apply_r.new_root  <= next_cfg_r.new_root;
+        apply_r.zc_root   <= next_cfg_r.zc_root;
+        sw_load_r         <= next_cfg_r.satellite;
+      end
+      if (mark && next_cfg_r.satellite) begin
+        sw_seg_r.start   <= next_cfg_r.apply_time;
+        sw_seg_r.doppler <= next_doppler_r;
+        sw_seg_r.delay   <= next_delay_r;
+      end
+    end
+  end
+
+  // EVENTS AND STATUS
+  // Entering the datapath reset reports the satellite entries it clears, in
+  // the first reset cycle, because the table state is gone after it.
+  sw_ev_t ev_r;
+  index_t last_index_r;
+  logic   last_rejected_r;
+  logic   last_late_r;
+  logic   last_conflict_r;
+  count_t applied_count_r;
+  count_t rejected_count_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ev_r              <= '0;
+      ev_r.discarded    <= |(armed_r & satellite_mask);
+      ev_r.discard_mask <= armed_r & satellite_mask;
+    end else begin
+      ev_r               <= '0;
+      ev_r.applied       <= mark;
+      ev_r.applied_index <= mark ? next_index_r : '0;
+      ev_r.rejected      <= arm_a_r && !arm_accept;
+      ev_r.reject_reason <= arm_a_r ? reject_reason : '0;
+      ev_r.cancelled     <= |cancel_mask;
+      ev_r.cancel_mask   <= cancel_mask;
+      ev_r.discarded     <= |(cancel_mask & satellite_mask);
+      ev_r.discard_mask  <= cancel_mask & satellite_mask;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      last_index_r     <= '0;
+      last_rejected_r  <= 1'b0;
+      last_late_r      <= 1'b0;
+      last_conflict_r  <= 1'b0;
+      applied_count_r  <= '0;
+      rejected_count_r <= '0;
+    end else begin
+      if (arm_a_r) begin
+        last_index_r    <= arm_accept ? free_index : lowest(conflict_mask);
+        last_rejected_r <= !arm_accept;
+        last_late_r     <= arm_late;
+        last_conflict_r <= arm_conflict;
+      end
+      if (mark && (applied_count_r != '1)) applied_count_r <= applied_count_r + 1'b1;
+      if (arm_a_r && !arm_accept && (rejected_count_r != '1)) begin
+        rejected_count_r <= rejected_count_r + 1'b1;
+      end
+    end
+  end
+
+  // OUTPUTS
+  assign o_mark    = mark;
+  assign o_sw_load = sw_load_r;
+  assign o_sw_seg  = sw_seg_r;
+  assign o_apply   = apply_r;
+  assign o_ev      = ev_r;
+
+  always_comb begin
+    o_status                = '0;
+    o_status.armed          = armed_r;
+    o_status.last_index     = last_index_r;
+    o_status.last_rejected  = last_rejected_r;
+    o_status.last_late      = last_late_r;
+    o_status.last_conflict  = last_conflict_r;
+    o_status.applied_count  = applied_count_r;
+    o_status.rejected_count = rejected_count_r;
+  end
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  localparam logic signed [T_W-1:0] MAX_STEP = 64'sd1 <<< (WINDOW_LOG2 - 1);
+
+  tstamp_t               t_q         [1:5];
+  logic        [    5:1] rst_n_q;
+  mask_t                 armed_q3;
+  mask_t                 armed_q2;
+  mask_t                 armed_q1;
+  logic        [    5:1] step_small;
+  logic                  steps_small;
+  logic signed [T_W-1:0] lead_exact;
+  mask_t                 crossing;
+  mask_t                 reached;
+  mask_t                 near_exact;
+
+  always_ff @(posedge i_clk) begin
+    t_q[1]   <= i_t;
+    rst_n_q  <= {rst_n_q[4:1], i_rst_n};
+    armed_q1 <= armed_r;
+    armed_q2 <= armed_q1;
+    armed_q3 <= armed_q2;
+    for (int i = 2; i <= 5; i++) t_q[i] <= t_q[i-1];
+  end
+
+  // The exact-mark claim holds while the last five T steps stayed below 2^19
+  always_comb begin
+    step_small[1] = ($signed(i_t - t_q[1]) >= 0) && ($signed(i_t - t_q[1]) < MAX_STEP);
+    for (int i = 2; i <= 5; i++) begin
+      step_small[i] = ($signed(t_q[i-1] - t_q[i]) >= 0) && ($signed(t_q[i-1] - t_q[i]) < MAX_STEP);
+    end
+  end
+
+  assign steps_small = (&step_small) && (&rst_n_q);
+  assign lead_exact  = $signed(cfg_a_r.apply_time - t_q[1]);
+
+  always_comb begin
+    for (int e = 0; e < SW_ENTRIES; e++) begin
+      reached[e] = armed_r[e] && ($signed(i_t - entry_cfg_r[e].apply_time) >= 0);
+      crossing[e] = reached[e] && ($signed(t_q[1] - entry_cfg_r[e].apply_time) < 0);
+      near_exact[e] = ($signed(cfg_a_r.apply_time - entry_cfg_r[e].apply_time) < $signed(FRAME_Q))
+          && ($signed(cfg_a_r.apply_time - entry_cfg_r[e].apply_time) > $signed(FRAME_NEG_Q));
+    end
+  end
+
+  // Two armed times are at least a frame apart, so two are never due together
+  a_one_soon :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(soon_armed));
+
+  a_one_reached :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(reached));
+
+  // The mark falls on the first T at or after the switch time
+  a_mark_exact :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      mark && steps_small |-> crossing[next_index_r]);
+
+  a_crossing_marked :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (crossing != '0) && steps_small && ((armed_q3 & crossing) == crossing) |-> mark);
+
+  a_write_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (write_mask & armed_r) == '0);
+
+  a_late_exact :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) arm_a_r && $past(
+      i_rst_n
+  ) |-> arm_late == (lead_exact < $signed(
+      LEAD_Q
+  )));
+
+  a_conflict_exact :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) arm_a_r && $past(
+      i_rst_n
+  ) |-> conflict_mask == (armed_r & near_exact));
+
+  // Every output of one switch changes at the edge after its mark and never otherwise
+  a_apply_after_mark :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) |-> o_apply.apply == $past(
+      mark
+  ));
+
+  a_switch_state_together :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) && ($changed(
+      sw_seg_r
+  ) || $changed(
+      sw_load_r
+  ) || (applied_count_r != $past(
+      applied_count_r
+  ))) |-> o_apply.apply && ev_r.applied);
+
+  a_applied_entry_freed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) mark |=> !armed_r[$past(next_index_r)]);
+`endif
+
+endmodule
