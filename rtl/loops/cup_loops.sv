@@ -28,8 +28,8 @@ module cup_loops
   localparam logic [SHIFT_W-1:0] FL_PROP_BASE = 6'd37;
   localparam logic [SHIFT_W-1:0] FL_INT_BASE = 6'd36;
   localparam logic [SHIFT_W-1:0] FL_RATE_BASE = 6'd34;
-  localparam logic [SHIFT_W-1:0] TL_PROP_BASE = 6'd31;
-  localparam logic [SHIFT_W-1:0] TL_INT_BASE = 6'd37;
+  localparam logic [SHIFT_W-1:0] TL_PROP_BASE = 6'd32;
+  localparam logic [SHIFT_W-1:0] TL_INT_BASE = 6'd39;
 
   typedef logic signed [STATE_W-1:0] state_t;
 

@@ -1,0 +1,41 @@
+LOOPS_TESTS := loops_track_pos loops_track_neg loops_spacing loops_gears loops_blockage \
+	loops_sw_reset loops_dp_reset loops_collide loops_analysis loops_analysis_detects
+TESTS += $(LOOPS_TESTS)
+
+# $(1) seed, $(2) plusargs
+LOOPS_SIM = $(call sim_run,dv/loops/tb_loops.f,tb_loops,$(1),$(2) $(call sim_random_start,$(1),cup_loops))
+
+.PHONY: test-loops
+test-loops:
+	@$(MAKE) --no-print-directory -k $(LOOPS_TESTS)
+
+loops_track_pos:
+	$(call run_test,loops_track_pos,$(call LOOPS_SIM,31,+case=track +frames=26 +sign=1))
+
+loops_track_neg:
+	$(call run_test,loops_track_neg,$(call LOOPS_SIM,32,+case=track +frames=26 +sign=-1))
+
+loops_spacing:
+	$(call run_test,loops_spacing,$(call LOOPS_SIM,33,+case=spacing +frames=3 +slot=4608))
+
+loops_gears:
+	$(call run_test,loops_gears,$(call LOOPS_SIM,34,+case=gears))
+
+loops_blockage:
+	$(call run_test,loops_blockage,$(call LOOPS_SIM,35,+case=blockage +sign=-1))
+
+loops_sw_reset:
+	$(call run_test,loops_sw_reset,$(call LOOPS_SIM,36,+case=sw_reset))
+
+loops_dp_reset:
+	$(call run_test,loops_dp_reset,$(call LOOPS_SIM,37,+case=dp_reset +sign=-1))
+
+loops_collide:
+	$(call run_test,loops_collide,$(call LOOPS_SIM,38,+case=collide))
+
+loops_analysis:
+	$(call run_test,loops_analysis,$(PYTHON) dv/loops/loop_analysis.py)
+
+# The analysis must reject a gear set that the delay makes unstable
+loops_analysis_detects:
+	$(call run_test,loops_analysis_detects,! $(PYTHON) dv/loops/loop_analysis.py --fl-gear 3 1 1 5 --quiet)
