@@ -1004,6 +1004,7 @@ module tb_ctrl;
     string status_name[4] = '{"ERR_STATUS", "ERR_STATUS", "EVT_STATUS", "ERR_STATUS"};
     string enable_name[4] = '{"ERR_ENABLE", "ERR_ENABLE", "EVT_ENABLE", "ERR_ENABLE"};
     int position[4] = '{ERR_SEG_REJECTED, ERR_SW_REJECTED, EVT_MODE_CHANGE, ERR_DROP};
+    int event_code[4] = '{EV_SEG_REJECTED, EV_SW_REJECTED, EV_MODE_CHANGE, 0};
     bit [31:0] value;
     longint done;
     background[EV_SEG_REJECTED] = 1;
@@ -1115,7 +1116,24 @@ module tb_ctrl;
       write(enable_name[source], 32'h0);
       clear_sticky();
       if (source == 2 && ctrl_value != 0) write("CTRL", 32'h0);
+      background_seen.delete();
       drain_background();
+
+      // A sticky bit from an event is set two cycles after the event is raised
+      if (event_code[source] != 0 && set_offset > 2) begin
+        bit stamped = 0;
+        foreach (background_seen[n])
+        if (background_seen[n].code == event_code[source] && cycle_of(
+                background_seen[n].stamp
+            ) == set_cycle - 2)
+          stamped = 1;
+        if (!stamped)
+          fail($sformatf(
+               "no event 0x%02x stamped in cycle %0d, two cycles before its sticky bit",
+               event_code[source],
+               set_cycle - 2
+               ));
+      end
     end
 
     // EVQ_NOT_EMPTY is a level: enabled, it holds o_irq until the FIFO is empty
@@ -1127,6 +1145,25 @@ module tb_ctrl;
     drain_background();
     tick(6);
     if (irq !== 1'b0) fail("o_irq high with the FIFO empty");
+
+    // EVQ_LEVEL: a level bit once COUNT reaches the programmed level
+    if (register_index.exists("EVQ_LEVEL")) begin
+      write("EVT_ENABLE", 32'h1 << 8);
+      write("EVQ_LEVEL", 32'd3);
+      for (int n = 0; n < 3; n++) begin
+        raise(0, done);
+        tick(12);
+        if (irq !== (n == 2))
+          fail($sformatf("o_irq %b with %0d entries and EVQ_LEVEL 3", irq, n + 1));
+        expect_bit("EVT_STATUS", 8, n == 2, "EVQ_LEVEL");
+      end
+      write("EVT_STATUS", 32'h1 << 8);
+      expect_bit("EVT_STATUS", 8, 1, "EVQ_LEVEL is not cleared by a write");
+      write("EVQ_LEVEL", 32'd0);
+      tick(4);
+      expect_bit("EVT_STATUS", 8, 0, "EVQ_LEVEL zero");
+      drain_background();
+    end else $display("EVQ_LEVEL is not in the register map");
     irq_watch = 0;
   endtask
 
