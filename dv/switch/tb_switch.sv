@@ -585,9 +585,10 @@ module tb_switch;
     clear_all();
     tick(2);
 
-    // back to back, one and two cycles apart, with the same time
-    arm(base, 1'b0);
-    arm(base + SAMPLE, 1'b0);
+    // back to back, one and two cycles apart, with times that no stale
+    // entry holds
+    arm(base + 7 * FRAME_Q, 1'b0);
+    arm(base + 7 * FRAME_Q + SAMPLE, 1'b0);
     tick();
     expect_arm(1'b0, 3'b010, "second arm one cycle after the first");
     expect_true(status.armed == 4'b0001, "only the first back-to-back arm is armed");
