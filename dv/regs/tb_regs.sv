@@ -231,6 +231,8 @@ module tb_regs;
   // Inputs change at the falling edge; the DUT samples at the rising edge.
   bit commit_in_access;
   bit commit_in_access_gen;
+  bit apply_in_access;
+  sw_apply_t apply_in_access_value;
   int last_access_cycle;
 
   task automatic idle(int n);
@@ -253,6 +255,10 @@ module tb_regs;
       commit = 1'b1;
       commit_gen = commit_in_access_gen;
     end
+    if (apply_in_access) begin
+      sw_apply = apply_in_access_value;
+      sw_apply.apply = 1'b1;
+    end
     waits = 0;
     while (pready !== 1'b1) begin
       @(negedge clk);
@@ -270,6 +276,7 @@ module tb_regs;
     last_access_cycle = cycle;
     @(negedge clk);
     commit = 1'b0;
+    if (apply_in_access) sw_apply = '0;
     psel = 1'b0;
     penable = 1'b0;
   endtask
@@ -874,6 +881,1080 @@ module tb_regs;
     write_reg(addr_of("DEROT_CMD"), 32'h1);
   endtask
 
+  // CASE: ACQUISITION, LOOP AND SWITCH BANKS
+  function automatic logic [31:0] field(logic [31:0] word, int lsb, int width);
+    return (word >> lsb) & ((32'd1 << width) - 1);
+  endfunction
+
+  task automatic expect_chain_outputs(string what);
+    logic [31:0] word[string];
+    string names[$] = '{
+        "ACQ_WINDOW",
+        "ACQ_AC_THRESHOLD",
+        "ACQ_PEAK_THRESHOLD",
+        "ACQ_AGREE_TOL",
+        "LOOP_CTRL",
+        "GEAR_SCHED0",
+        "GEAR_SCHED1",
+        "LOCK_CFG",
+        "LOL_CFG",
+        "HOLDOVER_TIMEOUT",
+        "SW_TIME_LO",
+        "SW_TIME_HI",
+        "SW_TX_EPOCH_LO",
+        "SW_TX_EPOCH_HI",
+        "SW_CFG"
+    };
+    logic [31:0] data;
+    foreach (names[i]) begin
+      read_reg(addr_of(names[i]), data);
+      word[names[i]] = data;
+    end
+    check(acq_cfg.window === word["ACQ_WINDOW"][9:0], {what, ": acquisition window"});
+    check(acq_cfg.ac_threshold === word["ACQ_AC_THRESHOLD"][15:0], {what, ": AC threshold"});
+    check(acq_cfg.peak_threshold === word["ACQ_PEAK_THRESHOLD"][15:0], {what, ": peak threshold"});
+    check(acq_cfg.agree_tol === word["ACQ_AGREE_TOL"][9:0], {what, ": agreement tolerance"});
+    check(
+        loop_cfg.freq_hold === word["LOOP_CTRL"][0] && loop_cfg.timing_hold === word["LOOP_CTRL"][1],
+        {what, ": loop holds"});
+    for (int gear = 0; gear < 4; gear++) begin
+      read_reg(addr_of($sformatf("FL_GEAR%0d", gear)), data);
+      check(
+          loop_cfg.fl_gear[gear].k1 === data[4:0] && loop_cfg.fl_gear[gear].k2 === data[12:8]
+            && loop_cfg.fl_gear[gear].k3 === data[20:16],
+          $sformatf("%s: FL_GEAR%0d", what, gear));
+      read_reg(addr_of($sformatf("TL_GEAR%0d", gear)), data);
+      check(loop_cfg.tl_gear[gear].k1 === data[4:0] && loop_cfg.tl_gear[gear].k2 === data[12:8],
+            $sformatf("%s: TL_GEAR%0d", what, gear));
+    end
+    check(
+        loop_cfg.gear_len[0] === word["GEAR_SCHED0"][15:0]
+          && loop_cfg.gear_len[1] === word["GEAR_SCHED0"][31:16]
+          && loop_cfg.gear_len[2] === word["GEAR_SCHED1"][15:0],
+        {what, ": gear schedule"});
+    check(
+        loop_cfg.lock_threshold === word["LOCK_CFG"][15:0]
+          && loop_cfg.lock_count === word["LOCK_CFG"][23:16],
+        {what, ": lock detector"});
+    check(
+        loop_cfg.lol_threshold === word["LOL_CFG"][15:0]
+          && loop_cfg.lol_count === word["LOL_CFG"][23:16],
+        {what, ": loss-of-lock detector"});
+    check(holdover_timeout === word["HOLDOVER_TIMEOUT"][15:0], {what, ": holdover timeout"});
+    check(sw_cfg.apply_time === {word["SW_TIME_HI"], word["SW_TIME_LO"]}, {what, ": switch time"});
+    check(sw_cfg.tx_epoch === {word["SW_TX_EPOCH_HI"], word["SW_TX_EPOCH_LO"]}, {
+          what, ": switch epoch"});
+    check(
+        sw_cfg.satellite === word["SW_CFG"][0] && sw_cfg.new_epoch === word["SW_CFG"][1]
+          && sw_cfg.new_root === word["SW_CFG"][2] && sw_cfg.zc_root === word["SW_CFG"][26:16],
+        {what, ": switch configuration"});
+  endtask
+
+  // SW_CMD write whose pulse is checked in the cycle after the write completes
+  task automatic sw_command(logic [31:0] value, logic [3:0] strb, bit expect_err);
+    logic [31:0] bits;
+    bits = value & {{8{strb[3]}}, {8{strb[2]}}, {8{strb[1]}}, {8{strb[0]}}};
+    fork
+      write_reg(addr_of("SW_CMD"), value, strb, expect_err);
+      begin
+        @(negedge clk);
+        check(sw_cmd === '0, "switch command before the write completes");
+        @(negedge clk);
+        if (expect_err) check(sw_cmd === '0, "refused switch command pulsed");
+        else
+          check(
+              sw_cmd.arm === bits[0] && sw_cmd.cancel === bits[1] && sw_cmd.clear_all === bits[8]
+                && (!bits[1] || sw_cmd.cancel_index === bits[5:4]),
+              $sformatf("switch command %08h strobe %h gave %p", value, strb, sw_cmd));
+        @(negedge clk);
+        check(!sw_cmd.arm && !sw_cmd.cancel && !sw_cmd.clear_all, "switch command pulse too long");
+      end
+    join
+  endtask
+
+  task automatic pulse_apply(sw_apply_t value);
+    sw_apply = value;
+    sw_apply.apply = 1'b1;
+    @(negedge clk);
+    sw_apply = '0;
+  endtask
+
+  task automatic run_chain();
+    logic [31:0] data;
+    logic [31:0] low;
+    logic [31:0] high;
+    logic [31:0] value;
+    sw_apply_t apply;
+    fcw_t corr_a;
+    fcw_t corr_b;
+    delay_t delay_a;
+    delay_t delay_b;
+    reset_block();
+    idle(1);
+
+    // reset values reach the units
+    expect_chain_outputs("after reset");
+
+    // random contents reach the units
+    for (int pass = 0; pass < 4; pass++) begin
+      foreach (model[i]) begin
+        if (model[i].access == ACC_RW && model[i].offset >= 16'h0500 && model[i].offset < 16'h0780) begin
+          write_reg(model[i].offset, $urandom, 4'($urandom));
+        end
+      end
+      expect_chain_outputs($sformatf("random pass %0d", pass));
+    end
+
+    // status inputs
+    acq_status.busy = 1'b1;
+    acq_status.last_ok = 1'b0;
+    acq_status.cfo = -32'sd123456;
+    acq_status.timing = 32'sh0001_8000;
+    acq_status.fail_count = 32'd7;
+    acq_status.success_count = 32'd9;
+    loop_status.freq_locked = 1'b1;
+    loop_status.timing_locked = 1'b0;
+    loop_status.freq_gear = 2'd2;
+    loop_status.timing_gear = 2'd3;
+    loop_status.lock_lost_count = 32'd4;
+    sw_status.armed = 4'b1010;
+    sw_status.last_index = 2'd3;
+    sw_status.last_rejected = 1'b1;
+    sw_status.last_late = 1'b0;
+    sw_status.last_conflict = 1'b1;
+    sw_status.applied_count = 32'd11;
+    sw_status.rejected_count = 32'd12;
+    expect_reg("ACQ_STATUS", 32'h1);
+    expect_reg("ACQ_CFO", 32'hFFFE_1DC0);
+    expect_reg("ACQ_TIMING", 32'h0001_8000);
+    expect_reg("ACQ_FAIL_COUNT", 32'd7);
+    expect_reg("ACQ_SUCCESS_COUNT", 32'd9);
+    expect_reg("LOOP_STATUS", 32'h0000_0039);
+    expect_reg("LOCK_LOST_COUNT", 32'd4);
+    expect_reg("SW_STATUS", 32'h0000_053A);
+    expect_reg("SW_APPLIED_COUNT", 32'd11);
+    expect_reg("SW_REJECTED_COUNT", 32'd12);
+    read_reg(addr_of("STATUS"), data);
+    check(data[10] === 1'b1 && data[11] === 1'b0, "STATUS lock flags 1 0");
+    loop_status.freq_locked   = 1'b0;
+    loop_status.timing_locked = 1'b1;
+    read_reg(addr_of("STATUS"), data);
+    check(data[10] === 1'b0 && data[11] === 1'b1, "STATUS lock flags 0 1");
+
+    // corrections read in two halves: the low read takes the high snapshot
+    expect_reg("FL_CORR_HI", 32'h0);
+    expect_reg("TL_CORR_HI", 32'h0);
+    corr_a = -48'sh1234_5678_9ABC;
+    corr_b = 48'sh0765_4321_0FED;
+    delay_a = 64'sh0000_0123_8000_0001;
+    delay_b = -64'sh0000_0456_0000_0002;
+    loop_status.freq_corr = corr_a;
+    loop_status.delay_corr = delay_a;
+    read_reg(addr_of("FL_CORR_LO"), low);
+    loop_status.freq_corr = corr_b;
+    read_reg(addr_of("FL_CORR_HI"), high);
+    check({high, low} === 64'(corr_a), $sformatf("FL_CORR read %08h_%08h", high, low));
+    read_reg(addr_of("TL_CORR_LO"), low);
+    loop_status.delay_corr = delay_b;
+    read_reg(addr_of("TL_CORR_HI"), high);
+    check({high, low} === delay_a, $sformatf("TL_CORR read %08h_%08h", high, low));
+    read_reg(addr_of("FL_CORR_HI"), high);
+    check(high === 32'(corr_a >>> 32), "FL_CORR_HI without a low read keeps its snapshot");
+    read_reg(addr_of("FL_CORR_LO"), low);
+    read_reg(addr_of("FL_CORR_HI"), high);
+    check({high, low} === 64'(corr_b), "FL_CORR positive value");
+    read_reg(addr_of("TL_CORR_LO"), low);
+    read_reg(addr_of("TL_CORR_HI"), high);
+    check({high, low} === delay_b, "TL_CORR negative value");
+
+    // switch commands, every bit and partial strobes
+    sw_command(32'h0000_0001, 4'hF, 0);
+    sw_command(32'h0000_0032, 4'hF, 0);
+    sw_command(32'h0000_0100, 4'hF, 0);
+    sw_command(32'h0000_0133, 4'hF, 0);
+    sw_command(32'h0000_0133, 4'h1, 0);
+    sw_command(32'h0000_0133, 4'h2, 0);
+    sw_command(32'h0000_0000, 4'hF, 0);
+    expect_reg("SW_CMD", 32'h0);
+
+    // refused during the datapath reset, taken in the first access after it
+    write_reg(addr_of("CTRL"), 32'h3);
+    sw_command(32'h0000_0001, 4'hF, 1);
+    sw_command(32'h0000_0100, 4'hF, 1);
+    write_reg(addr_of("CTRL"), 32'h1);
+    sw_command(32'h0000_0001, 4'hF, 0);
+    write_reg(addr_of("CTRL"), 32'h0);
+    sw_command(32'h0000_0101, 4'hF, 0);
+
+    // switch apply: epoch into the working copy while the chain runs
+    write_reg(addr_of("TX_EPOCH_LO"), 32'h1111_0000);
+    write_reg(addr_of("TX_EPOCH_HI"), 32'h0000_0022);
+    write_reg(addr_of("FRAME_CFG0"), 32'h0005_0012);
+    write_reg(addr_of("CTRL"), 32'h1);
+    idle(2);
+    check(tx_epoch === 64'h0000_0022_1111_0000, "working epoch before the switch");
+    apply = '0;
+    apply.tx_epoch = 64'h0000_0033_4444_0000;
+    apply.zc_root = 11'd77;
+    pulse_apply(apply);
+    check(tx_epoch === 64'h0000_0022_1111_0000, "epoch taken without NEW_EPOCH");
+    expect_reg("FRAME_CFG0", 32'h0005_0012);
+    apply.new_epoch = 1'b1;
+    sw_apply = apply;
+    sw_apply.apply = 1'b1;
+    check(tx_epoch === 64'h0000_0022_1111_0000, "epoch changed in the apply cycle");
+    @(negedge clk);
+    sw_apply = '0;
+    check(tx_epoch === apply.tx_epoch, "epoch not taken in the cycle after the apply");
+    expect_reg("TX_EPOCH_LO", 32'h1111_0000);
+    idle(3);
+    check(tx_epoch === apply.tx_epoch, "switch epoch held while running");
+
+    // root into the shadow, committed with the next frame
+    apply = '0;
+    apply.new_root = 1'b1;
+    apply.zc_root = 11'd1234;
+    pulse_apply(apply);
+    expect_reg("FRAME_CFG0", 32'h04D2_0012);
+    check(frame_cfg[0].zc_root === 11'd5 && frame_cfg[1].zc_root === 11'd5,
+          "table changed before the commit");
+    pulse_commit(1);
+    check(
+        frame_cfg[1].zc_root === 11'd1234 && frame_cfg[1].modulation === MOD_64QAM
+          && frame_cfg[0].zc_root === 11'd5,
+        "root not committed with the frame");
+
+    // host write of FRAME_CFG0 in the apply cycle: the root field is the switch's
+    apply_in_access = 1;
+    apply_in_access_value = '0;
+    apply_in_access_value.new_root = 1'b1;
+    apply_in_access_value.zc_root = 11'd600;
+    write_reg(addr_of("FRAME_CFG0"), 32'h0009_0011);
+    apply_in_access = 0;
+    expect_reg("FRAME_CFG0", 32'h0258_0011);
+    apply_in_access = 1;
+    apply_in_access_value.zc_root = 11'd601;
+    write_reg(addr_of("FRAME_CFG0"), 32'h0007_0003, 4'b0001);
+    apply_in_access = 0;
+    expect_reg("FRAME_CFG0", 32'h0259_0003);
+
+    // apply while the chain is off: the working copy follows TX_EPOCH
+    write_reg(addr_of("CTRL"), 32'h0);
+    apply = '0;
+    apply.new_epoch = 1'b1;
+    apply.tx_epoch = 64'h0000_0099_0000_0000;
+    pulse_apply(apply);
+    idle(1);
+    check(tx_epoch === 64'h0000_0022_1111_0000, "apply overrode the follow while disabled");
+  endtask
+
+  // EVENT FIFO MODEL
+  localparam int EVQ_SLOTS = 32;
+  localparam int EVQ_WRITE_EDGE = 3;  // edges from the raise edge to the write edge
+
+  typedef struct {
+    logic [7:0]  code;
+    tstamp_t     t;
+    logic [31:0] data;
+  } event_t;
+
+  typedef struct {
+    logic [EV_CODES-1:0] raise;
+    logic [EV_CODES-1:0][31:0] data;
+    tstamp_t t;
+  } burst_t;
+
+  event_t evq_model[$];
+  logic [15:0] evq_pop_addr;
+  burst_t burst_line[$];
+  longint unsigned evq_drop_model;
+  int evq_pops;
+
+  // Signals are read at the rising edge before the design's flops update,
+  // so every value is the one of the cycle that this edge ends.
+  always @(posedge clk) begin
+    burst_t burst;
+    int size_before;
+    int room;
+    bit pop_now;
+    if (rst_n !== 1'b1) begin
+      evq_model.delete();
+      burst_line.delete();
+      evq_drop_model = 0;
+    end else begin
+      burst.raise = events.raise;
+      burst.data = events.data;
+      burst.t = t;
+      burst_line.push_back(burst);
+      pop_now = psel && penable && pwrite && pready && (paddr[15:2] == evq_pop_addr[15:2])
+          && pwdata[0] && pstrb[0];
+      size_before = evq_model.size();
+      room = EVQ_SLOTS - size_before;
+      if (burst_line.size() > EVQ_WRITE_EDGE) begin
+        burst = burst_line.pop_front();
+        for (int c = 0; c < EV_CODES; c++) begin
+          if (burst.raise[c]) begin
+            if (room > 0) begin
+              evq_model.push_back('{code: 8'(c + 1), t: burst.t, data: burst.data[c]});
+              room--;
+            end else begin
+              evq_drop_model++;
+            end
+          end
+        end
+      end
+      if (pop_now && size_before > 0) begin
+        void'(evq_model.pop_front());
+        evq_pops++;
+      end
+    end
+  end
+
+  task automatic raise_burst(logic [EV_CODES-1:0] raise);
+    events.raise = raise;
+    for (int c = 0; c < EV_CODES; c++) events.data[c] = $urandom;
+    @(negedge clk);
+    events.raise = '0;
+  endtask
+
+  function automatic logic [EV_CODES-1:0] random_mask(int count);
+    logic [EV_CODES-1:0] mask;
+    mask = '0;
+    while ($countones(mask) < count) mask[$urandom_range(0, EV_CODES-1)] = 1'b1;
+    return mask;
+  endfunction
+
+  // Compares status and head with the model; call with no burst in flight
+  task automatic check_evq(string what);
+    logic [31:0] data;
+    int count;
+    count = evq_model.size();
+    read_reg(addr_of("EVQ_STATUS"), data);
+    check(data === {22'd0, count == EVQ_SLOTS, count == 0, 2'd0, 6'(count)}, $sformatf(
+          "%s: EVQ_STATUS %08h, model holds %0d", what, data, count));
+    expect_reg("EVQ_DROP_COUNT", 32'(evq_drop_model));
+    read_reg(addr_of("EVQ_CODE"), data);
+    if (count == 0) begin
+      check(data === 32'h0, $sformatf("%s: EVQ_CODE %08h on an empty FIFO", what, data));
+      expect_reg("EVQ_T_LO", 32'h0);
+      expect_reg("EVQ_DATA", 32'h0);
+    end else begin
+      check(data === {1'b1, 23'd0, evq_model[0].code}, $sformatf(
+            "%s: EVQ_CODE %08h, expected code %02h", what, data, evq_model[0].code));
+      expect_reg("EVQ_T_LO", evq_model[0].t[31:0]);
+      expect_reg("EVQ_T_HI", evq_model[0].t[63:32]);
+      expect_reg("EVQ_DATA", evq_model[0].data);
+    end
+  endtask
+
+  // Reads and pops every entry, checking each against the model
+  task automatic drain_evq(string what);
+    int guard;
+    guard = 0;
+    check_evq(what);
+    while (evq_model.size() > 0 && guard < 40) begin
+      write_reg(addr_of("EVQ_POP"), 32'h1);
+      check_evq($sformatf("%s, after pop %0d", what, guard));
+      guard++;
+    end
+    check(evq_model.size() == 0, {what, ": FIFO did not drain"});
+  endtask
+
+  task automatic run_evq_burst();
+    logic [31:0] data;
+    reset_block();
+    t = 64'h0000_0001_FFFF_0000;
+    run_t = 1;
+    idle(1);
+    check_evq("empty after reset");
+
+    // all codes in one cycle, in code order with one stamp
+    raise_burst('1);
+    idle(4);
+    check(evq_model.size() == EV_CODES, "model took the burst");
+    read_reg(addr_of("EVT_STATUS"), data);
+    check(data[7] === 1'b1, "EVQ_NOT_EMPTY with entries");
+    drain_evq("burst of every code");
+    read_reg(addr_of("EVT_STATUS"), data);
+    check(data[7] === 1'b0, "EVQ_NOT_EMPTY after draining");
+
+    // consecutive bursts keep their order across cycles
+    raise_burst(random_mask(5));
+    raise_burst(random_mask(9));
+    raise_burst(random_mask(1));
+    raise_burst(random_mask(14));
+    idle(4);
+    check(evq_model.size() == 29, "model took four bursts");
+    drain_evq("consecutive bursts");
+
+    // two full bursts back to back: the second finds room for 15
+    raise_burst('1);
+    raise_burst('1);
+    idle(4);
+    check(evq_drop_model == 2, "model dropped two of the second burst");
+    check_evq("two full bursts");
+    read_reg(addr_of("ERR_STATUS"), data);
+    check(data[15] === 1'b1, "EVQ_OVERFLOW after a drop");
+    drain_evq("two full bursts");
+    check(evq_model.size() == 0, "drained");
+  endtask
+
+  task automatic run_evq_full();
+    logic [31:0] data;
+    longint unsigned drops;
+    reset_block();
+    t = 64'h0000_0000_0001_0000;
+    run_t = 1;
+    idle(1);
+
+    // fill to exactly 32, then three more are dropped
+    raise_burst(random_mask(16));
+    raise_burst(random_mask(16));
+    idle(4);
+    check_evq("full");
+    read_reg(addr_of("EVQ_STATUS"), data);
+    check(data === 32'h0000_0220, $sformatf("EVQ_STATUS %08h when full", data));
+    read_reg(addr_of("ERR_STATUS"), data);
+    check(data[15] === 1'b0, "EVQ_OVERFLOW before any drop");
+    raise_burst(random_mask(3));
+    idle(4);
+    check(evq_drop_model == 3, "model dropped three");
+    check_evq("full with three dropped");
+    read_reg(addr_of("ERR_STATUS"), data);
+    check(data[15] === 1'b1, "EVQ_OVERFLOW after dropping");
+
+    // full FIFO, burst written in the cycle of a pop: the burst is dropped
+    drops = evq_drop_model;
+    raise_burst(random_mask(4));
+    @(negedge clk);
+    write_reg(addr_of("EVQ_POP"), 32'h1);
+    idle(4);
+    check(evq_drop_model == drops + 4, "burst in the pop cycle not dropped by the model");
+    expect_reg("EVQ_STATUS", 32'h0000_001F);
+    expect_reg("EVQ_DROP_COUNT", 32'(drops + 4));
+    check_evq("pop and burst on a full FIFO");
+
+    // not full: pop and push in one cycle, count grows by the burst minus one
+    write_reg(addr_of("EVQ_POP"), 32'h1);
+    write_reg(addr_of("EVQ_POP"), 32'h1);
+    write_reg(addr_of("EVQ_POP"), 32'h1);
+    idle(1);
+    expect_reg("EVQ_STATUS", 32'h0000_001C);
+    raise_burst(random_mask(2));
+    @(negedge clk);
+    write_reg(addr_of("EVQ_POP"), 32'h1);
+    idle(4);
+    expect_reg("EVQ_STATUS", 32'h0000_001D);
+    check_evq("pop and push in one cycle");
+
+    // room is judged per burst: 29 held, a burst of 17 writes 3
+    drops = evq_drop_model;
+    raise_burst('1);
+    idle(4);
+    check(evq_drop_model == drops + 14, "partial burst in the model");
+    expect_reg("EVQ_DROP_COUNT", 32'(drops + 14));
+    drain_evq("partial burst");
+
+    // pop of an empty FIFO
+    write_reg(addr_of("EVQ_POP"), 32'h1);
+    write_reg(addr_of("EVQ_POP"), 32'h1, 4'hE);
+    idle(1);
+    check_evq("pop of an empty FIFO");
+
+    // pop of an empty FIFO while a burst enters: nothing is removed
+    raise_burst(random_mask(2));
+    @(negedge clk);
+    write_reg(addr_of("EVQ_POP"), 32'h1);
+    idle(4);
+    expect_reg("EVQ_STATUS", 32'h0000_0002);
+    drain_evq("pop of empty with a burst entering");
+
+    // a pop with its strobe off removes nothing
+    raise_burst(random_mask(1));
+    idle(4);
+    write_reg(addr_of("EVQ_POP"), 32'h1, 4'hE);
+    expect_reg("EVQ_STATUS", 32'h0000_0001);
+    drain_evq("strobe-less pop");
+  endtask
+
+  task automatic run_evq_random();
+    reset_block();
+    t = 64'hFFFF_FFFF_FFF0_0000;
+    run_t = 1;
+    idle(1);
+    write_reg(addr_of("EVQ_LEVEL"), 32'd20);
+    fork
+      begin
+        for (int i = 0; i < 3000; i++) begin
+          if ($urandom_range(0, 9) == 0) begin
+            events.raise = random_mask($urandom_range(1, $urandom_range(0, 3) == 0 ? 17 : 3));
+            for (int c = 0; c < EV_CODES; c++) events.data[c] = $urandom;
+          end else begin
+            events.raise = '0;
+          end
+          @(negedge clk);
+        end
+        events.raise = '0;
+      end
+      begin
+        repeat (700) begin
+          if ($urandom_range(0, 2) == 0) idle($urandom_range(1, 6));
+          write_reg(addr_of("EVQ_POP"), 32'h1);
+        end
+      end
+    join
+    idle(4);
+    check(evq_pops > 100 && evq_drop_model > 0, $sformatf(
+          "random traffic reached %0d pops and %0d drops", evq_pops, evq_drop_model));
+    drain_evq("random traffic");
+  endtask
+
+  task automatic run_evq_reset();
+    logic [31:0] data;
+    reset_block();
+    t = 64'h0000_0100_0000_0000;
+    run_t = 1;
+    idle(1);
+    write_reg(addr_of("EVQ_LEVEL"), 32'd3);
+
+    // datapath reset keeps the entries and takes new ones
+    raise_burst(random_mask(6));
+    idle(4);
+    write_reg(addr_of("CTRL"), 32'h3);
+    check_evq("entering the datapath reset");
+    raise_burst(random_mask(4));
+    idle(4);
+    check_evq("events during the datapath reset");
+    expect_reg("EVQ_LEVEL", 32'd3);
+    write_reg(addr_of("CTRL"), 32'h1);
+    write_reg(addr_of("EVQ_POP"), 32'h1);
+    check_evq("pop as the first access after the datapath reset");
+
+    // block reset with entries queued and events in flight
+    raise_burst('1);
+    raise_burst(random_mask(3));
+    rst_n = 1'b0;
+    quiet_inputs();
+    t = 64'h0000_0200_0000_0000;
+    run_t = 1;
+    idle(3);
+    rst_n = 1'b1;
+    read_reg(addr_of("EVQ_STATUS"), data);
+    check(data === 32'h0000_0100, $sformatf("EVQ_STATUS %08h in the first access after reset", data
+          ));
+    expect_reg("EVQ_DROP_COUNT", 32'h0);
+    expect_reg("EVQ_CODE", 32'h0);
+    expect_reg("EVQ_LEVEL", 32'h0);
+    expect_reg("EVT_STATUS", 32'h0);
+    expect_reg("ERR_STATUS", 32'h0);
+    raise_burst(random_mask(2));
+    idle(4);
+    drain_evq("after the block reset");
+
+    // events raised in the cycle the reset ends are kept
+    rst_n = 1'b0;
+    idle(2);
+    rst_n = 1'b1;
+    raise_burst(random_mask(3));
+    idle(4);
+    drain_evq("raised in the first cycle after reset");
+  endtask
+
+  // METRICS MODEL
+  typedef struct {
+    logic [15:0] frame;
+    logic [63:0] arrival;
+    logic [31:0] cfo;
+    logic [31:0] ppow;
+    logic [31:0] nvar;
+    logic [31:0] evm_err;
+    logic [31:0] evm_ref;
+    logic [31:0] drop;
+    logic [31:0] gap;
+  } metric_set_t;
+
+  string metric_names[9] = '{
+      "MET_ARRIVAL_LO",
+      "MET_ARRIVAL_HI",
+      "MET_CFO",
+      "MET_PPOW",
+      "MET_NVAR",
+      "MET_EVM_ERR",
+      "MET_EVM_REF",
+      "MET_DROP_COUNT",
+      "MET_GAP_COUNT"
+  };
+
+  function automatic logic [31:0] metric_word(metric_set_t set, int index);
+    case (index)
+      0: return set.arrival[31:0];
+      1: return set.arrival[63:32];
+      2: return set.cfo;
+      3: return set.ppow;
+      4: return set.nvar;
+      5: return set.evm_err;
+      6: return set.evm_ref;
+      7: return set.drop;
+      default: return set.gap;
+    endcase
+  endfunction
+
+  // Decision on one axis from the constellation definition
+  function automatic longint decide_axis(int x, int modulation);
+    real unit;
+    int half;
+    int index;
+    longint level;
+    unit = 4096.0 /
+        $sqrt(real'(modulation == 0 ? 2 : modulation == 1 ? 10 : modulation == 2 ? 42 : 170));
+    half = 1 << modulation;
+    index = 0;
+    for (int j = 1; j < half; j++) begin
+      if ((x < 0 ? -x : x) >= longint'(2.0 * j * unit)) index = j;
+    end
+    level = longint'((2.0 * index + 1.0) * unit);
+    return (x < 0) ? -level : level;
+  endfunction
+
+  function automatic longint clip16(longint value);
+    if (value > 32767) return 32767;
+    if (value < -32767) return -32767;
+    return value;
+  endfunction
+
+  // Stimulus state of the frame being driven
+  longint unsigned frame_error_sum;
+  longint unsigned frame_ref_sum;
+  longint timing_sum;
+  longint unsigned nvar_sum;
+  longint unsigned ppow_sum;
+  int data_sets;
+  tstamp_t frame_preamble_t[2];
+  fcw_t frame_ephem[2];
+  fcw_t frame_corr[2];
+  int frame_modulation[2];
+  logic [31:0] drop_at_open;
+  logic [31:0] gap_at_open;
+  int metric_ready_count;
+
+  always @(posedge clk) if (rst_n === 1'b1 && dut.u_met.o_ready === 1'b1) metric_ready_count++;
+
+  function automatic metric_set_t expected_set(logic [15:0] frame);
+    metric_set_t set;
+    longint mean_timing;
+    longint cfo_total;
+    set.frame   = frame;
+    mean_timing = (data_sets == 0) ? 0 : timing_sum / data_sets;
+    set.arrival = frame_preamble_t[frame[0]] - 64'd589824 * 64'd65536 + 64'(mean_timing * 256);
+    cfo_total   = longint'(frame_ephem[frame[0]]) + longint'(frame_corr[frame[0]]);
+    cfo_total   = cfo_total >>> 8;
+    if (cfo_total > 64'sh7FFF_FFFF) cfo_total = 64'sh7FFF_FFFF;
+    if (cfo_total < -64'sh8000_0000) cfo_total = -64'sh8000_0000;
+    set.cfo = 32'(cfo_total);
+    set.ppow = (data_sets == 0) ? 0 : 32'(ppow_sum / data_sets);
+    set.nvar = (data_sets == 0) ? 0 : 32'(nvar_sum / data_sets);
+    set.evm_err = ((frame_error_sum >> 12) > 64'hFFFF_FFFF) ? '1 : 32'(frame_error_sum >> 12);
+    set.evm_ref = ((frame_ref_sum >> 12) > 64'hFFFF_FFFF) ? '1 : 32'(frame_ref_sum >> 12);
+    set.drop = llr_drop_count - drop_at_open;
+    set.gap = in_gap_count - gap_at_open;
+    return set;
+  endfunction
+
+  // Commit of a frame with the prediction of the next preamble, as the resampler gives it
+  task automatic commit_frame(logic [15:0] frame, int modulation);
+    logic [31:0] cfg0;
+    cfg0 = 32'h0001_0000 | 32'(modulation);
+    write_reg(addr_of("FRAME_CFG0"), cfg0);
+    frame_preamble_t[frame[0]] = {$urandom, $urandom};
+    frame_ephem[frame[0]] = 48'($signed({$urandom, $urandom}) >>> $urandom_range(22, 28));
+    frame_corr[frame[0]] = 48'($signed({$urandom, $urandom}) >>> 28);
+    frame_modulation[frame[0]] = modulation;
+    preamble_t = frame_preamble_t[frame[0]];
+    fcw_ephem = frame_ephem[frame[0]];
+    loop_status.freq_corr = frame_corr[frame[0]];
+    pulse_commit(frame[0]);
+    preamble_t = {$urandom, $urandom};
+    fcw_ephem = {$urandom, $urandom};
+    loop_status.freq_corr = {$urandom, $urandom};
+  endtask
+
+  task automatic send_disc(logic [15:0] frame, logic [6:0] symbol, bit preamble,
+                           logic signed [15:0] timing, logic [31:0] nvar, logic [31:0] power);
+    disc = '0;
+    disc.valid = 1'b1;
+    disc.preamble = preamble;
+    disc.tag.frame = frame;
+    disc.tag.frame_gen = frame[0];
+    disc.tag.symbol = symbol;
+    disc.cpe = 16'($urandom);
+    disc.timing = timing;
+    disc.nvar = nvar;
+    disc.pilot_power = power;
+    @(negedge clk);
+    disc = '0;
+  endtask
+
+  // Opens frame f with its preamble set and starts the model sums
+  task automatic open_frame(logic [15:0] frame);
+    send_disc(frame, 7'd0, 1'b1, 16'($urandom), $urandom, $urandom);
+    drop_at_open = llr_drop_count;
+    gap_at_open = in_gap_count;
+    frame_error_sum = 0;
+    frame_ref_sum = 0;
+    timing_sum = 0;
+    nvar_sum = 0;
+    ppow_sum = 0;
+    data_sets = 0;
+  endtask
+
+  function automatic logic signed [15:0] obs_component(int modulation);
+    int  pick;
+    real unit;
+    pick = $urandom_range(0, 9);
+    unit = 4096.0 /
+        $sqrt(real'(modulation == 0 ? 2 : modulation == 1 ? 10 : modulation == 2 ? 42 : 170));
+    case (pick)
+      0: return 16'sd32767;
+      1: return -16'sd32767;
+      2: return 16'sd0;
+      3: return 16'(longint'(2.0 * $urandom_range(1, 7) * unit));  // on a threshold
+      4: return -16'(longint'(2.0 * $urandom_range(1, 7) * unit));
+      default: return 16'($signed($urandom_range(0, 12000)) - 6000);
+    endcase
+  endfunction
+
+  // Data symbols of the open frame: sets, traced bins and counter steps
+  task automatic frame_body(logic [15:0] frame, int symbols, int bin_count);
+    longint xi;
+    longint xq;
+    longint di;
+    longint dq;
+    longint ei;
+    longint eq;
+    int modulation;
+    modulation = frame_modulation[frame[0]];
+    for (int s = 1; s <= symbols; s++) begin
+      logic signed [15:0] timing;
+      logic [31:0] nvar;
+      logic [31:0] power;
+      timing = 16'($urandom);
+      nvar   = (s % 3 == 0) ? 32'hFFFF_FFF0 : $urandom;
+      power  = $urandom;
+      send_disc(frame, 7'(s), 1'b0, timing, nvar, power);
+      timing_sum += longint'(timing);
+      nvar_sum += nvar;
+      ppow_sum += power;
+      data_sets++;
+      for (int b = 0; b < bin_count; b++) begin
+        obs = '0;
+        obs.valid = 1'b1;
+        obs.tag.frame = frame;
+        obs.tag.frame_gen = frame[0];
+        obs.tag.symbol = 7'(s);
+        obs.bin = 12'(b);
+        obs.data.i = obs_component(modulation);
+        obs.data.q = obs_component(modulation);
+        xi = longint'(obs.data.i);
+        xq = longint'(obs.data.q);
+        di = decide_axis(int'(xi), modulation);
+        dq = decide_axis(int'(xq), modulation);
+        ei = clip16(xi - di);
+        eq = clip16(xq - dq);
+        frame_error_sum += 64'(ei * ei + eq * eq);
+        frame_ref_sum += 64'(di * di + dq * dq);
+        @(negedge clk);
+        if ($urandom_range(0, 3) == 0) begin
+          obs = '0;
+          idle($urandom_range(1, 3));
+        end
+      end
+      obs = '0;
+      // a bin of another frame is not counted
+      obs.valid = 1'b1;
+      obs.tag.frame = frame + 16'd7;
+      obs.data = 32'h4000_4000;
+      @(negedge clk);
+      obs = '0;
+      llr_drop_count += 32'($urandom_range(0, 2));
+      in_gap_count += 32'($urandom_range(0, 5));
+      idle($urandom_range(0, 4));
+    end
+  endtask
+
+  task automatic expect_metrics(metric_set_t set, string what);
+    logic [31:0] data;
+    read_reg(addr_of("MET_FRAME"), data);
+    check(data === {1'b1, 15'd0, set.frame}, $sformatf(
+          "%s: MET_FRAME %08h, expected frame %0d", what, data, set.frame));
+    for (int i = 0; i < 9; i++) begin
+      read_reg(addr_of(metric_names[i]), data);
+      check(data === metric_word(set, i), $sformatf(
+            "%s: %s %08h, expected %08h", what, metric_names[i], data, metric_word(set, i)));
+    end
+  endtask
+
+  task automatic run_metrics();
+    metric_set_t set_a;
+    metric_set_t set_b;
+    metric_set_t set_c;
+    logic [31:0] data;
+    int ready_before;
+    reset_block();
+    t = 64'h0000_0050_0000_0000;
+    run_t = 1;
+    idle(1);
+    expect_reg("MET_FRAME", 32'h0);
+    write_reg(addr_of("CTRL"), 32'h1);
+
+    // one frame per modulation across the frame-number wrap, each latched at the next preamble
+    commit_frame(16'hFFFD, 0);
+    open_frame(16'hFFFD);
+    for (int modulation = 0; modulation < 4; modulation++) begin
+      logic [15:0] frame;
+      frame = 16'(16'hFFFD + modulation);
+      frame_body(frame, 6, 40);
+      commit_frame(frame + 1'b1, (modulation + 1) % 4);
+      ready_before = metric_ready_count;
+      set_a = expected_set(frame);
+      open_frame(frame + 1'b1);
+      idle(60);
+      check(metric_ready_count == ready_before + 1, "one METRICS_READY per frame");
+      expect_metrics(set_a, $sformatf("modulation %0d", modulation));
+    end
+
+    // a frame with no data-symbol set gives zero means
+    commit_frame(16'd2, 3);
+    set_a = expected_set(16'd1);
+    open_frame(16'd2);
+    idle(60);
+    expect_metrics(set_a, "frame without data symbols");
+
+    // read bank: half the set before a frame end, the rest after it
+    frame_body(16'd2, 5, 30);
+    commit_frame(16'd3, 1);
+    set_b = expected_set(16'd2);
+    open_frame(16'd3);
+    idle(60);
+    read_reg(addr_of("MET_FRAME"), data);
+    check(data === {1'b1, 15'd0, 16'd2}, "MET_FRAME of the first set");
+    for (int i = 0; i < 4; i++) begin
+      read_reg(addr_of(metric_names[i]), data);
+      check(data === metric_word(set_b, i), $sformatf("before the frame end: %s", metric_names[i]));
+    end
+    frame_body(16'd3, 4, 25);
+    commit_frame(16'd4, 2);
+    set_c = expected_set(16'd3);
+    open_frame(16'd4);
+    idle(60);
+    for (int i = 4; i < 9; i++) begin
+      read_reg(addr_of(metric_names[i]), data);
+      check(data === metric_word(set_b, i), $sformatf(
+            "after the frame end: %s %08h, expected the held %08h",
+            metric_names[i],
+            data,
+            metric_word(
+                set_b, i
+            )
+            ));
+    end
+    expect_metrics(set_c, "next MET_FRAME read");
+
+    // the datapath reset drops the open frame without a set
+    frame_body(16'd4, 3, 10);
+    ready_before = metric_ready_count;
+    write_reg(addr_of("CTRL"), 32'h3);
+    write_reg(addr_of("CTRL"), 32'h1);
+    commit_frame(16'd5, 0);
+    open_frame(16'd5);
+    idle(60);
+    check(metric_ready_count == ready_before, "a set latched for the frame cut by the reset");
+    expect_metrics(set_c, "after the datapath reset");
+    frame_body(16'd5, 2, 12);
+    commit_frame(16'd6, 0);
+    set_a = expected_set(16'd5);
+    open_frame(16'd6);
+    idle(60);
+    expect_metrics(set_a, "first frame after the datapath reset");
+
+    // disabling the chain drops the open frame too
+    frame_body(16'd6, 2, 5);
+    write_reg(addr_of("CTRL"), 32'h0);
+    write_reg(addr_of("CTRL"), 32'h1);
+    commit_frame(16'd7, 0);
+    open_frame(16'd7);
+    idle(60);
+    expect_metrics(set_a, "after a disable");
+
+    // METRICS_READY sticky bit and a block reset
+    read_reg(addr_of("EVT_STATUS"), data);
+    check(data[6] === 1'b1, "METRICS_READY set");
+    rst_n = 1'b0;
+    idle(2);
+    rst_n = 1'b1;
+    expect_reg("MET_FRAME", 32'h0);
+    expect_reg("MET_ARRIVAL_LO", 32'h0);
+  endtask
+
+  // CASE: INTERRUPT SOURCES
+  logic [15:0] frame_counter;
+
+  // Raises one source: an event code, the FIFO overflow, a metric latch or a FIFO level
+  task automatic raise_source(string source);
+    case (source)
+      "SW_REJECTED": raise_burst(EV_CODES'(1) << (8'h0A - 1));
+      "ACQ_FAIL": raise_burst(EV_CODES'(1) << (8'h0D - 1));
+      "LOCK_LOST": raise_burst(EV_CODES'(1) << (8'h0E - 1));
+      "HOLDOVER_TIMEOUT": raise_burst(EV_CODES'(1) << (8'h0F - 1));
+      "SW_APPLIED": raise_burst(EV_CODES'(1) << (8'h09 - 1));
+      "ACQ_DONE": raise_burst(EV_CODES'(1) << (8'h0C - 1));
+      "EVQ_OVERFLOW": begin
+        raise_burst('1);
+        raise_burst('1);
+      end
+      "METRICS_READY": begin
+        open_frame(frame_counter);
+        frame_counter++;
+        open_frame(frame_counter);
+        idle(60);
+      end
+      default: raise_burst(random_mask(1));
+    endcase
+    idle(6);
+  endtask
+
+  task automatic empty_fifo();
+    logic [31:0] data;
+    repeat (40) write_reg(addr_of("EVQ_POP"), 32'h1);
+    read_reg(addr_of("EVQ_STATUS"), data);
+    check(data === 32'h0000_0100, "FIFO empty between sources");
+  endtask
+
+  task automatic run_irq();
+    string err_sources[5] = '{
+        "SW_REJECTED",
+        "ACQ_FAIL",
+        "LOCK_LOST",
+        "HOLDOVER_TIMEOUT",
+        "EVQ_OVERFLOW"
+    };
+    int err_bits[5] = '{11, 12, 13, 14, 15};
+    string evt_sources[3] = '{"SW_APPLIED", "ACQ_DONE", "METRICS_READY"};
+    int evt_bits[3] = '{4, 5, 6};
+    logic [31:0] data;
+    logic [31:0] bit_mask;
+    string status;
+    string enable;
+    string source;
+    reset_block();
+    t = 64'h0000_0010_0000_0000;
+    run_t = 1;
+    frame_counter = 16'd100;
+    idle(1);
+    write_reg(addr_of("CTRL"), 32'h1);
+
+    // sticky sources: raised, masked, enabled, cleared and raised again
+    for (int k = 0; k < 8; k++) begin
+      if (k < 5) begin
+        source   = err_sources[k];
+        bit_mask = 32'd1 << err_bits[k];
+        status   = "ERR_STATUS";
+        enable   = "ERR_ENABLE";
+      end else begin
+        source   = evt_sources[k-5];
+        bit_mask = 32'd1 << evt_bits[k-5];
+        status   = "EVT_STATUS";
+        enable   = "EVT_ENABLE";
+      end
+      write_reg(addr_of("ERR_STATUS"), '1);
+      write_reg(addr_of("EVT_STATUS"), '1);
+      raise_source(source);
+      read_reg(addr_of(status), data);
+      check((data & bit_mask) != 0, {source, " not set"});
+      check(!irq, {source, ": interrupt while masked"});
+      write_reg(addr_of(enable), bit_mask);
+      @(negedge clk);
+      check(irq, {source, ": no interrupt once enabled"});
+      write_reg(addr_of(enable), 32'h0);
+      @(negedge clk);
+      check(!irq, {source, ": interrupt after masking"});
+      write_reg(addr_of(enable), bit_mask);
+      write_reg(addr_of(status), bit_mask);
+      read_reg(addr_of(status), data);
+      check((data & bit_mask) == 0, {source, " not cleared"});
+      check(!irq, {source, ": interrupt after clearing"});
+      raise_source(source);
+      read_reg(addr_of(status), data);
+      check((data & bit_mask) != 0 && irq, {source, " not raised again"});
+      write_reg(addr_of(enable), 32'h0);
+      empty_fifo();
+    end
+
+    // set timing: two cycles after the raise, interrupt one cycle later
+    write_reg(addr_of("ERR_STATUS"), '1);
+    write_reg(addr_of("ERR_ENABLE"), 32'h0000_1000);
+    events.raise = EV_CODES'(1) << (8'h0D - 1);
+    @(negedge clk);
+    events.raise = '0;
+    check(dut.u_core.err_r[12] === 1'b0, "ACQ_FAIL set one cycle after the raise");
+    @(negedge clk);
+    check(dut.u_core.err_r[12] === 1'b1 && !irq, "ACQ_FAIL not set two cycles after the raise");
+    @(negedge clk);
+    check(irq, "interrupt not one cycle after the bit");
+    write_reg(addr_of("ERR_ENABLE"), 32'h0);
+    write_reg(addr_of("ERR_STATUS"), '1);
+    empty_fifo();
+
+    // EVQ_NOT_EMPTY follows the FIFO and cannot be cleared
+    write_reg(addr_of("EVT_STATUS"), '1);
+    write_reg(addr_of("EVT_ENABLE"), 32'h0000_0080);
+    check(!irq, "EVQ_NOT_EMPTY interrupt on an empty FIFO");
+    raise_source("any");
+    check(irq, "EVQ_NOT_EMPTY interrupt with an entry");
+    write_reg(addr_of("EVT_STATUS"), 32'h0000_0080);
+    read_reg(addr_of("EVT_STATUS"), data);
+    check(data[7] === 1'b1 && irq, "EVQ_NOT_EMPTY cleared by a write");
+    write_reg(addr_of("EVT_ENABLE"), 32'h0);
+    @(negedge clk);
+    check(!irq, "EVQ_NOT_EMPTY masked");
+    write_reg(addr_of("EVT_ENABLE"), 32'h0000_0080);
+    write_reg(addr_of("EVQ_POP"), 32'h1);
+    @(negedge clk);
+    read_reg(addr_of("EVT_STATUS"), data);
+    check(data[7] === 1'b0 && !irq, "EVQ_NOT_EMPTY after the last pop");
+    raise_source("any");
+    check(irq, "EVQ_NOT_EMPTY raised again");
+    empty_fifo();
+    write_reg(addr_of("EVT_ENABLE"), 32'h0);
+
+    // EVQ_LEVEL: COUNT at least the level, off at level zero
+    write_reg(addr_of("EVT_ENABLE"), 32'h0000_0100);
+    raise_burst(random_mask(3));
+    idle(6);
+    read_reg(addr_of("EVT_STATUS"), data);
+    check(data[8] === 1'b0 && !irq, "EVQ_LEVEL with level zero");
+    write_reg(addr_of("EVQ_LEVEL"), 32'd4);
+    idle(1);
+    check(!irq, "EVQ_LEVEL below the level");
+    raise_source("any");
+    read_reg(addr_of("EVT_STATUS"), data);
+    check(data[8] === 1'b1 && irq, "EVQ_LEVEL at the level");
+    write_reg(addr_of("EVT_STATUS"), 32'h0000_0100);
+    read_reg(addr_of("EVT_STATUS"), data);
+    check(data[8] === 1'b1 && irq, "EVQ_LEVEL cleared by a write");
+    write_reg(addr_of("EVT_ENABLE"), 32'h0);
+    @(negedge clk);
+    check(!irq, "EVQ_LEVEL masked");
+    write_reg(addr_of("EVT_ENABLE"), 32'h0000_0100);
+    write_reg(addr_of("EVQ_POP"), 32'h1);
+    @(negedge clk);
+    check(!irq, "EVQ_LEVEL after a pop below the level");
+    raise_source("any");
+    check(irq, "EVQ_LEVEL raised again");
+    write_reg(addr_of("EVQ_LEVEL"), 32'd33);
+    read_reg(addr_of("EVT_STATUS"), data);
+    check(data[8] === 1'b0, "EVQ_LEVEL above any count");
+  endtask
+
   initial begin
     errors = 0;
     checks = 0;
@@ -892,6 +1973,10 @@ module tb_regs;
     rst_n = 1'b0;
     quiet_inputs();
     load_model();
+    evq_pop_addr = addr_of("EVQ_POP");
+    apply_in_access = 0;
+    evq_pops = 0;
+    metric_ready_count = 0;
     void'($urandom(11));
     if (!$value$plusargs("case=%s", test_case)) test_case = "map";
     case (test_case)
@@ -901,6 +1986,13 @@ module tb_regs;
       "snapshot": run_snapshot();
       "commands": run_commands();
       "resets": run_resets();
+      "chain": run_chain();
+      "evq_burst": run_evq_burst();
+      "evq_full": run_evq_full();
+      "evq_random": run_evq_random();
+      "evq_reset": run_evq_reset();
+      "metrics": run_metrics();
+      "irq": run_irq();
       default: check(0, {"unknown case ", test_case});
     endcase
     idle(2);

@@ -2,7 +2,8 @@ REGS_BUILD = $(BUILD)/regs
 REGS_MODEL = $(PYTHON) dv/regs/regmodel.py doc/interface.rst $(REGS_BUILD)/regmodel.svh
 REGS_SIM = mkdir -p $(REGS_BUILD) && $(REGS_MODEL) && $(call sim_run,dv/regs/tb_regs.f,tb_regs,$(1),+incdir+$(REGS_BUILD) +case=$(2) $(call sim_random_start,$(1),cup_regs))
 
-REGS_TESTS := regs_map regs_commit_cycle regs_sticky regs_snapshot regs_commands regs_resets regs_header
+REGS_TESTS := regs_map regs_commit_cycle regs_sticky regs_snapshot regs_commands regs_resets regs_header \
+  regs_chain regs_evq_burst regs_evq_full regs_evq_random regs_evq_reset regs_metrics regs_irq
 TESTS += $(REGS_TESTS)
 
 regs_map:
@@ -22,6 +23,27 @@ regs_commands:
 
 regs_resets:
 	$(call run_test,regs_resets,$(call REGS_SIM,6,resets))
+
+regs_chain:
+	$(call run_test,regs_chain,$(call REGS_SIM,7,chain))
+
+regs_evq_burst:
+	$(call run_test,regs_evq_burst,$(call REGS_SIM,8,evq_burst))
+
+regs_evq_full:
+	$(call run_test,regs_evq_full,$(call REGS_SIM,9,evq_full))
+
+regs_evq_random:
+	$(call run_test,regs_evq_random,$(call REGS_SIM,10,evq_random))
+
+regs_evq_reset:
+	$(call run_test,regs_evq_reset,$(call REGS_SIM,11,evq_reset))
+
+regs_metrics:
+	$(call run_test,regs_metrics,$(call REGS_SIM,12,metrics))
+
+regs_irq:
+	$(call run_test,regs_irq,$(call REGS_SIM,13,irq))
 
 regs_header:
 	$(call run_test,regs_header,mkdir -p $(REGS_BUILD) && $(PYTHON) dv/regs/header_check.py sw/cup_rx_regs.h rtl/regs/cup_reg_pkg.sv $(REGS_BUILD)/header_values.svh && $(call sim_run,dv/regs/tb_header.f,tb_header,1,+incdir+$(REGS_BUILD)))

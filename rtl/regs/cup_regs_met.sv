@@ -94,7 +94,7 @@ module cup_regs_met
   logic        [ POWER_SUM_W-1:0] ppow_sum;
   logic                           sums_clear;
 
-  assign sums_clear = new_frame || i_chain_off;
+  assign sums_clear = new_frame;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
