@@ -72,7 +72,7 @@ A re-anchor happens on the first base slot after the datapath reset, after an
 carries a switch flag. It sets
 ``m = ceil(u) + 64`` for that slot, counts an anchor and stops emission.
 A serial division by 9 of ``m / 512`` then gives frame, symbol and sample in
-44 cycles. The lead of 64 samples covers the division (assertion
+45 cycles. The lead of 64 samples covers the division (assertion
 ``a_lead_covers_division``). Emission restarts at the slot where
 ``lag <= 0`` under the rules above, and the first sample carries ``disc``.
 An ``i_anchor`` pulse in cycle ``k`` applies to the first base slot decided
@@ -118,7 +118,7 @@ Latency
 
 A slot presented in cycle ``k`` reaches the decision stage in cycle ``k + 7``
 as slot ``n + 4``, that is the decision for base slot ``n`` is made in the
-cycle ``7`` after slot ``n + 4`` arrives. The sample leaves on ``o_txs`` 12
+cycle ``7`` after slot ``n + 4`` arrives. The sample leaves on ``o_txs`` 15
 cycles after its decision. The datapath reset removes every slot and sample
 in flight and starts again with a re-anchor. The first valid slot after
 the reset is accepted.
@@ -162,7 +162,11 @@ exact TX samples is -39.7 to -42.6 dB.
 
 Formats: products are truncated to 2^-4 LSB, branch values to 2^-2 LSB
 (22 bits), ``mu`` has 16 bits, and each Horner step is one 22x17 product and
-one add. Constant offsets in the branch sums cancel the mean truncation
+one add. We split every Horner step over three stages, so that no stage
+holds more than a 16x17 product or one add. The 22-bit multiplicand is cut
+into a signed high part of 16 bits and an unsigned low part of 6 bits, and
+the two partial products are joined by one add before the branch value is
+added. The result is bit-exact with the full product. Constant offsets in the branch sums cancel the mean truncation
 error. The result is rounded and saturated to 16 bits.
 
 Tests

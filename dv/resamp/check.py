@@ -104,7 +104,7 @@ def main():
         valid, disc, xi, xq, frame, symbol, sample, gen, commit, commit_gen = row[:10]
         f, s, i = model.split(want["m"])
         if cycle != want["cycle"] + model.DECISION_TO_OUTPUT:
-            errors.append(f"cycle {cycle}: sample m={want['m']} due in {want['cycle'] + 12}")
+            errors.append(f"cycle {cycle}: sample m={want['m']} due in {want['cycle'] + model.DECISION_TO_OUTPUT}")
         if (frame, symbol, sample, gen) != (f, s, i, f & 1):
             errors.append(f"cycle {cycle}: tag {frame},{symbol},{sample} expected {f},{s},{i}")
         if (disc, commit) != (int(want["disc"]), int(want["commit"])):

@@ -7,7 +7,7 @@ CP_LEN = 512
 ANCHOR_LEAD = 64
 PROTECT = 32
 SLOT_TO_DECISION = 7  # port cycle of a slot to its decision cycle
-DECISION_TO_OUTPUT = 12
+DECISION_TO_OUTPUT = 15
 ANCHOR_BACK = 6  # an anchor pulse applies to slots presented this many cycles before it
 
 

@@ -28,7 +28,7 @@ module cup_resamp
   localparam int unsigned INDEX_W = 16;  // low bits of TX indices in the decision
   localparam int unsigned DELAY_SHIFT = DELAY_FRAC_W - T_FRAC_W;
   localparam int unsigned ALIGN = 4;  // input register to time-offset result
-  localparam int unsigned OUT_DELAY = 11;  // decision to interpolated sample
+  localparam int unsigned OUT_DELAY = 14;  // decision to interpolated sample
   localparam int unsigned QUOTIENT_W = 39;
   localparam int unsigned HALF_INDEX_W = 24;
   localparam int unsigned FRAME_START_STEP = FRAME_LEN >> T_FRAC_W;
@@ -59,7 +59,8 @@ module cup_resamp
     DIV_HIGH  = 3'd2,
     DIV_RUN   = 3'd3,
     DIV_FRAME = 3'd4,
-    DIV_START = 3'd5
+    DIV_NINE  = 3'd5,
+    DIV_START = 3'd6
   } div_state_e;
 
   // TAG ARITHMETIC
@@ -410,6 +411,7 @@ module cup_resamp
   logic       [             3:0] remainder_r;
   logic       [             5:0] div_count_r;
   logic       [            31:0] frame_next_r;
+  logic       [            31:0] frame_nine_r;  // next frame start, 2^16 samples
   logic       [  HALF_INDEX_W:0] start_low_sum;
   logic       [             4:0] remainder_shift;
   logic                          div_done;
@@ -438,7 +440,8 @@ module cup_resamp
             div_state_r <= DIV_FRAME;
           end
         end
-        DIV_FRAME: div_state_r <= DIV_START;
+        DIV_FRAME: div_state_r <= DIV_NINE;
+        DIV_NINE:  div_state_r <= DIV_START;
         DIV_START: div_state_r <= DIV_IDLE;
         default:   div_state_r <= DIV_IDLE;
       endcase
@@ -472,6 +475,7 @@ module cup_resamp
         end
       end
       DIV_FRAME: frame_next_r <= quotient_r[QUOTIENT_W-1:SYMBOL_W] + 1'b1;
+      DIV_NINE:  frame_nine_r <= {frame_next_r[28:0], 3'b000} + frame_next_r;
       default:   ;
     endcase
   end
@@ -511,12 +515,11 @@ module cup_resamp
         disc_pending_r <= 1'b1;
         anchor_count_r <= anchor_count_r + 1'b1;
       end else if (div_done) begin
-        tags_ready_r <= 1'b1;
-        tag_r.frame <= quotient_r[SYMBOL_W+:FRAME_W];
-        tag_r.symbol <= quotient_r[SYMBOL_W-1:0];
-        tag_r.sample <= {remainder_r, start_low_r[SAMPLE_IDX_W-5:0]};
-        frame_start_r <= {frame_next_r[28:0], 3'b000} + frame_next_r -
-            (div_time_r[T_W-1] ? NEGATIVE_FRAME_START : '0);
+        tags_ready_r  <= 1'b1;
+        tag_r.frame   <= quotient_r[SYMBOL_W+:FRAME_W];
+        tag_r.symbol  <= quotient_r[SYMBOL_W-1:0];
+        tag_r.sample  <= {remainder_r, start_low_r[SAMPLE_IDX_W-5:0]};
+        frame_start_r <= frame_nine_r - (div_time_r[T_W-1] ? NEGATIVE_FRAME_START : '0);
       end else begin
         next_index_r <= next_index_r + INDEX_W'(step);
         tag_r        <= step_tag;

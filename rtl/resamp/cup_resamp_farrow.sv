@@ -10,7 +10,7 @@ module cup_resamp_farrow
     input  cplx16_t            i_window  [FARROW_TAPS],  // x[n+4] first, x[n-3] last
     input  logic               i_use_prev,               // one cycle after the window
     input  logic    [MU_W-1:0] i_mu,                     // one cycle after the window
-    output cplx16_t            o_data                    // eleven cycles after the decision
+    output cplx16_t            o_data                    // 14 cycles after the decision
 );
 
   // FORMATS
@@ -20,7 +20,13 @@ module cup_resamp_farrow
   localparam int unsigned BRANCH_W = TERM_W + 3;
   localparam int unsigned BRANCH_SHIFT = 2;  // Horner values in 2^-2 LSB
   localparam int unsigned HORNER_W = 22;
-  localparam int unsigned HORNER_PRODUCT_W = HORNER_W + MU_W + 1;
+  localparam int unsigned ACC_LOW_W = HORNER_W - SAMPLE_W;  // low bits of the split multiplicand
+  localparam int unsigned HIGH_PRODUCT_W = SAMPLE_W + MU_W + 1;
+  localparam int unsigned LOW_PRODUCT_W = ACC_LOW_W + MU_W;
+  localparam int unsigned JOIN_W = HIGH_PRODUCT_W + 1;
+  localparam int unsigned STEPS = FARROW_ORDER - 1;
+  localparam int unsigned STEP_STAGES = 3;  // partial products, join, add
+  localparam int unsigned LAST_STAGE = 5 + STEPS * STEP_STAGES;  // last Horner sum
   localparam int unsigned PAIRS = FARROW_TAPS / 2;
   localparam int unsigned QUADS = FARROW_TAPS / 4;
   localparam int unsigned PARTS = 2;  // I and Q
@@ -28,7 +34,9 @@ module cup_resamp_farrow
   typedef logic signed [TERM_W-1:0] term_t;
   typedef logic signed [BRANCH_W-1:0] branch_t;
   typedef logic signed [HORNER_W-1:0] horner_t;
-  typedef logic signed [HORNER_PRODUCT_W-1:0] horner_product_t;
+  typedef logic signed [HIGH_PRODUCT_W-1:0] high_product_t;
+  typedef logic [LOW_PRODUCT_W-1:0] low_product_t;
+  typedef logic signed [JOIN_W-1:0] join_t;
 
   // Bias corrections for the truncations: half an LSB for each of the eight
   // terms plus the rounding of the branch shift.
@@ -88,28 +96,34 @@ module cup_resamp_farrow
   end
 
   // DECISION ALIGNMENT
-  logic            use_prev_r[ 2:4];
-  logic [MU_W-1:0] mu_r      [2:10];
+  logic            use_prev_r[                     2:4];
+  logic [MU_W-1:0] mu_r      [2:LAST_STAGE-STEP_STAGES];
 
   always_ff @(posedge i_clk) begin
     use_prev_r[2] <= i_use_prev;
     use_prev_r[3] <= use_prev_r[2];
     use_prev_r[4] <= use_prev_r[3];
     mu_r[2]       <= i_mu;
-    for (int stage = 3; stage <= 10; stage++) begin
+    for (int stage = 3; stage <= LAST_STAGE - STEP_STAGES; stage++) begin
       mu_r[stage] <= mu_r[stage-1];
     end
   end
 
   // HORNER EVALUATION
-  // Stage 5 selects the base, then three multiply and add pairs follow.
-  horner_t                        coef_r   [PARTS] [5:10] [FARROW_ORDER];
-  horner_product_t                product_r[PARTS] [   3];
-  horner_t                        acc_r    [PARTS] [   3];
-  horner_t                        out_round[PARTS];
-  cplx16_t                        data_r;
-  logic                           sat      [PARTS];
-  logic            [SAMPLE_W-1:0] clamped  [PARTS];
+  // Stage 5 selects the base, then each of the three steps takes three stages.
+  // The 22-bit value is split into a 16-bit signed high part and a 6-bit low
+  // part, so each multiply is at most 16x17, and the join of the two partial
+  // products is a single add. The result equals the full 22x17 product.
+  horner_t                      coef_r      [PARTS] [5:LAST_STAGE-1] [FARROW_ORDER];
+  high_product_t                high_r      [PARTS] [         STEPS];
+  low_product_t                 low_r       [PARTS] [         STEPS];
+  join_t                        join_r      [PARTS] [         STEPS];
+  horner_t                      acc_r       [PARTS] [         STEPS];
+  horner_t                      multiplicand[PARTS] [         STEPS];
+  horner_t                      out_round   [PARTS];
+  cplx16_t                      data_r;
+  logic                         sat         [PARTS];
+  logic          [SAMPLE_W-1:0] clamped     [PARTS];
 
   for (genvar part = 0; part < PARTS; part++) begin : g_horner
     always_ff @(posedge i_clk) begin
@@ -117,19 +131,33 @@ module cup_resamp_farrow
         coef_r[part][5][k] <= use_prev_r[4] ? prev_r[part][k] :
             horner_t'(branch_r[part][k] >>> BRANCH_SHIFT);
       end
-      for (int stage = 6; stage <= 10; stage++) begin
+      for (int stage = 6; stage < LAST_STAGE; stage++) begin
         coef_r[part][stage] <= coef_r[part][stage-1];
       end
-
-      product_r[part][0] <= coef_r[part][5][3] * $signed({1'b0, mu_r[5]});
-      acc_r[part][0]     <= horner_t'(product_r[part][0] >>> MU_W) + coef_r[part][6][2];
-      product_r[part][1] <= acc_r[part][0] * $signed({1'b0, mu_r[7]});
-      acc_r[part][1]     <= horner_t'(product_r[part][1] >>> MU_W) + coef_r[part][8][1];
-      product_r[part][2] <= acc_r[part][1] * $signed({1'b0, mu_r[9]});
-      acc_r[part][2]     <= horner_t'(product_r[part][2] >>> MU_W) + coef_r[part][10][0];
     end
 
-    assign out_round[part] = (acc_r[part][2] + OUT_ROUND) >>> BRANCH_SHIFT;
+    assign multiplicand[part][0] = coef_r[part][5][FARROW_ORDER-1];
+    for (genvar step = 1; step < STEPS; step++) begin : g_chain
+      assign multiplicand[part][step] = acc_r[part][step-1];
+    end
+
+    for (genvar step = 0; step < STEPS; step++) begin : g_step
+      localparam int unsigned FIRST = 6 + step * STEP_STAGES;
+
+      always_ff @(posedge i_clk) begin
+        high_r[part][step] <= $signed(
+            multiplicand[part][step][HORNER_W-1:ACC_LOW_W]
+        ) * $signed(
+            {1'b0, mu_r[FIRST-1]}
+        );
+        low_r[part][step] <= multiplicand[part][step][ACC_LOW_W-1:0] * mu_r[FIRST-1];
+        join_r[part][step] <= JOIN_W'(high_r[part][step]) + JOIN_W'(low_r[part][step] >> ACC_LOW_W);
+        acc_r[part][step] <= horner_t'(join_r[part][step] >>> (MU_W - ACC_LOW_W)) +
+            coef_r[part][FIRST+1][FARROW_ORDER-2-step];
+      end
+    end
+
+    assign out_round[part] = (acc_r[part][STEPS-1] + OUT_ROUND) >>> BRANCH_SHIFT;
     assign sat[part] = out_round[part] > SAMPLE_MAX || out_round[part] < SAMPLE_MIN;
     assign clamped[part] = sat[part] ? (out_round[part][HORNER_W-1] ? SAMPLE_MIN[SAMPLE_W-1:0] :
         SAMPLE_MAX[SAMPLE_W-1:0]) : out_round[part][SAMPLE_W-1:0];
