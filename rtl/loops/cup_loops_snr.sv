@@ -19,10 +19,12 @@ module cup_loops_snr
   localparam int unsigned HALF_W = PRODUCT_W / 2;
   localparam int unsigned TESTS = 2;
 
-  logic [3:0] valid_r;
+  logic [4:0] valid_r;
+  logic [NVAR_W-1:0] power_in_r;
+  logic [NVAR_W-1:0] nvar_r;
+  logic [TESTS-1:0][15:0] threshold_r;
   logic [NVAR_W-1:0] power_r;
   logic [PRODUCT_W-1:0] scaled_r;
-  logic [TESTS-1:0][15:0] threshold;
   logic [TESTS-1:0][31:0] partial_low_r;
   logic [TESTS-1:0][31:0] partial_high_r;
   logic [TESTS-1:0][PRODUCT_W-1:0] product_r;
@@ -31,20 +33,25 @@ module cup_loops_snr
   logic [TESTS-1:0] low_not_less_r;
   logic [TESTS-1:0] pass_r;
 
-  assign threshold = {i_lol_threshold, i_lock_threshold};
-
   // VALID
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
       valid_r <= '0;
     end else begin
-      valid_r <= {valid_r[2:0], i_valid};
+      valid_r <= {valid_r[3:0], i_valid};
     end
+  end
+
+  // INPUTS
+  always_ff @(posedge i_clk) begin
+    power_in_r  <= i_power;
+    nvar_r      <= i_nvar;
+    threshold_r <= {i_lol_threshold, i_lock_threshold};
   end
 
   // SCALED POWER
   always_ff @(posedge i_clk) begin
-    power_r  <= i_power;
+    power_r  <= power_in_r;
     scaled_r <= {8'd0, power_r, 8'd0};
   end
 
@@ -52,8 +59,8 @@ module cup_loops_snr
 
     // PARTIAL PRODUCTS
     always_ff @(posedge i_clk) begin
-      partial_low_r[t]  <= threshold[t] * i_nvar[15:0];
-      partial_high_r[t] <= threshold[t] * i_nvar[31:16];
+      partial_low_r[t]  <= threshold_r[t] * nvar_r[15:0];
+      partial_high_r[t] <= threshold_r[t] * nvar_r[31:16];
     end
 
     // PRODUCT
@@ -76,7 +83,7 @@ module cup_loops_snr
 
   end
 
-  assign o_valid     = valid_r[3];
+  assign o_valid     = valid_r[4];
   assign o_lock_pass = pass_r[0];
   assign o_lol_pass  = pass_r[1];
 
