@@ -1,0 +1,6 @@
+rtl/pkg/cup_pkg.sv
+rtl/ephem/cup_ephem_mul.sv
+rtl/ephem/cup_ephem_eval.sv
+rtl/ephem/cup_ephem_ramp.sv
+rtl/ephem/cup_ephem.sv
+dv/ephem/tb_ephem_reset.sv
