@@ -6,17 +6,18 @@ module tb_llr_out;
   localparam int unsigned PERIOD = SYM_LEN;
   localparam int unsigned BEAT_W = LLRS_PER_BEAT * LLR_W;
 
-  logic           clk;
-  logic           rst_n;
-  logic           dp_rst_n;
-  llrbin_t        llr;
-  logic           tvalid;
-  logic           tready;
-  logic    [47:0] tdata;
-  logic           tlast;
-  logic    [31:0] tuser;
-  count_t         drop_count;
-  count_t         symbol_count;
+  logic            clk;
+  logic            rst_n;
+  logic            dp_rst_n;
+  llrbin_t         llr;
+  logic            tvalid;
+  logic            tready;
+  logic     [47:0] tdata;
+  logic            tlast;
+  logic     [31:0] tuser;
+  count_t          drop_count;
+  count_t          symbol_count;
+  sym_tag_t        drop_tag;
 
   cup_llr_out u_dut (
       .i_clk         (clk),
@@ -29,6 +30,7 @@ module tb_llr_out;
       .o_tlast       (tlast),
       .o_tuser       (tuser),
       .o_drop_count  (drop_count),
+      .o_drop_tag    (drop_tag),
       .o_symbol_count(symbol_count)
   );
 
@@ -59,6 +61,17 @@ module tb_llr_out;
   int delivered_epoch;
   int drops_seen;
   string test_case;
+  sym_tag_t skipped_tags[$];  // symbols the sink never saw, in order
+
+  function automatic sym_tag_t tag_of(packet_t packet);
+    return
+    '{
+        frame_gen: packet.frame[0],
+        frame: FRAME_W'(packet.frame),
+        symbol: SYMBOL_W'(packet.symbol)
+    }
+    ;
+  endfunction
 
   function automatic int data_bin_count(int symbol);
     return ((symbol - 1) % 4 == 3) ? 2934 : 2933;
@@ -171,6 +184,42 @@ module tb_llr_out;
     idle(period - ACTIVE_BINS - extra, id);
   endtask
 
+  // DROP TAG MONITOR
+  // Each change of the drop count shows the tag of the last symbol it counts
+  count_t drop_count_prev;
+  sym_tag_t drop_tags[$];
+  int drop_steps[$];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      drop_count_prev = '0;
+    end else if (drop_count != drop_count_prev) begin
+      drop_tags.push_back(drop_tag);
+      drop_steps.push_back(int'(drop_count - drop_count_prev));
+      drop_count_prev = drop_count;
+    end
+  end
+
+  task automatic check_drop_tags();
+    int skipped;
+    skipped = 0;
+    check(drop_tags.size() > 0, "no drop tag seen");
+    foreach (drop_tags[i]) begin
+      skipped += drop_steps[i];
+      if (skipped <= skipped_tags.size()) begin
+        check(drop_tags[i] == skipped_tags[skipped-1], $sformatf(
+              "drop tag %0d.%0d, expected %0d.%0d",
+              drop_tags[i].frame,
+              drop_tags[i].symbol,
+              skipped_tags[skipped-1].frame,
+              skipped_tags[skipped-1].symbol
+              ));
+      end
+    end
+    check(skipped == skipped_tags.size(), $sformatf(
+          "drop count steps add to %0d, %0d symbols skipped", skipped, skipped_tags.size()));
+  endtask
+
   // MONITOR
   bit in_packet;
   bit prev_stall;
@@ -204,6 +253,7 @@ module tb_llr_out;
       check(!head.must_deliver, $sformatf("symbol %0d.%0d missing", head.frame, head.symbol));
       if (head.epoch == epoch) begin
         drops_seen++;
+        skipped_tags.push_back(tag_of(head));
         flag_expected = 1'b1;
       end
     end
@@ -543,6 +593,16 @@ module tb_llr_out;
     send_symbol(602, 1, MOD_256QAM, 1'b1);
     send_symbol(602, 2, MOD_256QAM, 1'b0, PERIOD, 1'b0, 1000, 1'b1);
     send_symbol(602, 3, MOD_256QAM, 1'b1);
+    wait_drain(4 * PERIOD);
+    // a first bin that aborts the symbol before it and is refused itself,
+    // so the drop count steps by two and shows the refused symbol
+    fork
+      stall(3 * PERIOD);
+    join_none
+    send_symbol(603, 1, MOD_256QAM, 1'b1);
+    send_symbol(603, 2, MOD_256QAM, 1'b0, 600, 1'b0, 500, 1'b0);
+    send_symbol(603, 3, MOD_256QAM, 1'b0);
+    send_symbol(603, 4, MOD_256QAM, 1'b1);
   endtask
 
   // WATCHDOG
@@ -586,6 +646,7 @@ module tb_llr_out;
             "symbol %0d.%0d never delivered", expected[i].frame, expected[i].symbol));
       if (expected[i].epoch == epoch) begin
         drops_seen++;
+        skipped_tags.push_back(tag_of(expected[i]));
       end
     end
     check(!in_packet, "packet left open");
@@ -597,6 +658,7 @@ module tb_llr_out;
       check(drops_seen > 0, "long stall dropped nothing");
       check(drop_count == drops_seen, $sformatf(
             "drop count %0d, skipped %0d", drop_count, drops_seen));
+      check_drop_tags();
     end else if (test_case != "dp_reset" && test_case != "block_reset") begin
       check(drop_count == 0, "unexpected drops");
     end

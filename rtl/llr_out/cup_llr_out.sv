@@ -3,17 +3,18 @@ module cup_llr_out
   import cup_pkg::*;
   import cup_llr_out_pkg::*;
 (
-    input  logic           i_clk,
-    input  logic           i_rst_n,
-    input  logic           i_dp_rst_n,
-    input  llrbin_t        i_llr,
-    output logic           o_tvalid,
-    input  logic           i_tready,
-    output logic    [47:0] o_tdata,
-    output logic           o_tlast,
-    output logic    [31:0] o_tuser,
-    output count_t         o_drop_count,
-    output count_t         o_symbol_count
+    input  logic            i_clk,
+    input  logic            i_rst_n,
+    input  logic            i_dp_rst_n,
+    input  llrbin_t         i_llr,
+    output logic            o_tvalid,
+    input  logic            i_tready,
+    output logic     [47:0] o_tdata,
+    output logic            o_tlast,
+    output logic     [31:0] o_tuser,
+    output count_t          o_drop_count,
+    output sym_tag_t        o_drop_tag,
+    output count_t          o_symbol_count
 );
 
   localparam int unsigned WQ_DEPTH = 4;
@@ -39,6 +40,7 @@ module cup_llr_out
   logic [WORDS_W-1:0] admit_words;
   logic drop;
   logic abort;
+  sym_tag_t active_tag;
   logic pack_push;
   logic [WORD_W-1:0] pack_word;
   logic pack_last;
@@ -56,6 +58,7 @@ module cup_llr_out
       .o_admit_words(admit_words),
       .o_drop       (drop),
       .o_abort      (abort),
+      .o_active_tag (active_tag),
       .o_push       (pack_push),
       .o_word       (pack_word),
       .o_word_last  (pack_last),
@@ -340,7 +343,21 @@ module cup_llr_out
     end
   end
 
-  assign o_drop_count   = drop_count_r;
+  assign o_drop_count = drop_count_r;
+
+  // LAST DROPPED SYMBOL
+  // A refused symbol is younger than the one its first bin aborts
+  sym_tag_t drop_tag_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      drop_tag_r <= '0;
+    end else if (run && (drop || abort)) begin
+      drop_tag_r <= drop ? i_llr.tag : active_tag;
+    end
+  end
+
+  assign o_drop_tag = drop_tag_r;
   assign o_symbol_count = symbol_count_r;
 
   // ASSERTIONS

@@ -3,19 +3,20 @@ module cup_llr_out_pack
   import cup_pkg::*;
   import cup_llr_out_pkg::*;
 (
-    input  logic                  i_clk,
-    input  logic                  i_rst_n,        // block and datapath reset
-    input  llrbin_t               i_llr,
-    input  logic    [WORDS_W-1:0] i_free_words,
-    output logic                  o_admit,        // reserve o_admit_words
-    output logic    [WORDS_W-1:0] o_admit_words,
-    output logic                  o_drop,         // a symbol refused at its first bin
-    output logic                  o_abort,        // an admitted symbol ended malformed
-    output logic                  o_push,
-    output logic    [ WORD_W-1:0] o_word,
-    output logic                  o_word_last,
-    output logic                  o_word_abort,   // marker without data: discard the symbol
-    output desc_t                 o_word_desc     // descriptor, valid with last or abort
+    input  logic                   i_clk,
+    input  logic                   i_rst_n,        // block and datapath reset
+    input  llrbin_t                i_llr,
+    input  logic     [WORDS_W-1:0] i_free_words,
+    output logic                   o_admit,        // reserve o_admit_words
+    output logic     [WORDS_W-1:0] o_admit_words,
+    output logic                   o_drop,         // a symbol refused at its first bin
+    output logic                   o_abort,        // an admitted symbol ended malformed
+    output sym_tag_t               o_active_tag,   // tag of the admitted symbol
+    output logic                   o_push,
+    output logic     [ WORD_W-1:0] o_word,
+    output logic                   o_word_last,
+    output logic                   o_word_abort,   // marker without data: discard the symbol
+    output desc_t                  o_word_desc     // descriptor, valid with last or abort
 );
 
   localparam int unsigned SLOT_W = $clog2(WORD_LLRS);
@@ -35,6 +36,7 @@ module cup_llr_out_pack
   logic drop_pending_nxt;
   desc_t desc_r;
   desc_t desc_nxt;
+  sym_tag_t active_tag_r;
   logic [BEATS_W-1:0] bins_left_r;  // data bins still due from the active symbol
   logic [BEATS_W-1:0] bins_left_nxt;
   logic accept;
@@ -166,6 +168,14 @@ module cup_llr_out_pack
     desc_r       <= desc_nxt;
     bins_left_r  <= bins_left_nxt;
   end
+
+  always_ff @(posedge i_clk) begin
+    if (o_admit) begin
+      active_tag_r <= i_llr.tag;
+    end
+  end
+
+  assign o_active_tag = active_tag_r;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
