@@ -4,6 +4,8 @@ rtl/common/cup_fifo.sv
 rtl/common/cup_ram_sp.sv
 -f rtl/regs/cup_regs.f
 -f rtl/switch/cup_switch.f
+-f rtl/acq/cup_acq.f
+-f rtl/loops/cup_loops.f
 -f rtl/timebase/cup_timebase.f
 -f rtl/ingest/cup_ingest.f
 -f rtl/ephem/cup_ephem.f

@@ -111,10 +111,36 @@ module cup_rx_top
   count_t                llr_drop_count;
   count_t                llr_symbol_count;
 
-  // Loops, acquisition and the switch table are not built yet
-  localparam fcw_t FCW_LOOP_NONE = '0;
-  localparam delay_t DELAY_LOOP_NONE = '0;
-  localparam eph_seg_t SW_SEG_NONE = '0;
+  // ACQUISITION, LOOPS AND SWITCHES
+  acq_cfg_t              acq_cfg;
+  acq_result_t           acq_result;
+  acq_status_t           acq_status;
+  loop_cfg_t             loop_cfg;
+  loop_corr_t            loop_corr;
+  loop_status_t          loop_status;
+  logic                  loop_acq_applied;
+  logic                  loop_lol;
+  logic           [15:0] holdover_timeout;
+  sw_cfg_t               sw_cfg;
+  sw_cmd_t               sw_cmd;
+  sw_status_t            sw_status;
+  sw_apply_t             sw_apply;
+  sw_ev_t                sw_ev;
+  logic                  sw_mark;
+  logic                  sw_load;
+  eph_seg_t              sw_seg;
+  // The event data words carry frame and symbol only
+  /* verilator lint_off UNUSEDSIGNAL */
+  sym_tag_t              llr_drop_tag;
+  sym_tag_t              ch_overrun_tag;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // EVENTS
+  ev_vec_t               events;
+  count_t                llr_drop_count_r;
+  count_t                ch_overrun_count_r;
+  logic                  ev_llr_drop;
+  logic                  ev_ch_overrun;
 
   // DATAPATH RESET
   // The chain leaves reset one cycle after the block does. The block reset
@@ -194,19 +220,46 @@ module cup_rx_top
       .i_llr_drop_count       (llr_drop_count),
       .i_llr_symbol_count     (llr_symbol_count),
       .i_mode                 (mode),
-      .i_ev_mode              (mode_event)
+      .i_ev_mode              (mode_event),
+      .o_acq_cfg              (acq_cfg),
+      .i_acq_status           (acq_status),
+      .o_loop_cfg             (loop_cfg),
+      .i_loop_status          (loop_status),
+      .o_holdover_timeout     (holdover_timeout),
+      .o_sw_cfg               (sw_cfg),
+      .o_sw_cmd               (sw_cmd),
+      .i_sw_status            (sw_status),
+      .i_sw_apply             (sw_apply),
+      .i_events               (events),
+      .i_obs                  (obs),
+      .i_fcw_ephem            (derot_eslot.fcw)
   );
 
-  // RECEIVER MODE
+  // SWITCH CONTROLLER AND RECEIVER MODE
   cup_switch u_switch (
-      .i_clk       (i_clk),
-      .i_rst_n     (dp_rst_n),
-      .i_enable    (ctrl_enable),
-      .i_acq_bypass(ctrl_acq_bypass),
-      .i_comb_init (comb_init),
-      .o_mode      (mode),
-      .o_anchor    (anchor),
-      .o_ev_mode   (mode_event)
+      .i_clk             (i_clk),
+      .i_rst_n           (dp_rst_n),
+      .i_enable          (ctrl_enable),
+      .i_acq_bypass      (ctrl_acq_bypass),
+      .i_comb_init       (comb_init),
+      .i_t               (t_now),
+      .i_cfg             (sw_cfg),
+      .i_eph_seg         (eph_seg),
+      .i_cmd             (sw_cmd),
+      .i_acq             (acq_result),
+      .i_acq_applied     (loop_acq_applied),
+      .i_lol             (loop_lol),
+      .i_frame_start     (commit),
+      .i_holdover_timeout(holdover_timeout),
+      .o_mode            (mode),
+      .o_anchor          (anchor),
+      .o_ev_mode         (mode_event),
+      .o_mark            (sw_mark),
+      .o_sw_load         (sw_load),
+      .o_sw_seg          (sw_seg),
+      .o_apply           (sw_apply),
+      .o_status          (sw_status),
+      .o_ev              (sw_ev)
   );
 
   // TIME BASE
@@ -241,6 +294,7 @@ module cup_rx_top
       .i_rx_tdata       (i_rx_tdata),
       .i_t              (t_now),
       .i_accept         (ctrl_accept),
+      .i_sw_mark        (sw_mark),
       .o_slot           (slot),
       .o_gap_count      (in_gap_count),
       .o_drop_count     (in_drop_count),
@@ -255,9 +309,9 @@ module cup_rx_top
       .i_seg          (eph_seg),
       .i_arm          (eph_arm),
       .i_cancel       (eph_cancel),
-      .i_sw_apply     (1'b0),
-      .i_sw_load      (1'b0),
-      .i_sw_seg       (SW_SEG_NONE),
+      .i_sw_apply     (slot.sw),
+      .i_sw_load      (sw_load),
+      .i_sw_seg       (sw_seg),
       .o_eslot        (eph_eslot),
       .o_active_valid (eph_active_valid),
       .o_pending_armed(eph_pending_armed),
@@ -271,7 +325,7 @@ module cup_rx_top
       .i_clk        (i_clk),
       .i_rst_n      (dp_rst_n),
       .i_eslot      (eph_eslot),
-      .i_fcw_loop   (FCW_LOOP_NONE),
+      .i_loop       (loop_corr),
       .i_phase_load (phase_load),
       .i_phase_value(phase_value),
       .o_eslot      (derot_eslot),
@@ -284,7 +338,7 @@ module cup_rx_top
       .i_rst_n             (dp_rst_n),
       .i_eslot             (derot_eslot),
       .i_tx_epoch          (tx_epoch),
-      .i_delay_loop        (DELAY_LOOP_NONE),
+      .i_loop              (loop_corr),
       .i_anchor            (anchor),
       .i_frame_cfg         (frame_cfg),
       .o_txs               (txs),
@@ -324,7 +378,39 @@ module cup_rx_top
       .o_disc         (disc),
       .o_comb_init    (comb_init),
       .o_comb_valid   (comb_valid),
-      .o_overrun_count(ch_overrun_count)
+      .o_overrun_count(ch_overrun_count),
+      .o_overrun_tag  (ch_overrun_tag)
+  );
+
+  // ACQUISITION
+  cup_acq u_acq (
+      .i_clk       (i_clk),
+      .i_rst_n     (dp_rst_n),
+      .i_eslot     (derot_eslot),
+      .i_preamble_t(preamble_t),
+      .i_bin       (fft_bin),
+      .i_finv      (finv),
+      .i_frame_cfg (frame_cfg),
+      .i_mode      (mode),
+      .i_abort     (sw_apply.apply),
+      .i_cfg       (acq_cfg),
+      .o_result    (acq_result),
+      .o_status    (acq_status)
+  );
+
+  // TRACKING LOOPS
+  cup_loops u_loops (
+      .i_clk        (i_clk),
+      .i_rst_n      (dp_rst_n),
+      .i_disc       (disc),
+      .i_mode       (mode),
+      .i_acq        (acq_result),
+      .i_sw_reset   (sw_apply.apply),
+      .i_cfg        (loop_cfg),
+      .o_corr       (loop_corr),
+      .o_acq_applied(loop_acq_applied),
+      .o_lol        (loop_lol),
+      .o_status     (loop_status)
   );
 
   // EQUALIZER AND DEMAPPER
@@ -349,8 +435,59 @@ module cup_rx_top
       .o_tlast       (o_llr_tlast),
       .o_tuser       (o_llr_tuser),
       .o_drop_count  (llr_drop_count),
+      .o_drop_tag    (llr_drop_tag),
       .o_symbol_count(llr_symbol_count)
   );
+
+  // EVENT SOURCES
+  // Counter-driven events fire on a change to a non-zero value, so a counter
+  // cleared by the datapath reset raises nothing.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      llr_drop_count_r   <= '0;
+      ch_overrun_count_r <= '0;
+    end else begin
+      llr_drop_count_r   <= llr_drop_count;
+      ch_overrun_count_r <= ch_overrun_count;
+    end
+  end
+
+  assign ev_llr_drop   = (llr_drop_count != llr_drop_count_r) && (llr_drop_count != '0);
+  assign ev_ch_overrun = (ch_overrun_count != ch_overrun_count_r) && (ch_overrun_count != '0);
+
+  always_comb begin
+    events = '0;
+    events.raise[EV_MODE_CHANGE] = mode_event;
+    events.data[EV_MODE_CHANGE] = 32'(mode);
+    events.raise[EV_PPS_MISSING] = tb_ev_pps_missing;
+    events.data[EV_PPS_MISSING] = tb_status.missing_count;
+    events.raise[EV_PPS_OUTLIER] = tb_ev_pps_outlier;
+    events.data[EV_PPS_OUTLIER] = tb_status.last_error;
+    events.raise[EV_EPOCH_LOADED] = tb_ev_epoch_loaded;
+    events.raise[EV_SEG_ACTIVATED] = eph_ev_activated;
+    events.raise[EV_SEG_REJECTED] = eph_ev_rejected;
+    events.raise[EV_SEG_EXPIRED] = eph_ev_expired;
+    events.raise[EV_SEG_DISCARDED] = sw_ev.discarded;
+    events.data[EV_SEG_DISCARDED] = 32'(sw_ev.discard_mask);
+    events.raise[EV_SW_APPLIED] = sw_ev.applied;
+    events.data[EV_SW_APPLIED] = 32'(sw_ev.applied_index);
+    events.raise[EV_SW_REJECTED] = sw_ev.rejected;
+    events.data[EV_SW_REJECTED] = 32'(sw_ev.reject_reason);
+    events.raise[EV_SW_CANCELLED] = sw_ev.cancelled;
+    events.data[EV_SW_CANCELLED] = 32'(sw_ev.cancel_mask);
+    events.raise[EV_ACQ_DONE] = acq_result.valid && acq_result.ok;
+    events.data[EV_ACQ_DONE] = 32'(acq_result.timing >>> (DELAY_FRAC_W - T_FRAC_W));
+    events.raise[EV_ACQ_FAIL] = acq_result.valid && !acq_result.ok;
+    events.data[EV_ACQ_FAIL] = 32'(acq_result.frame);
+    events.raise[EV_LOCK_LOST] = sw_ev.lock_lost;
+    events.data[EV_LOCK_LOST] = 32'(txs.tag.frame);
+    events.raise[EV_HOLDOVER_TIMEOUT] = sw_ev.holdover_timeout;
+    events.data[EV_HOLDOVER_TIMEOUT] = 32'(txs.tag.frame);
+    events.raise[EV_LLR_DROP] = ev_llr_drop;
+    events.data[EV_LLR_DROP] = 32'({llr_drop_tag.frame, llr_drop_tag.symbol});
+    events.raise[EV_CHEST_OVERRUN] = ev_ch_overrun;
+    events.data[EV_CHEST_OVERRUN] = 32'({ch_overrun_tag.frame, ch_overrun_tag.symbol});
+  end
 
   // TRACE PORT
   assign o_obs_valid = obs.valid;
