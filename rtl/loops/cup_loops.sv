@@ -23,8 +23,8 @@ module cup_loops
   localparam int unsigned SPEED_FRAC_W = 8;  // below the delay LSB
   localparam int unsigned SHIFT_W = 6;
 
-  // Gain shifts are taken from these bases, which set the loop shape of the
-  // register defaults (see the unit note for the normalized gains).
+  // The shift bases fix the normalized gains, chosen so that the register
+  // defaults give the same loop shape at every gear.
   localparam logic [SHIFT_W-1:0] FL_PROP_BASE = 6'd37;
   localparam logic [SHIFT_W-1:0] FL_INT_BASE = 6'd36;
   localparam logic [SHIFT_W-1:0] FL_RATE_BASE = 6'd34;

@@ -1,0 +1,319 @@
+Tracking loops
+==============
+
+``cup_loops`` closes the frequency and timing loops of the receiver. Once per
+data symbol in TRACK it takes the channel estimator's common phase error and
+timing discriminator, updates a third-order frequency loop and a
+second-order timing loop, and presents the corrections that the derotator
+adds to the ephemeris FCW and the resampler adds to the predicted delay. It
+also adds acquisition results to the loop states, shifts gears on a symbol
+schedule, and runs the lock and loss-of-lock detectors on the pilot SNR.
+Its ``i_rst_n`` is the datapath reset.
+
+Loop equations
+--------------
+
+Both loops update from one discriminator record ``i_disc`` with ``valid`` set
+and ``preamble`` clear, seen while ``i_mode`` is TRACK. ``e`` is
+``i_disc.cpe`` (2^-16 cycles) and ``t`` is ``i_disc.timing`` (Q8.8 samples),
+both sign-extended. The shifts ``K1``, ``K2`` and ``K3`` are those of the gear
+in use (``FL_GEARn``, ``TL_GEARn``). All states are 64-bit two's complement
+and wrap.
+
+Frequency loop, states in units of 2^-64 cycles per sample:
+
+=========================================  ================================
+step                                       meaning
+=========================================  ================================
+``rate += e << (34 - K3)``                 Doppler-rate integrator
+``freq += (e << (36 - K2)) + rate``        frequency integrator
+``fcw = freq + (e << (37 - K1))``          output with the proportional term
+=========================================  ================================
+
+``o_corr.fcw`` is ``fcw[63:16]``, so the output is in the FCW units of the
+derotator (2^-48 cycles per sample) with 16 fraction bits kept inside.
+
+Timing loop, ``speed`` in 2^-48 samples per symbol, ``delay`` in Q24.40
+samples:
+
+===================================================  ============================
+step                                                 meaning
+===================================================  ============================
+``speed += t << (39 - K2)``                          delay-rate integrator
+``delay += (t << (32 - K1)) + (speed >>> 8)``        output, ``>>>`` rounds down
+===================================================  ============================
+
+``o_corr.delay`` is ``delay``. The shift bases make the normalized gains per
+symbol (error in cycles or samples, correction in cycles or samples per
+symbol):
+
+=========  ==========================  ===========================
+loop       proportional                integral, rate
+=========  ==========================  ===========================
+frequency  ``a = 2.25 * 2^-K1``        ``b = 1.125 * 2^-K2``,
+                                       ``c = 0.28125 * 2^-K3``
+timing     ``a = 2^-K1``               ``b = 2^-(K2 + 1)``
+=========  ==========================  ===========================
+
+The factor 1.125 is 4,608 / 4,096, the symbol length against the power of
+two in the FCW scaling. We chose the bases so that the register defaults,
+which halve ``a`` and quarter ``b`` from gear to gear, give the same loop
+shape at every gear. The timing loop then has a damping of 0.71 at every
+gear.
+
+Signs follow the derotator and the resampler. A positive residual frequency
+turns the CPE positive, and a positive FCW removes a positive shift. A
+positive ``tau - B`` means the channel arrives late, and a larger delay reads
+every TX sample later. Both loops therefore use positive gains.
+
+The preamble
+~~~~~~~~~~~~
+
+The comb keeps the phase reference of the last preamble, so the CPE of a
+data symbol is the phase accumulated since that preamble. A preamble that
+refreshes the comb takes the current phase as the new reference, and the
+CPE of the next data symbol starts again near zero. We let the loop see this
+reset as it is. The phase error left at the end of a frame is forgiven, the
+integrators keep the frequency and rate, and no phase is carried across the
+preamble. Carrying it would need the phase at the preamble, which is not
+measured, and an extrapolated value would add noise every frame. The
+preamble record updates nothing, so the rate integrator skips one symbol per
+frame. At 6 kHz/s that is 0.07 Hz per frame, which the loop absorbs.
+
+Loop analysis
+-------------
+
+A correction first shows in the discriminator about two symbols after the
+record that produced it: the record of symbol ``n`` arrives while symbol
+``n + 1`` passes the derotator, so the correction acts from symbol ``n + 2``.
+We analyse the loops in z with that delay of two symbols,
+``L(z) = z^-2 F(z) / (1 - z^-1)``, with ``F = a + b / (1 - z^-1) + c / (1 -
+z^-1)^2`` for the frequency loop and ``c = 0`` for the timing loop.
+``dv/loops/loop_analysis.py`` reads the register defaults from the register
+package and the shift bases from the RTL and computes the figures below.
+It fails if any gear has a pole outside the unit circle at two or three
+symbols of delay, a phase margin below 45 degrees, a gain margin below 6 dB,
+peaking above 3 dB, a delay margin below one symbol, or a ramp error that
+does not vanish (frequency ramp for the frequency loop, delay ramp for the
+timing loop).
+
+=========  ====  ========  =========  ======  =======  =======  ======  ======  ========
+loop       gear  crossing  ``B_L T``  PM      GM up    GM down  margin  peak    jitter
+                 (Hz)                 (deg)   (dB)     (dB)     (sym)   (dB)    10 dB
+=========  ====  ========  =========  ======  =======  =======  ======  ======  ========
+frequency  0     2,007     0.0550     65.5    16.8     30.9     7.9     1.42    5.1e-4 cy
+frequency  1     990       0.0244     71.5    22.9     25.0     17.4    1.46    3.6e-4 cy
+frequency  2     488       0.0116     74.2    29.0     19.1     36.7    1.78    2.5e-4 cy
+frequency  3     237       0.0058     75.0    35.1     13.1     76.2    2.82    1.8e-4 cy
+timing     0     959       0.0264     60.1    23.8     none     15.1    2.29    0.184 sa
+timing     1     477       0.0124     62.8    30.0     none     31.8    2.18    0.127 sa
+timing     2     238       0.0060     64.2    36.1     none     65.1    2.14    0.088 sa
+timing     3     119       0.0030     64.9    42.1     none     131.7   2.11    0.062 sa
+=========  ====  ========  =========  ======  =======  =======  ======  ======  ========
+
+* ``B_L T`` is the one-sided noise bandwidth times the symbol period.
+* The frequency loop has three integrators and is conditionally stable, so
+  it also tolerates only a limited gain decrease (GM down).
+* The delay margin is the extra loop delay, beyond two symbols, that brings
+  the phase margin to zero.
+* The jitter is the output error for discriminator noise at 10 dB SNR per
+  data subcarrier with the 16/9 pilot boost: ``1 / (2 pi sqrt(2 * 267 *
+  SNR_p))`` cycles of CPE (0.0016) and ``4096 / (24 pi) * sqrt((1 / SNR_p +
+  1 / (2 SNR_p^2)) / 265)`` samples of timing (0.80).
+
+The frequency jitter is a few hertz, far below the residual-CFO target. The
+timing jitter in gear 3 sits near 1/16 sample at 10 dB, because the
+12-bin phase-slope discriminator is noisy (0.8 samples per symbol). A gear 3
+of ``K1 = 8``, ``K2 = 16`` halves the noise bandwidth (0.044 samples,
+65 degrees of phase margin) and is the setting we recommend at low SNR.
+
+Gears
+-----
+
+Each loop counts its own updates since it started in TRACK. The count is
+cleared while the mode is not TRACK and by ``i_sw_reset``, so it starts
+again at every entry into TRACK (after SYNC, that is after every
+acquisition). With ``L0``, ``L1`` and ``L2`` from ``GEAR_SCHED``, update
+number ``n`` (from 0) of a loop uses
+
+* gear 0 for ``n < L0``,
+* gear 1 for ``L0 <= n < L0 + L1``,
+* gear 2 for ``L0 + L1 <= n < L0 + L1 + L2``,
+* gear 3 after that.
+
+A length of zero skips its gear. A schedule written while the loop runs
+applies from the next update. A loop that is held does not count, so the two
+loops can be in different gears. ``FREQ_GEAR`` and ``TIMING_GEAR`` show the
+gear that the next update of each loop will use.
+
+Modes and holds
+---------------
+
+The loops update only in TRACK. In DISABLED, ACQUIRE, SYNC and HOLDOVER
+every state and both corrections are held, including the proportional term
+of the last update. ``FREQ_HOLD`` holds the frequency loop and
+``TIMING_HOLD`` the timing loop in TRACK as well. A record is taken when it
+arrives, with the mode, hold bits and gear of that cycle.
+
+Acquisition results
+-------------------
+
+A result with ``valid`` and ``ok`` set is added in any mode and regardless of
+the hold bits:
+
+* ``fcw += cfo << 16``, and ``freq`` takes the new ``fcw``, which folds the
+  last proportional term into the integral path,
+* ``delay += timing``,
+* ``rate`` and ``speed`` are kept.
+
+A correction held through a blockage is therefore kept, and the result only
+adds what the acquisition measured on the corrected stream. The new
+corrections are presented with ``o_corr.update`` and ``o_acq_applied`` in the
+same cycle. A result with ``ok`` clear is ignored.
+
+Lock detection
+--------------
+
+Every data record seen in TRACK is tested against both thresholds:
+``pass = pilot_power * 256 >= threshold * nvar``, with the thresholds in
+unsigned Q8.8.
+
+* Lock is declared when ``LOCK_CFG`` count records in a row pass the lock
+  threshold. It is kept until loss of lock, the mode leaving TRACK,
+  ``i_sw_reset`` or reset (hysteresis between the two thresholds).
+* Loss of lock is a one-cycle ``o_lol`` pulse when ``LOL_CFG`` count records
+  in a row fail the loss-of-lock threshold. It clears lock and both run
+  counters, and increments ``LOCK_LOST_COUNT``, which saturates at
+  2^32 - 1 and is cleared only by reset.
+* A count of zero acts as one.
+* ``FREQ_LOCKED`` is lock with ``FREQ_HOLD`` clear and ``TIMING_LOCKED`` is
+  lock with ``TIMING_HOLD`` clear. Both read zero outside TRACK.
+
+Updates and resets
+------------------
+
+``o_corr.update`` is a one-cycle pulse in every cycle in which the corrections
+may have changed: after each loop update (even one that leaves both values
+equal), after each acquisition result, and in the cycle after
+``i_sw_reset``. Between pulses ``o_corr`` is constant.
+
+* ``i_sw_reset`` sets every state to zero, drops any pending or in-flight
+  job, clears the gear counts, the lock state and the SNR pipeline, and
+  presents zero corrections with an update pulse in the next cycle. A record
+  or result that arrives in the same cycle is dropped, and no later update
+  comes from work started before it.
+* The datapath reset does the same without an update pulse, because the
+  derotator and the resampler are reset with it. It also clears
+  ``LOCK_LOST_COUNT``. A record or result is accepted in the first cycle
+  after the reset.
+* A record and a result that arrive in the same cycle are both applied, the
+  loop update first. Otherwise jobs run in arrival order.
+
+Datapath
+--------
+
+A job runs through a fixed sequence: the record or result waits in a
+one-entry pending register, the gain terms are formed by shifting, and three
+rows of 64-bit adds follow, each split at bit 32 over two register stages.
+Only one job is in flight, because each reads the states that the previous
+one wrote. ``o_corr.update`` comes 9 cycles after the cycle in which the
+record or result is presented, and ``o_lol`` 6 cycles after the record. The
+SNR tests form each 16 x 32 threshold product as two 16 x 16 products and
+one add, and compare the 48-bit halves in two stages. Records arrive about
+4,600 cycles apart, so the sequence is idle nearly all the time. Assertions
+check that no record or result arrives while one of its kind is still
+pending.
+
+The unit alone was synthesized at the ASAP7 slow corner with a 2.5 ns clock
+and port delays of 750 ps. It has 8,814 cells, 2,350 of them registers, and
+meets the clock by the layout estimate with 12 ps to spare. Synthesis
+trades spare time for area here, and estimates about 835 ps to spare in a
+build for speed.
+
+Ports
+-----
+
+===================  ===  ===============  ===============================================
+port                 dir  type             use
+===================  ===  ===============  ===============================================
+``i_clk``            in   logic            clock
+``i_rst_n``          in   logic            datapath reset
+``i_disc``           in   disc_t           one record per symbol from the channel estimator
+``i_mode``           in   mode_e           receiver mode
+``i_acq``            in   acq_result_t     acquisition result, added when ``ok``
+``i_sw_reset``       in   logic            switch applied: states to zero
+``i_cfg``            in   loop_cfg_t       gears, schedule, holds, lock settings
+``o_corr``           out  loop_corr_t      corrections and update pulse
+``o_acq_applied``    out  logic            pulse with the update that carries a result
+``o_lol``            out  logic            pulse: loss of lock in TRACK
+``o_status``         out  loop_status_t    lock flags, gears, corrections, loss count
+===================  ===  ===============  ===============================================
+
+``o_status.freq_corr`` and ``o_status.delay_corr`` equal ``o_corr.fcw`` and
+``o_corr.delay``.
+
+Verification
+------------
+
+The testbench (``dv/loops``) closes the loop around the unit with a
+behavioural model of the discriminators. Each symbol is received with the
+corrections present at its start. The phase integrates the residual
+frequency (true offset minus correction, averaged over adjacent symbols),
+the CPE is that phase since the last preamble, wrapped, and the timing
+discriminator is the true delay minus the delay correction. Both carry
+Gaussian noise from the formulas above, and the record of a symbol arrives
+in the next symbol's slot. The channel has a ±30 kHz frequency error, a
+Doppler ramp of ±6 kHz/s and a delay drift of ±23 ppm that the ephemeris
+does not predict. The testbench also plays the mode machine (acquisition in
+ACQUIRE or HOLDOVER with 100 Hz and 0.25-sample errors, SYNC until the next
+preamble, HOLDOVER on ``o_lol``).
+
+Every correction update is compared bit for bit with a model of the loop
+equations above, and every symbol compares the gears, lock flags, ``o_lol``
+count and loss count with the model. Runs start from a random two-state
+register state and use a 64-cycle symbol slot unless stated, because the
+unit has no timing of its own between records. After 1,500 updates in
+TRACK the residual frequency must stay below 50 Hz RMS and the timing error
+below 0.1 samples RMS.
+
+===========================  ===================================================================
+test                         checks
+===========================  ===================================================================
+``loops_track_pos``          +30 kHz, +6 kHz/s, +23 ppm at 10 dB, 26 frames, bounds
+``loops_track_neg``          the same with all signs negative
+``loops_spacing``            three frames at the real symbol spacing of 4,608 cycles
+``loops_gears``              schedule 3, 0, 12 with a zero-length gear, FREQ_HOLD and
+                             TIMING_HOLD in TRACK (separate gears), schedule shortened while
+                             running, gear 3 reached
+``loops_blockage``           SNR drop to loss of lock, one ``o_lol``, corrections held over two
+                             frames of HOLDOVER, reacquisition adds to the held corrections
+                             (residual below 400 Hz at once), bounds after the new lock
+``loops_sw_reset``           switch reset 0 to 11 cycles after a record (job in flight or done),
+                             a result in the reset cycle dropped, reacquisition, bounds
+``loops_dp_reset``           datapath resets of 1 to 3 cycles 0 to 9 cycles after a record, a
+                             result in the first cycle after each, reacquisition, bounds
+``loops_collide``            record and result in one cycle (update first) and 1 to 11 cycles
+                             apart, failed results, records in every other mode, a preamble
+                             record in TRACK
+``loops_analysis``           the loop analysis of the register defaults
+``loops_analysis_detects``   the analysis rejects a gear that the delay makes unstable
+===========================  ===================================================================
+
+Measured at 10 dB (``make test-loops``):
+
+======================  ==================  ====================
+test                    residual frequency  timing error
+======================  ==================  ====================
+``loops_track_pos``     2.5 Hz RMS          0.076 samples RMS
+``loops_track_neg``     2.7 Hz RMS          0.063 samples RMS
+``loops_blockage``      3.2 Hz RMS          0.072 samples RMS
+``loops_sw_reset``      6.6 Hz RMS          0.082 samples RMS
+``loops_dp_reset``      2.7 Hz RMS          0.086 samples RMS
+======================  ==================  ====================
+
+The timing figures include the tail of the pull-in from the 23 ppm drift,
+which the loop learns from zero after every acquisition while it already
+runs in narrow gears. With a residual drift of 0.5 ppm the default gears
+give 0.056 to 0.067 samples RMS over four seeds, and a gear 3 of
+``K1 = 8``, ``K2 = 16`` gives 0.036 to 0.050. The testbench also runs in
+Verilator.
