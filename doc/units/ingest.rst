@@ -27,6 +27,12 @@ A sample whose I or Q equals -32768 or 32767 adds one to
 because the count monitors the front end's gain. All three counters saturate
 at 2^32 - 1 and are cleared only by ``i_rst_n``.
 
+The switch controller raises ``i_sw_mark`` in the cycle whose ``i_t`` is
+the commanded sample of a switch. Ingest copies it into ``slot.sw`` of the
+slot stamped with that ``i_t``, whether the slot is accepted or not, so
+every later unit finds the switch on exactly that slot. The flag is not
+counted and does not change the sample.
+
 ``i_accept`` is low while the chain is disabled or in datapath reset. The
 unit itself sees only the block reset. While ``i_rst_n`` is low the slot is
 not valid, the counters are zero and input samples are neither passed on nor
@@ -43,6 +49,8 @@ The module carries concurrent assertions for the invariants:
 - a cycle without TVALID while accepting gives a zero gap slot and one more
   gap count (``a_gap_counted``)
 - no slot leaves while not accepting (``a_no_slot_when_closed``)
+- ``slot.sw`` equals ``i_sw_mark`` of the slot's own cycle
+  (``a_sw_mark_kept``, ``a_sw_mark_only``)
 - T of slots in successive cycles increases, by signed difference
   (``a_t_increases``)
 
@@ -60,7 +68,7 @@ of the table above.
 test             what it covers
 ===============  ==============================================================
 ingest_random    random TVALID and accept in runs, full-scale values on I and
-                 Q, traffic from the first cycle after reset, a reset in
-                 mid-traffic, counters preloaded near 2^32 to check saturation,
-                 and all five assertions
+                 Q, random switch marks, traffic from the first cycle after
+                 reset, a reset in mid-traffic, counters preloaded near 2^32
+                 to check saturation, and all seven assertions
 ===============  ==============================================================
