@@ -548,7 +548,7 @@ code  event               data word
 
 An event raised in cycle n is stamped with the T of cycle n and is in the
 FIFO (counted in COUNT, and at the head if the FIFO was empty) from cycle
-n + 4. Every event raised in one cycle is written in the same cycle, in
+n + 3. Every event raised in one cycle is written in the same cycle, in
 increasing code order, behind every event of earlier cycles, so the FIFO
 holds the events in the order in which they were raised. The head registers
 change only by a pop, or when an entry enters an empty FIFO, so the host
@@ -573,8 +573,8 @@ fits whole in a FIFO that holds at most 15 entries.
   cycle while the pop removes the head entry.
 * METRICS_READY has no event code and does not enter the FIFO.
 
-``i_rst_n`` empties the FIFO, clears ``EVQ_DROP_COUNT`` and ``EVQ_LEVEL``
-and loses events raised in the three cycles before it. The datapath reset
+``i_rst_n`` empties the FIFO and clears ``EVQ_DROP_COUNT`` and
+``EVQ_LEVEL``. Events raised while it is low are lost. The datapath reset
 leaves the FIFO, its count and its level untouched, and the FIFO keeps
 taking events through it.
 
@@ -663,7 +663,8 @@ The levels of a constellation of N points per unit power (N = 2, 10, 42 and
 170 for QPSK, 16-QAM, 64-QAM and 256-QAM) are
 ``+-round((2j + 1) * 4096 / sqrt(N))`` and the thresholds between them
 ``+-round(2j * 4096 / sqrt(N))``. A component takes the nearest level. A
-component on a threshold, or zero, takes the level farther from zero. Each
+component on a threshold takes the level farther from zero, and zero takes
+the positive level. Each
 component of ``x - d`` is saturated to +-32,767 before it is squared. The
 frame's EVM is ``MET_EVM_ERR / MET_EVM_REF``.
 

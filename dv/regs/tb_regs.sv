@@ -1150,7 +1150,7 @@ module tb_regs;
 
   // EVENT FIFO MODEL
   localparam int EVQ_SLOTS = 32;
-  localparam int EVQ_WRITE_EDGE = 3;  // edges from the raise edge to the write edge
+  localparam int EVQ_WRITE_EDGE = 2;  // edges from the raise edge to the write edge
 
   typedef struct {
     logic [7:0]  code;
@@ -1268,6 +1268,19 @@ module tb_regs;
     idle(1);
     check_evq("empty after reset");
 
+    // an event raised in cycle n is in the FIFO from n + 3, so EVQ_NOT_EMPTY
+    // raises the interrupt from n + 4
+    write_reg(addr_of("EVT_ENABLE"), 32'h0000_0080);
+    raise_burst(random_mask(2));
+    @(negedge clk);
+    check(!irq, "interrupt in cycle n + 2");
+    @(negedge clk);
+    check(!irq, "interrupt in cycle n + 3");
+    @(negedge clk);
+    check(irq, "no interrupt in cycle n + 4");
+    write_reg(addr_of("EVT_ENABLE"), 32'h0);
+    drain_evq("latency");
+
     // all codes in one cycle, in code order with one stamp
     raise_burst('1);
     idle(4);
@@ -1326,7 +1339,6 @@ module tb_regs;
     // full FIFO, burst written in the cycle of a pop: the burst is dropped
     drops = evq_drop_model;
     raise_burst(random_mask(4));
-    @(negedge clk);
     write_reg(addr_of("EVQ_POP"), 32'h1);
     idle(4);
     check(evq_drop_model == drops + 4, "burst in the pop cycle not dropped by the model");
@@ -1341,7 +1353,6 @@ module tb_regs;
     idle(1);
     expect_reg("EVQ_STATUS", 32'h0000_001C);
     raise_burst(random_mask(2));
-    @(negedge clk);
     write_reg(addr_of("EVQ_POP"), 32'h1);
     idle(4);
     expect_reg("EVQ_STATUS", 32'h0000_001D);
@@ -1363,7 +1374,6 @@ module tb_regs;
 
     // pop of an empty FIFO while a burst enters: nothing is removed
     raise_burst(random_mask(2));
-    @(negedge clk);
     write_reg(addr_of("EVQ_POP"), 32'h1);
     idle(4);
     expect_reg("EVQ_STATUS", 32'h0000_0002);

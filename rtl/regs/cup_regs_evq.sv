@@ -51,15 +51,15 @@ module cup_regs_evq
     capture_t_r    <= i_t;
   end
 
-  // RANK
-  // Rank of a raised code is the number of raised codes below it
-  logic    [EV_CODES-1:0][      RANK_W-1:0] rank;
-  logic    [EV_CODES-1:0][      RANK_W-1:0] rank_r;
-  logic    [  RANK_W-1:0]                   total;
-  logic    [EV_CODES-1:0]                   rank_raise_r;
-  logic    [  RANK_W-1:0]                   rank_total_r;
-  logic    [EV_CODES-1:0][EVENT_DATA_W-1:0] rank_data_r;
-  tstamp_t                                  rank_t_r;
+  // RANK AND COMPACT
+  // Slot k takes the raised code with k raised codes below it, so a burst
+  // leaves in code order
+  logic    [EV_CODES-1:0][RANK_W-1:0] rank;
+  logic    [  RANK_W-1:0]             total;
+  entry_t  [EV_CODES-1:0]             compact;
+  entry_t  [EV_CODES-1:0]             compact_r;
+  logic    [  RANK_W-1:0]             compact_total_r;
+  tstamp_t                            compact_t_r;
 
   always_comb begin
     total = '0;
@@ -69,36 +69,13 @@ module cup_regs_evq
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      rank_raise_r <= '0;
-      rank_total_r <= '0;
-    end else begin
-      rank_raise_r <= capture_raise_r;
-      rank_total_r <= total;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    rank_r      <= rank;
-    rank_data_r <= capture_data_r;
-    rank_t_r    <= capture_t_r;
-  end
-
-  // COMPACT
-  // Slot k takes the raised code of rank k, so the burst leaves in code order
-  entry_t  [EV_CODES-1:0] compact;
-  entry_t  [EV_CODES-1:0] compact_r;
-  logic    [  RANK_W-1:0] compact_total_r;
-  tstamp_t                compact_t_r;
-
   always_comb begin
     for (int k = 0; k < EV_CODES; k++) begin
       compact[k] = '0;
       for (int c = 0; c < EV_CODES; c++) begin
-        if (rank_raise_r[c] && (rank_r[c] == RANK_W'(k))) begin
+        if (capture_raise_r[c] && (rank[c] == RANK_W'(k))) begin
           compact[k].code = CODE_W'(c + 1);
-          compact[k].data = rank_data_r[c];
+          compact[k].data = capture_data_r[c];
         end
       end
     end
@@ -108,13 +85,13 @@ module cup_regs_evq
     if (!i_rst_n) begin
       compact_total_r <= '0;
     end else begin
-      compact_total_r <= rank_total_r;
+      compact_total_r <= total;
     end
   end
 
   always_ff @(posedge i_clk) begin
     compact_r   <= compact;
-    compact_t_r <= rank_t_r;
+    compact_t_r <= capture_t_r;
   end
 
   // POINTERS AND COUNT
@@ -128,6 +105,7 @@ module cup_regs_evq
   logic                 pop_request;
   logic                 pop;
   count_t               drop_count_r;
+  logic   [ RANK_W-1:0] dropped_r;  // counted one cycle after the write
 
   assign room = COUNT_W'(EVQ_DEPTH) - count_r;
   assign written = (COUNT_W'(compact_total_r) > room) ? RANK_W'(room) : compact_total_r;
@@ -142,13 +120,15 @@ module cup_regs_evq
       rd_ptr_r     <= '0;
       count_r      <= '0;
       drop_count_r <= '0;
+      dropped_r    <= '0;
     end else begin
-      wr_ptr_r <= wr_ptr_r + written;
-      rd_ptr_r <= rd_ptr_r + PTR_W'(pop);
-      count_r  <= count_r + COUNT_W'(written) - COUNT_W'(pop);
-      if (dropped != '0) begin
-        drop_count_r <= (drop_count_r > ('1 - count_t'(dropped))) ? '1 :
-            drop_count_r + count_t'(dropped);
+      wr_ptr_r  <= wr_ptr_r + written;
+      rd_ptr_r  <= rd_ptr_r + PTR_W'(pop);
+      count_r   <= count_r + COUNT_W'(written) - COUNT_W'(pop);
+      dropped_r <= dropped;
+      if (dropped_r != '0) begin
+        drop_count_r <= (drop_count_r > ('1 - count_t'(dropped_r))) ? '1 :
+            drop_count_r + count_t'(dropped_r);
       end
     end
   end
@@ -191,7 +171,7 @@ module cup_regs_evq
 
   assign o_not_empty = (count_r != '0);
   assign o_level_reached = (level_r != '0) && (count_r >= level_r);
-  assign o_overflow = (dropped != '0);
+  assign o_overflow = (dropped_r != '0);
 
   // READ
   entry_t  head;
