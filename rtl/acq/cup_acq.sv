@@ -33,7 +33,7 @@ module cup_acq
   function automatic turn_table_t turn_table();
     turn_table_t table_value;
     for (int turn = -8; turn < 8; turn++) begin
-      table_value[turn & 15] = longint'(turn) * DISC_TURN_Q40;
+      table_value[turn&15] = longint'(turn) * DISC_TURN_Q40;
     end
     return table_value;
   endfunction
@@ -68,19 +68,19 @@ module cup_acq
   // The prediction follows the resampler until the gate is about to open and
   // is frozen from then on, because it moves to the next frame once the
   // preamble has started.
-  tstamp_t     t_now_r;
-  tstamp_t     pred_r;
-  logic [31:0] lead_lo_r;
-  logic [31:0] lead_lo_d_r;
-  logic        lead_borrow_r;
-  logic [31:0] lead_pred_hi_r;
-  logic [31:0] lead_t_hi_r;
-  logic [31:0] lead_hi_r;
-  logic [32:0] lead_lo;
-  logic        lead_above_arm;
-  logic        lead_at_freeze;
-  logic [31:0] arm_lead;
-  logic [31:0] freeze_lead;
+  tstamp_t        t_now_r;
+  tstamp_t        pred_r;
+  logic    [31:0] lead_lo_r;
+  logic    [31:0] lead_lo_d_r;
+  logic           lead_borrow_r;
+  logic    [31:0] lead_pred_hi_r;
+  logic    [31:0] lead_t_hi_r;
+  logic    [31:0] lead_hi_r;
+  logic    [32:0] lead_lo;
+  logic           lead_above_arm;
+  logic           lead_at_freeze;
+  logic    [31:0] arm_lead;
+  logic    [31:0] freeze_lead;
 
   assign lead_lo     = {1'b0, pred_r[31:0]} - {1'b0, t_now_r[31:0]};
   assign arm_lead    = ARM_LEAD + {5'd0, window_now, 16'd0};
@@ -105,11 +105,11 @@ module cup_acq
   assign lead_at_freeze = lead_hi_r[31] || (lead_hi_r == '0 && lead_lo_d_r <= freeze_lead);
 
   // Gate reference: prediction plus 4,095 samples
-  tstamp_t     gate_t;
-  logic [31:0] gate_lo_r;
-  logic        gate_carry_r;
-  logic [31:0] gate_hi_r;
-  logic [32:0] gate_lo;
+  tstamp_t        gate_t;
+  logic    [31:0] gate_lo_r;
+  logic           gate_carry_r;
+  logic    [31:0] gate_hi_r;
+  logic    [32:0] gate_lo;
 
   assign gate_lo = {1'b0, pred_r[31:0]} + {1'b0, SPAN_T};
   assign gate_t  = {gate_hi_r, gate_lo_r};
@@ -188,16 +188,16 @@ module cup_acq
       .o_s_im  (disc_im)
   );
 
-  logic                       cir_done;
-  logic                       cir_found;
-  logic        [POWER_W-1:0]  peak;
-  logic        [POWER_W-1:0]  below;
-  logic        [POWER_W-1:0]  above;
-  logic        [  LAG_W-1:0]  peak_bin;
-  logic signed [  LAG_W-1:0]  peak_lag;
-  logic        [TOTAL_W-1:0]  total;
+  logic                        cir_done;
+  logic                        cir_found;
+  logic        [  POWER_W-1:0] peak;
+  logic        [  POWER_W-1:0] below;
+  logic        [  POWER_W-1:0] above;
+  logic        [    LAG_W-1:0] peak_bin;
+  logic signed [    LAG_W-1:0] peak_lag;
+  logic        [  TOTAL_W-1:0] total;
   logic        [BACKOFF_W-1:0] backoff;
-  logic        [FRAME_W-1:0]  frame;
+  logic        [  FRAME_W-1:0] frame;
 
   cup_acq_cir u_cir (
       .i_clk      (i_clk),
@@ -316,35 +316,38 @@ module cup_acq
   // peak * 2045 * 256 >= thr * outside, with both sides as 16-bit mantissas
   // and exponents.
   localparam int unsigned OUT_LO_W = TOTAL_W / 2;
-  logic        [     33:0] three_r;
-  logic        [OUT_LO_W:0] outside_lo_r;
+  logic        [       33:0] three_r;
+  logic        [ OUT_LO_W:0] outside_lo_r;
   logic        [TOTAL_W-1:0] outside_r;
-  logic        [      6:0] peak_lead_r;
-  logic        [      6:0] outside_lead_r;
-  logic        [     15:0] peak_mant_r;
-  logic        [     15:0] outside_mant_r;
-  logic signed [      8:0] scale_diff_r;
-  logic        [     27:0] peak_side_r;
-  logic        [     31:0] outside_side_r;
-  logic signed [      8:0] scale_diff2_r;
-  logic                    peak_pass_r;
-  logic        [     34:0] peak_side_up;
-  logic        [     27:0] peak_side_down;
-  logic        [      4:0] down_shift;
+  logic        [        6:0] peak_lead_r;
+  logic        [        6:0] outside_lead_r;
+  logic        [       15:0] peak_mant_r;
+  logic        [       15:0] outside_mant_r;
+  logic signed [        8:0] scale_diff_r;
+  logic        [       27:0] peak_side_r;
+  logic        [       31:0] outside_side_r;
+  logic signed [        8:0] scale_diff2_r;
+  logic                      peak_pass_r;
+  logic        [       34:0] peak_side_up;
+  logic        [       27:0] peak_side_down;
+  logic        [        4:0] down_shift;
 
   always_ff @(posedge i_clk) begin
-    three_r        <= 34'(peak) + 34'(below) + 34'(above);
-    outside_lo_r   <= {1'b0, total[OUT_LO_W-1:0]} - {1'b0, three_r[OUT_LO_W-1:0]};
-    outside_r      <= {total[TOTAL_W-1:OUT_LO_W] - (TOTAL_W - OUT_LO_W)'(three_r[33:OUT_LO_W])
-                       - (TOTAL_W - OUT_LO_W)'(outside_lo_r[OUT_LO_W]), outside_lo_r[OUT_LO_W-1:0]};
-    peak_lead_r    <= lead_one(64'(peak));
+    three_r <= 34'(peak) + 34'(below) + 34'(above);
+    outside_lo_r <= {1'b0, total[OUT_LO_W-1:0]} - {1'b0, three_r[OUT_LO_W-1:0]};
+    outside_r <= {
+      total[TOTAL_W-1:OUT_LO_W] - (TOTAL_W - OUT_LO_W)'(three_r[33:OUT_LO_W])
+                       - (TOTAL_W - OUT_LO_W)'(outside_lo_r[OUT_LO_W]),
+      outside_lo_r[OUT_LO_W-1:0]
+    };
+    peak_lead_r <= lead_one(64'(peak));
     outside_lead_r <= lead_one(64'(outside_r));
-    peak_mant_r    <= 16'({peak, 15'd0} >> peak_lead_r);
+    peak_mant_r <= 16'({peak, 15'd0} >> peak_lead_r);
     outside_mant_r <= 16'({outside_r, 15'd0} >> outside_lead_r);
-    scale_diff_r   <= 9'(peak_lead_r) + 9'sd8 - 9'(outside_lead_r);
-    peak_side_r    <= peak_mant_r * 12'(OUTSIDE_LAGS);
+    scale_diff_r <= 9'(peak_lead_r) + 9'sd8 - 9'(outside_lead_r);
+    peak_side_r <= peak_mant_r * 12'(OUTSIDE_LAGS);
     outside_side_r <= peak_threshold_r * outside_mant_r;
-    scale_diff2_r  <= scale_diff_r;
+    scale_diff2_r <= scale_diff_r;
   end
 
   assign peak_side_up   = 35'(peak_side_r) << scale_diff2_r[2:0];
@@ -456,27 +459,27 @@ module cup_acq
   logic signed [25:0] angle_p3_r;
 
   always_ff @(posedge i_clk) begin
-    lag_q8_r    <= 21'({peak_bin, 8'd0}) + 21'(fraction);
+    lag_q8_r <= 21'({peak_bin, 8'd0}) + 21'(fraction);
     turns_r     <= (30'(lag_q8_r) <<< 7) + (30'(lag_q8_r) <<< 6) + (30'(angle_s_r) <<< 1) + 30'(angle_s_r);
-    turn_r      <= 4'((turns_r + 30'sd8388608) >>> 24);
-    turn_q40_r  <= TURN_Q40[turn_r][50:0];
+    turn_r <= 4'((turns_r + 30'sd8388608) >>> 24);
+    turn_q40_r <= TURN_Q40[turn_r][50:0];
     angle_q40_r <= 51'(angle_s_r) <<< 26;
     {delay_borrow_r, delay_lo_r[31:0]} <= {1'b0, turn_q40_r[31:0]} - {1'b0, angle_q40_r[31:0]};
     delay_lo_r[50:32] <= turn_q40_r[50:32];
-    delay_r     <= {delay_lo_r[50:32] - angle_q40_r[50:32] - 19'(delay_borrow_r), delay_lo_r[31:0]};
-    timing_r    <= 64'(signed'(delay_r[50:40] - 11'(backoff))) <<< 40 | 64'(delay_r[39:0]);
-    angle_p3_r  <= (26'(angle_p_r) <<< 1) + 26'(angle_p_r);
-    cfo_r       <= fcw_t'(angle_p3_r) <<< 13;
+    delay_r <= {delay_lo_r[50:32] - angle_q40_r[50:32] - 19'(delay_borrow_r), delay_lo_r[31:0]};
+    timing_r <= 64'(signed'(delay_r[50:40] - 11'(backoff))) <<< 40 | 64'(delay_r[39:0]);
+    angle_p3_r <= (26'(angle_p_r) <<< 1) + 26'(angle_p_r);
+    cfo_r <= fcw_t'(angle_p3_r) <<< 13;
   end
 
   // RESULT AND STATUS
-  logic   ok;
-  logic   result_valid_r;
-  logic   result_ok_r;
-  fcw_t   result_cfo_r;
+  logic ok;
+  logic result_valid_r;
+  logic result_ok_r;
+  fcw_t result_cfo_r;
   delay_t result_timing_r;
   logic [FRAME_W-1:0] result_frame_r;
-  logic   last_ok_r;
+  logic last_ok_r;
   logic signed [31:0] status_cfo_r;
   logic signed [31:0] status_timing_r;
   count_t fail_count_r;
@@ -526,8 +529,16 @@ module cup_acq
       };
 
   assign o_status = '{
-          busy: (state_r == ST_GATE) || (state_r == ST_FINV) || (state_r == ST_CIR) ||
-                (state_r == ST_POST),
+          busy:
+          (
+          state_r == ST_GATE
+          ) || (
+          state_r == ST_FINV
+          ) || (
+          state_r == ST_CIR
+          ) || (
+          state_r == ST_POST
+          ),
           last_ok: last_ok_r,
           cfo: status_cfo_r,
           timing: status_timing_r,
@@ -550,8 +561,11 @@ module cup_acq
   else $error("cup_acq: interpolation still dividing at the result");
 
   a_frozen_prediction :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   state_r == ST_GATE && $past(state_r == ST_GATE) |-> $stable(pred_r))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) state_r == ST_GATE && $past(
+      state_r == ST_GATE
+  ) |-> $stable(
+      pred_r
+  ))
   else $error("cup_acq: prediction moved inside the gate");
 `endif
 

@@ -3,22 +3,22 @@ module cup_acq_cir
   import cup_pkg::*;
   import cup_acq_pkg::*;
 (
-    input  logic                      i_clk,
-    input  logic                      i_rst_n,
-    input  fbin_t                     i_bin,
-    input  frame_cfg_tab_t            i_frame_cfg,
-    input  logic           [    10:0] i_window,
-    input  logic                      i_enable,
-    output logic                      o_done,        // pulse: block complete, neighbours read
-    output logic                      o_found,       // a lag within the window was seen
-    output logic           [ POWER_W-1:0] o_peak,
-    output logic           [ POWER_W-1:0] o_below,   // power at peak lag - 1
-    output logic           [ POWER_W-1:0] o_above,   // power at peak lag + 1
-    output logic           [   LAG_W-1:0] o_peak_bin,
-    output logic signed    [   LAG_W-1:0] o_peak_lag,  // peak bin minus backoff, wrapped
-    output logic           [ TOTAL_W-1:0] o_total,
+    input  logic                           i_clk,
+    input  logic                           i_rst_n,
+    input  fbin_t                          i_bin,
+    input  frame_cfg_tab_t                 i_frame_cfg,
+    input  logic           [         10:0] i_window,
+    input  logic                           i_enable,
+    output logic                           o_done,       // pulse: block complete, neighbours read
+    output logic                           o_found,      // a lag within the window was seen
+    output logic           [  POWER_W-1:0] o_peak,
+    output logic           [  POWER_W-1:0] o_below,      // power at peak lag - 1
+    output logic           [  POWER_W-1:0] o_above,      // power at peak lag + 1
+    output logic           [    LAG_W-1:0] o_peak_bin,
+    output logic signed    [    LAG_W-1:0] o_peak_lag,   // peak bin minus backoff, wrapped
+    output logic           [  TOTAL_W-1:0] o_total,
     output logic           [BACKOFF_W-1:0] o_backoff,
-    output logic           [ FRAME_W-1:0] o_frame
+    output logic           [  FRAME_W-1:0] o_frame
 );
 
   localparam int unsigned LO_W = TOTAL_W / 2;
@@ -34,26 +34,26 @@ module cup_acq_cir
     ST_CAPTURE
   } state_e;
 
-  state_e           state_r;
-  logic [BIN_W-1:0] count_r;
-  logic [2:0]       drain_r;
+  state_e             state_r;
+  logic   [BIN_W-1:0] count_r;
+  logic   [      2:0] drain_r;
 
   // INPUT
-  logic take;
-  logic block_end;
+  logic               take;
+  logic               block_end;
 
   assign take = i_bin.valid && i_bin.inverse && i_enable &&
                 (state_r == ST_BLOCK || (state_r == ST_IDLE && i_bin.first));
   assign block_end = take && i_bin.last && !i_bin.first && count_r == BIN_W'(FFT_N - 1);
 
-  logic                    in_valid_r;
-  cplx16_t                 in_data_r;
-  logic [LAG_W-1:0]        in_bin_r;
-  logic signed [LAG_W-1:0] in_lag_r;
-  logic                    in_window_r;
-  logic [LAG_W-1:0]        lag_raw;
-  logic [BACKOFF_W-1:0]    backoff;
-  logic [LAG_W-1:0]        lag_abs;
+  logic                        in_valid_r;
+  cplx16_t                     in_data_r;
+  logic        [    LAG_W-1:0] in_bin_r;
+  logic signed [    LAG_W-1:0] in_lag_r;
+  logic                        in_window_r;
+  logic        [    LAG_W-1:0] lag_raw;
+  logic        [BACKOFF_W-1:0] backoff;
+  logic        [    LAG_W-1:0] lag_abs;
 
   assign backoff = (i_bin.first) ? i_frame_cfg[i_bin.tag.frame_gen].backoff : o_backoff;
   assign lag_raw = i_bin.bin[LAG_W-1:0] - LAG_W'(backoff);
@@ -87,11 +87,11 @@ module cup_acq_cir
 
   // SQUARES
   logic                    sq_valid_r;
-  logic [LAG_W-1:0]        sq_bin_r;
+  logic        [LAG_W-1:0] sq_bin_r;
   logic signed [LAG_W-1:0] sq_lag_r;
   logic                    sq_window_r;
-  logic signed [31:0]      sq_i_r;
-  logic signed [31:0]      sq_q_r;
+  logic signed [     31:0] sq_i_r;
+  logic signed [     31:0] sq_q_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -112,11 +112,11 @@ module cup_acq_cir
   end
 
   // POWER
-  logic                    pw_valid_r;
-  logic [LAG_W-1:0]        pw_bin_r;
-  logic signed [LAG_W-1:0] pw_lag_r;
-  logic                    pw_window_r;
-  logic [POWER_W-1:0]      pw_power_r;
+  logic                      pw_valid_r;
+  logic        [  LAG_W-1:0] pw_bin_r;
+  logic signed [  LAG_W-1:0] pw_lag_r;
+  logic                      pw_window_r;
+  logic        [POWER_W-1:0] pw_power_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -138,7 +138,7 @@ module cup_acq_cir
   // POWER RAM
   logic               ram_en;
   logic               ram_we;
-  logic [LAG_W-1:0]   ram_addr;
+  logic [  LAG_W-1:0] ram_addr;
   logic [POWER_W-1:0] ram_rdata;
 
   always_comb begin
@@ -173,7 +173,7 @@ module cup_acq_cir
   logic [HI_W-1:0] total_hi_r;
   logic            total_carry_r;
   logic [HI_W-1:0] power_hi_r;
-  logic [LO_W:0]   total_add;
+  logic [  LO_W:0] total_add;
 
   assign total_add = {1'b0, total_lo_r} + {1'b0, pw_power_r[LO_W-1:0]};
 

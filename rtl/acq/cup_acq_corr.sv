@@ -33,10 +33,10 @@ module cup_acq_corr
   } side2_t;
 
   // INPUT AND FILL COUNT
-  logic                in_valid_r;
-  cplx16_t             in_sample_r;
-  tag_t                in_tag_r;
-  logic   [FILL_W-1:0] fill_r;
+  logic                 in_valid_r;
+  cplx16_t              in_sample_r;
+  tag_t                 in_tag_r;
+  logic    [FILL_W-1:0] fill_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -230,23 +230,23 @@ module cup_acq_corr
   end
 
   // RUNNING SUMS, LOW HALVES
-  logic                   low_valid_r;
-  tag_t                   low_tag_r;
-  logic [ACC_LO_W-1:0]    sum_re_lo_r;
-  logic [ACC_LO_W-1:0]    sum_im_lo_r;
-  logic [ACC_LO_W-1:0]    sum_energy_lo_r;
-  logic [ACC_LO_W-1:0]    out_re_lo_r;
-  logic [ACC_LO_W-1:0]    out_im_lo_r;
-  logic [ACC_LO_W-1:0]    out_energy_lo_r;
-  logic                   carry_re_r;
-  logic                   carry_im_r;
-  logic                   carry_energy_r;
-  logic [ACC_HI_W-1:0]    delta_re_hi_r;
-  logic [ACC_HI_W-1:0]    delta_im_hi_r;
-  logic [ACC_HI_W-1:0]    delta_energy_hi_r;
-  logic [ACC_LO_W:0]      add_re_lo;
-  logic [ACC_LO_W:0]      add_im_lo;
-  logic [ACC_LO_W:0]      add_energy_lo;
+  logic                low_valid_r;
+  tag_t                low_tag_r;
+  logic [ACC_LO_W-1:0] sum_re_lo_r;
+  logic [ACC_LO_W-1:0] sum_im_lo_r;
+  logic [ACC_LO_W-1:0] sum_energy_lo_r;
+  logic [ACC_LO_W-1:0] out_re_lo_r;
+  logic [ACC_LO_W-1:0] out_im_lo_r;
+  logic [ACC_LO_W-1:0] out_energy_lo_r;
+  logic                carry_re_r;
+  logic                carry_im_r;
+  logic                carry_energy_r;
+  logic [ACC_HI_W-1:0] delta_re_hi_r;
+  logic [ACC_HI_W-1:0] delta_im_hi_r;
+  logic [ACC_HI_W-1:0] delta_energy_hi_r;
+  logic [  ACC_LO_W:0] add_re_lo;
+  logic [  ACC_LO_W:0] add_im_lo;
+  logic [  ACC_LO_W:0] add_energy_lo;
 
   assign add_re_lo     = {1'b0, sum_re_lo_r} + {1'b0, delta_re_r[ACC_LO_W-1:0]};
   assign add_im_lo     = {1'b0, sum_im_lo_r} + {1'b0, delta_im_r[ACC_LO_W-1:0]};

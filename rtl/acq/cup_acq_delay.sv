@@ -40,12 +40,12 @@ module cup_acq_delay #(
   end
 
   // STAGE 1
-  logic                valid1_r;
-  logic [LANE_W-1:0]   lane1_r;
-  logic [ADDR_W-1:0]   word1_r;
-  logic [SAMPLE_W-1:0] sample1_r;
-  logic [  SIDE_W-1:0] side1_r;
-  word_t               gather_r;
+  logic                 valid1_r;
+  logic  [  LANE_W-1:0] lane1_r;
+  logic  [  ADDR_W-1:0] word1_r;
+  logic  [SAMPLE_W-1:0] sample1_r;
+  logic  [  SIDE_W-1:0] side1_r;
+  word_t                gather_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -96,12 +96,12 @@ module cup_acq_delay #(
   );
 
   // STAGE 2
-  logic                valid2_r;
-  logic [LANE_W-1:0]   lane2_r;
-  logic [SAMPLE_W-1:0] sample2_r;
-  logic [  SIDE_W-1:0] side2_r;
-  word_t               hold_r;
-  logic [SAMPLE_W-1:0] delayed2;
+  logic                 valid2_r;
+  logic  [  LANE_W-1:0] lane2_r;
+  logic  [SAMPLE_W-1:0] sample2_r;
+  logic  [  SIDE_W-1:0] side2_r;
+  word_t                hold_r;
+  logic  [SAMPLE_W-1:0] delayed2;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

@@ -7,7 +7,7 @@ module cup_acq_disc
     input  logic               i_rst_n,
     input  finv_t              i_finv,
     input  logic               i_enable,
-    output logic               o_done,  // pulse: sum of a whole block ready
+    output logic               o_done,    // pulse: sum of a whole block ready
     output logic signed [15:0] o_s_re,
     output logic signed [15:0] o_s_im
 );
@@ -28,18 +28,18 @@ module cup_acq_disc
 
   typedef logic signed [DISC_W-1:0] sum_t;
 
-  state_e           state_r;
-  logic [BIN_W-1:0] index_r;
-  logic [3:0]       drain_r;
+  state_e                  state_r;
+  logic    [    BIN_W-1:0] index_r;
+  logic    [          3:0] drain_r;
 
   // INPUT AND PAIR DELAY
   // Bins arrive in natural order, so the partner 12 bins down is 12 samples back.
-  logic                         take;
-  logic                         in_valid_r;
-  logic                         in_pair_r;
-  cplx16_t                      in_data_r;
-  cplx16_t [DISC_STEP-1:0]      history_r;
-  logic                         block_end;
+  logic                    take;
+  logic                    in_valid_r;
+  logic                    in_pair_r;
+  cplx16_t                 in_data_r;
+  cplx16_t [DISC_STEP-1:0] history_r;
+  logic                    block_end;
 
   assign take = i_finv.valid && i_enable &&
                 (state_r == ST_BLOCK || (state_r == ST_IDLE && i_finv.first));
@@ -127,8 +127,8 @@ module cup_acq_disc
   logic            hi_valid_r;
   logic [HI_W-1:0] term_re_hi_r;
   logic [HI_W-1:0] term_im_hi_r;
-  logic [LO_W:0]   add_re_lo;
-  logic [LO_W:0]   add_im_lo;
+  logic [  LO_W:0] add_re_lo;
+  logic [  LO_W:0] add_im_lo;
   sum_t            term_re_wide;
   sum_t            term_im_wide;
 

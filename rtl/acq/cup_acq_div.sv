@@ -16,9 +16,9 @@ module cup_acq_div #(
 
   logic               busy_r;
   logic [COUNT_W-1:0] count_r;
-  logic [DEN_W-1:0]   rem_r;
-  logic [  DEN_W:0]   rem_shift;
-  logic [  DEN_W:0]   rem_sub;
+  logic [  DEN_W-1:0] rem_r;
+  logic [    DEN_W:0] rem_shift;
+  logic [    DEN_W:0] rem_sub;
 
   assign rem_shift = {rem_r, 1'b0};
   assign rem_sub   = rem_shift - {1'b0, i_den};

@@ -3,25 +3,25 @@ module cup_acq_plateau
   import cup_pkg::*;
   import cup_acq_pkg::*;
 (
-    input  logic                      i_clk,
-    input  logic                      i_rst_n,
-    input  logic                      i_valid,
-    input  logic                      i_primed,
-    input  logic signed [ ACC_W-1:0]  i_p_re,
-    input  logic signed [ ACC_W-1:0]  i_p_im,
-    input  logic signed [ ACC_W-1:0]  i_energy,
-    input  tstamp_t                   i_t,
-    input  tstamp_t                   i_gate_t,     // predicted arrival plus 4,095 samples
-    input  logic        [      10:0]  i_window,     // W, at most 1,000
-    input  logic                      i_enable,     // attempt in its gate phase
-    input  logic                      i_clear,      // forget the last attempt
-    output logic                      o_done,       // pulse: first sample past the gate
-    output logic                      o_found,      // a primed sample fell in the gate
-    output logic signed [      15:0]  o_best_re,    // P at the best point, normalized
-    output logic signed [      15:0]  o_best_im,
-    output logic        [      15:0]  o_best_energy,  // 2R at the best point, same scale
-    output logic        [      31:0]  o_best_mag2,  // |P|^2 in that scale
-    output logic signed [      15:0]  o_best_offset   // candidate arrival minus prediction
+    input  logic                    i_clk,
+    input  logic                    i_rst_n,
+    input  logic                    i_valid,
+    input  logic                    i_primed,
+    input  logic signed [ACC_W-1:0] i_p_re,
+    input  logic signed [ACC_W-1:0] i_p_im,
+    input  logic signed [ACC_W-1:0] i_energy,
+    input  tstamp_t                 i_t,
+    input  tstamp_t                 i_gate_t,       // predicted arrival plus 4,095 samples
+    input  logic        [     10:0] i_window,       // W, at most 1,000
+    input  logic                    i_enable,       // attempt in its gate phase
+    input  logic                    i_clear,        // forget the last attempt
+    output logic                    o_done,         // pulse: first sample past the gate
+    output logic                    o_found,        // a primed sample fell in the gate
+    output logic signed [     15:0] o_best_re,      // P at the best point, normalized
+    output logic signed [     15:0] o_best_im,
+    output logic        [     15:0] o_best_energy,  // 2R at the best point, same scale
+    output logic        [     31:0] o_best_mag2,    // |P|^2 in that scale
+    output logic signed [     15:0] o_best_offset   // candidate arrival minus prediction
 );
 
   typedef logic signed [ACC_W-1:0] acc_t;
@@ -29,17 +29,17 @@ module cup_acq_plateau
   // GATE DIFFERENCE, LOW WORD
   // The energy sum is at least twice |P|, so one shift that brings it below
   // 2^16 brings both parts of P below 2^15.
-  logic              s1_valid_r;
-  logic              s1_primed_r;
-  acc_t              s1_re_r;
-  acc_t              s1_im_r;
-  acc_t              s1_energy_r;
-  logic       [5:0]  s1_shift_r;
-  logic       [31:0] s1_diff_lo_r;
-  logic              s1_borrow_r;
-  logic       [31:0] s1_t_hi_r;
-  logic       [32:0] diff_lo;
-  logic       [6:0]  energy_lead;
+  logic        s1_valid_r;
+  logic        s1_primed_r;
+  acc_t        s1_re_r;
+  acc_t        s1_im_r;
+  acc_t        s1_energy_r;
+  logic [ 5:0] s1_shift_r;
+  logic [31:0] s1_diff_lo_r;
+  logic        s1_borrow_r;
+  logic [31:0] s1_t_hi_r;
+  logic [32:0] diff_lo;
+  logic [ 6:0] energy_lead;
 
   assign diff_lo     = {1'b0, i_t[31:0]} - {1'b0, i_gate_t[31:0]};
   assign energy_lead = lead_one(64'(i_energy));
@@ -66,14 +66,14 @@ module cup_acq_plateau
   end
 
   // GATE DIFFERENCE, HIGH WORD, AND NORMALIZATION
-  logic                     s2_valid_r;
-  logic                     s2_primed_r;
-  logic signed [15:0]       s2_re_r;
-  logic signed [15:0]       s2_im_r;
-  logic        [15:0]       s2_energy_r;
-  logic        [5:0]        s2_shift_r;
-  logic        [31:0]       s2_diff_lo_r;
-  logic        [31:0]       s2_diff_hi_r;
+  logic               s2_valid_r;
+  logic               s2_primed_r;
+  logic signed [15:0] s2_re_r;
+  logic signed [15:0] s2_im_r;
+  logic        [15:0] s2_energy_r;
+  logic        [ 5:0] s2_shift_r;
+  logic        [31:0] s2_diff_lo_r;
+  logic        [31:0] s2_diff_hi_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -103,7 +103,7 @@ module cup_acq_plateau
   logic signed [15:0] s3_re_r;
   logic signed [15:0] s3_im_r;
   logic        [15:0] s3_energy_r;
-  logic        [5:0]  s3_shift_r;
+  logic        [ 5:0] s3_shift_r;
   logic signed [15:0] s3_offset_r;
   logic signed [31:0] s3_re2_r;
   logic signed [31:0] s3_im2_r;
@@ -125,17 +125,17 @@ module cup_acq_plateau
 
   always_ff @(posedge i_clk) begin
     if (s2_valid_r) begin
-      s3_primed_r  <= s2_primed_r;
+      s3_primed_r <= s2_primed_r;
       s3_in_gate_r <= (diff_zero_hi && s2_diff_lo_r <= window_t) ||
                       (diff_ones_hi && window_t != '0 && s2_diff_lo_r >= (32'd0 - window_t));
-      s3_past_r    <= !s2_diff_hi_r[31] && !(diff_zero_hi && s2_diff_lo_r <= window_t);
-      s3_re_r      <= s2_re_r;
-      s3_im_r      <= s2_im_r;
-      s3_energy_r  <= s2_energy_r;
-      s3_shift_r   <= s2_shift_r;
-      s3_offset_r  <= s2_diff_lo_r[31:16];
-      s3_re2_r     <= s2_re_r * s2_re_r;
-      s3_im2_r     <= s2_im_r * s2_im_r;
+      s3_past_r <= !s2_diff_hi_r[31] && !(diff_zero_hi && s2_diff_lo_r <= window_t);
+      s3_re_r <= s2_re_r;
+      s3_im_r <= s2_im_r;
+      s3_energy_r <= s2_energy_r;
+      s3_shift_r <= s2_shift_r;
+      s3_offset_r <= s2_diff_lo_r[31:16];
+      s3_re2_r <= s2_re_r * s2_re_r;
+      s3_im2_r <= s2_im_r * s2_im_r;
     end
   end
 
@@ -147,7 +147,7 @@ module cup_acq_plateau
   logic signed [15:0] s4_re_r;
   logic signed [15:0] s4_im_r;
   logic        [15:0] s4_energy_r;
-  logic        [5:0]  s4_shift_r;
+  logic        [ 5:0] s4_shift_r;
   logic signed [15:0] s4_offset_r;
   logic        [31:0] s4_mag2_r;
 
@@ -185,9 +185,9 @@ module cup_acq_plateau
   logic        [15:0] s5_energy_r;
   logic signed [15:0] s5_offset_r;
   logic        [31:0] s5_mag2_r;
-  logic        [4:0]  s5_lead_r;
-  logic        [6:0]  s5_exponent_r;
-  logic        [6:0]  mag2_lead;
+  logic        [ 4:0] s5_lead_r;
+  logic        [ 6:0] s5_exponent_r;
+  logic        [ 6:0] mag2_lead;
 
   assign mag2_lead = lead_one(64'(s4_mag2_r));
 
@@ -215,17 +215,17 @@ module cup_acq_plateau
   end
 
   // KEY MANTISSA
-  logic               s6_valid_r;
-  logic               s6_primed_r;
-  logic               s6_in_gate_r;
-  logic               s6_past_r;
-  logic signed [15:0] s6_re_r;
-  logic signed [15:0] s6_im_r;
-  logic        [15:0] s6_energy_r;
-  logic signed [15:0] s6_offset_r;
-  logic        [31:0] s6_mag2_r;
-  logic [KEY_W-1:0]   s6_key_r;
-  logic        [15:0] mag2_mantissa;
+  logic                    s6_valid_r;
+  logic                    s6_primed_r;
+  logic                    s6_in_gate_r;
+  logic                    s6_past_r;
+  logic signed [     15:0] s6_re_r;
+  logic signed [     15:0] s6_im_r;
+  logic        [     15:0] s6_energy_r;
+  logic signed [     15:0] s6_offset_r;
+  logic        [     31:0] s6_mag2_r;
+  logic        [KEY_W-1:0] s6_key_r;
+  logic        [     15:0] mag2_mantissa;
 
   assign mag2_mantissa = 16'({s5_mag2_r, 15'd0} >> s5_lead_r);
 

@@ -1,0 +1,105 @@
+import json
+import pathlib
+import sys
+
+import numpy as np
+
+import model
+
+CFO_MODEL_TOL = 1e-3     # subcarriers, unit against reference model
+TIMING_MODEL_TOL = 0.02  # samples, unit against reference model
+
+
+def signed(value, bits):
+    value &= (1 << bits) - 1
+    return value - (1 << bits) if value >> (bits - 1) else value
+
+
+def read_results(path):
+    results, status, errors = [], None, None
+    for line in path.read_text().splitlines():
+        words = line.split()
+        if words[0] == "result":
+            results.append(dict(cycle=int(words[1]), ok=int(words[2]),
+                                cfo=signed(int(words[3], 16), 48) / 2.0 ** 48,
+                                timing=signed(int(words[4], 16), 64) / 2.0 ** 40,
+                                frame=int(words[5], 16)))
+        elif words[0] == "status":
+            status = [int(words[1]), int(words[2]), int(words[3]), int(words[4])]
+        elif words[0] == "errors":
+            errors = int(words[1])
+    return results, status, errors
+
+
+def main():
+    out = pathlib.Path(sys.argv[1])
+    meta = json.loads((out / "meta.json").read_text())
+    c = meta["cfg"]
+    cfg = model.Config(c["window"], c["ac_threshold"], c["peak_threshold"], c["agree_tol"])
+    results, status, errors = read_results(out / "out.txt")
+    failures = []
+    if errors != 0:
+        failures.append(f"testbench status checks: {errors}")
+    used = set()
+    oks = fails = 0
+    resets = [c for att in meta["attempts"] for c in att["resets"]]
+    last_reset = max(resets) if resets else -1
+    for index, att in enumerate(meta["attempts"]):
+        truth = att["truth"]
+        expect = att["expect"]
+        mine = [k for k, r in enumerate(results)
+                if att["first_cycle"] <= r["cycle"] <= att["last_cycle"]]
+        used.update(mine)
+        label = f"attempt {index} (frame {truth['frame']}, expect {expect})"
+        if expect == "none":
+            if mine:
+                failures.append(f"{label}: result after an abandoned attempt")
+            print(f"{label}: no result as expected" if not mine else f"{label}: unexpected result")
+            continue
+        if len(mine) != 1:
+            failures.append(f"{label}: {len(mine)} results")
+            continue
+        r = results[mine[0]]
+        if r["cycle"] > last_reset:
+            oks += r["ok"]
+            fails += 1 - r["ok"]
+        z = np.load(out / f"attempt{index}.npz")
+        ref = model.attempt(z["samples"], z["times"], 0, z["finv"], z["cir"], att["backoff"], cfg)
+        latency = r["cycle"] - att["preamble_end_cycle"]
+        cfo_truth = (r["cfo"] - truth["cfo"]) * 4096
+        timing_truth = r["timing"] - truth["centroid"]
+        print(f"{label}: ok {r['ok']} (model {int(ref['ok'])}: crossed {int(ref['crossed'])} "
+              f"agree {int(ref['agree'])} peak {int(ref['peak_passed'])}, metric {ref['metric']:.3f}, "
+              f"peak/mean {ref['peak_ratio']:.1f}), cfo error {cfo_truth:+.5f} sc, timing error "
+              f"{timing_truth:+.3f} samples, latency {latency} cycles")
+        if r["frame"] != truth["frame"] & 0xFFFF:
+            failures.append(f"{label}: frame {r['frame']}")
+        if bool(r["ok"]) != ref["ok"] and not att.get("marginal"):
+            failures.append(f"{label}: ok {r['ok']} but model says {int(ref['ok'])}")
+        if expect == "ok" and not r["ok"]:
+            failures.append(f"{label}: failed")
+        if expect == "fail" and r["ok"]:
+            failures.append(f"{label}: false detection")
+        if r["ok"] and ref["ok"]:
+            if abs(r["cfo"] - ref["cfo"]) * 4096 > CFO_MODEL_TOL:
+                failures.append(f"{label}: cfo {r['cfo']:.3e} against model {ref['cfo']:.3e}")
+            if abs(r["timing"] - ref["timing"]) > TIMING_MODEL_TOL:
+                failures.append(f"{label}: timing {r['timing']:.4f} against model {ref['timing']:.4f}")
+        if r["ok"] and expect in ("ok", "either"):
+            if abs(cfo_truth) > att["cfo_tol"]:
+                failures.append(f"{label}: cfo off the channel by {cfo_truth:+.5f} subcarriers")
+            if abs(timing_truth) > att["timing_tol"]:
+                failures.append(f"{label}: timing off the channel by {timing_truth:+.3f} samples")
+    extra = set(range(len(results))) - used
+    if extra:
+        failures.append(f"{len(extra)} results outside every attempt")
+    if status is not None and (status[2] != oks or status[3] != fails):
+        failures.append(f"status counts {status[2]}/{status[3]}, results {oks}/{fails}")
+    for f in failures:
+        print("FAIL", f)
+    print(f"{meta['case']}: {len(results)} results, {len(failures)} failures")
+    sys.exit(1 if failures else 0)
+
+
+if __name__ == "__main__":
+    main()

@@ -1,0 +1,33 @@
+ACQ_TESTS := acq_cfo acq_delay acq_multipath acq_pattern acq_noise acq_abort acq_reset
+TESTS += $(ACQ_TESTS)
+
+# $(1) case, $(2) seed
+acq_case = $(PYTHON) dv/acq/gen.py --case dv/tests/cases/$(1).json --seed $(2) --out $(BUILD)/acq/$(1) && \
+  $(call sim_run,dv/acq/tb_acq.f,tb_acq,$(2),$(call sim_random_start,$(2),cup_acq) +dir=$(BUILD)/acq/$(1) \
+  $$(cat $(BUILD)/acq/$(1)/plusargs.txt)) && \
+  $(PYTHON) dv/acq/check.py $(BUILD)/acq/$(1)
+
+.PHONY: test-acq
+test-acq:
+	@$(MAKE) --no-print-directory -k $(ACQ_TESTS)
+
+acq_cfo:
+	$(call run_test,acq_cfo,$(call acq_case,acq_cfo,31))
+
+acq_delay:
+	$(call run_test,acq_delay,$(call acq_case,acq_delay,32))
+
+acq_multipath:
+	$(call run_test,acq_multipath,$(call acq_case,acq_multipath,33))
+
+acq_pattern:
+	$(call run_test,acq_pattern,$(call acq_case,acq_pattern,34))
+
+acq_noise:
+	$(call run_test,acq_noise,$(call acq_case,acq_noise,35))
+
+acq_abort:
+	$(call run_test,acq_abort,$(call acq_case,acq_abort,36))
+
+acq_reset:
+	$(call run_test,acq_reset,$(call acq_case,acq_reset,37))
