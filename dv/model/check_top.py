@@ -9,18 +9,22 @@ import numpy as np
 
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent))
 
-from cupref import config, ephem, files, frontend, rx  # noqa: E402
+from cupref import acq, closed, config, ephem, files, frontend, loops, rx, targets  # noqa: E402
 from cupref import waveform as wf  # noqa: E402
 
 SAMPLE_RATE = 400e6
 CARRIER_HZ = {"ka": 20e9, "ku": 12e9}
-CHECKS = ("framing", "llr", "evm", "window")
+CHECKS = ("framing", "llr", "evm", "window", "cfo", "arrival", "prefix", "metrics", "acq", "switch")
+DEFAULT_CHECKS = ("framing", "llr", "evm", "window")
+EV_ACQ_DONE = 0x0C
+EV_ACQ_FAIL = 0x0D
 
 # LIMITS
 SIGN_MIN_MAGNITUDE = 4
 SIGN_AGREEMENT = 0.999
 MEAN_ABS_DIFF = 1.0
 EVM_MARGIN_DB = 0.5
+MARK_SLACK = 4  # cycles after a switch mark in which a started LLR packet or trace still belongs before it
 
 
 def frame_configs(cfg):
@@ -72,35 +76,125 @@ def epoch_tx_epoch(regs, first, end, default):
     return files.to_signed(word, 64) / ephem.T_ONE
 
 
+def slot_times(table, first, end):
+    """T in samples of the slots of cycles first .. end - 1, from slot_t.txt or T = (c - first)."""
+    cycles = np.arange(first, end, dtype=float)
+    if table is None:
+        return cycles - first
+    c, t = table
+    sel = (c >= first) & (c < end)
+    if np.count_nonzero(sel) < 2:
+        return cycles - first
+    c, t = c[sel].astype(float), t[sel]
+    times = np.interp(cycles, c, t)
+    times = np.where(cycles < c[0], t[0] + cycles - c[0], times)
+    return np.where(cycles > c[-1], t[-1] + cycles - c[-1], times)
+
+
+def switch_events(run):
+    """Applied switches as dicts with the mark cycle and the arm record, in mark order."""
+    records = files.read_switch(run / "sw.txt")
+    if records is None:
+        return None
+    arms, marks, channel = [], [], []
+    for kind, f in records:
+        if kind == "arm" and len(f) >= 11:
+            arms.append(dict(cycle=int(f[0]), index=int(f[1]), kind=f[2], sw_time=int(f[3]),
+                             lead=float(f[4]), sat=int(f[5]), new_epoch=int(f[6]), epoch_t=int(f[7]),
+                             new_root=int(f[8]), root=int(f[9]), expect=f[10]))
+        elif kind == "mark" and len(f) >= 2:
+            marks.append(dict(cycle=int(f[0]), slot_t=int(f[1])))
+        elif kind == "channel" and len(f) >= 2:
+            channel.append(dict(cycle=int(f[0]), sat=int(f[1])))
+    for mark in marks:
+        before = [a for a in arms if a["sw_time"] <= mark["slot_t"] and a["cycle"] < mark["cycle"]]
+        mark["arm"] = max(before, key=lambda a: a["sw_time"]) if before else None
+    return dict(arms=arms, marks=marks, channel=channel)
+
+
+def pieces_of_epoch(first, end, switches):
+    """Cycle ranges of an epoch split at the switch marks, each with its mark (or None)."""
+    marks = [] if switches is None else [m for m in switches["marks"] if first < m["cycle"] < end]
+    bounds = [first] + [m["cycle"] for m in marks] + [end]
+    return [(bounds[n], bounds[n + 1], None if n == 0 else marks[n - 1]) for n in range(len(bounds) - 1)]
+
+
 def run_reference(run, cfg, truth, sync, interpolator="ideal"):
     first_cycle, slots = files.read_input(run / "in.txt")
     regs = files.read_regs(run / "regs.txt")
     segments = ephem.read_eph(run / "eph.txt").segments
     if not segments:
         raise SystemExit("no ephemeris segment in eph.txt")
+    table = files.read_slot_times(run / "slot_t.txt")
+    switches = switch_events(run)
     results = []
-    meta = dict(first_cycle=first_cycle, cycles=int(slots.size), epochs=[])
+    meta = dict(first_cycle=first_cycle, cycles=int(slots.size), epochs=[], pieces=[], attempts=[],
+                loop_trace=[])
+    piece_id = 0
     for first, end in files.epochs(regs, first_cycle + slots.size):
-        mine = [ephem.Segment(s.start, s.doppler, s.delay, s.arm_t - first * ephem.T_ONE)
-                for s in segments
-                if (first == 0 or s.arm_t >= first * ephem.T_ONE) and s.arm_t < end * ephem.T_ONE]
-        eph = ephem.Ephemeris(mine)
+        times = slot_times(table, first, end)
+        t_one = ephem.T_ONE
+        armed = [s for s in segments if (first == 0 or s.arm_t >= first * t_one) and s.arm_t < end * t_one]
         tx_epoch = epoch_tx_epoch(regs, first, end, float(cfg["tx_epoch"]))
-        record = slots[max(first - first_cycle, 0):end - first_cycle]
-        t0 = float(max(first_cycle - first, 0))
-        meta["epochs"].append(dict(first=first, end=end, tx_epoch=tx_epoch,
-                                   segments=len(eph.segments), rejected=len(eph.rejected)))
-        if eph.segments:
-            epoch_results = run_epoch(record, t0, tx_epoch, eph, cfg, truth if first == 0 else {},
-                                      sync, interpolator)
-            # Window starts on the testbench's cycle line, which the truth uses
-            for r in epoch_results:
-                r.window_start += first
-            results += epoch_results
+        meta["epochs"].append(dict(first=first, end=end, tx_epoch=tx_epoch))
+        carried = []
+        for piece_first, piece_end, mark in pieces_of_epoch(first, end, switches):
+            arm = None if mark is None else mark["arm"]
+            if arm is not None and arm["kind"] == "sat":
+                # the switch loads its own segment and discards the old satellite's pending one
+                carried = [ephem.Segment(s.start, s.doppler, s.delay)
+                           for s in armed if s.switch and s.start == arm["sw_time"]]
+            if arm is not None and arm["new_epoch"]:
+                tx_epoch = files.to_signed(arm["epoch_t"], 64) / t_one
+            lower = -np.inf if mark is None else piece_first * t_one
+            mine = carried + [ephem.Segment(s.start, s.doppler, s.delay, s.arm_t - first * t_one)
+                              for s in armed if not s.switch and lower <= s.arm_t < piece_end * t_one]
+            eph = ephem.Ephemeris(mine)
+            carried = [ephem.Segment(x.start, x.doppler, x.delay) for x in eph.segments]
+            lo = max(piece_first - first_cycle, 0)
+            record = slots[lo:piece_end - first_cycle]
+            piece_times = times[lo + first_cycle - first:piece_end - first]
+            meta["pieces"].append(dict(id=piece_id, first=piece_first, end=piece_end, tx_epoch=tx_epoch,
+                                       segments=len(eph.segments), rejected=len(eph.rejected),
+                                       mark=None if mark is None else mark["cycle"]))
+            if eph.segments and record.size:
+                sat = sum(1 for c in (switches or {}).get("channel", []) if c["cycle"] <= piece_first)
+                piece_truth = files.read_truth(run / "truth.txt", sat)
+                bypass = cfg.get("acq_bypass", "on") != "off" and mark is None
+                piece_results = run_piece(record, piece_times, tx_epoch, eph, cfg,
+                                          piece_truth if first == 0 else {}, sync, interpolator, bypass, meta,
+                                          run)
+                for r in piece_results:
+                    # Window starts on the testbench's cycle line, which the truth uses
+                    r.window_start += first
+                    r.piece = piece_id
+                results += piece_results
+            piece_id += 1
     return results, meta
 
 
-def run_epoch(slots, t0, tx_epoch, eph, cfg, truth, sync, interpolator):
+def loop_config(cfg):
+    regs = {}
+    for key, name in (("loop_ctrl", "LOOP_CTRL"), ("gear_sched0", "GEAR_SCHED0"), ("gear_sched1", "GEAR_SCHED1"),
+                      ("lock_cfg", "LOCK_CFG"), ("lol_cfg", "LOL_CFG")):
+        if key in cfg:
+            regs[name] = int(cfg[key], 0)
+    for g in range(4):
+        for kind in ("fl", "tl"):
+            if f"{kind}_gear{g}" in cfg:
+                regs[f"{kind.upper()}_GEAR{g}"] = int(cfg[f"{kind}_gear{g}"], 0)
+    return loops.Config(regs)
+
+
+def acq_config(cfg):
+    regs = {}
+    for key in ("acq_window", "acq_ac_threshold", "acq_peak_threshold", "acq_agree_tol"):
+        if key in cfg:
+            regs[key.upper()] = int(cfg[key], 0)
+    return acq.Config.from_regs(regs)
+
+
+def run_piece(slots, times, tx_epoch, eph, cfg, truth, sync, interpolator, bypass, meta, run):
     t_one = float(ephem.T_ONE)
 
     def delay_fn(t):
@@ -109,12 +203,21 @@ def run_epoch(slots, t0, tx_epoch, eph, cfg, truth, sync, interpolator):
     def fcw_fn(t):
         return eph.fcw(np.asarray(t) * t_one)
 
+    if sync == "loops":
+        receiver = closed.ClosedLoop(slots, times, tx_epoch, fcw_fn, delay_fn, frame_configs(cfg),
+                                     loop_config(cfg), acq_config(cfg), bypass=bypass, interpolator=interpolator)
+        results = receiver.run()
+        meta["attempts"] += [a.as_dict() for a in receiver.attempts]
+        meta["loop_trace"] += [dict(slot_t=float(np.interp(t[0], np.arange(times.size), times)), freq=t[1],
+                                    delay=t[2], locked=bool(t[3]), gear=int(t[4])) for t in receiver.trace]
+        return results
+
     extra_delay = None
     if sync == "truth" and truth:
         frames = sorted(truth)
         m_start = np.array([f * wf.FRAME_LEN for f in frames], dtype=float)
         arrival = np.array([truth[f]["arrival_t"] / t_one for f in frames])
-        grid_times = t0 + np.arange(0, slots.size, 64, dtype=float)
+        grid_times = times[::64]
         predicted = frontend.rx_position(m_start, tx_epoch, delay_fn, times=grid_times)
         correction = arrival - predicted
 
@@ -129,30 +232,49 @@ def run_epoch(slots, t0, tx_epoch, eph, cfg, truth, sync, interpolator):
             index = np.clip(np.searchsorted(arrival, t) - 1, 0, len(frames) - 1)
             return doppler[index] + rate[index] * (t - arrival[index])
 
-    return rx.receive(slots, t0, tx_epoch, fcw_fn, delay_fn, frame_configs(cfg),
+    return rx.receive(slots, times, tx_epoch, fcw_fn, delay_fn, frame_configs(cfg),
                       extra_delay=extra_delay, interpolator=interpolator)
 
 
 # FRAMING
-def check_framing(beats, cfgs, status):
+def piece_finder(meta):
+    """Piece of a packet or trace entry from its first cycle; a switch keeps what starts before it settles."""
+    starts = []
+    for piece in meta["pieces"]:
+        starts.append(piece["first"] + (MARK_SLACK if piece["mark"] is not None else 0))
+    starts = np.array(starts[1:] if starts else [], dtype=np.int64)
+
+    def find(cycle):
+        return np.searchsorted(starts, cycle, side="right")
+
+    return find
+
+
+def check_framing(beats, cfgs, status, piece_of=lambda cycle: 0):
     errors = []
     warnings = []
     beyond = 0
     symbols = {}
     current = []
     previous = None
+    piece = None
     drops = 0
     for beat in beats:
         current.append(beat)
         if beat[3]:
             key, llrs, err = parse_symbol(current, cfgs)
             errors += err
+            first_cycle = current[0][0]
             current = []
             if key is None:
                 continue
+            if int(piece_of(first_cycle)) != piece:
+                piece = int(piece_of(first_cycle))
+                previous = None
+            key = (piece,) + key
             if key in symbols:
                 errors.append(f"symbol {key} delivered twice")
-            order = key[0] * wf.SYMS_PER_FRAME + key[1]
+            order = key[1] * wf.SYMS_PER_FRAME + key[2]
             user = files.unpack_tuser(beat[2])
             if previous is not None and order <= previous:
                 errors.append(f"symbol {key} out of order")
@@ -164,7 +286,7 @@ def check_framing(beats, cfgs, status):
                 if expected is not None and order == expected:
                     errors.append(f"symbol {key} has the drop flag without a missing symbol")
             previous = order
-            if key[0] >= len(cfgs):
+            if key[1] >= len(cfgs):
                 beyond += 1
             else:
                 symbols[key] = llrs
@@ -226,7 +348,7 @@ def compare_llr(dut, ref_by_key, bits):
         if ref is None or ref.codes.shape != codes.shape:
             continue
         q = codes.shape[1]
-        sent = bits[key[0], key[1] - 1, : codes.shape[0], :q]
+        sent = bits[key[1], key[2] - 1, : codes.shape[0], :q]
         rows.append((codes.ravel(), ref.codes.ravel(), sent.ravel()))
     if not rows:
         return None
@@ -243,16 +365,20 @@ def compare_llr(dut, ref_by_key, bits):
 
 
 # EVM
-def compare_evm(obs, ref_by_key, grid):
+def compare_evm(obs, ref_by_key, grid, piece_of=lambda cycle: 0):
     err_dut = err_ref = power = 0.0
     symbols = 0
     missing = 0
-    for key in sorted(set(zip(obs["frame"].tolist(), obs["symbol"].tolist()))):
+    # every row takes the piece of its symbol's first traced bin
+    order = obs["frame"] * wf.SYMS_PER_FRAME + obs["symbol"]
+    starts = np.r_[0, np.flatnonzero(np.diff(order)) + 1]
+    piece = np.repeat(piece_of(obs["cycle"][starts]), np.diff(np.r_[starts, order.size]))
+    for key in sorted(set(zip(piece.tolist(), obs["frame"].tolist(), obs["symbol"].tolist()))):
         ref = ref_by_key.get(key)
         if ref is None:
             missing += 1
             continue
-        sel = (obs["frame"] == key[0]) & (obs["symbol"] == key[1])
+        sel = (piece == key[0]) & (obs["frame"] == key[1]) & (obs["symbol"] == key[2])
         bins = obs["bin"][sel]
         a = wf.active_of_bin(bins)
         lookup = {int(n): i for i, n in enumerate(ref.bins)}
@@ -260,7 +386,7 @@ def compare_evm(obs, ref_by_key, grid):
         if np.any(index < 0) or np.any(a < 0):
             missing += 1
             continue
-        d = grid[key[0], key[1], a]
+        d = grid[key[1], key[2], a]
         err_dut += np.sum(np.abs(obs["x"][sel] - d) ** 2)
         err_ref += np.sum(np.abs(ref.x[index] - d) ** 2)
         power += np.sum(np.abs(d) ** 2)
@@ -326,30 +452,215 @@ def residual_cfo_hz(results):
     return float(np.sqrt(np.mean(np.square(values)))) if values else None
 
 
+# ACQUISITION
+def acquisition_attempts(run):
+    """Block attempts as dicts (cycle, ok, frame, cfo, timing, preamble_t), from acq.txt or the events."""
+    table = files.read_acq(run / "acq.txt")
+    if table is not None:
+        return [dict(cycle=int(c), frame=int(f), ok=bool(int(o)), cfo=targets.signed(v, 32), timing=targets.signed(t, 32),
+                     preamble_t=int(p))
+                for c, f, o, v, t, p in zip(table["cycle"], table["frame"], table["ok"], table["cfo"],
+                                            table["timing"], table["preamble_t"])], "acq.txt"
+    events = files.read_evq(run / "evq.txt")
+    if events is None:
+        return None, None
+    out = []
+    for c, code, t, data in zip(events["cycle"], events["code"], events["t"], events["data"]):
+        if int(code) == EV_ACQ_DONE:
+            out.append(dict(cycle=int(c), event_t=int(t), ok=True, frame=None, cfo=None,
+                            timing=targets.signed(data, 32), preamble_t=None))
+        elif int(code) == EV_ACQ_FAIL:
+            out.append(dict(cycle=int(c), event_t=int(t), ok=False, frame=int(data) & 0xFFFF, cfo=None,
+                            timing=None, preamble_t=None))
+    return out, "evq.txt"
+
+
+def check_acq(run, cfg, status, meta, truth):
+    attempts, source = acquisition_attempts(run)
+    failures = []
+    figures = dict(source=source)
+    if attempts is None:
+        return None, ["acq: neither acq.txt nor evq.txt"]
+    figures["attempts"] = len(attempts)
+    figures["successes"] = sum(a["ok"] for a in attempts)
+    loop = files.read_loop(run / "loop.txt")
+
+    # expected outcomes in event order
+    sequence = cfg.get("acq_sequence", "none")
+    if sequence != "none":
+        expected = [item.split(":") for item in config.as_list(sequence)]
+        seen = [("ok" if a["ok"] else "fail", a["frame"]) for a in attempts]
+        figures["sequence"] = [f"{o}:{f}" for o, f in seen]
+        if len(seen) < len(expected):
+            failures.append(f"acq: {len(seen)} attempts, {len(expected)} expected")
+        for n, (outcome, frame) in enumerate(expected[:len(seen)]):
+            got_outcome, got_frame = seen[n]
+            if got_outcome != outcome or (got_frame is not None and got_frame != int(frame)):
+                failures.append(f"acq: attempt {n} is {got_outcome}:{got_frame}, expected {outcome}:{frame}")
+                break
+    bounds = cfg.get("expect_acq_fail", "none")
+    if bounds != "none":
+        lo, hi = (int(v) for v in bounds.split(":"))
+        count = status.get("ACQ_FAIL_COUNT")
+        figures["fail_count"] = count
+        if count is None:
+            failures.append("acq: no ACQ_FAIL_COUNT in status.txt")
+        elif not lo <= count <= hi:
+            failures.append(f"acq: ACQ_FAIL_COUNT {count} outside {lo}..{hi}")
+        if count is not None and source == "acq.txt" and count != sum(not a["ok"] for a in attempts):
+            failures.append(f"acq: ACQ_FAIL_COUNT {count} against {sum(not a['ok'] for a in attempts)} failed attempts")
+
+    # every success against the channel truth and the model's own attempt
+    rows = []
+    for a in attempts:
+        if not a["ok"]:
+            continue
+        row = dict(cycle=a["cycle"], timing=a["timing"] / 65536.0)
+        if a["preamble_t"] is not None and truth:
+            arrival = (a["preamble_t"] + a["timing"]) / 65536.0
+            frame = min(truth, key=lambda f: abs(truth[f]["arrival_t"] / 65536.0 - a["preamble_t"] / 65536.0))
+            row["frame"] = frame
+            row["truth_error"] = arrival - truth[frame]["arrival_t"] / 65536.0
+            if abs(row["truth_error"]) > targets.ACQ_TIMING_TRUTH:
+                failures.append(f"acq: success at cycle {a['cycle']} is {row['truth_error']:.2f} samples from the "
+                                "true arrival")
+        if a["cfo"] is not None and loop is not None:
+            poll = max(np.searchsorted(loop["cycle"].astype(np.int64), a["cycle"]) - 1, 0)
+            truth_residual = float(targets.residual_hz(loop)[poll])
+            row["cfo_hz"] = a["cfo"] * 2.0 ** -40 * SAMPLE_RATE
+            row["cfo_truth_error_hz"] = row["cfo_hz"] - truth_residual
+            if abs(row["cfo_truth_error_hz"]) > targets.ACQ_CFO_TRUTH_HZ:
+                failures.append(f"acq: CFO at cycle {a['cycle']} is {row['cfo_truth_error_hz']:.0f} Hz off")
+        rows.append(row)
+    figures["successes_checked"] = rows
+
+    # model decisions where the margins are clear
+    model = meta.get("attempts", [])
+    figures["model_attempts"] = model
+    acq_cfg = acq_config(cfg)
+    for m in model:
+        block = [a for a in attempts if a["frame"] == m["frame"]]
+        clear_ok = (m["ac_metric"] >= acq_cfg.ac_threshold + 0.15 and
+                    m["peak_over_mean"] >= targets.ACQ_CLEAR_MARGIN * acq_cfg.peak_threshold and
+                    abs(m["peak"] - m["plateau"]) <= acq_cfg.agree_tol / 2)
+        clear_fail = (m["ac_metric"] < acq_cfg.ac_threshold - 0.15 or
+                      m["peak_over_mean"] < acq_cfg.peak_threshold / targets.ACQ_CLEAR_MARGIN or
+                      abs(m["peak"] - m["plateau"]) > 4 * acq_cfg.agree_tol)
+        if block and clear_ok and not block[0]["ok"]:
+            failures.append(f"acq: frame {m['frame']} failed where the model acquires with margin")
+        if block and clear_fail and block[0]["ok"]:
+            failures.append(f"acq: frame {m['frame']} acquired where the model fails with margin")
+    if not attempts and sequence == "none" and bounds == "none":
+        failures.append("acq: no acquisition attempt and no expected outcome")
+    return figures, failures
+
+
+# SWITCHES
+def check_switch(run, cfg, meta, dut, ref_by_key, bits):
+    switches = switch_events(run)
+    if switches is None:
+        return None, ["switch: no sw.txt"]
+    failures = []
+    rows = []
+    table = files.read_slot_times(run / "slot_t.txt")
+    applied = [a for a in switches["arms"] if a["expect"] == "apply"]
+    if not applied:
+        failures.append("switch: no switch expected to apply")
+    for arm in switches["arms"]:
+        marks = [m for m in switches["marks"] if m["arm"] is arm]
+        if arm["expect"] != "apply":
+            if marks:
+                failures.append(f"switch {arm['index']} ({arm['expect']}) was applied at cycle {marks[0]['cycle']}")
+            continue
+        if len(marks) != 1:
+            failures.append(f"switch {arm['index']}: {len(marks)} marks")
+            continue
+        mark = marks[0]
+
+        # first slot with T >= SW_TIME
+        times = slot_times(table, 0, mark["cycle"] + 64) * 65536.0
+        due = int(np.argmax(times >= arm["sw_time"]))
+        row = dict(index=arm["index"], kind=arm["kind"], sw_time=arm["sw_time"], mark_cycle=mark["cycle"],
+                   due_cycle=due, mark_error_samples=(mark["slot_t"] - arm["sw_time"]) / 65536.0)
+        if mark["cycle"] != due:
+            failures.append(f"switch {arm['index']}: applied on cycle {mark['cycle']}, due on {due}")
+
+        # no LLRs of the first full frame after it, every symbol of the second, all like the model
+        piece = next((p for p in meta["pieces"] if p["mark"] == mark["cycle"]), None)
+        frames = sorted({k[1] for k in ref_by_key if piece is not None and k[0] == piece["id"]})
+        if piece is None or not frames:
+            failures.append(f"switch {arm['index']}: the model receives no frame after it")
+            rows.append(row)
+            continue
+        first_full, second_full = frames[0], frames[0] + 1
+        mine = {k: v for k, v in dut.items() if k[0] == piece["id"]}
+        early = sorted(k for k in mine if k[1] <= first_full)
+        wanted = [(piece["id"], second_full, s) for s in range(1, wf.SYMS_PER_FRAME)]
+        missing = [k for k in wanted if k not in mine]
+        row.update(first_full_frame=first_full, early_symbols=len(early), second_frame_missing=len(missing))
+        if early:
+            failures.append(f"switch {arm['index']}: {len(early)} symbols delivered from the first full frame "
+                            f"{first_full} or before")
+        if missing:
+            failures.append(f"switch {arm['index']}: {len(missing)} symbols of frame {second_full} not delivered")
+        llr = compare_llr({k: mine[k] for k in wanted if k in mine}, ref_by_key, bits)
+        row["second_frame_llr"] = llr
+        if llr is None:
+            failures.append(f"switch {arm['index']}: no symbol of frame {second_full} to compare")
+        elif llr["sign_agreement"] < SIGN_AGREEMENT or llr["mean_abs_diff"] > MEAN_ABS_DIFF:
+            failures.append(f"switch {arm['index']}: frame {second_full} LLRs differ from the model "
+                            f"(sign {llr['sign_agreement']:.4f}, mean {llr['mean_abs_diff']:.2f})")
+        rows.append(row)
+    return dict(switches=rows), failures
+
+
+def tap_ranges(cfg, switches, table):
+    """Tap spread around the power centroid per channel state, and the state of a cycle."""
+    ranges = [tap_offsets(cfg)]
+    changes = []
+    for change in (switches or {}).get("channel", []):
+        t = slot_times(table, 0, change["cycle"] + 1)[-1] * 65536.0
+        arms = [a for a in switches["arms"] if a["sw_time"] <= t + 65536]
+        kind = max(arms, key=lambda a: a["sw_time"])["kind"] if arms else "beam"
+        spec = cfg.get("sat2_taps", cfg.get("taps", "0:0:0")) if kind == "sat" else cfg.get("beam_taps", "0:0:90")
+        ranges.append(tap_offsets(dict(taps=spec)))
+        changes.append(change["cycle"])
+    changes = np.array(changes, dtype=np.int64)
+
+    def state(cycle):
+        return int(np.searchsorted(changes, cycle, side="right"))
+
+    return ranges, state
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("run")
-    parser.add_argument("--checks", default=",".join(CHECKS))
-    parser.add_argument("--sync", choices=("ephem", "truth"), default="ephem")
+    parser.add_argument("--checks", default=None)
+    parser.add_argument("--sync", choices=("ephem", "truth", "loops"), default="ephem")
     parser.add_argument("--interp", choices=("ideal", "farrow"), default="ideal")
     args = parser.parse_args()
     run = pathlib.Path(args.run)
-    checks = [c for c in args.checks.split(",") if c]
+
+    cfg = config.with_defaults(config.read(run / "case.cfg"))
+    chosen = args.checks if args.checks is not None else cfg.get("checks", ",".join(DEFAULT_CHECKS))
+    checks = [c for c in chosen.split(",") if c]
     for c in checks:
         if c not in CHECKS:
             raise SystemExit(f"unknown check {c}")
-
-    cfg = config.with_defaults(config.read(run / "case.cfg"))
     cfgs = frame_configs(cfg)
     truth = files.read_truth(run / "truth.txt")
     status = files.read_pairs(run / "status.txt")
     bits = np.load(run / "tx_bits.npz")["bits"]
     grid = np.load(run / "tx_syms.npz")["grid"]
+    settle = int(cfg.get("settle_symbols", "256"))
 
     results, meta = run_reference(run, cfg, truth, args.sync, args.interp)
-    ref_by_key = {(r.frame, r.symbol): r for r in results}
+    ref_by_key = {(r.piece, r.frame, r.symbol): r for r in results}
+    piece_of = piece_finder(meta)
     failures = []
-    report = dict(sync=args.sync, interpolator=args.interp, reference=dict(meta, symbols=len(results)))
+    report = dict(sync=args.sync, interpolator=args.interp, checks=checks,
+                  reference=dict(meta, symbols=len(results)))
     if not results:
         failures.append("reference: no symbol could be received")
 
@@ -358,8 +669,9 @@ def main():
                                            np.mean([r.nvar for r in results]))
         report["reference"]["residual_cfo_hz_rms"] = residual_cfo_hz(results)
 
-    if "framing" in checks or "llr" in checks:
-        dut, errors, drops, warnings = check_framing(files.read_llr(run / "llr.txt"), cfgs, status)
+    dut = {}
+    if {"framing", "llr", "switch"} & set(checks):
+        dut, errors, drops, warnings = check_framing(files.read_llr(run / "llr.txt"), cfgs, status, piece_of)
         report["framing"] = dict(symbols=len(dut), drop_flags=drops, errors=errors[:20],
                                  error_count=len(errors), warnings=warnings)
         if "framing" in checks:
@@ -380,7 +692,7 @@ def main():
 
     if "evm" in checks:
         obs = files.read_obs(run / "obs.txt")
-        evm = compare_evm(obs, ref_by_key, grid) if obs is not None else None
+        evm = compare_evm(obs, ref_by_key, grid, piece_of) if obs is not None else None
         report["evm"] = evm
         if evm is None:
             failures.append("evm: no traced symbol matches a reference symbol")
@@ -388,7 +700,8 @@ def main():
             failures.append(f"evm: DUT {evm['evm_dut_db']:.2f} dB, model {evm['evm_ref_db']:.2f} dB")
 
     if "window" in checks:
-        rows = window_figures(results, truth, cfg)
+        first_piece = [r for r in results if r.piece == 0]
+        rows = window_figures(first_piece, truth, cfg)
         report["window"] = rows
         if not rows:
             failures.append("window: no frame with truth")
@@ -398,22 +711,52 @@ def main():
         if rows:
             errs = np.array([r["model_arrival_error_rms"] for r in rows])
             report["timing"] = dict(model_arrival_error_rms=float(np.sqrt(np.mean(errs ** 2))))
-        if status.get("MET_FRAME", 0) >> 31:
-            frame = status["MET_FRAME"] & 0xFFFF
-            arrival = status.get("MET_ARRIVAL_LO", 0) | (status.get("MET_ARRIVAL_HI", 0) << 32)
-            if frame in truth:
-                report.setdefault("timing", {})["dut_arrival_error"] = \
-                    files.to_signed(arrival - truth[frame]["arrival_t"], 64) / ephem.T_ONE
-                if "MET_CFO" in status:
-                    correction = files.to_signed(status["MET_CFO"], 32) * 2.0 ** -40 * SAMPLE_RATE
-                    report["timing"]["dut_frequency_error_hz"] = correction - truth[frame]["doppler_hz"]
+
+    loop = files.read_loop(run / "loop.txt")
+    met = files.read_met(run / "met.txt")
+    for name, run_check in (
+            ("cfo", lambda: targets.check_cfo(loop, settle)),
+            ("arrival", lambda: targets.check_arrival(met, loop, settle)),
+            ("prefix", lambda: targets.check_prefix(files.read_win(run / "win.txt"),
+                                                    *tap_ranges(cfg, switch_events(run),
+                                                                files.read_slot_times(run / "slot_t.txt")))),
+            ("metrics", lambda: targets.check_metrics(met, loop, settle, results, config.snr_db(cfg))),
+            ("acq", lambda: check_acq(run, cfg, status, meta, truth)),
+            ("switch", lambda: check_switch(run, cfg, meta, dut, ref_by_key, bits))):
+        if name in checks:
+            figures, errors = run_check()
+            report[name] = figures
+            failures += errors
+
+    if args.sync == "loops" and loop is not None and meta["loop_trace"]:
+        report["model_loops"] = model_loop_figures(meta, loop, settle)
 
     report["failures"] = failures
-    (run / "report.json").write_text(json.dumps(report, indent=2) + "\n")
+    (run / "report.json").write_text(json.dumps(report, indent=2, default=str) + "\n")
     for line in failures:
         print("FAIL", line)
-    print(json.dumps({k: v for k, v in report.items() if k not in ("window",)}, indent=1)[:3000])
+    print(json.dumps({k: v for k, v in report.items() if k not in ("window", "reference")}, indent=1,
+                     default=str)[:4000])
     sys.exit(1 if failures else 0)
+
+
+def model_loop_figures(meta, loop, settle):
+    """The model's own residual CFO and delay error at the block's poll times, TRACK polls past settling."""
+    trace = meta["loop_trace"]
+    at = np.array([t["slot_t"] for t in trace])
+    freq = np.array([t["freq"] for t in trace])
+    delay = np.array([t["delay"] for t in trace])
+    mask = targets.settled_track(loop, settle)
+    poll_t = np.array([int(t) for t in loop["eph_t"]], dtype=float) / 65536.0
+    index = np.searchsorted(at, poll_t, side="right") - 1
+    use = mask & (index >= 0)
+    if not np.any(use):
+        return None
+    eph = np.array([targets.signed(v) for v in loop["eph_fcw"]], dtype=float) / 2.0 ** 48
+    residual = loop["truth_hz"][use] - (eph[use] + freq[index[use]]) * SAMPLE_RATE
+    eph_delay = np.array([targets.signed(v) for v in loop["eph_delay"]], dtype=float) / 2.0 ** 40
+    timing = eph_delay[use] + delay[index[use]] - loop["truth_delay"][use]
+    return dict(polls=int(use.sum()), cfo_rms_hz=targets.rms(residual), arrival_rms=targets.rms(timing))
 
 
 if __name__ == "__main__":

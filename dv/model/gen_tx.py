@@ -37,6 +37,15 @@ def main():
             sys.exit(f"unknown modulation {m}")
     sent = tx.transmit(frames, mods, roots, int(cfg["seed"]))
 
+    # test-only preamble-like symbols
+    decoy_rng = np.random.default_rng(int(cfg["seed"]) + 1000)
+    for item in config.as_list(cfg["decoy"].replace("none", "")):
+        frame, symbol, gain_db = item.split(":")
+        frame, symbol = int(frame), int(symbol)
+        if not (0 <= frame < frames and 1 <= symbol < wf.SYMS_PER_FRAME):
+            sys.exit(f"decoy {item} is not a data symbol of a transmitted frame")
+        sent[frame].grid[symbol] = tx.decoy_grid(decoy_rng, float(gain_db))
+
     write_samples(out / "tx.txt", np.concatenate([f.samples() for f in sent]))
     np.savez_compressed(
         out / "tx_bits.npz",

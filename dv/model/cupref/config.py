@@ -11,6 +11,7 @@ DEFAULTS = {
     "llr_scale": "64",
     "tx_epoch": "0",
     "wiener_set": "0",
+    "decoy": "none",
 }
 
 

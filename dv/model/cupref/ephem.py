@@ -13,8 +13,9 @@ def signed64(value):
 
 
 class Segment:
-    def __init__(self, start, doppler, delay, arm_t=None):
+    def __init__(self, start, doppler, delay, arm_t=None, switch=False):
         self.start = start
+        self.switch = switch
         self.doppler = [signed64(c) for c in doppler]
         self.delay = [signed64(c) for c in delay]
         self.arm_t = arm_t
@@ -72,13 +73,14 @@ class Ephemeris:
 
 
 def read_eph(path):
-    """Lines 'arm_cycle start c0 c1 c2 c3 d0 d1 d2 d3'."""
+    """Lines 'arm_cycle start c0 c1 c2 c3 d0 d1 d2 d3', with 'sw' added for a switch-carried segment."""
     eph = Ephemeris()
     with open(path) as f:
         for line in f:
             fields = line.split()
-            if len(fields) != 10:
+            switch = len(fields) == 11 and fields[10] == "sw"
+            if len(fields) != 10 and not switch:
                 continue
-            v = [int(x) for x in fields]
-            eph.segments.append(Segment(v[1], v[2:6], v[6:10], arm_t=v[0] * T_ONE))
+            v = [int(x) for x in fields[:10]]
+            eph.segments.append(Segment(v[1], v[2:6], v[6:10], arm_t=v[0] * T_ONE, switch=switch))
     return eph

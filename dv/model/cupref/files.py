@@ -27,8 +27,11 @@ def read_input(path):
     return first, samples
 
 
-def read_truth(path):
-    """truth.txt: frame tx_start_T true_arrival_T doppler_hz delay_samples doppler_rate_hz_s."""
+def read_truth(path, sat=0):
+    """truth.txt: frame tx_start_T true_arrival_T doppler_hz delay_samples doppler_rate_hz_s [sat].
+
+    Only the frames carried by channel state sat (0 when the column is absent).
+    """
     truth = {}
     p = pathlib.Path(path)
     if not p.exists():
@@ -37,8 +40,11 @@ def read_truth(path):
         f = line.split()
         if len(f) < 6:
             continue
+        state = int(f[6]) if len(f) > 6 else 0
+        if state != sat:
+            continue
         truth[int(f[0])] = dict(tx_start_t=int(f[1]), arrival_t=int(f[2]), doppler_hz=float(f[3]),
-                                delay=float(f[4]), doppler_rate=float(f[5]))
+                                delay=float(f[4]), doppler_rate=float(f[5]), sat=state)
     return truth
 
 
@@ -133,3 +139,64 @@ def epochs(regs, cycles):
     if start is not None:
         ranges.append((start, cycles))
     return [(a, b) for a, b in ranges if b > a]
+
+
+# FILES OF THE CLOSED-LOOP RUNS
+def read_table(path, names, kinds=None):
+    """Whitespace table of integers or floats into a dict of arrays; None when the file is missing."""
+    p = pathlib.Path(path)
+    if not p.exists():
+        return None
+    rows = [line.split() for line in p.read_text().splitlines() if line.strip() and not line.startswith("#")]
+    rows = [r for r in rows if len(r) >= len(names)]
+    out = {}
+    for n, name in enumerate(names):
+        kind = (kinds or {}).get(name, int)
+        out[name] = np.array([kind(r[n]) for r in rows], dtype=object if kind is int else float)
+    return out
+
+
+LOOP_COLUMNS = ("cycle", "mode", "loop_status", "fl_corr", "tl_corr", "eph_t", "eph_fcw", "eph_delay",
+                "truth_hz", "truth_delay", "sat")
+MET_COLUMNS = ("cycle", "met_frame", "arrival_t", "cfo", "ppow", "nvar", "evm_err", "evm_ref", "drop", "gap",
+               "truth_arrival_t", "truth_hz")
+WIN_COLUMNS = ("cycle", "frame", "symbol", "backoff", "mode", "block_delay", "truth_delay", "offset", "early",
+               "late", "ok")
+ACQ_COLUMNS = ("cycle", "frame", "ok", "cfo", "timing", "preamble_t")
+
+
+def read_loop(path):
+    return read_table(path, LOOP_COLUMNS, dict(truth_hz=float, truth_delay=float))
+
+
+def read_met(path):
+    return read_table(path, MET_COLUMNS, dict(truth_hz=float))
+
+
+def read_win(path):
+    floats = {n: float for n in ("block_delay", "truth_delay", "offset", "early", "late")}
+    return read_table(path, WIN_COLUMNS, floats)
+
+
+def read_acq(path):
+    return read_table(path, ACQ_COLUMNS)
+
+
+def read_evq(path):
+    return read_table(path, ("cycle", "code", "t", "data"))
+
+
+def read_slot_times(path):
+    """slot_t.txt as (cycles, T in samples), or None."""
+    table = read_table(path, ("cycle", "T"))
+    if table is None or table["cycle"].size == 0:
+        return None
+    return table["cycle"].astype(np.int64), np.array([int(t) for t in table["T"]], dtype=float) / 65536.0
+
+
+def read_switch(path):
+    """sw.txt records as a list of (kind, fields); None when the file is missing."""
+    p = pathlib.Path(path)
+    if not p.exists():
+        return None
+    return [(line.split()[0], line.split()[1:]) for line in p.read_text().splitlines() if line.strip()]

@@ -107,13 +107,16 @@ def receive(slots, t0, tx_epoch, fcw_fn, delay_fn, frame_cfgs, receiver=None,
             interpolator="ideal"):
     """Reference receiver over a record of RX slots.
 
-    slots: complex samples, one per slot; slot c at time t0 + c (samples).
+    slots: complex samples, one per slot; slot c at time t0 + c (samples), or
+    at t0[c] when t0 is an array (a steered time base).
     fcw_fn, delay_fn: functions of time in samples (cycles per sample, samples).
     frame_cfgs: one dict per TX frame. Returns the SymbolResults in order.
     """
     if receiver is None:
         receiver = default_receiver()
-    times = t0 + np.arange(slots.size, dtype=float)
+    index = np.arange(slots.size, dtype=float)
+    times = t0 + index if np.ndim(t0) == 0 else np.asarray(t0, dtype=float)
+    t0 = times[0]
     derotated = frontend.derotate(slots, fcw_fn(times))
     grid_times = times[::64]
     results = []
@@ -122,7 +125,8 @@ def receive(slots, t0, tx_epoch, fcw_fn, delay_fn, frame_cfgs, receiver=None,
         cfg = frame_cfgs[f]
         for s in range(last_symbol + 1):
             m = frontend.window_indices(f, s, cfg["backoff"])
-            pos = frontend.rx_position(m, tx_epoch, delay_fn, extra_delay, times=grid_times) - t0
+            pos = np.interp(frontend.rx_position(m, tx_epoch, delay_fn, extra_delay, times=grid_times),
+                            times, index, left=np.nan, right=np.nan)
             window = frontend.interpolate(derotated, pos, interpolator)
             if np.any(np.isnan(window)):
                 if started:
@@ -134,6 +138,6 @@ def receive(slots, t0, tx_epoch, fcw_fn, delay_fn, frame_cfgs, receiver=None,
                 continue
             res = receiver.symbol(fft_window(window), f, s, cfg)
             if res is not None:
-                res.window_start = pos[0] + t0
+                res.window_start = float(np.interp(pos[0], index, times))
                 results.append(res)
     return results

@@ -36,6 +36,14 @@ class Frame:
         return np.concatenate([symbol_samples(g) for g in self.grid])
 
 
+def decoy_grid(rng, gain_db):
+    """Preamble-like symbol: random QPSK on every even active subcarrier, so 2,048-periodic, no ZC."""
+    x = np.zeros(wf.ACTIVE_BINS, dtype=complex)
+    qpsk = (1 - 2 * rng.integers(0, 2, wf.PREAMBLE_A.size)) + 1j * (1 - 2 * rng.integers(0, 2, wf.PREAMBLE_A.size))
+    x[wf.PREAMBLE_A] = qpsk * 10.0 ** (gain_db / 20.0)
+    return x
+
+
 def per_frame(values, frames):
     """Expand a list given per frame; the last entry repeats."""
     values = list(values)

@@ -1,0 +1,154 @@
+import numpy as np
+
+from . import acq, frontend, loops, rx
+from . import waveform as wf
+
+# A correction from symbol s reaches the derotator and the resampler this many
+# slots after the first sample of that symbol's window: the FFT block, the
+# estimator's wait for the last pilot and the loop arithmetic. It makes the
+# first measured effect fall in symbol s + 2.
+LOOP_LATENCY = 9000
+ACQ_LATENCY = 20000  # slots from the end of the preamble to the acquisition result
+
+
+class Steps:
+    """Piecewise-constant value of a slot or TX index, starting at zero."""
+
+    def __init__(self):
+        self.at = [-np.inf]
+        self.value = [0.0]
+
+    def set(self, at, value):
+        while len(self.at) > 1 and self.at[-1] >= at:
+            self.at.pop()
+            self.value.pop()
+        self.at.append(float(at))
+        self.value.append(float(value))
+
+    def __call__(self, x):
+        index = np.searchsorted(np.array(self.at), np.asarray(x, dtype=float), side="right") - 1
+        return np.array(self.value)[index]
+
+    def integral(self, x):
+        """Integral of the value from slot 0 to each slot x (the phase of a frequency)."""
+        x = np.asarray(x, dtype=float)
+        at = np.concatenate([[0.0], np.maximum(self.at[1:], 0.0)])
+        value = np.array(self.value)
+        phase = np.concatenate([[0.0], np.cumsum(value[:-1] * np.diff(at))])
+        index = np.searchsorted(at, x, side="right") - 1
+        index = np.maximum(index, 0)
+        return phase[index] + value[index] * (x - at[index])
+
+
+class ClosedLoop:
+    """Reference receiver with its own acquisition and tracking loops, symbol by symbol."""
+
+    def __init__(self, slots, times, tx_epoch, fcw_fn, delay_fn, frame_cfgs, loop_cfg, acq_cfg,
+                 bypass=True, interpolator="ideal", latency=LOOP_LATENCY):
+        self.slots = slots
+        self.times = times
+        self.index = np.arange(slots.size, dtype=float)
+        self.tx_epoch = tx_epoch
+        self.delay_fn = delay_fn
+        self.frame_cfgs = frame_cfgs
+        self.loops = loops.Loops(loop_cfg)
+        self.acq_cfg = acq_cfg
+        self.mode = "sync" if bypass else "acquire"
+        self.interpolator = interpolator
+        self.latency = latency
+        self.derotated = frontend.derotate(slots, fcw_fn(times))
+        self.grid_times = times[::64]
+        self.freq = Steps()  # cycles per sample, by slot
+        self.delay = Steps()  # samples, by TX index
+        self.receiver = rx.default_receiver()
+        self.attempts = []
+        self.trace = []
+
+    def to_slot(self, t):
+        return np.interp(t, self.times, self.index, left=np.nan, right=np.nan)
+
+    def positions(self, m):
+        t = frontend.rx_position(m, self.tx_epoch, self.delay_fn, self.delay, times=self.grid_times)
+        return self.to_slot(t)
+
+    def samples(self, first, last):
+        """Slots first .. last - 1 derotated by the ephemeris and the loop's frequency."""
+        first, last = max(first, 0), min(last, self.slots.size)
+        phase = self.freq.integral(np.arange(first, last))
+        return first, self.derotated[first:last] * np.exp(-2j * np.pi * np.mod(phase, 1.0))
+
+    def window(self, m):
+        pos = self.positions(m)
+        if np.any(np.isnan(pos)):
+            return None, None
+        first = int(np.floor(np.min(pos))) - frontend.HALF_TAPS - 2
+        last = int(np.ceil(np.max(pos))) + frontend.HALF_TAPS + 2
+        if first < 0 or last > self.slots.size:
+            return None, None
+        base, x = self.samples(first, last)
+        values = frontend.interpolate(x, pos - base, self.interpolator)
+        return (None if np.any(np.isnan(values)) else values), pos
+
+    def acquire(self, frame):
+        cfg = self.frame_cfgs[frame]
+        m0 = frame * wf.FRAME_LEN
+        predicted = self.positions(np.array([float(m0)]))[0]
+        values, _ = self.window(m0 + wf.CP_LEN + np.arange(wf.FFT_N))
+        if values is None or np.isnan(predicted):
+            return None
+        reach = self.acq_cfg.window + acq.RAMP + 8
+        first = int(np.floor(predicted)) - reach
+        base, x = self.samples(first, first + 2 * reach + acq.SPAN + 16)
+        result = acq.attempt(x, predicted - base, np.fft.fft(values), cfg["zc_root"], self.acq_cfg)
+        if result is None:
+            return None
+        result.frame = frame
+        result.slot = float(predicted)
+        result.loop_freq = float(self.freq(predicted))
+        result.loop_delay = float(self.delay(m0))
+        self.attempts.append(result)
+        if result.ok:
+            apply_slot = predicted + wf.SYM_LEN + ACQ_LATENCY
+            self.loops.add_acquisition(result.cfo, result.timing)
+            self.freq.set(apply_slot, self.loops.frequency())
+            self.delay.set(m0 + wf.SYM_LEN + ACQ_LATENCY, self.loops.delay)
+            self.receiver.invalidate()
+            self.mode = "sync"
+        return result
+
+    def run(self, last_symbol=wf.SYMS_PER_FRAME - 1):
+        results = []
+        for frame, cfg in enumerate(self.frame_cfgs):
+            if self.mode in ("acquire", "holdover"):
+                self.acquire(frame)
+                continue
+            for symbol in range(last_symbol + 1):
+                m = frontend.window_indices(frame, symbol, cfg["backoff"])
+                values, pos = self.window(m)
+                if values is None:
+                    continue
+                if symbol == 0:
+                    self.receiver.symbol(np.fft.fft(values), frame, 0, cfg)
+                    if self.mode == "sync":
+                        self.mode = "track"
+                    continue
+                if self.mode != "track":
+                    continue
+                res = self.receiver.symbol(np.fft.fft(values), frame, symbol, cfg)
+                if res is None:
+                    continue
+                res.window_start = float(np.interp(pos[0], self.index, self.times))
+                res.loop_freq = float(self.freq(pos[0]))
+                res.loop_delay = float(self.delay(m[0]))
+                results.append(res)
+                lost = self.loops.update(res.phi / (2 * np.pi), res.disc, res.ppow, res.nvar)
+                apply_slot = pos[0] + self.latency
+                self.freq.set(apply_slot, self.loops.frequency())
+                self.delay.set(m[0] + self.latency, self.loops.delay)
+                self.trace.append((float(apply_slot), self.loops.frequency(), self.loops.delay,
+                                   self.loops.locked, self.loops.gear()))
+                if lost:
+                    self.mode = "holdover"
+                    self.receiver.invalidate()
+                    break
+        return results

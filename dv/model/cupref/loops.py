@@ -1,0 +1,125 @@
+import numpy as np
+
+from . import waveform as wf
+
+GEARS = 4
+
+# Extra right shifts between a gear's K field and its gain: frequency gains in
+# cycles per sample per cycle of CPE, timing gains in samples per sample of
+# discriminator.
+FL_PROP_SHIFT = 11
+FL_INT_SHIFT = 12
+FL_RATE_SHIFT = 14
+TL_PROP_SHIFT = 0
+TL_INT_SHIFT = 1
+
+
+def _fields(word, positions):
+    return [(word >> p) & 0x1F for p in positions]
+
+
+class Config:
+    """Tracking-loop registers, reset values of the interface specification by default."""
+
+    def __init__(self, regs=None):
+        regs = {} if regs is None else regs
+        control = regs.get("LOOP_CTRL", 0)
+        self.freq_hold = bool(control & 1)
+        self.timing_hold = bool(control & 2)
+        fl = [regs.get(f"FL_GEAR{g}", d) for g, d in enumerate((0x000E0804, 0x00100A05, 0x00120C06, 0x00140E07))]
+        tl = [regs.get(f"TL_GEAR{g}", d) for g, d in enumerate((0x00000804, 0x00000A05, 0x00000C06, 0x00000E07))]
+        self.fl_shifts = [_fields(w, (0, 8, 16)) for w in fl]
+        self.tl_shifts = [_fields(w, (0, 8)) for w in tl]
+        sched0 = regs.get("GEAR_SCHED0", 0x00400010)
+        sched1 = regs.get("GEAR_SCHED1", 0x00000100)
+        self.schedule = [sched0 & 0xFFFF, (sched0 >> 16) & 0xFFFF, sched1 & 0xFFFF]
+        lock = regs.get("LOCK_CFG", 0x00080400)
+        lol = regs.get("LOL_CFG", 0x00100100)
+        self.lock_threshold, self.lock_count = (lock & 0xFFFF) / 256.0, (lock >> 16) & 0xFF
+        self.lol_threshold, self.lol_count = (lol & 0xFFFF) / 256.0, (lol >> 16) & 0xFF
+
+
+class Loops:
+    """Third-order frequency loop on the CPE and second-order timing loop on the pilot delay."""
+
+    def __init__(self, cfg):
+        self.cfg = cfg
+        self.reset()
+
+    def reset(self):
+        self.freq = 0.0  # cycles per sample, integral path
+        self.freq_out = 0.0  # cycles per sample, added to the ephemeris FCW
+        self.freq_rate = 0.0  # cycles per sample per symbol
+        self.delay = 0.0  # samples, added to the predicted delay
+        self.delay_rate = 0.0  # samples per symbol
+        self.locked = False
+        self.good = 0
+        self.bad = 0
+        self.since_lock = 0
+
+    def gear(self):
+        if not self.locked:
+            return 0
+        count = self.since_lock
+        for g, length in enumerate(self.cfg.schedule):
+            if count < length:
+                return g
+            count -= length
+        return GEARS - 1
+
+    def add_acquisition(self, cfo, timing):
+        self.freq += cfo
+        self.freq_out += cfo
+        self.delay += timing
+
+    def update(self, cpe_cycles, timing_disc, ppow, nvar):
+        """One data symbol in TRACK. Returns 'lost' on loss of lock, else None."""
+        gear = self.gear()
+        if not self.cfg.freq_hold:
+            k1, k2, k3 = self.cfg.fl_shifts[gear]
+            self.freq_rate += cpe_cycles * 2.0 ** -(k3 + FL_RATE_SHIFT)
+            self.freq += cpe_cycles * 2.0 ** -(k2 + FL_INT_SHIFT) + self.freq_rate
+            self.freq_out = self.freq + cpe_cycles * 2.0 ** -(k1 + FL_PROP_SHIFT)
+        if not self.cfg.timing_hold:
+            k1, k2 = self.cfg.tl_shifts[gear]
+            self.delay_rate += timing_disc * 2.0 ** -(k2 + TL_INT_SHIFT)
+            self.delay += timing_disc * 2.0 ** -(k1 + TL_PROP_SHIFT) + self.delay_rate
+
+        # lock and loss of lock on the pilot SNR
+        lost = None
+        if self.locked:
+            self.since_lock += 1
+            self.bad = self.bad + 1 if ppow < self.cfg.lol_threshold * nvar else 0
+            if self.bad >= self.cfg.lol_count:
+                self.locked = False
+                self.bad = 0
+                self.good = 0
+                lost = "lost"
+        else:
+            self.good = self.good + 1 if ppow >= self.cfg.lock_threshold * nvar else 0
+            if self.good >= self.cfg.lock_count:
+                self.locked = True
+                self.since_lock = 0
+        return lost
+
+    def frequency(self):
+        return self.freq_out
+
+
+def closed_loop_response(loops, offsets, delay_symbols=2):
+    """Drive the frequency loop with a true offset per symbol (cycles per sample) through a pure delay.
+
+    Returns the phase error seen by the loop each symbol and the correction after each update.
+    The phase is referred to the start, as between two preambles.
+    """
+    phase = 0.0
+    corrections = [0.0] * delay_symbols
+    errors, outputs = [], []
+    for offset in offsets:
+        applied = corrections[-delay_symbols]
+        phase += (offset - applied) * wf.SYM_LEN
+        errors.append(phase)
+        loops.update(phase, 0.0, 1.0, 0.0)
+        corrections.append(loops.frequency())
+        outputs.append(loops.frequency())
+    return np.array(errors), np.array(outputs)

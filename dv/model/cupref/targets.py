@@ -1,0 +1,209 @@
+import numpy as np
+
+from . import waveform as wf
+
+SAMPLE_RATE = 400e6
+T_ONE = 65536
+MODE_SYNC = 2
+MODE_TRACK = 3
+FREQ_LOCKED = 1
+
+# LIMITS
+CFO_RMS_HZ = 200.0
+ARRIVAL_RMS = 1.0 / 16.0
+MET_ARRIVAL_FRAME = 0.25  # samples, one frame's MET_ARRIVAL against the truth
+MET_CFO_FRAME_HZ = 600.0
+MET_SNR_MODEL_DB = 0.5
+MET_SNR_TRUTH_DB = 1.5
+MET_EVM_MODEL_DB = 0.5
+PREFIX_AGREEMENT = 0.01  # samples between the testbench's margins and ours
+ACQ_TIMING_TRUTH = 2.0  # samples
+ACQ_TIMING_MODEL = 0.5
+ACQ_CFO_MODEL_HZ = 150.0
+ACQ_CFO_TRUTH_HZ = 500.0
+ACQ_CLEAR_MARGIN = 2.0  # factor on a threshold for an attempt the block must decide like the model
+
+
+def signed(value, width=64):
+    value = int(value) & ((1 << width) - 1)
+    return value - (1 << width) if value >> (width - 1) else value
+
+
+def rms(values):
+    values = np.asarray(values, dtype=float)
+    return float(np.sqrt(np.mean(values ** 2))) if values.size else None
+
+
+def settled_track(loop, settle):
+    """Mask of the polls in TRACK past the first settle polls of each stretch of TRACK."""
+    mask = np.zeros(loop["mode"].size, dtype=bool)
+    count = 0
+    for n, mode in enumerate(loop["mode"]):
+        count = count + 1 if mode == MODE_TRACK else 0
+        mask[n] = count > settle
+    return mask
+
+
+# RESIDUAL CFO
+def residual_hz(loop):
+    total = np.array([signed(f) + signed(c) for f, c in zip(loop["eph_fcw"], loop["fl_corr"])], dtype=float)
+    return loop["truth_hz"] - total * SAMPLE_RATE / 2.0 ** 48
+
+
+def check_cfo(loop, settle):
+    if loop is None:
+        return None, ["cfo: no loop.txt"]
+    mask = settled_track(loop, settle) & ((loop["loop_status"].astype(np.int64) & FREQ_LOCKED) != 0)
+    if not np.any(mask):
+        return None, ["cfo: no poll in TRACK with the frequency loop locked past the settling symbols"]
+    residual = residual_hz(loop)[mask]
+    figures = dict(polls=int(mask.sum()), rms_hz=rms(residual), mean_hz=float(np.mean(residual)),
+                   largest_hz=float(np.max(np.abs(residual))), limit_hz=CFO_RMS_HZ)
+    failures = [f"cfo: residual {figures['rms_hz']:.1f} Hz RMS"] if figures["rms_hz"] > CFO_RMS_HZ else []
+    return figures, failures
+
+
+# ARRIVAL TIME
+def loop_timing_error(loop):
+    delay = np.array([signed(e) + signed(c) for e, c in zip(loop["eph_delay"], loop["tl_corr"])], dtype=float)
+    return delay / 2.0 ** 40 - loop["truth_delay"]
+
+
+def met_rows(met, loop, settle):
+    """Metric sets with VALID, latched while the block was in TRACK past settling."""
+    valid = (met["met_frame"].astype(np.int64) >> 31) & 1 == 1
+    if loop is None:
+        return valid
+    mask = settled_track(loop, settle)
+    keep = np.zeros(valid.size, dtype=bool)
+    for n, cycle in enumerate(met["cycle"]):
+        before = np.searchsorted(loop["cycle"].astype(np.int64), int(cycle)) - 1
+        keep[n] = valid[n] and before >= 0 and mask[before]
+    return keep
+
+
+def met_arrival_error(met):
+    return np.array([signed(a - t) / T_ONE for a, t in zip(met["arrival_t"], met["truth_arrival_t"])])
+
+
+def check_arrival(met, loop, settle):
+    failures = []
+    figures = dict(limit_samples=ARRIVAL_RMS)
+    if met is None and loop is None:
+        return None, ["arrival: neither met.txt nor loop.txt"]
+    if met is not None:
+        keep = met_rows(met, loop, settle)
+        if not np.any(keep):
+            failures.append("arrival: no valid metric set in TRACK")
+        else:
+            error = met_arrival_error(met)[keep]
+            figures.update(frames=int(keep.sum()), met_rms=rms(error), met_mean=float(np.mean(error)))
+            if figures["met_rms"] > ARRIVAL_RMS:
+                failures.append(f"arrival: MET_ARRIVAL error {figures['met_rms']:.4f} samples RMS")
+    if loop is not None:
+        mask = settled_track(loop, settle)
+        if not np.any(mask):
+            failures.append("arrival: no poll in TRACK past the settling symbols")
+        else:
+            error = loop_timing_error(loop)[mask]
+            figures.update(polls=int(mask.sum()), loop_rms=rms(error), loop_mean=float(np.mean(error)))
+            if figures["loop_rms"] > ARRIVAL_RMS:
+                failures.append(f"arrival: loop delay error {figures['loop_rms']:.4f} samples RMS")
+    return figures, failures
+
+
+# FFT WINDOW
+def check_prefix(win, tap_ranges, states):
+    """tap_ranges: (lo, hi) tap delays around the centroid per channel state; states(cycle) -> state."""
+    if win is None:
+        return None, ["prefix: no win.txt"]
+    active = (win["mode"] == MODE_SYNC) | (win["mode"] == MODE_TRACK)
+    if not np.any(active):
+        return None, ["prefix: no symbol in SYNC or TRACK"]
+    failures = []
+    margins = []
+    disagree = 0
+    for n in np.flatnonzero(active):
+        lo, hi = tap_ranges[min(states(int(win["cycle"][n])), len(tap_ranges) - 1)]
+        backoff = int(win["backoff"][n])
+        offset = win["block_delay"][n] - win["truth_delay"][n]
+        early = lo - (offset - backoff)
+        late = (wf.CP_LEN - backoff + offset) - hi
+        margins.append(min(early, late))
+        if abs(early - win["early"][n]) > PREFIX_AGREEMENT or abs(late - win["late"][n]) > PREFIX_AGREEMENT:
+            disagree += 1
+    margins = np.array(margins)
+    figures = dict(symbols=int(active.sum()), min_margin=float(margins.min()),
+                   outside=int(np.sum(margins < 0)), testbench_disagrees=disagree)
+    if figures["outside"]:
+        first = int(win["cycle"][np.flatnonzero(active)[np.argmax(margins < 0)]])
+        failures.append(f"prefix: {figures['outside']} windows leave the prefix, first at cycle {first}")
+    if disagree:
+        failures.append(f"prefix: the testbench's margins differ from the model's on {disagree} symbols")
+    return figures, failures
+
+
+# METRICS
+def frame_reference(results):
+    """Per frame: mean pilot SNR and decided-symbol EVM of the reference receiver."""
+    out = {}
+    for r in results:
+        entry = out.setdefault(r.frame, dict(ppow=0.0, nvar=0.0, symbols=0, err=0.0, ref=0.0))
+        entry["ppow"] += r.ppow
+        entry["nvar"] += r.nvar
+        entry["symbols"] += 1
+        points, _ = wf.constellation(r.modulation)
+        decided = points[np.argmin(np.abs(r.x[:, None] - points[None, :]), axis=1)]
+        entry["err"] += float(np.sum(np.abs(r.x - decided) ** 2))
+        entry["ref"] += float(np.sum(np.abs(decided) ** 2))
+    return out
+
+
+def db(value):
+    return 10.0 * np.log10(value) if value > 0 else -np.inf
+
+
+def check_metrics(met, loop, settle, results, snr_truth_db):
+    if met is None:
+        return None, ["metrics: no met.txt"]
+    keep = met_rows(met, loop, settle)
+    if not np.any(keep):
+        return None, ["metrics: no valid metric set in TRACK"]
+    reference = frame_reference(results)
+    failures = []
+    rows = []
+    data_share = (2933 + 267 * 16.0 / 9.0) / 3200
+    for n in np.flatnonzero(keep):
+        frame = int(met["met_frame"][n]) & 0xFFFF
+        row = dict(frame=frame, cycle=int(met["cycle"][n]))
+        row["arrival_error"] = float(met_arrival_error(met)[n])
+        row["cfo_error_hz"] = signed(met["cfo"][n], 32) * 2.0 ** -40 * SAMPLE_RATE - float(met["truth_hz"][n])
+        ppow, nvar = int(met["ppow"][n]), int(met["nvar"][n])
+        row["snr_db"] = db(ppow / nvar) if nvar else None
+        evm_err, evm_ref = int(met["evm_err"][n]), int(met["evm_ref"][n])
+        row["evm_db"] = db(evm_err / evm_ref) if evm_ref else None
+        ref = reference.get(frame)
+        if ref is not None:
+            row["model_snr_db"] = db(ref["ppow"] / ref["nvar"])
+            row["model_evm_db"] = db(ref["err"] / ref["ref"])
+        if abs(row["arrival_error"]) > MET_ARRIVAL_FRAME:
+            failures.append(f"metrics: frame {frame} arrival off by {row['arrival_error']:.3f} samples")
+        if abs(row["cfo_error_hz"]) > MET_CFO_FRAME_HZ:
+            failures.append(f"metrics: frame {frame} CFO off by {row['cfo_error_hz']:.0f} Hz")
+        if row["snr_db"] is None or row["evm_db"] is None:
+            failures.append(f"metrics: frame {frame} has a zero noise variance or EVM reference sum")
+        elif ref is None:
+            failures.append(f"metrics: frame {frame} has no reference symbols")
+        else:
+            if abs(row["snr_db"] - row["model_snr_db"]) > MET_SNR_MODEL_DB:
+                failures.append(f"metrics: frame {frame} SNR {row['snr_db']:.2f} dB, model {row['model_snr_db']:.2f}")
+            if abs(row["evm_db"] - row["model_evm_db"]) > MET_EVM_MODEL_DB:
+                failures.append(f"metrics: frame {frame} EVM {row['evm_db']:.2f} dB, model {row['model_evm_db']:.2f}")
+        if snr_truth_db is not None and row["snr_db"] is not None:
+            # pilot SNR is |H|^2 / nvar + 9/16 with |H|^2 / nvar the data-bin SNR
+            expected = db(10 ** (snr_truth_db / 10) / data_share + 9.0 / 16.0)
+            row["truth_snr_db"] = expected
+            if abs(row["snr_db"] - expected) > MET_SNR_TRUTH_DB:
+                failures.append(f"metrics: frame {frame} SNR {row['snr_db']:.2f} dB, channel {expected:.2f}")
+        rows.append(row)
+    return dict(frames=rows), failures
