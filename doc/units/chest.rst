@@ -35,8 +35,10 @@ Structure
 * ``cup_chest_pre`` handles the preamble pass in natural bin order.
 * ``cup_chest_cordic`` (unrolled, 22 micro-rotations, angle in 2^-24 cycles),
   ``cup_chest_norm`` (block normalization), ``cup_chest_fscale``
-  (multiplication of a wide value by a constant) and ``cup_chest_add`` (a
-  wide add split at its middle bit over two stages) serve the pilot engine.
+  (multiplication of a wide value by a constant), ``cup_chest_add`` (a
+  wide add split at its middle bit over two stages) and ``cup_chest_acc`` (a
+  48-bit accumulator whose upper half runs one cycle behind the lower)
+  serve the pilot engine.
 * ``cup_chest_coef`` holds the Wiener coefficients.
 
 Inverse blocks (``inverse = 1``) are ignored, except that a ``disc`` flag on
@@ -59,20 +61,20 @@ drained. The bank is released with the pass's last read.
 =====================================  =============================
 event (from the last bin written)      cycles
 =====================================  =============================
-``o_disc`` of a data symbol            324
-pass start                             325
-first ``o_eq`` bin                     367
-last ``o_eq`` bin                      3,566
-bank released                          about 3,527
+``o_disc`` of a data symbol            329
+pass start                             330
+first ``o_eq`` bin                     372
+last ``o_eq`` bin                      3,571
+bank released                          about 3,532
 preamble ``o_disc``                    3
 first ``o_finv`` bin                   32
 last ``o_finv`` bin                    4,127
 ``o_comb_init``                        4,131
 =====================================  =============================
 
-A data symbol therefore occupies the unit for about 3,570 cycles and a
+A data symbol therefore occupies the unit for about 3,575 cycles and a
 preamble for about 4,130, against 4,608 cycles per symbol. The pass starts
-325 cycles after the end of the FFT write, inside the 500-cycle allowance.
+330 cycles after the end of the FFT write, inside the 500-cycle allowance.
 The noise variance is ready before the cos and sin of the common phase, so
 it does not set the pass start.
 
@@ -148,6 +150,17 @@ every add split over two stages of 28 bits. ``tau = -angle(S) * 4096 /
 (2 pi 12)``, computed as ``-theta / 12`` with ``theta`` in 2^-20 cycles. The
 factor 9/16 of ``L(a+12) conj(L(a))`` and the CPE rotation cancel in the
 angle.
+
+Each sum is built from products of at most 16x16 bits and adds of at most
+32 bits per stage. ``C'`` has 18 significant bits, so it is split into a
+16-bit high part and a 2-bit low part. The products with ``Y`` are joined
+from two partial products in one add, and ``|C'|^2`` from three partial
+products in two adds. Every product then has its own 48-bit accumulator,
+which adds or subtracts it (the sign ``s_a`` and the differences of the
+complex products). The upper 24 bits of an accumulator run one cycle behind
+the lower ones. When the last pilot is in, pairs of accumulators are added
+over two stages to give ``R'``, ``SY``, ``SC`` and ``S``. The results are
+bit-exact with a single-stage sum.
 
 At high SNR the numerator is only a few 1e-5 of ``24 |R'|``, so it carries
 the relative error of ``|R'|`` magnified by several 1e4. We therefore

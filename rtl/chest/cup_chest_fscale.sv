@@ -17,7 +17,7 @@ module cup_chest_fscale #(
   localparam int unsigned MANT_W = 16;
   localparam int unsigned SH_W = POS_W + 2;
 
-  logic [3:0] valid_r;
+  logic [4:0] valid_r;
 
   // LEADING ONE
   logic [POS_W-1:0] msb;
@@ -67,21 +67,35 @@ module cup_chest_fscale #(
     out_shift_r <= (SH_W + 1)'(mant_shift_r) - (SH_W + 1)'(K_SHIFT);
   end
 
+  // ROUNDING
+  // The rounding half is added a stage ahead of the shift.
+  logic [32:0] round_sum_r;
+  logic signed [SH_W:0] final_shift_r;
+
+  always_ff @(posedge i_clk) begin
+    if (out_shift_r < 0 && out_shift_r > -33) begin
+      round_sum_r <= 33'(product_r) + (33'd1 << (-out_shift_r - 1));
+    end else begin
+      round_sum_r <= 33'(product_r);
+    end
+    final_shift_r <= out_shift_r;
+  end
+
   // DENORMALIZE
   logic [63:0] wide;
   logic [63:0] rounded;
 
   always_comb begin
-    wide = 64'(product_r);
+    wide = 64'(round_sum_r);
     rounded = '0;
-    if (out_shift_r >= 0) begin
-      if (out_shift_r > 31 || (wide << out_shift_r) > 64'(OUT_W'('1))) begin
+    if (final_shift_r >= 0) begin
+      if (final_shift_r > 31 || (wide << final_shift_r) > 64'(OUT_W'('1))) begin
         rounded = 64'(OUT_W'('1));
       end else begin
-        rounded = wide << out_shift_r;
+        rounded = wide << final_shift_r;
       end
-    end else if (out_shift_r > -33) begin
-      rounded = (wide + (64'd1 << (-out_shift_r - 1))) >> (-out_shift_r);
+    end else if (final_shift_r > -33) begin
+      rounded = wide >> (-final_shift_r);
     end
   end
 
@@ -98,10 +112,10 @@ module cup_chest_fscale #(
     if (!i_rst_n) begin
       valid_r <= '0;
     end else begin
-      valid_r <= {valid_r[2:0], i_valid};
+      valid_r <= {valid_r[3:0], i_valid};
     end
   end
 
-  assign o_valid = valid_r[3];
+  assign o_valid = valid_r[4];
 
 endmodule

@@ -160,7 +160,7 @@ module cup_chest_pass
   logic pilot0;
   logic [LS_STAGE:1] entry_r;
   logic [LS_STAGE:1] pilot_r;
-  logic [3:1] neg_r;
+  logic [2:1] neg_r;
   logic [COMB_W-1:0] entry_c_r[LS_STAGE+1];
   cplx16_t y2_r;
   logic [31:0] old_r[2:LS_STAGE];
@@ -179,7 +179,7 @@ module cup_chest_pass
   end
 
   always_ff @(posedge i_clk) begin
-    neg_r <= {neg_r[2:1], (c_r < COMB_W'(COMB_ENTRIES)) && PILOT_NEG[c_r]};
+    neg_r <= {neg_r[1], (c_r < COMB_W'(COMB_ENTRIES)) && PILOT_NEG[c_r]};
     entry_c_r[1] <= c_r;
     for (int stage = 2; stage <= LS_STAGE; stage++) begin
       entry_c_r[stage] <= entry_c_r[stage-1];
@@ -193,6 +193,12 @@ module cup_chest_pass
 
   // LEAST SQUARES
   // L = Y / X * exp(-j phi) with 1 / X = +-3/4
+  // The sign of a pilot below DC goes into the factors, so the products need no
+  // negation after their sum. The factors stay within +-12,288.
+  logic signed [TRIG_W-1:0] ls_minus_cos_r;
+  logic signed [TRIG_W-1:0] ls_minus_sin_r;
+  logic signed [TRIG_W-1:0] ls_cos;
+  logic signed [TRIG_W-1:0] ls_sin;
   logic signed [31:0] ls_rc_r;
   logic signed [31:0] ls_is_r;
   logic signed [31:0] ls_ic_r;
@@ -200,19 +206,22 @@ module cup_chest_pass
   logic signed [47:0] ls_re_r;
   logic signed [47:0] ls_im_r;
   cplx16_t ls_r;
-  logic signed [47:0] ls_re_sum;
-  logic signed [47:0] ls_im_sum;
-
-  assign ls_re_sum = 48'(ls_rc_r) + 48'(ls_is_r);
-  assign ls_im_sum = 48'(ls_ic_r) - 48'(ls_rs_r);
 
   always_ff @(posedge i_clk) begin
-    ls_rc_r <= y2_r.i * ls_cos_r;
-    ls_is_r <= y2_r.q * ls_sin_r;
-    ls_ic_r <= y2_r.q * ls_cos_r;
-    ls_rs_r <= y2_r.i * ls_sin_r;
-    ls_re_r <= neg_r[3] ? -ls_re_sum : ls_re_sum;
-    ls_im_r <= neg_r[3] ? -ls_im_sum : ls_im_sum;
+    ls_minus_cos_r <= -ls_cos_r;
+    ls_minus_sin_r <= -ls_sin_r;
+  end
+
+  assign ls_cos = neg_r[2] ? ls_minus_cos_r : ls_cos_r;
+  assign ls_sin = neg_r[2] ? ls_minus_sin_r : ls_sin_r;
+
+  always_ff @(posedge i_clk) begin
+    ls_rc_r <= y2_r.i * ls_cos;
+    ls_is_r <= y2_r.q * ls_sin;
+    ls_ic_r <= y2_r.q * ls_cos;
+    ls_rs_r <= y2_r.i * ls_sin;
+    ls_re_r <= 48'(ls_rc_r) + 48'(ls_is_r);
+    ls_im_r <= 48'(ls_ic_r) - 48'(ls_rs_r);
     ls_r.i  <= round_sat16(ls_re_r, 5'(6'sd14 - 6'(COMB_FRAC) - 6'(diff_r)));
     ls_r.q  <= round_sat16(ls_im_r, 5'(6'sd14 - 6'(COMB_FRAC) - 6'(diff_r)));
   end

@@ -34,6 +34,11 @@ module cup_chest_pilot
   localparam logic [15:0] PPOW_K_SHORT = 16'd35478;  // 144 * 2^16 / 266
   localparam logic [12:0] TAU_SCALE = 13'd5461;  // 2^16 / 12
 
+  // Comb values are split into a 16-bit signed high part and a 2-bit low part
+  localparam int unsigned COMB_LOW_W = CSHIFT_W - 1 - SAMPLE_W;
+  localparam int unsigned PRODUCT_W = 2 * SAMPLE_W;
+  localparam int unsigned TERM_W = PRODUCT_W + COMB_LOW_W + 2;
+
   typedef enum logic [1:0] {
     ST_IDLE,
     ST_READ,
@@ -41,45 +46,48 @@ module cup_chest_pilot
     ST_HOLD
   } state_e;
 
+  typedef logic signed [PRODUCT_W-1:0] product_t;
+  typedef logic signed [TERM_W-1:0] term_t;
+
   // JOB
-  state_e state_r;
-  job_t job_r;
-  logic [1:0] phase_r;
-  logic [BACKOFF_W-1:0] backoff_r;
-  logic signed [4:0] diff_r;
-  logic [8:0] count_r;
-  logic [8:0] pilots_r;
-  logic [ACTIVE_W-1:0] a_r;
-  logic [COMB_W-1:0] c_r;
-  logic [BIN_W-1:0] addr_r;
-  logic read_r;
-  logic first_r;
+  state_e                      state_r;
+  job_t                        job_r;
+  logic        [          1:0] phase_r;
+  logic        [BACKOFF_W-1:0] backoff_r;
+  logic signed [          4:0] exp_diff_r;
+  logic        [          8:0] pilot_count_r;
+  logic        [          8:0] pilot_total_r;
+  logic        [ ACTIVE_W-1:0] active_r;
+  logic        [   COMB_W-1:0] entry_r;
+  logic        [    BIN_W-1:0] bank_addr_r;
+  logic                        reading_r;
+  logic                        first_pilot_r;
 
-  logic [ACTIVE_W-1:0] a_next;
-  logic last_read;
-  logic acc_done;
-  logic rot_valid;
+  logic        [ ACTIVE_W-1:0] active_next;
+  logic                        last_read;
+  logic                        sums_done;
+  logic                        rot_valid;
 
-  assign a_next = a_r + ACTIVE_W'(PILOT_SPACING);
-  assign last_read = read_r && (count_r == pilots_r - 9'd1);
+  assign active_next = active_r + ACTIVE_W'(PILOT_SPACING);
+  assign last_read   = reading_r && (pilot_count_r == pilot_total_r - 9'd1);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      state_r <= ST_IDLE;
-      read_r  <= 1'b0;
+      state_r   <= ST_IDLE;
+      reading_r <= 1'b0;
     end else begin
       case (state_r)
         ST_IDLE: begin
           if (i_start) begin
-            state_r <= i_job.preamble ? ST_HOLD : ST_READ;
-            read_r  <= !i_job.preamble;
+            state_r   <= i_job.preamble ? ST_HOLD : ST_READ;
+            reading_r <= !i_job.preamble;
           end
         end
         ST_READ: begin
           if (last_read) begin
-            read_r <= 1'b0;
+            reading_r <= 1'b0;
           end
-          if (acc_done) begin
+          if (sums_done) begin
             state_r <= ST_SOLVE;
           end
         end
@@ -103,61 +111,64 @@ module cup_chest_pilot
       job_r <= i_job;
       phase_r <= pilot_phase(i_job.tag.symbol);
       backoff_r <= i_backoff;
-      diff_r <= exp_diff(i_job.exponent, i_comb_exp);
-      pilots_r <= (pilot_phase(i_job.tag.symbol) == 2'd3) ? 9'(NP_MAX - 1) : 9'(NP_MAX);
-      count_r <= '0;
-      a_r <= ACTIVE_W'(PILOT_SHIFT) * ACTIVE_W'(pilot_phase(i_job.tag.symbol));
-      c_r <= COMB_W'(pilot_phase(i_job.tag.symbol));
-      addr_r <= bin_of_active(ACTIVE_W'(PILOT_SHIFT) * ACTIVE_W'(pilot_phase(i_job.tag.symbol)));
-      first_r <= 1'b1;
-    end else if (read_r) begin
-      count_r <= count_r + 9'd1;
-      a_r <= a_next;
-      c_r <= c_r + COMB_W'(PILOT_PHASES);
-      addr_r <= bin_of_active(a_next);
-      first_r <= 1'b0;
+      exp_diff_r <= exp_diff(i_job.exponent, i_comb_exp);
+      pilot_total_r <= (pilot_phase(i_job.tag.symbol) == 2'd3) ? 9'(NP_MAX - 1) : 9'(NP_MAX);
+      pilot_count_r <= '0;
+      active_r <= ACTIVE_W'(PILOT_SHIFT) * ACTIVE_W'(pilot_phase(i_job.tag.symbol));
+      entry_r <= COMB_W'(pilot_phase(i_job.tag.symbol));
+      bank_addr_r <= bin_of_active(
+          ACTIVE_W'(PILOT_SHIFT) * ACTIVE_W'(pilot_phase(i_job.tag.symbol))
+      );
+      first_pilot_r <= 1'b1;
+    end else if (reading_r) begin
+      pilot_count_r <= pilot_count_r + 9'd1;
+      active_r <= active_next;
+      entry_r <= entry_r + COMB_W'(PILOT_PHASES);
+      bank_addr_r <= bin_of_active(active_next);
+      first_pilot_r <= 1'b0;
     end
   end
 
-  assign o_bank_rd   = read_r;
-  assign o_bank_addr = addr_r;
-  assign o_comb_rd   = read_r;
-  assign o_comb_addr = c_r;
-  assign o_reading   = read_r;
+  assign o_bank_rd   = reading_r;
+  assign o_bank_addr = bank_addr_r;
+  assign o_comb_rd   = reading_r;
+  assign o_comb_addr = entry_r;
+  assign o_reading   = reading_r;
 
   // READ STAGE
-  logic v1_r;
-  logic last1_r;
-  logic neg1_r;
-  logic pair1_r;
+  logic read_valid_r;
+  logic read_last_r;
+  logic read_negative_r;
+  logic read_pair_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      v1_r <= 1'b0;
-      last1_r <= 1'b0;
+      read_valid_r <= 1'b0;
+      read_last_r  <= 1'b0;
     end else begin
-      v1_r <= read_r;
-      last1_r <= last_read;
+      read_valid_r <= reading_r;
+      read_last_r  <= last_read;
     end
   end
 
   // Pairs 12 bins apart must lie on one side of DC
   always_ff @(posedge i_clk) begin
-    neg1_r <= (c_r < COMB_W'(COMB_ENTRIES)) && PILOT_NEG[c_r];
-    pair1_r <= !first_r && !((a_r >= ACTIVE_W'(ACTIVE_HALF)) && (a_r < ACTIVE_W'(ACTIVE_HALF + PILOT_SPACING)));
+    read_negative_r <= (entry_r < COMB_W'(COMB_ENTRIES)) && PILOT_NEG[entry_r];
+    read_pair_r <= !first_pilot_r && !((active_r >= ACTIVE_W'(ACTIVE_HALF)) &&
+        (active_r < ACTIVE_W'(ACTIVE_HALF + PILOT_SPACING)));
   end
 
   // SCALE COMB TO THE SYMBOL
-  logic v2_r;
-  logic last2_r;
-  logic neg2_r;
-  logic pair_neg2_r;
-  logic pair2_r;
-  cplx16_t y2_r;
-  cplx16_t yprev2_r;
-  logic signed [CSHIFT_W-1:0] cre2_r;
-  logic signed [CSHIFT_W-1:0] cim2_r;
-  logic prev_neg_r;
+  logic scale_valid_r;
+  logic scale_last_r;
+  logic scale_negative_r;
+  logic scale_pair_negative_r;
+  logic scale_pair_r;
+  logic previous_negative_r;
+  cplx16_t pilot_r;
+  cplx16_t previous_pilot_r;
+  logic signed [CSHIFT_W-1:0] comb_re_r;
+  logic signed [CSHIFT_W-1:0] comb_im_r;
 
   // C * 2^-diff, rounded, keeping the comb fraction bits
   function automatic logic signed [CSHIFT_W-1:0] comb_to_symbol(sample_t value,
@@ -180,164 +191,335 @@ module cup_chest_pilot
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      v2_r <= 1'b0;
-      last2_r <= 1'b0;
+      scale_valid_r <= 1'b0;
+      scale_last_r  <= 1'b0;
     end else begin
-      v2_r <= v1_r;
-      last2_r <= last1_r;
+      scale_valid_r <= read_valid_r;
+      scale_last_r  <= read_last_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (v1_r) begin
-      y2_r <= i_bank_rdata;
-      yprev2_r <= y2_r;
-      cre2_r <= comb_to_symbol(sample_t'(i_comb_rdata[15:0]), diff_r);
-      cim2_r <= comb_to_symbol(sample_t'(i_comb_rdata[31:16]), diff_r);
-      neg2_r <= neg1_r;
-      pair_neg2_r <= neg1_r ^ prev_neg_r;
-      pair2_r <= pair1_r;
-      prev_neg_r <= neg1_r;
+    if (read_valid_r) begin
+      pilot_r <= i_bank_rdata;
+      previous_pilot_r <= pilot_r;
+      comb_re_r <= comb_to_symbol(sample_t'(i_comb_rdata[15:0]), exp_diff_r);
+      comb_im_r <= comb_to_symbol(sample_t'(i_comb_rdata[31:16]), exp_diff_r);
+      scale_negative_r <= read_negative_r;
+      scale_pair_negative_r <= read_negative_r ^ previous_negative_r;
+      scale_pair_r <= read_pair_r;
+      previous_negative_r <= read_negative_r;
     end
   end
 
-  // PRODUCTS
-  logic v3_r;
-  logic last3_r;
-  logic neg3_r;
-  logic pair_neg3_r;
-  logic pair3_r;
-  logic signed [35:0] yc_rr_r;
-  logic signed [35:0] yc_ii_r;
-  logic signed [35:0] yc_ir_r;
-  logic signed [35:0] yc_ri_r;
-  logic signed [31:0] yy_rr_r;
-  logic signed [31:0] yy_ii_r;
-  logic signed [37:0] cc_rr_r;
-  logic signed [37:0] cc_ii_r;
-  logic signed [31:0] yp_rr_r;
-  logic signed [31:0] yp_ii_r;
-  logic signed [31:0] yp_ir_r;
-  logic signed [31:0] yp_ri_r;
+  // PARTIAL PRODUCTS
+  // A comb value c is 4 * high + low, so Y * c = 4 * (Y * high) + Y * low and
+  // c^2 = 16 * high^2 + 8 * high * low + low^2.
+  sample_t comb_high_re;
+  sample_t comb_high_im;
+  logic signed [COMB_LOW_W:0] comb_low_re;
+  logic signed [COMB_LOW_W:0] comb_low_im;
+
+  assign comb_high_re = sample_t'(comb_re_r >>> COMB_LOW_W);
+  assign comb_high_im = sample_t'(comb_im_r >>> COMB_LOW_W);
+  assign comb_low_re  = $signed({1'b0, comb_re_r[COMB_LOW_W-1:0]});
+  assign comb_low_im  = $signed({1'b0, comb_im_r[COMB_LOW_W-1:0]});
+
+  logic product_valid_r;
+  logic product_last_r;
+  logic product_negative_r;
+  logic product_pair_negative_r;
+  logic product_pair_r;
+  product_t corr_high_rr_r;  // Y.i * C.re
+  product_t corr_high_ii_r;  // Y.q * C.im
+  product_t corr_high_ir_r;  // Y.q * C.re
+  product_t corr_high_ri_r;  // Y.i * C.im
+  logic signed [SAMPLE_W+COMB_LOW_W:0] corr_low_rr_r;
+  logic signed [SAMPLE_W+COMB_LOW_W:0] corr_low_ii_r;
+  logic signed [SAMPLE_W+COMB_LOW_W:0] corr_low_ir_r;
+  logic signed [SAMPLE_W+COMB_LOW_W:0] corr_low_ri_r;
+  product_t comb_square_re_r;
+  product_t comb_square_im_r;
+  logic signed [SAMPLE_W+COMB_LOW_W:0] comb_cross_re_r;
+  logic signed [SAMPLE_W+COMB_LOW_W:0] comb_cross_im_r;
+  logic [2*COMB_LOW_W-1:0] comb_low_square_re_r;
+  logic [2*COMB_LOW_W-1:0] comb_low_square_im_r;
+  product_t power_i_r;
+  product_t power_q_r;
+  product_t slope_rr_r;  // Y.i * Yprev.i
+  product_t slope_qq_r;  // Y.q * Yprev.q
+  product_t slope_qi_r;  // Y.q * Yprev.i
+  product_t slope_iq_r;  // Y.i * Yprev.q
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      v3_r <= 1'b0;
-      last3_r <= 1'b0;
+      product_valid_r <= 1'b0;
+      product_last_r  <= 1'b0;
     end else begin
-      v3_r <= v2_r;
-      last3_r <= last2_r;
+      product_valid_r <= scale_valid_r;
+      product_last_r  <= scale_last_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    yc_rr_r <= y2_r.i * cre2_r;
-    yc_ii_r <= y2_r.q * cim2_r;
-    yc_ir_r <= y2_r.q * cre2_r;
-    yc_ri_r <= y2_r.i * cim2_r;
-    yy_rr_r <= y2_r.i * y2_r.i;
-    yy_ii_r <= y2_r.q * y2_r.q;
-    cc_rr_r <= cre2_r * cre2_r;
-    cc_ii_r <= cim2_r * cim2_r;
-    yp_rr_r <= y2_r.i * yprev2_r.i;
-    yp_ii_r <= y2_r.q * yprev2_r.q;
-    yp_ir_r <= y2_r.q * yprev2_r.i;
-    yp_ri_r <= y2_r.i * yprev2_r.q;
-    neg3_r <= neg2_r;
-    pair_neg3_r <= pair_neg2_r;
-    pair3_r <= pair2_r;
+    corr_high_rr_r <= pilot_r.i * comb_high_re;
+    corr_high_ii_r <= pilot_r.q * comb_high_im;
+    corr_high_ir_r <= pilot_r.q * comb_high_re;
+    corr_high_ri_r <= pilot_r.i * comb_high_im;
+    corr_low_rr_r <= pilot_r.i * comb_low_re;
+    corr_low_ii_r <= pilot_r.q * comb_low_im;
+    corr_low_ir_r <= pilot_r.q * comb_low_re;
+    corr_low_ri_r <= pilot_r.i * comb_low_im;
+    comb_square_re_r <= comb_high_re * comb_high_re;
+    comb_square_im_r <= comb_high_im * comb_high_im;
+    comb_cross_re_r <= comb_high_re * comb_low_re;
+    comb_cross_im_r <= comb_high_im * comb_low_im;
+    comb_low_square_re_r <= comb_re_r[COMB_LOW_W-1:0] * comb_re_r[COMB_LOW_W-1:0];
+    comb_low_square_im_r <= comb_im_r[COMB_LOW_W-1:0] * comb_im_r[COMB_LOW_W-1:0];
+    power_i_r <= pilot_r.i * pilot_r.i;
+    power_q_r <= pilot_r.q * pilot_r.q;
+    slope_rr_r <= pilot_r.i * previous_pilot_r.i;
+    slope_qq_r <= pilot_r.q * previous_pilot_r.q;
+    slope_qi_r <= pilot_r.q * previous_pilot_r.i;
+    slope_iq_r <= pilot_r.i * previous_pilot_r.q;
+    product_negative_r <= scale_negative_r;
+    product_pair_negative_r <= scale_pair_negative_r;
+    product_pair_r <= scale_pair_r;
+  end
+
+  // JOIN
+  // The low partial product covers the low bits alone and joins the bits
+  // above them with one add.
+  function automatic term_t join_corr(product_t high, logic signed [SAMPLE_W+COMB_LOW_W:0] low);
+    logic signed [PRODUCT_W:0] upper;
+    upper = (PRODUCT_W + 1)'(high) + (PRODUCT_W + 1)'(low >>> COMB_LOW_W);
+    return term_t'($signed({upper, low[COMB_LOW_W-1:0]}));
+  endfunction
+
+  logic join_valid_r;
+  logic join_last_r;
+  logic join_negative_r;
+  logic join_pair_negative_r;
+  logic join_pair_r;
+  term_t corr_rr_r;
+  term_t corr_ii_r;
+  term_t corr_ir_r;
+  term_t corr_ri_r;
+  product_t comb_square_re_2_r;
+  product_t comb_square_im_2_r;
+  logic signed [SAMPLE_W+2*COMB_LOW_W+1:0] comb_rest_re_r;  // 8 * high * low + low^2
+  logic signed [SAMPLE_W+2*COMB_LOW_W+1:0] comb_rest_im_r;
+  product_t power_i_2_r;
+  product_t power_q_2_r;
+  product_t slope_rr_2_r;
+  product_t slope_qq_2_r;
+  product_t slope_qi_2_r;
+  product_t slope_iq_2_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      join_valid_r <= 1'b0;
+      join_last_r  <= 1'b0;
+    end else begin
+      join_valid_r <= product_valid_r;
+      join_last_r  <= product_last_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    corr_rr_r <= join_corr(corr_high_rr_r, corr_low_rr_r);
+    corr_ii_r <= join_corr(corr_high_ii_r, corr_low_ii_r);
+    corr_ir_r <= join_corr(corr_high_ir_r, corr_low_ir_r);
+    corr_ri_r <= join_corr(corr_high_ri_r, corr_low_ri_r);
+    comb_square_re_2_r <= comb_square_re_r;
+    comb_square_im_2_r <= comb_square_im_r;
+    comb_rest_re_r <= ($bits(
+        comb_rest_re_r
+    ))'(comb_cross_re_r <<< 3) + ($bits(
+        comb_rest_re_r
+    ))'(comb_low_square_re_r);
+    comb_rest_im_r <= ($bits(
+        comb_rest_im_r
+    ))'(comb_cross_im_r <<< 3) + ($bits(
+        comb_rest_im_r
+    ))'(comb_low_square_im_r);
+    power_i_2_r <= power_i_r;
+    power_q_2_r <= power_q_r;
+    slope_rr_2_r <= slope_rr_r;
+    slope_qq_2_r <= slope_qq_r;
+    slope_qi_2_r <= slope_qi_r;
+    slope_iq_2_r <= slope_iq_r;
+    join_negative_r <= product_negative_r;
+    join_pair_negative_r <= product_pair_negative_r;
+    join_pair_r <= product_pair_r;
   end
 
   // TERMS
-  logic v4_r;
-  logic last4_r;
-  logic signed [ACC_W-1:0] r_re4_r;
-  logic signed [ACC_W-1:0] r_im4_r;
-  logic signed [ACC_W-1:0] yy4_r;
-  logic signed [ACC_W-1:0] cc4_r;
-  logic signed [ACC_W-1:0] s_re4_r;
-  logic signed [ACC_W-1:0] s_im4_r;
+  logic term_valid_r;
+  logic term_last_r;
+  logic term_negative_r;
+  logic term_pair_negative_r;
+  logic term_pair_r;
+  term_t corr_rr_3_r;
+  term_t corr_ii_3_r;
+  term_t corr_ir_3_r;
+  term_t corr_ri_3_r;
+  term_t comb_power_re_r;
+  term_t comb_power_im_r;
+  product_t power_i_3_r;
+  product_t power_q_3_r;
+  product_t slope_rr_3_r;
+  product_t slope_qq_3_r;
+  product_t slope_qi_3_r;
+  product_t slope_iq_3_r;
 
-  logic signed [ACC_W-1:0] r_re_term;
-  logic signed [ACC_W-1:0] r_im_term;
-  logic signed [ACC_W-1:0] s_re_term;
-  logic signed [ACC_W-1:0] s_im_term;
-
-  assign r_re_term = ACC_W'(yc_rr_r) + ACC_W'(yc_ii_r);
-  assign r_im_term = ACC_W'(yc_ir_r) - ACC_W'(yc_ri_r);
-  assign s_re_term = ACC_W'(yp_rr_r) + ACC_W'(yp_ii_r);
-  assign s_im_term = ACC_W'(yp_ir_r) - ACC_W'(yp_ri_r);
+  function automatic term_t join_square(product_t square,
+                                        logic signed [SAMPLE_W+2*COMB_LOW_W+1:0] rest);
+    logic signed [PRODUCT_W:0] upper;
+    upper = (PRODUCT_W + 1)'(square) + (PRODUCT_W + 1)'(rest >>> (2 * COMB_LOW_W));
+    return term_t'($signed({upper, rest[2*COMB_LOW_W-1:0]}));
+  endfunction
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      v4_r <= 1'b0;
-      last4_r <= 1'b0;
+      term_valid_r <= 1'b0;
+      term_last_r  <= 1'b0;
     end else begin
-      v4_r <= v3_r;
-      last4_r <= last3_r;
+      term_valid_r <= join_valid_r;
+      term_last_r  <= join_last_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    r_re4_r <= neg3_r ? -r_re_term : r_re_term;
-    r_im4_r <= neg3_r ? -r_im_term : r_im_term;
-    yy4_r   <= ACC_W'(yy_rr_r) + ACC_W'(yy_ii_r);
-    cc4_r   <= ACC_W'(cc_rr_r) + ACC_W'(cc_ii_r);
-    if (!pair3_r) begin
-      s_re4_r <= '0;
-      s_im4_r <= '0;
-    end else begin
-      s_re4_r <= pair_neg3_r ? -s_re_term : s_re_term;
-      s_im4_r <= pair_neg3_r ? -s_im_term : s_im_term;
-    end
+    corr_rr_3_r <= corr_rr_r;
+    corr_ii_3_r <= corr_ii_r;
+    corr_ir_3_r <= corr_ir_r;
+    corr_ri_3_r <= corr_ri_r;
+    comb_power_re_r <= join_square(comb_square_re_2_r, comb_rest_re_r);
+    comb_power_im_r <= join_square(comb_square_im_2_r, comb_rest_im_r);
+    power_i_3_r <= power_i_2_r;
+    power_q_3_r <= power_q_2_r;
+    slope_rr_3_r <= slope_rr_2_r;
+    slope_qq_3_r <= slope_qq_2_r;
+    slope_qi_3_r <= slope_qi_2_r;
+    slope_iq_3_r <= slope_iq_2_r;
+    term_negative_r <= join_negative_r;
+    term_pair_negative_r <= join_pair_negative_r;
+    term_pair_r <= join_pair_r;
   end
 
   // SUMS
-  logic signed [ACC_W-1:0] r_re_r;
-  logic signed [ACC_W-1:0] r_im_r;
-  logic signed [ACC_W-1:0] yy_r;
-  logic signed [ACC_W-1:0] cc_r;
-  logic signed [ACC_W-1:0] s_re_r;
-  logic signed [ACC_W-1:0] s_im_r;
-  logic done_r;
+  // Every product has its own accumulator. The sign of a pilot below DC and the
+  // differences of the complex products are applied as subtractions there.
+  localparam int unsigned SUMS = 12;
 
-  always_ff @(posedge i_clk) begin
-    if (state_r == ST_IDLE) begin
-      r_re_r <= '0;
-      r_im_r <= '0;
-      yy_r   <= '0;
-      cc_r   <= '0;
-      s_re_r <= '0;
-      s_im_r <= '0;
-    end else if (v4_r) begin
-      r_re_r <= r_re_r + r_re4_r;
-      r_im_r <= r_im_r + r_im4_r;
-      yy_r   <= yy_r + yy4_r;
-      cc_r   <= cc_r + cc4_r;
-      s_re_r <= s_re_r + s_re4_r;
-      s_im_r <= s_im_r + s_im4_r;
-    end
+  logic                    sum_clear;
+  logic        [ SUMS-1:0] sum_valid;
+  logic        [ SUMS-1:0] sum_subtract;
+  term_t                   sum_term     [SUMS];
+  logic signed [ACC_W-1:0] sum_partial  [SUMS];
+
+  assign sum_clear = state_r == ST_IDLE;
+
+  always_comb begin
+    sum_term[0] = corr_rr_3_r;
+    sum_term[1] = corr_ii_3_r;
+    sum_term[2] = corr_ir_3_r;
+    sum_term[3] = corr_ri_3_r;
+    sum_term[4] = term_t'(power_i_3_r);
+    sum_term[5] = term_t'(power_q_3_r);
+    sum_term[6] = comb_power_re_r;
+    sum_term[7] = comb_power_im_r;
+    sum_term[8] = term_t'(slope_rr_3_r);
+    sum_term[9] = term_t'(slope_qq_3_r);
+    sum_term[10] = term_t'(slope_qi_3_r);
+    sum_term[11] = term_t'(slope_iq_3_r);
+    sum_valid = {{4{term_valid_r && term_pair_r}}, {8{term_valid_r}}};
+    sum_subtract = {
+      !term_pair_negative_r,
+      term_pair_negative_r,
+      term_pair_negative_r,
+      term_pair_negative_r,
+      4'b0000,
+      !term_negative_r,
+      term_negative_r,
+      term_negative_r,
+      term_negative_r
+    };
   end
+
+  for (genvar index = 0; index < SUMS; index++) begin : g_sum
+    cup_chest_acc #(
+        .TERM_W(TERM_W),
+        .WIDTH (ACC_W)
+    ) u_acc (
+        .i_clk     (i_clk),
+        .i_clear   (sum_clear),
+        .i_valid   (sum_valid[index]),
+        .i_subtract(sum_subtract[index]),
+        .i_term    (sum_term[index]),
+        .o_sum     (sum_partial[index])
+    );
+  end
+
+  // Pairs of partial sums are added over two stages once the last term is in
+  logic terms_done_r;
+  logic partial_ready_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      done_r <= 1'b0;
+      terms_done_r    <= 1'b0;
+      partial_ready_r <= 1'b0;
     end else begin
-      done_r <= v4_r && last4_r;
+      terms_done_r    <= term_valid_r && term_last_r;
+      partial_ready_r <= terms_done_r;
     end
   end
 
-  assign acc_done = done_r;
+  logic [5:0] total_valid;
+  logic signed [ACC_W-1:0] total[6];
+
+  for (genvar pair = 0; pair < 6; pair++) begin : g_total
+    cup_chest_add #(
+        .WIDTH   (ACC_W),
+        .SUBTRACT(1'b0)
+    ) u_add (
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_valid(partial_ready_r),
+        .i_a    (sum_partial[2*pair]),
+        .i_b    (sum_partial[2*pair+1]),
+        .o_valid(total_valid[pair]),
+        .o_sum  (total[pair])
+    );
+  end
+
+  logic sums_valid;
+  logic signed [ACC_W-1:0] corr_re_sum;
+  logic signed [ACC_W-1:0] corr_im_sum;
+  logic signed [ACC_W-1:0] pilot_energy;
+  logic signed [ACC_W-1:0] comb_energy;
+  logic signed [ACC_W-1:0] slope_re_sum;
+  logic signed [ACC_W-1:0] slope_im_sum;
+
+  assign sums_valid   = total_valid[0];
+  assign sums_done    = sums_valid;
+  assign corr_re_sum  = total[0];
+  assign corr_im_sum  = total[1];
+  assign pilot_energy = total[2];
+  assign comb_energy  = total[3];
+  assign slope_re_sum = total[4];
+  assign slope_im_sum = total[5];
 
   // ANGLES
-  logic r_norm_valid;
-  logic signed [MAG_W-3:0] r_norm_re;
-  logic signed [MAG_W-3:0] r_norm_im;
-  logic signed [6:0] r_shift;
-  logic s_norm_valid;
-  logic signed [23:0] s_norm_re;
-  logic signed [23:0] s_norm_im;
-  logic signed [6:0] s_shift_unused;
+  logic corr_norm_valid;
+  logic signed [MAG_W-3:0] corr_norm_re;
+  logic signed [MAG_W-3:0] corr_norm_im;
+  logic signed [6:0] corr_shift;
+  logic slope_norm_valid;
+  logic signed [23:0] slope_norm_re;
+  logic signed [23:0] slope_norm_im;
+  logic signed [6:0] slope_shift_unused;
 
   cup_chest_norm #(
       .IN_W (ACC_W),
@@ -346,13 +528,13 @@ module cup_chest_pilot
   ) u_norm_r (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_valid(done_r),
-      .i_re   (r_re_r),
-      .i_im   (r_im_r),
-      .o_valid(r_norm_valid),
-      .o_re   (r_norm_re),
-      .o_im   (r_norm_im),
-      .o_shift(r_shift)
+      .i_valid(sums_valid),
+      .i_re   (corr_re_sum),
+      .i_im   (corr_im_sum),
+      .o_valid(corr_norm_valid),
+      .o_re   (corr_norm_re),
+      .o_im   (corr_norm_im),
+      .o_shift(corr_shift)
   );
 
   cup_chest_norm #(
@@ -362,24 +544,24 @@ module cup_chest_pilot
   ) u_norm_s (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_valid(done_r),
-      .i_re   (s_re_r),
-      .i_im   (s_im_r),
-      .o_valid(s_norm_valid),
-      .o_re   (s_norm_re),
-      .o_im   (s_norm_im),
-      .o_shift(s_shift_unused)
+      .i_valid(sums_valid),
+      .i_re   (slope_re_sum),
+      .i_im   (slope_im_sum),
+      .o_valid(slope_norm_valid),
+      .o_re   (slope_norm_re),
+      .o_im   (slope_norm_im),
+      .o_shift(slope_shift_unused)
   );
 
   logic phi_valid;
-  logic signed [MAG_W-1:0] r_mag;
-  logic signed [MAG_W-1:0] r_y_unused;
+  logic signed [MAG_W-1:0] corr_mag;
+  logic signed [MAG_W-1:0] corr_y_unused;
   logic signed [ANGLE_W-1:0] phi;
-  logic signed [6:0] r_shift_hold_r;
+  logic signed [7:0] mag_shift_r;  // normalization shift of |R| plus 7
 
   always_ff @(posedge i_clk) begin
-    if (r_norm_valid) begin
-      r_shift_hold_r <= r_shift;
+    if (corr_norm_valid) begin
+      mag_shift_r <= 8'(corr_shift) + 8'sd7;
     end
   end
 
@@ -391,19 +573,19 @@ module cup_chest_pilot
   ) u_cordic_phi (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_valid(r_norm_valid),
-      .i_x    (r_norm_re),
-      .i_y    (r_norm_im),
+      .i_valid(corr_norm_valid),
+      .i_x    (corr_norm_re),
+      .i_y    (corr_norm_im),
       .i_z    ('0),
       .o_valid(phi_valid),
-      .o_x    (r_mag),
-      .o_y    (r_y_unused),
+      .o_x    (corr_mag),
+      .o_y    (corr_y_unused),
       .o_z    (phi)
   );
 
   logic theta_valid;
-  logic signed [25:0] s_x_unused;
-  logic signed [25:0] s_y_unused;
+  logic signed [25:0] slope_x_unused;
+  logic signed [25:0] slope_y_unused;
   logic signed [ANGLE_W-1:0] theta;
 
   cup_chest_cordic #(
@@ -412,13 +594,13 @@ module cup_chest_pilot
   ) u_cordic_theta (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_valid(s_norm_valid),
-      .i_x    (s_norm_re),
-      .i_y    (s_norm_im),
+      .i_valid(slope_norm_valid),
+      .i_x    (slope_norm_re),
+      .i_y    (slope_norm_im),
       .i_z    ('0),
       .o_valid(theta_valid),
-      .o_x    (s_x_unused),
-      .o_y    (s_y_unused),
+      .o_x    (slope_x_unused),
+      .o_y    (slope_y_unused),
       .o_z    (theta)
   );
 
@@ -459,9 +641,9 @@ module cup_chest_pilot
   ) u_add_nine (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_valid(done_r),
-      .i_a    (WIDE_W'(yy_r) <<< 5),
-      .i_b    (WIDE_W'(yy_r) <<< 2),
+      .i_valid(sums_valid),
+      .i_a    (WIDE_W'(pilot_energy) <<< 5),
+      .i_b    (WIDE_W'(pilot_energy) <<< 2),
       .o_valid(nine_valid),
       .o_sum  (nine_sum)
   );
@@ -474,26 +656,26 @@ module cup_chest_pilot
       .i_rst_n(i_rst_n),
       .i_valid(nine_valid),
       .i_a    (nine_sum),
-      .i_b    (WIDE_W'(cc_r)),
+      .i_b    (WIDE_W'(comb_energy)),
       .o_valid(energy_valid_unused),
       .o_sum  (energy_sum)
   );
 
   // 24 * |R| in 2^(-2 * COMB_FRAC) is 1.5 * |R| * 2^7, and MAG_SCALE also takes out the gain
   // The product of the two low halves only reaches bits below the result, so it is left out.
+  // The two middle products are added in halves: only the carry of the low halves is kept.
   logic [3:0] mag_valid_r;
   logic [MAG_W-2:0] mag_unsigned;
-  logic [MAG_W-2:0] part_hh_r;
-  logic [MAG_W-2:0] part_hl_r;
-  logic [31:0] part_lh_r;
-  logic [MAG_W-2:0] part_hh2_r;
-  logic [MAG_W-17:0] cross_r;
+  logic [MAG_W-2:0] product_top_r;
+  logic [MAG_W-2:0] product_middle_r;
+  logic [31:0] product_low_r;
+  logic [MAG_W-2:0] product_top_2_r;
+  logic [MAG_W-17:0] middle_high_r;
+  logic middle_carry_r;
   logic [MAG_W-1:0] mag_r;
-  logic signed [7:0] mag_shift;
   logic signed [WIDE_W-1:0] mag_term_r;
 
-  assign mag_unsigned = r_mag[MAG_W-2:0];
-  assign mag_shift = 8'($signed(r_shift_hold_r)) + 8'sd7;
+  assign mag_unsigned = corr_mag[MAG_W-2:0];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -504,16 +686,17 @@ module cup_chest_pilot
   end
 
   always_ff @(posedge i_clk) begin
-    part_hh_r  <= mag_unsigned[MAG_W-2:16] * MAG_SCALE[31:16];
-    part_hl_r  <= mag_unsigned[MAG_W-2:16] * MAG_SCALE[15:0];
-    part_lh_r  <= mag_unsigned[15:0] * MAG_SCALE[31:16];
-    part_hh2_r <= part_hh_r;
-    cross_r    <= (MAG_W - 16)'((MAG_W'(part_hl_r) + MAG_W'(part_lh_r)) >> 16);
-    mag_r      <= MAG_W'(part_hh2_r) + MAG_W'(cross_r);
-    if (mag_shift >= 0) begin
-      mag_term_r <= $signed(WIDE_W'(mag_r) << mag_shift);
+    product_top_r <= mag_unsigned[MAG_W-2:16] * MAG_SCALE[31:16];
+    product_middle_r <= mag_unsigned[MAG_W-2:16] * MAG_SCALE[15:0];
+    product_low_r <= mag_unsigned[15:0] * MAG_SCALE[31:16];
+    product_top_2_r <= product_top_r;
+    middle_high_r <= (MAG_W - 16)'(product_middle_r[MAG_W-2:16]) + (MAG_W - 16)'(product_low_r[31:16]);
+    middle_carry_r <= 1'(({1'b0, product_middle_r[15:0]} + {1'b0, product_low_r[15:0]}) >> 16);
+    mag_r <= MAG_W'(product_top_2_r) + MAG_W'(middle_high_r) + MAG_W'(middle_carry_r);
+    if (mag_shift_r >= 0) begin
+      mag_term_r <= $signed(WIDE_W'(mag_r) << mag_shift_r);
     end else begin
-      mag_term_r <= $signed(WIDE_W'(mag_r) >> (-mag_shift));
+      mag_term_r <= $signed(WIDE_W'(mag_r) >> (-mag_shift_r));
     end
   end
 
@@ -535,8 +718,8 @@ module cup_chest_pilot
 
   logic nvar_valid;
   logic [NVAR_W-1:0] nvar_value;
-  logic ppow_valid;
-  logic [NVAR_W-1:0] ppow_value;
+  logic power_valid;
+  logic [NVAR_W-1:0] power_value;
   logic [WIDE_W-1:0] numerator_clip;
 
   assign numerator_clip = numerator[WIDE_W-1] ? '0 : numerator;
@@ -559,36 +742,39 @@ module cup_chest_pilot
       .IN_W   (WIDE_W),
       .OUT_W  (NVAR_W),
       .K_SHIFT(16)
-  ) u_scale_ppow (
+  ) u_scale_power (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_valid(done_r),
-      .i_value(WIDE_W'(yy_r)),
+      .i_valid(sums_valid),
+      .i_value(WIDE_W'(pilot_energy)),
       .i_k    (phase_r == 2'd3 ? PPOW_K_SHORT : PPOW_K_FULL),
-      .o_valid(ppow_valid),
-      .o_value(ppow_value)
+      .o_valid(power_valid),
+      .o_value(power_value)
   );
 
   // TIMING DISCRIMINATOR
   // tau in Q8.8 is -theta / 12 with theta in 2^-20 cycles
-  logic theta_d_r;
-  logic signed [33:0] tau_prod_r;
+  logic theta_valid_r;
+  logic signed [33:0] tau_product_r;
   logic signed [15:0] timing_r;
   logic signed [25:0] timing_wide;
+  logic signed [25:0] timing_bias_r;  // 1 - B in Q8.8
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      theta_d_r <= 1'b0;
+      theta_valid_r <= 1'b0;
     end else begin
-      theta_d_r <= theta_valid;
+      theta_valid_r <= theta_valid;
     end
   end
 
-  assign timing_wide = 26'(-(tau_prod_r >>> 16)) - 26'($signed({1'b0, backoff_r, 8'd0}));
+  // -x - B is computed as ~x + (1 - B), one add
+  assign timing_wide = 26'(~(tau_product_r >>> 16)) + timing_bias_r;
 
   always_ff @(posedge i_clk) begin
-    tau_prod_r <= 34'(theta >>> 4) * 34'($signed({1'b0, TAU_SCALE}));
-    if (theta_d_r) begin
+    timing_bias_r <= 26'sd1 - 26'($signed({1'b0, backoff_r, 8'd0}));
+    tau_product_r <= 34'(theta >>> 4) * 34'($signed({1'b0, TAU_SCALE}));
+    if (theta_valid_r) begin
       if (timing_wide > 26'sd32767) begin
         timing_r <= 16'sd32767;
       end else if (timing_wide < -26'sd32768) begin
@@ -601,7 +787,7 @@ module cup_chest_pilot
 
   // RESULTS
   logic [NVAR_W-1:0] nvar_r;
-  logic [NVAR_W-1:0] ppow_r;
+  logic [NVAR_W-1:0] power_r;
   logic signed [15:0] cpe_r;
   logic signed [TRIG_W-1:0] cos_r;
   logic signed [TRIG_W-1:0] sin_r;
@@ -611,17 +797,17 @@ module cup_chest_pilot
 
   always_ff @(posedge i_clk) begin
     if (state_r == ST_IDLE && i_start) begin
-      nvar_r <= '0;
-      ppow_r <= '0;
-      cpe_r  <= '0;
-      cos_r  <= 16'sd16384;
-      sin_r  <= '0;
+      nvar_r  <= '0;
+      power_r <= '0;
+      cpe_r   <= '0;
+      cos_r   <= 16'sd16384;
+      sin_r   <= '0;
     end else begin
       if (nvar_valid) begin
         nvar_r <= nvar_value;
       end
-      if (ppow_valid) begin
-        ppow_r <= ppow_value;
+      if (power_valid) begin
+        power_r <= power_value;
       end
       if (phi_valid) begin
         cpe_r <= 16'(phi_round >>> 8);
@@ -653,7 +839,7 @@ module cup_chest_pilot
       o_disc.cpe <= (state_r == ST_IDLE) ? '0 : cpe_r;
       o_disc.timing <= (state_r == ST_IDLE) ? '0 : timing_r;
       o_disc.nvar <= (state_r == ST_IDLE) ? '0 : nvar_r;
-      o_disc.pilot_power <= (state_r == ST_IDLE) ? '0 : ppow_r;
+      o_disc.pilot_power <= (state_r == ST_IDLE) ? '0 : power_r;
     end
   end
 
@@ -672,9 +858,11 @@ module cup_chest_pilot
   a_take_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_cfg_take |-> o_cfg_valid);
   a_results_first :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) rot_valid |-> !numerator_valid && !nvar_valid && !theta_d_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rot_valid |-> !numerator_valid && !nvar_valid && !theta_valid_r);
+  a_totals_together :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) total_valid == '0 || total_valid == '1);
   a_mag_positive :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) phi_valid |-> !r_mag[MAG_W-1]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) phi_valid |-> !corr_mag[MAG_W-1]);
 `endif
 
 endmodule
