@@ -66,12 +66,13 @@ def main():
         z = np.load(out / f"attempt{index}.npz")
         ref = model.attempt(z["samples"], z["times"], 0, z["finv"], z["cir"], att["backoff"], cfg)
         latency = r["cycle"] - att["preamble_end_cycle"]
+        own = r["cycle"] - att["cir_end_cycle"]
         cfo_truth = (r["cfo"] - truth["cfo"]) * 4096
         timing_truth = r["timing"] - truth["centroid"]
         print(f"{label}: ok {r['ok']} (model {int(ref['ok'])}: crossed {int(ref['crossed'])} "
               f"agree {int(ref['agree'])} peak {int(ref['peak_passed'])}, metric {ref['metric']:.3f}, "
               f"peak/mean {ref['peak_ratio']:.1f}), cfo error {cfo_truth:+.5f} sc, timing error "
-              f"{timing_truth:+.3f} samples, latency {latency} cycles")
+              f"{timing_truth:+.3f} samples, latency {latency} cycles ({own} after the last CIR bin)")
         if r["frame"] != truth["frame"] & 0xFFFF:
             failures.append(f"{label}: frame {r['frame']}")
         if bool(r["ok"]) != ref["ok"] and not att.get("marginal"):

@@ -297,7 +297,7 @@ def play(args):
         take = valid[:end] == 1
         attempts.append(dict(
             truth=truth, expect=expect, first_cycle=cycle, last_cycle=cycle + end,
-            preamble_end_cycle=cycle + preamble_end, mode=mode, predicted=predicted,
+            preamble_end_cycle=cycle + preamble_end, cir_end_cycle=cycle + inv_start + 4095, mode=mode, predicted=predicted,
             backoff=backoff, pattern=att.get("pattern"), marginal=att.get("marginal", False),
             cfo_tol=att.get("cfo_tol", 0.01), resets=resets, timing_tol=att.get("timing_tol", default_timing_tol(att)),
         ))

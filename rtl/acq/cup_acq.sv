@@ -316,6 +316,7 @@ module cup_acq
   // peak * 2045 * 256 >= thr * outside, with both sides as 16-bit mantissas
   // and exponents.
   localparam int unsigned OUT_LO_W = TOTAL_W / 2;
+  logic        [       32:0] pair_r;
   logic        [       33:0] three_r;
   logic        [ OUT_LO_W:0] outside_lo_r;
   logic        [TOTAL_W-1:0] outside_r;
@@ -333,7 +334,8 @@ module cup_acq
   logic        [        4:0] down_shift;
 
   always_ff @(posedge i_clk) begin
-    three_r <= 34'(peak) + 34'(below) + 34'(above);
+    pair_r <= 33'(below) + 33'(above);
+    three_r <= 34'(peak) + 34'(pair_r);
     outside_lo_r <= {1'b0, total[OUT_LO_W-1:0]} - {1'b0, three_r[OUT_LO_W-1:0]};
     outside_r <= {
       total[TOTAL_W-1:OUT_LO_W] - (TOTAL_W - OUT_LO_W)'(three_r[33:OUT_LO_W])
@@ -370,6 +372,7 @@ module cup_acq
   logic        [17:0] p_below_r;
   logic        [17:0] p_above_r;
   logic signed [19:0] interp_num_r;
+  logic        [18:0] side_sum_r;
   logic signed [20:0] interp_den_r;
   logic        [18:0] num_abs_r;
   logic               interp_clamp_r;
@@ -389,7 +392,8 @@ module cup_acq
     p_below_r      <= (below_shifted > 33'h1FFFF) ? 18'h1FFFF : 18'(below_shifted);
     p_above_r      <= (above_shifted > 33'h1FFFF) ? 18'h1FFFF : 18'(above_shifted);
     interp_num_r   <= 20'(p_above_r) - 20'(p_below_r);
-    interp_den_r   <= 21'({p_mid_r, 2'b0}) - 21'({p_below_r, 1'b0}) - 21'({p_above_r, 1'b0});
+    side_sum_r     <= 19'(p_below_r) + 19'(p_above_r);
+    interp_den_r   <= 21'({p_mid_r, 2'b0}) - 21'({side_sum_r, 1'b0});
     num_abs_r      <= interp_num_r[19] ? 19'(-interp_num_r) : 19'(interp_num_r);
     interp_clamp_r <= interp_den_r <= $signed(21'(num_abs_r));
     if (div_done) begin
@@ -447,6 +451,8 @@ module cup_acq
   // interpolated peak picks the turn j, and the delay is j turns minus the
   // angle, in samples.
   logic signed [20:0] lag_q8_r;
+  logic signed [29:0] lag_turns_r;
+  logic signed [29:0] angle_s3_r;
   logic signed [29:0] turns_r;
   logic signed [ 3:0] turn_r;
   logic        [50:0] turn_q40_r;
@@ -460,9 +466,11 @@ module cup_acq
 
   always_ff @(posedge i_clk) begin
     lag_q8_r <= 21'({peak_bin, 8'd0}) + 21'(fraction);
-    turns_r     <= (30'(lag_q8_r) <<< 7) + (30'(lag_q8_r) <<< 6) + (30'(angle_s_r) <<< 1) + 30'(angle_s_r);
+    lag_turns_r <= (30'(lag_q8_r) <<< 7) + (30'(lag_q8_r) <<< 6);
+    angle_s3_r <= (30'(angle_s_r) <<< 1) + 30'(angle_s_r);
+    turns_r <= lag_turns_r + angle_s3_r;
     turn_r <= 4'((turns_r + 30'sd8388608) >>> 24);
-    turn_q40_r <= TURN_Q40[turn_r][50:0];
+    turn_q40_r <= TURN_Q40[unsigned'(turn_r)][50:0];
     angle_q40_r <= 51'(angle_s_r) <<< 26;
     {delay_borrow_r, delay_lo_r[31:0]} <= {1'b0, turn_q40_r[31:0]} - {1'b0, angle_q40_r[31:0]};
     delay_lo_r[50:32] <= turn_q40_r[50:32];
