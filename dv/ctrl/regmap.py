@@ -54,6 +54,13 @@ def main():
     if len({row[0] for row in rows}) != len(rows):
         sys.exit(f"{args.spec}: two registers share an offset")
 
+    # A register described "as NAME" has the fields of NAME
+    fields_of = {row[1]: row[5] for row in rows}
+    for row in rows:
+        alias = re.match(r"as (\w+)", row[5])
+        if alias and alias.group(1) in fields_of:
+            row[5] = fields_of[alias.group(1)]
+
     partial = f"{args.out}.{os.getpid()}"
     with open(partial, "w") as out:
         out.write("function automatic void load_register_table();\n")
