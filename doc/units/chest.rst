@@ -63,8 +63,8 @@ event (from the last bin written)      cycles
 =====================================  =============================
 ``o_disc`` of a data symbol            329
 pass start                             330
-first ``o_eq`` bin                     372
-last ``o_eq`` bin                      3,571
+first ``o_eq`` bin                     373
+last ``o_eq`` bin                      3,572
 bank released                          about 3,532
 preamble ``o_disc``                    3
 first ``o_finv`` bin                   32
@@ -72,7 +72,7 @@ last ``o_finv`` bin                    4,127
 ``o_comb_init``                        4,131
 =====================================  =============================
 
-A data symbol therefore occupies the unit for about 3,575 cycles and a
+A data symbol therefore occupies the unit for about 3,576 cycles and a
 preamble for about 4,130, against 4,608 cycles per symbol. The pass starts
 330 cycles after the end of the FFT write, inside the 500-cycle allowance.
 The noise variance is ready before the cos and sin of the common phase, so
@@ -243,6 +243,11 @@ with position ``j = a - 3w + 2`` (0 .. 24). Interior bins use ``j`` = 11, 12
 and 13, bins near an edge use the others. The product is complex, summed in
 full precision, rounded to the comb format and then rotated by the common
 phase.
+
+The 16x16 products are summed by a tree of 36-bit adds, each split into an
+18-bit low lane and a high lane that runs one cycle behind and takes the
+low lane's carry. The rounding half rides in the first tap's products, so
+the rounded sum needs only a shift and a saturation.
 
 The default sets are MMSE interpolators. For a uniform power-delay profile
 over delays ``[t1, t2)`` samples after the window start, the frequency

@@ -23,7 +23,7 @@ module cup_chest_fir
 );
 
   localparam int unsigned BASE_W = $clog2(SR_DEPTH);
-  localparam int unsigned STAGES = 11;
+  localparam int unsigned STAGES = 12;
 
   logic [STAGES-1:0] valid_r;
   logic [ACTIVE_W-1:0] a_pipe_r[STAGES];
@@ -113,6 +113,9 @@ module cup_chest_fir
   );
 
   // PRODUCTS
+  // The rounding half of h joins the first tap's products, where it costs no add.
+  localparam logic signed [31:0] H_ROUND = 32'sd1 <<< (COEF_FRAC - 1);
+
   logic signed [31:0] prod_rr_r[WIENER_TAPS];
   logic signed [31:0] prod_ii_r[WIENER_TAPS];
   logic signed [31:0] prod_ri_r[WIENER_TAPS];
@@ -120,39 +123,120 @@ module cup_chest_fir
 
   always_ff @(posedge i_clk) begin
     for (int tap = 0; tap < WIENER_TAPS; tap++) begin
-      prod_rr_r[tap] <= $signed(taps_r[tap][15:0]) * $signed(coef_row[tap][15:0]);
+      prod_rr_r[tap] <= $signed(
+          taps_r[tap][15:0]
+      ) * $signed(
+          coef_row[tap][15:0]
+      ) + (tap == 0 ? H_ROUND : 32'sd0);
       prod_ii_r[tap] <= $signed(taps_r[tap][31:16]) * $signed(coef_row[tap][31:16]);
-      prod_ri_r[tap] <= $signed(taps_r[tap][15:0]) * $signed(coef_row[tap][31:16]);
+      prod_ri_r[tap] <= $signed(
+          taps_r[tap][15:0]
+      ) * $signed(
+          coef_row[tap][31:16]
+      ) + (tap == 0 ? H_ROUND : 32'sd0);
       prod_ir_r[tap] <= $signed(taps_r[tap][31:16]) * $signed(coef_row[tap][15:0]);
     end
   end
 
   // ADDER TREE
-  logic signed [35:0] tree0_re_r[8];
-  logic signed [35:0] tree0_im_r[8];
-  logic signed [35:0] tree1_re_r[4];
-  logic signed [35:0] tree1_im_r[4];
-  logic signed [35:0] tree2_re_r[2];
-  logic signed [35:0] tree2_im_r[2];
-  logic signed [35:0] sum_re_r;
-  logic signed [35:0] sum_im_r;
+  // Every add of the tree is split into a low lane of LANE_W bits and a high
+  // lane that runs one cycle behind and takes the low lane's carry.
+  localparam int unsigned LANE_W = 18;
+  localparam int unsigned TREE_W = 36;
+  localparam int unsigned HIGH_W = TREE_W - LANE_W;
+
+  typedef logic [LANE_W-1:0] lane_t;
+  typedef logic signed [HIGH_W-1:0] high_t;
+
+  function automatic high_t high_of(logic signed [31:0] value);
+    return high_t'(value >>> LANE_W);
+  endfunction
+
+  // Level 0: re = rr - ii, im = ri + ir, per tap
+  lane_t low0_re_r  [WIENER_TAPS];
+  lane_t low0_im_r  [WIENER_TAPS];
+  logic  carry0_re_r[WIENER_TAPS];
+  logic  carry0_im_r[WIENER_TAPS];
+  high_t rr_high_r  [WIENER_TAPS];
+  high_t ii_high_r  [WIENER_TAPS];
+  high_t ri_high_r  [WIENER_TAPS];
+  high_t ir_high_r  [WIENER_TAPS];
+  high_t high0_re_r [WIENER_TAPS];
+  high_t high0_im_r [WIENER_TAPS];
 
   always_ff @(posedge i_clk) begin
     for (int tap = 0; tap < WIENER_TAPS; tap++) begin
-      tree0_re_r[tap] <= 36'(prod_rr_r[tap]) - 36'(prod_ii_r[tap]);
-      tree0_im_r[tap] <= 36'(prod_ri_r[tap]) + 36'(prod_ir_r[tap]);
+      {carry0_re_r[tap], low0_re_r[tap]} <= {1'b0, lane_t'(prod_rr_r[tap])} +
+          {1'b0, ~lane_t'(prod_ii_r[tap])} + (LANE_W + 1)'(1);
+      {carry0_im_r[tap], low0_im_r[tap]} <= {1'b0, lane_t'(prod_ri_r[tap])} +
+          {1'b0, lane_t'(prod_ir_r[tap])};
+      rr_high_r[tap] <= high_of(prod_rr_r[tap]);
+      ii_high_r[tap] <= high_of(prod_ii_r[tap]);
+      ri_high_r[tap] <= high_of(prod_ri_r[tap]);
+      ir_high_r[tap] <= high_of(prod_ir_r[tap]);
+      high0_re_r[tap] <= rr_high_r[tap] + ~ii_high_r[tap] + high_t'(carry0_re_r[tap]);
+      high0_im_r[tap] <= ri_high_r[tap] + ir_high_r[tap] + high_t'(carry0_im_r[tap]);
     end
+  end
+
+  // Levels 1 to 3: pairwise sums down to one
+  lane_t low1_re_r[4];
+  lane_t low1_im_r[4];
+  logic carry1_re_r[4];
+  logic carry1_im_r[4];
+  high_t high1_re_r[4];
+  high_t high1_im_r[4];
+  lane_t low2_re_r[2];
+  lane_t low2_im_r[2];
+  logic carry2_re_r[2];
+  logic carry2_im_r[2];
+  high_t high2_re_r[2];
+  high_t high2_im_r[2];
+  logic [LANE_W-1:COEF_FRAC] low3_re_r;  // bits below the result only give the carry
+  logic [LANE_W-1:COEF_FRAC] low3_im_r;
+  logic carry3_re_r;
+  logic carry3_im_r;
+  logic [LANE_W-1:COEF_FRAC] sum_low_re_r;  // bits below the result are dropped
+  logic [LANE_W-1:COEF_FRAC] sum_low_im_r;
+  high_t sum_high_re_r;
+  high_t sum_high_im_r;
+
+  always_ff @(posedge i_clk) begin
     for (int pair = 0; pair < 4; pair++) begin
-      tree1_re_r[pair] <= tree0_re_r[2*pair] + tree0_re_r[2*pair+1];
-      tree1_im_r[pair] <= tree0_im_r[2*pair] + tree0_im_r[2*pair+1];
+      {carry1_re_r[pair], low1_re_r[pair]} <= {1'b0, low0_re_r[2*pair]} +
+          {1'b0, low0_re_r[2*pair+1]};
+      {carry1_im_r[pair], low1_im_r[pair]} <= {1'b0, low0_im_r[2*pair]} +
+          {1'b0, low0_im_r[2*pair+1]};
+      high1_re_r[pair] <= high0_re_r[2*pair] + high0_re_r[2*pair+1] + high_t'(carry1_re_r[pair]);
+      high1_im_r[pair] <= high0_im_r[2*pair] + high0_im_r[2*pair+1] + high_t'(carry1_im_r[pair]);
     end
     for (int pair = 0; pair < 2; pair++) begin
-      tree2_re_r[pair] <= tree1_re_r[2*pair] + tree1_re_r[2*pair+1];
-      tree2_im_r[pair] <= tree1_im_r[2*pair] + tree1_im_r[2*pair+1];
+      {carry2_re_r[pair], low2_re_r[pair]} <= {1'b0, low1_re_r[2*pair]} +
+          {1'b0, low1_re_r[2*pair+1]};
+      {carry2_im_r[pair], low2_im_r[pair]} <= {1'b0, low1_im_r[2*pair]} +
+          {1'b0, low1_im_r[2*pair+1]};
+      high2_re_r[pair] <= high1_re_r[2*pair] + high1_re_r[2*pair+1] + high_t'(carry2_re_r[pair]);
+      high2_im_r[pair] <= high1_im_r[2*pair] + high1_im_r[2*pair+1] + high_t'(carry2_im_r[pair]);
     end
-    sum_re_r <= tree2_re_r[0] + tree2_re_r[1];
-    sum_im_r <= tree2_im_r[0] + tree2_im_r[1];
+    {carry3_re_r, low3_re_r} <= (LANE_W + 1 - COEF_FRAC)'(({1'b0, low2_re_r[0]} + {1'b0, low2_re_r[1]}) >> COEF_FRAC);
+    {carry3_im_r, low3_im_r} <= (LANE_W + 1 - COEF_FRAC)'(({1'b0, low2_im_r[0]} + {1'b0, low2_im_r[1]}) >> COEF_FRAC);
+    sum_high_re_r <= high2_re_r[0] + high2_re_r[1] + high_t'(carry3_re_r);
+    sum_high_im_r <= high2_im_r[0] + high2_im_r[1] + high_t'(carry3_im_r);
+    sum_low_re_r <= low3_re_r;
+    sum_low_im_r <= low3_im_r;
   end
+
+  // Shift and saturation of the rounded sum
+  function automatic sample_t shift_sat16(high_t high, logic [LANE_W-COEF_FRAC-1:0] low);
+    logic signed [TREE_W-COEF_FRAC-1:0] shifted;
+    shifted = $signed({high, low});
+    if (shifted > 32767) begin
+      return 16'sd32767;
+    end else if (shifted < -32767) begin
+      return -16'sd32767;
+    end
+    return sample_t'(shifted);
+  endfunction
 
   // COMMON PHASE
   sample_t h_re_r;
@@ -165,8 +249,8 @@ module cup_chest_fir
   logic signed [47:0] g_im_r;
 
   always_ff @(posedge i_clk) begin
-    h_re_r <= round_sat16(48'(sum_re_r), 5'(COEF_FRAC));
-    h_im_r <= round_sat16(48'(sum_im_r), 5'(COEF_FRAC));
+    h_re_r <= shift_sat16(sum_high_re_r, sum_low_re_r);
+    h_im_r <= shift_sat16(sum_high_im_r, sum_low_im_r);
     g_rc_r <= h_re_r * i_cos;
     g_is_r <= h_im_r * i_sin;
     g_rs_r <= h_re_r * i_sin;
@@ -176,13 +260,12 @@ module cup_chest_fir
   end
 
   // SCALE TO THE SYMBOL
-  logic [4:0] out_shift;
-
-  assign out_shift = 5'(6'sd14 + 6'(COMB_FRAC) + 6'(i_diff));
+  logic [4:0] out_shift_r;
 
   always_ff @(posedge i_clk) begin
-    o_h.i <= round_sat16(g_re_r, out_shift);
-    o_h.q <= round_sat16(g_im_r, out_shift);
+    out_shift_r <= 5'(6'sd14 + 6'(COMB_FRAC) + 6'(i_diff));
+    o_h.i <= round_sat16(g_re_r, out_shift_r);
+    o_h.q <= round_sat16(g_im_r, out_shift_r);
   end
 
   // VALID PIPE

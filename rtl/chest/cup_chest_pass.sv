@@ -32,7 +32,7 @@ module cup_chest_pass
     output logic                           o_bank_done
 );
 
-  localparam int unsigned PIPE = 40;  // read issue to FIR output
+  localparam int unsigned PIPE = 41;  // read issue to FIR output
   localparam int unsigned LS_STAGE = 5;  // new comb value ready
   localparam int unsigned FIR_STAGE = 29;  // output front enters the FIR
   localparam int unsigned PRE_STAGE = 30;  // preamble comb write
