@@ -239,7 +239,7 @@ module cup_rx_top
   cup_switch u_switch (
       .i_clk             (i_clk),
       .i_rst_n           (dp_rst_n),
-      .i_enable          (ctrl_enable),
+      .i_enable          (ctrl_enable && !ctrl_dp_reset),
       .i_acq_bypass      (ctrl_acq_bypass),
       .i_comb_init       (comb_init),
       .i_t               (t_now),
