@@ -49,11 +49,13 @@ module cup_fft_bf #(
   end
 
   // TRIVIAL ROTATION
+  // The rotation by -j swaps the parts and turns the add of the negated real
+  // part into a subtraction and the reverse, so no negation precedes the add.
   always_comb begin
     operand = i_beat.data;
     if (rotate) begin
       operand.re = i_beat.data.im;
-      operand.im = -i_beat.data.re;
+      operand.im = i_beat.data.re;
     end
   end
 
@@ -65,9 +67,9 @@ module cup_fft_bf #(
   endfunction
 
   assign sum.re = add_scaled(line_out.re, operand.re, 1'b0, scale);
-  assign sum.im = add_scaled(line_out.im, operand.im, 1'b0, scale);
+  assign sum.im = add_scaled(line_out.im, operand.im, rotate, scale);
   assign difference.re = add_scaled(line_out.re, operand.re, 1'b1, scale);
-  assign difference.im = add_scaled(line_out.im, operand.im, 1'b1, scale);
+  assign difference.im = add_scaled(line_out.im, operand.im, !rotate, scale);
 
   // DELAY LINE
   assign line_in = butterfly ? difference : i_beat.data;
