@@ -45,6 +45,80 @@ package tb_top_host_pkg;
   localparam int unsigned FFT_DISCARD_COUNT = 'h444;
   localparam int unsigned LLR_DROP_COUNT = 'h480;
   localparam int unsigned LLR_SYMBOL_COUNT = 'h484;
+  localparam int unsigned ACQ_WINDOW = 'h500;
+  localparam int unsigned ACQ_AC_THRESHOLD = 'h504;
+  localparam int unsigned ACQ_PEAK_THRESHOLD = 'h508;
+  localparam int unsigned ACQ_AGREE_TOL = 'h50C;
+  localparam int unsigned ACQ_STATUS = 'h510;
+  localparam int unsigned ACQ_CFO = 'h514;
+  localparam int unsigned ACQ_TIMING = 'h518;
+  localparam int unsigned ACQ_FAIL_COUNT = 'h51C;
+  localparam int unsigned ACQ_SUCCESS_COUNT = 'h520;
+  localparam int unsigned LOOP_CTRL = 'h600;
+  localparam int unsigned FL_GEAR0 = 'h604;
+  localparam int unsigned TL_GEAR0 = 'h614;
+  localparam int unsigned GEAR_SCHED0 = 'h624;
+  localparam int unsigned GEAR_SCHED1 = 'h628;
+  localparam int unsigned LOCK_CFG = 'h62C;
+  localparam int unsigned LOL_CFG = 'h630;
+  localparam int unsigned HOLDOVER_TIMEOUT = 'h634;
+  localparam int unsigned LOOP_STATUS = 'h638;
+  localparam int unsigned FL_CORR_LO = 'h63C;
+  localparam int unsigned FL_CORR_HI = 'h640;
+  localparam int unsigned TL_CORR_LO = 'h644;
+  localparam int unsigned TL_CORR_HI = 'h648;
+  localparam int unsigned LOCK_LOST_COUNT = 'h64C;
+  localparam int unsigned SW_TIME_LO = 'h700;
+  localparam int unsigned SW_TX_EPOCH_LO = 'h708;
+  localparam int unsigned SW_CFG = 'h710;
+  localparam int unsigned SW_CMD = 'h714;
+  localparam int unsigned SW_STATUS = 'h718;
+  localparam int unsigned SW_APPLIED_COUNT = 'h71C;
+  localparam int unsigned SW_REJECTED_COUNT = 'h720;
+  localparam int unsigned EVQ_STATUS = 'h780;
+  localparam int unsigned EVQ_CODE = 'h784;
+  localparam int unsigned EVQ_T_LO = 'h788;
+  localparam int unsigned EVQ_T_HI = 'h78C;
+  localparam int unsigned EVQ_DATA = 'h790;
+  localparam int unsigned EVQ_POP = 'h794;
+  localparam int unsigned EVQ_DROP_COUNT = 'h798;
+  localparam int unsigned MET_FRAME = 'h800;
+
+  // Loop and acquisition settings a case may write: key, offset
+  typedef struct {
+    string key;
+    int unsigned offset;
+  } setting_t;
+
+  localparam int SETTINGS = 18;
+  localparam setting_t SETTING_LIST[SETTINGS] = '{
+      '{"acq_window", ACQ_WINDOW},
+      '{"acq_ac_threshold", ACQ_AC_THRESHOLD},
+      '{"acq_peak_threshold", ACQ_PEAK_THRESHOLD},
+      '{"acq_agree_tol", ACQ_AGREE_TOL},
+      '{"loop_ctrl", LOOP_CTRL},
+      '{"fl_gear0", FL_GEAR0},
+      '{"fl_gear1", FL_GEAR0 + 4},
+      '{"fl_gear2", FL_GEAR0 + 8},
+      '{"fl_gear3", FL_GEAR0 + 12},
+      '{"tl_gear0", TL_GEAR0},
+      '{"tl_gear1", TL_GEAR0 + 4},
+      '{"tl_gear2", TL_GEAR0 + 8},
+      '{"tl_gear3", TL_GEAR0 + 12},
+      '{"gear_sched0", GEAR_SCHED0},
+      '{"gear_sched1", GEAR_SCHED1},
+      '{"lock_cfg", LOCK_CFG},
+      '{"lol_cfg", LOL_CFG},
+      '{"holdover_timeout", HOLDOVER_TIMEOUT}
+  };
+
+  // SW_CMD and SW_CFG fields
+  localparam bit [31:0] SW_ARM = 32'h1;
+  localparam bit [31:0] SW_CANCEL = 32'h2;
+  localparam bit [31:0] SW_CLEAR_ALL = 32'h100;
+  localparam bit [31:0] SW_SATELLITE = 32'h1;
+  localparam bit [31:0] SW_NEW_EPOCH = 32'h2;
+  localparam bit [31:0] SW_NEW_ROOT = 32'h4;
 
   // CTRL fields
   localparam bit [31:0] CTRL_ENABLE = 32'h1;
@@ -64,9 +138,11 @@ package tb_top_host_pkg;
     longint origin;  // cycle of the last block reset release, T = 0 there
     bit [31:0] ctrl;
     int errors;
+    semaphore bus_lock;  // the main sequence and the poller share the bus
 
     function new(virtual tb_host_if bus, int regs_fd, int eph_fd);
       this.bus = bus;
+      bus_lock = new(1);
       this.regs_fd = regs_fd;
       this.eph_fd = eph_fd;
       origin = 0;
@@ -94,6 +170,7 @@ package tb_top_host_pkg;
 
     task automatic transfer(bit write, int unsigned offset, bit [31:0] wdata, bit [3:0] strobe,
                             output bit [31:0] rdata, output bit slverr, output longint done);
+      bus_lock.get(1);
       bus.psel <= 1;
       bus.penable <= 0;
       bus.pwrite <= write;
@@ -108,6 +185,7 @@ package tb_top_host_pkg;
       slverr = bus.pslverr;
       done   = bus.cycle;
       idle();
+      bus_lock.put(1);
     endtask
 
     // Write one register and log it; returns the cycle in which it completed
@@ -163,12 +241,10 @@ package tb_top_host_pkg;
       write64("TX_EPOCH", TX_EPOCH_LO, 64'(host_t(epoch_samples)) << 16);
     endtask
 
-    // Arm one fitted segment; start in cycles of the testbench
-    task automatic arm_segment(tb_ephem_fit fit, longint start_cycle);
-      longint doppler[4];
-      longint delay[4];
+    // Ephemeris staging registers from a fit; start in cycles of the testbench
+    task automatic stage_segment(tb_ephem_fit fit, longint start_cycle, output longint doppler[4],
+                                 output longint delay[4]);
       bit [63:0] start_t = 64'(host_t(start_cycle)) << 16;
-      longint done;
       for (int k = 0; k < 4; k++) begin
         doppler[k] = round_long(fit.doppler[k] * 18446744073709551616.0);
         delay[k]   = round_long(fit.delay[k] * 1099511627776.0);
@@ -178,9 +254,33 @@ package tb_top_host_pkg;
         write64($sformatf("EPH_DOPPLER%0d", k), EPH_DOPPLER0_LO + 8 * k, doppler[k]);
       for (int k = 0; k < 4; k++)
         write64($sformatf("EPH_DELAY%0d", k), EPH_DELAY0_LO + 8 * k, delay[k]);
+    endtask
+
+    // Arm one fitted segment
+    task automatic arm_segment(tb_ephem_fit fit, longint start_cycle);
+      longint doppler[4];
+      longint delay[4];
+      bit [63:0] start_t = 64'(host_t(start_cycle)) << 16;
+      longint done;
+      stage_segment(fit, start_cycle, doppler, delay);
       write("EPH_CMD", EPH_CMD, 32'h1, done);
       $fdisplay(eph_fd, "%0d %0d %0d %0d %0d %0d %0d %0d %0d %0d", done, start_t, doppler[0],
                 doppler[1], doppler[2], doppler[3], delay[0], delay[1], delay[2], delay[3]);
+    endtask
+
+    // SWITCH TABLE
+    // Staging registers of one switch; times in cycles of the testbench
+    task automatic stage_switch(longint apply_cycle, bit [31:0] config_word, longint epoch_cycle);
+      write64("SW_TIME", SW_TIME_LO, 64'(host_t(apply_cycle)) << 16);
+      write64("SW_TX_EPOCH", SW_TX_EPOCH_LO, 64'(host_t(epoch_cycle)) << 16);
+      write_quiet("SW_CFG", SW_CFG, config_word);
+    endtask
+
+    // A command write that completes in the given cycle, or as soon after it as the bus allows
+    task automatic command_at(string name, int unsigned offset, bit [31:0] value, longint cycle,
+                              output longint done);
+      wait_cycle(cycle - 2);
+      write(name, offset, value, done);
     endtask
 
     task automatic read64(int unsigned offset, output bit [63:0] value);

@@ -287,6 +287,62 @@ package tb_top_pkg;
     endfunction
   endclass
 
+  // PROPAGATION LINK
+  // One satellite and beam as the terminal sees it: orbit, TX epoch and
+  // multipath. A switch in the channel starts a new link at a cycle.
+  class tb_link;
+    tb_orbit orbit;
+    real tx_epoch;
+    real tap_delay[$];
+    real tap_re[$];
+    real tap_im[$];
+    real centroid;
+    real early;  // first tap delay minus the centroid
+    real late;  // last tap delay minus the centroid
+    longint from_cycle;
+
+    function new(tb_orbit orbit, real tx_epoch, string taps, longint from_cycle);
+      this.orbit = orbit;
+      this.tx_epoch = tx_epoch;
+      this.from_cycle = from_cycle;
+      set_taps(taps);
+    endfunction
+
+    // Taps as delay_samples:gain_db:phase_deg, scaled to unit total power
+    function void set_taps(string spec);
+      string items[$];
+      real fields[$];
+      real power = 0.0;
+      real weighted = 0.0;
+      tap_delay.delete();
+      tap_re.delete();
+      tap_im.delete();
+      split_list(spec, items);
+      foreach (items[n]) begin
+        real amplitude;
+        split_fields(items[n], fields);
+        while (fields.size() < 3) fields.push_back(0.0);
+        amplitude = $pow(10.0, fields[1] / 20.0);
+        tap_delay.push_back(fields[0]);
+        tap_re.push_back(amplitude * $cos(fields[2] * PI / 180.0));
+        tap_im.push_back(amplitude * $sin(fields[2] * PI / 180.0));
+        power += amplitude * amplitude;
+        weighted += amplitude * amplitude * fields[0];
+      end
+      foreach (tap_re[n]) begin
+        tap_re[n] /= $sqrt(power);
+        tap_im[n] /= $sqrt(power);
+      end
+      centroid = weighted / power;
+      early = 0.0;
+      late = 0.0;
+      foreach (tap_delay[n]) begin
+        if (n == 0 || tap_delay[n] - centroid < early) early = tap_delay[n] - centroid;
+        if (n == 0 || tap_delay[n] - centroid > late) late = tap_delay[n] - centroid;
+      end
+    endfunction
+  endclass
+
   // SATELLITE CHANNEL
   // The TX stream s[m] left the satellite at TX time tx_epoch + m. Cycle c of
   // the receiver samples at true time c / (1 + ppm) and sees
@@ -308,12 +364,11 @@ package tb_top_pkg;
     real carrier_hz;
     real clock_ppm;
     real tx_epoch;
+    bit tx_repeat;  // TX index wraps modulo the stream length
 
-    // multipath
-    real tap_delay[$];
-    real tap_re[$];
-    real tap_im[$];
-    real centroid;
+    // links in the order of their first cycle; link 0 holds from the start
+    tb_link links[$];
+    real centroid;  // of link 0
 
     // impairments
     real snr_db;
@@ -346,6 +401,11 @@ package tb_top_pkg;
       next_cycle = 0;
       tx_length = 0;
       tx_power = 1.0;
+      tx_repeat = 0;
+      begin
+        tb_link first = new(orbit, tx_epoch, "0:0:0", 0);
+        links.push_back(first);
+      end
       set_taps("0:0:0");
       build_kernel();
     endfunction
@@ -376,32 +436,21 @@ package tb_top_pkg;
       end
     endfunction
 
-    // Taps as delay_samples:gain_db:phase_deg, scaled to unit total power
     function void set_taps(string spec);
-      string items[$];
-      real fields[$];
-      real power = 0.0;
-      real weighted = 0.0;
-      tap_delay.delete();
-      tap_re.delete();
-      tap_im.delete();
-      split_list(spec, items);
-      foreach (items[n]) begin
-        real amplitude;
-        split_fields(items[n], fields);
-        while (fields.size() < 3) fields.push_back(0.0);
-        amplitude = $pow(10.0, fields[1] / 20.0);
-        tap_delay.push_back(fields[0]);
-        tap_re.push_back(amplitude * $cos(fields[2] * PI / 180.0));
-        tap_im.push_back(amplitude * $sin(fields[2] * PI / 180.0));
-        power += amplitude * amplitude;
-        weighted += amplitude * amplitude * fields[0];
-      end
-      foreach (tap_re[n]) begin
-        tap_re[n] /= $sqrt(power);
-        tap_im[n] /= $sqrt(power);
-      end
-      centroid = weighted / power;
+      links[0].set_taps(spec);
+      centroid = links[0].centroid;
+    endfunction
+
+    // A switch of satellite or beam seen by the terminal from a cycle on
+    function void add_link(tb_orbit orbit, real tx_epoch, string taps, longint from_cycle);
+      tb_link link = new(orbit, tx_epoch, taps, from_cycle);
+      links.push_back(link);
+    endfunction
+
+    function int link_index(real cycle);
+      int index = 0;
+      foreach (links[n]) if (real'(links[n].from_cycle) <= cycle) index = n;
+      return index;
     endfunction
 
     function void set_blockage(string spec);
@@ -468,28 +517,66 @@ package tb_top_pkg;
       return cycle / (1.0 + clock_ppm * 1.0e-6);
     endfunction
 
+    function real delay_via(int link, real cycle);
+      return links[link].orbit.delay_s(true_samples(cycle) / SAMPLE_RATE) * SAMPLE_RATE;
+    endfunction
+
     function real delay_samples(real cycle);
-      return orbit.delay_s(true_samples(cycle) / SAMPLE_RATE) * SAMPLE_RATE;
+      return delay_via(link_index(cycle), cycle);
     endfunction
 
     // TX index, real, seen through a tap of extra delay tau at a cycle
-    function real tx_position(real cycle, real tau);
-      return true_samples(cycle) - delay_samples(cycle) - tau - tx_epoch;
+    function real position_via(int link, real cycle, real tau);
+      return true_samples(cycle) - delay_via(link, cycle) - tau - links[link].tx_epoch;
     endfunction
 
-    // Receive cycle of TX sample m through the power centroid of the taps
-    function real arrival_cycle(real m);
-      real cycle = m + tx_epoch + delay_samples(m + tx_epoch) + centroid;
-      repeat (6) cycle += (m - tx_position(cycle, centroid)) * (1.0 + clock_ppm * 1.0e-6);
+    function real tx_position(real cycle, real tau);
+      return position_via(link_index(cycle), cycle, tau);
+    endfunction
+
+    // Receive cycle of TX sample m through the power centroid of a link
+    function real arrival_via(int link, real m);
+      real middle = links[link].centroid;
+      real cycle = m + links[link].tx_epoch + delay_via(link, m + links[link].tx_epoch) + middle;
+      repeat (6) cycle += (m - position_via(link, cycle, middle)) * (1.0 + clock_ppm * 1.0e-6);
       return cycle;
+    endfunction
+
+    // Link that carries TX sample m: the one whose own interval holds its arrival
+    function int link_of(real m);
+      for (int n = links.size() - 1; n >= 0; n--) begin
+        real cycle = arrival_via(n, m);
+        if (cycle >= real'(links[n].from_cycle) &&
+            (n == links.size() - 1 || cycle < real'(links[n+1].from_cycle)))
+          return n;
+      end
+      return 0;
+    endfunction
+
+    function real arrival_cycle(real m);
+      return arrival_via(link_of(m), m);
+    endfunction
+
+    // True carrier offset at a cycle, in hertz of the nominal sample rate
+    function real doppler_at(real cycle);
+      tb_link link = links[link_index(cycle)];
+      return link.orbit.doppler_hz(
+          true_samples(cycle) / SAMPLE_RATE, carrier_hz
+      ) / (1.0 + clock_ppm * 1.0e-6);
     endfunction
 
     // INTERPOLATION
     function void interpolate(real x, output real re, output real im);
-      longint base = longint'($floor(x));
-      real mu = (x - base) * PHASES;
-      int row = int'($floor(mu));
-      real weight = mu - row;
+      longint base;
+      real mu;
+      int row;
+      real weight;
+      if (tx_repeat && tx_length > 0 && x >= real'(tx_length))
+        x -= real'(tx_length) * $floor(x / real'(tx_length));
+      base = longint'($floor(x));
+      mu = (x - base) * PHASES;
+      row = int'($floor(mu));
+      weight = mu - row;
       re = 0.0;
       im = 0.0;
       if (base + HALF < 0 || base - HALF >= tx_length) return;
@@ -514,19 +601,20 @@ package tb_top_pkg;
 
     // Noise-free received baseband at a cycle, before scaling
     function void clean(real cycle, output real re, output real im);
-      real delay = delay_samples(cycle);
-      real timing = true_samples(cycle) - delay - tx_epoch;
+      tb_link link = links[link_index(cycle)];
+      real delay = link.orbit.delay_s(true_samples(cycle) / SAMPLE_RATE) * SAMPLE_RATE;
+      real timing = true_samples(cycle) - delay - link.tx_epoch;
       real cycles_per_sample = carrier_hz / SAMPLE_RATE;
       re = 0.0;
       im = 0.0;
-      foreach (tap_delay[n]) begin
+      foreach (link.tap_delay[n]) begin
         real s_re, s_im, turns, angle, c_re, c_im;
-        interpolate(timing - tap_delay[n], s_re, s_im);
-        turns = cycles_per_sample * (delay + tap_delay[n]);
+        interpolate(timing - link.tap_delay[n], s_re, s_im);
+        turns = cycles_per_sample * (delay + link.tap_delay[n]);
         turns = turns - $floor(turns);
         angle = -2.0 * PI * turns;
-        c_re  = tap_re[n] * $cos(angle) - tap_im[n] * $sin(angle);
-        c_im  = tap_re[n] * $sin(angle) + tap_im[n] * $cos(angle);
+        c_re  = link.tap_re[n] * $cos(angle) - link.tap_im[n] * $sin(angle);
+        c_im  = link.tap_re[n] * $sin(angle) + link.tap_im[n] * $cos(angle);
         re += c_re * s_re - c_im * s_im;
         im += c_re * s_im + c_im * s_re;
       end
@@ -738,6 +826,57 @@ package tb_top_pkg;
     endfunction
   endclass
 
+  // SCHEDULED SWITCH
+  // One item of the case's switch list with the outcome the testbench expects
+  // and what it saw of it.
+  class tb_switch_item;
+    string kind;  // beam or sat
+    string action;  // apply, cancel or clear
+    longint at;  // apply cycle, the first with T >= SW_TIME
+    longint lead;  // samples from the ARM completion to the apply time
+    longint arm_cycle;
+    longint undo_cycle;  // cancel or clear-all
+    string expected;  // apply, reject, cancel or clear
+    bit [2:0] reason;  // late, conflict, table full
+    int link;  // channel link that the switch starts, -1 for none
+    bit [31:0] config_word;
+    longint epoch_cycle;
+    longint doppler[4];
+    longint delay[4];
+    int index;
+    longint done;
+    int marks;
+    longint mark_cycle;
+    bit disc_seen;
+    bit step_seen;  // the ephemeris stream passed SW_TIME
+    longint fcw_step;
+    longint fcw_at;
+    longint delay_at;
+
+    function new(string kind, string action, longint at, longint lead);
+      this.kind = kind;
+      this.action = action;
+      this.at = at;
+      this.lead = lead;
+      arm_cycle = at - lead;
+      undo_cycle = arm_cycle + lead / 2;
+      expected = "apply";
+      reason = 0;
+      link = -1;
+      config_word = 0;
+      epoch_cycle = 0;
+      index = -1;
+      done = -1;
+      marks = 0;
+      mark_cycle = -1;
+      disc_seen = 0;
+      step_seen = 0;
+      fcw_step = 0;
+      fcw_at = 0;
+      delay_at = 0;
+    endfunction
+  endclass
+
   // LLR SCOREBOARD
   // Checks every accepted beat: whole symbols with the beat count and LLR
   // counts of their modulation, TLAST on the last beat only, symbols in
@@ -765,7 +904,11 @@ package tb_top_pkg;
     int delivered_since_reset;
     int flagged;
     int missing;
+    int excused;  // symbols missing across a reset, disable or mode change
     int beats_total;
+    int frame_symbols[int];  // symbols delivered per frame
+    longint symbol_cycle[$];  // cycle and frame of every delivered symbol
+    int symbol_frame[$];
     int extra;  // symbols of frames after the transmitted ones, framing checked only
     int errors;
 
@@ -782,6 +925,7 @@ package tb_top_pkg;
       delivered_since_reset = 0;
       flagged = 0;
       missing = 0;
+      excused = 0;
       beats_total = 0;
       extra = 0;
       errors = 0;
@@ -828,7 +972,8 @@ package tb_top_pkg;
                last_symbol
                ));
         else begin
-          missing += gap;
+          if (gap_excused) excused += gap;
+          else missing += gap;
           if (drop && gap == 0)
             fail($sformatf(
                  "cycle %0d: drop flag on frame %0d symbol %0d with no symbol missing",
@@ -892,6 +1037,10 @@ package tb_top_pkg;
         last_symbol = int'(first_user[6:0]);
         delivered++;
         delivered_since_reset++;
+        if (frame_symbols.exists(last_frame)) frame_symbols[last_frame]++;
+        else frame_symbols[last_frame] = 1;
+        symbol_cycle.push_back(cycle);
+        symbol_frame.push_back(last_frame);
         if (first_user[25]) flagged++;
       end
     endfunction
@@ -910,7 +1059,7 @@ package tb_top_pkg;
 
     // Symbols after the last delivered one up to the last one sent
     function int missing_at_end();
-      if (!have_last || last_frame >= frames) return 0;
+      if (!have_last || last_frame >= frames || gap_excused) return 0;
       return position(frames - 1, 127) - position(last_frame, last_symbol);
     endfunction
   endclass

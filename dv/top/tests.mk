@@ -7,8 +7,18 @@ TOP_CHAIN_TESTS := top_bypass_qpsk top_bypass_16qam top_bypass_64qam top_bypass_
   top_doppler_zero top_eph_error
 TOP_LONG_CHAIN_TESTS := top_blockage
 TOP_PPS_TESTS := top_pps top_pps_outlier
-TOP_TESTS := top_models $(TOP_CHAIN_TESTS) top_skip_boundary top_omit_boundary $(TOP_PPS_TESTS)
-TOP_LONG_TESTS := $(TOP_LONG_CHAIN_TESTS)
+# Acquisition, tracking loops and switches, checked against the closed-loop
+# reference; each case file lists its checks.
+TOP_LOOP_TESTS := top_acq_16qam top_acq_doppler_zero top_acq_retry top_acq_decoy top_acq_decoy_far \
+  top_acq_noise top_cfo_rate top_cfo_norate top_timing_drift23 top_timing_echo \
+  top_evm_loops_snr10 top_evm_loops_snr25 top_reset_acq top_blockage_reacq top_skip_boundary_loop \
+  top_switch_beam top_switch_sat top_switch_lead top_switch_late top_switch_cancel top_switch_table \
+  top_switch_acq top_switch_stall
+# The 100 ms blockage writes no input record; the testbench checks it alone
+TOP_LONG_BENCH_TESTS := top_blockage_100ms
+TOP_TESTS := top_models $(TOP_CHAIN_TESTS) top_skip_boundary top_omit_boundary $(TOP_PPS_TESTS) \
+  $(TOP_LOOP_TESTS)
+TOP_LONG_TESTS := $(TOP_LONG_CHAIN_TESTS) $(TOP_LONG_BENCH_TESTS)
 TOP_SIM_SEED ?= 1
 
 # $(1) test name; run folder $(BUILD)/top/$(1)
@@ -19,11 +29,20 @@ top_sim = $(call sim_run,dv/top/tb_top.f,tb_top,$(TOP_SIM_SEED),+dir=$(BUILD)/to
 # chain tests compare LLRs against a model with the specified Farrow interpolator.
 top_check = $(PYTHON) dv/model/check_top.py $(BUILD)/top/$(1) $(if $(filter top_evm_%,$(1)),,--interp farrow)
 
+top_loop_check = $(PYTHON) dv/model/check_top.py $(BUILD)/top/$(1) --sync loops \
+  $(if $(filter top_evm_%,$(1)),,--interp farrow)
+
 top_models:
 	$(call run_test,top_models,$(call sim_run,dv/top/tb_top_models.f,tb_top_models,1,))
 
 $(TOP_CHAIN_TESTS) $(TOP_LONG_CHAIN_TESTS): top_%:
 	$(call run_test,$@,$(call top_gen,$@) && $(call top_sim,$@) && $(call top_check,$@)$(if $(filter top_eph_error,$@), && $(call top_check,$@) --sync truth))
+
+$(TOP_LOOP_TESTS):
+	$(call run_test,$@,$(call top_gen,$@) && $(call top_sim,$@) && $(call top_loop_check,$@))
+
+$(TOP_LONG_BENCH_TESTS):
+	$(call run_test,$@,$(call top_gen,$@) && $(call top_sim,$@))
 
 # The skip or omission must fall on a symbol boundary, placed from the run's own ephemeris
 top_skip_boundary top_omit_boundary: top_%_boundary:
