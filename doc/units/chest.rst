@@ -69,7 +69,7 @@ bank released                          about 3,532
 preamble ``o_disc``                    3
 first ``o_finv`` bin                   32
 last ``o_finv`` bin                    4,127
-``o_comb_init``                        4,131
+``o_comb_init``                        4,132
 =====================================  =============================
 
 A data symbol therefore occupies the unit for about 3,576 cycles and a
@@ -192,9 +192,9 @@ starts, and its cos and sin come from the ramp-step table. We form the odd
 entry as ``cos (A + B) + j sin (B - A)`` from the two neighbours A and B in
 comb format, which needs four real multiplies of 17 by 16 bits in one
 stage. The edge entry uses ``A = 2 Hp(-2)`` and ``B = 0``. The sum is
-rounded half up after the halving and saturated to +-32,767. The rotation
-adds three stages, so the comb writes trail the ``o_finv`` stream by three
-cycles.
+rounded half up after the halving and saturated to +-32,767. The rounded
+even entries are registered before the neighbour sums, and the rotation adds
+three stages, so the comb writes trail the ``o_finv`` stream by four cycles.
 
 ``E_c`` is set at the start of the pass. The comb becomes valid and
 ``o_comb_init`` pulses one cycle after the last comb write.

@@ -35,7 +35,7 @@ module cup_chest_pass
   localparam int unsigned PIPE = 41;  // read issue to FIR output
   localparam int unsigned LS_STAGE = 5;  // new comb value ready
   localparam int unsigned FIR_STAGE = 29;  // output front enters the FIR
-  localparam int unsigned PRE_STAGE = 30;  // preamble comb write
+  localparam int unsigned PRE_STAGE = 31;  // preamble comb write
 
   typedef enum logic [1:0] {
     ST_IDLE,

@@ -24,7 +24,7 @@ module cup_chest_pre
   localparam logic [13:0] ZC_TO_ANGLE = 14'd10479;  // 2^24 / 1601
   localparam logic signed [15:0] PRE_SCALE = 16'sd28140;  // 2^16 / (sqrt(2) * CORDIC gain)
   localparam int unsigned META_STAGES = 26;
-  localparam int unsigned RAMP_STAGES = 3;  // odd-entry rotation after the CORDIC
+  localparam int unsigned RAMP_STAGES = 3;  // odd-entry rotation after the registered estimate
 
   // ZADOFF-CHU INDEX
   // Phase index q(m) = u*m*(m+1)/2 mod 1601 is stepped in natural bin order. Positive
@@ -191,8 +191,15 @@ module cup_chest_pre
   sample_t hp_im;
   sample_t comb_re;
   sample_t comb_im;
-  cplx16_t comb1_r;  // comb units, previous bins
+  cplx16_t comb0_r;  // comb units, this bin and the previous ones
+  cplx16_t comb1_r;
   cplx16_t comb2_r;
+  logic    late_valid_r;
+  logic    late_write_r;
+  logic    late_take_prev_r;
+  logic    late_dc_edge_r;
+  logic    late_last_r;
+  logic [COMB_W-1:0] late_entry_r;
   meta_t   meta;
 
   assign meta = meta_r[META_STAGES-1];
@@ -203,8 +210,25 @@ module cup_chest_pre
 
   always_ff @(posedge i_clk) begin
     if (rot_valid) begin
-      comb1_r <= {comb_im, comb_re};
+      comb0_r <= {comb_im, comb_re};
+    end
+    if (late_valid_r) begin
+      comb1_r <= comb0_r;
       comb2_r <= comb1_r;
+    end
+    late_write_r <= meta.write;
+    late_take_prev_r <= meta.take_prev;
+    late_dc_edge_r <= meta.dc_edge;
+    late_last_r <= meta.last;
+    late_entry_r <= meta.entry;
+  end
+
+  // The odd entries start a cycle after the rounding of the even ones
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      late_valid_r <= 1'b0;
+    end else begin
+      late_valid_r <= rot_valid;
     end
   end
 
@@ -251,21 +275,21 @@ module cup_chest_pre
   logic [RAMP_STAGES:1] last_r;
 
   always_ff @(posedge i_clk) begin
-    if (meta.dc_edge) begin
+    if (late_dc_edge_r) begin
       sum_re_r <= PAIR_W'(comb1_r.i) <<< 1;
       sum_im_r <= PAIR_W'(comb1_r.q) <<< 1;
       dif_re_r <= -(PAIR_W'(comb1_r.i) <<< 1);
       dif_im_r <= -(PAIR_W'(comb1_r.q) <<< 1);
     end else begin
-      sum_re_r <= PAIR_W'(comb2_r.i) + PAIR_W'(comb_re);
-      sum_im_r <= PAIR_W'(comb2_r.q) + PAIR_W'(comb_im);
-      dif_re_r <= PAIR_W'(comb_re) - PAIR_W'(comb2_r.i);
-      dif_im_r <= PAIR_W'(comb_im) - PAIR_W'(comb2_r.q);
+      sum_re_r <= PAIR_W'(comb2_r.i) + PAIR_W'(comb0_r.i);
+      sum_im_r <= PAIR_W'(comb2_r.q) + PAIR_W'(comb0_r.q);
+      dif_re_r <= PAIR_W'(comb0_r.i) - PAIR_W'(comb2_r.i);
+      dif_im_r <= PAIR_W'(comb0_r.q) - PAIR_W'(comb2_r.q);
     end
     plain_r[1]  <= comb1_r;
-    rotate_r[1] <= !meta.take_prev;
-    entry_r[1]  <= meta.entry;
-    last_r[1]   <= meta.last;
+    rotate_r[1] <= !late_take_prev_r;
+    entry_r[1]  <= late_entry_r;
+    last_r[1]   <= late_last_r;
     for (int stage = 2; stage <= RAMP_STAGES; stage++) begin
       plain_r[stage]  <= plain_r[stage-1];
       rotate_r[stage] <= rotate_r[stage-1];
@@ -278,7 +302,7 @@ module cup_chest_pre
     if (!i_rst_n) begin
       write_r <= '0;
     end else begin
-      write_r <= {write_r[RAMP_STAGES-1:1], rot_valid && meta.write};
+      write_r <= {write_r[RAMP_STAGES-1:1], late_valid_r && late_write_r};
     end
   end
 
