@@ -52,12 +52,18 @@ def pattern_grid(rng):
     return grid
 
 
-def transmit(rng, root, before, after):
-    """TX samples from `before` symbols ahead of the preamble to `after` symbols after it."""
+def transmit(rng, root, before, after, decoy_gain=None):
+    """TX samples from `before` symbols ahead of the preamble to `after` symbols after it.
+
+    With decoy_gain, the symbol just ahead of the preamble (symbol 127 of the
+    previous frame) is a 2,048-periodic pattern scaled by that gain.
+    """
     parts = []
     for s in range(-before, after + 1):
         if s == 0:
             parts.append(symbol_body(wf.preamble_grid(root)))
+        elif s == -1 and decoy_gain is not None:
+            parts.append(decoy_gain * symbol_body(pattern_grid(rng)))
         else:
             parts.append(symbol_body(data_grid(rng, (s - 1) % 127 + 1)))
     return np.concatenate(parts), before * SYM_LEN
@@ -138,7 +144,7 @@ def build_attempt(rng, att, cfg, epoch, frame):
     if att.get("noise_only"):
         signal = np.zeros(count, dtype=complex)
     else:
-        tx, origin = transmit(rng, root, before=3, after=6)
+        tx, origin = transmit(rng, root, before=3, after=6, decoy_gain=att.get("decoy_gain"))
         rx = np.zeros(tx.size, dtype=complex)
         for delay, gain in taps:
             rx += gain * delayed(tx, tau + delay)

@@ -1,4 +1,4 @@
-ACQ_TESTS := acq_cfo acq_delay acq_multipath acq_pattern acq_noise acq_abort acq_reset
+ACQ_TESTS := acq_cfo acq_delay acq_multipath acq_pattern acq_decoy acq_noise acq_abort acq_reset
 TESTS += $(ACQ_TESTS)
 
 # $(1) case, $(2) seed
@@ -22,6 +22,9 @@ acq_multipath:
 
 acq_pattern:
 	$(call run_test,acq_pattern,$(call acq_case,acq_pattern,34))
+
+acq_decoy:
+	$(call run_test,acq_decoy,$(call acq_case,acq_decoy,38))
 
 acq_noise:
 	$(call run_test,acq_noise,$(call acq_case,acq_noise,35))
