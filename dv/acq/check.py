@@ -16,10 +16,12 @@ def signed(value, bits):
 
 
 def read_results(path):
-    results, status, errors = [], None, None
+    results, status, errors, events = [], None, None, {}
     for line in path.read_text().splitlines():
         words = line.split()
-        if words[0] == "result":
+        if words[0] == "event":
+            events[int(words[1])] = int(words[2])
+        elif words[0] == "result":
             results.append(dict(cycle=int(words[1]), ok=int(words[2]),
                                 cfo=signed(int(words[3], 16), 48) / 2.0 ** 48,
                                 timing=signed(int(words[4], 16), 64) / 2.0 ** 40,
@@ -28,7 +30,7 @@ def read_results(path):
             status = [int(words[1]), int(words[2]), int(words[3]), int(words[4])]
         elif words[0] == "errors":
             errors = int(words[1])
-    return results, status, errors
+    return results, status, errors, events
 
 
 def main():
@@ -36,7 +38,7 @@ def main():
     meta = json.loads((out / "meta.json").read_text())
     c = meta["cfg"]
     cfg = model.Config(c["window"], c["ac_threshold"], c["peak_threshold"], c["agree_tol"])
-    results, status, errors = read_results(out / "out.txt")
+    results, status, errors, events = read_results(out / "out.txt")
     failures = []
     if errors != 0:
         failures.append(f"testbench status checks: {errors}")
@@ -54,6 +56,9 @@ def main():
         if expect == "none":
             if mine:
                 failures.append(f"{label}: result after an abandoned attempt")
+            for at in att["busy_events"]:
+                if events.get(at) != 1:
+                    failures.append(f"{label}: unit not busy at the event in cycle {at}")
             print(f"{label}: no result as expected" if not mine else f"{label}: unexpected result")
             continue
         if len(mine) != 1:

@@ -279,11 +279,15 @@ def play(args):
         abort = np.zeros(count, dtype=int)
         modes = np.full(count, mode, dtype=int)
         marks = dict(gate=window_end - 1200, finv=finv_start + 2000, cir=inv_start + 3000,
-                     post=inv_start + 4096 + 12, start=0)
+                     post=inv_start + 4096 + 12, start=0,
+                     pred=int(np.flatnonzero(slots == -u[0])[0]))
         expect = att.get("expect", "ok")
         resets = []
+        busy_events = []
         for event in att.get("events", []):
             at = marks[event["at"]] + event.get("offset", 0)
+            if event["kind"] in ("abort", "reset", "mode"):
+                busy_events.append(cycle + at)
             if event["kind"] == "reset":
                 resets.append(cycle + at)
             if event["kind"] == "abort":
@@ -292,6 +296,8 @@ def play(args):
                 rst[at:at + event.get("length", 3)] = 0
             elif event["kind"] == "mode":
                 modes[at:at + event.get("length", 20)] = MODE[event["mode"]]
+            elif event["kind"] == "mode_until":
+                modes[:at] = MODE[event["mode"]]
 
         stream.add(end, rst=rst[:end], mode=modes[:end], abort=abort[:end], valid=valid[:end],
                    gap=gap[:end], i=data.real[:end].astype(int), q=data.imag[:end].astype(int),
@@ -305,7 +311,7 @@ def play(args):
             truth=truth, expect=expect, first_cycle=cycle, last_cycle=cycle + end,
             preamble_end_cycle=cycle + preamble_end, cir_end_cycle=cycle + inv_start + 4095, mode=mode, predicted=predicted,
             backoff=backoff, pattern=att.get("pattern"), marginal=att.get("marginal", False),
-            cfo_tol=att.get("cfo_tol", 0.01), resets=resets, timing_tol=att.get("timing_tol", default_timing_tol(att)),
+            cfo_tol=att.get("cfo_tol", 0.01), resets=resets, busy_events=busy_events, timing_tol=att.get("timing_tol", default_timing_tol(att)),
         ))
         np.savez_compressed(
             args.out / f"attempt{index}.npz",

@@ -160,7 +160,9 @@ module tb_acq;
         $fwrite(out_file, "result %0d %0d %0h %0h %0h\n", cycle, result.ok, result.cfo,
                 result.timing, result.frame);
       end
-      $fwrite(out_file, "");
+      if ((word[2][0] && !abort) || (!word[0][0] && rst_n) || (mode_e'(word[1][2:0]) != mode)) begin
+        $fwrite(out_file, "event %0d %0d\n", cycle, status.busy);
+      end
       rst_n             = word[0][0];
       mode              = mode_e'(word[1][2:0]);
       abort             = word[2][0];

@@ -23,8 +23,8 @@ module cup_acq
   localparam logic [POST_W-1:0] POST_ANGLE_S = POST_W'(CORDIC_STAGES + 4);
   localparam logic [POST_W-1:0] POST_DIV_START = POST_W'(6);
   localparam logic [POST_W-1:0] POST_CYCLES = POST_W'(CORDIC_STAGES + 14);
-  localparam logic [31:0] ARM_LEAD = 32'd2048 << T_FRAC_W;
-  localparam logic [31:0] FREEZE_LEAD = 32'd1024 << T_FRAC_W;
+  localparam logic [31:0] ARM_LEAD = 32'd512 << T_FRAC_W;
+  localparam logic [31:0] FREEZE_LEAD = 32'd256 << T_FRAC_W;
   localparam logic [31:0] SPAN_T = AC_SPAN << T_FRAC_W;
 
   typedef logic [15:0][63:0] turn_table_t;
@@ -65,9 +65,10 @@ module cup_acq
   assign window_now = (i_cfg.window > 10'(WINDOW_MAX)) ? 11'(WINDOW_MAX) : {1'b0, i_cfg.window};
 
   // PREDICTION AND LEAD
-  // The prediction follows the resampler until the gate is about to open and
-  // is frozen from then on, because it moves to the next frame once the
-  // preamble has started.
+  // The prediction follows the resampler until 256 samples before the
+  // predicted preamble and is frozen from then on, because the resampler
+  // moves it to the next frame once the preamble has started. The gate opens
+  // thousands of samples later.
   tstamp_t        t_now_r;
   tstamp_t        pred_r;
   logic    [31:0] lead_lo_r;
@@ -79,12 +80,8 @@ module cup_acq
   logic    [32:0] lead_lo;
   logic           lead_above_arm;
   logic           lead_at_freeze;
-  logic    [31:0] arm_lead;
-  logic    [31:0] freeze_lead;
 
-  assign lead_lo     = {1'b0, pred_r[31:0]} - {1'b0, t_now_r[31:0]};
-  assign arm_lead    = ARM_LEAD + {5'd0, window_now, 16'd0};
-  assign freeze_lead = FREEZE_LEAD + {5'd0, window_now, 16'd0};
+  assign lead_lo = {1'b0, pred_r[31:0]} - {1'b0, t_now_r[31:0]};
 
   always_ff @(posedge i_clk) begin
     if (i_eslot.slot.valid) begin
@@ -101,8 +98,8 @@ module cup_acq
     lead_hi_r      <= lead_pred_hi_r - lead_t_hi_r - 32'(lead_borrow_r);
   end
 
-  assign lead_above_arm = !lead_hi_r[31] && (lead_hi_r != '0 || lead_lo_d_r > arm_lead);
-  assign lead_at_freeze = lead_hi_r[31] || (lead_hi_r == '0 && lead_lo_d_r <= freeze_lead);
+  assign lead_above_arm = !lead_hi_r[31] && (lead_hi_r != '0 || lead_lo_d_r > ARM_LEAD);
+  assign lead_at_freeze = lead_hi_r[31] || (lead_hi_r == '0 && lead_lo_d_r <= FREEZE_LEAD);
 
   // Gate reference: prediction plus 4,095 samples
   tstamp_t        gate_t;

@@ -142,14 +142,14 @@ module cup_acq_cir
   logic [POWER_W-1:0] ram_rdata;
 
   always_comb begin
-    ram_en   = pw_valid_r;
+    ram_en   = pw_valid_r && i_rst_n;
     ram_we   = pw_valid_r;
     ram_addr = pw_bin_r;
-    if (state_r == ST_READ_BELOW) begin
+    if (state_r == ST_READ_BELOW && i_rst_n) begin
       ram_en   = 1'b1;
       ram_we   = 1'b0;
       ram_addr = o_peak_bin - LAG_W'(1);
-    end else if (state_r == ST_READ_ABOVE) begin
+    end else if (state_r == ST_READ_ABOVE && i_rst_n) begin
       ram_en   = 1'b1;
       ram_we   = 1'b0;
       ram_addr = o_peak_bin + LAG_W'(1);

@@ -76,7 +76,7 @@ module cup_acq_delay #(
   word_t ram_rdata;
 
   assign ram_we = valid1_r && (lane1_r == LAST_LANE);
-  assign ram_en = valid1_r && (lane1_r == '0 || lane1_r == LAST_LANE);
+  assign ram_en = i_rst_n && valid1_r && (lane1_r == '0 || lane1_r == LAST_LANE);
 
   always_comb begin
     ram_wdata = gather_r;
