@@ -488,19 +488,30 @@ def check_acq(run, cfg, status, meta, truth):
     # expected outcomes in event order
     sequence = cfg.get("acq_sequence", "none")
     if sequence != "none":
-        expected = [item.split(":") for item in config.as_list(sequence)]
+        expected = [(item.split(":") + [None])[:2] for item in config.as_list(sequence)]
         seen = [("ok" if a["ok"] else "fail", a["frame"]) for a in attempts]
         figures["sequence"] = [f"{o}:{f}" for o, f in seen]
         if len(seen) < len(expected):
             failures.append(f"acq: {len(seen)} attempts, {len(expected)} expected")
         for n, (outcome, frame) in enumerate(expected[:len(seen)]):
             got_outcome, got_frame = seen[n]
-            if got_outcome != outcome or (got_frame is not None and got_frame != int(frame)):
+            if got_outcome != outcome or (None not in (got_frame, frame) and got_frame != int(frame)):
                 failures.append(f"acq: attempt {n} is {got_outcome}:{got_frame}, expected {outcome}:{frame}")
                 break
+    successes = cfg.get("expect_acq_success", "none")
+    if successes != "none":
+        lo, hi = (int(v) for v in (successes.split(":") * 2)[:2])
+        count = status.get("ACQ_SUCCESS_COUNT")
+        figures["success_count"] = count
+        if count is None:
+            failures.append("acq: no ACQ_SUCCESS_COUNT in status.txt")
+        elif not lo <= count <= hi:
+            failures.append(f"acq: ACQ_SUCCESS_COUNT {count} outside {lo}..{hi}")
+        if not lo <= figures["successes"] <= hi:
+            failures.append(f"acq: {figures['successes']} successful attempts logged, expected {lo}..{hi}")
     bounds = cfg.get("expect_acq_fail", "none")
     if bounds != "none":
-        lo, hi = (int(v) for v in bounds.split(":"))
+        lo, hi = (int(v) for v in (bounds.split(":") * 2)[:2])
         count = status.get("ACQ_FAIL_COUNT")
         figures["fail_count"] = count
         if count is None:
@@ -550,7 +561,7 @@ def check_acq(run, cfg, status, meta, truth):
             failures.append(f"acq: frame {m['frame']} failed where the model acquires with margin")
         if block and clear_fail and block[0]["ok"]:
             failures.append(f"acq: frame {m['frame']} acquired where the model fails with margin")
-    if not attempts and sequence == "none" and bounds == "none":
+    if not attempts and "none" == sequence == bounds == successes:
         failures.append("acq: no acquisition attempt and no expected outcome")
     return figures, failures
 

@@ -1,5 +1,5 @@
 # REFERENCE MODEL SELF-TESTS
-MODEL_TESTS := model_waveform model_receiver model_checker
+MODEL_TESTS := model_waveform model_receiver model_checker model_sync model_targets
 TESTS += $(MODEL_TESTS)
 
 .PHONY: test-model $(MODEL_TESTS)
@@ -10,8 +10,14 @@ model_waveform:
 model_receiver:
 	$(call run_test,model_receiver,$(PYTHON) dv/model/tests/test_receiver.py)
 
+model_sync:
+	$(call run_test,model_sync,$(PYTHON) dv/model/tests/test_sync.py)
+
+model_targets:
+	$(call run_test,model_targets,$(PYTHON) dv/model/tests/test_targets.py)
+
 model_checker:
 	$(call run_test,model_checker,$(PYTHON) dv/model/tests/test_checker.py $(BUILD)/model/checker)
 
 test-model:
-	@$(MAKE) --no-print-directory -k -j 3 $(MODEL_TESTS)
+	@$(MAKE) --no-print-directory -k -j 5 $(MODEL_TESTS)

@@ -8,6 +8,7 @@ PLATEAU = wf.SYM_LEN - wf.FFT_N  # candidate arrivals with a full plateau, plus 
 LEVEL_SPAN = 100  # candidates either side of the best one that set the plateau level
 PEAK_GUARD = 2  # lags either side of the CIR peak left out of the mean
 RAMP = HALF + PLATEAU  # candidates either side of the gate that the edge search may need
+MODEL_AGREE_TOL = 64  # samples, the closed-loop model's own agreement limit
 
 
 class Config:

@@ -52,7 +52,10 @@ class ClosedLoop:
         self.delay_fn = delay_fn
         self.frame_cfgs = frame_cfgs
         self.loops = loops.Loops(loop_cfg)
+        # The model's plateau estimate scatters by about 20 samples at 10 dB, so it
+        # checks agreement on a wider limit than the register's.
         self.acq_cfg = acq_cfg
+        acq_cfg.agree_tol = max(acq_cfg.agree_tol, acq.MODEL_AGREE_TOL)
         self.mode = "sync" if bypass else "acquire"
         self.interpolator = interpolator
         self.latency = latency
@@ -108,6 +111,7 @@ class ClosedLoop:
         result.loop_delay = float(self.delay(m0))
         self.attempts.append(result)
         if result.ok:
+            self.loops.leave_track()
             apply_slot = predicted + wf.SYM_LEN + ACQ_LATENCY
             self.loops.add_acquisition(result.cfo, result.timing)
             self.freq.set(apply_slot, self.loops.frequency())
@@ -149,6 +153,7 @@ class ClosedLoop:
                                    self.loops.locked, self.loops.gear()))
                 if lost:
                     self.mode = "holdover"
+                    self.loops.leave_track()
                     self.receiver.invalidate()
                     break
         return results

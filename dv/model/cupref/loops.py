@@ -55,55 +55,67 @@ class Loops:
         self.locked = False
         self.good = 0
         self.bad = 0
-        self.since_lock = 0
+        self.freq_updates = 0
+        self.timing_updates = 0
+        self.lost_count = 0
 
-    def gear(self):
-        if not self.locked:
-            return 0
-        count = self.since_lock
+    def leave_track(self):
+        """Mode left TRACK: gear counts and lock restart at the next entry."""
+        self.freq_updates = 0
+        self.timing_updates = 0
+        self.locked = False
+        self.good = 0
+        self.bad = 0
+
+    def gear_of(self, count):
         for g, length in enumerate(self.cfg.schedule):
             if count < length:
                 return g
             count -= length
         return GEARS - 1
 
+    def gear(self):
+        return self.gear_of(self.freq_updates)
+
     def add_acquisition(self, cfo, timing):
-        self.freq += cfo
         self.freq_out += cfo
+        self.freq = self.freq_out
         self.delay += timing
 
     def update(self, cpe_cycles, timing_disc, ppow, nvar):
-        """One data symbol in TRACK. Returns 'lost' on loss of lock, else None."""
-        gear = self.gear()
+        """One data record in TRACK. Returns 'lost' on loss of lock, else None."""
+        e = np.round(cpe_cycles * 2.0 ** 16) / 2.0 ** 16
+        t = np.clip(np.round(timing_disc * 256.0), -32768, 32767) / 256.0
         if not self.cfg.freq_hold:
-            k1, k2, k3 = self.cfg.fl_shifts[gear]
-            self.freq_rate += cpe_cycles * 2.0 ** -(k3 + FL_RATE_SHIFT)
-            self.freq += cpe_cycles * 2.0 ** -(k2 + FL_INT_SHIFT) + self.freq_rate
-            self.freq_out = self.freq + cpe_cycles * 2.0 ** -(k1 + FL_PROP_SHIFT)
+            k1, k2, k3 = self.cfg.fl_shifts[self.gear_of(self.freq_updates)]
+            self.freq_rate += e * 2.0 ** -(k3 + FL_RATE_SHIFT)
+            self.freq += e * 2.0 ** -(k2 + FL_INT_SHIFT) + self.freq_rate
+            self.freq_out = self.freq + e * 2.0 ** -(k1 + FL_PROP_SHIFT)
+            self.freq_updates += 1
         if not self.cfg.timing_hold:
-            k1, k2 = self.cfg.tl_shifts[gear]
-            self.delay_rate += timing_disc * 2.0 ** -(k2 + TL_INT_SHIFT)
-            self.delay += timing_disc * 2.0 ** -(k1 + TL_PROP_SHIFT) + self.delay_rate
+            k1, k2 = self.cfg.tl_shifts[self.gear_of(self.timing_updates)]
+            self.delay_rate += t * 2.0 ** -(k2 + TL_INT_SHIFT)
+            self.delay += t * 2.0 ** -(k1 + TL_PROP_SHIFT) + self.delay_rate
+            self.timing_updates += 1
 
-        # lock and loss of lock on the pilot SNR
-        lost = None
-        if self.locked:
-            self.since_lock += 1
-            self.bad = self.bad + 1 if ppow < self.cfg.lol_threshold * nvar else 0
-            if self.bad >= self.cfg.lol_count:
-                self.locked = False
-                self.bad = 0
-                self.good = 0
-                lost = "lost"
-        else:
-            self.good = self.good + 1 if ppow >= self.cfg.lock_threshold * nvar else 0
-            if self.good >= self.cfg.lock_count:
-                self.locked = True
-                self.since_lock = 0
-        return lost
+        # both detectors test every record
+        self.good = self.good + 1 if ppow >= self.cfg.lock_threshold * nvar else 0
+        self.bad = self.bad + 1 if ppow < self.cfg.lol_threshold * nvar else 0
+        if self.good >= max(self.cfg.lock_count, 1):
+            self.locked = True
+        if self.bad >= max(self.cfg.lol_count, 1):
+            self.locked = False
+            self.good = 0
+            self.bad = 0
+            self.lost_count += 1
+            return "lost"
+        return None
 
     def frequency(self):
         return self.freq_out
+
+    def freq_locked(self):
+        return self.locked and not self.cfg.freq_hold
 
 
 def closed_loop_response(loops, offsets, delay_symbols=2):

@@ -8,9 +8,9 @@ import loopback
 CHECK = loopback.MODEL / "check_top.py"
 
 
-def check(run):
+def check(run, *options):
     (run / "report.json").unlink(missing_ok=True)
-    done = subprocess.run([sys.executable, str(CHECK), str(run)], capture_output=True, text=True)
+    done = subprocess.run([sys.executable, str(CHECK), str(run), *options], capture_output=True, text=True)
     report = json.loads((run / "report.json").read_text())
     return done.returncode, report
 
@@ -29,6 +29,21 @@ def main():
         print(f"{corrupt or 'clean'}: exit {code}, failures {report['failures']}")
         if not ok:
             failed.append(corrupt or "clean")
+
+    # the closed-loop model holds still on a channel that the ephemeris predicts exactly
+    still, still_cfg = loopback.make_run(pathlib.Path(sys.argv[1]) / "closed",
+                                         ["frames 1", "mods 16qam", "seed 4", "tx_epoch 2000"], snr_db=22)
+    loopback.write_dut(still, still_cfg)
+    code, report = check(still, "--sync", "loops")
+    print(f"closed loop: exit {code}, failures {report['failures']}")
+    if code != 0:
+        failed.append("closed loop")
+
+    # a target check without its input fails
+    code, report = check(run, "--checks", "cfo")
+    print(f"cfo without loop.txt: exit {code}, failures {report['failures']}")
+    if code == 0 or not report["failures"][0].startswith("cfo"):
+        failed.append("cfo without input")
     if failed:
         sys.exit(f"checker self-test failed: {failed}")
 

@@ -1,0 +1,218 @@
+import pathlib
+import sys
+import unittest
+
+import numpy as np
+
+sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[1]))
+
+from cupref import acq, channel, closed, frontend, loops, tx  # noqa: E402
+from cupref import waveform as wf  # noqa: E402
+
+LEAD = 12000.0
+SAMPLE_RATE = 400e6
+
+
+def record(cfo=0.0, snr_db=None, taps=((0.0, 1.0),), frames=2, decoy=None, seed=3, mods=("qpsk",)):
+    sent = tx.transmit(frames, list(mods), [25], 1)
+    if decoy is not None:
+        sent[decoy[0]].grid[decoy[1]] = tx.decoy_grid(np.random.default_rng(5), decoy[2])
+    samples = np.concatenate([f.samples() for f in sent])
+    return sent, channel.awgn_channel(samples, delay=LEAD + 0.3, cfo=cfo, snr_db=snr_db, taps=taps, seed=seed)
+
+
+def attempt(rx_record, error, frame=1, taps=((0.0, 1.0),), window=1000):
+    """Attempt on a frame's preamble with the prediction `error` samples early."""
+    centroid = sum(d * abs(g) ** 2 for d, g in taps) / sum(abs(g) ** 2 for _, g in taps)
+    arrival = LEAD + 0.3 + frame * wf.FRAME_LEN + centroid
+    predicted = arrival - centroid - error
+    values = frontend.interpolate(rx_record, predicted + wf.CP_LEN + np.arange(wf.FFT_N))
+    result = acq.attempt(rx_record, predicted, np.fft.fft(values), 25, acq.Config(window=window))
+    return result, arrival - predicted
+
+
+class Acquisition(unittest.TestCase):
+    def test_known_offsets(self):
+        # a CFO shifts the ZC correlation in time, by about 2.7 samples per subcarrier for root 25
+        for cfo, error, tolerance in ((0.0, 0.0, 0.05), (2.0e-5, 300.0, 0.3), (-1.5e-4, -650.25, 2.0)):
+            _, rx_record = record(cfo=cfo)
+            result, truth = attempt(rx_record, error)
+            self.assertTrue(result.ok, result.as_dict())
+            self.assertAlmostEqual(result.cfo, cfo, delta=2e-7)
+            self.assertEqual(result.peak, int(round(truth)))
+            self.assertAlmostEqual(result.timing, truth, delta=tolerance)
+
+    def test_ten_db_with_echo(self):
+        taps = ((0.0, 1.0), (20.0, 0.5j))
+        _, rx_record = record(cfo=5e-6, snr_db=10, taps=taps)
+        result, truth = attempt(rx_record, 120.0, taps=taps)
+        self.assertTrue(result.ok, result.as_dict())
+        self.assertAlmostEqual(result.cfo * SAMPLE_RATE, 2000.0, delta=100.0)
+        self.assertAlmostEqual(result.timing, truth, delta=1.0)
+
+    def test_noise_alone(self):
+        rng = np.random.default_rng(7)
+        noise = (rng.standard_normal(1_300_000) + 1j * rng.standard_normal(1_300_000)) * 0.01
+        values = noise[700_000:700_000 + wf.FFT_N]
+        result = acq.attempt(noise, 699_488.0, np.fft.fft(values), 25, acq.Config())
+        self.assertFalse(result.ok)
+        self.assertFalse(result.ac_ok)
+        self.assertFalse(result.peak_ok)
+
+    def test_decoy_outside_gate(self):
+        # symbol 127 of frame 0 is preamble-like and 6 dB stronger, 4,608 samples ahead
+        _, rx_record = record(snr_db=15, decoy=(0, 127, 6.0))
+        result, truth = attempt(rx_record, 0.0)
+        self.assertTrue(result.ac_ok and result.peak_ok, result.as_dict())
+        self.assertLess(abs(result.plateau), acq.MODEL_AGREE_TOL)
+        self.assertAlmostEqual(result.timing, truth, delta=1.0)
+
+    def test_decoy_inside_gate(self):
+        # a prediction 3,800 samples early puts the decoy's plateau in the gate and the preamble outside
+        _, rx_record = record(snr_db=15, decoy=(0, 127, 6.0))
+        result, _ = attempt(rx_record, 3800.0)
+        self.assertTrue(result.ac_ok)
+        self.assertAlmostEqual(result.plateau, -808.0, delta=40.0)
+        self.assertFalse(result.ok, result.as_dict())
+
+    def test_decoy_is_periodic(self):
+        x = tx.symbol_samples(tx.decoy_grid(np.random.default_rng(1), 0.0))
+        self.assertTrue(np.allclose(x[:wf.SYM_LEN - 2048], x[2048:]))
+        data = tx.transmit(1, ["qpsk"], [25], 1)[0].samples()[wf.SYM_LEN:2 * wf.SYM_LEN]
+        self.assertAlmostEqual(np.mean(np.abs(x) ** 2) / np.mean(np.abs(data) ** 2),
+                               3200.0 / (2933 + 267 * 16.0 / 9.0), delta=0.01)
+
+
+def drive(loop, offsets, delay=2):
+    """Frequency loop against a true offset per symbol, the phase kept from the start."""
+    return loops.closed_loop_response(loop, offsets, delay)
+
+
+def locked_loop(regs=None, gear=0):
+    loop = loops.Loops(loops.Config(regs))
+    loop.locked = True
+    loop.freq_updates = loop.timing_updates = sum(loop.cfg.schedule[:gear])
+    return loop
+
+
+class TrackingLoops(unittest.TestCase):
+    def test_gains_of_the_reset_gears(self):
+        cfg = loops.Config()
+        self.assertEqual(cfg.fl_shifts, [[4, 8, 14], [5, 10, 16], [6, 12, 18], [7, 14, 20]])
+        self.assertEqual(cfg.tl_shifts, [[4, 8], [5, 10], [6, 12], [7, 14]])
+        self.assertEqual(cfg.schedule, [16, 64, 256])
+        self.assertEqual((cfg.lock_threshold, cfg.lock_count, cfg.lol_threshold, cfg.lol_count), (4.0, 8, 1.0, 16))
+
+    def test_frequency_step(self):
+        # a 1 kHz step: the correction settles on it and the phase error returns to zero
+        offset = 1000.0 / SAMPLE_RATE
+        for gear in range(4):
+            loop = locked_loop(dict(GEAR_SCHED0=0xFFFFFFFF, GEAR_SCHED1=0xFFFF) if gear == 0 else None, gear)
+            errors, outputs = drive(loop, np.full(4000 * (gear + 1), offset))
+            self.assertAlmostEqual(outputs[-1] / offset, 1.0, delta=1e-3, msg=f"gear {loop.gear()}")
+            self.assertLess(abs(errors[-1]), 1e-4)
+
+    def test_frequency_ramp(self):
+        # 6 kHz/s: a third-order loop leaves no phase error beyond the CPE's LSB and leads by the loop delay
+        rate = 6000.0 / SAMPLE_RATE * wf.SYM_LEN / SAMPLE_RATE
+        loop = locked_loop(dict(GEAR_SCHED0=0xFFFFFFFF, GEAR_SCHED1=0xFFFF))
+        offsets = 1e-6 + rate * np.arange(6000)
+        errors, outputs = drive(loop, offsets)
+        self.assertLess(np.max(np.abs(errors[-500:])), 2.0 ** -16)
+        self.assertAlmostEqual(np.mean(outputs[-500:] - offsets[-500:]) / rate, 2.0, delta=0.05)
+
+    def test_timing_step_and_ramp(self):
+        for speed in (0.0, 1e-3):
+            loop = locked_loop(dict(GEAR_SCHED0=0xFFFFFFFF, GEAR_SCHED1=0xFFFF))
+            applied = [0.0, 0.0]
+            for k in range(3000):
+                target = 2.5 + speed * k
+                disc = target - applied[-2]
+                loop.update(0.0, disc, 1.0, 0.0)
+                applied.append(loop.delay)
+            self.assertLess(abs(disc), 1.0 / 256)
+
+    def test_hold_bits(self):
+        loop = locked_loop(dict(LOOP_CTRL=3))
+        loop.update(0.01, 0.5, 1.0, 0.1)
+        self.assertEqual((loop.frequency(), loop.delay), (0.0, 0.0))
+        loop = locked_loop(dict(LOOP_CTRL=1))
+        loop.update(0.01, 0.5, 1.0, 0.1)
+        self.assertEqual(loop.frequency(), 0.0)
+        self.assertGreater(loop.delay, 0.0)
+
+    def test_lock_and_loss(self):
+        loop = loops.Loops(loops.Config())
+        for n in range(8):
+            self.assertFalse(loop.locked)
+            loop.update(0.0, 0.0, 4.0, 1.0)
+        self.assertTrue(loop.locked)
+        for n in range(15):
+            self.assertIsNone(loop.update(0.0, 0.0, 0.99, 1.0))
+        self.assertTrue(loop.locked)
+        self.assertEqual(loop.update(0.0, 0.0, 0.99, 1.0), "lost")
+        self.assertFalse(loop.locked)
+
+    def test_gear_schedule(self):
+        # gears follow the updates in TRACK, a held loop does not count, a zero length skips a gear
+        loop = loops.Loops(loops.Config(dict(GEAR_SCHED0=(0 << 16) | 3, GEAR_SCHED1=2, LOOP_CTRL=2)))
+        gears = []
+        for n in range(7):
+            gears.append(loop.gear_of(loop.freq_updates))
+            loop.update(0.0, 0.0, 1.0, 1.0)
+        self.assertEqual(gears, [0, 0, 0, 2, 2, 3, 3])
+        self.assertEqual(loop.timing_updates, 0)
+        loop.leave_track()
+        self.assertEqual(loop.gear(), 0)
+
+    def test_acquisition_adds(self):
+        loop = locked_loop()
+        for n in range(20):
+            loop.update(0.01, 0.5, 4.0, 1.0)
+        fcw, delay, rate, speed = loop.frequency(), loop.delay, loop.freq_rate, loop.delay_rate
+        loop.add_acquisition(2e-6, -1.5)
+        self.assertAlmostEqual(loop.frequency(), fcw + 2e-6)
+        self.assertEqual(loop.freq, loop.frequency())
+        self.assertAlmostEqual(loop.delay, delay - 1.5)
+        self.assertEqual((loop.freq_rate, loop.delay_rate), (rate, speed))
+
+    def test_normalized_gains(self):
+        # per symbol, error in cycles: a = 2.25 * 2^-K1, b = 1.125 * 2^-K2, c = 0.28125 * 2^-K3
+        loop = locked_loop(dict(GEAR_SCHED0=0xFFFFFFFF, GEAR_SCHED1=0xFFFF))
+        loop.update(2.0 ** -10, 1.0, 4.0, 1.0)
+        sym = wf.SYM_LEN
+        self.assertAlmostEqual(loop.freq_rate * sym / 2.0 ** -10, 0.28125 * 2.0 ** -14)
+        self.assertAlmostEqual((loop.freq - loop.freq_rate) * sym / 2.0 ** -10, 1.125 * 2.0 ** -8)
+        self.assertAlmostEqual((loop.frequency() - loop.freq) * sym / 2.0 ** -10, 2.25 * 2.0 ** -4)
+        self.assertAlmostEqual(loop.delay_rate, 2.0 ** -9)
+        self.assertAlmostEqual(loop.delay - loop.delay_rate, 2.0 ** -4)
+
+
+class ClosedLoopReceiver(unittest.TestCase):
+    def test_acquire_then_track(self):
+        # acquisition takes out 8 kHz and 3 samples, then the loops hold a 4 kHz/s ramp
+        frames = 3
+        sent = tx.transmit(frames, ["16qam"], [25], 2)
+        samples = np.concatenate([f.samples() for f in sent])
+        rate = 4000.0 / SAMPLE_RATE / SAMPLE_RATE
+        n = np.arange(samples.size + 30000)
+        base = channel.awgn_channel(samples, delay=LEAD + 0.3, snr_db=20, seed=4, length=n.size)
+        cfo = 8000.0 / SAMPLE_RATE + rate * n
+        rx_record = base * np.exp(2j * np.pi * np.cumsum(cfo))
+        cfgs = [dict(modulation="16qam", zc_root=25, backoff=128, llr_scale=64, wiener_set=0)] * frames
+        receiver = closed.ClosedLoop(rx_record, n.astype(float), 0.0, np.zeros_like,
+                                     lambda t: np.full_like(t, LEAD + 3.3), cfgs, loops.Config(), acq.Config(),
+                                     bypass=False)
+        results = receiver.run()
+        self.assertTrue(receiver.attempts[0].ok)
+        self.assertEqual(receiver.attempts[0].frame, 0)
+        self.assertAlmostEqual(receiver.attempts[0].timing, -3.0, delta=0.3)
+        self.assertEqual({r.frame for r in results}, {1, 2})
+        late = [r for r in results if r.frame == 2]
+        residual = [(cfo[int(r.window_start)] - r.loop_freq) * SAMPLE_RATE for r in late]
+        self.assertLess(np.sqrt(np.mean(np.square(residual))), 200.0)
+        self.assertLess(np.sqrt(np.mean([(r.loop_delay + 3.0) ** 2 for r in late])), 1.0 / 16.0)
+
+
+if __name__ == "__main__":
+    unittest.main()
