@@ -8,6 +8,7 @@ import sys
 ROW = re.compile(r"^0x([0-9A-F]{3})\s+([A-Z0-9_]+)\s+(RW|RO|WO|W1C)\s+0x([0-9A-F]{8})\s+(yes|no)\s+(.*)$")
 MORE = re.compile(r"^\s+(\S.*)$")
 BITS = re.compile(r"\[(\d+)(?::(\d+))?\]")
+EVENT = re.compile(r"^0x([0-9A-F]{2})\s+([A-Z_]+)\s+(\S.*)$")
 KINDS = {"RW": "ACCESS_RW", "RO": "ACCESS_RO", "WO": "ACCESS_WO", "W1C": "ACCESS_W1C"}
 
 
@@ -29,6 +30,16 @@ def read_map(path):
             elif rows and MORE.match(line) and not line.strip().startswith("="):
                 rows[-1][5] += " " + line.strip()
     return rows
+
+
+def read_events(path):
+    events = []
+    with open(path) as spec:
+        for line in spec:
+            found = EVENT.match(line.rstrip())
+            if found:
+                events.append((int(found.group(1), 16), found.group(2), found.group(3)))
+    return events
 
 
 def mask_of(fields):
@@ -67,7 +78,15 @@ def main():
         for offset, name, access, reset, implemented, fields in rows:
             out.write(f"  add_register('h{offset}, \"{name}\", {KINDS[access]}, 32'h{reset}, "
                       f"32'h{mask_of(fields):08X}, {int(implemented == 'yes')});\n")
-        out.write("endfunction\n")
+        out.write("endfunction\n\n")
+
+        # Switch events carry an entry index or a mask of entries
+        out.write("function automatic bit event_data_is_mask(int code);\n")
+        out.write("  case (code)\n")
+        for code, name, data in read_events(args.spec):
+            if "mask" in data:
+                out.write(f"    'h{code:02X}: return 1;  // {name}\n")
+        out.write("    default: return 0;\n  endcase\nendfunction\n")
     os.replace(partial, args.out)
 
 
