@@ -77,7 +77,9 @@ def main():
         print(f"{label}: ok {r['ok']} (model {int(ref['ok'])}: crossed {int(ref['crossed'])} "
               f"agree {int(ref['agree'])} peak {int(ref['peak_passed'])}, metric {ref['metric']:.3f}, "
               f"peak/mean {ref['peak_ratio']:.1f}), cfo error {cfo_truth:+.5f} sc, timing error "
-              f"{timing_truth:+.3f} samples, latency {latency} cycles ({own} after the last CIR bin)")
+              f"{timing_truth:+.3f} samples, latency {latency} cycles ({own} after the last CIR bin), "
+              f"against the model cfo {(r['cfo'] - ref['cfo']) * 4096:+.2e} sc timing "
+              f"{r['timing'] - ref['timing']:+.4f}")
         if r["frame"] != truth["frame"] & 0xFFFF:
             failures.append(f"{label}: frame {r['frame']}")
         if bool(r["ok"]) != ref["ok"] and not att.get("marginal"):
