@@ -18,6 +18,7 @@ CHECKS = ("framing", "llr", "evm", "window", "cfo", "arrival", "prefix", "metric
 DEFAULT_CHECKS = ("framing", "llr", "evm", "window")
 EV_ACQ_DONE = 0x0C
 EV_ACQ_FAIL = 0x0D
+ACQ_RESULT_CYCLES = 30000  # a result comes at most this long after its preamble
 
 # LIMITS
 SIGN_MIN_MAGNITUDE = 4
@@ -536,12 +537,28 @@ def check_acq(run, cfg, status, meta, truth):
                 failures.append(f"acq: success at cycle {a['cycle']} is {row['truth_error']:.2f} samples from the "
                                 "true arrival")
         if a["cfo"] is not None and loop is not None:
-            poll = max(np.searchsorted(loop["cycle"].astype(np.int64), a["cycle"]) - 1, 0)
+            # the last poll before the preamble, ahead of the result's own update
+            if a["preamble_t"] is not None:
+                poll_t = np.array([int(t) for t in loop["eph_t"]], dtype=float)
+                poll = max(np.searchsorted(poll_t, float(a["preamble_t"])) - 1, 0)
+            else:
+                poll = max(np.searchsorted(loop["cycle"].astype(np.int64), a["cycle"] - ACQ_RESULT_CYCLES) - 1, 0)
             truth_residual = float(targets.residual_hz(loop)[poll])
             row["cfo_hz"] = a["cfo"] * 2.0 ** -40 * SAMPLE_RATE
             row["cfo_truth_error_hz"] = row["cfo_hz"] - truth_residual
             if abs(row["cfo_truth_error_hz"]) > targets.ACQ_CFO_TRUTH_HZ:
                 failures.append(f"acq: CFO at cycle {a['cycle']} is {row['cfo_truth_error_hz']:.0f} Hz off")
+        model = [m for m in meta.get("attempts", []) if a["preamble_t"] is not None and
+                 abs(m["slot_t"] - a["preamble_t"] / 65536.0) < wf.SYM_LEN]
+        if model:
+            row["model_timing"] = model[0]["timing"]
+            row["model_cfo_hz"] = model[0]["cfo"] * SAMPLE_RATE
+            if abs(row["timing"] - row["model_timing"]) > targets.ACQ_TIMING_MODEL:
+                failures.append(f"acq: timing at cycle {a['cycle']} is {row['timing'] - row['model_timing']:.2f} "
+                                "samples from the model's")
+            if "cfo_hz" in row and abs(row["cfo_hz"] - row["model_cfo_hz"]) > targets.ACQ_CFO_MODEL_HZ:
+                failures.append(f"acq: CFO at cycle {a['cycle']} is {row['cfo_hz'] - row['model_cfo_hz']:.0f} Hz "
+                                "from the model's")
         rows.append(row)
     figures["successes_checked"] = rows
 

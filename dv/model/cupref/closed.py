@@ -107,6 +107,7 @@ class ClosedLoop:
             return None
         result.frame = frame
         result.slot = float(predicted)
+        result.slot_t = float(np.interp(predicted, self.index, self.times))
         result.loop_freq = float(self.freq(predicted))
         result.loop_delay = float(self.delay(m0))
         self.attempts.append(result)
