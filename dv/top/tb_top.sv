@@ -32,6 +32,7 @@ module tb_top;
   // Documented streams between the units, read for the logs
   cup_pkg::slot_t probe_slot;
   cup_pkg::eslot_t probe_eph;
+  cup_pkg::eslot_t probe_derot;
   cup_pkg::txs_t probe_txs;
   logic [2:0] probe_mode;
   cup_pkg::loop_corr_t probe_corr;
@@ -135,6 +136,16 @@ module tb_top;
   longint event_cycle[$];
   int event_code[$];
   bit [31:0] event_data[$];
+
+  // NCO phase from the derotator's input and output
+  localparam real PHASE_STEP_LIMIT = 0.002;  // cycles
+  cup_pkg::cplx16_t phase_input[64];
+  longint unsigned phase_input_t[64];
+  longint unsigned phase_last_t;
+  real phase_last;
+  bit phase_valid;
+  int phase_steps;
+  real phase_step_max;
 
   // switches and channel states
   tb_switch_item switches[$];
@@ -384,16 +395,19 @@ module tb_top;
       if (bus.pready !== 1'b0) fail($sformatf("cycle %0d: PREADY %b in reset", cycle, bus.pready));
       if (!was_running && irq !== 1'b0) fail($sformatf("cycle %0d: IRQ %b in reset", cycle, irq));
       was_running = 0;
+      phase_valid = 0;
       if (board.in_packet) board.block_reset();
       bus.mid_packet <= 0;
       return;
     end
     was_running = 1;
+    if (!accepting) phase_valid = 0;
     watch_slot(cycle);
     watch_ephemeris(cycle);
     watch_mode(cycle);
     watch_windows(cycle);
     watch_corrections(cycle);
+    watch_phase(cycle);
 
     // first cycle after a reset: APB setup phase, input sample, LLR handshake
     if (cycle == first_dp_cycle || cycle == first_block_cycle) begin
@@ -811,6 +825,52 @@ module tb_top;
     end
   endfunction
 
+  // NCO phase of every slot from the derotator's input and output. Between
+  // two slots it must advance by the FCW alone, which is far below the
+  // limit, so a step of the phase shows however the FCW was split.
+  function automatic void watch_phase(longint cycle);
+    int slot;
+    real in_re, in_im, out_re, out_im, cross_re, cross_im, phase, step;
+    if (probe_eph.slot.valid && !probe_eph.slot.gap) begin
+      slot = int'(probe_eph.slot.t[21:16]);
+      phase_input[slot] = probe_eph.slot.data;
+      phase_input_t[slot] = probe_eph.slot.t;
+    end
+    if (!probe_derot.slot.valid || probe_derot.slot.gap) return;
+    slot = int'(probe_derot.slot.t[21:16]);
+    if (phase_input_t[slot] != probe_derot.slot.t) return;
+    in_re  = real'(phase_input[slot].i);
+    in_im  = real'(phase_input[slot].q);
+    out_re = real'(probe_derot.slot.data.i);
+    out_im = real'(probe_derot.slot.data.q);
+    if (in_re * in_re + in_im * in_im < 1.0e6 || out_re * out_re + out_im * out_im < 1.0e6) begin
+      phase_valid = 0;
+      return;
+    end
+    cross_re = out_re * in_re + out_im * in_im;
+    cross_im = out_im * in_re - out_re * in_im;
+    phase = -$atan2(cross_im, cross_re) / (2.0 * PI);
+    if (phase_valid && probe_derot.slot.t - phase_last_t == 65536) begin
+      step = phase - phase_last - real'(probe_derot.fcw) / 281474976710656.0;
+      step = step - $floor(step + 0.5);
+      if (abs_real(step) > phase_step_max) phase_step_max = abs_real(step);
+      if (probe_derot.slot.sw) $fdisplay(sw_fd, "phase %0d %.6f", cycle, step);
+      if (abs_real(step) > PHASE_STEP_LIMIT) begin
+        phase_steps++;
+        if (phase_steps <= 10)
+          fail($sformatf(
+               "cycle %0d: NCO phase stepped by %.4f cycles on the slot of T %0d",
+               cycle,
+               step,
+               probe_derot.slot.t
+               ));
+      end
+    end
+    phase_last   = phase;
+    phase_last_t = probe_derot.slot.t;
+    phase_valid  = 1;
+  endfunction
+
   // Loop corrections as they reach the derotator and the resampler, and the
   // predicted preambles that acquisition works on
   longint unsigned preambles[$];
@@ -825,6 +885,20 @@ module tb_top;
   function automatic longint unsigned attempt_preamble(longint unsigned stamp);
     longint unsigned best = 0;
     foreach (preambles[n]) if (preambles[n] < stamp && preambles[n] > best) best = preambles[n];
+    return best;
+  endfunction
+
+  // Frame whose arrival lies nearest to a predicted preamble
+  function automatic int attempt_frame(longint unsigned preamble_t);
+    real cycle = real'(preamble_t) / T_ONE + real'(host.origin);
+    int  best = 0;
+    for (int f = 0; f <= frames; f++)
+    if (abs_real(
+            channel.arrival_cycle(real'(f) * FRAME_SAMPLES) - cycle
+        ) < abs_real(
+            channel.arrival_cycle(real'(best) * FRAME_SAMPLES) - cycle
+        ))
+      best = f;
     return best;
   endfunction
 
@@ -912,7 +986,8 @@ module tb_top;
       if (code[7:0] == 8'h0C || code[7:0] == 8'h0D) begin
         bit [31:0] cfo, timing;
         int frame;
-        frame = (code[7:0] == 8'h0D) ? int'(data) : -1;
+        frame = (code[7:0] == 8'h0D) ? int'(data) :
+            attempt_frame(attempt_preamble({stamp_high, stamp_low}));
         host.read(ACQ_CFO, cfo);
         host.read(ACQ_TIMING, timing);
         $fdisplay(acq_fd, "%0d %0d %0d %0d %0d %0d", bus.cycle, frame, code[7:0] == 8'h0C,
@@ -1544,6 +1619,8 @@ module tb_top;
     end
     if (windows_checked > 0)
       $fdisplay(targets_fd, "window_min_margin %.4f 0 %0d", window_margin, window_margin >= 0.0);
+    $fdisplay(targets_fd, "phase_step_max_cycles %.6f %.6f %0d", phase_step_max, PHASE_STEP_LIMIT,
+              phase_steps == 0);
     $fdisplay(targets_fd, "boundary_skips %0d 0 1", boundary_skips);
     $fdisplay(targets_fd, "boundary_omissions %0d 0 1", boundary_omits);
     if (cfg.text("expect_boundary_skip", "off") == "on" && boundary_skips + boundary_omits == 0)
@@ -1738,6 +1815,9 @@ module tb_top;
     windows_checked = 0;
     windows_outside = 0;
     txs_cycle_last = -10;
+    phase_valid = 0;
+    phase_steps = 0;
+    phase_step_max = 0.0;
     txs_sample_last = -1;
     boundary_skips = 0;
     boundary_omits = 0;
