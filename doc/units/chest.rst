@@ -25,8 +25,8 @@ Structure
   that is free, keeps the block's job (tag, exponent, disc, preamble) and
   counts overruns.
 * ``cup_chest_pilot`` reads the symbol's pilots and their comb entries once,
-  accumulates the sums, and computes the angles, noise variance and pilot
-  power. It hands the pass its cos/sin and noise variance and emits
+  accumulates the sums in ``cup_chest_sums``, and computes the angles, noise
+  variance and pilot power. It hands the pass its cos/sin and noise variance and emits
   ``o_disc``.
 * ``cup_chest_pass`` reads the bank in increasing active index ``a``, forms
   the least-squares estimate of each pilot, updates the comb and feeds the

@@ -3,6 +3,7 @@ rtl/chest/cup_chest_pkg.sv
 rtl/chest/cup_chest_cordic.sv
 rtl/chest/cup_chest_add.sv
 rtl/chest/cup_chest_acc.sv
+rtl/chest/cup_chest_sums.sv
 rtl/chest/cup_chest_norm.sv
 rtl/chest/cup_chest_fscale.sv
 rtl/chest/cup_chest_coef.sv
