@@ -67,8 +67,10 @@ Banks and switching
 ``i_arm`` copies ``i_seg`` into the pending bank and arms it if
 ``start - T >= MIN_LEAD`` samples, with T taken from ``i_slot`` of the same
 cycle and the signed 64-bit difference. Otherwise the arm is rejected whole
-(``o_ev_rejected``), and neither bank changes. ``i_cancel`` disarms the
-pending bank and wins over an arm in the same cycle.
+(``o_ev_rejected``), and neither bank changes. An arm is also rejected
+while the pending bank holds an armed segment, unless that segment becomes
+active in the same cycle. ``i_cancel`` disarms the pending bank and wins
+over an arm in the same cycle.
 
 An armed pending segment becomes active on the first slot with
 ``T - start >= 0`` (``o_ev_activated``). On that slot the ramps are loaded

@@ -91,8 +91,9 @@ module cup_ephem
 
   assign sw_take = sw_apply_a_r && sw_load_a_r;
   assign activate = !sw_take && pending_armed_r && !pending_fresh_r && !due[T_W-1];
-  // a switch load discards the pending bank, so an arm in its cycle is refused
-  assign arm_take = arm_a_r && !cancel_a_r && arm_ok && !sw_take;
+  // A switch load discards the pending bank, so an arm in its cycle is
+  // refused. The bank takes a new segment only when empty or firing.
+  assign arm_take = arm_a_r && !cancel_a_r && arm_ok && !sw_take && (!pending_armed_r || activate);
   assign arm_reject = arm_a_r && !cancel_a_r && !arm_take;
   assign now_expired = active_valid_r && !active_fresh_r && !sw_take && !activate &&
       !age[T_W-1] && (age[T_W-1:TAU_W] != '0);
