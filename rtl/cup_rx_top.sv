@@ -47,6 +47,7 @@ module cup_rx_top
   logic                  ctrl_accept;
   logic                  dp_rst_n_r;
   logic                  dp_rst_n;
+  logic                  switch_rst_n;
   mode_e                 mode;
   logic                  mode_event;
   logic                  anchor;
@@ -156,6 +157,11 @@ module cup_rx_top
 
   assign dp_rst_n = dp_rst_n_r && i_rst_n;
 
+  // The mode machine enters the reset one cycle ahead of the chain, so that
+  // ENABLE written together with DP_RESET never moves the mode and the reset
+  // raises no mode event. It leaves the reset with the chain.
+  assign switch_rst_n = dp_rst_n && !ctrl_dp_reset;
+
   // REGISTER FILE
   cup_regs u_regs (
       .i_clk                  (i_clk),
@@ -238,8 +244,8 @@ module cup_rx_top
   // SWITCH CONTROLLER AND RECEIVER MODE
   cup_switch u_switch (
       .i_clk             (i_clk),
-      .i_rst_n           (dp_rst_n),
-      .i_enable          (ctrl_enable && !ctrl_dp_reset),
+      .i_rst_n           (switch_rst_n),
+      .i_enable          (ctrl_enable),
       .i_acq_bypass      (ctrl_acq_bypass),
       .i_comb_init       (comb_init),
       .i_t               (t_now),

@@ -317,7 +317,7 @@ module tb_switch;
       p_arm = cmd.arm;
       p_cfg = cfg;
       p_seg = eph_seg;
-      p_t   = t;
+      p_t   = t_hist[1];
     end
     t_hist[3] = t_hist[2];
     t_hist[2] = t_hist[1];
@@ -503,19 +503,26 @@ module tb_switch;
     tick(4);
     for (int kind = 0; kind < 3; kind++) begin
       steer = steer_e'(kind);
+      // The lead is measured from T of the cycle before the command pulse,
+      // which is the cycle of the APB write at the top level.
       // one unit short of the lead: late
-      arm(t + LEAD_Q - 1, 1'b0);
+      t_before = t;
+      tick();
+      arm(t_before + LEAD_Q - 1, 1'b0);
       tick();
       expect_arm(1'b0, 3'b001, "arm one unit inside the lead");
       expect_true(status.last_late && !status.last_conflict, "LAST_LATE after a late arm");
       // the deadline of the previous cycle: one cycle late
       t_before = t;
       tick();
+      tick();
       arm(t_before + LEAD_Q, 1'b1);
       tick();
       expect_arm(1'b0, 3'b001, "arm one cycle late");
       // exactly the lead: accepted, and applied on its sample
-      arm(t + LEAD_Q, 1'b1);
+      t_before = t;
+      tick();
+      arm(t_before + LEAD_Q, 1'b1);
       tick();
       expect_arm(1'b1, 3'b000, "arm at the minimum lead");
       expect_true(!status.last_late && status.armed == 4'b0001, "entry 0 armed");

@@ -168,13 +168,21 @@ module cup_switch_table
     end
   end
 
+  // The command pulse comes one cycle after its APB write, so the lead is
+  // measured from T of the write cycle, as the ephemeris measures its own.
+  tstamp_t t_write_r;
+
+  always_ff @(posedge i_clk) begin
+    t_write_r <= i_t;
+  end
+
   always_ff @(posedge i_clk) begin
     cfg_a_r <= i_cfg;
     doppler_a_r <= i_eph_seg.doppler;
     delay_a_r <= i_eph_seg.delay;
-    lead_low_a_r <= sub_low(i_cfg.apply_time[HALF_W-1:0], i_t[HALF_W-1:0]);
-    lead_high_a_r <= sub_high(i_cfg.apply_time[T_W-1:HALF_W], i_t[T_W-1:HALF_W], 1'b0);
-    lead_high_borrow_a_r <= sub_high(i_cfg.apply_time[T_W-1:HALF_W], i_t[T_W-1:HALF_W], 1'b1);
+    lead_low_a_r <= sub_low(i_cfg.apply_time[HALF_W-1:0], t_write_r[HALF_W-1:0]);
+    lead_high_a_r <= sub_high(i_cfg.apply_time[T_W-1:HALF_W], t_write_r[T_W-1:HALF_W], 1'b0);
+    lead_high_borrow_a_r <= sub_high(i_cfg.apply_time[T_W-1:HALF_W], t_write_r[T_W-1:HALF_W], 1'b1);
     prior_low_a_r <= sub_low(i_cfg.apply_time[HALF_W-1:0], cfg_a_r.apply_time[HALF_W-1:0]);
     prior_high_a_r <= sub_high(
         i_cfg.apply_time[T_W-1:HALF_W], cfg_a_r.apply_time[T_W-1:HALF_W], 1'b0
@@ -388,7 +396,7 @@ module cup_switch_table
   end
 
   assign steps_small = (&step_small) && (&rst_n_q);
-  assign lead_exact  = $signed(cfg_a_r.apply_time - t_q[1]);
+  assign lead_exact  = $signed(cfg_a_r.apply_time - t_q[2]);
 
   always_comb begin
     for (int e = 0; e < SW_ENTRIES; e++) begin
