@@ -272,8 +272,8 @@ module cup_derot
   assert property (@(posedge i_clk) disable iff (!i_rst_n) check_armed_r[3] && check_load_4_r
       |-> check_phase == check_value_4_r);
   a_phase_reset :
-  assert property (@(posedge i_clk) check_armed_r[3:2] == 2'b01 && !check_load_4_r
-      |-> check_phase == '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      check_armed_r[3:2] == 2'b01 && !check_load_4_r |-> check_phase == '0);
   // A switch slot is the first to advance the phase without the old correction
   a_switch_clears_loop :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_eslot.slot.sw && !i_loop.update
