@@ -1965,6 +1965,10 @@ module tb_regs;
     check(data[8] === 1'b0, "EVQ_LEVEL above any count");
   endtask
 
+  bit case_started;
+  bit case_done;
+  bit case_known;
+
   initial begin
     errors = 0;
     checks = 0;
@@ -1987,28 +1991,151 @@ module tb_regs;
     apply_in_access = 0;
     evq_pops = 0;
     metric_ready_count = 0;
-    void'($urandom(11));
+    case_started = 1'b0;
+    case_done = 1'b0;
+    case_known = 1'b0;
     if (!$value$plusargs("case=%s", test_case)) test_case = "map";
-    case (test_case)
-      "map": run_map();
-      "commit": run_commit();
-      "sticky": run_sticky();
-      "snapshot": run_snapshot();
-      "commands": run_commands();
-      "resets": run_resets();
-      "chain": run_chain();
-      "evq_burst": run_evq_burst();
-      "evq_full": run_evq_full();
-      "evq_random": run_evq_random();
-      "evq_reset": run_evq_reset();
-      "metrics": run_metrics();
-      "irq": run_irq();
-      default: check(0, {"unknown case ", test_case});
-    endcase
+    case_started = 1'b1;
+    idle(2);
+    if (case_known) wait (case_done);
+    else check(0, {"unknown case ", test_case});
     idle(2);
     if (errors == 0 && checks > 20) $display("PASS tb_regs %s: %0d checks", test_case, checks);
     else $error("FAIL tb_regs %s: %0d errors in %0d checks", test_case, errors, checks);
     $finish;
+  end
+
+  // CASE PROCESSES
+  // One process per case keeps each compiled process small; Verilator
+  // otherwise builds every case into one function that takes minutes to compile.
+  initial begin
+    wait (case_started);
+    if (test_case == "map") begin
+      case_known = 1'b1;
+      void'($urandom(11));
+      run_map();
+      case_done = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (case_started);
+    if (test_case == "commit") begin
+      case_known = 1'b1;
+      void'($urandom(11));
+      run_commit();
+      case_done = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (case_started);
+    if (test_case == "sticky") begin
+      case_known = 1'b1;
+      void'($urandom(11));
+      run_sticky();
+      case_done = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (case_started);
+    if (test_case == "snapshot") begin
+      case_known = 1'b1;
+      void'($urandom(11));
+      run_snapshot();
+      case_done = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (case_started);
+    if (test_case == "commands") begin
+      case_known = 1'b1;
+      void'($urandom(11));
+      run_commands();
+      case_done = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (case_started);
+    if (test_case == "resets") begin
+      case_known = 1'b1;
+      void'($urandom(11));
+      run_resets();
+      case_done = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (case_started);
+    if (test_case == "chain") begin
+      case_known = 1'b1;
+      void'($urandom(11));
+      run_chain();
+      case_done = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (case_started);
+    if (test_case == "evq_burst") begin
+      case_known = 1'b1;
+      void'($urandom(11));
+      run_evq_burst();
+      case_done = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (case_started);
+    if (test_case == "evq_full") begin
+      case_known = 1'b1;
+      void'($urandom(11));
+      run_evq_full();
+      case_done = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (case_started);
+    if (test_case == "evq_random") begin
+      case_known = 1'b1;
+      void'($urandom(11));
+      run_evq_random();
+      case_done = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (case_started);
+    if (test_case == "evq_reset") begin
+      case_known = 1'b1;
+      void'($urandom(11));
+      run_evq_reset();
+      case_done = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (case_started);
+    if (test_case == "metrics") begin
+      case_known = 1'b1;
+      void'($urandom(11));
+      run_metrics();
+      case_done = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (case_started);
+    if (test_case == "irq") begin
+      case_known = 1'b1;
+      void'($urandom(11));
+      run_irq();
+      case_done = 1'b1;
+    end
   end
 
 endmodule
