@@ -1224,7 +1224,7 @@ module tb_regs;
     return mask;
   endfunction
 
-  // Compares status and head with the model; call with no burst in flight
+  // Compares status and head with the model, with no burst in flight
   task automatic check_evq(string what);
     logic [31:0] data;
     int count;
@@ -1795,6 +1795,26 @@ module tb_regs;
     idle(60);
     expect_metrics(set_a, "after a disable");
 
+    // a data-symbol set of another frame closes the open frame and opens its own
+    frame_body(16'd7, 2, 6);
+    commit_frame(16'd8, 2);
+    set_a = expected_set(16'd7);
+    drop_at_open = llr_drop_count;
+    gap_at_open = in_gap_count;
+    frame_error_sum = 0;
+    frame_ref_sum = 0;
+    timing_sum = 0;
+    nvar_sum = 0;
+    ppow_sum = 0;
+    data_sets = 0;
+    frame_body(16'd8, 3, 10);
+    expect_metrics(set_a, "frame closed by a data-symbol set");
+    commit_frame(16'd9, 0);
+    set_b = expected_set(16'd8);
+    open_frame(16'd9);
+    idle(60);
+    expect_metrics(set_b, "frame opened by a data-symbol set");
+
     // METRICS_READY sticky bit and a block reset
     read_reg(addr_of("EVT_STATUS"), data);
     check(data[6] === 1'b1, "METRICS_READY set");
@@ -2006,7 +2026,7 @@ module tb_regs;
   end
 
   // CASE PROCESSES
-  // One process per case keeps each compiled process small; Verilator
+  // One process per case keeps each compiled process small. Verilator
   // otherwise builds every case into one function that takes minutes to compile.
   initial begin
     wait (case_started);

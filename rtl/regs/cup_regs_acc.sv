@@ -5,7 +5,7 @@ module cup_regs_acc #(
 ) (
     input  logic              i_clk,
     input  logic              i_rst_n,
-    input  logic              i_clear,  // wins over a term of the same cycle
+    input  logic              i_clear,  // starts a new sum with the term of the same cycle
     input  logic              i_add,
     input  logic [TERM_W-1:0] i_term,
     output logic [ SUM_W-1:0] o_sum     // settled sum of every term added before this cycle
@@ -17,13 +17,19 @@ module cup_regs_acc #(
   logic [ LOW_W-1:0] low_r;
   logic [HIGH_W-1:0] high_r;
   logic              carry_r;
+  logic [   LOW_W:0] term_wide;
   logic [   LOW_W:0] low_sum;
 
-  assign low_sum = {1'b0, low_r} + (LOW_W + 1)'(i_term);
+  assign term_wide = (LOW_W + 1)'(i_term);
+  assign low_sum   = {1'b0, low_r} + term_wide;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_clear) begin
+    if (!i_rst_n) begin
       low_r   <= '0;
+      high_r  <= '0;
+      carry_r <= 1'b0;
+    end else if (i_clear) begin
+      low_r   <= i_add ? term_wide[LOW_W-1:0] : '0;
       high_r  <= '0;
       carry_r <= 1'b0;
     end else begin

@@ -217,7 +217,7 @@ module cup_regs_chain
   assign o_sw_cfg.zc_root = word_r[W_SW_CFG][SW_CFG_ZC_ROOT_LSB+:SW_CFG_ZC_ROOT_W];
 
   // SWITCH COMMANDS
-  // Every bit written 1 becomes a pulse; the switch controller ranks bits written together
+  // Every bit written 1 becomes a pulse. The switch controller ranks bits written together.
   sw_cmd_t   sw_cmd_r;
   reg_data_t cmd_bits;
 

@@ -112,8 +112,6 @@ module cup_regs_met
     end
   end
 
-  // The new frame's own first set is never a data symbol, so the clear
-  // cycle needs no term for the wide sums.
   cup_regs_acc #(
       .SUM_W (POWER_SUM_W),
       .TERM_W(NVAR_W)
@@ -154,7 +152,7 @@ module cup_regs_met
       '{16'hFFFF, 16'hFFFF, 16'hFFFF, 16'hFFFF, 16'hFFFF, 16'hFFFF, 16'hFFFF}
   };
 
-  // Nearest level on one axis; a value on a threshold and zero go away from zero
+  // Nearest level on one axis. A value on a threshold goes away from zero, zero goes positive.
   function automatic logic signed [AXIS_W-1:0] decide(logic signed [AXIS_W-1:0] x,
                                                       mod_e modulation);
     logic [AXIS_W-1:0] magnitude;
@@ -247,7 +245,7 @@ module cup_regs_met
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_clear(sums_clear),
-      .i_add  (evm_add),
+      .i_add  (evm_add && !sums_clear),
       .i_term (error_term_r),
       .o_sum  (error_sum)
   );
@@ -259,7 +257,7 @@ module cup_regs_met
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_clear(sums_clear),
-      .i_add  (evm_add),
+      .i_add  (evm_add && !sums_clear),
       .i_term (ref_term_r),
       .o_sum  (ref_sum)
   );
