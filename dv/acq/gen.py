@@ -175,19 +175,24 @@ def build_attempt(rng, att, cfg, epoch, frame):
     return samples, u, predicted, truth
 
 
-def default_timing_tol(att):
+def default_timing_tol(att, backoff):
     """Centroid error allowed against the channel, in samples.
 
-    Residual CFO leaks each preamble bin into its neighbours, and through the
-    ZC sequence that leakage shows as weak paths far from the main one, which
-    pull the phase slope by up to about 2 samples at 30 kHz.
+    A preamble that starts more than B samples early or 512 - B late leaves
+    part of a data symbol in the FFT window, which costs about 0.4 samples
+    RMS at 15 dB. Residual CFO leaks each preamble bin into its neighbours,
+    and through the ZC sequence that leakage shows as weak paths far from the
+    main one, which pull the phase slope by up to about 2 samples at 30 kHz.
     """
     cfo = abs(att.get("cfo_hz", 0.0))
     if cfo > 20e3:
         return 3.0
+    tol = 0.5 if -backoff <= att["tau"] <= 512 - backoff else 2.0
     if cfo > 8e3:
-        return 1.0
-    return 1.0 if len(att.get("taps", [[0, 1]])) > 1 else 0.5
+        tol += 0.5
+    if len(att.get("taps", [[0, 1]])) > 1:
+        tol += 0.5
+    return tol
 
 
 def play(args):
@@ -311,7 +316,7 @@ def play(args):
             truth=truth, expect=expect, first_cycle=cycle, last_cycle=cycle + end,
             preamble_end_cycle=cycle + preamble_end, cir_end_cycle=cycle + inv_start + 4095, mode=mode, predicted=predicted,
             backoff=backoff, pattern=att.get("pattern"), marginal=att.get("marginal", False),
-            cfo_tol=att.get("cfo_tol", 0.01), resets=resets, busy_events=busy_events, timing_tol=att.get("timing_tol", default_timing_tol(att)),
+            cfo_tol=att.get("cfo_tol", 0.01), resets=resets, busy_events=busy_events, timing_tol=att.get("timing_tol", default_timing_tol(att, cfg["backoff"])),
         ))
         np.savez_compressed(
             args.out / f"attempt{index}.npz",
