@@ -156,9 +156,10 @@ The read multiplexer works on the registered address, and its result is
 registered before PRDATA. The wide sums of the metrics add 32 bits per cycle
 and carry into their upper part one cycle later, and the 64-bit and 48-bit
 sums of the arrival time and the CFO take a low and a high step. Synthesis
-of ``cup_regs`` alone at the ASAP7 slow corner meets the 2.5 ns clock with
-45,294 cells, 9,300 of them flops. The event FIFO holds about half of the
-flops.
+of ``cup_regs`` alone at the ASAP7 slow corner, with the options of the
+full-size synthesis and the block's SDC, meets the 2.5 ns clock with
+45,876 cells, 9,300 of them flops. Its inputs from the units carry no delay
+in that run. The event FIFO holds about half of the flops.
 
 Switch commands and apply
 -------------------------
