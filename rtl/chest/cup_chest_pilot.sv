@@ -165,19 +165,33 @@ module cup_chest_pilot
   logic signed [CSHIFT_W-1:0] comb_im_r;
 
   // C * 2^-diff, rounded, keeping the comb fraction bits
-  function automatic logic signed [CSHIFT_W-1:0] comb_to_symbol(sample_t value,
-                                                                logic signed [4:0] diff);
-    logic signed [ 5:0] left;
-    logic signed [31:0] wide;
-    left = -6'(diff);
-    if (left >= 0) begin
-      wide = 32'(value) <<< left;
+  // The shift amounts and the rounding half come from the job's exponent
+  // difference a cycle ahead, before the first comb value arrives.
+  localparam int unsigned SHIFT_W = 4;
+  localparam int unsigned WIDE_SHIFT_W = SAMPLE_W + EXP_DIFF_MAX + 1;
+
+  logic [ SHIFT_W-1:0] comb_left_r;
+  logic [ SHIFT_W-1:0] comb_right_r;
+  logic [SAMPLE_W-1:0] comb_half_r;
+
+  always_ff @(posedge i_clk) begin
+    comb_left_r  <= exp_diff_r < 0 ? SHIFT_W'(-exp_diff_r) : '0;
+    comb_right_r <= exp_diff_r > 0 ? SHIFT_W'(exp_diff_r) : '0;
+    comb_half_r  <= exp_diff_r > 0 ? SAMPLE_W'(1) << (exp_diff_r - 5'sd1) : '0;
+  end
+
+  function automatic logic signed [CSHIFT_W-1:0] comb_to_symbol(
+      sample_t value, logic [SHIFT_W-1:0] left, logic [SHIFT_W-1:0] right,
+      logic [SAMPLE_W-1:0] half);
+    logic signed [WIDE_SHIFT_W-1:0] wide;
+    if (right == '0) begin
+      wide = WIDE_SHIFT_W'(value) <<< left;
     end else begin
-      wide = (32'(value) + (32'sd1 <<< (-left - 1))) >>> (-left);
+      wide = (WIDE_SHIFT_W'(value) + WIDE_SHIFT_W'($signed({1'b0, half}))) >>> right;
     end
-    if (wide > 32'sd131071) begin
+    if (wide > WIDE_SHIFT_W'(131071)) begin
       return CSHIFT_W'(131071);
-    end else if (wide < -32'sd131071) begin
+    end else if (wide < -WIDE_SHIFT_W'(131071)) begin
       return -CSHIFT_W'(131071);
     end
     return CSHIFT_W'(wide);
@@ -197,8 +211,12 @@ module cup_chest_pilot
     if (read_valid_r) begin
       pilot_r <= i_bank_rdata;
       previous_pilot_r <= pilot_r;
-      comb_re_r <= comb_to_symbol(sample_t'(i_comb_rdata[15:0]), exp_diff_r);
-      comb_im_r <= comb_to_symbol(sample_t'(i_comb_rdata[31:16]), exp_diff_r);
+      comb_re_r <= comb_to_symbol(
+          sample_t'(i_comb_rdata[15:0]), comb_left_r, comb_right_r, comb_half_r
+      );
+      comb_im_r <= comb_to_symbol(
+          sample_t'(i_comb_rdata[31:16]), comb_left_r, comb_right_r, comb_half_r
+      );
       scale_negative_r <= read_negative_r;
       scale_pair_negative_r <= read_negative_r ^ previous_negative_r;
       scale_pair_r <= read_pair_r;
