@@ -132,8 +132,9 @@ access is allowed whatever its protection type.
   access cycle and high in the second. PRDATA is the register's value in the
   first access cycle.
 * PSLVERR is high with PREADY for an access to an unmapped address, for a
-  write to an RO register, and for a write of ``WIENER_DATA`` or
-  ``DEROT_CMD`` while the datapath reset is in effect (see Resets). A write
+  write to an RO register, and for a write of ``WIENER_DATA``,
+  ``DEROT_CMD`` or ``SW_CMD`` while the datapath reset is in effect (see
+  Resets). A write
   that completes with PSLVERR changes nothing. A read with PSLVERR returns
   zero.
 * PSTRB selects the byte lanes that a write changes. A byte lane whose PSTRB
@@ -143,10 +144,6 @@ access is allowed whatever its protection type.
   coefficient memory only when PSTRB[1:0] are both high.
 * A read of a WO register returns zero without error. Reserved bits read
   zero and ignore writes.
-* Registers marked "not implemented yet" are mapped: they read zero, accept
-  writes without effect, and give PSLVERR only where their access type
-  does (a write to RO). Their offsets, fields and reset values are fixed
-  now so that software and the host model can be written against them.
 
 Access types: RW read and write, RO read only, W1C read, write 1 to clear,
 WO write only command (each written 1 acts once, the register holds nothing).
@@ -158,8 +155,9 @@ Offsets are byte offsets from the block's base. Every counter is 32 bits,
 unsigned and saturates at 2^32 - 1 in its unit. The counters of the time
 base, ingest and LLR output are cleared only by ``i_rst_n``. Those of the
 derotator, resampler, FFT and channel estimator are also cleared by the
-datapath reset. Fields not listed are reserved. The column "impl" is "no" for
-registers that are not implemented yet.
+datapath reset, and so are the counters of acquisition, the tracking loops
+and the switch table. Fields not listed are reserved. The column "impl" is
+"yes" for every register of this version.
 
 Global control and status
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -497,8 +495,49 @@ offset  name                access  reset        impl  fields
 ======  ==================  ======  ===========  ====  ==========================================
 
 A switch command is rejected whole if its time is not at least ``MIN_LEAD``
-ahead of T when it is armed, if no entry is free, or if its time is within
-one frame of an armed entry's.
+(65,536 samples) ahead of T when it is armed, if no entry is free, or if its
+time is within one frame of an armed entry's.
+
+ARM copies the staging registers in the cycle of the write. The command is
+judged one cycle later against the entries armed in that cycle, and an
+accepted switch takes the lowest free entry. All reasons are reported
+together:
+
+* late when ``SW_TIME - T < 65536 * 65536``, as a signed 64-bit difference
+  with T of the cycle in which the ``SW_CMD`` write completes,
+* conflict when ``|SW_TIME - SW_TIME_e| < 589824 * 65536`` for an armed
+  entry e,
+* table full when no entry is free.
+
+CANCEL frees entry ``CANCEL_INDEX`` and CLEAR_ALL frees every entry, in the
+cycle of the write. An ARM written together with CANCEL or CLEAR_ALL is
+judged after the cancel, and the cancel stands even if the ARM is rejected.
+LAST_INDEX is the entry taken, or for a rejected ARM the lowest conflicting
+entry (0 without a conflict). Only ARM updates LAST_INDEX, LAST_REJECTED,
+LAST_LATE and LAST_CONFLICT. ``SW_APPLIED_COUNT`` and ``SW_REJECTED_COUNT``
+are cleared by the datapath reset, like the other chain counters. While the
+datapath reset is in effect a write of ``SW_CMD`` completes with PSLVERR and
+does nothing.
+
+A switch is applied on the first sample with ``T >= SW_TIME``, as long as T
+advances by less than 8 samples per cycle. After a forward jump of T past
+``SW_TIME`` (an epoch load) it is applied three cycles after the first such
+sample. On the applied sample the following change together:
+
+* a satellite switch loads its entry's polynomials into the active
+  ephemeris bank with ``SW_TIME`` as their start and discards a pending
+  time-started segment,
+* with NEW_EPOCH the TX-epoch working copy takes ``SW_TX_EPOCH``,
+* with NEW_ROOT the ZC_ROOT field of the ``FRAME_CFG0`` shadow takes the
+  entry's root, which commits with the next frame,
+* the loop states are reset and an acquisition in progress is abandoned,
+* the resampler re-anchors and drops the partial symbol, which invalidates
+  the comb,
+* the mode enters ACQUIRE.
+
+A switch applied while ENABLE is low changes the ephemeris and the ZC root
+as usual and leaves the mode DISABLED. Its TX epoch does not persist,
+because the working copy follows ``TX_EPOCH`` while the chain is disabled.
 
 Event FIFO
 ~~~~~~~~~~
@@ -534,10 +573,10 @@ code  event               data word
 0x05  SEG_ACTIVATED       zero
 0x06  SEG_REJECTED        zero
 0x07  SEG_EXPIRED         zero
-0x08  SEG_DISCARDED       switch entry index
+0x08  SEG_DISCARDED       mask of the switch entries whose segments were discarded
 0x09  SW_APPLIED          switch entry index
 0x0A  SW_REJECTED         [0] late, [1] conflict, [2] table full
-0x0B  SW_CANCELLED        switch entry index
+0x0B  SW_CANCELLED        mask of the cancelled switch entries
 0x0C  ACQ_DONE            timing offset, signed Q16.16
 0x0D  ACQ_FAIL            frame number
 0x0E  LOCK_LOST           frame number
@@ -700,9 +739,10 @@ m + 1, and ``STATUS.DP_RESET_ACTIVE`` is high in exactly those cycles.
 
 * The APB port works normally through a datapath reset, and an access in the
   first cycle after it ends completes normally.
-* While the datapath reset is in effect, writes of ``WIENER_DATA`` and
-  ``DEROT_CMD`` complete with PSLVERR and do nothing, because the logic
-  behind them is in reset.
+* While the datapath reset is in effect, writes of ``WIENER_DATA``,
+  ``DEROT_CMD`` and ``SW_CMD`` complete with PSLVERR and do nothing, because
+  the logic behind them (the channel estimator, the derotator and the
+  switch table) is in reset.
 * Input samples are counted as dropped, as while the chain is disabled.
 * The LLR port finishes a packet that it had already started, through
   TLAST, with TREADY honoured. It then presents nothing (TVALID low) until
@@ -713,6 +753,8 @@ m + 1, and ``STATUS.DP_RESET_ACTIVE`` is high in exactly those cycles.
 * Both per-frame table entries follow the shadow, and the TX epoch working
   copy follows ``TX_EPOCH``.
 * Armed switch entries are cleared and their segments discarded.
+  SEG_DISCARDED (with the mask of the cleared satellite entries) is raised
+  in the first cycle of the datapath reset.
 * The Wiener coefficient sets return to their defaults, because they live in
   the channel estimator. The host rewrites any custom set after the reset.
 
@@ -726,22 +768,31 @@ Receiver modes
 The mode machine has the states DISABLED, ACQUIRE, SYNC, TRACK and
 HOLDOVER. ``STATUS.MODE`` shows the state.
 
-============  ===================================  ============  =================
-from          condition                            to            re-anchor pulse
-============  ===================================  ============  =================
-DISABLED      ENABLE and ACQ_BYPASS                SYNC          yes
-DISABLED      ENABLE and not ACQ_BYPASS            ACQUIRE       no
-SYNC          a preamble initializes the comb      TRACK         no
-any           ENABLE low                           DISABLED      no
-any           datapath reset                       DISABLED      no (reset)
-============  ===================================  ============  =================
+============  ==========================================  ============  =================
+from          condition                                   to            re-anchor pulse
+============  ==========================================  ============  =================
+DISABLED      ENABLE and ACQ_BYPASS                       SYNC          yes
+DISABLED      ENABLE and not ACQ_BYPASS                   ACQUIRE       no
+ACQUIRE       acquisition result added to the loops       SYNC          yes
+HOLDOVER      acquisition result added to the loops       SYNC          yes
+SYNC          a preamble initializes the comb             TRACK         no
+SYNC          third frame start in SYNC without a comb    ACQUIRE       no
+              initialization
+TRACK         loss of lock                                HOLDOVER      no
+any           switch applied, ENABLE high                 ACQUIRE       no
+any           ENABLE low                                  DISABLED      no
+any           datapath reset                              DISABLED      no (reset)
+============  ==========================================  ============  =================
 
-The mode changes one cycle after its condition is seen. ACQ_BYPASS is looked
-at only when leaving DISABLED. ACQUIRE is left only by disable or the
-datapath reset until acquisition is built, which will move it to SYNC.
-HOLDOVER is entered on loss of lock once the loops exist, and is left by
-acquisition (to SYNC) or by disable. In ACQUIRE, SYNC and HOLDOVER no LLRs
-are produced.
+The mode changes one cycle after its condition is seen. Disable wins over a
+switch, and a switch wins over every other condition in the same cycle.
+ACQ_BYPASS is looked at only when leaving DISABLED. Acquisition runs on every
+frame in ACQUIRE and in HOLDOVER. After ``HOLDOVER_TIMEOUT`` frames in
+HOLDOVER the HOLDOVER_TIMEOUT error is raised once and HOLDOVER continues (0
+turns the timeout off). In ACQUIRE, SYNC and HOLDOVER no LLRs are produced,
+and the loops hold their corrections. The mode machine enters the datapath
+reset one cycle ahead of the rest of the chain, so DP_RESET written together
+with ENABLE never moves the mode.
 
 Collisions and ordering
 -----------------------
@@ -786,6 +837,25 @@ are where a host access meets the hardware, or two hardware requests meet.
        only, so an armed satellite switch never blocks it or is blocked by it.
    * - switch ARM in the apply cycle of another entry
      - The applying entry is freed in that cycle and is no longer a conflict.
+   * - switch ARM written in the cycle before another entry's applied
+       sample
+     - The applying entry still counts, as a conflict or as a full table.
+   * - CANCEL of an entry in the cycle of its applied sample
+     - The switch is applied and the cancel does nothing.
+   * - ARM written together with CANCEL or CLEAR_ALL
+     - The cancel acts first, and it stands even if the ARM is rejected.
+   * - acquisition result and switch in the same cycle
+     - The switch wins. The mode enters ACQUIRE without a re-anchor pulse
+       and the loops drop the result.
+   * - datapath reset in the cycle of a switch's applied sample
+     - No switch. The entry is cleared with the table.
+   * - switch with NEW_ROOT applied in the cycle of a ``FRAME_CFG0`` write
+     - ZC_ROOT takes the switch's root and the other fields take the write.
+       Both commit with the next frame.
+   * - switch with NEW_EPOCH applied while the chain is disabled
+     - The working copy keeps following ``TX_EPOCH``.
+   * - pop of an empty event FIFO while events enter
+     - Nothing is removed.
    * - 64-bit counter or time read in two halves (``TB_T``,
        ``RS_PREAMBLE_T``, ``FL_CORR``, ``TL_CORR``)
      - Reading ``_LO`` returns the live low half and copies the live high
