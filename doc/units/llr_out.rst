@@ -71,6 +71,11 @@ dropped whole: its bins are ignored up to the next first bin,
 ``o_drop_count`` counts it, and the next admitted symbol carries the drop
 flag (TUSER bit 25) on every beat.
 
+``o_drop_tag`` shows the tag of the last symbol counted as dropped and
+changes with ``o_drop_count``, which raises the LLR_DROP event with it. When
+a refused first bin also aborts the symbol before it, the tag is the refused
+one's.
+
 The release rule keeps a symbol in the FIFO from its first bin until it has
 been sent. At 256-QAM with one symbol every 4,608 cycles, a symbol completes
 about 3,200 cycles after its first bin, and about 1,400 cycles remain before
