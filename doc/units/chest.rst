@@ -296,13 +296,18 @@ Synthesis
 ---------
 
 The unit alone was synthesized at the ASAP7 slow corner with a 2.5 ns clock
-and the top level's port delays. It has 126,499 cells, 28,997 of them
+and the top level's port delays. It has 122,288 cells, 31,987 of them
 registers (12,800 in the coefficient sets), and a reported area of
-35,854 um^2 beside its five SRAM macros. The clock is met by the layout
-estimate with 73 ps to spare. Synthesis trades spare time for area here, and
-by its estimate a build for speed would have about 1 ns to spare. The latest
-path is the correlation term of one pilot, a 48-bit difference of two
-products followed by its conditional negation.
+36,417 um^2 beside its five SRAM macros. The clock is met by the layout
+estimate with 1 ps to spare. Synthesis trades spare time for area here, and
+by its estimate a build for speed would have about 1.1 ns to spare. The
+latest path is a least-squares product of the pass, a 16x16 multiply behind
+the sign select of its factor.
+
+No stage holds more than one 16x16 product or one add of 32 bits, with one
+exception. The micro-rotations of the vectoring CORDIC that measures
+``|R'|`` add 34 bits, because the 32-bit mantissa sets the width and each
+direction needs the whole previous sum.
 
 Ports
 -----
