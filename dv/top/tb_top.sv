@@ -41,6 +41,7 @@ module tb_top;
   assign probe_preamble_t = dut.preamble_t;
   assign probe_slot = dut.slot;
   assign probe_eph = dut.eph_eslot;
+  assign probe_derot = dut.derot_eslot;
   assign probe_txs = dut.txs;
   assign probe_mode = dut.mode;
 
@@ -145,6 +146,7 @@ module tb_top;
   real phase_last;
   bit phase_valid;
   int phase_steps;
+  int phase_slots;
   real phase_step_max;
 
   // switches and channel states
@@ -851,6 +853,7 @@ module tb_top;
     cross_im = out_im * in_re - out_re * in_im;
     phase = -$atan2(cross_im, cross_re) / (2.0 * PI);
     if (phase_valid && probe_derot.slot.t - phase_last_t == 65536) begin
+      phase_slots++;
       step = phase - phase_last - real'(probe_derot.fcw) / 281474976710656.0;
       step = step - $floor(step + 0.5);
       if (abs_real(step) > phase_step_max) phase_step_max = abs_real(step);
@@ -1620,7 +1623,9 @@ module tb_top;
     if (windows_checked > 0)
       $fdisplay(targets_fd, "window_min_margin %.4f 0 %0d", window_margin, window_margin >= 0.0);
     $fdisplay(targets_fd, "phase_step_max_cycles %.6f %.6f %0d", phase_step_max, PHASE_STEP_LIMIT,
-              phase_steps == 0);
+              phase_steps == 0 && phase_slots > 0);
+    $fdisplay(targets_fd, "phase_slots %0d 0 %0d", phase_slots, phase_slots > 0);
+    if (phase_slots == 0) fail("the NCO phase was never compared between two slots");
     $fdisplay(targets_fd, "boundary_skips %0d 0 1", boundary_skips);
     $fdisplay(targets_fd, "boundary_omissions %0d 0 1", boundary_omits);
     if (cfg.text("expect_boundary_skip", "off") == "on" && boundary_skips + boundary_omits == 0)
@@ -1817,6 +1822,7 @@ module tb_top;
     txs_cycle_last = -10;
     phase_valid = 0;
     phase_steps = 0;
+    phase_slots = 0;
     phase_step_max = 0.0;
     txs_sample_last = -1;
     boundary_skips = 0;
