@@ -33,12 +33,38 @@ def read_results(path):
     return results, status, errors, events
 
 
+def read_blocks(path):
+    """Product and inverse blocks recorded at the ports, as (first cycle, last cycle, values)."""
+    blocks = {"f": [], "c": []}
+    current = {}
+    for line in path.read_text().splitlines():
+        words = line.split()
+        kind, cycle, first, last = words[0], int(words[1]), int(words[2]), int(words[3])
+        if first:
+            current[kind] = dict(start=cycle, values=np.zeros(4096, dtype=complex), count=0)
+        block = current.get(kind)
+        if block is None:
+            continue
+        if kind == "f":
+            index, i, q = block["count"], words[4], words[5]
+        else:
+            index, i, q = int(words[4], 16), words[5], words[6]
+        block["values"][index] = signed(int(i, 16), 16) + 1j * signed(int(q, 16), 16)
+        block["count"] += 1
+        if last:
+            if block["count"] == 4096:
+                blocks[kind].append((block["start"], cycle, block["values"]))
+            current.pop(kind)
+    return blocks
+
+
 def main():
     out = pathlib.Path(sys.argv[1])
     meta = json.loads((out / "meta.json").read_text())
     c = meta["cfg"]
     cfg = model.Config(c["window"], c["ac_threshold"], c["peak_threshold"], c["agree_tol"])
     results, status, errors, events = read_results(out / "out.txt")
+    blocks = read_blocks(out / "blocks.txt") if meta.get("chain") else None
     failures = []
     if errors != 0:
         failures.append(f"testbench status checks: {errors}")
@@ -69,9 +95,17 @@ def main():
             oks += r["ok"]
             fails += 1 - r["ok"]
         z = np.load(out / f"attempt{index}.npz")
-        ref = model.attempt(z["samples"], z["times"], 0, z["finv"], z["cir"], att["backoff"], cfg)
+        finv, cir, cir_end = z["finv"], z["cir"], att["cir_end_cycle"]
+        if blocks is not None:
+            inside = [[b for b in blocks[kind] if att["first_cycle"] <= b[0] < r["cycle"]]
+                      for kind in ("f", "c")]
+            if not inside[0] or not inside[1]:
+                failures.append(f"{label}: no product or inverse block before the result")
+                continue
+            finv, cir, cir_end = inside[0][-1][2], inside[1][-1][2], inside[1][-1][1]
+        ref = model.attempt(z["samples"], z["times"], 0, finv, cir, att["backoff"], cfg)
         latency = r["cycle"] - att["preamble_end_cycle"]
-        own = r["cycle"] - att["cir_end_cycle"]
+        own = r["cycle"] - cir_end
         cfo_truth = (r["cfo"] - truth["cfo"]) * 4096
         timing_truth = r["timing"] - truth["centroid"]
         print(f"{label}: ok {r['ok']} (model {int(ref['ok'])}: crossed {int(ref['crossed'])} "

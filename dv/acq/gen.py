@@ -1,5 +1,6 @@
 import argparse
 import json
+import os
 import pathlib
 import sys
 
@@ -15,6 +16,7 @@ SYM_LEN = wf.SYM_LEN
 RMS = 8192.0
 LEAD = 3000          # samples streamed ahead of the gate
 TAIL = 25600         # samples streamed after the predicted preamble start
+CHAIN_TAIL = 36000   # the same with the FFT and channel estimator in the loop
 FWD_DELAY = 4144     # window end to first forward bin
 FINV_GAP = 32        # last forward bin to first o_finv bin
 INV_DELAY = 4144     # last o_finv bin to first inverse bin
@@ -110,7 +112,8 @@ class Stream:
     def __init__(self):
         self.cols = {name: [] for name in (
             "rst", "mode", "abort", "valid", "gap", "i", "q", "t", "pt",
-            "fflags", "fi", "fq", "bflags", "bi", "bq", "bin", "frame", "exp")}
+            "fflags", "fi", "fq", "bflags", "bi", "bq", "bin", "frame", "exp",
+            "txv", "txdisc", "txframe", "txsym", "txsample")}
 
     def add(self, count, **values):
         for name, col in self.cols.items():
@@ -126,7 +129,7 @@ class Stream:
                 for name, col in self.cols.items()}
 
 
-def build_attempt(rng, att, cfg, epoch, frame):
+def build_attempt(rng, att, cfg, epoch, frame, tail):
     """Samples, truth and port streams of one attempt's segment."""
     window = min(cfg["window"], 1000)
     backoff = cfg["backoff"]
@@ -139,12 +142,12 @@ def build_attempt(rng, att, cfg, epoch, frame):
     root = att.get("root", 25)
 
     first = -window - LEAD
-    count = TAIL - first
+    count = tail - first
     u = np.arange(first, first + count)
     if att.get("noise_only"):
         signal = np.zeros(count, dtype=complex)
     else:
-        tx, origin = transmit(rng, root, before=3, after=6, decoy_gain=att.get("decoy_gain"))
+        tx, origin = transmit(rng, root, before=3, after=9, decoy_gain=att.get("decoy_gain"))
         rx = np.zeros(tx.size, dtype=complex)
         for delay, gain in taps:
             rx += gain * delayed(tx, tau + delay)
@@ -210,7 +213,8 @@ def play(args):
     gap_rate = spec.get("gap_rate", 0.005)
     for index, att in enumerate(spec["attempts"]):
         frame = frame0 + index
-        samples, u, predicted, truth = build_attempt(rng, att, cfg, epoch, frame)
+        samples, u, predicted, truth = build_attempt(rng, att, cfg, epoch, frame,
+                                                     CHAIN_TAIL if spec.get("chain") else TAIL)
         mode = MODE[att.get("mode", spec.get("mode", "acquire"))]
 
         # slots: invalid slots carry no sample, gap slots carry zero
@@ -253,7 +257,7 @@ def play(args):
         fwd_start = window_end + FWD_DELAY + jitter
         finv_start = fwd_start + 4096 + FINV_GAP + jitter
         inv_start = finv_start + 4096 + INV_DELAY + jitter
-        end = inv_start + 4096 + 200
+        end = count if spec.get("chain") else inv_start + 4096 + 200
         assert end <= count, "segment too short"
 
         fflags = np.zeros(count, dtype=int)
@@ -304,7 +308,15 @@ def play(args):
             elif event["kind"] == "mode_until":
                 modes[:at] = MODE[event["mode"]]
 
-        stream.add(end, rst=rst[:end], mode=modes[:end], abort=abort[:end], valid=valid[:end],
+        # TX-grid stream for the FFT when the real FFT and estimator are in the loop
+        m = frame * FRAME_LEN + u[sample_index]
+        txv = valid.copy()
+        txdisc = np.zeros(count, dtype=int)
+        txdisc[int(np.flatnonzero(valid)[0])] = 1
+
+        stream.add(end, txv=txv[:end], txdisc=txdisc[:end], txframe=(m[:end] // FRAME_LEN) & 0xFFFF,
+                   txsym=(m[:end] % FRAME_LEN) // SYM_LEN, txsample=m[:end] % SYM_LEN,
+                   rst=rst[:end], mode=modes[:end], abort=abort[:end], valid=valid[:end],
                    gap=gap[:end], i=data.real[:end].astype(int), q=data.imag[:end].astype(int),
                    t=t_slot[:end], pt=pt[:end], fflags=fflags[:end], fi=fi[:end], fq=fq[:end],
                    bflags=bflags[:end], bi=bi[:end], bq=bq[:end], bin=bbin[:end],
@@ -327,8 +339,17 @@ def play(args):
     stream.add(64, rst=1, mode=MODE["acquire"])
     cols = stream.arrays()
     total = len(cols["rst"])
-    with open(args.out / "stim.txt", "w") as f:
-        for c in range(total):
+    if spec.get("chain"):
+        with open(args.out / "stim.txt", "w") as f:
+            for c in range(total):
+                f.write("%x %x %x %x %x %x %x %x %x %x %x %x %x %x\n" % (
+                    cols["rst"][c], cols["mode"][c], cols["abort"][c], cols["valid"][c], cols["gap"][c],
+                    int(cols["i"][c]) & 0xFFFF, int(cols["q"][c]) & 0xFFFF,
+                    int(cols["t"][c]) & ((1 << 64) - 1), int(cols["pt"][c]) & ((1 << 64) - 1),
+                    cols["txv"][c], cols["txdisc"][c], cols["txframe"][c], cols["txsym"][c],
+                    cols["txsample"][c]))
+    with open(args.out / "stim.txt", "w") if not spec.get("chain") else open(os.devnull, "w") as f:
+        for c in range(total if not spec.get("chain") else 0):
             f.write("%x %x %x %x %x %x %x %x %x %x %x %x %x %x %x %x %x %x\n" % (
                 cols["rst"][c], cols["mode"][c], cols["abort"][c], cols["valid"][c], cols["gap"][c],
                 int(cols["i"][c]) & 0xFFFF, int(cols["q"][c]) & 0xFFFF, int(cols["t"][c]) & ((1 << 64) - 1),
@@ -336,11 +357,12 @@ def play(args):
                 int(cols["fi"][c]) & 0xFFFF, int(cols["fq"][c]) & 0xFFFF, cols["bflags"][c],
                 int(cols["bi"][c]) & 0xFFFF, int(cols["bq"][c]) & 0xFFFF, cols["bin"][c],
                 cols["frame"][c], cols["exp"][c]))
-    meta = dict(case=spec.get("name", args.case), cfg=cfg, attempts=attempts, cycles=total)
+    meta = dict(case=spec.get("name", args.case), cfg=cfg, attempts=attempts, cycles=total,
+                chain=bool(spec.get("chain")))
     (args.out / "meta.json").write_text(json.dumps(meta, indent=1))
     (args.out / "plusargs.txt").write_text(
         f"+window={cfg['window']} +ac_thr={cfg['ac_threshold']} +peak_thr={cfg['peak_threshold']} "
-        f"+tol={cfg['agree_tol']} +backoff={cfg['backoff']}\n")
+        f"+tol={cfg['agree_tol']} +backoff={cfg['backoff']} +root={spec['attempts'][0].get('root', 25)}\n")
 
 
 def main():

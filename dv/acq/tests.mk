@@ -1,9 +1,10 @@
-ACQ_TESTS := acq_cfo acq_delay acq_multipath acq_pattern acq_decoy acq_noise acq_abort acq_reset
+ACQ_TESTS := acq_cfo acq_delay acq_multipath acq_pattern acq_decoy acq_noise acq_abort acq_reset \
+  acq_chain
 TESTS += $(ACQ_TESTS)
 
-# $(1) case, $(2) seed
+# $(1) case, $(2) seed, $(3) testbench
 acq_case = $(PYTHON) dv/acq/gen.py --case dv/tests/cases/$(1).json --seed $(2) --out $(BUILD)/acq/$(1) && \
-  $(call sim_run,dv/acq/tb_acq.f,tb_acq,$(2),$(call sim_random_start,$(2),cup_acq) +dir=$(BUILD)/acq/$(1) \
+  $(call sim_run,dv/acq/$(3).f,$(3),$(2),$(call sim_random_start,$(2),cup_acq) +dir=$(BUILD)/acq/$(1) \
   $$(cat $(BUILD)/acq/$(1)/plusargs.txt)) && \
   $(PYTHON) dv/acq/check.py $(BUILD)/acq/$(1)
 
@@ -12,25 +13,29 @@ test-acq:
 	@$(MAKE) --no-print-directory -k $(ACQ_TESTS)
 
 acq_cfo:
-	$(call run_test,acq_cfo,$(call acq_case,acq_cfo,31))
+	$(call run_test,acq_cfo,$(call acq_case,acq_cfo,31,tb_acq))
 
 acq_delay:
-	$(call run_test,acq_delay,$(call acq_case,acq_delay,32))
+	$(call run_test,acq_delay,$(call acq_case,acq_delay,32,tb_acq))
 
 acq_multipath:
-	$(call run_test,acq_multipath,$(call acq_case,acq_multipath,33))
+	$(call run_test,acq_multipath,$(call acq_case,acq_multipath,33,tb_acq))
 
 acq_pattern:
-	$(call run_test,acq_pattern,$(call acq_case,acq_pattern,34))
+	$(call run_test,acq_pattern,$(call acq_case,acq_pattern,34,tb_acq))
 
 acq_decoy:
-	$(call run_test,acq_decoy,$(call acq_case,acq_decoy,38))
+	$(call run_test,acq_decoy,$(call acq_case,acq_decoy,38,tb_acq))
 
 acq_noise:
-	$(call run_test,acq_noise,$(call acq_case,acq_noise,35))
+	$(call run_test,acq_noise,$(call acq_case,acq_noise,35,tb_acq))
 
 acq_abort:
-	$(call run_test,acq_abort,$(call acq_case,acq_abort,36))
+	$(call run_test,acq_abort,$(call acq_case,acq_abort,36,tb_acq))
 
 acq_reset:
-	$(call run_test,acq_reset,$(call acq_case,acq_reset,37))
+	$(call run_test,acq_reset,$(call acq_case,acq_reset,37,tb_acq))
+
+# The FFT and the channel estimator in the loop instead of their stream models
+acq_chain:
+	$(call run_test,acq_chain,$(call acq_case,acq_chain,39,tb_acq_chain))
