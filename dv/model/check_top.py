@@ -14,7 +14,7 @@ from cupref import waveform as wf  # noqa: E402
 
 SAMPLE_RATE = 400e6
 CARRIER_HZ = {"ka": 20e9, "ku": 12e9}
-CHECKS = ("framing", "llr", "evm", "window", "cfo", "arrival", "prefix", "metrics", "acq", "switch")
+CHECKS = ("framing", "llr", "evm", "window", "cfo", "arrival", "prefix", "metrics", "acq", "preamble_t", "switch")
 DEFAULT_CHECKS = ("framing", "llr", "evm", "window")
 EV_ACQ_DONE = 0x0C
 EV_ACQ_FAIL = 0x0D
@@ -157,7 +157,9 @@ def run_reference(run, cfg, truth, sync, interpolator="ideal"):
             piece_times = times[lo + first_cycle - first:piece_end - first]
             meta["pieces"].append(dict(id=piece_id, first=piece_first, end=piece_end, tx_epoch=tx_epoch,
                                        segments=len(eph.segments), rejected=len(eph.rejected),
-                                       mark=None if mark is None else mark["cycle"]))
+                                       mark=None if mark is None else mark["cycle"],
+                                       mark_t=None if mark is None else mark["slot_t"] / t_one))
+            meta.setdefault("_mappers", {})[piece_id] = tx_mapper(tx_epoch, eph, times)
             if eph.segments and record.size:
                 sat = sum(1 for c in (switches or {}).get("channel", []) if c["cycle"] <= piece_first)
                 piece_truth = files.read_truth(run / "truth.txt", sat)
@@ -172,6 +174,20 @@ def run_reference(run, cfg, truth, sync, interpolator="ideal"):
                 results += piece_results
             piece_id += 1
     return results, meta
+
+
+def tx_mapper(tx_epoch, eph, times):
+    """Receive T (samples) of a TX index on the ephemeris mapping of a part of the record."""
+    grid = times[::64]
+
+    def delay_fn(t):
+        return eph.delay(np.asarray(t) * float(ephem.T_ONE))
+
+    def mapper(m):
+        return float(frontend.rx_position(np.array([m]), tx_epoch, delay_fn, times=grid)[0]) if eph.segments \
+            else np.nan
+
+    return mapper
 
 
 def loop_config(cfg):
@@ -203,6 +219,12 @@ def run_piece(slots, times, tx_epoch, eph, cfg, truth, sync, interpolator, bypas
 
     def fcw_fn(t):
         return eph.fcw(np.asarray(t) * t_one)
+
+    # first frame whose preamble starts inside this part of the record
+    starts = frontend.rx_position(np.arange(len(frame_configs(cfg))) * float(wf.FRAME_LEN), tx_epoch, delay_fn,
+                                  times=times[::64])
+    inside = np.flatnonzero(np.isfinite(starts) & (starts >= times[0]))
+    meta["pieces"][-1]["first_full_frame"] = int(inside[0]) if inside.size else None
 
     if sync == "loops":
         receiver = closed.ClosedLoop(slots, times, tx_epoch, fcw_fn, delay_fn, frame_configs(cfg),
@@ -239,19 +261,34 @@ def run_piece(slots, times, tx_epoch, eph, cfg, truth, sync, interpolator, bypas
 
 # FRAMING
 def piece_finder(meta):
-    """Piece of a packet or trace entry from its first cycle; a switch keeps what starts before it settles."""
-    starts = []
-    for piece in meta["pieces"]:
-        starts.append(piece["first"] + (MARK_SLACK if piece["mark"] is not None else 0))
-    starts = np.array(starts[1:] if starts else [], dtype=np.int64)
+    """Piece of a packet or traced symbol from its first cycle and its frame and symbol.
 
-    def find(cycle):
-        return np.searchsorted(starts, cycle, side="right")
+    A symbol that starts at the port after a switch mark still belongs to
+    the part before it when its window, on that part's own mapping, ended
+    before the mark.
+    """
+    pieces = meta["pieces"]
+    starts = np.array([p["first"] + (MARK_SLACK if p["mark"] is not None else 0) for p in pieces[1:]],
+                      dtype=np.int64)
+    mappers = meta.get("_mappers", {})
+
+    def find(cycle, frame, symbol):
+        cycle, frame, symbol = np.atleast_1d(cycle), np.atleast_1d(frame), np.atleast_1d(symbol)
+        index = np.searchsorted(starts, cycle, side="right")
+        for n in np.flatnonzero(index > 0):
+            piece = pieces[index[n]]
+            before = mappers.get(pieces[index[n] - 1]["id"])
+            if piece["mark"] is None or before is None:
+                continue
+            end = before(float(frame[n]) * wf.FRAME_LEN + (float(symbol[n]) + 1) * wf.SYM_LEN)
+            if np.isfinite(end) and end <= piece["mark_t"]:
+                index[n] -= 1
+        return index
 
     return find
 
 
-def check_framing(beats, cfgs, status, piece_of=lambda cycle: 0):
+def check_framing(beats, cfgs, status, piece_of=lambda cycle, frame, symbol: [0]):
     errors = []
     warnings = []
     beyond = 0
@@ -269,8 +306,9 @@ def check_framing(beats, cfgs, status, piece_of=lambda cycle: 0):
             current = []
             if key is None:
                 continue
-            if int(piece_of(first_cycle)) != piece:
-                piece = int(piece_of(first_cycle))
+            where = int(piece_of(first_cycle, key[0], key[1])[0])
+            if where != piece:
+                piece = where
                 previous = None
             key = (piece,) + key
             if key in symbols:
@@ -366,14 +404,15 @@ def compare_llr(dut, ref_by_key, bits):
 
 
 # EVM
-def compare_evm(obs, ref_by_key, grid, piece_of=lambda cycle: 0):
+def compare_evm(obs, ref_by_key, grid, piece_of=lambda cycle, frame, symbol: np.zeros(np.size(cycle), int)):
     err_dut = err_ref = power = 0.0
     symbols = 0
     missing = 0
     # every row takes the piece of its symbol's first traced bin
     order = obs["frame"] * wf.SYMS_PER_FRAME + obs["symbol"]
     starts = np.r_[0, np.flatnonzero(np.diff(order)) + 1]
-    piece = np.repeat(piece_of(obs["cycle"][starts]), np.diff(np.r_[starts, order.size]))
+    piece = np.repeat(piece_of(obs["cycle"][starts], obs["frame"][starts], obs["symbol"][starts]),
+                      np.diff(np.r_[starts, order.size]))
     for key in sorted(set(zip(piece.tolist(), obs["frame"].tolist(), obs["symbol"].tolist()))):
         ref = ref_by_key.get(key)
         if ref is None:
@@ -528,9 +567,18 @@ def check_acq(run, cfg, status, meta, truth):
         if not a["ok"]:
             continue
         row = dict(cycle=a["cycle"], timing=a["timing"] / 65536.0)
-        if a["preamble_t"] is not None and truth:
-            arrival = (a["preamble_t"] + a["timing"]) / 65536.0
-            frame = min(truth, key=lambda f: abs(truth[f]["arrival_t"] / 65536.0 - a["preamble_t"] / 65536.0))
+        model = [m for m in meta.get("attempts", []) if a["preamble_t"] is not None and
+                 abs(m["slot_t"] - a["preamble_t"] / 65536.0) < wf.SYM_LEN]
+
+        # the timing is relative to the resampler's mapping, which the model's prediction follows
+        predicted = model[0]["slot_t"] if model else None
+        if a["preamble_t"] is not None and predicted is not None:
+            row["preamble_t_error"] = a["preamble_t"] / 65536.0 - predicted
+        if predicted is None and a["preamble_t"] is not None:
+            predicted = a["preamble_t"] / 65536.0
+        if predicted is not None and truth:
+            arrival = predicted + row["timing"]
+            frame = min(truth, key=lambda f: abs(truth[f]["arrival_t"] / 65536.0 - predicted))
             row["frame"] = frame
             row["truth_error"] = arrival - truth[frame]["arrival_t"] / 65536.0
             if abs(row["truth_error"]) > targets.ACQ_TIMING_TRUTH:
@@ -548,8 +596,6 @@ def check_acq(run, cfg, status, meta, truth):
             row["cfo_truth_error_hz"] = row["cfo_hz"] - truth_residual
             if abs(row["cfo_truth_error_hz"]) > targets.ACQ_CFO_TRUTH_HZ:
                 failures.append(f"acq: CFO at cycle {a['cycle']} is {row['cfo_truth_error_hz']:.0f} Hz off")
-        model = [m for m in meta.get("attempts", []) if a["preamble_t"] is not None and
-                 abs(m["slot_t"] - a["preamble_t"] / 65536.0) < wf.SYM_LEN]
         if model:
             row["model_timing"] = model[0]["timing"]
             row["model_cfo_hz"] = model[0]["cfo"] * SAMPLE_RATE
@@ -580,6 +626,19 @@ def check_acq(run, cfg, status, meta, truth):
             failures.append(f"acq: frame {m['frame']} acquired where the model fails with margin")
     if not attempts and "none" == sequence == bounds == successes:
         failures.append("acq: no acquisition attempt and no expected outcome")
+    return figures, failures
+
+
+def check_preamble_t(acq_figures):
+    """RS_PREAMBLE_T of every successful attempt against the model's predicted arrival of that preamble."""
+    if acq_figures is None:
+        return None, ["preamble_t: no acquisition attempt"]
+    errors = [r["preamble_t_error"] for r in acq_figures["successes_checked"] if "preamble_t_error" in r]
+    if not errors:
+        return None, ["preamble_t: no successful attempt with RS_PREAMBLE_T and a model attempt"]
+    figures = dict(attempts=len(errors), largest=float(max(errors, key=abs)))
+    failures = [f"preamble_t: RS_PREAMBLE_T {e:.2f} samples from the predicted arrival"
+                for e in errors if abs(e) > targets.PREAMBLE_T_ERROR]
     return figures, failures
 
 
@@ -615,12 +674,12 @@ def check_switch(run, cfg, meta, dut, ref_by_key, bits):
 
         # no LLRs of the first full frame after it, every symbol of the second, all like the model
         piece = next((p for p in meta["pieces"] if p["mark"] == mark["cycle"]), None)
-        frames = sorted({k[1] for k in ref_by_key if piece is not None and k[0] == piece["id"]})
-        if piece is None or not frames:
-            failures.append(f"switch {arm['index']}: the model receives no frame after it")
+        if piece is None or piece.get("first_full_frame") is None:
+            failures.append(f"switch {arm['index']}: no full frame after it")
             rows.append(row)
             continue
-        first_full, second_full = frames[0], frames[0] + 1
+        first_full = piece["first_full_frame"]
+        second_full = first_full + 1
         mine = {k: v for k, v in dut.items() if k[0] == piece["id"]}
         early = sorted(k for k in mine if k[1] <= first_full)
         wanted = [(piece["id"], second_full, s) for s in range(1, wf.SYMS_PER_FRAME)]
@@ -689,7 +748,7 @@ def main():
     failures = []
     report = dict(sync=args.sync, interpolator=args.interp, checks=checks,
                   reference=dict(meta, symbols=len(results)))
-    if not results:
+    if not results and {"llr", "evm", "window", "metrics", "switch"} & set(checks):
         failures.append("reference: no symbol could be received")
 
     if results:
@@ -741,6 +800,8 @@ def main():
             report["timing"] = dict(model_arrival_error_rms=float(np.sqrt(np.mean(errs ** 2))))
 
     loop = files.read_loop(run / "loop.txt")
+    if loop is not None:
+        loop["end_t"] = files.transmission_end_t(run / "truth.txt")
     met = files.read_met(run / "met.txt")
     for name, run_check in (
             ("cfo", lambda: targets.check_cfo(loop, settle)),
@@ -750,6 +811,7 @@ def main():
                                                                 files.read_slot_times(run / "slot_t.txt")))),
             ("metrics", lambda: targets.check_metrics(met, loop, settle, results, config.snr_db(cfg))),
             ("acq", lambda: check_acq(run, cfg, status, meta, truth)),
+            ("preamble_t", lambda: check_preamble_t(report.get("acq") or check_acq(run, cfg, status, meta, truth)[0])),
             ("switch", lambda: check_switch(run, cfg, meta, dut, ref_by_key, bits))):
         if name in checks:
             figures, errors = run_check()
@@ -759,6 +821,7 @@ def main():
     if args.sync == "loops" and loop is not None and meta["loop_trace"]:
         report["model_loops"] = model_loop_figures(meta, loop, settle)
 
+    report["reference"].pop("_mappers", None)
     report["failures"] = failures
     (run / "report.json").write_text(json.dumps(report, indent=2, default=str) + "\n")
     for line in failures:

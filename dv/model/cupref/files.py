@@ -48,6 +48,15 @@ def read_truth(path, sat=0):
     return truth
 
 
+def transmission_end_t(path):
+    """T (Q48.16) at which the last transmitted frame has arrived, over every channel state; None without truth."""
+    p = pathlib.Path(path)
+    if not p.exists():
+        return None
+    arrivals = [int(line.split()[2]) for line in p.read_text().splitlines() if len(line.split()) >= 6]
+    return max(arrivals) + 589824 * 65536 if arrivals else None
+
+
 def read_pairs(path):
     """'name value' or 'cycle name value' lines into a dict of the last value per name."""
     out = {}

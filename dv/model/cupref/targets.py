@@ -19,7 +19,8 @@ MET_EVM_MODEL_DB = 0.5
 PREFIX_AGREEMENT = 0.01  # samples between the testbench's margins and ours
 ACQ_TIMING_TRUTH = 2.0  # samples
 ACQ_TIMING_MODEL = 0.5
-ACQ_CFO_MODEL_HZ = 150.0
+ACQ_CFO_MODEL_HZ = 400.0  # the plateau point differs, and the angle of P moves along it by 250 Hz RMS at 10 dB
+PREAMBLE_T_ERROR = 0.5  # samples between RS_PREAMBLE_T and the predicted arrival
 ACQ_CFO_TRUTH_HZ = 500.0
 ACQ_CLEAR_MARGIN = 2.0  # factor on a threshold for an attempt the block must decide like the model
 
@@ -35,12 +36,19 @@ def rms(values):
 
 
 def settled_track(loop, settle):
-    """Mask of the polls in TRACK past the first settle polls of each stretch of TRACK."""
+    """Mask of the polls in TRACK past the first settle polls of each stretch of TRACK.
+
+    Polls after the end of the transmission (loop["end_t"], set by the
+    checker from the truth) are left out, because the loops then track noise.
+    """
     mask = np.zeros(loop["mode"].size, dtype=bool)
     count = 0
     for n, mode in enumerate(loop["mode"]):
         count = count + 1 if mode == MODE_TRACK else 0
         mask[n] = count > settle
+    end = loop.get("end_t")
+    if end is not None:
+        mask &= np.array([int(t) < end for t in loop["eph_t"]])
     return mask
 
 
@@ -72,9 +80,12 @@ def loop_timing_error(loop):
 def met_rows(met, loop, settle):
     """Metric sets with VALID, latched while the block was in TRACK past settling."""
     valid = (met["met_frame"].astype(np.int64) >> 31) & 1 == 1
+    end = None if loop is None else loop.get("end_t")
+    if end is not None:
+        valid &= np.array([int(t) + wf.FRAME_LEN * T_ONE <= end for t in met["truth_arrival_t"]])
     if loop is None:
         return valid
-    mask = settled_track(loop, settle)
+    mask = settled_track(dict(loop, end_t=None), settle)
     keep = np.zeros(valid.size, dtype=bool)
     for n, cycle in enumerate(met["cycle"]):
         before = np.searchsorted(loop["cycle"].astype(np.int64), int(cycle)) - 1
