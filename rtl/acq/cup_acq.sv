@@ -313,32 +313,34 @@ module cup_acq
   // peak * 2045 * 256 >= thr * outside, with both sides as 16-bit mantissas
   // and exponents.
   localparam int unsigned OUT_LO_W = TOTAL_W / 2;
-  logic        [       32:0] pair_r;
-  logic        [       33:0] three_r;
-  logic        [ OUT_LO_W:0] outside_lo_r;
-  logic        [TOTAL_W-1:0] outside_r;
-  logic        [        6:0] peak_lead_r;
-  logic        [        6:0] outside_lead_r;
-  logic        [       15:0] peak_mant_r;
-  logic        [       15:0] outside_mant_r;
-  logic signed [        8:0] scale_diff_r;
-  logic        [       27:0] peak_side_r;
-  logic        [       31:0] outside_side_r;
-  logic signed [        8:0] scale_diff2_r;
-  logic                      peak_pass_r;
-  logic        [       34:0] peak_side_up;
-  logic        [       27:0] peak_side_down;
-  logic        [        4:0] down_shift;
+  logic        [                32:0] pair_r;
+  logic        [                33:0] three_r;
+  logic        [          OUT_LO_W:0] outside_lo_r;
+  logic        [         TOTAL_W-1:0] outside_r;
+  logic        [                 6:0] peak_lead_r;
+  logic        [                 6:0] outside_lead_r;
+  logic        [                15:0] peak_mant_r;
+  logic        [                15:0] outside_mant_r;
+  logic signed [                 8:0] scale_diff_r;
+  logic        [                27:0] peak_side_r;
+  logic        [                31:0] outside_side_r;
+  logic signed [                 8:0] scale_diff2_r;
+  logic                               peak_pass_r;
+  logic        [                34:0] peak_side_up;
+  logic        [                27:0] peak_side_down;
+  logic        [                 4:0] down_shift;
+  logic        [TOTAL_W-OUT_LO_W-1:0] three_hi;
+  logic        [TOTAL_W-OUT_LO_W-1:0] borrow_hi;
+
+  assign three_hi  = (TOTAL_W - OUT_LO_W)'(three_r[33:OUT_LO_W]);
+  assign borrow_hi = (TOTAL_W - OUT_LO_W)'(outside_lo_r[OUT_LO_W]);
 
   always_ff @(posedge i_clk) begin
     pair_r <= 33'(below) + 33'(above);
     three_r <= 34'(peak) + 34'(pair_r);
     outside_lo_r <= {1'b0, total[OUT_LO_W-1:0]} - {1'b0, three_r[OUT_LO_W-1:0]};
-    outside_r <= {
-      total[TOTAL_W-1:OUT_LO_W] - (TOTAL_W - OUT_LO_W)'(three_r[33:OUT_LO_W])
-                       - (TOTAL_W - OUT_LO_W)'(outside_lo_r[OUT_LO_W]),
-      outside_lo_r[OUT_LO_W-1:0]
-    };
+    outside_r[OUT_LO_W-1:0] <= outside_lo_r[OUT_LO_W-1:0];
+    outside_r[TOTAL_W-1:OUT_LO_W] <= total[TOTAL_W-1:OUT_LO_W] - three_hi - borrow_hi;
     peak_lead_r <= lead_one(64'(peak));
     outside_lead_r <= lead_one(64'(outside_r));
     peak_mant_r <= 16'({peak, 15'd0} >> peak_lead_r);
@@ -479,6 +481,7 @@ module cup_acq
 
   // RESULT AND STATUS
   logic ok;
+  logic busy;
   logic result_valid_r;
   logic result_ok_r;
   fcw_t result_cfo_r;
@@ -533,17 +536,11 @@ module cup_acq
           frame: result_frame_r
       };
 
+  assign busy = (state_r == ST_GATE) || (state_r == ST_FINV) || (state_r == ST_CIR) ||
+                (state_r == ST_POST);
+
   assign o_status = '{
-          busy:
-          (
-          state_r == ST_GATE
-          ) || (
-          state_r == ST_FINV
-          ) || (
-          state_r == ST_CIR
-          ) || (
-          state_r == ST_POST
-          ),
+          busy: busy,
           last_ok: last_ok_r,
           cfo: status_cfo_r,
           timing: status_timing_r,
