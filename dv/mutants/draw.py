@@ -39,7 +39,8 @@ def candidates(files):
         lines = pathlib.Path(path).read_text().splitlines()
         in_assert = False
         for number, text in enumerate(lines, 1):
-            if "ASSERTIONS" in text:
+            # Assertions sit at the end of a module, under a label or only in the guard
+            if "ASSERTIONS" in text or text.startswith("`ifndef SYNTHESIS"):
                 in_assert = True
             if in_assert or SKIP.match(text) or not text.strip():
                 continue

@@ -1,8 +1,10 @@
 """Apply each mutant to a copy of the tree and run its test against the copy."""
 import argparse
 import csv
+import os
 import pathlib
 import shutil
+import signal
 import subprocess
 import sys
 from concurrent.futures import ThreadPoolExecutor
@@ -11,69 +13,155 @@ COPIED = ["rtl", "dv", "tools", "Makefile"]
 TIME_LIMIT_S = 1200
 
 
-def prepare(row, root, work):
-    copy = work / row["id"]
+def export(rev, root, work):
+    """Unpack the tree of one commit, so that edits in the working tree stay out."""
+    source = work / f"source-{rev}"
+    if source.exists():
+        shutil.rmtree(source)
+    source.mkdir(parents=True)
+    archive = subprocess.run(["git", "archive", rev] + COPIED, cwd=root,
+                             capture_output=True, check=True).stdout
+    subprocess.run(["tar", "-x", "-C", str(source)], input=archive, check=True)
+    return source
+
+
+def copy_tree(root, copy, items):
     if copy.exists():
         shutil.rmtree(copy)
     copy.mkdir(parents=True)
-    for item in COPIED:
+    for item in items:
         source = root / item
         if source.is_dir():
             shutil.copytree(source, copy / item)
         else:
             shutil.copy(source, copy / item)
-    target = copy / row["file"]
-    lines = target.read_text().splitlines(keepends=True)
+
+
+def locate(row, root):
+    """Line index that the row mutates and the count of lines with its text."""
+    path = root / row["file"]
+    if not path.exists():
+        return None, 0
+    lines = path.read_text().splitlines()
     # The drawn line may have moved; take the nearest line with the same text
     recorded = int(row["line"]) - 1
     matches = [n for n, text in enumerate(lines) if text.strip() == row["old"]]
     if not matches:
+        return None, 0
+    return min(matches, key=lambda n: abs(n - recorded)), len(matches)
+
+
+def prepare(row, root, copy, items):
+    index, _ = locate(row, root)
+    if index is None:
         return None
-    index = min(matches, key=lambda n: abs(n - recorded))
+    copy_tree(root, copy, items)
+    target = copy / row["file"]
+    lines = target.read_text().splitlines(keepends=True)
     indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"] + "\n"
     target.write_text("".join(lines))
-    return copy
+    return index + 1
 
 
-def verdict(row, root, work):
-    copy = prepare(row, root, work)
-    if copy is None:
-        return "line gone"
-    build = subprocess.run(
+def builds(copy):
+    result = subprocess.run(
         ["verilator", "--lint-only", "-Wno-fatal", "-Wno-lint", "-Wno-style",
          "--top-module", "cup_rx_top", "-f", "rtl/sim.f"],
         cwd=copy, capture_output=True, text=True)
-    if build.returncode != 0:
-        return "does not build"
+    return result.returncode == 0
+
+
+def run_test(copy, test):
+    """Run one test in a copy: ok, fail, time limit or no result."""
+    # Run make in its own process group, so that a time-out stops the simulator too
+    process = subprocess.Popen(["make", "--no-print-directory", "BUILD=build", test],
+                               cwd=copy, stdout=subprocess.DEVNULL,
+                               stderr=subprocess.DEVNULL, start_new_session=True)
     try:
-        subprocess.run(["make", "--no-print-directory", "BUILD=build", row["test"]],
-                       cwd=copy, capture_output=True, text=True, timeout=TIME_LIMIT_S)
+        process.wait(timeout=TIME_LIMIT_S)
     except subprocess.TimeoutExpired:
-        return "no verdict (time limit)"
+        os.killpg(process.pid, signal.SIGKILL)
+        process.wait()
+        return "time limit"
     results = copy / "build" / "test"
-    if (results / f"{row['test']}.ok").exists():
-        return "survived"
-    if (results / f"{row['test']}.fail").exists():
-        return "killed"
-    return "no verdict (no result)"
+    if (results / f"{test}.ok").exists():
+        return "ok"
+    if (results / f"{test}.fail").exists():
+        return "fail"
+    return "no result"
+
+
+def check(row, root, work):
+    copy = work / "check" / row["id"]
+    line = prepare(row, root, copy, ["rtl"])
+    if line is None:
+        return "line gone"
+    where = f"applied at line {line}"
+    if line != int(row["line"]):
+        where += f" (table says {row['line']})"
+    # A repeated text can send a moved row to the wrong copy, so these rows are checked by eye
+    copies = locate(row, root)[1]
+    if copies > 1:
+        where += f", one of {copies} lines with this text"
+    if not builds(copy):
+        where += ", does not build"
+    shutil.rmtree(copy)
+    return where
+
+
+def verdict(row, root, work, baseline):
+    if baseline[row["test"]] != "ok":
+        return f"no verdict (test gives '{baseline[row['test']]}' without the mutant)"
+    copy = work / row["id"]
+    if prepare(row, root, copy, COPIED) is None:
+        return "line gone"
+    if not builds(copy):
+        return "does not build"
+    result = run_test(copy, row["test"])
+    return {"ok": "survived", "fail": "killed",
+            "time limit": "no verdict (time limit)"}.get(result, "no verdict (no result)")
 
 
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--table", default="dv/mutants/mutants.csv")
     parser.add_argument("--units", default="", help="space-separated units, all if empty")
+    parser.add_argument("--ids", default="", help="space-separated row ids, all if empty")
     parser.add_argument("--work", default="build/mutants")
     parser.add_argument("--jobs", type=int, default=4)
     parser.add_argument("--waived", default="dv/mutants/waived.txt")
+    parser.add_argument("--rev", default="", help="take the tree of this commit, not the working tree")
+    parser.add_argument("--check", action="store_true",
+                        help="only apply and build each row, run no test")
     args = parser.parse_args()
     root = pathlib.Path.cwd()
     work = root / args.work
+    work.mkdir(parents=True, exist_ok=True)
+    if args.rev:
+        root = export(args.rev, root, work)
     units = set(args.units.split())
+    ids = set(args.ids.split())
     rows = [r for r in csv.DictReader(open(args.table))
-            if not units or r["unit"] in units]
+            if (not units or r["unit"] in units) and (not ids or r["id"] in ids)]
+
+    # CHECK MODE
+    if args.check:
+        with ThreadPoolExecutor(args.jobs) as pool:
+            results = list(pool.map(lambda r: check(r, root, work), rows))
+        for row, result in zip(rows, results):
+            print(f"{row['id']} {row['unit']} {row['file']}: {result}")
+        sys.exit(0 if all(r.startswith("applied") and "build" not in r for r in results) else 1)
+
+    # Each test must pass on the unmutated tree before a failure can count as a kill
+    tests = sorted({r["test"] for r in rows})
+    clean = work / "clean"
+    copy_tree(root, clean, COPIED)
     with ThreadPoolExecutor(args.jobs) as pool:
-        verdicts = list(pool.map(lambda r: verdict(r, root, work), rows))
+        baseline = dict(zip(tests, pool.map(lambda t: run_test(clean, t), tests)))
+
+    with ThreadPoolExecutor(args.jobs) as pool:
+        verdicts = list(pool.map(lambda r: verdict(r, root, work, baseline), rows))
     waived = {}
     for line in pathlib.Path(args.waived).read_text().splitlines():
         if line.strip() and not line.startswith("#"):
@@ -87,7 +175,7 @@ def main():
         else:
             good += result == "killed"
         print(f"{row['id']} {row['unit']} {row['kind']} {row['file']}:{row['line']} "
-              f"{row['test']}: {result}")
+              f"{row['test']}: {result}", flush=True)
     print(f"{good} passed, {len(rows) - good} failed")
     sys.exit(0 if rows and good == len(rows) else 1)
 
