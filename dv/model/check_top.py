@@ -190,6 +190,27 @@ def tx_mapper(tx_epoch, eph, times):
     return mapper
 
 
+def loop_latency(run):
+    """Cycles from a symbol's window start to its loop update, from corr.txt and win.txt, else the default.
+
+    The record of symbol n comes while symbol n + 1 passes the derotator,
+    so the update is looked for between 4,224 and 8,832 cycles after the
+    window start of n (sample 384 with the default backoff).
+    """
+    corr = files.read_table(run / "corr.txt", ("cycle", "fcw", "delay", "acq"))
+    win = files.read_win(run / "win.txt")
+    if corr is None or win is None:
+        return closed.LOOP_LATENCY
+    starts = np.sort(win["cycle"][win["mode"] == targets.MODE_TRACK].astype(np.int64))
+    gaps = []
+    for cycle, acq_flag in zip(corr["cycle"].astype(np.int64), corr["acq"].astype(np.int64)):
+        if acq_flag:
+            continue
+        before = starts[(starts < cycle) & (starts >= cycle - 2 * wf.SYM_LEN)]
+        gaps += [int(cycle - b) for b in before if wf.SYM_LEN - wf.CP_LEN // 2 - 32 <= cycle - b <= 2 * wf.SYM_LEN]
+    return int(np.median(gaps)) if gaps else closed.LOOP_LATENCY
+
+
 def loop_config(cfg):
     regs = {}
     for key, name in (("loop_ctrl", "LOOP_CTRL"), ("gear_sched0", "GEAR_SCHED0"), ("gear_sched1", "GEAR_SCHED1"),
@@ -227,8 +248,11 @@ def run_piece(slots, times, tx_epoch, eph, cfg, truth, sync, interpolator, bypas
     meta["pieces"][-1]["first_full_frame"] = int(inside[0]) if inside.size else None
 
     if sync == "loops":
+        latency = loop_latency(run)
+        meta["loop_latency"] = latency
         receiver = closed.ClosedLoop(slots, times, tx_epoch, fcw_fn, delay_fn, frame_configs(cfg),
-                                     loop_config(cfg), acq_config(cfg), bypass=bypass, interpolator=interpolator)
+                                     loop_config(cfg), acq_config(cfg), bypass=bypass, interpolator=interpolator,
+                                     latency=latency)
         results = receiver.run()
         meta["attempts"] += [a.as_dict() for a in receiver.attempts]
         meta["loop_trace"] += [dict(slot_t=float(np.interp(t[0], np.arange(times.size), times)), freq=t[1],
