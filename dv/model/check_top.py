@@ -18,6 +18,8 @@ CHECKS = ("framing", "llr", "evm", "window", "cfo", "arrival", "prefix", "metric
 DEFAULT_CHECKS = ("framing", "llr", "evm", "window")
 EV_ACQ_DONE = 0x0C
 EV_ACQ_FAIL = 0x0D
+SWITCH_FCW_HZ = 1.0  # ephemeris FCW against the model's segment at the switch
+SWITCH_DELAY_SAMPLES = 1e-3
 ACQ_RESULT_CYCLES = 30000  # a result comes at most this long after its preamble
 
 # LIMITS
@@ -160,6 +162,7 @@ def run_reference(run, cfg, truth, sync, interpolator="ideal"):
                                        mark=None if mark is None else mark["cycle"],
                                        mark_t=None if mark is None else mark["slot_t"] / t_one))
             meta.setdefault("_mappers", {})[piece_id] = tx_mapper(tx_epoch, eph, times)
+            meta.setdefault("_ephemeris", {})[piece_id] = eph
             if eph.segments and record.size:
                 sat = sum(1 for c in (switches or {}).get("channel", []) if c["cycle"] <= piece_first)
                 piece_truth = files.read_truth(run / "truth.txt", sat)
@@ -671,6 +674,7 @@ def check_switch(run, cfg, meta, dut, ref_by_key, bits):
     switches = switch_events(run)
     if switches is None:
         return None, ["switch: no sw.txt"]
+    records = files.read_switch(run / "sw.txt")
     failures = []
     rows = []
     table = files.read_slot_times(run / "slot_t.txt")
@@ -696,8 +700,27 @@ def check_switch(run, cfg, meta, dut, ref_by_key, bits):
         if mark["cycle"] != due:
             failures.append(f"switch {arm['index']}: applied on cycle {mark['cycle']}, due on {due}")
 
-        # no LLRs of the first full frame after it, every symbol of the second, all like the model
+        # the ephemeris stream takes the new segment exactly on the flagged slot
         piece = next((p for p in meta["pieces"] if p["mark"] == mark["cycle"]), None)
+        eph_row = next((f for kind, f in records if kind == "eph" and abs(int(f[0]) - mark["cycle"]) < 64), None)
+        if piece is not None and piece["id"] - 1 in meta.get("_ephemeris", {}):
+            old_eph, new_eph = meta["_ephemeris"][piece["id"] - 1], meta["_ephemeris"][piece["id"]]
+            t = float(mark["slot_t"])
+            expected = [old_eph.fcw(t - 65536.0), new_eph.fcw(t), old_eph.delay(t - 65536.0), new_eph.delay(t)]
+            if eph_row is None:
+                failures.append(f"switch {arm['index']}: no eph record at the mark")
+            else:
+                seen = [targets.signed(v) for v in eph_row[1:5]]
+                fcw_error = [(seen[n] / 2.0 ** 48 - expected[n]) * SAMPLE_RATE for n in (0, 1)]
+                delay_error = [seen[n] / 2.0 ** 40 - expected[n] for n in (2, 3)]
+                row.update(fcw_error_hz=fcw_error, delay_error_samples=delay_error)
+                if max(abs(e) for e in fcw_error) > SWITCH_FCW_HZ or \
+                        max(abs(e) for e in delay_error) > SWITCH_DELAY_SAMPLES:
+                    failures.append(f"switch {arm['index']}: ephemeris around the flagged slot is not the old "
+                                    f"segment then the new one (FCW {fcw_error[0]:.1f}, {fcw_error[1]:.1f} Hz, delay "
+                                    f"{delay_error[0]:.4f}, {delay_error[1]:.4f} samples)")
+
+        # no LLRs of the first full frame after it, every symbol of the second, all like the model
         if piece is None or piece.get("first_full_frame") is None:
             failures.append(f"switch {arm['index']}: no full frame after it")
             rows.append(row)
