@@ -95,7 +95,7 @@ module tb_top;
   int failures;
 
   // LOGS OF THE LOOPS, METRICS, WINDOWS, SWITCHES AND EVENTS
-  int loop_fd, met_fd, win_fd, slot_fd, sw_fd, evq_fd, targets_fd, corr_fd, acq_fd;
+  int loop_fd, met_fd, win_fd, slot_fd, sw_fd, evq_fd, targets_fd, corr_fd, acq_fd, skips_fd;
   bit poll_on;
   bit window_check;
   bit log_input;
@@ -275,6 +275,7 @@ module tb_top;
     targets_fd = $fopen({dir, "/targets.txt"}, "w");
     corr_fd = $fopen({dir, "/corr.txt"}, "w");
     acq_fd = $fopen({dir, "/acq.txt"}, "w");
+    skips_fd = $fopen({dir, "/skips.txt"}, "w");
     llr_fd = $fopen({dir, "/llr.txt"}, "w");
     obs_fd = $fopen({dir, "/obs.txt"}, "w");
     regs_fd = $fopen({dir, "/regs.txt"}, "w");
@@ -781,6 +782,24 @@ module tb_top;
       $display("cycle %0d: sample 0 of frame %0d symbol %0d omitted", cycle, probe_txs.tag.frame,
                probe_txs.tag.symbol);
     end
+    if (txs_sample_last >= 0 && cycle - txs_cycle_last > 1)
+      $fdisplay(
+          skips_fd,
+          "%0d skip %0d %0d %0d",
+          cycle,
+          probe_txs.tag.frame,
+          probe_txs.tag.symbol,
+          probe_txs.sample
+      );
+    else if (txs_sample_last >= 0 && int'(probe_txs.sample) != (txs_sample_last + 1) % 4608)
+      $fdisplay(
+          skips_fd,
+          "%0d omit %0d %0d %0d",
+          cycle,
+          probe_txs.tag.frame,
+          probe_txs.tag.symbol,
+          probe_txs.sample
+      );
     txs_sample_last = int'(probe_txs.sample);
     txs_cycle_last  = cycle;
     if (probe_txs.disc)
@@ -1076,6 +1095,20 @@ module tb_top;
     host.arm_segment(fit, segment_start);
   endtask
 
+  // Acquisition and loop registers that the case sets, as raw words
+  task automatic write_settings();
+    foreach (SETTING_LIST[n]) begin
+      string  text;
+      longint value = 0;
+      if (!cfg.has_value(SETTING_LIST[n].key)) continue;
+      text = cfg.text(SETTING_LIST[n].key, "0");
+      if (text.len() > 2 && (text.substr(0, 1) == "0x" || text.substr(0, 1) == "0X"))
+        void'($sscanf(text.substr(2, text.len() - 1), "%h", value));
+      else value = to_long(text);
+      host.write_quiet(SETTING_LIST[n].key.toupper(), SETTING_LIST[n].offset, 32'(value));
+    end
+  endtask
+
   // Configuration, epoch, first segment and enable after a reset release
   task automatic bring_up();
     bit [31:0] value;
@@ -1093,6 +1126,7 @@ module tb_top;
            ));
     segment_start += segment_span;
     arm_next_segment();
+    write_settings();
     set_ctrl(CTRL_ENABLE | (cfg.text("acq_bypass", "on") == "on" ? CTRL_ACQ_BYPASS : 0), done);
   endtask
 
@@ -1302,7 +1336,7 @@ module tb_top;
       fail($sformatf("switch %0d: ARM completed in cycle %0d, planned %0d", n, done, item.arm_cycle
            ));
     $fdisplay(sw_fd, "arm %0d %0d %s %0d %0d %0d %0d %0d %0d %0d %s %0d", done, status[5:4],
-              item.kind, 64'(host.host_t(item.at)) << 16, item.at - done, item.link,
+              item.kind, 64'(host.host_t(item.at)) << 16, item.at - done - 1, item.link,
               item.config_word[1], 64'(host.host_t(item.epoch_cycle)) << 16, item.config_word[2],
               item.config_word[26:16], item.expected, status);
     if (item.expected == "reject") begin
@@ -1885,6 +1919,7 @@ module tb_top;
     $fclose(targets_fd);
     $fclose(corr_fd);
     $fclose(acq_fd);
+    $fclose(skips_fd);
     $finish;
   end
 
