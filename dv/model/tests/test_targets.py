@@ -113,6 +113,21 @@ class Metrics(unittest.TestCase):
         self.assertEqual(len(targets.check_metrics(None, None, SETTLE, results, None)[1]), 1)
 
 
+class SlotTimes(unittest.TestCase):
+    def test_steered_time_base(self):
+        # lines every 256 cycles at 10 ppm fast, a step at cycle 1000, linear past both ends
+        import check_top  # noqa: E402
+
+        cycles = np.array([0, 256, 512, 768, 999, 1000, 1256], dtype=np.int64)
+        t = cycles * (1 + 1e-5)
+        t[5:] += 3.0
+        times = check_top.slot_times((cycles, t), 0, 1400)
+        self.assertAlmostEqual(times[100], 100 * (1 + 1e-5))
+        self.assertAlmostEqual(times[1100] - times[1000], 100 * (1 + 1e-5))
+        self.assertAlmostEqual(times[1300], t[-1] + 44)
+        self.assertTrue(np.array_equal(check_top.slot_times(None, 50, 60), np.arange(10.0)))
+
+
 class Readers(unittest.TestCase):
     def test_loop_file(self):
         path = pathlib.Path(sys.argv[0]).resolve().parent / "__loop_reader.txt"
