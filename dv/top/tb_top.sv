@@ -529,7 +529,7 @@ module tb_top;
         gone = 1;
       if (gone) continue;
       count++;
-      if (item.at - at <= FRAME_SAMPLES && at - item.at <= FRAME_SAMPLES) conflict = 1;
+      if (item.at - at < FRAME_SAMPLES && at - item.at < FRAME_SAMPLES) conflict = 1;
     end
     return count;
   endfunction
@@ -1336,7 +1336,7 @@ module tb_top;
       fail($sformatf("switch %0d: ARM completed in cycle %0d, planned %0d", n, done, item.arm_cycle
            ));
     $fdisplay(sw_fd, "arm %0d %0d %s %0d %0d %0d %0d %0d %0d %0d %s %0d", done, status[5:4],
-              item.kind, 64'(host.host_t(item.at)) << 16, item.at - done - 1, item.link,
+              item.kind, 64'(host.host_t(item.at)) << 16, item.at - done, item.link,
               item.config_word[1], 64'(host.host_t(item.epoch_cycle)) << 16, item.config_word[2],
               item.config_word[26:16], item.expected, status);
     if (item.expected == "reject") begin

@@ -858,7 +858,7 @@ package tb_top_pkg;
       this.action = action;
       this.at = at;
       this.lead = lead;
-      arm_cycle = at - lead - 1;  // the ARM acts from the cycle after its write
+      arm_cycle = at - lead;
       undo_cycle = arm_cycle + lead / 2;
       expected = "apply";
       reason = 0;
