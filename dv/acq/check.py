@@ -103,7 +103,7 @@ def main():
                 failures.append(f"{label}: no product or inverse block before the result")
                 continue
             finv, cir, cir_end = inside[0][-1][2], inside[1][-1][2], inside[1][-1][1]
-        ref = model.attempt(z["samples"], z["times"], 0, finv, cir, att["backoff"], cfg)
+        ref = model.attempt(z["samples"], z["times"], 0, finv, cir, att["backoff"], meta["root"], cfg)
         latency = r["cycle"] - att["preamble_end_cycle"]
         own = r["cycle"] - cir_end
         cfo_truth = (r["cfo"] - truth["cfo"]) * 4096

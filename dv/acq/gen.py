@@ -129,7 +129,7 @@ class Stream:
                 for name, col in self.cols.items()}
 
 
-def build_attempt(rng, att, cfg, epoch, frame, tail):
+def build_attempt(rng, att, cfg, epoch, frame, tail, spec_root):
     """Samples, truth and port streams of one attempt's segment."""
     window = min(cfg["window"], 1000)
     backoff = cfg["backoff"]
@@ -139,7 +139,7 @@ def build_attempt(rng, att, cfg, epoch, frame, tail):
     taps = att.get("taps", [(0.0, 1.0)])
     cfo = att.get("cfo_hz", 0.0) / FS
     snr = 10 ** (att.get("snr_db", 15.0) / 10)
-    root = att.get("root", 25)
+    root = att.get("root", spec_root)
 
     first = -window - LEAD
     count = tail - first
@@ -183,16 +183,13 @@ def default_timing_tol(att, backoff):
 
     A preamble that starts more than B samples early or 512 - B late leaves
     part of a data symbol in the FFT window, which costs about 0.4 samples
-    RMS at 15 dB. Residual CFO leaks each preamble bin into its neighbours,
-    and through the ZC sequence that leakage shows as weak paths far from the
-    main one, which pull the phase slope by up to about 2 samples at 30 kHz.
+    RMS at 15 dB. What the leakage correction leaves of the CFO's effect is
+    covered by a quarter sample above 8 kHz.
     """
     cfo = abs(att.get("cfo_hz", 0.0))
-    if cfo > 20e3:
-        return 3.0
     tol = 0.5 if -backoff <= att["tau"] <= 512 - backoff else 2.0
     if cfo > 8e3:
-        tol += 0.5
+        tol += 0.25
     if len(att.get("taps", [[0, 1]])) > 1:
         tol += 0.5
     return tol
@@ -214,7 +211,8 @@ def play(args):
     for index, att in enumerate(spec["attempts"]):
         frame = frame0 + index
         samples, u, predicted, truth = build_attempt(rng, att, cfg, epoch, frame,
-                                                     CHAIN_TAIL if spec.get("chain") else TAIL)
+                                                     CHAIN_TAIL if spec.get("chain") else TAIL,
+                                                     spec.get("root", 25))
         mode = MODE[att.get("mode", spec.get("mode", "acquire"))]
 
         # slots: invalid slots carry no sample, gap slots carry zero
@@ -358,11 +356,12 @@ def play(args):
                 int(cols["bi"][c]) & 0xFFFF, int(cols["bq"][c]) & 0xFFFF, cols["bin"][c],
                 cols["frame"][c], cols["exp"][c]))
     meta = dict(case=spec.get("name", args.case), cfg=cfg, attempts=attempts, cycles=total,
+                root=spec.get("root", 25),
                 chain=bool(spec.get("chain")))
     (args.out / "meta.json").write_text(json.dumps(meta, indent=1))
     (args.out / "plusargs.txt").write_text(
         f"+window={cfg['window']} +ac_thr={cfg['ac_threshold']} +peak_thr={cfg['peak_threshold']} "
-        f"+tol={cfg['agree_tol']} +backoff={cfg['backoff']} +root={spec['attempts'][0].get('root', 25)}\n")
+        f"+tol={cfg['agree_tol']} +backoff={cfg['backoff']} +root={spec.get('root', 25)}\n")
 
 
 def main():

@@ -99,20 +99,30 @@ def interpolate(peak, below, above):
     return num / den
 
 
-def timing(s_sum, peak_bin, fraction, backoff):
+def leakage(cfo, root):
+    """Phase-slope shift that the residual CFO causes through the ZC sequence, in samples."""
+    eps = float(np.clip(cfo * FFT_N, -0.5, 0.5))
+    th = 6 * root / 1601
+    return FFT_N / (24 * np.pi) * eps ** 3 * ((0.5 + eps ** 2 / 4) * np.sin(2 * np.pi * th)
+                                             + np.sin(4 * np.pi * th) / 16
+                                             + np.sin(6 * np.pi * th) / 54)
+
+
+def timing(s_sum, peak_bin, fraction, backoff, correction=0.0):
     """Centroid delay from the discriminator, resolved by the interpolated peak."""
     phi = -np.angle(s_sum) / (2 * np.pi)
     turn = np.round((peak_bin + fraction) * DISC_STEP / FFT_N - phi)
-    delay = (turn + phi) * FFT_N / DISC_STEP
+    delay = (turn + phi) * FFT_N / DISC_STEP + correction
     return float(wrap_lag(delay - backoff))
 
 
-def attempt(samples, times, predicted, finv, cir, backoff, cfg):
+def attempt(samples, times, predicted, finv, cir, backoff, root, cfg):
     ac = autocorrelation(samples, times, predicted, cfg)
     ct = cir_tests(cir, backoff, cfg)
     s_sum = discriminator(finv)
     fraction = interpolate(ct["peak"], ct["below"], ct["above"])
-    tau = timing(s_sum, ct["peak_bin"], fraction, backoff)
+    cfo = ac["cfo"] if ac else 0.0
+    tau = timing(s_sum, ct["peak_bin"], fraction, backoff, leakage(cfo, root))
     agree = ac is not None and (ac["offset"] - PLATEAU_LEN - cfg.agree_tol
                                 <= ct["peak_lag"] <= ac["offset"] + cfg.agree_tol)
     crossed = ac is not None and ac["crossed"]

@@ -84,22 +84,16 @@ module tb_acq;
     int    peak_thr;
     int    tol;
     int    backoff;
+    int    root;
     logic [63:0] word[FIELDS];
 
     if (!$value$plusargs("dir=%s", dir)) begin
       $fatal(1, "missing +dir");
     end
-    if (!$value$plusargs(
-            "window=%d", window
-        ) || !$value$plusargs(
-            "ac_thr=%d", ac_thr
-        ) || !$value$plusargs(
-            "peak_thr=%d", peak_thr
-        ) || !$value$plusargs(
-            "tol=%d", tol
-        ) || !$value$plusargs(
-            "backoff=%d", backoff
-        )) begin
+    fields = $value$plusargs("window=%d", window) + $value$plusargs("ac_thr=%d", ac_thr) +
+        $value$plusargs("peak_thr=%d", peak_thr) + $value$plusargs("tol=%d", tol) +
+        $value$plusargs("backoff=%d", backoff) + $value$plusargs("root=%d", root);
+    if (fields != 6) begin
       $fatal(1, "missing configuration plusargs");
     end
     stim_file = $fopen({dir, "/stim.txt"}, "r");
@@ -115,8 +109,8 @@ module tb_acq;
     frame_cfg            = '0;
     frame_cfg[0].backoff = 9'(backoff);
     frame_cfg[1].backoff = 9'(backoff);
-    frame_cfg[0].zc_root = 11'd25;
-    frame_cfg[1].zc_root = 11'd25;
+    frame_cfg[0].zc_root = 11'(root);
+    frame_cfg[1].zc_root = 11'(root);
     rst_n                = 1'b0;
     mode                 = MODE_DISABLED;
     abort                = 1'b0;

@@ -95,19 +95,10 @@ module tb_acq_chain;
     if (!$value$plusargs("dir=%s", dir)) begin
       $fatal(1, "missing +dir");
     end
-    if (!$value$plusargs(
-            "window=%d", window
-        ) || !$value$plusargs(
-            "ac_thr=%d", ac_thr
-        ) || !$value$plusargs(
-            "peak_thr=%d", peak_thr
-        ) || !$value$plusargs(
-            "tol=%d", tol
-        ) || !$value$plusargs(
-            "backoff=%d", backoff
-        ) || !$value$plusargs(
-            "root=%d", root
-        )) begin
+    fields = $value$plusargs("window=%d", window) + $value$plusargs("ac_thr=%d", ac_thr) +
+        $value$plusargs("peak_thr=%d", peak_thr) + $value$plusargs("tol=%d", tol) +
+        $value$plusargs("backoff=%d", backoff) + $value$plusargs("root=%d", root);
+    if (fields != 6) begin
       $fatal(1, "missing configuration plusargs");
     end
     stim_file  = $fopen({dir, "/stim.txt"}, "r");

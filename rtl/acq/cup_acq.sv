@@ -22,7 +22,8 @@ module cup_acq
   localparam logic [POST_W-1:0] POST_ANGLE_P = POST_W'(CORDIC_STAGES + 2);
   localparam logic [POST_W-1:0] POST_ANGLE_S = POST_W'(CORDIC_STAGES + 4);
   localparam logic [POST_W-1:0] POST_DIV_START = POST_W'(6);
-  localparam logic [POST_W-1:0] POST_CYCLES = POST_W'(CORDIC_STAGES + 14);
+  localparam logic [POST_W-1:0] POST_SINE = POST_W'(18);
+  localparam logic [POST_W-1:0] POST_CYCLES = POST_W'(CORDIC_STAGES + 16);
   localparam logic [31:0] ARM_LEAD = 32'd512 << T_FRAC_W;
   localparam logic [31:0] FREEZE_LEAD = 32'd256 << T_FRAC_W;
   localparam logic [31:0] SPAN_T = AC_SPAN << T_FRAC_W;
@@ -195,6 +196,7 @@ module cup_acq
   logic        [  TOTAL_W-1:0] total;
   logic        [BACKOFF_W-1:0] backoff;
   logic        [  FRAME_W-1:0] frame;
+  logic        [   ROOT_W-1:0] root;
 
   cup_acq_cir u_cir (
       .i_clk      (i_clk),
@@ -212,7 +214,8 @@ module cup_acq
       .o_peak_lag (peak_lag),
       .o_total    (total),
       .o_backoff  (backoff),
-      .o_frame    (frame)
+      .o_frame    (frame),
+      .o_root     (root)
   );
 
   // ATTEMPT CONTROL
@@ -445,6 +448,97 @@ module cup_acq
     end
   end
 
+  // POST: CFO LEAKAGE
+  // The CFO left on the preamble leaks each bin into its even neighbours, and
+  // through the ZC sequence that leakage shifts the phase slope by
+  // 4096/(24 pi) * eps^3 * ((1/2 + eps^2/4) sin(2 pi th) + sin(4 pi th)/16
+  // + sin(6 pi th)/54) samples, th = 6u/1601. We add it back, with eps
+  // limited to half a subcarrier.
+  logic        [13:0] six_root_r;
+  logic        [24:0] root_step_hi_r;
+  logic        [24:0] root_step_lo_r;
+  logic        [24:0] leak_phase_r;  // phase bits 31 .. 7
+  logic        [23:0] leak_phase3_r;
+  logic        [23:0] sine_phase;
+  logic signed [15:0] sine;
+  logic signed [15:0] sin1_r;
+  logic signed [15:0] sin2_r;
+  logic signed [15:0] sin3_r;
+  logic signed [25:0] eps6_r;
+  logic signed [15:0] eps_r;
+  logic signed [15:0] eps2_r;
+  logic signed [15:0] eps3_r;
+  logic        [15:0] w1_scale_r;
+  logic signed [15:0] w1_r;
+  logic signed [15:0] w2_r;
+  logic signed [15:0] w3_r;
+  logic signed [31:0] term1_r;
+  logic signed [31:0] term2_r;
+  logic signed [31:0] term3_r;
+  logic signed [31:0] term12_r;
+  logic signed [31:0] leak_r;
+  logic signed [16:0] eps_wide;
+
+  assign eps_wide = 17'(eps6_r >>> 9);
+
+  always_ff @(posedge i_clk) begin
+    six_root_r <= (14'(root) << 2) + (14'(root) << 1);
+    root_step_hi_r <= 25'(six_root_r) * 25'(ROOT_STEP[21:11]);
+    root_step_lo_r <= 25'(six_root_r) * 25'(ROOT_STEP[10:0]);
+    leak_phase_r <= 25'(((32'(root_step_hi_r) << 11) + 32'(root_step_lo_r)) >> 7);
+    leak_phase3_r <= leak_phase_r[24:1] + {leak_phase_r[23:1], 1'b0};
+  end
+
+  always_comb begin
+    if (post_count_r == '0) begin
+      sine_phase = leak_phase_r[24:1];
+    end else if (post_count_r == POST_W'(1)) begin
+      sine_phase = leak_phase_r[23:0];
+    end else begin
+      sine_phase = leak_phase3_r;
+    end
+  end
+
+  cup_acq_sine u_sine (
+      .i_clk  (i_clk),
+      .i_phase(sine_phase),
+      .o_sin  (sine)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (post_count_r == POST_SINE) begin
+      sin1_r <= sine;
+    end
+    if (post_count_r == POST_SINE + POST_W'(1)) begin
+      sin2_r <= sine;
+    end
+    if (post_count_r == POST_SINE + POST_W'(2)) begin
+      sin3_r <= sine;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    eps6_r <= (26'(angle_p_r) <<< 2) + (26'(angle_p_r) <<< 1);
+    if (eps_wide > 17'(LEAK_EPS_MAX)) begin
+      eps_r <= LEAK_EPS_MAX;
+    end else if (eps_wide < -17'(LEAK_EPS_MAX)) begin
+      eps_r <= -LEAK_EPS_MAX;
+    end else begin
+      eps_r <= 16'(eps_wide);
+    end
+    eps2_r <= 16'((32'(eps_r) * 32'(eps_r)) >>> 15);
+    eps3_r <= 16'((32'(eps2_r) * 32'(eps_r)) >>> 15);
+    w1_scale_r <= LEAK_W1_BASE + 16'((32'(LEAK_W1_SLOPE) * 32'(unsigned'(eps2_r))) >> 15);
+    w1_r <= 16'((32'(eps3_r) * $signed(32'(w1_scale_r))) >>> 13);
+    w2_r <= 16'((32'(eps3_r) * $signed(32'(LEAK_W2))) >>> 13);
+    w3_r <= 16'((32'(eps3_r) * $signed(32'(LEAK_W3))) >>> 13);
+    term1_r <= 32'(w1_r) * 32'(sin1_r);
+    term2_r <= 32'(w2_r) * 32'(sin2_r);
+    term3_r <= 32'(w3_r) * 32'(sin3_r);
+    term12_r <= term1_r + term2_r;
+    leak_r <= term12_r + term3_r;
+  end
+
   // POST: CFO AND TIMING
   // The discriminator gives the centroid modulo 4,096 / 12 samples; the
   // interpolated peak picks the turn j, and the delay is j turns minus the
@@ -459,9 +553,15 @@ module cup_acq
   logic        [50:0] delay_lo_r;
   logic               delay_borrow_r;
   logic        [50:0] delay_r;
+  logic        [50:0] leak_q40;
+  logic        [31:0] centroid_lo_r;
+  logic               centroid_carry_r;
+  logic        [50:0] centroid_r;
   logic        [63:0] timing_r;
   fcw_t               cfo_r;
   logic signed [25:0] angle_p3_r;
+
+  assign leak_q40 = 51'(leak_r) <<< 13;
 
   always_ff @(posedge i_clk) begin
     lag_q8_r <= 21'({peak_bin, 8'd0}) + 21'(fraction);
@@ -474,7 +574,9 @@ module cup_acq
     {delay_borrow_r, delay_lo_r[31:0]} <= {1'b0, turn_q40_r[31:0]} - {1'b0, angle_q40_r[31:0]};
     delay_lo_r[50:32] <= turn_q40_r[50:32];
     delay_r <= {delay_lo_r[50:32] - angle_q40_r[50:32] - 19'(delay_borrow_r), delay_lo_r[31:0]};
-    timing_r <= 64'(signed'(delay_r[50:40] - 11'(backoff))) <<< 40 | 64'(delay_r[39:0]);
+    {centroid_carry_r, centroid_lo_r} <= {1'b0, delay_r[31:0]} + {1'b0, leak_q40[31:0]};
+    centroid_r <= {delay_r[50:32] + leak_q40[50:32] + 19'(centroid_carry_r), centroid_lo_r};
+    timing_r <= 64'(signed'(centroid_r[50:40] - 11'(backoff))) <<< 40 | 64'(centroid_r[39:0]);
     angle_p3_r <= (26'(angle_p_r) <<< 1) + 26'(angle_p_r);
     cfo_r <= fcw_t'(angle_p3_r) <<< 13;
   end

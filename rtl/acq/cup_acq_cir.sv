@@ -18,7 +18,8 @@ module cup_acq_cir
     output logic signed    [    LAG_W-1:0] o_peak_lag,   // peak bin minus backoff, wrapped
     output logic           [  TOTAL_W-1:0] o_total,
     output logic           [BACKOFF_W-1:0] o_backoff,
-    output logic           [  FRAME_W-1:0] o_frame
+    output logic           [  FRAME_W-1:0] o_frame,
+    output logic           [   ROOT_W-1:0] o_root
 );
 
   localparam int unsigned LO_W = TOTAL_W / 2;
@@ -82,6 +83,7 @@ module cup_acq_cir
     if (take && i_bin.first) begin
       o_backoff <= backoff;
       o_frame   <= i_bin.tag.frame;
+      o_root    <= i_frame_cfg[i_bin.tag.frame_gen].zc_root;
     end
   end
 
