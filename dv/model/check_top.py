@@ -165,6 +165,7 @@ def run_reference(run, cfg, truth, sync, interpolator="ideal"):
             meta.setdefault("_ephemeris", {})[piece_id] = eph
             if eph.segments and record.size:
                 sat = sum(1 for c in (switches or {}).get("channel", []) if c["cycle"] <= piece_first)
+                meta["pieces"][-1]["sat"] = sat
                 piece_truth = files.read_truth(run / "truth.txt", sat)
                 bypass = cfg.get("acq_bypass", "on") != "off" and mark is None
                 piece_results = run_piece(record, piece_times, tx_epoch, eph, cfg,
@@ -257,7 +258,8 @@ def run_piece(slots, times, tx_epoch, eph, cfg, truth, sync, interpolator, bypas
                                      loop_config(cfg), acq_config(cfg), bypass=bypass, interpolator=interpolator,
                                      latency=latency)
         results = receiver.run()
-        meta["attempts"] += [a.as_dict() for a in receiver.attempts]
+        meta["attempts"] += [dict(a.as_dict(), piece=meta["pieces"][-1]["id"], sat=meta["pieces"][-1]["sat"])
+                             for a in receiver.attempts]
         meta["loop_trace"] += [dict(slot_t=float(np.interp(t[0], np.arange(times.size), times)), freq=t[1],
                                     delay=t[2], locked=bool(t[3]), gear=int(t[4])) for t in receiver.trace]
         return results
@@ -590,6 +592,7 @@ def check_acq(run, cfg, status, meta, truth):
 
     # every success against the channel truth and the model's own attempt
     rows = []
+    poll_t = None if loop is None else np.array([int(t) for t in loop["eph_t"]], dtype=float)
     for a in attempts:
         if not a["ok"]:
             continue
@@ -597,41 +600,50 @@ def check_acq(run, cfg, status, meta, truth):
         model = [m for m in meta.get("attempts", []) if a["preamble_t"] is not None and
                  abs(m["slot_t"] - a["preamble_t"] / 65536.0) < wf.SYM_LEN]
 
-        # the timing is relative to the resampler's mapping, which the model's prediction follows
-        predicted = model[0]["slot_t"] if model else None
+        # the block's loop corrections in the last poll before the preamble, ahead of the result's update
+        poll = None
+        if loop is not None and a["preamble_t"] is not None:
+            poll = max(np.searchsorted(poll_t, float(a["preamble_t"])) - 1, 0)
+        elif loop is not None:
+            poll = max(np.searchsorted(loop["cycle"].astype(np.int64), a["cycle"] - ACQ_RESULT_CYCLES) - 1, 0)
+        block_delay = 0.0 if poll is None else targets.signed(loop["tl_corr"][poll]) / 2.0 ** 40
+        block_freq = 0.0 if poll is None else targets.signed(loop["fl_corr"][poll]) / 2.0 ** 48
+
+        # Each side's result is relative to its own held corrections, so both
+        # are compared as absolute arrival and frequency. The model's
+        # prediction less its own loop delay is the ephemeris mapping.
+        predicted = model[0]["slot_t"] - model[0]["loop_delay"] + block_delay if model else None
         if a["preamble_t"] is not None and predicted is not None:
             row["preamble_t_error"] = a["preamble_t"] / 65536.0 - predicted
         if predicted is None and a["preamble_t"] is not None:
             predicted = a["preamble_t"] / 65536.0
-        if predicted is not None and truth:
+        sat_truth = files.read_truth(run / "truth.txt", model[0]["sat"]) if model else truth
+        if predicted is not None and sat_truth:
             arrival = predicted + row["timing"]
-            frame = min(truth, key=lambda f: abs(truth[f]["arrival_t"] / 65536.0 - predicted))
+            frame = min(sat_truth, key=lambda f: abs(sat_truth[f]["arrival_t"] / 65536.0 - predicted))
             row["frame"] = frame
-            row["truth_error"] = arrival - truth[frame]["arrival_t"] / 65536.0
+            row["truth_error"] = arrival - sat_truth[frame]["arrival_t"] / 65536.0
             if abs(row["truth_error"]) > targets.ACQ_TIMING_TRUTH:
                 failures.append(f"acq: success at cycle {a['cycle']} is {row['truth_error']:.2f} samples from the "
                                 "true arrival")
-        if a["cfo"] is not None and loop is not None:
-            # the last poll before the preamble, ahead of the result's own update
-            if a["preamble_t"] is not None:
-                poll_t = np.array([int(t) for t in loop["eph_t"]], dtype=float)
-                poll = max(np.searchsorted(poll_t, float(a["preamble_t"])) - 1, 0)
-            else:
-                poll = max(np.searchsorted(loop["cycle"].astype(np.int64), a["cycle"] - ACQ_RESULT_CYCLES) - 1, 0)
-            truth_residual = float(targets.residual_hz(loop)[poll])
+        if a["cfo"] is not None and poll is not None:
             row["cfo_hz"] = a["cfo"] * 2.0 ** -40 * SAMPLE_RATE
-            row["cfo_truth_error_hz"] = row["cfo_hz"] - truth_residual
+            row["cfo_truth_error_hz"] = row["cfo_hz"] - float(targets.residual_hz(loop)[poll])
             if abs(row["cfo_truth_error_hz"]) > targets.ACQ_CFO_TRUTH_HZ:
                 failures.append(f"acq: CFO at cycle {a['cycle']} is {row['cfo_truth_error_hz']:.0f} Hz off")
         if model:
-            row["model_timing"] = model[0]["timing"]
-            row["model_cfo_hz"] = model[0]["cfo"] * SAMPLE_RATE
-            if abs(row["timing"] - row["model_timing"]) > targets.ACQ_TIMING_MODEL:
-                failures.append(f"acq: timing at cycle {a['cycle']} is {row['timing'] - row['model_timing']:.2f} "
-                                "samples from the model's")
-            if "cfo_hz" in row and abs(row["cfo_hz"] - row["model_cfo_hz"]) > targets.ACQ_CFO_MODEL_HZ:
-                failures.append(f"acq: CFO at cycle {a['cycle']} is {row['cfo_hz'] - row['model_cfo_hz']:.0f} Hz "
-                                "from the model's")
+            m = model[0]
+            row["model_timing"] = m["timing"]
+            row["model_cfo_hz"] = m["cfo"] * SAMPLE_RATE
+            timing_difference = (block_delay + row["timing"]) - (m["loop_delay"] + m["timing"])
+            if abs(timing_difference) > targets.ACQ_TIMING_MODEL:
+                failures.append(f"acq: arrival found at cycle {a['cycle']} is {timing_difference:.2f} samples from "
+                                "the model's")
+            if "cfo_hz" in row:
+                cfo_difference = row["cfo_hz"] + block_freq * SAMPLE_RATE - (m["cfo"] + m["loop_freq"]) * SAMPLE_RATE
+                if abs(cfo_difference) > targets.ACQ_CFO_MODEL_HZ:
+                    failures.append(f"acq: frequency found at cycle {a['cycle']} is {cfo_difference:.0f} Hz from "
+                                    "the model's")
         rows.append(row)
     figures["successes_checked"] = rows
 
