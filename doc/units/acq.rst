@@ -17,8 +17,9 @@ Structure
    i_eslot --> cup_acq_corr (two delay lines, running P and R) --> cup_acq_plateau (gate, best point)
    i_finv  --> cup_acq_disc (12-bin phase-slope sum S) ----------------------+
    i_bin   --> cup_acq_cir (peak, neighbours, total power, power RAM) -------+--> post: CORDIC,
-                                                                                 divider, tests,
-                                                                                 timing --> o_result
+                                                                                 divider, sine,
+                                                                                 tests, timing
+                                                                                 --> o_result
 
 * ``cup_acq_corr`` keeps two delay lines of 2,048 samples (``cup_acq_delay``,
   one-port RAM of 512 words of four samples, read on the first sample of a
@@ -31,9 +32,9 @@ Structure
   block, tracks the peak inside the lag window and the total power, writes
   every lag power into a RAM and reads the two neighbours of the peak once
   the block has passed.
-* ``cup_acq_cordic`` (vectoring, 20 micro-rotations) and ``cup_acq_div``
-  (restoring, one quotient bit per cycle) serve the post-processing in
-  ``cup_acq``.
+* ``cup_acq_cordic`` (vectoring, 20 micro-rotations), ``cup_acq_sine``
+  (rotation, 16 micro-rotations) and ``cup_acq_div`` (restoring, one
+  quotient bit per cycle) serve the post-processing in ``cup_acq``.
 
 The correlator runs on every valid slot in every mode. Only the attempt
 control looks at the mode.
@@ -55,7 +56,7 @@ An attempt runs while ``i_mode`` is ACQUIRE or HOLDOVER.
 4. The next complete inverse block on ``i_bin`` gives the peak, its
    neighbours, the total power, the backoff (from
    ``i_frame_cfg[tag.frame_gen]`` at the first bin) and the frame number.
-5. 35 cycles of post-processing later ``o_result`` pulses, ok or fail, and
+5. 37 cycles of post-processing later ``o_result`` pulses, ok or fail, and
    the unit waits for the next prediction.
 
 Blocks that start before their step is reached are ignored, as are forward
@@ -93,7 +94,12 @@ interpolation           powers shifted so the peak has 16 bits, quotient with
 CORDIC angle            units of 3 * 2^-24 cycles
 ``o_result.cfo``        3 * angle * 2^13 (2^-48 cycles per sample)
 ``o_result.timing``     Q24.40, from a table of j * 4096 / 12 samples minus the
-                        angle times 2^26, wrapped to +-1,024 samples
+                        angle times 2^26, plus the leakage term, wrapped to
+                        +-1,024 samples
+leakage phase           ``6u / 1601`` cycles as ``6u * round(2^32 / 1601)``
+                        modulo 2^32, then 24 bits
+leakage term            ``eps`` in Q1.15, weights in 2^-12 samples, sines with
+                        a peak of 32,760, sum in 2^-27 samples
 ======================  ==========================================================
 
 The CORDIC works in units of 3 * 2^-24 cycles because the discriminator
@@ -112,7 +118,7 @@ Departures from floating point
 * The candidate arrival is ``T(n) - 4095`` rather than ``T(n - 4095)``. The
   two differ by the time-base rate error over 4,095 samples, below 0.3
   samples at 73 ppm.
-* Over all unit tests the CFO was within 1.4e-4 subcarrier (14 Hz) and the
+* Over all unit tests the CFO was within 3.3e-4 subcarrier (32 Hz) and the
   timing within 0.005 samples of the floating-point reference on the same
   streams.
 
@@ -142,12 +148,13 @@ the datapath reset.
 Latency and budget
 ------------------
 
-The unit adds 46 cycles after the last inverse bin. In the unit testbench,
-which places the forward bins 4,144 cycles after the window, the product
-stream 32 cycles after the forward bins and the inverse bins 4,144 cycles
-after the product, the result came 20,520 to 20,710 cycles after the
-predicted end of the preamble. The rest of that time belongs to the FFT and
-the channel estimator.
+The unit adds 48 cycles after the last inverse bin. With the FFT and the
+channel estimator in the loop (``acq_chain``) the result came 22,662 to
+22,707 cycles after the predicted end of the preamble, under 4 % of a
+frame. Nearly all of it belongs to the FFT, which releases the preamble only
+when the next window pushes it out, and to the channel estimator. The
+testbench's own stream model, which releases it 4,144 cycles after the
+window, gives 20,526 to 20,712 cycles.
 
 SRAM
 ----
@@ -164,11 +171,11 @@ Synthesis
 ---------
 
 The unit alone was synthesized at the ASAP7 slow corner with a 2.5 ns clock
-and input and output delays of 750 ps. It has 34,396 cells, 7,580 of them
-registers, and a reported area of 13,984 um^2 beside its 17 macros. The clock
-is met by the layout estimate with 13 ps to spare, and by the estimate of a
-build for speed with about 1.2 ns. The latest path is a 16x16 product of the
-correlator.
+and input and output delays of 750 ps. It has 41,829 cells, 9,106 of them
+registers, and a reported area of 15,172 um^2 beside its 17 macros. The clock
+is met by the layout estimate with 8 ps to spare. Synthesis trades spare
+time for area here, and by its estimate a build for speed has more than
+1 ns to spare. The latest path is a 16x16 product of the correlator.
 
 Tests
 -----
@@ -176,9 +183,11 @@ Tests
 The generator ``dv/acq/gen.py`` builds preambles and data symbols with the
 waveform code of the reference model, passes them through a channel (delay,
 echo, CFO, AWGN) and plays the derotated slots with 1 % invalid and 0.5 %
-gap slots. It computes the FFT and channel-estimator streams from the
-formats of their unit notes with NumPy (block exponent, bit-reversed order,
-``Hp = Y conj(X_0) / 2``) instead of instantiating those units. The checker
+gap slots. In ``tb_acq`` it also computes the FFT and channel-estimator
+streams from the formats of their unit notes with NumPy (block exponent,
+bit-reversed order, ``Hp = Y conj(X_0) / 2``). ``tb_acq_chain`` instead
+feeds the TX-grid samples to the real ``cup_fft`` and ``cup_chest`` and
+records the streams they produce for the reference. The checker
 ``dv/acq/check.py`` runs the floating-point reference ``dv/acq/model.py`` on
 the same streams and compares every result with it (ok exactly, CFO within
 1e-3 subcarrier, timing within 0.02 samples) and with the channel truth. The
@@ -205,24 +214,26 @@ test                stimulus                                       truth limits
                     phases, mode changes, late ACQUIRE entry       busy at the event
 ``acq_reset``       datapath reset in the gate, CIR and post       no result, counts
                     phases                                         cleared
+``acq_chain``       FFT and channel estimator in the loop, CFO     see below
+                    up to 25 kHz, echo, 900 samples late,
+                    HOLDOVER, noise
 ==================  =============================================  ================
 
 Against the channel the CFO must be within 0.01 subcarrier (977 Hz). The
 timing must be within 0.5 samples of the power centroid when the whole FFT
 window lies in the preamble (offsets from -B to 512 - B) and within 2
-samples otherwise. The limit grows by 0.5 samples above 8 kHz of CFO and for
-the echo, and is 3 samples above 20 kHz. ``acq_decoy`` sets
-ACQ_PEAK_THRESHOLD to 64.0. All eight tests also passed with 15 further
-seeds each. Run them with ``make test-acq``.
+samples otherwise. The limit grows by 0.25 samples above 8 kHz of CFO and by
+0.5 samples for the echo. ``acq_decoy`` sets ACQ_PEAK_THRESHOLD to 64.0.
+The eight ``tb_acq`` tests also passed with 15 further seeds each and
+``acq_chain`` with 5. Run them with ``make test-acq``.
 
 Known weaknesses
 ----------------
 
-* The residual CFO is still on the preamble when it is transformed, and its
-  leakage between bins shows through the ZC sequence as weak paths away
-  from the main one. At 40 dB SNR they pull the centroid by up to about 1
-  sample (0.5 RMS) at 30 kHz, 0.35 at 20 kHz and under 0.1 at 10 kHz. The
-  timing loop removes the rest after SYNC.
+* The leakage correction follows a first-order model of the bin leakage
+  and holds only for half a subcarrier (49 kHz) of CFO. At 15 dB SNR and
+  15 to 30 kHz it took the centroid error from 0.31 to 0.06 samples RMS for
+  one path. With the echo the error stayed near 0.5 samples RMS.
 * A preamble that starts more than B samples early or 512 - B samples late
   leaves part of a data symbol in the FFT window. For offsets of 700 to
   1,000 samples at 15 dB SNR the centroid error was 0.37 samples RMS and
