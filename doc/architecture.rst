@@ -19,10 +19,10 @@ pipeline.
                                         (timing) ----+
    APB --> regs (shadow, frame table, events, metrics, irq) <--> switch (modes, table)
 
-The tracking loops, acquisition, the switch table, the event FIFO, the
-per-frame metrics and the interrupt sources are not built yet (see the
-known-issues list). Their ports into the existing units are present and are
-tied to zero at the top level.
+Acquisition (``cup_acq``) watches the derotated stream and the inverse FFT
+blocks, the tracking loops (``cup_loops``) close the frequency and timing
+paths through the derotator and the resampler, and the switch controller
+(``cup_switch``) owns the switch table and the receiver mode.
 
 Units and streams
 -----------------
@@ -44,8 +44,21 @@ fft           chest (and acq)     ``fbin_t``: bit-reversed bins with natural ind
                                   tag, block exponent, framing and direction
 chest         eq                  ``eqin_t``: active bins in natural order with
                                   ``Y``, ``G``, noise variance and demap flag
-chest         regs (and loops)    ``disc_t``: per-symbol CPE, timing discriminator,
+chest         regs, loops         ``disc_t``: per-symbol CPE, timing discriminator,
                                   noise variance, pilot power
+chest         fft, acq            ``finv_t``: preamble product ``Y * conj(Z)``
+                                  in ACQUIRE and HOLDOVER
+derot         acq                 ``eslot_t``: derotated slot stream
+acq           loops, switch       ``acq_result_t``: one pulse per attempt with
+                                  the CFO and delay corrections to add
+loops         derot, resamp       ``loop_corr_t``: frequency and delay
+                                  corrections with an update strobe
+switch        ingest              switch mark, copied into ``slot_t.sw`` of the
+                                  commanded sample
+switch        ephem, regs, loops  entry polynomials, ``sw_apply_t`` and the
+                                  apply strobe
+all units     regs                ``ev_vec_t``: one raise bit and data word per
+                                  event code, assembled at the top level
 eq            llr_out             ``llrbin_t``: LLRs of one data bin
 eq            top trace port      ``obs_t``: equalized data symbol
 ============  ==================  ====================================================
@@ -69,12 +82,33 @@ buffer put two symbols of latency between the resampler and the demapper.
 An entry is rewritten only two frames after it was last committed, far more
 than the pipeline latency.
 
+Switches
+--------
+
+A switch reaches every unit on one sample. The switch controller compares
+each armed time with T and raises its mark in the cycle whose T is the first
+at or after the switch time. Ingest copies the mark into ``slot_t.sw`` of the
+slot it stamps in that cycle, so the flag travels with that sample. The
+ephemeris predictor loads the entry's polynomials on the flagged slot, the
+derotator and the resampler clear their copies of the loop corrections on
+it, and the resampler re-anchors on it. The register file takes the new TX
+epoch and ZC root, the loops reset and acquisition abandons its attempt on
+the apply strobe one cycle after the mark, long before the flagged slot
+reaches the derotator. The loops send no correction between the reset and
+the next acquisition result, so the held copies stay clear.
+
+Acquisition results and the loop outputs are corrections. The loops add an
+acquisition result to their states, present the sum with an update strobe,
+and only then does the mode machine enter SYNC and re-anchor the resampler,
+so the re-anchor uses the corrected delay.
+
 Resets
 ------
 
 ``i_rst_n`` resets the whole block. The datapath-reset bit of the control
 register holds the receive chain in reset: derotator, resampler, FFT, channel
-estimator, equalizer, the input side of the LLR output, and the mode machine.
+estimator, equalizer, the input side of the LLR output, acquisition, the
+tracking loops, the switch table and the mode machine.
 The time base, the register file, the ingest counters and the loaded
 ephemeris segments keep their state. The top level registers the combined
 reset ``dp_rst_n = i_rst_n & ~datapath_reset`` once and fans it out. While
@@ -85,12 +119,15 @@ started.
 Receiver modes
 --------------
 
-The mode machine in ``cup_switch`` owns the receiver mode. With acquisition
-bypassed, enabling the chain moves DISABLED to SYNC and re-anchors the
-resampler on the predicted timing. The next preamble initializes the comb and
-the mode moves to TRACK, where LLRs flow. Without the bypass the mode waits
-in ACQUIRE, which is left only by disabling the chain until acquisition is
-built. A data symbol is demapped only if the comb is valid and the mode is
+The mode machine in ``cup_switch`` owns the receiver mode. Enabling the
+chain enters ACQUIRE. Acquisition runs on every frame until a preamble
+passes its tests, the loops add the result, and the mode enters SYNC with a
+re-anchor of the resampler. The next preamble, taken at the corrected timing,
+initializes the comb and the mode moves to TRACK, where the loops run and
+LLRs flow. Loss of lock moves TRACK to HOLDOVER, where the corrections are
+held and acquisition runs again on every frame. A switch moves any mode to
+ACQUIRE on its sample. With acquisition bypassed, a test and bring-up mode,
+enabling the chain moves DISABLED straight to SYNC on the ephemeris timing. A data symbol is demapped only if the comb is valid and the mode is
 TRACK when its natural-order pass starts, and it then leaves the block whole
 or is dropped whole.
 
