@@ -200,7 +200,9 @@ test                stimulus                                       truth limits
 ``acq_cfo``         CFO from -30 to +30 kHz, 10 and 15 dB SNR      see below
 ``acq_delay``       preamble 1,000 samples early and late,         see below
                     fractional delays, peak at the lag wrap,
-                    HOLDOVER
+                    HOLDOVER, ACQ_WINDOW 1,023 taken as 1,000
+``acq_window``      W of 300 and a tolerance of 8, preambles       fail outside
+                    just inside and well outside the window        the window
 ``acq_multipath``   -6 dB echo 40 samples late, against the        see below
                     power centroid
 ``acq_pattern``     stronger 2,048-periodic pattern with another   fail, or the
@@ -224,7 +226,7 @@ timing must be within 0.5 samples of the power centroid when the whole FFT
 window lies in the preamble (offsets from -B to 512 - B) and within 2
 samples otherwise. The limit grows by 0.25 samples above 8 kHz of CFO and by
 0.5 samples for the echo. ``acq_decoy`` sets ACQ_PEAK_THRESHOLD to 64.0.
-The eight ``tb_acq`` tests also passed with 15 further seeds each and
+Eight of the ``tb_acq`` tests also passed with 15 further seeds each and
 ``acq_chain`` with 5. Run them with ``make test-acq``.
 
 Known weaknesses

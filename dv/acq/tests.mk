@@ -1,5 +1,5 @@
-ACQ_TESTS := acq_cfo acq_delay acq_multipath acq_pattern acq_decoy acq_noise acq_abort acq_reset \
-  acq_chain
+ACQ_TESTS := acq_cfo acq_delay acq_window acq_multipath acq_pattern acq_decoy acq_noise acq_abort \
+  acq_reset acq_chain
 TESTS += $(ACQ_TESTS)
 
 # $(1) case, $(2) seed, $(3) testbench
@@ -17,6 +17,9 @@ acq_cfo:
 
 acq_delay:
 	$(call run_test,acq_delay,$(call acq_case,acq_delay,32,tb_acq))
+
+acq_window:
+	$(call run_test,acq_window,$(call acq_case,acq_window,40,tb_acq))
 
 acq_multipath:
 	$(call run_test,acq_multipath,$(call acq_case,acq_multipath,33,tb_acq))
