@@ -540,7 +540,7 @@ module cup_acq
   end
 
   // POST: CFO AND TIMING
-  // The discriminator gives the centroid modulo 4,096 / 12 samples; the
+  // The discriminator gives the centroid modulo 4,096 / 12 samples. The
   // interpolated peak picks the turn j, and the delay is j turns minus the
   // angle, in samples.
   logic signed [20:0] lag_q8_r;

@@ -174,7 +174,7 @@ module cup_acq_corr
   end
 
   // TERMS
-  // Terms are truncated by TERM_SHIFT bits; the same truncation on the way in
+  // Terms are truncated by TERM_SHIFT bits. The same truncation on the way in
   // and out keeps the running sums exact.
   logic               term_valid_r;
   tag_t               term_tag_r;
