@@ -208,7 +208,7 @@ test                stimulus                                       truth limits
 ``acq_pattern``     stronger 2,048-periodic pattern with another   fail, or the
                     CFO whose plateau lies in the gate ahead of    preamble's own
                     the preamble                                   values
-``acq_decoy``       periodic symbol 127 at +6 dB with the          fail; ok when
+``acq_decoy``       periodic symbol 127 at +6 dB with the          fail, ok when
                     preamble 3,800 to 4,200 samples late, and      the preamble is
                     900 early or 700 late                          in the gate
 ``acq_noise``       noise only                                     fail every time
