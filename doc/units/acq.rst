@@ -61,7 +61,8 @@ An attempt runs while ``i_mode`` is ACQUIRE or HOLDOVER.
 
 Blocks that start before their step is reached are ignored, as are forward
 bins. An attempt that has not received both blocks 65,535 cycles after its
-gate closed ends as a failure.
+gate closed ends as a failure. It then reports the frame of the last forward
+block of a symbol 0.
 
 The attempt is abandoned, with no result, when ``i_abort`` is high, when the
 mode leaves ACQUIRE and HOLDOVER, or by the datapath reset. An abort or mode
@@ -213,7 +214,8 @@ test                stimulus                                       truth limits
                     900 early or 700 late                          in the gate
 ``acq_noise``       noise only                                     fail every time
 ``acq_abort``       abort in the gate, product, CIR and post       no result, unit
-                    phases, mode changes, late ACQUIRE entry       busy at the event
+                    phases, mode changes, late ACQUIRE entry,      busy at the
+                    attempt without product and inverse blocks     event, timeout
 ``acq_reset``       datapath reset in the gate, CIR and post       no result, counts
                     phases                                         cleared
 ``acq_chain``       FFT and channel estimator in the loop, CFO     see below

@@ -91,6 +91,13 @@ def main():
             failures.append(f"{label}: {len(mine)} results")
             continue
         r = results[mine[0]]
+        if att["no_blocks"]:
+            timeout = r["cycle"] - att["preamble_end_cycle"]
+            print(f"{label}: ok {r['ok']} without product and inverse blocks, after {timeout} cycles")
+            if r["ok"] or r["frame"] != truth["frame"] & 0xFFFF:
+                failures.append(f"{label}: ok {r['ok']} frame {r['frame']} after a timeout")
+            fails += r["cycle"] > last_reset
+            continue
         if r["cycle"] > last_reset:
             oks += r["ok"]
             fails += 1 - r["ok"]

@@ -261,18 +261,20 @@ def play(args):
         fflags = np.zeros(count, dtype=int)
         fi = np.zeros(count, dtype=int)
         fq = np.zeros(count, dtype=int)
-        fflags[finv_start:finv_start + 4096] = 1
-        fflags[finv_start] |= 2
-        fflags[finv_start + 4095] |= 4
-        fi[finv_start:finv_start + 4096] = hp.real.astype(int)
-        fq[finv_start:finv_start + 4096] = hp.imag.astype(int)
+        blocks = not att.get("no_blocks")
+        if blocks:
+            fflags[finv_start:finv_start + 4096] = 1
+            fflags[finv_start] |= 2
+            fflags[finv_start + 4095] |= 4
+            fi[finv_start:finv_start + 4096] = hp.real.astype(int)
+            fq[finv_start:finv_start + 4096] = hp.imag.astype(int)
 
         bflags = np.zeros(count, dtype=int)
         bi = np.zeros(count, dtype=int)
         bq = np.zeros(count, dtype=int)
         bbin = np.zeros(count, dtype=int)
         bexp = np.zeros(count, dtype=int)
-        for start, block, e, inverse in ((fwd_start, y, e_fwd, 0), (inv_start, h, e_inv, 1)):
+        for start, block, e, inverse in ((fwd_start, y, e_fwd, 0), (inv_start, h, e_inv, 1))[:1 + blocks]:
             sl = slice(start, start + 4096)
             bflags[sl] = 1 | (inverse << 3)
             bflags[start] |= 2
@@ -320,19 +322,24 @@ def play(args):
                    bflags=bflags[:end], bi=bi[:end], bq=bq[:end], bin=bbin[:end],
                    frame=frame & 0xFFFF, exp=bexp[:end])
 
+        # a segment without product and inverse blocks runs into the unit's timeout
+        idle = att.get("idle_after", 0)
+        if idle:
+            stream.add(idle, rst=1, mode=mode, pt=int(pt[end - 1]))
         # reference model inputs: the valid samples of this segment as the unit sees them
         take = valid[:end] == 1
         attempts.append(dict(
-            truth=truth, expect=expect, first_cycle=cycle, last_cycle=cycle + end,
+            truth=truth, expect=expect, first_cycle=cycle, last_cycle=cycle + end + idle,
             preamble_end_cycle=cycle + preamble_end, cir_end_cycle=cycle + inv_start + 4095, mode=mode, predicted=predicted,
             backoff=backoff, pattern=att.get("pattern"), marginal=att.get("marginal", False),
+            no_blocks=not blocks,
             cfo_tol=att.get("cfo_tol", 0.01), resets=resets, busy_events=busy_events, timing_tol=att.get("timing_tol", default_timing_tol(att, cfg["backoff"])),
         ))
         np.savez_compressed(
             args.out / f"attempt{index}.npz",
             samples=data[:end][take], times=(t_slot[:end][take] // T_ONE).astype(np.int64) - predicted,
             finv=hp, cir=h)
-        cycle += end
+        cycle += end + idle
 
     stream.add(64, rst=1, mode=MODE["acquire"])
     cols = stream.arrays()

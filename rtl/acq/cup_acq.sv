@@ -582,6 +582,16 @@ module cup_acq
   end
 
   // RESULT AND STATUS
+  // An attempt that timed out has no inverse block to take the frame from,
+  // so it reports the frame of the last forward preamble block.
+  logic [FRAME_W-1:0] preamble_frame_r;
+
+  always_ff @(posedge i_clk) begin
+    if (i_bin.valid && i_bin.first && !i_bin.inverse && i_bin.tag.symbol == '0) begin
+      preamble_frame_r <= i_bin.tag.frame;
+    end
+  end
+
   logic ok;
   logic busy;
   logic result_valid_r;
@@ -626,7 +636,7 @@ module cup_acq
       result_ok_r     <= ok;
       result_cfo_r    <= cfo_r;
       result_timing_r <= timing_r;
-      result_frame_r  <= frame;
+      result_frame_r  <= timed_out_r ? preamble_frame_r : frame;
     end
   end
 
