@@ -169,6 +169,8 @@ def build_attempt(rng, att, cfg, epoch, frame, tail, spec_root):
     else:
         noise_rms = RMS
     noise = noise_rms / np.sqrt(2) * (rng.standard_normal(count) + 1j * rng.standard_normal(count))
+    if att.get("silent"):
+        signal, noise = np.zeros(count, dtype=complex), np.zeros(count, dtype=complex)
     samples = quantize(signal + noise)
 
     power = np.array([abs(g) ** 2 for _, g in taps])

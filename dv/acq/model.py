@@ -47,7 +47,7 @@ def autocorrelation(samples, times, predicted, cfg):
         p=p[best],
         energy=energy[best],
         offset=float(np.floor(candidate[best])),
-        crossed=bool(np.abs(p[best]) ** 2 >= cfg.ac_threshold * energy[best] ** 2),
+        crossed=bool(energy[best] > 0 and np.abs(p[best]) ** 2 >= cfg.ac_threshold * energy[best] ** 2),
         metric=float(np.abs(p[best]) ** 2 / max(energy[best] ** 2, 1e-30)),
         cfo=float(np.angle(p[best]) / (2 * np.pi * AC_LAG)),
     )
@@ -87,7 +87,7 @@ def cir_tests(cir, backoff, cfg):
         below=below,
         above=above,
         ratio=float(p0 / mean) if mean > 0 else np.inf,
-        passed=bool(p0 >= cfg.peak_threshold * mean),
+        passed=bool(p0 > 0 and p0 >= cfg.peak_threshold * mean),
     )
 
 

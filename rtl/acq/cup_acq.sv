@@ -306,7 +306,7 @@ module cup_acq
   always_ff @(posedge i_clk) begin
     energy2_r    <= 16'((32'(best_energy) * 32'(best_energy)) >> 16);
     ac_rhs_r     <= 32'(ac_threshold_r) * 32'(energy2_r);
-    ac_pass_r    <= plateau_found && ({best_mag2, 1'b0} >= {1'b0, ac_rhs_r});
+    ac_pass_r    <= plateau_found && best_energy != '0 && ({best_mag2, 1'b0} >= {1'b0, ac_rhs_r});
     agree_low_r  <= 17'(best_offset) - 17'(PLATEAU_LEN) - 17'(agree_tol_r);
     agree_high_r <= 17'(best_offset) + 17'(agree_tol_r);
     agree_r      <= (17'(peak_lag) >= agree_low_r) && (17'(peak_lag) <= agree_high_r);
@@ -359,7 +359,9 @@ module cup_acq
   assign peak_side_down = peak_side_r >> down_shift;
 
   always_ff @(posedge i_clk) begin
-    if (scale_diff2_r > 9'sd7) begin
+    if (peak_mant_r == '0) begin
+      peak_pass_r <= 1'b0;
+    end else if (scale_diff2_r > 9'sd7) begin
       peak_pass_r <= 1'b1;
     end else if (!scale_diff2_r[8]) begin
       peak_pass_r <= peak_side_up >= 35'(outside_side_r);
