@@ -212,7 +212,7 @@ test                stimulus                                       truth limits
 ``acq_decoy``       periodic symbol 127 at +6 dB with the          fail, ok when
                     preamble 3,800 to 4,200 samples late, and      the preamble is
                     900 early or 700 late                          in the gate
-``acq_noise``       noise only                                     fail every time
+``acq_noise``       noise only, and a silent stream                fail every time
 ``acq_abort``       abort in the gate, product, CIR and post       no result, unit
                     phases, mode changes, late ACQUIRE entry,      busy at the
                     attempt without product and inverse blocks     event, timeout
