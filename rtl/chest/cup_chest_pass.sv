@@ -206,6 +206,7 @@ module cup_chest_pass
   logic signed [47:0] ls_re_r;
   logic signed [47:0] ls_im_r;
   cplx16_t ls_r;
+  logic [4:0] ls_shift_r;  // rounding shift of the symbol, steady through a pass
 
   always_ff @(posedge i_clk) begin
     ls_minus_cos_r <= -ls_cos_r;
@@ -222,8 +223,9 @@ module cup_chest_pass
     ls_rs_r <= y2_r.i * ls_sin;
     ls_re_r <= 48'(ls_rc_r) + 48'(ls_is_r);
     ls_im_r <= 48'(ls_ic_r) - 48'(ls_rs_r);
-    ls_r.i  <= round_sat16(ls_re_r, 5'(6'sd14 - 6'(COMB_FRAC) - 6'(diff_r)));
-    ls_r.q  <= round_sat16(ls_im_r, 5'(6'sd14 - 6'(COMB_FRAC) - 6'(diff_r)));
+    ls_shift_r <= 5'(6'sd14 - 6'(COMB_FRAC) - 6'(diff_r));
+    ls_r.i <= round_sat16(ls_re_r, ls_shift_r);
+    ls_r.q <= round_sat16(ls_im_r, ls_shift_r);
   end
 
   // COMB UPDATE
