@@ -864,7 +864,17 @@ module tb_top;
     in_im  = real'(phase_input[slot].q);
     out_re = real'(probe_derot.slot.data.i);
     out_im = real'(probe_derot.slot.data.q);
-    if (in_re * in_re + in_im * in_im < 1.0e6 || out_re * out_re + out_im * out_im < 1.0e6) begin
+    // Small samples lose the angle to rounding, and clipped ones to the clipping
+    if (in_re * in_re + in_im * in_im < 1.0e6 || out_re * out_re + out_im * out_im < 1.0e6 ||
+        abs_real(
+            in_re
+        ) > 32000.0 || abs_real(
+            in_im
+        ) > 32000.0 || abs_real(
+            out_re
+        ) > 32000.0 || abs_real(
+            out_im
+        ) > 32000.0) begin
       phase_valid = 0;
       return;
     end
