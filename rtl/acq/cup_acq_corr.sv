@@ -336,6 +336,97 @@ module cup_acq_corr
   a_lines_aligned :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) first_valid |-> ##3 second_valid)
   else $error("cup_acq_corr: delay lines out of step");
+
+  // Exact sums from a sample history, compared every 1,024 samples. This
+  // checks that every term leaving the window equals the one that entered.
+  localparam int unsigned CHECK_EVERY = 1024;
+
+  cplx16_t     ref_samples   [$];
+  longint      ref_terms_re  [$];
+  longint      ref_terms_im  [$];
+  longint      ref_powers    [$];
+  longint      ref_due_re    [$];
+  longint      ref_due_im    [$];
+  longint      ref_due_energy[$];
+  logic        ref_due_check [$];
+  int unsigned ref_count;
+  logic        ref_checked_r;
+  logic        ref_match_r;
+
+  always @(posedge i_clk) begin
+    ref_checked_r <= 1'b0;
+    if (!i_rst_n) begin
+      ref_samples.delete();
+      ref_terms_re.delete();
+      ref_terms_im.delete();
+      ref_powers.delete();
+      ref_due_re.delete();
+      ref_due_im.delete();
+      ref_due_energy.delete();
+      ref_due_check.delete();
+      ref_count <= 0;
+    end else begin
+      if (in_valid_r) begin
+        cplx16_t partner;
+        longint  sum_re;
+        longint  sum_im;
+        longint  sum_energy;
+        logic    check;
+        ref_samples.push_front(in_sample_r);
+        if (ref_samples.size() > AC_LAG + 1) begin
+          void'(ref_samples.pop_back());
+        end
+        partner = (ref_samples.size() > AC_LAG) ? ref_samples[AC_LAG] : '0;
+        ref_terms_re.push_front(
+            (longint'(in_sample_r.i) * partner.i + longint'(in_sample_r.q) * partner.q) >>>
+            TERM_SHIFT);
+        ref_terms_im.push_front(
+            (longint'(in_sample_r.q) * partner.i - longint'(in_sample_r.i) * partner.q) >>>
+            TERM_SHIFT);
+        ref_powers.push_front(
+            (longint'(in_sample_r.i) * in_sample_r.i +
+                               longint'(in_sample_r.q) * in_sample_r.q) >>> TERM_SHIFT);
+        if (ref_terms_re.size() > AC_LAG) begin
+          void'(ref_terms_re.pop_back());
+          void'(ref_terms_im.pop_back());
+        end
+        if (ref_powers.size() > 2 * AC_LAG) begin
+          void'(ref_powers.pop_back());
+        end
+        check = (ref_count % CHECK_EVERY) == CHECK_EVERY - 1;
+        sum_re = 0;
+        sum_im = 0;
+        sum_energy = 0;
+        if (check) begin
+          foreach (ref_terms_re[k]) begin
+            sum_re += ref_terms_re[k];
+            sum_im += ref_terms_im[k];
+          end
+          foreach (ref_powers[k]) begin
+            sum_energy += ref_powers[k];
+          end
+        end
+        ref_due_re.push_back(sum_re);
+        ref_due_im.push_back(sum_im);
+        ref_due_energy.push_back(sum_energy);
+        ref_due_check.push_back(check);
+        ref_count <= ref_count + 1;
+      end
+      if (o_valid && ref_due_check.size() != 0) begin
+        ref_checked_r <= ref_due_check[0];
+        ref_match_r <= longint'(o_p_re) == ref_due_re[0] && longint'(o_p_im) == ref_due_im[0] &&
+            longint'(o_energy) == ref_due_energy[0];
+        void'(ref_due_check.pop_front());
+        void'(ref_due_re.pop_front());
+        void'(ref_due_im.pop_front());
+        void'(ref_due_energy.pop_front());
+      end
+    end
+  end
+
+  a_exact_sums :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ref_checked_r |-> ref_match_r)
+  else $error("cup_acq_corr: running sums differ from the window sums");
 `endif
 
 endmodule

@@ -64,6 +64,20 @@ module cup_acq_div #(
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> i_num < i_den)
   else $error("cup_acq_div: quotient not below one");
 
+  logic [DEN_W-1:0] check_num_r;
+
+  always_ff @(posedge i_clk) begin
+    if (i_start) begin
+      check_num_r <= i_num;
+    end
+  end
+
+  a_quotient :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_done |->
+                   (64'(o_quo) * 64'(i_den) <= (64'(check_num_r) << QUO_W)) &&
+                   ((64'(o_quo) + 64'd1) * 64'(i_den) > (64'(check_num_r) << QUO_W)))
+  else $error("cup_acq_div: quotient %0d wrong for %0d / %0d", o_quo, check_num_r, i_den);
+
   a_stable_divisor :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) busy_r && !i_start |-> $stable(i_den))
   else $error("cup_acq_div: divisor changed during a division");
