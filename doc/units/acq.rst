@@ -193,7 +193,9 @@ records the streams they produce for the reference. The checker
 the same streams and compares every result with it (ok exactly, CFO within
 1e-3 subcarrier, timing within 0.02 samples) and with the channel truth. The
 testbench checks the status against each result. Every run starts from a
-random register state.
+random register state. In simulation the correlator also recomputes ``P``
+and ``2R`` from a sample history every 1,024 samples and asserts that the
+running sums are equal to them, and the divider asserts every quotient.
 
 ==================  =============================================  ================
 test                stimulus                                       truth limits
