@@ -143,8 +143,9 @@ port                dir  use
 
 ``o_status.cfo`` is ``o_result.cfo`` shifted right by 8 bits and
 ``o_status.timing`` is ``o_result.timing`` shifted right by 24 bits, both
-taken with every result, ok or fail. The counts saturate and are cleared by
-the datapath reset.
+taken with every result, ok or fail. Neither can leave 32 bits, because the
+CFO stays within one subcarrier and the timing within 1,024 samples. The
+counts saturate and are cleared by the datapath reset.
 
 Latency and budget
 ------------------
@@ -172,9 +173,9 @@ Synthesis
 ---------
 
 The unit alone was synthesized at the ASAP7 slow corner with a 2.5 ns clock
-and input and output delays of 750 ps. It has 41,829 cells, 9,106 of them
-registers, and a reported area of 15,172 um^2 beside its 17 macros. The clock
-is met by the layout estimate with 8 ps to spare. Synthesis trades spare
+and input and output delays of 750 ps. It has 41,854 cells, 9,122 of them
+registers, and a reported area of 15,178 um^2 beside its 17 macros. The clock
+is met by the layout estimate with 13 ps to spare. Synthesis trades spare
 time for area here, and by its estimate a build for speed has more than
 1 ns to spare. The latest path is a 16x16 product of the correlator.
 
