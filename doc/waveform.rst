@@ -209,10 +209,62 @@ in the per-frame metric and in the testbench's truth. The timing loop drives
 the discriminator above to zero, so the centroid sits B samples after every
 window start.
 
-Acquisition (not built yet) finds the preamble's channel impulse response
-peak, which can lie well away from the centroid when echoes are strong. It
-therefore also evaluates the timing discriminator on the preamble's estimate
-(over pairs of even bins, with the CIR peak resolving its ambiguity) and
-re-anchors the resampler on the discriminator's zero rather than on the peak.
-The timing loop then starts with no pull-in while LLRs flow, so the comb
-never mixes estimates taken at different timing.
+Acquisition finds the preamble's channel impulse response peak, which can
+lie well away from the centroid when echoes are strong. It therefore also
+evaluates the timing discriminator on the preamble's estimate, with the CIR
+peak resolving its ambiguity, and re-anchors the resampler on the
+discriminator's zero rather than on the peak. The timing loop then starts
+with no pull-in while LLRs flow, so the comb never mixes estimates taken at
+different timing.
+
+Acquisition runs in ACQUIRE and HOLDOVER, one attempt per frame, on the
+preamble that the resampler predicts to start at ``T_p``. It uses the
+derotated samples ``r(n)`` with their ``T(n)`` (valid slots only, gap slots
+as zeros), the preamble product ``Hp(k) = Y(k) * conj(Z(k))`` and the inverse
+FFT output ``h(l)`` of that product, which is 2,048-periodic. Below,
+``W = min(ACQ_WINDOW, 1000)``, and B and u are the backoff and ZC root of the
+preamble's frame.
+
+Autocorrelation
+  ``P(n) = sum over m = n-2047..n of r(m) * conj(r(m-2048))`` and
+  ``R(n) = 1/2 * sum over m = n-4095..n of |r(m)|^2``. The candidate arrival
+  of sample n is ``c(n) = T(n) - 4095``. The gate holds the samples with
+  ``|c(n) - T_p| <= W``, and the best point ``n*`` is the gate sample with the
+  largest ``|P|^2``. The test passes when ``R(n*) > 0`` and
+  ``|P(n*)|^2 >= thr * R(n*)^2`` with ``thr = ACQ_AC_THRESHOLD / 2^15``. The
+  CFO is ``df = angle(P(n*)) / (2*pi*2048)`` cycles per sample. A preamble
+  arriving at a has its plateau at candidates a to a + 512. The plateaus of
+  data symbols lie 4,608 samples apart and never enter the gate.
+
+CIR peak
+  For l = 0..2047, ``p(l) = |h(l)|^2`` and
+  ``lambda(l) = ((l - B + 1024) mod 2048) - 1024``. The peak ``l_p`` has the
+  largest ``p(l)`` with ``|lambda(l)| <= W``. With ``p0``, ``p-`` and ``p+``
+  the powers at ``l_p``, ``l_p - 1`` and ``l_p + 1`` (indices mod 2048), the
+  test passes when ``p0 > 0`` and
+  ``p0 * 2045 * 256 >= ACQ_PEAK_THRESHOLD * (sum of p - p- - p0 - p+)``.
+
+Agreement
+  With ``c* = floor(c(n*) - T_p)``, the test passes when
+  ``c* - 512 - ACQ_AGREE_TOL <= lambda(l_p) <= c* + ACQ_AGREE_TOL``. The
+  plateau's soft edges give no sharper estimate of the arrival at moderate
+  SNR, so the agreement is a range.
+
+Centroid
+  ``S = sum of Hp(k+12) * conj(Hp(k))`` over even k with k and k + 12 both in
+  2..1600 or both in -1600..-2, and ``phi = -angle(S) / (2*pi)``. The
+  fractional peak is ``d = (p+ - p-) / (2 * (2*p0 - p- - p+))``, and
+  ``d = +-1/2`` by the sign of ``p+ - p-`` (0 if equal) when that denominator
+  is not larger than ``|p+ - p-|``. With ``j = round((l_p + d) * 12/4096 -
+  phi)``, the centroid is ``D = (j + phi) * 4096/12 + L``. The term
+  ``L = 4096/(24*pi) * e^3 * ((1/2 + e^2/4) * sin(2*pi*theta) +
+  sin(4*pi*theta)/16 + sin(6*pi*theta)/54)``, with ``e = df * 4096`` limited
+  to +-1/2 and ``theta = 6u/1601``, removes the bias that a residual CFO
+  leaves in the phase slope through the ZC sequence.
+
+Result
+  The attempt succeeds when all three tests pass. The CFO correction is
+  ``df * 2^48`` in FCW units, added to the frequency loop. The timing
+  correction is ``((D - B + 1024) mod 2048) - 1024`` samples in Q24.40,
+  added to the timing loop, which puts the centroid B samples after the
+  window start. Both are reported on a failure too.
