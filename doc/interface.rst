@@ -422,7 +422,7 @@ offset  name                access  reset        impl  fields
                                                        act as 1000
 0x504   ACQ_AC_THRESHOLD    RW      0x00004CCD   yes   [15:0] thr of ``|P|^2 >= thr * R^2``,
                                                        unsigned Q1.15
-0x508   ACQ_PEAK_THRESHOLD  RW      0x00001000   yes   [15:0] CIR peak over mean, unsigned Q8.8
+0x508   ACQ_PEAK_THRESHOLD  RW      0x00004000   yes   [15:0] CIR peak over mean, unsigned Q8.8
 0x50C   ACQ_AGREE_TOL       RW      0x00000010   yes   [9:0] peak and plateau agreement, samples
 0x510   ACQ_STATUS          RO      0x00000000   yes   [0] BUSY, [1] LAST_OK
 0x514   ACQ_CFO             RO      0x00000000   yes   last measured CFO, signed, 2^-40 cycles
@@ -431,6 +431,19 @@ offset  name                access  reset        impl  fields
 0x51C   ACQ_FAIL_COUNT      RO      0x00000000   yes   failed attempts
 0x520   ACQ_SUCCESS_COUNT   RO      0x00000000   yes   successful attempts
 ======  ==================  ======  ===========  ====  ==========================================
+
+The acquisition algorithm is in the waveform and receiver algorithm
+specification, section "Arrival time and acquisition". The configuration
+registers are taken 256 samples before each predicted preamble, so a write
+applies from the next attempt. BUSY is high from then until the result or
+until the attempt is abandoned. ``ACQ_CFO`` is the CFO correction shifted
+right by 8 and ``ACQ_TIMING`` the timing correction shifted right by 24,
+both updated by every result, successful or not. The datapath reset clears
+the counts, LAST_OK, ``ACQ_CFO`` and ``ACQ_TIMING``. An attempt is abandoned
+without a result when a switch is applied or the mode leaves ACQUIRE and
+HOLDOVER, and an abort in the cycle of the result does not suppress it. An
+attempt that receives no preamble product or inverse block fails 65,535
+cycles after its gate closes.
 
 Tracking loops
 ~~~~~~~~~~~~~~
@@ -448,7 +461,7 @@ offset  name                access  reset        impl  fields
 0x614   TL_GEAR0            RW      0x00000804   yes   [4:0] K1, [12:8] K2 shifts
 0x618   TL_GEAR1            RW      0x00000A05   yes   as TL_GEAR0
 0x61C   TL_GEAR2            RW      0x00000C06   yes   as TL_GEAR0
-0x620   TL_GEAR3            RW      0x00000E07   yes   as TL_GEAR0
+0x620   TL_GEAR3            RW      0x00001008   yes   as TL_GEAR0
 0x624   GEAR_SCHED0         RW      0x00400010   yes   [15:0] symbols in gear 0,
                                                        [31:16] symbols in gear 1
 0x628   GEAR_SCHED1         RW      0x00000100   yes   [15:0] symbols in gear 2, then gear 3

@@ -242,7 +242,7 @@
 #define CUP_ACQ_STATUS_LAST_OK_MASK         0x00000002u
 #define CUP_ACQ_WINDOW_RESET                0x000003E8u
 #define CUP_ACQ_AC_THRESHOLD_RESET          0x00004CCDu
-#define CUP_ACQ_PEAK_THRESHOLD_RESET        0x00001000u
+#define CUP_ACQ_PEAK_THRESHOLD_RESET        0x00004000u
 #define CUP_ACQ_AGREE_TOL_RESET             0x00000010u
 #define CUP_LOOP_CTRL_OFFSET                0x0600u
 #define CUP_FL_GEAR0_OFFSET                 0x0604u
@@ -309,7 +309,7 @@
 #define CUP_TL_GEAR0_RESET                  0x00000804u
 #define CUP_TL_GEAR1_RESET                  0x00000A05u
 #define CUP_TL_GEAR2_RESET                  0x00000C06u
-#define CUP_TL_GEAR3_RESET                  0x00000E07u
+#define CUP_TL_GEAR3_RESET                  0x00001008u
 #define CUP_GEAR_SCHED0_RESET               0x00400010u
 #define CUP_GEAR_SCHED1_RESET               0x00000100u
 #define CUP_LOCK_CFG_RESET                  0x00080400u

@@ -272,7 +272,7 @@ package cup_reg_pkg;
 
   localparam reg_data_t RST_ACQ_WINDOW = 32'h0000_03E8;
   localparam reg_data_t RST_ACQ_AC_THRESHOLD = 32'h0000_4CCD;
-  localparam reg_data_t RST_ACQ_PEAK_THRESHOLD = 32'h0000_1000;
+  localparam reg_data_t RST_ACQ_PEAK_THRESHOLD = 32'h0000_4000;
   localparam reg_data_t RST_ACQ_AGREE_TOL = 32'h0000_0010;
 
   // TRACKING LOOPS
@@ -343,7 +343,7 @@ package cup_reg_pkg;
   localparam reg_data_t RST_TL_GEAR0 = 32'h0000_0804;
   localparam reg_data_t RST_TL_GEAR1 = 32'h0000_0A05;
   localparam reg_data_t RST_TL_GEAR2 = 32'h0000_0C06;
-  localparam reg_data_t RST_TL_GEAR3 = 32'h0000_0E07;
+  localparam reg_data_t RST_TL_GEAR3 = 32'h0000_1008;
   localparam reg_data_t RST_GEAR_SCHED0 = 32'h0040_0010;
   localparam reg_data_t RST_GEAR_SCHED1 = 32'h0000_0100;
   localparam reg_data_t RST_LOCK_CFG = 32'h0008_0400;
