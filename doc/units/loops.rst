@@ -108,7 +108,7 @@ frequency  3     237       0.0058     75.0    35.1     13.1     76.2    2.82    
 timing     0     959       0.0264     60.1    23.8     none     15.1    2.29    0.184 sa
 timing     1     477       0.0124     62.8    30.0     none     31.8    2.18    0.127 sa
 timing     2     238       0.0060     64.2    36.1     none     65.1    2.14    0.088 sa
-timing     3     119       0.0030     64.9    42.1     none     131.7   2.11    0.062 sa
+timing     3     59        0.0015     65.2    48.1     none     265.0   2.10    0.044 sa
 =========  ====  ========  =========  ======  =======  =======  ======  ======  ========
 
 * ``B_L T`` is the one-sided noise bandwidth times the symbol period.
@@ -122,10 +122,11 @@ timing     3     119       0.0030     64.9    42.1     none     131.7   2.11    
   1 / (2 SNR_p^2)) / 265)`` samples of timing (0.80).
 
 The frequency jitter is a few hertz, far below the residual-CFO target. The
-timing jitter in gear 3 sits near 1/16 sample at 10 dB, because the
-12-bin phase-slope discriminator is noisy (0.8 samples per symbol). A gear 3
-of ``K1 = 8``, ``K2 = 16`` halves the noise bandwidth (0.044 samples,
-65 degrees of phase margin) and is the setting we recommend at low SNR.
+12-bin phase-slope discriminator is noisy (0.8 samples per symbol at 10 dB),
+so the reset value of the last timing gear is ``K1 = 8``, ``K2 = 16``. With
+the ``K1 = 7``, ``K2 = 14`` of the earlier gears' pattern, the gear 3 jitter
+would sit at 0.062 samples, right at the 1/16-sample target. The table
+above is for the reset values.
 
 Gears
 -----
