@@ -482,6 +482,40 @@ offset  name                access  reset        impl  fields
 The pilot SNR is ``CH_PILOT_POWER / CH_NVAR`` and is compared as
 ``pilot_power * 256 >= threshold * nvar``, without a division.
 
+Both loops update once per data symbol in TRACK and hold every state in the
+other modes. FREQ_HOLD and TIMING_HOLD each hold one loop, and a held loop
+does not advance its gear count. With ``cpe`` in 2^-16 cycles and ``t`` the
+timing discriminator in Q8.8 samples, the frequency loop runs in units of
+2^-64 cycles per sample:
+
+* ``rate += cpe << (34 - K3)``
+* ``freq += (cpe << (36 - K2)) + rate``
+* ``fcw = freq + (cpe << (37 - K1))``, and ``FL_CORR = fcw[63:16]``
+
+The timing loop runs with ``speed`` in 2^-48 samples per symbol and the delay
+in Q24.40 samples:
+
+* ``speed += t << (39 - K2)``
+* ``delay += (t << (32 - K1)) + (speed >>> 8)``, and ``TL_CORR = delay``
+
+A successful acquisition result is added in any mode and whatever the hold
+bits: ``fcw += cfo << 16``, ``freq = fcw`` and ``delay += timing``. Update n
+(from 0) of a loop since it entered TRACK uses gear 0 for n < L0, gear 1
+below L0 + L1, gear 2 below L0 + L1 + L2 and gear 3 after that, with L0 to L2
+from ``GEAR_SCHED0`` and ``GEAR_SCHED1``. A length of 0 skips its gear. The
+count restarts at every entry into TRACK and on a switch. FREQ_GEAR and
+TIMING_GEAR show the gear that the next update of the loop will use.
+
+Lock is declared after ``LOCK_CFG`` count data symbols in a row in TRACK with
+the pilot SNR at or above its threshold, and is held until loss of lock,
+leaving TRACK, a switch or a reset. Loss of lock is declared after
+``LOL_CFG`` count data symbols in a row below its threshold. It moves TRACK to
+HOLDOVER, clears the lock and increments ``LOCK_LOST_COUNT``. A count of 0
+acts as 1. FREQ_LOCKED is the lock without FREQ_HOLD, and TIMING_LOCKED the
+lock without TIMING_HOLD. A switch zeroes every loop state and correction. A
+discriminator set or an acquisition result in the cycle of a switch is
+dropped.
+
 Switch table
 ~~~~~~~~~~~~
 
