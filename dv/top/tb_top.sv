@@ -906,11 +906,16 @@ module tb_top;
   // Loop corrections as they reach the derotator and the resampler, and the
   // predicted preambles that acquisition works on
   longint unsigned preambles[$];
+  longint unsigned preamble_now;
   function automatic void watch_corrections(longint cycle);
     if (probe_corr.update)
       $fdisplay(corr_fd, "%0d %0d %0d 0", cycle, probe_corr.fcw, probe_corr.delay);
-    if (preambles.size() == 0 || preambles[$] != probe_preamble_t)
-      preambles.push_back(probe_preamble_t);
+    // The prediction follows the delay every cycle and moves on by a frame
+    // once its preamble starts, so the value before each jump is kept.
+    if (preamble_now != 0 && (probe_preamble_t > preamble_now + 64'd6553600000 ||
+                              preamble_now > probe_preamble_t + 64'd6553600000))
+      preambles.push_back(preamble_now);
+    preamble_now = probe_preamble_t;
   endfunction
 
   // Prediction of the preamble that an attempt reported at stamp T measured
@@ -1869,6 +1874,7 @@ module tb_top;
     phase_slots = 0;
     phase_step_max = 0.0;
     txs_sample_last = -1;
+    preamble_now = 0;
     boundary_skips = 0;
     boundary_omits = 0;
     build();
