@@ -11,7 +11,9 @@ module fv_regs_frame
     input logic [15:0] i_rd_addr,
     input logic        i_chain_off,
     input logic        i_commit,
-    input logic        i_commit_gen
+    input logic        i_commit_gen,
+    input logic        i_root_apply,
+    input logic [10:0] i_root_value
 );
 
   // Register map of the interface specification, section Per-frame configuration
@@ -37,6 +39,8 @@ module fv_regs_frame
       .i_chain_off (i_chain_off),
       .i_commit    (i_commit),
       .i_commit_gen(i_commit_gen),
+      .i_root_apply(i_root_apply),
+      .i_root_value(i_root_value),
       .o_frame_cfg (frame_cfg)
   );
 
@@ -59,15 +63,17 @@ module fv_regs_frame
   assign keep0 = ~(i_wr_mask & CFG0_FIELDS);
   assign keep1 = ~(i_wr_mask & CFG1_FIELDS);
 
+  // A switch root wins its field over a host write in the same cycle
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       model0_r <= CFG0_RESET;
       model1_r <= CFG1_RESET;
-    end else if (i_wr_en) begin
-      if (i_wr_addr == CFG0_ADDR) begin
+    end else begin
+      if (i_wr_en && (i_wr_addr == CFG0_ADDR)) begin
         model0_r <= (model0_r & keep0) | (i_wr_data & ~keep0);
       end
-      if (i_wr_addr == CFG1_ADDR) begin
+      if (i_root_apply) model0_r[26:16] <= i_root_value;
+      if (i_wr_en && (i_wr_addr == CFG1_ADDR)) begin
         model1_r <= (model1_r & keep1) | (i_wr_data & ~keep1);
       end
     end
@@ -138,11 +144,7 @@ module fv_regs_frame
       i_commit_gen
   )] == before_r);
   p_commit_other :
-  assert property (@(posedge i_clk) i_rst_n && i_commit && !i_chain_off |=> frame_cfg[!$past(
-      i_commit_gen
-  )] == $past(
-      frame_cfg[!i_commit_gen]
-  ));
+  assert property (@(posedge i_clk) i_rst_n && i_commit && !i_chain_off |=> other_kept);
   p_follow :
   assert property (@(posedge i_clk)
       i_rst_n && i_chain_off |=> frame_cfg[0] == before_r && frame_cfg[1] == before_r);

@@ -23,8 +23,11 @@ module tb_fv_regs_frame;
   logic        chain_off;
   logic        commit;
   logic        commit_gen;
+  logic        root_apply;
+  logic [10:0] root_value;
   int          commits = 0;
   int          commit_writes = 0;
+  int          root_writes = 0;
 
   always #1 clk = !clk;
 
@@ -38,12 +41,15 @@ module tb_fv_regs_frame;
       .i_rd_addr   (rd_addr),
       .i_chain_off (chain_off),
       .i_commit    (commit),
-      .i_commit_gen(commit_gen)
+      .i_commit_gen(commit_gen),
+      .i_root_apply(root_apply),
+      .i_root_value(root_value)
   );
 
   // EVENT COUNTS
   // A commit that meets a shadow write in its own cycle is the case of interest
   always_ff @(posedge clk) begin
+    if (rst_n && root_apply && wr_en && (wr_addr == 16'h0300)) root_writes <= root_writes + 1;
     if (rst_n && commit && !chain_off) begin
       commits <= commits + 1;
       if (wr_en && (wr_addr == 16'h0300 || wr_addr == 16'h0304)) begin
@@ -70,6 +76,8 @@ module tb_fv_regs_frame;
     chain_off  = 1'b1;
     commit     = 1'b0;
     commit_gen = 1'b0;
+    root_apply = 1'b0;
+    root_value = '0;
     off_run    = 0;
     repeat (3) @(negedge clk);
     for (int cycle = 0; cycle < CYCLES; cycle++) begin
@@ -86,14 +94,18 @@ module tb_fv_regs_frame;
       rd_addr    = ADDRS[$urandom_range(7)];
       commit     = ($urandom_range(3) == 0);
       commit_gen = 1'($urandom);
+      root_apply = ($urandom_range(9) == 0);
+      root_value = 11'($urandom);
       @(negedge clk);
     end
-    if (commits < 2000 || commit_writes < 500) begin
-      $error("too few checked events: %0d commits, %0d with a shadow write", commits,
-             commit_writes);
+    if (commits < 2000 || commit_writes < 500 || root_writes < 100) begin
+      $error("too few checked events: %0d commits, %0d with a shadow write, %0d roots with a write",
+             commits, commit_writes, root_writes);
     end
     $display("tb_fv_regs_frame: %0d commits, %0d with a shadow write in the same cycle", commits,
              commit_writes);
+    $display("tb_fv_regs_frame: %0d switch roots with a FRAME_CFG0 write in the same cycle",
+             root_writes);
     $finish;
   end
 
