@@ -1,147 +1,460 @@
-// Formal and simulation checks of the receiver-mode machine.
+// Formal and simulation checks of the switch table and the receiver-mode machine.
 module fv_switch
   import cup_pkg::*;
 #(
-    parameter int unsigned EXIT_BOUND = 1  // cycles from disable to DISABLED
+    parameter bit TABLE_CHECKS = 1'b1  // 0 where the table is cut from the proof
 ) (
-    input logic i_clk,
-    input logic i_rst_n,
-    input logic i_enable,
-    input logic i_acq_bypass,
-    input logic i_comb_init
+    input logic            i_clk,
+    input logic            i_rst_n,
+    input logic            i_enable,
+    input logic            i_acq_bypass,
+    input logic            i_comb_init,
+    input tstamp_t         i_t_start,          // T of the first cycle
+    input logic     [18:0] i_t_step,           // T step of every later cycle, not zero
+    input sw_cfg_t         i_cfg,
+    input eph_seg_t        i_eph_seg,
+    input sw_cmd_t         i_cmd,
+    input logic            i_acq_applied,
+    input logic            i_lol,
+    input logic            i_frame_start,
+    input logic     [15:0] i_holdover_timeout
 );
 
-  localparam int unsigned LOW_W = $clog2(EXIT_BOUND + 1);
+  localparam int unsigned INDEX_W = $clog2(SW_ENTRIES);
+  localparam int unsigned SYNC_FRAMES = 3;
+  localparam tstamp_t LEAD_Q = tstamp_t'(MIN_LEAD) << T_FRAC_W;
+  localparam tstamp_t FRAME_Q = tstamp_t'(FRAME_LEN) << T_FRAC_W;
 
-  mode_e mode;
-  logic  anchor;
-  logic  ev_mode;
+  typedef logic [SW_ENTRIES-1:0] mask_t;
+  typedef logic [INDEX_W-1:0] index_t;
+
+  tstamp_t    t;
+  mode_e      mode;
+  logic       anchor;
+  logic       ev_mode;
+  logic       mark;
+  logic       sw_load;
+  eph_seg_t   sw_seg;
+  sw_apply_t  apply;
+  sw_status_t status;
+  sw_ev_t     ev;
 
   cup_switch u_switch (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_enable    (i_enable),
-      .i_acq_bypass(i_acq_bypass),
-      .i_comb_init (i_comb_init),
-      .o_mode      (mode),
-      .o_anchor    (anchor),
-      .o_ev_mode   (ev_mode)
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_enable          (i_enable),
+      .i_acq_bypass      (i_acq_bypass),
+      .i_comb_init       (i_comb_init),
+      .i_t               (t),
+      .i_cfg             (i_cfg),
+      .i_eph_seg         (i_eph_seg),
+      .i_cmd             (i_cmd),
+      .i_acq             ('0),
+      .i_acq_applied     (i_acq_applied),
+      .i_lol             (i_lol),
+      .i_frame_start     (i_frame_start),
+      .i_holdover_timeout(i_holdover_timeout),
+      .o_mode            (mode),
+      .o_anchor          (anchor),
+      .o_ev_mode         (ev_mode),
+      .o_mark            (mark),
+      .o_sw_load         (sw_load),
+      .o_sw_seg          (sw_seg),
+      .o_apply           (apply),
+      .o_status          (status),
+      .o_ev              (ev)
   );
 
-  // HISTORY
-  mode_e             mode_r;
-  logic              run_r;  // previous cycle out of reset
-  logic  [LOW_W-1:0] low_r;  // cycles with enable low, saturating
-  logic              mode_legal;
-  logic              changed;
-  logic              entered_sync;
-  logic              step_legal;
-
-  always_ff @(posedge i_clk) begin
-    mode_r <= mode;
-    run_r  <= i_rst_n;
-    if (!i_rst_n || i_enable) begin
-      low_r <= '0;
-    end else if (low_r != LOW_W'(EXIT_BOUND)) begin
-      low_r <= low_r + 1'b1;
+  function automatic index_t lowest(mask_t mask);
+    index_t index = '0;
+    for (int e = SW_ENTRIES - 1; e >= 0; e--) begin
+      if (mask[e]) index = index_t'(e);
     end
-  end
+    return index;
+  endfunction
 
-  assign mode_legal = (mode == MODE_DISABLED) || (mode == MODE_ACQUIRE) ||
-      (mode == MODE_SYNC) || (mode == MODE_TRACK) || (mode == MODE_HOLDOVER);
-  assign changed = run_r && (mode != mode_r);
-  assign entered_sync = changed && (mode == MODE_SYNC);
+  function automatic logic one_or_none(mask_t mask);
+    return (mask & (mask - 1'b1)) == '0;
+  endfunction
 
-  // Changes of the transition table, disable from any mode included
-  assign step_legal = !changed || (mode == MODE_DISABLED) ||
-      ((mode_r == MODE_DISABLED) && ((mode == MODE_SYNC) || (mode == MODE_ACQUIRE))) ||
-      ((mode_r == MODE_SYNC) && (mode == MODE_TRACK));
-
-  // PROPERTIES
-`ifdef FORMAL
-  logic init_r = 1'b1;
-
-  always_ff @(posedge i_clk) begin
-    init_r <= 1'b0;
-  end
+  // TABLE MODEL
+  // Armed entries, their fields and the ARM in judgement. The lead of an ARM
+  // is measured from T of the cycle before its pulse, which is the cycle of
+  // the register write. An armed entry marks in the first cycle whose T has
+  // reached its time.
+  tstamp_t       t_r;
+  mask_t         armed_r;
+  sw_cfg_t       entry_cfg_r                       [SW_ENTRIES];
+  coef_t   [3:0] entry_doppler_r                   [SW_ENTRIES];
+  coef_t   [3:0] entry_delay_r                     [SW_ENTRIES];
+  logic          judge_r;  // ARM of the last cycle
+  sw_cfg_t       judge_cfg_r;
+  coef_t   [3:0] judge_doppler_r;
+  coef_t   [3:0] judge_delay_r;
+  logic          judge_late_r;
+  mask_t         conflict;
+  logic          full;
+  logic          accept;
+  index_t        free_index;
+  mask_t         due;
+  index_t        due_index;
+  logic          model_mark;
+  mask_t         cancel_request;
+  mask_t         cancelled;
+  mask_t         satellite;
 
   always_comb begin
-    if (init_r) begin
-      assume (!i_rst_n);
+    for (int e = 0; e < SW_ENTRIES; e++) begin
+      conflict[e] = armed_r[e] &&
+          ($signed(judge_cfg_r.apply_time - entry_cfg_r[e].apply_time) < $signed(FRAME_Q)) &&
+          ($signed(judge_cfg_r.apply_time - entry_cfg_r[e].apply_time) > -$signed(FRAME_Q));
+      satellite[e] = entry_cfg_r[e].satellite;
+      due[e] = i_rst_n && armed_r[e] && ($signed(t - entry_cfg_r[e].apply_time) >= 0);
     end
   end
 
-  p_mode_legal :
-  assert property (@(posedge i_clk) !i_rst_n || mode_legal);
-  p_step_legal :
-  assert property (@(posedge i_clk) !i_rst_n || step_legal);
-  p_exit :
-  assert property (@(posedge i_clk)
-      !i_rst_n || (low_r != LOW_W'(EXIT_BOUND)) || (mode == MODE_DISABLED));
-  p_anchor :
-  assert property (@(posedge i_clk)
-      !i_rst_n || (anchor == (entered_sync && (mode_r == MODE_DISABLED))));
-  p_event :
-  assert property (@(posedge i_clk) !i_rst_n || (ev_mode == changed));
+  assign full = armed_r == '1;
+  assign accept = judge_r && !judge_late_r && (conflict == '0) && !full;
+  assign free_index = lowest(~armed_r);
+  assign due_index = lowest(due);
+  assign model_mark = due != '0;
 
-  c_acquire :
-  cover property (@(posedge i_clk) i_rst_n && (mode == MODE_ACQUIRE));
-  c_sync :
-  cover property (@(posedge i_clk) i_rst_n && entered_sync);
+  always_comb begin
+    cancel_request = '0;
+    if (i_cmd.cancel) cancel_request[i_cmd.cancel_index] = 1'b1;
+    if (i_cmd.clear_all) cancel_request = '1;
+  end
+
+  assign cancelled = cancel_request & armed_r & ~due;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      armed_r <= '0;
+      judge_r <= 1'b0;
+    end else begin
+      armed_r <= armed_r & ~cancelled & ~due;
+      if (accept) armed_r[free_index] <= 1'b1;
+      judge_r <= i_cmd.arm;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    judge_cfg_r     <= i_cfg;
+    judge_doppler_r <= i_eph_seg.doppler;
+    judge_delay_r   <= i_eph_seg.delay;
+    judge_late_r    <= $signed(i_cfg.apply_time - t_r) < $signed(LEAD_Q);
+    if (accept) begin
+      entry_cfg_r[free_index]     <= judge_cfg_r;
+      entry_doppler_r[free_index] <= judge_doppler_r;
+      entry_delay_r[free_index]   <= judge_delay_r;
+    end
+  end
+
+  // EXPECTED OUTPUTS
+  sw_cfg_t    due_cfg;
+  logic       exp_load_r;
+  eph_seg_t   exp_seg_r;
+  sw_apply_t  exp_apply_r;
+  sw_ev_t     exp_ev_r;
+  sw_status_t exp_status_r;
+
+  assign due_cfg = entry_cfg_r[due_index];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      exp_load_r            <= 1'b0;
+      exp_seg_r             <= '0;
+      exp_apply_r           <= '0;
+      exp_ev_r              <= '0;
+      exp_ev_r.discarded    <= (armed_r & satellite) != '0;
+      exp_ev_r.discard_mask <= armed_r & satellite;
+      exp_status_r          <= '0;
+    end else begin
+      exp_apply_r           <= '0;
+      exp_apply_r.apply     <= model_mark;
+      exp_apply_r.new_epoch <= due_cfg.new_epoch;
+      exp_apply_r.tx_epoch  <= due_cfg.tx_epoch;
+      exp_apply_r.new_root  <= due_cfg.new_root;
+      exp_apply_r.zc_root   <= due_cfg.zc_root;
+      if (model_mark) exp_load_r <= due_cfg.satellite;
+      if (model_mark && due_cfg.satellite) begin
+        exp_seg_r.start   <= due_cfg.apply_time;
+        exp_seg_r.doppler <= entry_doppler_r[due_index];
+        exp_seg_r.delay   <= entry_delay_r[due_index];
+      end
+
+      exp_ev_r <= '0;
+      exp_ev_r.applied <= model_mark;
+      exp_ev_r.applied_index <= due_index;
+      exp_ev_r.rejected <= judge_r && !accept;
+      exp_ev_r.reject_reason <= {full, conflict != '0, judge_late_r};
+      exp_ev_r.cancelled <= cancelled != '0;
+      exp_ev_r.cancel_mask <= cancelled;
+      exp_ev_r.discarded <= (cancelled & satellite) != '0;
+      exp_ev_r.discard_mask <= cancelled & satellite;
+
+      exp_status_r.armed <= (armed_r & ~cancelled & ~due) |
+          (accept ? mask_t'(1) << free_index : '0);
+      if (judge_r) begin
+        exp_status_r.last_index    <= accept ? free_index : lowest(conflict);
+        exp_status_r.last_rejected <= !accept;
+        exp_status_r.last_late     <= judge_late_r;
+        exp_status_r.last_conflict <= conflict != '0;
+      end
+      if (model_mark && (exp_status_r.applied_count != '1)) begin
+        exp_status_r.applied_count <= exp_status_r.applied_count + 1'b1;
+      end
+      if (judge_r && !accept && (exp_status_r.rejected_count != '1)) begin
+        exp_status_r.rejected_count <= exp_status_r.rejected_count + 1'b1;
+      end
+    end
+  end
+
+  // MODE MODEL
+  // Frame starts seen in SYNC and in the current HOLDOVER episode
+  logic [1:0] sync_starts_r;
+  logic       timeout_seen_r;
+
+  always_ff @(posedge i_clk) begin
+    if (mode != MODE_SYNC) begin
+      sync_starts_r <= '0;
+    end else if (i_frame_start && (sync_starts_r != 2'd3)) begin
+      sync_starts_r <= sync_starts_r + 1'b1;
+    end
+  end
+
+  // HISTORY
+  logic      run_r;  // last cycle out of reset
+  mode_e     mode_r;
+  logic      enable_r;
+  logic      bypass_r;
+  logic      comb_init_r;
+  logic      acq_applied_r;
+  logic      lol_r;
+  logic      sync_expire_r;
+  logic      apply_r;
+  logic      mark_r;
+  mask_t     armed_seen_r;
+  mode_e     mode_other;
+  mode_e     mode_expected;
+  logic      changed;
+  logic      mode_right;
+  mask_t     applied_gone;
+  mask_t     applied_mask;
+  sw_apply_t apply_fields;
+  sw_apply_t exp_fields;
+  logic      events_right;
+
+  always_ff @(posedge i_clk) begin
+    run_r         <= i_rst_n;
+    mode_r        <= mode;
+    enable_r      <= i_enable;
+    bypass_r      <= i_acq_bypass;
+    comb_init_r   <= i_comb_init;
+    acq_applied_r <= i_acq_applied;
+    lol_r         <= i_lol;
+    sync_expire_r <= i_frame_start && (sync_starts_r == 2'(SYNC_FRAMES - 1));
+    apply_r       <= apply.apply;
+    mark_r        <= mark;
+    t_r           <= t;
+    armed_seen_r  <= status.armed;
+    if (!run_r || (mode_r != MODE_HOLDOVER)) begin
+      timeout_seen_r <= 1'b0;
+    end else if (ev.holdover_timeout) begin
+      timeout_seen_r <= 1'b1;
+    end
+  end
+
+  // Mode after the last cycle, by the priority disable, apply, mode rows.
+  // A comb init that meets the SYNC expiry may give either mode.
+  always_comb begin
+    mode_expected = mode_r;
+    mode_other    = mode_r;
+    if (!run_r || !enable_r) begin
+      mode_expected = MODE_DISABLED;
+    end else if (apply_r) begin
+      mode_expected = MODE_ACQUIRE;
+    end else begin
+      case (mode_r)
+        MODE_DISABLED: mode_expected = bypass_r ? MODE_SYNC : MODE_ACQUIRE;
+        MODE_ACQUIRE, MODE_HOLDOVER: if (acq_applied_r) mode_expected = MODE_SYNC;
+        MODE_SYNC: begin
+          if (comb_init_r) mode_expected = MODE_TRACK;
+          if (sync_expire_r) mode_other = MODE_ACQUIRE;
+          if (!comb_init_r && sync_expire_r) mode_expected = MODE_ACQUIRE;
+        end
+        MODE_TRACK: if (lol_r) mode_expected = MODE_HOLDOVER;
+        default: ;
+      endcase
+    end
+    if (mode_other == mode_r) mode_other = mode_expected;
+  end
+
+  assign changed = run_r && (mode != mode_r);
+  assign mode_right = (mode == mode_expected) || (mode == mode_other);
+
+  // Entries that left the table other than by a cancel
+  assign applied_gone = armed_seen_r & ~status.armed & ~ev.cancel_mask;
+  assign applied_mask = apply.apply ? mask_t'(1) << ev.applied_index : '0;
+
+  assign events_right = (ev.applied == exp_ev_r.applied) &&
+      (!ev.applied || (ev.applied_index == exp_ev_r.applied_index)) &&
+      (ev.rejected == exp_ev_r.rejected) &&
+      (!ev.rejected || (ev.reject_reason == exp_ev_r.reject_reason)) &&
+      (ev.cancelled == exp_ev_r.cancelled) && (ev.cancel_mask == exp_ev_r.cancel_mask) &&
+      (ev.discarded == exp_ev_r.discarded) && (ev.discard_mask == exp_ev_r.discard_mask);
+
+  always_comb begin
+    apply_fields       = apply;
+    apply_fields.apply = 1'b0;
+    exp_fields         = exp_apply_r;
+    exp_fields.apply   = 1'b0;
+  end
+
+  // PROPERTIES
+  // Checks start in the fourth cycle, after a reset cycle has set the
+  // design and the model alike. Events of the first reset cycle come from
+  // the start state, which the two do not share.
+  logic [2:0] boot_r = 3'b111;
+  logic       booting;
+
+  always_ff @(posedge i_clk) begin
+    boot_r <= boot_r >> 1;
+  end
+
+  assign booting = boot_r != '0;
+
+  // TIME BASE
+  // T rises by less than 2^19 units a cycle, where the switch note promises
+  // an exact mark.
+  always_ff @(posedge i_clk) begin
+    t <= (boot_r[2] ? i_t_start : t) + tstamp_t'(i_t_step);
+  end
+
+`ifdef FORMAL
+  // Commands come out of reset, and the staging registers read zero
+  // outside an ARM, which keeps the unused stage-A differences constant. T
+  // and the switch times stay below 2^40 units to keep the proof short.
+  always_comb begin
+    if (boot_r[2]) assume (!i_rst_n && (i_t_start == t) && (t[63:40] == '0));
+    assume (i_t_step != '0);
+    assume (i_rst_n || (i_cmd == '0));
+    assume (i_cmd.arm || ((i_cfg == '0) && (i_eph_seg == '0)));
+    assume (i_cfg.apply_time[63:40] == '0);
+  end
+
+  p_mode_legal :
+  assert property (@(posedge i_clk) booting || (mode == MODE_DISABLED) ||
+      (mode == MODE_ACQUIRE) || (mode == MODE_SYNC) || (mode == MODE_TRACK) ||
+      (mode == MODE_HOLDOVER));
+  p_next_mode :
+  assert property (@(posedge i_clk) booting || mode_right);
+  p_event :
+  assert property (@(posedge i_clk) booting || (ev_mode == changed));
+  p_anchor :
+  assert property (@(posedge i_clk) booting || (anchor == (changed && (mode == MODE_SYNC))));
+  p_lock_lost :
+  assert property (@(posedge i_clk) booting ||
+      (ev.lock_lost == (changed && (mode_r == MODE_TRACK) && (mode == MODE_HOLDOVER))));
+  p_timeout :
+  assert property (@(posedge i_clk) booting || !ev.holdover_timeout ||
+      (run_r && (mode_r == MODE_HOLDOVER) && !timeout_seen_r));
+
   c_track :
-  cover property (@(posedge i_clk) i_rst_n && (mode == MODE_TRACK));
-  c_track_exit :
-  cover property (@(posedge i_clk) i_rst_n && changed && (mode_r == MODE_TRACK));
+  cover property (@(posedge i_clk) !booting && changed && (mode == MODE_TRACK));
+  c_holdover_sync :
+  cover property (@(posedge i_clk) !booting && changed && (mode_r == MODE_HOLDOVER) &&
+      (mode == MODE_SYNC));
+
+  if (TABLE_CHECKS) begin : g_table
+    p_armed :
+    assert property (@(posedge i_clk) booting || (status.armed == armed_r));
+    p_mark :
+    assert property (@(posedge i_clk) booting || (mark == model_mark));
+    p_apply_after_mark :
+    assert property (@(posedge i_clk) booting || (apply.apply == mark_r));
+    p_one_apply :
+    assert property (@(posedge i_clk) booting || !run_r || (one_or_none(
+        applied_gone
+    ) && (applied_gone == applied_mask)));
+    p_apply_fields :
+    assert property (@(posedge i_clk) booting || !apply.apply || (apply_fields == exp_fields));
+    p_load :
+    assert property (@(posedge i_clk) booting || ((sw_load == exp_load_r) && (sw_seg == exp_seg_r)));
+    p_events :
+    assert property (@(posedge i_clk) booting || events_right);
+    p_status :
+    assert property (@(posedge i_clk) booting || (status == exp_status_r));
+
+    c_apply_satellite :
+    cover property (@(posedge i_clk) !booting && run_r && apply.apply && sw_load);
+    c_reject_all :
+    cover property (@(posedge i_clk) !booting && ev.rejected && (ev.reject_reason == 3'b111));
+    c_cancel_satellite :
+    cover property (@(posedge i_clk) !booting && run_r && ev.discarded);
+    c_reset_discard :
+    cover property (@(posedge i_clk) !booting && !run_r && ev.discarded);
+  end
 `else
   p_mode_legal :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (booting || !i_rst_n)
       mode inside {MODE_DISABLED, MODE_ACQUIRE, MODE_SYNC, MODE_TRACK, MODE_HOLDOVER});
-  p_step_legal :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+  p_next_mode :
+  assert property (@(posedge i_clk) disable iff (booting) 1'b1 |=> mode_right);
+  p_event :
+  assert property (@(posedge i_clk) disable iff (booting) 1'b1 |=> ev_mode == ($past(
       i_rst_n
   ) && mode != $past(
       mode
-  ) && mode != MODE_DISABLED |-> ($past(
-      mode
-  ) == MODE_DISABLED && mode inside {MODE_SYNC, MODE_ACQUIRE}) || ($past(
-      mode
-  ) == MODE_SYNC && mode == MODE_TRACK));
-  p_exit :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !i_enable [* EXIT_BOUND] |=> mode == MODE_DISABLED);
+  )));
   p_anchor :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) anchor |-> mode == MODE_SYNC && $past(
-      mode
-  ) == MODE_DISABLED && $past(
+  assert property (@(posedge i_clk) disable iff (booting) anchor |-> $past(
       i_rst_n
-  ));
+  ) && mode == MODE_SYNC && $past(
+      mode
+  ) != MODE_SYNC);
   p_anchor_entry :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+  assert property (@(posedge i_clk) disable iff (booting) $past(
       i_rst_n
   ) && mode == MODE_SYNC && $past(
       mode
   ) != MODE_SYNC |-> anchor);
-  p_event :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) ev_mode |-> $past(
+  p_lock_lost :
+  assert property (@(posedge i_clk) disable iff (booting) 1'b1 |=> ev.lock_lost == ($past(
       i_rst_n
-  ) && mode != $past(
+  ) && $past(
       mode
-  ));
-  p_event_change :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+  ) == MODE_TRACK && mode == MODE_HOLDOVER));
+  p_timeout :
+  assert property (@(posedge i_clk) disable iff (booting) ev.holdover_timeout |-> $past(
       i_rst_n
-  ) && mode != $past(
+  ) && $past(
       mode
-  ) |-> ev_mode);
+  ) == MODE_HOLDOVER && !timeout_seen_r);
 
-  c_acquire :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) mode == MODE_ACQUIRE);
-  c_sync :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) entered_sync);
-  c_track :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) mode == MODE_TRACK);
-  c_track_exit :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) changed && mode_r == MODE_TRACK);
+  if (TABLE_CHECKS) begin : g_table
+    p_armed :
+    assert property (@(posedge i_clk) disable iff (booting) status.armed == armed_r);
+    p_mark :
+    assert property (@(posedge i_clk) disable iff (booting) mark == model_mark);
+    p_apply_after_mark :
+    assert property (@(posedge i_clk) disable iff (booting) mark |=> apply.apply);
+    p_apply_needs_mark :
+    assert property (@(posedge i_clk) disable iff (booting) apply.apply |-> $past(mark));
+    p_one_apply :
+    assert property (@(posedge i_clk) disable iff (booting) i_rst_n |=> $onehot0(
+        applied_gone
+    ) && applied_gone == applied_mask);
+    p_apply_fields :
+    assert property (@(posedge i_clk) disable iff (booting) apply.apply |-> apply_fields == exp_fields);
+    p_load :
+    assert property (@(posedge i_clk) disable iff (booting)
+        sw_load == exp_load_r && sw_seg == exp_seg_r);
+    p_events :
+    assert property (@(posedge i_clk) disable iff (booting) events_right);
+    p_status :
+    assert property (@(posedge i_clk) disable iff (booting) status == exp_status_r);
+  end
 `endif
 
 endmodule

@@ -1,21 +1,31 @@
 [tasks]
-prove
-cover
+table lead
+table_cover lead
+mode
 
 [options]
-prove: mode prove
-prove: depth 4
-cover: mode cover
-cover: depth 8
+table: mode bmc
+table: depth 11
+table_cover: mode cover
+table_cover: depth 11
+mode: mode prove
 
 [engines]
-smtbmc yices
+table: abc bmc3
+table_cover: smtbmc yices
+mode: abc pdr
 
 [script]
-read_slang -D FORMAL cup_pkg.sv cup_switch.sv fv_switch.sv --top fv_switch
+lead: read_slang -D FORMAL lead/cup_pkg.sv cup_switch_due.sv cup_switch_table.sv cup_switch_mode.sv cup_switch.sv fv_switch.sv --top fv_switch
+mode: read_slang -D FORMAL cup_pkg.sv cup_switch_due.sv cup_switch_table.sv cup_switch_mode.sv cup_switch.sv fv_switch.sv --top fv_switch -G TABLE_CHECKS=0
 prep -top fv_switch
+memory_map
 
 [files]
 src/cup_pkg.sv
+src/lead
+src/cup_switch_due.sv
+src/cup_switch_table.sv
+src/cup_switch_mode.sv
 src/cup_switch.sv
 src/fv_switch.sv

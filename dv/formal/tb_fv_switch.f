@@ -1,4 +1,7 @@
 rtl/pkg/cup_pkg.sv
+rtl/switch/cup_switch_due.sv
+rtl/switch/cup_switch_table.sv
+rtl/switch/cup_switch_mode.sv
 rtl/switch/cup_switch.sv
 dv/formal/fv_switch.sv
 dv/formal/tb_fv_switch.sv

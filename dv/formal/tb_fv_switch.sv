@@ -1,76 +1,213 @@
-// Random control inputs to the mode-machine check wrapper, for the simulation twins of its proofs.
+// Random commands, T steps and mode inputs to the switch check wrapper, for the simulation twins of its proofs.
 module tb_fv_switch;
+  import cup_pkg::*;
 
-  localparam int unsigned CYCLES = 20000;
+  localparam int unsigned CYCLES = 6_000_000;
+  localparam tstamp_t LEAD_Q = tstamp_t'(MIN_LEAD) << T_FRAC_W;
+  localparam tstamp_t FRAME_Q = tstamp_t'(FRAME_LEN) << T_FRAC_W;
+  localparam int unsigned MAX_STEP = 1 << 19;
 
-  logic clk = 1'b0;
-  logic rst_n;
-  logic enable;
-  logic acq_bypass;
-  logic comb_init;
-  int   changes = 0;
-  int   anchors = 0;
-  int   track_exits = 0;
+  logic            clk = 1'b0;
+  logic            rst_n;
+  logic            enable;
+  logic            acq_bypass;
+  logic            comb_init;
+  tstamp_t         t_start;
+  logic     [18:0] t_step;
+  sw_cfg_t         cfg;
+  eph_seg_t        eph_seg;
+  sw_cmd_t         cmd;
+  logic            acq_applied;
+  logic            lol;
+  logic            frame_start;
+  logic     [15:0] holdover_timeout;
 
   always #1 clk = !clk;
 
   fv_switch u_fv (
-      .i_clk       (clk),
-      .i_rst_n     (rst_n),
-      .i_enable    (enable),
-      .i_acq_bypass(acq_bypass),
-      .i_comb_init (comb_init)
-  );
-
-  fv_switch #(
-      .EXIT_BOUND(3)
-  ) u_fv_bound3 (
-      .i_clk       (clk),
-      .i_rst_n     (rst_n),
-      .i_enable    (enable),
-      .i_acq_bypass(acq_bypass),
-      .i_comb_init (comb_init)
+      .i_clk             (clk),
+      .i_rst_n           (rst_n),
+      .i_enable          (enable),
+      .i_acq_bypass      (acq_bypass),
+      .i_comb_init       (comb_init),
+      .i_t_start         (t_start),
+      .i_t_step          (t_step),
+      .i_cfg             (cfg),
+      .i_eph_seg         (eph_seg),
+      .i_cmd             (cmd),
+      .i_acq_applied     (acq_applied),
+      .i_lol             (lol),
+      .i_frame_start     (frame_start),
+      .i_holdover_timeout(holdover_timeout)
   );
 
   // EVENT COUNTS
+  int applies = 0;
+  int satellite_applies = 0;
+  int late = 0;
+  int conflicts = 0;
+  int fulls = 0;
+  int cancels = 0;
+  int reset_discards = 0;
+  int changes = 0;
+  int anchors = 0;
+  int lock_losses = 0;
+  int timeouts = 0;
+  int sync_expiries = 0;
+  int mark_cancels = 0;
+
   always_ff @(posedge clk) begin
-    if (rst_n) begin
-      changes     <= changes + int'(u_fv.changed);
-      anchors     <= anchors + int'(u_fv.anchor);
-      track_exits <= track_exits + int'(u_fv.changed && u_fv.mode_r == cup_pkg::MODE_TRACK);
+    if (!u_fv.booting) begin
+      applies <= applies + int'(u_fv.apply.apply);
+      satellite_applies <= satellite_applies + int'(u_fv.apply.apply && u_fv.sw_load);
+      late <= late + int'(u_fv.ev.rejected && u_fv.ev.reject_reason[0]);
+      conflicts <= conflicts + int'(u_fv.ev.rejected && u_fv.ev.reject_reason[1]);
+      fulls <= fulls + int'(u_fv.ev.rejected && u_fv.ev.reject_reason[2]);
+      cancels <= cancels + int'(u_fv.ev.cancelled);
+      mark_cancels <= mark_cancels + int'(u_fv.mark && u_fv.cancel_request[u_fv.due_index]);
+      reset_discards <= reset_discards + int'(!u_fv.run_r && u_fv.ev.discarded);
+      changes <= changes + int'(u_fv.changed);
+      anchors <= anchors + int'(u_fv.anchor);
+      lock_losses <= lock_losses + int'(u_fv.ev.lock_lost);
+      timeouts <= timeouts + int'(u_fv.ev.holdover_timeout);
+      sync_expiries     <= sync_expiries +
+          int'(u_fv.changed && u_fv.mode_r == MODE_SYNC && u_fv.mode == MODE_ACQUIRE && !u_fv.apply_r);
     end
   end
 
   // STIMULUS
-  // Enable and bypass are held for runs, comb init pulses, and the datapath
-  // reset comes now and then, sometimes for a single cycle.
+  // T climbs by random steps below 2^19 units. Switch times sit near the
+  // minimum lead so that a switch applies every few thousand cycles, with
+  // late, conflicting and far-off times mixed in to fill the table.
+  tstamp_t t_prev;
+  tstamp_t t_now;
+  tstamp_t last_time;
+
+  function automatic tstamp_t random_span(int unsigned bits);
+    return {$urandom, $urandom} & ((tstamp_t'(1) << bits) - 1'b1);
+  endfunction
+
+  task automatic pick_command(logic fill);
+    int kind;
+    kind          = $urandom_range(99);
+    cfg.tx_epoch  = {$urandom, $urandom};
+    cfg.satellite = 1'($urandom);
+    cfg.new_epoch = 1'($urandom);
+    cfg.new_root  = 1'($urandom);
+    cfg.zc_root   = 11'($urandom);
+    for (int i = 0; i < 4; i++) begin
+      eph_seg.doppler[i] = {$urandom, $urandom};
+      eph_seg.delay[i]   = {$urandom, $urandom};
+    end
+    eph_seg.start  = {$urandom, $urandom};
+    cmd.arm        = 1'b1;
+    cfg.apply_time = t_prev + LEAD_Q + random_span(31);
+    if (fill && kind < 50) begin
+      cfg.apply_time = t_prev + LEAD_Q + FRAME_Q * $urandom_range(1, 8) + random_span(30);
+    end else if (kind < 60) begin
+      cfg.apply_time = t_prev + LEAD_Q + random_span(31);
+    end else if (kind < 68) begin
+      cfg.apply_time = t_prev + LEAD_Q - 1'b1 - random_span(20);
+    end else if (kind < 72) begin
+      cfg.apply_time = t_prev + LEAD_Q - tstamp_t'($urandom_range(1));
+    end else if (kind < 87) begin
+      cfg.apply_time = last_time + random_span(35) - (tstamp_t'(1) << 34);
+    end else if (kind < 96) begin
+      cmd.arm          = ($urandom_range(3) == 0);
+      cmd.cancel       = 1'b1;
+      cmd.cancel_index = 2'($urandom);
+    end else begin
+      cmd.arm       = 1'($urandom);
+      cmd.clear_all = 1'b1;
+    end
+    if (cmd.arm) last_time = cfg.apply_time;
+  endtask
+
   initial begin
-    int enable_run;
-    rst_n      = 1'b0;
-    enable     = 1'b0;
-    acq_bypass = 1'b0;
-    comb_init  = 1'b0;
-    enable_run = 0;
+    static int   enable_run = 0;
+    static int   command_gap = 0;
+    static int   frame_gap = 0;
+    static logic fill = 1'b0;
+    rst_n            = 1'b0;
+    enable           = 1'b0;
+    acq_bypass       = 1'b0;
+    comb_init        = 1'b0;
+    t_start          = {1'b0, 31'($urandom), 32'($urandom)};
+    t_step           = 19'd65536;
+    cfg              = '0;
+    eph_seg          = '0;
+    cmd              = '0;
+    acq_applied      = 1'b0;
+    lol              = 1'b0;
+    frame_start      = 1'b0;
+    holdover_timeout = '0;
+    last_time        = t_start;
+    t_now            = t_start;
     repeat (3) @(negedge clk);
     for (int cycle = 0; cycle < CYCLES; cycle++) begin
+      // time base, with T of this cycle in the wrapper and the one before kept here
+      t_prev = t_now;
+      t_now  = u_fv.t;
+      if ($urandom_range(3) == 0) begin
+        t_step = 19'($urandom_range(1, MAX_STEP - 1));
+      end else begin
+        t_step = 19'($urandom_range(MAX_STEP - 65536, MAX_STEP - 1));
+      end
+
+      // switch commands, none in reset
+      // Every 50,000 cycles a phase starts that either applies switches or
+      // fills the table with far-off ones. An apply phase clears the table
+      // first, because far-off entries would refuse the near ones.
+      cmd = '0;
+      if (cycle % 50_000 == 0) begin
+        fill        = ($urandom_range(9) < 3);
+        command_gap = 0;
+      end
+      if (command_gap == 0) begin
+        pick_command(fill);
+        if (cycle % 50_000 == 0 && !fill) cmd.clear_all = 1'b1;
+        command_gap = $urandom_range(1, 1500);
+      end else begin
+        command_gap--;
+        if ($urandom_range(999) == 0) command_gap = 0;
+      end
+      // Cancel a third of the switches in their mark cycle, which the model
+      // shows ahead of the edge
+      if (u_fv.due != '0 && $urandom_range(2) == 0) begin
+        cmd.cancel       = 1'b1;
+        cmd.cancel_index = 2'(u_fv.due_index);
+        cmd.clear_all    = ($urandom_range(3) == 0);
+      end
+      rst_n = ($urandom_range(199_999) != 0);
+      if (!rst_n) cmd = '0;
+
+      // mode inputs
       if (enable_run == 0) begin
-        enable     = ($urandom_range(3) != 0);
-        enable_run = $urandom_range(1, 12);
+        enable     = ($urandom_range(15) != 0);
+        acq_bypass = ($urandom_range(3) == 0);
+        enable_run = $urandom_range(1, 4000);
       end
       enable_run--;
-      if ($urandom_range(15) == 0) begin
-        acq_bypass = !acq_bypass;
-      end
-      comb_init = ($urandom_range(7) == 0);
-      rst_n     = ($urandom_range(199) != 0);
+      comb_init   = ($urandom_range(63) == 0);
+      acq_applied = ($urandom_range(63) == 0);
+      lol         = ($urandom_range(31) == 0);
+      frame_start = (frame_gap == 0);
+      frame_gap   = (frame_gap == 0) ? $urandom_range(1, 40) : frame_gap - 1;
+      if ($urandom_range(999) == 0) holdover_timeout = 16'($urandom_range(0, 5));
       @(negedge clk);
     end
-    if (changes < 1000 || anchors < 200 || track_exits < 100) begin
-      $error("too few checked events: %0d changes, %0d anchors, %0d TRACK exits", changes, anchors,
-             track_exits);
+    if (applies < 100 || satellite_applies < 40 || late < 1000 || conflicts < 4000 || fulls < 400 ||
+        cancels < 400 || mark_cancels < 30 || reset_discards < 3 || changes < 50000 || anchors < 20000 ||
+        lock_losses < 10000 || timeouts < 4000 || sync_expiries < 8000) begin
+      $error("too few checked events");
     end
-    $display("tb_fv_switch: %0d mode changes, %0d anchors, %0d TRACK exits checked", changes,
-             anchors, track_exits);
+    $display("tb_fv_switch: %0d applied (%0d satellite), rejected %0d late, %0d conflict, %0d full",
+             applies, satellite_applies, late, conflicts, fulls);
+    $display("tb_fv_switch: %0d cancels, %0d in the mark cycle, %0d discards by reset", cancels,
+             mark_cancels, reset_discards);
+    $display(
+        "tb_fv_switch: %0d mode changes, %0d anchors, %0d lock losses, %0d timeouts, %0d SYNC expiries",
+        changes, anchors, lock_losses, timeouts, sync_expiries);
     $finish;
   end
 
