@@ -1,9 +1,10 @@
 # Formal proofs (not part of TESTS) and simulation runs of the same properties.
 
 FORMAL_DIR := $(BUILD)/formal
-FORMAL_JOBS := fifo ingest switch regs_frame llr_out
+FORMAL_JOBS := fifo ingest switch regs_frame regs_evq llr_out
 FORMAL_RTL := rtl/pkg/cup_pkg.sv rtl/common/cup_fifo.sv rtl/ingest/cup_ingest.sv \
-  rtl/switch/cup_switch.sv rtl/regs/cup_reg_pkg.sv rtl/regs/cup_regs_frame.sv \
+  rtl/switch/cup_switch_due.sv rtl/switch/cup_switch_table.sv rtl/switch/cup_switch_mode.sv \
+  rtl/switch/cup_switch.sv rtl/regs/cup_reg_pkg.sv rtl/regs/cup_regs_frame.sv rtl/regs/cup_regs_evq.sv \
   rtl/llr_out/cup_llr_out_pkg.sv rtl/llr_out/cup_llr_out_pack.sv rtl/llr_out/cup_llr_out.sv \
   rtl/common/cup_ram_sp.sv rtl/macros/fakeram7_2048x39.sv
 
@@ -26,6 +27,17 @@ formal-src:
 	  $(FORMAL_DIR)/src/cup_llr_out_pkg.sv > $(FORMAL_DIR)/src/reduced/cup_llr_out_pkg.sv
 	@test $$(diff $(FORMAL_DIR)/src/cup_llr_out_pkg.sv $(FORMAL_DIR)/src/reduced/cup_llr_out_pkg.sv | grep -c '^>') -eq 3 \
 	  || { echo "FAIL formal llr_out: size constants not found in the LLR output package"; exit 1; }
+	@mkdir -p $(FORMAL_DIR)/src/lead
+	@sed -e 's/MIN_LEAD = 65536;/MIN_LEAD = 40;/' -e 's/SW_ENTRIES = 4;/SW_ENTRIES = 2;/' \
+	  $(FORMAL_DIR)/src/cup_pkg.sv > $(FORMAL_DIR)/src/lead/cup_pkg.sv
+	@test $$(diff $(FORMAL_DIR)/src/cup_pkg.sv $(FORMAL_DIR)/src/lead/cup_pkg.sv | grep -c '^>') -eq 2 \
+	  || { echo "FAIL formal switch: MIN_LEAD or SW_ENTRIES not found in the package"; exit 1; }
+	@mkdir -p $(FORMAL_DIR)/src/small
+	@sed 's/EV_CODES = 17;/EV_CODES = 3;/' $(FORMAL_DIR)/src/cup_pkg.sv > $(FORMAL_DIR)/src/small/cup_pkg.sv
+	@sed 's/EVQ_DEPTH = 32;/EVQ_DEPTH = 4;/' $(FORMAL_DIR)/src/cup_reg_pkg.sv > $(FORMAL_DIR)/src/small/cup_reg_pkg.sv
+	@test $$(cat $(FORMAL_DIR)/src/cup_pkg.sv $(FORMAL_DIR)/src/cup_reg_pkg.sv | \
+	  diff - <(cat $(FORMAL_DIR)/src/small/cup_pkg.sv $(FORMAL_DIR)/src/small/cup_reg_pkg.sv) | grep -c '^>') -eq 2 \
+	  || { echo "FAIL formal regs_evq: EV_CODES or EVQ_DEPTH not found in the packages"; exit 1; }
 	@cp dv/formal/*.sby $(FORMAL_DIR)/
 
 $(addprefix formal-,$(FORMAL_JOBS)): formal-%:
@@ -43,7 +55,7 @@ formal:
 FORMAL_SIM = $(call sim_run,dv/formal/tb_fv_$(1).f,tb_fv_$(1),$(2),$(call sim_random_start,$(2),$(3)))
 
 TESTS += formal_sim_fifo formal_sim_ingest formal_sim_switch formal_sim_regs_frame \
-  formal_sim_llr_out
+  formal_sim_regs_evq formal_sim_llr_out
 
 formal_sim_fifo:
 	$(call run_test,formal_sim_fifo,$(call FORMAL_SIM,fifo,11,cup_fifo))
@@ -57,10 +69,13 @@ formal_sim_switch:
 formal_sim_regs_frame:
 	$(call run_test,formal_sim_regs_frame,$(call FORMAL_SIM,regs_frame,14,cup_regs_frame))
 
+formal_sim_regs_evq:
+	$(call run_test,formal_sim_regs_evq,$(call FORMAL_SIM,regs_evq,16,cup_regs_evq))
+
 formal_sim_llr_out:
 	$(call run_test,formal_sim_llr_out,$(call FORMAL_SIM,llr_out,15,cup_llr_out))
 
 .PHONY: test-formal
 test-formal:
 	@$(MAKE) --no-print-directory -k formal_sim_fifo formal_sim_ingest formal_sim_switch \
-	  formal_sim_regs_frame formal_sim_llr_out
+	  formal_sim_regs_frame formal_sim_regs_evq formal_sim_llr_out
