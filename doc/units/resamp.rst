@@ -67,16 +67,21 @@ where one omission catches up. Over one window the lag grows by at most
 Re-anchor
 ---------
 
-A re-anchor happens on the first base slot after the datapath reset, after an
-``i_anchor`` pulse, on a lag outside [-2, 2] and on the base slot that
-carries a switch flag. It sets
+A re-anchor happens on the first base slot after the datapath reset, on a
+lag outside [-2, 2], and on a base slot that carries an anchor mark or a
+switch flag. It sets
 ``m = ceil(u) + 64`` for that slot, counts an anchor and stops emission.
 A serial division by 9 of ``m / 512`` then gives frame, symbol and sample in
 45 cycles. The lead of 64 samples covers the division (assertion
 ``a_lead_covers_division``). Emission restarts at the slot where
 ``lag <= 0`` under the rules above, and the first sample carries ``disc``.
-An ``i_anchor`` pulse in cycle ``k`` applies to the first base slot decided
-after cycle ``k``.
+An ``i_anchor`` pulse in cycle ``k`` marks the slot presented in cycle
+``k``, or the next valid slot when that one is invalid, and the re-anchor
+happens when that slot is the base. The mark rides with the slot because the
+pulse follows an acquisition's loop update by a cycle. Had the request been
+taken by the next decision, the base would be a slot still in flight with the
+old correction, and a step of a hundred samples would leave ``lag`` far below
+zero while the division runs.
 
 Switches and loop corrections
 -----------------------------
@@ -87,14 +92,20 @@ its own delay and the epoch copy taken with it. Any partly emitted window is
 dropped and the next sample carries ``disc``, as for every re-anchor. A
 switch flag on an invalid slot moves to the next valid slot.
 
-* ``E`` follows ``i_tx_epoch`` while the datapath reset is asserted, on every
-  invalid slot and on a switch slot, and holds otherwise. The register file
-  loads a switch's epoch some cycles before the flagged slot arrives, and the
-  slots still ahead of it keep the old epoch.
-* ``L`` takes ``i_loop.delay`` in a cycle with ``i_loop.update`` high and is
-  cleared by a switch slot, so the flagged slot is the first without the old
-  correction. An update in the same cycle as a switch slot wins. ``L`` is zero
-  after reset.
+* ``i_sw_apply`` (the switch controller's apply strobe) opens a hold that
+  lasts from the next cycle until a slot with ``slot.sw`` is presented. The
+  apply comes while the flagged slot is still upstream, and the loops present
+  their cleared state a cycle later.
+* ``E`` follows ``i_tx_epoch`` while the datapath reset is asserted, on a
+  switch slot and on every invalid slot outside the hold, and holds otherwise.
+  The register file loads a switch's epoch some cycles before the flagged slot
+  arrives, and the slots still ahead of it keep the old epoch.
+* ``L`` takes ``i_loop.delay`` in a cycle with ``i_loop.update`` high outside
+  the hold, and is cleared by a switch slot, so the flagged slot is the first
+  without the old correction. An update in the same cycle as a switch slot
+  wins. ``L`` is zero after reset. Without the hold, the cleared loop state
+  would reach the old link's last slots, and a loop correction of more than
+  two samples would re-anchor on one of them just before the flagged slot.
 * The slot presented in cycle ``k`` uses the ``E`` and ``L`` that these rules
   give in cycle ``k``.
 
@@ -106,10 +117,22 @@ Outputs
 * ``o_commit`` pulses with the first emitted sample of every frame, which
   is sample 0 of symbol 0 unless a window error dropped it, and with the
   first sample after a re-anchor. ``o_commit_gen`` is its frame_gen.
+* ``o_commit_t`` is valid with ``o_commit`` and holds until the next one. It
+  is the receive time of TX sample ``M`` of the committed sample's frame,
+  ``M = 589824 * floor(m / 589824)``, seen from the base slot ``n`` that
+  interpolates the committed sample:
+  ``T(n) + M - u(n) = E + M + floor(delay / 2^24) + floor(L / 2^24)`` in
+  Q48.16, with the ``E``, delay and ``L`` of that slot. For sample 0 of
+  symbol 0 this is exactly the time at which the sample is interpolated
+  (with the slot step taken as 1.0). A commit after a re-anchor or a window
+  error extrapolates back to ``M`` with the same slot's delay.
 * ``o_preamble_t = E + M + floor(delay / 2^24) + floor(L / 2^24)``
   in Q48.16, where ``M`` is the first TX index of the frame after the next
   sample ``m``, and delay is that of the latest slot. It is valid after the
-  first re-anchor and follows the delay with a few cycles of latency.
+  first re-anchor and follows the delay with a few cycles of latency. The
+  delay of the latest slot is not extrapolated to ``M``, so under 23 ppm
+  drift the prediction is off by up to 13.6 samples one frame ahead, and by
+  more after a re-anchor that moved the loop correction.
 * Counters: skips, omitted samples, anchors and window errors, cleared by
   reset.
 
@@ -174,7 +197,7 @@ Tests
 
 The checker compares every sample with a behavioral model of the rules
 above (``dv/resamp/model.py``): TX index, tags, ``disc``, ``o_commit``,
-output cycle, counters and ``o_preamble_t``. Values are compared with the
+output cycle, counters, ``o_commit_t`` and ``o_preamble_t``. Values are compared with the
 floating-point Farrow sum (bound 2 LSB) and with the analytic signal at the
 exact TX times (limit -34 dB). Runs start from a random register state.
 
@@ -204,6 +227,13 @@ test                            content
 ``resamp_switch``               four switch slots: with epoch and delay steps, with a loop
                                 update in the same cycle, on an invalid slot, with an epoch
                                 step back. Loop updates and an anchor pulse between them
+``resamp_anchor_step``          an acquisition step of -117.3 samples with its anchor pulse
+                                a cycle later, and a satellite switch applied 30 cycles
+                                ahead of its flagged slot, with the cleared loop update,
+                                the new epoch and three invalid slots in between and a
+                                1.3 ms delay step on the flagged slot. Both steps broke
+                                ``a_lead_covers_division`` before the anchor mark and the
+                                hold
 ==============================  ==============================================================
 
 Run them with ``make test-resamp``.

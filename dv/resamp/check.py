@@ -32,19 +32,25 @@ def main():
     reset = [row[0] == 0 for row in stim] + [False] * 200
     epoch_used, loop_used = model.effective(
         [dict(rst=row[0], valid=row[1], epoch=row[7], loop=signed(row[8], 64), update=row[11],
-              sw=row[12]) for row in stim])
-    # A switch flag on an invalid slot moves to the next valid slot
-    switch = [0] * cycles
-    carry = 0
-    for c in range(cycles):
-        flag = stim[c][12] or carry
+              sw=row[12], apply=row[13]) for row in stim])
+
+    # A switch flag or an anchor pulse on an invalid slot moves to the next valid slot
+    def carried(column):
+        marks = [0] * cycles
         carry = 0
-        if reset[c]:
-            continue
-        if stim[c][1]:
-            switch[c] = int(bool(flag))
-        else:
-            carry = int(bool(flag))
+        for c in range(cycles):
+            flag = stim[c][column] or carry
+            carry = 0
+            if reset[c]:
+                continue
+            if stim[c][1]:
+                marks[c] = int(bool(flag))
+            else:
+                carry = int(bool(flag))
+        return marks
+
+    switch = carried(12)
+    anchored = carried(9)
 
     # Slots that enter the window, grouped by reset epochs
     epochs = [[]]
@@ -57,16 +63,15 @@ def main():
             continue
         gap, xi, xq, t, delay = stim[c][2:7]
         u = model.tx_time(t, signed(delay, 64), epoch_used[c], loop_used[c])
-        epochs[-1].append(dict(cycle=c, u=u, gap=gap, sw=switch[c],
-                               x=complex(signed(xi, 16), signed(xq, 16))))
-    anchors = [c for c in range(cycles) if stim[c][9] == 1]
+        offset = epoch_used[c] + (signed(delay, 64) >> 24) + (loop_used[c] >> 24)
+        epochs[-1].append(dict(cycle=c, u=u, offset=offset, gap=gap, sw=switch[c],
+                               anchor=anchored[c], x=complex(signed(xi, 16), signed(xq, 16))))
 
     shadow = lambda cycle: stim[min(cycle, cycles - 1)][10]
     entries = [stim[0][10], stim[0][10]]
     emissions = []
     counts = None
     m_next = None
-    pending = list(anchors)
     lost = []
     for slots in epochs:
         decided = []
@@ -74,10 +79,8 @@ def main():
             decision = slots[i + 4]["cycle"] + SLOT_TO_ITEM
             if any(reset[slots[i + 4]["cycle"]:decision + 1]):
                 break
-            slot = dict(n=i, u=slots[i]["u"], cycle=decision, anchor=bool(slots[i]["sw"]))
-            while pending and pending[0] + 1 <= decision:
-                pending.pop(0)
-                slot["anchor"] = True
+            slot = dict(n=i, u=slots[i]["u"], cycle=decision,
+                        anchor=bool(slots[i]["sw"] or slots[i]["anchor"]))
             decided.append(slot)
         if not decided:
             continue
@@ -100,6 +103,7 @@ def main():
     sig_power = 0.0
     worst = 0.0
     deltas = []
+    commits = 0
     for (cycle, row), want in zip(got, emissions):
         valid, disc, xi, xq, frame, symbol, sample, gen, commit, commit_gen = row[:10]
         f, s, i = model.split(want["m"])
@@ -114,6 +118,12 @@ def main():
             errors.append(f"cycle {cycle}: commit generation {commit_gen}")
         slots = want["slots"]
         base = want["base"]
+        if commit and want["commit"]:
+            start = want["m"] - want["m"] % model.FRAME_LEN
+            expect_t = model.rx_time(slots[base]["u"], slots[base]["offset"], start) % 2**64
+            commits += 1
+            if row[14] != expect_t:
+                errors.append(f"cycle {cycle}: commit time {row[14]:x} expected {expect_t:x}")
         if base - 3 < 0 or base + 5 > len(slots):
             continue
         window = np.array([slots[k]["x"] for k in range(base - 3, base + 5)])
@@ -129,6 +139,9 @@ def main():
                         for fr, ph in zip(sig["freqs"], sig["phases"]))
             diff_power += abs(y - exact) ** 2
             sig_power += abs(exact) ** 2
+    print(f"{commits} commit times checked")
+    if not commits:
+        errors.append("no commit time checked")
     if deltas:
         mean = np.mean([v[0] for v in deltas])
         print(f"mean difference to the Farrow model {mean:.3f}")
@@ -159,6 +172,10 @@ def main():
         print(f"window errors on a frame's first sample: {len(first)}")
         if not first:
             errors.append("no window error on a frame's first sample")
+    if meta["case"] == "anchor_step":
+        print(f"anchor slots {sum(anchored)}, switch slots {sum(switch)}")
+        if sum(anchored) != 2 or sum(switch) != 1:
+            errors.append("anchor or switch slots missing")
     if meta["case"] == "switch":
         print(f"switch slots {sum(switch)}")
         if sum(switch) != 4:

@@ -31,7 +31,7 @@ def scenario(case, rng):
     p = dict(cycles=60000, t_rate=0, delay0=1234.25, rate=23e-6, curve=0.0, valid_p=1.0,
              gap_p=0.0, resets=[], anchors=[], loop_steps=[], epoch_steps=[], backoff=[128, 128],
              backoff_switch=None, align=None, band=BAND, start_index=None, switches=[],
-             delay_steps=[], holes=[], step_cycle=None)
+             delay_steps=[], holes=[], step_cycle=None, applies=[])
     if case == "values":
         p.update(t_rate=3, rate=23e-6, cycles=50000)
     elif case == "insert_boundary":
@@ -71,6 +71,20 @@ def scenario(case, rng):
                  epoch_steps=[(19960, 3 * 4608 * 65536 + 777), (71200, -2000 * 65536)],
                  delay_steps=[(20000, 1234.5), (50000, -3.25), (71234, 0.5)],
                  holes=[50000], anchors=[45000])
+    elif case == "anchor_step":
+        # an acquisition result of -117.3 samples with its anchor pulse one cycle
+        # later; a satellite switch applied 30 cycles ahead of its flagged slot,
+        # the loops presenting their cleared state and the register file the new
+        # epoch meanwhile, invalid slots in between, and a 1.3 ms delay step on
+        # the flagged slot; a second acquisition of +85.6 samples after it
+        loop_acq = int(-117.3 * 2**40)
+        loop_track = int(0.3 * 2**40)
+        p.update(cycles=60000, t_rate=2, rate=23e-6,
+                 loop_steps=[(10000, loop_acq), (15000, loop_track),
+                             (29971, -(loop_acq + loop_track)), (40000, int(85.6 * 2**40))],
+                 anchors=[10001, 40001], applies=[29970],
+                 epoch_steps=[(29971, 5 * 589824 * 65536 + 4321)], holes=[29980, 29981, 29990],
+                 switches=[30000], delay_steps=[(30000, 520000.4)], align="frame")
     elif case == "negative_index":
         # TX index negative at the anchor, crossing zero (the epoch) during the run
         p.update(cycles=60000, t_rate=1, rate=23e-6, start_index=-20000)
@@ -119,6 +133,9 @@ def build(case, seed):
     sw = np.zeros(cycles, dtype=int)
     for cycle in p["switches"]:
         sw[cycle] = 1
+    apply = np.zeros(cycles, dtype=int)
+    for cycle in p["applies"]:
+        apply[cycle] = 1
     # The loop word is offered with an update on each step
     update = np.zeros(cycles, dtype=int)
     update[5] = 1
@@ -127,7 +144,8 @@ def build(case, seed):
 
     def held():
         rows = [dict(rst=int(rst[c]), valid=bool(valid[c]), epoch=int(epoch[c]),
-                     loop=int(loop[c]), update=int(update[c]), sw=int(sw[c]))
+                     loop=int(loop[c]), update=int(update[c]), sw=int(sw[c]),
+                     apply=int(apply[c]))
                 for c in range(cycles)]
         return model.effective(rows)
 
@@ -174,7 +192,8 @@ def build(case, seed):
         b = p["backoff"][1] if p["backoff_switch"] and c >= p["backoff_switch"] else p["backoff"][0]
         rows.append([int(rst[c]), int(valid[c]), int(gap[c]), xi % 65536, xq % 65536,
                      int(t[c]) % 2**64, delay_q[c] % 2**64, int(epoch[c]) % 2**64,
-                     int(loop[c]) % 2**64, int(anchor[c]), b, int(update[c]), int(sw[c])])
+                     int(loop[c]) % 2**64, int(anchor[c]), b, int(update[c]), int(sw[c]),
+                     int(apply[c])])
     meta = dict(case=case, signal=sig, backoff=p["backoff"])
     return rows, meta
 

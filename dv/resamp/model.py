@@ -8,7 +8,6 @@ ANCHOR_LEAD = 64
 PROTECT = 32
 SLOT_TO_DECISION = 7  # port cycle of a slot to its decision cycle
 DECISION_TO_OUTPUT = 15
-ANCHOR_BACK = 6  # an anchor pulse applies to slots presented this many cycles before it
 
 
 def tx_time(t, delay, epoch, loop):
@@ -19,24 +18,36 @@ def tx_time(t, delay, epoch, loop):
 def effective(rows):
     """Epoch and loop correction that each cycle's slot uses.
 
-    rows hold rst, valid, epoch, loop, update and sw per cycle. The loop copy
-    takes an update and is cleared by a switch slot; the epoch copy follows the
-    input on reset, on an invalid slot and on a switch slot.
+    rows hold rst, valid, epoch, loop, update, sw and apply per cycle. The loop
+    copy takes an update and is cleared by a switch slot. The epoch copy follows
+    the input on reset, on an invalid slot and on a switch slot. From the cycle
+    after a switch apply up to its switch slot, updates and invalid slots change
+    neither copy.
     """
     epochs, loops = [], []
-    epoch, loop = 0, 0
+    epoch, loop, pending = 0, 0, False
     for row in rows:
         if row["rst"] == 0:
             loop = 0
-        elif row["update"]:
+        elif row["update"] and not pending:
             loop = row["loop"]
         elif row["sw"]:
             loop = 0
-        if row["rst"] == 0 or not row["valid"] or row["sw"]:
+        if row["rst"] == 0 or row["sw"] or (not row["valid"] and not pending):
             epoch = row["epoch"]
+        if row["rst"] == 0 or row["sw"]:
+            pending = False
+        elif row.get("apply"):
+            pending = True
         epochs.append(epoch)
         loops.append(loop)
     return epochs, loops
+
+
+def rx_time(u, offset, m):
+    """Receive time of TX sample m from a slot with TX time u and E + delay + L = offset."""
+    t = u + offset
+    return t + ((m << 16) - u)
 
 
 def split(m):

@@ -2,7 +2,7 @@
 module tb_resamp;
   import cup_pkg::*;
 
-  localparam int unsigned FIELDS = 13;
+  localparam int unsigned FIELDS = 14;
 
   logic           clk;
   logic           rst_n;
@@ -10,11 +10,13 @@ module tb_resamp;
   tstamp_t        tx_epoch;
   loop_corr_t     loop;
   logic           anchor;
+  logic           sw_apply;
   frame_cfg_tab_t frame_cfg;
   frame_cfg_t     shadow;
   txs_t           txs;
   logic           commit;
   logic           commit_gen;
+  tstamp_t        commit_t;
   tstamp_t        preamble_t;
   count_t         skip_count;
   count_t         omit_count;
@@ -28,10 +30,12 @@ module tb_resamp;
       .i_tx_epoch          (tx_epoch),
       .i_loop              (loop),
       .i_anchor            (anchor),
+      .i_sw_apply          (sw_apply),
       .i_frame_cfg         (frame_cfg),
       .o_txs               (txs),
       .o_commit            (commit),
       .o_commit_gen        (commit_gen),
+      .o_commit_t          (commit_t),
       .o_preamble_t        (preamble_t),
       .o_skip_count        (skip_count),
       .o_omit_count        (omit_count),
@@ -55,10 +59,10 @@ module tb_resamp;
 
   // STIMULUS AND RECORD
   task automatic record(int out_file);
-    $fwrite(out_file, "%0h %0h %0h %0h %0h %0h %0h %0h %0h %0h %0h %0h %0h %0h\n", txs.valid,
+    $fwrite(out_file, "%0h %0h %0h %0h %0h %0h %0h %0h %0h %0h %0h %0h %0h %0h %0h\n", txs.valid,
             txs.disc, txs.data.i[15:0], txs.data.q[15:0], txs.tag.frame, txs.tag.symbol,
             txs.sample, txs.tag.frame_gen, commit, commit_gen, preamble_t, skip_count, omit_count,
-            {anchor_count[15:0], window_error_count[15:0]});
+            {anchor_count[15:0], window_error_count[15:0]}, commit_t);
   endtask
 
   initial begin
@@ -83,6 +87,7 @@ module tb_resamp;
     tx_epoch = '0;
     loop     = '0;
     anchor   = 1'b0;
+    sw_apply = 1'b0;
     shadow   = '0;
     cycles   = 0;
 
@@ -91,7 +96,7 @@ module tb_resamp;
     )) begin
       fields = $fscanf(
           stim_file,
-          "%h %h %h %h %h %h %h %h %h %h %h %h %h\n",
+          "%h %h %h %h %h %h %h %h %h %h %h %h %h %h\n",
           word[0],
           word[1],
           word[2],
@@ -104,7 +109,8 @@ module tb_resamp;
           word[9],
           word[10],
           word[11],
-          word[12]
+          word[12],
+          word[13]
       );
       if (fields != FIELDS) begin
         break;
@@ -123,6 +129,7 @@ module tb_resamp;
       loop.update          = word[11][0];
       eslot_in.slot.sw     = word[12][0];
       anchor               = word[9][0];
+      sw_apply             = word[13][0];
       shadow.backoff       = word[10][BACKOFF_W-1:0];
       if (cycles == 0) begin
         frame_cfg[0] = shadow;
@@ -137,6 +144,7 @@ module tb_resamp;
       eslot_in.slot.sw = 1'b0;
       loop.update = 1'b0;
       anchor = 1'b0;
+      sw_apply = 1'b0;
       record(out_file);
     end
     $fclose(out_file);

@@ -1,4 +1,4 @@
-RESAMP_TESTS := resamp_values resamp_insert_boundary resamp_skip_boundary resamp_insert_late_window resamp_sign_change resamp_anchor resamp_reset resamp_negative_index resamp_window_error resamp_window_error_frame resamp_switch
+RESAMP_TESTS := resamp_values resamp_insert_boundary resamp_skip_boundary resamp_insert_late_window resamp_sign_change resamp_anchor resamp_reset resamp_negative_index resamp_window_error resamp_window_error_frame resamp_switch resamp_anchor_step
 TESTS += $(RESAMP_TESTS)
 
 # $(1) case, $(2) seed
@@ -40,3 +40,6 @@ resamp_window_error_frame:
 
 resamp_switch:
 	$(call run_test,resamp_switch,$(call resamp_case,switch,31))
+
+resamp_anchor_step:
+	$(call run_test,resamp_anchor_step,$(call resamp_case,anchor_step,32))

@@ -8,10 +8,12 @@ module cup_resamp
     input  tstamp_t        i_tx_epoch,
     input  loop_corr_t     i_loop,
     input  logic           i_anchor,
+    input  logic           i_sw_apply,
     input  frame_cfg_tab_t i_frame_cfg,
     output txs_t           o_txs,
     output logic           o_commit,
     output logic           o_commit_gen,
+    output tstamp_t        o_commit_t,
     output tstamp_t        o_preamble_t,
     output count_t         o_skip_count,
     output count_t         o_omit_count,
@@ -86,15 +88,20 @@ module cup_resamp
   // INPUT REGISTERS
   logic    in_valid_r;
   logic    in_switch_r;  // base slot of a switch re-anchor
+  logic    in_anchor_r;  // base slot of a requested re-anchor
   logic    switch_carry_r;
+  logic    anchor_carry_r;
+  logic    switch_pending_r;
   cplx16_t in_data_r;
   tstamp_t in_t_r;
   delay_t  in_delay_r;
   tstamp_t epoch_r;
   delay_t  loop_r;
   logic    switch_in;
+  logic    anchor_in;
 
   assign switch_in = i_eslot.slot.sw || switch_carry_r;
+  assign anchor_in = i_anchor || anchor_carry_r;
 
   always_ff @(posedge i_clk) begin
     in_data_r  <= i_eslot.slot.data;
@@ -103,33 +110,52 @@ module cup_resamp
   end
 
   // The epoch copy changes only on a slot that is no sample or on a switch slot,
-  // so the slots still in flight ahead of a switch keep the old epoch.
+  // so the slots still in flight ahead of a switch keep the old epoch. Between
+  // a switch apply and its flagged slot an invalid slot must not load it either.
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || !i_eslot.slot.valid || i_eslot.slot.sw) begin
+    if (!i_rst_n || i_eslot.slot.sw || (!i_eslot.slot.valid && !switch_pending_r)) begin
       epoch_r <= i_tx_epoch;
     end
   end
 
-  // A switch flag on an invalid slot moves to the next valid one
+  // SWITCH IN FLIGHT
+  // From the apply until the flagged slot reaches this input, the slots ahead
+  // of it belong to the old link.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_eslot.slot.sw) begin
+      switch_pending_r <= 1'b0;
+    end else if (i_sw_apply) begin
+      switch_pending_r <= 1'b1;
+    end
+  end
+
+  // A switch flag or an anchor request on an invalid slot moves to the next
+  // valid one. The anchor marks the slot presented with the pulse, so the new
+  // base already carries every loop correction delivered before the pulse.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       in_valid_r     <= 1'b0;
       in_switch_r    <= 1'b0;
+      in_anchor_r    <= 1'b0;
       switch_carry_r <= 1'b0;
+      anchor_carry_r <= 1'b0;
     end else begin
       in_valid_r     <= i_eslot.slot.valid;
       in_switch_r    <= switch_in && i_eslot.slot.valid;
+      in_anchor_r    <= anchor_in && i_eslot.slot.valid;
       switch_carry_r <= switch_in && !i_eslot.slot.valid;
+      anchor_carry_r <= anchor_in && !i_eslot.slot.valid;
     end
   end
 
   // LOOP CORRECTION
   // An update in the same cycle as a switch slot wins, because the loops reset
-  // before the slot gets here.
+  // before the slot gets here. The cleared state that the loops present after
+  // an apply is ignored until the flagged slot, which clears the copy itself.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       loop_r <= '0;
-    end else if (i_loop.update) begin
+    end else if (i_loop.update && !switch_pending_r) begin
       loop_r <= i_loop.delay;
     end else if (i_eslot.slot.sw) begin
       loop_r <= '0;
@@ -174,9 +200,30 @@ module cup_resamp
       .o_sum(tx_time)
   );
 
+  // RECEIVE OFFSET OF EACH SLOT
+  // E + delay + L, so that TX sample m of this slot is interpolated at T = offset + m.
+  tstamp_t epoch_1_r;
+  tstamp_t epoch_2_r;
+  logic [T_W-1:0] rx_offset;
+
+  always_ff @(posedge i_clk) begin
+    epoch_1_r <= epoch_r;
+    epoch_2_r <= epoch_1_r;
+  end
+
+  cup_resamp_add64 #(
+      .SUBTRACT(1'b0)
+  ) u_rx_offset (
+      .i_clk(i_clk),
+      .i_a  (epoch_2_r),
+      .i_b  (delay_sum),
+      .o_sum(rx_offset)
+  );
+
   // SLOT ALIGNMENT
   logic    align_valid_r [1:ALIGN];
   logic    align_switch_r[1:ALIGN];
+  logic    align_anchor_r[1:ALIGN];
   cplx16_t align_data_r  [1:ALIGN];
 
   always_ff @(posedge i_clk) begin
@@ -191,13 +238,16 @@ module cup_resamp
       for (int stage = 1; stage <= ALIGN; stage++) begin
         align_valid_r[stage]  <= 1'b0;
         align_switch_r[stage] <= 1'b0;
+        align_anchor_r[stage] <= 1'b0;
       end
     end else begin
       align_valid_r[1]  <= in_valid_r;
       align_switch_r[1] <= in_switch_r;
+      align_anchor_r[1] <= in_anchor_r;
       for (int stage = 2; stage <= ALIGN; stage++) begin
         align_valid_r[stage]  <= align_valid_r[stage-1];
         align_switch_r[stage] <= align_switch_r[stage-1];
+        align_anchor_r[stage] <= align_anchor_r[stage-1];
       end
     end
   end
@@ -206,25 +256,30 @@ module cup_resamp
   // TX sample ceil(u) lies mu = ceil(u) - u after this slot.
   logic                  slot_valid_r;
   logic                  slot_switch_r;
+  logic                  slot_anchor_r;
   cplx16_t               slot_data_r;
   logic    [INDEX_W-1:0] slot_ceil_r;
   logic    [   MU_W-1:0] slot_mu_r;
   logic    [    T_W-1:0] slot_time_r;
+  logic    [    T_W-1:0] slot_offset_r;
 
   always_ff @(posedge i_clk) begin
     slot_data_r <= align_data_r[ALIGN];
     slot_ceil_r <= tx_time[T_FRAC_W+:INDEX_W] + INDEX_W'(tx_time[T_FRAC_W-1:0] != '0);
-    slot_mu_r   <= -tx_time[T_FRAC_W-1:0];
+    slot_mu_r <= -tx_time[T_FRAC_W-1:0];
     slot_time_r <= tx_time;
+    slot_offset_r <= rx_offset;
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       slot_valid_r  <= 1'b0;
       slot_switch_r <= 1'b0;
+      slot_anchor_r <= 1'b0;
     end else begin
       slot_valid_r  <= align_valid_r[ALIGN];
       slot_switch_r <= align_switch_r[ALIGN];
+      slot_anchor_r <= align_anchor_r[ALIGN];
     end
   end
 
@@ -235,6 +290,8 @@ module cup_resamp
   logic    [   MU_W-1:0] win_mu_r    [CENTER+1];
   logic    [    T_W-1:0] win_time_r  [CENTER+1];
   logic                  win_switch_r[CENTER+1];
+  logic                  win_anchor_r[CENTER+1];
+  logic    [    T_W-1:0] win_offset_r[CENTER+2];  // one more for base n - 1
   logic                  item_r;
   logic    [ FILL_W-1:0] fill_r;
 
@@ -242,21 +299,28 @@ module cup_resamp
     if (!i_rst_n) begin
       for (int pos = 0; pos <= CENTER; pos++) begin
         win_switch_r[pos] <= 1'b0;
+        win_anchor_r[pos] <= 1'b0;
       end
     end else if (slot_valid_r) begin
       win_switch_r[0] <= slot_switch_r;
+      win_anchor_r[0] <= slot_anchor_r;
       for (int pos = 1; pos <= CENTER; pos++) begin
         win_switch_r[pos] <= win_switch_r[pos-1];
+        win_anchor_r[pos] <= win_anchor_r[pos-1];
       end
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (slot_valid_r) begin
-      window_r[0]   <= slot_data_r;
+      window_r[0] <= slot_data_r;
       win_ceil_r[0] <= slot_ceil_r;
-      win_mu_r[0]   <= slot_mu_r;
+      win_mu_r[0] <= slot_mu_r;
       win_time_r[0] <= slot_time_r;
+      win_offset_r[0] <= slot_offset_r;
+      for (int pos = 1; pos <= CENTER + 1; pos++) begin
+        win_offset_r[pos] <= win_offset_r[pos-1];
+      end
       for (int pos = 1; pos < WINDOW; pos++) begin
         window_r[pos] <= window_r[pos-1];
       end
@@ -357,7 +421,7 @@ module cup_resamp
     state_nxt    = state_r;
 
     if (item_r) begin
-      if (anchor_req_r || win_switch_r[CENTER]) begin
+      if (anchor_req_r || win_switch_r[CENTER] || win_anchor_r[CENTER]) begin
         do_anchor = 1'b1;
         state_nxt = ST_WAIT;
       end else if (state_r == ST_RUN || (tags_ready_r && lag <= 0)) begin
@@ -507,7 +571,7 @@ module cup_resamp
       window_error_count_r <= '0;
     end else begin
       state_r      <= state_nxt;
-      anchor_req_r <= i_anchor || (anchor_req_r && !(item_r && anchor_req_r));
+      anchor_req_r <= anchor_req_r && !item_r;
 
       if (do_anchor) begin
         next_index_r   <= win_ceil_r[CENTER] + ANCHOR_LEAD;
@@ -586,6 +650,35 @@ module cup_resamp
     end
   end
 
+  // RECEIVE TIME OF THE COMMITTED FRAME
+  // The offset of the base slot that interpolates the committed sample, plus
+  // the first TX index of its frame.
+  logic    [T_W-1:0] commit_offset_r;
+  logic    [   31:0] commit_start_r;  // 2^16 samples
+  logic    [T_W-1:0] commit_sum;
+  tstamp_t           commit_t_r;
+
+  always_ff @(posedge i_clk) begin
+    commit_offset_r <= use_prev ? win_offset_r[CENTER+1] : win_offset_r[CENTER];
+    commit_start_r  <= (emit_tag.frame == tag_r.frame) ?
+        frame_start_r - FRAME_START_STEP : frame_start_r;
+  end
+
+  cup_resamp_add64 #(
+      .SUBTRACT(1'b0)
+  ) u_commit_t (
+      .i_clk(i_clk),
+      .i_a  (commit_offset_r),
+      .i_b  ({commit_start_r, 32'd0}),
+      .o_sum(commit_sum)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (commit_r[3]) begin
+      commit_t_r <= commit_sum;
+    end
+  end
+
   // INTERPOLATOR
   cplx16_t farrow_window[TAPS];
   cplx16_t farrow_data;
@@ -625,6 +718,7 @@ module cup_resamp
 
   assign o_commit             = commit_r[OUT_DELAY+1];
   assign o_commit_gen         = emit_tag_r[OUT_DELAY+1].frame[0];
+  assign o_commit_t           = commit_t_r;
   assign o_skip_count         = skip_count_r;
   assign o_omit_count         = omit_count_r;
   assign o_anchor_count       = anchor_count_r;
@@ -669,6 +763,21 @@ module cup_resamp
   a_sample_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_txs.valid |-> o_txs.sample < SAMPLE_IDX_W'(SYM_LEN));
+  logic commit_in_flight;
+
+  always_comb begin
+    commit_in_flight = 1'b0;
+    for (int stage = 2; stage <= OUT_DELAY + 1; stage++) begin
+      commit_in_flight = commit_in_flight || commit_r[stage];
+    end
+  end
+
+  // The commit time register is held from its load until the sample leaves
+  a_commit_t_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) commit_r[1] |-> !commit_in_flight);
+  a_no_update_in_switch :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_loop.update && switch_pending_r |-> i_loop.delay == '0);
   // A window sample is dropped only with a window error
   a_window_kept :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
