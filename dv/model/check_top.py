@@ -655,10 +655,10 @@ def check_acq(run, cfg, status, meta, truth):
         block = [a for a in attempts if a["frame"] == m["frame"]]
         clear_ok = (m["ac_metric"] >= acq_cfg.ac_threshold + 0.15 and
                     m["peak_over_mean"] >= targets.ACQ_CLEAR_MARGIN * acq_cfg.peak_threshold and
-                    abs(m["peak"] - m["plateau"]) <= acq_cfg.agree_tol / 2)
+                    m["agree_margin"] >= acq_cfg.agree_tol / 2)
         clear_fail = (m["ac_metric"] < acq_cfg.ac_threshold - 0.15 or
                       m["peak_over_mean"] < acq_cfg.peak_threshold / targets.ACQ_CLEAR_MARGIN or
-                      abs(m["peak"] - m["plateau"]) > 4 * acq_cfg.agree_tol)
+                      m["agree_margin"] < -2 * acq_cfg.agree_tol)
         if block and clear_ok and not block[0]["ok"]:
             failures.append(f"acq: frame {m['frame']} failed where the model acquires with margin")
         if block and clear_fail and block[0]["ok"]:

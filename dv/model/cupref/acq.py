@@ -4,28 +4,25 @@ from . import waveform as wf
 
 HALF = wf.FFT_N // 2
 SPAN = wf.FFT_N
-PLATEAU = wf.SYM_LEN - wf.FFT_N  # candidate arrivals with a full plateau, plus one
-LEVEL_SPAN = 100  # candidates either side of the best one that set the plateau level
-PEAK_GUARD = 2  # lags either side of the CIR peak left out of the mean
-RAMP = HALF + PLATEAU  # candidates either side of the gate that the edge search may need
-MODEL_AGREE_TOL = 64  # samples, the closed-loop model's own agreement limit
+PLATEAU = wf.SYM_LEN - wf.FFT_N  # candidate arrivals on the plateau of one preamble
+PEAK_REST = HALF - 3  # lags in the mean of the peak test
+PAIR_STEP = 12
+WINDOW_MAX = 1000
 
 
 class Config:
-    """Acquisition registers in their register units."""
+    """Acquisition registers, thresholds as their real values."""
 
-    def __init__(self, window=1000, ac_threshold=0x4CCD, peak_threshold=0x1000, agree_tol=16,
-                 pair_step=12):
-        self.window = min(window & 0x3FF, 1000)
+    def __init__(self, window=0x3E8, ac_threshold=0x4CCD, peak_threshold=0x4000, agree_tol=0x10):
+        self.window = min(window & 0x3FF, WINDOW_MAX)
         self.ac_threshold = (ac_threshold & 0xFFFF) / 32768.0
         self.peak_threshold = (peak_threshold & 0xFFFF) / 256.0
         self.agree_tol = agree_tol & 0x3FF
-        self.pair_step = pair_step
 
     @classmethod
     def from_regs(cls, regs):
         return cls(window=regs.get("ACQ_WINDOW", 0x3E8), ac_threshold=regs.get("ACQ_AC_THRESHOLD", 0x4CCD),
-                   peak_threshold=regs.get("ACQ_PEAK_THRESHOLD", 0x1000),
+                   peak_threshold=regs.get("ACQ_PEAK_THRESHOLD", 0x4000),
                    agree_tol=regs.get("ACQ_AGREE_TOL", 0x10))
 
 
@@ -39,11 +36,11 @@ class Result:
 
 # AUTOCORRELATION
 def autocorrelation(x, first, count):
-    """P and R of candidate arrivals first .. first + count - 1 (indices into x).
+    """P and R of the samples n = first + 4095 .. first + count + 4094 (indices into x).
 
-    The metric of candidate c covers x[c] .. x[c + 4095], so P(c) sums
-    x[i] * conj(x[i - 2048]) for i = c + 2048 .. c + 4095 and R(c) is half the
-    energy of all 4,096 samples.
+    Entry i belongs to candidate arrival first + i: P sums
+    r(m) * conj(r(m - 2048)) for m = n - 2047 .. n and R is half the energy
+    of r(n - 4095) .. r(n).
     """
     seg = x[first:first + count + SPAN - 1]
     prod = seg[HALF:] * np.conj(seg[:-HALF])
@@ -55,106 +52,106 @@ def autocorrelation(x, first, count):
     return p, r
 
 
-def plateau_start(along, best):
-    """Arrival implied by the plateau of P around index best.
-
-    P counts matched sample pairs, so its trapezoid is symmetric about the
-    plateau centre, 256 candidates after the arrival. The centre is the
-    centroid of the part above half the plateau level. Noise moves it by
-    about 20 samples at 10 dB, because the noise of P is a sliding sum.
-    """
-    level = np.median(along[max(best - LEVEL_SPAN, 0):best + LEVEL_SPAN + 1])
-    lo = best
-    while lo > 0 and along[lo - 1] >= level / 2:
-        lo -= 1
-    hi = best
-    while hi < along.size - 1 and along[hi + 1] >= level / 2:
-        hi += 1
-    weight = np.clip(along[lo:hi + 1] - level / 2, 0.0, None)
-    if np.sum(weight) <= 0:
-        return float(best)
-    return float(np.sum(weight * np.arange(lo, hi + 1)) / np.sum(weight)) - PLATEAU / 2.0
-
-
 # CHANNEL IMPULSE RESPONSE
-def cir(y_active, root):
-    """Inverse FFT of Y * conj(Z) on the preamble bins; lag n holds the response at delay n."""
-    x0 = wf.preamble_grid(root)
-    spectrum = np.zeros(wf.FFT_N, dtype=complex)
-    bins = wf.ACTIVE_BIN[wf.PREAMBLE_A]
-    spectrum[bins] = y_active[wf.PREAMBLE_A] * np.conj(x0[wf.PREAMBLE_A])
-    return np.fft.ifft(spectrum)
+def preamble_product(spectrum, root):
+    """Y * conj(Z) on the preamble bins of a natural-order spectrum, zero elsewhere."""
+    z = wf.zadoff_chu(root)
+    product = np.zeros(wf.FFT_N, dtype=complex)
+    bins = wf.bin_of_k(wf.PREAMBLE_K)
+    product[bins] = spectrum[bins] * np.conj(z)
+    return product
 
 
-def peak_search(h, window):
-    """Largest |h| among lags -W .. W, with its parabolic fraction and peak over mean power."""
-    lags = np.arange(-window, window + 1)
-    mag = np.abs(h[np.mod(lags, wf.FFT_N)])
-    best = int(np.argmax(mag))
-    lag = int(lags[best])
-    left, mid, right = (np.abs(h[np.mod(lag + d, wf.FFT_N)]) for d in (-1, 0, 1))
-    denominator = left - 2.0 * mid + right
-    fraction = 0.5 * (left - right) / denominator if denominator < 0 else 0.0
-
-    # the CIR repeats every 2,048 lags, so the mean is over one period
-    period = np.abs(h[:HALF]) ** 2
-    keep = np.ones(HALF, dtype=bool)
-    keep[np.mod(lag + np.arange(-PEAK_GUARD, PEAK_GUARD + 1), HALF)] = False
-    mean = np.mean(period[keep])
-    ratio = mid ** 2 / mean if mean > 0 else np.inf
-    return lag, lag + fraction, ratio
+def cir_peak(product, backoff, cfg):
+    """Peak lag, its neighbours' powers and the peak test on the 2,048-periodic CIR."""
+    power = np.abs(np.fft.ifft(product)[:HALF]) ** 2
+    lag = np.arange(HALF)
+    offset = np.mod(lag - backoff + HALF // 2, HALF) - HALF // 2
+    inside = np.flatnonzero(np.abs(offset) <= cfg.window)
+    peak = int(inside[np.argmax(power[inside])])
+    below, top, above = (float(power[(peak + d) % HALF]) for d in (-1, 0, 1))
+    rest = float(np.sum(power)) - below - top - above
+    ok = top > 0 and top * PEAK_REST >= cfg.peak_threshold * rest
+    ratio = top * PEAK_REST / rest if rest > 0 else np.inf
+    return dict(lag=peak, offset=int(offset[peak]), below=below, top=top, above=above, ok=bool(ok),
+                ratio=float(ratio))
 
 
-def centroid_offset(y_active, root, peak, pair_step=12):
-    """Power-centroid delay from the slope over preamble bins pair_step apart, resolved by the peak."""
-    x0 = wf.preamble_grid(root)
-    hp = np.zeros(wf.ACTIVE_BINS, dtype=complex)
-    hp[wf.PREAMBLE_A] = y_active[wf.PREAMBLE_A] * np.conj(x0[wf.PREAMBLE_A]) / 2.0
-    k = wf.PREAMBLE_K
-    upper = np.searchsorted(k, k + pair_step)
-    same_side = (upper < k.size) & (np.sign(k) == np.sign(k[np.minimum(upper, k.size - 1)]))
-    same_side &= k[np.minimum(upper, k.size - 1)] == k + pair_step
-    a = wf.PREAMBLE_A[same_side]
-    b = wf.PREAMBLE_A[upper[same_side]]
-    s = np.sum(hp[b] * np.conj(hp[a]))
-    period = wf.FFT_N / pair_step
-    raw = -np.angle(s) * period / (2 * np.pi)
-    return raw + period * np.round((peak - raw) / period)
+def peak_fraction(below, top, above):
+    """Three-point fraction on the powers, limited to +-1/2."""
+    rise = above - below
+    curvature = 2.0 * top - below - above
+    if curvature <= abs(rise):
+        return 0.5 * np.sign(rise)
+    return rise / (2.0 * curvature)
+
+
+# CENTROID
+def slope_phase(product):
+    """Phase in cycles of the product's slope over even bins 12 apart on one side of DC."""
+    k = np.arange(2, wf.ACTIVE_HALF + 1 - PAIR_STEP, 2)
+    upper = product[k + PAIR_STEP] * np.conj(product[k])
+    lower = product[wf.bin_of_k(-k)] * np.conj(product[wf.bin_of_k(-k - PAIR_STEP)])
+    return -np.angle(np.sum(upper) + np.sum(lower)) / (2 * np.pi)
+
+
+def leakage(cfo, root):
+    """Centroid bias in samples that a residual CFO leaves through the ZC sequence."""
+    e = float(np.clip(cfo * wf.FFT_N, -0.5, 0.5))
+    theta = 6.0 * root / wf.ZC_LEN
+    shape = ((0.5 + e * e / 4.0) * np.sin(2 * np.pi * theta) + np.sin(4 * np.pi * theta) / 16.0 +
+             np.sin(6 * np.pi * theta) / 54.0)
+    return wf.FFT_N / (24 * np.pi) * e ** 3 * shape
+
+
+def centroid(product, peak, fraction, cfo, root):
+    """Centroid lag D from the slope phase, the ambiguity resolved by the fractional peak."""
+    phi = slope_phase(product)
+    period = wf.FFT_N / PAIR_STEP
+    wraps = np.floor((peak + fraction) / period - phi + 0.5)
+    return (wraps + phi) * period + leakage(cfo, root)
 
 
 # ATTEMPT
-def attempt(x, predicted, preamble_window, root, cfg):
-    """One acquisition attempt.
+def attempt(x, predicted, spectrum, root, backoff, cfg, times=None):
+    """One attempt on the preamble predicted to start at T = predicted.
 
-    x: derotated samples indexed by slot; predicted: slot (fractional) of the
-    predicted preamble arrival; preamble_window: FFT of the TX window
-    [512, 4608) of the preamble at the predicted timing, natural bin order.
+    x holds the derotated samples, gap slots as zeros, and times their T in
+    samples (the index when omitted). spectrum is the natural-order FFT of
+    the preamble's window, which starts at symbol sample 512 - B.
     """
+    times = np.arange(x.size, dtype=float) if times is None else np.asarray(times, dtype=float)
     w = cfg.window
-    gate_first = int(np.floor(predicted)) - w
-    first = gate_first - RAMP
-    count = 2 * w + 1 + 2 * RAMP
-    if first < 0 or first + count + SPAN - 1 > x.size:
-        return None
-    p, r = autocorrelation(x, first, count)
-    level = np.abs(p) / np.where(r > 0, r, np.inf)
-    gate = slice(RAMP, RAMP + 2 * w + 1)
-    metric = level[gate] ** 2
-    best = RAMP + int(np.argmax(metric))
-    ac_metric = float(level[best] ** 2)
-    ac_ok = ac_metric >= cfg.ac_threshold
-    cfo = float(np.angle(p[best]) / (2 * np.pi * HALF))
-    # project on the plateau's phase, so that noise adds no bias to the edges
-    along = np.real(p * np.exp(-1j * np.angle(p[best])))
-    plateau = first + plateau_start(along, best) - predicted
 
-    y = preamble_window[wf.ACTIVE_BIN]
-    h = cir(y, root)
-    lag, fine_lag, ratio = peak_search(h, w)
-    peak_ok = ratio >= cfg.peak_threshold
-    agree_ok = abs(lag - plateau) <= cfg.agree_tol
-    timing = centroid_offset(y, root, fine_lag, cfg.pair_step)
-    return Result(ok=bool(ac_ok and peak_ok and agree_ok), ac_ok=bool(ac_ok), peak_ok=bool(peak_ok),
-                  agree_ok=bool(agree_ok), ac_metric=ac_metric, cfo=cfo, plateau=float(plateau),
-                  peak=int(lag), peak_fine=float(fine_lag), peak_over_mean=float(ratio),
-                  timing=float(timing), predicted=float(predicted))
+    # gate and best point
+    candidate = times - (SPAN - 1)
+    gate = np.flatnonzero(np.abs(candidate - predicted) <= w)
+    gate = gate[gate >= SPAN - 1]
+    if gate.size == 0:
+        return None
+    p, r = autocorrelation(x, gate[0] - (SPAN - 1), gate[-1] - gate[0] + 1)
+    level = np.abs(p) ** 2
+    best = int(np.argmax(level))
+    ac_ok = r[best] > 0 and level[best] >= cfg.ac_threshold * r[best] ** 2
+    ac_metric = level[best] / r[best] ** 2 if r[best] > 0 else 0.0
+    cfo = float(np.angle(p[best]) / (2 * np.pi * HALF))
+    c_star = int(np.floor(candidate[gate[0] + best] - predicted))
+
+    # peak test
+    product = preamble_product(spectrum, root)
+    peak = cir_peak(product, backoff, cfg)
+
+    # agreement
+    lower = c_star - PLATEAU - cfg.agree_tol
+    upper = c_star + cfg.agree_tol
+    agree_ok = lower <= peak["offset"] <= upper
+    agree_margin = min(peak["offset"] - lower, upper - peak["offset"])
+
+    # centroid and result
+    fraction = peak_fraction(peak["below"], peak["top"], peak["above"])
+    lag = centroid(product, peak["lag"], fraction, cfo, root)
+    timing = float(np.mod(lag - backoff + HALF // 2, HALF) - HALF // 2)
+    return Result(ok=bool(ac_ok and peak["ok"] and agree_ok), ac_ok=bool(ac_ok), peak_ok=peak["ok"],
+                  agree_ok=bool(agree_ok), ac_metric=float(ac_metric), cfo=cfo, plateau=c_star,
+                  agree_margin=int(agree_margin), peak=peak["offset"], peak_fine=peak["offset"] + float(fraction),
+                  peak_over_mean=peak["ratio"], timing=timing, predicted=float(predicted))

@@ -52,10 +52,7 @@ class ClosedLoop:
         self.delay_fn = delay_fn
         self.frame_cfgs = frame_cfgs
         self.loops = loops.Loops(loop_cfg)
-        # The model's plateau estimate scatters by about 20 samples at 10 dB, so it
-        # checks agreement on a wider limit than the register's.
         self.acq_cfg = acq_cfg
-        acq_cfg.agree_tol = max(acq_cfg.agree_tol, acq.MODEL_AGREE_TOL)
         self.mode = "sync" if bypass else "acquire"
         self.interpolator = interpolator
         self.latency = latency
@@ -96,18 +93,20 @@ class ClosedLoop:
         cfg = self.frame_cfgs[frame]
         m0 = frame * wf.FRAME_LEN
         predicted = self.positions(np.array([float(m0)]))[0]
-        values, _ = self.window(m0 + wf.CP_LEN + np.arange(wf.FFT_N))
+        values, _ = self.window(m0 + wf.CP_LEN - cfg["backoff"] + np.arange(wf.FFT_N))
         if values is None or np.isnan(predicted):
             return None
-        reach = self.acq_cfg.window + acq.RAMP + 8
+        predicted_t = float(np.interp(predicted, self.index, self.times))
+        reach = self.acq_cfg.window + 8
         first = int(np.floor(predicted)) - reach
-        base, x = self.samples(first, first + 2 * reach + acq.SPAN + 16)
-        result = acq.attempt(x, predicted - base, np.fft.fft(values), cfg["zc_root"], self.acq_cfg)
+        base, x = self.samples(first, first + 2 * reach + acq.SPAN)
+        result = acq.attempt(x, predicted_t, np.fft.fft(values), cfg["zc_root"], cfg["backoff"], self.acq_cfg,
+                             times=self.times[base:base + x.size])
         if result is None:
             return None
         result.frame = frame
         result.slot = float(predicted)
-        result.slot_t = float(np.interp(predicted, self.index, self.times))
+        result.slot_t = predicted_t
         result.loop_freq = float(self.freq(predicted))
         result.loop_delay = float(self.delay(m0))
         self.attempts.append(result)

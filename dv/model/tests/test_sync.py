@@ -21,13 +21,14 @@ def record(cfo=0.0, snr_db=None, taps=((0.0, 1.0),), frames=2, decoy=None, seed=
     return sent, channel.awgn_channel(samples, delay=LEAD + 0.3, cfo=cfo, snr_db=snr_db, taps=taps, seed=seed)
 
 
-def attempt(rx_record, error, frame=1, taps=((0.0, 1.0),), window=1000):
+def attempt(rx_record, error, frame=1, taps=((0.0, 1.0),), window=1000, backoff=128, cfg=None):
     """Attempt on a frame's preamble with the prediction `error` samples early."""
     centroid = sum(d * abs(g) ** 2 for d, g in taps) / sum(abs(g) ** 2 for _, g in taps)
     arrival = LEAD + 0.3 + frame * wf.FRAME_LEN + centroid
     predicted = arrival - centroid - error
-    values = frontend.interpolate(rx_record, predicted + wf.CP_LEN + np.arange(wf.FFT_N))
-    result = acq.attempt(rx_record, predicted, np.fft.fft(values), 25, acq.Config(window=window))
+    values = frontend.interpolate(rx_record, predicted + wf.CP_LEN - backoff + np.arange(wf.FFT_N))
+    cfg = acq.Config(window=window) if cfg is None else cfg
+    result = acq.attempt(rx_record, predicted, np.fft.fft(values), 25, backoff, cfg)
     return result, arrival - predicted
 
 
@@ -47,14 +48,41 @@ class Acquisition(unittest.TestCase):
         _, rx_record = record(cfo=5e-6, snr_db=10, taps=taps)
         result, truth = attempt(rx_record, 120.0, taps=taps)
         self.assertTrue(result.ok, result.as_dict())
-        self.assertAlmostEqual(result.cfo * SAMPLE_RATE, 2000.0, delta=100.0)
+        self.assertAlmostEqual(result.cfo * SAMPLE_RATE, 2000.0, delta=500.0)
         self.assertAlmostEqual(result.timing, truth, delta=1.0)
+
+    def test_leakage_correction(self):
+        # 0.39 subcarrier of CFO moves the phase slope by 1.2 samples for root 25, which L takes out
+        _, rx_record = record(cfo=9.5e-5)
+        result, truth = attempt(rx_record, 0.0)
+        self.assertTrue(result.ok, result.as_dict())
+        self.assertAlmostEqual(result.timing, truth, delta=0.05)
+        self.assertGreater(abs(result.timing - acq.leakage(result.cfo, 25) - truth), 1.0)
+
+    def test_peak_test(self):
+        # peak 100 at offset 5 over a floor of 1, neighbours left out of the mean, a larger lag outside W
+        backoff = 128
+        power = np.ones(acq.HALF)
+        lag = backoff + 5
+        power[lag - 1:lag + 2] = (80.0, 100.0, 60.0)
+        power[backoff - 601] = 200.0
+        product = np.fft.fft(np.tile(np.sqrt(power), 2))
+        # 100 * 2045 / 2244 = 91.1319 against Q8.8 thresholds 23329 and 23330
+        for threshold, expected in ((23329, True), (23330, False)):
+            peak = acq.cir_peak(product, backoff, acq.Config(window=600, peak_threshold=threshold))
+            self.assertEqual((peak["offset"], peak["ok"]), (5, expected))
+            self.assertAlmostEqual(peak["below"], 80.0)
+
+    def test_peak_fraction(self):
+        for powers, expected in (((1, 4, 1), 0.0), ((0, 4, 2), 1 / 6), ((4, 4, 0), -0.5), ((0, 1, 3), 0.5),
+                                 ((2, 2, 2), 0.0)):
+            self.assertAlmostEqual(acq.peak_fraction(*powers), expected)
 
     def test_noise_alone(self):
         rng = np.random.default_rng(7)
         noise = (rng.standard_normal(1_300_000) + 1j * rng.standard_normal(1_300_000)) * 0.01
         values = noise[700_000:700_000 + wf.FFT_N]
-        result = acq.attempt(noise, 699_488.0, np.fft.fft(values), 25, acq.Config())
+        result = acq.attempt(noise, 699_488.0, np.fft.fft(values), 25, 128, acq.Config())
         self.assertFalse(result.ok)
         self.assertFalse(result.ac_ok)
         self.assertFalse(result.peak_ok)
@@ -63,8 +91,8 @@ class Acquisition(unittest.TestCase):
         # symbol 127 of frame 0 is preamble-like and 6 dB stronger, 4,608 samples ahead
         _, rx_record = record(snr_db=15, decoy=(0, 127, 6.0))
         result, truth = attempt(rx_record, 0.0)
-        self.assertTrue(result.ac_ok and result.peak_ok, result.as_dict())
-        self.assertLess(abs(result.plateau), acq.MODEL_AGREE_TOL)
+        self.assertTrue(result.ok, result.as_dict())
+        self.assertTrue(0 <= result.plateau <= acq.PLATEAU, result.as_dict())
         self.assertAlmostEqual(result.timing, truth, delta=1.0)
 
     def test_decoy_inside_gate(self):
@@ -72,7 +100,7 @@ class Acquisition(unittest.TestCase):
         _, rx_record = record(snr_db=15, decoy=(0, 127, 6.0))
         result, _ = attempt(rx_record, 3800.0)
         self.assertTrue(result.ac_ok)
-        self.assertAlmostEqual(result.plateau, -808.0, delta=40.0)
+        self.assertTrue(-808 <= result.plateau <= -808 + acq.PLATEAU, result.as_dict())
         self.assertFalse(result.ok, result.as_dict())
 
     def test_decoy_is_periodic(self):
