@@ -98,28 +98,29 @@ def met_arrival_error(met):
 
 
 def check_arrival(met, loop, settle):
+    """MET_ARRIVAL against the truth is judged. The delay error of the loop is only reported.
+
+    The ephemeris delay plus TL_CORR at a poll is where the timing loop holds
+    the window at that moment, so its error is the loop's jitter rather than
+    the arrival time of a frame.
+    """
+    if met is None:
+        return None, ["arrival: no met.txt"]
+    keep = met_rows(met, loop, settle)
+    if not np.any(keep):
+        return None, ["arrival: no valid metric set in TRACK"]
+    error = met_arrival_error(met)[keep]
+    figures = dict(limit_samples=ARRIVAL_RMS, frames=int(keep.sum()), met_rms=rms(error),
+                   met_mean=float(np.mean(error)), met_largest=float(np.max(np.abs(error))))
     failures = []
-    figures = dict(limit_samples=ARRIVAL_RMS)
-    if met is None and loop is None:
-        return None, ["arrival: neither met.txt nor loop.txt"]
-    if met is not None:
-        keep = met_rows(met, loop, settle)
-        if not np.any(keep):
-            failures.append("arrival: no valid metric set in TRACK")
-        else:
-            error = met_arrival_error(met)[keep]
-            figures.update(frames=int(keep.sum()), met_rms=rms(error), met_mean=float(np.mean(error)))
-            if figures["met_rms"] > ARRIVAL_RMS:
-                failures.append(f"arrival: MET_ARRIVAL error {figures['met_rms']:.4f} samples RMS")
+    if figures["met_rms"] > ARRIVAL_RMS:
+        failures.append(f"arrival: MET_ARRIVAL error {figures['met_rms']:.4f} samples RMS")
     if loop is not None:
         mask = settled_track(loop, settle)
-        if not np.any(mask):
-            failures.append("arrival: no poll in TRACK past the settling symbols")
-        else:
-            error = loop_timing_error(loop)[mask]
-            figures.update(polls=int(mask.sum()), loop_rms=rms(error), loop_mean=float(np.mean(error)))
-            if figures["loop_rms"] > ARRIVAL_RMS:
-                failures.append(f"arrival: loop delay error {figures['loop_rms']:.4f} samples RMS")
+        if np.any(mask):
+            delay = loop_timing_error(loop)[mask]
+            figures.update(window_polls=int(mask.sum()), window_delay_rms=rms(delay),
+                           window_delay_mean=float(np.mean(delay)))
     return figures, failures
 
 

@@ -56,14 +56,24 @@ class Cfo(unittest.TestCase):
 
 
 class Arrival(unittest.TestCase):
-    def test_loop_and_metrics(self):
+    def test_metric_judged(self):
         figures, failures = targets.check_arrival(met_table(0.03), loop_table(timing_noise=0.04), SETTLE)
         self.assertEqual(failures, [], figures)
+        self.assertAlmostEqual(figures["met_rms"], 0.03, delta=1e-4)
         _, failures = targets.check_arrival(met_table(0.07), loop_table(), SETTLE)
         self.assertEqual(len(failures), 1)
-        _, failures = targets.check_arrival(met_table(), loop_table(timing=0.08), SETTLE)
-        self.assertEqual(len(failures), 1)
-        self.assertEqual(len(targets.check_arrival(None, None, SETTLE)[1]), 1)
+
+    def test_window_delay_reported(self):
+        # a loop that holds the window 0.08 samples off gives a figure, not a failure
+        figures, failures = targets.check_arrival(met_table(), loop_table(timing=0.08), SETTLE)
+        self.assertEqual(failures, [])
+        self.assertAlmostEqual(figures["window_delay_rms"], 0.08, delta=1e-3)
+
+    def test_missing_or_invalid(self):
+        self.assertEqual(len(targets.check_arrival(None, loop_table(), SETTLE)[1]), 1)
+        table = met_table()
+        table["met_frame"] = np.array([f & 0xFFFF for f in table["met_frame"]], dtype=object)
+        self.assertEqual(len(targets.check_arrival(table, loop_table(), SETTLE)[1]), 1)
 
 
 class Prefix(unittest.TestCase):
