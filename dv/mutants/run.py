@@ -9,7 +9,7 @@ import subprocess
 import sys
 from concurrent.futures import ThreadPoolExecutor
 
-COPIED = ["rtl", "dv", "tools", "Makefile"]
+COPIED = ["rtl", "dv", "tools", "doc", "sw", "Makefile"]
 TIME_LIMIT_S = 1200
 
 
