@@ -511,7 +511,10 @@ the pilot SNR at or above its threshold, and is held until loss of lock,
 leaving TRACK, a switch or a reset. Loss of lock is declared after
 ``LOL_CFG`` count data symbols in a row below its threshold. It moves TRACK to
 HOLDOVER, clears the lock and increments ``LOCK_LOST_COUNT``. A count of 0
-acts as 1. FREQ_LOCKED is the lock without FREQ_HOLD, and TIMING_LOCKED the
+acts as 1. A data symbol whose pilot SNR is below the loss-of-lock threshold
+moves neither loop and does not advance the gear counts, so a fade or a
+blockage leaves the corrections as they were while the loss of lock is
+counted. FREQ_LOCKED is the lock without FREQ_HOLD, and TIMING_LOCKED the
 lock without TIMING_HOLD. A switch zeroes every loop state and correction. A
 discriminator set or an acquisition result in the cycle of a switch is
 dropped.

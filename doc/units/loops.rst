@@ -190,6 +190,13 @@ unsigned Q8.8.
 * ``FREQ_LOCKED`` is lock with ``FREQ_HOLD`` clear and ``TIMING_LOCKED`` is
   lock with ``TIMING_HOLD`` clear. Both read zero outside TRACK.
 
+A record waits for its SNR test before it starts its loop update, about six
+cycles. One that fails the loss-of-lock threshold is dropped: it moves
+neither loop and does not advance the gear counts. During a blockage the
+discriminators are noise, so without this rule the loops would integrate
+that noise for the ``LOL_CFG`` count of symbols before HOLDOVER holds the
+result (a 26-sample walk of the delay was seen at the top level).
+
 Updates and resets
 ------------------
 

@@ -143,8 +143,12 @@ module tb_loops;
     tl_gear_t tg;
     longint lock_lhs, lock_rhs, lol_rhs;
     if (!d.valid || d.preamble || (mode != MODE_TRACK)) return;
-    f_en = !cfg.freq_hold;
-    t_en = !cfg.timing_hold;
+    lock_lhs = longint'(d.pilot_power) * 256;
+    lock_rhs = longint'(cfg.lock_threshold) * longint'(d.nvar);
+    lol_rhs  = longint'(cfg.lol_threshold) * longint'(d.nvar);
+    // a record below the loss-of-lock threshold moves no loop
+    f_en = !cfg.freq_hold && (lock_lhs >= lol_rhs);
+    t_en = !cfg.timing_hold && (lock_lhs >= lol_rhs);
     if (f_en || t_en) begin
       fg = cfg.fl_gear[gear_of(m_freq_count)];
       tg = cfg.tl_gear[gear_of(m_timing_count)];
@@ -163,9 +167,6 @@ module tb_loops;
     end
 
     // pilot SNR tests
-    lock_lhs = longint'(d.pilot_power) * 256;
-    lock_rhs = longint'(cfg.lock_threshold) * longint'(d.nvar);
-    lol_rhs  = longint'(cfg.lol_threshold) * longint'(d.nvar);
     if (lock_lhs >= lock_rhs) begin
       m_good_run = (m_good_run < 255) ? m_good_run + 1 : 255;
       if (m_good_run >= int'(cfg.lock_count)) m_locked = 1;

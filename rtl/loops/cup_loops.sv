@@ -66,23 +66,39 @@ module cup_loops
   fcw_t               acq_cfo_r;
   delay_t             acq_delay_r;
   logic               busy_r;
+  logic               snr_valid;
+  logic               lol_pass;
+  logic               update_checked_r;
+  logic               update_pass;
+  logic               update_drop;
   logic               start_update;
   logic               start_acq;
   logic               commit;
 
-  assign start_update = !busy_r && update_pend_r;
+  // A record waits for its pilot SNR test. One below the loss-of-lock
+  // threshold is noise and is dropped, so a fade or a blockage leaves the
+  // corrections as they were while the loss of lock is being counted.
+  assign update_pass  = update_pend_r && snr_valid && lol_pass;
+  assign update_drop  = update_pend_r && snr_valid && !lol_pass;
+  assign start_update = !busy_r && update_pend_r && update_checked_r;
   assign start_acq    = !busy_r && !update_pend_r && acq_pend_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_sw_reset) begin
-      update_pend_r <= 1'b0;
-      acq_pend_r    <= 1'b0;
-      busy_r        <= 1'b0;
+      update_pend_r    <= 1'b0;
+      update_checked_r <= 1'b0;
+      acq_pend_r       <= 1'b0;
+      busy_r           <= 1'b0;
     end else begin
       if (update_accept) begin
         update_pend_r <= 1'b1;
-      end else if (start_update) begin
+      end else if (start_update || update_drop) begin
         update_pend_r <= 1'b0;
+      end
+      if (start_update) begin
+        update_checked_r <= 1'b0;
+      end else if (update_pass) begin
+        update_checked_r <= 1'b1;
       end
       if (acq_accept) begin
         acq_pend_r <= 1'b1;
@@ -121,7 +137,7 @@ module cup_loops
       .i_clk   (i_clk),
       .i_rst_n (i_rst_n),
       .i_clear (track_clear),
-      .i_step  (update_accept && freq_run),
+      .i_step  (update_pass && update_freq_r),
       .i_length(i_cfg.gear_len),
       .o_gear  (freq_gear)
   );
@@ -130,7 +146,7 @@ module cup_loops
       .i_clk   (i_clk),
       .i_rst_n (i_rst_n),
       .i_clear (track_clear),
-      .i_step  (update_accept && timing_run),
+      .i_step  (update_pass && update_timing_en_r),
       .i_length(i_cfg.gear_len),
       .o_gear  (timing_gear)
   );
@@ -296,9 +312,7 @@ module cup_loops
   assign o_acq_applied = acq_applied_r;
 
   // LOCK DETECTION
-  logic   snr_valid;
   logic   lock_pass;
-  logic   lol_pass;
   logic   locked;
   count_t lost_count;
 
@@ -347,7 +361,8 @@ module cup_loops
     if (!i_rst_n || i_sw_reset) begin
       open_jobs_r <= '0;
     end else begin
-      open_jobs_r <= open_jobs_r + 2'(update_accept) + 2'(acq_accept) - 2'(commit);
+      open_jobs_r <= open_jobs_r + 2'(update_accept) + 2'(acq_accept) - 2'(commit) -
+          2'(update_drop);
     end
   end
 
