@@ -33,6 +33,8 @@ Structure
   comb stream to ``cup_chest_fir``, which interpolates, rotates by the common
   phase and scales to the symbol.
 * ``cup_chest_pre`` handles the preamble pass in natural bin order.
+* ``cup_chest_slope`` measures the preamble's timing from its even-bin
+  estimate (see Preamble timing).
 * ``cup_chest_cordic`` (unrolled, 22 micro-rotations, angle in 2^-24 cycles),
   ``cup_chest_norm`` (block normalization), ``cup_chest_fscale``
   (multiplication of a wide value by a constant), ``cup_chest_add`` (a
@@ -66,10 +68,10 @@ pass start                             330
 first ``o_eq`` bin                     373
 last ``o_eq`` bin                      3,572
 bank released                          about 3,532
-preamble ``o_disc``                    3
 first ``o_finv`` bin                   32
 last ``o_finv`` bin                    4,127
 ``o_comb_init``                        4,132
+preamble ``o_disc``                    4,159
 =====================================  =============================
 
 A data symbol therefore occupies the unit for about 3,576 cycles and a
@@ -111,7 +113,8 @@ quantity                format
 ``o_disc.pilot_power``  ``sum |Y|^2 / (|P| * 16/9)`` in LSB^2 of ``y``,
                         Q24.8, saturated
 ``o_disc.cpe``          ``phi`` in 2^-16 cycles, rounded
-``o_disc.timing``       ``tau - B`` in samples, Q8.8, saturated
+``o_disc.timing``       ``tau - B`` in samples, Q8.8, saturated (data symbols
+                        and preamble, each with its own ``tau``)
 ``o_finv.data``         ``Hp(k) = Y(k) conj(X_0(k)) / 2`` in units of the
                         preamble's ``2^e``, zero off the even active bins
 comb entry              16-bit components, units ``2^(E_c - 3)``
@@ -203,6 +206,38 @@ In ACQUIRE or HOLDOVER (``i_mode`` at the start of the pass) every bin of
 the preamble is sent on ``o_finv``, ``first`` on bin 0 and ``last`` on bin
 4,095, in 4,096
 consecutive cycles. The comb is initialized in every mode.
+
+Preamble timing
+---------------
+
+The preamble's discriminator set carries a timing measured on the preamble
+itself. Over the even active bins two apart on the same side of DC,
+
+    ``S2 = sum of Hp(k+2) * conj(Hp(k))``,   k and k + 2 both in 2..1600 or both in -1600..-2
+
+and ``tau = -angle(S2) * 4096 / (2 pi 2)`` samples, unambiguous over
+about +-1,024 samples. The set delivers ``tau - B`` with the backoff of the
+preamble's frame generation. The 12-bin slope of the data symbols is not
+linear in the delay once echoes spread 40 to 60 samples (it reads -0.31 and
+-1.10 samples away from the power centroid there), while the 2-bin slope
+stays within about 0.02 samples of it for a -8 dB echo at 60 samples. The
+price is noise: with one path, a single preamble gives a standard deviation
+of about 0.26 samples at 10 dB SNR and 0.012 samples at 25 dB.
+
+``cup_chest_slope`` takes ``o_finv``'s data and flags with a valid of its
+own, so it runs in every mode. Four 16x16 products and one 33-bit term per
+pair feed a 44-bit accumulator split into two 22-bit halves. After the last
+bin the sum is shifted so that its larger component fits 22 bits, and a
+vectoring CORDIC of 24-bit inputs gives the angle in 2^-24 cycles. The
+timing is ``round(-angle / 2^5) - 256 B`` in Q8.8, saturated. A sum of zero
+reads as an angle of zero.
+
+The pilot engine raises the preamble's set when the job starts, long before
+the estimate exists. ``cup_chest`` holds that set and sends it with the
+measured timing 27 cycles after ``o_comb_init``, which is still some hundred
+cycles ahead of the first data symbol's set. The CPE, noise variance and
+pilot power of the preamble's set stay zero, and the loops ignore preamble
+sets as before.
 
 Data pass
 ---------
@@ -366,7 +401,10 @@ chest_long            46 data symbols of 256-QAM at the normal spacing, bank
 chest_reset           reset in the middle of a block and a pass, new block in
                       the first cycle after it
 chest_timing          timing discriminator against a known delay of 48 samples
-                      (B = 100)
+                      (B = 100), data symbols and preamble
+chest_echo            preamble timing with a -8 dB echo 60 samples late and a
+                      -6 dB echo 40 samples late, against the model and the
+                      power centroid (within 0.05 samples)
 chest_overrun         back-to-back blocks, one dropped block, its count and its
                       tag
 chest_random          four frames with random roots, backoffs, paths, SNR (10
@@ -382,7 +420,8 @@ chest_random_seed119  the same on seed 119
 Each test compares, per data symbol: bin order, pilot flags, first and last,
 ``demap``, ``y`` exactly, ``G`` with an error below -40 dB (measured -55 to
 -62 dB), ``nvar`` within 1 % and pilot power within 0.2 %, CPE within 4 LSB
-and timing within 3 LSB. The CPE margin covers the chain of comb updates
+and timing within 3 LSB. The preamble's timing must be within 2 LSB of the
+model of Preamble timing, computed on the floating-point ``Hp``. The CPE margin covers the chain of comb updates
 over ten symbols of one phase, where the RTL and the model drift apart by up
 to 3.2 LSB (5e-5 cycles). ``o_finv`` and the preamble's comb are compared
 with an error below -50 dB (measured -55.7 dB and -61.7 to -68.6 dB).

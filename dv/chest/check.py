@@ -110,6 +110,7 @@ def main():
     finv_at = 0
     pre_at = 0
     truth_done = 0
+    centroid_done = 0
     truth_paths = settings.get("truth_paths", {})
     worst_h = -300.0
     reset_after = settings.get("reset_after")
@@ -153,6 +154,19 @@ def main():
                     check_truth(chk, key, hp, comb, truth_paths[str(info["frame"])], scale)
                     truth_done += 1
             chk.expect(key in disc_rows and disc_rows[key][0] == 1, "preamble disc missing for %s" % (key,))
+            if key in disc_rows:
+                backoff = info["cfg"]["backoff"]
+                pre_want = float(np.clip(np.round(cm.preamble_timing(hp, backoff) * 256), -32768, 32767))
+                pre_got = disc_rows[key][5]
+                print("preamble %s timing %d want %.0f" % (key, pre_got, pre_want))
+                chk.expect(abs(pre_got - pre_want) <= 2, "preamble timing %d want %.0f %s" % (pre_got, pre_want, key))
+                truth = settings.get("centroid", {}).get(str(info["frame"]))
+                if truth is not None:
+                    truth -= backoff
+                    print("preamble %s timing %.3f, centroid %.3f" % (key, pre_got / 256, truth))
+                    chk.expect(abs(pre_got / 256 - truth) < settings["centroid_tol"],
+                               "preamble timing %.3f vs centroid %.3f" % (pre_got / 256, truth))
+                    centroid_done += 1
             chk.expect(key not in eq, "preamble produced eq output %s" % (key,))
             # Acquisition runs on the preambles of ACQUIRE and HOLDOVER
             if info["mode"] in (cm.MODE_ACQUIRE, cm.MODE_HOLDOVER):
@@ -222,6 +236,7 @@ def main():
     chk.expect(inits == expected_inits, "comb_init pulses %d want %d" % (inits, expected_inits))
     chk.expect(finv_at == len(finv), "finv rows %d want %d" % (len(finv), finv_at))
     chk.expect(pre_at == len(pre), "preamble comb writes %d want %d" % (len(pre), pre_at))
+    chk.expect(centroid_done == len(settings.get("centroid", {})), "centroid checks %d" % centroid_done)
     chk.expect(truth_done == len(truth_paths), "true-channel comb checks %d want %d" % (truth_done, len(truth_paths)))
     chk.expect(final is not None and final[0] == settings["overrun"], "overrun count %s" % (final,))
     # Each overrun count change shows the tag of the symbol lost

@@ -124,3 +124,20 @@ class Model:
             h[a] = np.sum(coef[j] * self.comb[w:w + TAPS])
         return dict(phi=phi, nvar=nvar, ppow=ppow, timing=tau - backoff, g=h * np.exp(1j * phi),
                     pilots=pilots)
+
+
+def preamble_timing(hp, backoff):
+    """Preamble discriminator: phase slope over even bins two apart on one side of DC, less B."""
+    s = 0j
+    for first, last in ((4, 1600), (-1598, -2)):
+        k = np.arange(first, last + 1, 2)
+        s += np.sum(hp[k_to_bin(k)] * np.conj(hp[k_to_bin(k - 2)]))
+    tau = -np.angle(s) * N / (2 * np.pi * 2)
+    return tau - backoff
+
+
+def centroid(paths):
+    """Power-weighted mean delay of a list of (delay, gain) paths."""
+    power = np.array([abs(gain) ** 2 for _, gain in paths])
+    delay = np.array([d for d, _ in paths])
+    return float(np.sum(power * delay) / np.sum(power))

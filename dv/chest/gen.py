@@ -6,7 +6,7 @@ import numpy as np
 
 import chest_model as cm
 
-CASES = ["flat", "twopath", "first", "disc", "mode", "acq", "coef", "long", "reset", "timing", "overrun", "random",
+CASES = ["flat", "twopath", "first", "disc", "mode", "acq", "coef", "long", "reset", "timing", "overrun", "random", "echo",
          "ramp"]
 
 
@@ -179,7 +179,19 @@ def build(case, rng):
     elif case == "timing":
         cfg(0, 321, 0, 100)
         settings["truth_timing"] = 148 - 100
+        settings["centroid"] = {"15": 148.0}
+        settings["centroid_tol"] = 0.02
         frame(script, rng, 0, 15, 4, channel([(148, 1.0)]), root=321)
+    elif case == "echo":
+        # Echoes 40 to 60 samples late, where the 12-bin slope is far from the centroid
+        cfg(0, 777, 1, 128)
+        cfg(1, 1234, 1, 200)
+        near = [(100.25, 1.0), (160.25, 10 ** (-8 / 20) * np.exp(0.7j))]
+        far = [(230.6, 1.0), (270.6, 0.5 * np.exp(-2.1j))]
+        settings["centroid"] = {"40": cm.centroid(near), "41": cm.centroid(far)}
+        settings["centroid_tol"] = 0.05
+        frame(script, rng, 0, 40, 2, channel(near), root=777, snr_db=30.0)
+        frame(script, rng, 1, 41, 2, channel(far), root=1234, snr_db=30.0)
     elif case == "overrun":
         # Back-to-back blocks: the preamble pass still holds its bank when symbol 2 arrives
         cfg(0, 17, 0, 128)

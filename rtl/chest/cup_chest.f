@@ -10,6 +10,7 @@ rtl/chest/cup_chest_coef.sv
 rtl/chest/cup_chest_wr.sv
 rtl/chest/cup_chest_pilot.sv
 rtl/chest/cup_chest_pre.sv
+rtl/chest/cup_chest_slope.sv
 rtl/chest/cup_chest_fir.sv
 rtl/chest/cup_chest_pass.sv
 rtl/chest/cup_chest.sv

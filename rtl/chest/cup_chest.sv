@@ -142,6 +142,8 @@ module cup_chest
   );
 
   // PILOT ENGINE
+  disc_t pilot_disc;
+
   cup_chest_pilot u_pilot (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
@@ -160,10 +162,12 @@ module cup_chest
       .o_cfg_valid (cfg_valid),
       .o_cfg       (cfg),
       .i_cfg_take  (pass_start),
-      .o_disc      (o_disc)
+      .o_disc      (pilot_disc)
   );
 
   // PASS
+  logic pre_valid;
+
   cup_chest_pass u_pass (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
@@ -185,6 +189,7 @@ module cup_chest
       .i_coef_wdata(i_coef_wdata),
       .o_eq        (o_eq),
       .o_finv      (o_finv),
+      .o_pre_valid (pre_valid),
       .o_comb_init (o_comb_init),
       .o_comb_valid(o_comb_valid),
       .o_comb_exp  (comb_exp),
@@ -193,8 +198,57 @@ module cup_chest
       .o_bank_done (release_bank)
   );
 
+  // PREAMBLE TIMING
+  // The pilot engine raises the preamble's set when the job starts, before the
+  // pass has an estimate. The set is held and leaves with the timing instead.
+  logic               slope_valid;
+  logic signed [15:0] slope_timing;
+  disc_t              preamble_set_r;
+  logic               preamble_held_r;
+
+  cup_chest_slope u_slope (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_valid  (pre_valid),
+      .i_first  (o_finv.first),
+      .i_hp     (o_finv.data),
+      .i_backoff(i_frame_cfg[preamble_set_r.tag.frame_gen].backoff),
+      .o_valid  (slope_valid),
+      .o_timing (slope_timing)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (pilot_disc.valid && pilot_disc.preamble) begin
+      preamble_set_r <= pilot_disc;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      preamble_held_r <= 1'b0;
+    end else if (pilot_disc.valid && pilot_disc.preamble) begin
+      preamble_held_r <= 1'b1;
+    end else if (slope_valid) begin
+      preamble_held_r <= 1'b0;
+    end
+  end
+
+  always_comb begin
+    o_disc = pilot_disc;
+    o_disc.valid = pilot_disc.valid && !pilot_disc.preamble;
+    if (slope_valid) begin
+      o_disc = preamble_set_r;
+      o_disc.valid = 1'b1;
+      o_disc.timing = slope_timing;
+    end
+  end
+
   // ASSERTIONS
 `ifndef SYNTHESIS
+  a_preamble_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) slope_valid |-> preamble_held_r);
+  a_disc_apart :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) slope_valid |-> !pilot_disc.valid);
   a_pass_bank_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) pass_rd |-> !bank_writing[pass_bank_r]);
   a_pilot_bank_free :

@@ -24,6 +24,7 @@ module cup_chest_pass
     input  logic           [         15:0] i_coef_wdata,
     output eqin_t                          o_eq,
     output finv_t                          o_finv,
+    output logic                           o_pre_valid,
     output logic                           o_comb_init,
     output logic                           o_comb_valid,
     output logic           [FFT_EXP_W-1:0] o_comb_exp,
@@ -257,7 +258,8 @@ module cup_chest_pass
       .o_comb_addr (pre_addr),
       .o_comb_wdata(pre_wdata),
       .o_done      (pre_done),
-      .o_finv      (pre_finv)
+      .o_finv      (pre_finv),
+      .o_est_valid (o_pre_valid)
   );
 
   assign o_finv = pre_finv;

@@ -17,7 +17,8 @@ module cup_chest_pre
     output logic    [   COMB_W-1:0] o_comb_addr,
     output logic    [         31:0] o_comb_wdata,
     output logic                    o_done,        // last comb write issued
-    output finv_t                   o_finv
+    output finv_t                   o_finv,
+    output logic                    o_est_valid    // o_finv data, first and last of every pass
 );
 
   localparam logic [ROOT_W-1:0] ZC_MOD = ROOT_W'(ZC_LEN);
@@ -235,8 +236,10 @@ module cup_chest_pre
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       o_finv.valid <= 1'b0;
+      o_est_valid  <= 1'b0;
     end else begin
       o_finv.valid <= rot_valid && i_finv_on;
+      o_est_valid  <= rot_valid;
     end
   end
 
