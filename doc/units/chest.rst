@@ -234,8 +234,9 @@ reads as an angle of zero.
 
 The pilot engine raises the preamble's set when the job starts, long before
 the estimate exists. ``cup_chest`` holds that set and sends it with the
-measured timing 27 cycles after ``o_comb_init``, which is still some hundred
-cycles ahead of the first data symbol's set. The CPE, noise variance and
+measured timing 27 cycles after ``o_comb_init``. In the tests this is 778
+cycles ahead of the first data symbol's set, whose pilot engine waits for the
+preamble pass to release the comb (assertion ``a_disc_apart``). The CPE, noise variance and
 pilot power of the preamble's set stay zero, and the loops ignore preamble
 sets as before.
 
