@@ -94,7 +94,8 @@ port                          dir   type              meaning
 ``o_tx_epoch``                out   tstamp_t          TX epoch working copy to ``cup_resamp``
 ``i_commit``                  in    logic             resampler commit pulse
 ``i_commit_gen``              in    logic             table entry of the commit
-``i_preamble_t``              in    tstamp_t          resampler ``o_preamble_t``, also for ``MET_ARRIVAL``
+``i_preamble_t``              in    tstamp_t          resampler ``o_preamble_t`` (``RS_PREAMBLE_T``)
+``i_commit_t``                in    tstamp_t          resampler ``o_commit_t``, valid with ``i_commit``, for ``MET_ARRIVAL``
 ``i_rs_skip_count``           in    count_t           resampler counter
 ``i_rs_omit_count``           in    count_t           resampler counter
 ``i_rs_anchor_count``         in    count_t           resampler counter
@@ -208,8 +209,9 @@ Per-frame metrics
 ``cup_regs_met`` keeps an open frame interval as the interface
 specification defines it, with these sums:
 
-* the count of data-symbol sets (at most 127) and the sum of their timing
-  discriminators (24 bits),
+* the count of data-symbol sets (at most 127),
+* the timing of the frame's preamble set, zero when the frame was opened
+  by a data-symbol set,
 * the sums of their noise variance and pilot power (40 bits each),
 * the EVM error and reference sums (51 bits each, which no frame of
   127 x 2,934 bins can overflow),
@@ -220,14 +222,19 @@ The EVM path has four stages: trace bin registered, decision and error
 (16 x 16 multiplies), sums of I and Q. A bin is added only if its frame
 number equals the open frame's in the last stage.
 
-The commit pulse stores ``i_preamble_t``, ``i_fcw_ephem`` and the loop's
+The commit pulse stores ``i_commit_t``, ``i_fcw_ephem`` and the loop's
 ``freq_corr`` in one of two entries by ``i_commit_gen``. The close copies the
 sums and the entry of the closing frame's generation, and a small state
-machine finishes the set: three 40-step restoring divisions by the count in
+machine finishes the set: two 40-step restoring divisions by the count in
 parallel, then the low and the high step of the arrival time and the CFO,
 then the latch of the live set. A frame closes at the earliest one symbol
 after the previous close, far more than the 45 cycles this takes, which an
 assertion checks.
+
+The arrival time is the stored commit time plus the preamble timing moved
+from Q8.8 to the 16 fraction bits of T, sign extended. The data-symbol
+timing discriminators take no part in it, because their 12-bin slope is
+biased by echoes of 40 samples and more.
 
 The live set and the read bank are flops. An assertion checks that the read
 bank changes only on a ``MET_FRAME`` read.
@@ -299,7 +306,8 @@ test                     checks
                          flight, an access in its first cycle after; a burst in the first cycle
                          after ``i_rst_n``
 ``regs_metrics``         one frame per modulation across the frame-number wrap against the metric
-                         model (arrival, CFO with saturation, means, EVM sums with bins on
+                         model (arrival from the commit time and a preamble timing that includes
+                         both ends of its range, CFO with saturation, means, EVM sums with bins on
                          thresholds, at zero and at full scale, drop and gap counts, a bin of
                          another frame ignored); a frame without data symbols; the read bank
                          across a frame end; a frame cut by the datapath reset or a disable gives

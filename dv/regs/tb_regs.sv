@@ -89,6 +89,7 @@ module tb_regs;
   logic commit;
   logic commit_gen;
   tstamp_t preamble_t;
+  tstamp_t commit_t;
   count_t rs_skip_count;
   count_t rs_omit_count;
   count_t rs_anchor_count;
@@ -166,6 +167,7 @@ module tb_regs;
       .i_commit               (commit),
       .i_commit_gen           (commit_gen),
       .i_preamble_t           (preamble_t),
+      .i_commit_t             (commit_t),
       .i_rs_skip_count        (rs_skip_count),
       .i_rs_omit_count        (rs_omit_count),
       .i_rs_anchor_count      (rs_anchor_count),
@@ -313,6 +315,7 @@ module tb_regs;
     derot_sat_count = '0;
     {commit, commit_gen} = '0;
     preamble_t = '0;
+    commit_t = '0;
     {rs_skip_count, rs_omit_count, rs_anchor_count, rs_window_error_count} = '0;
     {fft_sat_count, fft_discard_count} = '0;
     disc = '0;
@@ -1535,11 +1538,11 @@ module tb_regs;
   // Stimulus state of the frame being driven
   longint unsigned frame_error_sum;
   longint unsigned frame_ref_sum;
-  longint timing_sum;
   longint unsigned nvar_sum;
   longint unsigned ppow_sum;
   int data_sets;
-  tstamp_t frame_preamble_t[2];
+  tstamp_t frame_commit_t[2];
+  logic signed [15:0] frame_preamble_timing;
   fcw_t frame_ephem[2];
   fcw_t frame_corr[2];
   int frame_modulation[2];
@@ -1551,11 +1554,9 @@ module tb_regs;
 
   function automatic metric_set_t expected_set(logic [15:0] frame);
     metric_set_t set;
-    longint mean_timing;
     longint cfo_total;
     set.frame   = frame;
-    mean_timing = (data_sets == 0) ? 0 : timing_sum / data_sets;
-    set.arrival = frame_preamble_t[frame[0]] - 64'd589824 * 64'd65536 + 64'(mean_timing * 256);
+    set.arrival = frame_commit_t[frame[0]] + 64'(longint'(frame_preamble_timing) * 256);
     cfo_total   = longint'(frame_ephem[frame[0]]) + longint'(frame_corr[frame[0]]);
     cfo_total   = cfo_total >>> 8;
     if (cfo_total > 64'sh7FFF_FFFF) cfo_total = 64'sh7FFF_FFFF;
@@ -1570,20 +1571,22 @@ module tb_regs;
     return set;
   endfunction
 
-  // Commit of a frame with the prediction of the next preamble, as the resampler gives it
+  // Commit of a frame with its receive time and the next preamble's prediction, as the resampler gives them
   task automatic commit_frame(logic [15:0] frame, int modulation);
     logic [31:0] cfg0;
     cfg0 = 32'h0001_0000 | 32'(modulation);
     write_reg(addr_of("FRAME_CFG0"), cfg0);
-    frame_preamble_t[frame[0]] = {$urandom, $urandom};
+    frame_commit_t[frame[0]] = {$urandom, $urandom};
     frame_ephem[frame[0]] = 48'($signed({$urandom, $urandom}) >>> $urandom_range(22, 28));
     frame_corr[frame[0]] = 48'($signed({$urandom, $urandom}) >>> 28);
     frame_modulation[frame[0]] = modulation;
-    preamble_t = frame_preamble_t[frame[0]];
+    preamble_t = {$urandom, $urandom};
+    commit_t = frame_commit_t[frame[0]];
     fcw_ephem = frame_ephem[frame[0]];
     loop_status.freq_corr = frame_corr[frame[0]];
     pulse_commit(frame[0]);
     preamble_t = {$urandom, $urandom};
+    commit_t = {$urandom, $urandom};
     fcw_ephem = {$urandom, $urandom};
     loop_status.freq_corr = {$urandom, $urandom};
   endtask
@@ -1604,14 +1607,26 @@ module tb_regs;
     disc = '0;
   endtask
 
+  // Preamble timing of a frame, the range ends included
+  function automatic logic signed [15:0] open_timing();
+    case ($urandom_range(
+        0, 5
+    ))
+      0: return 16'sh8000;
+      1: return 16'sh7FFF;
+      2: return 16'sd0;
+      default: return 16'($urandom);
+    endcase
+  endfunction
+
   // Opens frame f with its preamble set and starts the model sums
   task automatic open_frame(logic [15:0] frame);
-    send_disc(frame, 7'd0, 1'b1, 16'($urandom), $urandom, $urandom);
+    frame_preamble_timing = open_timing();
+    send_disc(frame, 7'd0, 1'b1, frame_preamble_timing, $urandom, $urandom);
     drop_at_open = llr_drop_count;
     gap_at_open = in_gap_count;
     frame_error_sum = 0;
     frame_ref_sum = 0;
-    timing_sum = 0;
     nvar_sum = 0;
     ppow_sum = 0;
     data_sets = 0;
@@ -1651,7 +1666,6 @@ module tb_regs;
       nvar   = (s % 3 == 0) ? 32'hFFFF_FFF0 : $urandom;
       power  = $urandom;
       send_disc(frame, 7'(s), 1'b0, timing, nvar, power);
-      timing_sum += longint'(timing);
       nvar_sum += nvar;
       ppow_sum += power;
       data_sets++;
@@ -1803,10 +1817,10 @@ module tb_regs;
     gap_at_open = in_gap_count;
     frame_error_sum = 0;
     frame_ref_sum = 0;
-    timing_sum = 0;
     nvar_sum = 0;
     ppow_sum = 0;
     data_sets = 0;
+    frame_preamble_timing = '0;
     frame_body(16'd8, 3, 10);
     expect_metrics(set_a, "frame closed by a data-symbol set");
     commit_frame(16'd9, 0);

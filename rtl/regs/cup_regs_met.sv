@@ -13,7 +13,7 @@ module cup_regs_met
     input  logic           i_chain_off,
     input  logic           i_commit,
     input  logic           i_commit_gen,
-    input  tstamp_t        i_preamble_t,
+    input  tstamp_t        i_commit_t,
     input  fcw_t           i_fcw_ephem,
     input  fcw_t           i_freq_corr,
     input  frame_cfg_tab_t i_frame_cfg,
@@ -29,19 +29,15 @@ module cup_regs_met
 );
 
   localparam int unsigned COUNT_W = 8;
-  localparam int unsigned TIMING_SUM_W = 24;
   localparam int unsigned POWER_SUM_W = 40;
   localparam int unsigned EVM_SUM_W = 51;
   localparam int unsigned EVM_SHIFT = 12;
   localparam int unsigned TERM_W = 32;
   localparam int unsigned AXIS_W = 16;
-  // One frame in T, 589,824 samples in Q48.16, touches only the high word
-  localparam logic [31:0] FRAME_T_HI = FRAME_LEN >> (32 - T_FRAC_W);
 
-  // PREDICTIONS AT THE COMMIT
-  // At a frame's commit the prediction already points at the next frame's preamble
+  // VALUES AT THE COMMIT
   typedef struct packed {
-    tstamp_t preamble_t;
+    tstamp_t commit_t;
     fcw_t    fcw_ephem;
     fcw_t    freq_corr;
   } stash_t;
@@ -53,7 +49,7 @@ module cup_regs_met
       stash_r <= '0;
     end else if (i_commit) begin
       stash_r[i_commit_gen] <= '{
-          preamble_t: i_preamble_t,
+          commit_t: i_commit_t,
           fcw_ephem: i_fcw_ephem,
           freq_corr: i_freq_corr
       };
@@ -87,27 +83,37 @@ module cup_regs_met
     end
   end
 
+  // PREAMBLE TIMING
+  // A frame opened by a data-symbol set has no preamble timing and keeps zero
+  logic signed [15:0] preamble_timing_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      preamble_timing_r <= '0;
+    end else if (new_frame) begin
+      preamble_timing_r <= i_disc.preamble ? i_disc.timing : '0;
+    end else if (i_disc.valid && i_disc.preamble && !i_chain_off && open_r) begin
+      preamble_timing_r <= i_disc.timing;
+    end
+  end
+
   // DISCRIMINATOR SUMS
-  logic        [     COUNT_W-1:0] disc_count_r;
-  logic signed [TIMING_SUM_W-1:0] timing_sum_r;
-  logic        [ POWER_SUM_W-1:0] nvar_sum;
-  logic        [ POWER_SUM_W-1:0] ppow_sum;
-  logic                           sums_clear;
+  logic [    COUNT_W-1:0] disc_count_r;
+  logic [POWER_SUM_W-1:0] nvar_sum;
+  logic [POWER_SUM_W-1:0] ppow_sum;
+  logic                   sums_clear;
 
   assign sums_clear = new_frame;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       disc_count_r <= '0;
-      timing_sum_r <= '0;
     end else begin
       if (sums_clear) begin
         disc_count_r <= '0;
-        timing_sum_r <= '0;
       end
       if (data_disc) begin
         disc_count_r <= (sums_clear ? '0 : disc_count_r) + 1'b1;
-        timing_sum_r <= (sums_clear ? '0 : timing_sum_r) + TIMING_SUM_W'(i_disc.timing);
       end
     end
   end
@@ -278,28 +284,28 @@ module cup_regs_met
 
   // CLOSED FRAME
   typedef struct packed {
-    logic [FRAME_W-1:0]             frame;
-    stash_t                         stash;
-    logic [COUNT_W-1:0]             count;
-    logic signed [TIMING_SUM_W-1:0] timing_sum;
-    logic [EVM_SUM_W-1:0]           error_sum;
-    logic [EVM_SUM_W-1:0]           ref_sum;
-    count_t                         drop;
-    count_t                         gap;
+    logic [FRAME_W-1:0]   frame;
+    stash_t               stash;
+    logic [COUNT_W-1:0]   count;
+    logic signed [15:0]   preamble_timing;
+    logic [EVM_SUM_W-1:0] error_sum;
+    logic [EVM_SUM_W-1:0] ref_sum;
+    count_t               drop;
+    count_t               gap;
   } closed_t;
 
   closed_t closed_r;
 
   always_ff @(posedge i_clk) begin
     if (close) begin
-      closed_r.frame      <= open_frame_r;
-      closed_r.stash      <= stash_r[open_gen_r];
-      closed_r.count      <= disc_count_r;
-      closed_r.timing_sum <= timing_sum_r;
-      closed_r.error_sum  <= error_sum;
-      closed_r.ref_sum    <= ref_sum;
-      closed_r.drop       <= i_llr_drop_count - drop_base_r;
-      closed_r.gap        <= i_in_gap_count - gap_base_r;
+      closed_r.frame           <= open_frame_r;
+      closed_r.stash           <= stash_r[open_gen_r];
+      closed_r.count           <= disc_count_r;
+      closed_r.preamble_timing <= preamble_timing_r;
+      closed_r.error_sum       <= error_sum;
+      closed_r.ref_sum         <= ref_sum;
+      closed_r.drop            <= i_llr_drop_count - drop_base_r;
+      closed_r.gap             <= i_in_gap_count - gap_base_r;
     end
   end
 
@@ -313,21 +319,14 @@ module cup_regs_met
     ST_LATCH  = 3'd5
   } state_e;
 
-  state_e                    state_r;
-  state_e                    state_nxt;
-  logic                      divide_start;
-  logic                      divide_done;
-  // A mean of 16-bit discriminators needs 17 bits of its quotient
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic   [ POWER_SUM_W-1:0] timing_quotient;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic   [ POWER_SUM_W-1:0] nvar_quotient;
-  logic   [ POWER_SUM_W-1:0] ppow_quotient;
-  logic   [ POWER_SUM_W-1:0] timing_magnitude;
-  logic                      timing_negative;
-  logic   [TIMING_SUM_W-1:0] timing_abs;
-  logic   [ POWER_SUM_W-1:0] nvar_dividend_r;
-  logic   [ POWER_SUM_W-1:0] ppow_dividend_r;
+  state_e                   state_r;
+  state_e                   state_nxt;
+  logic                     divide_start;
+  logic                     divide_done;
+  logic   [POWER_SUM_W-1:0] nvar_quotient;
+  logic   [POWER_SUM_W-1:0] ppow_quotient;
+  logic   [POWER_SUM_W-1:0] nvar_dividend_r;
+  logic   [POWER_SUM_W-1:0] ppow_dividend_r;
 
   always_ff @(posedge i_clk) begin
     if (close) begin
@@ -336,9 +335,6 @@ module cup_regs_met
     end
   end
 
-  assign timing_negative = closed_r.timing_sum[TIMING_SUM_W-1];
-  assign timing_abs = timing_negative ? -closed_r.timing_sum : closed_r.timing_sum;
-  assign timing_magnitude = POWER_SUM_W'(timing_abs);
   assign divide_start = (state_r == ST_START) && (closed_r.count != '0);
 
   always_comb begin
@@ -363,49 +359,46 @@ module cup_regs_met
   end
 
   cup_regs_div #(
-      .LANES     (3),
+      .LANES     (2),
       .DIVIDEND_W(POWER_SUM_W),
       .DIVISOR_W (COUNT_W)
   ) u_div (
       .i_clk     (i_clk),
       .i_rst_n   (i_rst_n),
       .i_start   (divide_start),
-      .i_dividend({timing_magnitude, nvar_dividend_r, ppow_dividend_r}),
+      .i_dividend({nvar_dividend_r, ppow_dividend_r}),
       .i_divisor (closed_r.count),
       .o_done    (divide_done),
-      .o_quotient({timing_quotient, nvar_quotient, ppow_quotient})
+      .o_quotient({nvar_quotient, ppow_quotient})
   );
 
   // ARRIVAL AND CFO
-  // Both 64-bit and 48-bit sums take a low step and a high step
-  logic signed [AXIS_W:0] timing_mean;
-  logic        [    31:0] timing_shifted;
-  logic        [    31:0] arrival_high_step;
-  logic        [    32:0] arrival_low_r;
-  logic        [    31:0] arrival_high_r;
-  logic        [    32:0] cfo_low_r;
-  logic        [    15:0] cfo_high_r;
+  // Both 64-bit and 48-bit sums take a low step and a high step. The preamble
+  // timing in Q8.8 samples is moved to the 16 fraction bits of T.
+  logic [31:0] timing_shifted;
+  logic [31:0] arrival_high_step;
+  logic [32:0] arrival_low_r;
+  logic [31:0] arrival_high_r;
+  logic [32:0] cfo_low_r;
+  logic [15:0] cfo_high_r;
   /* verilator lint_off UNUSEDSIGNAL */
-  logic        [    47:0] cfo_sum;  // low 8 bits are below the register's unit
+  logic [47:0] cfo_sum;  // low 8 bits are below the register's unit
   /* verilator lint_on UNUSEDSIGNAL */
-  logic        [    31:0] cfo_value;
-  logic                   cfo_overflow;
-  logic                   mean_zero;
+  logic [31:0] cfo_value;
+  logic        cfo_overflow;
+  logic        mean_zero;
 
   assign mean_zero = (closed_r.count == '0);
-  assign timing_mean = mean_zero ? '0 :
-      timing_negative ? -(AXIS_W + 1)'(timing_quotient) : (AXIS_W + 1)'(timing_quotient);
-  assign timing_shifted = 32'(timing_mean) << 8;
-  assign arrival_high_step = (timing_mean[AXIS_W] ? '1 : '0) - FRAME_T_HI;
+  assign timing_shifted = 32'($signed(closed_r.preamble_timing)) << 8;
+  assign arrival_high_step = closed_r.preamble_timing[15] ? '1 : '0;
 
   always_ff @(posedge i_clk) begin
     if (state_r == ST_LOW) begin
-      arrival_low_r <= {1'b0, closed_r.stash.preamble_t[31:0]} + {1'b0, timing_shifted};
+      arrival_low_r <= {1'b0, closed_r.stash.commit_t[31:0]} + {1'b0, timing_shifted};
       cfo_low_r <= {1'b0, closed_r.stash.fcw_ephem[31:0]} + {1'b0, closed_r.stash.freq_corr[31:0]};
     end
     if (state_r == ST_HIGH) begin
-      arrival_high_r <= closed_r.stash.preamble_t[63:32] + arrival_high_step
-          + 32'(arrival_low_r[32]);
+      arrival_high_r <= closed_r.stash.commit_t[63:32] + arrival_high_step + 32'(arrival_low_r[32]);
       cfo_high_r <= closed_r.stash.fcw_ephem[47:32] + closed_r.stash.freq_corr[47:32]
           + 16'(cfo_low_r[32]);
     end
