@@ -515,7 +515,7 @@ acts as 1. A data symbol whose pilot SNR is below the loss-of-lock threshold
 moves neither loop and does not advance the gear counts, so a fade or a
 blockage leaves the corrections as they were while the loss of lock is
 counted. FREQ_LOCKED is the lock without FREQ_HOLD, and TIMING_LOCKED the
-lock without TIMING_HOLD. A switch zeroes every loop state and correction. A
+lock without TIMING_HOLD. A switch zeroes every loop state and correction without an update strobe, because the derotator and the resampler clear their copies on the switch's own sample. A
 discriminator set or an acquisition result in the cycle of a switch is
 dropped.
 
@@ -716,13 +716,13 @@ number and every sum runs over them.
    * - register
      - value
    * - ``MET_ARRIVAL``
-     - ``P - 589,824 * 2^16 + 2^8 * tm``, modulo 2^64. P is
-       ``RS_PREAMBLE_T`` in the cycle of the last resampler commit of
-       F's frame generation before the close, which is the commit of F's
-       first emitted sample. At that commit the prediction already points
-       at the preamble of F + 1, hence the frame subtracted. ``tm`` is
-       ``sum(CH_TIMING) / n`` rounded toward zero, in Q8.8 samples, and zero
-       when n is zero.
+     - ``C + 2^8 * tp``, modulo 2^64. C is the resampler's commit time of
+       F, the receive time in Q48.16 at which F's first TX sample is
+       interpolated, taken at the last commit of F's frame generation
+       before the close. ``tp`` is ``CH_TIMING`` of F's preamble set, the
+       preamble discriminator in signed Q8.8 samples, and zero when the
+       interval was opened by a data-symbol set. The timing of data-symbol
+       sets does not enter.
    * - ``MET_CFO``
      - ``floor((E + L) / 2^8)``, saturated to the signed 32-bit range. E is
        the ephemeris FCW and L the frequency-loop correction (``FL_CORR``),

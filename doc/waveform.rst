@@ -192,6 +192,17 @@ Timing discriminator
   ``tau - B``: it reads zero when the centroid sits B samples after the window
   start. It is unambiguous over about +-170 samples.
 
+Preamble timing discriminator
+  Over the even active subcarriers two apart on the same side of DC,
+  ``S2 = sum of Hp(k+2) * conj(Hp(k))`` with k and k + 2 both in 2..1600 or
+  both in -1600..-2, where ``Hp`` is the preamble's LS estimate. Then
+  ``tau = -angle(S2) * 4096 / (2*pi*2)`` samples, and the preamble's
+  discriminator is ``tau - B``. It is unambiguous over about +-1,024
+  samples, and it stays within about 0.02 samples of the power centroid for
+  a -8 dB echo 60 samples late, where the 12-bin slope of the data symbols
+  is off by up to 1.1 samples. It is six times noisier per pair than the
+  12-bin slope.
+
 EVM
   For a set of data bins with transmitted symbols ``d``,
   ``EVM = sum |x - d|^2 / sum |d|^2``, given in dB.
@@ -208,6 +219,12 @@ through the power centroid of the channel, everywhere: in the timing loop,
 in the per-frame metric and in the testbench's truth. The timing loop drives
 the discriminator above to zero, so the centroid sits B samples after every
 window start.
+
+The block reports the arrival of frame F as ``T_c + delta``. ``T_c`` is the
+receive time at which the resampler interpolates TX sample ``589824 * F``,
+and ``delta`` is F's preamble timing discriminator, which is the power
+centroid's delay from the TX grid because the window starts B samples into
+the prefix.
 
 Acquisition finds the preamble's channel impulse response peak, which can
 lie well away from the centroid when echoes are strong. It therefore also

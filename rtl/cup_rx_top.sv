@@ -88,6 +88,7 @@ module cup_rx_top
   txs_t                  txs;
   logic                  commit;
   logic                  commit_gen;
+  tstamp_t               commit_t;
   tstamp_t               preamble_t;
   count_t                rs_skip_count;
   count_t                rs_omit_count;
@@ -209,6 +210,7 @@ module cup_rx_top
       .o_tx_epoch             (tx_epoch),
       .i_commit               (commit),
       .i_commit_gen           (commit_gen),
+      .i_commit_t             (commit_t),
       .i_preamble_t           (preamble_t),
       .i_rs_skip_count        (rs_skip_count),
       .i_rs_omit_count        (rs_omit_count),
@@ -345,11 +347,13 @@ module cup_rx_top
       .i_eslot             (derot_eslot),
       .i_tx_epoch          (tx_epoch),
       .i_loop              (loop_corr),
+      .i_sw_apply          (sw_apply.apply),
       .i_anchor            (anchor),
       .i_frame_cfg         (frame_cfg),
       .o_txs               (txs),
       .o_commit            (commit),
       .o_commit_gen        (commit_gen),
+      .o_commit_t          (commit_t),
       .o_preamble_t        (preamble_t),
       .o_skip_count        (rs_skip_count),
       .o_omit_count        (rs_omit_count),

@@ -200,18 +200,20 @@ result (a 26-sample walk of the delay was seen at the top level).
 Updates and resets
 ------------------
 
-``o_corr.update`` is a one-cycle pulse in every cycle in which the corrections
-may have changed: after each loop update (even one that leaves both values
-equal), after each acquisition result, and in the cycle after
-``i_sw_reset``. Between pulses ``o_corr`` is constant.
+``o_corr.update`` is a one-cycle pulse after each loop update (even one that
+leaves both values equal) and after each acquisition result. Between pulses
+``o_corr`` is constant, except that ``i_sw_reset`` clears it.
 
 * ``i_sw_reset`` sets every state to zero, drops any pending or in-flight
   job, clears the gear counts, the lock state and the SNR pipeline, and
-  presents zero corrections with an update pulse in the next cycle. A record
-  or result that arrives in the same cycle is dropped, and no later update
-  comes from work started before it.
-* The datapath reset does the same without an update pulse, because the
-  derotator and the resampler are reset with it. It also clears
+  presents zero corrections without an update pulse. The derotator and the
+  resampler clear their own copies on the switch's sample, which reaches
+  them several cycles later, so a pulse here would strip the correction
+  from the last samples of the old link. A record or result that arrives in
+  the same cycle is dropped, and no later update comes from work started
+  before it.
+* The datapath reset does the same, and the derotator and the resampler are
+  reset with it. It also clears
   ``LOCK_LOST_COUNT``. A record or result is accepted in the first cycle
   after the reset.
 * A record and a result that arrive in the same cycle are both applied, the

@@ -228,14 +228,10 @@ module tb_loops;
                  ));
         end
       end
+      // a switch clears the loops without an update pulse
       if (sw_reset) begin
-        expect_t zero;
         expected.delete();
         model_zero();
-        zero.fcw   = '0;
-        zero.delay = '0;
-        zero.acq   = 1'b0;
-        expected.push_back(zero);
       end
     end
   end

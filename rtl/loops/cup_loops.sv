@@ -271,8 +271,9 @@ module cup_loops
   );
 
   // COMMIT
-  // A switch reset presents zero corrections with an update pulse; the
-  // datapath reset clears them without one.
+  // A switch reset clears the states without an update pulse. The derotator
+  // and the resampler clear their copies on the switch's own sample, and a
+  // pulse here would clear them early, on samples of the old link.
   logic update_r;
   logic acq_applied_r;
 
@@ -281,7 +282,7 @@ module cup_loops
       update_r      <= 1'b0;
       acq_applied_r <= 1'b0;
     end else begin
-      update_r      <= commit || i_sw_reset;
+      update_r      <= commit && !i_sw_reset;
       acq_applied_r <= commit && job_acq_r && !i_sw_reset;
     end
   end
@@ -382,6 +383,8 @@ module cup_loops
   a_corr_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
       i_rst_n
+  ) && !$past(
+      i_sw_reset
   ) && !o_corr.update |-> $stable(
       o_corr.fcw
   ) && $stable(
@@ -389,10 +392,10 @@ module cup_loops
   ))
   else $error("correction changed without an update pulse");
 
-  a_reset_presents_zero :
+  a_reset_clears :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_sw_reset |=> o_corr.update && (o_corr.fcw == '0) && (o_corr.delay == '0) && !o_acq_applied)
-  else $error("switch reset did not present zero corrections");
+    i_sw_reset |=> !o_corr.update && (o_corr.fcw == '0) && (o_corr.delay == '0) && !o_acq_applied)
+  else $error("switch reset did not clear the corrections quietly");
 
   a_acq_with_update :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_acq_applied |-> o_corr.update)
