@@ -332,9 +332,9 @@ module fv_switch
   end
 
 `ifdef FORMAL
-  // Commands come out of reset, and the staging registers read zero
-  // outside an ARM, which keeps the unused stage-A differences constant. T
-  // and the switch times stay below 2^40 units to keep the proof short.
+  // Commands come out of reset. The staging registers read zero outside an
+  // ARM, and T and the switch times stay below 2^40 units, both to keep the
+  // proof short.
   always_comb begin
     if (boot_r[2]) assume (!i_rst_n && (i_t_start == t) && (t[63:40] == '0));
     assume (i_t_step != '0);

@@ -1,22 +1,29 @@
 [tasks]
-prove
-cover
+prove small
+cover small
+full
 
 [options]
 prove: mode prove
 cover: mode cover
 cover: depth 12
+full: mode bmc
+full: depth 9
 
 [engines]
 prove: abc pdr
 cover: smtbmc yices
+full: abc bmc3
 
 [script]
-read_slang -D FORMAL small/cup_pkg.sv small/cup_reg_pkg.sv cup_regs_evq.sv fv_regs_evq.sv --top fv_regs_evq -G DEPTH=4
+small: read_slang -D FORMAL small/cup_pkg.sv small/cup_reg_pkg.sv cup_regs_evq.sv fv_regs_evq.sv --top fv_regs_evq -G DEPTH=4
+full: read_slang -D FORMAL cup_pkg.sv cup_reg_pkg.sv cup_regs_evq.sv fv_regs_evq.sv --top fv_regs_evq
 prep -top fv_regs_evq
 memory_map
 
 [files]
 src/small
+src/cup_pkg.sv
+src/cup_reg_pkg.sv
 src/cup_regs_evq.sv
 src/fv_regs_evq.sv

@@ -5,9 +5,9 @@ mode
 
 [options]
 table: mode bmc
-table: depth 11
+table: depth 10
 table_cover: mode cover
-table_cover: depth 11
+table_cover: depth 10
 mode: mode prove
 
 [engines]

@@ -12,8 +12,9 @@ FORMAL_RTL := rtl/pkg/cup_pkg.sv rtl/common/cup_fifo.sv rtl/ingest/cup_ingest.sv
 
 # The proof reader takes no implication or sequence, so the units' own
 # assertion sections are cut from a build copy of each file. The wrappers
-# carry the properties instead. The LLR output also gets a copy of its
-# package at 6 words of capacity and 3 or 4 bins a symbol.
+# carry the properties instead. Reduced package copies give the LLR output
+# 6 words of capacity and 3 or 4 bins a symbol, the switch table a minimum
+# lead of 40 samples, and the event FIFO 3 event codes and 4 entries.
 formal-src:
 	@rm -rf $(FORMAL_DIR); mkdir -p $(FORMAL_DIR)/src
 	@for f in $(FORMAL_RTL); do \
@@ -28,10 +29,9 @@ formal-src:
 	@test $$(diff $(FORMAL_DIR)/src/cup_llr_out_pkg.sv $(FORMAL_DIR)/src/reduced/cup_llr_out_pkg.sv | grep -c '^>') -eq 3 \
 	  || { echo "FAIL formal llr_out: size constants not found in the LLR output package"; exit 1; }
 	@mkdir -p $(FORMAL_DIR)/src/lead
-	@sed -e 's/MIN_LEAD = 65536;/MIN_LEAD = 40;/' -e 's/SW_ENTRIES = 4;/SW_ENTRIES = 2;/' \
-	  $(FORMAL_DIR)/src/cup_pkg.sv > $(FORMAL_DIR)/src/lead/cup_pkg.sv
-	@test $$(diff $(FORMAL_DIR)/src/cup_pkg.sv $(FORMAL_DIR)/src/lead/cup_pkg.sv | grep -c '^>') -eq 2 \
-	  || { echo "FAIL formal switch: MIN_LEAD or SW_ENTRIES not found in the package"; exit 1; }
+	@sed 's/MIN_LEAD = 65536;/MIN_LEAD = 40;/' $(FORMAL_DIR)/src/cup_pkg.sv > $(FORMAL_DIR)/src/lead/cup_pkg.sv
+	@test $$(diff $(FORMAL_DIR)/src/cup_pkg.sv $(FORMAL_DIR)/src/lead/cup_pkg.sv | grep -c '^>') -eq 1 \
+	  || { echo "FAIL formal switch: MIN_LEAD not found in the package"; exit 1; }
 	@mkdir -p $(FORMAL_DIR)/src/small
 	@sed 's/EV_CODES = 17;/EV_CODES = 3;/' $(FORMAL_DIR)/src/cup_pkg.sv > $(FORMAL_DIR)/src/small/cup_pkg.sv
 	@sed 's/EVQ_DEPTH = 32;/EVQ_DEPTH = 4;/' $(FORMAL_DIR)/src/cup_reg_pkg.sv > $(FORMAL_DIR)/src/small/cup_reg_pkg.sv
