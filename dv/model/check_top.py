@@ -132,7 +132,7 @@ def run_reference(run, cfg, truth, sync, interpolator="ideal"):
     switches = switch_events(run)
     results = []
     meta = dict(first_cycle=first_cycle, cycles=int(slots.size), epochs=[], pieces=[], attempts=[],
-                loop_trace=[])
+                loop_trace=[], frame_arrivals=[])
     piece_id = 0
     for first, end in files.epochs(regs, first_cycle + slots.size):
         times = slot_times(table, first, end)
@@ -260,6 +260,7 @@ def run_piece(slots, times, tx_epoch, eph, cfg, truth, sync, interpolator, bypas
         results = receiver.run()
         meta["attempts"] += [dict(a.as_dict(), piece=meta["pieces"][-1]["id"], sat=meta["pieces"][-1]["sat"])
                              for a in receiver.attempts]
+        meta["frame_arrivals"] += [dict(a, piece=meta["pieces"][-1]["id"]) for a in receiver.frame_arrivals]
         meta["loop_trace"] += [dict(slot_t=float(np.interp(t[0], np.arange(times.size), times)), freq=t[1],
                                     delay=t[2], locked=bool(t[3]), gear=int(t[4])) for t in receiver.trace]
         return results
@@ -864,11 +865,12 @@ def main():
     met = files.read_met(run / "met.txt")
     for name, run_check in (
             ("cfo", lambda: targets.check_cfo(loop, settle)),
-            ("arrival", lambda: targets.check_arrival(met, loop, settle)),
+            ("arrival", lambda: targets.check_arrival(met, loop, settle, meta["frame_arrivals"])),
             ("prefix", lambda: targets.check_prefix(files.read_win(run / "win.txt"),
                                                     *tap_ranges(cfg, switch_events(run),
                                                                 files.read_slot_times(run / "slot_t.txt")))),
-            ("metrics", lambda: targets.check_metrics(met, loop, settle, results, config.snr_db(cfg))),
+            ("metrics", lambda: targets.check_metrics(met, loop, settle, results, config.snr_db(cfg),
+                                                      meta["frame_arrivals"])),
             ("acq", lambda: check_acq(run, cfg, status, meta, truth)),
             ("preamble_t", lambda: check_preamble_t(report.get("acq") or check_acq(run, cfg, status, meta, truth)[0])),
             ("switch", lambda: check_switch(run, cfg, meta, dut, ref_by_key, bits))):

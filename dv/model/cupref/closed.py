@@ -63,6 +63,7 @@ class ClosedLoop:
         self.receiver = rx.default_receiver()
         self.attempts = []
         self.trace = []
+        self.frame_arrivals = []
 
     def to_slot(self, t):
         return np.interp(t, self.times, self.index, left=np.nan, right=np.nan)
@@ -120,6 +121,15 @@ class ClosedLoop:
             self.mode = "sync"
         return result
 
+    def arrival(self, frame):
+        """Frame arrival as MET_ARRIVAL forms it: commit time of sample 0 plus the preamble timing."""
+        m0 = np.array([float(frame * wf.FRAME_LEN)])
+        commit_t = float(frontend.rx_position(m0, self.tx_epoch, self.delay_fn, self.delay,
+                                              times=self.grid_times)[0])
+        timing = self.receiver.preamble_timing
+        self.frame_arrivals.append(dict(frame=frame, commit_t=commit_t, timing=timing, arrival_t=commit_t + timing,
+                                        mode=self.mode))
+
     def run(self, last_symbol=wf.SYMS_PER_FRAME - 1):
         results = []
         for frame, cfg in enumerate(self.frame_cfgs):
@@ -133,6 +143,7 @@ class ClosedLoop:
                     continue
                 if symbol == 0:
                     self.receiver.symbol(np.fft.fft(values), frame, 0, cfg)
+                    self.arrival(frame)
                     if self.mode == "sync":
                         self.mode = "track"
                     continue

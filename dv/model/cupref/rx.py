@@ -21,6 +21,7 @@ class Receiver:
     def preamble(self, y, root, backoff):
         x0 = wf.preamble_grid(root)
         hp = y * np.conj(x0) / 2.0
+        self.preamble_timing = preamble_timing(hp, backoff)
         theta = 2 * np.pi * backoff / wf.FFT_N
         down, up = np.exp(-1j * theta), np.exp(1j * theta)
         comb = np.empty(wf.COMB_ENTRIES, dtype=complex)
@@ -87,6 +88,14 @@ class Receiver:
         res.llr = llr.maxlog(res.x_u, power, np.full(power.shape, nvar), cfg["modulation"])
         res.codes = llr.quantize(res.llr, cfg["llr_scale"])
         return res
+
+
+def preamble_timing(hp, backoff):
+    """Centroid delay less B from the slope of the preamble estimate over even bins two apart."""
+    k = wf.ACTIVE_K[wf.PREAMBLE_A]
+    step = (np.diff(k) == 2)
+    s = np.sum(hp[wf.PREAMBLE_A[1:]][step] * np.conj(hp[wf.PREAMBLE_A[:-1]][step]))
+    return float(-np.angle(s) * wf.FFT_N / (2 * np.pi * 2)) - backoff
 
 
 def fft_window(samples):

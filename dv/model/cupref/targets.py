@@ -12,6 +12,7 @@ FREQ_LOCKED = 1
 CFO_RMS_HZ = 200.0
 ARRIVAL_RMS = 1.0 / 16.0
 MET_ARRIVAL_FRAME = 0.25  # samples, one frame's MET_ARRIVAL against the truth
+MET_ARRIVAL_MODEL = 0.02  # samples, the same preamble and commit mapping on both sides
 MET_CFO_FRAME_HZ = 600.0
 MET_SNR_MODEL_DB = 0.5
 MET_SNR_TRUTH_DB = 1.5
@@ -97,8 +98,15 @@ def met_arrival_error(met):
     return np.array([signed(a - t) / T_ONE for a, t in zip(met["arrival_t"], met["truth_arrival_t"])])
 
 
-def check_arrival(met, loop, settle):
-    """MET_ARRIVAL against the truth is judged. The delay error of the loop is only reported.
+def model_arrival(model, frame, arrival):
+    """The model's arrival (samples) of a frame number nearest to the block's, None when there is none."""
+    near = [m["arrival_t"] for m in model or [] if m["frame"] % 65536 == frame and
+            abs(m["arrival_t"] - arrival) < wf.FRAME_LEN / 2]
+    return min(near, key=lambda a: abs(a - arrival)) if near else None
+
+
+def check_arrival(met, loop, settle, model=None):
+    """MET_ARRIVAL against the truth is judged, the delay error of the window only reported.
 
     The ephemeris delay plus TL_CORR at a poll is where the timing loop holds
     the window at that moment, so its error is the loop's jitter rather than
@@ -106,7 +114,8 @@ def check_arrival(met, loop, settle):
     """
     if met is None:
         return None, ["arrival: no met.txt"]
-    keep = met_rows(met, loop, settle)
+    # MET_ARRIVAL does not wait for the loops to settle, so every set latched in TRACK counts
+    keep = met_rows(met, loop, 0)
     if not np.any(keep):
         return None, ["arrival: no valid metric set in TRACK"]
     error = met_arrival_error(met)[keep]
@@ -115,6 +124,16 @@ def check_arrival(met, loop, settle):
     failures = []
     if figures["met_rms"] > ARRIVAL_RMS:
         failures.append(f"arrival: MET_ARRIVAL error {figures['met_rms']:.4f} samples RMS")
+    if model:
+        truth = np.array([int(t) for t in met["truth_arrival_t"]], dtype=float)[keep] / T_ONE
+        arrival = truth + error
+        frames = [int(f) & 0xFFFF for f in met["met_frame"][keep]]
+        ours = [model_arrival(model, f, a) for f, a in zip(frames, arrival)]
+        mine = np.array([o - t for o, t in zip(ours, truth) if o is not None])
+        if mine.size:
+            figures.update(model_frames=int(mine.size), model_rms=rms(mine))
+        figures["per_frame"] = [dict(frame=f, error=float(e), model_error=None if o is None else float(o - t))
+                                for f, e, o, t in zip(frames, error, ours, truth)]
     if loop is not None:
         mask = settled_track(loop, settle)
         if np.any(mask):
@@ -175,7 +194,7 @@ def db(value):
     return 10.0 * np.log10(value) if value > 0 else -np.inf
 
 
-def check_metrics(met, loop, settle, results, snr_truth_db):
+def check_metrics(met, loop, settle, results, snr_truth_db, model=None):
     if met is None:
         return None, ["metrics: no met.txt"]
     keep = met_rows(met, loop, settle)
@@ -200,6 +219,17 @@ def check_metrics(met, loop, settle, results, snr_truth_db):
             row["model_evm_db"] = db(ref["err"] / ref["ref"])
         if abs(row["arrival_error"]) > MET_ARRIVAL_FRAME:
             failures.append(f"metrics: frame {frame} arrival off by {row['arrival_error']:.3f} samples")
+        if model:
+            truth = int(met["truth_arrival_t"][n]) / T_ONE
+            ours = model_arrival(model, frame, truth + row["arrival_error"])
+            if ours is None:
+                failures.append(f"metrics: frame {frame} has no arrival in the model")
+            else:
+                row["model_arrival_error"] = ours - truth
+                row["arrival_vs_model"] = row["arrival_error"] - row["model_arrival_error"]
+                if abs(row["arrival_vs_model"]) > MET_ARRIVAL_MODEL:
+                    failures.append(f"metrics: frame {frame} arrival {row['arrival_vs_model']:.4f} samples from "
+                                    "the model's")
         if abs(row["cfo_error_hz"]) > MET_CFO_FRAME_HZ:
             failures.append(f"metrics: frame {frame} CFO off by {row['cfo_error_hz']:.0f} Hz")
         if row["snr_db"] is None or row["evm_db"] is None:
@@ -215,7 +245,9 @@ def check_metrics(met, loop, settle, results, snr_truth_db):
             # pilot SNR is |H|^2 / nvar + 9/16 with |H|^2 / nvar the data-bin SNR
             expected = db(10 ** (snr_truth_db / 10) / data_share + 9.0 / 16.0)
             row["truth_snr_db"] = expected
-            if abs(row["snr_db"] - expected) > MET_SNR_TRUTH_DB:
+            # a frame that the model also receives badly (a pull-in while LLRs flow) is judged by the model alone
+            degraded = ref is not None and abs(row["model_snr_db"] - expected) > MET_SNR_TRUTH_DB
+            if not degraded and abs(row["snr_db"] - expected) > MET_SNR_TRUTH_DB:
                 failures.append(f"metrics: frame {frame} SNR {row['snr_db']:.2f} dB, channel {expected:.2f}")
         rows.append(row)
     return dict(frames=rows), failures

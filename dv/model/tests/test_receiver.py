@@ -57,6 +57,22 @@ class IdealChannel(unittest.TestCase):
         self.assertAlmostEqual(np.mean([r.disc for r in results]), 20.0, delta=0.5)
 
 
+    def test_preamble_timing(self):
+        # the 2-bin slope reads angle(sum |g|^2 exp(-j 2 pi 2 d / 4096)), 8.15 samples for this echo
+        # against a centroid of 8.21, where the 12-bin slope of the data symbols reads about 7.15
+        echo = 10.0 ** (-8.0 / 20.0) * np.exp(1j * np.deg2rad(150.0))
+        slope = -np.angle(1.0 + abs(echo) ** 2 * np.exp(-2j * np.pi * 2 * 60.0 / wf.FFT_N)) * wf.FFT_N / (4 * np.pi)
+        for taps, expected in ((((0.0, 1.0),), -4.0), (((0.0, 1.0), (60.0, echo)), slope - 4.0)):
+            frames = tx.transmit(1, ["qpsk"], [25], 1)
+            record = channel.awgn_channel(frames[0].samples(), delay=10.3, taps=taps)
+            cfgs = [dict(modulation="qpsk", zc_root=25, backoff=128, llr_scale=64, wiener_set=0)]
+            receiver = rx.default_receiver()
+            results = rx.receive(record, 0.0, 0.0, np.zeros_like, lambda t: np.full_like(t, 14.3), cfgs,
+                                 receiver=receiver, last_symbol=8)
+            self.assertAlmostEqual(receiver.preamble_timing, expected, delta=0.02)
+        self.assertLess(np.mean([r.disc for r in results]) - expected, -0.8)
+
+
 class PreambleComb(unittest.TestCase):
     def comb_ratio(self, backoff):
         gain = 0.8 * np.exp(2j * np.pi * 0.7)

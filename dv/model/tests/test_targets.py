@@ -122,6 +122,21 @@ class Metrics(unittest.TestCase):
         self.assertEqual(len(failures), 4)
         self.assertEqual(len(targets.check_metrics(None, None, SETTLE, results, None)[1]), 1)
 
+    def test_arrival_against_model(self):
+        # the model's arrival 0.01 sample from the block's passes, 0.03 fails, a missing frame fails
+        results = [self.Symbol(f, 10.0) for f in range(4)]
+        evm = targets.frame_reference(results)[0]
+        table = met_table(snr=(1000, 100), evm=(int(evm["err"] / evm["ref"] * 1e6), 1000000))
+        truth = [int(t) / 65536 for t in table["truth_arrival_t"]]
+        near, far = ([dict(frame=f, arrival_t=t + shift) for f, t in enumerate(truth)] for shift in (0.01, 0.03))
+        for model, count in ((near, 0), (far, 4)):
+            figures, failures = targets.check_metrics(table, loop_table(), SETTLE, results, None, model)
+            self.assertEqual(len(failures), count, figures)
+        _, failures = targets.check_metrics(table, loop_table(), SETTLE, results, None, near[1:])
+        self.assertEqual(failures, ["metrics: frame 0 has no arrival in the model"])
+        figures, _ = targets.check_arrival(table, loop_table(), SETTLE, far)
+        self.assertAlmostEqual(figures["model_rms"], 0.03)
+
 
 class SlotTimes(unittest.TestCase):
     def test_steered_time_base(self):
