@@ -86,13 +86,14 @@ class Loops:
         """One data record in TRACK. Returns 'lost' on loss of lock, else None."""
         e = np.round(cpe_cycles * 2.0 ** 16) / 2.0 ** 16
         t = np.clip(np.round(timing_disc * 256.0), -32768, 32767) / 256.0
-        if not self.cfg.freq_hold:
+        weak = ppow < self.cfg.lol_threshold * nvar
+        if not self.cfg.freq_hold and not weak:
             k1, k2, k3 = self.cfg.fl_shifts[self.gear_of(self.freq_updates)]
             self.freq_rate += e * 2.0 ** -(k3 + FL_RATE_SHIFT)
             self.freq += e * 2.0 ** -(k2 + FL_INT_SHIFT) + self.freq_rate
             self.freq_out = self.freq + e * 2.0 ** -(k1 + FL_PROP_SHIFT)
             self.freq_updates += 1
-        if not self.cfg.timing_hold:
+        if not self.cfg.timing_hold and not weak:
             k1, k2 = self.cfg.tl_shifts[self.gear_of(self.timing_updates)]
             self.delay_rate += t * 2.0 ** -(k2 + TL_INT_SHIFT)
             self.delay += t * 2.0 ** -(k1 + TL_PROP_SHIFT) + self.delay_rate
@@ -100,7 +101,7 @@ class Loops:
 
         # both detectors test every record
         self.good = self.good + 1 if ppow >= self.cfg.lock_threshold * nvar else 0
-        self.bad = self.bad + 1 if ppow < self.cfg.lol_threshold * nvar else 0
+        self.bad = self.bad + 1 if weak else 0
         if self.good >= max(self.cfg.lock_count, 1):
             self.locked = True
         if self.bad >= max(self.cfg.lol_count, 1):

@@ -181,6 +181,19 @@ class TrackingLoops(unittest.TestCase):
         self.assertEqual(loop.update(0.0, 0.0, 0.99, 1.0), "lost")
         self.assertFalse(loop.locked)
 
+    def test_weak_record_moves_nothing(self):
+        # a record below the loss-of-lock threshold leaves both loops and the gear counts as they were
+        loop = locked_loop()
+        for n in range(20):
+            loop.update(0.01, 0.5, 4.0, 1.0)
+        state = (loop.frequency(), loop.delay, loop.freq_rate, loop.delay_rate, loop.freq_updates, loop.timing_updates)
+        loop.update(0.02, 3.0, 0.99, 1.0)
+        self.assertEqual(state, (loop.frequency(), loop.delay, loop.freq_rate, loop.delay_rate, loop.freq_updates,
+                                 loop.timing_updates))
+        self.assertEqual(loop.bad, 1)
+        loop.update(0.02, 3.0, 1.0, 1.0)
+        self.assertNotEqual(state[:2], (loop.frequency(), loop.delay))
+
     def test_gear_schedule(self):
         # gears follow the updates in TRACK, a held loop does not count, a zero length skips a gear
         loop = loops.Loops(loops.Config(dict(GEAR_SCHED0=(0 << 16) | 3, GEAR_SCHED1=2, LOOP_CTRL=2)))
