@@ -1,6 +1,7 @@
 [tasks]
 table lead
 table_cover lead
+table_full
 mode
 
 [options]
@@ -8,15 +9,19 @@ table: mode bmc
 table: depth 10
 table_cover: mode cover
 table_cover: depth 10
+table_full: mode bmc
+table_full: depth 9
 mode: mode prove
 
 [engines]
 table: abc bmc3
 table_cover: smtbmc yices
+table_full: abc bmc3
 mode: abc pdr
 
 [script]
 lead: read_slang -D FORMAL lead/cup_pkg.sv cup_switch_due.sv cup_switch_table.sv cup_switch_mode.sv cup_switch.sv fv_switch.sv --top fv_switch
+table_full: read_slang -D FORMAL cup_pkg.sv cup_switch_due.sv cup_switch_table.sv cup_switch_mode.sv cup_switch.sv fv_switch.sv --top fv_switch
 mode: read_slang -D FORMAL cup_pkg.sv cup_switch_due.sv cup_switch_table.sv cup_switch_mode.sv cup_switch.sv fv_switch.sv --top fv_switch -G TABLE_CHECKS=0
 prep -top fv_switch
 memory_map
