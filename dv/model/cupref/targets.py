@@ -134,6 +134,10 @@ def check_arrival(met, loop, settle, model=None):
             figures.update(model_frames=int(mine.size), model_rms=rms(mine))
         figures["per_frame"] = [dict(frame=f, error=float(e), model_error=None if o is None else float(o - t))
                                 for f, e, o, t in zip(frames, error, ours, truth)]
+    valid = (met["met_frame"].astype(np.int64) >> 31) & 1 == 1
+    figures["sets_outside_track"] = [dict(frame=int(f) & 0xFFFF, cycle=int(c), error=float(e)) for f, c, e, k, v in
+                                     zip(met["met_frame"], met["cycle"], met_arrival_error(met), keep, valid)
+                                     if v and not k]
     if loop is not None:
         mask = settled_track(loop, settle)
         if np.any(mask):
