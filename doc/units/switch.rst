@@ -64,14 +64,17 @@ appear. A command is rejected whole for any of three reasons, which are all
 reported together:
 
 ======  ==========  ==============================================================
-bit     reason      condition, with ``T_k`` the value of ``i_t`` in cycle ``k``
+bit     reason      condition, with ``T_w`` the value of ``i_t`` in cycle ``k - 1``
 ======  ==========  ==============================================================
-0       late        ``SW_TIME - T_k < MIN_LEAD * 65536`` (signed 64-bit)
+0       late        ``SW_TIME - T_w < MIN_LEAD * 65536`` (signed 64-bit)
 1       conflict    ``|SW_TIME - SW_TIME_e| < 589824 * 65536`` for an armed entry e
 2       full        all four entries armed in cycle ``k + 1``
 ======  ==========  ==============================================================
 
-A switch exactly ``MIN_LEAD`` samples ahead is accepted, and one that is one
+Cycle ``k - 1`` is the cycle of the ``SW_CMD`` write, because the register
+file registers the command pulse, so the lead is measured from the same T as
+the ephemeris measures its own. A switch exactly ``MIN_LEAD`` samples ahead
+is accepted, and one that is one
 T unit short (for example the deadline of the previous cycle) is late. Two
 armed times are therefore at least one frame apart.
 
@@ -201,9 +204,10 @@ Datapath reset
 The datapath reset frees every entry, returns the mode to DISABLED without a
 mode event, and clears the LAST fields, the counts, ``o_sw_load`` and
 ``o_sw_seg``. ``o_mark`` is low while ``i_rst_n`` is low, so no slot is
-flagged in reset. In the first reset cycle ``o_ev`` reports the satellite
-entries that the reset clears as SEG_DISCARDED with their mask, because no
-state is left to report them after it. The event FIFO survives the datapath
+flagged in reset. In the cycle after the first reset cycle the registered
+``o_ev`` reports the satellite entries that the reset clears as
+SEG_DISCARDED with their mask, because no state is left to report them
+later. The event FIFO survives the datapath
 reset and keeps the event. After the reset the first cycle already takes
 commands.
 
