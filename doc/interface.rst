@@ -804,7 +804,7 @@ m + 1, and ``STATUS.DP_RESET_ACTIVE`` is high in exactly those cycles.
   copy follows ``TX_EPOCH``.
 * Armed switch entries are cleared and their segments discarded.
   SEG_DISCARDED (with the mask of the cleared satellite entries) is raised
-  in the first cycle of the datapath reset.
+  as the datapath reset begins.
 * The Wiener coefficient sets return to their defaults, because they live in
   the channel estimator. The host rewrites any custom set after the reset.
 
