@@ -527,8 +527,8 @@ def acquisition_attempts(run):
     """Block attempts as dicts (cycle, ok, frame, cfo, timing, preamble_t), from acq.txt or the events."""
     table = files.read_acq(run / "acq.txt")
     if table is not None:
-        return [dict(cycle=int(c), frame=int(f), ok=bool(int(o)), cfo=targets.signed(v, 32), timing=targets.signed(t, 32),
-                     preamble_t=int(p))
+        return [dict(cycle=int(c), frame=int(f), ok=bool(int(o)), cfo=targets.signed(v, 32),
+                     timing=targets.signed(t, 32), preamble_t=int(p))
                 for c, f, o, v, t, p in zip(table["cycle"], table["frame"], table["ok"], table["cfo"],
                                             table["timing"], table["preamble_t"])], "acq.txt"
     events = files.read_evq(run / "evq.txt")

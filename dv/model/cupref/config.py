@@ -1,5 +1,3 @@
-import shlex
-
 # Keys that the model reads, with their defaults. Other keys pass through.
 DEFAULTS = {
     "frames": "2",

@@ -8,7 +8,7 @@ import numpy as np
 MODEL = pathlib.Path(__file__).resolve().parents[1]
 sys.path.insert(0, str(MODEL))
 
-from cupref import channel, config, files, rx  # noqa: E402
+from cupref import channel, config, files  # noqa: E402
 from cupref import waveform as wf  # noqa: E402
 
 ARM_CYCLE = 100
