@@ -49,7 +49,7 @@ def settled_track(loop, settle):
         mask[n] = count > settle
     end = loop.get("end_t")
     if end is not None:
-        mask &= np.array([int(t) < end for t in loop["eph_t"]])
+        mask &= np.array([int(t) < end for t in loop["eph_t"]], dtype=bool)
     return mask
 
 
@@ -83,7 +83,7 @@ def met_rows(met, loop, settle):
     valid = (met["met_frame"].astype(np.int64) >> 31) & 1 == 1
     end = None if loop is None else loop.get("end_t")
     if end is not None:
-        valid &= np.array([int(t) + wf.FRAME_LEN * T_ONE <= end for t in met["truth_arrival_t"]])
+        valid &= np.array([int(t) + wf.FRAME_LEN * T_ONE <= end for t in met["truth_arrival_t"]], dtype=bool)
     if loop is None:
         return valid
     mask = settled_track(dict(loop, end_t=None), settle)
