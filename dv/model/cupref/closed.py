@@ -101,10 +101,13 @@ class ClosedLoop:
         reach = self.acq_cfg.window + 8
         first = int(np.floor(predicted)) - reach
         base, x = self.samples(first, first + 2 * reach + acq.SPAN)
-        result = acq.attempt(x, predicted_t, np.fft.fft(values), cfg["zc_root"], cfg["backoff"], self.acq_cfg,
+        spectrum = np.fft.fft(values)
+        result = acq.attempt(x, predicted_t, spectrum, cfg["zc_root"], cfg["backoff"], self.acq_cfg,
                              times=self.times[base:base + x.size])
         if result is None:
             return None
+        hp = spectrum[wf.ACTIVE_BIN] * np.conj(wf.preamble_grid(cfg["zc_root"])) / 2.0
+        self.arrival(frame, rx.preamble_timing(hp, cfg["backoff"]))
         result.frame = frame
         result.slot = float(predicted)
         result.slot_t = predicted_t
@@ -121,12 +124,12 @@ class ClosedLoop:
             self.mode = "sync"
         return result
 
-    def arrival(self, frame):
-        """Frame arrival as MET_ARRIVAL forms it: commit time of sample 0 plus the preamble timing."""
+    def arrival(self, frame, timing=None):
+        """Frame arrival as the specification defines it: receive time of sample 0 plus the preamble timing."""
         m0 = np.array([float(frame * wf.FRAME_LEN)])
         commit_t = float(frontend.rx_position(m0, self.tx_epoch, self.delay_fn, self.delay,
                                               times=self.grid_times)[0])
-        timing = self.receiver.preamble_timing
+        timing = self.receiver.preamble_timing if timing is None else timing
         self.frame_arrivals.append(dict(frame=frame, commit_t=commit_t, timing=timing, arrival_t=commit_t + timing,
                                         mode=self.mode))
 

@@ -135,9 +135,14 @@ def check_arrival(met, loop, settle, model=None):
         figures["per_frame"] = [dict(frame=f, error=float(e), model_error=None if o is None else float(o - t))
                                 for f, e, o, t in zip(frames, error, ours, truth)]
     valid = (met["met_frame"].astype(np.int64) >> 31) & 1 == 1
-    figures["sets_outside_track"] = [dict(frame=int(f) & 0xFFFF, cycle=int(c), error=float(e)) for f, c, e, k, v in
-                                     zip(met["met_frame"], met["cycle"], met_arrival_error(met), keep, valid)
-                                     if v and not k]
+    outside = []
+    for f, c, e, t, k, v in zip(met["met_frame"], met["cycle"], met_arrival_error(met), met["truth_arrival_t"], keep,
+                                valid):
+        if v and not k:
+            ours = model_arrival(model, int(f) & 0xFFFF, int(t) / T_ONE + e)
+            outside.append(dict(frame=int(f) & 0xFFFF, cycle=int(c), error=float(e),
+                                model_error=None if ours is None else ours - int(t) / T_ONE))
+    figures["sets_outside_track"] = outside
     if loop is not None:
         mask = settled_track(loop, settle)
         if np.any(mask):
