@@ -722,7 +722,10 @@ number and every sum runs over them.
        before the close. ``tp`` is ``CH_TIMING`` of F's preamble set, the
        preamble discriminator in signed Q8.8 samples, and zero when the
        interval was opened by a data-symbol set. The timing of data-symbol
-       sets does not enter.
+       sets does not enter. When the resampler re-anchors inside F after
+       its preamble (the frame that was acquired, or a switch), C follows
+       the new mapping while ``tp`` was measured on the old one, so that
+       set does not give F's arrival. It is latched before TRACK begins.
    * - ``MET_CFO``
      - ``floor((E + L) / 2^8)``, saturated to the signed 32-bit range. E is
        the ephemeris FCW and L the frequency-loop correction (``FL_CORR``),
