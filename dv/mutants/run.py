@@ -167,8 +167,14 @@ def main():
         if line.strip() and not line.startswith("#"):
             name, _, reason = line.partition(" ")
             waived[name] = reason.strip()
+    # A survivor with an equivalence proof counts only if the proof passes today
+    import equiv
+    for index, (row, result) in enumerate(zip(rows, verdicts)):
+        if result == "survived" and equiv.has_proof(row):
+            verdicts[index] = f"survived, {equiv.prove(row, root, work)}"
     good = 0
     for row, result in zip(rows, verdicts):
+        good += result == "survived, proved equivalent"
         if result == "survived" and row["id"] in waived:
             result = f"survived, waived: {waived[row['id']]}"
             good += 1
