@@ -71,7 +71,11 @@ def main():
     table = pathlib.Path(args.table)
     rows = list(csv.DictReader(table.open())) if table.exists() else []
     taken = {(r["file"], r["line"]) for r in rows}
-    next_id = 1 + max([int(r["id"][1:]) for r in rows] or [0])
+    # Ids of rows that left the table are never given again
+    removed = pathlib.Path(args.table).with_name("removed.txt")
+    gone = [line.split()[0] for line in removed.read_text().splitlines()
+            if line.strip()] if removed.exists() else []
+    next_id = 1 + max([int(r["id"][1:]) for r in rows] + [int(g[1:]) for g in gone] or [0])
 
     pool = candidates(args.files)
     seed_file = pathlib.Path("build/mutants/seed")
