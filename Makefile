@@ -57,7 +57,7 @@ clean:
 
 # MUTANTS
 # Units whose share of the mutant table runs in every CI pass
-MUTANT_UNITS ?= timebase ingest ephem derot resamp fft regs switch chest eq llr_out
+MUTANT_UNITS ?= timebase ingest ephem derot resamp fft regs switch chest eq llr_out acq loops
 
 mutants:
 	$(PYTHON) dv/mutants/run.py --units "$(MUTANT_UNITS)" --jobs $(JOBS)

@@ -145,7 +145,7 @@ module tb_loops;
     if (!d.valid || d.preamble || (mode != MODE_TRACK)) return;
     lock_lhs = longint'(d.pilot_power) * 256;
     lock_rhs = longint'(cfg.lock_threshold) * longint'(d.nvar);
-    lol_rhs  = longint'(cfg.lol_threshold) * longint'(d.nvar);
+    lol_rhs = longint'(cfg.lol_threshold) * longint'(d.nvar);
     // a record below the loss-of-lock threshold moves no loop
     f_en = !cfg.freq_hold && (lock_lhs >= lol_rhs);
     t_en = !cfg.timing_hold && (lock_lhs >= lol_rhs);
@@ -740,6 +740,33 @@ module tb_loops;
       fail($sformatf("%0d results applied, expected 12", acq_applied_seen - applied_before));
   endtask
 
+  // Pilot SNR exactly on each threshold passes that test
+  task automatic scenario_snr_edge();
+    disc_t d;
+    wait_mode(MODE_TRACK, 2 * SYMS_PER_FRAME, "sync");
+    run_symbols(SYMS_PER_FRAME);
+    for (int k = 0; k < 2 * int'(cfg.lol_count); k++) begin
+      d = measure(symbol, 0.0);
+      d.preamble = 1'b0;
+      d.nvar = NVAR_W'(1000 + 37 * k);
+      d.pilot_power = NVAR_W'((longint'(cfg.lol_threshold) * longint'(d.nvar)) >>> 8);
+      send_disc(d);
+      repeat (20) @(negedge clk);
+    end
+    check_status();
+    if (lol_seen != 0) fail("loss of lock on records at the threshold");
+    for (int k = 0; k < 2 * int'(cfg.lock_count); k++) begin
+      d = measure(symbol, 0.0);
+      d.preamble = 1'b0;
+      d.nvar = NVAR_W'(1000 + 37 * k);
+      d.pilot_power = NVAR_W'((longint'(cfg.lock_threshold) * longint'(d.nvar)) >>> 8);
+      send_disc(d);
+      repeat (20) @(negedge clk);
+    end
+    check_status();
+    if (!status.freq_locked || !status.timing_locked) fail("no lock on records at the threshold");
+  endtask
+
   // Symbol spacing of the receiver, so every job runs with its real idle time
   task automatic scenario_spacing(int frames);
     wait_mode(MODE_SYNC, 2 * SYMS_PER_FRAME, "acquisition");
@@ -791,6 +818,7 @@ module tb_loops;
       "track": scenario_track(frames);
       "gears": scenario_gears();
       "blockage": scenario_blockage();
+      "snr_edge": scenario_snr_edge();
       "sw_reset": scenario_sw_reset();
       "dp_reset": scenario_dp_reset();
       "collide": scenario_collide();

@@ -1,5 +1,5 @@
 LOOPS_TESTS := loops_track_pos loops_track_neg loops_spacing loops_gears loops_blockage \
-	loops_sw_reset loops_dp_reset loops_collide loops_analysis loops_analysis_detects
+	loops_sw_reset loops_dp_reset loops_collide loops_snr_edge loops_analysis loops_analysis_detects
 TESTS += $(LOOPS_TESTS)
 
 # $(1) seed, $(2) plusargs
@@ -39,3 +39,6 @@ loops_analysis:
 # The analysis must reject a gear set that the delay makes unstable
 loops_analysis_detects:
 	$(call run_test,loops_analysis_detects,! $(PYTHON) dv/loops/loop_analysis.py --fl-gear 3 1 1 5 --quiet)
+
+loops_snr_edge:
+	$(call run_test,loops_snr_edge,$(call LOOPS_SIM,39,+case=snr_edge))

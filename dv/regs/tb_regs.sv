@@ -1069,6 +1069,13 @@ module tb_regs;
     read_reg(addr_of("TL_CORR_LO"), low);
     read_reg(addr_of("TL_CORR_HI"), high);
     check({high, low} === delay_b, "TL_CORR negative value");
+    loop_status.delay_corr = delay_a;
+    read_reg(addr_of("FL_CORR_LO"), low);
+    loop_status.delay_corr = delay_b;
+    read_reg(addr_of("TL_CORR_LO"), low);
+    loop_status.delay_corr = delay_a;
+    read_reg(addr_of("TL_CORR_HI"), high);
+    check({high, low} === delay_b, "TL_CORR high snapshot taken by its own low read");
 
     // switch commands, every bit and partial strobes
     sw_command(32'h0000_0001, 4'hF, 0);

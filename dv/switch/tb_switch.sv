@@ -607,6 +607,20 @@ module tb_switch;
     clear_all();
     tick(2);
 
+    // back to back on the frame edges, with the low halves equal
+    arm(base + 11 * FRAME_Q, 1'b0);
+    arm(base + 12 * FRAME_Q, 1'b0);
+    tick();
+    expect_arm(1'b1, 3'b000, "second arm exactly one frame after, one cycle later");
+    clear_all();
+    tick(2);
+    arm(base + 11 * FRAME_Q, 1'b0);
+    arm(base + 10 * FRAME_Q + 1, 1'b0);
+    tick();
+    expect_arm(1'b0, 3'b010, "second arm one unit inside a frame before, one cycle later");
+    clear_all();
+    tick(2);
+
     // ARM one cycle before the mark conflicts, ARM in the mark or apply cycle does not
     target = t + LEAD_Q + 10 * SAMPLE;
     arm(target, 1'b1);
