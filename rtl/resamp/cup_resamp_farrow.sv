@@ -96,25 +96,16 @@ module cup_resamp_farrow
   end
 
   // DECISION ALIGNMENT
-  logic            use_prev_r[  2:4];
-  logic [MU_W-1:0] mu_r      [  2:4];
-  // Each part keeps its own copy of mu for the Horner steps, which halves the
-  // load on every bit that feeds the partial products.
-  logic [MU_W-1:0] step_mu_r [PARTS] [5:LAST_STAGE-STEP_STAGES];
+  logic            use_prev_r[                     2:4];
+  logic [MU_W-1:0] mu_r      [2:LAST_STAGE-STEP_STAGES];
 
   always_ff @(posedge i_clk) begin
     use_prev_r[2] <= i_use_prev;
     use_prev_r[3] <= use_prev_r[2];
     use_prev_r[4] <= use_prev_r[3];
     mu_r[2]       <= i_mu;
-    for (int stage = 3; stage <= 4; stage++) begin
+    for (int stage = 3; stage <= LAST_STAGE - STEP_STAGES; stage++) begin
       mu_r[stage] <= mu_r[stage-1];
-    end
-    for (int part = 0; part < PARTS; part++) begin
-      step_mu_r[part][5] <= mu_r[4];
-      for (int stage = 6; stage <= LAST_STAGE - STEP_STAGES; stage++) begin
-        step_mu_r[part][stage] <= step_mu_r[part][stage-1];
-      end
     end
   end
 
@@ -157,9 +148,9 @@ module cup_resamp_farrow
         high_r[part][step] <= $signed(
             multiplicand[part][step][HORNER_W-1:ACC_LOW_W]
         ) * $signed(
-            {1'b0, step_mu_r[part][FIRST-1]}
+            {1'b0, mu_r[FIRST-1]}
         );
-        low_r[part][step] <= multiplicand[part][step][ACC_LOW_W-1:0] * step_mu_r[part][FIRST-1];
+        low_r[part][step] <= multiplicand[part][step][ACC_LOW_W-1:0] * mu_r[FIRST-1];
         join_r[part][step] <= JOIN_W'(high_r[part][step]) + JOIN_W'(low_r[part][step] >> ACC_LOW_W);
         acc_r[part][step] <= horner_t'(join_r[part][step] >>> (MU_W - ACC_LOW_W)) +
             coef_r[part][FIRST+1][FARROW_ORDER-2-step];
