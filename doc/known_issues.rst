@@ -1,84 +1,109 @@
 Known issues
 ============
 
-Each line names a missing feature, a missed or unmeasured target, a failing
-test or a known weakness, with its reason. A failing test listed here is
-also in ``dv/xfail.txt``, so that it runs in every CI pass without failing
-it. No test fails today.
+Each line names a missed or unmeasured target, a failing test or a known
+weakness, with its reason. A failing test listed here is also in
+``dv/xfail.txt``, so that it runs in every CI pass without failing it.
+Every feature of the requirements is built.
 
-Features not built yet
-----------------------
+Targets
+-------
 
-* Acquisition (``cup_acq``): autocorrelation, CIR peak search and
-  false-alarm tests. The receiver runs with acquisition bypassed, on the
-  timing predicted by the ephemeris. Without the bypass the mode waits in
-  ACQUIRE until the chain is disabled.
-* Tracking loops (``cup_loops``): the frequency-loop input of the derotator
-  and the timing-loop input of the resampler are tied to zero at the top
-  level, so the receiver follows the ephemeris prediction only. A residual
-  frequency error is absorbed by the CPE removal, and a small timing error by
-  the channel estimate (``top_eph_error``).
-* Switch table, late rejection and atomic application: only the mode machine
-  of ``cup_switch`` exists. The ephemeris predictor's switch-load port is
-  built and tested at unit level and tied to zero at the top level.
-* Event FIFO, per-frame metrics and the interrupt sources beyond the sticky
-  error and event bits. Their registers are in the interface specification
-  and read zero.
-
-Targets not measured yet
-------------------------
-
-* Residual CFO, frame timing (1/16 sample RMS) and beam switches: they need
-  the loops, acquisition and the switch table.
-* The 100 ms blockage with reacquisition needs acquisition. ``top_blockage``
-  in ``make test-long`` covers a shorter blockage without reacquisition.
+* Frame timing is measured per frame by ``MET_ARRIVAL`` (``make test``,
+  ``top_timing_*``). It meets 1/16 sample RMS at 20 dB and above. At low
+  SNR the preamble discriminator of one frame is too noisy for it: the
+  reference model gives a spread of 0.34, 0.12, 0.041 and 0.017 samples at
+  10, 15, 20 and 25 dB with one path. The 12-bin pilot slope that the
+  timing loop uses averages well over a frame but is biased by echoes, so
+  neither estimate alone meets the target below about 18 dB.
+  ``top_timing_snr10`` measures 0.35 samples RMS at 10 dB and fails, and is
+  listed in ``dv/xfail.txt``. This is the
+  second attempt at the figure (the first used the frame's mean 12-bin slope
+  and missed by 0.3 to 1.1 samples on echoes). A slope over the comb
+  entries three bins apart, averaged over the frame's data symbols, is the
+  next step and is not built.
+* The timing loop settles on the zero of the 12-bin discriminator, which
+  lies 0.3 samples (-6 dB echo at 40 samples) to 1.1 samples (-8 dB echo at
+  60 samples) before the power centroid. The window stays inside the prefix
+  (``window_outside`` is 0 on every symbol of every chain test), and the
+  arrival metric does not use this estimate, but the window position is not
+  the centroid.
+* The bias of the preamble discriminator itself depends on the echo's
+  phase: up to 0.05 samples for -8 dB at 60 samples and up to 0.09 samples
+  for -6 dB at 40 samples, without noise.
+* A pull-in of 2.7 samples in TRACK (the acquisition bypass with a
+  two-path channel, ``top_timing_pullin``) overshoots to 4.05 samples
+  because the gear schedule narrows the loop while its integrator still
+  carries the pull-in, and it is 0.75 samples off a frame later. The comb
+  mixes timings during the pull-in, so that frame's EVM falls by about
+  9 dB. After acquisition the re-anchor on the centroid leaves no such
+  pull-in.
+* Acquisition takes 22,700 cycles from the end of the preamble to its
+  result (``acq_chain``), above the plan's figure of about 20,000, because
+  the FFT holds the preamble until the next window pushes it out.
 
 Known weaknesses
 ----------------
 
+* ``RS_PREAMBLE_T`` is predicted with the delay of the latest slot, so it is
+  off by the delay drift over its lead: up to 13.6 samples one frame ahead
+  at 23 ppm, more after a re-anchor. Acquisition gates on it with a window
+  of up to 1,000 samples, and the arrival metric no longer uses it.
+* The arrival of a frame in which the resampler re-anchors after the
+  preamble (the acquired frame, or a switch) mixes the two mappings. The
+  set is latched before TRACK, and the checks skip it.
+* At ``ACQ_PEAK_THRESHOLD`` 16.0 a periodic data symbol with the preamble
+  3,800 to 4,200 samples late reaches a peak over mean of 8 to 19, so the
+  reset value is 64.0. A periodic pattern that starts less than about 530
+  samples ahead of the preamble can still pass the agreement test, and the
+  CFO then comes from the mixture.
+* When the preamble starts more than B early or 512 - B late, the FFT
+  window holds part of a data symbol, and the acquisition timing error is
+  0.37 samples RMS and 1.1 samples at most at 15 dB. The CFO-leakage
+  correction of the centroid covers only +-1/2 subcarrier.
+* In HOLDOVER the frequency loop holds its last proportional term as well,
+  which can leave a few hundred hertz that the next acquisition measures
+  and removes.
+* The lock detectors run only in TRACK, so FREQ_LOCKED and TIMING_LOCKED
+  differ only through the hold bits.
+* Each loop input has a one-entry pending register. A second record within
+  about 14 cycles of the first would be lost (an assertion flags it). The
+  channel estimator never sends them that close.
+* A switch lands on its exact sample only while T advances by less than 8
+  samples per cycle. An epoch load while switches are armed applies them up
+  to three cycles late.
+* A CANCEL written in the cycle in which an ARM fills the same entry leaves
+  the new switch armed. The APB spacing makes this unreachable.
+* The model inside the switch unit testbench was written with the RTL. The
+  top-level switch tests and the switch proof are independent of it.
+* An EVM bin of frame F that reaches the metrics after F's interval closed
+  is not counted (about 1,000 cycles of margin). Two frame closes less than
+  46 cycles apart would corrupt a set (an assertion flags it).
+* After an acquisition step of one to two samples, ``RS_WINDOW_ERROR_COUNT``
+  can count one spurious window error.
 * The Farrow interpolator's error averaged over the band reaches -34.9 dB at
   the worst fractional position, only just below the -34 dB that the EVM
   margin allows at 25 dB SNR. The measured EVM stays within 0.04 dB of the
   floating-point model (``make test``), because the worst position is rare.
-* A frame whose first TX-grid sample is lost to a resampler window error
-  gets no commit pulse, so its per-frame table entry keeps the values of two
-  frames earlier. ``resamp_window_error`` produces window errors inside
-  symbols, but none on a frame's first sample.
 * The time base accepts the load edge in holdover at any distance, and counts
   an edge that arrives while two are waiting as an outlier without
   evaluating it. Neither path is tested. The PPS-loop tests run on a
   shortened second (``PPS_PERIOD`` of 200,000 cycles); the chip's
   400,000,000-cycle second is not simulated.
-* A switch-loaded ephemeris segment whose start differs from the switch time
-  is extrapolated from its start values until the second evaluation block
-  after the switch. The switch controller, once built, must give such
-  segments the switch time as start.
-* The ephemeris predictor has no test of a reset in mid-traffic.
 * An inverse FFT block carries the tag of the last forward window.
 * The FFT keeps a whole input block in an extra 128 kbit RAM so that a window
-  can be dropped at any point, which brings the SRAM total to about
-  0.88 Mbit against the plan's 0.85 Mbit.
-* Several arithmetic stages (FFT twiddle rounding, resampler Horner products,
-  channel-estimator pilot sums) use adders or multipliers wider than the
-  one-32-bit-add-per-stage guide. Synthesis at the slow corner still meets
-  2.5 ns (``make synth``) with 12 ps of estimated margin, because synthesis
-  trades spare time for area. By its own guess a build for speed would have
-  about 740 ps to spare.
+  can be dropped at any point, which brings the SRAM total above the plan's
+  0.85 Mbit.
 * The channel estimator's CPE drifts from the model by up to 3 LSB
   (5e-5 cycles) over about ten comb updates.
 * Where P/nvar is very large and the received point lies far outside the
   constellation, an LLR can be 2 LSB from the floating-point formula before
   clamping (``eq_extremes``).
-* Top-level runs with PPS steering log no per-slot T, so the reference model
-  assumes the nominal time base and the chain is not compared against the
-  model under PPS steering.
-* The cover point of an inverse FFT block refused while the FFT flushes is
-  never reached, and the time base's branch coverage is 89.6 % (an edge
-  arriving while another is processed, a missing edge during acquisition,
-  rate saturation). The whole RTL is at 98.0 % of branches
-  (``make coverage``).
 * Two surviving mutants are waived (``dv/mutants/waived.txt``): both change
-  a reset value that is never observed.
+  a reset value that is never observed. Two more are proved equivalent.
+* The switch-table proof is bounded (depth 10 at a reduced lead, depth 9 at
+  the real size), and the event-FIFO proof is unbounded only at 3 codes and
+  4 entries.
 
 Sign-off steps not run
 ----------------------

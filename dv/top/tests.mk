@@ -13,7 +13,7 @@ TOP_LOOP_TESTS := top_acq_16qam top_acq_doppler_zero top_acq_retry top_acq_decoy
   top_acq_noise top_cfo_rate top_cfo_norate top_timing_drift23 top_timing_echo \
   top_evm_loops_snr10 top_evm_loops_snr25 top_reset_acq top_blockage_reacq top_skip_boundary_loop \
   top_switch_beam top_switch_sat top_switch_lead top_switch_late top_switch_cancel top_switch_table \
-  top_switch_acq top_switch_stall top_switch_two_sat top_timing_pullin
+  top_switch_acq top_switch_stall top_switch_two_sat top_timing_pullin top_timing_snr10
 # The 100 ms blockage writes no input record; the testbench checks it alone
 TOP_LONG_BENCH_TESTS := top_blockage_100ms
 TOP_TESTS := top_models $(TOP_CHAIN_TESTS) top_skip_boundary top_omit_boundary $(TOP_PPS_TESTS) \
