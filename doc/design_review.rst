@@ -5,8 +5,7 @@ The plan was reviewed before design work by reviewers who had only the
 requirements and the plan. Each of them worked concrete cases through it and
 reported faults they could show. A second review of the plan added the
 cases S1 to S5. The table keeps the failing case, its severity, the fix, and
-the test or run that covers it. A covering test marked "not built yet" does
-not exist in the suite today, and the case is in the known-issues list.
+the test or run that covers it.
 
 .. list-table::
    :header-rows: 1
@@ -26,7 +25,7 @@ not exist in the suite today, and the case is in the known-issues list.
      - Switch-carried segments live in their switch-table entry and reach the
        active bank only on the switch's apply strobe (see S4). The pending
        bank serves time-started segments only.
-     - ``ephem_segments`` (switch load discards the pending segment); switch rejection: not built yet
+     - ``switch_cancel``, ``switch_conflict``, ``switch_arm_lead``, ``switch_reset``, ``ephem_segments``, the switch proof, ``top_switch_late``, ``top_switch_cancel``, ``ctrl_events``
    * - R2
      - Frame f is QPSK and f+1 is 256-QAM. The shadow commits at f+1's first
        resampler sample while symbols 126 and 127 of f are still in the FFT
@@ -50,8 +49,7 @@ not exist in the suite today, and the case is in the known-issues list.
      - SYNC mode after acquisition with no LLRs and the comb invalid until
        the next preamble. Every re-anchor, switch and datapath reset
        invalidates the comb.
-     - ``switch_bypass_modes``, ``chest_disc``, ``chest_mode``; after a switch:
-       not built yet
+     - ``switch_modes``, ``switch_bypass_modes``, ``chest_disc``, ``chest_mode``, ``top_switch_beam``, ``top_switch_sat``, ``top_switch_acq``, ``top_switch_two_sat``, ``top_acq_16qam``
    * - R5
      - The autocorrelation metric at n covers n-4,095..n but the window was
        placed on the predicted preamble start, so a late preamble's plateau
@@ -59,7 +57,7 @@ not exist in the suite today, and the case is in the known-issues list.
      - serious
      - The metric is gated on candidate arrivals n-4,095 within W of the
        prediction, and the best plateau in the gate is kept.
-     - not built yet (acquisition)
+     - ``acq_delay``, ``acq_window``, ``acq_decoy``, ``acq_pattern``, ``top_acq_decoy``, ``top_acq_decoy_far``
    * - R6
      - A pass schedule of 5,120 cycles per symbol as a latency overruns the
        4,608-cycle symbol period by more every symbol until the pass reads a
@@ -75,21 +73,21 @@ not exist in the suite today, and the case is in the known-issues list.
        state.
      - serious
      - Acquisition results are added to the current loop states.
-     - not built yet (loops, acquisition)
+     - ``loops_blockage``, ``loops_collide``, ``loops_dp_reset``, ``acq_cfo``, ``acq_delay``, ``top_blockage_reacq``, ``top_acq_16qam``, ``top_blockage_100ms`` (``make test-long``)
    * - R8
      - Measured against the comb, the timing discriminator sees only the
        change over four symbols, and a constant offset is never removed.
      - serious
      - Absolute pilot delay from the phase slope over 12 bins with the
        backoff removed, zero at the power centroid B samples into the window.
-     - ``chest_timing``; the loop: not built yet
+     - ``chest_timing``, ``loops_track_pos``, ``loops_track_neg``, ``loops_analysis``, ``top_timing_drift23``, ``top_timing_echo``; the loop's zero lies before the centroid on echoes (known issue)
    * - R9
      - T in Q48.16 with a 16-bit fraction rate word steers only in 15 ppm
        steps.
      - serious
      - 40 fraction bits in the time-base accumulator, the rate word and the
        ephemeris ramp slopes. The PPS loop averages over at least 20 edges.
-     - ``timebase_lock_fast``, ``timebase_lock_slow``, ``timebase_lock_random``, ``ephem_segments``
+     - ``timebase_lock_fast``, ``timebase_lock_slow``, ``timebase_lock_random``, ``ephem_segments``, ``top_pps``, ``top_pps_outlier``
    * - R10
      - A 4-tap Lagrange cubic Farrow loses 6.3 dB at bin 1,600, far above
        the EVM floor that the 0.5 dB margin allows.
@@ -102,7 +100,7 @@ not exist in the suite today, and the case is in the known-issues list.
      - minor
      - Jobs of at most four frames in parallel, long runs in a separate
        target, speed measured on the first full-chain build.
-     - ``make test`` and ``make test-long`` layout
+     - ``make test`` and ``make test-long`` layout; about 30 s for a 2 M-cycle job
    * - R12
      - The waveform table counted DC plus 896 guard bins as null.
      - minor
@@ -119,7 +117,7 @@ not exist in the suite today, and the case is in the known-issues list.
        FIFO. A datapath reset discards every symbol not yet started, and a
        packet already started finishes through TLAST. Mode changes act at the
        start of a symbol's pass, never inside a symbol.
-     - ``llr_out_dp_reset``, ``top_reset_dp``
+     - ``llr_out_dp_reset``, ``top_reset_dp``, ``top_switch_stall``
    * - S2
      - After a preamble, the first data symbol's CPE and noise sums read comb
        entries that the preamble's pass has not rewritten yet, so the symbol
@@ -136,8 +134,7 @@ not exist in the suite today, and the case is in the known-issues list.
      - serious
      - Acquisition evaluates the timing discriminator on the preamble
        estimate, resolved by the CIR peak, and re-anchors on the centroid.
-     - not built yet (acquisition, timing loop); rule in the waveform
-       specification's definition of arrival time
+     - ``acq_multipath``, ``acq_chain``, ``top_timing_echo``, ``top_acq_16qam``
    * - S4
      - One pending ephemeris bank cannot hold both a time-started segment and
        an armed satellite switch's segment, and two satellite switches cannot
@@ -145,7 +142,7 @@ not exist in the suite today, and the case is in the known-issues list.
      - serious
      - Each satellite-switch table entry carries its own polynomials, loaded
        into the active bank on apply, which also discards a pending segment.
-     - ``ephem_segments``; the switch table: not built yet
+     - ``ephem_segments``, ``switch_table_full``, ``switch_cancel``, ``top_switch_sat``, ``top_switch_two_sat``
    * - S5
      - The host reads one half of the 64-bit arrival time of frame N and,
        after the frame-end latch, the other half and the CFO and SNR of
@@ -153,4 +150,4 @@ not exist in the suite today, and the case is in the known-issues list.
      - serious
      - Reading the metric frame number copies the latched set into a read
        bank held until the frame number is read again.
-     - not built yet (metrics); rule in the interface specification
+     - ``regs_metrics`` (read bank), ``ctrl_metrics`` (split read across a frame end)
