@@ -44,7 +44,7 @@ module tb_acq;
   int unsigned results;
   int unsigned oks;
   int unsigned errors;
-  logic        check_status;
+  logic        check_status = 1'b0;
 
   always @(posedge clk) begin
     if (!rst_n) begin

@@ -26,7 +26,7 @@ cov-build-top:
 
 coverage:
 	@rm -rf $(COV_RUN) $(COV_BUILD)/dat $(COV_BUILD)/obj; mkdir -p $(COV_RUN)/test
-	@COV_VFLAGS=+incdir+$(COV_RUN)/regs $(MAKE) --no-print-directory -k -j $(JOBS) \
+	@COV_VFLAGS="+incdir+$(COV_RUN)/regs +incdir+$(COV_RUN)/ctrl" $(MAKE) --no-print-directory -k -j $(JOBS) \
 	  BUILD=$(COV_RUN) COV_BUILD=$(COV_BUILD) 'sim_run=$(COV_SIM)' 'sim_random_start=$(COV_START)' \
 	  cov-build-top $(COV_TESTS) || true
 	@cat dv/xfail.txt dv/coverage/xfail.txt > $(COV_BUILD)/xfail.txt

@@ -912,10 +912,10 @@ module tb_ctrl;
     // pop in the raise cycle of a MODE_CHANGE on a full FIFO: the push is dropped
     begin
       longint disable_done = cycle + 6;
-      write_at(disable_done, "CTRL", 32'h0);
       // The push of an event lands with its sticky bit, two cycles after the
       // cycle that stamps it, so the pop is placed there.
       int shift = 2;
+      write_at(disable_done, "CTRL", 32'h0);
       void'($value$plusargs("pop_shift=%d", shift));
       write_at(disable_done + latency + shift, "EVQ_POP", 32'h1);
       model_drops++;
