@@ -39,11 +39,24 @@ LLR output  short and long stalls, backlog, datapath reset in mid      reference
             packet, block reset, short symbols, QPSK partial beats     packer in the
                                                                        testbench
 registers   every register's reset value and access, PSLVERR, PSTRB,   register model
-            commit cycle, sticky bits, snapshots, resets, C header     read from the
+            commit cycle, sticky bits, snapshots, resets, C header,    read from the
+            configuration banks, event FIFO bursts and overflow,
+            metrics and their read bank, every interrupt source
                                                                        interface
                                                                        specification
-modes       directed and random mode sequences                         transition
-                                                                       table model
+acquisition CFO to +-30 kHz, delays to +-1,000 samples, window, echo      NumPy model
+            against the power centroid, periodic decoys, noise, abort  from the
+            and reset, and a run with the real FFT and channel         specification
+            estimator
+loops       closed loop at +-30 kHz, +-6 kHz/s and +-23 ppm, gears,    loop equations
+            hold bits, lock and loss of lock, blockage, switch and     in the
+            datapath reset, colliding requests, SNR on each threshold, testbench,
+            stability margins of every gear                            z-domain
+                                                                       analysis
+switch      arm exactly at the lead and one cycle late, full table,    cycle model in
+table and   conflicts, cancel and clear-all, exact mark under steered  the testbench
+modes       T, every mode transition, holdover timeout, reset, 20 M
+            random cycles
 ==========  =========================================================  ==============
 
 Every unit test starts the unit from a random two-state register state and
@@ -63,7 +76,7 @@ position against the channel's truth.
 =====================  ====================================================
 test                   case
 =====================  ====================================================
-top_bypass_*           QPSK to 256-QAM end to end
+top_bypass_*           QPSK to 256-QAM end to end, acquisition bypassed
 top_evm_snr*           EVM against the floating-point model, 0 to 25 dB
 top_drift23            23 ppm delay drift, window inside the CP
 top_skip_boundary,     a resampler skip or omission on a symbol boundary
@@ -78,47 +91,111 @@ top_reset_block        an input sample and an LLR handshake in the first
                        cycle after it ends
 top_pps,               time base with PPS jitter, dropouts and glitches on
 top_pps_outlier        a shortened second
-top_blockage           (``make test-long``) a blockage of 300,000 cycles
+top_acq_*              acquisition from an 8 kHz and 120-sample ephemeris
+                       error, a Doppler zero crossing in the acquired
+                       preamble, a failure then a success, noise only, a
+                       preamble-like pattern in and out of the gate
+top_reset_acq          datapath reset and disable in mid-acquisition, with a
+                       register access in the first cycle after each
+top_cfo_rate,          residual CFO at 10 dB with a 30 kHz ephemeris error,
+top_cfo_norate         with and without a predicted Doppler rate
+top_timing_*           frame arrival against the power centroid under 23 ppm
+                       drift, with an echo, from a pull-in, and at 10 dB
+top_evm_loops_*        EVM with the loops closed, at 10 and 25 dB
+top_switch_*           beam and satellite switches mid-symbol, exactly at
+                       the minimum lead and one cycle late, a full table, a
+                       conflict, cancel and clear-all, two satellite switches
+                       armed together, a switch during acquisition and one
+                       during a sink stall
+top_skip_boundary_loop a resampler skip on a symbol boundary with the loops
+                       closed
+top_blockage_reacq     a short blockage with HOLDOVER and reacquisition
+top_blockage_100ms,    (``make test-long``) 100 ms of blockage with the
+top_blockage           holdover timeout and reacquisition, and a blockage of
+                       300,000 cycles with the loops held
 =====================  ====================================================
+
+The tests with acquisition and the loops run the reference receiver with its
+own acquisition and loops (``--sync loops``), which follow the specification.
+A second host process polls the loop corrections, the metrics and the event
+FIFO once per symbol, and probes on the streams between units record the FFT
+window of every symbol, the T of every slot, the switch-flagged slot and the
+NCO phase. The testbench and the checker measure the targets against the
+channel truth:
+
+=========================  ===================================  ==============  =======================
+target                     measured by                          limit           test
+=========================  ===================================  ==============  =======================
+residual CFO after lock    truth minus ephemeris minus loop,    200 Hz RMS      ``top_cfo_rate``,
+                           every symbol in TRACK after settling                 ``top_cfo_norate``
+frame timing               ``MET_ARRIVAL`` of every frame in    1/16 sample     ``top_timing_*``
+                           TRACK against the centroid arrival   RMS
+FFT window                 every path inside the CP on every    always          every chain test
+                           symbol in SYNC and TRACK
+beam and satellite         the first changed sample of every    0 samples,      ``top_switch_*``
+switches                   quantity against the commanded T,    LLRs by the
+                           then the LLRs against the model      second frame
+equalized EVM              against the floating-point model     0.5 dB          ``top_evm_*``
+=========================  ===================================  ==============  =======================
 
 The invariants of the requirements are checked as follows. Every input
 sample is consumed or counted as dropped: an assertion in ``cup_ingest``, a
 formal proof, and the top-level testbench's comparison of the driven samples
 with the counters. Timestamps are monotonic: an assertion in ``cup_ingest``
 and a formal proof. The NCO phase has no step except a commanded one: an
-assertion in ``cup_derot``. A switch changing all of its state on one sample
-cannot be checked until the switch table exists.
+assertion in ``cup_derot`` and a check of the derotator's output phase on
+every slot of every chain test. A switch changes all of its state on one
+sample or on none: the switch proof shows that the apply strobe, the applied
+event, the freed entry, the satellite load and the counts change only in the
+cycle after the mark and the mode one cycle later, the assertions in
+``cup_switch`` check the same in every test, and the ``top_switch_*`` tests
+compare the first sample of every changed quantity with the commanded T.
 
-Corner cases of the requirements that need units not built yet (a switch
-commanded mid-symbol or one cycle late, a preamble-like pattern inside the
-search window, 100 ms of blockage with reacquisition) have no test yet.
+The control-plane testbench ``tb_ctrl`` drives the block through its ports
+with its own APB master and an event model written from the interface
+specification, whose register table it reads at every run. It checks every
+register's reset value and access, the receiver-mode timing, event codes,
+data and T stamps, same-cycle code order, a full FIFO with drops, pop and
+push in one cycle, the FIFO across both resets, each interrupt source's
+timing and the set-wins rule, the switch table, acquisition failures on
+noise, and the per-frame metrics with a read split across a frame end
+(``make test-ctrl``).
 
 Formal proofs
 -------------
 
 ``make formal`` proves the FIFO wrapper, the ingest accounting, the mode
-machine, the frame-configuration table and the LLR output with SymbiYosys.
-The first four are unbounded or k-induction proofs. The LLR output is
-bounded at depth 12 on a reduced copy of its package. Each property also
-runs as concurrent SVA in the simulator (``formal_sim_*`` in ``make test``).
-The properties are listed in the Formal proofs note in ``dv/formal``.
+machine, the frame-configuration table and the event FIFO (at 3 event codes
+and 4 entries) without a bound. Bounded runs cover the switch table (depth 10
+on a package copy with a minimum lead of 40 samples, and depth 9 at its real
+size), the event FIFO at its real size (depth 9) and the LLR output (depth 12
+on a reduced package). Each property also runs as concurrent SVA in the
+simulator (``formal_sim_*`` in ``make test``). The properties, sizes and run
+times are listed in the Formal proofs note in ``dv/formal``.
 
 Mutants
 -------
 
-The mutant table ``dv/mutants/mutants.csv`` holds 30 deliberate one-line test
-bugs, drawn with ``shuf`` across the units and each applied only to a copy of
-the tree. ``make mutants`` runs every row against the test named in it. A
-mutant counts as killed only if its test fails, never if the copy does not
-build or the run times out.
+The mutant table ``dv/mutants/mutants.csv`` holds deliberate one-line test
+bugs, drawn with ``shuf`` across the units. Each is applied only to a copy of
+the tree, never to the RTL itself. ``make mutants`` first runs every named
+test on a clean copy, then each row against its test on a mutated copy. A
+mutant counts as killed only when its test fails, a failed assertion or the
+cycle watchdog included, and never when the copy does not build, the test
+fails without the mutant, or the run reaches its time limit. The table, the
+draw and the equivalence proofs are described in the note in ``dv/mutants``.
 
-========================  ========================================
-result                    mutants
-========================  ========================================
-killed                    28
-waived (reset value       M01, M02
-never observed)
-========================  ========================================
+The table holds 43 rows, 22 of them in control logic. One row left it because
+its line is gone from the RTL, and a new draw replaced it.
+
+==============================  ==========================================
+result                          mutants
+==============================  ==========================================
+killed                          39
+proved equivalent (eqy)         M31, M35
+waived (reset value never       M01, M02
+observed)
+==============================  ==========================================
 
 Coverage
 --------
@@ -135,32 +212,3 @@ Not run
 
 Place and route, the equivalence check of the routed netlist, and the
 gate-level test from an unknown start state have not been run.
-
-Planned tests
--------------
-
-These tests wait for units that are not built yet. Their rules are already
-in the specification.
-
-=====================  ====================================================
-test                   case
-=====================  ====================================================
-acquisition echo       a direct path and a -6 dB echo 40 samples later:
-                       acquisition re-anchors on the power centroid, the
-                       timing loop sees no pull-in, and LLRs of the first
-                       TRACK frame match the model at the band edge
-metrics read bank      the host reads the metric frame number, then the
-                       other metrics a whole frame later: every value
-                       belongs to the frame of the number read
-switch late by one     a switch armed one cycle inside the minimum lead is
-cycle                  rejected whole with its segment and an event
-switch mid-symbol      applied on its sample, the partial symbol discarded,
-                       LLRs again by the second full frame
-two satellite          two armed switches, each with its own polynomials,
-switches               beside a time-started pending segment
-preamble-like data     a data pattern that mimics the preamble inside the
-                       search window is not taken
-100 ms blockage        holdover on the ephemeris and reacquisition
-residual CFO, timing   the requirement targets, measured against the
-                       channel's truth
-=====================  ====================================================
