@@ -33,7 +33,7 @@ the test or run that covers it.
      - serious
      - Per-frame fields commit at the resampler into a two-entry table and
        every later unit selects its entry by the tag's frame-generation bit.
-     - ``eq_modchange``, ``regs_commit_cycle``, ``top_mod_change``
+     - ``eq_modchange``, ``regs_commit_cycle``, ``top_mod_change``, ``resamp_window_error_frame`` (a frame whose first sample is lost to a window error still commits)
    * - R3
      - With a FIFO of one symbol plus a few beats, a 1,000-cycle sink stall
        leaves 180 beats queued when the next 2,934-beat symbol arrives, and
@@ -66,7 +66,7 @@ the test or run that covers it.
      - Throughput budget of 4,608 cycles per symbol for all estimator work,
        with sums accumulated as pilots arrive and the comb update inside the
        pass.
-     - ``chest_long`` (bank assertions over a long 256-QAM run)
+     - ``chest_long`` (bank assertions over a long 256-QAM run) (the pass starts 330 cycles after the FFT write)
    * - R7
      - A 20 kHz correction held in the frequency loop through a blockage is
        discarded when reacquisition loads the measured residual as the loop
@@ -151,3 +151,25 @@ the test or run that covers it.
      - Reading the metric frame number copies the latched set into a read
        bank held until the frame number is read again.
      - ``regs_metrics`` (read bank), ``ctrl_metrics`` (split read across a frame end)
+
+Design work on the switch application added one case of the same kind.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 30 17
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - D1
+     - The register file loads a satellite switch's TX epoch about 40 cycles
+       before the flagged sample reaches the resampler, so the samples still
+       in flight ahead of it would be mapped with the new epoch and the old
+       delay, giving wrong tags and a spurious re-anchor before the switch.
+     - serious
+     - The resampler keeps its own copy of the epoch, taken on reset, on
+       invalid slots and on the switch sample, and ignores loop updates and
+       epoch loads between the apply strobe and the flagged sample.
+     - ``resamp_switch``, ``resamp_anchor_step``, ``top_switch_sat``

@@ -38,6 +38,25 @@ Targets
   mixes timings during the pull-in, so that frame's EVM falls by about
   9 dB. After acquisition the re-anchor on the centroid leaves no such
   pull-in.
+* Synthesis of the full design at the slow corner meets 2.5 ns by the
+  layout estimate with 28 ps to spare (``make synth``), but the report of
+  ideal-clock paths before repair shows the equalizer's LLR scaling stage
+  (``scale_r10``) at -494 ps and the resampler's Farrow multiplies, fed by a
+  ``mu`` register of high fan-out, at -349 ps. The equalizer's stage was not
+  pipelined further, and the resampler's second attempt (a copy of ``mu``
+  per part) was merged away by synthesis. Place and route will show whether
+  repair closes them.
+* In the FFT, resampler, derotator and channel estimator no stage holds more
+  than one 16x16 product or one add of 32 bits, except the micro-rotations
+  of the channel estimator's vectoring CORDIC for the pilot correlation
+  magnitude. Those add 34 bits, because the 32-bit mantissa that the noise
+  variance needs sets the width and each direction needs the whole previous
+  sum.
+* The SRAM macros hold 1.61 Mbit (channel estimator 399 kbit, FFT 522 kbit,
+  LLR output 479 kbit, acquisition 211 kbit), against the plan's 0.85 Mbit.
+  The figure is macro capacity, so it includes the tiling of the arrays onto
+  the fixed macro sizes, and it includes the FFT's extra input RAM and the
+  acquisition delay lines.
 * Acquisition takes 22,700 cycles from the end of the preamble to its
   result (``acq_chain``), above the plan's figure of about 20,000, because
   the FFT holds the preamble until the next window pushes it out.
@@ -92,8 +111,7 @@ Known weaknesses
   400,000,000-cycle second is not simulated.
 * An inverse FFT block carries the tag of the last forward window.
 * The FFT keeps a whole input block in an extra 128 kbit RAM so that a window
-  can be dropped at any point, which brings the SRAM total above the plan's
-  0.85 Mbit.
+  can be dropped at any point.
 * The channel estimator's CPE drifts from the model by up to 3 LSB
   (5e-5 cycles) over about ten comb updates.
 * Where P/nvar is very large and the received point lies far outside the
