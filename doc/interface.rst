@@ -349,10 +349,11 @@ Per-frame configuration
 ~~~~~~~~~~~~~~~~~~~~~~~
 
 The per-frame fields are shadowed. Host writes land in the shadow
-(``FRAME_CFG0``, ``FRAME_CFG1``). The resampler pulses a commit on the first
-TX-grid sample of every frame, and in that cycle the register file copies
-the shadow into entry ``o_commit_gen`` of the two-entry table that the later
-units read. While the chain is disabled both entries follow the shadow, one
+(``FRAME_CFG0``, ``FRAME_CFG1``). The resampler pulses a commit with the
+first TX-grid sample it emits of every frame (sample 0 of symbol 0, or the
+next emitted sample if a window error dropped it) and with the first sample
+after a re-anchor. In that cycle the register file copies the shadow into
+entry ``o_commit_gen`` of the two-entry table that the later units read. While the chain is disabled both entries follow the shadow, one
 cycle behind it.
 
 ======  ==================  ======  ===========  ====  ==========================================
