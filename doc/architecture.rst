@@ -148,6 +148,53 @@ SRAM                                   every array above 4,096 bits in
                                        ``cup_ram_sp``, tiled onto one-port macros
 =====================================  ==============================================
 
+Synthesis
+---------
+
+``make synth`` synthesizes the whole design at the ASAP7 slow corner against
+2.5 ns. The layout estimate meets the clock with 28 ps to spare, with
+413,650 cells, 100,141 of them registers, and 131,453 um^2 of cell area. A
+second run with the unit boundaries kept gives the split below (SRAM as macro
+capacity).
+
+=========  =======  =========  =========
+unit       cells    registers  SRAM bits
+=========  =======  =========  =========
+chest      144,139  34,210     399,360
+fft        48,659   11,573     522,240
+regs       43,459   8,825      0
+acq        42,094   9,123      210,944
+eq         32,009   4,829      0
+resamp     28,204   7,754      0
+ephem      22,399   6,159      0
+derot      17,069   6,635      0
+switch     15,032   5,630      0
+loops      8,739    2,338      0
+timebase   7,338    1,566      0
+llr_out    6,748    1,686      479,232
+ingest     807      195        0
+total      416,961  100,653    1,611,776
+=========  =======  =========  =========
+
+The ten worst endpoints of the ideal-clock report, before repair, are all in
+the equalizer and the resampler. The layout estimate above includes the
+repair that closes them.
+
+==  ======  ====================================  ==========
+#   unit    endpoint                              slack (ps)
+==  ======  ====================================  ==========
+1   eq      ``u_scale.scale_r10[19]``             -494
+2   eq      ``u_scale.scale_r10[18]``             -474
+3   eq      ``u_scale.scale_r10[17]``             -404
+4   eq      ``u_scale.scale_r10[16]``             -376
+5   resamp  ``u_farrow.high_r[1][2][30]``         -349
+6   resamp  ``u_farrow.high_r[1][2][31]``         -338
+7   eq      ``u_llr_q.part_low_r11[2][39]``       -315
+8   eq      ``u_llr_q.part_high_r11[2][39]``      -307
+9   eq      ``u_llr_q.part_low_r11[2][38]``       -297
+10  eq      ``u_scale.scale_r10[15]``             -297
+==  ======  ====================================  ==========
+
 Unit notes
 ----------
 
