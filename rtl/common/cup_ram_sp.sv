@@ -48,7 +48,10 @@ module cup_ram_sp #(
     logic [ROW_W-1:0] row_sel;
     logic [TILE_ADDR_W-1:0] tile_addr;
 
-    assign wdata_pad = (COLS * TILE_WIDTH)'(i_wdata);
+    always_comb begin
+      wdata_pad            = '0;
+      wdata_pad[WIDTH-1:0] = i_wdata;
+    end
     assign tile_addr = TILE_ADDR_W'({{TILE_ADDR_W{1'b0}}, i_addr});
 
     // ROW SELECT
@@ -63,10 +66,10 @@ module cup_ram_sp #(
         end
       end
 
-      assign o_rdata = WIDTH'(tile_rdata[row_sel_r]);
+      assign o_rdata = tile_rdata[row_sel_r][WIDTH-1:0];
     end else begin : g_one_row
       assign row_sel = '0;
-      assign o_rdata = WIDTH'(tile_rdata[0]);
+      assign o_rdata = tile_rdata[0][WIDTH-1:0];
     end
 
     for (genvar row = 0; row < ROWS; row++) begin : g_row
