@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Register table of the control-plane testbench, read from the register map of doc/interface.rst."""
+"""Register table of the control-plane testbench, read from the register map of the interface specification."""
 import argparse
 import os
 import re

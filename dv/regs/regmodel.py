@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Build the testbench's register model from the register tables of doc/interface.rst."""
+"""Build the testbench's register model from the register tables of the interface specification."""
 import argparse
 import os
 import re
