@@ -45,7 +45,15 @@ module tb_top;
   assign probe_txs = dut.txs;
   assign probe_mode = dut.mode;
 
-  cup_rx_top dut (
+  // A steering build runs the time base on the shortened second of the PPS tests
+`ifdef TB_STEER
+  localparam int unsigned STEER_PPS_PERIOD = 200_000;
+  `define TB_TOP_PARAMS .PPS_PERIOD(STEER_PPS_PERIOD), .ACQ_WINDOW(40), .KP_SHIFT(13), .KI_SHIFT(19), .FREQ_SHIFT(9)
+`else
+  `define TB_TOP_PARAMS
+`endif
+
+  cup_rx_top #(`TB_TOP_PARAMS) dut (
       .i_clk        (clk),
       .i_rst_n      (bus.rst_n),
       .i_pps        (pps),
@@ -118,6 +126,8 @@ module tb_top;
   longint unsigned slot_t_last;
   longint slot_cycle_last;
   longint slot_logged;
+  longint steer_steps;  // cycles whose T step is not exactly one sample
+  longint steer_first;
 
   // receiver mode seen at the top
   int mode_now;
@@ -245,6 +255,10 @@ module tb_top;
             "seed", 1
         )) + 303
     );
+`ifdef TB_STEER
+    if (cfg.text("pps", "off") == "on" && cfg.number("pps_period", 0.0) != real'(STEER_PPS_PERIOD))
+      $fatal(1, "pps_period must be %0d in the steering build", STEER_PPS_PERIOD);
+`endif
     gap_rng = new(64'(cfg.whole("seed", 1)) + 404);
     gap_chance = cfg.number("gap_chance", 0.0);
     strict = !cfg.is_set("resets");
@@ -693,6 +707,14 @@ module tb_top;
     t_ring[input_cycle%T_RING] = probe_slot.t;
     t_ring_last = input_cycle;
 
+    if (slot_cycle_last == input_cycle - 1 && probe_slot.t - slot_t_last != 65536) begin
+      if (steer_steps == 0) steer_first = input_cycle;
+      steer_steps++;
+    end
+    foreach (switches[n])
+    if (switches[n].due_cycle < 0 && probe_slot.t >= 64'(host.host_t(switches[n].at)) << 16)
+      switches[n].due_cycle = input_cycle;
+
     // every 256 cycles and around every step of T
     if (slot_cycle_last == input_cycle - 1 && (probe_slot.t - slot_t_last > 65538 ||
                                                probe_slot.t - slot_t_last < 65534)) begin
@@ -1126,11 +1148,43 @@ module tb_top;
     end
   endtask
 
+`ifdef TB_STEER
+  // Gains per edge of the full second, scaled to the shortened one
+  task automatic write_time_base();
+    host.write_quiet("TB_KP", TB_KP, 32'(cfg.whole("tb_kp", 42950)));
+    host.write_quiet("TB_KI", TB_KI, 32'(cfg.whole("tb_ki", 42950)));
+    host.write_quiet("TB_PPS_WINDOW", TB_PPS_WINDOW, 32'(cfg.whole("tb_pps_window", 64)));
+    host.write_quiet("TB_GOOD_EDGES", TB_GOOD_EDGES, 32'(cfg.whole("tb_good_edges", 3)));
+  endtask
+
+  // T must leave the nominal step before the first switch is due
+  function automatic void check_steering();
+    longint first_due = -1;
+    foreach (switches[n])
+    if (switches[n].due_cycle >= 0 && (first_due < 0 || switches[n].due_cycle < first_due))
+      first_due = switches[n].due_cycle;
+    $fdisplay(targets_fd, "t_steps_off_nominal %0d 0 %0d", steer_steps, steer_steps > 0);
+    $fdisplay(targets_fd, "t_first_steer_cycle %0d %0d %0d", steer_first, first_due,
+              steer_first >= 0 && (first_due < 0 || steer_first < first_due));
+    if (steer_steps == 0)
+      fail("T stepped by exactly one sample in every cycle, so no PPS edge steered it");
+    else if (first_due >= 0 && steer_first >= first_due)
+      fail($sformatf(
+           "T first left the nominal step in cycle %0d, not before the switch due in %0d",
+           steer_first,
+           first_due
+           ));
+  endfunction
+`endif
+
   // Configuration, epoch, first segment and enable after a reset release
   task automatic bring_up();
     bit [31:0] value;
     longint done;
     int f = next_frame(bus.cycle + SEGMENT_LEAD);
+`ifdef TB_STEER
+    write_time_base();
+`endif
     frame_config((f < frames) ? f : frames - 1);
     host.tx_epoch(tx_epoch);
     segment_start = host.origin + SEGMENT_LEAD;
@@ -1555,15 +1609,29 @@ module tb_top;
         fail($sformatf("switch %0d at cycle %0d: %0d marked slots", n, item.at, item.marks));
         continue;
       end
-      $fdisplay(targets_fd, "switch%0d_mark_error %0d 0 %0d", n, item.mark_cycle - item.at,
-                item.mark_cycle == item.at);
-      if (cfg.text("pps", "off") != "on" && item.mark_cycle != item.at)
-        fail($sformatf(
-             "switch %0d: applied on input cycle %0d, commanded cycle %0d",
-             n,
-             item.mark_cycle,
-             item.at
-             ));
+      if (cfg.text("pps", "off") != "on") begin
+        $fdisplay(targets_fd, "switch%0d_mark_error %0d 0 %0d", n, item.mark_cycle - item.at,
+                  item.mark_cycle == item.at);
+        if (item.mark_cycle != item.at)
+          fail($sformatf(
+               "switch %0d: applied on input cycle %0d, commanded cycle %0d",
+               n,
+               item.mark_cycle,
+               item.at
+               ));
+      end else begin
+        // A steered T reaches SW_TIME away from the commanded cycle
+        $fdisplay(targets_fd, "switch%0d_mark_error %0d 0 %0d", n,
+                  item.mark_cycle - item.due_cycle, item.mark_cycle == item.due_cycle);
+        $fdisplay(targets_fd, "switch%0d_due_offset %0d 0 1", n, item.due_cycle - item.at);
+        if (item.mark_cycle != item.due_cycle)
+          fail($sformatf(
+               "switch %0d: applied on input cycle %0d, first slot with T >= SW_TIME on %0d",
+               n,
+               item.mark_cycle,
+               item.due_cycle
+               ));
+      end
       if (!item.disc_seen) fail($sformatf("switch %0d: no resampler discontinuity after it", n));
       if (!item.step_seen) fail($sformatf("switch %0d: ephemeris stream never passed it", n));
       else if (item.kind == "sat") begin
@@ -1791,6 +1859,9 @@ module tb_top;
     end
     check_acquisition(seen);
     check_switches(seen);
+`ifdef TB_STEER
+    check_steering();
+`endif
     check_targets();
     failures += board.errors + host.errors;
     $display("LLR symbols delivered %0d, flagged %0d, missing %0d, beats %0d", board.delivered,
@@ -1859,6 +1930,8 @@ module tb_top;
     t_ring_last = -1;
     slot_cycle_last = -10;
     slot_logged = -1;
+    steer_steps = 0;
+    steer_first = -1;
     mode_now = 0;
     tracking_since = 0;
     saw_holdover = 0;

@@ -847,6 +847,7 @@ package tb_top_pkg;
     longint done;
     int marks;
     longint mark_cycle;
+    longint due_cycle;  // first slot with T >= SW_TIME
     bit disc_seen;
     bit step_seen;  // the ephemeris stream passed SW_TIME
     longint fcw_step;
@@ -869,6 +870,7 @@ package tb_top_pkg;
       done = -1;
       marks = 0;
       mark_cycle = -1;
+      due_cycle = -1;
       disc_seen = 0;
       step_seen = 0;
       fcw_step = 0;

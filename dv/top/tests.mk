@@ -13,7 +13,7 @@ TOP_LOOP_TESTS := top_acq_16qam top_acq_doppler_zero top_acq_retry top_acq_decoy
   top_acq_noise top_cfo_rate top_cfo_norate top_timing_drift23 top_timing_echo \
   top_evm_loops_snr10 top_evm_loops_snr25 top_reset_acq top_blockage_reacq top_skip_boundary_loop \
   top_switch_beam top_switch_sat top_switch_lead top_switch_late top_switch_cancel top_switch_table \
-  top_switch_acq top_switch_stall top_switch_two_sat top_timing_pullin top_timing_snr10
+  top_switch_acq top_switch_stall top_switch_two_sat top_timing_pullin top_timing_snr10 top_switch_pps
 # The 100 ms blockage writes no input record; the testbench checks it alone
 TOP_LONG_BENCH_TESTS := top_blockage_100ms
 TOP_TESTS := top_models $(TOP_CHAIN_TESTS) top_skip_boundary top_omit_boundary $(TOP_PPS_TESTS) \
@@ -21,9 +21,13 @@ TOP_TESTS := top_models $(TOP_CHAIN_TESTS) top_skip_boundary top_omit_boundary $
 TOP_LONG_TESTS := $(TOP_LONG_CHAIN_TESTS) $(TOP_LONG_BENCH_TESTS)
 TOP_SIM_SEED ?= 1
 
+# Chain tests whose PPS loop steers T build the testbench on the shortened second
+TOP_STEER_TESTS := top_switch_pps
+
 # $(1) test name; run folder $(BUILD)/top/$(1)
 top_gen = $(PYTHON) dv/model/gen_tx.py dv/tests/cases/$(1).cfg $(BUILD)/top/$(1)
-top_sim = $(call sim_run,dv/top/tb_top.f,tb_top,$(TOP_SIM_SEED),+dir=$(BUILD)/top/$(1) \
+top_list = dv/top/$(if $(filter $(TOP_STEER_TESTS),$(1)),tb_top_steer.f,tb_top.f)
+top_sim = $(call sim_run,$(call top_list,$(1)),tb_top,$(TOP_SIM_SEED),+dir=$(BUILD)/top/$(1) \
   $(call sim_random_start,$(TOP_SIM_SEED),cup_rx_top))
 # The EVM sweep measures against the ideal floating-point receiver; the other
 # chain tests compare LLRs against a model with the specified Farrow interpolator.

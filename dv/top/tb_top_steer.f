@@ -1,0 +1,2 @@
++define+TB_STEER
+-f dv/top/tb_top.f
