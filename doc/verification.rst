@@ -107,6 +107,11 @@ top_switch_*           beam and satellite switches mid-symbol, exactly at
                        conflict, cancel and clear-all, two satellite switches
                        armed together, a switch during acquisition and one
                        during a sink stall
+top_switch_pps         a beam switch while the PPS loop steers T: the time
+                       base runs on a 200,000-cycle second with a 4 ppm fast
+                       clock, the reference takes T of every slot from the
+                       run's log, and the switch must land on the first slot
+                       whose T reaches ``SW_TIME``
 top_skip_boundary_loop a resampler skip on a symbol boundary with the loops
                        closed
 top_blockage_reacq     a short blockage with HOLDOVER and reacquisition
