@@ -334,6 +334,14 @@ module tb_top;
     end
   endfunction
 
+  // RESET
+  // The first release and the block resets come from different processes,
+  // each with a variable of its own, so the reset has a single driver.
+  logic rst_released = 1'b0;
+  logic rst_block = 1'b0;
+
+  assign bus.rst_n = rst_released && !rst_block;
+
   // TICK
   // One process owns the per-cycle work, so the order inside a cycle is fixed:
   // monitors see the cycle that just ended, then drivers set the next one.
@@ -345,7 +353,7 @@ module tb_top;
       started = 1;
       cycle_now = 0;
       release_time = $realtime;
-      bus.rst_n <= 1;
+      rst_released <= 1;
     end
     if (started) begin
       bus.cycle <= cycle_now;
@@ -1318,7 +1326,7 @@ module tb_top;
     longint release_cycle;
     hold_poll();
     @(posedge clk);
-    bus.rst_n <= 0;
+    rst_block <= 1;
     $fdisplay(regs_fd, "%0d RESET 0", bus.cycle + 1);
     // The first cycle after the reset carries a sample and TREADY, and the
     // input stays quiet until the drop count is read, so that it reads 1.
@@ -1327,7 +1335,7 @@ module tb_top;
     quiet_to = first_block_cycle + 12;
     first_cycle_seen = 0;
     repeat (length) @(posedge clk);
-    bus.rst_n <= 1;
+    rst_block <= 0;
     release_cycle = bus.cycle + 1;
     host.origin = release_cycle;
     host.ctrl = 0;
@@ -1899,7 +1907,6 @@ module tb_top;
   endfunction
 
   initial begin
-    bus.rst_n = 0;
     bus.cycle = -1;
     bus.sink_hold = 0;
     bus.mid_packet = 0;
