@@ -123,6 +123,19 @@ Known weaknesses
   the real size), and the event-FIFO proof is unbounded only at 3 codes and
   4 entries.
 
+Coverage
+--------
+
+* Verilator 5.052 stops with an internal fault in its delayed-assignment
+  pass while it builds the chain testbench ``tb_top``, so the chain tests do
+  not count toward line and branch coverage. The control-plane tests cover
+  the top level there, and the simulator runs every chain test in
+  ``make test``.
+* ``ingest_random`` fails in Verilator only: the assertion
+  ``a_sample_dropped`` fires at cycle 100,008 of the random run, while the
+  simulator passes the same test. The cause is not found, and the test is in
+  the coverage run's known-failure list.
+
 Sign-off steps not run
 ----------------------
 
