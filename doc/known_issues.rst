@@ -46,6 +46,10 @@ Targets
   pipelined further, and the resampler's second attempt (a copy of ``mu``
   per part) was merged away by synthesis. Place and route will show whether
   repair closes them.
+* The switch table holds 5,630 registers, most of them the entries' copies
+  of the ephemeris polynomials (four entries of 512 bits), a next-switch
+  copy kept for timing, and the held copy that the ephemeris predictor
+  reads.
 * In the FFT, resampler, derotator and channel estimator no stage holds more
   than one 16x16 product or one add of 32 bits, except the micro-rotations
   of the channel estimator's vectoring CORDIC for the pilot correlation
@@ -128,9 +132,12 @@ Coverage
 
 * Verilator 5.052 stops with an internal fault in its delayed-assignment
   pass while it builds the chain testbench ``tb_top``, so the chain tests do
-  not count toward line and branch coverage. The control-plane tests cover
-  the top level there, and the simulator runs every chain test in
-  ``make test``.
+  not count toward line and branch coverage. The control-plane tests
+  (``ctrl_*``) build in Verilator but fail there, because their first APB
+  access never completes, while the simulator passes them. So no test
+  covers ``cup_rx_top.sv`` itself in the coverage run, and the coverage
+  figures are those of the units. The simulator runs every chain and
+  control-plane test in ``make test``.
 * ``ingest_random`` fails in Verilator only: the assertion
   ``a_sample_dropped`` fires at cycle 100,008 of the random run, while the
   simulator passes the same test. The cause is not found, and the test is in
