@@ -206,11 +206,14 @@ Coverage
 --------
 
 Line and branch coverage is measured with Verilator by ``make coverage``,
-which runs the unit tests and a subset of the top-level tests from a random
-register state. It reaches 99.1 % of the RTL's lines and 98.0 % of its
-branches, against a target of 90 %, and 33 of the 34 cover points of the test
-plan. Every exclusion has its reason in the exclusion file, and the per-unit
-results and the cover points are in the coverage note in ``dv/coverage``.
+which runs the unit tests from a random register state. It reaches 99.2 % of
+the units' lines and 98.1 % of their branches, against a target of 90 %, and
+33 of the 34 cover points of the test plan. The chain and control-plane tests
+do not count: Verilator 5.052 cannot build the chain testbench, and the
+control-plane tests fail there although the simulator passes them (see the
+Known issues document). Every exclusion has its reason in the exclusion
+file, and the per-unit results and the cover points are in the coverage note
+in ``dv/coverage``.
 
 Not run
 -------
