@@ -505,4 +505,29 @@ module cup_rx_top
   assign o_obs_bin   = obs.bin;
   assign o_obs_tag   = obs.tag;
 
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  // No port presents or accepts a transfer once the block reset is seen
+  a_quiet_in_reset :
+  assert property (@(posedge i_clk) !i_rst_n |=> !o_llr_tvalid && !o_apb_pready && !o_irq)
+  else $error("transfer offered while the block is in reset");
+
+  a_llr_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_llr_tvalid && !i_llr_tready |=> o_llr_tvalid && $stable(
+      o_llr_tdata
+  ) && $stable(
+      o_llr_tlast
+  ) && $stable(
+      o_llr_tuser
+  ))
+  else $error("LLR beat changed before it was taken");
+
+  a_outputs_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
+      {o_llr_tvalid, o_apb_pready, o_irq, o_obs_valid}
+  ))
+  else $error("unknown control output");
+`endif
+
 endmodule
