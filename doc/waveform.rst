@@ -128,7 +128,7 @@ The receiver maps the input onto the TX grid (derotation by the predicted
 Doppler and the frequency loop, resampling by the predicted delay and the
 timing loop) and takes for every symbol the FFT window that starts at symbol
 sample ``512 - B``, where ``B`` is the backoff from the per-frame
-configuration (default 128). ``Y_s(k)`` is the FFT of that window. The window
+configuration (default 32). ``Y_s(k)`` is the FFT of that window. The window
 start B samples into the prefix makes every estimate include the known ramp
 ``exp(-j*2*pi*k*B/4096)``, which the estimator keeps except where stated.
 
@@ -186,22 +186,20 @@ Log-likelihood ratios
 
 Timing discriminator
   For every pair of pilots of the symbol 12 active indices apart on the same
-  side of DC, ``S = sum of L(a+12) * conj(L(a))``. The delay of the channel's
-  power centroid relative to the window start is
-  ``tau = -angle(S) * 4096 / (2*pi*12)`` samples, and the discriminator is
-  ``tau - B``: it reads zero when the centroid sits B samples after the window
-  start. It is unambiguous over about +-170 samples.
+  side of DC, ``S = sum of L(a+12) * conj(L(a))``. The slope delay is
+  ``tau = -angle(S) * 4096 / (2*pi*12)`` samples relative to the window start,
+  and the discriminator is ``tau - B``. It repeats every 4096/12 = 341.33
+  samples. Its zero lies on the first path only for a single path: echoes
+  turn the slope, so the timing loop subtracts a per-frame offset ``b`` from
+  it (section "Timing loop offset").
 
 Preamble timing discriminator
   Over the even active subcarriers two apart on the same side of DC,
   ``S2 = sum of Hp(k+2) * conj(Hp(k))`` with k and k + 2 both in 2..1600 or
   both in -1600..-2, where ``Hp`` is the preamble's LS estimate. Then
   ``tau = -angle(S2) * 4096 / (2*pi*2)`` samples, and the preamble's
-  discriminator is ``tau - B``. It is unambiguous over about +-1,024
-  samples, and it stays within about 0.02 samples of the power centroid for
-  a -8 dB echo 60 samples late, where the 12-bin slope of the data symbols
-  is off by up to 1.1 samples. It is six times noisier per pair than the
-  12-bin slope.
+  discriminator is ``tau - B``. It is reported in ``CH_TIMING`` and no longer
+  feeds the arrival metric.
 
 EVM
   For a set of data bins with transmitted symbols ``d``,
@@ -215,24 +213,24 @@ Arrival time and acquisition
 ----------------------------
 
 The arrival time of a frame is the receive time of its first TX sample
-through the power centroid of the channel, everywhere: in the timing loop,
-in the per-frame metric and in the testbench's truth. The timing loop drives
-the discriminator above to zero, so the centroid sits B samples after every
-window start.
+through the channel's first path, everywhere: in the timing loop, in the
+per-frame metric and in the testbench's truth. The first path is the
+earliest path whose power stands above a programmed fraction of the
+strongest, located by the power centroid of its neighbourhood (section
+"Delay profile"). Paths closer than about 1.3 samples cannot be told apart
+in the band, so the truth applies the same definition to the noiseless
+tapered profile built from the channel's taps.
 
-The block reports the arrival of frame F as ``T_c + delta``. ``T_c`` is the
-receive time at which the resampler interpolates TX sample ``589824 * F``,
-and ``delta`` is F's preamble timing discriminator, which is the power
-centroid's delay from the TX grid because the window starts B samples into
-the prefix.
+The timing loop holds the first path B samples after every window start.
+B guards only against the first path's jitter and the spread of its main
+lobe (about 2.6 samples each side after the taper), so its default is 32.
+Every path up to 512 - B = 480 samples after the first stays inside the
+prefix, which leaves most of the prefix for the delay spread.
 
-Acquisition finds the preamble's channel impulse response peak, which can
-lie well away from the centroid when echoes are strong. It therefore also
-evaluates the timing discriminator on the preamble's estimate, with the CIR
-peak resolving its ambiguity, and re-anchors the resampler on the
-discriminator's zero rather than on the peak. The timing loop then starts
-with no pull-in while LLRs flow, so the comb never mixes estimates taken at
-different timing.
+Acquisition takes its timing from the first path of the preamble's channel
+impulse response, and initializes the timing loop's offset ``b`` from the
+preamble's 12-bin slope. The timing loop then starts with no pull-in while
+LLRs flow, so the comb never mixes estimates taken at different timing.
 
 Acquisition runs in ACQUIRE and HOLDOVER, one attempt per frame, on the
 preamble that the resampler predicts to start at ``T_p``. It uses the
@@ -267,21 +265,132 @@ Agreement
   plateau's soft edges give no sharper estimate of the arrival at moderate
   SNR, so the agreement is a range.
 
-Centroid
+Preamble slope
   ``S = sum of Hp(k+12) * conj(Hp(k))`` over even k with k and k + 12 both in
-  2..1600 or both in -1600..-2, and ``phi = -angle(S) / (2*pi)``. The
-  fractional peak is ``d = (p+ - p-) / (2 * (2*p0 - p- - p+))``, and
-  ``d = +-1/2`` by the sign of ``p+ - p-`` (0 if equal) when that denominator
-  is not larger than ``|p+ - p-|``. With ``j = round((l_p + d) * 12/4096 -
-  phi)``, the centroid is ``D = (j + phi) * 4096/12 + L``. The term
-  ``L = 4096/(24*pi) * e^3 * ((1/2 + e^2/4) * sin(2*pi*theta) +
+  2..1600 or both in -1600..-2, and ``phi = -angle(S) / (2*pi)``. The slope
+  delay is ``tau_p = phi * 4096/12 + L`` samples from the window start. The
+  term ``L = 4096/(24*pi) * e^3 * ((1/2 + e^2/4) * sin(2*pi*theta) +
   sin(4*pi*theta)/16 + sin(6*pi*theta)/54)``, with ``e = df * 4096`` limited
   to +-1/2 and ``theta = 6u/1601``, removes the bias that a residual CFO
   leaves in the phase slope through the ZC sequence.
 
+First path
+  With ``thr = ACQ_FP_THRESHOLD / 2^16``, the earliest tap ``l_e`` is the tap
+  of smallest ``lambda(l)`` with ``|lambda(l)| <= W``,
+  ``lambda(l) <= lambda(l_p)`` and ``p(l) >= thr * p0``. The path tap ``l_f``
+  is the tap of largest ``p`` among ``l_e .. l_e + 3`` (the earliest on a tie;
+  ``l_f = l_p`` when ``l_p`` is among them). With ``q0``, ``q-`` and ``q+`` the
+  powers at ``l_f``, ``l_f - 1`` and ``l_f + 1``, the fractional lag is
+  ``d = (q+ - q-) / (2 * (2*q0 - q- - q+))``, and ``d = +-1/2`` by the sign of
+  ``q+ - q-`` (0 if equal) when that denominator is not larger than
+  ``|q+ - q-|``. The first path lies ``lambda(l_f) + d`` samples after the
+  reference B samples into the window.
+
 Result
-  The attempt succeeds when all three tests pass. The CFO correction is
-  ``df * 2^48`` in FCW units, added to the frequency loop. The timing
-  correction is ``((D - B + 1024) mod 2048) - 1024`` samples in Q24.40,
-  added to the timing loop, which puts the centroid B samples after the
-  window start. Both are reported on a failure too.
+  The attempt succeeds when the autocorrelation, CIR-peak and agreement tests
+  pass. The CFO correction is ``df * 2^48`` in FCW units, added to the
+  frequency loop. The timing correction is ``lambda(l_f) + d`` samples in
+  Q24.40, added to the timing loop, which puts the first path B samples
+  after the window start. The timing loop's offset is loaded with
+  ``b = wrap(tau_p - B - lambda(l_f) - d)``, where ``wrap`` takes a value
+  into ``[-2048/12, 2048/12)`` modulo 4096/12 samples: the preamble's slope
+  moved by the correction. The corrections are reported on a failure too,
+  and ``b`` is loaded only on success.
+
+Delay profile
+-------------
+
+In TRACK the block measures the channel's delay profile once per comb
+refresh. The profile symbols are the data symbols of pilot phase 3
+(``s = 4, 8, .., 124``), 31 in a frame, whose natural-order pass starts while
+the comb is valid and the mode is TRACK. Each takes the Wiener-interpolated
+estimate ``H(k)`` of its pass (before the CPE rotation, so ``G(k) =
+H(k) * exp(j*phi)`` is not used) on the bins ``k = 3m``,
+``m = -533..533``, ``m != 0``. The entry on DC, which is a null bin, is
+filled from its neighbours with the backoff's ramp taken out, as the odd
+comb entries of the preamble are::
+
+    H(0) = (H(-3) * exp(-j*theta3) + H(3) * exp(j*theta3)) / 2,
+    theta3 = 2*pi*3*B/4096
+
+The entries are tapered and inverse-transformed on 2,048 points::
+
+    v(m)  = cos(pi*m/1068)^2                       m = -533..533
+    h(l)  = sum over m of v(m) * H(3m) * exp(j*2*pi*m*l/2048),   l = 0..2047
+    p(l)  = |h(l)|^2
+
+Tap ``l`` lies ``d(l) = 2*l/3`` samples after the window start for
+``l < 1024`` and ``d(l) = 2*(l - 2048)/3`` otherwise, so the profile is
+unambiguous over 4096/3 = 1,365.33 samples. The scale of ``p`` is the unit's
+own. Each profile ``j`` of a frame also yields its weight
+``w_j = sum of p_j(l)`` over the search span below, and its correction
+``c_j`` (section "Frame arrival").
+
+The frame's powers ``A(l) = sum over j of p_j(l)`` are evaluated once the
+frame closes:
+
+* The search span holds the taps with ``-8 <= d(l) <= 520``, the prefix
+  widened by 8 samples on each side. The floor region holds the taps with
+  ``528 <= d(l) <= 1365.33 - 16``, 8 samples clear of the span on each side.
+  The floor ``f`` is the mean of ``A`` over the floor region.
+* ``A_max`` is the largest ``A`` in the span. With
+  ``thr = PROF_THRESHOLD / 2^16``, a tap of the span is kept when
+  ``A(l) - f > thr * (A_max - f)``. There is no kept tap when
+  ``A_max <= f``.
+* The earliest kept tap ``l_e`` has the smallest ``d(l)``. The path tap
+  ``l_f`` is the tap of largest ``A`` among the taps ``l_e .. l_e + 4``
+  (within 3 samples, the earliest on a tie).
+* The first path ``d_1`` is the power centroid of the taps within 3 samples
+  of it: ``d_1 = sum d(l) * q(l) / sum q(l)`` over ``l_f - 4 .. l_f + 4``,
+  with ``q(l) = max(A(l) - f, 0)``.
+* The kept power is the sum of ``A(l) - f`` over the kept taps, and the last
+  kept tap is the kept tap of largest ``d(l)``.
+* A kept tap with ``d(l) < 0`` or ``d(l) > 512`` lies outside the window's
+  span, which the timing loop treats as a loss of lock.
+
+A frame closes when the resampler commits the next frame's first sample,
+after the profile in progress, if any, has been accumulated. The powers are
+cleared when the comb becomes invalid (acquisition, switch, datapath reset),
+so a frame that sees an invalidation reports only the profiles taken after
+it. A frame with no profile or no kept tap reports no arrival.
+
+Frame arrival
+-------------
+
+Each profile locates the first path relative to the mapping of its own
+symbols. With ``D(s)`` the timing loop's delay in effect for the first
+sample of symbol s, ``n(s)`` the number of timing-loop updates applied from
+the frame's first sample to that sample, and ``r(s)`` the loop's rate state
+then (``speed >>> 8`` of the tracking-loops note, in samples per update),
+profile ``j`` of symbol s carries::
+
+    c_j = (D(s) - D(0)) - r(s) * n(s)
+
+which is zero in steady tracking, where the loop's delay moves only by its
+rate. The frame's correction is ``c = sum w_j * c_j / sum w_j``. The block
+reports the arrival of frame F as::
+
+    MET_ARRIVAL = T_c + d_1 - B + c
+
+``T_c`` is the receive time at which the resampler interpolates TX sample
+``589824 * F`` (the commit time), and B is the frame's backoff. The metric
+set of F is latched when its arrival is ready, a few thousand cycles after
+F closes.
+
+Timing loop offset
+------------------
+
+The timing loop's error for a data symbol is ``e = wrap(tau - B - b)``, with
+``tau`` its slope delay and ``wrap`` as above. Over the frame the loop sums
+``v = b + e`` of every record it takes, with the ``b`` in use then, and
+counts the records. When frame F's profile result has a kept tap and the
+frame has at least one record, ``b`` is replaced by::
+
+    b = wrap(sum v / count - (d_1 - B))
+
+which is the frame's mean slope less the first path's position relative to
+the window reference. The new ``b`` applies from the next record. A change
+of ``b`` is a step of the error that the loop pulls in at its bandwidth.
+Acquisition loads ``b`` (section "Result" above). Reset, the datapath reset
+and a switch clear it to zero.
+
