@@ -304,8 +304,8 @@ In TRACK the block measures the channel's delay profile once per comb
 refresh. The profile symbols are the data symbols of pilot phase 3
 (``s = 4, 8, .., 124``), 31 in a frame, whose natural-order pass starts while
 the comb is valid and the mode is TRACK. Each takes the Wiener-interpolated
-estimate ``H(k)`` of its pass (before the CPE rotation, so ``G(k) =
-H(k) * exp(j*phi)`` is not used) on the bins ``k = 3m``,
+estimate ``H(k)`` of its pass (the CPE rotation changes no power, so
+``G(k)`` serves as well) on the bins ``k = 3m``,
 ``m = -533..533``, ``m != 0``. The entry on DC, which is a null bin, is
 filled from its neighbours with the backoff's ramp taken out, as the odd
 comb entries of the preamble are::
@@ -322,7 +322,8 @@ The entries are tapered and inverse-transformed on 2,048 points::
 Tap ``l`` lies ``d(l) = 2*l/3`` samples after the window start for
 ``l < 1024`` and ``d(l) = 2*(l - 2048)/3`` otherwise, so the profile is
 unambiguous over 4096/3 = 1,365.33 samples. The scale of ``p`` is the unit's
-own. Each profile ``j`` of a frame also yields its weight
+own, and the same for every profile of a frame whatever the symbols' FFT
+exponents. Each profile ``j`` of a frame also yields its weight
 ``w_j = sum of p_j(l)`` over the search span below, and its correction
 ``c_j`` (section "Frame arrival").
 
