@@ -647,6 +647,7 @@ module cup_acq
           ok: result_ok_r,
           cfo: result_cfo_r,
           timing: result_timing_r,
+          offset: '0,
           frame: result_frame_r
       };
 

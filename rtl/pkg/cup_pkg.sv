@@ -18,7 +18,7 @@ package cup_pkg;
   localparam int unsigned MAX_DATA_BINS = 2934;
   localparam int unsigned MAX_SYM_BEATS = 2934;
   localparam int unsigned LLRS_PER_BEAT = 8;
-  localparam int unsigned BACKOFF_DEFAULT = 128;
+  localparam int unsigned BACKOFF_DEFAULT = 32;
 
   // WIDTHS
   localparam int unsigned SAMPLE_W = 16;
@@ -209,6 +209,7 @@ package cup_pkg;
     logic [15:0] ac_threshold;    // unsigned Q1.15
     logic [15:0] peak_threshold;  // unsigned Q8.8
     logic [9:0]  agree_tol;       // samples
+    logic [15:0] fp_threshold;    // first-path fraction of the CIR peak, unsigned Q0.16
   } acq_cfg_t;
 
   // One pulse per attempt. The corrections are relative to the loop state
@@ -218,6 +219,7 @@ package cup_pkg;
     logic               ok;
     fcw_t               cfo;     // frequency correction, 2^-48 cycles per sample
     delay_t             timing;  // delay correction, Q24.40 samples
+    delay_t             offset;  // timing-loop offset b, Q24.40 samples
     logic [FRAME_W-1:0] frame;   // frame of the measured preamble
   } acq_result_t;
 
@@ -252,6 +254,14 @@ package cup_pkg;
     logic [7:0]       lock_count;
     logic [15:0]      lol_threshold;   // pilot SNR, unsigned Q8.8
     logic [7:0]       lol_count;
+    logic [15:0]      fl_lock_threshold;  // CPE residual, 2^-16 cycles
+    logic [7:0]       fl_lock_count;
+    logic [15:0]      fl_lol_threshold;
+    logic [7:0]       fl_lol_count;
+    logic [15:0]      tl_lock_threshold;  // timing error, Q8.8 samples
+    logic [7:0]       tl_lock_count;
+    logic [15:0]      tl_lol_threshold;
+    logic [7:0]       tl_lol_count;
   } loop_cfg_t;
 
   // Corrections held by the derotator and the resampler. They take fcw and
@@ -269,8 +279,41 @@ package cup_pkg;
     logic [1:0] timing_gear;
     fcw_t       freq_corr;
     delay_t     delay_corr;
+    delay_t     timing_offset;  // b, Q24.40 samples
     count_t     lock_lost_count;
   } loop_status_t;
+
+  // Timing-loop state that the delay profile reads for the arrival correction
+  typedef struct packed {
+    logic   update;  // one timing-loop update applied in this cycle
+    delay_t rate;    // rate state, Q24.40 samples per update
+  } tl_state_t;
+
+  // DELAY PROFILE
+  // Wiener estimate of one bin of a natural-order pass, in increasing k
+  typedef struct packed {
+    logic             valid;
+    logic             first;
+    logic             last;
+    logic             refresh;  // pass of a profile symbol: pilot phase 3, comb valid, TRACK
+    cplx16_t          h;
+    logic [BIN_W-1:0] bin;
+    sym_tag_t         tag;
+  } prof_in_t;
+
+  // One pulse per closed frame
+  typedef struct packed {
+    logic                 valid;
+    logic [FRAME_W-1:0]   frame;
+    logic                 found;       // a kept tap exists, the arrival is valid
+    logic                 outside;     // a kept tap outside the window's span
+    logic [7:0]           count;       // profiles accumulated
+    logic [BACKOFF_W-1:0] backoff;     // B of the frame's profiles
+    logic signed [31:0]   first_path;  // d_1, Q16.16 samples from the window start
+    logic signed [31:0]   last_tap;    // Q16.16 samples from the window start
+    logic [31:0]          kept_power;
+    logic signed [31:0]   offset;      // d_1 - B + c, Q16.16 samples, added to the commit time
+  } prof_result_t;
 
   // SWITCH TABLE
   localparam int unsigned SW_ENTRIES = 4;
