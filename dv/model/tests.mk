@@ -1,5 +1,5 @@
 # REFERENCE MODEL SELF-TESTS
-MODEL_TESTS := model_waveform model_receiver model_checker model_sync model_targets
+MODEL_TESTS := model_waveform model_receiver model_checker model_sync model_targets model_profile
 TESTS += $(MODEL_TESTS)
 
 .PHONY: test-model $(MODEL_TESTS)
@@ -12,6 +12,9 @@ model_receiver:
 
 model_sync:
 	$(call run_test,model_sync,$(PYTHON) dv/model/tests/test_sync.py)
+
+model_profile:
+	$(call run_test,model_profile,$(PYTHON) dv/model/tests/test_profile.py)
 
 model_targets:
 	$(call run_test,model_targets,$(PYTHON) dv/model/tests/test_targets.py)
