@@ -111,7 +111,7 @@ field                     format
 ``RS_PREAMBLE_T``         predicted receive T of the next preamble's first sample, Q48.16
 ``SW_TIME``               switch apply time, Q48.16, applied on the first sample with
                           T >= SW_TIME
-``MET_ARRIVAL``           T of the frame's power centroid, Q48.16
+``MET_ARRIVAL``           T of the frame's first path, Q48.16
 ``EVQ_T``                 T of the cycle in which the event was raised, Q48.16
 ========================  ============================================================
 
@@ -180,7 +180,8 @@ offset  name            access  reset        impl  fields
 
 MODE uses the receiver-mode codes: 0 DISABLED, 1 ACQUIRE, 2 SYNC, 3 TRACK,
 4 HOLDOVER. DP_RESET_ACTIVE is high while the datapath reset is in effect.
-FREQ_LOCKED and TIMING_LOCKED are the lock flags of ``LOOP_STATUS``.
+FREQ_LOCKED and TIMING_LOCKED are the lock flags of ``LOOP_STATUS``, each
+from its own loop's detector.
 
 ``o_irq`` is ``OR(ERR_STATUS & ERR_ENABLE) | OR(EVT_STATUS & EVT_ENABLE)``,
 registered, so it rises one cycle after the sticky bit or the enable bit is
@@ -361,15 +362,15 @@ offset  name                access  reset        impl  fields
 ======  ==================  ======  ===========  ====  ==========================================
 0x300   FRAME_CFG0          RW      0x00010000   yes   [1:0] MODULATION, [4] WIENER_SET,
                                                        [26:16] ZC_ROOT
-0x304   FRAME_CFG1          RW      0x00800040   yes   [11:0] LLR_SCALE, [24:16] BACKOFF
+0x304   FRAME_CFG1          RW      0x00200040   yes   [11:0] LLR_SCALE, [24:16] BACKOFF
 0x308   FRAME_TAB0_CFG0     RO      0x00010000   yes   table entry 0, layout of FRAME_CFG0
-0x30C   FRAME_TAB0_CFG1     RO      0x00800040   yes   table entry 0, layout of FRAME_CFG1
+0x30C   FRAME_TAB0_CFG1     RO      0x00200040   yes   table entry 0, layout of FRAME_CFG1
 0x310   FRAME_TAB1_CFG0     RO      0x00010000   yes   table entry 1, layout of FRAME_CFG0
-0x314   FRAME_TAB1_CFG1     RO      0x00800040   yes   table entry 1, layout of FRAME_CFG1
+0x314   FRAME_TAB1_CFG1     RO      0x00200040   yes   table entry 1, layout of FRAME_CFG1
 ======  ==================  ======  ===========  ====  ==========================================
 
 The defaults are QPSK, ZC root 1, Wiener set 0, LLR scale 64 (1.0 in
-unsigned Q6.6) and backoff 128. The register file does not check the
+unsigned Q6.6) and backoff 32. The register file does not check the
 fields. The host keeps ZC_ROOT in 1 to 1600 and BACKOFF below 512.
 
 Channel estimator
@@ -431,6 +432,8 @@ offset  name                access  reset        impl  fields
 0x518   ACQ_TIMING          RO      0x00000000   yes   last timing offset, signed Q16.16 samples
 0x51C   ACQ_FAIL_COUNT      RO      0x00000000   yes   failed attempts
 0x520   ACQ_SUCCESS_COUNT   RO      0x00000000   yes   successful attempts
+0x524   ACQ_FP_THRESHOLD    RW      0x00001000   yes   [15:0] first-path fraction of the CIR
+                                                       peak, unsigned Q0.16
 ======  ==================  ======  ===========  ====  ==========================================
 
 The acquisition algorithm is in the waveform and receiver algorithm
@@ -444,7 +447,25 @@ the counts, LAST_OK, ``ACQ_CFO`` and ``ACQ_TIMING``. An attempt is abandoned
 without a result when a switch is applied or the mode leaves ACQUIRE and
 HOLDOVER, and an abort in the cycle of the result does not suppress it. An
 attempt that receives no preamble product or inverse block fails 65,535
-cycles after its gate closes.
+cycles after its gate closes. ``ACQ_FP_THRESHOLD`` is the ``thr`` of the
+first-path search, so the default keeps taps down to 1/16 of the CIR peak.
+A successful result also loads the timing loop's offset (``TL_OFFSET``).
+
+Delay profile
+~~~~~~~~~~~~~
+
+======  ==================  ======  ===========  ====  ==========================================
+offset  name                access  reset        impl  fields
+======  ==================  ======  ===========  ====  ==========================================
+0x560   PROF_THRESHOLD      RW      0x00001000   yes   [15:0] kept-tap fraction of the strongest
+                                                       profile tap, unsigned Q0.16
+======  ==================  ======  ===========  ====  ==========================================
+
+``PROF_THRESHOLD`` is the ``thr`` of the kept-tap test in the waveform and
+receiver algorithm specification, section "Delay profile". It is not
+shadowed. The profile reads it when a frame's powers are evaluated, so a
+write applies from the next evaluation. The profile's results are the
+``MET_FIRST_PATH`` to ``MET_PROFILE`` metrics.
 
 Tracking loops
 ~~~~~~~~~~~~~~
@@ -478,6 +499,16 @@ offset  name                access  reset        impl  fields
 0x644   TL_CORR_LO          RO      0x00000000   yes   delay correction bits 31:0, snapshot
 0x648   TL_CORR_HI          RO      0x00000000   yes   bits 63:32, Q24.40 samples
 0x64C   LOCK_LOST_COUNT     RO      0x00000000   yes   TRACK to HOLDOVER transitions
+0x650   FL_LOCK_CFG         RW      0x00080100   yes   [15:0] CPE-residual lock threshold,
+                                                       2^-16 cycles, [23:16] records
+0x654   FL_LOL_CFG          RW      0x00101000   yes   [15:0] CPE-residual loss-of-lock
+                                                       threshold, 2^-16 cycles, [23:16] records
+0x658   TL_LOCK_CFG         RW      0x00080080   yes   [15:0] timing-error lock threshold,
+                                                       unsigned Q8.8 samples, [23:16] records
+0x65C   TL_LOL_CFG          RW      0x00100800   yes   [15:0] timing-error loss-of-lock
+                                                       threshold, Q8.8 samples, [23:16] records
+0x660   TL_OFFSET           RO      0x00000000   yes   timing-loop offset b, signed Q16.16
+                                                       samples
 ======  ==================  ======  ===========  ====  ==========================================
 
 The pilot SNR is ``CH_PILOT_POWER / CH_NVAR`` and is compared as
@@ -493,11 +524,16 @@ timing discriminator in Q8.8 samples, the frequency loop runs in units of
 * ``freq += (cpe << (36 - K2)) + rate``
 * ``fcw = freq + (cpe << (37 - K1))``, and ``FL_CORR = fcw[63:16]``
 
-The timing loop runs with ``speed`` in 2^-48 samples per symbol and the delay
-in Q24.40 samples:
+The timing loop runs on the error ``e = wrap(t - b)`` of the waveform and
+receiver algorithm specification, section "Timing loop offset", with
+``speed`` in 2^-48 samples per symbol and the delay in Q24.40 samples:
 
-* ``speed += t << (39 - K2)``
-* ``delay += (t << (32 - K1)) + (speed >>> 8)``, and ``TL_CORR = delay``
+* ``speed += e << (39 - K2)``
+* ``delay += (e << (32 - K1)) + (speed >>> 8)``, and ``TL_CORR = delay``
+
+``TL_OFFSET`` is the offset ``b`` in use, bits 55:24 of its Q24.40 value.
+It is replaced once per frame from the frame's profile result, loaded by a
+successful acquisition result, and cleared by a switch and by either reset.
 
 A successful acquisition result is added in any mode and whatever the hold
 bits: ``fcw += cfo << 16``, ``freq = fcw`` and ``delay += timing``. Update n
@@ -507,18 +543,43 @@ from ``GEAR_SCHED0`` and ``GEAR_SCHED1``. A length of 0 skips its gear. The
 count restarts at every entry into TRACK and on a switch. FREQ_GEAR and
 TIMING_GEAR show the gear that the next update of the loop will use.
 
-Lock is declared after ``LOCK_CFG`` count data symbols in a row in TRACK with
-the pilot SNR at or above its threshold, and is held until loss of lock,
-leaving TRACK, a switch or a reset. Loss of lock is declared after
-``LOL_CFG`` count data symbols in a row below its threshold. It moves TRACK to
-HOLDOVER, clears the lock and increments ``LOCK_LOST_COUNT``. A count of 0
-acts as 1. A data symbol whose pilot SNR is below the loss-of-lock threshold
-moves neither loop and does not advance the gear counts, so a fade or a
-blockage leaves the corrections as they were while the loss of lock is
-counted. FREQ_LOCKED is the lock without FREQ_HOLD, and TIMING_LOCKED the
-lock without TIMING_HOLD. A switch zeroes every loop state and correction without an update strobe, because the derotator and the resampler clear their copies on the switch's own sample. A
-discriminator set or an acquisition result in the cycle of a switch is
-dropped.
+Three detectors watch the loops in TRACK, each with a lock count and a
+loss-of-lock count:
+
+===============  ===============  ==============================  ==========================
+detector         settings         measure of a data symbol        lock when the measure is
+===============  ===============  ==============================  ==========================
+pilot SNR        ``LOCK_CFG``,    pilot SNR                       at or above the threshold
+                 ``LOL_CFG``
+frequency loop   ``FL_LOCK_CFG``, ``|cpe|``, 2^-16 cycles         at or below the threshold
+                 ``FL_LOL_CFG``
+timing loop      ``TL_LOCK_CFG``, ``|e|``, Q8.8 samples           at or below the threshold
+                 ``TL_LOL_CFG``
+===============  ===============  ==============================  ==========================
+
+The pilot-SNR detector qualifies the records. A data symbol whose pilot SNR
+is below the ``LOL_CFG`` threshold moves neither loop and does not advance
+the gear counts, so a fade or a blockage leaves the corrections as they were
+while the loss of lock is counted. The loop detectors count only qualified
+records. Each detector declares lock after its lock count of symbols in a
+row on the lock side of its lock threshold, and loss of lock after its
+loss-of-lock count of symbols in a row on the far side of its loss-of-lock
+threshold (below it for the pilot SNR, above it for the loop errors). A count
+of 0 acts as 1. A lock is held until loss of lock, leaving TRACK, a switch or
+a reset.
+
+A profile result with OUTSIDE set (``MET_PROFILE``) is a timing loss of lock
+in the cycle in which it arrives. Any loss of lock in TRACK moves the mode
+to HOLDOVER, clears the locks and increments ``LOCK_LOST_COUNT`` once, also
+when two detectors declare it in the same cycle. FREQ_LOCKED is the
+frequency-loop detector's lock without FREQ_HOLD, and TIMING_LOCKED the
+timing-loop detector's lock without TIMING_HOLD. The pilot-SNR lock is not
+shown.
+
+A switch zeroes every loop state and correction without an update strobe,
+because the derotator and the resampler clear their copies on the switch's
+own sample. A discriminator set or an acquisition result in the cycle of a
+switch is dropped.
 
 Switch table
 ~~~~~~~~~~~~
@@ -563,6 +624,10 @@ together:
 CANCEL frees entry ``CANCEL_INDEX`` and CLEAR_ALL frees every entry, in the
 cycle of the write. An ARM written together with CANCEL or CLEAR_ALL is
 judged after the cancel, and the cancel stands even if the ARM is rejected.
+An accepted ARM fills its entry one cycle after its ``SW_CMD`` write
+completes. Two APB writes complete at least two cycles apart, so a later
+CANCEL or CLEAR_ALL can never be written in the cycle in which an ARM fills
+an entry, and it always finds the entry either free or filled.
 LAST_INDEX is the entry taken, or for a rejected ARM the lowest conflicting
 entry (0 without a conflict). Only ARM updates LAST_INDEX, LAST_REJECTED,
 LAST_LATE and LAST_CONFLICT. ``SW_APPLIED_COUNT`` and ``SW_REJECTED_COUNT``
@@ -570,10 +635,8 @@ are cleared by the datapath reset, like the other chain counters. While the
 datapath reset is in effect a write of ``SW_CMD`` completes with PSLVERR and
 does nothing.
 
-A switch is applied on the first sample with ``T >= SW_TIME``, as long as T
-advances by less than 8 samples per cycle. After a forward jump of T past
-``SW_TIME`` (an epoch load) it is applied three cycles after the first such
-sample. On the applied sample the following change together:
+A switch is applied on the first sample with ``T >= SW_TIME``. On the
+applied sample the following change together:
 
 * a satellite switch loads its entry's polynomials into the active
   ephemeris bank with ``SW_TIME`` as their start and discards a pending
@@ -589,6 +652,24 @@ sample. On the applied sample the following change together:
 A switch applied while ENABLE is low changes the ephemeris and the ZC root
 as usual and leaves the mode DISABLED. Its TX epoch does not persist,
 because the working copy follows ``TX_EPOCH`` while the chain is disabled.
+
+An epoch load (``TB_CMD`` LOAD_EPOCH, taken at a PPS edge) moves T in one
+step, forwards or backwards. In the cycle in which T takes the loaded value,
+every armed entry with ``SW_TIME - T < 0`` for the new T, as a signed 64-bit
+difference, is rejected whole as late:
+
+* the entry is freed and never applies, and a satellite entry's
+  polynomials are discarded (SEG_DISCARDED with the mask of those entries),
+* SW_REJECTED is raised once, with data bit 0 (late) set and bits 7:4
+  holding the mask of the rejected entries, and ERR_STATUS SW_REJECTED is
+  set,
+* ``SW_REJECTED_COUNT`` grows by the number of rejected entries,
+* LAST_INDEX, LAST_REJECTED, LAST_LATE and LAST_CONFLICT keep their values.
+
+An entry with ``SW_TIME`` at or ahead of the new T stays armed and applies on
+the first sample with ``T >= SW_TIME``, which is the load cycle itself when
+the two are equal. The rejection follows the cycle in which T takes the
+value by one cycle, like every other table event.
 
 Event FIFO
 ~~~~~~~~~~
@@ -626,7 +707,8 @@ code  event               data word
 0x07  SEG_EXPIRED         zero
 0x08  SEG_DISCARDED       mask of the switch entries whose segments were discarded
 0x09  SW_APPLIED          switch entry index
-0x0A  SW_REJECTED         [0] late, [1] conflict, [2] table full
+0x0A  SW_REJECTED         [0] late, [1] conflict, [2] table full,
+                          [7:4] entries rejected at an epoch load
 0x0B  SW_CANCELLED        mask of the cancelled switch entries
 0x0C  ACQ_DONE            timing offset, signed Q16.16
 0x0D  ACQ_FAIL            frame number
@@ -675,10 +757,22 @@ The register file measures each frame over a frame interval. The interval
 of frame F opens with the first discriminator set that the channel
 estimator delivers for F (normally the preamble's) and closes with the
 first set delivered for another frame (normally the preamble of F + 1). At
-the close the metrics of F are computed and latched together, within
-50 cycles, into the live set, and EVT_STATUS METRICS_READY is set. A frame
-whose interval is open when the chain is disabled or enters the datapath
-reset is dropped without a set.
+the close the metrics of F are computed, within 50 cycles, and held until
+F's delay-profile result is there. The profile delivers one result for
+every frame that the resampler commits, a few thousand cycles after the
+commit of the next frame, so the result can come before or after the
+close. The held set is latched into the live set together with the result,
+and EVT_STATUS METRICS_READY is set. The latch comes at most 50 cycles after
+the close and at most 4 cycles after the result, whichever is later.
+
+A result is matched to a held set by its frame number. The register file
+keeps the last result that has not been used, so a result that comes before
+its frame's close waits for it. A held set whose result has not come by the
+next close, or by the time the chain is disabled or enters the datapath
+reset, is latched without a result in that cycle. Its ``MET_ARRIVAL``,
+``MET_FIRST_PATH``, ``MET_LAST_TAP``, ``MET_KEPT_POWER`` and ``MET_PROFILE``
+then read zero. A frame whose interval is open when the chain is disabled or
+enters the datapath reset is dropped without a set.
 
 ======  ==================  ======  ===========  ====  ==========================================
 offset  name                access  reset        impl  fields
@@ -695,6 +789,13 @@ offset  name                access  reset        impl  fields
 0x81C   MET_EVM_REF         RO      0x00000000   yes   sum of ``|d|^2`` over the same symbols
 0x820   MET_DROP_COUNT      RO      0x00000000   yes   LLR symbols dropped in the frame
 0x824   MET_GAP_COUNT       RO      0x00000000   yes   input gaps in the frame
+0x828   MET_FIRST_PATH      RO      0x00000000   yes   first path d_1, signed Q16.16 samples
+                                                       from the window start
+0x82C   MET_LAST_TAP        RO      0x00000000   yes   last kept tap, signed Q16.16 samples
+                                                       from the window start
+0x830   MET_KEPT_POWER      RO      0x00000000   yes   kept power, the profile's scale
+0x834   MET_PROFILE         RO      0x00000000   yes   [7:0] COUNT, [8] ARRIVAL_VALID,
+                                                       [9] OUTSIDE
 ======  ==================  ======  ===========  ====  ==========================================
 
 Reading ``MET_FRAME`` returns the frame number of the live set and copies
@@ -717,16 +818,25 @@ number and every sum runs over them.
    * - register
      - value
    * - ``MET_ARRIVAL``
-     - ``C + 2^8 * tp``, modulo 2^64. C is the resampler's commit time of
-       F, the receive time in Q48.16 at which F's first TX sample is
-       interpolated, taken at the last commit of F's frame generation
-       before the close. ``tp`` is ``CH_TIMING`` of F's preamble set, the
-       preamble discriminator in signed Q8.8 samples, and zero when the
-       interval was opened by a data-symbol set. The timing of data-symbol
-       sets does not enter. When the resampler re-anchors inside F after
-       its preamble (the frame that was acquired, or a switch), C follows
-       the new mapping while ``tp`` was measured on the old one, so that
-       set does not give F's arrival. It is latched before TRACK begins.
+     - ``C + o``, modulo 2^64, when ARRIVAL_VALID is set, and zero in both
+       halves otherwise. C is the resampler's commit time of F, the receive
+       time in Q48.16 at which F's first TX sample is interpolated, taken at
+       the last commit of F's frame generation before the close. ``o`` is
+       the profile result's offset ``d_1 - B + c`` in signed Q16.16
+       samples, sign-extended to 64 bits (waveform and receiver algorithm
+       specification, section "Frame arrival").
+   * - ``MET_FIRST_PATH``
+     - The result's ``d_1`` when ARRIVAL_VALID is set, zero otherwise.
+   * - ``MET_LAST_TAP``
+     - The position of the result's last kept tap when ARRIVAL_VALID is
+       set, zero otherwise.
+   * - ``MET_KEPT_POWER``
+     - The result's kept power, the sum of ``A(l) - f`` over the kept taps,
+       when ARRIVAL_VALID is set, zero otherwise.
+   * - ``MET_PROFILE``
+     - COUNT is the number of profiles accumulated for F, ARRIVAL_VALID
+       that F has a kept tap and OUTSIDE that a kept tap lies outside the
+       window's span. All three are zero for a set latched without a result.
    * - ``MET_CFO``
      - ``floor((E + L) / 2^8)``, saturated to the signed 32-bit range. E is
        the ephemeris FCW and L the frequency-loop correction (``FL_CORR``),
@@ -924,6 +1034,20 @@ are where a host access meets the hardware, or two hardware requests meet.
      - Reading ``MET_FRAME`` copies the latched set into a read bank, which
        is held until ``MET_FRAME`` is read again. A frame end between the
        host's reads changes only the live set.
+   * - profile result of F before the close of F, or after it
+     - Both orders give the same set. The set is latched once both the
+       computed metrics and the result are there.
+   * - profile result in the cycle of the next close
+     - The result comes too late. The held set is latched without it, and
+       the result is kept for a later match.
+   * - epoch load while switches are armed
+     - Every armed entry whose time lies before the new T is rejected as
+       late and freed. The others stay armed and apply on their own sample
+       (section "Switch table").
+   * - CANCEL of an entry that an ARM is filling
+     - Cannot happen, because the fill comes one cycle after the ARM write
+       and the next APB write completes two cycles after it at the
+       earliest. The design asserts it.
    * - discriminator set read across a symbol end
      - As for the metrics, with ``CH_DISC_TAG`` as the first register.
    * - event push and pop on a full FIFO in one cycle
