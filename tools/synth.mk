@@ -11,13 +11,25 @@ SLOW_LIBS = \
   $(ASAP7_LIB_DIR)/fakeram7_256x32.lib
 
 SYN_DIR = $(BUILD)/synth
+SYN_TOP ?= $(TOP)
+SYN_F ?= $(RTL_F)
+SYN_SDC ?= syn/$(SYN_TOP).sdc
 
+# Units of the per-unit split: the modules that the top level instantiates
+SYN_UNITS ?= $(sort $(shell grep -oE '^\s+cup_[a-z_]+\s+(\#\(|u_)' rtl/cup_rx_top.sv | awk '{print $$1}'))
+
+# $(1) run name, $(2) kept units or -
+synth_cmd = mkdir -p $(SYN_DIR) && $(SYN_EXE) tools/synth.tcl $(SYN_TOP) $(SYN_F) $(SYN_SDC) \
+  $(SYN_DIR)/$(1).v $(JOBS) $(2) $(SLOW_LIBS) > $(SYN_DIR)/$(1).log 2>&1 || \
+  { tail -30 $(SYN_DIR)/$(1).log; exit 1; }
+
+# Flat build: layout estimate, ideal-clock endpoints before repair, worst paths
 synth:
-	@mkdir -p $(SYN_DIR)
-	$(SYN_EXE) --top $(TOP) $(addprefix --lib ,$(SLOW_LIBS)) \
-	  --threads $(JOBS) --dont-use '*x1p*_ASAP7*' --dont-use '*xp*_ASAP7*' \
-	  --dont-use 'SDF*' --dont-use 'ICG*' --same-polarity \
-	  --sdc syn/$(TOP).sdc -o $(SYN_DIR)/$(TOP).v \
-	  -f $(RTL_F) \
-	  > $(SYN_DIR)/synth.log 2>&1 || { tail -30 $(SYN_DIR)/synth.log; exit 1; }
-	@grep -iE "slack|cells|area|WNS|TNS" $(SYN_DIR)/synth.log | tail -20
+	@$(call synth_cmd,$(SYN_TOP),-)
+	@grep -E "FLOW-04[0-9]" $(SYN_DIR)/$(SYN_TOP).log
+	@sed -n '/^=== IDEAL CLOCK ENDPOINTS/,/^=== IDEAL CLOCK WORST/p' $(SYN_DIR)/$(SYN_TOP).log | head -40
+
+# Build with the unit boundaries kept, for cells and area by unit
+synth-units:
+	@$(call synth_cmd,$(SYN_TOP)_units,"$(SYN_UNITS)")
+	@sed -n '/^=== CELLS BY MODULE/,$$p' $(SYN_DIR)/$(SYN_TOP)_units.log | head -60

@@ -1,0 +1,53 @@
+# ARGUMENTS
+# UNITS names the modules kept whole for the per-unit split, or is "-"
+lassign $argv top file_list sdc netlist threads units
+set libs [lrange $argv 6 end]
+
+# FILE LISTS
+proc read_list {path} {
+  set files {}
+  set channel [open $path r]
+  foreach line [split [read $channel] "\n"] {
+    set line [string trim $line]
+    if {$line eq "" || [string match "#*" $line] || [string match "//*" $line]} {
+      continue
+    }
+    if {[string match "-f *" $line]} {
+      lappend files {*}[read_list [string trim [string range $line 3 end]]]
+    } else {
+      lappend files $line
+    }
+  }
+  close $channel
+  return $files
+}
+
+# LIBRARIES AND CELLS
+set_thread_count $threads
+read_liberty {*}$libs
+set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
+set_design_rules -same_polarity
+
+# DESIGN
+read_rtl -top $top {*}[read_list $file_list]
+if {$units ne "-"} {
+  set_keep_hierarchy {*}$units
+}
+read_sdc $sdc
+
+# BUILD AND REPORTS
+synthesize
+puts "=== RESULTS"
+report_results
+if {$units ne "-"} {
+  puts "=== CELLS BY MODULE"
+  report_cell_usage
+} else {
+  puts "=== IDEAL CLOCK ENDPOINTS"
+  report_checks -path_count 200 -slack_max 0 -format end
+  puts "=== IDEAL CLOCK WORST PATH"
+  report_checks -path_count 3 -format full
+  puts "=== ESTIMATE"
+  report_estimate -path_count 4
+}
+write_netlist $netlist
