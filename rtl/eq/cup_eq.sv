@@ -168,7 +168,13 @@ module cup_eq
   logic signed [NORM_W-1:0] un_i_r5;
   logic signed [NORM_W-1:0] un_q_r5;
 
-  assign wp_product = pn_r4 * amplitude(modulation_r[3]);
+  logic [AMP_W-1:0] amp_r4;
+
+  always_ff @(posedge i_clk) begin
+    amp_r4 <= amplitude(modulation_r[2]);
+  end
+
+  assign wp_product = pn_r4 * amp_r4;
 
   always_ff @(posedge i_clk) begin
     wp_r5          <= wp_product[AMP_W-GUARD_W+:WP_W];

@@ -11,15 +11,21 @@ module cup_eq_scale
     output logic signed [     NEXP_W+1:0] o_exponent     // nvar exponent minus scale exponent
 );
 
-  localparam int unsigned S1_W = LLR_SCALE_W + MANT_W - 1;
+  localparam int unsigned WEIGHT_W = LLR_SCALE_W + AMP_W;
+  localparam int unsigned WEIGHT_EXP_W = $clog2(WEIGHT_W);
+  localparam int unsigned HALF_W = MANT_W / 2;
+  localparam int unsigned PART_W = MANT_W + HALF_W;
+  localparam int unsigned S1_W = 2 * MANT_W;
   localparam int unsigned S1_EXP_W = $clog2(S1_W);
-  localparam int unsigned RECIP_LAT = 6;
+  localparam int unsigned EXP_W = NEXP_W + 2;
+
+  // The offset keeps scale * 2^-exponent equal to llr_scale * A * recip *
+  // 2^-(nvar exponent + 1), which the final shift of the demapper expects.
+  localparam int unsigned EXP_OFFSET = (MANT_W - 1) + (SCALE_W - 1) + 1;
 
   // NVAR RECIPROCAL
   logic [MANT_W-1:0] nvar_recip;
   logic [NEXP_W-1:0] nvar_exp;
-  logic [LLR_SCALE_W-1:0] llr_scale_d;
-  mod_e modulation_d;
 
   cup_eq_recip #(
       .IN_W (NVAR_W),
@@ -31,80 +37,121 @@ module cup_eq_scale
       .o_exponent(nvar_exp)
   );
 
-  // Data delays without reset, because the valid flags travel in the parent
-  logic [RECIP_LAT-1:0][LLR_SCALE_W-1:0] llr_scale_r;
-  mod_e modulation_r[RECIP_LAT+3];
+  // WEIGHT PRODUCT
+  // llr_scale and the constellation amplitude are per-frame fields, so their
+  // product is formed while the reciprocal is still in flight.
+  logic [AMP_W-1:0] amp_r1;
+  logic [LLR_SCALE_W-1:0] llr_scale_r1;
+  logic [WEIGHT_W-1:0] weight_r2;
 
   always_ff @(posedge i_clk) begin
-    llr_scale_r[0]  <= i_llr_scale;
-    modulation_r[0] <= i_modulation;
-    for (int i = 1; i < RECIP_LAT; i++) begin
-      llr_scale_r[i] <= llr_scale_r[i-1];
-    end
-    for (int i = 1; i < RECIP_LAT + 3; i++) begin
-      modulation_r[i] <= modulation_r[i-1];
+    amp_r1       <= amplitude(i_modulation);
+    llr_scale_r1 <= i_llr_scale;
+    weight_r2    <= WEIGHT_W'(llr_scale_r1 * amp_r1);
+  end
+
+  // WEIGHT LEADING ONE
+  logic [WEIGHT_EXP_W-1:0] weight_msb;
+  logic [WEIGHT_W-1:0] weight_r3;
+  logic [WEIGHT_EXP_W-1:0] weight_msb_r3;
+
+  always_comb begin
+    weight_msb = '0;
+    for (int i = 0; i < WEIGHT_W; i++) begin
+      if (weight_r2[i]) begin
+        weight_msb = WEIGHT_EXP_W'(i);
+      end
     end
   end
 
-  assign llr_scale_d  = llr_scale_r[RECIP_LAT-1];
-  assign modulation_d = modulation_r[RECIP_LAT+2];
+  always_ff @(posedge i_clk) begin
+    weight_r3     <= weight_r2;
+    weight_msb_r3 <= weight_msb;
+  end
 
-  // SCALE PRODUCT
-  logic [  S1_W-1:0] s1_r7;
-  logic [NEXP_W-1:0] nvar_exp_r7;
+  // WEIGHT NORMALIZE
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [WEIGHT_W+MANT_W-2:0] weight_padded;  // bits above the mantissa are zero
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [2:0][MANT_W-1:0] weight_norm_r;  // stages 4 to 6
+  logic [2:0][WEIGHT_EXP_W-1:0] weight_msb_r;
+  logic [2:0] weight_zero_r;
+
+  assign weight_padded = {weight_r3, (MANT_W - 1)'(0)} >> weight_msb_r3;
 
   always_ff @(posedge i_clk) begin
-    s1_r7       <= S1_W'(llr_scale_d * nvar_recip);
-    nvar_exp_r7 <= nvar_exp;
+    weight_norm_r[0] <= weight_padded[MANT_W-1:0];
+    weight_msb_r[0]  <= weight_msb_r3;
+    weight_zero_r[0] <= weight_r3 == '0;
+    for (int i = 1; i < 3; i++) begin
+      weight_norm_r[i] <= weight_norm_r[i-1];
+      weight_msb_r[i]  <= weight_msb_r[i-1];
+      weight_zero_r[i] <= weight_zero_r[i-1];
+    end
+  end
+
+  // SCALE PARTIAL PRODUCTS
+  logic [PART_W-1:0] part_low_r7;
+  logic [PART_W-1:0] part_high_r7;
+  logic signed [EXP_W:0] exp_r7;
+  logic zero_r7;
+
+  always_ff @(posedge i_clk) begin
+    part_low_r7  <= PART_W'(weight_norm_r[2] * nvar_recip[HALF_W-1:0]);
+    part_high_r7 <= PART_W'(weight_norm_r[2] * nvar_recip[MANT_W-1:HALF_W]);
+    exp_r7       <= $signed((EXP_W + 1)'(nvar_exp)) + $signed((EXP_W + 1)'(EXP_OFFSET)) -
+        $signed((EXP_W + 1)'(weight_msb_r[2]));
+    zero_r7      <= weight_zero_r[2];
+  end
+
+  // SCALE SUM
+  logic [S1_W-1:0] s1_r8;
+  logic signed [EXP_W:0] exp_r8;
+  logic zero_r8;
+
+  always_ff @(posedge i_clk) begin
+    s1_r8   <= (S1_W'(part_high_r7) << HALF_W) + S1_W'(part_low_r7);
+    exp_r8  <= exp_r7;
+    zero_r8 <= zero_r7;
   end
 
   // SCALE LEADING ONE
   logic [S1_EXP_W-1:0] s1_msb;
-  logic [S1_W-1:0] s1_r8;
-  logic [S1_EXP_W-1:0] s1_msb_r8;
-  logic [NEXP_W-1:0] nvar_exp_r8;
+  logic [S1_W-1:0] s1_r9;
+  logic [S1_EXP_W-1:0] s1_msb_r9;
+  logic signed [EXP_W:0] exp_r9;
+  logic zero_r9;
 
   always_comb begin
     s1_msb = '0;
     for (int i = 0; i < S1_W; i++) begin
-      if (s1_r7[i]) begin
+      if (s1_r8[i]) begin
         s1_msb = S1_EXP_W'(i);
       end
     end
   end
 
   always_ff @(posedge i_clk) begin
-    s1_r8       <= s1_r7;
-    s1_msb_r8   <= s1_msb;
-    nvar_exp_r8 <= nvar_exp_r7;
+    s1_r9     <= s1_r8;
+    s1_msb_r9 <= s1_msb;
+    exp_r9    <= exp_r8;
+    zero_r9   <= zero_r8;
   end
 
   // SCALE NORMALIZE
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [S1_W+MANT_W-2:0] s1_padded;  // bits above the mantissa are zero
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic [MANT_W-1:0] s1_norm_r9;
-  logic signed [NEXP_W+1:0] exponent_r9;
-
-  assign s1_padded = {s1_r8, (MANT_W - 1)'(0)} >> s1_msb_r8;
-
-  always_ff @(posedge i_clk) begin
-    s1_norm_r9  <= s1_padded[MANT_W-1:0];
-    exponent_r9 <= $signed({2'b00, nvar_exp_r8}) - $signed((NEXP_W + 2)'(s1_msb_r8));
-  end
-
-  // AMPLITUDE
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [MANT_W+AMP_W-1:0] amp_product;  // truncated to the scale mantissa
+  logic [S1_W+SCALE_W-2:0] s1_padded;  // bits above the mantissa are zero
   /* verilator lint_on UNUSEDSIGNAL */
   logic [SCALE_W-1:0] scale_r10;
-  logic signed [NEXP_W+1:0] exponent_r10;
+  logic signed [EXP_W-1:0] exponent_r10;
 
-  assign amp_product = s1_norm_r9 * amplitude(modulation_d);
+  assign s1_padded = {s1_r9, (SCALE_W - 1)'(0)} >> s1_msb_r9;
 
+  // A zero weight (llr_scale 0 or no modulation) gives a zero scale, and the
+  // exponent is held at zero so that the final shift stays in range.
   always_ff @(posedge i_clk) begin
-    scale_r10    <= amp_product[MANT_W+:SCALE_W];
-    exponent_r10 <= exponent_r9;
+    scale_r10    <= zero_r9 ? '0 : s1_padded[SCALE_W-1:0];
+    exponent_r10 <= zero_r9 ? '0 : EXP_W'(exp_r9 - $signed((EXP_W + 1)'(s1_msb_r9)));
   end
 
   assign o_scale    = scale_r10;
