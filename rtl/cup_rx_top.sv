@@ -131,6 +131,12 @@ module cup_rx_top
   logic                  sw_mark;
   logic                  sw_load;
   eph_seg_t              sw_seg;
+
+  // DELAY PROFILE
+  prof_result_t          prof_result;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic           [15:0] prof_threshold;
+  /* verilator lint_on UNUSEDSIGNAL */
   // The event data words carry frame and symbol only
   /* verilator lint_off UNUSEDSIGNAL */
   sym_tag_t              llr_drop_tag;
@@ -231,6 +237,8 @@ module cup_rx_top
       .i_ev_mode              (mode_event),
       .o_acq_cfg              (acq_cfg),
       .i_acq_status           (acq_status),
+      .i_prof                 (prof_result),
+      .o_prof_threshold       (prof_threshold),
       .o_loop_cfg             (loop_cfg),
       .i_loop_status          (loop_status),
       .o_holdover_timeout     (holdover_timeout),
@@ -423,6 +431,8 @@ module cup_rx_top
       .o_status     (loop_status)
   );
 
+  assign prof_result = '0;
+
   // EQUALIZER AND DEMAPPER
   cup_eq u_eq (
       .i_clk      (i_clk),
@@ -528,6 +538,32 @@ module cup_rx_top
       {o_llr_tvalid, o_apb_pready, o_irq, o_obs_valid}
   ))
   else $error("unknown control output");
+
+  // A packet is open at the LLR port from its first offered beat to its last taken beat
+  logic llr_open_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      llr_open_r <= 1'b0;
+    end else if (o_llr_tvalid) begin
+      llr_open_r <= !(i_llr_tready && o_llr_tlast);
+    end
+  end
+
+  // Datapath reset: only an open packet may go on
+  a_dp_reset_no_new_packet :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !dp_rst_n && o_llr_tvalid |-> llr_open_r)
+  else $error("LLR packet started during the datapath reset");
+
+  a_dp_reset_no_sample :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !dp_rst_n |-> !slot.valid)
+  else $error("input sample taken into the chain during the datapath reset");
+
+  a_dp_reset_sw_cmd_refused :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !dp_rst_n && i_apb_psel && i_apb_penable && i_apb_pwrite && o_apb_pready
+      && ({i_apb_paddr[15:2], 2'b00} == cup_reg_pkg::ADDR_SW_CMD) |-> o_apb_pslverr)
+  else $error("SW_CMD write accepted during the datapath reset");
 `endif
 
 endmodule

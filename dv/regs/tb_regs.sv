@@ -119,6 +119,8 @@ module tb_regs;
   ev_vec_t events;
   obs_t obs;
   fcw_t fcw_ephem;
+  prof_result_t prof;
+  logic [15:0] prof_threshold;
 
   cup_regs dut (
       .i_clk                  (clk),
@@ -187,6 +189,8 @@ module tb_regs;
       .i_ev_mode              (ev_mode),
       .o_acq_cfg              (acq_cfg),
       .i_acq_status           (acq_status),
+      .i_prof                 (prof),
+      .o_prof_threshold       (prof_threshold),
       .o_loop_cfg             (loop_cfg),
       .i_loop_status          (loop_status),
       .o_holdover_timeout     (holdover_timeout),
@@ -330,6 +334,7 @@ module tb_regs;
     events = '0;
     obs = '0;
     fcw_ephem = '0;
+    prof = '0;
   endtask
 
   task automatic reset_block();
@@ -474,7 +479,7 @@ module tb_regs;
     logic [31:0] cfg0_c = 32'h0003_0002;
     reset_block();
     idle(1);
-    defaults = cfg_of(32'h0001_0000, 32'h0080_0040);
+    defaults = cfg_of(32'h0001_0000, 32'h0020_0040);
     cfg_a = cfg_of(cfg0_a, cfg1_a);
     cfg_b = cfg_of(cfg0_b, cfg1_a);
     cfg_c = cfg_of(cfg0_c, cfg1_a);
@@ -906,7 +911,13 @@ module tb_regs;
         "SW_TIME_HI",
         "SW_TX_EPOCH_LO",
         "SW_TX_EPOCH_HI",
-        "SW_CFG"
+        "SW_CFG",
+        "ACQ_FP_THRESHOLD",
+        "PROF_THRESHOLD",
+        "FL_LOCK_CFG",
+        "FL_LOL_CFG",
+        "TL_LOCK_CFG",
+        "TL_LOL_CFG"
     };
     logic [31:0] data;
     foreach (names[i]) begin
@@ -917,6 +928,24 @@ module tb_regs;
     check(acq_cfg.ac_threshold === word["ACQ_AC_THRESHOLD"][15:0], {what, ": AC threshold"});
     check(acq_cfg.peak_threshold === word["ACQ_PEAK_THRESHOLD"][15:0], {what, ": peak threshold"});
     check(acq_cfg.agree_tol === word["ACQ_AGREE_TOL"][9:0], {what, ": agreement tolerance"});
+    check(acq_cfg.fp_threshold === word["ACQ_FP_THRESHOLD"][15:0], {what, ": first-path threshold"});
+    check(prof_threshold === word["PROF_THRESHOLD"][15:0], {what, ": profile threshold"});
+    check(
+        loop_cfg.fl_lock_threshold === word["FL_LOCK_CFG"][15:0]
+          && loop_cfg.fl_lock_count === word["FL_LOCK_CFG"][23:16],
+        {what, ": frequency-loop lock detector"});
+    check(
+        loop_cfg.fl_lol_threshold === word["FL_LOL_CFG"][15:0]
+          && loop_cfg.fl_lol_count === word["FL_LOL_CFG"][23:16],
+        {what, ": frequency-loop loss-of-lock detector"});
+    check(
+        loop_cfg.tl_lock_threshold === word["TL_LOCK_CFG"][15:0]
+          && loop_cfg.tl_lock_count === word["TL_LOCK_CFG"][23:16],
+        {what, ": timing-loop lock detector"});
+    check(
+        loop_cfg.tl_lol_threshold === word["TL_LOL_CFG"][15:0]
+          && loop_cfg.tl_lol_count === word["TL_LOL_CFG"][23:16],
+        {what, ": timing-loop loss-of-lock detector"});
     check(
         loop_cfg.freq_hold === word["LOOP_CTRL"][0] && loop_cfg.timing_hold === word["LOOP_CTRL"][1],
         {what, ": loop holds"});
@@ -1034,6 +1063,10 @@ module tb_regs;
     expect_reg("ACQ_SUCCESS_COUNT", 32'd9);
     expect_reg("LOOP_STATUS", 32'h0000_0039);
     expect_reg("LOCK_LOST_COUNT", 32'd4);
+    loop_status.timing_offset = -64'sh0012_3456_7800_0000;
+    expect_reg("TL_OFFSET", 32'hEDCB_A988);
+    loop_status.timing_offset = 64'sh00AA_BBCC_DD00_0000;
+    expect_reg("TL_OFFSET", 32'hAABB_CCDD);
     expect_reg("SW_STATUS", 32'h0000_053A);
     expect_reg("SW_APPLIED_COUNT", 32'd11);
     expect_reg("SW_REJECTED_COUNT", 32'd12);
@@ -1491,9 +1524,15 @@ module tb_regs;
     logic [31:0] evm_ref;
     logic [31:0] drop;
     logic [31:0] gap;
+    logic [31:0] first_path;
+    logic [31:0] last_tap;
+    logic [31:0] kept_power;
+    logic [31:0] profile;
   } metric_set_t;
 
-  string metric_names[9] = '{
+  localparam int METRIC_WORDS = 13;
+
+  string metric_names[METRIC_WORDS] = '{
       "MET_ARRIVAL_LO",
       "MET_ARRIVAL_HI",
       "MET_CFO",
@@ -1502,7 +1541,11 @@ module tb_regs;
       "MET_EVM_ERR",
       "MET_EVM_REF",
       "MET_DROP_COUNT",
-      "MET_GAP_COUNT"
+      "MET_GAP_COUNT",
+      "MET_FIRST_PATH",
+      "MET_LAST_TAP",
+      "MET_KEPT_POWER",
+      "MET_PROFILE"
   };
 
   function automatic logic [31:0] metric_word(metric_set_t set, int index);
@@ -1515,7 +1558,11 @@ module tb_regs;
       5: return set.evm_err;
       6: return set.evm_ref;
       7: return set.drop;
-      default: return set.gap;
+      8: return set.gap;
+      9: return set.first_path;
+      10: return set.last_tap;
+      11: return set.kept_power;
+      default: return set.profile;
     endcase
   endfunction
 
@@ -1550,6 +1597,7 @@ module tb_regs;
   int data_sets;
   tstamp_t frame_commit_t[2];
   logic signed [15:0] frame_preamble_timing;
+  prof_result_t frame_result[2];  // result given for a frame, valid low when none
   fcw_t frame_ephem[2];
   fcw_t frame_corr[2];
   int frame_modulation[2];
@@ -1562,8 +1610,23 @@ module tb_regs;
   function automatic metric_set_t expected_set(logic [15:0] frame);
     metric_set_t set;
     longint cfo_total;
+    prof_result_t result;
+    result      = frame_result[frame[0]];
     set.frame   = frame;
-    set.arrival = frame_commit_t[frame[0]] + 64'(longint'(frame_preamble_timing) * 256);
+    set.arrival = '0;
+    set.first_path = '0;
+    set.last_tap = '0;
+    set.kept_power = '0;
+    set.profile = '0;
+    if (result.valid && (result.frame == frame)) begin
+      set.profile = {22'd0, result.outside, result.found, result.count};
+      if (result.found) begin
+        set.arrival = frame_commit_t[frame[0]] + 64'(longint'(result.offset));
+        set.first_path = result.first_path;
+        set.last_tap = result.last_tap;
+        set.kept_power = result.kept_power;
+      end
+    end
     cfo_total   = longint'(frame_ephem[frame[0]]) + longint'(frame_corr[frame[0]]);
     cfo_total   = cfo_total >>> 8;
     if (cfo_total > 64'sh7FFF_FFFF) cfo_total = 64'sh7FFF_FFFF;
@@ -1579,11 +1642,12 @@ module tb_regs;
   endfunction
 
   // Commit of a frame with its receive time and the next preamble's prediction, as the resampler gives them
-  task automatic commit_frame(logic [15:0] frame, int modulation);
+  task automatic commit_frame(logic [15:0] frame, int modulation, bit fixed_low = 0,
+                              logic [31:0] commit_low = '0);
     logic [31:0] cfg0;
     cfg0 = 32'h0001_0000 | 32'(modulation);
     write_reg(addr_of("FRAME_CFG0"), cfg0);
-    frame_commit_t[frame[0]] = {$urandom, $urandom};
+    frame_commit_t[frame[0]] = {$urandom, fixed_low ? commit_low : $urandom};
     frame_ephem[frame[0]] = 48'($signed({$urandom, $urandom}) >>> $urandom_range(22, 28));
     frame_corr[frame[0]] = 48'($signed({$urandom, $urandom}) >>> 28);
     frame_modulation[frame[0]] = modulation;
@@ -1717,11 +1781,55 @@ module tb_regs;
     read_reg(addr_of("MET_FRAME"), data);
     check(data === {1'b1, 15'd0, set.frame}, $sformatf(
           "%s: MET_FRAME %08h, expected frame %0d", what, data, set.frame));
-    for (int i = 0; i < 9; i++) begin
+    for (int i = 0; i < METRIC_WORDS; i++) begin
       read_reg(addr_of(metric_names[i]), data);
       check(data === metric_word(set, i), $sformatf(
             "%s: %s %08h, expected %08h", what, metric_names[i], data, metric_word(set, i)));
     end
+  endtask
+
+  // Profile result of a frame with random fields
+  function automatic prof_result_t make_result(logic [15:0] frame, bit found);
+    prof_result_t result;
+    result            = '0;
+    result.valid      = 1'b1;
+    result.frame      = frame;
+    result.found      = found;
+    result.outside    = found && ($urandom_range(0, 3) == 0);
+    result.count      = 8'($urandom_range(0, 31));
+    result.backoff    = 9'd32;
+    result.first_path = $urandom;
+    result.last_tap   = $urandom;
+    result.kept_power = $urandom;
+    result.offset     = $urandom;
+    return result;
+  endfunction
+
+  task automatic send_result(prof_result_t result);
+    prof = result;
+    @(negedge clk);
+    prof = '0;
+  endtask
+
+  // Commit of the next frame, its preamble closing the frame, and the
+  // closed frame's profile result before or after the close
+  task automatic close_frame(logic [15:0] frame, int modulation, output metric_set_t set);
+    bit result_first;
+    int ready_before;
+    commit_frame(frame + 1'b1, modulation);
+    frame_result[frame[0]] = make_result(frame, $urandom_range(0, 5) != 0);
+    set = expected_set(frame);
+    result_first = $urandom_range(0, 1);
+    if (result_first) send_result(frame_result[frame[0]]);
+    ready_before = metric_ready_count;
+    open_frame(frame + 1'b1);
+    idle(60);
+    if (!result_first) begin
+      check(metric_ready_count == ready_before, "set latched before its profile result");
+      send_result(frame_result[frame[0]]);
+      idle(6);
+    end
+    check(metric_ready_count == ready_before + 1, "one METRICS_READY per frame");
   endtask
 
   task automatic run_metrics();
@@ -1737,35 +1845,24 @@ module tb_regs;
     expect_reg("MET_FRAME", 32'h0);
     write_reg(addr_of("CTRL"), 32'h1);
 
-    // one frame per modulation across the frame-number wrap, each latched at the next preamble
+    // one frame per modulation across the frame-number wrap, each latched with its result
     commit_frame(16'hFFFD, 0);
     open_frame(16'hFFFD);
     for (int modulation = 0; modulation < 4; modulation++) begin
       logic [15:0] frame;
       frame = 16'(16'hFFFD + modulation);
       frame_body(frame, 6, 40);
-      commit_frame(frame + 1'b1, (modulation + 1) % 4);
-      ready_before = metric_ready_count;
-      set_a = expected_set(frame);
-      open_frame(frame + 1'b1);
-      idle(60);
-      check(metric_ready_count == ready_before + 1, "one METRICS_READY per frame");
+      close_frame(frame, (modulation + 1) % 4, set_a);
       expect_metrics(set_a, $sformatf("modulation %0d", modulation));
     end
 
     // a frame with no data-symbol set gives zero means
-    commit_frame(16'd2, 3);
-    set_a = expected_set(16'd1);
-    open_frame(16'd2);
-    idle(60);
+    close_frame(16'd1, 3, set_a);
     expect_metrics(set_a, "frame without data symbols");
 
     // read bank: half the set before a frame end, the rest after it
     frame_body(16'd2, 5, 30);
-    commit_frame(16'd3, 1);
-    set_b = expected_set(16'd2);
-    open_frame(16'd3);
-    idle(60);
+    close_frame(16'd2, 1, set_b);
     read_reg(addr_of("MET_FRAME"), data);
     check(data === {1'b1, 15'd0, 16'd2}, "MET_FRAME of the first set");
     for (int i = 0; i < 4; i++) begin
@@ -1773,11 +1870,8 @@ module tb_regs;
       check(data === metric_word(set_b, i), $sformatf("before the frame end: %s", metric_names[i]));
     end
     frame_body(16'd3, 4, 25);
-    commit_frame(16'd4, 2);
-    set_c = expected_set(16'd3);
-    open_frame(16'd4);
-    idle(60);
-    for (int i = 4; i < 9; i++) begin
+    close_frame(16'd3, 2, set_c);
+    for (int i = 4; i < METRIC_WORDS; i++) begin
       read_reg(addr_of(metric_names[i]), data);
       check(data === metric_word(set_b, i), $sformatf(
             "after the frame end: %s %08h, expected the held %08h",
@@ -1801,10 +1895,7 @@ module tb_regs;
     check(metric_ready_count == ready_before, "a set latched for the frame cut by the reset");
     expect_metrics(set_c, "after the datapath reset");
     frame_body(16'd5, 2, 12);
-    commit_frame(16'd6, 0);
-    set_a = expected_set(16'd5);
-    open_frame(16'd6);
-    idle(60);
+    close_frame(16'd5, 0, set_a);
     expect_metrics(set_a, "first frame after the datapath reset");
 
     // disabling the chain drops the open frame too
@@ -1819,6 +1910,8 @@ module tb_regs;
     // a data-symbol set of another frame closes the open frame and opens its own
     frame_body(16'd7, 2, 6);
     commit_frame(16'd8, 2);
+    frame_result[1] = make_result(16'd7, 1);
+    send_result(frame_result[1]);
     set_a = expected_set(16'd7);
     drop_at_open = llr_drop_count;
     gap_at_open = in_gap_count;
@@ -1830,11 +1923,91 @@ module tb_regs;
     frame_preamble_timing = '0;
     frame_body(16'd8, 3, 10);
     expect_metrics(set_a, "frame closed by a data-symbol set");
-    commit_frame(16'd9, 0);
-    set_b = expected_set(16'd8);
-    open_frame(16'd9);
-    idle(60);
+    close_frame(16'd8, 0, set_b);
     expect_metrics(set_b, "frame opened by a data-symbol set");
+
+    // arrival carries: commit time low half near the wrap, offsets of both signs
+    for (int pass = 0; pass < 5; pass++) begin
+      logic [15:0] frame;
+      frame = 16'(9 + pass);
+      frame_body(frame, 1, 2);
+      commit_frame(frame + 1'b1, 0, 1, (pass == 3) ? 32'h0000_1000 : 32'hFFFF_0000 | 32'(pass));
+      frame_result[frame[0]] = make_result(frame, 1);
+      frame_result[frame[0]].offset = (pass % 2 == 0) ? 32'sh0001_8000 : -32'sh0002_4000;
+      set_a = expected_set(frame);
+      send_result(frame_result[frame[0]]);
+      open_frame(frame + 1'b1);
+      idle(60);
+      expect_metrics(set_a, $sformatf("arrival carry %0d", pass));
+    end
+
+    // a frame without a kept tap reports its count and no arrival
+    frame_body(16'd14, 2, 3);
+    commit_frame(16'd15, 0);
+    frame_result[0] = make_result(16'd14, 0);
+    frame_result[0].count = 8'd17;
+    set_a = expected_set(16'd14);
+    check(set_a.profile == 32'd17 && set_a.arrival == '0, "model of a frame without a kept tap");
+    send_result(frame_result[0]);
+    open_frame(16'd15);
+    idle(60);
+    expect_metrics(set_a, "no kept tap");
+
+    // a result for another frame is kept aside, the right one latches
+    frame_body(16'd15, 2, 3);
+    commit_frame(16'd16, 0);
+    frame_result[1] = make_result(16'd15, 1);
+    set_a = expected_set(16'd15);
+    ready_before = metric_ready_count;
+    send_result(make_result(16'd21, 1));
+    open_frame(16'd16);
+    idle(60);
+    check(metric_ready_count == ready_before, "latched with another frame's result");
+    send_result(frame_result[1]);
+    idle(6);
+    check(metric_ready_count == ready_before + 1, "not latched with its own result");
+    expect_metrics(set_a, "result of another frame first");
+
+    // no result by the next close: latched without it at that close
+    frame_body(16'd16, 2, 3);
+    commit_frame(16'd17, 0);
+    frame_result[0] = '0;
+    set_a = expected_set(16'd16);
+    ready_before = metric_ready_count;
+    open_frame(16'd17);
+    idle(60);
+    check(metric_ready_count == ready_before, "latched with no result");
+    frame_body(16'd17, 2, 3);
+    commit_frame(16'd18, 0);
+    frame_result[1] = make_result(16'd17, 1);
+    set_b = expected_set(16'd17);
+    send_result(frame_result[1]);
+    ready_before = metric_ready_count;
+    open_frame(16'd18);
+    idle(1);
+    check(metric_ready_count == ready_before + 1, "held set not latched at the next close");
+    expect_metrics(set_a, "set without a result");
+    idle(60);
+    check(metric_ready_count == ready_before + 2, "next set not latched with its early result");
+    expect_metrics(set_b, "set after one without a result");
+
+    // a held set goes out without its result when the chain stops
+    frame_body(16'd18, 2, 3);
+    commit_frame(16'd19, 0);
+    frame_result[0] = '0;
+    set_a = expected_set(16'd18);
+    ready_before = metric_ready_count;
+    open_frame(16'd19);
+    idle(60);
+    check(metric_ready_count == ready_before, "latched with no result before the reset");
+    write_reg(addr_of("CTRL"), 32'h3);
+    idle(4);
+    check(metric_ready_count == ready_before + 1, "held set not latched at the datapath reset");
+    expect_metrics(set_a, "held set at the datapath reset");
+    send_result(make_result(16'd18, 1));
+    idle(10);
+    check(metric_ready_count == ready_before + 1, "late result latched a second set");
+    write_reg(addr_of("CTRL"), 32'h1);
 
     // METRICS_READY sticky bit and a block reset
     read_reg(addr_of("EVT_STATUS"), data);
@@ -1844,6 +2017,7 @@ module tb_regs;
     rst_n = 1'b1;
     expect_reg("MET_FRAME", 32'h0);
     expect_reg("MET_ARRIVAL_LO", 32'h0);
+    expect_reg("MET_PROFILE", 32'h0);
   endtask
 
   // CASE: INTERRUPT SOURCES
@@ -1864,6 +2038,7 @@ module tb_regs;
       end
       "METRICS_READY": begin
         open_frame(frame_counter);
+        send_result(make_result(frame_counter, 1));
         frame_counter++;
         open_frame(frame_counter);
         idle(60);

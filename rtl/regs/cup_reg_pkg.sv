@@ -213,7 +213,7 @@ package cup_reg_pkg;
   localparam int unsigned FRAME_CFG1_BACKOFF_W = 9;
 
   localparam reg_data_t RST_FRAME_CFG0 = 32'h0001_0000;
-  localparam reg_data_t RST_FRAME_CFG1 = 32'h0080_0040;
+  localparam reg_data_t RST_FRAME_CFG1 = 32'h0020_0040;
 
   // CHANNEL ESTIMATOR
   localparam reg_addr_t ADDR_WIENER_ADDR = 16'h0400;
@@ -256,6 +256,7 @@ package cup_reg_pkg;
   localparam reg_addr_t ADDR_ACQ_TIMING = 16'h0518;
   localparam reg_addr_t ADDR_ACQ_FAIL_COUNT = 16'h051C;
   localparam reg_addr_t ADDR_ACQ_SUCCESS_COUNT = 16'h0520;
+  localparam reg_addr_t ADDR_ACQ_FP_THRESHOLD = 16'h0524;
 
   localparam int unsigned ACQ_WINDOW_VALUE_LSB = 0;
   localparam int unsigned ACQ_WINDOW_VALUE_W = 10;
@@ -269,11 +270,22 @@ package cup_reg_pkg;
   localparam int unsigned ACQ_STATUS_BUSY_W = 1;
   localparam int unsigned ACQ_STATUS_LAST_OK_LSB = 1;
   localparam int unsigned ACQ_STATUS_LAST_OK_W = 1;
+  localparam int unsigned ACQ_FP_THRESHOLD_VALUE_LSB = 0;
+  localparam int unsigned ACQ_FP_THRESHOLD_VALUE_W = 16;
 
   localparam reg_data_t RST_ACQ_WINDOW = 32'h0000_03E8;
   localparam reg_data_t RST_ACQ_AC_THRESHOLD = 32'h0000_4CCD;
   localparam reg_data_t RST_ACQ_PEAK_THRESHOLD = 32'h0000_4000;
   localparam reg_data_t RST_ACQ_AGREE_TOL = 32'h0000_0010;
+  localparam reg_data_t RST_ACQ_FP_THRESHOLD = 32'h0000_1000;
+
+  // DELAY PROFILE
+  localparam reg_addr_t ADDR_PROF_THRESHOLD = 16'h0560;
+
+  localparam int unsigned PROF_THRESHOLD_VALUE_LSB = 0;
+  localparam int unsigned PROF_THRESHOLD_VALUE_W = 16;
+
+  localparam reg_data_t RST_PROF_THRESHOLD = 32'h0000_1000;
 
   // TRACKING LOOPS
   localparam reg_addr_t ADDR_LOOP_CTRL = 16'h0600;
@@ -296,6 +308,11 @@ package cup_reg_pkg;
   localparam reg_addr_t ADDR_TL_CORR_LO = 16'h0644;
   localparam reg_addr_t ADDR_TL_CORR_HI = 16'h0648;
   localparam reg_addr_t ADDR_LOCK_LOST_COUNT = 16'h064C;
+  localparam reg_addr_t ADDR_FL_LOCK_CFG = 16'h0650;
+  localparam reg_addr_t ADDR_FL_LOL_CFG = 16'h0654;
+  localparam reg_addr_t ADDR_TL_LOCK_CFG = 16'h0658;
+  localparam reg_addr_t ADDR_TL_LOL_CFG = 16'h065C;
+  localparam reg_addr_t ADDR_TL_OFFSET = 16'h0660;
 
   localparam int unsigned LOOP_CTRL_FREQ_HOLD_LSB = 0;
   localparam int unsigned LOOP_CTRL_FREQ_HOLD_W = 1;
@@ -335,6 +352,22 @@ package cup_reg_pkg;
   localparam int unsigned LOOP_STATUS_FREQ_GEAR_W = 2;
   localparam int unsigned LOOP_STATUS_TIMING_GEAR_LSB = 4;
   localparam int unsigned LOOP_STATUS_TIMING_GEAR_W = 2;
+  localparam int unsigned FL_LOCK_CFG_THRESHOLD_LSB = 0;
+  localparam int unsigned FL_LOCK_CFG_THRESHOLD_W = 16;
+  localparam int unsigned FL_LOCK_CFG_COUNT_LSB = 16;
+  localparam int unsigned FL_LOCK_CFG_COUNT_W = 8;
+  localparam int unsigned FL_LOL_CFG_THRESHOLD_LSB = 0;
+  localparam int unsigned FL_LOL_CFG_THRESHOLD_W = 16;
+  localparam int unsigned FL_LOL_CFG_COUNT_LSB = 16;
+  localparam int unsigned FL_LOL_CFG_COUNT_W = 8;
+  localparam int unsigned TL_LOCK_CFG_THRESHOLD_LSB = 0;
+  localparam int unsigned TL_LOCK_CFG_THRESHOLD_W = 16;
+  localparam int unsigned TL_LOCK_CFG_COUNT_LSB = 16;
+  localparam int unsigned TL_LOCK_CFG_COUNT_W = 8;
+  localparam int unsigned TL_LOL_CFG_THRESHOLD_LSB = 0;
+  localparam int unsigned TL_LOL_CFG_THRESHOLD_W = 16;
+  localparam int unsigned TL_LOL_CFG_COUNT_LSB = 16;
+  localparam int unsigned TL_LOL_CFG_COUNT_W = 8;
 
   localparam reg_data_t RST_FL_GEAR0 = 32'h000E_0804;
   localparam reg_data_t RST_FL_GEAR1 = 32'h0010_0A05;
@@ -349,6 +382,10 @@ package cup_reg_pkg;
   localparam reg_data_t RST_LOCK_CFG = 32'h0008_0400;
   localparam reg_data_t RST_LOL_CFG = 32'h0010_0100;
   localparam reg_data_t RST_HOLDOVER_TIMEOUT = 32'h0000_0044;
+  localparam reg_data_t RST_FL_LOCK_CFG = 32'h0008_0100;
+  localparam reg_data_t RST_FL_LOL_CFG = 32'h0010_1000;
+  localparam reg_data_t RST_TL_LOCK_CFG = 32'h0008_0080;
+  localparam reg_data_t RST_TL_LOL_CFG = 32'h0010_0800;
 
   // SWITCH TABLE
   localparam reg_addr_t ADDR_SW_TIME_LO = 16'h0700;
@@ -448,11 +485,24 @@ package cup_reg_pkg;
   localparam reg_addr_t ADDR_MET_EVM_REF = 16'h081C;
   localparam reg_addr_t ADDR_MET_DROP_COUNT = 16'h0820;
   localparam reg_addr_t ADDR_MET_GAP_COUNT = 16'h0824;
+  localparam reg_addr_t ADDR_MET_FIRST_PATH = 16'h0828;
+  localparam reg_addr_t ADDR_MET_LAST_TAP = 16'h082C;
+  localparam reg_addr_t ADDR_MET_KEPT_POWER = 16'h0830;
+  localparam reg_addr_t ADDR_MET_PROFILE = 16'h0834;
 
   localparam int unsigned MET_FRAME_FRAME_LSB = 0;
   localparam int unsigned MET_FRAME_FRAME_W = 16;
   localparam int unsigned MET_FRAME_VALID_LSB = 31;
   localparam int unsigned MET_FRAME_VALID_W = 1;
+  localparam int unsigned MET_PROFILE_COUNT_LSB = 0;
+  localparam int unsigned MET_PROFILE_COUNT_W = 8;
+  localparam int unsigned MET_PROFILE_ARRIVAL_VALID_LSB = 8;
+  localparam int unsigned MET_PROFILE_ARRIVAL_VALID_W = 1;
+  localparam int unsigned MET_PROFILE_OUTSIDE_LSB = 9;
+  localparam int unsigned MET_PROFILE_OUTSIDE_W = 1;
+  // SW_REJECTED event data, entries rejected at an epoch load
+  localparam int unsigned SW_REJECTED_EPOCH_MASK_LSB = 4;
+  localparam int unsigned SW_REJECTED_EPOCH_MASK_W = 4;
 
   // ADDRESS DECODE
   // PADDR[1:0] is ignored, so the low address bits are unused on purpose
@@ -472,9 +522,11 @@ package cup_reg_pkg;
       ADDR_DEROT_PHASE_LO, ADDR_DEROT_PHASE_HI, ADDR_TX_EPOCH_LO, ADDR_TX_EPOCH_HI,
       ADDR_FRAME_CFG0, ADDR_FRAME_CFG1, ADDR_WIENER_ADDR,
       ADDR_ACQ_WINDOW, ADDR_ACQ_AC_THRESHOLD, ADDR_ACQ_PEAK_THRESHOLD, ADDR_ACQ_AGREE_TOL,
+      ADDR_ACQ_FP_THRESHOLD, ADDR_PROF_THRESHOLD,
       ADDR_LOOP_CTRL, ADDR_FL_GEAR0, ADDR_FL_GEAR1, ADDR_FL_GEAR2, ADDR_FL_GEAR3,
       ADDR_TL_GEAR0, ADDR_TL_GEAR1, ADDR_TL_GEAR2, ADDR_TL_GEAR3,
       ADDR_GEAR_SCHED0, ADDR_GEAR_SCHED1, ADDR_LOCK_CFG, ADDR_LOL_CFG, ADDR_HOLDOVER_TIMEOUT,
+      ADDR_FL_LOCK_CFG, ADDR_FL_LOL_CFG, ADDR_TL_LOCK_CFG, ADDR_TL_LOL_CFG,
       ADDR_SW_TIME_LO, ADDR_SW_TIME_HI, ADDR_SW_TX_EPOCH_LO, ADDR_SW_TX_EPOCH_HI, ADDR_SW_CFG,
       ADDR_EVQ_LEVEL:
       return ACC_RW;
@@ -491,12 +543,13 @@ package cup_reg_pkg;
       ADDR_LLR_DROP_COUNT, ADDR_LLR_SYMBOL_COUNT,
       ADDR_ACQ_STATUS, ADDR_ACQ_CFO, ADDR_ACQ_TIMING, ADDR_ACQ_FAIL_COUNT, ADDR_ACQ_SUCCESS_COUNT,
       ADDR_LOOP_STATUS, ADDR_FL_CORR_LO, ADDR_FL_CORR_HI, ADDR_TL_CORR_LO, ADDR_TL_CORR_HI,
-      ADDR_LOCK_LOST_COUNT, ADDR_SW_STATUS, ADDR_SW_APPLIED_COUNT, ADDR_SW_REJECTED_COUNT,
+      ADDR_LOCK_LOST_COUNT, ADDR_TL_OFFSET, ADDR_SW_STATUS, ADDR_SW_APPLIED_COUNT, ADDR_SW_REJECTED_COUNT,
       ADDR_EVQ_STATUS, ADDR_EVQ_CODE, ADDR_EVQ_T_LO, ADDR_EVQ_T_HI, ADDR_EVQ_DATA,
       ADDR_EVQ_DROP_COUNT,
       ADDR_MET_FRAME, ADDR_MET_ARRIVAL_LO, ADDR_MET_ARRIVAL_HI, ADDR_MET_CFO, ADDR_MET_PPOW,
       ADDR_MET_NVAR, ADDR_MET_EVM_ERR, ADDR_MET_EVM_REF, ADDR_MET_DROP_COUNT,
-      ADDR_MET_GAP_COUNT:
+      ADDR_MET_GAP_COUNT, ADDR_MET_FIRST_PATH, ADDR_MET_LAST_TAP, ADDR_MET_KEPT_POWER,
+      ADDR_MET_PROFILE:
       return ACC_RO;
       ADDR_TB_CMD, ADDR_EPH_CMD, ADDR_DEROT_CMD, ADDR_WIENER_DATA, ADDR_SW_CMD, ADDR_EVQ_POP:
       return ACC_WO;

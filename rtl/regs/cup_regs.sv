@@ -81,6 +81,9 @@ module cup_regs
     // acquisition
     output acq_cfg_t              o_acq_cfg,
     input  acq_status_t           i_acq_status,
+    // delay profile
+    input  prof_result_t          i_prof,
+    output logic           [15:0] o_prof_threshold,
     // tracking loops
     output loop_cfg_t             o_loop_cfg,
     input  loop_status_t          i_loop_status,
@@ -265,6 +268,7 @@ module cup_regs
       .o_rd_data         (chain_rd_data),
       .o_acq_cfg         (o_acq_cfg),
       .i_acq_status      (i_acq_status),
+      .o_prof_threshold  (o_prof_threshold),
       .o_loop_cfg        (o_loop_cfg),
       .i_loop_status     (i_loop_status),
       .o_holdover_timeout(o_holdover_timeout),
@@ -308,6 +312,7 @@ module cup_regs
       .i_obs           (i_obs),
       .i_llr_drop_count(i_llr_drop_count),
       .i_in_gap_count  (i_in_gap_count),
+      .i_prof          (i_prof),
       .o_ready         (metrics_ready)
   );
 

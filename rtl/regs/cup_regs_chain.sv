@@ -16,6 +16,8 @@ module cup_regs_chain
     // acquisition
     output acq_cfg_t            o_acq_cfg,
     input  acq_status_t         i_acq_status,
+    // delay profile
+    output logic         [15:0] o_prof_threshold,
     // tracking loops
     output loop_cfg_t           o_loop_cfg,
     input  loop_status_t        i_loop_status,
@@ -26,7 +28,8 @@ module cup_regs_chain
     input  sw_status_t          i_sw_status
 );
 
-  localparam int unsigned WORDS = 23;
+  localparam int unsigned WORDS = 29;
+  localparam int unsigned TL_OFFSET_LSB = 24;  // Q24.40 to Q16.16
 
   typedef enum int unsigned {
     W_ACQ_WINDOW,
@@ -51,7 +54,13 @@ module cup_regs_chain
     W_SW_TIME_HI,
     W_SW_TX_EPOCH_LO,
     W_SW_TX_EPOCH_HI,
-    W_SW_CFG
+    W_SW_CFG,
+    W_ACQ_FP_THRESHOLD,
+    W_PROF_THRESHOLD,
+    W_FL_LOCK_CFG,
+    W_FL_LOL_CFG,
+    W_TL_LOCK_CFG,
+    W_TL_LOL_CFG
   } word_e;
 
   localparam reg_data_t FL_GEAR_FIELDS = field_mask(
@@ -82,6 +91,12 @@ module cup_regs_chain
   );
 
   localparam reg_addr_t [WORDS-1:0] WORD_ADDR = {
+    ADDR_TL_LOL_CFG,
+    ADDR_TL_LOCK_CFG,
+    ADDR_FL_LOL_CFG,
+    ADDR_FL_LOCK_CFG,
+    ADDR_PROF_THRESHOLD,
+    ADDR_ACQ_FP_THRESHOLD,
     ADDR_SW_CFG,
     ADDR_SW_TX_EPOCH_HI,
     ADDR_SW_TX_EPOCH_LO,
@@ -108,6 +123,12 @@ module cup_regs_chain
   };
 
   localparam reg_data_t [WORDS-1:0] WORD_RESET = {
+    RST_TL_LOL_CFG,
+    RST_TL_LOCK_CFG,
+    RST_FL_LOL_CFG,
+    RST_FL_LOCK_CFG,
+    RST_PROF_THRESHOLD,
+    RST_ACQ_FP_THRESHOLD,
     RST_SW_CFG,
     32'd0,
     32'd0,
@@ -134,6 +155,12 @@ module cup_regs_chain
   };
 
   localparam reg_data_t [WORDS-1:0] WORD_FIELDS = {
+    LOCK_FIELDS,
+    LOCK_FIELDS,
+    LOCK_FIELDS,
+    LOCK_FIELDS,
+    field_mask(PROF_THRESHOLD_VALUE_LSB, PROF_THRESHOLD_VALUE_W),
+    field_mask(ACQ_FP_THRESHOLD_VALUE_LSB, ACQ_FP_THRESHOLD_VALUE_W),
     SW_CFG_FIELDS,
     32'hFFFF_FFFF,
     32'hFFFF_FFFF,
@@ -184,6 +211,12 @@ module cup_regs_chain
       word_r[W_ACQ_PEAK_THRESHOLD][ACQ_PEAK_THRESHOLD_VALUE_LSB+:ACQ_PEAK_THRESHOLD_VALUE_W];
   assign o_acq_cfg.agree_tol =
       word_r[W_ACQ_AGREE_TOL][ACQ_AGREE_TOL_VALUE_LSB+:ACQ_AGREE_TOL_VALUE_W];
+  assign o_acq_cfg.fp_threshold =
+      word_r[W_ACQ_FP_THRESHOLD][ACQ_FP_THRESHOLD_VALUE_LSB+:ACQ_FP_THRESHOLD_VALUE_W];
+
+  // PROFILE CONFIGURATION
+  assign o_prof_threshold =
+      word_r[W_PROF_THRESHOLD][PROF_THRESHOLD_VALUE_LSB+:PROF_THRESHOLD_VALUE_W];
 
   // LOOP CONFIGURATION
   always_comb begin
@@ -203,6 +236,18 @@ module cup_regs_chain
     o_loop_cfg.lock_count = word_r[W_LOCK_CFG][LOCK_CFG_COUNT_LSB+:LOCK_CFG_COUNT_W];
     o_loop_cfg.lol_threshold = word_r[W_LOL_CFG][LOL_CFG_THRESHOLD_LSB+:LOL_CFG_THRESHOLD_W];
     o_loop_cfg.lol_count = word_r[W_LOL_CFG][LOL_CFG_COUNT_LSB+:LOL_CFG_COUNT_W];
+    o_loop_cfg.fl_lock_threshold =
+        word_r[W_FL_LOCK_CFG][FL_LOCK_CFG_THRESHOLD_LSB+:FL_LOCK_CFG_THRESHOLD_W];
+    o_loop_cfg.fl_lock_count = word_r[W_FL_LOCK_CFG][FL_LOCK_CFG_COUNT_LSB+:FL_LOCK_CFG_COUNT_W];
+    o_loop_cfg.fl_lol_threshold =
+        word_r[W_FL_LOL_CFG][FL_LOL_CFG_THRESHOLD_LSB+:FL_LOL_CFG_THRESHOLD_W];
+    o_loop_cfg.fl_lol_count = word_r[W_FL_LOL_CFG][FL_LOL_CFG_COUNT_LSB+:FL_LOL_CFG_COUNT_W];
+    o_loop_cfg.tl_lock_threshold =
+        word_r[W_TL_LOCK_CFG][TL_LOCK_CFG_THRESHOLD_LSB+:TL_LOCK_CFG_THRESHOLD_W];
+    o_loop_cfg.tl_lock_count = word_r[W_TL_LOCK_CFG][TL_LOCK_CFG_COUNT_LSB+:TL_LOCK_CFG_COUNT_W];
+    o_loop_cfg.tl_lol_threshold =
+        word_r[W_TL_LOL_CFG][TL_LOL_CFG_THRESHOLD_LSB+:TL_LOL_CFG_THRESHOLD_W];
+    o_loop_cfg.tl_lol_count = word_r[W_TL_LOL_CFG][TL_LOL_CFG_COUNT_LSB+:TL_LOL_CFG_COUNT_W];
   end
 
   assign o_holdover_timeout =
@@ -286,6 +331,7 @@ module cup_regs_chain
       ADDR_TL_CORR_LO: o_rd_data = i_loop_status.delay_corr[31:0];
       ADDR_TL_CORR_HI: o_rd_data = tl_corr_hi_snap_r;
       ADDR_LOCK_LOST_COUNT: o_rd_data = i_loop_status.lock_lost_count;
+      ADDR_TL_OFFSET: o_rd_data = i_loop_status.timing_offset[TL_OFFSET_LSB+:32];
       ADDR_SW_STATUS: begin
         o_rd_data[SW_STATUS_ARMED_LSB+:SW_STATUS_ARMED_W] = i_sw_status.armed;
         o_rd_data[SW_STATUS_LAST_INDEX_LSB+:SW_STATUS_LAST_INDEX_W] = i_sw_status.last_index;

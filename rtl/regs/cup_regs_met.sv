@@ -24,6 +24,8 @@ module cup_regs_met
     /* verilator lint_on UNUSEDSIGNAL */
     input  count_t         i_llr_drop_count,
     input  count_t         i_in_gap_count,
+    // delay profile
+    input  prof_result_t   i_prof,
     // a new live set
     output logic           o_ready
 );
@@ -80,20 +82,6 @@ module cup_regs_met
       open_r       <= 1'b1;
       open_frame_r <= i_disc.tag.frame;
       open_gen_r   <= i_disc.tag.frame_gen;
-    end
-  end
-
-  // PREAMBLE TIMING
-  // A frame opened by a data-symbol set has no preamble timing and keeps zero
-  logic signed [15:0] preamble_timing_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      preamble_timing_r <= '0;
-    end else if (new_frame) begin
-      preamble_timing_r <= i_disc.preamble ? i_disc.timing : '0;
-    end else if (i_disc.valid && i_disc.preamble && !i_chain_off && open_r) begin
-      preamble_timing_r <= i_disc.timing;
     end
   end
 
@@ -287,7 +275,6 @@ module cup_regs_met
     logic [FRAME_W-1:0]   frame;
     stash_t               stash;
     logic [COUNT_W-1:0]   count;
-    logic signed [15:0]   preamble_timing;
     logic [EVM_SUM_W-1:0] error_sum;
     logic [EVM_SUM_W-1:0] ref_sum;
     count_t               drop;
@@ -301,7 +288,6 @@ module cup_regs_met
       closed_r.frame           <= open_frame_r;
       closed_r.stash           <= stash_r[open_gen_r];
       closed_r.count           <= disc_count_r;
-      closed_r.preamble_timing <= preamble_timing_r;
       closed_r.error_sum       <= error_sum;
       closed_r.ref_sum         <= ref_sum;
       closed_r.drop            <= i_llr_drop_count - drop_base_r;
@@ -372,13 +358,8 @@ module cup_regs_met
       .o_quotient({nvar_quotient, ppow_quotient})
   );
 
-  // ARRIVAL AND CFO
-  // Both 64-bit and 48-bit sums take a low step and a high step. The preamble
-  // timing in Q8.8 samples is moved to the 16 fraction bits of T.
-  logic [31:0] timing_shifted;
-  logic [31:0] arrival_high_step;
-  logic [32:0] arrival_low_r;
-  logic [31:0] arrival_high_r;
+  // CFO
+  // The 48-bit sum takes a low step and a high step
   logic [32:0] cfo_low_r;
   logic [15:0] cfo_high_r;
   /* verilator lint_off UNUSEDSIGNAL */
@@ -389,16 +370,12 @@ module cup_regs_met
   logic        mean_zero;
 
   assign mean_zero = (closed_r.count == '0);
-  assign timing_shifted = 32'($signed(closed_r.preamble_timing)) << 8;
-  assign arrival_high_step = closed_r.preamble_timing[15] ? '1 : '0;
 
   always_ff @(posedge i_clk) begin
     if (state_r == ST_LOW) begin
-      arrival_low_r <= {1'b0, closed_r.stash.commit_t[31:0]} + {1'b0, timing_shifted};
       cfo_low_r <= {1'b0, closed_r.stash.fcw_ephem[31:0]} + {1'b0, closed_r.stash.freq_corr[31:0]};
     end
     if (state_r == ST_HIGH) begin
-      arrival_high_r <= closed_r.stash.commit_t[63:32] + arrival_high_step + 32'(arrival_low_r[32]);
       cfo_high_r <= closed_r.stash.fcw_ephem[47:32] + closed_r.stash.freq_corr[47:32]
           + 16'(cfo_low_r[32]);
     end
@@ -409,7 +386,8 @@ module cup_regs_met
   assign cfo_overflow = (cfo_sum[47:39] != '0) && (cfo_sum[47:39] != '1);
   assign cfo_value = !cfo_overflow ? cfo_sum[39:8] : cfo_sum[47] ? 32'h8000_0000 : 32'h7FFF_FFFF;
 
-  // LIVE SET AND READ BANK
+  // HELD SET
+  // A computed set waits here for its frame's profile result
   typedef struct packed {
     logic [63:0] arrival;
     logic [31:0] cfo;
@@ -419,6 +397,10 @@ module cup_regs_met
     logic [31:0] evm_ref;
     count_t      drop;
     count_t      gap;
+    logic [31:0] first_path;
+    logic [31:0] last_tap;
+    logic [31:0] kept_power;
+    logic [31:0] profile;
   } metric_t;
 
   // The sums are shown in units of 2^12, their low bits dropped
@@ -433,11 +415,127 @@ module cup_regs_met
     return (quotient[POWER_SUM_W-1:32] != '0) ? '1 : quotient[31:0];
   endfunction
 
+  metric_t            held_r;
+  logic [FRAME_W-1:0] held_frame_r;
+  tstamp_t            held_commit_t_r;
+
+  always_ff @(posedge i_clk) begin
+    if (state_r == ST_LATCH) begin
+      held_frame_r    <= closed_r.frame;
+      held_commit_t_r <= closed_r.stash.commit_t;
+      held_r          <= '0;
+      held_r.cfo      <= cfo_value;
+      held_r.ppow     <= mean_word(ppow_quotient, mean_zero);
+      held_r.nvar     <= mean_word(nvar_quotient, mean_zero);
+      held_r.evm_err  <= scale_sum(closed_r.error_sum);
+      held_r.evm_ref  <= scale_sum(closed_r.ref_sum);
+      held_r.drop     <= closed_r.drop;
+      held_r.gap      <= closed_r.gap;
+    end
+  end
+
+  // PROFILE RESULT
+  // The last result not yet used. It may come before its frame's close.
+  prof_result_t result_r;
+  logic         result_match;
+  logic         result_take;
+
+  assign result_match = result_r.valid && (result_r.frame == held_frame_r);
+
+  // ARRIVAL
+  typedef enum logic [2:0] {
+    AR_IDLE  = 3'd0,
+    AR_WAIT  = 3'd1,
+    AR_LOW   = 3'd2,
+    AR_HIGH  = 3'd3,
+    AR_LATCH = 3'd4
+  } arrival_state_e;
+
+  arrival_state_e arrival_state_r;
+  arrival_state_e arrival_state_nxt;
+  logic           expire;
+
+  // A held set without its result by the next close or a chain stop goes out without it
+  assign expire = (arrival_state_r == AR_WAIT) && !result_match && (close || i_chain_off);
+  assign result_take = (arrival_state_r == AR_WAIT) && result_match;
+
+  always_comb begin
+    arrival_state_nxt = arrival_state_r;
+    case (arrival_state_r)
+      AR_IDLE:  if (state_r == ST_LATCH) arrival_state_nxt = AR_WAIT;
+      AR_WAIT: begin
+        if (result_match) begin
+          arrival_state_nxt = AR_LOW;
+        end else if (expire) begin
+          arrival_state_nxt = AR_IDLE;
+        end
+      end
+      AR_LOW:   arrival_state_nxt = AR_HIGH;
+      AR_HIGH:  arrival_state_nxt = AR_LATCH;
+      AR_LATCH: arrival_state_nxt = AR_IDLE;
+      default:  arrival_state_nxt = AR_IDLE;
+    endcase
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      arrival_state_r <= AR_IDLE;
+      result_r        <= '0;
+    end else begin
+      arrival_state_r <= arrival_state_nxt;
+      if (i_prof.valid && !i_chain_off) begin
+        result_r <= i_prof;
+      end else if (result_take || i_chain_off) begin
+        result_r.valid <= 1'b0;
+      end
+    end
+  end
+
+  // The backoff is already inside the offset
+  /* verilator lint_off UNUSEDSIGNAL */
+  prof_result_t used_r;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_ff @(posedge i_clk) begin
+    if (result_take) begin
+      used_r <= result_r;
+    end
+  end
+
+  // Commit time plus the Q16.16 offset sign-extended to Q48.16, split in two steps
+  logic [32:0] arrival_low_r;
+  logic [31:0] arrival_high_r;
+  logic [31:0] offset_high;
+
+  assign offset_high = used_r.offset[31] ? '1 : '0;
+
+  always_ff @(posedge i_clk) begin
+    if (arrival_state_r == AR_LOW) begin
+      arrival_low_r <= {1'b0, held_commit_t_r[31:0]} + {1'b0, used_r.offset};
+    end
+    if (arrival_state_r == AR_HIGH) begin
+      arrival_high_r <= held_commit_t_r[63:32] + offset_high + 32'(arrival_low_r[32]);
+    end
+  end
+
+  logic [31:0] profile_word;
+
+  always_comb begin
+    profile_word = '0;
+    profile_word[MET_PROFILE_COUNT_LSB+:MET_PROFILE_COUNT_W] = used_r.count;
+    profile_word[MET_PROFILE_ARRIVAL_VALID_LSB] = used_r.found;
+    profile_word[MET_PROFILE_OUTSIDE_LSB] = used_r.outside;
+  end
+
+  // LIVE SET AND READ BANK
   logic                  live_valid_r;
   logic    [FRAME_W-1:0] live_frame_r;
   metric_t               live_r;
   metric_t               bank_r;
   logic                  ready_r;
+  logic                  latch;
+
+  assign latch = expire || (arrival_state_r == AR_LATCH);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -447,18 +545,20 @@ module cup_regs_met
       bank_r       <= '0;
       ready_r      <= 1'b0;
     end else begin
-      ready_r <= (state_r == ST_LATCH);
-      if (state_r == ST_LATCH) begin
-        live_valid_r   <= 1'b1;
-        live_frame_r   <= closed_r.frame;
-        live_r.arrival <= {arrival_high_r, arrival_low_r[31:0]};
-        live_r.cfo     <= cfo_value;
-        live_r.ppow    <= mean_word(ppow_quotient, mean_zero);
-        live_r.nvar    <= mean_word(nvar_quotient, mean_zero);
-        live_r.evm_err <= scale_sum(closed_r.error_sum);
-        live_r.evm_ref <= scale_sum(closed_r.ref_sum);
-        live_r.drop    <= closed_r.drop;
-        live_r.gap     <= closed_r.gap;
+      ready_r <= latch;
+      if (latch) begin
+        live_valid_r <= 1'b1;
+        live_frame_r <= held_frame_r;
+        live_r       <= held_r;
+      end
+      if ((arrival_state_r == AR_LATCH) && used_r.found) begin
+        live_r.arrival    <= {arrival_high_r, arrival_low_r[31:0]};
+        live_r.first_path <= used_r.first_path;
+        live_r.last_tap   <= used_r.last_tap;
+        live_r.kept_power <= used_r.kept_power;
+      end
+      if (arrival_state_r == AR_LATCH) begin
+        live_r.profile <= profile_word;
       end
       if (i_rd_en && (i_rd_addr == ADDR_MET_FRAME)) begin
         bank_r <= live_r;
@@ -485,6 +585,10 @@ module cup_regs_met
       ADDR_MET_EVM_REF: o_rd_data = bank_r.evm_ref;
       ADDR_MET_DROP_COUNT: o_rd_data = bank_r.drop;
       ADDR_MET_GAP_COUNT: o_rd_data = bank_r.gap;
+      ADDR_MET_FIRST_PATH: o_rd_data = bank_r.first_path;
+      ADDR_MET_LAST_TAP: o_rd_data = bank_r.last_tap;
+      ADDR_MET_KEPT_POWER: o_rd_data = bank_r.kept_power;
+      ADDR_MET_PROFILE: o_rd_data = bank_r.profile;
       default: ;
     endcase
   end
@@ -494,6 +598,16 @@ module cup_regs_met
   a_close_when_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) close |-> (state_r == ST_IDLE))
   else $error("frame closed while the previous set is being computed");
+
+  a_held_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (state_r == ST_LATCH) |-> (arrival_state_r == AR_IDLE))
+  else $error("computed set ready while the held set still waits");
+
+  a_take_matches :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (arrival_state_r == AR_LATCH) |-> (used_r.frame == held_frame_r))
+  else $error("profile result latched with another frame's set");
 
   a_bank_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
