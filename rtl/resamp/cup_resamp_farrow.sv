@@ -96,15 +96,15 @@ module cup_resamp_farrow
   end
 
   // DECISION ALIGNMENT
-  logic            use_prev_r[                     2:4];
-  logic [MU_W-1:0] mu_r      [2:LAST_STAGE-STEP_STAGES];
+  logic            use_prev_r[                       2:4];
+  logic [MU_W-1:0] mu_r      [2:LAST_STAGE-STEP_STAGES+1];
 
   always_ff @(posedge i_clk) begin
     use_prev_r[2] <= i_use_prev;
     use_prev_r[3] <= use_prev_r[2];
     use_prev_r[4] <= use_prev_r[3];
     mu_r[2]       <= i_mu;
-    for (int stage = 3; stage <= LAST_STAGE - STEP_STAGES; stage++) begin
+    for (int stage = 3; stage <= LAST_STAGE - STEP_STAGES + 1; stage++) begin
       mu_r[stage] <= mu_r[stage-1];
     end
   end
@@ -114,10 +114,14 @@ module cup_resamp_farrow
   // The 22-bit value is split into a 16-bit signed high part and a 6-bit low
   // part, so each multiply is at most 16x17, and the join of the two partial
   // products is a single add. The result equals the full 22x17 product.
+  //
+  // The Q lane runs one stage behind the I lane and joins and adds its last
+  // step in one stage. Each step of each lane therefore reads mu from its own
+  // stage of the mu pipeline, which synthesis cannot merge, and no mu bit
+  // loads the multipliers of both lanes.
   horner_t                      coef_r      [PARTS] [5:LAST_STAGE-1] [FARROW_ORDER];
   high_product_t                high_r      [PARTS] [         STEPS];
   low_product_t                 low_r       [PARTS] [         STEPS];
-  join_t                        join_r      [PARTS] [         STEPS];
   horner_t                      acc_r       [PARTS] [         STEPS];
   horner_t                      multiplicand[PARTS] [         STEPS];
   horner_t                      out_round   [PARTS];
@@ -126,6 +130,8 @@ module cup_resamp_farrow
   logic          [SAMPLE_W-1:0] clamped     [PARTS];
 
   for (genvar part = 0; part < PARTS; part++) begin : g_horner
+    localparam int unsigned SKEW = part;
+
     always_ff @(posedge i_clk) begin
       for (int k = 0; k < FARROW_ORDER; k++) begin
         coef_r[part][5][k] <= use_prev_r[4] ? prev_r[part][k] :
@@ -136,13 +142,14 @@ module cup_resamp_farrow
       end
     end
 
-    assign multiplicand[part][0] = coef_r[part][5][FARROW_ORDER-1];
+    assign multiplicand[part][0] = coef_r[part][5+SKEW][FARROW_ORDER-1];
     for (genvar step = 1; step < STEPS; step++) begin : g_chain
       assign multiplicand[part][step] = acc_r[part][step-1];
     end
 
     for (genvar step = 0; step < STEPS; step++) begin : g_step
-      localparam int unsigned FIRST = 6 + step * STEP_STAGES;
+      localparam int unsigned FIRST = 6 + SKEW + step * STEP_STAGES;
+      localparam bit JOIN_ADD = SKEW == 1 && step == STEPS - 1;
 
       always_ff @(posedge i_clk) begin
         high_r[part][step] <= $signed(
@@ -151,9 +158,30 @@ module cup_resamp_farrow
             {1'b0, mu_r[FIRST-1]}
         );
         low_r[part][step] <= multiplicand[part][step][ACC_LOW_W-1:0] * mu_r[FIRST-1];
-        join_r[part][step] <= JOIN_W'(high_r[part][step]) + JOIN_W'(low_r[part][step] >> ACC_LOW_W);
-        acc_r[part][step] <= horner_t'(join_r[part][step] >>> (MU_W - ACC_LOW_W)) +
-            coef_r[part][FIRST+1][FARROW_ORDER-2-step];
+      end
+
+      if (JOIN_ADD) begin : g_join_add
+        // The coefficient enters above the dropped bits, so the shifted sum
+        // equals the shifted join plus the coefficient.
+        localparam int unsigned DROP = MU_W - ACC_LOW_W;
+        localparam int unsigned SUM_W = HORNER_W + DROP;
+
+        logic signed [SUM_W-1:0] sum;
+
+        assign sum = SUM_W'(high_r[part][step]) + SUM_W'(low_r[part][step] >> ACC_LOW_W) +
+            (SUM_W'(coef_r[part][FIRST][FARROW_ORDER-2-step]) <<< DROP);
+
+        always_ff @(posedge i_clk) begin
+          acc_r[part][step] <= horner_t'(sum >>> DROP);
+        end
+      end else begin : g_join
+        join_t join_r;
+
+        always_ff @(posedge i_clk) begin
+          join_r <= JOIN_W'(high_r[part][step]) + JOIN_W'(low_r[part][step] >> ACC_LOW_W);
+          acc_r[part][step] <= horner_t'(join_r >>> (MU_W - ACC_LOW_W)) +
+              coef_r[part][FIRST+1][FARROW_ORDER-2-step];
+        end
       end
     end
 
