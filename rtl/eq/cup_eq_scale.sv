@@ -95,13 +95,15 @@ module cup_eq_scale
   logic [PART_W-1:0] part_high_r7;
   logic signed [EXP_W:0] exp_r7;
   logic zero_r7;
+  logic signed [EXP_W:0] exp_sum;
+
+  assign exp_sum = (EXP_W + 1)'(nvar_exp) + (EXP_W + 1)'(EXP_OFFSET) - (EXP_W + 1)'(weight_msb_r[2]);
 
   always_ff @(posedge i_clk) begin
-    part_low_r7  <= PART_W'(weight_norm_r[2] * nvar_recip[HALF_W-1:0]);
+    part_low_r7 <= PART_W'(weight_norm_r[2] * nvar_recip[HALF_W-1:0]);
     part_high_r7 <= PART_W'(weight_norm_r[2] * nvar_recip[MANT_W-1:HALF_W]);
-    exp_r7       <= $signed((EXP_W + 1)'(nvar_exp)) + $signed((EXP_W + 1)'(EXP_OFFSET)) -
-        $signed((EXP_W + 1)'(weight_msb_r[2]));
-    zero_r7      <= weight_zero_r[2];
+    exp_r7 <= exp_sum;
+    zero_r7 <= weight_zero_r[2];
   end
 
   // SCALE SUM
