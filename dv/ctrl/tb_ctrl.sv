@@ -17,6 +17,9 @@ module tb_ctrl;
 
   // EVENT CODES
   localparam int EV_MODE_CHANGE = 'h01;
+  localparam int EV_PPS_MISSING = 'h02;
+  localparam int EV_PPS_OUTLIER = 'h03;
+  localparam int EV_EPOCH_LOADED = 'h04;
   localparam int EV_SEG_ACTIVATED = 'h05;
   localparam int EV_SEG_REJECTED = 'h06;
   localparam int EV_SEG_DISCARDED = 'h08;
@@ -186,6 +189,29 @@ module tb_ctrl;
   task automatic wait_until(longint at);
     while (cycle < at) @(posedge clk);
   endtask
+
+  // SWITCH-FLAGGED SLOTS
+  // Every ingest slot that carries the switch flag, with T of the slot before it
+  typedef struct {
+    bit [63:0] t;
+    bit [63:0] t_before;
+  } flagged_slot_t;
+
+  cup_pkg::slot_t probe_slot;
+  flagged_slot_t flagged[$];
+  bit [63:0] slot_t_before;
+
+  assign probe_slot = dut.slot;
+
+  always @(posedge clk) begin
+    flagged_slot_t item;
+    if (rst_n === 1'b1 && probe_slot.sw === 1'b1) begin
+      item.t = probe_slot.t;
+      item.t_before = slot_t_before;
+      flagged.push_back(item);
+    end
+    slot_t_before = probe_slot.t;
+  end
 
   // PORT MONITOR
   bit in_reset_before;
@@ -1349,6 +1375,178 @@ module tb_ctrl;
     drain("satellite switch applied", 0);
   endtask
 
+  // SWITCHES ACROSS AN EPOCH LOAD
+  // The switch at when lands on the first slot whose T reaches it, exactly
+  function automatic void expect_flagged(bit [63:0] when, string what);
+    int found = 0;
+    foreach (flagged[n]) begin
+      if ($signed(flagged[n].t - when) >= 0 && $signed(flagged[n].t_before - when) < 0) begin
+        found++;
+        if (flagged[n].t != when)
+          fail($sformatf("%s flagged at T 0x%016x, %0d units after its time", what, flagged[n].t,
+                         $signed(flagged[n].t - when)));
+      end
+    end
+    if (found != 1) fail($sformatf("%s: %0d flagged slots at its time", what, found));
+  endfunction
+
+  // One PPS pulse from the next cycle on; edge_cycle is the cycle whose closing
+  // edge first samples it
+  task automatic pps_pulse(output longint edge_cycle);
+    pps <= 1;
+    edge_cycle = cycle + 1;
+    tick(50);
+    pps <= 0;
+  endtask
+
+  task automatic arm_at_time(bit [63:0] when, bit satellite, output int index, input string what);
+    bit [31:0] prior, later;
+    read("SW_STATUS", prior);
+    write64("SW_TIME", when);
+    write64("SW_TX_EPOCH", 64'h0);
+    write("SW_CFG", (32'd1 << 16) | (satellite ? SW_SATELLITE : 32'h0));
+    write("SW_CMD", SW_ARM);
+    tick(6);
+    read("SW_STATUS", later);
+    index = int'(later[5:4]);
+    if (later[8] || later[3:0] != (prior[3:0] | (4'b1 << index)))
+      fail($sformatf("%s: SW_STATUS 0x%08x after the ARM, 0x%08x before", what, later, prior));
+  endtask
+
+  task automatic case_switch_load();
+    // entries A and B end up behind the new T, C and D ahead of it
+    bit satellite[4] = '{1, 0, 1, 0};
+    longint offset[4] = '{-3 * FRAME + 20_000, -FRAME + 20_000, 30_000, FRAME + 31_000};
+    string name[4] = '{"satellite entry behind", "beam entry behind", "satellite entry ahead",
+                       "beam entry ahead"};
+    int entry[4];
+    bit [63:0] when[4];
+    bit [63:0] epoch;
+    bit [31:0] status_before, rejected_before, value;
+    bit [3:0] behind;
+    longint first_edge, load_edge, old_origin, lo_done;
+    bit [31:0] low, high;
+    int loaded;
+
+    background[EV_PPS_OUTLIER] = 1;
+    background[EV_PPS_MISSING] = 1;
+    background[EV_EPOCH_LOADED] = 1;
+    background[EV_SEG_ACTIVATED] = 1;
+    stage_segment(64'h0, 64'h0000_1000_0000_0000, 64'h0);
+    epoch = t_of(cycle) + 64'(40 * FRAME) * 65536;
+    for (int n = 0; n < 4; n++) begin
+      when[n] = epoch + 64'(offset[n]) * 65536;
+      arm_at_time(when[n], satellite[n], entry[n], name[n]);
+    end
+
+    // a rejected ARM leaves LAST fields that the load must keep
+    arm_switch(MIN_LEAD / 2, 0, value);
+    push_event(EV_SW_REJECTED, SW_REASON_LATE | SW_REASON_FULL, last_done + 1, "late ARM into a full table");
+    tick(6);
+    drain("armed before the load");
+    read("SW_STATUS", status_before);
+    read("SW_REJECTED_COUNT", rejected_before);
+    if (status_before[3:0] != 4'hF || !status_before[8] || !status_before[9])
+      fail($sformatf("SW_STATUS 0x%08x before the load", status_before));
+    clear_sticky();
+
+    // load at the second edge, the first one after the reference
+    write64("TB_EPOCH", epoch);
+    write("TB_CMD", 32'h1);
+    pps_pulse(first_edge);
+    tick(1000);
+    pps_pulse(load_edge);
+    old_origin = origin;
+    origin = load_edge - longint'(epoch >> 16);
+    behind = 4'(1 << entry[0]) | 4'(1 << entry[1]);
+    push_event(EV_SEG_DISCARDED, 32'h1 << entry[0], load_edge + 8,
+               "segment of the satellite entry behind the load", 1);
+    push_event(EV_SW_REJECTED, SW_REASON_LATE | (32'(behind) << 4), load_edge + 8,
+               "entries behind the load rejected", 1);
+    tick(100);
+
+    // T follows the loaded time line from the eighth cycle after the edge
+    read("TB_T_LO", low);
+    lo_done = last_done;
+    read("TB_T_HI", high);
+    if ({high, low} != t_of(lo_done - 1))
+      fail($sformatf("TB_T 0x%016x after the load, expected 0x%016x", {high, low}, t_of(lo_done - 1)));
+    read("SW_STATUS", value);
+    if (value[3:0] != (status_before[3:0] & ~behind))
+      fail($sformatf("ARMED %b after the load, expected %b", value[3:0], status_before[3:0] & ~behind));
+    if (value[10:4] != status_before[10:4])
+      fail($sformatf("SW_STATUS 0x%08x after the load, LAST fields were 0x%08x", value, status_before));
+    expect_value("SW_REJECTED_COUNT", 32'hFFFFFFFF, rejected_before + 2, "two entries rejected by the load");
+    expect_bit("ERR_STATUS", ERR_SW_REJECTED, 1, "entries rejected by the load");
+    expect_value("EPH_STATUS", 32'h1, 32'h0, "the rejected satellite entry loads nothing");
+    drain("epoch load", 0);
+    loaded = 0;
+    foreach (background_seen[n]) begin
+      if (background_seen[n].code == EV_EPOCH_LOADED) begin
+        loaded++;
+        if (background_seen[n].stamp != 64'(load_edge + 6 - old_origin) << 16)
+          fail($sformatf("EPOCH_LOADED stamped 0x%016x, expected T of the sixth cycle after the edge",
+                         background_seen[n].stamp));
+      end
+    end
+    if (loaded != 1) fail($sformatf("%0d EPOCH_LOADED events", loaded));
+
+    // the entries ahead apply on their own sample
+    push_event(EV_SW_APPLIED, entry_word(EV_SW_APPLIED, entry[2]), cycle_of(when[2]), name[2]);
+    push_event(EV_SW_APPLIED, entry_word(EV_SW_APPLIED, entry[3]), cycle_of(when[3]), name[3]);
+    wait_until(cycle_of(when[3]) + 40);
+    expect_flagged(when[2], name[2]);
+    expect_flagged(when[3], name[3]);
+    if (flagged.size() != 2) fail($sformatf("%0d switch-flagged slots, expected 2", flagged.size()));
+    expect_value("SW_STATUS", 32'hF, 32'h0, "table empty");
+    expect_value("SW_APPLIED_COUNT", 32'hFFFFFFFF, 2, "only the entries ahead applied");
+    expect_value("EPH_STATUS", 32'h1, 32'h1, "satellite entry ahead loaded");
+    expect_value("STATUS", 32'h7, MODE_DISABLED, "mode with the chain disabled");
+    drain("entries ahead applied", 0);
+  endtask
+
+  // ARM, then CANCEL of the entry it takes, written at the minimum APB spacing
+  task automatic case_switch_arm_cancel();
+    bit [31:0] prior, value;
+    bit [63:0] when[2];
+    bit [63:0] keeper_when;
+    int index;
+    int keeper;
+    longint arm_done;
+
+    stage_segment(64'h0, 64'h0000_2000_0000_0000, 64'h0);
+    for (int round = 0; round < 2; round++) begin
+      bit satellite = round == 0;
+      if (round == 1) arm_at_time(t_of(cycle) + 64'(20 * FRAME) * 65536, 0, keeper, "keeper entry");
+      read("SW_STATUS", prior);
+      index = 0;
+      while (prior[index]) index++;
+      when[round] = t_of(cycle + 40) + 64'(MIN_LEAD + 1000) * 65536;
+      write64("SW_TIME", when[round]);
+      write64("SW_TX_EPOCH", 64'h0);
+      write("SW_CFG", (32'd1 << 16) | (satellite ? SW_SATELLITE : 32'h0));
+      write("SW_CMD", SW_ARM);
+      arm_done = last_done;
+      write("SW_CMD", SW_CANCEL | (32'(index) << 4));
+      if (last_done != arm_done + 2)
+        fail($sformatf("CANCEL completed %0d cycles after the ARM", last_done - arm_done));
+      if (satellite)
+        push_event(EV_SEG_DISCARDED, 32'h1 << index, last_done + 1, "segment of the cancelled ARM");
+      push_event(EV_SW_CANCELLED, 32'h1 << index, last_done + 1, "entry cancelled after its fill");
+      tick(6);
+      read("SW_STATUS", value);
+      if (value[3:0] != prior[3:0] || value[5:4] != 2'(index) || value[8])
+        fail($sformatf("SW_STATUS 0x%08x after ARM and CANCEL, 0x%08x before", value, prior));
+      drain($sformatf("ARM and CANCEL, round %0d", round));
+    end
+    wait_until(cycle_of(when[1]) + 40);
+    if (flagged.size() != 0) fail($sformatf("%0d switch-flagged slots", flagged.size()));
+    expect_value("SW_APPLIED_COUNT", 32'hFFFFFFFF, 0, "cancelled switches never apply");
+    expect_value("SW_STATUS", 32'hF, 32'h1 << keeper, "keeper entry still armed");
+    expect_value("EPH_STATUS", 32'h1, 32'h0, "no segment loaded");
+    drain("after the cancelled switches");
+  endtask
+
   // ACQUISITION ON NOISE
   task automatic bring_up_segment(bit [63:0] tx_epoch, longint delay0);
     bit [31:0] value;
@@ -1662,6 +1860,8 @@ module tb_ctrl;
       "resets": case_resets();
       "irq": case_irq();
       "switch": case_switch();
+      "switch_load": case_switch_load();
+      "switch_arm_cancel": case_switch_arm_cancel();
       "acq_noise": case_acq_noise();
       "metrics": case_metrics();
       default: $fatal(1, "unknown case %s", test_case);

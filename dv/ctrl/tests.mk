@@ -7,7 +7,7 @@ CTRL_SIM = $(call sim_run,dv/ctrl/tb_ctrl.f,tb_ctrl,$(1),+incdir+$(CTRL_BUILD) +
   $(call sim_random_start,$(1),cup_rx_top))
 
 CTRL_TESTS := ctrl_regmap ctrl_modes ctrl_events ctrl_evq_full ctrl_resets ctrl_irq ctrl_switch \
-  ctrl_acq_noise ctrl_metrics
+  ctrl_switch_load ctrl_switch_arm_cancel ctrl_acq_noise ctrl_metrics
 TESTS += $(CTRL_TESTS)
 
 ctrl_regmap:
@@ -30,6 +30,12 @@ ctrl_irq:
 
 ctrl_switch:
 	$(call run_test,$@,$(CTRL_TABLE) && $(call CTRL_SIM,37,switch))
+
+ctrl_switch_load:
+	$(call run_test,$@,$(CTRL_TABLE) && $(call CTRL_SIM,40,switch_load))
+
+ctrl_switch_arm_cancel:
+	$(call run_test,$@,$(CTRL_TABLE) && $(call CTRL_SIM,41,switch_arm_cancel))
 
 ctrl_acq_noise:
 	$(call run_test,$@,$(CTRL_TABLE) && $(call CTRL_SIM,38,acq_noise))

@@ -1,12 +1,12 @@
-// Testbench of the switch controller against a cycle model of the switch table and the mode machine.
+// Testbench of the switch controller against a reference model of the switch table and the receiver modes.
 module tb_switch;
   import cup_pkg::*;
 
   localparam tstamp_t SAMPLE = 64'h1_0000;
   localparam tstamp_t LEAD_Q = tstamp_t'(MIN_LEAD) << T_FRAC_W;
   localparam tstamp_t FRAME_Q = tstamp_t'(FRAME_LEN) << T_FRAC_W;
-  localparam longint MAX_STEP = 64'sd1 <<< 19;
-  localparam int unsigned SYNC_FRAMES = 3;
+  localparam longint STEADY_STEP = 64'sd1 <<< 19;
+  localparam int unsigned SYNC_FRAME_STARTS = 3;
 
   typedef enum int {
     STEER_NOMINAL,
@@ -70,34 +70,37 @@ module tb_switch;
   initial clk = 1'b0;
   always #5 clk = !clk;
 
-  // MODEL STATE
-  // Written from the unit note: cancels act in their command cycle, an ARM is
-  // judged one cycle after its command against the entries armed then, and a
-  // switch marks the first T at or after its time.
-  logic        [SW_ENTRIES-1:0] m_armed;
-  sw_cfg_t                      m_cfg               [SW_ENTRIES];
-  eph_seg_t                     m_seg               [SW_ENTRIES];
-  logic                         p_arm;
-  sw_cfg_t                      p_cfg;
-  eph_seg_t                     p_seg;
-  tstamp_t                      p_t;
-  tstamp_t                      t_hist              [       1:3];
-  sw_apply_t                    m_apply;
-  logic                         m_sw_load;
-  eph_seg_t                     m_sw_seg;
-  sw_ev_t                       m_ev;
-  logic        [           1:0] m_last_index;
-  logic                         m_last_rejected;
-  logic                         m_last_late;
-  logic                         m_last_conflict;
-  count_t                       m_applied_count;
-  count_t                       m_rejected_count;
-  mode_e                        m_mode;
-  logic                         m_anchor;
-  logic                         m_ev_mode;
-  int unsigned                  m_sync_frames;
-  int unsigned                  m_holdover_frames;
-  logic                         m_timeout_fired;
+  // REFERENCE MODEL STATE
+  // The state is that of the cycle being simulated; the update at each clock
+  // edge takes the inputs of the cycle that ends there.
+  typedef struct {
+    logic     armed;
+    sw_cfg_t  cfg;
+    eph_seg_t seg;
+  } entry_t;
+
+  entry_t                       ref_entry           [SW_ENTRIES];
+  logic                         ref_arm_waiting;
+  sw_cfg_t                      ref_arm_cfg;
+  eph_seg_t                     ref_arm_seg;
+  tstamp_t                      ref_arm_t;
+  tstamp_t                      ref_t_before;
+  mode_e                        ref_mode;
+  logic                         ref_anchor;
+  logic                         ref_ev_mode;
+  sw_apply_t                    ref_apply;
+  logic                         ref_sw_load;
+  eph_seg_t                     ref_sw_seg;
+  sw_ev_t                       ref_ev;
+  logic        [           1:0] ref_last_index;
+  logic                         ref_last_rejected;
+  logic                         ref_last_late;
+  logic                         ref_last_conflict;
+  count_t                       ref_applied_count;
+  count_t                       ref_rejected_count;
+  int unsigned                  ref_sync_starts;
+  int unsigned                  ref_holdover_starts;
+  logic                         ref_timeout_fired;
 
   // RUN STATE
   steer_e                       steer;
@@ -109,6 +112,7 @@ module tb_switch;
   int unsigned                  count_marks;
   int unsigned                  count_applied_sat;
   int unsigned                  count_reject_reason [         8];
+  int unsigned                  count_load_rejected;
   int unsigned                  count_cancelled;
   int unsigned                  count_discarded;
   int unsigned                  count_mode_change;
@@ -117,6 +121,8 @@ module tb_switch;
   int unsigned                  count_lock_lost;
   int unsigned                  count_timeout;
   int unsigned                  count_reset_discard;
+  int unsigned                  count_resets;
+  int unsigned                  count_loads;
 
   function automatic longint signed_diff(tstamp_t a, tstamp_t b);
     return longint'(a - b);
@@ -129,243 +135,294 @@ module tb_switch;
     return 2'd0;
   endfunction
 
-  function automatic logic [SW_ENTRIES-1:0] sat_mask();
+  function automatic int unsigned ones(logic [SW_ENTRIES-1:0] mask);
+    int unsigned total = 0;
+    for (int e = 0; e < SW_ENTRIES; e++) total += int'(mask[e]);
+    return total;
+  endfunction
+
+  function automatic logic [SW_ENTRIES-1:0] armed_mask();
     logic [SW_ENTRIES-1:0] mask;
-    for (int e = 0; e < SW_ENTRIES; e++) mask[e] = m_armed[e] && m_cfg[e].satellite;
+    for (int e = 0; e < SW_ENTRIES; e++) mask[e] = ref_entry[e].armed;
     return mask;
   endfunction
 
-  // A switch marks the first T at or after its time while T steps stay below
-  // 2^19. After a larger forward step past the time it marks three cycles
-  // after the first such T.
-  function automatic logic [SW_ENTRIES-1:0] model_marks();
-    logic [SW_ENTRIES-1:0] marks;
-    logic                  steady;
-    marks  = '0;
-    steady = 1'b1;
-    if (signed_diff(t, t_hist[1]) < 0 || signed_diff(t, t_hist[1]) >= MAX_STEP) steady = 1'b0;
-    if (signed_diff(t_hist[1], t_hist[2]) < 0 || signed_diff(t_hist[1], t_hist[2]) >= MAX_STEP)
-      steady = 1'b0;
-    if (signed_diff(t_hist[2], t_hist[3]) < 0 || signed_diff(t_hist[2], t_hist[3]) >= MAX_STEP)
-      steady = 1'b0;
-    for (int e = 0; e < SW_ENTRIES; e++) begin
-      if (m_armed[e]) begin
-        if (steady && signed_diff(
-                t, m_cfg[e].apply_time
-            ) >= 0 && signed_diff(
-                t_hist[1], m_cfg[e].apply_time
-            ) < 0)
-          marks[e] = 1'b1;
-        if (signed_diff(t_hist[3], m_cfg[e].apply_time) >= 0) marks[e] = 1'b1;
-      end
-    end
-    return rst_n ? marks : '0;
+  function automatic logic [SW_ENTRIES-1:0] satellite_mask();
+    logic [SW_ENTRIES-1:0] mask;
+    for (int e = 0; e < SW_ENTRIES; e++) mask[e] = ref_entry[e].armed && ref_entry[e].cfg.satellite;
+    return mask;
   endfunction
 
-  // MODEL UPDATE
-  always @(posedge clk) begin
-    logic        [SW_ENTRIES-1:0] marks;
-    logic        [SW_ENTRIES-1:0] cancel_request;
-    logic        [SW_ENTRIES-1:0] cancel_mask;
-    logic        [SW_ENTRIES-1:0] conflict_mask;
-    logic        [SW_ENTRIES-1:0] write_mask;
-    logic                         late;
-    logic                         full;
-    logic                         accept;
-    logic        [           1:0] free;
-    logic        [           1:0] mark_index;
-    longint                       gap;
-    mode_e                        next;
-    logic                         next_anchor;
-    logic                         timeout_now;
-    int unsigned                  holdover_next;
+  // A step outside (0, 2^19) units can only come from an epoch load, because
+  // the PPS loop steers T by far less per cycle.
+  function automatic bit load_step();
+    longint step = signed_diff(t, ref_t_before);
+    return step <= 0 || step >= STEADY_STEP;
+  endfunction
 
-    marks = model_marks();
+  // Entries due on the current T: the first sample with T >= SW_TIME. On an
+  // epoch load only an entry exactly at the new T is due.
+  function automatic logic [SW_ENTRIES-1:0] ref_due();
+    logic [SW_ENTRIES-1:0] due = '0;
+    for (int e = 0; e < SW_ENTRIES; e++) begin
+      if (ref_entry[e].armed) begin
+        if (load_step()) due[e] = signed_diff(t, ref_entry[e].cfg.apply_time) == 0;
+        else due[e] = signed_diff(t, ref_entry[e].cfg.apply_time) >= 0;
+      end
+    end
+    return rst_n ? due : '0;
+  endfunction
+
+  // Entries that an epoch load leaves behind T, rejected whole as late
+  function automatic logic [SW_ENTRIES-1:0] ref_passed();
+    logic [SW_ENTRIES-1:0] passed = '0;
+    if (rst_n && load_step()) begin
+      for (int e = 0; e < SW_ENTRIES; e++)
+        passed[e] = ref_entry[e].armed && signed_diff(ref_entry[e].cfg.apply_time, t) < 0;
+    end
+    return passed;
+  endfunction
+
+  task automatic ref_reset();
+    ref_ev                = '0;
+    ref_ev.discard_mask   = satellite_mask();
+    ref_ev.discarded      = |satellite_mask();
+    foreach (ref_entry[e]) ref_entry[e].armed = 1'b0;
+    ref_arm_waiting       = 1'b0;
+    ref_mode              = MODE_DISABLED;
+    ref_anchor            = 1'b0;
+    ref_ev_mode           = 1'b0;
+    ref_apply             = '0;
+    ref_sw_load           = 1'b0;
+    ref_sw_seg            = '0;
+    ref_last_index        = '0;
+    ref_last_rejected     = 1'b0;
+    ref_last_late         = 1'b0;
+    ref_last_conflict     = 1'b0;
+    ref_applied_count     = '0;
+    ref_rejected_count    = '0;
+    ref_sync_starts       = 0;
+    ref_holdover_starts   = 0;
+    ref_timeout_fired     = 1'b0;
+  endtask
+
+  // REFERENCE MODEL UPDATE
+  always @(posedge clk) begin
+    logic [SW_ENTRIES-1:0] due;
+    logic [SW_ENTRIES-1:0] passed;
+    logic [SW_ENTRIES-1:0] armed;
+    logic [SW_ENTRIES-1:0] satellite;
+    logic [SW_ENTRIES-1:0] cancel_request;
+    logic [SW_ENTRIES-1:0] freed;
+    logic [SW_ENTRIES-1:0] conflict;
+    logic                  late;
+    logic                  full;
+    logic                  accept;
+    logic [           1:0] taken;
+    logic [           1:0] due_index;
+    longint                distance;
+    mode_e                 mode_next;
+    logic                  anchor_next;
+    int unsigned           holdover_next;
+    logic                  timeout_now;
+
+    due       = ref_due();
+    passed    = ref_passed();
+    armed     = armed_mask();
+    satellite = satellite_mask();
     if (!rst_n) begin
-      m_ev              = '0;
-      m_ev.discard_mask = sat_mask();
-      m_ev.discarded    = |sat_mask();
-      m_armed           = '0;
-      p_arm             = 1'b0;
-      m_apply           = '0;
-      m_sw_load         = 1'b0;
-      m_sw_seg          = '0;
-      m_last_index      = '0;
-      m_last_rejected   = 1'b0;
-      m_last_late       = 1'b0;
-      m_last_conflict   = 1'b0;
-      m_applied_count   = '0;
-      m_rejected_count  = '0;
-      m_mode            = MODE_DISABLED;
-      m_anchor          = 1'b0;
-      m_ev_mode         = 1'b0;
-      m_sync_frames     = 0;
-      m_holdover_frames = 0;
-      m_timeout_fired   = 1'b0;
+      ref_reset();
     end else begin
-      // cancel and clear of this cycle
+      // cancel and clear-all act in their command cycle, never on a due entry
       cancel_request = '0;
       if (cmd.cancel) cancel_request[cmd.cancel_index] = 1'b1;
       if (cmd.clear_all) cancel_request = '1;
-      cancel_mask = cancel_request & m_armed & ~marks;
+      freed = cancel_request & armed & ~due & ~passed;
 
-      // decision on the ARM of the previous cycle
-      late = 1'b0;
-      full = 1'b0;
-      accept = 1'b0;
-      conflict_mask = '0;
-      write_mask = '0;
-      free = lowest(~m_armed);
-      if (p_arm) begin
-        late = signed_diff(p_cfg.apply_time, p_t) < longint'(LEAD_Q);
+      // the ARM of the previous cycle is judged on the entries armed now
+      conflict = '0;
+      late     = 1'b0;
+      full     = 1'b0;
+      accept   = 1'b0;
+      taken    = lowest(~armed);
+      if (ref_arm_waiting) begin
+        late = signed_diff(ref_arm_cfg.apply_time, ref_arm_t) < longint'(LEAD_Q);
         for (int e = 0; e < SW_ENTRIES; e++) begin
-          gap = signed_diff(p_cfg.apply_time, m_cfg[e].apply_time);
-          if (m_armed[e] && gap < longint'(FRAME_Q) && gap > -longint'(FRAME_Q))
-            conflict_mask[e] = 1'b1;
+          distance = signed_diff(ref_arm_cfg.apply_time, ref_entry[e].cfg.apply_time);
+          conflict[e] = armed[e] && distance < longint'(FRAME_Q) && distance > -longint'(FRAME_Q);
         end
-        full   = &m_armed;
-        accept = !late && (conflict_mask == '0) && !full;
-        if (accept) write_mask[free] = 1'b1;
+        full   = &armed;
+        accept = !late && conflict == '0 && !full;
       end
 
-      // mode, from the apply strobe of this cycle
-      next = m_mode;
-      next_anchor = 1'b0;
-      if (!enable) begin
-        next = MODE_DISABLED;
-      end else if (m_apply.apply) begin
-        next = MODE_ACQUIRE;
-      end else begin
-        case (m_mode)
+      // receiver mode, with this cycle's apply strobe
+      mode_next   = ref_mode;
+      anchor_next = 1'b0;
+      if (!enable) mode_next = MODE_DISABLED;
+      else if (ref_apply.apply) mode_next = MODE_ACQUIRE;
+      else begin
+        case (ref_mode)
           MODE_DISABLED: begin
-            next = acq_bypass ? MODE_SYNC : MODE_ACQUIRE;
-            next_anchor = acq_bypass;
+            mode_next   = acq_bypass ? MODE_SYNC : MODE_ACQUIRE;
+            anchor_next = acq_bypass;
           end
           MODE_ACQUIRE, MODE_HOLDOVER: begin
             if (acq_applied) begin
-              next = MODE_SYNC;
-              next_anchor = 1'b1;
+              mode_next   = MODE_SYNC;
+              anchor_next = 1'b1;
             end
           end
           MODE_SYNC: begin
-            if (comb_init) next = MODE_TRACK;
-            else if (frame_start && m_sync_frames == SYNC_FRAMES - 1) next = MODE_ACQUIRE;
+            if (comb_init) mode_next = MODE_TRACK;
+            else if (frame_start && ref_sync_starts + 1 >= SYNC_FRAME_STARTS)
+              mode_next = MODE_ACQUIRE;
           end
-          MODE_TRACK: if (lol) next = MODE_HOLDOVER;
-          default: next = MODE_DISABLED;
+          MODE_TRACK: if (lol) mode_next = MODE_HOLDOVER;
+          default: mode_next = MODE_DISABLED;
         endcase
       end
-      holdover_next = m_holdover_frames + ((frame_start && m_holdover_frames < 65535) ? 1 : 0);
-      timeout_now = (m_mode == MODE_HOLDOVER) && frame_start && !m_timeout_fired &&
-          (holdover_timeout != 0) && (holdover_next >= holdover_timeout);
+      holdover_next = ref_holdover_starts + int'(frame_start);
+      timeout_now = ref_mode == MODE_HOLDOVER && frame_start && !ref_timeout_fired &&
+          holdover_timeout != 0 && holdover_next >= int'(holdover_timeout);
 
-      // registered outputs
-      mark_index = lowest(marks);
-      m_ev = '0;
-      m_ev.applied = |marks;
-      m_ev.applied_index = |marks ? mark_index : m_ev.applied_index;
-      m_ev.rejected = p_arm && !accept;
-      m_ev.reject_reason = p_arm ? {full, conflict_mask != '0, late} : 3'd0;
-      m_ev.cancelled = |cancel_mask;
-      m_ev.cancel_mask = cancel_mask;
-      m_ev.discarded = |(cancel_mask & sat_mask());
-      m_ev.discard_mask = cancel_mask & sat_mask();
-      m_ev.lock_lost = (m_mode == MODE_TRACK) && (next == MODE_HOLDOVER);
-      m_ev.holdover_timeout = timeout_now;
+      // events
+      due_index                = lowest(due);
+      ref_ev                   = '0;
+      ref_ev.applied           = |due;
+      ref_ev.applied_index     = due_index;
+      ref_ev.rejected          = (ref_arm_waiting && !accept) || |passed;
+      ref_ev.reject_reason     = {full, |conflict, late || |passed};
+      ref_ev.cancelled         = |freed;
+      ref_ev.cancel_mask       = freed;
+      ref_ev.discarded         = |((freed | passed) & satellite);
+      ref_ev.discard_mask      = (freed | passed) & satellite;
+      ref_ev.lock_lost         = ref_mode == MODE_TRACK && mode_next == MODE_HOLDOVER;
+      ref_ev.holdover_timeout  = timeout_now;
 
-      m_apply = '0;
-      if (|marks) begin
-        m_apply.apply     = 1'b1;
-        m_apply.new_epoch = m_cfg[mark_index].new_epoch;
-        m_apply.tx_epoch  = m_cfg[mark_index].tx_epoch;
-        m_apply.new_root  = m_cfg[mark_index].new_root;
-        m_apply.zc_root   = m_cfg[mark_index].zc_root;
-        m_sw_load         = m_cfg[mark_index].satellite;
-        if (m_cfg[mark_index].satellite) begin
-          m_sw_seg       = m_seg[mark_index];
-          m_sw_seg.start = m_cfg[mark_index].apply_time;
+      // application
+      ref_apply = '0;
+      if (|due) begin
+        ref_apply.apply     = 1'b1;
+        ref_apply.new_epoch = ref_entry[due_index].cfg.new_epoch;
+        ref_apply.tx_epoch  = ref_entry[due_index].cfg.tx_epoch;
+        ref_apply.new_root  = ref_entry[due_index].cfg.new_root;
+        ref_apply.zc_root   = ref_entry[due_index].cfg.zc_root;
+        ref_sw_load         = ref_entry[due_index].cfg.satellite;
+        if (ref_entry[due_index].cfg.satellite) begin
+          ref_sw_seg       = ref_entry[due_index].seg;
+          ref_sw_seg.start = ref_entry[due_index].cfg.apply_time;
         end
-        if (m_applied_count != '1) m_applied_count++;
+        if (ref_applied_count != '1) ref_applied_count++;
       end
 
-      if (p_arm) begin
-        m_last_index    = accept ? free : lowest(conflict_mask);
-        m_last_rejected = !accept;
-        m_last_late     = late;
-        m_last_conflict = conflict_mask != '0;
-        if (!accept && m_rejected_count != '1) m_rejected_count++;
+      // status
+      if (ref_arm_waiting) begin
+        ref_last_index    = accept ? taken : lowest(conflict);
+        ref_last_rejected = !accept;
+        ref_last_late     = late;
+        ref_last_conflict = |conflict;
+      end
+      repeat (int'(ref_arm_waiting && !accept) + ones(passed)) begin
+        if (ref_rejected_count != '1) ref_rejected_count++;
       end
 
-      m_sync_frames = (m_mode != MODE_SYNC) ? 0 : m_sync_frames + int'(frame_start);
-      if (m_mode != MODE_HOLDOVER) begin
-        m_holdover_frames = 0;
-        m_timeout_fired   = 1'b0;
+      // mode counters
+      ref_sync_starts = ref_mode == MODE_SYNC ? ref_sync_starts + int'(frame_start) : 0;
+      if (ref_mode == MODE_HOLDOVER) begin
+        ref_holdover_starts = holdover_next;
+        if (timeout_now) ref_timeout_fired = 1'b1;
       end else begin
-        m_holdover_frames = holdover_next;
-        if (timeout_now) m_timeout_fired = 1'b1;
+        ref_holdover_starts = 0;
+        ref_timeout_fired   = 1'b0;
       end
-      m_ev_mode = next != m_mode;
-      m_anchor  = next_anchor;
-      m_mode    = next;
+      ref_ev_mode = mode_next != ref_mode;
+      ref_anchor  = anchor_next;
+      ref_mode    = mode_next;
 
       // table
-      m_armed   = (m_armed & ~cancel_mask & ~marks) | write_mask;
-      if (accept) begin
-        m_cfg[free] = p_cfg;
-        m_seg[free] = p_seg;
+      for (int e = 0; e < SW_ENTRIES; e++) begin
+        if (freed[e] || due[e] || passed[e]) ref_entry[e].armed = 1'b0;
       end
-      p_arm = cmd.arm;
-      p_cfg = cfg;
-      p_seg = eph_seg;
-      p_t   = t_hist[1];
+      if (accept) begin
+        ref_entry[taken].armed = 1'b1;
+        ref_entry[taken].cfg   = ref_arm_cfg;
+        ref_entry[taken].seg   = ref_arm_seg;
+      end
+
+      // the lead of a command is measured from T of the cycle before it
+      ref_arm_waiting = cmd.arm;
+      ref_arm_cfg     = cfg;
+      ref_arm_seg     = eph_seg;
+      ref_arm_t       = ref_t_before;
     end
-    t_hist[3] = t_hist[2];
-    t_hist[2] = t_hist[1];
-    t_hist[1] = t;
+    if (rst_n && load_step()) count_loads++;
+    if (rst_n) count_load_rejected += ones(passed);
+    ref_t_before = t;
   end
 
-  // CHECK
+  // COMPARISON
   task automatic report(string what);
     errors++;
     if (errors < 20) $error("cycle %0d: %s", checked_cycles, what);
   endtask
 
+  // Index, reason and mask fields are compared only with their flag
+  function automatic bit events_match();
+    if (ev.applied !== ref_ev.applied || ev.rejected !== ref_ev.rejected ||
+        ev.cancelled !== ref_ev.cancelled || ev.discarded !== ref_ev.discarded ||
+        ev.lock_lost !== ref_ev.lock_lost || ev.holdover_timeout !== ref_ev.holdover_timeout)
+      return 0;
+    if (ref_ev.applied && ev.applied_index !== ref_ev.applied_index) return 0;
+    if (ref_ev.rejected && ev.reject_reason !== ref_ev.reject_reason) return 0;
+    if (ref_ev.cancelled && ev.cancel_mask !== ref_ev.cancel_mask) return 0;
+    if (ref_ev.discarded && ev.discard_mask !== ref_ev.discard_mask) return 0;
+    return 1;
+  endfunction
+
+  function automatic bit apply_matches();
+    if (apply.apply !== ref_apply.apply) return 0;
+    if (!ref_apply.apply) return 1;
+    return apply.new_epoch === ref_apply.new_epoch && apply.tx_epoch === ref_apply.tx_epoch &&
+        apply.new_root === ref_apply.new_root && apply.zc_root === ref_apply.zc_root;
+  endfunction
+
   always @(negedge clk) begin
     if (check_on) begin
       checked_cycles++;
-      if (mark !== (model_marks() != '0))
-        report($sformatf("mark %b, model %b at T %h", mark, model_marks(), t));
-      if (apply !== m_apply) report($sformatf("apply %p, model %p", apply, m_apply));
-      if (sw_load !== m_sw_load) report($sformatf("sw_load %b, model %b", sw_load, m_sw_load));
-      if (sw_seg !== m_sw_seg) report("sw_seg differs from the model");
-      if (ev !== m_ev) report($sformatf("event %p, model %p", ev, m_ev));
-      if (status.armed !== m_armed || status.last_index !== m_last_index ||
-          status.last_rejected !== m_last_rejected || status.last_late !== m_last_late ||
-          status.last_conflict !== m_last_conflict || status.applied_count !== m_applied_count ||
-          status.rejected_count !== m_rejected_count)
+      if (mark !== (ref_due() != '0))
+        report($sformatf("mark %b, expected %b at T %h", mark, ref_due() != '0, t));
+      if (!apply_matches()) report($sformatf("apply %p, expected %p", apply, ref_apply));
+      if (sw_load !== ref_sw_load) report($sformatf("sw_load %b, expected %b", sw_load, ref_sw_load));
+      if (sw_seg !== ref_sw_seg) report("sw_seg differs from the expected segment");
+      if (!events_match()) report($sformatf("event %p, expected %p", ev, ref_ev));
+      if (status.armed !== armed_mask() || status.last_index !== ref_last_index ||
+          status.last_rejected !== ref_last_rejected || status.last_late !== ref_last_late ||
+          status.last_conflict !== ref_last_conflict ||
+          status.applied_count !== ref_applied_count ||
+          status.rejected_count !== ref_rejected_count)
         report($sformatf(
-               "status %p, model armed %b index %0d rej %b late %b conf %b counts %0d %0d",
+               "status %p, expected armed %b index %0d rejected %b late %b conflict %b counts %0d %0d",
                status,
-               m_armed,
-               m_last_index,
-               m_last_rejected,
-               m_last_late,
-               m_last_conflict,
-               m_applied_count,
-               m_rejected_count
+               armed_mask(),
+               ref_last_index,
+               ref_last_rejected,
+               ref_last_late,
+               ref_last_conflict,
+               ref_applied_count,
+               ref_rejected_count
                ));
-      if (mode !== m_mode || anchor !== m_anchor || ev_mode !== m_ev_mode)
+      if (mode !== ref_mode || anchor !== ref_anchor || ev_mode !== ref_ev_mode)
         report($sformatf(
-               "mode %s anchor %b event %b, model %s %b %b",
+               "mode %s anchor %b event %b, expected %s %b %b",
                mode.name(),
                anchor,
                ev_mode,
-               m_mode.name(),
-               m_anchor,
-               m_ev_mode
+               ref_mode.name(),
+               ref_anchor,
+               ref_ev_mode
                ));
 
-      // coverage of the scenarios
+      // scenario counts
       if (mark) count_marks++;
       if (ev.applied && sw_load) count_applied_sat++;
       if (ev.rejected) count_reject_reason[ev.reject_reason]++;
@@ -379,10 +436,10 @@ module tb_switch;
     end
   end
 
-  mode_e mode_q;
+  mode_e mode_before;
   always @(posedge clk) begin
-    if (check_on && rst_n && mode != mode_q) count_transition[int'(mode_q)][int'(mode)]++;
-    mode_q <= mode;
+    if (check_on && rst_n && mode != mode_before) count_transition[int'(mode_before)][int'(mode)]++;
+    mode_before <= mode;
   end
 
   // STIMULUS
@@ -398,7 +455,7 @@ module tb_switch;
         return (steer == STEER_FAST_PPM) ? SAMPLE + 1 : SAMPLE - 1;
       end
       STEER_RANDOM: return SAMPLE + tstamp_t'($urandom_range(0, 2000)) - 1000;
-      STEER_WILD: return tstamp_t'($urandom_range(1, 32'(MAX_STEP - 1)));
+      STEER_WILD: return tstamp_t'($urandom_range(1, 32'(STEADY_STEP - 1)));
       default: return SAMPLE;
     endcase
   endfunction
@@ -490,10 +547,19 @@ module tb_switch;
                 "%s: mode %s, expected %s", what, mode.name(), wanted.name()));
   endtask
 
+  // Reset for a number of cycles; the caller's next command falls in the
+  // first cycle after it
   task automatic do_reset(int unsigned cycles);
     rst_n = 1'b0;
+    count_resets++;
     tick(cycles);
     rst_n = 1'b1;
+  endtask
+
+  // Epoch load seen by the unit: T takes the new value in one step
+  task automatic load_epoch(tstamp_t value);
+    t = value;
+    tick();
   endtask
 
   // CASES
@@ -503,23 +569,21 @@ module tb_switch;
     tick(4);
     for (int kind = 0; kind < 3; kind++) begin
       steer = steer_e'(kind);
-      // The lead is measured from T of the cycle before the command pulse,
-      // which is the cycle of the APB write at the top level.
-      // one unit short of the lead: late
+      // one unit short of the lead from T of the cycle before the command
       t_before = t;
       tick();
       arm(t_before + LEAD_Q - 1, 1'b0);
       tick();
       expect_arm(1'b0, 3'b001, "arm one unit inside the lead");
       expect_true(status.last_late && !status.last_conflict, "LAST_LATE after a late arm");
-      // the deadline of the previous cycle: one cycle late
+      // the deadline of the previous cycle
       t_before = t;
       tick();
       tick();
       arm(t_before + LEAD_Q, 1'b1);
       tick();
       expect_arm(1'b0, 3'b001, "arm one cycle late");
-      // exactly the lead: accepted, and applied on its sample
+      // exactly the lead, applied on its sample
       t_before = t;
       tick();
       arm(t_before + LEAD_Q, 1'b1);
@@ -592,8 +656,7 @@ module tb_switch;
     clear_all();
     tick(2);
 
-    // back to back, one and two cycles apart, with times that no stale
-    // entry holds
+    // ARMs one and two cycles apart, at times that no freed entry holds
     arm(base + 7 * FRAME_Q, 1'b0);
     arm(base + 7 * FRAME_Q + SAMPLE, 1'b0);
     tick();
@@ -607,7 +670,7 @@ module tb_switch;
     clear_all();
     tick(2);
 
-    // back to back on the frame edges, with the low halves equal
+    // back to back on the frame edges, with equal low halves
     arm(base + 11 * FRAME_Q, 1'b0);
     arm(base + 12 * FRAME_Q, 1'b0);
     tick();
@@ -621,7 +684,7 @@ module tb_switch;
     clear_all();
     tick(2);
 
-    // ARM one cycle before the mark conflicts, ARM in the mark or apply cycle does not
+    // ARM one cycle before the mark conflicts, in the mark or apply cycle it does not
     target = t + LEAD_Q + 10 * SAMPLE;
     arm(target, 1'b1);
     while (signed_diff(t + SAMPLE, target) < 0) tick();
@@ -648,8 +711,11 @@ module tb_switch;
     tick(4);
     base = t + 2 * LEAD_Q;
     arm(base, 1'b1);
+    tick();
     arm(base + 2 * FRAME_Q, 1'b1);
+    tick();
     arm(base + 4 * FRAME_Q, 1'b0);
+    tick();
     arm(base + 6 * FRAME_Q, 1'b1);
     tick(2);
     settle();
@@ -659,23 +725,27 @@ module tb_switch;
     expect_true(
         ev.cancelled && ev.cancel_mask == 4'b0010 && ev.discarded && ev.discard_mask == 4'b0010,
         "cancel of a satellite entry");
+    tick();
     cancel(2'd2);
     settle();
     expect_true(ev.cancelled && ev.cancel_mask == 4'b0100 && !ev.discarded,
                 "cancel of a beam entry discards nothing");
+    tick();
     cancel(2'd2);
     settle();
-    expect_true(!ev.cancelled, "cancel of a free entry");
+    expect_true(!ev.cancelled && !ev.discarded, "cancel of a free entry");
+    tick();
     clear_all();
     settle();
     expect_true(ev.cancel_mask == 4'b1001 && ev.discard_mask == 4'b1001, "clear-all");
+    tick();
 
-    // ARM with CANCEL replaces, ARM with CLEAR_ALL starts a new table
+    // ARM with CANCEL moves a switch by less than a frame, ARM with CLEAR_ALL starts over
     arm(base, 1'b1);
     tick();
     arm(base + SAMPLE, 1'b1, 1'b1, 2'd0);
     settle();
-    expect_true(ev.cancel_mask == 4'b0001, "cancel part of ARM+CANCEL");
+    expect_true(ev.cancel_mask == 4'b0001 && ev.discard_mask == 4'b0001, "cancel part of ARM+CANCEL");
     tick();
     expect_arm(1'b1, 3'b000, "arm part of ARM+CANCEL");
     arm(base + 2 * FRAME_Q, 1'b0);
@@ -684,14 +754,22 @@ module tb_switch;
     tick();
     expect_arm(1'b1, 3'b000, "ARM+CLEAR_ALL");
     expect_true(status.armed == 4'b0001, "one entry after ARM+CLEAR_ALL");
+    // a rejected ARM does not undo its cancel
+    arm(t + SAMPLE, 1'b0, 1'b1, 2'd0);
+    tick();
+    expect_arm(1'b0, 3'b001, "late ARM with CANCEL");
+    expect_true(status.armed == 4'b0000, "the cancel stands after a rejected ARM");
 
-    // nothing reaches the predictor from the cancelled entries
+    // nothing reaches the predictor from cancelled entries
     expect_true(!sw_load && count_applied_sat == 0, "no load before any switch");
     arm(base + 4 * FRAME_Q, 1'b1);
     tick();
+    arm(base + 6 * FRAME_Q, 1'b1);
+    tick();
     cancel(2'd1);
+    tick();
     clear_all();
-    for (int i = 0; i < 1_000_000 && signed_diff(t, base + 5 * FRAME_Q) < 0; i++) tick();
+    for (int i = 0; i < 1_000_000 && signed_diff(t, base + 7 * FRAME_Q) < 0; i++) tick();
     expect_true(count_marks == 0 && !sw_load && sw_seg == '0, "cancelled switches never apply");
 
     // cancel in the mark cycle: the switch applies
@@ -715,6 +793,7 @@ module tb_switch;
       tick(4);
       for (int n = 0; n < 3; n++) begin
         arm(t + LEAD_Q + tstamp_t'($urandom_range(0, 32'hffff_ffff)), 1'($urandom));
+        tick();
         arm(t + LEAD_Q + 2 * FRAME_Q + tstamp_t'($urandom), 1'($urandom));
         wait_marks(2, 3 * FRAME_LEN);
       end
@@ -722,32 +801,102 @@ module tb_switch;
     expect_true(count_marks == 30, "every steered switch marked");
   endtask
 
+  // Jumps of T that leave every armed entry ahead of the new T
   task automatic run_jump();
     tstamp_t target;
     enable = 1'b1;
     steer  = STEER_NOMINAL;
     tick(4);
+
+    // forward load short of two entries: both stay and apply on their sample
     target = t + 2 * LEAD_Q;
     arm(target, 1'b1);
+    tick();
+    arm(target + 2 * FRAME_Q, 1'b0);
     tick(100);
-    t = target + 1000 * SAMPLE;
-    tick();
+    load_epoch(target - 1000 * SAMPLE);
     settle();
-    expect_true(!mark, "no mark on the jump itself");
-    tick(2);
+    expect_true(status.armed == 4'b0011 && !ev.rejected, "entries ahead of the load stay armed");
+    wait_marks(1, 1100);
     settle();
-    expect_true(mark, "mark three cycles after the jump");
-    tick();
-    settle();
-    expect_true(apply.apply && sw_seg.start == target, "apply after the jump");
-    // a backward jump keeps the switch for the second pass
+    expect_true(apply.apply && sw_seg.start == target, "first entry applied after the load");
+    load_epoch(target + 2 * FRAME_Q - 300 * SAMPLE);
+    wait_marks(1, 400);
+
+    // backward load: the entry stays armed for the second pass
     target = t + 2 * LEAD_Q;
     arm(target, 1'b0);
     tick(1000);
-    t = t - 1000 * LEAD_Q;
+    load_epoch(t - 1000 * LEAD_Q);
     tick(100);
-    t = target - 10 * SAMPLE;
+    settle();
+    expect_true(status.armed == 4'b0001, "entry armed after a backward load");
+    load_epoch(target - 10 * SAMPLE);
     wait_marks(1, 100);
+    expect_true(count_load_rejected == 0 && status.rejected_count == 0, "no entry rejected");
+  endtask
+
+  // Epoch loads that leave armed entries behind T
+  task automatic run_epoch_load();
+    tstamp_t base;
+    int unsigned rejected_before;
+    enable = 1'b1;
+    steer  = STEER_NOMINAL;
+    tick(4);
+
+    // two entries behind the new T, two ahead of it
+    base = t + 2 * LEAD_Q;
+    arm(base, 1'b1);
+    tick();
+    arm(base + 2 * FRAME_Q, 1'b0);
+    tick();
+    arm(base + 4 * FRAME_Q, 1'b1);
+    tick();
+    arm(base + 6 * FRAME_Q, 1'b0);
+    tick();
+    arm(t + SAMPLE, 1'b0);
+    tick(2);
+    settle();
+    expect_true(status.armed == 4'b1111 && status.last_late, "four entries armed, last ARM late");
+    load_epoch(base + 3 * FRAME_Q);
+    settle();
+    expect_true(ev.rejected && ev.reject_reason == 3'b001, "entries behind the load rejected as late");
+    expect_true(ev.discarded && ev.discard_mask == 4'b0001, "segment of the rejected satellite entry");
+    expect_true(status.armed == 4'b1100 && status.rejected_count == 3, $sformatf(
+                "after the load: armed %b, %0d rejected", status.armed, status.rejected_count));
+    expect_true(status.last_late && status.last_rejected && status.last_index == 0,
+                "the LAST fields keep the last ARM");
+    wait_marks(2, 4 * FRAME_LEN);
+    expect_true(status.applied_count == 2 && count_applied_sat == 1, "only the entries ahead apply");
+
+    // a load onto an entry's time applies it on that sample, one unit past rejects it
+    base = t + 2 * LEAD_Q;
+    arm(base, 1'b1);
+    tick();
+    arm(base + 2 * FRAME_Q, 1'b1);
+    tick(20);
+    load_epoch(base);
+    settle();
+    expect_true(status.applied_count == 3, "entry at the new T applied");
+    load_epoch(base + 2 * FRAME_Q + 1);
+    settle();
+    expect_true(ev.rejected && ev.discard_mask == 4'b0010, "entry one unit behind the load rejected");
+
+    // a load in the cycle of an ARM's judgement and one with the table empty
+    rejected_before = status.rejected_count;
+    base = t + 2 * LEAD_Q;
+    arm(base, 1'b0);
+    load_epoch(t + 100 * SAMPLE);
+    tick(4);
+    expect_true(status.armed == 4'b0001, "ARM judged across a small load");
+    load_epoch(base + SAMPLE);
+    tick(4);
+    load_epoch(base + 4 * FRAME_Q);
+    tick(4);
+    expect_true(status.armed == 4'b0000 && status.rejected_count == rejected_before + 1,
+                "one more rejection");
+    expect_true(count_load_rejected == 4, $sformatf(
+                "%0d entries rejected by loads, expected 4", count_load_rejected));
   endtask
 
   task automatic switch_in(mode_e wanted);
@@ -793,13 +942,19 @@ module tb_switch;
       tick(50);
       expect_true(count_timeout - timeouts == (f >= 2 ? 1 : 0), "holdover timeout once");
     end
+    // a timeout lowered below the count fires again only in a new episode
+    holdover_timeout = 16'd1;
+    frame_start = 1'b1;
+    tick(5);
+    expect_true(count_timeout - timeouts == 1, "no second timeout in one episode");
     acq_applied = 1'b1;
     tick();
     settle();
     expect_true(mode == MODE_SYNC && anchor, "holdover reacquired");
+    holdover_timeout = 16'd3;
 
     // SYNC without a comb init falls back on the third frame start
-    for (int f = 0; f < SYNC_FRAMES; f++) begin
+    for (int f = 0; f < SYNC_FRAME_STARTS; f++) begin
       settle();
       expect_true(mode == MODE_SYNC, "SYNC waits for the comb");
       frame_start = 1'b1;
@@ -843,8 +998,15 @@ module tb_switch;
     settle();
     expect_true(mode == MODE_ACQUIRE && !anchor, "apply wins over the acquisition result");
 
-    // bypass into SYNC, disable from every mode
+    // ENABLE low in the apply cycle
+    arm(t + LEAD_Q, 1'b0);
+    wait_marks(1, MIN_LEAD);
     enable = 1'b0;
+    tick();
+    settle();
+    expect_true(mode == MODE_DISABLED, "disable wins over the apply strobe");
+
+    // bypass into SYNC, disable from every mode
     acq_bypass = 1'b1;
     tick(2);
     enable = 1'b1;
@@ -882,7 +1044,8 @@ module tb_switch;
                     count_transition[MODE_SYNC][MODE_ACQUIRE] > 0 &&
                     count_transition[MODE_HOLDOVER][MODE_ACQUIRE] > 0 &&
                     count_transition[MODE_TRACK][MODE_ACQUIRE] > 0 &&
-                    count_transition[MODE_HOLDOVER][MODE_DISABLED] > 0,
+                    count_transition[MODE_HOLDOVER][MODE_DISABLED] > 0 &&
+                    count_transition[MODE_ACQUIRE][MODE_DISABLED] > 0,
         "every transition seen");
   endtask
 
@@ -893,7 +1056,9 @@ module tb_switch;
     tick(4);
     base = t + 2 * LEAD_Q;
     arm(base, 1'b1);
+    tick();
     arm(base + 2 * FRAME_Q, 1'b0);
+    tick();
     arm(base + 4 * FRAME_Q, 1'b1);
     tick(100);
     rst_n = 1'b0;
@@ -921,14 +1086,27 @@ module tb_switch;
       while (signed_diff(t, base) < 0) tick();
       tick(delay);
       do_reset(2);
+      cancel(2'd0);
       tick(5);
     end
     expect_true(count_reset_discard == 2 && count_marks == 2, "resets around the mark");
+
+    // reset with an ARM waiting for its judgement, CANCEL and ARM in the first cycle after
+    base = t + 2 * LEAD_Q;
+    arm(base, 1'b1);
+    do_reset(1);
+    arm(base + 2 * FRAME_Q, 1'b1, 1'b1, 2'd0);
+    tick();
+    expect_arm(1'b1, 3'b000, "ARM with CANCEL in the first cycle after reset");
+    expect_true(status.armed == 4'b0001 && status.applied_count == 0, "only the new entry armed");
   endtask
 
-  task automatic run_random(int unsigned cycles);
+  // Random traffic; with loads set, T also takes epoch loads that may leave
+  // entries behind
+  task automatic run_random(int unsigned cycles, bit loads);
     int unsigned draw;
     tstamp_t     near;
+    logic  [1:0] armed_index;
     enable = 1'b1;
     holdover_timeout = 16'd2;
     for (int unsigned i = 0; i < cycles; i++) begin
@@ -936,23 +1114,30 @@ module tb_switch;
       draw = $urandom_range(0, 99_999);
       if (draw < 50) begin
         // times around the lead and around the armed entries
-        near = t + LEAD_Q;
-        case ($urandom_range(
-            0, 3
-        ))
+        armed_index = lowest(status.armed);
+        case ($urandom_range(0, 3))
           0: near = t + LEAD_Q - tstamp_t'($urandom_range(0, 2 * 65540)) + 65540;
           1: near = t + LEAD_Q + tstamp_t'($urandom_range(0, 8)) * FRAME_Q;
           2:
-          near = status.armed != 0 ? m_cfg[lowest(status.armed)].apply_time + FRAME_Q -
+          near = status.armed != 0 ? ref_entry[armed_index].cfg.apply_time + FRAME_Q -
               tstamp_t'($urandom_range(0, 2)) : t + LEAD_Q;
           default: near = t + LEAD_Q + tstamp_t'($urandom_range(0, 32'hffff_ffff)) * 16;
         endcase
-        arm(near, 1'($urandom), $urandom_range(0, 49) == 0, 2'($urandom), $urandom_range(0, 199
-            ) == 0);
+        arm(near, 1'($urandom), $urandom_range(0, 49) == 0, 2'($urandom),
+            $urandom_range(0, 199) == 0);
+        // SW_CMD writes complete at least two cycles apart
+        tick();
       end else if (draw < 53) begin
         cancel(2'($urandom));
+        tick();
       end else if (draw < 54) begin
         clear_all();
+        tick();
+      end else if (loads && draw < 56) begin
+        // forward by up to six frames, or back by up to one
+        if ($urandom_range(0, 3) != 0)
+          load_epoch(t + tstamp_t'($urandom_range(1, 6 * FRAME_LEN)) * SAMPLE);
+        else load_epoch(t - tstamp_t'($urandom_range(0, FRAME_LEN)) * SAMPLE);
       end else begin
         if (draw >= 100 && draw < 300) acq_applied = 1'b1;
         if (draw >= 300 && draw < 400) comb_init = 1'b1;
@@ -960,16 +1145,25 @@ module tb_switch;
         if (draw >= 500 && draw < 560) frame_start = 1'b1;
         if (draw >= 600 && draw < 605) enable = !enable;
         if (draw >= 700 && draw < 710) acq_bypass = !acq_bypass;
-        if (draw == 900) do_reset($urandom_range(1, 3));
-        else tick();
+        if (draw >= 800 && draw < 802) holdover_timeout = 16'($urandom_range(0, 4));
+        if (draw == 900) begin
+          do_reset($urandom_range(1, 3));
+          // a command in the first cycle after the reset
+          if ($urandom_range(0, 1) != 0)
+            arm(t + LEAD_Q + tstamp_t'($urandom_range(0, 32'hffff_ffff)), 1'($urandom));
+          else cancel(2'($urandom));
+        end else tick();
       end
     end
-    $display("random run: %0d marks, rejections late %0d conflict %0d full %0d, %0d cancels",
-             count_marks, count_reject_reason[3'b001], count_reject_reason[3'b010],
-             count_reject_reason[3'b100], count_cancelled);
+    $display(
+        "random run: %0d marks, rejections late %0d conflict %0d full %0d, %0d cancels, %0d resets, %0d loads, %0d load rejections",
+        count_marks, count_reject_reason[3'b001], count_reject_reason[3'b010],
+        count_reject_reason[3'b100], count_cancelled, count_resets, count_loads,
+        count_load_rejected);
     expect_true(
-        count_marks > 5 && count_reject_reason[3'b001] > 0 &&
-                    count_reject_reason[3'b010] > 0 && count_cancelled > 0,
+        count_marks > 5 && count_reject_reason[3'b001] > 0 && count_reject_reason[3'b010] > 0 &&
+            count_reject_reason[3'b100] > 0 && count_cancelled > 0 && count_discarded > 0 &&
+            count_resets > 20 && (!loads || count_load_rejected > 0),
         "random run reached every case");
   endtask
 
@@ -994,7 +1188,7 @@ module tb_switch;
     do_reset(2);
     tick();
     settle();
-    expect_true(mode == MODE_SYNC, "SYNC in the first cycle after reset");
+    expect_true(mode == MODE_SYNC && anchor, "SYNC in the first cycle after reset");
   endtask
 
   initial begin
@@ -1003,9 +1197,12 @@ module tb_switch;
     check_on = 1'b0;
     count_marks = 0;
     count_applied_sat = 0;
+    count_load_rejected = 0;
     count_cancelled = 0;
     count_discarded = 0;
     count_reset_discard = 0;
+    count_resets = 0;
+    count_loads = 0;
     count_mode_change = 0;
     count_anchor = 0;
     count_lock_lost = 0;
@@ -1014,9 +1211,7 @@ module tb_switch;
     foreach (count_transition[i, j]) count_transition[i][j] = 0;
     steer = STEER_NOMINAL;
     ppm_fraction = 0;
-    m_armed = '0;
-    p_arm = 1'b0;
-    foreach (t_hist[i]) t_hist[i] = '0;
+    foreach (ref_entry[e]) ref_entry[e].armed = 1'b0;
     rst_n = 1'b0;
     enable = 1'b0;
     acq_bypass = 1'b0;
@@ -1030,6 +1225,7 @@ module tb_switch;
     cfg = '0;
     eph_seg = '0;
     t = {16'h0123, $urandom, 16'h0000};
+    ref_t_before = t - SAMPLE;
     if (!$value$plusargs("case=%s", test_case)) test_case = "bypass";
 
     // the first reset edge leaves the random start behind
@@ -1047,9 +1243,11 @@ module tb_switch;
       "cancel": run_cancel();
       "steer": run_steer();
       "jump": run_jump();
+      "epoch_load": run_epoch_load();
       "modes": run_modes();
       "reset": run_reset();
-      "random": run_random(20_000_000);
+      "random": run_random(20_000_000, 1'b0);
+      "random_load": run_random(5_000_000, 1'b1);
       default: begin
         errors++;
         $error("unknown case %s", test_case);
@@ -1058,7 +1256,7 @@ module tb_switch;
     tick(4);
     if (checked_cycles < 10) begin
       errors++;
-      $error("the model was not compared");
+      $error("the outputs were not compared");
     end
     if (errors == 0)
       $display(

@@ -1,7 +1,8 @@
 SWITCH_SIM = $(call sim_run,dv/switch/tb_switch.f,tb_switch,$(1),+case=$(2) $(call sim_random_start,$(1),cup_switch))
 
 SWITCH_TESTS := switch_bypass_modes switch_arm_lead switch_table_full switch_conflict \
-	switch_cancel switch_steer switch_jump switch_modes switch_reset switch_random
+	switch_cancel switch_steer switch_jump switch_epoch_load switch_modes switch_reset switch_random \
+	switch_random_load
 
 TESTS += $(SWITCH_TESTS)
 
@@ -26,6 +27,9 @@ switch_steer:
 switch_jump:
 	$(call run_test,switch_jump,$(call SWITCH_SIM,15,jump))
 
+switch_epoch_load:
+	$(call run_test,switch_epoch_load,$(call SWITCH_SIM,23,epoch_load))
+
 switch_modes:
 	$(call run_test,switch_modes,$(call SWITCH_SIM,17,modes))
 
@@ -34,6 +38,9 @@ switch_reset:
 
 switch_random:
 	$(call run_test,switch_random,$(call SWITCH_SIM,3,random))
+
+switch_random_load:
+	$(call run_test,switch_random_load,$(call SWITCH_SIM,29,random_load))
 
 .PHONY: test-switch
 test-switch:

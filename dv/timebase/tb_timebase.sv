@@ -377,6 +377,130 @@ module tb_timebase;
     $display("reset: worst error %f samples", worst);
   endtask
 
+  // Pulses of half the spacing each, the first inside cycle floor(instant)
+  task automatic burst_at(real instant, int pulses, int spacing);
+    wait_cycle(longint'($floor(instant)));
+    for (int n = 0; n < pulses; n++) begin
+      #0.4;
+      pps = 1'b1;
+      repeat (spacing / 2) @(posedge clk);
+      #0.4;
+      pps = 1'b0;
+      repeat (spacing - spacing / 2 - 1) @(posedge clk);
+      @(posedge clk);
+    end
+    repeat (200) @(posedge clk);
+  endtask
+
+  // Three edges a few cycles apart while locked: the first is evaluated, the
+  // second waits in the holding register, and the third finds both taken
+  task automatic scenario_busy();
+    real worst;
+    tstamp_t stamp;
+    int unsigned pulses;
+    int unsigned outliers;
+    int spacing[2] = '{4, 5};
+    int second;
+    worst = 0.0;
+    edge_origin = real'(cycle) + 5000.0;
+    pulse_at(edge_time(0) + jitter(), stamp);
+    check_load(1, 64'h0000_0500_0000_0000);
+    run_seconds(2, 59, SETTLE_EDGES + 1000, worst);
+    pulses   = 60;
+    outliers = 0;
+    second   = 60;
+    foreach (spacing[k]) begin
+      burst_at(edge_time(second) + jitter(), 3, spacing[k]);
+      pulses += 3;
+      outliers += 2;
+      check_counts($sformatf("three edges %0d cycles apart", spacing[k]), pulses, outliers, 0);
+      if (status.last_error !== 32'sh8000_0000)
+        fail($sformatf("last error %0d after the waiting edge, expected the clipped error of an edge one period early",
+                       status.last_error));
+      check_status("after three close edges", 1'b1, 1'b0, 1'b0);
+      second++;
+      run_seconds(second, second + 19, SETTLE_EDGES + 1000, worst);
+      pulses += 20;
+      second += 20;
+    end
+    run_seconds(second, SETTLE_EDGES + 40, SETTLE_EDGES, worst);
+    pulses += SETTLE_EDGES + 41 - second;
+    check_counts("after the close edges", pulses, outliers, 0);
+    check_rate("after the close edges");
+    $display("busy: ppm %f worst error %f samples over %0d edges", ppm, worst, checks);
+  endtask
+
+  // Holdover with the PPS phase moved far outside the window: only a load
+  // edge recovers, whatever its distance from the expected time
+  task automatic scenario_holdover_load();
+    real worst;
+    tstamp_t stamp;
+    int unsigned pulses;
+    int unsigned outliers;
+    int unsigned missing;
+    int unsigned loaded;
+    int unsigned outlier_events;
+    logic signed [31:0] rate;
+    int distance[4] = '{300, -20_000, 90_000, -60_000};
+    int second;
+    worst = 0.0;
+    edge_origin = real'(cycle) + 5000.0;
+    pulse_at(edge_time(0) + jitter(), stamp);
+    check_load(1, 64'h0000_0600_0000_0000);
+    run_seconds(2, SETTLE_EDGES + 10, SETTLE_EDGES, worst);
+    pulses   = SETTLE_EDGES + 11;
+    outliers = 0;
+    missing  = 0;
+    second   = SETTLE_EDGES + 11;
+    foreach (distance[k]) begin
+      // two missing edges
+      repeat (2) begin
+        sample_at(edge_time(second) + jitter(), stamp);
+        second++;
+        missing++;
+      end
+      wait_cycle(longint'(edge_time(second) - 1000.0));
+      check_status($sformatf("holdover before the %0d-cycle shift", distance[k]), 1'b0, 1'b1, 1'b1);
+
+      // the PPS phase moves; an edge without a load is an outlier and its second is missing
+      edge_origin += real'(distance[k]);
+      pulse_at(edge_time(second) + jitter(), stamp);
+      if (distance[k] < 0) wait_cycle(longint'(edge_time(second) - real'(distance[k]) + 1000.0));
+      second++;
+      pulses++;
+      outliers++;
+      missing++;
+      check_counts($sformatf("edge %0d cycles off in holdover", distance[k]), pulses, outliers,
+                   missing);
+
+      // the load edge
+      rate = status.rate_offset;
+      loaded = events_loaded;
+      outlier_events = events_outlier;
+      check_load(second, 64'h0000_0700_0000_0000 + (tstamp_t'(k) << 40));
+      second++;
+      pulses++;
+      if (distance[k] > int'(WINDOW)) missing++;
+      if (events_loaded != loaded + 1)
+        fail($sformatf("load edge %0d cycles off: no EPOCH_LOADED", distance[k]));
+      if (events_outlier != outlier_events)
+        fail($sformatf("load edge %0d cycles off raised an outlier event", distance[k]));
+      if (status.rate_offset !== rate)
+        fail($sformatf("load edge %0d cycles off moved the held rate from %0d to %0d",
+                       distance[k], rate, status.rate_offset));
+      check_counts($sformatf("load edge %0d cycles off", distance[k]), pulses, outliers, missing);
+
+      // good edges on the loaded time line end the holdover
+      run_seconds(second, second + 3, second, worst);
+      second += 4;
+      pulses += 4;
+      check_status($sformatf("four good edges after the %0d-cycle load", distance[k]), 1'b1, 1'b0,
+                   1'b0);
+      check_counts($sformatf("after the %0d-cycle load", distance[k]), pulses, outliers, missing);
+    end
+    $display("holdover load: ppm %f worst error %f samples over %0d edges", ppm, worst, checks);
+  endtask
+
   initial begin
     string scenario;
     int seed;
@@ -404,6 +528,8 @@ module tb_timebase;
       "lock": scenario_lock();
       "holdover": scenario_holdover();
       "reset": scenario_reset();
+      "busy": scenario_busy();
+      "holdover_load": scenario_holdover_load();
       default: fail({"unknown scenario ", scenario});
     endcase
     $display("tb_timebase %s ppm %f checks %0d errors %0d", scenario, ppm, checks, errors);

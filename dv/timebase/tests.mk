@@ -1,4 +1,7 @@
-TESTS += timebase_lock_fast timebase_lock_slow timebase_lock_random timebase_holdover timebase_reset
+TIMEBASE_TESTS := timebase_lock_fast timebase_lock_slow timebase_lock_random timebase_holdover \
+	timebase_reset timebase_busy_edges timebase_holdover_load
+
+TESTS += $(TIMEBASE_TESTS)
 
 TB_TIMEBASE = $(call sim_run,dv/timebase/tb_timebase.f,tb_timebase,1,$(call sim_random_start,$(1),cup_timebase) $(2))
 
@@ -19,5 +22,11 @@ timebase_holdover:
 timebase_reset:
 	$(call run_test,timebase_reset,$(call TB_TIMEBASE,25,+scenario=reset +ppm_milli=12500 +seed=7))
 
+timebase_busy_edges:
+	$(call run_test,timebase_busy_edges,$(call TB_TIMEBASE,26,+scenario=busy +ppm_milli=17300 +seed=8))
+
+timebase_holdover_load:
+	$(call run_test,timebase_holdover_load,$(call TB_TIMEBASE,27,+scenario=holdover_load +ppm_milli=-22700 +seed=9))
+
 test-timebase:
-	$(MAKE) --no-print-directory -k timebase_lock_fast timebase_lock_slow timebase_lock_random timebase_holdover timebase_reset
+	$(MAKE) --no-print-directory -k $(TIMEBASE_TESTS)
