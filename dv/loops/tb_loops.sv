@@ -17,6 +17,15 @@ module tb_loops;
   localparam real TIMING_RMS_BOUND = 0.1;  // samples
   localparam real REACQ_FREQ_BOUND = 400.0;  // Hz, right after an acquisition
   localparam int unsigned SETTLE_SYMBOLS = 1500;  // TRACK updates before measuring
+  // Gear 0 alone overshoots a 2.7-sample step by about 0.6 samples at 20 dB,
+  // and narrowing on the update count alone by about 1.45
+  localparam real PULLIN_OVERSHOOT_BOUND = 1.25;  // samples
+  // One frame's offset spreads by about 0.07 samples RMS at 10 dB
+  localparam real OFFSET_BOUND = 0.3;  // samples
+
+  // Wrap of the timing error, 4096/12 samples in 2^-16 units
+  localparam longint PERIOD = 22369621;
+  localparam longint HALF = 11184810;
 
   logic clk;
   logic rst_n;
@@ -29,6 +38,8 @@ module tb_loops;
   logic acq_applied;
   logic lol;
   loop_status_t status;
+  prof_result_t prof;
+  tl_state_t tl;
 
   cup_loops dut (
       .i_clk        (clk),
@@ -38,10 +49,12 @@ module tb_loops;
       .i_acq        (acq),
       .i_sw_reset   (sw_reset),
       .i_cfg        (cfg),
+      .i_prof       (prof),
       .o_corr       (corr),
       .o_acq_applied(acq_applied),
       .o_lol        (lol),
-      .o_status     (status)
+      .o_status     (status),
+      .o_tl         (tl)
   );
 
   initial clk = 1'b0;
@@ -78,6 +91,14 @@ module tb_loops;
     cfg.lock_count = 8'd8;
     cfg.lol_threshold = 16'h0100;
     cfg.lol_count = 8'd16;
+    cfg.fl_lock_threshold = 16'h0100;
+    cfg.fl_lock_count = 8'd8;
+    cfg.fl_lol_threshold = 16'h1000;
+    cfg.fl_lol_count = 8'd16;
+    cfg.tl_lock_threshold = 16'h0080;
+    cfg.tl_lock_count = 8'd8;
+    cfg.tl_lol_threshold = 16'h0800;
+    cfg.tl_lol_count = 8'd16;
   endtask
 
   // REFERENCE MODEL
@@ -86,14 +107,27 @@ module tb_loops;
     logic [PHASE_W-1:0] fcw;
     delay_t delay;
     logic acq;
+    logic tl;
+    delay_t rate;
   } expect_t;
+
+  // Lock detector on one measure, counts of zero acting as one
+  typedef struct {
+    int good;
+    int bad;
+    bit locked;
+  } detector_t;
 
   expect_t expected[$];
   longint m_rate, m_freq, m_fcw, m_speed, m_delay;
   int m_freq_count, m_timing_count;
-  int m_good_run, m_bad_run, m_lol_total;
-  bit m_locked;
+  int m_lol_total;
+  detector_t m_snr, m_fl, m_tl;
   longint m_lost_count;
+  longint m_offset;  // b, Q16.16
+  longint m_sum[int];  // v per frame, 2^-16 samples
+  int m_records[int];
+  longint offset_ready;  // cycle by which the unit has applied the last offset update
 
   function automatic logic [1:0] gear_of(int count);
     int b0, b1, b2;
@@ -112,43 +146,112 @@ module tb_loops;
     return v <<< shift;
   endfunction
 
-  task automatic push_expect(bit is_acq);
+  task automatic push_expect(bit is_acq, bit is_tl);
     expect_t e;
     e.fcw   = PHASE_W'(m_fcw >>> 16);
     e.delay = m_delay;
     e.acq   = is_acq;
+    e.tl    = is_tl;
+    e.rate  = m_speed >>> 8;
     expected.push_back(e);
   endtask
 
+  function automatic int least_one(logic [7:0] count);
+    return (count == 0) ? 1 : int'(count);
+  endfunction
+
+  // One record on a detector; returns 1 on loss of lock
+  function automatic bit detect(inout detector_t d, input bit lock_side, input bit lol_side,
+                                input logic [7:0] lock_count, input logic [7:0] lol_count);
+    if (lock_side) begin
+      d.good = (d.good < 255) ? d.good + 1 : 255;
+      if (d.good >= least_one(lock_count)) d.locked = 1;
+    end else begin
+      d.good = 0;
+    end
+    if (!lol_side) begin
+      d.bad++;
+      if (d.bad >= least_one(lol_count)) return 1;
+    end else begin
+      d.bad = 0;
+    end
+    return 0;
+  endfunction
+
+  task automatic clear_detectors();
+    m_snr = '{0, 0, 0};
+    m_fl  = '{0, 0, 0};
+    m_tl  = '{0, 0, 0};
+  endtask
+
+  task automatic model_lose();
+    m_lol_total++;
+    if (m_lost_count != 64'hFFFF_FFFF) m_lost_count++;
+    clear_detectors();
+  endtask
+
   task automatic model_clear_track();
-    m_freq_count = 0;
+    m_freq_count   = 0;
     m_timing_count = 0;
-    m_good_run = 0;
-    m_bad_run = 0;
-    m_locked = 0;
+    clear_detectors();
   endtask
 
   task automatic model_zero();
-    m_rate  = 0;
-    m_freq  = 0;
-    m_fcw   = 0;
-    m_speed = 0;
-    m_delay = 0;
+    m_rate   = 0;
+    m_freq   = 0;
+    m_fcw    = 0;
+    m_speed  = 0;
+    m_delay  = 0;
+    m_offset = 0;
+    m_sum.delete();
+    m_records.delete();
     model_clear_track();
   endtask
 
+  function automatic longint wrap_offset(longint x);
+    while (x > HALF) x -= PERIOD;
+    while (x < -HALF) x += PERIOD;
+    return x;
+  endfunction
+
+  function automatic longint magnitude_int(longint x);
+    return (x < 0) ? -x : x;
+  endfunction
+
   task automatic model_disc(disc_t d);
-    bit f_en, t_en;
+    bit f_en, t_en, qualified, lost;
     fl_gear_t fg;
     tl_gear_t tg;
     longint lock_lhs, lock_rhs, lol_rhs;
+    longint slope, diff, wide_error, value, cpe_mag, error_mag;
+    logic signed [17:0] error;
+    int frame;
     if (!d.valid || d.preamble || (mode != MODE_TRACK)) return;
     lock_lhs = longint'(d.pilot_power) * 256;
     lock_rhs = longint'(cfg.lock_threshold) * longint'(d.nvar);
     lol_rhs = longint'(cfg.lol_threshold) * longint'(d.nvar);
+
+    // timing error against the offset, wrapped, and v = b + e
+    slope = longint'(d.timing) <<< 8;
+    diff = slope - m_offset;
+    if (diff > HALF) begin
+      wide_error = diff - PERIOD;
+      value = slope - PERIOD;
+    end else if (diff < -HALF) begin
+      wide_error = diff + PERIOD;
+      value = slope + PERIOD;
+    end else begin
+      wide_error = diff;
+      value = slope;
+    end
+    error = 18'((wide_error + 128) >>> 8);
+    error_mag = magnitude_int(longint'(error));
+    cpe_mag = magnitude_int(longint'(d.cpe));
+
     // a record below the loss-of-lock threshold moves no loop
-    f_en = !cfg.freq_hold && (lock_lhs >= lol_rhs);
-    t_en = !cfg.timing_hold && (lock_lhs >= lol_rhs);
+    qualified = (lock_lhs >= lol_rhs);
+    f_en = !cfg.freq_hold && qualified;
+    t_en = !cfg.timing_hold && qualified;
     if (f_en || t_en) begin
       fg = cfg.fl_gear[gear_of(m_freq_count)];
       tg = cfg.tl_gear[gear_of(m_timing_count)];
@@ -159,45 +262,81 @@ module tb_loops;
         m_freq_count++;
       end
       if (t_en) begin
-        m_speed = m_speed + term(d.timing, 39 - int'(tg.k2));
-        m_delay = m_delay + term(d.timing, 32 - int'(tg.k1)) + (m_speed >>> 8);
-        m_timing_count++;
+        m_speed = m_speed + (longint'(error) <<< (39 - int'(tg.k2)));
+        m_delay = m_delay + (longint'(error) <<< (32 - int'(tg.k1))) + (m_speed >>> 8);
+        if (error_mag <= longint'(cfg.tl_lock_threshold)) m_timing_count++;
+        frame = int'(d.tag.frame);
+        if (m_records.exists(frame)) begin
+          m_sum[frame] += value;
+          m_records[frame]++;
+        end else begin
+          m_sum[frame] = value;
+          m_records[frame] = 1;
+        end
       end
-      push_expect(0);
+      push_expect(0, t_en);
     end
 
-    // pilot SNR tests
-    if (lock_lhs >= lock_rhs) begin
-      m_good_run = (m_good_run < 255) ? m_good_run + 1 : 255;
-      if (m_good_run >= int'(cfg.lock_count)) m_locked = 1;
-    end else begin
-      m_good_run = 0;
-    end
-    if (lock_lhs < lol_rhs) begin
-      m_bad_run++;
-      if (m_bad_run >= int'(cfg.lol_count)) begin
-        m_lol_total++;
-        if (m_lost_count != 64'hFFFF_FFFF) m_lost_count++;
-        m_bad_run  = 0;
-        m_good_run = 0;
-        m_locked   = 0;
-      end
-    end else begin
-      m_bad_run = 0;
-    end
+    // detectors: pilot SNR on every record, the loops on the records they take
+    lost = detect(m_snr, lock_lhs >= lock_rhs, qualified, cfg.lock_count, cfg.lol_count);
+    if (f_en)
+      lost |= detect(
+          m_fl,
+          cpe_mag <= longint'(cfg.fl_lock_threshold),
+          cpe_mag <= longint'(cfg.fl_lol_threshold),
+          cfg.fl_lock_count,
+          cfg.fl_lol_count
+      );
+    if (t_en)
+      lost |= detect(
+          m_tl,
+          error_mag <= longint'(cfg.tl_lock_threshold),
+          error_mag <= longint'(cfg.tl_lol_threshold),
+          cfg.tl_lock_count,
+          cfg.tl_lol_count
+      );
+    if (lost) model_lose();
   endtask
 
-  task automatic model_acq(fcw_t cfo, delay_t timing);
-    m_fcw   = m_fcw + (longint'(cfo) <<< 16);
-    m_freq  = m_fcw;
+  task automatic model_acq(fcw_t cfo, delay_t timing, delay_t offset);
+    m_fcw = m_fcw + (longint'(cfo) <<< 16);
+    m_freq = m_fcw;
     m_delay = m_delay + timing;
-    push_expect(1);
+    m_offset = longint'($signed(offset[55:24]));
+    m_sum.delete();
+    m_records.delete();
+    push_expect(1, 0);
+  endtask
+
+  // Holdover drops the last proportional term of the frequency loop
+  task automatic model_hold();
+    m_fcw = m_freq;
+    push_expect(0, 0);
+  endtask
+
+  // Profile result of a frame: the offset update, and OUTSIDE as a timing loss of lock
+  task automatic model_prof(prof_result_t r);
+    int frame;
+    longint mean;
+    frame = int'(r.frame);
+    if (r.found && m_records.exists(frame)) begin
+      mean = m_sum[frame] / longint'(m_records[frame]);
+      m_offset = wrap_offset(mean - longint'(r.first_path) + (longint'(r.backoff) <<< 16));
+      offset_ready = cycle + 80;
+    end
+    if (m_records.exists(frame)) begin
+      m_sum.delete(frame);
+      m_records.delete(frame);
+    end
+    if (r.outside && (mode == MODE_TRACK)) model_lose();
   endtask
 
   // CORRECTION MONITOR
   int updates_seen;
   int acq_applied_seen;
   int lol_seen;
+  int tl_seen;
+  mode_e prev_mode;
 
   // Resets take effect on the model at the clock edge where the unit samples them
   always @(posedge clk) begin
@@ -205,9 +344,13 @@ module tb_loops;
       expected.delete();
       model_zero();
       m_lost_count = 0;
+      prev_mode = MODE_DISABLED;
     end else begin
       if (lol) lol_seen++;
       if (acq_applied) acq_applied_seen++;
+      if (tl.update) tl_seen++;
+      if (tl.update && !corr.update)
+        fail($sformatf("cycle %0d: timing-loop state pulse without an update", cycle));
       if (corr.update) begin
         updates_seen++;
         if (expected.size() == 0) begin
@@ -226,13 +369,25 @@ module tb_loops;
                  e.delay,
                  e.acq
                  ));
+          if ((tl.update !== e.tl) || (e.tl && (tl.rate !== e.rate)))
+            fail($sformatf(
+                 "cycle %0d: timing-loop state %b rate %h, model %b %h",
+                 cycle,
+                 tl.update,
+                 tl.rate,
+                 e.tl,
+                 e.rate
+                 ));
         end
       end
       // a switch clears the loops without an update pulse
       if (sw_reset) begin
         expected.delete();
         model_zero();
+      end else if ((mode == MODE_HOLDOVER) && (prev_mode != MODE_HOLDOVER)) begin
+        model_hold();
       end
+      prev_mode = mode;
     end
   end
 
@@ -245,16 +400,25 @@ module tb_loops;
     disc = '0;
   endtask
 
-  task automatic send_acq(fcw_t cfo, delay_t timing);
+  task automatic send_acq(fcw_t cfo, delay_t timing, delay_t offset);
     @(negedge clk);
     acq.valid = 1'b1;
     acq.ok = 1'b1;
     acq.cfo = cfo;
     acq.timing = timing;
+    acq.offset = offset;
     acq.frame = 16'(cycle);
-    model_acq(cfo, timing);
+    model_acq(cfo, timing, offset);
     @(negedge clk);
     acq = '0;
+  endtask
+
+  task automatic send_prof(prof_result_t r);
+    @(negedge clk);
+    prof = r;
+    model_prof(r);
+    @(negedge clk);
+    prof = '0;
   endtask
 
   task automatic send_acq_fail();
@@ -263,6 +427,7 @@ module tb_loops;
     acq.ok = 1'b0;
     acq.cfo = fcw_t'($urandom);
     acq.timing = delay_t'({$urandom, $urandom});
+    acq.offset = delay_t'({$urandom, $urandom});
     @(negedge clk);
     acq = '0;
   endtask
@@ -276,18 +441,20 @@ module tb_loops;
   endtask
 
   // Datapath reset with an acquisition result in the first cycle after it
-  task automatic dp_reset(int length, fcw_t cfo, delay_t timing);
+  task automatic dp_reset(int length, fcw_t cfo, delay_t timing, delay_t offset);
     @(negedge clk);
     rst_n = 1'b0;
     mode  = MODE_DISABLED;
     repeat (length) @(negedge clk);
+    if (status.timing_offset !== '0) fail("offset not cleared by the datapath reset");
     rst_n = 1'b1;
     mode = MODE_ACQUIRE;
     acq.valid = 1'b1;
     acq.ok = 1'b1;
     acq.cfo = cfo;
     acq.timing = timing;
-    model_acq(cfo, timing);
+    acq.offset = offset;
+    model_acq(cfo, timing, offset);
     @(negedge clk);
     acq = '0;
   endtask
@@ -307,6 +474,8 @@ module tb_loops;
 
   // CHANNEL AND DISCRIMINATOR MODEL
   real f0, rate, theta0, drift_ppm;
+  real slope_bias;  // slope zero against the first path, from the echoes
+  int  backoff;
   real snr_db;
   real psi, psi_ref, prev_residual;
   real acq_freq_sigma, acq_timing_sigma;
@@ -368,7 +537,7 @@ module tb_loops;
       timing = 40.0 * uniform();
     end else begin
       cpe = wrap(psi - psi_ref + cpe_sigma * gauss());
-      timing = residual_delay + timing_sigma * gauss();
+      timing = residual_delay + slope_bias + timing_sigma * gauss();
     end
     d.cpe = 16'($rtoi($floor(cpe * 65536.0 + 0.5)));
     if (timing > 127.99) timing = 127.99;
@@ -400,8 +569,46 @@ module tb_loops;
   bit pending_valid;
   int acq_due;
   bit acq_armed;
-  real acq_residual_f, acq_residual_t;
+  real acq_residual_f, acq_residual_t, acq_offset;
+  real acq_timing_extra;
   bit check_bounds;
+
+  // First path of each frame's profile symbols taken in TRACK
+  real path_sum[int];
+  int path_count[int];
+  bit outside_next;
+
+  function automatic delay_t to_delay(real samples);
+    return delay_t'(longint'(samples * 65536.0)) <<< 24;
+  endfunction
+
+  function automatic real wrap_samples(real x);
+    real period;
+    period = 4096.0 / 12.0;
+    return x - period * $floor(x / period + 0.5);
+  endfunction
+
+  // Result of the frame before the current one, a few slots after it closed
+  task automatic frame_result();
+    prof_result_t r;
+    int frame;
+    real path;
+    frame = symbol / SYMS_PER_FRAME - 1;
+    if (!path_count.exists(frame)) return;
+    path = real'(backoff) + path_sum[frame] / real'(path_count[frame]) + 0.02 * gauss();
+    r = '0;
+    r.valid = 1'b1;
+    r.frame = 16'(frame);
+    r.found = 1'b1;
+    r.outside = outside_next;
+    r.count = 8'(path_count[frame]);
+    r.backoff = BACKOFF_W'(backoff);
+    r.first_path = 32'($rtoi($floor(path * 65536.0 + 0.5)));
+    path_sum.delete(frame);
+    path_count.delete(frame);
+    outside_next = 0;
+    send_prof(r);
+  endtask
 
   task automatic run_symbols(int count);
     real residual, residual_delay, f_err, t_err;
@@ -440,9 +647,22 @@ module tb_loops;
         acq_due = symbol + 4;
         acq_residual_f = residual + acq_freq_sigma * gauss();
         acq_residual_t = residual_delay + acq_timing_sigma * gauss();
+        acq_offset = wrap_samples(slope_bias + 0.1 * gauss() - (acq_residual_t - residual_delay));
+        acq_residual_t = acq_residual_t - acq_timing_extra;
       end
 
-      // statistics and status checks at the slot start
+      // profile symbols of pilot phase 3
+      if ((mode == MODE_TRACK) && (symbol % 4 == 0) && (symbol % SYMS_PER_FRAME != 0)) begin
+        if (!path_count.exists(symbol / SYMS_PER_FRAME)) begin
+          path_sum[symbol/SYMS_PER_FRAME]   = 0.0;
+          path_count[symbol/SYMS_PER_FRAME] = 0;
+        end
+        path_sum[symbol/SYMS_PER_FRAME] += residual_delay;
+        path_count[symbol/SYMS_PER_FRAME]++;
+      end
+
+      // statistics and status checks at the slot start, after a job started late in the slot
+      repeat (16) if (expected.size() != 0) @(negedge clk);
       if (mode == MODE_TRACK) begin
         if (track_updates >= SETTLE_SYMBOLS) begin
           f_err = residual;
@@ -459,12 +679,18 @@ module tb_loops;
       repeat (disc_at) @(negedge clk);
       if (acq_armed && (symbol == acq_due)) begin
         acq_armed = 0;
-        send_acq(fcw_t'(longint'(acq_residual_f * FCW_PER_HZ)),
-                 delay_t'(longint'(acq_residual_t * 65536.0)) <<< 24);
+        send_acq(fcw_t'(longint'(acq_residual_f * FCW_PER_HZ)), to_delay(acq_residual_t), to_delay(
+                 acq_offset));
+        path_sum.delete();
+        path_count.delete();
       end
       if (pending_valid) begin
         if ((mode == MODE_TRACK) && !pending_disc.preamble) track_updates++;
         send_disc(pending_disc);
+      end
+      if (symbol % SYMS_PER_FRAME == 2) begin
+        repeat (10) @(negedge clk);
+        frame_result();
       end
       pending_disc  = d;
       pending_valid = 1;
@@ -497,19 +723,26 @@ module tb_loops;
            ),
            m_timing_count
            ));
-    if (status.freq_locked !== (m_locked && !cfg.freq_hold))
+    if (status.freq_locked !== (m_fl.locked && !cfg.freq_hold))
       fail($sformatf(
            "symbol %0d: FREQ_LOCKED %b, model %b",
            symbol,
            status.freq_locked,
-           m_locked && !cfg.freq_hold
+           m_fl.locked && !cfg.freq_hold
            ));
-    if (status.timing_locked !== (m_locked && !cfg.timing_hold))
+    if (status.timing_locked !== (m_tl.locked && !cfg.timing_hold))
       fail($sformatf(
            "symbol %0d: TIMING_LOCKED %b, model %b",
            symbol,
            status.timing_locked,
-           m_locked && !cfg.timing_hold
+           m_tl.locked && !cfg.timing_hold
+           ));
+    if ((cycle >= offset_ready) && (status.timing_offset !== (delay_t'(m_offset) <<< 24)))
+      fail($sformatf(
+           "symbol %0d: timing offset %h, model %h",
+           symbol,
+           status.timing_offset,
+           delay_t'(m_offset) <<< 24
            ));
     if (lol_seen != m_lol_total)
       fail($sformatf("symbol %0d: %0d loss-of-lock pulses, model %0d", symbol, lol_seen, m_lol_total
@@ -576,6 +809,53 @@ module tb_loops;
     clear_stats();
     run_symbols(frames * SYMS_PER_FRAME);
     report_stats(test_case, 1);
+    check_offset(test_case);
+  endtask
+
+  // The offset settles on the slope bias, so the loop holds the first path
+  task automatic check_offset(string label);
+    real b;
+    b = real'($signed(status.timing_offset)) / DELAY_ONE;
+    $display("%s: offset %.4f samples, slope bias %.4f", label, b, slope_bias);
+    if (magnitude(wrap_samples(b - slope_bias)) > OFFSET_BOUND)
+      fail($sformatf("%s: offset %.4f, slope bias %.4f", label, b, slope_bias));
+  endtask
+
+  // A profile result with a kept tap outside the span is a timing loss of lock at once
+  task automatic scenario_outside();
+    int lost_before;
+    wait_mode(MODE_TRACK, 2 * SYMS_PER_FRAME, "sync");
+    run_symbols(2 * SYMS_PER_FRAME);
+    if (!status.timing_locked) fail("timing loop not locked before the outside result");
+    lost_before  = lol_seen;
+    outside_next = 1;
+    wait_mode(MODE_HOLDOVER, 2 * SYMS_PER_FRAME, "timing loss of lock");
+    if (lol_seen != lost_before + 1) fail("outside result did not give one loss of lock");
+    if (status.timing_locked) fail("timing lock kept after the outside result");
+    wait_mode(MODE_SYNC, 2 * SYMS_PER_FRAME, "reacquisition");
+    wait_mode(MODE_TRACK, 2 * SYMS_PER_FRAME, "sync after reacquisition");
+    run_symbols(2 * SYMS_PER_FRAME);
+    check_offset(test_case);
+  endtask
+
+  // A timing pull-in from TRACK entry: the acquisition misses the first path by
+  // the step and takes the offset right, so the loop starts in gear 0 with the
+  // whole step as its error
+  task automatic scenario_pullin(real step);
+    real peak, err;
+    acq_timing_extra = step;
+    wait_mode(MODE_SYNC, 2 * SYMS_PER_FRAME, "acquisition");
+    acq_timing_extra = 0.0;
+    wait_mode(MODE_TRACK, 2 * SYMS_PER_FRAME, "sync");
+    peak = 0.0;
+    for (int n = 0; n < 3 * SYMS_PER_FRAME; n++) begin
+      run_symbols(1);
+      err = (true_delay(symbol) - corr_delay()) * ((step < 0.0) ? 1.0 : -1.0);
+      if (err > peak) peak = err;
+    end
+    $display("%s: step %.2f samples, overshoot %.3f samples", test_case, step, peak);
+    if (peak > PULLIN_OVERSHOOT_BOUND)
+      fail($sformatf("%s: overshoot %.3f samples after a %.2f-sample step", test_case, peak, step));
   endtask
 
   // Schedule with a zero-length gear and hold bits toggled in TRACK
@@ -612,6 +892,8 @@ module tb_loops;
     if (!status.freq_locked || !status.timing_locked) fail("loops not locked before the blockage");
     blocked = 1;
     wait_mode(MODE_HOLDOVER, 40, "loss of lock");
+    repeat (20) @(negedge clk);
+    if (corr.fcw !== PHASE_W'(m_freq >>> 16)) fail("holdover kept the proportional term");
     held_fcw   = corr.fcw;
     held_delay = corr.delay;
     run_symbols(2 * SYMS_PER_FRAME + 30);
@@ -641,6 +923,7 @@ module tb_loops;
       send_sw_reset();
       repeat (20) @(negedge clk);
       if ((corr.fcw !== '0) || (corr.delay !== '0)) fail("corrections not zero after switch reset");
+      if (status.timing_offset !== '0) fail("offset not cleared by the switch reset");
       if (status.freq_locked || status.timing_locked) fail("lock flags kept over a switch reset");
       mode = MODE_TRACK;
       model_clear_track();
@@ -675,9 +958,11 @@ module tb_loops;
       d.preamble = 1'b0;
       send_disc(d);
       repeat (k) @(negedge clk);
-      dp_reset(1 + k % 3, fcw_t'(48'd1000 * k), delay_t'(64'd77 << 32));
+      dp_reset(1 + k % 3, fcw_t'(48'd1000 * k), delay_t'(64'd77 << 32), to_delay(real'(k) - 4.0));
       if ((corr.fcw !== '0) || (corr.delay !== '0) || corr.update)
         fail("corrections not zero after datapath reset");
+      if (status.timing_offset !== to_delay(real'(k) - 4.0))
+        fail("offset not loaded by the result in the first cycle after the reset");
       repeat (20) @(negedge clk);
       mode = MODE_ACQUIRE;
     end
@@ -709,14 +994,15 @@ module tb_loops;
         acq.ok = 1'b1;
         acq.cfo = cfo;
         acq.timing = delay_t'(64'd1 << 30);
-        model_acq(cfo, acq.timing);
+        acq.offset = to_delay(-3.5);
+        model_acq(cfo, acq.timing, acq.offset);
         @(negedge clk);
         disc = '0;
         acq  = '0;
       end else begin
         send_disc(d);
         repeat (k - 1) @(negedge clk);
-        send_acq(cfo, delay_t'(64'(k) << 30));
+        send_acq(cfo, delay_t'(64'(k) << 30), to_delay(real'(k) * 14.25 - 80.0));
       end
       repeat (30) @(negedge clk);
       send_acq_fail();
@@ -755,16 +1041,57 @@ module tb_loops;
     end
     check_status();
     if (lol_seen != 0) fail("loss of lock on records at the threshold");
-    for (int k = 0; k < 2 * int'(cfg.lock_count); k++) begin
+    // CPE exactly on the frequency lock threshold, timing on the offset
+    for (int k = 0; k < 2 * int'(cfg.fl_lock_count); k++) begin
       d = measure(symbol, 0.0);
       d.preamble = 1'b0;
+      d.cpe = (k % 2 == 0) ? cfg.fl_lock_threshold : -cfg.fl_lock_threshold;
+      d.timing = 16'((m_offset + 128) >>> 8);
       d.nvar = NVAR_W'(1000 + 37 * k);
       d.pilot_power = NVAR_W'((longint'(cfg.lock_threshold) * longint'(d.nvar)) >>> 8);
       send_disc(d);
       repeat (20) @(negedge clk);
+      check_status();
     end
-    check_status();
     if (!status.freq_locked || !status.timing_locked) fail("no lock on records at the threshold");
+
+    // one record past the loss threshold of each loop detector is not yet a loss
+    d = measure(symbol, 0.0);
+    d.preamble = 1'b0;
+    d.cpe = cfg.fl_lol_threshold + 16'd1;
+    d.timing = 16'(((m_offset + 128) >>> 8) + longint'(cfg.tl_lol_threshold) + 1);
+    send_disc(d);
+    repeat (20) @(negedge clk);
+    check_status();
+    if (lol_seen != 0) fail("loss of lock after one record past the loop thresholds");
+  endtask
+
+  // Each loop detector alone reaches its loss of lock on qualified records
+  task automatic scenario_detectors();
+    disc_t d;
+    for (int loop = 0; loop < 2; loop++) begin
+      wait_mode(MODE_TRACK, 3 * SYMS_PER_FRAME, "sync");
+      run_symbols(SYMS_PER_FRAME);
+      if (lol_seen != loop) fail($sformatf("%0d loss-of-lock pulses before the run", lol_seen));
+      for (int k = 0; k < int'(loop ? cfg.tl_lol_count : cfg.fl_lol_count); k++) begin
+        d = measure(symbol, 0.0);
+        d.preamble = 1'b0;
+        if (loop == 0) begin
+          d.cpe = (k % 2 == 0) ? cfg.fl_lol_threshold + 16'd1 : -cfg.fl_lol_threshold - 16'd1;
+        end else begin
+          d.timing = 16'(((m_offset + 128) >>> 8) + ((k % 2 == 0) ? 1 : -1) *
+                         (longint'(cfg.tl_lol_threshold) + 2));
+        end
+        send_disc(d);
+        repeat (40) @(negedge clk);
+        check_status();
+      end
+      if (lol_seen != loop + 1)
+        fail($sformatf(
+             "%s detector: %0d loss-of-lock pulses", loop ? "timing" : "frequency", lol_seen));
+      if (mode != MODE_HOLDOVER) fail("no holdover after a loop loss of lock");
+      pending_valid = 0;
+    end
   endtask
 
   // Symbol spacing of the receiver, so every job runs with its real idle time
@@ -785,6 +1112,7 @@ module tb_loops;
     int  k2;
     real f_sign;
     real drift;
+    real step;
     if (!$value$plusargs("case=%s", test_case)) test_case = "track";
     verbose = $test$plusargs("verbose");
     if (!$value$plusargs("slot=%d", slot_cycles)) slot_cycles = 64;
@@ -807,6 +1135,13 @@ module tb_loops;
     model_zero();
     m_lost_count = 0;
     if (!$value$plusargs("ppm=%f", drift)) drift = 23.0;
+    if (!$value$plusargs("bias=%f", slope_bias)) slope_bias = 0.0;
+    if (!$value$plusargs("step=%f", step)) step = 2.7;
+    backoff = int'(BACKOFF_DEFAULT);
+    prof = '0;
+    offset_ready = 0;
+    outside_next = 0;
+    acq_timing_extra = 0.0;
     start_channel(f_sign * 30.0e3, f_sign * 6.0e3, -f_sign * 3.2, f_sign * drift);
     repeat (10) @(negedge clk);
     rst_n = 1'b1;
@@ -823,6 +1158,9 @@ module tb_loops;
       "dp_reset": scenario_dp_reset();
       "collide": scenario_collide();
       "spacing": scenario_spacing(frames);
+      "outside": scenario_outside();
+      "detectors": scenario_detectors();
+      "pullin": scenario_pullin(step);
       default: fail($sformatf("unknown case %s", test_case));
     endcase
 

@@ -1,5 +1,6 @@
 LOOPS_TESTS := loops_track_pos loops_track_neg loops_spacing loops_gears loops_blockage \
-	loops_sw_reset loops_dp_reset loops_collide loops_snr_edge loops_analysis loops_analysis_detects
+	loops_sw_reset loops_dp_reset loops_collide loops_snr_edge loops_outside loops_pullin loops_detectors \
+	loops_analysis loops_analysis_detects
 TESTS += $(LOOPS_TESTS)
 
 # $(1) seed, $(2) plusargs
@@ -10,10 +11,10 @@ test-loops:
 	@$(MAKE) --no-print-directory -k $(LOOPS_TESTS)
 
 loops_track_pos:
-	$(call run_test,loops_track_pos,$(call LOOPS_SIM,31,+case=track +frames=26 +sign=1))
+	$(call run_test,loops_track_pos,$(call LOOPS_SIM,31,+case=track +frames=26 +sign=1 +bias=49.0))
 
 loops_track_neg:
-	$(call run_test,loops_track_neg,$(call LOOPS_SIM,32,+case=track +frames=26 +sign=-1))
+	$(call run_test,loops_track_neg,$(call LOOPS_SIM,32,+case=track +frames=26 +sign=-1 +bias=-0.35))
 
 loops_spacing:
 	$(call run_test,loops_spacing,$(call LOOPS_SIM,33,+case=spacing +frames=3 +slot=4608))
@@ -42,3 +43,12 @@ loops_analysis_detects:
 
 loops_snr_edge:
 	$(call run_test,loops_snr_edge,$(call LOOPS_SIM,39,+case=snr_edge))
+
+loops_outside:
+	$(call run_test,loops_outside,$(call LOOPS_SIM,40,+case=outside +snr=20 +bias=3.0))
+
+loops_pullin:
+	$(call run_test,loops_pullin,$(call LOOPS_SIM,41,+case=pullin +snr=20 +ppm=0 +step=2.7))
+
+loops_detectors:
+	$(call run_test,loops_detectors,$(call LOOPS_SIM,42,+case=detectors +snr=20))

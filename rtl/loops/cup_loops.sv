@@ -4,7 +4,7 @@ module cup_loops
 (
     input  logic         i_clk,
     input  logic         i_rst_n,
-    // The symbol tag and the measured frame are not needed by the loops
+    // Of the tag only the frame is used, and the result's frame not at all
     /* verilator lint_off UNUSEDSIGNAL */
     input  disc_t        i_disc,
     input  mode_e        i_mode,
@@ -12,16 +12,19 @@ module cup_loops
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic         i_sw_reset,
     input  loop_cfg_t    i_cfg,
+    input  prof_result_t i_prof,
     output loop_corr_t   o_corr,
     output logic         o_acq_applied,
     output logic         o_lol,
-    output loop_status_t o_status
+    output loop_status_t o_status,
+    output tl_state_t    o_tl
 );
 
   localparam int unsigned STATE_W = 64;
   localparam int unsigned FCW_FRAC_W = STATE_W - PHASE_W;  // below the FCW LSB
   localparam int unsigned SPEED_FRAC_W = 8;  // below the delay LSB
   localparam int unsigned SHIFT_W = 6;
+  localparam int unsigned ERROR_W = 18;
 
   // The shift bases fix the normalized gains, chosen so that the register
   // defaults give the same loop shape at every gear.
@@ -33,19 +36,21 @@ module cup_loops
 
   typedef logic signed [STATE_W-1:0] state_t;
 
-  function automatic state_t scale(logic signed [15:0] value, logic [SHIFT_W-1:0] shift);
+  function automatic state_t scale(logic signed [ERROR_W-1:0] value, logic [SHIFT_W-1:0] shift);
     return state_t'(value) <<< shift;
   endfunction
 
   // REQUESTS
-  logic       track;
-  logic       data_disc;
-  logic       freq_run;
-  logic       timing_run;
-  logic       update_accept;
-  logic       acq_accept;
-  logic [1:0] freq_gear;
-  logic [1:0] timing_gear;
+  logic        track;
+  logic        data_disc;
+  logic        freq_run;
+  logic        timing_run;
+  logic        update_accept;
+  logic        acq_accept;
+  logic        hold_enter;
+  mode_e       mode_r;
+  logic  [1:0] freq_gear;
+  logic  [1:0] timing_gear;
 
   assign track = (i_mode == MODE_TRACK);
   assign data_disc = i_disc.valid && !i_disc.preamble;
@@ -53,11 +58,19 @@ module cup_loops
   assign timing_run = !i_cfg.timing_hold;
   assign update_accept = data_disc && track && (freq_run || timing_run) && !i_sw_reset;
   assign acq_accept = i_acq.valid && i_acq.ok && !i_sw_reset;
+  assign hold_enter = (i_mode == MODE_HOLDOVER) && (mode_r != MODE_HOLDOVER) && !i_sw_reset;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      mode_r <= MODE_DISABLED;
+    end else begin
+      mode_r <= i_mode;
+    end
+  end
 
   // PENDING JOBS
   logic               update_pend_r;
   logic signed [15:0] update_cpe_r;
-  logic signed [15:0] update_timing_r;
   logic               update_freq_r;
   logic               update_timing_en_r;
   fl_gear_t           update_fl_gear_r;
@@ -65,6 +78,7 @@ module cup_loops
   logic               acq_pend_r;
   fcw_t               acq_cfo_r;
   delay_t             acq_delay_r;
+  logic               hold_pend_r;
   logic               busy_r;
   logic               snr_valid;
   logic               lol_pass;
@@ -73,6 +87,7 @@ module cup_loops
   logic               update_drop;
   logic               start_update;
   logic               start_acq;
+  logic               start_hold;
   logic               commit;
 
   // A record waits for its pilot SNR test. One below the loss-of-lock
@@ -81,13 +96,15 @@ module cup_loops
   assign update_pass  = update_pend_r && snr_valid && lol_pass;
   assign update_drop  = update_pend_r && snr_valid && !lol_pass;
   assign start_update = !busy_r && update_pend_r && update_checked_r;
-  assign start_acq    = !busy_r && !update_pend_r && acq_pend_r;
+  assign start_hold   = !busy_r && !update_pend_r && hold_pend_r;
+  assign start_acq    = !busy_r && !update_pend_r && !hold_pend_r && acq_pend_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_sw_reset) begin
       update_pend_r    <= 1'b0;
       update_checked_r <= 1'b0;
       acq_pend_r       <= 1'b0;
+      hold_pend_r      <= 1'b0;
       busy_r           <= 1'b0;
     end else begin
       if (update_accept) begin
@@ -105,7 +122,12 @@ module cup_loops
       end else if (start_acq) begin
         acq_pend_r <= 1'b0;
       end
-      if (start_update || start_acq) begin
+      if (hold_enter) begin
+        hold_pend_r <= 1'b1;
+      end else if (start_hold) begin
+        hold_pend_r <= 1'b0;
+      end
+      if (start_update || start_acq || start_hold) begin
         busy_r <= 1'b1;
       end else if (commit) begin
         busy_r <= 1'b0;
@@ -116,7 +138,6 @@ module cup_loops
   always_ff @(posedge i_clk) begin
     if (update_accept) begin
       update_cpe_r       <= i_disc.cpe;
-      update_timing_r    <= i_disc.timing;
       update_freq_r      <= freq_run;
       update_timing_en_r <= timing_run;
       update_fl_gear_r   <= i_cfg.fl_gear[freq_gear];
@@ -128,10 +149,40 @@ module cup_loops
     end
   end
 
+  // TIMING ERROR AND OFFSET
+  logic signed [ERROR_W-1:0] timing_error;
+  logic        [       15:0] timing_error_mag;
+  logic signed [       31:0] timing_offset;
+  logic        [       15:0] cpe_mag_r;
+
+  cup_loops_offset #(
+      .ERROR_W(ERROR_W)
+  ) u_offset (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_clear     (i_sw_reset),
+      .i_accept    (update_accept),
+      .i_timing    (i_disc.timing),
+      .i_frame     (i_disc.tag.frame),
+      .i_take      (update_pass && update_timing_en_r),
+      .i_acq_load  (acq_accept),
+      .i_acq_offset(i_acq.offset[DELAY_FRAC_W+15:DELAY_FRAC_W-16]),
+      .i_prof      (i_prof),
+      .o_error     (timing_error),
+      .o_error_mag (timing_error_mag),
+      .o_offset    (timing_offset)
+  );
+
+  always_ff @(posedge i_clk) begin
+    cpe_mag_r <= update_cpe_r[15] ? -update_cpe_r : update_cpe_r;
+  end
+
   // GEARS
   logic track_clear;
+  logic timing_near;
 
   assign track_clear = i_sw_reset || !track;
+  assign timing_near = (timing_error_mag <= i_cfg.tl_lock_threshold);
 
   cup_loops_gear u_freq_gear (
       .i_clk   (i_clk),
@@ -142,11 +193,14 @@ module cup_loops
       .o_gear  (freq_gear)
   );
 
+  // A timing update counts towards the schedule only with its error inside
+  // the lock threshold. The schedule therefore waits for a pull-in, and a
+  // narrower gear never takes over an integrator that still carries one.
   cup_loops_gear u_timing_gear (
       .i_clk   (i_clk),
       .i_rst_n (i_rst_n),
       .i_clear (track_clear),
-      .i_step  (update_pass && update_timing_en_r),
+      .i_step  (update_pass && update_timing_en_r && timing_near),
       .i_length(i_cfg.gear_len),
       .o_gear  (timing_gear)
   );
@@ -160,6 +214,7 @@ module cup_loops
 
   // JOB TERMS
   logic         job_acq_r;
+  logic         job_hold_r;
   logic         job_freq_r;
   logic         job_timing_r;
   logic   [6:0] stage_r;  // cycles since the terms were registered
@@ -175,14 +230,16 @@ module cup_loops
     if (!i_rst_n || i_sw_reset) begin
       stage_r      <= '0;
       job_acq_r    <= 1'b0;
+      job_hold_r   <= 1'b0;
       job_freq_r   <= 1'b0;
       job_timing_r <= 1'b0;
     end else begin
-      stage_r <= {stage_r[5:0], start_update || start_acq};
-      if (start_update || start_acq) begin
+      stage_r <= {stage_r[5:0], start_update || start_acq || start_hold};
+      if (start_update || start_acq || start_hold) begin
         job_acq_r    <= start_acq;
-        job_freq_r   <= start_acq || update_freq_r;
-        job_timing_r <= start_acq || update_timing_en_r;
+        job_hold_r   <= start_hold;
+        job_freq_r   <= start_acq || start_hold || update_freq_r;
+        job_timing_r <= start_acq || (start_update && update_timing_en_r);
       end
     end
   end
@@ -194,18 +251,25 @@ module cup_loops
       freq_rate_r   <= '0;
       timing_prop_r <= acq_delay_r;
       timing_int_r  <= '0;
+    end else if (start_hold) begin
+      freq_prop_r   <= '0;
+      freq_int_r    <= '0;
+      freq_rate_r   <= '0;
+      timing_prop_r <= '0;
+      timing_int_r  <= '0;
     end else if (start_update) begin
-      freq_prop_r   <= scale(update_cpe_r, FL_PROP_BASE - SHIFT_W'(update_fl_gear_r.k1));
-      freq_int_r    <= scale(update_cpe_r, FL_INT_BASE - SHIFT_W'(update_fl_gear_r.k2));
-      freq_rate_r   <= scale(update_cpe_r, FL_RATE_BASE - SHIFT_W'(update_fl_gear_r.k3));
-      timing_prop_r <= scale(update_timing_r, TL_PROP_BASE - SHIFT_W'(update_tl_gear_r.k1));
-      timing_int_r  <= scale(update_timing_r, TL_INT_BASE - SHIFT_W'(update_tl_gear_r.k2));
+      freq_prop_r   <= scale(ERROR_W'(update_cpe_r), FL_PROP_BASE - SHIFT_W'(update_fl_gear_r.k1));
+      freq_int_r    <= scale(ERROR_W'(update_cpe_r), FL_INT_BASE - SHIFT_W'(update_fl_gear_r.k2));
+      freq_rate_r   <= scale(ERROR_W'(update_cpe_r), FL_RATE_BASE - SHIFT_W'(update_fl_gear_r.k3));
+      timing_prop_r <= scale(timing_error, TL_PROP_BASE - SHIFT_W'(update_tl_gear_r.k1));
+      timing_int_r  <= scale(timing_error, TL_INT_BASE - SHIFT_W'(update_tl_gear_r.k2));
     end
   end
 
   // FIRST ADDS
   // An acquisition result adds to the output word, which folds the last
-  // proportional term into the integral path.
+  // proportional term into the integral path. The holdover job adds nothing
+  // to the frequency integrator, so its output drops that term.
   state_t rate_sum;
   state_t freq_sum;
   state_t speed_sum;
@@ -247,7 +311,7 @@ module cup_loops
   cup_loops_add u_add_freq_rate (
       .i_clk(i_clk),
       .i_a  (freq_sum),
-      .i_b  (job_acq_r ? '0 : rate_sum),
+      .i_b  ((job_acq_r || job_hold_r) ? '0 : rate_sum),
       .o_sum(freq_total)
   );
 
@@ -274,16 +338,28 @@ module cup_loops
   // A switch reset clears the states without an update pulse. The derotator
   // and the resampler clear their copies on the switch's own sample, and a
   // pulse here would clear them early, on samples of the old link.
-  logic update_r;
-  logic acq_applied_r;
+  logic   update_r;
+  logic   acq_applied_r;
+  logic   tl_update_r;
+  delay_t tl_rate_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       update_r      <= 1'b0;
       acq_applied_r <= 1'b0;
+      tl_update_r   <= 1'b0;
     end else begin
       update_r      <= commit && !i_sw_reset;
       acq_applied_r <= commit && job_acq_r && !i_sw_reset;
+      tl_update_r   <= commit && job_timing_r && !job_acq_r && !i_sw_reset;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_sw_reset) begin
+      tl_rate_r <= '0;
+    end else if (commit && job_timing_r && !job_acq_r) begin
+      tl_rate_r <= speed_step;
     end
   end
 
@@ -311,11 +387,25 @@ module cup_loops
   assign o_corr.fcw    = fcw_r[STATE_W-1:FCW_FRAC_W];
   assign o_corr.delay  = delay_r;
   assign o_acq_applied = acq_applied_r;
+  assign o_tl.update   = tl_update_r;
+  assign o_tl.rate     = tl_rate_r;
 
   // LOCK DETECTION
   logic   lock_pass;
-  logic   locked;
-  count_t lost_count;
+  logic   snr_lol;
+  logic   freq_locked;
+  logic   freq_lol;
+  logic   timing_locked;
+  logic   timing_lol;
+  logic   detect_clear;
+  logic   loop_record;
+  logic   outside;
+  logic   lol_any;
+  // The pilot-SNR detector only qualifies records and reports loss of lock
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic   snr_locked;
+  /* verilator lint_on UNUSEDSIGNAL */
+  count_t lost_count_r;
 
   cup_loops_snr u_snr (
       .i_clk           (i_clk),
@@ -331,28 +421,73 @@ module cup_loops
       .o_lol_pass      (lol_pass)
   );
 
-  cup_loops_lock u_lock (
+  // Any loss of lock clears all three detectors, so one event counts once.
+  assign detect_clear = track_clear || lol_any;
+  assign loop_record  = snr_valid && lol_pass;
+  assign outside      = i_prof.valid && i_prof.outside && track && !i_sw_reset;
+
+  cup_loops_lock u_snr_lock (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
-      .i_clear     (track_clear),
+      .i_clear     (detect_clear),
       .i_valid     (snr_valid),
       .i_lock_pass (lock_pass),
       .i_lol_pass  (lol_pass),
+      .i_lose      (1'b0),
       .i_lock_count(i_cfg.lock_count),
       .i_lol_count (i_cfg.lol_count),
-      .o_locked    (locked),
-      .o_lol       (o_lol),
-      .o_lost_count(lost_count)
+      .o_locked    (snr_locked),
+      .o_lol       (snr_lol)
   );
 
+  cup_loops_lock u_freq_lock (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_clear     (detect_clear),
+      .i_valid     (loop_record && update_freq_r),
+      .i_lock_pass (cpe_mag_r <= i_cfg.fl_lock_threshold),
+      .i_lol_pass  (cpe_mag_r <= i_cfg.fl_lol_threshold),
+      .i_lose      (1'b0),
+      .i_lock_count(i_cfg.fl_lock_count),
+      .i_lol_count (i_cfg.fl_lol_count),
+      .o_locked    (freq_locked),
+      .o_lol       (freq_lol)
+  );
+
+  cup_loops_lock u_timing_lock (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_clear     (detect_clear),
+      .i_valid     (loop_record && update_timing_en_r),
+      .i_lock_pass (timing_near),
+      .i_lol_pass  (timing_error_mag <= i_cfg.tl_lol_threshold),
+      .i_lose      (outside),
+      .i_lock_count(i_cfg.tl_lock_count),
+      .i_lol_count (i_cfg.tl_lol_count),
+      .o_locked    (timing_locked),
+      .o_lol       (timing_lol)
+  );
+
+  assign lol_any = snr_lol || freq_lol || timing_lol;
+  assign o_lol   = lol_any;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      lost_count_r <= '0;
+    end else if (lol_any && (lost_count_r != '1)) begin
+      lost_count_r <= lost_count_r + 1'b1;
+    end
+  end
+
   // STATUS
-  assign o_status.freq_locked     = locked && freq_run;
-  assign o_status.timing_locked   = locked && timing_run;
+  assign o_status.freq_locked     = freq_locked && freq_run;
+  assign o_status.timing_locked   = timing_locked && timing_run;
   assign o_status.freq_gear       = freq_gear;
   assign o_status.timing_gear     = timing_gear;
   assign o_status.freq_corr       = o_corr.fcw;
   assign o_status.delay_corr      = o_corr.delay;
-  assign o_status.lock_lost_count = lost_count;
+  assign o_status.timing_offset   = delay_t'(timing_offset) <<< 24;
+  assign o_status.lock_lost_count = lost_count_r;
 
 `ifndef SYNTHESIS
   // Jobs accepted and not yet presented, for the source check
@@ -362,8 +497,8 @@ module cup_loops
     if (!i_rst_n || i_sw_reset) begin
       open_jobs_r <= '0;
     end else begin
-      open_jobs_r <= open_jobs_r + 2'(update_accept) + 2'(acq_accept) - 2'(commit) -
-          2'(update_drop);
+      open_jobs_r <= open_jobs_r + 2'(update_accept) + 2'(acq_accept) + 2'(hold_enter) -
+          2'(commit) - 2'(update_drop);
     end
   end
 
@@ -404,6 +539,14 @@ module cup_loops
   a_update_not_lost :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) update_accept |-> !update_pend_r)
   else $error("discriminator arrived while the previous one was still pending");
+
+  a_hold_not_lost :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) hold_enter |-> !hold_pend_r)
+  else $error("holdover entered again before its job ran");
+
+  a_tl_with_update :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_tl.update |-> o_corr.update)
+  else $error("timing-loop state pulse without a correction update");
 
   a_acq_not_lost :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) acq_accept |-> !acq_pend_r)

@@ -1,31 +1,28 @@
-// Lock and loss-of-lock detectors on the per-symbol pilot SNR tests.
-module cup_loops_lock
-  import cup_pkg::*;
-(
-    input  logic         i_clk,
-    input  logic         i_rst_n,
-    input  logic         i_clear,
-    input  logic         i_valid,
-    input  logic         i_lock_pass,   // at or above the lock threshold
-    input  logic         i_lol_pass,    // at or above the loss-of-lock threshold
-    input  logic   [7:0] i_lock_count,
-    input  logic   [7:0] i_lol_count,
-    output logic         o_locked,
-    output logic         o_lol,
-    output count_t       o_lost_count
+// Lock and loss-of-lock detector on one per-record test pair.
+module cup_loops_lock (
+    input  logic       i_clk,
+    input  logic       i_rst_n,
+    input  logic       i_clear,
+    input  logic       i_valid,
+    input  logic       i_lock_pass,   // on the lock side of the lock threshold
+    input  logic       i_lol_pass,    // on the lock side of the loss-of-lock threshold
+    input  logic       i_lose,        // loss of lock at once
+    input  logic [7:0] i_lock_count,
+    input  logic [7:0] i_lol_count,
+    output logic       o_locked,
+    output logic       o_lol
 );
 
-  logic   [7:0] good_run_r;
-  logic   [7:0] good_run_nxt;
-  logic   [7:0] bad_run_r;
-  logic   [7:0] bad_run_nxt;
-  logic         locked_r;
-  logic         locked_nxt;
-  logic         lol_r;
-  logic         lol_nxt;
-  count_t       lost_count_r;
-  logic   [8:0] good_next_len;
-  logic   [8:0] bad_next_len;
+  logic [7:0] good_run_r;
+  logic [7:0] good_run_nxt;
+  logic [7:0] bad_run_r;
+  logic [7:0] bad_run_nxt;
+  logic       locked_r;
+  logic       locked_nxt;
+  logic       lol_r;
+  logic       lol_nxt;
+  logic [8:0] good_next_len;
+  logic [8:0] bad_next_len;
 
   assign good_next_len = 9'(good_run_r) + 9'd1;
   assign bad_next_len  = 9'(bad_run_r) + 9'd1;
@@ -38,6 +35,11 @@ module cup_loops_lock
     locked_nxt   = locked_r;
     lol_nxt      = 1'b0;
     if (i_clear) begin
+      good_run_nxt = '0;
+      bad_run_nxt  = '0;
+      locked_nxt   = 1'b0;
+    end else if (i_lose) begin
+      lol_nxt      = 1'b1;
       good_run_nxt = '0;
       bad_run_nxt  = '0;
       locked_nxt   = 1'b0;
@@ -78,31 +80,13 @@ module cup_loops_lock
     end
   end
 
-  // LOSS COUNT
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      lost_count_r <= '0;
-    end else if (lol_nxt && (lost_count_r != '1)) begin
-      lost_count_r <= lost_count_r + 1'b1;
-    end
-  end
-
-  assign o_locked     = locked_r;
-  assign o_lol        = lol_r;
-  assign o_lost_count = lost_count_r;
+  assign o_locked = locked_r;
+  assign o_lol    = lol_r;
 
 `ifndef SYNTHESIS
   a_lol_single :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_lol |=> !o_lol)
   else $error("loss of lock longer than one cycle");
-
-  a_lol_counted :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_lol && ($past(
-      lost_count_r
-  ) != '1) |-> lost_count_r == $past(
-      lost_count_r
-  ) + 1'b1)
-  else $error("loss of lock not counted");
 `endif
 
 endmodule
