@@ -19,6 +19,7 @@ module cup_chest_fir
     input  logic        [        15:0] i_coef_wdata,
     output logic                       o_valid,
     output cplx16_t                    o_h,
+    output cplx16_t                    o_h_comb,       // same bin before the phase and scale, comb format
     output logic        [ACTIVE_W-1:0] o_a
 );
 
@@ -258,6 +259,19 @@ module cup_chest_fir
     g_re_r <= 48'(g_rc_r) - 48'(g_is_r);
     g_im_r <= 48'(g_rs_r) + 48'(g_ic_r);
   end
+
+  // COMB-FORMAT COPY
+  localparam int unsigned COMB_DELAY = 3;
+  cplx16_t comb_h_r[COMB_DELAY];
+
+  always_ff @(posedge i_clk) begin
+    comb_h_r[0] <= '{q: h_im_r, i: h_re_r};
+    for (int stage = 1; stage < COMB_DELAY; stage++) begin
+      comb_h_r[stage] <= comb_h_r[stage-1];
+    end
+  end
+
+  assign o_h_comb = comb_h_r[COMB_DELAY-1];
 
   // SCALE TO THE SYMBOL
   logic [4:0] out_shift_r;

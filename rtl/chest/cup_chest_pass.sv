@@ -23,6 +23,7 @@ module cup_chest_pass
     input  logic           [          9:0] i_coef_addr,
     input  logic           [         15:0] i_coef_wdata,
     output eqin_t                          o_eq,
+    output prof_in_t                       o_prof,
     output finv_t                          o_finv,
     output logic                           o_pre_valid,
     output logic                           o_comb_init,
@@ -53,6 +54,7 @@ module cup_chest_pass
   logic [ROOT_W-1:0] root_r;
   logic [BACKOFF_W-1:0] backoff_r;
   logic demap_r;
+  logic refresh_r;
   logic finv_on_r;
   logic signed [4:0] diff_r;
   logic signed [TRIG_W-1:0] ls_cos_r;  // 3/4 cos, Q2.14
@@ -94,6 +96,8 @@ module cup_chest_pass
       root_r <= i_frame_cfg[i_cfg.job.tag.frame_gen].zc_root;
       backoff_r <= i_frame_cfg[i_cfg.job.tag.frame_gen].backoff;
       demap_r <= comb_valid_r && !i_disc_clear && (i_mode == MODE_TRACK);
+      refresh_r <= comb_valid_r && !i_disc_clear && (i_mode == MODE_TRACK) &&
+          !i_cfg.job.preamble && (i_cfg.phase == 2'd3);
       finv_on_r <= i_cfg.job.preamble && (i_mode == MODE_ACQUIRE || i_mode == MODE_HOLDOVER);
       diff_r <= exp_diff(i_cfg.job.exponent, comb_exp_r);
       ls_cos_r <= TRIG_W'((18'(i_cfg.cos_phi) * 18'sd3 + 18'sd2) >>> 2);
@@ -274,6 +278,7 @@ module cup_chest_pass
   // WIENER INTERPOLATION
   logic fir_valid;
   cplx16_t fir_h;
+  cplx16_t fir_h_comb;
   logic [ACTIVE_W-1:0] fir_a;
 
   cup_chest_fir u_fir (
@@ -292,6 +297,7 @@ module cup_chest_pass
       .i_coef_wdata (i_coef_wdata),
       .o_valid      (fir_valid),
       .o_h          (fir_h),
+      .o_h_comb     (fir_h_comb),
       .o_a          (fir_a)
   );
 
@@ -329,6 +335,26 @@ module cup_chest_pass
     o_eq.tag <= cfg_r.job.tag;
   end
 
+  // PROFILE TAP
+  // The comb-format estimate keeps one scale from one preamble to the next,
+  // whatever the exponents of the symbols in between.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_prof.valid <= 1'b0;
+    end else begin
+      o_prof.valid <= fir_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    o_prof.first <= fir_a == '0;
+    o_prof.last <= fir_a == ACTIVE_W'(ACTIVE_BINS - 1);
+    o_prof.refresh <= refresh_r;
+    o_prof.h <= fir_h_comb;
+    o_prof.bin <= bin_of_active(fir_a);
+    o_prof.tag <= cfg_r.job.tag;
+  end
+
   assign o_busy = state_r != ST_IDLE;
 
   // ASSERTIONS
@@ -339,6 +365,10 @@ module cup_chest_pass
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(data_write && running && entry0 && !pilot0));
   a_comb_no_mix :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(pre_we && data_write));
+  a_prof_with_eq :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_prof.valid == o_eq.valid);
+  a_refresh_demaps :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_prof.valid && o_prof.refresh |-> o_eq.demap);
   a_fir_aligned :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) fir_valid == (live_r[PIPE-1] && !preamble_r));
 `endif
