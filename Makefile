@@ -10,6 +10,7 @@ JOBS ?= $(shell nproc)
 
 include tools/flow.mk
 include tools/synth.mk
+include tools/pnr.mk
 
 TESTS :=
 LONG_TESTS :=
