@@ -14,7 +14,8 @@ from cupref import waveform as wf  # noqa: E402
 
 SAMPLE_RATE = 400e6
 CARRIER_HZ = {"ka": 20e9, "ku": 12e9}
-CHECKS = ("framing", "llr", "evm", "window", "cfo", "arrival", "prefix", "metrics", "acq", "preamble_t", "switch")
+CHECKS = ("framing", "llr", "evm", "window", "cfo", "arrival", "prefix", "metrics", "acq", "preamble_t", "switch",
+          "profile", "holdover")
 DEFAULT_CHECKS = ("framing", "llr", "evm", "window")
 EV_ACQ_DONE = 0x0C
 EV_ACQ_FAIL = 0x0D
@@ -44,19 +45,16 @@ def wf_list(value, frames):
     return [items[min(f, len(items) - 1)] for f in range(frames)]
 
 
-def tap_offsets(cfg):
-    """Tap delays relative to the power centroid, from 'taps delay:gain_db:phase_deg,...'."""
-    spec = cfg.get("taps", "0:0:0")
-    delays, powers = [], []
+def tap_offsets(cfg, key="taps", default="0:0:0"):
+    """Tap delays relative to the link's first path, from 'delay:gain_db:phase_deg,...'."""
+    spec = cfg.get(key, default)
+    delays = []
     for item in spec.replace(" ", "").split(","):
-        if not item:
-            continue
-        fields = [float(v) for v in item.split(":")] + [0.0, 0.0]
-        delays.append(fields[0])
-        powers.append(10.0 ** (fields[1] / 10.0))
-    delays, powers = np.array(delays), np.array(powers)
-    centroid = np.sum(delays * powers) / np.sum(powers)
-    return delays.min() - centroid, delays.max() - centroid
+        if item:
+            delays.append(float(item.split(":")[0]))
+    delays = np.array(delays)
+    first = float(cfg.get(f"{key}_first_path", delays.min()))
+    return delays.min() - first, delays.max() - first
 
 
 def db(value):
@@ -132,7 +130,7 @@ def run_reference(run, cfg, truth, sync, interpolator="ideal"):
     switches = switch_events(run)
     results = []
     meta = dict(first_cycle=first_cycle, cycles=int(slots.size), epochs=[], pieces=[], attempts=[],
-                loop_trace=[], frame_arrivals=[])
+                loop_trace=[], frame_arrivals=[], frame_results=[], losses=[])
     piece_id = 0
     for first, end in files.epochs(regs, first_cycle + slots.size):
         times = slot_times(table, first, end)
@@ -218,7 +216,8 @@ def loop_latency(run):
 def loop_config(cfg):
     regs = {}
     for key, name in (("loop_ctrl", "LOOP_CTRL"), ("gear_sched0", "GEAR_SCHED0"), ("gear_sched1", "GEAR_SCHED1"),
-                      ("lock_cfg", "LOCK_CFG"), ("lol_cfg", "LOL_CFG")):
+                      ("lock_cfg", "LOCK_CFG"), ("lol_cfg", "LOL_CFG"), ("fl_lock_cfg", "FL_LOCK_CFG"),
+                      ("fl_lol_cfg", "FL_LOL_CFG"), ("tl_lock_cfg", "TL_LOCK_CFG"), ("tl_lol_cfg", "TL_LOL_CFG")):
         if key in cfg:
             regs[name] = int(cfg[key], 0)
     for g in range(4):
@@ -230,7 +229,7 @@ def loop_config(cfg):
 
 def acq_config(cfg):
     regs = {}
-    for key in ("acq_window", "acq_ac_threshold", "acq_peak_threshold", "acq_agree_tol"):
+    for key in ("acq_window", "acq_ac_threshold", "acq_peak_threshold", "acq_agree_tol", "acq_fp_threshold"):
         if key in cfg:
             regs[key.upper()] = int(cfg[key], 0)
     return acq.Config.from_regs(regs)
@@ -256,11 +255,13 @@ def run_piece(slots, times, tx_epoch, eph, cfg, truth, sync, interpolator, bypas
         meta["loop_latency"] = latency
         receiver = closed.ClosedLoop(slots, times, tx_epoch, fcw_fn, delay_fn, frame_configs(cfg),
                                      loop_config(cfg), acq_config(cfg), bypass=bypass, interpolator=interpolator,
-                                     latency=latency)
+                                     latency=latency, prof_threshold=int(cfg.get("prof_threshold", "0x1000"), 0))
         results = receiver.run()
         meta["attempts"] += [dict(a.as_dict(), piece=meta["pieces"][-1]["id"], sat=meta["pieces"][-1]["sat"])
                              for a in receiver.attempts]
         meta["frame_arrivals"] += [dict(a, piece=meta["pieces"][-1]["id"]) for a in receiver.frame_arrivals]
+        meta["frame_results"] += [dict(r, piece=meta["pieces"][-1]["id"]) for r in receiver.frame_results]
+        meta["losses"] += receiver.losses
         meta["loop_trace"] += [dict(slot_t=float(np.interp(t[0], np.arange(times.size), times)), freq=t[1],
                                     delay=t[2], locked=bool(t[3]), gear=int(t[4])) for t in receiver.trace]
         return results
@@ -469,7 +470,7 @@ def compare_evm(obs, ref_by_key, grid, piece_of=lambda cycle, frame, symbol: np.
 
 # TIMING AND WINDOW
 def true_arrival(truth, carrier_hz):
-    """RX time (samples) of TX sample m through the power centroid, linear between frames."""
+    """RX time (samples) of TX sample m through the first path, linear between frames."""
     frames = sorted(truth)
     m = np.array([f * wf.FRAME_LEN for f in frames], dtype=float)
     t = np.array([truth[f]["arrival_t"] / ephem.T_ONE for f in frames])
@@ -489,7 +490,11 @@ def true_arrival(truth, carrier_hz):
 
 
 def window_figures(results, truth, cfg):
-    """Per frame: mean window offset into the prefix, worst path margin, model arrival error."""
+    """Per frame: mean window offset into the prefix, worst path margin, the model's window error.
+
+    The window error is how far the model's window start lies from B
+    samples before the first path.
+    """
     if not truth:
         return []
     lo, hi = tap_offsets(cfg)
@@ -501,15 +506,15 @@ def window_figures(results, truth, cfg):
             continue
         symbol_start = arrival(r.frame * wf.FRAME_LEN + r.symbol * wf.SYM_LEN)
         offset = r.window_start - symbol_start
-        rows.setdefault(r.frame, []).append((offset, offset - (wf.CP_LEN - backoff) + r.disc))
+        rows.setdefault(r.frame, []).append((offset, offset - (wf.CP_LEN - backoff)))
     out = []
     for f, items in sorted(rows.items()):
         offset = np.array([o for o, _ in items])
         error = np.array([e for _, e in items])
         margin = min(np.min(offset - hi), np.min(wf.CP_LEN + lo - offset))
         out.append(dict(frame=f, window_offset=float(np.mean(offset)), margin=float(margin),
-                        model_arrival_error=float(np.mean(error)),
-                        model_arrival_error_rms=float(np.sqrt(np.mean(error ** 2)))))
+                        model_window_error=float(np.mean(error)),
+                        model_window_error_rms=float(np.sqrt(np.mean(error ** 2)))))
     return out
 
 
@@ -762,15 +767,17 @@ def check_switch(run, cfg, meta, dut, ref_by_key, bits):
 
 
 def tap_ranges(cfg, switches, table):
-    """Tap spread around the power centroid per channel state, and the state of a cycle."""
+    """Tap spread around the first path per channel state, and the state of a cycle."""
     ranges = [tap_offsets(cfg)]
     changes = []
     for change in (switches or {}).get("channel", []):
         t = slot_times(table, 0, change["cycle"] + 1)[-1] * 65536.0
         arms = [a for a in switches["arms"] if a["sw_time"] <= t + 65536]
         kind = max(arms, key=lambda a: a["sw_time"])["kind"] if arms else "beam"
-        spec = cfg.get("sat2_taps", cfg.get("taps", "0:0:0")) if kind == "sat" else cfg.get("beam_taps", "0:0:90")
-        ranges.append(tap_offsets(dict(taps=spec)))
+        if kind == "sat":
+            ranges.append(tap_offsets(dict(cfg, sat2_taps=cfg.get("sat2_taps", cfg.get("taps", "0:0:0"))), "sat2_taps"))
+        else:
+            ranges.append(tap_offsets(cfg, "beam_taps", "0:0:90,30:-6:200"))
         changes.append(change["cycle"])
     changes = np.array(changes, dtype=np.int64)
 
@@ -856,8 +863,8 @@ def main():
             if row["margin"] < 0:
                 failures.append(f"window: frame {row['frame']} leaves the prefix by {-row['margin']:.2f}")
         if rows:
-            errs = np.array([r["model_arrival_error_rms"] for r in rows])
-            report["timing"] = dict(model_arrival_error_rms=float(np.sqrt(np.mean(errs ** 2))))
+            errs = np.array([r["model_window_error_rms"] for r in rows])
+            report["timing"] = dict(model_window_error_rms=float(np.sqrt(np.mean(errs ** 2))))
 
     loop = files.read_loop(run / "loop.txt")
     if loop is not None:
@@ -873,7 +880,11 @@ def main():
                                                       meta["frame_arrivals"])),
             ("acq", lambda: check_acq(run, cfg, status, meta, truth)),
             ("preamble_t", lambda: check_preamble_t(report.get("acq") or check_acq(run, cfg, status, meta, truth)[0])),
-            ("switch", lambda: check_switch(run, cfg, meta, dut, ref_by_key, bits))):
+            ("switch", lambda: check_switch(run, cfg, meta, dut, ref_by_key, bits)),
+            ("profile", lambda: targets.check_profile(met, loop, settle, meta["frame_results"],
+                                                      config.as_list(cfg.get("expect_no_arrival", ""), int),
+                                                      config.as_list(cfg.get("expect_outside", ""), int))),
+            ("holdover", lambda: targets.check_holdover(loop, status, meta["losses"], cfg.get("expect_lol")))):
         if name in checks:
             figures, errors = run_check()
             report[name] = figures

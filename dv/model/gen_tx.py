@@ -7,7 +7,7 @@ import numpy as np
 
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent))
 
-from cupref import config, tx  # noqa: E402
+from cupref import config, profile, tx  # noqa: E402
 from cupref import waveform as wf  # noqa: E402
 
 
@@ -17,6 +17,33 @@ def write_samples(path, samples):
         for start in range(0, len(pairs), 1 << 16):
             chunk = pairs[start:start + (1 << 16)]
             f.write("".join("%.9e %.9e\n" % (i, q) for i, q in chunk))
+
+
+# Tap sets of the channel's links, with the testbench's defaults
+LINK_TAPS = (("taps", "0:0:0"), ("sat2_taps", None), ("beam_taps", "0:0:90,30:-6:200"))
+
+
+def parse_taps(spec):
+    """'delay:gain_db:phase_deg,...' as (delay, complex gain) pairs."""
+    taps = []
+    for item in config.as_list(spec.replace(",", " ")):
+        fields = [float(v) for v in item.split(":")] + [0.0, 0.0]
+        taps.append((fields[0], 10 ** (fields[1] / 20) * np.exp(1j * np.deg2rad(fields[2]))))
+    return taps
+
+
+def first_paths(cfg):
+    """Truth of each link's first path relative to the TX grid, from its noiseless profile."""
+    backoff = config.as_list(cfg["backoff"], int)[0]
+    threshold = int(cfg.get("prof_threshold", "0x1000"), 0)
+    out = {}
+    for key, default in LINK_TAPS:
+        spec = cfg.get(key, default if default is not None else cfg.get("taps", "0:0:0"))
+        found = profile.truth_first_path(parse_taps(spec), backoff, threshold)
+        if found is None:
+            sys.exit(f"{key} {spec} has no kept tap in its noiseless profile")
+        out[f"{key}_first_path"] = f"{found:.6f}"
+    return out
 
 
 def main():
@@ -60,6 +87,7 @@ def main():
         modulation=np.array([wf.MOD_CODE[f.modulation] for f in sent]),
         zc_root=np.array([f.root for f in sent]),
     )
+    cfg.update(first_paths(cfg))
     config.write(out / "case.cfg", cfg)
 
 

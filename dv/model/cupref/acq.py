@@ -13,17 +13,19 @@ WINDOW_MAX = 1000
 class Config:
     """Acquisition registers, thresholds as their real values."""
 
-    def __init__(self, window=0x3E8, ac_threshold=0x4CCD, peak_threshold=0x4000, agree_tol=0x10):
+    def __init__(self, window=0x3E8, ac_threshold=0x4CCD, peak_threshold=0x4000, agree_tol=0x10,
+                 fp_threshold=0x1000):
         self.window = min(window & 0x3FF, WINDOW_MAX)
         self.ac_threshold = (ac_threshold & 0xFFFF) / 32768.0
         self.peak_threshold = (peak_threshold & 0xFFFF) / 256.0
         self.agree_tol = agree_tol & 0x3FF
+        self.fp_threshold = (fp_threshold & 0xFFFF) / 65536.0
 
     @classmethod
     def from_regs(cls, regs):
         return cls(window=regs.get("ACQ_WINDOW", 0x3E8), ac_threshold=regs.get("ACQ_AC_THRESHOLD", 0x4CCD),
                    peak_threshold=regs.get("ACQ_PEAK_THRESHOLD", 0x4000),
-                   agree_tol=regs.get("ACQ_AGREE_TOL", 0x10))
+                   agree_tol=regs.get("ACQ_AGREE_TOL", 0x10), fp_threshold=regs.get("ACQ_FP_THRESHOLD", 0x1000))
 
 
 class Result:
@@ -52,6 +54,12 @@ def autocorrelation(x, first, count):
     return p, r
 
 
+def wrap_offset(value):
+    """Value taken into [-2048/12, 2048/12) modulo the 12-bin slope's period."""
+    period = wf.FFT_N / PAIR_STEP
+    return float(np.mod(value + period / 2, period) - period / 2)
+
+
 # CHANNEL IMPULSE RESPONSE
 def preamble_product(spectrum, root):
     """Y * conj(Z) on the preamble bins of a natural-order spectrum, zero elsewhere."""
@@ -62,11 +70,19 @@ def preamble_product(spectrum, root):
     return product
 
 
+def cir_power(product):
+    return np.abs(np.fft.ifft(product)[:HALF]) ** 2
+
+
+def lag_offsets(backoff):
+    """lambda(l), the lag relative to the reference B samples into the window."""
+    return np.mod(np.arange(HALF) - backoff + HALF // 2, HALF) - HALF // 2
+
+
 def cir_peak(product, backoff, cfg):
     """Peak lag, its neighbours' powers and the peak test on the 2,048-periodic CIR."""
-    power = np.abs(np.fft.ifft(product)[:HALF]) ** 2
-    lag = np.arange(HALF)
-    offset = np.mod(lag - backoff + HALF // 2, HALF) - HALF // 2
+    power = cir_power(product)
+    offset = lag_offsets(backoff)
     inside = np.flatnonzero(np.abs(offset) <= cfg.window)
     peak = int(inside[np.argmax(power[inside])])
     below, top, above = (float(power[(peak + d) % HALF]) for d in (-1, 0, 1))
@@ -86,7 +102,22 @@ def peak_fraction(below, top, above):
     return rise / (2.0 * curvature)
 
 
-# CENTROID
+def first_path(product, backoff, peak_lag, cfg):
+    """Earliest tap above the threshold up to the peak, and its fractional lag."""
+    power = cir_power(product)
+    offset = lag_offsets(backoff)
+    top = power[peak_lag]
+    candidates = np.flatnonzero((np.abs(offset) <= cfg.window) & (offset <= offset[peak_lag]) &
+                                (power >= cfg.fp_threshold * top))
+    earliest = int(candidates[np.argmin(offset[candidates])])
+    near = np.mod(earliest + np.arange(4), HALF)
+    path = peak_lag if peak_lag in near else int(near[np.argmax(power[near])])
+    fraction = peak_fraction(power[(path - 1) % HALF], power[path], power[(path + 1) % HALF])
+    return dict(earliest=int(offset[earliest]), lag=path, offset=int(offset[path]), fraction=float(fraction),
+                delay=float(offset[path] + fraction))
+
+
+# PREAMBLE SLOPE
 def slope_phase(product):
     """Phase in cycles of the product's slope over even bins 12 apart on one side of DC."""
     k = np.arange(2, wf.ACTIVE_HALF + 1 - PAIR_STEP, 2)
@@ -102,14 +133,6 @@ def leakage(cfo, root):
     shape = ((0.5 + e * e / 4.0) * np.sin(2 * np.pi * theta) + np.sin(4 * np.pi * theta) / 16.0 +
              np.sin(6 * np.pi * theta) / 54.0)
     return wf.FFT_N / (24 * np.pi) * e ** 3 * shape
-
-
-def centroid(product, peak, fraction, cfo, root):
-    """Centroid lag D from the slope phase, the ambiguity resolved by the fractional peak."""
-    phi = slope_phase(product)
-    period = wf.FFT_N / PAIR_STEP
-    wraps = np.floor((peak + fraction) / period - phi + 0.5)
-    return (wraps + phi) * period + leakage(cfo, root)
 
 
 # ATTEMPT
@@ -147,11 +170,13 @@ def attempt(x, predicted, spectrum, root, backoff, cfg, times=None):
     agree_ok = lower <= peak["offset"] <= upper
     agree_margin = min(peak["offset"] - lower, upper - peak["offset"])
 
-    # centroid and result
+    # first path, slope offset and result
     fraction = peak_fraction(peak["below"], peak["top"], peak["above"])
-    lag = centroid(product, peak["lag"], fraction, cfo, root)
-    timing = float(np.mod(lag - backoff + HALF // 2, HALF) - HALF // 2)
+    path = first_path(product, backoff, peak["lag"], cfg)
+    slope = slope_phase(product) * wf.FFT_N / PAIR_STEP + leakage(cfo, root)
+    offset = wrap_offset(slope - backoff - path["delay"])
     return Result(ok=bool(ac_ok and peak["ok"] and agree_ok), ac_ok=bool(ac_ok), peak_ok=peak["ok"],
                   agree_ok=bool(agree_ok), ac_metric=float(ac_metric), cfo=cfo, plateau=c_star,
                   agree_margin=int(agree_margin), peak=peak["offset"], peak_fine=peak["offset"] + float(fraction),
-                  peak_over_mean=peak["ratio"], timing=timing, predicted=float(predicted))
+                  peak_over_mean=peak["ratio"], timing=path["delay"], offset=offset, earliest=path["earliest"],
+                  predicted=float(predicted))

@@ -1,6 +1,6 @@
 import numpy as np
 
-from . import acq, frontend, loops, rx
+from . import acq, frontend, loops, profile, rx
 from . import waveform as wf
 
 # A correction from symbol s reaches the derotator and the resampler this many
@@ -44,7 +44,7 @@ class ClosedLoop:
     """Reference receiver with its own acquisition and tracking loops, symbol by symbol."""
 
     def __init__(self, slots, times, tx_epoch, fcw_fn, delay_fn, frame_cfgs, loop_cfg, acq_cfg,
-                 bypass=True, interpolator="ideal", latency=LOOP_LATENCY):
+                 bypass=True, interpolator="ideal", latency=LOOP_LATENCY, prof_threshold=0x1000):
         self.slots = slots
         self.times = times
         self.index = np.arange(slots.size, dtype=float)
@@ -60,10 +60,26 @@ class ClosedLoop:
         self.grid_times = times[::64]
         self.freq = Steps()  # cycles per sample, by slot
         self.delay = Steps()  # samples, by TX index
+        self.rate = Steps()  # timing-loop rate state, samples per update, by TX index
+        self.updates = []  # TX index at which each timing-loop update applies
         self.receiver = rx.default_receiver()
+        self.prof_threshold = prof_threshold
+        self.clear_profiles()
         self.attempts = []
         self.trace = []
         self.frame_arrivals = []
+        self.frame_results = []
+        self.losses = []  # detector of each loss of lock in TRACK
+
+    def clear_profiles(self):
+        self.powers = np.zeros(profile.POINTS)
+        self.weights = []
+        self.corrections = []
+
+    def invalidate(self):
+        """Comb invalid: the frame's powers start again."""
+        self.receiver.invalidate()
+        self.clear_profiles()
 
     def to_slot(self, t):
         return np.interp(t, self.times, self.index, left=np.nan, right=np.nan)
@@ -106,8 +122,6 @@ class ClosedLoop:
                              times=self.times[base:base + x.size])
         if result is None:
             return None
-        hp = spectrum[wf.ACTIVE_BIN] * np.conj(wf.preamble_grid(cfg["zc_root"])) / 2.0
-        self.arrival(frame, rx.preamble_timing(hp, cfg["backoff"]))
         result.frame = frame
         result.slot = float(predicted)
         result.slot_t = predicted_t
@@ -117,27 +131,57 @@ class ClosedLoop:
         if result.ok:
             self.loops.leave_track()
             apply_slot = predicted + wf.SYM_LEN + ACQ_LATENCY
-            self.loops.add_acquisition(result.cfo, result.timing)
+            self.loops.add_acquisition(result.cfo, result.timing, result.offset)
             self.freq.set(apply_slot, self.loops.frequency())
             self.delay.set(m0 + wf.SYM_LEN + ACQ_LATENCY, self.loops.delay)
-            self.receiver.invalidate()
+            self.invalidate()
             self.mode = "sync"
         return result
 
-    def arrival(self, frame, timing=None):
-        """Frame arrival as the specification defines it: receive time of sample 0 plus the preamble timing."""
-        m0 = np.array([float(frame * wf.FRAME_LEN)])
-        commit_t = float(frontend.rx_position(m0, self.tx_epoch, self.delay_fn, self.delay,
-                                              times=self.grid_times)[0])
-        timing = self.receiver.preamble_timing if timing is None else timing
-        self.frame_arrivals.append(dict(frame=frame, commit_t=commit_t, timing=timing, arrival_t=commit_t + timing,
-                                        mode=self.mode))
+    def take_profile(self, frame, symbol, res, backoff):
+        """Profile of a pilot-phase-3 symbol, with its weight and its timing-loop correction."""
+        spectrum = np.zeros(wf.FFT_N, dtype=complex)
+        spectrum[wf.ACTIVE_BIN] = res.h
+        p = profile.powers(profile.entries(spectrum, backoff))
+        m0 = float(frame * wf.FRAME_LEN)
+        m = m0 + symbol * wf.SYM_LEN
+        updates = sum(1 for at in self.updates if m0 < at <= m)
+        c = profile.correction(float(self.delay(m)), float(self.delay(m0)), float(self.rate(m)), updates)
+        self.powers += p
+        self.weights.append(profile.weight(p))
+        self.corrections.append(c)
+
+    def close_frame(self, frame, backoff):
+        """Evaluate the frame's powers, report its arrival and hand the result to the timing loop."""
+        count = len(self.weights)
+        result = profile.evaluate(self.powers, self.prof_threshold) if count else dict(found=False, outside=False)
+        result.update(frame=frame, count=count, mode=self.mode)
+        if result["found"]:
+            m0 = np.array([float(frame * wf.FRAME_LEN)])
+            commit_t = float(frontend.rx_position(m0, self.tx_epoch, self.delay_fn, self.delay,
+                                                  times=self.grid_times)[0])
+            offset = profile.frame_offset(result["first_path"], backoff, self.weights, self.corrections)
+            result.update(commit_t=commit_t, offset=offset, correction=offset - result["first_path"] + backoff)
+            self.frame_arrivals.append(dict(frame=frame, commit_t=commit_t, timing=offset,
+                                            arrival_t=commit_t + offset, first_path=result["first_path"],
+                                            last_tap=result["last_tap"], count=count, mode=self.mode))
+        self.frame_results.append(result)
+        self.clear_profiles()
+        if self.mode == "track":
+            lost = self.loops.frame_result(result["found"], result.get("first_path", 0.0), backoff,
+                                           result["outside"])
+            if lost:
+                self.losses.append(self.loops.lost_by)
+                self.mode = "holdover"
+                self.loops.leave_track()
+                self.invalidate()
 
     def run(self, last_symbol=wf.SYMS_PER_FRAME - 1):
         results = []
         for frame, cfg in enumerate(self.frame_cfgs):
             if self.mode in ("acquire", "holdover"):
                 self.acquire(frame)
+                self.close_frame(frame, cfg["backoff"])
                 continue
             for symbol in range(last_symbol + 1):
                 m = frontend.window_indices(frame, symbol, cfg["backoff"])
@@ -146,7 +190,6 @@ class ClosedLoop:
                     continue
                 if symbol == 0:
                     self.receiver.symbol(np.fft.fft(values), frame, 0, cfg)
-                    self.arrival(frame)
                     if self.mode == "sync":
                         self.mode = "track"
                     continue
@@ -159,15 +202,23 @@ class ClosedLoop:
                 res.loop_freq = float(self.freq(pos[0]))
                 res.loop_delay = float(self.delay(m[0]))
                 results.append(res)
+                if symbol % wf.PILOT_PHASES == 0:
+                    self.take_profile(frame, symbol, res, cfg["backoff"])
+                timing_before = self.loops.timing_updates
                 lost = self.loops.update(res.phi / (2 * np.pi), res.disc, res.ppow, res.nvar)
                 apply_slot = pos[0] + self.latency
                 self.freq.set(apply_slot, self.loops.frequency())
                 self.delay.set(m[0] + self.latency, self.loops.delay)
+                if self.loops.timing_updates != timing_before:
+                    self.rate.set(m[0] + self.latency, self.loops.delay_rate)
+                    self.updates.append(float(m[0] + self.latency))
                 self.trace.append((float(apply_slot), self.loops.frequency(), self.loops.delay,
                                    self.loops.locked, self.loops.gear()))
                 if lost:
+                    self.losses.append(self.loops.lost_by)
                     self.mode = "holdover"
                     self.loops.leave_track()
-                    self.receiver.invalidate()
+                    self.invalidate()
                     break
+            self.close_frame(frame, cfg["backoff"])
         return results

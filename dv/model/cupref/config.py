@@ -5,7 +5,7 @@ DEFAULTS = {
     "snr_db": "none",
     "mods": "qpsk",
     "zc_root": "25",
-    "backoff": "128",
+    "backoff": "32",
     "llr_scale": "64",
     "tx_epoch": "0",
     "wiener_set": "0",

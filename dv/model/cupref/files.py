@@ -166,9 +166,9 @@ def read_table(path, names, kinds=None):
 
 
 LOOP_COLUMNS = ("cycle", "mode", "loop_status", "fl_corr", "tl_corr", "eph_t", "eph_fcw", "eph_delay",
-                "truth_hz", "truth_delay", "sat")
+                "truth_hz", "truth_delay", "sat", "tl_offset")
 MET_COLUMNS = ("cycle", "met_frame", "arrival_t", "cfo", "ppow", "nvar", "evm_err", "evm_ref", "drop", "gap",
-               "truth_arrival_t", "truth_hz")
+               "truth_arrival_t", "truth_hz", "sat", "first_path", "last_tap", "kept_power", "profile")
 WIN_COLUMNS = ("cycle", "frame", "symbol", "backoff", "mode", "block_delay", "truth_delay", "offset", "early",
                "late", "ok")
 ACQ_COLUMNS = ("cycle", "frame", "ok", "cfo", "timing", "preamble_t")

@@ -1,5 +1,6 @@
 import numpy as np
 
+from . import acq
 from . import waveform as wf
 
 GEARS = 4
@@ -27,7 +28,7 @@ class Config:
         self.freq_hold = bool(control & 1)
         self.timing_hold = bool(control & 2)
         fl = [regs.get(f"FL_GEAR{g}", d) for g, d in enumerate((0x000E0804, 0x00100A05, 0x00120C06, 0x00140E07))]
-        tl = [regs.get(f"TL_GEAR{g}", d) for g, d in enumerate((0x00000804, 0x00000A05, 0x00000C06, 0x00000E07))]
+        tl = [regs.get(f"TL_GEAR{g}", d) for g, d in enumerate((0x00000804, 0x00000A05, 0x00000C06, 0x00001008))]
         self.fl_shifts = [_fields(w, (0, 8, 16)) for w in fl]
         self.tl_shifts = [_fields(w, (0, 8)) for w in tl]
         sched0 = regs.get("GEAR_SCHED0", 0x00400010)
@@ -37,6 +38,37 @@ class Config:
         lol = regs.get("LOL_CFG", 0x00100100)
         self.lock_threshold, self.lock_count = (lock & 0xFFFF) / 256.0, (lock >> 16) & 0xFF
         self.lol_threshold, self.lol_count = (lol & 0xFFFF) / 256.0, (lol >> 16) & 0xFF
+        self.freq_detector = detector_settings(regs.get("FL_LOCK_CFG", 0x00080100),
+                                               regs.get("FL_LOL_CFG", 0x00101000), 2.0 ** 16)
+        self.timing_detector = detector_settings(regs.get("TL_LOCK_CFG", 0x00080080),
+                                                 regs.get("TL_LOL_CFG", 0x00100800), 256.0)
+
+
+def detector_settings(lock, lol, scale):
+    """Lock threshold and count, loss-of-lock threshold and count of a loop detector's registers."""
+    return (lock & 0xFFFF) / scale, (lock >> 16) & 0xFF, (lol & 0xFFFF) / scale, (lol >> 16) & 0xFF
+
+
+class Detector:
+    """Lock and loss of lock on a loop's error magnitude, both counted in records in a row."""
+
+    def __init__(self, lock_threshold, lock_count, lol_threshold, lol_count):
+        self.lock_threshold, self.lock_count = lock_threshold, max(lock_count, 1)
+        self.lol_threshold, self.lol_count = lol_threshold, max(lol_count, 1)
+        self.clear()
+
+    def clear(self):
+        self.locked = False
+        self.good = 0
+        self.bad = 0
+
+    def update(self, magnitude):
+        """One qualified record. Returns True on loss of lock."""
+        self.good = self.good + 1 if magnitude <= self.lock_threshold else 0
+        self.bad = self.bad + 1 if magnitude > self.lol_threshold else 0
+        if self.good >= self.lock_count:
+            self.locked = True
+        return self.bad >= self.lol_count
 
 
 class Loops:
@@ -44,6 +76,8 @@ class Loops:
 
     def __init__(self, cfg):
         self.cfg = cfg
+        self.freq_detector = Detector(*cfg.freq_detector)
+        self.timing_detector = Detector(*cfg.timing_detector)
         self.reset()
 
     def reset(self):
@@ -52,20 +86,28 @@ class Loops:
         self.freq_rate = 0.0  # cycles per sample per symbol
         self.delay = 0.0  # samples, added to the predicted delay
         self.delay_rate = 0.0  # samples per symbol
+        self.offset = 0.0  # b, samples
+        self.offset_sum = 0.0
+        self.offset_records = 0
         self.locked = False
         self.good = 0
         self.bad = 0
         self.freq_updates = 0
         self.timing_updates = 0
         self.lost_count = 0
+        self.lost_by = None
+        self.freq_detector.clear()
+        self.timing_detector.clear()
 
     def leave_track(self):
-        """Mode left TRACK: gear counts and lock restart at the next entry."""
+        """Mode left TRACK: gear counts and locks restart at the next entry."""
         self.freq_updates = 0
         self.timing_updates = 0
         self.locked = False
         self.good = 0
         self.bad = 0
+        self.freq_detector.clear()
+        self.timing_detector.clear()
 
     def gear_of(self, count):
         for g, length in enumerate(self.cfg.schedule):
@@ -77,15 +119,40 @@ class Loops:
     def gear(self):
         return self.gear_of(self.freq_updates)
 
-    def add_acquisition(self, cfo, timing):
+    def add_acquisition(self, cfo, timing, offset=None):
         self.freq_out += cfo
         self.freq = self.freq_out
         self.delay += timing
+        if offset is not None:
+            self.offset = offset
+        self.offset_sum = 0.0
+        self.offset_records = 0
+
+    def frame_result(self, found, first_path, backoff, outside):
+        """A frame's profile result. Returns 'lost' when a kept tap lies outside the window's span."""
+        if found and self.offset_records:
+            self.offset = acq.wrap_offset(self.offset_sum / self.offset_records - (first_path - backoff))
+        self.offset_sum = 0.0
+        self.offset_records = 0
+        if outside:
+            self.lose("timing")
+            return "lost"
+        return None
+
+    def lose(self, detector):
+        self.locked = False
+        self.good = 0
+        self.bad = 0
+        self.freq_detector.clear()
+        self.timing_detector.clear()
+        self.lost_count += 1
+        self.lost_by = detector
 
     def update(self, cpe_cycles, timing_disc, ppow, nvar):
         """One data record in TRACK. Returns 'lost' on loss of lock, else None."""
         e = np.round(cpe_cycles * 2.0 ** 16) / 2.0 ** 16
         t = np.clip(np.round(timing_disc * 256.0), -32768, 32767) / 256.0
+        t = acq.wrap_offset(t - self.offset)
         weak = ppow < self.cfg.lol_threshold * nvar
         if not self.cfg.freq_hold and not weak:
             k1, k2, k3 = self.cfg.fl_shifts[self.gear_of(self.freq_updates)]
@@ -99,16 +166,25 @@ class Loops:
             self.delay += t * 2.0 ** -(k1 + TL_PROP_SHIFT) + self.delay_rate
             self.timing_updates += 1
 
-        # both detectors test every record
+        # the frame's slope for the next offset
+        if not weak:
+            self.offset_sum += self.offset + t
+            self.offset_records += 1
+
+        # pilot SNR on every record, the loop detectors on qualified ones
         self.good = self.good + 1 if ppow >= self.cfg.lock_threshold * nvar else 0
         self.bad = self.bad + 1 if weak else 0
         if self.good >= max(self.cfg.lock_count, 1):
             self.locked = True
+        lost = []
         if self.bad >= max(self.cfg.lol_count, 1):
-            self.locked = False
-            self.good = 0
-            self.bad = 0
-            self.lost_count += 1
+            lost.append("snr")
+        if not weak and self.freq_detector.update(abs(e)):
+            lost.append("freq")
+        if not weak and self.timing_detector.update(abs(t)):
+            lost.append("timing")
+        if lost:
+            self.lose(lost[0])
             return "lost"
         return None
 
@@ -116,7 +192,10 @@ class Loops:
         return self.freq_out
 
     def freq_locked(self):
-        return self.locked and not self.cfg.freq_hold
+        return self.freq_detector.locked and not self.cfg.freq_hold
+
+    def timing_locked(self):
+        return self.timing_detector.locked and not self.cfg.timing_hold
 
 
 def closed_loop_response(loops, offsets, delay_symbols=2):

@@ -83,6 +83,7 @@ class Receiver:
         res.x = np.conj(gd) * y[d] / (power + nvar)
         res.x_u = np.conj(gd) * y[d] / power
         res.nvar, res.ppow, res.phi = nvar, ppow, phi
+        res.h = h
         res.tau = tau
         res.disc = tau - cfg["backoff"]
         res.llr = llr.maxlog(res.x_u, power, np.full(power.shape, nvar), cfg["modulation"])

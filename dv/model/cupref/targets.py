@@ -6,7 +6,10 @@ SAMPLE_RATE = 400e6
 T_ONE = 65536
 MODE_SYNC = 2
 MODE_TRACK = 3
+MODE_HOLDOVER = 4
 FREQ_LOCKED = 1
+ARRIVAL_VALID = 1 << 8  # MET_PROFILE
+OUTSIDE = 1 << 9
 
 # LIMITS
 CFO_RMS_HZ = 200.0
@@ -78,9 +81,18 @@ def loop_timing_error(loop):
     return delay / 2.0 ** 40 - loop["truth_delay"]
 
 
-def met_rows(met, loop, settle):
-    """Metric sets with VALID, latched while the block was in TRACK past settling."""
+def arrival_valid(met):
+    return (met["profile"].astype(np.int64) & ARRIVAL_VALID) != 0
+
+
+def met_rows(met, loop, settle, arrival=False):
+    """Metric sets with VALID, latched while the block was in TRACK past settling.
+
+    With arrival set, only the sets whose ARRIVAL_VALID is set.
+    """
     valid = (met["met_frame"].astype(np.int64) >> 31) & 1 == 1
+    if arrival:
+        valid &= arrival_valid(met)
     end = None if loop is None else loop.get("end_t")
     if end is not None:
         valid &= np.array([int(t) + wf.FRAME_LEN * T_ONE <= end for t in met["truth_arrival_t"]], dtype=bool)
@@ -115,13 +127,17 @@ def check_arrival(met, loop, settle, model=None):
     if met is None:
         return None, ["arrival: no met.txt"]
     # MET_ARRIVAL does not wait for the loops to settle, so every set latched in TRACK counts
-    keep = met_rows(met, loop, 0)
+    keep = met_rows(met, loop, 0, arrival=True)
+    failures = []
+    empty = [int(f) & 0xFFFF for f, v, a in zip(met["met_frame"], arrival_valid(met), met["arrival_t"])
+             if (int(f) >> 31) & 1 and not v and int(a) != 0]
+    if empty:
+        failures.append(f"arrival: MET_ARRIVAL is not 0 without ARRIVAL_VALID in frames {empty}")
     if not np.any(keep):
-        return None, ["arrival: no valid metric set in TRACK"]
+        return None, failures + ["arrival: no metric set in TRACK with ARRIVAL_VALID"]
     error = met_arrival_error(met)[keep]
     figures = dict(limit_samples=ARRIVAL_RMS, frames=int(keep.sum()), met_rms=rms(error),
                    met_mean=float(np.mean(error)), met_largest=float(np.max(np.abs(error))))
-    failures = []
     if figures["met_rms"] > ARRIVAL_RMS:
         failures.append(f"arrival: MET_ARRIVAL error {figures['met_rms']:.4f} samples RMS")
     if model:
@@ -134,7 +150,7 @@ def check_arrival(met, loop, settle, model=None):
             figures.update(model_frames=int(mine.size), model_rms=rms(mine))
         figures["per_frame"] = [dict(frame=f, error=float(e), model_error=None if o is None else float(o - t))
                                 for f, e, o, t in zip(frames, error, ours, truth)]
-    valid = (met["met_frame"].astype(np.int64) >> 31) & 1 == 1
+    valid = ((met["met_frame"].astype(np.int64) >> 31) & 1 == 1) & arrival_valid(met)
     outside = []
     for f, c, e, t, k, v in zip(met["met_frame"], met["cycle"], met_arrival_error(met), met["truth_arrival_t"], keep,
                                 valid):
@@ -216,7 +232,8 @@ def check_metrics(met, loop, settle, results, snr_truth_db, model=None):
     for n in np.flatnonzero(keep):
         frame = int(met["met_frame"][n]) & 0xFFFF
         row = dict(frame=frame, cycle=int(met["cycle"][n]))
-        row["arrival_error"] = float(met_arrival_error(met)[n])
+        row["arrival_valid"] = bool(arrival_valid(met)[n])
+        row["arrival_error"] = float(met_arrival_error(met)[n]) if row["arrival_valid"] else None
         row["cfo_error_hz"] = signed(met["cfo"][n], 32) * 2.0 ** -40 * SAMPLE_RATE - float(met["truth_hz"][n])
         ppow, nvar = int(met["ppow"][n]), int(met["nvar"][n])
         row["snr_db"] = db(ppow / nvar) if nvar else None
@@ -226,9 +243,9 @@ def check_metrics(met, loop, settle, results, snr_truth_db, model=None):
         if ref is not None:
             row["model_snr_db"] = db(ref["ppow"] / ref["nvar"])
             row["model_evm_db"] = db(ref["err"] / ref["ref"])
-        if abs(row["arrival_error"]) > MET_ARRIVAL_FRAME:
+        if row["arrival_valid"] and abs(row["arrival_error"]) > MET_ARRIVAL_FRAME:
             failures.append(f"metrics: frame {frame} arrival off by {row['arrival_error']:.3f} samples")
-        if model:
+        if model and row["arrival_valid"]:
             truth = int(met["truth_arrival_t"][n]) / T_ONE
             ours = model_arrival(model, frame, truth + row["arrival_error"])
             if ours is None:
@@ -260,3 +277,74 @@ def check_metrics(met, loop, settle, results, snr_truth_db, model=None):
                 failures.append(f"metrics: frame {frame} SNR {row['snr_db']:.2f} dB, channel {expected:.2f}")
         rows.append(row)
     return dict(frames=rows), failures
+
+
+# DELAY PROFILE
+def q16(value):
+    return signed(value, 32) / 65536.0
+
+
+def model_result(results, frame):
+    """The model's profile result of a frame number taken in TRACK, None when there is none."""
+    near = [r for r in results or [] if r["frame"] % 65536 == frame and r["mode"] == "track"]
+    return near[-1] if near else None
+
+
+def check_profile(met, loop, settle, results, expect_none=(), expect_outside=()):
+    """MET_PROFILE flags and counts against the model, and the frames a case expects without arrival."""
+    if met is None:
+        return None, ["profile: no met.txt"]
+    keep = met_rows(met, loop, 0)
+    if not np.any(keep):
+        return None, ["profile: no valid metric set in TRACK"]
+    failures = []
+    rows = []
+    for n in np.flatnonzero(keep):
+        frame = int(met["met_frame"][n]) & 0xFFFF
+        word = int(met["profile"][n])
+        row = dict(frame=frame, count=word & 0xFF, found=bool(word & ARRIVAL_VALID), outside=bool(word & OUTSIDE),
+                   first_path=q16(met["first_path"][n]), last_tap=q16(met["last_tap"][n]),
+                   kept_power=int(met["kept_power"][n]))
+        ours = model_result(results, frame)
+        if ours is not None:
+            row.update(model_count=ours["count"], model_found=bool(ours["found"]),
+                       model_outside=bool(ours["outside"]))
+            if ours["found"]:
+                row.update(model_first_path=ours["first_path"], model_last_tap=ours["last_tap"])
+            # a frame at a change of mode can hold one profile more or less on either side
+            if ours["count"] == row["count"] and (ours["found"], ours["outside"]) != (row["found"], row["outside"]):
+                failures.append(f"profile: frame {frame} found {row['found']} outside {row['outside']}, model "
+                                f"{ours['found']} {ours['outside']}")
+        if row["found"] and row["kept_power"] == 0:
+            failures.append(f"profile: frame {frame} has an arrival and no kept power")
+        if row["found"] and row["last_tap"] < row["first_path"] - 3.0:
+            failures.append(f"profile: frame {frame} last kept tap {row['last_tap']:.2f} before the first path")
+        if frame in expect_none and row["found"]:
+            failures.append(f"profile: frame {frame} reports an arrival, the case expects none")
+        if frame in expect_outside and not row["outside"]:
+            failures.append(f"profile: frame {frame} has no kept tap outside the window's span")
+        rows.append(row)
+    seen = {r["frame"] for r in rows}
+    for frame in list(expect_none) + list(expect_outside):
+        if frame not in seen:
+            failures.append(f"profile: no metric set of frame {frame} in TRACK")
+    return dict(frames=rows), failures
+
+
+# LOSS OF LOCK
+def check_holdover(loop, status, model_losses, expected):
+    """The block leaves TRACK for HOLDOVER, and the model loses lock on the expected detector."""
+    if loop is None:
+        return None, ["holdover: no loop.txt"]
+    modes = loop["mode"].astype(np.int64)
+    entries = int(np.sum((modes[1:] == MODE_HOLDOVER) & (modes[:-1] == MODE_TRACK)))
+    figures = dict(track_to_holdover=entries, lock_lost_count=status.get("LOCK_LOST_COUNT"),
+                   model_losses=model_losses, expected=expected)
+    failures = []
+    if entries == 0:
+        failures.append("holdover: the block never moved from TRACK to HOLDOVER")
+    if not status.get("LOCK_LOST_COUNT"):
+        failures.append("holdover: LOCK_LOST_COUNT is zero")
+    if expected and expected not in model_losses:
+        failures.append(f"holdover: the model lost lock by {model_losses}, the case expects {expected}")
+    return figures, failures

@@ -23,9 +23,9 @@ def record(cfo=0.0, snr_db=None, taps=((0.0, 1.0),), frames=2, decoy=None, seed=
 
 def attempt(rx_record, error, frame=1, taps=((0.0, 1.0),), window=1000, backoff=128, cfg=None):
     """Attempt on a frame's preamble with the prediction `error` samples early."""
-    centroid = sum(d * abs(g) ** 2 for d, g in taps) / sum(abs(g) ** 2 for _, g in taps)
-    arrival = LEAD + 0.3 + frame * wf.FRAME_LEN + centroid
-    predicted = arrival - centroid - error
+    first = min(d for d, _ in taps)
+    arrival = LEAD + 0.3 + frame * wf.FRAME_LEN + first
+    predicted = arrival - first - error
     values = frontend.interpolate(rx_record, predicted + wf.CP_LEN - backoff + np.arange(wf.FFT_N))
     cfg = acq.Config(window=window) if cfg is None else cfg
     result = acq.attempt(rx_record, predicted, np.fft.fft(values), 25, backoff, cfg)
@@ -49,15 +49,27 @@ class Acquisition(unittest.TestCase):
         result, truth = attempt(rx_record, 120.0, taps=taps)
         self.assertTrue(result.ok, result.as_dict())
         self.assertAlmostEqual(result.cfo * SAMPLE_RATE, 2000.0, delta=500.0)
-        self.assertAlmostEqual(result.timing, truth, delta=1.0)
+        self.assertAlmostEqual(result.timing, truth, delta=0.25)
+        # the echo turns the slope towards the power centroid, 4 samples after the first path
+        self.assertAlmostEqual(result.offset, 4.0, delta=0.5)
 
     def test_leakage_correction(self):
-        # 0.39 subcarrier of CFO moves the phase slope by 1.2 samples for root 25, which L takes out
+        # 0.39 subcarrier of CFO moves the phase slope by 1.2 samples for root 25, which L takes out of b
         _, rx_record = record(cfo=9.5e-5)
         result, truth = attempt(rx_record, 0.0)
         self.assertTrue(result.ok, result.as_dict())
         self.assertAlmostEqual(result.timing, truth, delta=0.05)
-        self.assertGreater(abs(result.timing - acq.leakage(result.cfo, 25) - truth), 1.0)
+        self.assertAlmostEqual(result.offset, 0.0, delta=0.05)
+        self.assertGreater(abs(result.offset - acq.leakage(result.cfo, 25)), 1.0)
+
+    def test_first_path_before_stronger_echo(self):
+        # a path at half the peak's power 30 samples early is the arrival, not the peak
+        taps = ((0.0, 0.7), (30.0, 1.0))
+        _, rx_record = record(taps=taps)
+        result, truth = attempt(rx_record, 0.0, taps=taps)
+        self.assertTrue(result.ok, result.as_dict())
+        self.assertEqual(result.peak, int(round(truth)) + 30)
+        self.assertAlmostEqual(result.timing, truth, delta=0.05)
 
     def test_peak_test(self):
         # peak 100 at offset 5 over a floor of 1, neighbours left out of the mean, a larger lag outside W
@@ -127,7 +139,7 @@ class TrackingLoops(unittest.TestCase):
     def test_gains_of_the_reset_gears(self):
         cfg = loops.Config()
         self.assertEqual(cfg.fl_shifts, [[4, 8, 14], [5, 10, 16], [6, 12, 18], [7, 14, 20]])
-        self.assertEqual(cfg.tl_shifts, [[4, 8], [5, 10], [6, 12], [7, 14]])
+        self.assertEqual(cfg.tl_shifts, [[4, 8], [5, 10], [6, 12], [8, 16]])
         self.assertEqual(cfg.schedule, [16, 64, 256])
         self.assertEqual((cfg.lock_threshold, cfg.lock_count, cfg.lol_threshold, cfg.lol_count), (4.0, 8, 1.0, 16))
 

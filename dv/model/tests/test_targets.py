@@ -29,16 +29,19 @@ def loop_table(residual_hz=0.0, noise_hz=0.0, timing=0.0, timing_noise=0.0, mode
     return table
 
 
-def met_table(error=0.0, frames=4, snr=(1000, 100), evm=(10, 1000)):
+def met_table(error=0.0, frames=4, snr=(1000, 100), evm=(10, 1000), profile=(1 << 8) | 31):
     truth = np.arange(frames) * 589824 * 65536 + 123456
     arrival = truth + int(round(error * 65536))
+    found = np.full(frames, profile, dtype=object)
     return dict(cycle=np.array([SETTLE * 4608 + 100 + 589824 * f for f in range(frames)], dtype=object),
                 met_frame=np.array([(1 << 31) | f for f in range(frames)], dtype=object),
                 arrival_t=arrival.astype(object), cfo=np.zeros(frames, dtype=object),
                 ppow=np.full(frames, snr[0], dtype=object), nvar=np.full(frames, snr[1], dtype=object),
                 evm_err=np.full(frames, evm[0], dtype=object), evm_ref=np.full(frames, evm[1], dtype=object),
                 drop=np.zeros(frames, dtype=object), gap=np.zeros(frames, dtype=object),
-                truth_arrival_t=truth.astype(object), truth_hz=np.zeros(frames))
+                truth_arrival_t=truth.astype(object), truth_hz=np.zeros(frames), sat=np.zeros(frames, dtype=object),
+                first_path=np.full(frames, 32 << 16, dtype=object), last_tap=np.full(frames, 72 << 16, dtype=object),
+                kept_power=np.full(frames, 5000, dtype=object), profile=found)
 
 
 class Cfo(unittest.TestCase):
@@ -74,6 +77,54 @@ class Arrival(unittest.TestCase):
         table = met_table()
         table["met_frame"] = np.array([f & 0xFFFF for f in table["met_frame"]], dtype=object)
         self.assertEqual(len(targets.check_arrival(table, loop_table(), SETTLE)[1]), 1)
+
+
+    def test_no_arrival(self):
+        # a set without ARRIVAL_VALID must read 0 in MET_ARRIVAL and is left out of the figure
+        table = met_table(0.03)
+        table["profile"][1] = 31
+        table["arrival_t"][1] = 0
+        figures, failures = targets.check_arrival(table, loop_table(), SETTLE)
+        self.assertEqual(failures, [])
+        self.assertEqual(figures["frames"], 3)
+        table["arrival_t"][1] = 5
+        self.assertEqual(len(targets.check_arrival(table, loop_table(), SETTLE)[1]), 1)
+
+
+class Profile(unittest.TestCase):
+    def model(self, found=True, outside=False, count=31):
+        return [dict(frame=f, mode="track", count=count, found=found, outside=outside, first_path=32.0,
+                     last_tap=72.0) for f in range(4)]
+
+    def test_flags_against_model(self):
+        _, failures = targets.check_profile(met_table(), loop_table(), SETTLE, self.model())
+        self.assertEqual(failures, [])
+        _, failures = targets.check_profile(met_table(), loop_table(), SETTLE, self.model(outside=True))
+        self.assertEqual(len(failures), 4)
+        # counts that differ leave the flags unjudged
+        _, failures = targets.check_profile(met_table(), loop_table(), SETTLE, self.model(found=False, count=30))
+        self.assertEqual(failures, [])
+
+    def test_expected_frames(self):
+        table = met_table(profile=31)
+        _, failures = targets.check_profile(table, loop_table(), SETTLE, [], expect_none=[2])
+        self.assertEqual(failures, [])
+        _, failures = targets.check_profile(met_table(), loop_table(), SETTLE, [], expect_none=[2])
+        self.assertEqual(len(failures), 1)
+        _, failures = targets.check_profile(met_table(), loop_table(), SETTLE, [], expect_outside=[1, 7])
+        self.assertEqual(len(failures), 2)
+
+
+class Holdover(unittest.TestCase):
+    def test_track_to_holdover(self):
+        loop = loop_table()
+        loop["mode"][300:] = 4
+        figures, failures = targets.check_holdover(loop, dict(LOCK_LOST_COUNT=1), ["freq"], "freq")
+        self.assertEqual(failures, [], figures)
+        _, failures = targets.check_holdover(loop, dict(LOCK_LOST_COUNT=1), ["snr"], "freq")
+        self.assertEqual(len(failures), 1)
+        _, failures = targets.check_holdover(loop_table(), dict(LOCK_LOST_COUNT=0), [], None)
+        self.assertEqual(len(failures), 2)
 
 
 class Prefix(unittest.TestCase):
@@ -156,12 +207,13 @@ class SlotTimes(unittest.TestCase):
 class Readers(unittest.TestCase):
     def test_loop_file(self):
         path = pathlib.Path(sys.argv[0]).resolve().parent / "__loop_reader.txt"
-        path.write_text("100 3 1 -5 7 655360 -281474976710656 1099511627776 -2.5 80000.25 0\n")
+        path.write_text("100 3 1 -5 7 655360 -281474976710656 1099511627776 -2.5 80000.25 0 -65536\n")
         try:
             table = files.read_loop(path)
         finally:
             path.unlink()
         self.assertEqual(int(table["eph_fcw"][0]), -(1 << 48))
+        self.assertEqual(int(table["tl_offset"][0]), -65536)
         self.assertAlmostEqual(float(targets.residual_hz(table)[0]), -2.5 + 400e6 * (1 + 5 / 2 ** 48), delta=1e-3)
         self.assertAlmostEqual(float(targets.loop_timing_error(table)[0]), 1.0 + 7 / 2 ** 40 - 80000.25)
 
