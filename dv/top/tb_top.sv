@@ -216,6 +216,8 @@ module tb_top;
     channel = new(orbit, carrier_hz, real'(tx_epoch), ppm, 64'(cfg.whole("seed", 1)) + 101);
     if (!channel.load_tx({dir, "/tx.txt"})) $fatal(1, "cannot read %s/tx.txt", dir);
     channel.set_taps(cfg.text("taps", "0:0:0"));
+    if (cfg.has_value("taps_first_path"))
+      channel.links[0].set_first_path(cfg.number("taps_first_path", 0.0));
     channel.set_blockage(cfg.text("blockage", ""));
     channel.set_impairments(cfg.number("snr_db", 0.0), cfg.has_value("snr_db"), cfg.number(
                             "phase_noise_hz", 0.0));
@@ -232,6 +234,7 @@ module tb_top;
             "eph_rate", "on"
         ) != "off"
     );
+    fit.delay_rate_error = cfg.number("eph_delay_rate_err_ppm", 0.0) * 1.0e-6;
     sink = new(cfg.text("sink", "none"), 64'(cfg.whole("seed", 1)) + 202);
     if (!sink.known()) $fatal(1, "unknown sink profile %s", sink.name);
     pps_source = new(
@@ -654,12 +657,16 @@ module tb_top;
     end
     foreach (applied[n]) begin
       tb_link last = channel.links[channel.links.size()-1];
+      string first_path_key;
       if (applied[n].kind == "sat")
         channel.add_link(orbit_second, real'(applied[n].epoch_cycle), cfg.text(
                          "sat2_taps", cfg.text("taps", "0:0:0")), applied[n].at);
       else
         channel.add_link(last.orbit, last.tx_epoch, cfg.text("beam_taps", "0:0:90,30:-6:200"),
                          applied[n].at);
+      first_path_key = (applied[n].kind == "sat") ? "sat2_taps_first_path" : "beam_taps_first_path";
+      if (cfg.has_value(first_path_key))
+        channel.links[channel.links.size()-1].set_first_path(cfg.number(first_path_key, 0.0));
       applied[n].link = channel.links.size() - 1;
     end
     switch_pending = 0;
@@ -687,7 +694,7 @@ module tb_top;
     return real'(t_ring[t_ring_last%T_RING]) + (cycle - real'(t_ring_last)) * T_ONE;
   endfunction
 
-  // Delay the resampler needs so that TX index m is read at its power centroid
+  // Delay the resampler needs so that TX index m is read at its first path
   function automatic real truth_delay(int link, real m);
     real arrival = channel.arrival_via(link, m);
     return t_of(arrival) / T_ONE - (channel.links[link].tx_epoch - real'(host.origin)) - m;
@@ -984,7 +991,8 @@ module tb_top;
   // Once per symbol: mode, loop corrections, a new metric set and the events
   task automatic poll();
     bit [31:0] status, loop_status, low, high, word;
-    bit [31:0] metrics[10];
+    bit [31:0] metrics[MET_WORDS];
+    bit [31:0] tl_offset;
     longint fl_corr, tl_corr;
     longint done;
     longint eph_fcw, eph_delay;
@@ -1016,9 +1024,11 @@ module tb_top;
     link = link_now(input_cycle);
     truth_hz = channel.doppler_at(real'(input_cycle));
     truth = t_of(real'(input_cycle)) / T_ONE - (channel.links[link].tx_epoch - real'(host.origin)) -
-        channel.position_via(link, real'(input_cycle), channel.links[link].centroid);
-    $fdisplay(loop_fd, "%0d %0d %0d %0d %0d %0d %0d %0d %.3f %.6f %0d", done, status[2:0],
-              loop_status, fl_corr, tl_corr, eph_t, eph_fcw, eph_delay, truth_hz, truth, link);
+        channel.position_via(link, real'(input_cycle), channel.links[link].first_path);
+    host.read(TL_OFFSET, tl_offset);
+    $fdisplay(loop_fd, "%0d %0d %0d %0d %0d %0d %0d %0d %.3f %.6f %0d %0d", done, status[2:0],
+              loop_status, fl_corr, tl_corr, eph_t, eph_fcw, eph_delay, truth_hz, truth, link,
+              $signed(tl_offset));
     residual = truth_hz - real'(eph_fcw + fl_corr) * SAMPLE_RATE / 281474976710656.0;
     error = real'(eph_delay + tl_corr) / 1099511627776.0 - truth;
     // the run drains past the last frame on noise alone
@@ -1035,7 +1045,7 @@ module tb_top;
     if (word != met_last) begin
       met_last   = word;
       metrics[0] = word;
-      for (int k = 1; k < 10; k++) host.read(MET_FRAME + 4 * k, metrics[k]);
+      for (int k = 1; k < MET_WORDS; k++) host.read(MET_FRAME + 4 * k, metrics[k]);
       log_metrics(done, metrics, status[2:0]);
     end
 
@@ -1067,19 +1077,21 @@ module tb_top;
     end
   endtask
 
-  function automatic void log_metrics(longint cycle, bit [31:0] metrics[10], bit [2:0] mode);
+  function automatic void log_metrics(longint cycle, bit [31:0] metrics[MET_WORDS], bit [2:0] mode);
     int frame = int'(metrics[0][15:0]) - (metrics[0][15] ? 65536 : 0);
     real m = real'(frame) * FRAME_SAMPLES;
     int link = channel.link_of(m);
     real arrival = channel.arrival_via(link, m);
     real truth_t = t_of(arrival);
     longint unsigned arrival_t = {metrics[2], metrics[1]};
-    $fdisplay(met_fd, "%0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %.3f %0d", cycle, metrics[0],
-              arrival_t, $signed(metrics[3]), metrics[4], metrics[5], metrics[6], metrics[7],
-              metrics[8], metrics[9], round_long(truth_t), channel.doppler_at(arrival), link);
+    $fdisplay(met_fd, "%0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %.3f %0d %0d %0d %0d %0d", cycle,
+              metrics[0], arrival_t, $signed(metrics[3]), metrics[4], metrics[5], metrics[6],
+              metrics[7], metrics[8], metrics[9], round_long(truth_t), channel.doppler_at(arrival),
+              link, $signed(metrics[10]), $signed(metrics[11]), metrics[12], metrics[13]);
     // A set read in the first symbols of TRACK belongs to the frame that was
     // acquired, whose preamble was measured before the re-anchor
-    if (metrics[0][31] && mode == 3 && track_polls > 4 && frame >= 0 && frame < frames)
+    if (metrics[0][31] && metrics[13][8] && mode == 3 && track_polls > 4 && frame >= 0 &&
+        frame < frames)
       arrival_error.push_back((real'(arrival_t) - truth_t) / T_ONE);
   endfunction
 

@@ -54,6 +54,8 @@ package tb_top_host_pkg;
   localparam int unsigned ACQ_TIMING = 'h518;
   localparam int unsigned ACQ_FAIL_COUNT = 'h51C;
   localparam int unsigned ACQ_SUCCESS_COUNT = 'h520;
+  localparam int unsigned ACQ_FP_THRESHOLD = 'h524;
+  localparam int unsigned PROF_THRESHOLD = 'h560;
   localparam int unsigned LOOP_CTRL = 'h600;
   localparam int unsigned FL_GEAR0 = 'h604;
   localparam int unsigned TL_GEAR0 = 'h614;
@@ -68,6 +70,11 @@ package tb_top_host_pkg;
   localparam int unsigned TL_CORR_LO = 'h644;
   localparam int unsigned TL_CORR_HI = 'h648;
   localparam int unsigned LOCK_LOST_COUNT = 'h64C;
+  localparam int unsigned FL_LOCK_CFG = 'h650;
+  localparam int unsigned FL_LOL_CFG = 'h654;
+  localparam int unsigned TL_LOCK_CFG = 'h658;
+  localparam int unsigned TL_LOL_CFG = 'h65C;
+  localparam int unsigned TL_OFFSET = 'h660;
   localparam int unsigned SW_TIME_LO = 'h700;
   localparam int unsigned SW_TX_EPOCH_LO = 'h708;
   localparam int unsigned SW_CFG = 'h710;
@@ -83,6 +90,7 @@ package tb_top_host_pkg;
   localparam int unsigned EVQ_POP = 'h794;
   localparam int unsigned EVQ_DROP_COUNT = 'h798;
   localparam int unsigned MET_FRAME = 'h800;
+  localparam int MET_WORDS = 14;  // MET_FRAME up to MET_PROFILE, one read bank
 
   // Loop and acquisition settings a case may write: key, offset
   typedef struct {
@@ -90,12 +98,14 @@ package tb_top_host_pkg;
     int unsigned offset;
   } setting_t;
 
-  localparam int SETTINGS = 18;
+  localparam int SETTINGS = 24;
   localparam setting_t SETTING_LIST[SETTINGS] = '{
       '{"acq_window", ACQ_WINDOW},
       '{"acq_ac_threshold", ACQ_AC_THRESHOLD},
       '{"acq_peak_threshold", ACQ_PEAK_THRESHOLD},
       '{"acq_agree_tol", ACQ_AGREE_TOL},
+      '{"acq_fp_threshold", ACQ_FP_THRESHOLD},
+      '{"prof_threshold", PROF_THRESHOLD},
       '{"loop_ctrl", LOOP_CTRL},
       '{"fl_gear0", FL_GEAR0},
       '{"fl_gear1", FL_GEAR0 + 4},
@@ -109,6 +119,10 @@ package tb_top_host_pkg;
       '{"gear_sched1", GEAR_SCHED1},
       '{"lock_cfg", LOCK_CFG},
       '{"lol_cfg", LOL_CFG},
+      '{"fl_lock_cfg", FL_LOCK_CFG},
+      '{"fl_lol_cfg", FL_LOL_CFG},
+      '{"tl_lock_cfg", TL_LOCK_CFG},
+      '{"tl_lol_cfg", TL_LOL_CFG},
       '{"holdover_timeout", HOLDOVER_TIMEOUT}
   };
 

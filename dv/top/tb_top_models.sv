@@ -108,11 +108,11 @@ module tb_top_models;
     check("received tone, real part", a_re, want_re, 1.0e-4);
     check("received tone, imaginary part", a_im, want_im, 1.0e-4);
 
-    // Arrival of sample m through the centroid of two taps
+    // Arrival of sample m through the first of two taps
     channel.set_taps("0:0:0,40:-3:90");
     check("tap power centroid (samples)", channel.centroid, 40.0 * 0.5012 / 1.5012, 1.0e-3);
     check("arrival cycle solves the mapping", channel.tx_position(
-          channel.arrival_cycle(200000.0), channel.centroid), 200000.0, 1.0e-6);
+          channel.arrival_cycle(200000.0), channel.links[0].first_path), 200000.0, 1.0e-6);
   endtask
 
   // NOISE, SCALING, BLOCKAGE, PHASE NOISE

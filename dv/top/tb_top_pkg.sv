@@ -297,8 +297,9 @@ package tb_top_pkg;
     real tap_re[$];
     real tap_im[$];
     real centroid;
-    real early;  // first tap delay minus the centroid
-    real late;  // last tap delay minus the centroid
+    real first_path;  // arrival reference, from the noiseless profile
+    real early;  // first tap delay minus the first path
+    real late;  // last tap delay minus the first path
     longint from_cycle;
 
     function new(tb_orbit orbit, real tx_epoch, string taps, longint from_cycle);
@@ -334,11 +335,19 @@ package tb_top_pkg;
         tap_im[n] /= $sqrt(power);
       end
       centroid = weighted / power;
+      first_path = tap_delay[0];
+      foreach (tap_delay[n]) if (tap_delay[n] < first_path) first_path = tap_delay[n];
+      set_first_path(first_path);
+    endfunction
+
+    // The profile's first path sits between taps closer than its resolution
+    function void set_first_path(real delay);
+      first_path = delay;
       early = 0.0;
       late = 0.0;
       foreach (tap_delay[n]) begin
-        if (n == 0 || tap_delay[n] - centroid < early) early = tap_delay[n] - centroid;
-        if (n == 0 || tap_delay[n] - centroid > late) late = tap_delay[n] - centroid;
+        if (n == 0 || tap_delay[n] - first_path < early) early = tap_delay[n] - first_path;
+        if (n == 0 || tap_delay[n] - first_path > late) late = tap_delay[n] - first_path;
       end
     endfunction
   endclass
@@ -534,9 +543,9 @@ package tb_top_pkg;
       return position_via(link_index(cycle), cycle, tau);
     endfunction
 
-    // Receive cycle of TX sample m through the power centroid of a link
+    // Receive cycle of TX sample m through the first path of a link
     function real arrival_via(int link, real m);
-      real middle = links[link].centroid;
+      real middle = links[link].first_path;
       real cycle = m + links[link].tx_epoch + delay_via(link, m + links[link].tx_epoch) + middle;
       repeat (6) cycle += (m - position_via(link, cycle, middle)) * (1.0 + clock_ppm * 1.0e-6);
       return cycle;
@@ -654,6 +663,7 @@ package tb_top_pkg;
     real carrier_hz;
     real doppler_error_hz;
     real delay_error;
+    real delay_rate_error;  // samples per sample, as a Doppler error implies
     bit predict_rate;
     real doppler[4];  // cycles per sample per tau^k
     real delay[4];  // samples per tau^k
@@ -674,7 +684,8 @@ package tb_top_pkg;
     endfunction
 
     function real predicted_delay(real t_samples);
-      return orbit.delay_s(t_samples / SAMPLE_RATE) * SAMPLE_RATE + delay_error;
+      return orbit.delay_s(t_samples / SAMPLE_RATE) * SAMPLE_RATE + delay_error +
+          delay_rate_error * t_samples;
     endfunction
 
     static function void solve4(ref real matrix[4][4], ref real rhs[4], output real x[4]);
