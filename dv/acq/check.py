@@ -6,8 +6,14 @@ import numpy as np
 
 import model
 
+sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[1] / "model"))
+from cupref import acq as ref_acq  # noqa: E402
+
 CFO_MODEL_TOL = 1e-3     # subcarriers, unit against reference model
 TIMING_MODEL_TOL = 0.02  # samples, unit against reference model
+OFFSET_MODEL_TOL = 0.02  # samples, modulo the slope's period
+OFFSET_TRUTH_TOL = 0.5   # samples, single path inside the window
+PERIOD = 4096 / 12
 
 
 def signed(value, bits):
@@ -25,7 +31,8 @@ def read_results(path):
             results.append(dict(cycle=int(words[1]), ok=int(words[2]),
                                 cfo=signed(int(words[3], 16), 48) / 2.0 ** 48,
                                 timing=signed(int(words[4], 16), 64) / 2.0 ** 40,
-                                frame=int(words[5], 16)))
+                                frame=int(words[5], 16),
+                                offset=signed(int(words[6], 16), 64) / 2.0 ** 40))
         elif words[0] == "status":
             status = [int(words[1]), int(words[2]), int(words[3]), int(words[4])]
         elif words[0] == "errors":
@@ -63,6 +70,9 @@ def main():
     meta = json.loads((out / "meta.json").read_text())
     c = meta["cfg"]
     cfg = model.Config(c["window"], c["ac_threshold"], c["peak_threshold"], c["agree_tol"])
+    ref_cfg = ref_acq.Config(window=c["window"], ac_threshold=c["ac_threshold"],
+                             peak_threshold=c["peak_threshold"], agree_tol=c["agree_tol"],
+                             fp_threshold=c["fp_threshold"])
     results, status, errors, events = read_results(out / "out.txt")
     blocks = read_blocks(out / "blocks.txt") if meta.get("chain") else None
     failures = []
@@ -110,17 +120,26 @@ def main():
                 failures.append(f"{label}: no product or inverse block before the result")
                 continue
             finv, cir, cir_end = inside[0][-1][2], inside[1][-1][2], inside[1][-1][1]
-        ref = model.attempt(z["samples"], z["times"], 0, finv, cir, att["backoff"], meta["root"], cfg)
+        ref = model.attempt(z["samples"], z["times"], 0, cir, att["backoff"], cfg)
+        # first path and slope offset of the reference model on the same streams
+        cir_product = np.fft.fft(cir)
+        peak = ref_acq.cir_peak(cir_product, att["backoff"], ref_cfg)
+        path = ref_acq.first_path(cir_product, att["backoff"], peak["lag"], ref_cfg)
+        slope = (ref_acq.slope_phase(finv) * PERIOD
+                 + ref_acq.leakage(ref["cfo"], truth.get("root", meta["root"])))
+        ref_timing = path["delay"]
+        ref_offset = ref_acq.wrap_offset(slope - att["backoff"] - ref_timing)
+        offset_error = ref_acq.wrap_offset(r["offset"] - ref_offset)
         latency = r["cycle"] - att["preamble_end_cycle"]
         own = r["cycle"] - cir_end
         cfo_truth = (r["cfo"] - truth["cfo"]) * 4096
-        timing_truth = r["timing"] - truth["centroid"]
+        timing_truth = r["timing"] - truth["first_path"]
         print(f"{label}: ok {r['ok']} (model {int(ref['ok'])}: crossed {int(ref['crossed'])} "
               f"agree {int(ref['agree'])} peak {int(ref['peak_passed'])}, metric {ref['metric']:.3f}, "
               f"peak/mean {ref['peak_ratio']:.1f}), cfo error {cfo_truth:+.5f} sc, timing error "
               f"{timing_truth:+.3f} samples, latency {latency} cycles ({own} after the last CIR bin), "
               f"against the model cfo {(r['cfo'] - ref['cfo']) * 4096:+.2e} sc timing "
-              f"{r['timing'] - ref['timing']:+.4f}")
+              f"{r['timing'] - ref_timing:+.4f} offset {offset_error:+.4f} (offset {r['offset']:+.3f})")
         if r["frame"] != truth["frame"] & 0xFFFF:
             failures.append(f"{label}: frame {r['frame']}")
         if bool(r["ok"]) != ref["ok"] and not att.get("marginal"):
@@ -132,13 +151,18 @@ def main():
         if r["ok"] and ref["ok"]:
             if abs(r["cfo"] - ref["cfo"]) * 4096 > CFO_MODEL_TOL:
                 failures.append(f"{label}: cfo {r['cfo']:.3e} against model {ref['cfo']:.3e}")
-            if abs(r["timing"] - ref["timing"]) > TIMING_MODEL_TOL:
-                failures.append(f"{label}: timing {r['timing']:.4f} against model {ref['timing']:.4f}")
+            if abs(r["timing"] - ref_timing) > TIMING_MODEL_TOL:
+                failures.append(f"{label}: timing {r['timing']:.4f} against model {ref_timing:.4f}")
+            if abs(offset_error) > OFFSET_MODEL_TOL:
+                failures.append(f"{label}: offset {r['offset']:.4f} against model {ref_offset:.4f}")
         if r["ok"] and expect in ("ok", "either"):
             if abs(cfo_truth) > att["cfo_tol"]:
                 failures.append(f"{label}: cfo off the channel by {cfo_truth:+.5f} subcarriers")
             if abs(timing_truth) > att["timing_tol"]:
                 failures.append(f"{label}: timing off the channel by {timing_truth:+.3f} samples")
+            single = len(att.get("taps", [[0, 1]])) == 1
+            if single and att["timing_tol"] <= OFFSET_TRUTH_TOL and abs(r["offset"]) > OFFSET_TRUTH_TOL:
+                failures.append(f"{label}: offset {r['offset']:+.3f} samples on a single path")
     extra = set(range(len(results))) - used
     if extra:
         failures.append(f"{len(extra)} results outside every attempt")

@@ -15,8 +15,9 @@ FRAME_LEN = wf.FRAME_LEN
 SYM_LEN = wf.SYM_LEN
 RMS = 8192.0
 LEAD = 3000          # samples streamed ahead of the gate
-TAIL = 25600         # samples streamed after the predicted preamble start
+TAIL = 28000         # samples streamed after the predicted preamble start
 CHAIN_TAIL = 36000   # the same with the FFT and channel estimator in the loop
+POST_SPAN = 2300     # last inverse bin to the end of a segment, first-path scan included
 FWD_DELAY = 4144     # window end to first forward bin
 FINV_GAP = 32        # last forward bin to first o_finv bin
 INV_DELAY = 4144     # last o_finv bin to first inverse bin
@@ -174,14 +175,17 @@ def build_attempt(rng, att, cfg, epoch, frame, tail, spec_root):
     samples = quantize(signal + noise)
 
     power = np.array([abs(g) ** 2 for _, g in taps])
-    centroid = float(np.sum(power * np.array([d for d, _ in taps])) / power.sum())
+    delays = np.array([d for d, _ in taps], dtype=float)
+    centroid = float(np.sum(power * delays) / power.sum())
+    kept = power >= cfg["fp_threshold"] / 65536.0 * power.max()
+    first_path = float(np.min(delays[kept]))
     truth = dict(frame=frame, predicted=predicted, tau=tau, centroid=tau + centroid,
-                 cfo=cfo, snr_db=att.get("snr_db", 15.0), root=root)
+                 first_path=tau + first_path, cfo=cfo, snr_db=att.get("snr_db", 15.0), root=root)
     return samples, u, predicted, truth
 
 
 def default_timing_tol(att, backoff):
-    """Centroid error allowed against the channel, in samples.
+    """First-path error allowed against the channel, in samples.
 
     A preamble that starts more than B samples early or 512 - B late leaves
     part of a data symbol in the FFT window, which costs about 0.4 samples
@@ -200,7 +204,8 @@ def default_timing_tol(att, backoff):
 def play(args):
     spec = json.loads(pathlib.Path(args.case).read_text())
     rng = np.random.default_rng(args.seed)
-    cfg = dict(window=1000, ac_threshold=0x4CCD, peak_threshold=0x1000, agree_tol=16, backoff=128)
+    cfg = dict(window=1000, ac_threshold=0x4CCD, peak_threshold=0x1000, agree_tol=16, backoff=128,
+               fp_threshold=0x1000)
     cfg.update(spec.get("cfg", {}))
     epoch = (0x0123_4567 << 20) + int(rng.integers(0, 1 << 20))
     frame0 = int(rng.integers(0, 60000))
@@ -257,7 +262,7 @@ def play(args):
         fwd_start = window_end + FWD_DELAY + jitter
         finv_start = fwd_start + 4096 + FINV_GAP + jitter
         inv_start = finv_start + 4096 + INV_DELAY + jitter
-        end = count if spec.get("chain") else inv_start + 4096 + 200
+        end = count if spec.get("chain") else inv_start + 4096 + POST_SPAN
         assert end <= count, "segment too short"
 
         fflags = np.zeros(count, dtype=int)
@@ -334,7 +339,7 @@ def play(args):
             truth=truth, expect=expect, first_cycle=cycle, last_cycle=cycle + end + idle,
             preamble_end_cycle=cycle + preamble_end, cir_end_cycle=cycle + inv_start + 4095, mode=mode, predicted=predicted,
             backoff=backoff, pattern=att.get("pattern"), marginal=att.get("marginal", False),
-            no_blocks=not blocks,
+            no_blocks=not blocks, taps=[list(t) for t in att.get("taps", [(0.0, 1.0)])],
             cfo_tol=att.get("cfo_tol", 0.01), resets=resets, busy_events=busy_events, timing_tol=att.get("timing_tol", default_timing_tol(att, cfg["backoff"])),
         ))
         np.savez_compressed(
@@ -370,7 +375,8 @@ def play(args):
     (args.out / "meta.json").write_text(json.dumps(meta, indent=1))
     (args.out / "plusargs.txt").write_text(
         f"+window={cfg['window']} +ac_thr={cfg['ac_threshold']} +peak_thr={cfg['peak_threshold']} "
-        f"+tol={cfg['agree_tol']} +backoff={cfg['backoff']} +root={spec.get('root', 25)}\n")
+        f"+tol={cfg['agree_tol']} +backoff={cfg['backoff']} +root={spec.get('root', 25)} "
+        f"+fp_thr={cfg['fp_threshold']}\n")
 
 
 def main():

@@ -3,10 +3,7 @@ import numpy as np
 AC_LAG = 2048
 AC_SPAN = 4095
 PLATEAU_LEN = 512
-FFT_N = 4096
 LAGS = 2048
-DISC_STEP = 12
-ACTIVE_HALF = 1600
 
 
 class Config:
@@ -53,21 +50,6 @@ def autocorrelation(samples, times, predicted, cfg):
     )
 
 
-def discriminator(finv):
-    """Sum of Hp(k+12) conj(Hp(k)) over even active bins on one side of DC."""
-    h = np.asarray(finv, dtype=complex)
-    k = np.arange(FFT_N)
-    k = np.where(k < FFT_N // 2, k, k - FFT_N)
-    total = 0j
-    for side in (1, -1):
-        ks = np.arange(2, ACTIVE_HALF + 1, 2) * side
-        ks = np.sort(ks)
-        lo = ks[:-DISC_STEP // 2]
-        hi = lo + DISC_STEP
-        total += np.sum(h[hi % FFT_N] * np.conj(h[lo % FFT_N]))
-    return total
-
-
 def cir_tests(cir, backoff, cfg):
     """Peak in the lag window, neighbours, peak-over-mean test."""
     power = np.abs(np.asarray(cir, dtype=complex)[:LAGS]) ** 2
@@ -91,38 +73,10 @@ def cir_tests(cir, backoff, cfg):
     )
 
 
-def interpolate(peak, below, above):
-    den = 2 * (2 * peak - below - above)
-    num = above - below
-    if den <= abs(num):
-        return 0.0 if num == 0 else 0.5 * np.sign(num)
-    return num / den
-
-
-def leakage(cfo, root):
-    """Phase-slope shift that the residual CFO causes through the ZC sequence, in samples."""
-    eps = float(np.clip(cfo * FFT_N, -0.5, 0.5))
-    th = 6 * root / 1601
-    return FFT_N / (24 * np.pi) * eps ** 3 * ((0.5 + eps ** 2 / 4) * np.sin(2 * np.pi * th)
-                                             + np.sin(4 * np.pi * th) / 16
-                                             + np.sin(6 * np.pi * th) / 54)
-
-
-def timing(s_sum, peak_bin, fraction, backoff, correction=0.0):
-    """Centroid delay from the discriminator, resolved by the interpolated peak."""
-    phi = -np.angle(s_sum) / (2 * np.pi)
-    turn = np.round((peak_bin + fraction) * DISC_STEP / FFT_N - phi)
-    delay = (turn + phi) * FFT_N / DISC_STEP + correction
-    return float(wrap_lag(delay - backoff))
-
-
-def attempt(samples, times, predicted, finv, cir, backoff, root, cfg):
+def attempt(samples, times, predicted, cir, backoff, cfg):
+    """Detection tests of one attempt; the timing and offset come from the reference model."""
     ac = autocorrelation(samples, times, predicted, cfg)
     ct = cir_tests(cir, backoff, cfg)
-    s_sum = discriminator(finv)
-    fraction = interpolate(ct["peak"], ct["below"], ct["above"])
-    cfo = ac["cfo"] if ac else 0.0
-    tau = timing(s_sum, ct["peak_bin"], fraction, backoff, leakage(cfo, root))
     agree = ac is not None and (ac["offset"] - PLATEAU_LEN - cfg.agree_tol
                                 <= ct["peak_lag"] <= ac["offset"] + cfg.agree_tol)
     crossed = ac is not None and ac["crossed"]
@@ -132,10 +86,8 @@ def attempt(samples, times, predicted, finv, cir, backoff, root, cfg):
         agree=bool(agree),
         peak_passed=ct["passed"],
         cfo=ac["cfo"] if ac else 0.0,
-        timing=tau,
         metric=ac["metric"] if ac else 0.0,
         offset=ac["offset"] if ac else None,
         peak_lag=ct["peak_lag"],
         peak_ratio=ct["ratio"],
-        fraction=fraction,
     )

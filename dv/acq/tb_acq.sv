@@ -83,6 +83,7 @@ module tb_acq;
     int    ac_thr;
     int    peak_thr;
     int    tol;
+    int fp_thr;
     int    backoff;
     int    root;
     logic [63:0] word[FIELDS];
@@ -106,6 +107,7 @@ module tb_acq;
     cfg.ac_threshold     = 16'(ac_thr);
     cfg.peak_threshold   = 16'(peak_thr);
     cfg.agree_tol        = 10'(tol);
+    cfg.fp_threshold = $value$plusargs("fp_thr=%d", fp_thr) ? 16'(fp_thr) : 16'h1000;
     frame_cfg            = '0;
     frame_cfg[0].backoff = 9'(backoff);
     frame_cfg[1].backoff = 9'(backoff);
@@ -151,8 +153,8 @@ module tb_acq;
       end
       @(negedge clk);
       if (result.valid) begin
-        $fwrite(out_file, "result %0d %0d %0h %0h %0h\n", cycle, result.ok, result.cfo,
-                result.timing, result.frame);
+        $fwrite(out_file, "result %0d %0d %0h %0h %0h %0h\n", cycle, result.ok, result.cfo,
+                result.timing, result.frame, result.offset);
       end
       if ((word[2][0] && !abort) || (!word[0][0] && rst_n) || (mode_e'(word[1][2:0]) != mode)) begin
         $fwrite(out_file, "event %0d %0d\n", cycle, status.busy);

@@ -88,6 +88,7 @@ module tb_acq_chain;
     int    ac_thr;
     int    peak_thr;
     int    tol;
+    int fp_thr;
     int    backoff;
     int    root;
     logic [63:0] word[FIELDS];
@@ -112,6 +113,7 @@ module tb_acq_chain;
     cfg.ac_threshold   = 16'(ac_thr);
     cfg.peak_threshold = 16'(peak_thr);
     cfg.agree_tol      = 10'(tol);
+    cfg.fp_threshold = $value$plusargs("fp_thr=%d", fp_thr) ? 16'(fp_thr) : 16'h1000;
     frame_cfg          = '0;
     for (int gen = 0; gen < 2; gen++) begin
       frame_cfg[gen].modulation = MOD_QPSK;
@@ -153,8 +155,8 @@ module tb_acq_chain;
       end
       @(negedge clk);
       if (result.valid) begin
-        $fwrite(out_file, "result %0d %0d %0h %0h %0h\n", cycle, result.ok, result.cfo,
-                result.timing, result.frame);
+        $fwrite(out_file, "result %0d %0d %0h %0h %0h %0h\n", cycle, result.ok, result.cfo,
+                result.timing, result.frame, result.offset);
       end
       if (finv.valid) begin
         $fwrite(block_file, "f %0d %0d %0d %0h %0h\n", cycle, finv.first, finv.last, finv.data.i,

@@ -1,5 +1,5 @@
 ACQ_TESTS := acq_cfo acq_delay acq_window acq_multipath acq_pattern acq_decoy acq_noise acq_abort \
-  acq_reset acq_chain
+  acq_reset acq_chain acq_first_path
 TESTS += $(ACQ_TESTS)
 
 # $(1) case, $(2) seed, $(3) testbench
@@ -42,3 +42,6 @@ acq_reset:
 # The FFT and the channel estimator in the loop instead of their stream models
 acq_chain:
 	$(call run_test,acq_chain,$(call acq_case,acq_chain,39,tb_acq_chain))
+
+acq_first_path:
+	$(call run_test,acq_first_path,$(call acq_case,acq_first_path,41,tb_acq))

@@ -1,4 +1,4 @@
-// Preamble acquisition: autocorrelation plateau, CFO, CIR peak checks and centroid timing.
+// Preamble acquisition: autocorrelation plateau, CFO, CIR peak checks, first path and slope offset.
 module cup_acq
   import cup_pkg::*;
   import cup_acq_pkg::*;
@@ -23,23 +23,27 @@ module cup_acq
   localparam logic [POST_W-1:0] POST_ANGLE_S = POST_W'(CORDIC_STAGES + 4);
   localparam logic [POST_W-1:0] POST_DIV_START = POST_W'(6);
   localparam logic [POST_W-1:0] POST_SINE = POST_W'(18);
-  localparam logic [POST_W-1:0] POST_CYCLES = POST_W'(CORDIC_STAGES + 16);
+  localparam logic [POST_W-1:0] POST_CYCLES = POST_W'(CORDIC_STAGES + 20);
   localparam logic [31:0] ARM_LEAD = 32'd512 << T_FRAC_W;
   localparam logic [31:0] FREEZE_LEAD = 32'd256 << T_FRAC_W;
   localparam logic [31:0] SPAN_T = AC_SPAN << T_FRAC_W;
 
-  typedef logic [15:0][63:0] turn_table_t;
+  // Wrap of the offset, 4,096 / 12 samples in Q16.16, rounded
+  localparam logic signed [31:0] PERIOD_Q16 = 32'sd22369621;
+  localparam logic signed [31:0] HALF_Q16 = 32'sd11184810;
 
-  // j * 4,096 / 12 samples in Q24.40 for j = -8 .. 7, indexed by j mod 16
+  typedef logic [15:0][31:0] turn_table_t;
+
+  // k * 4,096 / 12 samples in Q16.16 for k = -8 .. 7, indexed by k mod 16
   function automatic turn_table_t turn_table();
     turn_table_t table_value;
     for (int turn = -8; turn < 8; turn++) begin
-      table_value[turn&15] = longint'(turn) * DISC_TURN_Q40;
+      table_value[turn&15] = turn * int'(PERIOD_Q16);
     end
     return table_value;
   endfunction
 
-  localparam turn_table_t TURN_Q40 = turn_table();
+  localparam turn_table_t TURN_Q16 = turn_table();
 
   typedef enum logic [2:0] {
     ST_IDLE,
@@ -62,6 +66,7 @@ module cup_acq
   logic [15:0] ac_threshold_r;
   logic [15:0] peak_threshold_r;
   logic [ 9:0] agree_tol_r;
+  logic [15:0] fp_threshold_r;
 
   assign window_now = (i_cfg.window > 10'(WINDOW_MAX)) ? 11'(WINDOW_MAX) : {1'b0, i_cfg.window};
 
@@ -191,31 +196,38 @@ module cup_acq
   logic        [  POWER_W-1:0] peak;
   logic        [  POWER_W-1:0] below;
   logic        [  POWER_W-1:0] above;
-  logic        [    LAG_W-1:0] peak_bin;
   logic signed [    LAG_W-1:0] peak_lag;
   logic        [  TOTAL_W-1:0] total;
   logic        [BACKOFF_W-1:0] backoff;
   logic        [  FRAME_W-1:0] frame;
   logic        [   ROOT_W-1:0] root;
+  logic signed [    LAG_W-1:0] path_lag;
+  logic        [  POWER_W-1:0] path_mid;
+  logic        [  POWER_W-1:0] path_below;
+  logic        [  POWER_W-1:0] path_above;
 
   cup_acq_cir u_cir (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_bin      (i_bin),
-      .i_frame_cfg(i_frame_cfg),
-      .i_window   (window_r),
-      .i_enable   (state_r == ST_CIR),
-      .o_done     (cir_done),
-      .o_found    (cir_found),
-      .o_peak     (peak),
-      .o_below    (below),
-      .o_above    (above),
-      .o_peak_bin (peak_bin),
-      .o_peak_lag (peak_lag),
-      .o_total    (total),
-      .o_backoff  (backoff),
-      .o_frame    (frame),
-      .o_root     (root)
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_bin         (i_bin),
+      .i_frame_cfg   (i_frame_cfg),
+      .i_window      (window_r),
+      .i_fp_threshold(fp_threshold_r),
+      .i_enable      (state_r == ST_CIR),
+      .o_done        (cir_done),
+      .o_found       (cir_found),
+      .o_peak        (peak),
+      .o_below       (below),
+      .o_above       (above),
+      .o_peak_lag    (peak_lag),
+      .o_total       (total),
+      .o_backoff     (backoff),
+      .o_frame       (frame),
+      .o_root        (root),
+      .o_path_lag    (path_lag),
+      .o_path_mid    (path_mid),
+      .o_path_below  (path_below),
+      .o_path_above  (path_above)
   );
 
   // ATTEMPT CONTROL
@@ -291,6 +303,7 @@ module cup_acq
       ac_threshold_r   <= i_cfg.ac_threshold;
       peak_threshold_r <= i_cfg.peak_threshold;
       agree_tol_r      <= i_cfg.agree_tol;
+      fp_threshold_r   <= i_cfg.fp_threshold;
     end
   end
 
@@ -371,6 +384,8 @@ module cup_acq
   end
 
   // POST: THREE-POINT INTERPOLATION
+  // on the path tap and its neighbours
+  logic        [ 6:0] path_lead_r;
   logic        [ 5:0] interp_shift;
   logic        [16:0] p_mid_r;
   logic        [17:0] p_below_r;
@@ -387,12 +402,13 @@ module cup_acq
   logic        [32:0] below_shifted;
   logic        [32:0] above_shifted;
 
-  assign interp_shift  = (peak_lead_r > 7'd15) ? 6'(peak_lead_r - 7'd15) : '0;
-  assign below_shifted = 33'(below) >> interp_shift;
-  assign above_shifted = 33'(above) >> interp_shift;
+  assign interp_shift  = (path_lead_r > 7'd15) ? 6'(path_lead_r - 7'd15) : '0;
+  assign below_shifted = 33'(path_below) >> interp_shift;
+  assign above_shifted = 33'(path_above) >> interp_shift;
 
   always_ff @(posedge i_clk) begin
-    p_mid_r        <= 17'(peak >> interp_shift);
+    path_lead_r    <= lead_one(64'(path_mid));
+    p_mid_r        <= 17'(path_mid >> interp_shift);
     p_below_r      <= (below_shifted > 33'h1FFFF) ? 18'h1FFFF : 18'(below_shifted);
     p_above_r      <= (above_shifted > 33'h1FFFF) ? 18'h1FFFF : 18'(above_shifted);
     interp_num_r   <= 20'(p_above_r) - 20'(p_below_r);
@@ -541,44 +557,40 @@ module cup_acq
     leak_r <= term12_r + term3_r;
   end
 
-  // POST: CFO AND TIMING
-  // The discriminator gives the centroid modulo 4,096 / 12 samples. The
-  // interpolated peak picks the turn j, and the delay is j turns minus the
-  // angle, in samples.
-  logic signed [20:0] lag_q8_r;
-  logic signed [29:0] lag_turns_r;
-  logic signed [29:0] angle_s3_r;
-  logic signed [29:0] turns_r;
-  logic signed [ 3:0] turn_r;
-  logic        [50:0] turn_q40_r;
-  logic        [50:0] angle_q40_r;
-  logic        [50:0] delay_lo_r;
-  logic               delay_borrow_r;
-  logic        [50:0] delay_r;
-  logic        [50:0] leak_q40;
-  logic        [31:0] centroid_lo_r;
-  logic               centroid_carry_r;
-  logic        [50:0] centroid_r;
+  // POST: TIMING AND OFFSET
+  // The timing is the path tap's lag plus its fraction. The offset is the
+  // preamble slope less B and the timing, wrapped by the slope's period. The
+  // slope's own turn does not matter, so the angle is taken as it is.
+  logic signed [20:0] timing_q8_r;
+  logic signed [31:0] path_q16_r;
+  logic signed [31:0] slope_q16_r;
+  logic signed [31:0] offset_raw_r;
+  logic signed [31:0] offset_raw_d_r;
+  logic signed [33:0] offset_three_r;
+  logic signed [ 3:0] offset_turn_r;
+  logic signed [31:0] offset_near_r;
+  logic signed [31:0] offset_r;
   logic        [63:0] timing_r;
   fcw_t               cfo_r;
   logic signed [25:0] angle_p3_r;
 
-  assign leak_q40 = 51'(leak_r) <<< 13;
-
   always_ff @(posedge i_clk) begin
-    lag_q8_r <= 21'({peak_bin, 8'd0}) + 21'(fraction);
-    lag_turns_r <= (30'(lag_q8_r) <<< 7) + (30'(lag_q8_r) <<< 6);
-    angle_s3_r <= (30'(angle_s_r) <<< 1) + 30'(angle_s_r);
-    turns_r <= lag_turns_r + angle_s3_r;
-    turn_r <= 4'((turns_r + 30'sd8388608) >>> 24);
-    turn_q40_r <= TURN_Q40[unsigned'(turn_r)][50:0];
-    angle_q40_r <= 51'(angle_s_r) <<< 26;
-    {delay_borrow_r, delay_lo_r[31:0]} <= {1'b0, turn_q40_r[31:0]} - {1'b0, angle_q40_r[31:0]};
-    delay_lo_r[50:32] <= turn_q40_r[50:32];
-    delay_r <= {delay_lo_r[50:32] - angle_q40_r[50:32] - 19'(delay_borrow_r), delay_lo_r[31:0]};
-    {centroid_carry_r, centroid_lo_r} <= {1'b0, delay_r[31:0]} + {1'b0, leak_q40[31:0]};
-    centroid_r <= {delay_r[50:32] + leak_q40[50:32] + 19'(centroid_carry_r), centroid_lo_r};
-    timing_r <= 64'(signed'(centroid_r[50:40] - 11'(backoff))) <<< 40 | 64'(centroid_r[39:0]);
+    timing_q8_r <= (21'(path_lag) <<< 8) + 21'(fraction);
+    timing_r <= 64'(timing_q8_r) <<< 32;
+    path_q16_r <= -(32'(timing_q8_r) <<< 8) - (32'({1'b0, backoff}) <<< 16);
+    slope_q16_r <= (leak_r >>> 11) - (32'(angle_s_r) <<< 2);
+    offset_raw_r <= slope_q16_r + path_q16_r;
+    offset_raw_d_r <= offset_raw_r;
+    offset_three_r <= (34'(offset_raw_r) <<< 1) + 34'(offset_raw_r);
+    offset_turn_r <= 4'((offset_three_r + 34'sd33554432) >>> 26);
+    offset_near_r <= offset_raw_d_r - TURN_Q16[unsigned'(offset_turn_r)];
+    if (offset_near_r > HALF_Q16) begin
+      offset_r <= offset_near_r - PERIOD_Q16;
+    end else if (offset_near_r < -HALF_Q16) begin
+      offset_r <= offset_near_r + PERIOD_Q16;
+    end else begin
+      offset_r <= offset_near_r;
+    end
     angle_p3_r <= (26'(angle_p_r) <<< 1) + 26'(angle_p_r);
     cfo_r <= fcw_t'(angle_p3_r) <<< 13;
   end
@@ -600,6 +612,7 @@ module cup_acq
   logic result_ok_r;
   fcw_t result_cfo_r;
   delay_t result_timing_r;
+  delay_t result_offset_r;
   logic [FRAME_W-1:0] result_frame_r;
   logic last_ok_r;
   logic signed [31:0] status_cfo_r;
@@ -638,6 +651,7 @@ module cup_acq
       result_ok_r     <= ok;
       result_cfo_r    <= cfo_r;
       result_timing_r <= timing_r;
+      result_offset_r <= delay_t'(offset_r) <<< 24;
       result_frame_r  <= timed_out_r ? preamble_frame_r : frame;
     end
   end
@@ -647,7 +661,7 @@ module cup_acq
           ok: result_ok_r,
           cfo: result_cfo_r,
           timing: result_timing_r,
-          offset: '0,
+          offset: result_offset_r,
           frame: result_frame_r
       };
 

@@ -1,41 +1,56 @@
-// Peak, total power and peak neighbours of the CIR as the inverse FFT block streams past.
+// Peak, total power and first path of the CIR from the inverse FFT block and its power RAM.
 module cup_acq_cir
   import cup_pkg::*;
   import cup_acq_pkg::*;
 (
-    input  logic                           i_clk,
-    input  logic                           i_rst_n,
-    input  fbin_t                          i_bin,
-    input  frame_cfg_tab_t                 i_frame_cfg,
-    input  logic           [         10:0] i_window,
-    input  logic                           i_enable,
-    output logic                           o_done,       // pulse: block complete, neighbours read
-    output logic                           o_found,      // a lag within the window was seen
-    output logic           [  POWER_W-1:0] o_peak,
-    output logic           [  POWER_W-1:0] o_below,      // power at peak lag - 1
-    output logic           [  POWER_W-1:0] o_above,      // power at peak lag + 1
-    output logic           [    LAG_W-1:0] o_peak_bin,
-    output logic signed    [    LAG_W-1:0] o_peak_lag,   // peak bin minus backoff, wrapped
-    output logic           [  TOTAL_W-1:0] o_total,
-    output logic           [BACKOFF_W-1:0] o_backoff,
-    output logic           [  FRAME_W-1:0] o_frame,
-    output logic           [   ROOT_W-1:0] o_root
+    input logic i_clk,
+    input logic i_rst_n,
+    input fbin_t i_bin,
+    input frame_cfg_tab_t i_frame_cfg,
+    input logic [10:0] i_window,
+    input logic [15:0] i_fp_threshold,  // unsigned Q0.16 of the peak
+    input logic i_enable,
+    output logic o_done,  // pulse: block complete, first path read
+    output logic o_found,  // a lag within the window was seen
+    output logic [POWER_W-1:0] o_peak,
+    output logic [POWER_W-1:0] o_below,  // power at peak lag - 1
+    output logic [POWER_W-1:0] o_above,  // power at peak lag + 1
+    output logic signed [LAG_W-1:0] o_peak_lag,  // peak bin minus backoff, wrapped
+    output logic [TOTAL_W-1:0] o_total,
+    output logic [BACKOFF_W-1:0] o_backoff,
+    output logic [FRAME_W-1:0] o_frame,
+    output logic [ROOT_W-1:0] o_root,
+    output logic signed [LAG_W-1:0] o_path_lag,  // lambda of the path tap
+    output logic [POWER_W-1:0] o_path_mid,
+    output logic [POWER_W-1:0] o_path_below,
+    output logic [POWER_W-1:0] o_path_above
 );
 
   localparam int unsigned LO_W = TOTAL_W / 2;
   localparam int unsigned HI_W = TOTAL_W - LO_W;
 
-  typedef enum logic [2:0] {
+  localparam int unsigned THRESHOLD_W = POWER_W + 16;
+  localparam int unsigned HALF_W = THRESHOLD_W / 2;
+  localparam int unsigned PATH_READS = 6;  // the path candidates and one neighbour each side
+  localparam int unsigned SCAN_LATENCY = 3;  // read, compare halves, pass
+
+  typedef enum logic [3:0] {
     ST_IDLE,
     ST_BLOCK,
     ST_DRAIN,
     ST_READ_BELOW,
     ST_READ_ABOVE,
     ST_WAIT,
-    ST_CAPTURE
+    ST_CAPTURE,
+    ST_SCAN,
+    ST_SCAN_DRAIN,
+    ST_PATH,
+    ST_PATH_DRAIN,
+    ST_DONE
   } state_e;
 
   state_e             state_r;
+  logic   [LAG_W-1:0] peak_bin_r;
   logic   [BIN_W-1:0] count_r;
   logic   [      2:0] drain_r;
 
@@ -138,10 +153,23 @@ module cup_acq_cir
   end
 
   // POWER RAM
-  logic               ram_en;
-  logic               ram_we;
-  logic [  LAG_W-1:0] ram_addr;
-  logic [POWER_W-1:0] ram_rdata;
+  logic                          scan_read;
+  logic signed [      LAG_W-1:0] read_lag_r;  // lambda of the next read
+  logic                          scan_valid_r;
+  logic signed [      LAG_W-1:0] scan_lag_r;
+  logic                          cmp_valid_r;
+  logic signed [      LAG_W-1:0] cmp_lag_r;
+  logic                          cmp_high_greater_r;
+  logic                          cmp_high_equal_r;
+  logic                          cmp_low_not_less_r;
+  logic                          scan_hit;
+  logic                          hit_r;
+  logic signed [      LAG_W-1:0] earliest_lag_r;
+  logic        [THRESHOLD_W-1:0] scaled_power;
+  logic                          ram_en;
+  logic                          ram_we;
+  logic        [      LAG_W-1:0] ram_addr;
+  logic        [    POWER_W-1:0] ram_rdata;
 
   always_comb begin
     ram_en   = pw_valid_r && i_rst_n;
@@ -150,11 +178,15 @@ module cup_acq_cir
     if (state_r == ST_READ_BELOW && i_rst_n) begin
       ram_en   = 1'b1;
       ram_we   = 1'b0;
-      ram_addr = o_peak_bin - LAG_W'(1);
+      ram_addr = peak_bin_r - LAG_W'(1);
     end else if (state_r == ST_READ_ABOVE && i_rst_n) begin
       ram_en   = 1'b1;
       ram_we   = 1'b0;
-      ram_addr = o_peak_bin + LAG_W'(1);
+      ram_addr = peak_bin_r + LAG_W'(1);
+    end else if (scan_read && i_rst_n) begin
+      ram_en   = 1'b1;
+      ram_we   = 1'b0;
+      ram_addr = read_lag_r + LAG_W'(o_backoff);
     end
   end
 
@@ -212,7 +244,7 @@ module cup_acq_cir
 
   always_ff @(posedge i_clk) begin
     if (!(take && i_bin.first) && pw_valid_r && pw_window_r && (!o_found || pw_power_r > o_peak)) begin
-      o_peak_bin <= pw_bin_r;
+      peak_bin_r <= pw_bin_r;
       o_peak_lag <= pw_lag_r;
     end
   end
@@ -253,6 +285,33 @@ module cup_acq_cir
           ST_READ_BELOW: state_r <= ST_READ_ABOVE;
           ST_READ_ABOVE: state_r <= ST_WAIT;
           ST_WAIT:       state_r <= ST_CAPTURE;
+          ST_CAPTURE:    state_r <= ST_SCAN;
+          ST_SCAN: begin
+            if (scan_hit || (read_lag_r == o_peak_lag)) begin
+              state_r <= ST_SCAN_DRAIN;
+              drain_r <= '0;
+            end
+          end
+          ST_SCAN_DRAIN: begin
+            drain_r <= drain_r + 3'd1;
+            if (drain_r == 3'(SCAN_LATENCY)) begin
+              state_r <= ST_PATH;
+              drain_r <= '0;
+            end
+          end
+          ST_PATH: begin
+            drain_r <= drain_r + 3'd1;
+            if (drain_r == 3'(PATH_READS - 1)) begin
+              state_r <= ST_PATH_DRAIN;
+              drain_r <= '0;
+            end
+          end
+          ST_PATH_DRAIN: begin
+            drain_r <= drain_r + 3'd1;
+            if (drain_r == 3'd2) begin
+              state_r <= ST_DONE;
+            end
+          end
           default: begin
             o_done  <= 1'b1;
             state_r <= ST_IDLE;
@@ -271,6 +330,115 @@ module cup_acq_cir
     end
   end
 
+  // FIRST-PATH THRESHOLD
+  // thr * p0 as two 16 x 16 products, formed while the neighbours are read
+  logic [           31:0] thr_lo_r;
+  logic [           31:0] thr_hi_r;
+  logic [THRESHOLD_W-1:0] thr_power_r;
+
+  always_ff @(posedge i_clk) begin
+    thr_lo_r    <= i_fp_threshold * o_peak[15:0];
+    thr_hi_r    <= i_fp_threshold * o_peak[31:16];
+    thr_power_r <= {thr_hi_r + {16'd0, thr_lo_r[31:16]}, thr_lo_r[15:0]};
+  end
+
+  // EARLIEST TAP SCAN
+  // Lags are read in increasing lambda from -W up to the peak, one per cycle,
+  // and the first power at or above thr * p0 ends the scan. The peak itself
+  // always passes, so every scan ends with a hit.
+  assign scan_read = ((state_r == ST_SCAN) && !hit_r) || (state_r == ST_PATH);
+  assign scaled_power = {ram_rdata, 16'd0};
+  assign scan_hit = cmp_valid_r && (cmp_high_greater_r || (cmp_high_equal_r && cmp_low_not_less_r));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      scan_valid_r <= 1'b0;
+      cmp_valid_r  <= 1'b0;
+      hit_r        <= 1'b0;
+    end else begin
+      scan_valid_r <= (state_r == ST_SCAN) && !hit_r && !scan_hit;
+      cmp_valid_r  <= scan_valid_r && !hit_r && !scan_hit;
+      if (state_r == ST_CAPTURE) begin
+        hit_r <= 1'b0;
+      end else if (scan_hit) begin
+        hit_r <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (state_r == ST_CAPTURE) begin
+      read_lag_r <= -i_window;
+    end else if (state_r == ST_SCAN_DRAIN && drain_r == 3'(SCAN_LATENCY)) begin
+      read_lag_r <= earliest_lag_r - LAG_W'(1);
+    end else if (scan_read) begin
+      read_lag_r <= read_lag_r + LAG_W'(1);
+    end
+    scan_lag_r         <= read_lag_r;
+    cmp_lag_r          <= scan_lag_r;
+    cmp_high_greater_r <= scaled_power[THRESHOLD_W-1:HALF_W] > thr_power_r[THRESHOLD_W-1:HALF_W];
+    cmp_high_equal_r   <= scaled_power[THRESHOLD_W-1:HALF_W] == thr_power_r[THRESHOLD_W-1:HALF_W];
+    cmp_low_not_less_r <= scaled_power[HALF_W-1:0] >= thr_power_r[HALF_W-1:0];
+    if (scan_hit && !hit_r) begin
+      earliest_lag_r <= cmp_lag_r;
+    end
+  end
+
+  // PATH TAP
+  // Powers of lambda_e - 1 .. lambda_e + 4. The path tap is the largest of
+  // the middle four, the earliest on a tie, or the peak when it is among them.
+  logic        [PATH_READS-1:0][POWER_W-1:0] near_r;
+  logic                                      near_valid_r;
+  logic        [           2:0]              near_index_r;
+  logic        [           2:0]              near_count_r;
+  logic        [           2:0]              best_index;
+  logic        [           1:0]              peak_offset;
+  logic signed [     LAG_W-1:0]              peak_from_earliest;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      near_valid_r <= 1'b0;
+    end else begin
+      near_valid_r <= (state_r == ST_PATH);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (state_r == ST_SCAN_DRAIN) begin
+      near_count_r <= '0;
+    end else if (state_r == ST_PATH) begin
+      near_count_r <= near_count_r + 3'd1;
+    end
+    near_index_r <= near_count_r;
+    if (near_valid_r) begin
+      near_r[near_index_r] <= ram_rdata;
+    end
+  end
+
+  assign peak_from_earliest = o_peak_lag - earliest_lag_r;
+  assign peak_offset = peak_from_earliest[1:0];
+
+  always_comb begin
+    best_index = 3'd1;
+    for (int tap = 2; tap <= 4; tap++) begin
+      if (near_r[tap] > near_r[best_index]) begin
+        best_index = 3'(tap);
+      end
+    end
+    if ((peak_from_earliest >= 11'sd0) && (peak_from_earliest <= 11'sd3)) begin
+      best_index = 3'(peak_offset) + 3'd1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (state_r == ST_DONE) begin
+      o_path_lag   <= earliest_lag_r + LAG_W'(best_index) - LAG_W'(1);
+      o_path_mid   <= near_r[best_index];
+      o_path_below <= near_r[best_index-3'd1];
+      o_path_above <= near_r[best_index+3'd1];
+    end
+  end
+
   // The block exponent scales every lag alike
   logic unused_fields;
 
@@ -282,6 +450,11 @@ module cup_acq_cir
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    (state_r == ST_READ_BELOW || state_r == ST_READ_ABOVE) |-> !pw_valid_r)
   else $error("cup_acq_cir: power write during the neighbour reads");
+
+  a_scan_ends_on_peak :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   (state_r == ST_SCAN_DRAIN) && (drain_r == 3'(SCAN_LATENCY)) |-> hit_r)
+  else $error("cup_acq_cir: first-path scan ended without a tap above the threshold");
 
   a_total_covers_peak :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_done |-> o_total >= TOTAL_W'(o_peak))

@@ -51,9 +51,6 @@ package cup_acq_pkg;
     24'd699051
   };
 
-  // One ambiguity step of the discriminator, 4,096 / 12 samples in Q24.40
-  localparam logic [63:0] DISC_TURN_Q40 = 64'd375299968947541;
-
   // CFO LEAKAGE
   localparam logic [21:0] ROOT_STEP = 22'd2682678;  // 2^32 / 1601, cycles of 1 / 1601
   localparam logic signed [15:0] LEAK_EPS_MAX = 16'sd16384;  // 0.5 subcarrier in Q1.15
