@@ -1,7 +1,8 @@
 # ARGUMENTS
 # UNITS names the modules kept whole for the per-unit split, or is "-"
-lassign $argv top file_list sdc netlist threads units
-set libs [lrange $argv 6 end]
+# BUILD_UNCERTAINTY is the setup uncertainty in ps that the build aims at, or "-"
+lassign $argv top file_list sdc netlist threads units build_uncertainty
+set libs [lrange $argv 7 end]
 
 # FILE LISTS
 proc read_list {path} {
@@ -36,7 +37,15 @@ if {$units ne "-"} {
 read_sdc $sdc
 
 # BUILD AND REPORTS
+# The build aims at the larger uncertainty, and the reports time against the
+# constraints as written.
+if {$build_uncertainty ne "-"} {
+  set_clock_uncertainty -setup $build_uncertainty [all_clocks]
+}
 synthesize
+if {$build_uncertainty ne "-"} {
+  read_sdc $sdc
+}
 puts "=== RESULTS"
 report_results
 if {$units ne "-"} {
