@@ -63,20 +63,20 @@ drained. The bank is released with the pass's last read.
 =====================================  =============================
 event (from the last bin written)      cycles
 =====================================  =============================
-``o_disc`` of a data symbol            329
-pass start                             330
-first ``o_eq`` bin                     373
-last ``o_eq`` bin                      3,572
-bank released                          about 3,532
+``o_disc`` of a data symbol            351
+pass start                             352
+first ``o_eq`` bin                     395
+last ``o_eq`` bin                      3,594
+bank released                          about 3,554
 first ``o_finv`` bin                   32
 last ``o_finv`` bin                    4,127
 ``o_comb_init``                        4,132
 preamble ``o_disc``                    4,159
 =====================================  =============================
 
-A data symbol therefore occupies the unit for about 3,576 cycles and a
+A data symbol therefore occupies the unit for about 3,598 cycles and a
 preamble for about 4,130, against 4,608 cycles per symbol. The pass starts
-330 cycles after the end of the FFT write, inside the 500-cycle allowance.
+352 cycles after the end of the FFT write, inside the 500-cycle allowance.
 The noise variance is ready before the cos and sin of the common phase, so
 it does not set the pass start.
 
@@ -340,10 +340,11 @@ by its estimate a build for speed would have about 1.1 ns to spare. The
 latest path is a least-squares product of the pass, a 16x16 multiply behind
 the sign select of its factor.
 
-No stage holds more than one 16x16 product or one add of 32 bits, with one
-exception. The micro-rotations of the vectoring CORDIC that measures
-``|R'|`` add 34 bits, because the 32-bit mantissa sets the width and each
-direction needs the whole previous sum.
+No stage holds more than one 16x16 product or one add of 32 bits. The
+vectoring CORDIC that measures ``|R'|`` works on 34 bits, because the 32-bit
+mantissa sets the width, so each of its micro-rotations adds the low halves
+in one stage and the high halves with the carry in the next. Its latency is
+44 cycles instead of 22.
 
 Ports
 -----
