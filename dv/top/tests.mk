@@ -13,12 +13,20 @@ TOP_LOOP_TESTS := top_acq_16qam top_acq_doppler_zero top_acq_retry top_acq_decoy
   top_acq_noise top_cfo_rate top_cfo_norate top_timing_drift23 top_timing_echo \
   top_evm_loops_snr10 top_evm_loops_snr25 top_reset_acq top_blockage_reacq top_skip_boundary_loop \
   top_switch_beam top_switch_sat top_switch_lead top_switch_late top_switch_cancel top_switch_table \
-  top_switch_acq top_switch_stall top_switch_two_sat top_timing_pullin top_timing_snr10 top_switch_pps
+  top_switch_acq top_switch_stall top_switch_two_sat top_timing_pullin top_timing_snr10 top_switch_pps \
+  top_arrival_echo40_snr10 top_arrival_echo200 top_arrival_echo450 top_arrival_rate_error \
+  top_arrival_offset_step top_arrival_switch top_arrival_reset_dp top_arrival_no_tap top_arrival_fl_lol \
+  top_arrival_outside
+# Arrival statistics: jobs of 4 frames, pooled to at least 12 frames in TRACK
+TOP_ARRIVAL_SNR10_JOBS := $(foreach n,1 2 3 4 5,top_arrival_snr10_$(n))
+TOP_ARRIVAL_ECHO40_JOBS := $(foreach n,1 2 3 4 5,top_arrival_echo40_$(n))
+TOP_ARRIVAL_POOLS := top_arrival_pool_snr10 top_arrival_pool_echo40
 # The 100 ms blockage writes no input record; the testbench checks it alone
 TOP_LONG_BENCH_TESTS := top_blockage_100ms
 TOP_TESTS := top_models $(TOP_CHAIN_TESTS) top_skip_boundary top_omit_boundary $(TOP_PPS_TESTS) \
   $(TOP_LOOP_TESTS)
-TOP_LONG_TESTS := $(TOP_LONG_CHAIN_TESTS) $(TOP_LONG_BENCH_TESTS)
+TOP_LONG_TESTS := $(TOP_LONG_CHAIN_TESTS) $(TOP_LONG_BENCH_TESTS) $(TOP_ARRIVAL_SNR10_JOBS) \
+  $(TOP_ARRIVAL_ECHO40_JOBS) $(TOP_ARRIVAL_POOLS)
 TOP_SIM_SEED ?= 1
 
 # Chain tests whose PPS loop steers T build the testbench on the shortened second
@@ -42,8 +50,13 @@ top_models:
 $(TOP_CHAIN_TESTS) $(TOP_LONG_CHAIN_TESTS): top_%:
 	$(call run_test,$@,$(call top_gen,$@) && $(call top_sim,$@) && $(call top_check,$@)$(if $(filter top_eph_error,$@), && $(call top_check,$@) --sync truth))
 
-$(TOP_LOOP_TESTS):
+$(TOP_LOOP_TESTS) $(TOP_ARRIVAL_SNR10_JOBS) $(TOP_ARRIVAL_ECHO40_JOBS):
 	$(call run_test,$@,$(call top_gen,$@) && $(call top_sim,$@) && $(call top_loop_check,$@))
+
+top_arrival_pool_snr10: $(TOP_ARRIVAL_SNR10_JOBS)
+top_arrival_pool_echo40: $(TOP_ARRIVAL_ECHO40_JOBS)
+$(TOP_ARRIVAL_POOLS):
+	$(call run_test,$@,$(PYTHON) dv/top/pool_arrival.py $(addprefix $(BUILD)/top/,$^))
 
 $(TOP_LONG_BENCH_TESTS):
 	$(call run_test,$@,$(call top_gen,$@) && $(call top_sim,$@))

@@ -137,7 +137,8 @@ def check_arrival(met, loop, settle, model=None):
         return None, failures + ["arrival: no metric set in TRACK with ARRIVAL_VALID"]
     error = met_arrival_error(met)[keep]
     figures = dict(limit_samples=ARRIVAL_RMS, frames=int(keep.sum()), met_rms=rms(error),
-                   met_mean=float(np.mean(error)), met_largest=float(np.max(np.abs(error))))
+                   met_mean=float(np.mean(error)), met_largest=float(np.max(np.abs(error))),
+                   errors=[float(e) for e in error])
     if figures["met_rms"] > ARRIVAL_RMS:
         failures.append(f"arrival: MET_ARRIVAL error {figures['met_rms']:.4f} samples RMS")
     if model:
@@ -295,9 +296,7 @@ def check_profile(met, loop, settle, results, expect_none=(), expect_outside=())
     if met is None:
         return None, ["profile: no met.txt"]
     keep = met_rows(met, loop, 0)
-    if not np.any(keep):
-        return None, ["profile: no valid metric set in TRACK"]
-    failures = []
+    failures = [] if np.any(keep) or expect_none or expect_outside else ["profile: no valid metric set in TRACK"]
     rows = []
     for n in np.flatnonzero(keep):
         frame = int(met["met_frame"][n]) & 0xFFFF
@@ -319,15 +318,22 @@ def check_profile(met, loop, settle, results, expect_none=(), expect_outside=())
             failures.append(f"profile: frame {frame} has an arrival and no kept power")
         if row["found"] and row["last_tap"] < row["first_path"] - 3.0:
             failures.append(f"profile: frame {frame} last kept tap {row['last_tap']:.2f} before the first path")
-        if frame in expect_none and row["found"]:
-            failures.append(f"profile: frame {frame} reports an arrival, the case expects none")
-        if frame in expect_outside and not row["outside"]:
-            failures.append(f"profile: frame {frame} has no kept tap outside the window's span")
         rows.append(row)
-    seen = {r["frame"] for r in rows}
-    for frame in list(expect_none) + list(expect_outside):
-        if frame not in seen:
-            failures.append(f"profile: no metric set of frame {frame} in TRACK")
+
+    # expectations hold for the first set of a frame number, in any mode
+    first = {}
+    for n in np.flatnonzero((met["met_frame"].astype(np.int64) >> 31) & 1 == 1):
+        first.setdefault(int(met["met_frame"][n]) & 0xFFFF, int(met["profile"][n]))
+    for frame in expect_none:
+        if frame not in first:
+            failures.append(f"profile: no metric set of frame {frame}")
+        elif first[frame] & ARRIVAL_VALID:
+            failures.append(f"profile: frame {frame} reports an arrival, the case expects none")
+    for frame in expect_outside:
+        if frame not in first:
+            failures.append(f"profile: no metric set of frame {frame}")
+        elif not first[frame] & OUTSIDE:
+            failures.append(f"profile: frame {frame} has no kept tap outside the window's span")
     return dict(frames=rows), failures
 
 
