@@ -22,7 +22,7 @@ SYN_SDC ?= syn/$(SYN_TOP).sdc
 SYN_BUILD_UNCERTAINTY ?= 250
 
 # Units of the per-unit split: the modules that the top level instantiates
-SYN_UNITS ?= $(sort $(shell grep -oE '^\s+cup_[a-z_]+\s+(\#\(|u_)' rtl/cup_rx_top.sv | awk '{print $$1}'))
+SYN_UNITS ?= $(sort $(shell grep -oE '^\s+cup_[a-z_]+\s+[u\#]' rtl/cup_rx_top.sv | awk '{print $$1}'))
 
 # $(1) run name, $(2) kept units or -
 synth_cmd = mkdir -p $(SYN_DIR) && $(SYN_EXE) tools/synth.tcl $(SYN_TOP) $(SYN_F) $(SYN_SDC) \
