@@ -79,50 +79,51 @@ module tb_switch;
     eph_seg_t seg;
   } entry_t;
 
-  entry_t                       ref_entry           [SW_ENTRIES];
-  logic                         ref_arm_waiting;
-  sw_cfg_t                      ref_arm_cfg;
-  eph_seg_t                     ref_arm_seg;
-  tstamp_t                      ref_arm_t;
-  tstamp_t                      ref_t_before;
-  mode_e                        ref_mode;
-  logic                         ref_anchor;
-  logic                         ref_ev_mode;
-  sw_apply_t                    ref_apply;
-  logic                         ref_sw_load;
-  eph_seg_t                     ref_sw_seg;
-  sw_ev_t                       ref_ev;
-  logic        [           1:0] ref_last_index;
-  logic                         ref_last_rejected;
-  logic                         ref_last_late;
-  logic                         ref_last_conflict;
-  count_t                       ref_applied_count;
-  count_t                       ref_rejected_count;
-  int unsigned                  ref_sync_starts;
-  int unsigned                  ref_holdover_starts;
-  logic                         ref_timeout_fired;
+  entry_t            ref_entry           [SW_ENTRIES];
+  logic              ref_arm_waiting;
+  sw_cfg_t           ref_arm_cfg;
+  eph_seg_t          ref_arm_seg;
+  tstamp_t           ref_arm_t;
+  tstamp_t           ref_t_before;
+  mode_e             ref_mode;
+  logic              ref_anchor;
+  logic              ref_ev_mode;
+  sw_apply_t         ref_apply;
+  logic              ref_sw_load;
+  eph_seg_t          ref_sw_seg;
+  sw_ev_t            ref_ev;
+  logic        [1:0] ref_last_index;
+  logic              ref_last_rejected;
+  logic              ref_last_late;
+  logic              ref_last_conflict;
+  count_t            ref_applied_count;
+  count_t            ref_rejected_count;
+  int unsigned       ref_sync_starts;
+  int unsigned       ref_holdover_starts;
+  logic              ref_timeout_fired;
 
   // RUN STATE
-  steer_e                       steer;
-  int unsigned                  ppm_fraction;
-  int unsigned                  errors;
-  int unsigned                  checked_cycles;
-  bit                           check_on;
-  string                        test_case;
-  int unsigned                  count_marks;
-  int unsigned                  count_applied_sat;
-  int unsigned                  count_reject_reason [         8];
-  int unsigned                  count_load_rejected;
-  int unsigned                  count_cancelled;
-  int unsigned                  count_discarded;
-  int unsigned                  count_mode_change;
-  int unsigned                  count_transition    [         8] [8];
-  int unsigned                  count_anchor;
-  int unsigned                  count_lock_lost;
-  int unsigned                  count_timeout;
-  int unsigned                  count_reset_discard;
-  int unsigned                  count_resets;
-  int unsigned                  count_loads;
+  steer_e            steer;
+  int unsigned       ppm_fraction;
+  int unsigned       errors;
+  int unsigned       checked_cycles;
+  bit                check_on;
+  string             test_case;
+  int unsigned       count_marks;
+  int unsigned       count_applied_sat;
+  int unsigned       count_reject_reason [         8];
+  int unsigned       count_reason_seen   [         3];
+  int unsigned       count_load_rejected;
+  int unsigned       count_cancelled;
+  int unsigned       count_discarded;
+  int unsigned       count_mode_change;
+  int unsigned       count_transition    [         8] [8];
+  int unsigned       count_anchor;
+  int unsigned       count_lock_lost;
+  int unsigned       count_timeout;
+  int unsigned       count_reset_discard;
+  int unsigned       count_resets;
+  int unsigned       count_loads;
 
   function automatic longint signed_diff(tstamp_t a, tstamp_t b);
     return longint'(a - b);
@@ -178,53 +179,53 @@ module tb_switch;
     logic [SW_ENTRIES-1:0] passed = '0;
     if (rst_n && load_step()) begin
       for (int e = 0; e < SW_ENTRIES; e++)
-        passed[e] = ref_entry[e].armed && signed_diff(ref_entry[e].cfg.apply_time, t) < 0;
+      passed[e] = ref_entry[e].armed && signed_diff(ref_entry[e].cfg.apply_time, t) < 0;
     end
     return passed;
   endfunction
 
   task automatic ref_reset();
-    ref_ev                = '0;
-    ref_ev.discard_mask   = satellite_mask();
-    ref_ev.discarded      = |satellite_mask();
+    ref_ev              = '0;
+    ref_ev.discard_mask = satellite_mask();
+    ref_ev.discarded    = |satellite_mask();
     foreach (ref_entry[e]) ref_entry[e].armed = 1'b0;
-    ref_arm_waiting       = 1'b0;
-    ref_mode              = MODE_DISABLED;
-    ref_anchor            = 1'b0;
-    ref_ev_mode           = 1'b0;
-    ref_apply             = '0;
-    ref_sw_load           = 1'b0;
-    ref_sw_seg            = '0;
-    ref_last_index        = '0;
-    ref_last_rejected     = 1'b0;
-    ref_last_late         = 1'b0;
-    ref_last_conflict     = 1'b0;
-    ref_applied_count     = '0;
-    ref_rejected_count    = '0;
-    ref_sync_starts       = 0;
-    ref_holdover_starts   = 0;
-    ref_timeout_fired     = 1'b0;
+    ref_arm_waiting     = 1'b0;
+    ref_mode            = MODE_DISABLED;
+    ref_anchor          = 1'b0;
+    ref_ev_mode         = 1'b0;
+    ref_apply           = '0;
+    ref_sw_load         = 1'b0;
+    ref_sw_seg          = '0;
+    ref_last_index      = '0;
+    ref_last_rejected   = 1'b0;
+    ref_last_late       = 1'b0;
+    ref_last_conflict   = 1'b0;
+    ref_applied_count   = '0;
+    ref_rejected_count  = '0;
+    ref_sync_starts     = 0;
+    ref_holdover_starts = 0;
+    ref_timeout_fired   = 1'b0;
   endtask
 
   // REFERENCE MODEL UPDATE
   always @(posedge clk) begin
-    logic [SW_ENTRIES-1:0] due;
-    logic [SW_ENTRIES-1:0] passed;
-    logic [SW_ENTRIES-1:0] armed;
-    logic [SW_ENTRIES-1:0] satellite;
-    logic [SW_ENTRIES-1:0] cancel_request;
-    logic [SW_ENTRIES-1:0] freed;
-    logic [SW_ENTRIES-1:0] conflict;
-    logic                  late;
-    logic                  full;
-    logic                  accept;
-    logic [           1:0] taken;
-    logic [           1:0] due_index;
-    longint                distance;
-    mode_e                 mode_next;
-    logic                  anchor_next;
-    int unsigned           holdover_next;
-    logic                  timeout_now;
+    logic        [SW_ENTRIES-1:0] due;
+    logic        [SW_ENTRIES-1:0] passed;
+    logic        [SW_ENTRIES-1:0] armed;
+    logic        [SW_ENTRIES-1:0] satellite;
+    logic        [SW_ENTRIES-1:0] cancel_request;
+    logic        [SW_ENTRIES-1:0] freed;
+    logic        [SW_ENTRIES-1:0] conflict;
+    logic                         late;
+    logic                         full;
+    logic                         accept;
+    logic        [           1:0] taken;
+    logic        [           1:0] due_index;
+    longint                       distance;
+    mode_e                        mode_next;
+    logic                         anchor_next;
+    int unsigned                  holdover_next;
+    logic                         timeout_now;
 
     due       = ref_due();
     passed    = ref_passed();
@@ -237,7 +238,7 @@ module tb_switch;
       cancel_request = '0;
       if (cmd.cancel) cancel_request[cmd.cancel_index] = 1'b1;
       if (cmd.clear_all) cancel_request = '1;
-      freed = cancel_request & armed & ~due & ~passed;
+      freed    = cancel_request & armed & ~due & ~passed;
 
       // the ARM of the previous cycle is judged on the entries armed now
       conflict = '0;
@@ -286,18 +287,18 @@ module tb_switch;
           holdover_timeout != 0 && holdover_next >= int'(holdover_timeout);
 
       // events
-      due_index                = lowest(due);
-      ref_ev                   = '0;
-      ref_ev.applied           = |due;
-      ref_ev.applied_index     = due_index;
-      ref_ev.rejected          = (ref_arm_waiting && !accept) || |passed;
-      ref_ev.reject_reason     = {full, |conflict, late || |passed};
-      ref_ev.cancelled         = |freed;
-      ref_ev.cancel_mask       = freed;
-      ref_ev.discarded         = |((freed | passed) & satellite);
-      ref_ev.discard_mask      = (freed | passed) & satellite;
-      ref_ev.lock_lost         = ref_mode == MODE_TRACK && mode_next == MODE_HOLDOVER;
-      ref_ev.holdover_timeout  = timeout_now;
+      due_index = lowest(due);
+      ref_ev = '0;
+      ref_ev.applied = |due;
+      ref_ev.applied_index = due_index;
+      ref_ev.rejected = (ref_arm_waiting && !accept) || |passed;
+      ref_ev.reject_reason = {full, |conflict, late || |passed};
+      ref_ev.cancelled = |freed;
+      ref_ev.cancel_mask = freed;
+      ref_ev.discarded = |((freed | passed) & satellite);
+      ref_ev.discard_mask = (freed | passed) & satellite;
+      ref_ev.lock_lost = ref_mode == MODE_TRACK && mode_next == MODE_HOLDOVER;
+      ref_ev.holdover_timeout = timeout_now;
 
       // application
       ref_apply = '0;
@@ -322,7 +323,9 @@ module tb_switch;
         ref_last_late     = late;
         ref_last_conflict = |conflict;
       end
-      repeat (int'(ref_arm_waiting && !accept) + ones(passed)) begin
+      repeat (int'(ref_arm_waiting && !accept) + ones(
+          passed
+      )) begin
         if (ref_rejected_count != '1) ref_rejected_count++;
       end
 
@@ -392,7 +395,8 @@ module tb_switch;
       if (mark !== (ref_due() != '0))
         report($sformatf("mark %b, expected %b at T %h", mark, ref_due() != '0, t));
       if (!apply_matches()) report($sformatf("apply %p, expected %p", apply, ref_apply));
-      if (sw_load !== ref_sw_load) report($sformatf("sw_load %b, expected %b", sw_load, ref_sw_load));
+      if (sw_load !== ref_sw_load)
+        report($sformatf("sw_load %b, expected %b", sw_load, ref_sw_load));
       if (sw_seg !== ref_sw_seg) report("sw_seg differs from the expected segment");
       if (!events_match()) report($sformatf("event %p, expected %p", ev, ref_ev));
       if (status.armed !== armed_mask() || status.last_index !== ref_last_index ||
@@ -425,7 +429,11 @@ module tb_switch;
       // scenario counts
       if (mark) count_marks++;
       if (ev.applied && sw_load) count_applied_sat++;
-      if (ev.rejected) count_reject_reason[ev.reject_reason]++;
+      if (ev.rejected) begin
+        count_reject_reason[ev.reject_reason]++;
+        for (int bit_index = 0; bit_index < 3; bit_index++)
+        count_reason_seen[bit_index] += int'(ev.reject_reason[bit_index]);
+      end
       if (ev.cancelled) count_cancelled++;
       if (ev.discarded && rst_n) count_discarded++;
       if (ev.discarded && !rst_n) count_reset_discard++;
@@ -745,7 +753,8 @@ module tb_switch;
     tick();
     arm(base + SAMPLE, 1'b1, 1'b1, 2'd0);
     settle();
-    expect_true(ev.cancel_mask == 4'b0001 && ev.discard_mask == 4'b0001, "cancel part of ARM+CANCEL");
+    expect_true(ev.cancel_mask == 4'b0001 && ev.discard_mask == 4'b0001,
+                "cancel part of ARM+CANCEL");
     tick();
     expect_arm(1'b1, 3'b000, "arm part of ARM+CANCEL");
     arm(base + 2 * FRAME_Q, 1'b0);
@@ -860,14 +869,17 @@ module tb_switch;
     expect_true(status.armed == 4'b1111 && status.last_late, "four entries armed, last ARM late");
     load_epoch(base + 3 * FRAME_Q);
     settle();
-    expect_true(ev.rejected && ev.reject_reason == 3'b001, "entries behind the load rejected as late");
-    expect_true(ev.discarded && ev.discard_mask == 4'b0001, "segment of the rejected satellite entry");
+    expect_true(ev.rejected && ev.reject_reason == 3'b001,
+                "entries behind the load rejected as late");
+    expect_true(ev.discarded && ev.discard_mask == 4'b0001,
+                "segment of the rejected satellite entry");
     expect_true(status.armed == 4'b1100 && status.rejected_count == 3, $sformatf(
                 "after the load: armed %b, %0d rejected", status.armed, status.rejected_count));
     expect_true(status.last_late && status.last_rejected && status.last_index == 0,
                 "the LAST fields keep the last ARM");
     wait_marks(2, 4 * FRAME_LEN);
-    expect_true(status.applied_count == 2 && count_applied_sat == 1, "only the entries ahead apply");
+    expect_true(status.applied_count == 2 && count_applied_sat == 1,
+                "only the entries ahead apply");
 
     // a load onto an entry's time applies it on that sample, one unit past rejects it
     base = t + 2 * LEAD_Q;
@@ -880,7 +892,8 @@ module tb_switch;
     expect_true(status.applied_count == 3, "entry at the new T applied");
     load_epoch(base + 2 * FRAME_Q + 1);
     settle();
-    expect_true(ev.rejected && ev.discard_mask == 4'b0010, "entry one unit behind the load rejected");
+    expect_true(ev.rejected && ev.discard_mask == 4'b0010,
+                "entry one unit behind the load rejected");
 
     // a load in the cycle of an ARM's judgement and one with the table empty
     rejected_before = status.rejected_count;
@@ -1104,9 +1117,9 @@ module tb_switch;
   // Random traffic; with loads set, T also takes epoch loads that may leave
   // entries behind
   task automatic run_random(int unsigned cycles, bit loads);
-    int unsigned draw;
-    tstamp_t     near;
-    logic  [1:0] armed_index;
+    int unsigned       draw;
+    tstamp_t           near;
+    logic        [1:0] armed_index;
     enable = 1'b1;
     holdover_timeout = 16'd2;
     for (int unsigned i = 0; i < cycles; i++) begin
@@ -1115,7 +1128,9 @@ module tb_switch;
       if (draw < 50) begin
         // times around the lead and around the armed entries
         armed_index = lowest(status.armed);
-        case ($urandom_range(0, 3))
+        case ($urandom_range(
+            0, 3
+        ))
           0: near = t + LEAD_Q - tstamp_t'($urandom_range(0, 2 * 65540)) + 65540;
           1: near = t + LEAD_Q + tstamp_t'($urandom_range(0, 8)) * FRAME_Q;
           2:
@@ -1123,8 +1138,8 @@ module tb_switch;
               tstamp_t'($urandom_range(0, 2)) : t + LEAD_Q;
           default: near = t + LEAD_Q + tstamp_t'($urandom_range(0, 32'hffff_ffff)) * 16;
         endcase
-        arm(near, 1'($urandom), $urandom_range(0, 49) == 0, 2'($urandom),
-            $urandom_range(0, 199) == 0);
+        arm(near, 1'($urandom), $urandom_range(0, 49) == 0, 2'($urandom), $urandom_range(0, 199
+            ) == 0);
         // SW_CMD writes complete at least two cycles apart
         tick();
       end else if (draw < 53) begin
@@ -1157,12 +1172,11 @@ module tb_switch;
     end
     $display(
         "random run: %0d marks, rejections late %0d conflict %0d full %0d, %0d cancels, %0d resets, %0d loads, %0d load rejections",
-        count_marks, count_reject_reason[3'b001], count_reject_reason[3'b010],
-        count_reject_reason[3'b100], count_cancelled, count_resets, count_loads,
-        count_load_rejected);
+        count_marks, count_reason_seen[0], count_reason_seen[1], count_reason_seen[2],
+        count_cancelled, count_resets, count_loads, count_load_rejected);
     expect_true(
-        count_marks > 5 && count_reject_reason[3'b001] > 0 && count_reject_reason[3'b010] > 0 &&
-            count_reject_reason[3'b100] > 0 && count_cancelled > 0 && count_discarded > 0 &&
+        count_marks > 5 && count_reason_seen[0] > 0 && count_reason_seen[1] > 0 &&
+            count_reason_seen[2] > 0 && count_cancelled > 0 && count_discarded > 0 &&
             count_resets > 20 && (!loads || count_load_rejected > 0),
         "random run reached every case");
   endtask
@@ -1208,6 +1222,7 @@ module tb_switch;
     count_lock_lost = 0;
     count_timeout = 0;
     foreach (count_reject_reason[i]) count_reject_reason[i] = 0;
+    foreach (count_reason_seen[i]) count_reason_seen[i] = 0;
     foreach (count_transition[i, j]) count_transition[i][j] = 0;
     steer = STEER_NOMINAL;
     ppm_fraction = 0;
