@@ -1383,8 +1383,14 @@ module tb_ctrl;
       if ($signed(flagged[n].t - when) >= 0 && $signed(flagged[n].t_before - when) < 0) begin
         found++;
         if (flagged[n].t != when)
-          fail($sformatf("%s flagged at T 0x%016x, %0d units after its time", what, flagged[n].t,
-                         $signed(flagged[n].t - when)));
+          fail($sformatf(
+               "%s flagged at T 0x%016x, %0d units after its time",
+               what,
+               flagged[n].t,
+               $signed(
+                   flagged[n].t - when
+               )
+               ));
       end
     end
     if (found != 1) fail($sformatf("%s: %0d flagged slots at its time", what, found));
@@ -1414,11 +1420,15 @@ module tb_ctrl;
   endtask
 
   task automatic case_switch_load();
-    // entries A and B end up behind the new T, C and D ahead of it
+    // the first two entries end up behind the new T, the other two ahead of it
     bit satellite[4] = '{1, 0, 1, 0};
     longint offset[4] = '{-3 * FRAME + 20_000, -FRAME + 20_000, 30_000, FRAME + 31_000};
-    string name[4] = '{"satellite entry behind", "beam entry behind", "satellite entry ahead",
-                       "beam entry ahead"};
+    string name[4] = '{
+        "satellite entry behind",
+        "beam entry behind",
+        "satellite entry ahead",
+        "beam entry ahead"
+    };
     int entry[4];
     bit [63:0] when[4];
     bit [63:0] epoch;
@@ -1428,9 +1438,9 @@ module tb_ctrl;
     bit [31:0] low, high;
     int loaded;
 
-    background[EV_PPS_OUTLIER] = 1;
-    background[EV_PPS_MISSING] = 1;
-    background[EV_EPOCH_LOADED] = 1;
+    background[EV_PPS_OUTLIER]   = 1;
+    background[EV_PPS_MISSING]   = 1;
+    background[EV_EPOCH_LOADED]  = 1;
     background[EV_SEG_ACTIVATED] = 1;
     stage_segment(64'h0, 64'h0000_1000_0000_0000, 64'h0);
     epoch = t_of(cycle) + 64'(40 * FRAME) * 65536;
@@ -1441,7 +1451,8 @@ module tb_ctrl;
 
     // a rejected ARM leaves LAST fields that the load must keep
     arm_switch(MIN_LEAD / 2, 0, value);
-    push_event(EV_SW_REJECTED, SW_REASON_LATE | SW_REASON_FULL, last_done + 1, "late ARM into a full table");
+    push_event(EV_SW_REJECTED, SW_REASON_LATE | SW_REASON_FULL, last_done + 1,
+               "late ARM into a full table");
     tick(6);
     drain("armed before the load");
     read("SW_STATUS", status_before);
@@ -1470,13 +1481,17 @@ module tb_ctrl;
     lo_done = last_done;
     read("TB_T_HI", high);
     if ({high, low} != t_of(lo_done - 1))
-      fail($sformatf("TB_T 0x%016x after the load, expected 0x%016x", {high, low}, t_of(lo_done - 1)));
+      fail($sformatf("TB_T 0x%016x after the load, expected 0x%016x", {high, low}, t_of(lo_done - 1)
+           ));
     read("SW_STATUS", value);
     if (value[3:0] != (status_before[3:0] & ~behind))
-      fail($sformatf("ARMED %b after the load, expected %b", value[3:0], status_before[3:0] & ~behind));
+      fail($sformatf(
+           "ARMED %b after the load, expected %b", value[3:0], status_before[3:0] & ~behind));
     if (value[10:4] != status_before[10:4])
-      fail($sformatf("SW_STATUS 0x%08x after the load, LAST fields were 0x%08x", value, status_before));
-    expect_value("SW_REJECTED_COUNT", 32'hFFFFFFFF, rejected_before + 2, "two entries rejected by the load");
+      fail($sformatf(
+           "SW_STATUS 0x%08x after the load, LAST fields were 0x%08x", value, status_before));
+    expect_value("SW_REJECTED_COUNT", 32'hFFFFFFFF, rejected_before + 2,
+                 "two entries rejected by the load");
     expect_bit("ERR_STATUS", ERR_SW_REJECTED, 1, "entries rejected by the load");
     expect_value("EPH_STATUS", 32'h1, 32'h0, "the rejected satellite entry loads nothing");
     drain("epoch load", 0);
@@ -1485,8 +1500,10 @@ module tb_ctrl;
       if (background_seen[n].code == EV_EPOCH_LOADED) begin
         loaded++;
         if (background_seen[n].stamp != 64'(load_edge + 6 - old_origin) << 16)
-          fail($sformatf("EPOCH_LOADED stamped 0x%016x, expected T of the sixth cycle after the edge",
-                         background_seen[n].stamp));
+          fail($sformatf(
+               "EPOCH_LOADED stamped 0x%016x, expected T of the sixth cycle after the edge",
+               background_seen[n].stamp
+               ));
       end
     end
     if (loaded != 1) fail($sformatf("%0d EPOCH_LOADED events", loaded));
@@ -1497,7 +1514,8 @@ module tb_ctrl;
     wait_until(cycle_of(when[3]) + 40);
     expect_flagged(when[2], name[2]);
     expect_flagged(when[3], name[3]);
-    if (flagged.size() != 2) fail($sformatf("%0d switch-flagged slots, expected 2", flagged.size()));
+    if (flagged.size() != 2)
+      fail($sformatf("%0d switch-flagged slots, expected 2", flagged.size()));
     expect_value("SW_STATUS", 32'hF, 32'h0, "table empty");
     expect_value("SW_APPLIED_COUNT", 32'hFFFFFFFF, 2, "only the entries ahead applied");
     expect_value("EPH_STATUS", 32'h1, 32'h1, "satellite entry ahead loaded");

@@ -415,8 +415,10 @@ module tb_timebase;
       outliers += 2;
       check_counts($sformatf("three edges %0d cycles apart", spacing[k]), pulses, outliers, 0);
       if (status.last_error !== 32'sh8000_0000)
-        fail($sformatf("last error %0d after the waiting edge, expected the clipped error of an edge one period early",
-                       status.last_error));
+        fail($sformatf(
+             "last error %0d after the waiting edge, expected the clipped error of an edge one period early",
+             status.last_error
+             ));
       check_status("after three close edges", 1'b1, 1'b0, 1'b0);
       second++;
       run_seconds(second, second + 19, SETTLE_EDGES + 1000, worst);
@@ -486,8 +488,12 @@ module tb_timebase;
       if (events_outlier != outlier_events)
         fail($sformatf("load edge %0d cycles off raised an outlier event", distance[k]));
       if (status.rate_offset !== rate)
-        fail($sformatf("load edge %0d cycles off moved the held rate from %0d to %0d",
-                       distance[k], rate, status.rate_offset));
+        fail($sformatf(
+             "load edge %0d cycles off moved the held rate from %0d to %0d",
+             distance[k],
+             rate,
+             status.rate_offset
+             ));
       check_counts($sformatf("load edge %0d cycles off", distance[k]), pulses, outliers, missing);
 
       // good edges on the loaded time line end the holdover
