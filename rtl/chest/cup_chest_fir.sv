@@ -19,7 +19,7 @@ module cup_chest_fir
     input  logic        [        15:0] i_coef_wdata,
     output logic                       o_valid,
     output cplx16_t                    o_h,
-    output cplx16_t                    o_h_comb,       // same bin before the phase and scale, comb format
+    output cplx16_t                    o_h_comb,       // comb format, no phase or scale
     output logic        [ACTIVE_W-1:0] o_a
 );
 
