@@ -1,0 +1,284 @@
+"""Profile scripts for tb_profile: refresh passes, commits, loop updates, resets."""
+
+import argparse
+import json
+import pathlib
+import sys
+
+import numpy as np
+
+sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[1] / "model"))
+from cupref import waveform as wf  # noqa: E402
+
+ACTIVE = np.concatenate([np.arange(-1600, 0), np.arange(1, 1601)])  # k in stream order
+PASS = len(ACTIVE)
+PROFILE_PERIOD = 4 * wf.SYM_LEN  # one refresh every fourth symbol
+PASS_DELAY = 9000  # first sample of a profile symbol to the start of its pass
+AMPLITUDE = 3000.0  # comb units of a unit-gain path
+Q40 = float(1 << 40)
+
+
+class Script:
+    def __init__(self, seed):
+        self.lines = []
+        self.rng = np.random.default_rng(seed)
+        self.backoff = [32, 32]
+        self.meta = {}
+
+    def wait(self, cycles):
+        if cycles > 0:
+            self.lines.append(f"W {int(cycles)}")
+
+    def config(self, backoff0, backoff1=None):
+        self.backoff = [backoff0, backoff0 if backoff1 is None else backoff1]
+        self.lines.append(f"G {self.backoff[0]} {self.backoff[1]}")
+
+    def threshold(self, code):
+        self.lines.append(f"H {int(code)}")
+
+    def valid(self, level):
+        self.lines.append(f"V {int(level)}")
+
+    def reset(self, cycles):
+        self.lines.append(f"R {int(cycles)}")
+
+    def commit(self, frame):
+        self.lines.append(f"C {frame}")
+
+    def symbol(self, frame, symbol):
+        self.lines.append(f"S {frame} {symbol}")
+
+    def delay(self, samples):
+        self.lines.append(f"L {int(round(samples * Q40))}")
+
+    def rate(self, samples):
+        self.lines.append(f"T {int(round(samples * Q40))}")
+
+    def estimates(self, taps, backoff, snr_db=None, scale=AMPLITUDE):
+        """H(k) on every active bin for paths [(delay, gain)] relative to the TX grid."""
+        h = np.zeros(PASS, dtype=complex)
+        for delay, gain in taps:
+            h += gain * np.exp(-2j * np.pi * ACTIVE * (delay + backoff) / wf.FFT_N)
+        h *= scale
+        if snr_db is not None:
+            sigma = scale * 10 ** (-snr_db / 20) / np.sqrt(2)
+            h += sigma * (self.rng.standard_normal(PASS) + 1j * self.rng.standard_normal(PASS))
+        re = np.clip(np.round(h.real), -32767, 32767).astype(int)
+        im = np.clip(np.round(h.imag), -32767, 32767).astype(int)
+        return re, im
+
+    def profile(self, frame, symbol, taps, refresh=1, snr_db=None, scale=AMPLITUDE):
+        gen = frame & 1
+        re, im = self.estimates(taps, self.backoff[gen], snr_db, scale)
+        self.lines.append(f"P {gen} {frame} {symbol} {refresh}")
+        self.lines += [f"{a} {b}" for a, b in zip(re, im)]
+
+    def frame(self, frame, profiles, first_symbol=4, loop=None):
+        """One frame: commit, then a snapshot and a pass for each profile.
+
+        profiles holds (taps, options) pairs. loop, when given, is called
+        before each snapshot with the profile's index and returns nothing.
+        """
+        self.commit(frame)
+        self.wait(200)
+        for index, (taps, options) in enumerate(profiles):
+            symbol = first_symbol + 4 * index
+            used = 0
+            if loop is not None:
+                used = loop(self, index)
+            self.symbol(frame, symbol)
+            self.wait(PASS_DELAY - used - 1)
+            self.profile(frame, symbol, taps, **options)
+            if index < len(profiles) - 1:
+                self.wait(PROFILE_PERIOD - PASS_DELAY - PASS)
+
+    def write(self, out):
+        out.mkdir(parents=True, exist_ok=True)
+        (out / "stim.txt").write_text("\n".join(self.lines) + "\n")
+        (out / "case.json").write_text(json.dumps(self.meta, indent=1))
+
+
+def between_frames(script):
+    """Time from the last pass start of a frame to the next commit: the last profile is still in progress."""
+    script.wait(6000)
+
+
+def tail(script):
+    script.wait(60000)
+
+
+ONE = [(3.0, 1.0)]
+ECHO = [(5.0, 1.0), (200.0, 0.5)]
+
+
+def case_frac(script):
+    script.config(32)
+    script.valid(1)
+    fractions = [0.125 * step for step in range(8)]
+    for index, fraction in enumerate(fractions):
+        taps = [(3.0 + fraction, 1.0)]
+        script.frame(index + 1, [(taps, {}), (taps, {})])
+        between_frames(script)
+    script.commit(len(fractions) + 1)
+    tail(script)
+    script.meta["truth"] = [[[3.0 + f, 1.0]] for f in fractions]
+
+
+def case_dc(script):
+    script.config(100)
+    script.valid(1)
+    script.frame(1, [(ECHO, {}), (ECHO, {}), (ECHO, {})])
+    between_frames(script)
+    script.commit(2)
+    tail(script)
+    script.meta["dc_entry"] = True
+
+
+def case_edge(script):
+    script.config(32)
+    script.valid(1)
+    outside = [(0.0, 1.0), (482.3, 0.5)]
+    inside = [(0.0, 1.0), (470.6, 0.5)]
+    script.frame(1, [(outside, {}), (outside, {})])
+    between_frames(script)
+    script.frame(2, [(inside, {}), (inside, {})])
+    between_frames(script)
+    script.commit(3)
+    tail(script)
+    script.meta["outside"] = [0, 1, 0]
+
+
+def case_late(script):
+    script.config(32)
+    script.valid(1)
+    late = [(2.0, 1.0), (420.4, 0.5)]
+    script.frame(1, [(late, {"snr_db": 25}), (late, {"snr_db": 25}), (late, {"snr_db": 25})])
+    between_frames(script)
+    script.threshold(0x0800)
+    script.frame(2, [(late, {"snr_db": 25}), (late, {"snr_db": 25})])
+    between_frames(script)
+    script.commit(3)
+    tail(script)
+
+
+def case_empty(script):
+    script.config(32)
+    script.valid(1)
+    script.frame(1, [([], {})])
+    between_frames(script)
+    script.frame(2, [])
+    script.wait(20000)
+    script.frame(3, [(ONE, {"refresh": 0})])
+    between_frames(script)
+    script.commit(4)
+    tail(script)
+    script.meta["found"] = [0, 0, 0, 0]
+
+
+def case_invalid(script):
+    script.config(32)
+    script.valid(1)
+    before = [(40.0, 1.0)]
+    after = [(7.3, 1.0)]
+    script.commit(1)
+    script.wait(200)
+    for index, taps in enumerate([before, before, after, after]):
+        symbol = 4 + 4 * index
+        script.symbol(1, symbol)
+        script.wait(PASS_DELAY - 1)
+        if index == 2:
+            script.valid(0)
+            script.wait(50)
+            script.valid(1)
+            script.wait(50)
+        script.profile(1, symbol, taps)
+        script.wait(PROFILE_PERIOD - PASS_DELAY - PASS)
+    script.commit(2)
+    tail(script)
+
+
+def case_reset(script):
+    script.config(32)
+    script.valid(1)
+    first = [(60.0, 1.0)]
+    second = [(11.6, 1.0)]
+    script.commit(1)
+    script.wait(200)
+    script.symbol(1, 4)
+    script.wait(PASS_DELAY - 1)
+    script.profile(1, 4, first)
+    script.wait(PROFILE_PERIOD - PASS_DELAY - PASS)
+    script.symbol(1, 8)
+    script.wait(PASS_DELAY - 1)
+    script.profile(1, 8, first)
+    script.wait(5000)
+    script.reset(4)
+    script.profile(1, 12, second)
+    script.wait(PROFILE_PERIOD - PASS - PASS_DELAY)
+    script.symbol(1, 16)
+    script.wait(PASS_DELAY - 1)
+    script.profile(1, 16, second)
+    between_frames(script)
+    script.commit(2)
+    tail(script)
+
+
+def case_corr(script):
+    script.config(32)
+    script.valid(1)
+    taps = [(4.4, 1.0), (30.0, 0.3)]
+    scales = [1.0, 0.4, 0.8, 0.6]
+    state = {"delay": 0.0, "rate": 0.0}
+
+    def steady(s, index):
+        # three updates a profile: a ramp at the rate state, a step, a rate change
+        used = 0
+        for update in range(3):
+            if index == 1 and update == 1:
+                state["delay"] += 0.75
+            if index == 2 and update == 0:
+                state["rate"] += 0.004
+            state["delay"] += state["rate"]
+            s.rate(state["rate"])
+            s.delay(state["delay"])
+            s.wait(400)
+            used += 402
+        return used
+
+    state["rate"] = 0.0106
+    script.rate(state["rate"])
+    script.delay(0.0)
+    for frame in (1, 2):
+        profiles = [(taps, {"scale": AMPLITUDE * scale, "snr_db": 30}) for scale in scales]
+        script.frame(frame, profiles, loop=steady)
+        between_frames(script)
+    script.commit(3)
+    tail(script)
+
+
+CASES = {
+    "frac": case_frac,
+    "dc": case_dc,
+    "edge": case_edge,
+    "late": case_late,
+    "empty": case_empty,
+    "invalid": case_invalid,
+    "reset": case_reset,
+    "corr": case_corr,
+}
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--case", required=True, choices=sorted(CASES))
+    parser.add_argument("--seed", type=int, default=7)
+    parser.add_argument("--out", required=True)
+    args = parser.parse_args()
+    script = Script(args.seed)
+    script.meta["case"] = args.case
+    CASES[args.case](script)
+    script.write(pathlib.Path(args.out))
+
+
+if __name__ == "__main__":
+    main()

@@ -1,0 +1,313 @@
+// Delay profile: per-frame first path, kept taps and arrival offset from the comb refreshes.
+module cup_profile
+  import cup_pkg::*;
+  import cup_profile_pkg::*;
+(
+    input  logic                  i_clk,
+    input  logic                  i_rst_n,
+    input  prof_in_t              i_prof,
+    input  frame_cfg_tab_t        i_frame_cfg,
+    input  logic                  i_comb_valid,
+    input  logic           [15:0] i_threshold,
+    input  txs_t                  i_txs,
+    input  logic                  i_commit,
+    input  loop_corr_t            i_loop,
+    input  tl_state_t             i_tl,
+    output prof_result_t          o_result
+);
+
+  // INVALIDATION
+  logic comb_valid_r;
+  logic invalidate;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      comb_valid_r <= 1'b0;
+    end else begin
+      comb_valid_r <= i_comb_valid;
+    end
+  end
+
+  assign invalidate = comb_valid_r && !i_comb_valid;
+
+  // PROFILE PIPELINE
+  // One profile at a time in each of load, transform and power pass. Every
+  // profile carries the parity of the frame it was accepted in, so a frame
+  // close waits only for its own profiles.
+  logic frame_parity_r;
+  logic in_busy;
+  logic in_done;
+  logic fft_busy;
+  logic fft_done;
+  logic power_busy;
+  logic power_done;
+  logic eval_busy;
+  logic eval_done;
+  logic accept;
+  logic fft_start;
+  logic power_start;
+  logic loaded_r;
+  logic power_pending_r;
+  logic in_parity_r;
+  logic loaded_parity_r;
+  logic fft_parity_r;
+  logic power_parity_r;
+  logic [SYMBOL_W-1:0] in_symbol_r;
+  logic [SYMBOL_W-1:0] loaded_symbol_r;
+  logic [BACKOFF_W-1:0] in_backoff_r;
+  logic [BACKOFF_W-1:0] loaded_backoff_r;
+  logic [BACKOFF_W-1:0] fft_backoff_r;
+  logic [BACKOFF_W-1:0] power_backoff_r;
+  logic close_pending_r;
+  logic closing_parity_r;
+  logic old_in_flight;
+  logic eval_start;
+  logic abort;
+
+  assign abort = invalidate;
+  assign accept = i_prof.valid && i_prof.first && i_prof.refresh && i_comb_valid && !in_busy &&
+      !loaded_r && !fft_busy && !invalidate;
+  assign fft_start = loaded_r && !fft_busy && !power_busy && !power_pending_r && !abort;
+  assign power_start = power_pending_r && !power_busy && !eval_busy && !abort &&
+      (!close_pending_r || fft_parity_r == closing_parity_r);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || abort) begin
+      loaded_r <= 1'b0;
+      power_pending_r <= 1'b0;
+    end else begin
+      if (in_done) begin
+        loaded_r <= 1'b1;
+      end else if (fft_start) begin
+        loaded_r <= 1'b0;
+      end
+      if (fft_done) begin
+        power_pending_r <= 1'b1;
+      end else if (power_start) begin
+        power_pending_r <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (accept) begin
+      in_parity_r  <= frame_parity_r;
+      in_symbol_r  <= i_prof.tag.symbol;
+      in_backoff_r <= i_frame_cfg[i_prof.tag.frame_gen].backoff;
+    end
+    if (in_done) begin
+      loaded_parity_r  <= in_parity_r;
+      loaded_symbol_r  <= in_symbol_r;
+      loaded_backoff_r <= in_backoff_r;
+    end
+    if (fft_start) begin
+      fft_parity_r  <= loaded_parity_r;
+      fft_backoff_r <= loaded_backoff_r;
+    end
+    if (power_start) begin
+      power_parity_r  <= fft_parity_r;
+      power_backoff_r <= fft_backoff_r;
+    end
+  end
+
+  // LOAD
+  logic load_we;
+  logic [WORD_W-1:0] load_addr;
+  pword_t load_wdata;
+
+  cup_profile_in u_in (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_prof   (i_prof),
+      .i_start  (accept),
+      .i_backoff(i_frame_cfg[i_prof.tag.frame_gen].backoff),
+      .i_abort  (abort),
+      .o_we     (load_we),
+      .o_addr   (load_addr),
+      .o_wdata  (load_wdata),
+      .o_busy   (in_busy),
+      .o_done   (in_done)
+  );
+
+  // TRANSFORM
+  logic power_rd_en;
+  logic [WORD_W-1:0] power_rd_addr;
+  pword_t power_rd_data;
+
+  cup_profile_fft u_fft (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_abort     (abort),
+      .i_load_we   (load_we),
+      .i_load_addr (load_addr),
+      .i_load_wdata(load_wdata),
+      .i_start     (fft_start),
+      .o_busy      (fft_busy),
+      .o_done      (fft_done),
+      .i_rd_en     (power_rd_en),
+      .i_rd_addr   (power_rd_addr),
+      .o_rd_data   (power_rd_data)
+  );
+
+  // POWERS AND ACCUMULATOR
+  logic [COUNT_W-1:0] count_r;
+  logic [WEIGHT_W-1:0] weight;
+  logic eval_rd_en;
+  logic [WORD_W-1:0] eval_rd_addr;
+  acc_t [1:0] eval_rd_data;
+
+  cup_profile_power u_power (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_abort    (abort),
+      .i_start    (power_start),
+      .i_first    (count_r == '0),
+      .o_rd_en    (power_rd_en),
+      .o_rd_addr  (power_rd_addr),
+      .i_rd_data  (power_rd_data),
+      .o_busy     (power_busy),
+      .o_done     (power_done),
+      .o_weight   (weight),
+      .i_eval_en  (eval_rd_en),
+      .i_eval_addr(eval_rd_addr),
+      .o_eval_data(eval_rd_data)
+  );
+
+  // FRAME STATE
+  logic [FRAME_W-1:0] closing_frame_r;
+  logic [BACKOFF_W-1:0] frame_backoff_r;
+  logic [COUNT_W-1:0] eval_count_r;
+  logic frame_clear;
+
+  assign frame_clear = eval_done || (invalidate && !eval_busy);
+  assign old_in_flight = ((in_busy || in_done) && in_parity_r == closing_parity_r) ||
+      (loaded_r && loaded_parity_r == closing_parity_r) ||
+      ((fft_busy || fft_done || power_pending_r) && fft_parity_r == closing_parity_r) ||
+      (power_busy && power_parity_r == closing_parity_r) || power_done;
+  assign eval_start = close_pending_r && !old_in_flight && !eval_busy && !invalidate;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      frame_parity_r <= 1'b0;
+      closing_parity_r <= 1'b0;
+      close_pending_r <= 1'b0;
+      count_r <= '0;
+      eval_count_r <= '0;
+      closing_frame_r <= '0;
+      frame_backoff_r <= '0;
+    end else begin
+      if (i_commit) begin
+        frame_parity_r   <= !frame_parity_r;
+        closing_parity_r <= frame_parity_r;
+        close_pending_r  <= 1'b1;
+        closing_frame_r  <= i_txs.tag.frame - 1'b1;
+      end else if (eval_start) begin
+        close_pending_r <= 1'b0;
+      end
+      if (eval_start) begin
+        eval_count_r <= count_r;
+      end
+      if (frame_clear) begin
+        count_r <= '0;
+      end else if (power_done && count_r != '1) begin
+        count_r <= count_r + 1'b1;
+        frame_backoff_r <= power_backoff_r;
+      end
+    end
+  end
+
+  // CORRECTIONS
+  logic corr_ready;
+  logic [63:0] sum_wc;
+  logic [30:0] sum_w;
+
+  cup_profile_corr u_corr (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_loop       (i_loop),
+      .i_tl         (i_tl),
+      .i_txs        (i_txs),
+      .i_commit     (i_commit),
+      .i_take       (fft_start),
+      .i_take_symbol(loaded_symbol_r),
+      .i_store      (power_done && !frame_clear),
+      .i_weight     (weight),
+      .i_clear      (frame_clear),
+      .i_close      (eval_start),
+      .o_ready      (corr_ready),
+      .o_sum_wc     (sum_wc),
+      .o_sum_w      (sum_w)
+  );
+
+  // EVALUATION
+  logic found;
+  logic outside;
+  logic signed [31:0] first_path;
+  logic signed [31:0] last_tap;
+  logic [31:0] kept_power;
+  logic signed [31:0] offset;
+
+  cup_profile_eval u_eval (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_start     (eval_start),
+      .i_empty     (count_r == '0),
+      .i_threshold (i_threshold),
+      .i_backoff   (frame_backoff_r),
+      .i_corr_ready(corr_ready),
+      .i_sum_wc    (sum_wc),
+      .i_sum_w     (sum_w),
+      .o_rd_en     (eval_rd_en),
+      .o_rd_addr   (eval_rd_addr),
+      .i_rd_data   (eval_rd_data),
+      .o_busy      (eval_busy),
+      .o_done      (eval_done),
+      .o_found     (found),
+      .o_outside   (outside),
+      .o_first_path(first_path),
+      .o_last_tap  (last_tap),
+      .o_kept_power(kept_power),
+      .o_offset    (offset)
+  );
+
+  // RESULT
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_result.valid <= 1'b0;
+    end else begin
+      o_result.valid <= eval_done;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (eval_done) begin
+      o_result.frame <= closing_frame_r;
+      o_result.found <= found;
+      o_result.outside <= outside;
+      o_result.count <= eval_count_r;
+      o_result.backoff <= frame_backoff_r;
+      o_result.first_path <= first_path;
+      o_result.last_tap <= last_tap;
+      o_result.kept_power <= kept_power;
+      o_result.offset <= offset;
+    end
+  end
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  a_refresh_taken :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_prof.valid && i_prof.first && i_prof.refresh && i_comb_valid |-> accept);
+  a_close_done :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_commit |-> !close_pending_r);
+  a_commit_sample :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_commit |-> i_txs.valid);
+  a_power_outside_eval :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) power_busy |-> !eval_busy);
+  a_result_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_result.valid |=> !o_result.valid);
+  a_found_has_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_result.valid && o_result.found |-> o_result.count != '0);
+`endif
+
+endmodule

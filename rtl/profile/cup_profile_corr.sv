@@ -1,0 +1,320 @@
+// Per-profile arrival corrections and their power-weighted sums over a frame.
+module cup_profile_corr
+  import cup_pkg::*;
+  import cup_profile_pkg::*;
+(
+    input  logic                      i_clk,
+    input  logic                      i_rst_n,
+    input  loop_corr_t                i_loop,
+    input  tl_state_t                 i_tl,
+    input  txs_t                      i_txs,
+    input  logic                      i_commit,
+    input  logic                      i_take,         // profile accepted, its symbol below
+    input  logic       [SYMBOL_W-1:0] i_take_symbol,
+    input  logic                      i_store,        // profile accumulated with this weight
+    input  logic       [WEIGHT_W-1:0] i_weight,
+    input  logic                      i_clear,
+    input  logic                      i_close,
+    output logic                      o_ready,
+    output logic       [        63:0] o_sum_wc,       // sum of w' (c + 2^31)
+    output logic       [        30:0] o_sum_w
+);
+
+  localparam int unsigned INDEX_W = $clog2(TABLE_DEPTH);
+  localparam int unsigned SLOTS = 4;  // profile symbols in flight
+  localparam int unsigned UPDATE_W = 8;
+  localparam int unsigned TOTAL_W = WEIGHT_W + INDEX_W + 1;
+  localparam int unsigned TOTAL_LOW_W = 28;
+  localparam int unsigned SHIFT_W = 6;
+  localparam int unsigned WEIGHT_CUT = 16;
+
+  // LOOP STATE, Q16.16 delay and Q8.24 rate
+  logic signed [31:0] delay_r;
+  logic signed [31:0] delay0_r;
+  logic signed [31:0] rate_r;
+  logic [UPDATE_W-1:0] updates_r;
+
+  function automatic logic signed [31:0] rate_q24(delay_t rate);
+    logic signed [47:0] shifted;
+    shifted = 48'(rate >>> 16);
+    if (shifted > 48'sh7FFF_FFFF) begin
+      return 32'sh7FFF_FFFF;
+    end else if (shifted < -48'sh7FFF_FFFF) begin
+      return -32'sh7FFF_FFFF;
+    end
+    return 32'(shifted);
+  endfunction
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      delay_r <= '0;
+      delay0_r <= '0;
+      rate_r <= '0;
+      updates_r <= '0;
+    end else begin
+      if (i_loop.update) begin
+        delay_r <= i_loop.delay[55:24];
+      end
+      if (i_tl.update) begin
+        rate_r <= rate_q24(i_tl.rate);
+      end
+      if (i_commit) begin
+        delay0_r  <= delay_r;
+        updates_r <= UPDATE_W'(i_tl.update);
+      end else if (i_tl.update && updates_r != '1) begin
+        updates_r <= updates_r + 1'b1;
+      end
+    end
+  end
+
+  // SYMBOL SNAPSHOTS
+  // Taken on the first emitted sample of each profile symbol, so they hold
+  // the state in effect before any update of that cycle.
+  typedef struct packed {
+    logic signed [31:0]  delay_change;
+    logic signed [31:0]  rate;
+    logic [UPDATE_W-1:0] updates;
+  } snapshot_t;
+
+  snapshot_t [SLOTS-1:0] slot_r;
+  logic [SLOTS-1:0] slot_valid_r;  // a slot never written since reset gives no correction
+  logic [SYMBOL_W-1:0] last_symbol_r;
+  logic last_valid_r;
+  logic new_symbol;
+
+  assign new_symbol = i_txs.valid && (!last_valid_r || i_commit || i_txs.tag.symbol != last_symbol_r);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      last_valid_r  <= 1'b0;
+      last_symbol_r <= '0;
+    end else if (i_txs.valid) begin
+      last_valid_r  <= 1'b1;
+      last_symbol_r <= i_txs.tag.symbol;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      slot_valid_r <= '0;
+    end else if (new_symbol && i_txs.tag.symbol[1:0] == 2'd0) begin
+      slot_valid_r[i_txs.tag.symbol[3:2]] <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (new_symbol && i_txs.tag.symbol[1:0] == 2'd0) begin
+      slot_r[i_txs.tag.symbol[3:2]] <= '{
+          delay_change: delay_r - (i_commit ? delay_r : delay0_r),
+          rate: rate_r,
+          updates: i_commit ? '0 : updates_r
+      };
+    end
+  end
+
+  // SHARED MULTIPLIER
+  logic mul_start;
+  logic [63:0] mul_value;
+  logic [15:0] mul_factor;
+  logic mul_done;
+  logic [79:0] mul_product;
+
+  cup_profile_smul #(
+      .LIMBS(4)
+  ) u_mul (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_start  (mul_start),
+      .i_value  (mul_value),
+      .i_factor (mul_factor),
+      .o_done   (mul_done),
+      .o_product(mul_product)
+  );
+
+  // TABLE
+  logic [TABLE_DEPTH-1:0][WEIGHT_W-1:0] weight_r;
+  logic signed [TABLE_DEPTH-1:0][31:0] correction_r;
+  logic [INDEX_W:0] count_r;
+  logic [TOTAL_LOW_W:0] total_low_r;
+  logic [TOTAL_W-TOTAL_LOW_W-1:0] total_high_r;
+  logic total_carry_r;
+  logic [WEIGHT_W-TOTAL_LOW_W-1:0] weight_high_r;
+  logic signed [31:0] pending_r;
+
+  // SEQUENCE
+  // The corrections enter the products as offset binary (c + 2^31), so every
+  // term is positive. The quotient of the two sums then carries the same
+  // offset, which the divider's user removes by inverting its sign bit.
+  typedef enum logic [2:0] {
+    ST_IDLE,
+    ST_TAKE,
+    ST_SHIFT,
+    ST_PRODUCT,
+    ST_LOW,
+    ST_HIGH,
+    ST_READY
+  } state_e;
+
+  state_e state_r;
+  logic take_pending_r;
+  snapshot_t take_r;
+  logic close_pending_r;
+  logic [INDEX_W:0] index_r;
+  logic [SHIFT_W-1:0] shift_r;
+  logic [15:0] cut_weight;
+  logic [TOTAL_W-1:0] total;
+  logic [31:0] entry_code;
+  logic [32:0] sum_low_r;
+  logic [31:0] sum_high_r;
+  logic [47:0] term_r;
+  logic [30:0] sum_w_r;
+  logic [31:0] take_product;
+
+  function automatic logic [SHIFT_W-1:0] cut_shift(logic [TOTAL_W-1:0] value);
+    logic [SHIFT_W-1:0] amount;
+    amount = '0;
+    for (int bit_index = WEIGHT_CUT; bit_index < TOTAL_W; bit_index++) begin
+      if (value[bit_index]) begin
+        amount = SHIFT_W'(bit_index - WEIGHT_CUT + 1);
+      end
+    end
+    return amount;
+  endfunction
+
+  assign total = {total_high_r, total_low_r[TOTAL_LOW_W-1:0]};
+  assign entry_code = {
+    ~correction_r[index_r[INDEX_W-1:0]][31], correction_r[index_r[INDEX_W-1:0]][30:0]
+  };
+  assign cut_weight = 16'(weight_r[index_r[INDEX_W-1:0]] >> shift_r);
+  assign take_product = 32'(mul_product >> 8);
+
+  always_comb begin
+    mul_start  = 1'b0;
+    mul_value  = 64'(take_r.rate < 0 ? 32'(-take_r.rate) : take_r.rate);
+    mul_factor = 16'(take_r.updates);
+    if (state_r == ST_IDLE && take_pending_r) begin
+      mul_start = 1'b1;
+    end
+    if (state_r == ST_SHIFT && index_r < count_r) begin
+      mul_start  = 1'b1;
+      mul_value  = 64'(entry_code);
+      mul_factor = cut_weight;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      state_r <= ST_IDLE;
+      take_pending_r <= 1'b0;
+    end else begin
+      if (i_take) begin
+        take_pending_r <= 1'b1;
+        take_r <= slot_valid_r[i_take_symbol[3:2]] ? slot_r[i_take_symbol[3:2]] : '0;
+      end
+      case (state_r)
+        ST_IDLE: begin
+          if (take_pending_r) begin
+            take_pending_r <= i_take;
+            state_r <= ST_TAKE;
+          end else if (close_pending_r && !i_store && !total_carry_r && !i_clear) begin
+            shift_r <= cut_shift(total);
+            index_r <= '0;
+            sum_low_r <= '0;
+            sum_high_r <= '0;
+            sum_w_r <= '0;
+            state_r <= ST_SHIFT;
+          end
+        end
+        ST_TAKE: begin
+          if (mul_done) begin
+            pending_r <= (take_r.rate < 0) ? take_r.delay_change + take_product :
+                take_r.delay_change - take_product;
+            state_r <= ST_IDLE;
+          end
+        end
+        ST_SHIFT: begin
+          if (index_r < count_r) begin
+            sum_w_r <= sum_w_r + 31'(cut_weight);
+            state_r <= ST_PRODUCT;
+          end else begin
+            state_r <= ST_READY;
+          end
+        end
+        ST_PRODUCT: begin
+          if (mul_done) begin
+            term_r  <= 48'(mul_product);
+            state_r <= ST_LOW;
+          end
+        end
+        ST_LOW: begin
+          sum_low_r <= {1'b0, sum_low_r[31:0]} + {1'b0, term_r[31:0]};
+          state_r   <= ST_HIGH;
+        end
+        ST_HIGH: begin
+          sum_high_r <= sum_high_r + 32'(term_r[47:32]) + 32'(sum_low_r[32]);
+          sum_low_r[32] <= 1'b0;
+          index_r <= index_r + 1'b1;
+          state_r <= ST_SHIFT;
+        end
+        ST_READY: begin
+        end
+        default: state_r <= ST_IDLE;
+      endcase
+      if (i_clear && state_r != ST_TAKE) begin
+        state_r <= ST_IDLE;
+      end
+    end
+  end
+
+  // Table and totals, cleared at the end of a frame and on invalidation
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      close_pending_r <= 1'b0;
+      count_r <= '0;
+      total_low_r <= '0;
+      total_high_r <= '0;
+      total_carry_r <= 1'b0;
+    end else begin
+      total_carry_r <= 1'b0;
+      if (i_close) begin
+        close_pending_r <= 1'b1;
+      end else if (state_r == ST_IDLE && !take_pending_r && !i_store && !total_carry_r) begin
+        close_pending_r <= 1'b0;
+      end
+      if (i_store && count_r != (INDEX_W + 1)'(TABLE_DEPTH)) begin
+        weight_r[count_r[INDEX_W-1:0]] <= i_weight;
+        correction_r[count_r[INDEX_W-1:0]] <= pending_r;
+        count_r <= count_r + 1'b1;
+        total_low_r <= {1'b0, total_low_r[TOTAL_LOW_W-1:0]} + (TOTAL_LOW_W + 1)'(i_weight[TOTAL_LOW_W-1:0]);
+        weight_high_r <= i_weight[WEIGHT_W-1:TOTAL_LOW_W];
+        total_carry_r <= 1'b1;
+      end
+      if (total_carry_r) begin
+        total_high_r <= total_high_r + (TOTAL_W - TOTAL_LOW_W)'(weight_high_r) +
+            (TOTAL_W - TOTAL_LOW_W)'(total_low_r[TOTAL_LOW_W]);
+        total_low_r[TOTAL_LOW_W] <= 1'b0;
+      end
+    end
+  end
+
+  assign o_ready  = state_r == ST_READY;
+  assign o_sum_wc = {sum_high_r, sum_low_r[31:0]};
+  assign o_sum_w  = sum_w_r;
+
+  // Only the delay of the corrections and the symbol of the samples are used
+  logic unused_inputs;
+
+  assign unused_inputs = ^{i_loop.fcw, i_txs.data, i_txs.disc, i_txs.sample, i_txs.tag.frame,
+      i_txs.tag.frame_gen, i_loop.delay[63:56], i_loop.delay[23:0], i_take_symbol[6:4], i_take_symbol[1:0]};
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  a_table_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_store |-> count_r < (INDEX_W + 1)'(TABLE_DEPTH));
+  a_take_apart :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_take |-> !take_pending_r);
+  a_store_after_take :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_store |-> state_r != ST_TAKE);
+`endif
+
+endmodule

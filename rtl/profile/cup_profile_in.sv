@@ -1,0 +1,287 @@
+// Profile input: k = 3m bins of a refresh pass, DC fill and taper into the transform bank.
+module cup_profile_in
+  import cup_pkg::*;
+  import cup_profile_pkg::*;
+  import cup_profile_taper_pkg::*;
+(
+    input  logic                     i_clk,
+    input  logic                     i_rst_n,
+    input  prof_in_t                 i_prof,
+    input  logic                     i_start,    // first bin of an accepted pass, in this cycle
+    input  logic     [BACKOFF_W-1:0] i_backoff,
+    input  logic                     i_abort,
+    output logic                     o_we,
+    output logic     [   WORD_W-1:0] o_addr,
+    output pword_t                   o_wdata,
+    output logic                     o_busy,
+    output logic                     o_done
+);
+
+  localparam int unsigned A_W = 12;
+  localparam int unsigned ZERO_FIRST = (M_MAX + 1) / 2;  // word 267
+  localparam int unsigned ZERO_LAST = NEG_BASE / 2 - 1;  // word 756
+  localparam int unsigned PIPE = 4;
+
+  // CAPTURE STATE
+  logic capture_r;
+  logic busy_r;
+  logic bin_in;
+  logic [A_W-1:0] a_r;
+  logic [1:0] r3_r;
+  logic [ENTRY_W-1:0] entry_r;
+  logic selected;
+
+  assign bin_in = i_prof.valid && (i_start || capture_r);
+  assign selected = bin_in && ((a_r < A_W'(ACTIVE_HALF)) ? (r3_r == 2'd1) :
+      (r3_r == 2'd0 && a_r <= A_W'(ACTIVE_BINS - 2)));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_abort) begin
+      capture_r <= 1'b0;
+      a_r <= '0;
+      r3_r <= '0;
+      entry_r <= '0;
+    end else if (bin_in) begin
+      capture_r <= !i_prof.last;
+      a_r <= a_r + 1'b1;
+      r3_r <= (r3_r == 2'd2) ? 2'd0 : r3_r + 2'd1;
+      if (a_r == A_W'(ACTIVE_HALF - 1)) begin
+        entry_r <= ENTRY_W'(DC_ENTRY + 1);
+      end else if (selected) begin
+        entry_r <= entry_r + 1'b1;
+      end
+      if (i_prof.last) begin
+        a_r <= '0;
+        r3_r <= '0;
+        entry_r <= '0;
+      end
+    end
+  end
+
+  // RAMP STEP OF THE DC FILL
+  logic [BACKOFF_W-1:0] backoff_r;
+  logic signed [TW_W-1:0] cos3_r;
+  logic signed [TW_W-1:0] sin3_r;
+  logic [ANGLE_W-1:0] angle3;
+
+  assign angle3 = ANGLE_W'(backoff_r) * ANGLE_W'(3);
+
+  always_ff @(posedge i_clk) begin
+    if (i_start) begin
+      backoff_r <= i_backoff;
+    end
+    cos3_r <= cos4096(angle3);
+    sin3_r <= sin4096(angle3);
+  end
+
+  // ENTRY PIPELINE
+  logic [PIPE-1:0] valid_r;
+  cplx16_t h1_r;
+  logic [ENTRY_W-1:0] entry1_r;
+  logic [ENTRY_W-1:0] magnitude1;
+  logic [LOG2-1:0] point1;
+  cplx16_t h2_r;
+  logic [LOG2-1:0] point2_r;
+  logic [15:0] taper2_r;
+  logic signed [32:0] product_re3_r;
+  logic signed [32:0] product_im3_r;
+  logic [LOG2-1:0] point3_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_abort) begin
+      valid_r <= '0;
+    end else begin
+      valid_r <= {valid_r[PIPE-2:0], selected};
+    end
+  end
+
+  assign magnitude1 = (entry1_r >= ENTRY_W'(DC_ENTRY)) ? entry1_r - ENTRY_W'(DC_ENTRY) :
+      ENTRY_W'(DC_ENTRY) - entry1_r;
+  assign point1 = (entry1_r >= ENTRY_W'(DC_ENTRY)) ? LOG2'(entry1_r - ENTRY_W'(DC_ENTRY)) :
+      LOG2'(entry1_r + ENTRY_W'(NEG_BASE));
+
+  always_ff @(posedge i_clk) begin
+    h1_r <= i_prof.h;
+    entry1_r <= entry_r;
+    h2_r <= h1_r;
+    point2_r <= point1;
+    taper2_r <= TAPER[magnitude1[9:0]];
+    product_re3_r <= $signed(h2_r.i) * $signed({1'b0, taper2_r}) + 33'sd2048;
+    product_im3_r <= $signed(h2_r.q) * $signed({1'b0, taper2_r}) + 33'sd2048;
+    point3_r <= point2_r;
+  end
+
+  // Tapered entry, 8 times the estimate
+  pcplx_t tapered;
+
+  assign tapered.re = DATA_W'(product_re3_r >>> 12);
+  assign tapered.im = DATA_W'(product_im3_r >>> 12);
+
+  // PAIRING
+  // Point 1 (m = 1) shares word 0 with the DC entry, which needs it first, so
+  // that word is written last.
+  logic   entry_we;
+  pcplx_t low_r;
+  pcplx_t dc_high_r;
+  logic   entry_odd;
+  logic   entry_word0;
+
+  assign entry_odd = point3_r[0];
+  assign entry_word0 = point3_r == LOG2'(1);
+  assign entry_we = valid_r[2] && entry_odd && !entry_word0;
+
+  always_ff @(posedge i_clk) begin
+    if (i_start) begin
+      low_r <= '0;
+    end else if (valid_r[2]) begin
+      if (!entry_odd) begin
+        low_r <= tapered;
+      end else begin
+        low_r <= '0;
+      end
+      if (entry_word0) begin
+        dc_high_r <= tapered;
+      end
+    end
+  end
+
+  // DC FILL
+  // H(0) = (H(-3) exp(-j theta3) + H(3) exp(j theta3)) / 2, scaled by 8 as the
+  // tapered entries, with the taper at 1.
+  cplx16_t below_r;
+  cplx16_t above_r;
+  logic dc_go_r;
+  logic [2:0] dc_stage_r;
+  logic signed [16:0] sum_re_r;
+  logic signed [16:0] diff_im_r;
+  logic signed [16:0] sum_im_r;
+  logic signed [16:0] diff_re_r;
+  logic signed [32:0] dc_rc_r;
+  logic signed [32:0] dc_is_r;
+  logic signed [32:0] dc_ic_r;
+  logic signed [32:0] dc_rs_r;
+  pcplx_t dc_r;
+  logic dc_pending_r;
+  logic dc_write;
+
+  always_ff @(posedge i_clk) begin
+    if (valid_r[0] && entry1_r == ENTRY_W'(DC_ENTRY - 1)) begin
+      below_r <= h1_r;
+    end
+    if (valid_r[0] && entry1_r == ENTRY_W'(DC_ENTRY + 1)) begin
+      above_r <= h1_r;
+    end
+    sum_re_r  <= 17'(below_r.i) + 17'(above_r.i);
+    diff_im_r <= 17'(below_r.q) - 17'(above_r.q);
+    sum_im_r  <= 17'(below_r.q) + 17'(above_r.q);
+    diff_re_r <= 17'(above_r.i) - 17'(below_r.i);
+    dc_rc_r   <= sum_re_r * cos3_r;
+    dc_is_r   <= diff_im_r * sin3_r;
+    dc_ic_r   <= sum_im_r * cos3_r;
+    dc_rs_r   <= diff_re_r * sin3_r;
+    dc_r.re   <= DATA_W'((dc_rc_r + dc_is_r + 33'sd2048) >>> 12);
+    dc_r.im   <= DATA_W'((dc_ic_r + dc_rs_r + 33'sd2048) >>> 12);
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_abort || i_start) begin
+      dc_go_r <= 1'b0;
+      dc_stage_r <= '0;
+      dc_pending_r <= 1'b0;
+    end else begin
+      dc_go_r <= valid_r[0] && entry1_r == ENTRY_W'(DC_ENTRY + 1);
+      dc_stage_r <= {dc_stage_r[1:0], dc_go_r};
+      if (dc_stage_r[2]) begin
+        dc_pending_r <= 1'b1;
+      end else if (dc_write) begin
+        dc_pending_r <= 1'b0;
+      end
+    end
+  end
+
+  // ZERO PADDING
+  logic [WORD_W-1:0] zero_addr_r;
+  logic zero_left_r;
+  logic zero_write;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_abort) begin
+      zero_addr_r <= WORD_W'(ZERO_FIRST);
+      zero_left_r <= 1'b0;
+    end else if (i_start) begin
+      zero_addr_r <= WORD_W'(ZERO_FIRST);
+      zero_left_r <= 1'b1;
+    end else if (zero_write) begin
+      zero_addr_r <= zero_addr_r + 1'b1;
+      zero_left_r <= zero_addr_r != WORD_W'(ZERO_LAST);
+    end
+  end
+
+  // WRITE PORT
+  assign dc_write   = !entry_we && dc_pending_r;
+  assign zero_write = !entry_we && !dc_pending_r && zero_left_r && busy_r;
+
+  always_comb begin
+    o_we = entry_we || dc_write || zero_write;
+    o_addr = zero_addr_r;
+    o_wdata = '0;
+    if (entry_we) begin
+      o_addr  = WORD_W'(point3_r >> 1);
+      o_wdata = {tapered, low_r};
+    end else if (dc_write) begin
+      o_addr  = '0;
+      o_wdata = {dc_high_r, dc_r};
+    end
+  end
+
+  // COMPLETION
+  logic dc_done_r;
+  logic finish;
+
+  assign finish = busy_r && !capture_r && !i_start && valid_r == '0 && dc_done_r &&
+      !dc_pending_r && !zero_left_r && dc_stage_r == '0 && !dc_go_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_abort) begin
+      busy_r <= 1'b0;
+      dc_done_r <= 1'b0;
+      o_done <= 1'b0;
+    end else begin
+      o_done <= finish;
+      if (i_start) begin
+        busy_r <= 1'b1;
+        dc_done_r <= 1'b0;
+      end else if (finish) begin
+        busy_r <= 1'b0;
+      end
+      if (dc_write) begin
+        dc_done_r <= 1'b1;
+      end
+    end
+  end
+
+  assign o_busy = busy_r;
+
+  // Only the stream's flags, estimate and bin are used here
+  logic unused_prof;
+
+  assign unused_prof = ^{i_prof.tag, i_prof.refresh, magnitude1[ENTRY_W-1]};
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  a_start_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> !busy_r);
+  a_start_first :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> i_prof.valid && i_prof.first);
+  a_bin_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      bin_in |-> i_prof.bin == ((a_r < A_W'(ACTIVE_HALF)) ? BIN_W'(a_r + A_W'(FFT_N - ACTIVE_HALF)) :
+      BIN_W'(a_r - A_W'(ACTIVE_HALF - 1))));
+  a_last_bin :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      bin_in && i_prof.last |-> a_r == A_W'(ACTIVE_BINS - 1));
+  a_dc_before_done :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_done |-> dc_done_r);
+`endif
+
+endmodule

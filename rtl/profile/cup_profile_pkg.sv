@@ -1,0 +1,81 @@
+// Delay-profile constants, word formats and tap geometry.
+package cup_profile_pkg;
+
+  import cup_pkg::*;
+  import cup_fft_twiddle_pkg::*;
+
+  // TRANSFORM
+  localparam int unsigned POINTS = 2048;
+  localparam int unsigned LOG2 = 11;
+  localparam int unsigned WORDS = POINTS / 2;  // two points per RAM word
+  localparam int unsigned WORD_W = 10;
+  localparam int unsigned M_MAX = 533;
+  localparam int unsigned ENTRY_W = 11;
+  localparam int unsigned DC_ENTRY = M_MAX;
+  localparam int unsigned NEG_BASE = POINTS - M_MAX;  // point of m = -533
+  localparam int unsigned DATA_W = 20;
+  localparam int unsigned TW_W = 16;  // Q1.14
+  localparam int unsigned ANGLE_W = 12;  // 2*pi/4096 units
+
+  // POWERS
+  localparam int unsigned ACC_W = 40;
+  localparam int unsigned LANE_W = 20;
+  localparam int unsigned WEIGHT_W = 48;
+
+  // TAP GEOMETRY, lambda = l or l - 2048, d = 2 lambda / 3
+  localparam int unsigned TAP_W = 12;
+  localparam int signed SPAN_FIRST = -12;
+  localparam int signed SPAN_LAST = 780;
+  localparam int signed WINDOW_LAST = 768;
+  localparam int signed PATH_TAPS = 4;
+  localparam int signed CENTROID_TAPS = 4;
+  localparam int unsigned FLOOR_FIRST = 792;
+  localparam int unsigned FLOOR_LAST = 2024;
+  localparam int unsigned FLOOR_RECIP = 54427;  // 2^26 / 1233 taps
+  localparam int unsigned FLOOR_SHIFT = 26;
+  localparam int unsigned TWO_THIRDS = 2796203;  // 2/3 * 2^22
+  localparam int unsigned CENTROID_W = 24;  // significant bits kept for the centroid
+
+  // PROFILE COUNT
+  localparam int unsigned COUNT_W = 8;
+  localparam int unsigned TABLE_DEPTH = 32;
+
+  typedef logic signed [DATA_W-1:0] pdata_t;
+
+  typedef struct packed {
+    pdata_t im;
+    pdata_t re;
+  } pcplx_t;
+
+  // Point 2j in the low half, 2j + 1 in the high half
+  typedef pcplx_t [1:0] pword_t;
+
+  typedef logic [ACC_W-1:0] acc_t;
+  typedef logic signed [TAP_W-1:0] tap_t;
+
+  // cos(2*pi*n/4096), Q1.14
+  function automatic logic signed [TW_W-1:0] cos4096(logic [ANGLE_W-1:0] n);
+    logic [9:0] r;
+    r = n[9:0];
+    case (n[11:10])
+      2'd0: return QUARTER_COS[{1'b0, r}];
+      2'd1: return -QUARTER_COS[11'd1024-{1'b0, r}];
+      2'd2: return -QUARTER_COS[{1'b0, r}];
+      default: return QUARTER_COS[11'd1024-{1'b0, r}];
+    endcase
+  endfunction
+
+  function automatic logic signed [TW_W-1:0] sin4096(logic [ANGLE_W-1:0] n);
+    return cos4096(n - ANGLE_W'(1024));
+  endfunction
+
+  function automatic logic [WORD_W-1:0] bitrev10(logic [WORD_W-1:0] value);
+    logic [WORD_W-1:0] reversed;
+    for (int bit_index = 0; bit_index < WORD_W; bit_index++) begin
+      reversed[bit_index] = value[WORD_W-1-bit_index];
+    end
+    return reversed;
+  endfunction
+
+
+endpackage

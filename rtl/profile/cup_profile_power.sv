@@ -1,0 +1,234 @@
+// Tap powers of one profile, their sum over the search span, and the frame's accumulator.
+module cup_profile_power
+  import cup_pkg::*;
+  import cup_profile_pkg::*;
+(
+    input  logic                  i_clk,
+    input  logic                  i_rst_n,
+    input  logic                  i_abort,
+    input  logic                  i_start,
+    input  logic                  i_first,      // first profile of the frame: overwrite
+    output logic                  o_rd_en,
+    output logic   [  WORD_W-1:0] o_rd_addr,
+    input  pword_t                i_rd_data,
+    output logic                  o_busy,
+    output logic                  o_done,
+    output logic   [WEIGHT_W-1:0] o_weight,
+    input  logic                  i_eval_en,
+    input  logic   [  WORD_W-1:0] i_eval_addr,
+    output acc_t   [         1:0] o_eval_data
+);
+
+  localparam int unsigned PIPE = 8;
+  localparam int unsigned HIGH_W = ACC_W - LANE_W;
+  localparam int unsigned WEIGHT_LANE_W = WEIGHT_W / 2;
+
+  // SCHEDULE
+  // The accumulator word of a pair of taps is read in an even cycle and
+  // written back in an odd one, so the one-port RAM sees one access a cycle.
+  logic busy_r;
+  logic phase_r;
+  logic first_r;
+  logic [WORD_W-1:0] word_r;
+  logic [PIPE-1:0] live_r;
+  logic [WORD_W-1:0] addr_r[PIPE];
+
+  logic issued_all_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_abort) begin
+      busy_r <= 1'b0;
+      phase_r <= 1'b0;
+      word_r <= '0;
+      issued_all_r <= 1'b0;
+    end else if (i_start) begin
+      busy_r <= 1'b1;
+      phase_r <= 1'b0;
+      word_r <= '0;
+      issued_all_r <= 1'b0;
+      first_r <= i_first;
+    end else if (busy_r) begin
+      phase_r <= !phase_r;
+      if (!phase_r && !issued_all_r) begin
+        word_r <= word_r + 1'b1;
+        issued_all_r <= word_r == WORD_W'(WORDS - 1);
+      end
+      if (issued_all_r && live_r == '0) begin
+        busy_r <= 1'b0;
+      end
+    end
+  end
+
+  logic read_now;
+
+  assign read_now = busy_r && !phase_r && !issued_all_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_abort) begin
+      live_r <= '0;
+    end else begin
+      live_r <= {live_r[PIPE-2:0], read_now};
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    addr_r[0] <= word_r;
+    for (int stage = 1; stage < PIPE; stage++) begin
+      addr_r[stage] <= addr_r[stage-1];
+    end
+  end
+
+  assign o_rd_en   = read_now;
+  assign o_rd_addr = word_r;
+
+  // ACCUMULATOR RAM
+  logic acc_en;
+  logic acc_we;
+  logic [WORD_W-1:0] acc_addr;
+  acc_t [1:0] acc_wdata;
+  acc_t [1:0] acc_rdata;
+
+  always_comb begin
+    acc_en   = i_eval_en && !busy_r;
+    acc_we   = 1'b0;
+    acc_addr = i_eval_addr;
+    if (read_now) begin
+      acc_en   = 1'b1;
+      acc_addr = word_r;
+    end else if (live_r[6]) begin
+      acc_en   = 1'b1;
+      acc_we   = 1'b1;
+      acc_addr = addr_r[6];
+    end
+  end
+
+  cup_ram_sp #(
+      .DEPTH(WORDS),
+      .WIDTH(2 * ACC_W)
+  ) u_acc (
+      .i_clk  (i_clk),
+      .i_en   (i_rst_n && acc_en),
+      .i_we   (acc_we),
+      .i_addr (acc_addr),
+      .i_wdata(acc_wdata),
+      .o_rdata(acc_rdata)
+  );
+
+  assign o_eval_data = acc_rdata;
+
+  // TAP VALUE, round(x / 4) saturated to 16 bits
+  function automatic sample_t to_sample(pdata_t value);
+    logic signed [DATA_W-2:0] rounded;
+    rounded = (DATA_W - 1)'(($signed({value[DATA_W-1], value}) + 21'sd2) >>> 2);
+    if (rounded > 19'sd32767) begin
+      return 16'sd32767;
+    end else if (rounded < -19'sd32767) begin
+      return -16'sd32767;
+    end
+    return sample_t'(rounded);
+  endfunction
+
+  cplx16_t [1:0] tap1_r;
+  acc_t [1:0] old1_r;
+  logic [31:0] square_re2_r[2];
+  logic [31:0] square_im2_r[2];
+  acc_t [1:0] old2_r;
+  logic [31:0] power3_r[2];
+  acc_t [1:0] old3_r;
+
+  always_ff @(posedge i_clk) begin
+    for (int half = 0; half < 2; half++) begin
+      tap1_r[half].i <= to_sample(i_rd_data[half].re);
+      tap1_r[half].q <= to_sample(i_rd_data[half].im);
+      old1_r[half] <= first_r ? '0 : acc_rdata[half];
+      square_re2_r[half] <= 32'($signed(tap1_r[half].i) * $signed(tap1_r[half].i));
+      square_im2_r[half] <= 32'($signed(tap1_r[half].q) * $signed(tap1_r[half].q));
+      power3_r[half] <= square_re2_r[half] + square_im2_r[half];
+    end
+    old2_r <= old1_r;
+    old3_r <= old2_r;
+  end
+
+  // ACCUMULATE, low lane then high lane
+  logic [LANE_W:0] low4_r[2];
+  logic [HIGH_W-1:0] old_high4_r[2];
+  logic [31:LANE_W] power_high4_r[2];
+  acc_t [1:0] new5_r;
+
+  always_ff @(posedge i_clk) begin
+    for (int half = 0; half < 2; half++) begin
+      low4_r[half] <= {1'b0, old3_r[half][LANE_W-1:0]} + {1'b0, power3_r[half][LANE_W-1:0]};
+      old_high4_r[half] <= old3_r[half][ACC_W-1:LANE_W];
+      power_high4_r[half] <= power3_r[half][31:LANE_W];
+      new5_r[half] <= {
+        old_high4_r[half] + HIGH_W'(power_high4_r[half]) + HIGH_W'(low4_r[half][LANE_W]),
+        low4_r[half][LANE_W-1:0]
+      };
+    end
+    acc_wdata <= new5_r;
+  end
+
+  // SPAN WEIGHT
+  // Word j holds taps bitrev(j) and bitrev(j) + 1024.
+  logic [WORD_W-1:0] tap3;
+  logic [32:0] span4_r;
+  logic [WEIGHT_LANE_W:0] weight_low_r;
+  logic [WEIGHT_LANE_W-1:0] weight_high_r;
+  logic [32-WEIGHT_LANE_W:0] span_high5_r;
+  logic add_high_r;
+
+  assign tap3 = bitrev10(addr_r[3]);
+
+  always_ff @(posedge i_clk) begin
+    span4_r <= ((tap3 <= WORD_W'(SPAN_LAST)) ? 33'(power3_r[0]) : 33'd0) +
+        ((tap3 >= WORD_W'(POINTS + SPAN_FIRST - WORDS)) ? 33'(power3_r[1]) : 33'd0);
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_start) begin
+      weight_low_r <= '0;
+      weight_high_r <= '0;
+      add_high_r <= 1'b0;
+      span_high5_r <= '0;
+    end else begin
+      add_high_r <= live_r[4];
+      if (live_r[4]) begin
+        weight_low_r <= {1'b0, weight_low_r[WEIGHT_LANE_W-1:0]} + (WEIGHT_LANE_W + 1)'(span4_r[WEIGHT_LANE_W-1:0]);
+        span_high5_r <= span4_r[32:WEIGHT_LANE_W];
+      end
+      if (add_high_r) begin
+        weight_high_r <= weight_high_r + WEIGHT_LANE_W'(span_high5_r) +
+            WEIGHT_LANE_W'(weight_low_r[WEIGHT_LANE_W]);
+        weight_low_r[WEIGHT_LANE_W] <= 1'b0;
+      end
+    end
+  end
+
+  assign o_weight = {weight_high_r, weight_low_r[WEIGHT_LANE_W-1:0]};
+
+  // COMPLETION
+  logic busy_q_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_abort) begin
+      busy_q_r <= 1'b0;
+    end else begin
+      busy_q_r <= busy_r;
+    end
+  end
+
+  assign o_done = busy_q_r && !busy_r;
+
+  assign o_busy = busy_r;
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  a_start_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> !busy_r);
+  a_write_odd :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) live_r[6] |-> !read_now);
+  a_eval_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_eval_en |-> !busy_r);
+`endif
+
+endmodule
