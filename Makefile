@@ -58,7 +58,7 @@ clean:
 
 # MUTANTS
 # Units whose share of the mutant table runs in every CI pass
-MUTANT_UNITS ?= timebase ingest ephem derot resamp fft regs switch chest eq llr_out acq loops
+MUTANT_UNITS ?= timebase ingest ephem derot resamp fft regs switch chest eq llr_out acq loops profile
 
 mutants:
 	$(PYTHON) dv/mutants/run.py --units "$(MUTANT_UNITS)" --jobs $(JOBS)
