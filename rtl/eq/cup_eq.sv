@@ -216,16 +216,18 @@ module cup_eq
 
   // LLR SCALE
   logic [SCALE_W-1:0] scale;
+  logic signed [SCALE_W:0] scale_negated;
   logic signed [NEXP_W+1:0] scale_exponent;
   logic [2:0][SR_W-1:0] final_shift_r;
 
   cup_eq_scale u_scale (
-      .i_clk       (i_clk),
-      .i_nvar      (nvar_r0),
-      .i_llr_scale (llr_scale_r0),
-      .i_modulation(info_r0.modulation),
-      .o_scale     (scale),
-      .o_exponent  (scale_exponent)
+      .i_clk          (i_clk),
+      .i_nvar         (nvar_r0),
+      .i_llr_scale    (llr_scale_r0),
+      .i_modulation   (info_r0.modulation),
+      .o_scale        (scale),
+      .o_scale_negated(scale_negated),
+      .o_exponent     (scale_exponent)
   );
 
   // Final shift = SR_BASE + nvar exponent - scale exponent - normalization shift
@@ -247,22 +249,28 @@ module cup_eq
     modulation_d5 <= modulation_r[3];
   end
 
-  cup_eq_llr_dim u_llr_i (
+  // The Q dimension takes the negated scale, which synthesis cannot merge with
+  // the scale register, so each register loads the multipliers of one dimension.
+  cup_eq_llr_dim #(
+      .NEGATED(1'b0)
+  ) u_llr_i (
       .i_clk       (i_clk),
       .i_uf        (uf_i_r5),
       .i_wp        (wp_r5),
       .i_modulation(modulation_d5),
-      .i_scale     (scale),
+      .i_scale     ($signed({1'b0, scale})),
       .i_shift     (final_shift_r[2]),
       .o_llr       (llr_i)
   );
 
-  cup_eq_llr_dim u_llr_q (
+  cup_eq_llr_dim #(
+      .NEGATED(1'b1)
+  ) u_llr_q (
       .i_clk       (i_clk),
       .i_uf        (uf_q_r5),
       .i_wp        (wp_r5),
       .i_modulation(modulation_d5),
-      .i_scale     (scale),
+      .i_scale     (scale_negated),
       .i_shift     (final_shift_r[2]),
       .o_llr       (llr_q)
   );

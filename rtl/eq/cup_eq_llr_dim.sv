@@ -2,12 +2,14 @@
 module cup_eq_llr_dim
   import cup_pkg::*;
   import cup_eq_pkg::*;
-(
+#(
+    parameter bit NEGATED = 1'b0  // i_scale carries the negated scale
+) (
     input  logic                                  i_clk,
     input  logic signed [    UF_W-1:0]            i_uf,          // A-free symbol, Q.4
     input  logic        [    WP_W-1:0]            i_wp,          // A * P, Q.4
     input  mod_e                                  i_modulation,
-    input  logic        [ SCALE_W-1:0]            i_scale,       // five stages after i_uf
+    input  logic signed [   SCALE_W:0]            i_scale,       // five stages after i_uf
     input  logic        [    SR_W-1:0]            i_shift,       // eight stages after i_uf
     output logic        [DIM_BITS-1:0][LLR_W-1:0] o_llr          // ten stages after i_uf
 );
@@ -125,10 +127,8 @@ module cup_eq_llr_dim
 
   always_ff @(posedge i_clk) begin
     for (int b = 0; b < DIM_BITS; b++) begin
-      part_low_r11[b] <= PART_W'(line_r10[b]) * PART_W'($signed({1'b0, i_scale[HALF_W-1:0]}));
-      part_high_r11[b] <= PART_W'(line_r10[b]) * PART_W'($signed(
-          {1'b0, i_scale[SCALE_W-1:HALF_W]}
-      ));
+      part_low_r11[b]  <= PART_W'(line_r10[b]) * PART_W'($signed({1'b0, i_scale[HALF_W-1:0]}));
+      part_high_r11[b] <= PART_W'(line_r10[b]) * PART_W'($signed(i_scale[SCALE_W:HALF_W]));
     end
   end
 
@@ -147,7 +147,7 @@ module cup_eq_llr_dim
 
   always_ff @(posedge i_clk) begin
     for (int b = 0; b < DIM_BITS; b++) begin
-      negative_r13[b]  <= product_r12[b] < 0;
+      negative_r13[b]  <= NEGATED ? product_r12[b] > 0 : product_r12[b] < 0;
       magnitude_r13[b] <= product_r12[b] < 0 ? -product_r12[b] : product_r12[b];
     end
   end

@@ -7,8 +7,9 @@ module cup_eq_scale
     input  logic        [     NVAR_W-1:0] i_nvar,
     input  logic        [LLR_SCALE_W-1:0] i_llr_scale,
     input  mod_e                          i_modulation,
-    output logic        [    SCALE_W-1:0] o_scale,       // ten stages after the inputs
-    output logic signed [     NEXP_W+1:0] o_exponent     // nvar exponent minus scale exponent
+    output logic        [    SCALE_W-1:0] o_scale,          // ten stages after the inputs
+    output logic signed [      SCALE_W:0] o_scale_negated,
+    output logic signed [     NEXP_W+1:0] o_exponent        // nvar exponent minus scale exponent
 );
 
   localparam int unsigned WEIGHT_W = LLR_SCALE_W + AMP_W;
@@ -145,6 +146,7 @@ module cup_eq_scale
   logic [S1_W+SCALE_W-2:0] s1_padded;  // bits above the mantissa are zero
   /* verilator lint_on UNUSEDSIGNAL */
   logic [SCALE_W-1:0] scale_r10;
+  logic signed [SCALE_W:0] scale_negated_r10;
   logic signed [EXP_W-1:0] exponent_r10;
 
   assign s1_padded = {s1_r9, (SCALE_W - 1)'(0)} >> s1_msb_r9;
@@ -153,10 +155,12 @@ module cup_eq_scale
   // exponent is held at zero so that the final shift stays in range.
   always_ff @(posedge i_clk) begin
     scale_r10    <= zero_r9 ? '0 : s1_padded[SCALE_W-1:0];
+    scale_negated_r10 <= zero_r9 ? '0 : -$signed({1'b0, s1_padded[SCALE_W-1:0]});
     exponent_r10 <= zero_r9 ? '0 : EXP_W'(exp_r9 - $signed((EXP_W + 1)'(s1_msb_r9)));
   end
 
   assign o_scale    = scale_r10;
+  assign o_scale_negated = scale_negated_r10;
   assign o_exponent = exponent_r10;
 
 endmodule
