@@ -58,10 +58,17 @@ module tb_profile;
   end
 
   // Word 0 of the transform input holds the DC fill and the entry of m = 1
+  logic signed [19:0] dc_part[4];
+
+  assign dc_part[0] = u_dut.load_wdata[0].re;
+  assign dc_part[1] = u_dut.load_wdata[0].im;
+  assign dc_part[2] = u_dut.load_wdata[1].re;
+  assign dc_part[3] = u_dut.load_wdata[1].im;
+
   always @(posedge clk) begin
     if (rst_n && u_dut.load_we && u_dut.load_addr == '0) begin
-      $fdisplay(out_fd, "D %0d %0d %0d %0d", u_dut.load_wdata[0].re, u_dut.load_wdata[0].im,
-                u_dut.load_wdata[1].re, u_dut.load_wdata[1].im);
+      $fdisplay(out_fd, "D %0d %0d %0d %0d", int'(dc_part[0]), int'(dc_part[1]), int'(dc_part[2]),
+                int'(dc_part[3]));
     end
   end
 
@@ -112,8 +119,8 @@ module tb_profile;
     while (!$feof(
         in_fd
     )) begin
-      // Strobes are cleared ahead of their sets in the source, because
-      // Verilator 5.052 commits the nonblocking writes of one step in order.
+      // Strobes are cleared ahead of their sets in the source, because version
+      // 5.052 of Verilator commits the nonblocking writes of one step in order.
       prof <= '0;
       txs <= '0;
       commit <= 1'b0;
