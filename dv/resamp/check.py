@@ -80,7 +80,8 @@ def main():
             if any(reset[slots[i + 4]["cycle"]:decision + 1]):
                 break
             slot = dict(n=i, u=slots[i]["u"], cycle=decision,
-                        anchor=bool(slots[i]["sw"] or slots[i]["anchor"]))
+                        anchor=bool(slots[i]["sw"] or slots[i]["anchor"]),
+                        pulse=bool(slots[i]["anchor"]))
             decided.append(slot)
         if not decided:
             continue
@@ -176,16 +177,35 @@ def main():
         print(f"anchor slots {sum(anchored)}, switch slots {sum(switch)}")
         if sum(anchored) != 2 or sum(switch) != 1:
             errors.append("anchor or switch slots missing")
+    if meta["case"] == "acq_small_step":
+        held = counts["held"] if counts else 0
+        print(f"window samples held for a re-anchor: {held}")
+        if held < 1:
+            errors.append("no step met the slot before its anchor inside a window")
     if meta["case"] == "switch":
         print(f"switch slots {sum(switch)}")
         if sum(switch) != 4:
             errors.append("switch slots missing")
 
-    # Preamble prediction after the last sample
+    # Preamble prediction after the last sample: the latest delay carried to
+    # the frame start by the slope between the last two checkpoints, which are
+    # every 4,096th valid slot after the last reset
     row = stim[-1]
     frame_start = (m_next // model.FRAME_LEN + 1) * model.FRAME_LEN
+    last_reset = max((c for c in range(cycles) if reset[c]), default=-1)
+    checkpoints = [signed(stim[c][6], 64) for c in range(last_reset + 1, cycles) if stim[c][1]][::4096]
+    slope = 0
+    if len(checkpoints) >= 2:
+        span = signed(((checkpoints[-1] >> 16) - (checkpoints[-2] >> 16)) & 0xFFFFFFFF, 32)
+        slope = min(max(span >> 8, -32768), 32767)
+    u_last = model.tx_time(row[5], signed(row[6], 64), epoch_used[-1], loop_used[-1])
+    lead = (frame_start - (u_last >> 16)) & 0x1FFFFF
+    steps = 0 if lead & 0x100000 else lead >> 5
+    extension = (slope * steps) >> 7
     expect_t = (epoch_used[-1] + frame_start * 65536 + (signed(row[6], 64) >> 24)
-                + (loop_used[-1] >> 24)) % 2**64
+                + (loop_used[-1] >> 24) + extension) % 2**64
+    print(f"preamble prediction: slope {slope} (2^-28 samples per slot), lead {lead} samples, "
+          f"extension {extension / 65536:.3f} samples")
     if last[10] != expect_t:
         errors.append(f"preamble time {last[10]:x} expected {expect_t:x}")
 

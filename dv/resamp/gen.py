@@ -85,6 +85,14 @@ def scenario(case, rng):
                  anchors=[10001, 40001], applies=[29970],
                  epoch_steps=[(29971, 5 * 589824 * 65536 + 4321)], holes=[29980, 29981, 29990],
                  switches=[30000], delay_steps=[(30000, 520000.4)], align="frame")
+    elif case == "acq_small_step":
+        # acquisition results of -1.99, -2 and -4.51 samples, each with its
+        # anchor pulse one cycle later, so the base before the marked slot sees
+        # the step
+        p.update(cycles=60000, t_rate=2, rate=23e-6,
+                 loop_steps=[(12000, int(-1.99 * 2**40)), (33000, int(-3.99 * 2**40)),
+                             (45000, int(-8.5 * 2**40))],
+                 anchors=[12001, 33001, 45001])
     elif case == "negative_index":
         # TX index negative at the anchor, crossing zero (the epoch) during the run
         p.update(cycles=60000, t_rate=1, rate=23e-6, start_index=-20000)

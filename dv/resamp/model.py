@@ -63,26 +63,28 @@ def in_window(m, entries):
 
 
 def run(slots, shadow, entries):
-    """slots: list of dict(n, u, cycle, anchor) for surviving valid slots in order.
-    A slot with anchor set (an anchor pulse or a switch slot) re-anchors on itself.
+    """slots: list of dict(n, u, cycle, anchor, pulse) for surviving valid slots in order.
+    A slot with anchor set (an anchor pulse or a switch slot) re-anchors on itself,
+    and pulse marks an anchor pulse alone.
 
     shadow(cycle) gives the backoff that a commit in that cycle copies into
     entries[frame & 1]. Returns emissions and counts. Each emission: m, base (slot index), mu (2^-16),
     disc, commit, cycle (decision cycle).
     """
     emissions = []
-    counts = dict(skip=0, omit=0, anchor=0, window_error=0)
+    counts = dict(skip=0, omit=0, anchor=0, window_error=0, held=0)
     lost = []  # window samples dropped by a window error
     last_frame = None
     state = "wait"
     anchor_req = True
     m_next = None
     disc = False
-    for slot in slots:
+    for index, slot in enumerate(slots):
+        next_pulse = index + 1 < len(slots) and slots[index + 1].get("pulse", False)
         if slot.get("reset_before"):
             state, anchor_req, m_next, disc = "wait", True, None, False
             last_frame = None
-            counts = dict(skip=0, omit=0, anchor=0, window_error=0)
+            counts = dict(skip=0, omit=0, anchor=0, window_error=0, held=0)
         if slot.get("anchor"):
             anchor_req = True
         u = slot["u"]
@@ -111,7 +113,9 @@ def run(slots, shadow, entries):
             if lag > 0:
                 continue
             state = "run"
-        if lag > 2 or lag < -2:
+        if (lag > 2 or lag < -2) and next_pulse:
+            counts["held"] += 1  # the next slot re-anchors
+        elif lag > 2 or lag < -2:
             m_next = ceil_u + ANCHOR_LEAD
             state, disc = "wait", True
             counts["anchor"] += 1
@@ -128,6 +132,8 @@ def run(slots, shadow, entries):
             else:
                 emit(m_next, True)
                 m_next += 1
+        elif in_window(m_next, entries) and next_pulse:
+            counts["held"] += 1  # the next slot re-anchors
         else:
             if in_window(m_next, entries):
                 counts["window_error"] += 1

@@ -41,6 +41,8 @@ module cup_resamp
   // 2^16 frames, so the tag stays right and the dividend stays below 2^48.
   localparam logic [HALF_INDEX_W-1:0] NEGATIVE_OFFSET = 24'h800100;
   localparam logic [31:0] NEGATIVE_FRAME_START = 32'h8001_0000;
+  localparam int unsigned SPAN_W = 12;  // slots per delay-slope span, log2
+  localparam int unsigned LEAD_W = 21;  // lead to the frame start, whole samples, signed
 
   typedef logic signed [INDEX_W-1:0] index_t;
 
@@ -427,8 +429,10 @@ module cup_resamp
       end else if (state_r == ST_RUN || (tags_ready_r && lag <= 0)) begin
         state_nxt = ST_RUN;
         if (lag > 2 || lag < -2) begin
-          do_anchor = 1'b1;
-          state_nxt = ST_WAIT;
+          if (!win_anchor_r[CENTER-1]) begin
+            do_anchor = 1'b1;
+            state_nxt = ST_WAIT;
+          end
         end else if (lag > 0) begin
           do_skip = 1'b1;
         end else if (lag == 0) begin
@@ -444,6 +448,11 @@ module cup_resamp
             use_prev = 1'b1;
             step     = 2'd1;
           end
+        end else if (window_flag[0] && win_anchor_r[CENTER-1]) begin
+          // An acquisition moves the loop correction a cycle ahead of its
+          // anchor pulse, so the base just before the marked slot sees the
+          // step. It waits for that re-anchor rather than drop a window sample
+          // or re-anchor on its own.
         end else begin
           do_emit  = 1'b1;
           use_prev = 1'b1;
@@ -724,8 +733,80 @@ module cup_resamp
   assign o_anchor_count       = anchor_count_r;
   assign o_window_error_count = window_error_count_r;
 
+  // DELAY SLOPE
+  // The ephemeris delay of every 4,096th valid slot. The difference over the
+  // span is the slope in 2^-28 samples per slot, saturated to 16 bits, which
+  // holds 122 ppm.
+  logic        [SPAN_W-1:0] span_count_r;
+  logic                     span_primed_r;
+  logic                     span_done_r;
+  logic        [      31:0] span_delay_r;  // delay bits 47:16 at the last checkpoint
+  logic signed [      31:0] span_diff_r;
+  logic signed [      23:0] span_slope;
+  logic signed [      15:0] slope_r;
+
+  assign span_slope = 24'(span_diff_r >>> 8);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      span_count_r  <= '0;
+      span_primed_r <= 1'b0;
+      span_done_r   <= 1'b0;
+      slope_r       <= '0;
+    end else begin
+      span_done_r <= 1'b0;
+      if (i_eslot.slot.valid) begin
+        span_count_r <= span_count_r + 1'b1;
+        if (span_count_r == '0) begin
+          span_primed_r <= 1'b1;
+          span_done_r   <= span_primed_r;
+        end
+      end
+      if (span_done_r) begin
+        if (span_slope > 24'sd32767) begin
+          slope_r <= 16'sd32767;
+        end else if (span_slope < -24'sd32768) begin
+          slope_r <= -16'sd32768;
+        end else begin
+          slope_r <= 16'(span_slope);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_eslot.slot.valid && (span_count_r == '0)) begin
+      span_diff_r  <= i_eslot.delay[47:16] - span_delay_r;
+      span_delay_r <= i_eslot.delay[47:16];
+    end
+  end
+
   // PREAMBLE PREDICTION
-  logic [T_W-1:0] preamble_base;
+  // The latest slot's delay is carried to the frame start M by the slope over
+  // the lead M - u, taken in whole samples and counted in steps of 32.
+  logic        [LEAD_W-1:0] lead_r;
+  logic        [      14:0] lead_steps;
+  logic signed [      31:0] extension_r;  // 2^-23 samples
+  logic        [   T_W-1:0] extension_q;
+  logic        [   T_W-1:0] delay_ahead;
+  logic        [   T_W-1:0] preamble_base;
+
+  assign lead_steps  = lead_r[LEAD_W-1] ? '0 : lead_r[LEAD_W-2:5];
+  assign extension_q = T_W'(extension_r >>> 7);
+
+  always_ff @(posedge i_clk) begin
+    lead_r      <= {frame_start_r[4:0], 16'd0} - tx_time[T_FRAC_W+LEAD_W-1:T_FRAC_W];
+    extension_r <= slope_r * $signed({1'b0, lead_steps});
+  end
+
+  cup_resamp_add64 #(
+      .SUBTRACT(1'b0)
+  ) u_delay_ahead (
+      .i_clk(i_clk),
+      .i_a  (delay_sum),
+      .i_b  (extension_q),
+      .o_sum(delay_ahead)
+  );
 
   cup_resamp_add64 #(
       .SUBTRACT(1'b0)
@@ -741,7 +822,7 @@ module cup_resamp
   ) u_preamble (
       .i_clk(i_clk),
       .i_a  (preamble_base),
-      .i_b  (delay_sum),
+      .i_b  (delay_ahead),
       .o_sum(o_preamble_t)
   );
 
