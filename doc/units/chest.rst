@@ -264,6 +264,17 @@ The Wiener set of the pass, the ZC root of the preamble and the backoff of
 the timing discriminator come from ``i_frame_cfg[tag.frame_gen]`` when the
 job starts.
 
+Profile tap
+-----------
+
+``o_prof`` carries the Wiener estimate of every bin of ``o_eq``, in the same
+cycle and order, for the delay profile. Its ``h`` is the interpolated
+estimate rounded to the comb format, before the common-phase rotation and
+the scaling to the symbol, so every pass between two preambles is on the
+comb's scale whatever the symbols' exponents. ``refresh`` is set on every bin
+of a pass whose symbol has pilot phase 3 and that starts while the comb is
+valid and ``i_mode`` is TRACK, which is the ``demap`` condition of that pass.
+
 Wiener interpolation
 --------------------
 
@@ -359,6 +370,8 @@ port                 dir  use
 ``i_coef_*``         in   coefficient memory write port
 ``o_eq``             out  active bins of data symbols with ``y``, ``h``,
                           ``nvar``
+``o_prof``           out  comb-format estimates of the same bins, ``refresh``
+                          on profile symbols
 ``o_finv``           out  preamble product in ACQUIRE and HOLDOVER
 ``o_disc``           out  one per job, ``preamble`` set for a preamble (other
                           fields zero)
