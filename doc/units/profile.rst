@@ -31,7 +31,8 @@ Structure
 * ``cup_profile_power`` forms the tap powers, their sum over the search span
   (the weight ``w_j``) and the frame's accumulated powers ``A(l)``.
 * ``cup_profile_eval`` makes the passes over ``A`` when the frame closes and
-  computes the results.
+  computes the results, with ``cup_profile_centroid`` forming the sums of the
+  first path's neighbourhood.
 * ``cup_profile_corr`` keeps the timing-loop state at the first sample of each
   profile symbol, forms ``c_j`` and the weighted sums of the frame.
 * ``cup_profile_smul`` (a wide value times a 16-bit factor, one 16-bit limb a

@@ -6,5 +6,6 @@ rtl/profile/cup_profile_in.sv
 rtl/profile/cup_profile_fft.sv
 rtl/profile/cup_profile_power.sv
 rtl/profile/cup_profile_corr.sv
+rtl/profile/cup_profile_centroid.sv
 rtl/profile/cup_profile_eval.sv
 rtl/profile/cup_profile.sv

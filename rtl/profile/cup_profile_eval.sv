@@ -322,89 +322,35 @@ module cup_profile_eval
   // CENTROID
   // q = max(A - f, 0) is cut to CENTROID_W significant bits of A_max - f, so
   // the sums stay within 32 bits.
-  localparam int unsigned SHIFT_W = 6;
-  logic [SHIFT_W-1:0] shift_r;
-  logic [LANE_W:0] q_low_r;
-  logic q_high_valid_r;
-  logic signed [ACC_W:0] q_full_r;
-  logic q_cut_pending_r;
-  logic [CENTROID_W-1:0] q_cut_r;
-  logic q_cut_valid_r;
-  logic signed [3:0] offset_r[3];
-  logic [CENTROID_W+2:0] moment_r;
-  logic moment_negative_r;
-  logic moment_valid_r;
-  logic [CENTROID_SUM_W-1:0] centroid_sum_r;
-  logic signed [CENTROID_SUM_W-1:0] centroid_moment_r;
-  logic [ACC_W-1:0] q_shifted;
-  logic [3:0] offset_magnitude;
+  logic [CUT_SHIFT_W-1:0] shift_r;
+  logic centroid_busy;
+  logic [CENTROID_SUM_W-1:0] centroid_sum;
+  logic signed [CENTROID_SUM_W-1:0] centroid_moment;
 
-  function automatic logic [SHIFT_W-1:0] cut_shift(acc_t value);
-    logic [SHIFT_W-1:0] amount;
+  function automatic logic [CUT_SHIFT_W-1:0] cut_shift(acc_t value);
+    logic [CUT_SHIFT_W-1:0] amount;
     amount = '0;
     for (int bit_index = CENTROID_W; bit_index < ACC_W; bit_index++) begin
       if (value[bit_index]) begin
-        amount = SHIFT_W'(bit_index - CENTROID_W + 1);
+        amount = CUT_SHIFT_W'(bit_index - CENTROID_W + 1);
       end
     end
     return amount;
   endfunction
 
-  assign q_shifted = ACC_W'(q_full_r) >> shift_r;
-  assign offset_magnitude = offset_r[2] < 0 ? 4'(-offset_r[2]) : 4'(offset_r[2]);
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || (state_r == ST_IDLE)) begin
-      q_high_valid_r <= 1'b0;
-      q_cut_pending_r <= 1'b0;
-      q_cut_valid_r <= 1'b0;
-      moment_valid_r <= 1'b0;
-      centroid_sum_r <= '0;
-      centroid_moment_r <= '0;
-    end else begin
-      q_high_valid_r  <= state_r == ST_CENTROID && first_cycle;
-      q_cut_pending_r <= q_high_valid_r;
-      q_cut_valid_r   <= q_cut_pending_r;
-      moment_valid_r  <= q_cut_valid_r;
-      if (state_r == ST_CENTROID && first_cycle) begin
-        q_low_r <= {1'b0, value_r[LANE_W-1:0]} - {1'b0, floor_r[LANE_W-1:0]};
-        offset_r[0] <= 4'(value_lambda_r - path_r);
-      end
-      if (q_high_valid_r) begin
-        q_full_r <= {
-          {1'b0, value_r[ACC_W-1:LANE_W]} - {1'b0, floor_r[ACC_W-1:LANE_W]} -
-              (LANE_W + 1)'(q_low_r[LANE_W]),
-          q_low_r[LANE_W-1:0]
-        };
-        offset_r[1] <= offset_r[0];
-      end
-      if (q_cut_pending_r) begin
-        if (q_full_r < 0) begin
-          q_cut_r <= '0;
-        end else if (q_shifted >= ACC_W'(1 << CENTROID_W)) begin
-          q_cut_r <= '1;
-        end else begin
-          q_cut_r <= CENTROID_W'(q_shifted);
-        end
-        offset_r[2] <= offset_r[1];
-      end
-      if (q_cut_valid_r) begin
-        case (offset_magnitude)
-          4'd1: moment_r <= (CENTROID_W + 3)'(q_cut_r);
-          4'd2: moment_r <= (CENTROID_W + 3)'(q_cut_r) << 1;
-          4'd3: moment_r <= ((CENTROID_W + 3)'(q_cut_r) << 1) + (CENTROID_W + 3)'(q_cut_r);
-          4'd4: moment_r <= (CENTROID_W + 3)'(q_cut_r) << 2;
-          default: moment_r <= '0;
-        endcase
-        moment_negative_r <= offset_r[2] < 0;
-        centroid_sum_r <= centroid_sum_r + CENTROID_SUM_W'(q_cut_r);
-      end
-      if (moment_valid_r) begin
-        centroid_moment_r <= moment_negative_r ? centroid_moment_r - CENTROID_SUM_W'(moment_r) :
-            centroid_moment_r + CENTROID_SUM_W'(moment_r);
-      end
-    end
-  end
+  cup_profile_centroid u_centroid (
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .i_clear (state_r == ST_IDLE),
+      .i_valid (state_r == ST_CENTROID && first_cycle),
+      .i_value (value_r),
+      .i_floor (floor_r),
+      .i_offset(4'(value_lambda_r - path_r)),
+      .i_shift (shift_r),
+      .o_busy  (centroid_busy),
+      .o_sum   (centroid_sum),
+      .o_moment(centroid_moment)
+  );
 
   // RESULT REGISTERS
   logic [KEPT_SUM_W-1:0] kept_sum;
@@ -445,8 +391,8 @@ module cup_profile_eval
 
   assign floor_done = state_r == ST_FLOOR && scan_drained && !process_r;
   assign kept_done = state_r == ST_KEPT && scan_drained && !process_r && !kept_carry_pending_r;
-  assign centroid_done = state_r == ST_CENTROID && scan_drained && !process_r && !q_high_valid_r &&
-      !q_cut_pending_r && !q_cut_valid_r && !moment_valid_r;
+  assign centroid_done = state_r == ST_CENTROID && scan_drained && !process_r && !first_cycle &&
+      !centroid_busy;
 
   always_comb begin
     mul_start = 1'b0;
@@ -477,9 +423,9 @@ module cup_profile_eval
         mul_factor  = 16'(kept_count_r);
       end
       ST_KEPT_HIGH: begin
-        div_start = centroid_sum_r != '0;
-        div_dividend = 64'(centroid_moment_r < 0 ? 32'(-centroid_moment_r) : centroid_moment_r) << 17;
-        div_divisor = 31'(centroid_sum_r) + 31'(centroid_sum_r << 1);
+        div_start = centroid_sum != '0;
+        div_dividend = 64'(centroid_moment < 0 ? 32'(-centroid_moment) : centroid_moment) << 17;
+        div_divisor = 31'(centroid_sum) + 31'(centroid_sum << 1);
       end
       ST_PATH_MUL: begin
         mul_start  = wait_r != '0;
@@ -589,12 +535,12 @@ module cup_profile_eval
             kept_power_low_r[KEPT_LOW_W-1:0]
           };
           fraction_r <= '0;
-          state_r <= (centroid_sum_r != '0) ? ST_CENTROID_DIV : ST_PATH_MUL;
+          state_r <= (centroid_sum != '0) ? ST_CENTROID_DIV : ST_PATH_MUL;
           wait_r <= 4'd1;
         end
         ST_CENTROID_DIV: begin
           if (div_done) begin
-            fraction_r <= signed_q16(centroid_moment_r < 0, div_quotient);
+            fraction_r <= signed_q16(centroid_moment < 0, div_quotient);
             state_r <= ST_PATH_MUL;
             wait_r <= 4'd1;
           end

@@ -35,6 +35,7 @@ package cup_profile_pkg;
   localparam int unsigned FLOOR_SHIFT = 26;
   localparam int unsigned TWO_THIRDS = 2796203;  // 2/3 * 2^22
   localparam int unsigned CENTROID_W = 24;  // significant bits kept for the centroid
+  localparam int unsigned CUT_SHIFT_W = 6;
 
   // PROFILE COUNT
   localparam int unsigned COUNT_W = 8;
