@@ -99,8 +99,27 @@ top_reset_acq          datapath reset and disable in mid-acquisition, with a
                        register access in the first cycle after each
 top_cfo_rate,          residual CFO at 10 dB with a 30 kHz ephemeris error,
 top_cfo_norate         with and without a predicted Doppler rate
-top_timing_*           frame arrival against the power centroid under 23 ppm
+top_timing_*           frame arrival against the first path under 23 ppm
                        drift, with an echo, from a pull-in, and at 10 dB
+top_arrival_echo*      a -6 dB echo 40 samples late at 10 dB, and 200 and 450
+                       samples late at 25 dB with the default backoff
+top_arrival_rate_error a 30 kHz Doppler error with the ephemeris delay rate
+                       1.5 ppm off, which the timing loop's rate must follow
+top_arrival_offset_    no acquisition, so the first profile result steps the
+step                   loop offset b from 0 to the echo's slope bias
+top_arrival_switch,    a satellite switch and a datapath reset at symbol 60,
+top_arrival_reset_dp   which clear the frame's profiles: no arrival
+top_arrival_no_tap     a frame blocked without noise from symbol 3, whose
+                       profiles are zero: no kept tap and no arrival
+top_arrival_fl_lol     a CPE loss-of-lock threshold below the CPE noise at
+                       25 dB: the frequency loop's loss of lock enters
+                       HOLDOVER
+top_arrival_outside    an echo kept 517 samples after the window start:
+                       OUTSIDE and a timing loss of lock
+top_arrival_snr10_*,   (``make test-long``) five jobs each of the one-path
+top_arrival_echo40_*   10 dB case and the 40-sample echo at 10 dB, pooled by
+                       ``top_arrival_pool_snr10`` and
+                       ``top_arrival_pool_echo40``
 top_evm_loops_*        EVM with the loops closed, at 10 and 25 dB
 top_switch_*           beam and satellite switches mid-symbol, exactly at
                        the minimum lead and one cycle late, a full table, a
@@ -133,8 +152,9 @@ target                     measured by                          limit           
 =========================  ===================================  ==============  =======================
 residual CFO after lock    truth minus ephemeris minus loop,    200 Hz RMS      ``top_cfo_rate``,
                            every symbol in TRACK after settling                 ``top_cfo_norate``
-frame timing               ``MET_ARRIVAL`` of every frame in    1/16 sample     ``top_timing_*``
-                           TRACK against the centroid arrival   RMS
+frame timing               ``MET_ARRIVAL`` of every frame in    1/16 sample     ``top_timing_*``,
+                           TRACK with ARRIVAL_VALID against     RMS             ``top_arrival_*``,
+                           the first-path arrival                               ``top_arrival_pool_*``
 FFT window                 every path inside the CP on every    always          every chain test
                            symbol in SYNC and TRACK
 beam and satellite         the first changed sample of every    0 samples,      ``top_switch_*``
@@ -142,6 +162,34 @@ switches                   quantity against the commanded T,    LLRs by the
                            then the LLRs against the model      second frame
 equalized EVM              against the floating-point model     0.5 dB          ``top_evm_*``
 =========================  ===================================  ==============  =======================
+
+Frame arrival
+~~~~~~~~~~~~~
+
+The truth of frame F's arrival is the receive time of TX sample 589,824 F
+through the channel's first path. When a case is generated, the reference
+model builds the noiseless tapered profile of each link's taps (the
+specification's section "Delay profile", with the path delays taken B
+samples into the window) and finds its first path with the case's
+``PROF_THRESHOLD``. The testbench maps the TX sample through the link's
+orbit delay, which carries the drift, plus that first path. Paths closer
+than the profile resolves are therefore judged as the block sees them, and
+for a single path the first path is the path itself to within 1/1,000
+sample.
+
+* The checker compares ``MET_ARRIVAL`` of every metric set latched in TRACK
+  with ARRIVAL_VALID set against the truth, and reports the RMS, the mean
+  and the worst error. A set without ARRIVAL_VALID must read 0 in both
+  halves.
+* The reference receiver runs the same profile, weights and corrections on
+  the block's input. Each frame's arrival must lie within 0.02 samples of
+  the model's, and ARRIVAL_VALID and OUTSIDE must agree with the model's
+  whenever both counted the same number of profiles.
+* Every symbol's FFT window in SYNC and TRACK is checked against the first
+  path and the last tap of the link, so no path may leave the prefix.
+* The statistics over at least 12 frames come from jobs of four frames,
+  whose errors ``dv/top/pool_arrival.py`` pools. A job or a pool without an
+  arrival figure fails.
 
 The invariants of the requirements are checked as follows. Every input
 sample is consumed or counted as dropped: an assertion in ``cup_ingest``, a
