@@ -71,8 +71,8 @@ has one scale.
 =====================  ========================================================
 quantity               format
 =====================  ========================================================
-taper ``v(m)``         unsigned Q1.15 table of 534 entries,
-                       ``rtl/profile/gen/gen_taper.py``
+taper ``v(m)``         unsigned Q1.15 table, ``rtl/profile/gen/gen_taper.py``,
+                       zero above ``m = 533`` up to its 1,024 entries
 transform input        ``round(8 v H)``, 20-bit components
 transform stages       each stage halves its sums and rotated differences,
                        twiddles Q1.14 from the FFT's quarter-wave table
@@ -186,8 +186,18 @@ Every stage holds at most one 16 x 16 product or one add of 33 bits, with
 these exceptions: the DC fill adds two 33-bit products and a rounding
 constant in one stage, the correction sums pass a 32-way table select and a
 barrel shift ahead of a 31-bit add, and the shift amounts of the centroid and
-the weights come from 40- and 54-bit priority encoders. The unit has not yet
-been synthesized alone.
+the weights come from 40- and 54-bit priority encoders.
+
+Synthesized alone at the ASAP7 slow corner with the unit constraints
+(``syn/cup_unit.sdc``), the unit has 42,413 cells, 8,189 of them registers,
+and an area of 36,206 um^2 beside its macros. The clock is met with 47 ps to
+spare by the layout estimate, and synthesis reports about 980 ps to spare in
+a build for speed. The latest path is the moment sum of the centroid. We ran
+``make synth`` with ``SYN_TOP=cup_profile``, ``SYN_SDC=syn/cup_unit.sdc`` and
+a file list of the shared package, the RAM wrapper, the FFT's twiddle
+package and ``rtl/profile/cup_profile.f``. The elaboration check of
+``make elab`` on the same list finds no latch, loop, or undriven or multiply
+driven net.
 
 RAM
 ---

@@ -79,6 +79,7 @@ module cup_profile_in
   cplx16_t h1_r;
   logic [ENTRY_W-1:0] entry1_r;
   logic [ENTRY_W-1:0] magnitude1;
+  logic [9:0] taper_index;
   logic [LOG2-1:0] point1;
   cplx16_t h2_r;
   logic [LOG2-1:0] point2_r;
@@ -95,6 +96,7 @@ module cup_profile_in
     end
   end
 
+  assign taper_index = magnitude1[9:0];
   assign magnitude1 = (entry1_r >= ENTRY_W'(DC_ENTRY)) ? entry1_r - ENTRY_W'(DC_ENTRY) :
       ENTRY_W'(DC_ENTRY) - entry1_r;
   assign point1 = (entry1_r >= ENTRY_W'(DC_ENTRY)) ? LOG2'(entry1_r - ENTRY_W'(DC_ENTRY)) :
@@ -105,7 +107,7 @@ module cup_profile_in
     entry1_r <= entry_r;
     h2_r <= h1_r;
     point2_r <= point1;
-    taper2_r <= TAPER[magnitude1[9:0]];
+    taper2_r <= TAPER[taper_index];
     product_re3_r <= $signed(h2_r.i) * $signed({1'b0, taper2_r}) + 33'sd2048;
     product_im3_r <= $signed(h2_r.q) * $signed({1'b0, taper2_r}) + 33'sd2048;
     point3_r <= point2_r;
