@@ -215,19 +215,19 @@ module cup_eq
   assign nvar_d3 = nvar_r[2];
 
   // LLR SCALE
-  logic [SCALE_W-1:0] scale;
-  logic signed [SCALE_W:0] scale_negated;
+  logic [SCALE_GROUPS-1:0][SCALE_W:0] scale_i;
+  logic [SCALE_GROUPS-1:0][SCALE_W:0] scale_q;
   logic signed [NEXP_W+1:0] scale_exponent;
   logic [2:0][SR_W-1:0] final_shift_r;
 
   cup_eq_scale u_scale (
-      .i_clk          (i_clk),
-      .i_nvar         (nvar_r0),
-      .i_llr_scale    (llr_scale_r0),
-      .i_modulation   (info_r0.modulation),
-      .o_scale        (scale),
-      .o_scale_negated(scale_negated),
-      .o_exponent     (scale_exponent)
+      .i_clk       (i_clk),
+      .i_nvar      (nvar_r0),
+      .i_llr_scale (llr_scale_r0),
+      .i_modulation(info_r0.modulation),
+      .o_scale_i   (scale_i),
+      .o_scale_q   (scale_q),
+      .o_exponent  (scale_exponent)
   );
 
   // Final shift = SR_BASE + nvar exponent - scale exponent - normalization shift
@@ -249,8 +249,6 @@ module cup_eq
     modulation_d5 <= modulation_r[3];
   end
 
-  // The Q dimension takes the negated scale, which synthesis cannot merge with
-  // the scale register, so each register loads the multipliers of one dimension.
   cup_eq_llr_dim #(
       .NEGATED(1'b0)
   ) u_llr_i (
@@ -258,7 +256,7 @@ module cup_eq
       .i_uf        (uf_i_r5),
       .i_wp        (wp_r5),
       .i_modulation(modulation_d5),
-      .i_scale     ($signed({1'b0, scale})),
+      .i_scale     (scale_i),
       .i_shift     (final_shift_r[2]),
       .o_llr       (llr_i)
   );
@@ -270,7 +268,7 @@ module cup_eq
       .i_uf        (uf_q_r5),
       .i_wp        (wp_r5),
       .i_modulation(modulation_d5),
-      .i_scale     (scale_negated),
+      .i_scale     (scale_q),
       .i_shift     (final_shift_r[2]),
       .o_llr       (llr_q)
   );

@@ -3,13 +3,13 @@ module cup_eq_scale
   import cup_pkg::*;
   import cup_eq_pkg::*;
 (
-    input  logic                          i_clk,
-    input  logic        [     NVAR_W-1:0] i_nvar,
-    input  logic        [LLR_SCALE_W-1:0] i_llr_scale,
-    input  mod_e                          i_modulation,
-    output logic        [    SCALE_W-1:0] o_scale,          // ten stages after the inputs
-    output logic signed [      SCALE_W:0] o_scale_negated,
-    output logic signed [     NEXP_W+1:0] o_exponent        // nvar exponent minus scale exponent
+    input logic i_clk,
+    input logic [NVAR_W-1:0] i_nvar,
+    input logic [LLR_SCALE_W-1:0] i_llr_scale,
+    input mod_e i_modulation,
+    output logic [SCALE_GROUPS-1:0][SCALE_W:0] o_scale_i,  // ten stages after the inputs
+    output logic [SCALE_GROUPS-1:0][SCALE_W:0] o_scale_q,  // negated
+    output logic signed [NEXP_W+1:0] o_exponent  // nvar exponent minus scale exponent
 );
 
   localparam int unsigned WEIGHT_W = LLR_SCALE_W + AMP_W;
@@ -44,6 +44,15 @@ module cup_eq_scale
   logic [AMP_W-1:0] amp_r1;
   logic [LLR_SCALE_W-1:0] llr_scale_r1;
   logic [WEIGHT_W-1:0] weight_r2;
+
+  mod_e modulation_r[1:9];
+
+  always_ff @(posedge i_clk) begin
+    modulation_r[1] <= i_modulation;
+    for (int i = 2; i <= 9; i++) begin
+      modulation_r[i] <= modulation_r[i-1];
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     amp_r1       <= amplitude(i_modulation);
@@ -145,22 +154,37 @@ module cup_eq_scale
   /* verilator lint_off UNUSEDSIGNAL */
   logic [S1_W+SCALE_W-2:0] s1_padded;  // bits above the mantissa are zero
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [SCALE_W-1:0] scale_r10;
-  logic signed [SCALE_W:0] scale_negated_r10;
+  logic signed [SCALE_W:0] scale;
+  logic upper_used;
   logic signed [EXP_W-1:0] exponent_r10;
 
   assign s1_padded = {s1_r9, (SCALE_W - 1)'(0)} >> s1_msb_r9;
+  assign scale = zero_r9 ? '0 : $signed({1'b0, s1_padded[SCALE_W-1:0]});
+  assign upper_used = modulation_r[9] == MOD_64QAM || modulation_r[9] == MOD_256QAM;
 
   // A zero weight (llr_scale 0 or no modulation) gives a zero scale, and the
   // exponent is held at zero so that the final shift stays in range.
   always_ff @(posedge i_clk) begin
-    scale_r10    <= zero_r9 ? '0 : s1_padded[SCALE_W-1:0];
-    scale_negated_r10 <= zero_r9 ? '0 : -$signed({1'b0, s1_padded[SCALE_W-1:0]});
     exponent_r10 <= zero_r9 ? '0 : EXP_W'(exp_r9 - $signed((EXP_W + 1)'(s1_msb_r9)));
   end
 
-  assign o_scale    = scale_r10;
-  assign o_scale_negated = scale_negated_r10;
+  // DEMAPPER COPIES
+  // Each dimension and pair of LLR bits takes a scale register of its own. The
+  // Q dimension gets the negated scale, and bits 2 and 3 a scale that is zero
+  // below 64-QAM, where their lines are zero anyway. Synthesis cannot join
+  // registers that differ, so each one loads the multipliers of two LLR bits.
+  logic [SCALE_GROUPS-1:0][SCALE_W:0] scale_i_r10;
+  logic [SCALE_GROUPS-1:0][SCALE_W:0] scale_q_r10;
+
+  always_ff @(posedge i_clk) begin
+    scale_i_r10[0] <= scale;
+    scale_q_r10[0] <= -scale;
+    scale_i_r10[1] <= upper_used ? scale : '0;
+    scale_q_r10[1] <= upper_used ? -scale : '0;
+  end
+
+  assign o_scale_i  = scale_i_r10;
+  assign o_scale_q  = scale_q_r10;
   assign o_exponent = exponent_r10;
 
 endmodule
