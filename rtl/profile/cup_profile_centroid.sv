@@ -17,6 +17,7 @@ module cup_profile_centroid
 );
 
   localparam int unsigned SUM_W = 32;
+  localparam logic [SUM_W-1:0] SUM_LIMIT = 9 << CENTROID_W;
 
   // q = max(A - f, 0), low lane then high lane
   logic [LANE_W:0] low_r;
@@ -33,10 +34,10 @@ module cup_profile_centroid
   logic [SUM_W-1:0] sum_r;
   logic signed [SUM_W-1:0] total_moment_r;
   logic [ACC_W-1:0] shifted;
-  logic [3:0] offset_magnitude;
+  logic signed [3:0] offset_magnitude;
 
   assign shifted = ACC_W'(q_r) >> i_shift;
-  assign offset_magnitude = offset_r[2] < 0 ? 4'(-offset_r[2]) : 4'(offset_r[2]);
+  assign offset_magnitude = (offset_r[2] < 0) ? -offset_r[2] : offset_r[2];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
@@ -106,7 +107,7 @@ module cup_profile_centroid
   a_offset_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> i_offset >= -4 && i_offset <= 4);
   a_sum_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_busy |-> sum_r < 32'(9 << CENTROID_W));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_busy |-> sum_r < SUM_LIMIT);
 `endif
 
 endmodule

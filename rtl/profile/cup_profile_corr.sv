@@ -169,6 +169,7 @@ module cup_profile_corr
   logic [47:0] term_r;
   logic [30:0] sum_w_r;
   logic [31:0] take_product;
+  logic signed [31:0] rate_magnitude;
 
   function automatic logic [SHIFT_W-1:0] cut_shift(logic [TOTAL_W-1:0] value);
     logic [SHIFT_W-1:0] amount;
@@ -182,6 +183,7 @@ module cup_profile_corr
   endfunction
 
   assign total = {total_high_r, total_low_r[TOTAL_LOW_W-1:0]};
+  assign rate_magnitude = (take_r.rate < 0) ? -take_r.rate : take_r.rate;
   assign entry_code = {
     ~correction_r[index_r[INDEX_W-1:0]][31], correction_r[index_r[INDEX_W-1:0]][30:0]
   };
@@ -190,7 +192,7 @@ module cup_profile_corr
 
   always_comb begin
     mul_start  = 1'b0;
-    mul_value  = 64'(take_r.rate < 0 ? 32'(-take_r.rate) : take_r.rate);
+    mul_value  = 64'(rate_magnitude);
     mul_factor = 16'(take_r.updates);
     if (state_r == ST_IDLE && take_pending_r) begin
       mul_start = 1'b1;

@@ -326,6 +326,9 @@ module cup_profile_eval
   logic centroid_busy;
   logic [CENTROID_SUM_W-1:0] centroid_sum;
   logic signed [CENTROID_SUM_W-1:0] centroid_moment;
+  logic signed [CENTROID_SUM_W-1:0] moment_magnitude;
+
+  assign moment_magnitude = (centroid_moment < 0) ? -centroid_moment : centroid_moment;
 
   function automatic logic [CUT_SHIFT_W-1:0] cut_shift(acc_t value);
     logic [CUT_SHIFT_W-1:0] amount;
@@ -424,7 +427,7 @@ module cup_profile_eval
       end
       ST_KEPT_HIGH: begin
         div_start = centroid_sum != '0;
-        div_dividend = 64'(centroid_moment < 0 ? 32'(-centroid_moment) : centroid_moment) << 17;
+        div_dividend = 64'(moment_magnitude) << 17;
         div_divisor = 31'(centroid_sum) + 31'(centroid_sum << 1);
       end
       ST_PATH_MUL: begin

@@ -101,8 +101,8 @@ module cup_profile_fft
   assign first_word = ((WORD_W'(pair) & ~low_mask) << 1) | (WORD_W'(pair) & low_mask);
   assign read_addr = final_stage ? count_r : (second ? (first_word | span_words) : first_word);
   assign half_mask = (LOG2'(span_words) << 1) - 1'b1;
-  assign angle_low = ANGLE_W'((LOG2'({first_word, 1'b0}) & half_mask)) << (stage_r + 1'b1);
-  assign angle_high = ANGLE_W'((LOG2'({first_word, 1'b1}) & half_mask)) << (stage_r + 1'b1);
+  assign angle_low = ANGLE_W'({first_word, 1'b0} & half_mask) << (stage_r + 1'b1);
+  assign angle_high = ANGLE_W'({first_word, 1'b1} & half_mask) << (stage_r + 1'b1);
 
   // BANKS
   logic src_bank;

@@ -99,8 +99,8 @@ module cup_profile_in
   assign taper_index = magnitude1[9:0];
   assign magnitude1 = (entry1_r >= ENTRY_W'(DC_ENTRY)) ? entry1_r - ENTRY_W'(DC_ENTRY) :
       ENTRY_W'(DC_ENTRY) - entry1_r;
-  assign point1 = (entry1_r >= ENTRY_W'(DC_ENTRY)) ? LOG2'(entry1_r - ENTRY_W'(DC_ENTRY)) :
-      LOG2'(entry1_r + ENTRY_W'(NEG_BASE));
+  assign point1 = (entry1_r >= ENTRY_W'(DC_ENTRY)) ? entry1_r - ENTRY_W'(DC_ENTRY) :
+      entry1_r + ENTRY_W'(NEG_BASE);
 
   always_ff @(posedge i_clk) begin
     h1_r <= i_prof.h;
@@ -277,8 +277,8 @@ module cup_profile_in
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> i_prof.valid && i_prof.first);
   a_bin_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      bin_in |-> i_prof.bin == ((a_r < A_W'(ACTIVE_HALF)) ? BIN_W'(a_r + A_W'(FFT_N - ACTIVE_HALF)) :
-      BIN_W'(a_r - A_W'(ACTIVE_HALF - 1))));
+      bin_in |-> i_prof.bin == ((a_r < A_W'(ACTIVE_HALF)) ? a_r + A_W'(FFT_N - ACTIVE_HALF) :
+      a_r - A_W'(ACTIVE_HALF - 1)));
   a_last_bin :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       bin_in && i_prof.last |-> a_r == A_W'(ACTIVE_BINS - 1));
