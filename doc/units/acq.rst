@@ -3,8 +3,9 @@ Acquisition
 
 The acquisition unit (``cup_acq``) finds the preamble that the resampler
 predicts, measures the residual CFO on the derotated stream and the channel's
-power centroid on the preamble estimate, and hands both to the tracking loops
-as corrections. The algorithm and the result it must give are defined in the
+first path on the preamble's impulse response, and hands both to the
+tracking loops as corrections. It also reports the timing loop's offset
+``b``, the preamble's 12-bin slope less the first path. The algorithm and the result it must give are defined in the
 waveform specification (section "Arrival time and acquisition"). This note
 covers the implementation, its fixed-point formats and where it departs from
 floating point.
@@ -16,7 +17,7 @@ Structure
 
    i_eslot --> cup_acq_corr (two delay lines, running P and R) --> cup_acq_plateau (gate, best point)
    i_finv  --> cup_acq_disc (12-bin phase-slope sum S) ----------------------+
-   i_bin   --> cup_acq_cir (peak, neighbours, total power, power RAM) -------+--> post: CORDIC,
+   i_bin   --> cup_acq_cir (peak, total power, power RAM, first path) -------+--> post: CORDIC,
                                                                                  divider, sine,
                                                                                  tests, timing
                                                                                  --> o_result
@@ -31,7 +32,7 @@ Structure
 * ``cup_acq_cir`` takes one copy of each of the 2,048 lags of the inverse
   block, tracks the peak inside the lag window and the total power, writes
   every lag power into a RAM and reads the two neighbours of the peak once
-  the block has passed.
+  the block has passed. It then scans the RAM for the first path (below).
 * ``cup_acq_cordic`` (vectoring, 20 micro-rotations), ``cup_acq_sine``
   (rotation, 16 micro-rotations) and ``cup_acq_div`` (restoring, one
   quotient bit per cycle) serve the post-processing in ``cup_acq``.
@@ -56,8 +57,9 @@ An attempt runs while ``i_mode`` is ACQUIRE or HOLDOVER.
 4. The next complete inverse block on ``i_bin`` gives the peak, its
    neighbours, the total power, the backoff (from
    ``i_frame_cfg[tag.frame_gen]`` at the first bin) and the frame number.
-5. 37 cycles of post-processing later ``o_result`` pulses, ok or fail, and
-   the unit waits for the next prediction.
+5. The first-path scan reads the lag powers, and 41 cycles of
+   post-processing later ``o_result`` pulses, ok or fail. The unit then waits
+   for the next prediction.
 
 Blocks that start before their step is reached are ignored, as are forward
 bins. An attempt that has not received both blocks 65,535 cycles after its
@@ -70,6 +72,29 @@ change in the cycle before the result pulse suppresses it. The pulse itself is
 not taken back by an abort in its own cycle. After an abort the unit waits for
 a prediction more than 512 samples ahead, which after a switch is normally
 the next frame's.
+
+First path and offset
+---------------------
+
+Once the peak ``l_p`` and its neighbours are known, the unit reads the lag
+powers in increasing ``lambda`` from ``-W`` up to ``lambda(l_p)``, one per
+cycle, and compares each as ``p * 2^16 >= ACQ_FP_THRESHOLD * p0``. The first
+pass is ``l_e``. The peak itself always passes, so the scan takes at most
+``W + lambda(l_p) + 1`` reads. It then reads the six lags ``l_e - 1`` to
+``l_e + 4`` and picks the path tap ``l_f``, the largest of ``l_e`` to
+``l_e + 3`` (the earliest on a tie, ``l_p`` when it is among them), with its
+two neighbours. The three-point interpolation runs on these powers.
+
+* ``o_result.timing`` is ``lambda(l_f) + d`` in Q24.40, with ``d`` in steps of
+  1/256 sample.
+* ``o_result.offset`` is ``wrap(tau_p - B - lambda(l_f) - d)`` in Q24.40 with
+  16 fraction bits filled. ``tau_p`` is the slope delay from the CORDIC angle
+  of ``S`` plus the leakage term, in Q16.16, and any turn of the slope is
+  removed by the wrap. The wrap subtracts ``k`` periods of 22,369,621
+  (4096/12 samples in Q16.16, rounded), ``k`` from the value times 3/2^26,
+  and then at most one more period.
+
+The timing does not depend on the slope, which only sets ``b``.
 
 Fixed-point formats
 -------------------
@@ -94,9 +119,10 @@ interpolation           powers shifted so the peak has 16 bits, quotient with
                         8 fraction bits, clamped to +-1/2
 CORDIC angle            units of 3 * 2^-24 cycles
 ``o_result.cfo``        3 * angle * 2^13 (2^-48 cycles per sample)
-``o_result.timing``     Q24.40, from a table of j * 4096 / 12 samples minus the
-                        angle times 2^26, plus the leakage term, wrapped to
-                        +-1,024 samples
+``o_result.timing``     Q24.40, lag and fraction, within +-1,024 samples
+``o_result.offset``     Q24.40, from Q16.16 within +-170.7 samples
+first-path test         ``p * 2^16`` against ``thr * p0``, 48 bits, compared in
+                        two halves
 leakage phase           ``6u / 1601`` cycles as ``6u * round(2^32 / 1601)``
                         modulo 2^32, then 24 bits
 leakage term            ``eps`` in Q1.15, weights in 2^-12 samples, sines with
@@ -119,9 +145,9 @@ Departures from floating point
 * The candidate arrival is ``T(n) - 4095`` rather than ``T(n - 4095)``. The
   two differ by the time-base rate error over 4,095 samples, below 0.3
   samples at 73 ppm.
-* Over all unit tests the CFO was within 3.3e-4 subcarrier (32 Hz) and the
-  timing within 0.005 samples of the floating-point reference on the same
-  streams.
+* Over all unit tests the CFO was within 2.5e-4 subcarrier and the timing
+  and offset within 0.006 samples of the reference model on the same streams
+  (``make test-acq``).
 
 Ports
 -----
@@ -136,7 +162,7 @@ port                dir  use
 ``i_frame_cfg``     in   backoff of the preamble's frame generation
 ``i_mode``          in   attempts in ACQUIRE and HOLDOVER
 ``i_abort``         in   switch applied: abandon the attempt
-``i_cfg``           in   window, thresholds, agreement tolerance
+``i_cfg``           in   window, thresholds, agreement tolerance, first-path threshold
 ``o_result``        out  one pulse per completed attempt
 ``o_status``        out  BUSY, LAST_OK, CFO, TIMING and the two counts
 ==================  ===  =========================================================
@@ -150,13 +176,13 @@ counts saturate and are cleared by the datapath reset.
 Latency and budget
 ------------------
 
-The unit adds 48 cycles after the last inverse bin. With the FFT and the
-channel estimator in the loop (``acq_chain``) the result came 22,662 to
-22,707 cycles after the predicted end of the preamble, under 4 % of a
-frame. Nearly all of it belongs to the FFT, which releases the preamble only
-when the next window pushes it out, and to the channel estimator. The
-testbench's own stream model, which releases it 4,144 cycles after the
-window, gives 20,526 to 20,712 cycles.
+The unit adds the first-path scan and 52 cycles after the last inverse bin,
+at most about 2,060 cycles with ``W = 1000``. With the FFT and the channel
+estimator in the loop (``acq_chain``) the result came 69 to 1,972 cycles
+after the last inverse bin and 22,723 to 24,586 cycles after the predicted
+end of the preamble, about 4 % of a frame. Most of the latency from the preamble belongs to the FFT, which releases the
+preamble only when the next window pushes it out, and to the channel
+estimator.
 
 SRAM
 ----
@@ -190,9 +216,11 @@ streams from the formats of their unit notes with NumPy (block exponent,
 bit-reversed order, ``Hp = Y conj(X_0) / 2``). ``tb_acq_chain`` instead
 feeds the TX-grid samples to the real ``cup_fft`` and ``cup_chest`` and
 records the streams they produce for the reference. The checker
-``dv/acq/check.py`` runs the floating-point reference ``dv/acq/model.py`` on
-the same streams and compares every result with it (ok exactly, CFO within
-1e-3 subcarrier, timing within 0.02 samples) and with the channel truth. The
+``dv/acq/check.py`` runs the detection tests of ``dv/acq/model.py`` and the
+first path, slope and offset functions of the reference model
+(``cupref.acq``) on the same streams, and compares every result with them (ok
+exactly, CFO within 1e-3 subcarrier, timing and offset within 0.02 samples,
+the offset modulo its period) and with the channel truth. The
 testbench checks the status against each result. Every run starts from a
 random register state. In simulation the correlator also recomputes ``P``
 and ``2R`` from a sample history every 1,024 samples and asserts that the
@@ -207,8 +235,7 @@ test                stimulus                                       truth limits
                     HOLDOVER, ACQ_WINDOW 1,023 taken as 1,000
 ``acq_window``      W of 300 and a tolerance of 8, preambles       fail outside
                     just inside and well outside the window        the window
-``acq_multipath``   -6 dB echo 40 samples late, against the        see below
-                    power centroid
+``acq_multipath``   -6 dB echo 40 samples late                     see below
 ``acq_pattern``     stronger 2,048-periodic pattern with another   fail, or the
                     CFO whose plateau lies in the gate ahead of    preamble's own
                     the preamble                                   values
@@ -224,30 +251,33 @@ test                stimulus                                       truth limits
 ``acq_chain``       FFT and channel estimator in the loop, CFO     see below
                     up to 25 kHz, echo, 900 samples late,
                     HOLDOVER, noise
+``acq_first_path``  B of 32, first path 6 dB below the peak 40     see below
+                    samples ahead, a -16.5 dB early path under
+                    the threshold, paths 4 and 1.5 samples apart,
+                    an echo 300 samples late
 ==================  =============================================  ================
 
 Against the channel the CFO must be within 0.01 subcarrier (977 Hz). The
-timing must be within 0.5 samples of the power centroid when the whole FFT
-window lies in the preamble (offsets from -B to 512 - B) and within 2
-samples otherwise. The limit grows by 0.25 samples above 8 kHz of CFO and by
-0.5 samples for the echo. ``acq_decoy`` sets ACQ_PEAK_THRESHOLD to 64.0.
-Eight of the ``tb_acq`` tests also passed with 15 further seeds each and
-``acq_chain`` with 5. Run them with ``make test-acq``.
+timing must be within 0.5 samples of the first path (the earliest tap at or
+above the threshold fraction of the strongest) when the whole FFT window
+lies in the preamble (offsets from -B to 512 - B) and within 2 samples
+otherwise. The limit grows by 0.25 samples above 8 kHz of CFO and by 0.5
+samples for an echo. On a single path inside the window the offset must be
+within 0.5 samples of zero. ``acq_decoy`` sets ACQ_PEAK_THRESHOLD to 64.0.
+Run them with ``make test-acq``.
 
 Known weaknesses
 ----------------
 
+* The three-point fraction on the powers of a band-limited path is pulled
+  toward the integer lag: on single paths at 15 dB the timing was up to 0.18
+  samples from the truth, while the model agreed within 0.006.
 * The leakage correction follows a first-order model of the bin leakage
-  and holds only for half a subcarrier (49 kHz) of CFO. At 15 dB SNR and
-  15 to 30 kHz it took the centroid error from 0.31 to 0.06 samples RMS for
-  one path. With the echo the error stayed near 0.5 samples RMS.
+  and holds only for half a subcarrier (49 kHz) of CFO, so the offset ``b``
+  carries the rest of the CFO's effect on the slope.
 * A preamble that starts more than B samples early or 512 - B samples late
-  leaves part of a data symbol in the FFT window. For offsets of 700 to
-  1,000 samples at 15 dB SNR the centroid error was 0.37 samples RMS and
-  1.1 at most, against 0.06 RMS inside that range.
-* With the -6 dB echo at 40 samples the discriminator's zero lies about 0.35
-  samples before the power centroid. The timing loop uses the same
-  discriminator and holds the same point.
+  leaves part of a data symbol in the FFT window, which spreads the lag
+  powers that the first-path scan compares.
 * A periodic pattern whose plateau overlaps the preamble's own arrival
   (one that starts less than about 530 samples ahead of it) can pass the
   agreement test, and the CFO then comes from the mixture.

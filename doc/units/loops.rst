@@ -5,20 +5,23 @@ Tracking loops
 data symbol in TRACK it takes the channel estimator's common phase error and
 timing discriminator, updates a third-order frequency loop and a
 second-order timing loop, and presents the corrections that the derotator
-adds to the ephemeris FCW and the resampler adds to the predicted delay. It
-also adds acquisition results to the loop states, shifts gears on a symbol
-schedule, and runs the lock and loss-of-lock detectors on the pilot SNR.
-Its ``i_rst_n`` is the datapath reset.
+adds to the ephemeris FCW and the resampler adds to the predicted delay. The
+timing loop runs on its discriminator less an offset ``b``, which it sets
+once per frame from the delay profile, so that it holds the channel's first
+path. The unit also adds acquisition results to the loop states, shifts
+gears on a schedule, and runs three lock detectors: one on the pilot SNR and
+one on each loop's own error. Its ``i_rst_n`` is the datapath reset.
 
 Loop equations
 --------------
 
 Both loops update from one discriminator record ``i_disc`` with ``valid`` set
 and ``preamble`` clear, seen while ``i_mode`` is TRACK. ``e`` is
-``i_disc.cpe`` (2^-16 cycles) and ``t`` is ``i_disc.timing`` (Q8.8 samples),
-both sign-extended. The shifts ``K1``, ``K2`` and ``K3`` are those of the gear
-in use (``FL_GEARn``, ``TL_GEARn``). All states are 64-bit two's complement
-and wrap.
+``i_disc.cpe`` (2^-16 cycles), sign-extended, and ``t`` is the timing error
+of the record against the offset (section "Timing-loop offset"), in Q8.8
+samples. The shifts ``K1``, ``K2`` and ``K3`` are those of the gear in use
+(``FL_GEARn``, ``TL_GEARn``). All states are 64-bit two's complement and
+wrap.
 
 Frequency loop, states in units of 2^-64 cycles per sample:
 
@@ -65,6 +68,39 @@ Signs follow the derotator and the resampler. A positive residual frequency
 turns the CPE positive, and a positive FCW removes a positive shift. A
 positive ``tau - B`` means the channel arrives late, and a larger delay reads
 every TX sample later. Both loops therefore use positive gains.
+
+Timing-loop offset
+------------------
+
+The offset ``b`` is kept in Q16.16 samples. A record's timing error is formed
+in the same unit and then rounded to Q8.8:
+
+* ``d = (i_disc.timing << 8) - b``,
+* ``e16 = d - P`` when ``d > H``, ``d + P`` when ``d < -H``, else ``d``, with
+  ``P = 22,369,621`` (4096/12 samples, rounded) and ``H = 11,184,810``,
+* ``t = (e16 + 128) >>> 8``, an 18-bit value, because the wrapped error
+  reaches 170.7 samples.
+
+Each record the timing loop takes adds ``v = b + e16`` (the slope unwrapped
+around ``b``) to a sum for the record's frame and counts it. The sums sit in
+two slots chosen by the frame number's low bit, so the records of the next
+frame accumulate while a profile result is being evaluated. A record of a
+frame other than the one in its slot restarts the slot.
+
+A profile result ``i_prof`` with ``found`` set whose frame has a slot with at
+least one record starts an update of ``b``:
+
+* ``mean = sum / count``, truncated toward zero, from a restoring divider
+  that takes one quotient bit per cycle (33 cycles),
+* ``x = mean - first_path + (backoff << 16)``,
+* ``x`` is wrapped into ``[-H, H]`` one period per cycle, and ``b = x``.
+
+The update ends about 45 cycles after the result, and the slot is freed.
+``b`` applies from the next record. A successful acquisition result loads
+``b`` with bits 55:24 of ``offset``, frees both slots and ends an update in
+progress. Reset, the datapath reset and ``i_sw_reset`` clear ``b``. The
+profile results of frames whose records arrive after the result, such as
+the last symbols of a frame, leave those records unused.
 
 The preamble
 ~~~~~~~~~~~~
@@ -131,11 +167,12 @@ above is for the reset values.
 Gears
 -----
 
-Each loop counts its own updates since it started in TRACK. The count is
-cleared while the mode is not TRACK and by ``i_sw_reset``, so it starts
-again at every entry into TRACK (after SYNC, that is after every
-acquisition). With ``L0``, ``L1`` and ``L2`` from ``GEAR_SCHED``, update
-number ``n`` (from 0) of a loop uses
+Each loop counts its own updates since it started in TRACK. The timing loop
+counts only the updates whose ``|t|`` is at or below the ``TL_LOCK_CFG``
+threshold. The count is cleared while the mode is not TRACK and by
+``i_sw_reset``, so it starts again at every entry into TRACK (after SYNC,
+that is after every acquisition). With ``L0``, ``L1`` and ``L2`` from
+``GEAR_SCHED``, counted update ``n`` (from 0) of a loop uses
 
 * gear 0 for ``n < L0``,
 * gear 1 for ``L0 <= n < L0 + L1``,
@@ -147,14 +184,30 @@ applies from the next update. A loop that is held does not count, so the two
 loops can be in different gears. ``FREQ_GEAR`` and ``TIMING_GEAR`` show the
 gear that the next update of each loop will use.
 
+Gear changes are bumpless. The integrators hold their states after the gain,
+so a change of gear changes no correction. What remains is the dynamics of
+the narrower gear, which takes over the integrator's pull-in velocity with a
+smaller proportional gain. On a schedule of plain update counts a 2.7-sample
+step in TRACK overshot by 1.45 samples at 20 dB in the unit's model, against
+0.6 for gear 0 alone. The timing loop therefore counts only updates near its
+lock point, so the schedule waits while a pull-in is large. The overshoot is
+then about 1.0 samples (``loops_pullin``). At 10 dB about half the updates
+count, and gear 3 is reached after about 750 updates instead of 336. A
+re-scaling of the rate integrator would remove the rest, but the loop cannot
+tell the pull-in velocity from the drift that the integrator has learned,
+and scaling both lost the drift.
+
 Modes and holds
 ---------------
 
 The loops update only in TRACK. In DISABLED, ACQUIRE, SYNC and HOLDOVER
-every state and both corrections are held, including the proportional term
-of the last update. ``FREQ_HOLD`` holds the frequency loop and
-``TIMING_HOLD`` the timing loop in TRACK as well. A record is taken when it
-arrives, with the mode, hold bits and gear of that cycle.
+every state is held. On entry into HOLDOVER the frequency loop drops its last
+proportional term, ``fcw = freq``, with one update pulse, because that term
+belongs to the last noisy record and would bias the held frequency. The
+timing loop holds its delay as it is. Its proportional term is integrated
+into the delay, so it has no separate term to drop. ``FREQ_HOLD`` holds the
+frequency loop and ``TIMING_HOLD`` the timing loop in TRACK as well. A record
+is taken when it arrives, with the mode, hold bits and gear of that cycle.
 
 Acquisition results
 -------------------
@@ -165,6 +218,7 @@ the hold bits:
 * ``fcw += cfo << 16``, and ``freq`` takes the new ``fcw``, which folds the
   last proportional term into the integral path,
 * ``delay += timing``,
+* ``b`` takes ``offset``,
 * ``rate`` and ``speed`` are kept.
 
 A correction held through a blockage is therefore kept, and the result only
@@ -175,27 +229,45 @@ same cycle. A result with ``ok`` clear is ignored.
 Lock detection
 --------------
 
-Every data record seen in TRACK is tested against both thresholds:
-``pass = pilot_power * 256 >= threshold * nvar``, with the thresholds in
-unsigned Q8.8.
+Three detectors run on the data records seen in TRACK:
 
-* Lock is declared when ``LOCK_CFG`` count records in a row pass the lock
-  threshold. It is kept until loss of lock, the mode leaving TRACK,
-  ``i_sw_reset`` or reset (hysteresis between the two thresholds).
-* Loss of lock is a one-cycle ``o_lol`` pulse when ``LOL_CFG`` count records
-  in a row fail the loss-of-lock threshold. It clears lock and both run
-  counters, and increments ``LOCK_LOST_COUNT``, which saturates at
-  2^32 - 1 and is cleared only by reset.
-* A count of zero acts as one.
-* ``FREQ_LOCKED`` is lock with ``FREQ_HOLD`` clear and ``TIMING_LOCKED`` is
-  lock with ``TIMING_HOLD`` clear. Both read zero outside TRACK.
+=================  =================================  ===========================
+detector           measure                            lock side of a threshold
+=================  =================================  ===========================
+pilot SNR          ``pilot_power * 256`` against      at or above
+                   ``threshold * nvar``
+frequency loop     ``|cpe|``, 2^-16 cycles            at or below
+timing loop        ``|t|``, Q8.8 samples              at or below
+=================  =================================  ===========================
+
+* The pilot-SNR detector sees every record. A record below its loss-of-lock
+  threshold is not qualified. The loop detectors see only the qualified
+  records of a loop that is not held.
+* A detector declares lock after its lock count of records in a row on the
+  lock side of its lock threshold, and loss of lock after its loss-of-lock
+  count in a row beyond its loss-of-lock threshold. A count of zero acts as
+  one. Between the thresholds a lock is kept.
+* A profile result with ``outside`` set is a timing loss of lock in the
+  cycle after it arrives.
+* ``o_lol`` is one pulse for any loss of lock. It clears all three detectors,
+  so two declared together count once, and it increments
+  ``LOCK_LOST_COUNT``, which saturates at 2^32 - 1 and is cleared only by
+  reset.
+* ``FREQ_LOCKED`` is the frequency detector's lock with ``FREQ_HOLD`` clear,
+  and ``TIMING_LOCKED`` the timing detector's with ``TIMING_HOLD`` clear. Both
+  read zero outside TRACK. The pilot-SNR lock is not shown.
 
 A record waits for its SNR test before it starts its loop update, about six
 cycles. One that fails the loss-of-lock threshold is dropped: it moves
-neither loop and does not advance the gear counts. During a blockage the
-discriminators are noise, so without this rule the loops would integrate
-that noise for the ``LOL_CFG`` count of symbols before HOLDOVER holds the
-result (a 26-sample walk of the delay was seen at the top level).
+neither loop, adds nothing to the frame sums and does not advance the gear
+counts. During a blockage the discriminators are noise, so without this rule
+the loops would integrate that noise for the ``LOL_CFG`` count of symbols
+before HOLDOVER holds the result (a 26-sample walk of the delay was seen at
+the top level).
+
+With the reset values the timing detector's lock threshold of 0.5 samples
+lies below the discriminator's noise at 10 dB (0.8 samples per record), so
+``TIMING_LOCKED`` is rarely set there.
 
 Updates and resets
 ------------------
@@ -204,9 +276,10 @@ Updates and resets
 leaves both values equal) and after each acquisition result. Between pulses
 ``o_corr`` is constant, except that ``i_sw_reset`` clears it.
 
-* ``i_sw_reset`` sets every state to zero, drops any pending or in-flight
-  job, clears the gear counts, the lock state and the SNR pipeline, and
-  presents zero corrections without an update pulse. The derotator and the
+* ``i_sw_reset`` sets every state and ``b`` to zero, drops any pending or
+  in-flight job and offset update, frees the frame sums, clears the gear
+  counts, the lock state and the SNR pipeline, and presents zero corrections
+  without an update pulse. The derotator and the
   resampler clear their own copies on the switch's sample, which reaches
   them several cycles later, so a pulse here would strip the correction
   from the last samples of the old link. A record or result that arrives in
@@ -226,7 +299,12 @@ A job runs through a fixed sequence: the record or result waits in a
 one-entry pending register, the gain terms are formed by shifting, and three
 rows of 64-bit adds follow, each split at bit 32 over two register stages.
 Only one job is in flight, because each reads the states that the previous
-one wrote. ``o_corr.update`` comes 9 cycles after the cycle in which the
+one wrote. The jobs are a record's update, an acquisition result and the
+holdover entry, in that order of priority. The timing error is formed in
+five stages of 34-bit adds and selects while the SNR test runs, and the
+offset update (``cup_loops_offset``, divider ``cup_loops_div``) runs beside
+the jobs. ``o_tl.update`` pulses with ``o_corr.update`` after every timing
+update, and ``o_tl.rate`` is the ``speed >>> 8`` that the update added. ``o_corr.update`` comes 9 cycles after the cycle in which the
 record or result is presented, and ``o_lol`` 6 cycles after the record. The
 SNR tests form each 16 x 32 threshold product as two 16 x 16 products and
 one add, and compare the 48-bit halves in two stages. Records arrive about
@@ -235,10 +313,10 @@ check that no record or result arrives while one of its kind is still
 pending.
 
 The unit alone was synthesized at the ASAP7 slow corner with a 2.5 ns clock
-and port delays of 750 ps. It has 8,814 cells, 2,350 of them registers, and
-meets the clock by the layout estimate with 12 ps to spare. Synthesis
-trades spare time for area here, and estimates about 835 ps to spare in a
-build for speed.
+and port delays of 750 ps. It has 10,590 cells, 2,849 of them registers, and
+meets the clock by the layout estimate with 3 ps to spare. Synthesis trades
+spare time for area here, and estimates about 650 ps to spare in a build for
+speed. The latest path is the frame compare and add of the offset sums.
 
 Ports
 -----
@@ -253,14 +331,16 @@ port                 dir  type             use
 ``i_acq``            in   acq_result_t     acquisition result, added when ``ok``
 ``i_sw_reset``       in   logic            switch applied: states to zero
 ``i_cfg``            in   loop_cfg_t       gears, schedule, holds, lock settings
+``i_prof``           in   prof_result_t    profile result of a closed frame
 ``o_corr``           out  loop_corr_t      corrections and update pulse
 ``o_acq_applied``    out  logic            pulse with the update that carries a result
 ``o_lol``            out  logic            pulse: loss of lock in TRACK
-``o_status``         out  loop_status_t    lock flags, gears, corrections, loss count
+``o_status``         out  loop_status_t    lock flags, gears, corrections, ``b``, loss count
+``o_tl``             out  tl_state_t       timing update pulse and the rate it used
 ===================  ===  ===============  ===============================================
 
 ``o_status.freq_corr`` and ``o_status.delay_corr`` equal ``o_corr.fcw`` and
-``o_corr.delay``.
+``o_corr.delay``. ``o_status.timing_offset`` is ``b`` in Q24.40.
 
 Verification
 ------------
@@ -270,27 +350,35 @@ behavioural model of the discriminators. Each symbol is received with the
 corrections present at its start. The phase integrates the residual
 frequency (true offset minus correction, averaged over adjacent symbols),
 the CPE is that phase since the last preamble, wrapped, and the timing
-discriminator is the true delay minus the delay correction. Both carry
+discriminator is the true delay minus the delay correction plus a slope
+bias, the distance of the slope's zero from the first path. Both carry
 Gaussian noise from the formulas above, and the record of a symbol arrives
-in the next symbol's slot. The channel has a ±30 kHz frequency error, a
+in the next symbol's slot. Three slots after each frame the testbench sends
+that frame's profile result, with the first path at B plus the mean residual
+delay of its profile symbols and 0.02 samples RMS of noise. The channel has a ±30 kHz frequency error, a
 Doppler ramp of ±6 kHz/s and a delay drift of ±23 ppm that the ephemeris
 does not predict. The testbench also plays the mode machine (acquisition in
 ACQUIRE or HOLDOVER with 100 Hz and 0.25-sample errors, SYNC until the next
-preamble, HOLDOVER on ``o_lol``).
+preamble, HOLDOVER on ``o_lol``). Acquisition reports ``b`` as the slope bias
+with 0.1 samples RMS of noise, less its own timing error.
 
-Every correction update is compared bit for bit with a model of the loop
-equations above, and every symbol compares the gears, lock flags, ``o_lol``
-count and loss count with the model. Runs start from a random two-state
+Every correction update and ``o_tl`` pulse is compared bit for bit with a
+model of the equations above, and every symbol compares the gears, the three
+detectors' lock flags, ``o_lol`` count, loss count and ``TL_OFFSET`` with the
+model. Runs start from a random two-state
 register state and use a 64-cycle symbol slot unless stated, because the
 unit has no timing of its own between records. After 1,500 updates in
-TRACK the residual frequency must stay below 50 Hz RMS and the timing error
-below 0.1 samples RMS.
+TRACK the residual frequency must stay below 50 Hz RMS and the first-path
+error below 0.1 samples RMS. At the end ``b`` must be within 0.3 samples of
+the slope bias (one frame's estimate spreads by about 0.07 samples RMS at
+10 dB).
 
 ===========================  ===================================================================
 test                         checks
 ===========================  ===================================================================
-``loops_track_pos``          +30 kHz, +6 kHz/s, +23 ppm at 10 dB, 26 frames, bounds
-``loops_track_neg``          the same with all signs negative
+``loops_track_pos``          +30 kHz, +6 kHz/s, +23 ppm at 10 dB, slope bias 49 samples, 26
+                             frames, bounds
+``loops_track_neg``          the same with all signs negative and a slope bias of -0.35
 ``loops_spacing``            three frames at the real symbol spacing of 4,608 cycles
 ``loops_gears``              schedule 3, 0, 12 with a zero-length gear, FREQ_HOLD and
                              TIMING_HOLD in TRACK (separate gears), schedule shortened while
@@ -305,6 +393,14 @@ test                         checks
 ``loops_collide``            record and result in one cycle (update first) and 1 to 11 cycles
                              apart, failed results, records in every other mode, a preamble
                              record in TRACK
+``loops_snr_edge``           records exactly on the pilot-SNR thresholds and on the frequency
+                             lock threshold, one record past each loop's loss threshold
+``loops_detectors``          each loop detector alone reaches loss of lock, one ``o_lol`` each,
+                             HOLDOVER without the proportional term
+``loops_outside``            a profile result with OUTSIDE set in TRACK: one ``o_lol``, timing
+                             lock cleared, reacquisition, slope bias of 3 samples at 20 dB
+``loops_pullin``             a 2.7-sample pull-in from TRACK entry at 20 dB without drift,
+                             overshoot at most 1.25 samples
 ``loops_analysis``           the loop analysis of the register defaults
 ``loops_analysis_detects``   the analysis rejects a gear that the delay makes unstable
 ===========================  ===================================================================
@@ -314,16 +410,14 @@ Measured at 10 dB (``make test-loops``):
 ======================  ==================  ====================
 test                    residual frequency  timing error
 ======================  ==================  ====================
-``loops_track_pos``     2.5 Hz RMS          0.076 samples RMS
-``loops_track_neg``     2.7 Hz RMS          0.063 samples RMS
-``loops_blockage``      3.2 Hz RMS          0.072 samples RMS
-``loops_sw_reset``      6.6 Hz RMS          0.082 samples RMS
-``loops_dp_reset``      2.7 Hz RMS          0.086 samples RMS
+``loops_track_pos``     2.4 Hz RMS          0.071 samples RMS
+``loops_track_neg``     2.7 Hz RMS          0.053 samples RMS
+``loops_blockage``      4.3 Hz RMS          0.081 samples RMS
+``loops_sw_reset``      3.9 Hz RMS          0.068 samples RMS
+``loops_dp_reset``      5.9 Hz RMS          0.075 samples RMS
 ======================  ==================  ====================
 
-The timing figures include the tail of the pull-in from the 23 ppm drift,
-which the loop learns from zero after every acquisition while it already
-runs in narrow gears. With a residual drift of 0.5 ppm the default gears
-give 0.056 to 0.067 samples RMS over four seeds, and a gear 3 of
-``K1 = 8``, ``K2 = 16`` gives 0.036 to 0.050. The testbench also runs in
-Verilator.
+The timing figures are first-path errors and include the tail of the
+pull-in from the 23 ppm drift, which the loop learns from zero after every
+acquisition. ``loops_pullin`` measured an overshoot of 1.06 samples. The
+testbench also runs in Verilator.

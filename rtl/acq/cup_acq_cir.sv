@@ -387,13 +387,19 @@ module cup_acq_cir
   // PATH TAP
   // Powers of lambda_e - 1 .. lambda_e + 4. The path tap is the largest of
   // the middle four, the earliest on a tie, or the peak when it is among them.
+  // The largest is kept as the powers arrive, one compare per cycle.
   logic        [PATH_READS-1:0][POWER_W-1:0] near_r;
   logic                                      near_valid_r;
   logic        [           2:0]              near_index_r;
   logic        [           2:0]              near_count_r;
-  logic        [           2:0]              best_index;
+  logic        [           2:0]              best_index_r;
+  logic        [   POWER_W-1:0]              best_power_r;
+  logic        [           2:0]              path_index;
   logic        [           1:0]              peak_offset;
   logic signed [     LAG_W-1:0]              peak_from_earliest;
+  logic                                      near_middle;
+
+  assign near_middle = (near_index_r >= 3'd1) && (near_index_r <= 3'd4);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -413,29 +419,23 @@ module cup_acq_cir
     if (near_valid_r) begin
       near_r[near_index_r] <= ram_rdata;
     end
+    if (near_valid_r && near_middle && ((near_index_r == 3'd1) || (ram_rdata > best_power_r))) begin
+      best_index_r <= near_index_r;
+      best_power_r <= ram_rdata;
+    end
   end
 
   assign peak_from_earliest = o_peak_lag - earliest_lag_r;
   assign peak_offset = peak_from_earliest[1:0];
-
-  always_comb begin
-    best_index = 3'd1;
-    for (int tap = 2; tap <= 4; tap++) begin
-      if (near_r[tap] > near_r[best_index]) begin
-        best_index = 3'(tap);
-      end
-    end
-    if ((peak_from_earliest >= 11'sd0) && (peak_from_earliest <= 11'sd3)) begin
-      best_index = 3'(peak_offset) + 3'd1;
-    end
-  end
+  assign path_index = ((peak_from_earliest >= 11'sd0) && (peak_from_earliest <= 11'sd3)) ?
+      3'(peak_offset) + 3'd1 : best_index_r;
 
   always_ff @(posedge i_clk) begin
     if (state_r == ST_DONE) begin
-      o_path_lag   <= earliest_lag_r + LAG_W'(best_index) - LAG_W'(1);
-      o_path_mid   <= near_r[best_index];
-      o_path_below <= near_r[best_index-3'd1];
-      o_path_above <= near_r[best_index+3'd1];
+      o_path_lag   <= earliest_lag_r + LAG_W'(path_index) - LAG_W'(1);
+      o_path_mid   <= near_r[path_index];
+      o_path_below <= near_r[path_index-3'd1];
+      o_path_above <= near_r[path_index+3'd1];
     end
   end
 
