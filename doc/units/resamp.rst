@@ -56,6 +56,13 @@ above 2 or below -2     re-anchor
 switch slot as base     re-anchor on this slot
 ======================  ===============================================================
 
+When the next base slot carries an anchor mark, a lag outside [-2, 2], and a
+lag of -2 with ``m`` in the window, take no action and count nothing. The
+next slot re-anchors anyway. An acquisition result reaches the loop copy a
+cycle ahead of its anchor pulse, so the slot presented with the update sees
+the step unmarked, and a step of one to two samples would otherwise drop a
+window sample with a window error, and a larger one would re-anchor twice.
+
 The FFT window of every symbol is ``[512 - B, 4608 - B)`` in symbol samples,
 with B from ``i_frame_cfg[frame & 1].backoff``. Samples 0 to 31 of symbol 0
 also count as window samples, because the new frame's backoff is committed
@@ -126,13 +133,19 @@ Outputs
   symbol 0 this is exactly the time at which the sample is interpolated
   (with the slot step taken as 1.0). A commit after a re-anchor or a window
   error extrapolates back to ``M`` with the same slot's delay.
-* ``o_preamble_t = E + M + floor(delay / 2^24) + floor(L / 2^24)``
+* ``o_preamble_t = E + M + floor(delay / 2^24) + floor(L / 2^24) + X``
   in Q48.16, where ``M`` is the first TX index of the frame after the next
-  sample ``m``, and delay is that of the latest slot. It is valid after the
-  first re-anchor and follows the delay with a few cycles of latency. The
-  delay of the latest slot is not extrapolated to ``M``, so under 23 ppm
-  drift the prediction is off by up to 13.6 samples one frame ahead, and by
-  more after a re-anchor that moved the loop correction.
+  sample ``m``, delay is that of the latest slot and ``X`` carries that delay
+  to the frame start. It is valid after the first re-anchor and follows the
+  delay with a few cycles of latency.
+* ``X = (s * floor(l / 32)) >>> 7``, with the lead ``l = (M - floor(u))``
+  taken modulo 2^21 (zero when bit 20 is set) and the slope ``s`` in 2^-28
+  samples per slot. ``s`` is the difference of bits 47:16 of the delays of
+  two valid slots 4,096 valid slots apart, shifted right by 8 and saturated
+  to 16 bits (122 ppm). The first checkpoint is the first valid slot after
+  the datapath reset, and ``s`` is zero until the second. A switch's delay
+  step spoils one span. The loop correction is not extrapolated, and neither
+  is a slope that changes over the lead.
 * Counters: skips, omitted samples, anchors and window errors, cleared by
   reset.
 
@@ -200,7 +213,8 @@ Tests
 
 The checker compares every sample with a behavioral model of the rules
 above (``dv/resamp/model.py``): TX index, tags, ``disc``, ``o_commit``,
-output cycle, counters, ``o_commit_t`` and ``o_preamble_t``. Values are compared with the
+output cycle, counters, ``o_commit_t`` and ``o_preamble_t`` (at the end of
+the run, with the slope from the stimulus). Values are compared with the
 floating-point Farrow sum (bound 2 LSB) and with the analytic signal at the
 exact TX times (limit -34 dB). Runs start from a random register state.
 
@@ -230,6 +244,10 @@ test                            content
 ``resamp_switch``               four switch slots: with epoch and delay steps, with a loop
                                 update in the same cycle, on an invalid slot, with an epoch
                                 step back. Loop updates and an anchor pulse between them
+``resamp_acq_small_step``      acquisition steps of -1.99, -2 and -4.51 samples, each with its
+                                anchor pulse a cycle after the update: no window error and one
+                                anchor each (the model counts the slots that waited), and the
+                                preamble prediction carried by the slope over a frame's lead
 ``resamp_anchor_step``          an acquisition step of -117.3 samples with its anchor pulse
                                 a cycle later, and a satellite switch applied 30 cycles
                                 ahead of its flagged slot, with the cleared loop update,
