@@ -13,6 +13,7 @@ rtl/common/cup_ram_sp.sv
 -f rtl/resamp/cup_resamp.f
 -f rtl/fft/cup_fft.f
 -f rtl/chest/cup_chest.f
+-f rtl/profile/cup_profile.f
 -f rtl/eq/cup_eq.f
 -f rtl/llr_out/cup_llr_out.f
 rtl/cup_rx_top.sv

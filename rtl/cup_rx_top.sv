@@ -59,6 +59,8 @@ module cup_rx_top
   logic                  tb_ev_pps_missing;
   logic                  tb_ev_pps_outlier;
   logic                  tb_ev_epoch_loaded;
+  logic                  tb_load_ahead;
+  tstamp_t               tb_load_t;
   tstamp_t               tb_epoch;
   logic                  tb_epoch_load;
   logic           [15:0] tb_kp;
@@ -133,10 +135,10 @@ module cup_rx_top
   eph_seg_t              sw_seg;
 
   // DELAY PROFILE
+  prof_in_t              prof_in;
   prof_result_t          prof_result;
-  /* verilator lint_off UNUSEDSIGNAL */
+  tl_state_t             tl_state;
   logic           [15:0] prof_threshold;
-  /* verilator lint_on UNUSEDSIGNAL */
   // The event data words carry frame and symbol only
   /* verilator lint_off UNUSEDSIGNAL */
   sym_tag_t              llr_drop_tag;
@@ -259,6 +261,8 @@ module cup_rx_top
       .i_acq_bypass      (ctrl_acq_bypass),
       .i_comb_init       (comb_init),
       .i_t               (t_now),
+      .i_load_ahead      (tb_load_ahead),
+      .i_load_t          (tb_load_t),
       .i_cfg             (sw_cfg),
       .i_eph_seg         (eph_seg),
       .i_cmd             (sw_cmd),
@@ -299,7 +303,9 @@ module cup_rx_top
       .o_status         (tb_status),
       .o_ev_pps_missing (tb_ev_pps_missing),
       .o_ev_pps_outlier (tb_ev_pps_outlier),
-      .o_ev_epoch_loaded(tb_ev_epoch_loaded)
+      .o_ev_epoch_loaded(tb_ev_epoch_loaded),
+      .o_load_ahead     (tb_load_ahead),
+      .o_load_t         (tb_load_t)
   );
 
   // INGEST
@@ -397,7 +403,8 @@ module cup_rx_top
       .o_comb_init    (comb_init),
       .o_comb_valid   (comb_valid),
       .o_overrun_count(ch_overrun_count),
-      .o_overrun_tag  (ch_overrun_tag)
+      .o_overrun_tag  (ch_overrun_tag),
+      .o_prof         (prof_in)
   );
 
   // ACQUISITION
@@ -425,13 +432,28 @@ module cup_rx_top
       .i_acq        (acq_result),
       .i_sw_reset   (sw_apply.apply),
       .i_cfg        (loop_cfg),
+      .i_prof       (prof_result),
       .o_corr       (loop_corr),
       .o_acq_applied(loop_acq_applied),
       .o_lol        (loop_lol),
-      .o_status     (loop_status)
+      .o_status     (loop_status),
+      .o_tl         (tl_state)
   );
 
-  assign prof_result = '0;
+  // DELAY PROFILE
+  cup_profile u_profile (
+      .i_clk       (i_clk),
+      .i_rst_n     (dp_rst_n),
+      .i_prof      (prof_in),
+      .i_frame_cfg (frame_cfg),
+      .i_comb_valid(comb_valid),
+      .i_threshold (prof_threshold),
+      .i_txs       (txs),
+      .i_commit    (commit),
+      .i_loop      (loop_corr),
+      .i_tl        (tl_state),
+      .o_result    (prof_result)
+  );
 
   // EQUALIZER AND DEMAPPER
   cup_eq u_eq (
@@ -492,7 +514,7 @@ module cup_rx_top
     events.raise[EV_SW_APPLIED] = sw_ev.applied;
     events.data[EV_SW_APPLIED] = 32'(sw_ev.applied_index);
     events.raise[EV_SW_REJECTED] = sw_ev.rejected;
-    events.data[EV_SW_REJECTED] = 32'(sw_ev.reject_reason);
+    events.data[EV_SW_REJECTED] = 32'({sw_ev.reject_mask, 1'b0, sw_ev.reject_reason});
     events.raise[EV_SW_CANCELLED] = sw_ev.cancelled;
     events.data[EV_SW_CANCELLED] = 32'(sw_ev.cancel_mask);
     events.raise[EV_ACQ_DONE] = acq_result.valid && acq_result.ok;

@@ -46,6 +46,8 @@ module fv_switch
       .i_acq_bypass      (i_acq_bypass),
       .i_comb_init       (i_comb_init),
       .i_t               (t),
+      .i_load_ahead      (1'b0),
+      .i_load_t          ('0),
       .i_cfg             (i_cfg),
       .i_eph_seg         (i_eph_seg),
       .i_cmd             (i_cmd),
@@ -126,6 +128,19 @@ module fv_switch
   end
 
   assign cancelled = cancel_request & armed_r & ~due;
+
+  // CANCEL AND FILL
+  // An ARM fills its entry one cycle after its pulse, so a CANCEL with no
+  // command in the cycle before never meets a fill and leaves its entries free
+  logic  cmd_r;
+  logic  cancel_spaced_r;
+  mask_t cancel_request_r;
+
+  always_ff @(posedge i_clk) begin
+    cmd_r            <= i_cmd.arm || i_cmd.cancel || i_cmd.clear_all;
+    cancel_spaced_r  <= i_rst_n && (cancel_request != '0) && !cmd_r;
+    cancel_request_r <= cancel_request;
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -360,6 +375,10 @@ module fv_switch
   assert property (@(posedge i_clk) booting || !ev.holdover_timeout ||
       (run_r && (mode_r == MODE_HOLDOVER) && !timeout_seen_r));
 
+  p_cancel_frees :
+  assert property (@(posedge i_clk) booting || !cancel_spaced_r ||
+      ((status.armed & cancel_request_r) == '0));
+
   c_track :
   cover property (@(posedge i_clk) !booting && changed && (mode == MODE_TRACK));
   c_holdover_sync :
@@ -431,6 +450,10 @@ module fv_switch
   ) && $past(
       mode
   ) == MODE_HOLDOVER && !timeout_seen_r);
+
+  p_cancel_frees :
+  assert property (@(posedge i_clk) disable iff (booting)
+      cancel_spaced_r |-> (status.armed & cancel_request_r) == '0);
 
   if (TABLE_CHECKS) begin : g_table
     p_armed :

@@ -55,6 +55,7 @@ module tb_fv_switch;
   int timeouts = 0;
   int sync_expiries = 0;
   int mark_cancels = 0;
+  int spaced_cancels = 0;
 
   always_ff @(posedge clk) begin
     if (!u_fv.booting) begin
@@ -65,6 +66,7 @@ module tb_fv_switch;
       fulls <= fulls + int'(u_fv.ev.rejected && u_fv.ev.reject_reason[2]);
       cancels <= cancels + int'(u_fv.ev.cancelled);
       mark_cancels <= mark_cancels + int'(u_fv.mark && u_fv.cancel_request[u_fv.due_index]);
+      spaced_cancels <= spaced_cancels + int'(u_fv.cancel_spaced_r);
       reset_discards <= reset_discards + int'(!u_fv.run_r && u_fv.ev.discarded);
       changes <= changes + int'(u_fv.changed);
       anchors <= anchors + int'(u_fv.anchor);
@@ -178,6 +180,8 @@ module tb_fv_switch;
         cmd.cancel_index = 2'(u_fv.due_index);
         cmd.clear_all    = ($urandom_range(3) == 0);
       end
+      // SW_CMD writes complete at least two cycles apart
+      if (u_fv.cmd_r) cmd = '0;
       rst_n = ($urandom_range(199_999) != 0);
       if (!rst_n) cmd = '0;
 
@@ -197,7 +201,7 @@ module tb_fv_switch;
       @(negedge clk);
     end
     if (applies < 100 || satellite_applies < 40 || late < 1000 || conflicts < 4000 || fulls < 400 ||
-        cancels < 400 || mark_cancels < 30 || reset_discards < 3 || changes < 50000 || anchors < 20000 ||
+        cancels < 400 || mark_cancels < 30 || spaced_cancels < 400 || reset_discards < 3 || changes < 50000 || anchors < 20000 ||
         lock_losses < 10000 || timeouts < 4000 || sync_expiries < 8000) begin
       $error("too few checked events");
     end
@@ -205,6 +209,7 @@ module tb_fv_switch;
              applies, satellite_applies, late, conflicts, fulls);
     $display("tb_fv_switch: %0d cancels, %0d in the mark cycle, %0d discards by reset", cancels,
              mark_cancels, reset_discards);
+    $display("tb_fv_switch: %0d cancels with no command in the cycle before", spaced_cancels);
     $display(
         "tb_fv_switch: %0d mode changes, %0d anchors, %0d lock losses, %0d timeouts, %0d SYNC expiries",
         changes, anchors, lock_losses, timeouts, sync_expiries);

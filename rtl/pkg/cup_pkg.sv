@@ -359,6 +359,7 @@ package cup_pkg;
     logic [1:0]            applied_index;
     logic                  rejected;
     logic [2:0]            reject_reason;     // [0] late, [1] conflict, [2] table full
+    logic [SW_ENTRIES-1:0] reject_mask;       // entries rejected at an epoch load
     logic                  cancelled;
     logic [SW_ENTRIES-1:0] cancel_mask;
     logic                  discarded;         // switch-owned segments discarded

@@ -285,13 +285,13 @@ module cup_regs_met
 
   always_ff @(posedge i_clk) begin
     if (close) begin
-      closed_r.frame           <= open_frame_r;
-      closed_r.stash           <= stash_r[open_gen_r];
-      closed_r.count           <= disc_count_r;
-      closed_r.error_sum       <= error_sum;
-      closed_r.ref_sum         <= ref_sum;
-      closed_r.drop            <= i_llr_drop_count - drop_base_r;
-      closed_r.gap             <= i_in_gap_count - gap_base_r;
+      closed_r.frame     <= open_frame_r;
+      closed_r.stash     <= stash_r[open_gen_r];
+      closed_r.count     <= disc_count_r;
+      closed_r.error_sum <= error_sum;
+      closed_r.ref_sum   <= ref_sum;
+      closed_r.drop      <= i_llr_drop_count - drop_base_r;
+      closed_r.gap       <= i_in_gap_count - gap_base_r;
     end
   end
 
@@ -415,9 +415,9 @@ module cup_regs_met
     return (quotient[POWER_SUM_W-1:32] != '0) ? '1 : quotient[31:0];
   endfunction
 
-  metric_t            held_r;
-  logic [FRAME_W-1:0] held_frame_r;
-  tstamp_t            held_commit_t_r;
+  metric_t               held_r;
+  logic    [FRAME_W-1:0] held_frame_r;
+  tstamp_t               held_commit_t_r;
 
   always_ff @(posedge i_clk) begin
     if (state_r == ST_LATCH) begin

@@ -8,6 +8,8 @@ module cup_switch
     input  logic               i_acq_bypass,
     input  logic               i_comb_init,
     input  tstamp_t            i_t,
+    input  logic               i_load_ahead,
+    input  tstamp_t            i_load_t,
     input  sw_cfg_t            i_cfg,
     input  eph_seg_t           i_eph_seg,
     input  sw_cmd_t            i_cmd,
@@ -37,18 +39,20 @@ module cup_switch
 
   // TABLE
   cup_switch_table u_table (
-      .i_clk    (i_clk),
-      .i_rst_n  (i_rst_n),
-      .i_t      (i_t),
-      .i_cfg    (i_cfg),
-      .i_eph_seg(i_eph_seg),
-      .i_cmd    (i_cmd),
-      .o_mark   (o_mark),
-      .o_sw_load(o_sw_load),
-      .o_sw_seg (o_sw_seg),
-      .o_apply  (apply),
-      .o_status (o_status),
-      .o_ev     (table_ev)
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_t         (i_t),
+      .i_load_ahead(i_load_ahead),
+      .i_load_t    (i_load_t),
+      .i_cfg       (i_cfg),
+      .i_eph_seg   (i_eph_seg),
+      .i_cmd       (i_cmd),
+      .o_mark      (o_mark),
+      .o_sw_load   (o_sw_load),
+      .o_sw_seg    (o_sw_seg),
+      .o_apply     (apply),
+      .o_status    (o_status),
+      .o_ev        (table_ev)
   );
 
   // MODE

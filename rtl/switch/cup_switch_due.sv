@@ -12,7 +12,8 @@ module cup_switch_due
     input  tstamp_t i_time,
     output logic    o_soon,    // T - time >= -2^SOON_LOG2, two cycles ago
     output logic    o_window,  // T - time in [-2^WINDOW_LOG2, 0), two cycles ago
-    output logic    o_late     // T - time >= 0, two cycles ago
+    output logic    o_late,    // T - time >= 0, two cycles ago
+    output logic    o_past     // T - time > 0, two cycles ago
 );
 
   localparam int unsigned HALF_W = T_W / 2;
@@ -41,18 +42,21 @@ module cup_switch_due
   logic [HALF_W-1:0] high;
   logic              high_ones;
   logic              late;
+  logic              past;
   logic              window;
   logic              soon;
 
   assign high = low_a_r[HALF_W] ? high_borrow_a_r : high_a_r;
   assign high_ones = (high == '1);
   assign late = !high[HALF_W-1];
+  assign past = late && ((high != '0) || (low_a_r[HALF_W-1:0] != '0));
   assign window = high_ones && (low_a_r[HALF_W-1:WINDOW_LOG2] == '1);
   assign soon = late || (high_ones && (low_a_r[HALF_W-1:SOON_LOG2] == '1));
 
   logic soon_r;
   logic window_r;
   logic late_r;
+  logic past_r;
 
   // An entry freed between the stages drops its flags, so a new switch in
   // the same entry never sees the old time
@@ -61,16 +65,19 @@ module cup_switch_due
       soon_r   <= 1'b0;
       window_r <= 1'b0;
       late_r   <= 1'b0;
+      past_r   <= 1'b0;
     end else begin
       soon_r   <= valid_a_r && i_armed && soon;
       window_r <= valid_a_r && i_armed && window;
       late_r   <= valid_a_r && i_armed && late;
+      past_r   <= valid_a_r && i_armed && past;
     end
   end
 
   assign o_soon   = soon_r;
   assign o_window = window_r;
   assign o_late   = late_r;
+  assign o_past   = past_r;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -90,6 +97,9 @@ module cup_switch_due
 
   a_late_exact :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_late |-> distance >= 0);
+
+  a_past_exact :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_past == (o_late && (distance != 0)));
 
   a_window_exact :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

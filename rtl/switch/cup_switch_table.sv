@@ -5,6 +5,8 @@ module cup_switch_table
     input  logic       i_clk,
     input  logic       i_rst_n,
     input  tstamp_t    i_t,
+    input  logic       i_load_ahead,  // T takes i_load_t in the cycle after this
+    input  tstamp_t    i_load_t,
     input  sw_cfg_t    i_cfg,
     // A switch segment starts at its switch time, so the staged start is not used
     /* verilator lint_off UNUSEDSIGNAL */
@@ -67,10 +69,37 @@ module cup_switch_table
     for (int e = 0; e < SW_ENTRIES; e++) satellite_mask[e] = entry_cfg_r[e].satellite;
   end
 
+  // EPOCH LOAD
+  // While the time base offers a loaded value, the due flags are formed from
+  // it, so that they describe the new T from the cycle it arrives in. Flags
+  // of cycle n come from the T of cycle n - 2.
+  tstamp_t       t_due;
+  logic    [4:1] ahead_q;
+  logic          preview;
+  logic          preview_first;
+  logic          load_cycle;
+
+  assign t_due = i_load_ahead ? i_load_t : i_t;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ahead_q <= '0;
+    end else begin
+      ahead_q <= {ahead_q[3:1], i_load_ahead};
+    end
+  end
+
+  assign preview       = ahead_q[2];
+  assign preview_first = ahead_q[2] && !ahead_q[3];  // T not loaded yet
+  assign load_cycle    = ahead_q[3] && !ahead_q[4];  // first cycle with the loaded T
+
   // DUE TIMES
   mask_t soon;
   mask_t window;
   mask_t late;
+  mask_t past;
+  mask_t window_q;
+  mask_t late_q;
 
   for (genvar e = 0; e < SW_ENTRIES; e++) begin : g_due
     cup_switch_due #(
@@ -79,18 +108,31 @@ module cup_switch_table
     ) u_due (
         .i_clk   (i_clk),
         .i_rst_n (i_rst_n),
-        .i_t     (i_t),
+        .i_t     (t_due),
         .i_armed (armed_r[e]),
         .i_time  (entry_cfg_r[e].apply_time),
         .o_soon  (soon[e]),
         .o_window(window[e]),
-        .o_late  (late[e])
+        .o_late  (late[e]),
+        .o_past  (past[e])
     );
+  end
+
+  // The cycle before the load still marks on the old T, from flags one cycle older
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      window_q <= '0;
+      late_q   <= '0;
+    end else begin
+      window_q <= window;
+      late_q   <= late;
+    end
   end
 
   // NEXT SWITCH
   // The conflict rule keeps armed times a frame apart, so at most one entry
-  // is soon and its fields are copied ahead of the mark.
+  // is soon and its fields are copied ahead of the mark. Entries that a load
+  // leaves behind the new T are rejected, never marked.
   mask_t         soon_armed;
   index_t        soon_index;
   logic          next_valid_r;
@@ -99,7 +141,7 @@ module cup_switch_table
   coef_t   [3:0] next_doppler_r;
   coef_t   [3:0] next_delay_r;
 
-  assign soon_armed = soon & armed_r;
+  assign soon_armed = soon & armed_r & ~(preview ? past : '0);
   assign soon_index = lowest(soon_armed);
 
   always_ff @(posedge i_clk) begin
@@ -124,10 +166,14 @@ module cup_switch_table
   logic  [HALF_W-1:0] low_now;
   logic               mark;
   mask_t              mark_mask;
+  mask_t              mark_late;
+  mask_t              mark_window;
 
   assign low_now = i_t[HALF_W-1:0] - next_cfg_r.apply_time[HALF_W-1:0];
+  assign mark_late = preview_first ? late_q : late;
+  assign mark_window = preview_first ? window_q : window;
   assign mark = i_rst_n && next_valid_r && armed_r[next_index_r] &&
-      (late[next_index_r] || (window[next_index_r] && !low_now[HALF_W-1]));
+      (mark_late[next_index_r] || (mark_window[next_index_r] && !low_now[HALF_W-1]));
   assign mark_mask = mark ? mask_t'(1) << next_index_r : '0;
 
   // CANCEL AND CLEAR
@@ -143,6 +189,12 @@ module cup_switch_table
   end
 
   assign cancel_mask = cancel_request & armed_r & ~mark_mask;
+
+  // LATE AT A LOAD
+  // A cancel in the load cycle takes its entry first
+  mask_t reject_mask;
+
+  assign reject_mask = load_cycle ? (armed_r & past & ~mark_mask & ~cancel_request) : '0;
 
   // ARM STAGE A: copy and split differences
   logic          arm_a_r;
@@ -243,7 +295,7 @@ module cup_switch_table
   assign reject_reason = {arm_full, arm_conflict, arm_late};
 
   // TABLE STATE
-  assign armed_nxt = (armed_r & ~cancel_mask & ~mark_mask) | write_mask;
+  assign armed_nxt = (armed_r & ~cancel_mask & ~mark_mask & ~reject_mask) | write_mask;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -298,11 +350,18 @@ module cup_switch_table
   // the first reset cycle, because the table state is gone after it.
   sw_ev_t ev_r;
   index_t last_index_r;
-  logic   last_rejected_r;
-  logic   last_late_r;
-  logic   last_conflict_r;
+  logic last_rejected_r;
+  logic last_late_r;
+  logic last_conflict_r;
   count_t applied_count_r;
   count_t rejected_count_r;
+  logic [INDEX_W:0] reject_count;
+  logic [CNT_W:0] rejected_sum;
+
+  assign reject_count = (INDEX_W + 1)'($countones(
+      reject_mask
+  )) + (INDEX_W + 1)'(arm_a_r && !arm_accept);
+  assign rejected_sum = {1'b0, rejected_count_r} + (CNT_W + 1)'(reject_count);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -313,12 +372,13 @@ module cup_switch_table
       ev_r               <= '0;
       ev_r.applied       <= mark;
       ev_r.applied_index <= mark ? next_index_r : '0;
-      ev_r.rejected      <= arm_a_r && !arm_accept;
-      ev_r.reject_reason <= arm_a_r ? reject_reason : '0;
+      ev_r.rejected      <= (arm_a_r && !arm_accept) || (reject_mask != '0);
+      ev_r.reject_reason <= (arm_a_r ? reject_reason : '0) | {2'b00, reject_mask != '0};
+      ev_r.reject_mask   <= reject_mask;
       ev_r.cancelled     <= |cancel_mask;
       ev_r.cancel_mask   <= cancel_mask;
-      ev_r.discarded     <= |(cancel_mask & satellite_mask);
-      ev_r.discard_mask  <= cancel_mask & satellite_mask;
+      ev_r.discarded     <= |((cancel_mask | reject_mask) & satellite_mask);
+      ev_r.discard_mask  <= (cancel_mask | reject_mask) & satellite_mask;
     end
   end
 
@@ -338,9 +398,7 @@ module cup_switch_table
         last_conflict_r <= arm_conflict;
       end
       if (mark && (applied_count_r != '1)) applied_count_r <= applied_count_r + 1'b1;
-      if (arm_a_r && !arm_accept && (rejected_count_r != '1)) begin
-        rejected_count_r <= rejected_count_r + 1'b1;
-      end
+      rejected_count_r <= rejected_sum[CNT_W] ? '1 : rejected_sum[CNT_W-1:0];
     end
   end
 
@@ -411,8 +469,9 @@ module cup_switch_table
   a_one_soon :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(soon_armed));
 
+  // A load may leave several entries behind T for the one cycle before they are rejected
   a_one_reached :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(reached));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) steps_small |-> $onehot0(reached));
 
   // The mark falls on the first T at or after the switch time
   a_mark_exact :
@@ -425,6 +484,35 @@ module cup_switch_table
 
   a_write_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (write_mask & armed_r) == '0);
+
+  // Two APB writes complete two cycles apart, and an ARM fills one cycle after its pulse
+  a_cancel_not_on_fill :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (cancel_request & write_mask) == '0)
+  else $error("CANCEL met the fill of an ARM");
+
+  // In the load cycle every armed entry behind the new T is rejected, and one at T applies
+  mask_t behind;
+  mask_t at_t;
+
+  always_comb begin
+    for (int e = 0; e < SW_ENTRIES; e++) begin
+      behind[e] = armed_r[e] && armed_q1[e] && armed_q2[e] &&
+          ($signed(i_t - entry_cfg_r[e].apply_time) > 0);
+      at_t[e] = armed_r[e] && armed_q1[e] && armed_q2[e] && (i_t == entry_cfg_r[e].apply_time);
+    end
+  end
+
+  a_load_rejects_behind :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) load_cycle && $past(
+      i_rst_n, 4
+  ) |-> reject_mask == (behind & ~cancel_request))
+  else $error("load rejected the wrong entries");
+
+  a_load_marks_at_t :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) load_cycle && $past(
+      i_rst_n, 4
+  ) && (at_t != '0) |-> mark && at_t[next_index_r])
+  else $error("entry at the loaded T not applied in the load cycle");
 
   a_late_exact :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) arm_a_r && $past(

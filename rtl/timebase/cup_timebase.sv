@@ -23,7 +23,9 @@ module cup_timebase
     output tb_status_t        o_status,
     output logic              o_ev_pps_missing,
     output logic              o_ev_pps_outlier,
-    output logic              o_ev_epoch_loaded
+    output logic              o_ev_epoch_loaded,
+    output logic              o_load_ahead,       // T takes o_load_t in the cycle after this
+    output tstamp_t           o_load_t
 );
 
   localparam int unsigned HALF_W = 32;
@@ -110,6 +112,47 @@ module cup_timebase
       .i_load_value (epoch_r),
       .o_t          (o_t)
   );
+
+  // LOAD PREVIEW
+  // T reads epoch + 8 * increment in the third cycle after the counter's
+  // load. The switch table compares its entries with that value ahead of
+  // time, so the value is formed here from the same rate word, in two
+  // 32-bit steps, and offered for the three cycles before T takes it.
+  localparam int unsigned LOW_W = 24;
+  localparam int unsigned STEP_SHIFT = 3;  // the counter loads 8 increments
+  localparam int unsigned INC_W = HALF_W - STEP_SHIFT;
+  localparam logic [INC_W-1:0] ONE_CHUNK = INC_W'(32'h0001_0000);
+
+  logic [ INC_W-1:0] preview_increment;
+  logic [HALF_W-1:0] preview_step;
+  logic [HALF_W-1:0] preview_step_r;
+  logic [  HALF_W:0] preview_low_r;
+  logic [HALF_W-1:0] preview_high_r;
+  logic [       2:0] ahead_r;
+
+  assign preview_increment = ONE_CHUNK + {{(INC_W - 8) {rate_r[RATE_W-1]}}, rate_r[RATE_W-1:LOW_W]};
+  assign preview_step = {preview_increment, rate_r[LOW_W-1:LOW_W-STEP_SHIFT]};
+
+  always_ff @(posedge i_clk) begin
+    preview_step_r <= preview_step;
+    if (load_pipe_r[0]) begin
+      preview_low_r <= {1'b0, epoch_r[HALF_W-1:0]} + {1'b0, preview_step_r};
+    end
+    if (load_pipe_r[1]) begin
+      preview_high_r <= epoch_r[T_W-1:HALF_W] + HALF_W'(preview_low_r[HALF_W]);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ahead_r <= '0;
+    end else begin
+      ahead_r <= {ahead_r[1:0], load_pipe_r[LOAD_DELAY-2]};
+    end
+  end
+
+  assign o_load_ahead = |ahead_r;
+  assign o_load_t = {preview_high_r, preview_low_r[HALF_W-1:0]};
 
   // MISSING EDGE COMPARE
   // T against the deadline in two 32-bit steps, so late_r lags T by two cycles
@@ -648,6 +691,17 @@ module cup_timebase
 
   a_holdover_state :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) holdover_r |-> (state_r == TB_HOLD));
+
+  a_preview_rate_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      load_pipe_r[0] || load_pipe_r[1] |-> $stable(
+      rate_r
+  ))
+  else $error("rate word changed while a load was in flight");
+
+  a_preview_exact :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ahead_r[2] |=> (o_t == $past(o_load_t)))
+  else $error("T did not take the previewed load value");
 
   a_missing_needs_reference :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) start_missing |-> state_r != TB_FREE);
