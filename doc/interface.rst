@@ -561,7 +561,9 @@ The pilot-SNR detector qualifies the records. A data symbol whose pilot SNR
 is below the ``LOL_CFG`` threshold moves neither loop and does not advance
 the gear counts, so a fade or a blockage leaves the corrections as they were
 while the loss of lock is counted. The loop detectors count only qualified
-records. Each detector declares lock after its lock count of symbols in a
+records, and a loop held by FREQ_HOLD or TIMING_HOLD gives its detector no
+records, so a held loop never declares loss of lock. Each detector declares
+lock after its lock count of symbols in a
 row on the lock side of its lock threshold, and loss of lock after its
 loss-of-lock count of symbols in a row on the far side of its loss-of-lock
 threshold (below it for the pilot SNR, above it for the loop errors). A count
@@ -668,8 +670,17 @@ difference, is rejected whole as late:
 
 An entry with ``SW_TIME`` at or ahead of the new T stays armed and applies on
 the first sample with ``T >= SW_TIME``, which is the load cycle itself when
-the two are equal. The rejection follows the cycle in which T takes the
-value by one cycle, like every other table event.
+the two are equal. SW_REJECTED and SEG_DISCARDED are raised in the cycle
+after the load cycle. A CANCEL that takes effect in the load cycle takes its
+entry, which is then not rejected. An ARM rejected for its own reasons in
+the same cycle as the load's rejection shares the event, with its reasons
+ORed into bits 2:0.
+
+An ARM whose ``SW_CMD`` write completes in one of the four cycles before T
+takes the loaded value is judged against the old T and is not checked at
+the load. If it is accepted with a time behind the new T, it applies a few
+cycles after the load, on the first sample that the table can mark. The
+host avoids this by not arming switches around a commanded epoch load.
 
 Event FIFO
 ~~~~~~~~~~
@@ -762,8 +773,8 @@ F's delay-profile result is there. The profile delivers one result for
 every frame that the resampler commits, a few thousand cycles after the
 commit of the next frame, so the result can come before or after the
 close. The held set is latched into the live set together with the result,
-and EVT_STATUS METRICS_READY is set. The latch comes at most 50 cycles after
-the close and at most 4 cycles after the result, whichever is later.
+and EVT_STATUS METRICS_READY is set. The set can be read at most 50 cycles
+after the close and at most 5 cycles after the result, whichever is later.
 
 A result is matched to a held set by its frame number. The register file
 keeps the last result that has not been used, so a result that comes before
@@ -1044,6 +1055,9 @@ are where a host access meets the hardware, or two hardware requests meet.
      - Every armed entry whose time lies before the new T is rejected as
        late and freed. The others stay armed and apply on their own sample
        (section "Switch table").
+   * - ARM written in the four cycles before T takes a loaded epoch
+     - Judged against the old T and not checked at the load (section
+       "Switch table").
    * - CANCEL of an entry that an ARM is filling
      - Cannot happen, because the fill comes one cycle after the ARM write
        and the next APB write completes two cycles after it at the

@@ -115,6 +115,8 @@ port                          dir   type              meaning
 ``i_ev_mode``                 in    logic             ``cup_switch`` mode-change pulse
 ``o_acq_cfg``                 out   acq_cfg_t         acquisition configuration
 ``i_acq_status``              in    acq_status_t      acquisition status and counters
+``i_prof``                    in    prof_result_t     delay-profile result, one pulse per closed frame
+``o_prof_threshold``          out   [15:0]            PROF_THRESHOLD to ``cup_profile``
 ``o_loop_cfg``                out   loop_cfg_t        loop gears, schedule, detectors, holds
 ``i_loop_status``             in    loop_status_t     loop status and corrections
 ``o_holdover_timeout``        out   [15:0]            HOLDOVER_TIMEOUT to ``cup_switch``
@@ -149,8 +151,10 @@ SW_CMD in w                                   ``o_sw_cmd`` pulse in cycle w + 1
 ``i_sw_apply.apply`` in cycle a               working epoch and shadow root from a + 1
 event raised at ``i_events`` in cycle n       sticky bit from n + 2, FIFO entry from n + 3
 events dropped at the FIFO write in n + 2     ``EVQ_DROP_COUNT`` from n + 4, ERR bit n + 5
-frame closed by ``i_disc`` in cycle c         live set from c + 46 at most, c + 5 without
-                                              data-symbol sets; METRICS_READY 2 later
+frame closed by ``i_disc`` in cycle c         set held from c + 46 at most, c + 5 without
+                                              data-symbol sets
+``i_prof`` of the held frame in cycle r       live set from r + 5; METRICS_READY 2 later
+no result by the next close in cycle c        held set live from c + 1
 ============================================  =========================================
 
 The read multiplexer works on the registered address, and its result is
@@ -210,8 +214,6 @@ Per-frame metrics
 specification defines it, with these sums:
 
 * the count of data-symbol sets (at most 127),
-* the timing of the frame's preamble set, zero when the frame was opened
-  by a data-symbol set,
 * the sums of their noise variance and pilot power (40 bits each),
 * the EVM error and reference sums (51 bits each, which no frame of
   127 x 2,934 bins can overflow),
@@ -226,15 +228,24 @@ The commit pulse stores ``i_commit_t``, ``i_fcw_ephem`` and the loop's
 ``freq_corr`` in one of two entries by ``i_commit_gen``. The close copies the
 sums and the entry of the closing frame's generation, and a small state
 machine finishes the set: two 40-step restoring divisions by the count in
-parallel, then the low and the high step of the arrival time and the CFO,
-then the latch of the live set. A frame closes at the earliest one symbol
-after the previous close, far more than the 45 cycles this takes, which an
-assertion checks.
+parallel, then the low and the high step of the CFO. The finished set goes
+into a held register with its frame number and commit time. A frame closes
+at the earliest one symbol after the previous close, far more than the 45
+cycles this takes, which an assertion checks.
 
-The arrival time is the stored commit time plus the preamble timing moved
-from Q8.8 to the 16 fraction bits of T, sign extended. The data-symbol
-timing discriminators take no part in it, because their 12-bin slope is
-biased by echoes of 40 samples and more.
+A second state machine waits for the held frame's profile result. Every
+``i_prof`` pulse is kept in a one-entry store, so a result that comes before
+its frame's close is not lost. When the store holds a result with the held
+frame number, the arrival is formed in a low and a high step (commit time
+plus the offset, sign extended from Q16.16) and the set goes live with the
+profile fields. The next close, a disable or the datapath reset sends a
+waiting set live without a result, with zero in the arrival and profile
+fields. That comes at least a symbol after the previous close, and the
+arrival steps take three cycles, so the held register is free before the
+next set is finished. ``a_held_free`` checks it, and ``a_take_matches``
+checks that a set goes live only with its own frame's result. The store is
+cleared while the chain is off, so a result of a frame before a datapath
+reset never reaches a set after it.
 
 The live set and the read bank are flops. An assertion checks that the read
 bank changes only on a ``MET_FRAME`` read.
@@ -284,9 +295,10 @@ test                     checks
                          the reset, chain commands refused with PSLVERR during the datapath reset,
                          register contents kept through it, a Wiener write as the first access
                          after it ends
-``regs_chain``           acquisition, loop and switch configuration at the unit ports after reset
-                         and after random writes with random strobes; every status register from
-                         its input; STATUS lock flags; ``FL_CORR`` and ``TL_CORR`` read in halves
+``regs_chain``           acquisition, profile, loop and switch configuration at the unit ports
+                         after reset and after random writes with random strobes, the four
+                         per-loop detector words included; every status register from its input,
+                         ``TL_OFFSET`` with both signs; STATUS lock flags; ``FL_CORR`` and ``TL_CORR`` read in halves
                          with the input changing between them, and a high read without a low
                          read; SW_CMD pulses for each bit and strobe, refused with PSLVERR in the
                          datapath reset and taken in the first access after it; switch epoch and
@@ -306,12 +318,17 @@ test                     checks
                          flight, an access in its first cycle after; a burst in the first cycle
                          after ``i_rst_n``
 ``regs_metrics``         one frame per modulation across the frame-number wrap against the metric
-                         model (arrival from the commit time and a preamble timing that includes
-                         both ends of its range, CFO with saturation, means, EVM sums with bins on
-                         thresholds, at zero and at full scale, drop and gap counts, a bin of
-                         another frame ignored); a frame without data symbols; the read bank
-                         across a frame end; a frame cut by the datapath reset or a disable gives
-                         no set; METRICS_READY; ``i_rst_n`` clears the sets
+                         model (arrival from the commit time and the profile offset, the profile
+                         fields, CFO with saturation, means, EVM sums with bins on thresholds, at
+                         zero and at full scale, drop and gap counts, a bin of another frame
+                         ignored), each frame's result sent before or after its close at random;
+                         a frame without data symbols; the read bank across a frame end; a frame
+                         cut by the datapath reset or a disable gives no set; carries of the
+                         arrival with offsets of both signs; a result without a kept tap; a
+                         result of another frame ignored; a set without a result latched at the
+                         next close while the next set takes its early result; a waiting set
+                         latched at the datapath reset and a late result ignored;
+                         METRICS_READY; ``i_rst_n`` clears the sets
 ``regs_irq``             ERR 11 to 15 and EVT 4 to 6 each raised, masked, enabled, cleared and
                          raised again; set timing of an event bit and the interrupt; EVQ_NOT_EMPTY
                          and EVQ_LEVEL follow the FIFO, ignore W1C and are masked
@@ -326,7 +343,7 @@ that cycle, and pops after the write. The metric model computes each frame's
 set from the stimulus with the formulas of the interface specification,
 with its own decision levels taken from ``sqrt``. The read-bank test
 (``regs_metrics``, section "read bank") reads ``MET_FRAME`` and four metric
-registers, lets the next frame end and latch, reads the other five and
+registers, lets the next frame end and latch, reads the other nine and
 expects the first frame's values, then reads ``MET_FRAME`` again and expects
 the new set.
 

@@ -29,6 +29,8 @@ port                       dir   type          meaning
 ``i_acq_bypass``           in    logic         CTRL.ACQ_BYPASS
 ``i_comb_init``            in    logic         pulse, a preamble initialized the comb
 ``i_t``                    in    tstamp_t      time base T, the value ingest stamps in the same cycle
+``i_load_ahead``           in    logic         high in the three cycles before T takes ``i_load_t``
+``i_load_t``               in    tstamp_t      T of the first cycle after an epoch load
 ``i_cfg``                  in    sw_cfg_t      switch staging registers
 ``i_eph_seg``              in    eph_seg_t     ephemeris staging registers (start is not used)
 ``i_cmd``                  in    sw_cmd_t      one-cycle pulses of SW_CMD
@@ -87,8 +89,9 @@ its old time, so for that entry the difference to the previous command is
 used instead. ARMs written by APB are two cycles apart in any case.
 
 Rejected commands never enter the table, and their polynomials are dropped
-with them. A satellite entry's polynomials leave the table only through its
-own application.
+with them. A satellite entry's polynomials leave the table through its own
+application, a cancel, a rejection at an epoch load or the datapath reset,
+and only the application loads them.
 
 CANCEL and CLEAR_ALL
 --------------------
@@ -97,6 +100,13 @@ CANCEL frees entry ``CANCEL_INDEX`` and CLEAR_ALL frees every entry, in the
 command cycle. SW_CANCELLED carries the mask of the entries freed, and
 SEG_DISCARDED the satellite entries among them, one cycle later. A cancel of
 a free entry does nothing and raises no event.
+
+The ARM of command cycle ``k`` fills its entry at the end of cycle
+``k + 1``. A CANCEL pulse in ``k + 1`` would need a ``SW_CMD`` write that
+completes one cycle after the ARM's write, and APB writes complete at least
+two cycles apart, so a CANCEL always finds an entry either free or filled.
+``a_cancel_not_on_fill`` checks it. A unit testbench that drives ``i_cmd``
+directly must keep its pulses two cycles apart as well.
 
 A write with ARM and CANCEL (or CLEAR_ALL) acts as a replacement. The cancel
 takes effect first and the ARM is judged without the freed entries, so a
@@ -133,13 +143,46 @@ ahead of the mark. In cycle ``c`` the window places T within a few samples
 of the switch time, and the low 32 bits of ``T - SW_TIME`` decide the
 crossing.
 
-- The mark is exact while every T step is positive and below 2^19 units
-  (8 samples).
-- If T jumps forward past the switch time (an epoch load while running),
-  the switch is applied three cycles after the first slot with
-  ``T >= SW_TIME``.
-- If T jumps backwards, the entry stays armed and applies when T reaches
-  its time again.
+The mark is exact while every T step is positive and below 2^19 units
+(8 samples). A larger step comes only from an epoch load, which is handled
+below.
+
+Epoch load
+----------
+
+An epoch load moves T in one step, forwards or backwards. The time base
+knows the new value early, so it offers it on ``i_load_t`` with
+``i_load_ahead`` high in the three cycles before T takes it. With ``L`` the
+first cycle in which ``i_t`` is the new value:
+
+==============  ==============================================================
+cycle           table
+==============  ==============================================================
+``L - 3``       the due pipelines take ``i_load_t`` instead of ``i_t``, for
+                three cycles
+``L - 1``       flags describe the new T, so the next-switch register is
+                chosen among the entries at or ahead of it. Marks still
+                use the flags of one cycle before, which describe the old T
+``L``           every armed entry with ``SW_TIME < T`` is rejected and freed,
+                and an entry with ``SW_TIME = T`` is marked
+``L + 1``       SW_REJECTED with late set and the mask of the rejected
+                entries in ``reject_mask``, SEG_DISCARDED for the satellite
+                entries among them, SW_REJECTED_COUNT grown by their number
+==============  ==============================================================
+
+The flags of ``L`` and ``L + 1`` are formed from the new T while ``i_t``
+has already moved by one or two samples, which is the staleness of every
+other cycle. An entry ahead of the new T is therefore marked on its own
+sample as usual, also one or two samples after the load. The LAST fields do
+not change.
+
+- A CANCEL in cycle ``L`` takes its entry, which is then not rejected.
+- An ARM rejected in cycle ``L`` shares the SW_REJECTED event. Its reasons
+  are ORed into bits 2:0 and the count grows by both.
+- The due pipelines take two cycles to follow a newly filled entry, so an
+  entry filled in cycle ``L - 1`` or ``L`` is not checked at the load. Its
+  ARM was judged against the old T. If its time lies behind the new T it is
+  marked in its first cycle with valid flags.
 
 Receiver modes
 --------------
@@ -220,7 +263,9 @@ case                                          outcome
 ARM command in the mark cycle or later        the applying entry is free and no conflict
 ARM command in the cycle before the mark      the applying entry still counts (conflict or full)
 CANCEL of an entry in its mark cycle          the switch is applied, the cancel does nothing
-CANCEL in the cycle an ARM fills the entry    the cancel finds the entry free, the new switch stays
+CANCEL in the cycle an ARM fills the entry    cannot happen through APB, asserted
+                                              (``a_cancel_not_on_fill``)
+epoch load past armed entries                 rejected as late in the load cycle, see Epoch load
 ARM with CANCEL or CLEAR_ALL                  cancel first, then the ARM is judged
 ENABLE low in the apply cycle                 the switch applies, the mode goes to DISABLED
 apply and ``i_acq_applied`` in one cycle      ACQUIRE, no anchor
@@ -242,6 +287,9 @@ Concurrent assertions at the end of each module check:
   (``a_mark_exact``, ``a_crossing_marked``)
 - the late and conflict decisions equal the 64-bit rule
   (``a_late_exact``, ``a_conflict_exact``)
+- in the load cycle exactly the entries behind the new T are rejected and
+  an entry at it is marked (``a_load_rejects_behind``, ``a_load_marks_at_t``)
+- a CANCEL never meets the fill of an ARM (``a_cancel_not_on_fill``)
 - a switch changes all of its state on one sample or none: the apply
   strobe, SW_APPLIED, the count, ``o_sw_load``, ``o_sw_seg`` and the freed
   entry change only at the edge after ``o_mark``, and the mode is ACQUIRE

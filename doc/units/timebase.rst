@@ -142,6 +142,13 @@ that moves T backwards breaks the monotonic slot times that ingest checks,
 so the host loads the epoch while the chain is disabled, or moves it
 forward.
 
+The switch table must know the new T before it arrives, so the time base
+forms the value of cycle c + 8 ahead of time, from the epoch and the same
+rate word, in two 32-bit steps. ``o_load_t`` holds it and ``o_load_ahead``
+is high in cycles c + 5 to c + 7. The rate word does not change while a
+load is in flight (``a_preview_rate_stable``), and ``a_preview_exact``
+checks that ``o_t`` of cycle c + 8 equals ``o_load_t``.
+
 Tests
 -----
 
