@@ -27,7 +27,6 @@ module cup_resamp_farrow
   localparam int unsigned STEPS = FARROW_ORDER - 1;
   localparam int unsigned STEP_STAGES = 3;  // partial products, join, add
   localparam int unsigned LAST_STAGE = 5 + STEPS * STEP_STAGES;  // last Horner sum
-  localparam int unsigned PAIRS = FARROW_TAPS / 2;
   localparam int unsigned QUADS = FARROW_TAPS / 4;
   localparam int unsigned PARTS = 2;  // I and Q
 
@@ -46,35 +45,50 @@ module cup_resamp_farrow
   localparam horner_t SAMPLE_MIN = -horner_t'(1 << (SAMPLE_W - 1));
 
   // BRANCH FILTERS
-  term_t   term_r  [PARTS][FARROW_ORDER][FARROW_TAPS];
-  branch_t pair_r  [PARTS][FARROW_ORDER][PAIRS];
-  branch_t quad_r  [PARTS][FARROW_ORDER][QUADS];
-  branch_t branch_r[PARTS][FARROW_ORDER];
-  horner_t prev_r  [PARTS][FARROW_ORDER];
-  logic    item_r  [1:4];
+  // Each constant product is split at the truncation point into a product with
+  // the coefficient's signed high part and one with its unsigned low part, and
+  // the next stage joins them. Four terms are then summed in one stage, so the
+  // branch value is ready at stage 4 as with a single product.
+  localparam int unsigned COEF_HIGH_W = FARROW_COEF_W - PRODUCT_DROP;
+  localparam int unsigned TAP_HIGH_W = SAMPLE_W + COEF_HIGH_W;
+  localparam int unsigned TAP_LOW_W = SAMPLE_W + PRODUCT_DROP + 1;
+
+  typedef logic signed [TAP_HIGH_W-1:0] tap_high_t;
+  typedef logic signed [TAP_LOW_W-1:0] tap_low_t;
+
+  tap_high_t tap_high_r[PARTS] [FARROW_ORDER] [FARROW_TAPS];
+  tap_low_t  tap_low_r [PARTS] [FARROW_ORDER] [FARROW_TAPS];
+  term_t     term_r    [PARTS] [FARROW_ORDER] [FARROW_TAPS];
+  branch_t   quad_r    [PARTS] [FARROW_ORDER] [      QUADS];
+  branch_t   branch_r  [PARTS] [FARROW_ORDER];
+  horner_t   prev_r    [PARTS] [FARROW_ORDER];
+  logic      item_r    [  1:4];
 
   for (genvar part = 0; part < PARTS; part++) begin : g_part
     for (genvar k = 0; k < FARROW_ORDER; k++) begin : g_branch
       for (genvar tap = 0; tap < FARROW_TAPS; tap++) begin : g_tap
-        logic signed [ SAMPLE_W-1:0] sample;
-        logic signed [PRODUCT_W-1:0] product;
+        logic signed [COEF_HIGH_W-1:0] coef_high;
+        logic [PRODUCT_DROP-1:0] coef_low;
+        logic signed [SAMPLE_W-1:0] sample;
 
         // Tap j of the table multiplies x[n-3+j], which sits at window[7-j]
-        assign sample  = part == 0 ? i_window[FARROW_TAPS-1-tap].i : i_window[FARROW_TAPS-1-tap].q;
-        assign product = sample * FARROW_COEF[k][tap];
+        assign sample = part == 0 ? i_window[FARROW_TAPS-1-tap].i : i_window[FARROW_TAPS-1-tap].q;
+        assign coef_high = COEF_HIGH_W'(FARROW_COEF[k][tap] >>> PRODUCT_DROP);
+        assign coef_low = FARROW_COEF[k][tap][PRODUCT_DROP-1:0];
 
         always_ff @(posedge i_clk) begin
-          term_r[part][k][tap] <= term_t'(product >>> PRODUCT_DROP);
+          tap_high_r[part][k][tap] <= TAP_HIGH_W'(sample) * TAP_HIGH_W'(coef_high);
+          tap_low_r[part][k][tap] <= TAP_LOW_W'(sample) * TAP_LOW_W'($signed({1'b0, coef_low}));
+          term_r[part][k][tap]     <= term_t'(tap_high_r[part][k][tap]) +
+              term_t'(tap_low_r[part][k][tap] >>> PRODUCT_DROP);
         end
       end
 
       always_ff @(posedge i_clk) begin
-        for (int pair = 0; pair < PAIRS; pair++) begin
-          pair_r[part][k][pair] <= branch_t'(term_r[part][k][2*pair]) +
-              branch_t'(term_r[part][k][2*pair+1]);
-        end
         for (int quad = 0; quad < QUADS; quad++) begin
-          quad_r[part][k][quad] <= pair_r[part][k][2*quad] + pair_r[part][k][2*quad+1];
+          quad_r[part][k][quad] <= branch_t'(term_r[part][k][4*quad]) +
+              branch_t'(term_r[part][k][4*quad+1]) + branch_t'(term_r[part][k][4*quad+2]) +
+              branch_t'(term_r[part][k][4*quad+3]);
         end
         branch_r[part][k] <= quad_r[part][k][0] + quad_r[part][k][1] + BRANCH_ROUND;
       end
