@@ -137,7 +137,7 @@ sign bit of the quotient is inverted afterwards.
 Corrections
 -----------
 
-``cup_profile_corr`` holds the loop delay in Q16.16 (``i_loop.delay`` bits
+``cup_profile_corr`` registers its inputs once and holds the loop delay in Q16.16 (``i_loop.delay`` bits
 55 to 24) and the rate state in Q8.24 (``i_tl.rate >>> 16``, saturated). A
 commit stores the delay as ``D(0)`` and clears the update count. On the first
 emitted sample of a symbol with ``symbol mod 4 = 0`` one of four slots takes

@@ -28,6 +28,36 @@ module cup_profile_corr
   localparam int unsigned SHIFT_W = 6;
   localparam int unsigned WEIGHT_CUT = 16;
 
+  // INPUT REGISTERS
+  // Every input is registered once, so the snapshot logic starts from flops.
+  logic commit_r;
+  logic sample_valid_r;
+  logic [SYMBOL_W-1:0] sample_symbol_r;
+  logic loop_update_r;
+  logic signed [31:0] loop_delay_r;
+  logic tl_update_r;
+  delay_t tl_rate_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      commit_r <= 1'b0;
+      sample_valid_r <= 1'b0;
+      loop_update_r <= 1'b0;
+      tl_update_r <= 1'b0;
+    end else begin
+      commit_r <= i_commit;
+      sample_valid_r <= i_txs.valid;
+      loop_update_r <= i_loop.update;
+      tl_update_r <= i_tl.update;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    sample_symbol_r <= i_txs.tag.symbol;
+    loop_delay_r <= i_loop.delay[55:24];
+    tl_rate_r <= i_tl.rate;
+  end
+
   // LOOP STATE, Q16.16 delay and Q8.24 rate
   logic signed [31:0] delay_r;
   logic signed [31:0] delay0_r;
@@ -52,16 +82,16 @@ module cup_profile_corr
       rate_r <= '0;
       updates_r <= '0;
     end else begin
-      if (i_loop.update) begin
-        delay_r <= i_loop.delay[55:24];
+      if (loop_update_r) begin
+        delay_r <= loop_delay_r;
       end
-      if (i_tl.update) begin
-        rate_r <= rate_q24(i_tl.rate);
+      if (tl_update_r) begin
+        rate_r <= rate_q24(tl_rate_r);
       end
-      if (i_commit) begin
+      if (commit_r) begin
         delay0_r  <= delay_r;
-        updates_r <= UPDATE_W'(i_tl.update);
-      end else if (i_tl.update && updates_r != '1) begin
+        updates_r <= UPDATE_W'(tl_update_r);
+      end else if (tl_update_r && updates_r != '1) begin
         updates_r <= updates_r + 1'b1;
       end
     end
@@ -82,32 +112,32 @@ module cup_profile_corr
   logic last_valid_r;
   logic new_symbol;
 
-  assign new_symbol = i_txs.valid && (!last_valid_r || i_commit || i_txs.tag.symbol != last_symbol_r);
+  assign new_symbol = sample_valid_r && (!last_valid_r || commit_r || sample_symbol_r != last_symbol_r);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       last_valid_r  <= 1'b0;
       last_symbol_r <= '0;
-    end else if (i_txs.valid) begin
+    end else if (sample_valid_r) begin
       last_valid_r  <= 1'b1;
-      last_symbol_r <= i_txs.tag.symbol;
+      last_symbol_r <= sample_symbol_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       slot_valid_r <= '0;
-    end else if (new_symbol && i_txs.tag.symbol[1:0] == 2'd0) begin
-      slot_valid_r[i_txs.tag.symbol[3:2]] <= 1'b1;
+    end else if (new_symbol && sample_symbol_r[1:0] == 2'd0) begin
+      slot_valid_r[sample_symbol_r[3:2]] <= 1'b1;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (new_symbol && i_txs.tag.symbol[1:0] == 2'd0) begin
-      slot_r[i_txs.tag.symbol[3:2]] <= '{
-          delay_change: delay_r - (i_commit ? delay_r : delay0_r),
+    if (new_symbol && sample_symbol_r[1:0] == 2'd0) begin
+      slot_r[sample_symbol_r[3:2]] <= '{
+          delay_change: commit_r ? '0 : delay_r - delay0_r,
           rate: rate_r,
-          updates: i_commit ? '0 : updates_r
+          updates: commit_r ? '0 : updates_r
       };
     end
   end
