@@ -199,11 +199,11 @@ Synthesis
 ---------
 
 The unit alone was synthesized at the ASAP7 slow corner with a 2.5 ns clock
-and input and output delays of 750 ps. It has 41,854 cells, 9,122 of them
-registers, and a reported area of 15,178 um^2 beside its 17 macros. The clock
-is met by the layout estimate with 13 ps to spare. Synthesis trades spare
+and input and output delays of 750 ps. It has 44,681 cells, 9,596 of them
+registers, and a reported area of 15,601 um^2 beside its 17 macros. The clock
+is met by the layout estimate with 15 ps to spare. Synthesis trades spare
 time for area here, and by its estimate a build for speed has more than
-1 ns to spare. The latest path is a 16x16 product of the correlator.
+1 ns to spare. The latest path runs in the correlator.
 
 Tests
 -----
