@@ -244,6 +244,8 @@ profile_reset       datapath reset during a transform and a pass in the first
 profile_corr        a loop that ramps at its rate state, steps by 0.75 samples
                     and changes its rate, with profile weights of 1.0, 0.16,
                     0.64 and 0.36
+profile_random      three frames with random paths inside the prefix, backoffs,
+                    thresholds, SNR from 10 to 25 dB, gains and a drifting loop
 ==================  ===========================================================
 
 Every result must have the model's count, found and outside flags, ``d_1``
@@ -265,5 +267,6 @@ kept power against the model            +0.02 % to +0.10 %
 The largest ``d_1`` difference (``profile_dc`` and the first frame of
 ``profile_frac``) comes from paths that fall halfway between two taps, where
 the two powers differ by less than the rounding and the path tap of the RTL
-and the model differ by one. ``make BUILD=build/prof test-profile`` runs the
-eight tests in about 20 seconds.
+and the model differ by one. ``make test-profile`` runs the nine tests in about
+25 seconds. Seeds 11 to 13 of ``profile_random`` were also run once, and
+all pass.

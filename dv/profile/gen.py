@@ -256,7 +256,41 @@ def case_corr(script):
     tail(script)
 
 
+def case_random(script):
+    rng = script.rng
+    script.valid(1)
+    state = {"delay": 0.0, "rate": float(rng.uniform(-0.02, 0.02))}
+
+    def drift(s, index):
+        used = 0
+        for _ in range(2):
+            state["delay"] += state["rate"]
+            s.rate(state["rate"])
+            s.delay(state["delay"])
+            s.wait(300)
+            used += 302
+        return used
+
+    script.rate(state["rate"])
+    script.delay(0.0)
+    for frame in range(1, 4):
+        script.config(int(rng.choice([32, 64, 128])), int(rng.choice([32, 64, 128])))
+        script.threshold(int(rng.choice([0x0800, 0x1000, 0x2000])))
+        first = float(rng.uniform(0.0, 40.0))
+        taps = [(first, 1.0)]
+        for _ in range(int(rng.integers(1, 3))):
+            taps.append((first + float(rng.uniform(2.0, 380.0)),
+                         float(rng.uniform(0.2, 0.7)) * np.exp(2j * np.pi * rng.uniform())))
+        snr = float(rng.uniform(10.0, 25.0))
+        profiles = [(taps, {"snr_db": snr, "scale": AMPLITUDE * float(rng.uniform(0.5, 1.0))}) for _ in range(4)]
+        script.frame(frame, profiles, loop=drift)
+        between_frames(script)
+    script.commit(4)
+    tail(script)
+
+
 CASES = {
+    "random": case_random,
     "frac": case_frac,
     "dc": case_dc,
     "edge": case_edge,
