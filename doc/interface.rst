@@ -516,8 +516,9 @@ The pilot SNR is ``CH_PILOT_POWER / CH_NVAR`` and is compared as
 
 Both loops update once per data symbol in TRACK and hold every state in the
 other modes. On entry into HOLDOVER the frequency loop drops its last
-proportional term (``fcw = freq``) with one correction update. FREQ_HOLD and TIMING_HOLD each hold one loop, and a held loop
-does not advance its gear count. With ``cpe`` in 2^-16 cycles and ``t`` the
+proportional term (``fcw = freq``) with one correction update. FREQ_HOLD and
+TIMING_HOLD each hold one loop, and a held loop does not advance its gear
+count. With ``cpe`` in 2^-16 cycles and ``t`` the
 timing discriminator in Q8.8 samples, the frequency loop runs in units of
 2^-64 cycles per sample:
 
@@ -543,8 +544,8 @@ below L0 + L1, gear 2 below L0 + L1 + L2 and gear 3 after that, with L0 to L2
 from ``GEAR_SCHED0`` and ``GEAR_SCHED1``. A length of 0 skips its gear. The
 count restarts at every entry into TRACK and on a switch. The timing loop
 counts only the updates whose ``|e|`` is at or below the ``TL_LOCK_CFG``
-threshold. FREQ_GEAR and
-TIMING_GEAR show the gear that the next update of the loop will use.
+threshold. FREQ_GEAR and TIMING_GEAR show the gear that the next update of
+the loop will use.
 
 Three detectors watch the loops in TRACK, each with a lock count and a
 loss-of-lock count:
