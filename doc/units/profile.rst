@@ -189,10 +189,10 @@ barrel shift ahead of a 31-bit add, and the shift amounts of the centroid and
 the weights come from 40- and 54-bit priority encoders.
 
 Synthesized alone at the ASAP7 slow corner with the unit constraints
-(``syn/cup_unit.sdc``), the unit has 42,413 cells, 8,189 of them registers,
-and an area of 36,206 um^2 beside its macros. The clock is met with 47 ps to
-spare by the layout estimate, and synthesis reports about 980 ps to spare in
-a build for speed. The latest path is the moment sum of the centroid. We ran
+(``syn/cup_unit.sdc``), the unit has 42,456 cells, 8,300 of them registers,
+and an area of 36,227 um^2 beside its macros. The clock is met with 45 ps to
+spare by the layout estimate, and synthesis reports about 1,100 ps to spare
+in a build for speed. The latest path is a twiddle product of the transform. We ran
 ``make synth`` with ``SYN_TOP=cup_profile``, ``SYN_SDC=syn/cup_unit.sdc`` and
 a file list of the shared package, the RAM wrapper, the FFT's twiddle
 package and ``rtl/profile/cup_profile.f``. The elaboration check of
