@@ -31,6 +31,8 @@ module tb_switch;
   logic               lol;
   logic               frame_start;
   logic        [15:0] holdover_timeout;
+  logic               load_ahead;
+  tstamp_t            load_t;
   mode_e              mode;
   logic               anchor;
   logic               ev_mode;
@@ -56,6 +58,8 @@ module tb_switch;
       .i_lol             (lol),
       .i_frame_start     (frame_start),
       .i_holdover_timeout(holdover_timeout),
+      .i_load_ahead      (load_ahead),
+      .i_load_t          (load_t),
       .o_mode            (mode),
       .o_anchor          (anchor),
       .o_ev_mode         (ev_mode),
@@ -104,6 +108,7 @@ module tb_switch;
 
   // RUN STATE
   steer_e            steer;
+  bit                load_now;
   int unsigned       ppm_fraction;
   int unsigned       errors;
   int unsigned       checked_cycles;
@@ -154,30 +159,24 @@ module tb_switch;
     return mask;
   endfunction
 
-  // A step outside (0, 2^19) units can only come from an epoch load, because
-  // the PPS loop steers T by far less per cycle.
-  function automatic bit load_step();
-    longint step = signed_diff(t, ref_t_before);
-    return step <= 0 || step >= STEADY_STEP;
-  endfunction
-
   // Entries due on the current T: the first sample with T >= SW_TIME. On an
   // epoch load only an entry exactly at the new T is due.
   function automatic logic [SW_ENTRIES-1:0] ref_due();
     logic [SW_ENTRIES-1:0] due = '0;
     for (int e = 0; e < SW_ENTRIES; e++) begin
       if (ref_entry[e].armed) begin
-        if (load_step()) due[e] = signed_diff(t, ref_entry[e].cfg.apply_time) == 0;
+        if (load_now) due[e] = signed_diff(t, ref_entry[e].cfg.apply_time) == 0;
         else due[e] = signed_diff(t, ref_entry[e].cfg.apply_time) >= 0;
       end
     end
     return rst_n ? due : '0;
   endfunction
 
-  // Entries that an epoch load leaves behind T, rejected whole as late
+  // Entries that an epoch load leaves behind T, rejected whole as late unless
+  // a cancel of the same cycle takes them
   function automatic logic [SW_ENTRIES-1:0] ref_passed();
     logic [SW_ENTRIES-1:0] passed = '0;
-    if (rst_n && load_step()) begin
+    if (rst_n && load_now) begin
       for (int e = 0; e < SW_ENTRIES; e++)
       passed[e] = ref_entry[e].armed && signed_diff(ref_entry[e].cfg.apply_time, t) < 0;
     end
@@ -238,7 +237,8 @@ module tb_switch;
       cancel_request = '0;
       if (cmd.cancel) cancel_request[cmd.cancel_index] = 1'b1;
       if (cmd.clear_all) cancel_request = '1;
-      freed    = cancel_request & armed & ~due & ~passed;
+      freed    = cancel_request & armed & ~due;
+      passed   = passed & ~freed;
 
       // the ARM of the previous cycle is judged on the entries armed now
       conflict = '0;
@@ -293,6 +293,7 @@ module tb_switch;
       ref_ev.applied_index = due_index;
       ref_ev.rejected = (ref_arm_waiting && !accept) || |passed;
       ref_ev.reject_reason = {full, |conflict, late || |passed};
+      ref_ev.reject_mask = passed;
       ref_ev.cancelled = |freed;
       ref_ev.cancel_mask = freed;
       ref_ev.discarded = |((freed | passed) & satellite);
@@ -358,7 +359,7 @@ module tb_switch;
       ref_arm_seg     = eph_seg;
       ref_arm_t       = ref_t_before;
     end
-    if (rst_n && load_step()) count_loads++;
+    if (rst_n && load_now) count_loads++;
     if (rst_n) count_load_rejected += ones(passed);
     ref_t_before = t;
   end
@@ -377,6 +378,7 @@ module tb_switch;
       return 0;
     if (ref_ev.applied && ev.applied_index !== ref_ev.applied_index) return 0;
     if (ref_ev.rejected && ev.reject_reason !== ref_ev.reject_reason) return 0;
+    if (ref_ev.rejected && ev.reject_mask !== ref_ev.reject_mask) return 0;
     if (ref_ev.cancelled && ev.cancel_mask !== ref_ev.cancel_mask) return 0;
     if (ref_ev.discarded && ev.discard_mask !== ref_ev.discard_mask) return 0;
     return 1;
@@ -564,10 +566,28 @@ module tb_switch;
     rst_n = 1'b1;
   endtask
 
-  // Epoch load seen by the unit: T takes the new value in one step
-  task automatic load_epoch(tstamp_t value);
-    t = value;
+  // EPOCH LOADS
+  // The time base offers the new T in the three cycles before T takes it.
+  // Announce from the current cycle, then take it after the given cycles.
+  task automatic load_announce(tstamp_t value, int unsigned cycles);
+    load_ahead = 1'b1;
+    load_t     = value;
+    tick(cycles);
+  endtask
+
+  // T takes the value in the current cycle, with an optional command
+  task automatic load_take(tstamp_t value, sw_cmd_t command = '0);
+    load_ahead = 1'b0;
+    load_now   = 1'b1;
+    t          = value;
+    cmd        = command;
     tick();
+    load_now = 1'b0;
+  endtask
+
+  task automatic load_epoch(tstamp_t value);
+    load_announce(value, 3);
+    load_take(value);
   endtask
 
   // CASES
@@ -847,8 +867,10 @@ module tb_switch;
 
   // Epoch loads that leave armed entries behind T
   task automatic run_epoch_load();
-    tstamp_t base;
+    tstamp_t     base;
+    tstamp_t     next_t;
     int unsigned rejected_before;
+    sw_cmd_t     command;
     enable = 1'b1;
     steer  = STEER_NOMINAL;
     tick(4);
@@ -869,7 +891,7 @@ module tb_switch;
     expect_true(status.armed == 4'b1111 && status.last_late, "four entries armed, last ARM late");
     load_epoch(base + 3 * FRAME_Q);
     settle();
-    expect_true(ev.rejected && ev.reject_reason == 3'b001,
+    expect_true(ev.rejected && ev.reject_reason == 3'b001 && ev.reject_mask == 4'b0011,
                 "entries behind the load rejected as late");
     expect_true(ev.discarded && ev.discard_mask == 4'b0001,
                 "segment of the rejected satellite entry");
@@ -887,29 +909,95 @@ module tb_switch;
     tick();
     arm(base + 2 * FRAME_Q, 1'b1);
     tick(20);
-    load_epoch(base);
+    load_announce(base, 3);
+    load_take(base);
     settle();
-    expect_true(status.applied_count == 3, "entry at the new T applied");
+    expect_true(status.applied_count == 3 && apply.apply, "entry at the new T applied");
     load_epoch(base + 2 * FRAME_Q + 1);
     settle();
-    expect_true(ev.rejected && ev.discard_mask == 4'b0010,
+    expect_true(ev.rejected && ev.reject_mask == 4'b0010 && ev.discard_mask == 4'b0010,
                 "entry one unit behind the load rejected");
 
-    // a load in the cycle of an ARM's judgement and one with the table empty
+    // a CANCEL in the load cycle takes its entry, which is then not rejected
+    base = t + 2 * LEAD_Q;
+    arm(base, 1'b1);
+    tick();
+    arm(base + 2 * FRAME_Q, 1'b0);
+    tick();
+    arm(base + 4 * FRAME_Q, 1'b1);
+    tick(2);
+    command = '0;
+    command.cancel = 1'b1;
+    command.cancel_index = 2'd0;
+    load_announce(base + 3 * FRAME_Q, 3);
+    load_take(base + 3 * FRAME_Q, command);
+    settle();
+    expect_true(ev.cancelled && ev.cancel_mask == 4'b0001 && ev.discard_mask == 4'b0001,
+                "CANCEL in the load cycle");
+    expect_true(ev.rejected && ev.reject_mask == 4'b0010, "the other entry behind rejected");
+    expect_true(status.armed == 4'b0100, "the entry ahead stays");
+
+    // an ARM rejected in the load cycle shares the event
+    rejected_before = status.rejected_count;
+    next_t = base + 5 * FRAME_Q;
+    arm(next_t + FRAME_Q + 10 * SAMPLE, 1'b0);
+    tick(2);
+    load_announce(next_t, 2);
+    arm(next_t + 2 * FRAME_Q, 1'b0);
+    load_take(next_t);
+    settle();
+    expect_true(ev.rejected && ev.reject_reason == 3'b011 && ev.reject_mask == 4'b0100,
+                "conflicting ARM judged in the load cycle");
+    expect_true(
+        status.rejected_count == rejected_before + 2 && status.last_conflict && !status.last_late,
+        "both rejections counted, LAST fields of the ARM");
+    clear_all();
+    tick();
+
+    // an ARM judged in the load cycle and one with the table empty
     rejected_before = status.rejected_count;
     base = t + 2 * LEAD_Q;
+    next_t = t + 100 * SAMPLE;
+    load_announce(next_t, 2);
     arm(base, 1'b0);
-    load_epoch(t + 100 * SAMPLE);
+    load_take(next_t);
     tick(4);
-    expect_true(status.armed == 4'b0001, "ARM judged across a small load");
+    expect_true(status.armed == 4'b0001, "ARM judged in the load cycle");
     load_epoch(base + SAMPLE);
     tick(4);
     load_epoch(base + 4 * FRAME_Q);
     tick(4);
     expect_true(status.armed == 4'b0000 && status.rejected_count == rejected_before + 1,
                 "one more rejection");
-    expect_true(count_load_rejected == 4, $sformatf(
-                "%0d entries rejected by loads, expected 4", count_load_rejected));
+    expect_true(count_load_rejected == 6, $sformatf(
+                "%0d entries rejected by loads, expected 6", count_load_rejected));
+  endtask
+
+  // Entries filled in the last cycles before an epoch load that leaves them behind
+  task automatic run_load_fill();
+    tstamp_t next_t;
+    enable = 1'b1;
+    steer  = STEER_NOMINAL;
+    tick(4);
+    for (int lead = 4; lead >= 2; lead--) begin
+      // the ARM of cycle L - lead fills its entry at the end of L - lead + 1
+      next_t = t + 3 * LEAD_Q;
+      if (lead == 4) begin
+        arm(next_t - 100 * SAMPLE, 1'b0);
+        load_announce(next_t, 3);
+      end else begin
+        load_announce(next_t, 3 - lead);
+        arm(next_t - 100 * SAMPLE, 1'(lead[0]));
+        tick(lead - 1);
+      end
+      load_take(next_t);
+      settle();
+      expect_true(ev.rejected && ev.reject_mask == 4'b0001, $sformatf(
+                  "entry filled %0d cycles before the load rejected", lead - 1));
+      tick(4);
+      expect_true(status.armed == 4'b0000 && status.applied_count == 0, $sformatf(
+                  "entry filled %0d cycles before the load never applies", lead - 1));
+    end
   endtask
 
   task automatic switch_in(mode_e wanted);
@@ -1236,6 +1324,9 @@ module tb_switch;
     lol = 1'b0;
     frame_start = 1'b0;
     holdover_timeout = 16'd68;
+    load_ahead = 1'b0;
+    load_t = '0;
+    load_now = 1'b0;
     cmd = '0;
     cfg = '0;
     eph_seg = '0;
@@ -1259,6 +1350,7 @@ module tb_switch;
       "steer": run_steer();
       "jump": run_jump();
       "epoch_load": run_epoch_load();
+      "load_fill": run_load_fill();
       "modes": run_modes();
       "reset": run_reset();
       "random": run_random(20_000_000, 1'b0);

@@ -33,6 +33,8 @@ module tb_timebase;
   logic              ev_missing;
   logic              ev_outlier;
   logic              ev_loaded;
+  logic              load_ahead;
+  tstamp_t           load_t;
 
   cup_timebase #(
       .PPS_PERIOD(PERIOD),
@@ -54,7 +56,9 @@ module tb_timebase;
       .o_status         (status),
       .o_ev_pps_missing (ev_missing),
       .o_ev_pps_outlier (ev_outlier),
-      .o_ev_epoch_loaded(ev_loaded)
+      .o_ev_epoch_loaded(ev_loaded),
+      .o_load_ahead     (load_ahead),
+      .o_load_t         (load_t)
   );
 
   // CLOCK AND CYCLE COUNT
@@ -168,16 +172,29 @@ module tb_timebase;
     tstamp_t stamp;
     longint  step;
     real     instant;
+    tstamp_t preview [5:7];
     host_load(value);
     instant = edge_time(second) + jitter();
     wait_cycle(longint'($floor(instant)));
     #0.4;
     pps = 1'b1;
     @(posedge clk);
-    // T of the edge cycle is c; o_t follows the new time line from c + 8
-    repeat (7) @(posedge clk);
+    // T of the edge cycle is c; o_t follows the new time line from c + 8,
+    // which the time base offers in cycles c + 5 to c + 7
+    for (int j = 1; j <= 7; j++) begin
+      @(posedge clk);
+      if (load_ahead !== (j >= 5)) fail($sformatf("load preview %b at edge + %0d", load_ahead, j));
+      if (j >= 5) preview[j] = load_t;
+    end
     for (int j = 8; j <= 10; j++) begin
       @(posedge clk);
+      if (load_ahead !== 1'b0) fail($sformatf("load preview %b at edge + %0d", load_ahead, j));
+      if (j == 8) begin
+        for (int k = 5; k <= 7; k++) begin
+          if (preview[k] !== t)
+            fail($sformatf("load preview %h at edge + %0d, T %h", preview[k], k, t));
+        end
+      end
       step = (longint'(j) * ((64'sd1 <<< 40) + longint'(status.rate_offset))) >>> 24;
       if (t !== value + tstamp_t'(step))
         fail($sformatf("load: T %h at edge + %0d, expected %h", t, j, value + tstamp_t'(step)));
