@@ -25,12 +25,14 @@ def main():
     for name in passed:
         if name in known:
             print(f"listed as known failure but passed: {name}")
-    for name in failed + missing:
+    for name in failed:
         print(f"FAILED {name}")
+    for name in missing:
+        print(f"FAILED {name}: no result")
     if not names:
         print("no tests were run")
-    print(f"{len(passed)} passed, {len(failed) + len(missing)} failed, "
-          f"{len(expected)} skipped")
+    print(f"known failures: {len(expected)}")
+    print(f"{len(passed)} passed, {len(failed) + len(missing)} failed")
     sys.exit(1 if failed or missing or not names else 0)
 
 
