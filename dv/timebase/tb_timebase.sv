@@ -524,6 +524,24 @@ module tb_timebase;
     $display("holdover load: ppm %f worst error %f samples over %0d edges", ppm, worst, checks);
   endtask
 
+  // Load edge in ACQ, early and far outside the acquisition window
+  task automatic scenario_acq_load();
+    real worst;
+    tstamp_t stamp;
+    worst = 0.0;
+    edge_origin = real'(cycle) + 5000.0;
+    pulse_at(edge_time(0) + jitter(), stamp);
+    edge_origin -= 5000.0;
+    check_load(1, 64'h0000_0800_0000_0000);
+    check_counts("load edge 5,000 cycles early in ACQ", 2, 0, 0);
+    if (events_loaded != 1) fail("load edge in ACQ: no EPOCH_LOADED");
+    run_seconds(2, SETTLE_EDGES + 30, SETTLE_EDGES + 2, worst);
+    check_status("after the load in ACQ", 1'b1, 1'b0, 1'b0);
+    check_counts("after the load in ACQ", SETTLE_EDGES + 31, 0, 0);
+    check_rate("after the load in ACQ");
+    $display("acq load: ppm %f worst error %f samples over %0d edges", ppm, worst, checks);
+  endtask
+
   initial begin
     string scenario;
     int seed;
@@ -552,6 +570,7 @@ module tb_timebase;
       "holdover": scenario_holdover();
       "reset": scenario_reset();
       "busy": scenario_busy();
+      "acq_load": scenario_acq_load();
       "holdover_load": scenario_holdover_load();
       default: fail({"unknown scenario ", scenario});
     endcase

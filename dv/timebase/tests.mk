@@ -1,5 +1,5 @@
 TIMEBASE_TESTS := timebase_lock_fast timebase_lock_slow timebase_lock_random timebase_holdover \
-	timebase_reset timebase_busy_edges timebase_holdover_load
+	timebase_reset timebase_busy_edges timebase_holdover_load timebase_acq_load
 
 TESTS += $(TIMEBASE_TESTS)
 
@@ -27,6 +27,9 @@ timebase_busy_edges:
 
 timebase_holdover_load:
 	$(call run_test,timebase_holdover_load,$(call TB_TIMEBASE,27,+scenario=holdover_load +ppm_milli=-22700 +seed=9))
+
+timebase_acq_load:
+	$(call run_test,timebase_acq_load,$(call TB_TIMEBASE,28,+scenario=acq_load +ppm_milli=8600 +seed=10))
 
 test-timebase:
 	$(MAKE) --no-print-directory -k $(TIMEBASE_TESTS)
