@@ -264,6 +264,11 @@ DC word against the model               0.49 LSB
 kept power against the model            +0.02 % to +0.10 %
 ======================================  =======================================
 
+The coverage flow (``make coverage``), run on the nine tests alone, gives
+98.2 % of the unit's lines and 94.4 % of its branches in Verilator. The
+uncovered arms are saturations that these channels never reach, such as a
+full weight table, a saturated update count and a centroid tap above 2^24.
+
 The largest ``d_1`` difference (``profile_dc`` and the first frame of
 ``profile_frac``) comes from paths that fall halfway between two taps, where
 the two powers differ by less than the rounding and the path tap of the RTL
