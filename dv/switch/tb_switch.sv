@@ -993,10 +993,10 @@ module tb_switch;
       load_take(next_t);
       settle();
       expect_true(ev.rejected && ev.reject_mask == 4'b0001, $sformatf(
-                  "entry filled %0d cycles before the load rejected", lead - 1));
+                  "entry of an ARM %0d cycles before the load rejected", lead));
       tick(4);
       expect_true(status.armed == 4'b0000 && status.applied_count == 0, $sformatf(
-                  "entry filled %0d cycles before the load never applies", lead - 1));
+                  "entry of an ARM %0d cycles before the load never applies", lead));
     end
   endtask
 
