@@ -246,6 +246,8 @@ profile_corr        a loop that ramps at its rate state, steps by 0.75 samples
                     0.64 and 0.36
 profile_random      three frames with random paths inside the prefix, backoffs,
                     thresholds, SNR from 10 to 25 dB, gains and a drifting loop
+profile_strong      a path near full scale, so the centroid cuts its powers,
+                    and a frame at 3 dB SNR
 ==================  ===========================================================
 
 Every result must have the model's count, found and outside flags, ``d_1``
@@ -264,14 +266,14 @@ DC word against the model               0.49 LSB
 kept power against the model            +0.02 % to +0.10 %
 ======================================  =======================================
 
-The coverage flow (``make coverage``), run on the nine tests alone, gives
-98.2 % of the unit's lines and 94.4 % of its branches in Verilator. The
-uncovered arms are saturations that these channels never reach, such as a
-full weight table, a saturated update count and a centroid tap above 2^24.
+The coverage flow (``make coverage``), run on the ten tests alone, gives
+98.5 % of the unit's lines and 94.9 % of its branches in Verilator. The
+uncovered lines are the saturations of the rate state and of the tap value,
+the default arms of the state machines and one arm of the centroid's cut.
 
 The largest ``d_1`` difference (``profile_dc`` and the first frame of
 ``profile_frac``) comes from paths that fall halfway between two taps, where
 the two powers differ by less than the rounding and the path tap of the RTL
-and the model differ by one. ``make test-profile`` runs the nine tests in about
-25 seconds. Seeds 11 to 13 of ``profile_random`` were also run once, and
+and the model differ by one. ``make test-profile`` runs the ten tests in about
+30 seconds. Seeds 11 to 13 of ``profile_random`` were also run once, and
 all pass.

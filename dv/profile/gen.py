@@ -289,7 +289,21 @@ def case_random(script):
     tail(script)
 
 
+def case_strong(script):
+    script.config(32)
+    script.valid(1)
+    strong = [(6.2, 1.0), (90.0, 0.4)]
+    weak = [(6.2, 1.0)]
+    script.frame(1, [(strong, {"scale": 16000.0, "snr_db": 30}) for _ in range(4)])
+    between_frames(script)
+    script.frame(2, [(weak, {"snr_db": 3}) for _ in range(3)])
+    between_frames(script)
+    script.commit(3)
+    tail(script)
+
+
 CASES = {
+    "strong": case_strong,
     "random": case_random,
     "frac": case_frac,
     "dc": case_dc,
