@@ -261,9 +261,10 @@ figure                                  measured
 ======================================  =======================================
 bias against the truth, profile_frac    -0.00027 to +0.00007 samples
 ``d_1`` against the model               -0.0015 to +0.0002 samples
-offset against the model, profile_corr  -0.0001 and +0.0002 samples
+offset against the model                -0.0015 to +0.0002 samples
 DC word against the model               0.49 LSB
-kept power against the model            +0.02 % to +0.10 %
+kept power against the model            -0.01 % to +0.10 %, and +2.1 % in
+                                        one frame of profile_frac
 ======================================  =======================================
 
 The coverage flow (``make coverage``), run on the ten tests alone, gives
@@ -274,6 +275,8 @@ the default arms of the state machines and one arm of the centroid's cut.
 The largest ``d_1`` difference (``profile_dc`` and the first frame of
 ``profile_frac``) comes from paths that fall halfway between two taps, where
 the two powers differ by less than the rounding and the path tap of the RTL
-and the model differ by one. ``make test-profile`` runs the ten tests in about
+and the model differ by one. In the seventh frame of ``profile_frac`` one tap
+lies within the rounding of the threshold, and the RTL keeps it where the
+model does not, which the threshold band of the check allows. ``make test-profile`` runs the ten tests in about
 30 seconds. Seeds 11 to 13 of ``profile_random`` were also run once, and
 all pass.
