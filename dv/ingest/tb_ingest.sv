@@ -125,8 +125,16 @@ module tb_ingest;
     end
   end
 
-  // Counters are placed just below saturation to check that they stop
+  // Counters are placed just below saturation to check that they stop.
+  // The input is held idle in the cycle before the jump, because the design's
+  // counter assertions would otherwise see the forced step as a miscount.
   task automatic preload_counters();
+    logic accept_before;
+    accept_before = accept;
+    @(posedge clk);
+    rx_tvalid <= 1'b0;
+    accept <= 1'b0;
+    @(posedge clk);
     @(negedge clk);
     force dut.gap_count_r = NEAR_FULL;
     force dut.drop_count_r = NEAR_FULL;
@@ -135,6 +143,7 @@ module tb_ingest;
     exp_drop = NEAR_FULL;
     exp_fullscale = NEAR_FULL;
     @(posedge clk);
+    accept <= accept_before;
     drive_cycle(50, 50);
     #0.1;
     release dut.gap_count_r;
