@@ -83,7 +83,7 @@ module tb_switch;
     eph_seg_t seg;
   } entry_t;
 
-  entry_t            ref_entry           [SW_ENTRIES];
+  entry_t            ref_entry            [SW_ENTRIES];
   logic              ref_arm_waiting;
   sw_cfg_t           ref_arm_cfg;
   eph_seg_t          ref_arm_seg;
@@ -116,13 +116,14 @@ module tb_switch;
   string             test_case;
   int unsigned       count_marks;
   int unsigned       count_applied_sat;
-  int unsigned       count_reject_reason [         8];
-  int unsigned       count_reason_seen   [         3];
+  int unsigned       count_reject_reason  [         8];
+  int unsigned       count_reason_seen    [         3];
   int unsigned       count_load_rejected;
+  int unsigned       count_cancel_at_load;
   int unsigned       count_cancelled;
   int unsigned       count_discarded;
   int unsigned       count_mode_change;
-  int unsigned       count_transition    [         8] [8];
+  int unsigned       count_transition     [         8] [8];
   int unsigned       count_anchor;
   int unsigned       count_lock_lost;
   int unsigned       count_timeout;
@@ -237,7 +238,8 @@ module tb_switch;
       cancel_request = '0;
       if (cmd.cancel) cancel_request[cmd.cancel_index] = 1'b1;
       if (cmd.clear_all) cancel_request = '1;
-      freed    = cancel_request & armed & ~due;
+      freed = cancel_request & armed & ~due;
+      if (|(passed & freed)) count_cancel_at_load++;
       passed   = passed & ~freed;
 
       // the ARM of the previous cycle is judged on the entries armed now
@@ -1208,6 +1210,7 @@ module tb_switch;
     int unsigned       draw;
     tstamp_t           near;
     logic        [1:0] armed_index;
+    sw_cmd_t           load_command;
     enable = 1'b1;
     holdover_timeout = 16'd2;
     for (int unsigned i = 0; i < cycles; i++) begin
@@ -1237,10 +1240,18 @@ module tb_switch;
         clear_all();
         tick();
       end else if (loads && draw < 56) begin
-        // forward by up to six frames, or back by up to one
+        // forward by up to six frames or back by up to one, sometimes with a
+        // cancel in the load cycle
         if ($urandom_range(0, 3) != 0)
-          load_epoch(t + tstamp_t'($urandom_range(1, 6 * FRAME_LEN)) * SAMPLE);
-        else load_epoch(t - tstamp_t'($urandom_range(0, FRAME_LEN)) * SAMPLE);
+          near = t + tstamp_t'($urandom_range(1, 6 * FRAME_LEN)) * SAMPLE;
+        else near = t - tstamp_t'($urandom_range(0, FRAME_LEN)) * SAMPLE;
+        load_command = '0;
+        load_command.cancel = $urandom_range(0, 3) == 0;
+        load_command.cancel_index = 2'($urandom);
+        load_command.clear_all = $urandom_range(0, 15) == 0;
+        load_announce(near, 3);
+        load_take(near, load_command);
+        tick();
       end else begin
         if (draw >= 100 && draw < 300) acq_applied = 1'b1;
         if (draw >= 300 && draw < 400) comb_init = 1'b1;
@@ -1259,13 +1270,13 @@ module tb_switch;
       end
     end
     $display(
-        "random run: %0d marks, rejections late %0d conflict %0d full %0d, %0d cancels, %0d resets, %0d loads, %0d load rejections",
+        "random run: %0d marks, rejections late %0d conflict %0d full %0d, %0d cancels, %0d resets, %0d loads, %0d load rejections, %0d cancels at a load",
         count_marks, count_reason_seen[0], count_reason_seen[1], count_reason_seen[2],
-        count_cancelled, count_resets, count_loads, count_load_rejected);
+        count_cancelled, count_resets, count_loads, count_load_rejected, count_cancel_at_load);
     expect_true(
         count_marks > 5 && count_reason_seen[0] > 0 && count_reason_seen[1] > 0 &&
             count_reason_seen[2] > 0 && count_cancelled > 0 && count_discarded > 0 &&
-            count_resets > 20 && (!loads || count_load_rejected > 0),
+            count_resets > 20 && (!loads || (count_load_rejected > 0 && count_cancel_at_load > 0)),
         "random run reached every case");
   endtask
 
@@ -1300,6 +1311,7 @@ module tb_switch;
     count_marks = 0;
     count_applied_sat = 0;
     count_load_rejected = 0;
+    count_cancel_at_load = 0;
     count_cancelled = 0;
     count_discarded = 0;
     count_reset_discard = 0;
