@@ -78,7 +78,8 @@ transform stages       each stage halves its sums and rotated differences,
                        twiddles Q1.14 from the FFT's quarter-wave table
 transform output       ``h / 256``, with ``h`` the specification's sum
 tap value              ``round(h / 1024)``, saturated to 16 bits
-tap power ``p``        ``|h|^2 / 2^20`` in 32 bits
+tap power ``p``        square magnitude of the tap value, 32 bits, about
+                       ``|h|^2 / 2^20``
 ``A(l)``               40 bits, sum of ``p`` over the frame
 ``w_j``                48 bits, sum of ``p`` over the search span
 floor ``f``            ``floor(sum * 54,427 / 2^26)`` over the 1,233 floor taps
@@ -122,7 +123,7 @@ compare into two lanes of 20 bits.
 3. Kept pass over ``lambda = -12 .. 784``: the earliest and last kept taps,
    their count, the sum of their ``A``, the outside flag (a kept tap with
    ``lambda < 0`` or ``lambda > 768``) and the path tap, the largest ``A``
-   among ``l_e .. l_e + 4`` with the earliest kept on a tie.
+   among ``l_e .. l_e + 4``, the earliest on a tie.
 4. Centroid over ``l_f - 4 .. l_f + 4``: ``q = max(A - f, 0)`` is cut to 24
    significant bits of ``A_max - f``, and the sums ``S = sum q`` and
    ``N = sum o q`` (``o = -4 .. 4``) stay within 32 bits.
@@ -137,9 +138,10 @@ sign bit of the quotient is inverted afterwards.
 Corrections
 -----------
 
-``cup_profile_corr`` registers its inputs once and holds the loop delay in Q16.16 (``i_loop.delay`` bits
-55 to 24) and the rate state in Q8.24 (``i_tl.rate >>> 16``, saturated). A
-commit stores the delay as ``D(0)`` and clears the update count. On the first
+``cup_profile_corr`` registers its inputs once. It holds the loop delay in
+Q16.16 (``i_loop.delay`` bits 55 to 24) and the rate state in Q8.24
+(``i_tl.rate >>> 16``, saturated). A commit stores the delay as ``D(0)`` and
+clears the update count. On the first
 emitted sample of a symbol with ``symbol mod 4 = 0`` one of four slots takes
 ``D(s) - D(0)``, ``r(s)`` and ``n(s)``, all before any update of that cycle.
 A slot that was never written since the datapath reset gives a correction of
