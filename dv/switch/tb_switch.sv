@@ -1054,6 +1054,28 @@ module tb_switch;
     tick();
     settle();
     expect_true(mode == MODE_SYNC && anchor, "holdover reacquired");
+
+    // a timeout lowered below the count of a new episode fires at the next frame start
+    comb_init = 1'b1;
+    tick(2);
+    lol = 1'b1;
+    tick(2);
+    holdover_timeout = 16'd10;
+    timeouts = count_timeout;
+    repeat (3) begin
+      frame_start = 1'b1;
+      tick(10);
+    end
+    holdover_timeout = 16'd2;
+    tick(10);
+    expect_true(count_timeout == timeouts, "no timeout before the next frame start");
+    frame_start = 1'b1;
+    tick(3);
+    expect_true(count_timeout - timeouts == 1, "a lowered timeout fires at the next frame start");
+    acq_applied = 1'b1;
+    tick(2);
+    settle();
+    expect_true(mode == MODE_SYNC, "second holdover reacquired");
     holdover_timeout = 16'd3;
 
     // SYNC without a comb init falls back on the third frame start
