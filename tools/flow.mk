@@ -3,8 +3,14 @@
 SIM_EXE ?= poppy
 SYN_EXE ?= gatesyn
 
+# One simulation thread a test, because the tests already fill the job pool.
+# Tests of one testbench share its compiled model through the cache.
+SIM_THREADS ?= 1
+SIM_CACHE ?= $(BUILD)/sim-cache
+
 # $(1) file list, $(2) top, $(3) seed, $(4) plusargs and options
-sim_run = $(SIM_EXE) sim -f $(1) --top $(2) --seed $(3) $(4)
+sim_run = $(SIM_EXE) sim -f $(1) --top $(2) --seed $(3) --threads $(SIM_THREADS) --build-threads 1 \
+  --cache $(SIM_CACHE) $(4)
 
 # Random two-state start of every register under $(2)
 sim_random_start = --two-state=random:$(1) --two-state-module $(2)
