@@ -9,7 +9,9 @@ top=$4
 seed=$5
 shift 5
 
-obj_dir=$cov_dir/obj/$top
+# One model per file list, because two lists can share a top (tb_top.f and tb_top_steer.f)
+model=$(basename "$file_list" .f)
+obj_dir=$cov_dir/obj/$model
 mkdir -p "$obj_dir" "$cov_dir/dat"
 
 # Source files of a file list, nested lists included
@@ -35,21 +37,31 @@ for cover in dv/coverage/cover/*.sv; do
 done
 
 # BUILD
-# One build per testbench top, shared by its tests; the lock keeps parallel
-# tests from building the same model twice.
+# One build per file list, shared by its tests; the lock keeps parallel tests
+# from building the same model twice. Verilator writes C++ on one thread, and
+# the C++ is compiled by a make that takes its jobs from the calling make's
+# pool when there is one, so a build never adds threads of its own.
+build_jobs=${COV_BUILD_JOBS:-2}
+case " ${MAKEFLAGS:-} " in
+  *jobserver*) compile_jobs=() ;;
+  *) compile_jobs=(-j "$build_jobs") ;;
+esac
 (
   flock 9
   if [ ! -x "$obj_dir/V$top" ]; then
-    verilator --binary --timing --assert \
-      --coverage-line --coverage-user \
-      --timescale 1ns/1ps \
-      --x-initial unique --x-assign unique \
-      -Wno-fatal -Wno-lint -Wno-style \
-      -j 4 --build-jobs 4 \
-      ${COV_VFLAGS:-} \
-      dv/coverage/cup_coverage.vlt \
-      -f "$file_list" "${cover_files[@]}" --top-module "$top" \
-      -Mdir "$obj_dir" >"$obj_dir/build.log" 2>&1 ||
+    {
+      verilator --cc --exe --main --timing --assert \
+        --coverage-line --coverage-user \
+        --timescale 1ns/1ps \
+        --x-initial unique --x-assign unique \
+        -Wno-fatal -Wno-lint -Wno-style \
+        -j 1 \
+        ${COV_VFLAGS:-} \
+        dv/coverage/cup_coverage.vlt \
+        -f "$file_list" "${cover_files[@]}" --top-module "$top" \
+        -Mdir "$obj_dir" &&
+        MAKEFLAGS="${MAKEFLAGS%% -- *}" make -C "$obj_dir" "${compile_jobs[@]}" -f "V$top.mk" "V$top"
+    } >"$obj_dir/build.log" 2>&1 ||
       { tail -40 "$obj_dir/build.log"; exit 1; }
   fi
 ) 9>"$obj_dir.lock"

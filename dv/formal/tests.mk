@@ -49,7 +49,7 @@ $(addprefix formal-,$(FORMAL_JOBS)): formal-%:
 
 formal:
 	@$(MAKE) --no-print-directory formal-src
-	@$(MAKE) --no-print-directory -k -j $(JOBS) $(addprefix formal-,$(FORMAL_JOBS))
+	@$(MAKE) --no-print-directory -k $(SUB_JOBS) $(addprefix formal-,$(FORMAL_JOBS))
 
 # SIMULATION TWINS
 FORMAL_SIM = $(call sim_run,dv/formal/tb_fv_$(1).f,tb_fv_$(1),$(2),$(call sim_random_start,$(2),$(3)))

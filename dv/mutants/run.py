@@ -7,10 +7,44 @@ import shutil
 import signal
 import subprocess
 import sys
+import threading
 from concurrent.futures import ThreadPoolExecutor
 
 COPIED = ["rtl", "dv", "tools", "doc", "sw", "Makefile"]
 TIME_LIMIT_S = 1200
+
+
+class JobSlots:
+    """Job slots of the calling make's pool, so that the runner shares it.
+
+    Without a pool, the thread count alone limits the jobs. With one, the
+    first job runs on the slot that make gave this recipe and every further
+    job takes a token from the pool's named pipe and returns it.
+    """
+
+    def __init__(self):
+        self.pipe = None
+        for word in os.environ.get("MAKEFLAGS", "").split():
+            if word.startswith("--jobserver-auth=fifo:"):
+                self.pipe = os.open(word.split(":", 1)[1], os.O_RDWR)
+        self.own = threading.Lock()
+
+    def run(self, function, *args):
+        if self.pipe is None:
+            return function(*args)
+        if self.own.acquire(blocking=False):
+            try:
+                return function(*args)
+            finally:
+                self.own.release()
+        token = os.read(self.pipe, 1)
+        try:
+            return function(*args)
+        finally:
+            os.write(self.pipe, token)
+
+
+SLOTS = JobSlots()
 
 
 def export(rev, root, work):
@@ -158,10 +192,10 @@ def main():
     clean = work / "clean"
     copy_tree(root, clean, COPIED)
     with ThreadPoolExecutor(args.jobs) as pool:
-        baseline = dict(zip(tests, pool.map(lambda t: run_test(clean, t), tests)))
+        baseline = dict(zip(tests, pool.map(lambda t: SLOTS.run(run_test, clean, t), tests)))
 
     with ThreadPoolExecutor(args.jobs) as pool:
-        verdicts = list(pool.map(lambda r: verdict(r, root, work, baseline), rows))
+        verdicts = list(pool.map(lambda r: SLOTS.run(verdict, r, root, work, baseline), rows))
     waived = {}
     for line in pathlib.Path(args.waived).read_text().splitlines():
         if line.strip() and not line.startswith("#"):

@@ -1,0 +1,22 @@
+"""Print test names longest first, by the CPU seconds of a times file."""
+import pathlib
+import sys
+
+
+def main():
+    times = {}
+    path = pathlib.Path(sys.argv[1])
+    if path.exists():
+        for line in path.read_text().splitlines():
+            fields = line.split()
+            if len(fields) >= 2 and not line.startswith("#"):
+                times[fields[0]] = float(fields[1])
+    names = sys.argv[2:]
+    # Unmeasured tests first, in their given order, then the measured ones
+    unknown = [name for name in names if name not in times]
+    known = sorted((name for name in names if name in times), key=lambda name: -times[name])
+    print(" ".join(unknown + known))
+
+
+if __name__ == "__main__":
+    main()
