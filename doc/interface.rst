@@ -566,16 +566,17 @@ is below the ``LOL_CFG`` threshold moves neither loop and does not advance
 the gear counts, so a fade or a blockage leaves the corrections as they were
 while the loss of lock is counted. The loop detectors count only qualified
 records, and a loop held by FREQ_HOLD or TIMING_HOLD gives its detector no
-records, so a held loop never declares loss of lock. Each detector declares
-lock after its lock count of symbols in a
-row on the lock side of its lock threshold, and loss of lock after its
-loss-of-lock count of symbols in a row on the far side of its loss-of-lock
-threshold (below it for the pilot SNR, above it for the loop errors). A count
-of 0 acts as 1. A lock is held until loss of lock, leaving TRACK, a switch or
-a reset.
+records, so a held loop never declares loss of lock from its error. Each
+detector declares lock after its lock count of symbols in a row on the lock
+side of its lock threshold, and loss of lock after its loss-of-lock count of
+symbols in a row on the far side of its loss-of-lock threshold (below it for
+the pilot SNR, above it for the loop errors). A count of 0 acts as 1. A lock
+is held until loss of lock, leaving TRACK, a switch or a reset.
 
 A profile result with OUTSIDE set (``MET_PROFILE``) is a timing loss of lock
-in the cycle in which it arrives. Any loss of lock in TRACK moves the mode
+in the cycle in which it arrives, whatever the hold bits, because a kept tap
+outside the window's span reaches into the next symbol. Any loss of lock in
+TRACK moves the mode
 to HOLDOVER, clears the locks and increments ``LOCK_LOST_COUNT`` once, also
 when two detectors declare it in the same cycle. FREQ_LOCKED is the
 frequency-loop detector's lock without FREQ_HOLD, and TIMING_LOCKED the
