@@ -109,8 +109,8 @@ top_arrival_offset_    no acquisition, so the first profile result steps the
 step                   loop offset b from 0 to the echo's slope bias
 top_arrival_switch,    a satellite switch and a datapath reset at symbol 60,
 top_arrival_reset_dp   which clear the frame's profiles: no arrival
-top_arrival_no_tap     a frame blocked without noise from symbol 3, whose
-                       profiles are zero: no kept tap and no arrival
+top_arrival_no_tap     a frame blocked without noise after its preamble,
+                       whose profiles are zero: no kept tap and no arrival
 top_arrival_fl_lol     a CPE loss-of-lock threshold below the CPE noise at
                        25 dB: the frequency loop's loss of lock enters
                        HOLDOVER
