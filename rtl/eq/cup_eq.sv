@@ -215,8 +215,8 @@ module cup_eq
   assign nvar_d3 = nvar_r[2];
 
   // LLR SCALE
-  logic [SCALE_GROUPS-1:0][SCALE_W:0] scale_i;
-  logic [SCALE_GROUPS-1:0][SCALE_W:0] scale_q;
+  logic [DIM_BITS-1:0][SCALE_W:0] scale_i;
+  logic [DIM_BITS-1:0][SCALE_W:0] scale_q;
   logic signed [NEXP_W+1:0] scale_exponent;
   logic [2:0][SR_W-1:0] final_shift_r;
 

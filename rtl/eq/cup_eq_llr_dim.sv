@@ -9,7 +9,7 @@ module cup_eq_llr_dim
     input logic signed [UF_W-1:0] i_uf,  // A-free symbol, Q.4
     input logic [WP_W-1:0] i_wp,  // A * P, Q.4
     input mod_e i_modulation,
-    input logic [SCALE_GROUPS-1:0][SCALE_W:0] i_scale,  // five stages after i_uf, per bit pair
+    input logic [DIM_BITS-1:0][SCALE_W:0] i_scale,  // five stages after i_uf, per bit
     input logic [SR_W-1:0] i_shift,  // eight stages after i_uf
     output logic [DIM_BITS-1:0][LLR_W-1:0] o_llr  // ten stages after i_uf
 );
@@ -127,8 +127,8 @@ module cup_eq_llr_dim
 
   always_ff @(posedge i_clk) begin
     for (int b = 0; b < DIM_BITS; b++) begin
-      part_low_r11[b]  <= PART_W'(line_r10[b]) * PART_W'($signed({1'b0, i_scale[b/2][HALF_W-1:0]}));
-      part_high_r11[b] <= PART_W'(line_r10[b]) * PART_W'($signed(i_scale[b/2][SCALE_W:HALF_W]));
+      part_low_r11[b]  <= PART_W'(line_r10[b]) * PART_W'($signed({1'b0, i_scale[b][HALF_W-1:0]}));
+      part_high_r11[b] <= PART_W'(line_r10[b]) * PART_W'($signed(i_scale[b][SCALE_W:HALF_W]));
     end
   end
 

@@ -25,7 +25,6 @@ package cup_eq_pkg;
   localparam int unsigned LINE_W = 31;  // alpha * uf + beta * w
   localparam int unsigned LLR_MAX = 31;
   localparam int unsigned DIM_BITS = 4;  // bits per dimension at 256-QAM
-  localparam int unsigned SCALE_GROUPS = 2;  // LLR bits 0-1 and 2-3 of a dimension
   localparam int unsigned NVAR_FRAC_W = 8;  // nvar is Q24.8
   localparam int unsigned LLR_SCALE_FRAC_W = 6;
 

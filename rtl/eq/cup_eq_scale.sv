@@ -7,8 +7,8 @@ module cup_eq_scale
     input logic [NVAR_W-1:0] i_nvar,
     input logic [LLR_SCALE_W-1:0] i_llr_scale,
     input mod_e i_modulation,
-    output logic [SCALE_GROUPS-1:0][SCALE_W:0] o_scale_i,  // ten stages after the inputs
-    output logic [SCALE_GROUPS-1:0][SCALE_W:0] o_scale_q,  // negated
+    output logic [DIM_BITS-1:0][SCALE_W:0] o_scale_i,  // ten stages after the inputs
+    output logic [DIM_BITS-1:0][SCALE_W:0] o_scale_q,  // negated
     output logic signed [NEXP_W+1:0] o_exponent  // nvar exponent minus scale exponent
 );
 
@@ -155,12 +155,10 @@ module cup_eq_scale
   logic [S1_W+SCALE_W-2:0] s1_padded;  // bits above the mantissa are zero
   /* verilator lint_on UNUSEDSIGNAL */
   logic signed [SCALE_W:0] scale;
-  logic upper_used;
   logic signed [EXP_W-1:0] exponent_r10;
 
   assign s1_padded = {s1_r9, (SCALE_W - 1)'(0)} >> s1_msb_r9;
   assign scale = zero_r9 ? '0 : $signed({1'b0, s1_padded[SCALE_W-1:0]});
-  assign upper_used = modulation_r[9] == MOD_64QAM || modulation_r[9] == MOD_256QAM;
 
   // A zero weight (llr_scale 0 or no modulation) gives a zero scale, and the
   // exponent is held at zero so that the final shift stays in range.
@@ -169,18 +167,18 @@ module cup_eq_scale
   end
 
   // DEMAPPER COPIES
-  // Each dimension and pair of LLR bits takes a scale register of its own. The
-  // Q dimension gets the negated scale, and bits 2 and 3 a scale that is zero
-  // below 64-QAM, where their lines are zero anyway. Synthesis cannot join
-  // registers that differ, so each one loads the multipliers of two LLR bits.
-  logic [SCALE_GROUPS-1:0][SCALE_W:0] scale_i_r10;
-  logic [SCALE_GROUPS-1:0][SCALE_W:0] scale_q_r10;
+  // Each LLR bit of each dimension takes a scale register of its own, zero when
+  // the modulation does not use the bit, where its line is zero anyway. The Q
+  // dimension gets the negated scale. Synthesis cannot join registers that
+  // differ, so each one loads the multipliers of a single LLR bit.
+  logic [DIM_BITS-1:0][SCALE_W:0] scale_i_r10;
+  logic [DIM_BITS-1:0][SCALE_W:0] scale_q_r10;
 
   always_ff @(posedge i_clk) begin
-    scale_i_r10[0] <= scale;
-    scale_q_r10[0] <= -scale;
-    scale_i_r10[1] <= upper_used ? scale : '0;
-    scale_q_r10[1] <= upper_used ? -scale : '0;
+    for (int b = 0; b < DIM_BITS; b++) begin
+      scale_i_r10[b] <= int'(modulation_r[9]) >= b ? scale : '0;
+      scale_q_r10[b] <= int'(modulation_r[9]) >= b ? -scale : '0;
+    end
   end
 
   assign o_scale_i  = scale_i_r10;
