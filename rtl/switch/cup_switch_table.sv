@@ -191,10 +191,12 @@ module cup_switch_table
   assign cancel_mask = cancel_request & armed_r & ~mark_mask;
 
   // LATE AT A LOAD
-  // A cancel in the load cycle takes its entry first
+  // A cancel in the load cycle takes its entry first. The marked entry was
+  // chosen among entries not behind the new T, so the mask leaves the mark
+  // out of its path, which keeps the count's adder off the mark compare.
   mask_t reject_mask;
 
-  assign reject_mask = load_cycle ? (armed_r & past & ~mark_mask & ~cancel_request) : '0;
+  assign reject_mask = load_cycle ? (armed_r & past & ~cancel_request) : '0;
 
   // ARM STAGE A: copy and split differences
   logic          arm_a_r;
@@ -486,6 +488,10 @@ module cup_switch_table
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (write_mask & armed_r) == '0);
 
   // Two APB writes complete two cycles apart, and an ARM fills one cycle after its pulse
+  a_reject_not_marked :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (reject_mask & mark_mask) == '0)
+  else $error("entry rejected and marked in one cycle");
+
   a_cancel_not_on_fill :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (cancel_request & write_mask) == '0)
   else $error("CANCEL met the fill of an ARM");
