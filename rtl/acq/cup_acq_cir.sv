@@ -32,6 +32,7 @@ module cup_acq_cir
   localparam int unsigned THRESHOLD_W = POWER_W + 16;
   localparam int unsigned HALF_W = THRESHOLD_W / 2;
   localparam int unsigned PATH_READS = 6;  // the path candidates and one neighbour each side
+  localparam int unsigned NEAR_SLOTS = 8;  // a power of two, so every index is in range
   localparam int unsigned SCAN_LATENCY = 3;  // read, compare halves, pass
 
   typedef enum logic [3:0] {
@@ -388,7 +389,7 @@ module cup_acq_cir
   // Powers of lambda_e - 1 .. lambda_e + 4. The path tap is the largest of
   // the middle four, the earliest on a tie, or the peak when it is among them.
   // The largest is kept as the powers arrive, one compare per cycle.
-  logic        [PATH_READS-1:0][POWER_W-1:0] near_r;
+  logic        [NEAR_SLOTS-1:0][POWER_W-1:0] near_r;  // six used
   logic                                      near_valid_r;
   logic        [           2:0]              near_index_r;
   logic        [           2:0]              near_count_r;
