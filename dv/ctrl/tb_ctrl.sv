@@ -1420,20 +1420,21 @@ module tb_ctrl;
   endtask
 
   task automatic case_switch_load();
-    // the first two entries end up behind the new T, the other two ahead of it
-    bit satellite[4] = '{1, 0, 1, 0};
-    longint offset[4] = '{-3 * FRAME + 20_000, -FRAME + 20_000, 30_000, FRAME + 31_000};
+    // two entries end up behind the new T, one on it and one ahead of it
+    bit satellite[4] = '{1, 0, 0, 1};
+    longint offset[4] = '{-2 * FRAME - 200, -FRAME - 100, 8, FRAME + 31_000};
     string name[4] = '{
         "satellite entry behind",
         "beam entry behind",
-        "satellite entry ahead",
-        "beam entry ahead"
+        "beam entry on the new T",
+        "satellite entry ahead"
     };
     int entry[4];
     bit [63:0] when[4];
     bit [63:0] epoch;
     bit [31:0] status_before, rejected_before, value;
     bit [3:0] behind;
+    bit [3:0] applied;
     longint first_edge, load_edge, old_origin, lo_done;
     bit [31:0] low, high;
     int loaded;
@@ -1472,8 +1473,10 @@ module tb_ctrl;
     behind = 4'(1 << entry[0]) | 4'(1 << entry[1]);
     push_event(EV_SEG_DISCARDED, 32'h1 << entry[0], load_edge + 8,
                "segment of the satellite entry behind the load", 1);
+    push_event(EV_SW_APPLIED, entry_word(EV_SW_APPLIED, entry[2]), load_edge + 8, name[2], 1);
     push_event(EV_SW_REJECTED, SW_REASON_LATE | (32'(behind) << 4), load_edge + 8,
                "entries behind the load rejected", 1);
+    applied = 4'(1 << entry[2]);
     tick(100);
 
     // T follows the loaded time line from the eighth cycle after the edge
@@ -1484,15 +1487,19 @@ module tb_ctrl;
       fail($sformatf("TB_T 0x%016x after the load, expected 0x%016x", {high, low}, t_of(lo_done - 1)
            ));
     read("SW_STATUS", value);
-    if (value[3:0] != (status_before[3:0] & ~behind))
+    if (value[3:0] != (status_before[3:0] & ~behind & ~applied))
       fail($sformatf(
-           "ARMED %b after the load, expected %b", value[3:0], status_before[3:0] & ~behind));
+           "ARMED %b after the load, expected %b",
+           value[3:0],
+           status_before[3:0] & ~behind & ~applied
+           ));
     if (value[10:4] != status_before[10:4])
       fail($sformatf(
            "SW_STATUS 0x%08x after the load, LAST fields were 0x%08x", value, status_before));
     expect_value("SW_REJECTED_COUNT", 32'hFFFFFFFF, rejected_before + 2,
                  "two entries rejected by the load");
     expect_bit("ERR_STATUS", ERR_SW_REJECTED, 1, "entries rejected by the load");
+    expect_value("SW_APPLIED_COUNT", 32'hFFFFFFFF, 1, "entry on the new T applied");
     expect_value("EPH_STATUS", 32'h1, 32'h0, "the rejected satellite entry loads nothing");
     drain("epoch load", 0);
     loaded = 0;
@@ -1508,8 +1515,7 @@ module tb_ctrl;
     end
     if (loaded != 1) fail($sformatf("%0d EPOCH_LOADED events", loaded));
 
-    // the entries ahead apply on their own sample
-    push_event(EV_SW_APPLIED, entry_word(EV_SW_APPLIED, entry[2]), cycle_of(when[2]), name[2]);
+    // the entry ahead applies on its own sample
     push_event(EV_SW_APPLIED, entry_word(EV_SW_APPLIED, entry[3]), cycle_of(when[3]), name[3]);
     wait_until(cycle_of(when[3]) + 40);
     expect_flagged(when[2], name[2]);
