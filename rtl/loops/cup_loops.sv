@@ -398,7 +398,6 @@ module cup_loops
   logic   timing_locked;
   logic   timing_lol;
   logic   detect_clear;
-  logic   loop_record;
   logic   outside;
   logic   lol_any;
   // The pilot-SNR detector only qualifies records and reports loss of lock
@@ -423,7 +422,6 @@ module cup_loops
 
   // Any loss of lock clears all three detectors, so one event counts once.
   assign detect_clear = track_clear || lol_any;
-  assign loop_record  = snr_valid && lol_pass;
   assign outside      = i_prof.valid && i_prof.outside && track && !i_sw_reset;
 
   cup_loops_lock u_snr_lock (
@@ -444,7 +442,7 @@ module cup_loops
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
       .i_clear     (detect_clear),
-      .i_valid     (loop_record && update_freq_r),
+      .i_valid     (update_pass && update_freq_r),
       .i_lock_pass (cpe_mag_r <= i_cfg.fl_lock_threshold),
       .i_lol_pass  (cpe_mag_r <= i_cfg.fl_lol_threshold),
       .i_lose      (1'b0),
@@ -458,7 +456,7 @@ module cup_loops
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
       .i_clear     (detect_clear),
-      .i_valid     (loop_record && update_timing_en_r),
+      .i_valid     (update_pass && update_timing_en_r),
       .i_lock_pass (timing_near),
       .i_lol_pass  (timing_error_mag <= i_cfg.tl_lol_threshold),
       .i_lose      (outside),

@@ -1,4 +1,4 @@
-// Timing-loop offset b: the wrapped error of each record and the per-frame update from the profile.
+// Wrapped timing error of each record and the per-frame update of the timing-loop offset.
 module cup_loops_offset
   import cup_pkg::*;
 #(
