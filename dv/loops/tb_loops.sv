@@ -1073,6 +1073,26 @@ module tb_loops;
       wait_mode(MODE_TRACK, 3 * SYMS_PER_FRAME, "sync");
       run_symbols(SYMS_PER_FRAME);
       if (lol_seen != loop) fail($sformatf("%0d loss-of-lock pulses before the run", lol_seen));
+      if (loop == 0) begin
+        // with both loops held no detector counts, whatever the last record left
+        d = measure(symbol, 0.0);
+        d.preamble = 1'b0;
+        d.cpe = cfg.fl_lol_threshold + 16'd1;
+        send_disc(d);
+        repeat (40) @(negedge clk);
+        cfg.freq_hold   = 1'b1;
+        cfg.timing_hold = 1'b1;
+        for (int k = 0; k < int'(cfg.fl_lol_count) + 2; k++) begin
+          d = measure(symbol, 0.0);
+          d.preamble = 1'b0;
+          send_disc(d);
+          repeat (40) @(negedge clk);
+        end
+        check_status();
+        if (lol_seen != 0) fail("loss of lock from records with both loops held");
+        cfg.freq_hold   = 1'b0;
+        cfg.timing_hold = 1'b0;
+      end
       for (int k = 0; k < int'(loop ? cfg.tl_lol_count : cfg.fl_lol_count); k++) begin
         d = measure(symbol, 0.0);
         d.preamble = 1'b0;
