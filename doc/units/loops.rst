@@ -396,7 +396,8 @@ test                         checks
 ``loops_snr_edge``           records exactly on the pilot-SNR thresholds and on the frequency
                              lock threshold, one record past each loop's loss threshold
 ``loops_detectors``          each loop detector alone reaches loss of lock, one ``o_lol`` each,
-                             HOLDOVER without the proportional term
+                             HOLDOVER without the proportional term, records with both loops
+                             held counted by no detector
 ``loops_outside``            a profile result with OUTSIDE set in TRACK: one ``o_lol``, timing
                              lock cleared, reacquisition, slope bias of 3 samples at 20 dB
 ``loops_pullin``             a 2.7-sample pull-in from TRACK entry at 20 dB without drift,
