@@ -33,7 +33,7 @@ synth_cmd = mkdir -p $(SYN_DIR) && $(SYN_EXE) tools/synth.tcl $(SYN_TOP) $(SYN_F
 synth:
 	@$(call synth_cmd,$(SYN_TOP),-)
 	@grep -E "FLOW-04[0-9]|^worst slack|^total negative slack" $(SYN_DIR)/$(SYN_TOP).log
-	@sed -n '/^=== IDEAL CLOCK ENDPOINTS/,/^=== IDEAL CLOCK WORST/p' $(SYN_DIR)/$(SYN_TOP).log | head -40
+	@sed -n '/^=== IDEAL CLOCK ENDPOINTS/,/^=== IDEAL CLOCK WORST PATH/p' $(SYN_DIR)/$(SYN_TOP).log | head -60
 
 # Build with the unit boundaries kept, for cells and area by unit
 synth-units:

@@ -54,6 +54,8 @@ if {$units ne "-"} {
 } else {
   puts "=== IDEAL CLOCK ENDPOINTS"
   report_checks -path_count 200 -slack_max 0 -format end
+  puts "=== IDEAL CLOCK WORST ENDPOINTS"
+  report_checks -path_count 20 -format end
   puts "=== IDEAL CLOCK WORST PATH"
   report_checks -path_count 3 -format full
   puts "=== ESTIMATE"
