@@ -417,6 +417,8 @@ module tb_timebase;
     int unsigned pulses;
     int unsigned outliers;
     int spacing[2] = '{4, 5};
+    tstamp_t waiting_stamp;
+    longint expected_error;
     int second;
     worst = 0.0;
     edge_origin = real'(cycle) + 5000.0;
@@ -446,6 +448,33 @@ module tb_timebase;
     pulses += SETTLE_EDGES + 41 - second;
     check_counts("after the close edges", pulses, outliers, 0);
     check_rate("after the close edges");
+
+    // an outlier 70 cycles early, then the edge inside the window 10 cycles
+    // later, which waits and is evaluated with its own stamp
+    second = SETTLE_EDGES + 41;
+    wait_cycle(longint'($floor(edge_time(second))) - 70);
+    for (int n = 0; n < 2; n++) begin
+      #0.4;
+      pps = 1'b1;
+      @(posedge clk);
+      waiting_stamp = t;
+      repeat (4) @(posedge clk);
+      #0.4;
+      pps = 1'b0;
+      repeat (5) @(posedge clk);
+    end
+    repeat (200) @(posedge clk);
+    pulses += 2;
+    outliers++;
+    check_counts("outlier and a waiting good edge", pulses, outliers, 0);
+    expected_error = $signed(
+        waiting_stamp - tstamp_t'(target_origin + longint'(second) * (longint'(PERIOD) <<< 16)));
+    if (status.last_error !== 32'(expected_error))
+      fail($sformatf(
+           "last error %0d after the waiting edge, expected %0d from its stamp",
+           status.last_error,
+           expected_error
+           ));
     $display("busy: ppm %f worst error %f samples over %0d edges", ppm, worst, checks);
   endtask
 
