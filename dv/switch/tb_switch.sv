@@ -173,8 +173,7 @@ module tb_switch;
     return rst_n ? due : '0;
   endfunction
 
-  // Entries that an epoch load leaves behind T, rejected whole as late unless
-  // a cancel of the same cycle takes them
+  // Entries that an epoch load leaves behind T, rejected whole as late
   function automatic logic [SW_ENTRIES-1:0] ref_passed();
     logic [SW_ENTRIES-1:0] passed = '0;
     if (rst_n && load_now) begin
@@ -239,6 +238,8 @@ module tb_switch;
       if (cmd.cancel) cancel_request[cmd.cancel_index] = 1'b1;
       if (cmd.clear_all) cancel_request = '1;
       freed = cancel_request & armed & ~due;
+
+      // a cancel in the load cycle takes its entry, which is then not rejected
       if (|(passed & freed)) count_cancel_at_load++;
       passed   = passed & ~freed;
 
