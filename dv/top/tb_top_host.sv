@@ -99,7 +99,9 @@ package tb_top_host_pkg;
   } setting_t;
 
   localparam int SETTINGS = 24;
-  localparam setting_t SETTING_LIST[SETTINGS] = '{
+  // A constant variable, not a parameter, because Verilator 5.052 faults while
+  // it writes C++ for a parameter array of structs that hold strings.
+  const setting_t SETTING_LIST[SETTINGS] = '{
       '{"acq_window", ACQ_WINDOW},
       '{"acq_ac_threshold", ACQ_AC_THRESHOLD},
       '{"acq_peak_threshold", ACQ_PEAK_THRESHOLD},
