@@ -212,7 +212,12 @@ bank 1        1,024 x 80     81,920
 accumulator   1,024 x 80     81,920
 ============  =============  ======================
 
-The three arrays hold 245,760 bits in ``cup_ram_sp``. The bank ports are shared
+The three arrays hold 245,760 bits in ``cup_ram_sp``, against about 130 kbit
+in the architecture's budget. The excess is the second transform bank, which
+lets every stage read one bank and write the other through one-port macros.
+A single in-place bank of four points a word, read and written in alternate
+cycles, would bring the total to about 164 kbit with more logic around the
+butterflies. The bank ports are shared
 by load, stage reads and stage writes, one access a cycle each, and the
 accumulator is read in even cycles and written in odd ones. The weight table
 and the slots are flops (2,560 and 288 bits).
