@@ -239,8 +239,9 @@ test                checks
 ==================  ===========================================================
 profile_frac        one path at 3 + i/8 samples (i = 0..7), noiseless, B = 32
 profile_dc          a -6 dB echo 200 samples late, B = 100, the DC words
-profile_edge        an echo at ``d = 514.3`` (outside set) and at ``502.6``
-                    (outside clear)
+profile_edge        an echo at ``d = 514.3`` (outside set), at ``502.6``
+                    (outside clear) and at ``519.6``, whose last kept tap is
+                    the span's last (520)
 profile_late        a -6 dB echo 420.4 samples late at 25 dB SNR, thresholds
                     0x1000 and 0x0800
 profile_empty       zero estimates, a frame without profiles and a frame of

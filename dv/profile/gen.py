@@ -141,11 +141,14 @@ def case_edge(script):
     inside = [(0.0, 1.0), (470.6, 0.5)]
     script.frame(1, [(outside, {}), (outside, {})])
     between_frames(script)
+    edge = [(0.0, 1.0), (487.6, 0.5)]
     script.frame(2, [(inside, {}), (inside, {})])
     between_frames(script)
-    script.commit(3)
+    script.frame(3, [(edge, {}), (edge, {})])
+    between_frames(script)
+    script.commit(4)
     tail(script)
-    script.meta["outside"] = [0, 1, 0]
+    script.meta["outside"] = [0, 1, 0, 1]
 
 
 def case_late(script):
