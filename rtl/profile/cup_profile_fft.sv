@@ -20,7 +20,9 @@ module cup_profile_fft
   localparam int unsigned STAGE_W = 4;
   localparam int unsigned LAST_STAGE = LOG2 - 1;
   localparam int unsigned PIPE = 8;  // read issue to the second write of a pair
-  localparam logic signed [22:0] MUL_ROUND = 23'sd8192;
+  localparam int unsigned LOW_W = DATA_W - TW_W;  // unsigned low part of a split product
+  localparam int unsigned TW_FRAC = 14;
+  localparam logic signed [22:0] MUL_ROUND = 23'sd1 <<< (TW_FRAC - 1);
 
   typedef enum logic [1:0] {
     ST_IDLE,
@@ -250,14 +252,14 @@ module cup_profile_fft
 
   always_ff @(posedge i_clk) begin
     for (int half = 0; half < 2; half++) begin
-      high_rc_r[half] <= $signed(diff_r[half].re[DATA_W-1:4]) * cos_r[half];
-      high_is_r[half] <= $signed(diff_r[half].im[DATA_W-1:4]) * sin_r[half];
-      high_rs_r[half] <= $signed(diff_r[half].re[DATA_W-1:4]) * sin_r[half];
-      high_ic_r[half] <= $signed(diff_r[half].im[DATA_W-1:4]) * cos_r[half];
-      low_rc_r[half]  <= $signed({1'b0, diff_r[half].re[3:0]}) * cos_r[half];
-      low_is_r[half]  <= $signed({1'b0, diff_r[half].im[3:0]}) * sin_r[half];
-      low_rs_r[half]  <= $signed({1'b0, diff_r[half].re[3:0]}) * sin_r[half];
-      low_ic_r[half]  <= $signed({1'b0, diff_r[half].im[3:0]}) * cos_r[half];
+      high_rc_r[half] <= $signed(diff_r[half].re[DATA_W-1:LOW_W]) * cos_r[half];
+      high_is_r[half] <= $signed(diff_r[half].im[DATA_W-1:LOW_W]) * sin_r[half];
+      high_rs_r[half] <= $signed(diff_r[half].re[DATA_W-1:LOW_W]) * sin_r[half];
+      high_ic_r[half] <= $signed(diff_r[half].im[DATA_W-1:LOW_W]) * cos_r[half];
+      low_rc_r[half]  <= $signed({1'b0, diff_r[half].re[LOW_W-1:0]}) * cos_r[half];
+      low_is_r[half]  <= $signed({1'b0, diff_r[half].im[LOW_W-1:0]}) * sin_r[half];
+      low_rs_r[half]  <= $signed({1'b0, diff_r[half].re[LOW_W-1:0]}) * sin_r[half];
+      low_ic_r[half]  <= $signed({1'b0, diff_r[half].im[LOW_W-1:0]}) * cos_r[half];
     end
   end
 
@@ -282,8 +284,8 @@ module cup_profile_fft
 
   always_ff @(posedge i_clk) begin
     for (int half = 0; half < 2; half++) begin
-      rotated_r[half].re <= DATA_W'((part_high_re_r[half] + 33'(part_low_re_r[half] >>> 4)) >>> 10);
-      rotated_r[half].im <= DATA_W'((part_high_im_r[half] + 33'(part_low_im_r[half] >>> 4)) >>> 10);
+      rotated_r[half].re <= DATA_W'((part_high_re_r[half] + 33'(part_low_re_r[half] >>> LOW_W)) >>> (TW_FRAC - LOW_W));
+      rotated_r[half].im <= DATA_W'((part_high_im_r[half] + 33'(part_low_im_r[half] >>> LOW_W)) >>> (TW_FRAC - LOW_W));
     end
     rotated_hold_r <= rotated_r;
   end

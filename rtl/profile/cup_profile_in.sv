@@ -21,6 +21,8 @@ module cup_profile_in
   localparam int unsigned ZERO_FIRST = (M_MAX + 1) / 2;  // word 267
   localparam int unsigned ZERO_LAST = NEG_BASE / 2 - 1;  // word 756
   localparam int unsigned PIPE = 4;
+  localparam int unsigned INPUT_SHIFT = 12;  // Q1.15 and Q1.14 products down to eight times the estimate
+  localparam logic signed [32:0] INPUT_ROUND = 33'sd1 <<< (INPUT_SHIFT - 1);
 
   // CAPTURE STATE
   logic capture_r;
@@ -108,16 +110,16 @@ module cup_profile_in
     h2_r <= h1_r;
     point2_r <= point1;
     taper2_r <= TAPER[taper_index];
-    product_re3_r <= $signed(h2_r.i) * $signed({1'b0, taper2_r}) + 33'sd2048;
-    product_im3_r <= $signed(h2_r.q) * $signed({1'b0, taper2_r}) + 33'sd2048;
+    product_re3_r <= $signed(h2_r.i) * $signed({1'b0, taper2_r}) + INPUT_ROUND;
+    product_im3_r <= $signed(h2_r.q) * $signed({1'b0, taper2_r}) + INPUT_ROUND;
     point3_r <= point2_r;
   end
 
   // Tapered entry, 8 times the estimate
   pcplx_t tapered;
 
-  assign tapered.re = DATA_W'(product_re3_r >>> 12);
-  assign tapered.im = DATA_W'(product_im3_r >>> 12);
+  assign tapered.re = DATA_W'(product_re3_r >>> INPUT_SHIFT);
+  assign tapered.im = DATA_W'(product_im3_r >>> INPUT_SHIFT);
 
   // PAIRING
   // Point 1 (m = 1) shares word 0 with the DC entry, which needs it first, so
@@ -181,8 +183,8 @@ module cup_profile_in
     dc_is_r   <= diff_im_r * sin3_r;
     dc_ic_r   <= sum_im_r * cos3_r;
     dc_rs_r   <= diff_re_r * sin3_r;
-    dc_r.re   <= DATA_W'((dc_rc_r + dc_is_r + 33'sd2048) >>> 12);
-    dc_r.im   <= DATA_W'((dc_ic_r + dc_rs_r + 33'sd2048) >>> 12);
+    dc_r.re   <= DATA_W'((dc_rc_r + dc_is_r + INPUT_ROUND) >>> INPUT_SHIFT);
+    dc_r.im   <= DATA_W'((dc_ic_r + dc_rs_r + INPUT_ROUND) >>> INPUT_SHIFT);
   end
 
   always_ff @(posedge i_clk) begin

@@ -117,9 +117,12 @@ module cup_profile_power
   assign o_eval_data = acc_rdata;
 
   // TAP VALUE, round(x / 4) saturated to 16 bits
+  localparam int unsigned TAP_SHIFT = 2;
+  localparam logic signed [DATA_W:0] TAP_ROUND = (DATA_W + 1)'(1) <<< (TAP_SHIFT - 1);
+
   function automatic sample_t to_sample(pdata_t value);
     logic signed [DATA_W-2:0] rounded;
-    rounded = (DATA_W - 1)'(($signed({value[DATA_W-1], value}) + 21'sd2) >>> 2);
+    rounded = (DATA_W - 1)'(($signed({value[DATA_W-1], value}) + TAP_ROUND) >>> TAP_SHIFT);
     if (rounded > 19'sd32767) begin
       return 16'sd32767;
     end else if (rounded < -19'sd32767) begin
