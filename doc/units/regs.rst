@@ -160,11 +160,14 @@ no result by the next close in cycle c        held set live from c + 1
 The read multiplexer works on the registered address, and its result is
 registered before PRDATA. The wide sums of the metrics add 32 bits per cycle
 and carry into their upper part one cycle later, and the 64-bit and 48-bit
-sums of the arrival time and the CFO take a low and a high step. Synthesis
-of ``cup_regs`` alone at the ASAP7 slow corner, with the options of the
-full-size synthesis and the block's SDC, meets the 2.5 ns clock with
-45,876 cells, 9,300 of them flops. Its inputs from the units carry no delay
-in that run. The event FIFO holds about half of the flops.
+sums of the arrival time and the CFO take a low and a high step. No input
+port feeds an adder: the discriminator terms are registered before the sums,
+and the drop and gap counts are stored at the close and subtracted in the
+last step of the set. Synthesis of ``cup_regs`` alone at the ASAP7 slow
+corner (``make synth`` with ``SYN_TOP=cup_regs`` and
+``SYN_SDC=syn/cup_unit.sdc``, 750 ps of input and output delay) meets the
+2.5 ns clock with 10 ps to spare by the layout estimate, with 48,568 cells,
+10,273 of them flops. The event FIFO holds about half of the flops.
 
 Switch commands and apply
 -------------------------

@@ -301,10 +301,12 @@ Concurrent assertions at the end of each module check:
 Results
 -------
 
-Synthesis of ``cup_switch`` alone at the ASAP7 slow corner, with 500 ps
-input and output delays, meets the 2,500 ps clock with 107 ps to spare by
-the layout estimate. It has 14,563 cells, 5,566 of them flops, most of them
-in the four entries' polynomials.
+Synthesis of ``cup_switch`` alone at the ASAP7 slow corner (``make synth``
+with ``SYN_TOP=cup_switch`` and ``SYN_SDC=syn/cup_unit.sdc``, 750 ps of
+input and output delay) meets the 2,500 ps clock with 22 ps to spare by the
+layout estimate. It has 15,124 cells, 5,730 of them flops, most of them in
+the four entries' polynomials. The latest paths run from the staging inputs
+and from ``i_load_ahead`` into the first subtract stage.
 
 Tests
 -----

@@ -106,6 +106,25 @@ module cup_regs_met
     end
   end
 
+  // The terms are registered ahead of the adders, so that no input port
+  // feeds an adder. Sets come a symbol apart, so an add never meets a clear.
+  logic              disc_add_r;
+  logic [NVAR_W-1:0] nvar_term_r;
+  logic [NVAR_W-1:0] ppow_term_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      disc_add_r <= 1'b0;
+    end else begin
+      disc_add_r <= data_disc;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    nvar_term_r <= i_disc.nvar;
+    ppow_term_r <= i_disc.pilot_power;
+  end
+
   cup_regs_acc #(
       .SUM_W (POWER_SUM_W),
       .TERM_W(NVAR_W)
@@ -113,8 +132,8 @@ module cup_regs_met
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_clear(sums_clear),
-      .i_add  (data_disc),
-      .i_term (i_disc.nvar),
+      .i_add  (disc_add_r),
+      .i_term (nvar_term_r),
       .o_sum  (nvar_sum)
   );
 
@@ -125,8 +144,8 @@ module cup_regs_met
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_clear(sums_clear),
-      .i_add  (data_disc),
-      .i_term (i_disc.pilot_power),
+      .i_add  (disc_add_r),
+      .i_term (ppow_term_r),
       .o_sum  (ppow_sum)
   );
 
@@ -277,8 +296,10 @@ module cup_regs_met
     logic [COUNT_W-1:0]   count;
     logic [EVM_SUM_W-1:0] error_sum;
     logic [EVM_SUM_W-1:0] ref_sum;
-    count_t               drop;
-    count_t               gap;
+    count_t               drop_end;
+    count_t               drop_base;
+    count_t               gap_end;
+    count_t               gap_base;
   } closed_t;
 
   closed_t closed_r;
@@ -290,8 +311,10 @@ module cup_regs_met
       closed_r.count     <= disc_count_r;
       closed_r.error_sum <= error_sum;
       closed_r.ref_sum   <= ref_sum;
-      closed_r.drop      <= i_llr_drop_count - drop_base_r;
-      closed_r.gap       <= i_in_gap_count - gap_base_r;
+      closed_r.drop_end  <= i_llr_drop_count;
+      closed_r.drop_base <= drop_base_r;
+      closed_r.gap_end   <= i_in_gap_count;
+      closed_r.gap_base  <= gap_base_r;
     end
   end
 
@@ -429,8 +452,8 @@ module cup_regs_met
       held_r.nvar     <= mean_word(nvar_quotient, mean_zero);
       held_r.evm_err  <= scale_sum(closed_r.error_sum);
       held_r.evm_ref  <= scale_sum(closed_r.ref_sum);
-      held_r.drop     <= closed_r.drop;
-      held_r.gap      <= closed_r.gap;
+      held_r.drop     <= closed_r.drop_end - closed_r.drop_base;
+      held_r.gap      <= closed_r.gap_end - closed_r.gap_base;
     end
   end
 
@@ -595,6 +618,10 @@ module cup_regs_met
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  a_add_not_on_clear :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(sums_clear && disc_add_r))
+  else $error("discriminator sum added in the cycle of a clear");
+
   a_close_when_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) close |-> (state_r == ST_IDLE))
   else $error("frame closed while the previous set is being computed");
