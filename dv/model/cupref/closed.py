@@ -138,6 +138,11 @@ class ClosedLoop:
             self.mode = "sync"
         return result
 
+    def commit_time(self, frame):
+        """Receive T of a frame's first TX sample on the model's own mapping."""
+        m0 = np.array([float(frame * wf.FRAME_LEN)])
+        return float(frontend.rx_position(m0, self.tx_epoch, self.delay_fn, self.delay, times=self.grid_times)[0])
+
     def take_profile(self, frame, symbol, res, backoff):
         """Profile of a pilot-phase-3 symbol, with its weight and its timing-loop correction."""
         spectrum = np.zeros(wf.FFT_N, dtype=complex)
@@ -157,9 +162,7 @@ class ClosedLoop:
         result = profile.evaluate(self.powers, self.prof_threshold) if count else dict(found=False, outside=False)
         result.update(frame=frame, count=count, mode=self.mode)
         if result["found"]:
-            m0 = np.array([float(frame * wf.FRAME_LEN)])
-            commit_t = float(frontend.rx_position(m0, self.tx_epoch, self.delay_fn, self.delay,
-                                                  times=self.grid_times)[0])
+            commit_t = self.commit_time(frame)
             offset = profile.frame_offset(result["first_path"], backoff, self.weights, self.corrections)
             result.update(commit_t=commit_t, offset=offset, correction=offset - result["first_path"] + backoff)
             self.frame_arrivals.append(dict(frame=frame, commit_t=commit_t, timing=offset,
@@ -173,7 +176,10 @@ class ClosedLoop:
             if lost:
                 self.losses.append(self.loops.lost_by)
                 self.mode = "holdover"
-                self.loops.leave_track()
+                self.loops.enter_holdover()
+                slot = self.to_slot(self.commit_time(frame + 1))
+                if np.isfinite(slot):
+                    self.freq.set(slot + self.latency, self.loops.frequency())
                 self.invalidate()
 
     def run(self, last_symbol=wf.SYMS_PER_FRAME - 1):
@@ -204,12 +210,12 @@ class ClosedLoop:
                 results.append(res)
                 if symbol % wf.PILOT_PHASES == 0:
                     self.take_profile(frame, symbol, res, cfg["backoff"])
-                timing_before = self.loops.timing_updates
+                timing_before = self.loops.timing_moves
                 lost = self.loops.update(res.phi / (2 * np.pi), res.disc, res.ppow, res.nvar)
                 apply_slot = pos[0] + self.latency
                 self.freq.set(apply_slot, self.loops.frequency())
                 self.delay.set(m[0] + self.latency, self.loops.delay)
-                if self.loops.timing_updates != timing_before:
+                if self.loops.timing_moves != timing_before:
                     self.rate.set(m[0] + self.latency, self.loops.delay_rate)
                     self.updates.append(float(m[0] + self.latency))
                 self.trace.append((float(apply_slot), self.loops.frequency(), self.loops.delay,
@@ -217,7 +223,8 @@ class ClosedLoop:
                 if lost:
                     self.losses.append(self.loops.lost_by)
                     self.mode = "holdover"
-                    self.loops.leave_track()
+                    self.loops.enter_holdover()
+                    self.freq.set(apply_slot, self.loops.frequency())
                     self.invalidate()
                     break
             self.close_frame(frame, cfg["backoff"])

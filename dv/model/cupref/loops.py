@@ -94,10 +94,16 @@ class Loops:
         self.bad = 0
         self.freq_updates = 0
         self.timing_updates = 0
+        self.timing_moves = 0
         self.lost_count = 0
         self.lost_by = None
         self.freq_detector.clear()
         self.timing_detector.clear()
+
+    def enter_holdover(self):
+        """The frequency loop drops the proportional term of its last, noisy record."""
+        self.freq_out = self.freq
+        self.leave_track()
 
     def leave_track(self):
         """Mode left TRACK: gear counts and locks restart at the next entry."""
@@ -164,7 +170,10 @@ class Loops:
             k1, k2 = self.cfg.tl_shifts[self.gear_of(self.timing_updates)]
             self.delay_rate += t * 2.0 ** -(k2 + TL_INT_SHIFT)
             self.delay += t * 2.0 ** -(k1 + TL_PROP_SHIFT) + self.delay_rate
-            self.timing_updates += 1
+            self.timing_moves += 1
+            # the timing gears wait while a pull-in is large
+            if abs(t) <= self.cfg.timing_detector[0]:
+                self.timing_updates += 1
 
         # the frame's slope for the next offset
         if not weak:
