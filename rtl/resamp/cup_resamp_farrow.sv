@@ -45,13 +45,14 @@ module cup_resamp_farrow
   localparam horner_t SAMPLE_MIN = -horner_t'(1 << (SAMPLE_W - 1));
 
   // BRANCH FILTERS
-  // Each constant product is split at the truncation point into a product with
-  // the coefficient's signed high part and one with its unsigned low part, and
-  // the next stage joins them. Four terms are then summed in one stage, so the
-  // branch value is ready at stage 4 as with a single product.
-  localparam int unsigned COEF_HIGH_W = FARROW_COEF_W - PRODUCT_DROP;
+  // Each constant product is split into a product with the coefficient's signed
+  // high half and one with its unsigned low half, and the next stage joins them
+  // and truncates. Four terms are then summed in one stage, so the branch value
+  // is ready at stage 4 as with a single product.
+  localparam int unsigned COEF_SPLIT = FARROW_COEF_W / 2;
+  localparam int unsigned COEF_HIGH_W = FARROW_COEF_W - COEF_SPLIT;
   localparam int unsigned TAP_HIGH_W = SAMPLE_W + COEF_HIGH_W;
-  localparam int unsigned TAP_LOW_W = SAMPLE_W + PRODUCT_DROP + 1;
+  localparam int unsigned TAP_LOW_W = SAMPLE_W + COEF_SPLIT + 1;
 
   typedef logic signed [TAP_HIGH_W-1:0] tap_high_t;
   typedef logic signed [TAP_LOW_W-1:0] tap_low_t;
@@ -68,19 +69,19 @@ module cup_resamp_farrow
     for (genvar k = 0; k < FARROW_ORDER; k++) begin : g_branch
       for (genvar tap = 0; tap < FARROW_TAPS; tap++) begin : g_tap
         logic signed [COEF_HIGH_W-1:0] coef_high;
-        logic [PRODUCT_DROP-1:0] coef_low;
+        logic [COEF_SPLIT-1:0] coef_low;
         logic signed [SAMPLE_W-1:0] sample;
 
         // Tap j of the table multiplies x[n-3+j], which sits at window[7-j]
         assign sample = part == 0 ? i_window[FARROW_TAPS-1-tap].i : i_window[FARROW_TAPS-1-tap].q;
-        assign coef_high = COEF_HIGH_W'(FARROW_COEF[k][tap] >>> PRODUCT_DROP);
-        assign coef_low = FARROW_COEF[k][tap][PRODUCT_DROP-1:0];
+        assign coef_high = COEF_HIGH_W'(FARROW_COEF[k][tap] >>> COEF_SPLIT);
+        assign coef_low = FARROW_COEF[k][tap][COEF_SPLIT-1:0];
 
         always_ff @(posedge i_clk) begin
           tap_high_r[part][k][tap] <= TAP_HIGH_W'(sample) * TAP_HIGH_W'(coef_high);
           tap_low_r[part][k][tap] <= TAP_LOW_W'(sample) * TAP_LOW_W'($signed({1'b0, coef_low}));
-          term_r[part][k][tap]     <= term_t'(tap_high_r[part][k][tap]) +
-              term_t'(tap_low_r[part][k][tap] >>> PRODUCT_DROP);
+          term_r[part][k][tap] <= term_t'(((PRODUCT_W'(tap_high_r[part][k][tap]) <<< COEF_SPLIT) +
+              PRODUCT_W'(tap_low_r[part][k][tap])) >>> PRODUCT_DROP);
         end
       end
 
