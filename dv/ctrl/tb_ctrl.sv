@@ -273,6 +273,13 @@ module tb_ctrl;
   // APB HOST
   bit [31:0] ctrl_value;
   longint last_done;
+  bit bus_busy;  // a transfer owns the bus
+
+  // The bus goes idle at the falling edge after a transfer, unless the next
+  // one has started. Verilator 5.052 commits two nonblocking writes of one
+  // variable in one time step in source order, so the idle of one transfer and
+  // the setup of the next must never meet in the edge that ends the first.
+  always @(negedge clk) if (!bus_busy && psel) bus_idle();
 
   task automatic bus_idle();
     psel <= 0;
@@ -288,6 +295,7 @@ module tb_ctrl;
   task automatic transfer(bit write, int unsigned offset, bit [31:0] wdata, bit [3:0] strobe,
                           output bit [31:0] rdata, output bit slverr);
     int waits = 0;
+    bus_busy = 1;
     psel <= 1;
     penable <= 0;
     pwrite <= write;
@@ -308,7 +316,7 @@ module tb_ctrl;
     last_done = cycle;
     if (waits != (write ? 0 : 1))
       fail($sformatf("%s of 0x%03x took %0d wait states", write ? "write" : "read", offset, waits));
-    bus_idle();
+    bus_busy = 0;
   endtask
 
   task automatic write_offset(int unsigned offset, bit [31:0] value, bit [3:0] strobe,
@@ -1861,6 +1869,7 @@ module tb_ctrl;
     drive_at = -1;
     irq_watch = 0;
     in_reset_before = 0;
+    bus_busy = 0;
     ctrl_value = 0;
     model_count = 0;
     model_drops = 0;
