@@ -367,7 +367,7 @@ module cup_profile_eval
   logic signed [31:0] first_path_r;
   logic signed [31:0] offset_sum_r;
   logic found_r;
-  logic [3:0] wait_r;
+  logic entry_r;  // first cycle of a state that starts a multiply
 
   assign kept_sum = {kept_high_r, kept_low_r[KEPT_LOW_W-1:0]};
 
@@ -412,7 +412,7 @@ module cup_profile_eval
         mul_factor = 16'(FLOOR_RECIP);
       end
       ST_THRESHOLD_MUL: begin
-        mul_start  = wait_r != '0 && diff_positive_r;
+        mul_start  = entry_r && diff_positive_r;
         mul_value  = 64'(diff_r);
         mul_factor = i_threshold;
       end
@@ -431,12 +431,12 @@ module cup_profile_eval
         div_divisor = 31'(centroid_sum) + 31'(centroid_sum << 1);
       end
       ST_PATH_MUL: begin
-        mul_start  = wait_r != '0;
+        mul_start  = entry_r;
         mul_value  = 64'(TWO_THIRDS);
         mul_factor = magnitude16(path_r);
       end
       ST_LAST_MUL: begin
-        mul_start  = wait_r != '0;
+        mul_start  = entry_r;
         mul_value  = 64'(TWO_THIRDS);
         mul_factor = magnitude16(latest_r);
       end
@@ -455,7 +455,7 @@ module cup_profile_eval
       state_r <= ST_IDLE;
       o_done  <= 1'b0;
       found_r <= 1'b0;
-      wait_r  <= '0;
+      entry_r <= 1'b0;
     end else begin
       o_done <= 1'b0;
       case (state_r)
@@ -484,11 +484,11 @@ module cup_profile_eval
           diff_r <= {diff_high[LANE_W-1:0], diff_low_r[LANE_W-1:0]};
           diff_positive_r <= !diff_high[LANE_W] && {diff_high[LANE_W-1:0], diff_low_r[LANE_W-1:0]} != '0;
           state_r <= ST_THRESHOLD_MUL;
-          wait_r <= 4'd1;
+          entry_r <= 1'b1;
         end
         ST_THRESHOLD_MUL: begin
-          if (wait_r != '0) begin
-            wait_r <= '0;
+          if (entry_r) begin
+            entry_r <= 1'b0;
             if (!diff_positive_r) begin
               state_r <= ST_FINISH;
             end
@@ -539,27 +539,27 @@ module cup_profile_eval
           };
           fraction_r <= '0;
           state_r <= (centroid_sum != '0) ? ST_CENTROID_DIV : ST_PATH_MUL;
-          wait_r <= 4'd1;
+          entry_r <= 1'b1;
         end
         ST_CENTROID_DIV: begin
           if (div_done) begin
             fraction_r <= signed_q16(centroid_moment < 0, div_quotient);
             state_r <= ST_PATH_MUL;
-            wait_r <= 4'd1;
+            entry_r <= 1'b1;
           end
         end
         ST_PATH_MUL: begin
-          if (wait_r != '0) begin
-            wait_r <= '0;
+          if (entry_r) begin
+            entry_r <= 1'b0;
           end else if (mul_done) begin
             path_delay_r <= thirds_q16(path_r < 0, mul_product);
             state_r <= ST_LAST_MUL;
-            wait_r <= 4'd1;
+            entry_r <= 1'b1;
           end
         end
         ST_LAST_MUL: begin
-          if (wait_r != '0) begin
-            wait_r <= '0;
+          if (entry_r) begin
+            entry_r <= 1'b0;
           end else if (mul_done) begin
             last_delay_r <= thirds_q16(latest_r < 0, mul_product);
             first_path_r <= path_delay_r + fraction_r;
