@@ -256,6 +256,8 @@ profile_random      three frames with random paths inside the prefix, backoffs,
                     thresholds, SNR from 10 to 25 dB, gains and a drifting loop
 profile_strong      a path near full scale, so the centroid cuts its powers,
                     and a frame at 3 dB SNR
+profile_close       a commit on bin 1,500 of a refresh pass: the frame closes
+                    with that profile in it
 ==================  ===========================================================
 
 Every result must have the model's count, found and outside flags, ``d_1``
@@ -275,7 +277,7 @@ kept power against the model            -0.01 % to +0.10 %, and +2.1 % in
                                         one frame of profile_frac
 ======================================  =======================================
 
-The coverage flow (``make coverage``), run on the ten tests alone, gives
+The coverage flow (``make coverage``), run on the first ten tests alone, gives
 98.5 % of the unit's lines and 94.9 % of its branches in Verilator. The
 uncovered lines are the saturations of the rate state and of the tap value,
 the default arms of the state machines and one arm of the centroid's cut.
@@ -285,6 +287,6 @@ The largest ``d_1`` difference (``profile_dc`` and the first frame of
 the two powers differ by less than the rounding and the path tap of the RTL
 and the model differ by one. In the seventh frame of ``profile_frac`` one tap
 lies within the rounding of the threshold, and the RTL keeps it where the
-model does not, which the threshold band of the check allows. ``make test-profile`` runs the ten tests in about
-30 seconds. Seeds 11 to 13 of ``profile_random`` were also run once, and
+model does not, which the threshold band of the check allows. ``make test-profile`` runs the eleven tests in
+about 35 seconds. Seeds 11 to 13 of ``profile_random`` were also run once, and
 all pass.

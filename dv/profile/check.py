@@ -47,6 +47,7 @@ def expected_results(stim):
     snapshots = {}
     frame = Frame()
     results = []
+    pending_commit = None
     index = 0
     while index < len(lines):
         fields = lines[index].split()
@@ -81,6 +82,8 @@ def expected_results(stim):
             frame = Frame()
             delay0 = delay
             updates = 0
+        elif cmd == "K":
+            pending_commit = int(fields[2])
         elif cmd == "P":
             gen, symbol, refresh = int(fields[1]), int(fields[3]), int(fields[4])
             values = []
@@ -92,6 +95,13 @@ def expected_results(stim):
                 d_s, d_0, r_s, n_s = snapshots.get(symbol, (0.0, 0.0, 0.0, 0))
                 correction = pm.correction(d_s, d_0, r_s, n_s)
                 frame.profiles.append((comb_of(values), backoff[gen], correction))
+            # a commit inside a pass closes the frame with that pass in it
+            if pending_commit is not None:
+                results.append((pending_commit - 1, frame, code))
+                frame = Frame()
+                delay0 = delay
+                updates = 0
+                pending_commit = None
     return results
 
 

@@ -45,6 +45,10 @@ class Script:
     def commit(self, frame):
         self.lines.append(f"C {frame}")
 
+    def commit_during_pass(self, bin_index, frame):
+        """The next pass carries a commit of frame on its bin bin_index."""
+        self.lines.append(f"K {bin_index} {frame}")
+
     def symbol(self, frame, symbol):
         self.lines.append(f"S {frame} {symbol}")
 
@@ -305,7 +309,33 @@ def case_strong(script):
     tail(script)
 
 
+def case_close(script):
+    script.config(32)
+    script.valid(1)
+    old = [(21.4, 1.0)]
+    new = [(8.8, 1.0)]
+    script.frame(1, [(old, {}), (old, {})])
+    # the next frame's first sample is committed while the third pass of frame 1 streams in
+    script.wait(PROFILE_PERIOD - PASS_DELAY - PASS)
+    script.symbol(1, 12)
+    script.wait(PASS_DELAY - 1)
+    script.commit_during_pass(1500, 2)
+    script.profile(1, 12, old)
+    script.wait(PROFILE_PERIOD - PASS)
+    script.symbol(2, 4)
+    script.wait(PASS_DELAY - 1)
+    script.profile(2, 4, new)
+    script.wait(PROFILE_PERIOD - PASS_DELAY - PASS)
+    script.symbol(2, 8)
+    script.wait(PASS_DELAY - 1)
+    script.profile(2, 8, new)
+    between_frames(script)
+    script.commit(3)
+    tail(script)
+
+
 CASES = {
+    "close": case_close,
     "strong": case_strong,
     "random": case_random,
     "frac": case_frac,

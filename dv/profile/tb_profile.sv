@@ -73,14 +73,16 @@ module tb_profile;
   end
 
   // SCRIPT
-  string  dir;
-  string  cmd;
+  string dir;
+  string cmd;
   integer in_fd;
   integer code;
-  integer value [4];
+  integer value[4];
   longint wide;
   integer re;
   integer im;
+  integer commit_at = -1;  // bin of the next pass on which a commit is driven
+  integer commit_frame;
 
   function automatic logic [BIN_W-1:0] bin_of(int active);
     return (active < ACTIVE_HALF) ? BIN_W'(active + FFT_N - ACTIVE_HALF) :
@@ -199,8 +201,18 @@ module tb_profile;
             prof.tag.frame_gen <= value[0][0];
             prof.tag.frame <= 16'(value[1]);
             prof.tag.symbol <= 7'(value[2]);
+            commit <= active == commit_at;
+            txs.valid <= active == commit_at;
+            txs.tag.frame <= 16'(commit_frame);
+            txs.tag.frame_gen <= commit_frame[0];
+            txs.tag.symbol <= '0;
+            txs.sample <= '0;
             @(posedge clk);
           end
+          commit_at = -1;
+        end
+        "K": begin
+          code = $fscanf(in_fd, "%d %d", commit_at, commit_frame);
         end
         default: begin
           $fatal(1, "unknown script command %s", cmd);
