@@ -287,6 +287,7 @@ The largest ``d_1`` difference (``profile_dc`` and the first frame of
 the two powers differ by less than the rounding and the path tap of the RTL
 and the model differ by one. In the seventh frame of ``profile_frac`` one tap
 lies within the rounding of the threshold, and the RTL keeps it where the
-model does not, which the threshold band of the check allows. ``make test-profile`` runs the eleven tests in
-about 35 seconds. Seeds 11 to 13 of ``profile_random`` were also run once, and
-all pass.
+model does not, which the threshold band of the check allows.
+
+``make test-profile`` runs the eleven tests in about 35 seconds. Seeds 11 to
+13 of ``profile_random`` were also run once, and all pass.
