@@ -20,8 +20,7 @@ include $(sort $(wildcard dv/*/tests.mk))
 # when it is the first make
 SUB_JOBS = $(if $(findstring jobserver,$(MAKEFLAGS)),,-j $(JOBS))
 
-# Tests in order of their CPU time in the last measured run, longest first;
-# tests without a figure go first
+# Tests in order of their CPU time in the last measured run, longest first
 TEST_TIMES := dv/common/test_times.txt
 by_time = $(shell $(PYTHON) dv/common/order.py $(TEST_TIMES) $(1))
 
@@ -37,7 +36,7 @@ define run_test
 	fi
 endef
 
-.PHONY: ci mutants synth tools-check all lint test test-long elab format clean $(TESTS) $(LONG_TESTS)
+.PHONY: ci test-times mutants synth tools-check all lint test test-long elab format clean $(TESTS) $(LONG_TESTS)
 
 all: lint test elab
 
@@ -51,6 +50,10 @@ test:
 	@rm -rf $(BUILD)/test; mkdir -p $(BUILD)/test
 	@$(MAKE) --no-print-directory -k $(SUB_JOBS) $(call by_time,$(TESTS))
 	@$(PYTHON) dv/common/summary.py $(BUILD)/test dv/xfail.txt $(TESTS)
+
+# The order of later runs, from the CPU seconds of the last make test
+test-times:
+	cut -d' ' -f1,2 $(BUILD)/test/times.txt > $(TEST_TIMES)
 
 test-long:
 	@mkdir -p $(BUILD)/test

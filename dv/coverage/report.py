@@ -65,12 +65,25 @@ def unit_of(name):
     return parts[1] if len(parts) > 2 else "top"
 
 
+def listed_sources(path):
+    """RTL files of a file list, nested lists included."""
+    files = []
+    for line in pathlib.Path(path).read_text().splitlines():
+        line = line.strip()
+        if line.startswith("-f "):
+            files += listed_sources(line[3:].strip())
+        elif line and not line.startswith(("//", "+", "-")):
+            files.append(line)
+    return files
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("info")
     parser.add_argument("--dat", nargs="*", default=[])
     parser.add_argument("--out", required=True)
     parser.add_argument("--target", type=float, default=90.0)
+    parser.add_argument("--require", help="file list whose every RTL file must have coverage data")
     args = parser.parse_args()
 
     all_lines = read_lines(args.info)
@@ -133,10 +146,19 @@ def main():
     pathlib.Path(args.out).with_suffix(".missed").write_text("\n".join(missed) + "\n")
     print(table(unit_rows, ["unit"] + header[1:]))
 
+    # A shipped file that no run built would silently drop out of the figures
+    absent = []
+    if args.require:
+        absent = [name for name in listed_sources(args.require) if is_rtl(name) and name not in names]
+        for name in absent:
+            print(f"no coverage data for {name}")
+
     line_pct = percent(total[0], total[1])
     branch_pct = percent(total[2], total[3])
     if min(line_pct, branch_pct) < args.target:
         print(f"coverage below {args.target:.0f}%: lines {line_pct:.1f}%, branches {branch_pct:.1f}%")
+        sys.exit(1)
+    if absent:
         sys.exit(1)
 
 

@@ -17,7 +17,7 @@ mkdir -p "$obj_dir" "$cov_dir/dat"
 # Source files of a file list, nested lists included
 sources() {
   local line
-  while read -r line; do
+  while read -r line || [ -n "$line" ]; do
     case "$line" in
       -f\ *) sources "${line#-f }" ;;
       "" | //* | +*) ;;
@@ -28,10 +28,12 @@ sources() {
 
 # COVER POINTS
 # A cover file joins the build when the module it binds to is in the list.
+# The list is read once, because grep -q ending a pipe early fails it under pipefail.
 cover_files=()
+source_files=$(sources "$file_list")
 for cover in dv/coverage/cover/*.sv; do
   target=$(sed -n 's/^bind \([a-z0-9_]*\) .*/\1/p' "$cover")
-  if sources "$file_list" | grep -q "/$target\.sv$"; then
+  if grep -q "/$target\.sv$" <<<"$source_files"; then
     cover_files+=("$cover")
   fi
 done

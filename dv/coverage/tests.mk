@@ -5,14 +5,27 @@
 COV_BUILD := $(BUILD)/coverage
 COV_RUN := $(COV_BUILD)/run
 
-# Top-level tests. Verilator 5.052 stops with an internal fault in its
-# delayed-assignment pass on the chain testbench, so only the model self-test
-# runs here, and the control-plane testbench covers the top level.
-COV_TOP_TESTS := top_models
+# Top-level tests. A chain test costs minutes of CPU in Verilator, so the run
+# takes one chain test for each feature of the top level, from every
+# testbench variant (chain, PPS and steering). Set COV_TOP_TESTS to
+# $(filter top_%,$(TESTS)) to take them all.
+COV_TOP_CHOSEN := top_models top_mod_change top_sink_long top_reset_dp top_reset_block \
+  top_skip_boundary top_pps_outlier top_acq_decoy top_blockage_reacq top_switch_sat \
+  top_switch_late top_switch_pps top_arrival_outside
+COV_TOP_TESTS ?= $(filter $(COV_TOP_CHOSEN),$(TESTS))
 COV_UNIT_TESTS = $(filter-out model_% formal_% top_%,$(TESTS))
 # Directed cases that the unit tests do not reach, run with make coverage only
 COV_OWN_TESTS := coverage_fft_inverse_abort
 COV_TESTS = $(COV_UNIT_TESTS) $(COV_OWN_TESTS) $(COV_TOP_TESTS)
+
+# The first test of each testbench goes first, so that the models build side
+# by side and few tests wait on the lock of a model in its build
+cov_group = $(firstword $(subst _, ,$(1)))
+COV_FIRST = $(foreach group,$(sort $(foreach test,$(COV_TESTS),$(call cov_group,$(test)))), \
+  $(firstword $(filter $(group)_%,$(COV_TESTS)))) \
+  $(foreach list,TOP_CHAIN_TESTS TOP_PPS_TESTS TOP_STEER_TESTS, \
+  $(firstword $(filter $($(list)),$(COV_TESTS))))
+COV_ORDER = $(COV_FIRST) $(filter-out $(COV_FIRST),$(call by_time,$(COV_TESTS)))
 
 COV_SIM = dv/coverage/sim.sh $(COV_BUILD) $$@ $$(1) $$(2) $$(3) $$(4)
 
@@ -23,9 +36,9 @@ COV_START = +verilator+rand+reset+2
 
 coverage:
 	@rm -rf $(COV_RUN) $(COV_BUILD)/dat $(COV_BUILD)/obj; mkdir -p $(COV_RUN)/test
-	@COV_VFLAGS="+incdir+$(COV_RUN)/regs +incdir+$(COV_RUN)/ctrl" $(MAKE) --no-print-directory -k -j $(JOBS) \
+	@COV_VFLAGS="+incdir+$(COV_RUN)/regs +incdir+$(COV_RUN)/ctrl" $(MAKE) --no-print-directory -k $(SUB_JOBS) \
 	  BUILD=$(COV_RUN) COV_BUILD=$(COV_BUILD) 'sim_run=$(COV_SIM)' 'sim_random_start=$(COV_START)' \
-	  $(COV_TESTS) || true
+	  $(COV_ORDER) || true
 	@cat dv/xfail.txt dv/coverage/xfail.txt > $(COV_BUILD)/xfail.txt
 	@status=0; \
 	$(PYTHON) dv/common/summary.py $(COV_RUN)/test $(COV_BUILD)/xfail.txt $(COV_TESTS) || status=1; \
@@ -35,7 +48,7 @@ coverage:
 coverage-report:
 	verilator_coverage --write-info $(COV_BUILD)/coverage.info $(COV_BUILD)/dat/*.dat
 	$(PYTHON) dv/coverage/report.py $(COV_BUILD)/coverage.info --dat $(COV_BUILD)/dat/*.dat \
-	  --out $(COV_BUILD)/report.rst
+	  --out $(COV_BUILD)/report.rst --require $(RTL_F)
 
 # DIRECTED TESTS
 
