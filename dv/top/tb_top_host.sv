@@ -174,19 +174,10 @@ package tb_top_host_pkg;
     // BUS
     // Tasks start in the time step of a clock edge and return in one, so
     // that transfers run back to back.
-    task automatic idle();
-      bus.psel <= 0;
-      bus.penable <= 0;
-      bus.pwrite <= 0;
-      bus.paddr <= 0;
-      bus.pwdata <= 0;
-      bus.pstrb <= 0;
-      bus.pprot <= 0;
-    endtask
-
     task automatic transfer(bit write, int unsigned offset, bit [31:0] wdata, bit [3:0] strobe,
                             output bit [31:0] rdata, output bit slverr, output longint done);
       bus_lock.get(1);
+      bus.busy = 1;
       bus.psel <= 1;
       bus.penable <= 0;
       bus.pwrite <= write;
@@ -200,7 +191,7 @@ package tb_top_host_pkg;
       rdata  = bus.prdata;
       slverr = bus.pslverr;
       done   = bus.cycle;
-      idle();
+      bus.busy = 0;
       bus_lock.put(1);
     endtask
 

@@ -16,4 +16,20 @@ interface tb_host_if (
   logic pslverr;
   logic sink_hold;  // forces TREADY low
   logic mid_packet;  // an LLR packet has started and not ended
+  bit busy;  // a host transfer owns the bus
+
+  // The bus goes idle at the falling edge after a transfer, unless the next
+  // one has started. Verilator 5.052 commits two nonblocking writes of one
+  // variable in one time step in source order, so the idle of one transfer and
+  // the setup of the next must never meet in the edge that ends the first.
+  always @(negedge clk)
+    if (!busy && psel === 1'b1) begin
+      psel <= 0;
+      penable <= 0;
+      pwrite <= 0;
+      paddr <= 0;
+      pwdata <= 0;
+      pstrb <= 0;
+      pprot <= 0;
+    end
 endinterface

@@ -394,6 +394,7 @@ module tb_top_pps;
     bus.cycle = -1;
     bus.sink_hold = 0;
     bus.mid_packet = 0;
+    bus.busy = 0;
     bus.psel = 0;
     bus.penable = 0;
     bus.pwrite = 0;
