@@ -289,5 +289,5 @@ and the model differ by one. In the seventh frame of ``profile_frac`` one tap
 lies within the rounding of the threshold, and the RTL keeps it where the
 model does not, which the threshold band of the check allows.
 
-``make test-profile`` runs the eleven tests in about 35 seconds. Seeds 11 to
+``make test-profile`` runs the eleven tests in about 25 seconds. Seeds 11 to
 13 of ``profile_random`` were also run once, and all pass.
