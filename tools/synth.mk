@@ -17,9 +17,9 @@ SYN_SDC ?= syn/$(SYN_TOP).sdc
 
 # Setup uncertainty in ps that the build aims at. Synthesis gives every spare
 # picosecond back to area, and its ideal-clock report, with wires taken from
-# the area, runs up to about 200 ps behind its own layout estimate on long
+# the area, runs up to about 250 ps behind its own layout estimate on long
 # carry chains. The reports time against the constraints as written.
-SYN_BUILD_UNCERTAINTY ?= 250
+SYN_BUILD_UNCERTAINTY ?= 300
 
 # Units of the per-unit split: the modules that the top level instantiates
 SYN_UNITS ?= $(sort $(shell grep -oE '^\s+cup_[a-z_]+\s+[u\#]' rtl/cup_rx_top.sv | awk '{print $$1}'))
