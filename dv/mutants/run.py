@@ -109,7 +109,10 @@ def builds(copy):
 def run_test(copy, test):
     """Run one test in a copy: ok, fail, time limit or no result."""
     # Run make in its own process group, so that a time-out stops the simulator too
-    process = subprocess.Popen(["make", "--no-print-directory", "BUILD=build", test],
+    # The copies share one model cache, which is keyed by the sources, so a
+    # mutant never runs a model of another tree
+    cache = copy.parent.resolve() / "sim-cache"
+    process = subprocess.Popen(["make", "--no-print-directory", "BUILD=build", f"SIM_CACHE={cache}", test],
                                cwd=copy, stdout=subprocess.DEVNULL,
                                stderr=subprocess.DEVNULL, start_new_session=True)
     try:
