@@ -66,7 +66,7 @@ module cup_profile
 
   assign abort = invalidate;
   assign accept = i_prof.valid && i_prof.first && i_prof.refresh && i_comb_valid && !in_busy &&
-      !loaded_r && !fft_busy && !invalidate;
+      !loaded_r && !fft_busy && !power_pending_r && !power_busy && !invalidate;
   assign fft_start = loaded_r && !fft_busy && !power_busy && !power_pending_r && !abort;
   assign power_start = power_pending_r && !power_busy && !eval_busy && !abort &&
       (!close_pending_r || fft_parity_r == closing_parity_r);
@@ -154,7 +154,7 @@ module cup_profile
   logic [WEIGHT_W-1:0] weight;
   logic eval_rd_en;
   logic [WORD_W-1:0] eval_rd_addr;
-  acc_t [1:0] eval_rd_data;
+  acc_t [WORD_POINTS-1:0] eval_rd_data;
 
   cup_profile_power u_power (
       .i_clk      (i_clk),

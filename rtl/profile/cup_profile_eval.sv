@@ -3,26 +3,26 @@ module cup_profile_eval
   import cup_pkg::*;
   import cup_profile_pkg::*;
 (
-    input  logic                        i_clk,
-    input  logic                        i_rst_n,
-    input  logic                        i_start,
-    input  logic                        i_empty,       // no profile in the frame
-    input  logic        [         15:0] i_threshold,
-    input  logic        [BACKOFF_W-1:0] i_backoff,
-    input  logic                        i_corr_ready,
-    input  logic        [         63:0] i_sum_wc,      // sum of w' (c + 2^31), c in Q16.16
-    input  logic        [         30:0] i_sum_w,
-    output logic                        o_rd_en,
-    output logic        [   WORD_W-1:0] o_rd_addr,
-    input  acc_t        [          1:0] i_rd_data,
-    output logic                        o_busy,
-    output logic                        o_done,
-    output logic                        o_found,
-    output logic                        o_outside,
-    output logic signed [         31:0] o_first_path,
-    output logic signed [         31:0] o_last_tap,
-    output logic        [         31:0] o_kept_power,
-    output logic signed [         31:0] o_offset
+    input  logic                          i_clk,
+    input  logic                          i_rst_n,
+    input  logic                          i_start,
+    input  logic                          i_empty,       // no profile in the frame
+    input  logic        [           15:0] i_threshold,
+    input  logic        [  BACKOFF_W-1:0] i_backoff,
+    input  logic                          i_corr_ready,
+    input  logic        [           63:0] i_sum_wc,      // sum of w' (c + 2^31), c in Q16.16
+    input  logic        [           30:0] i_sum_w,
+    output logic                          o_rd_en,
+    output logic        [     WORD_W-1:0] o_rd_addr,
+    input  acc_t        [WORD_POINTS-1:0] i_rd_data,
+    output logic                          o_busy,
+    output logic                          o_done,
+    output logic                          o_found,
+    output logic                          o_outside,
+    output logic signed [           31:0] o_first_path,
+    output logic signed [           31:0] o_last_tap,
+    output logic        [           31:0] o_kept_power,
+    output logic signed [           31:0] o_offset
 );
 
   localparam int unsigned FLOOR_SUM_W = 51;
@@ -126,11 +126,11 @@ module cup_profile_eval
   assign scan_last = scan_r == scan_total;
 
   assign o_rd_en = scanning && !phase_r && !scan_last;
-  assign o_rd_addr = bitrev10(tap[WORD_W-1:0]);
+  assign o_rd_addr = tap_word(tap[WORD_W-1:0]);
 
   // Data of the tap read in the previous cycle
   logic data_valid_r;
-  logic half_r;
+  logic [1:0] half_r;
   tap_t lambda_r;
   logic [LOG2-1:0] tap_r;
   acc_t value_r;
@@ -156,7 +156,7 @@ module cup_profile_eval
   end
 
   always_ff @(posedge i_clk) begin
-    half_r   <= tap[LOG2-1];
+    half_r   <= tap_quarter(tap);
     lambda_r <= tap_t'($signed(tap));
     tap_r    <= tap;
     if (data_valid_r) begin

@@ -1,4 +1,4 @@
-// In-place radix-2 inverse transform of 2,048 points over two ping-pong banks.
+// In-place radix-2 inverse transform of 2,048 points in one bank of four points a word.
 module cup_profile_fft
   import cup_pkg::*;
   import cup_profile_pkg::*;
@@ -6,42 +6,46 @@ module cup_profile_fft
     input  logic                i_clk,
     input  logic                i_rst_n,
     input  logic                i_abort,
-    input  logic                i_load_we,     // bank 0, while idle
+    input  logic                i_load_we,     // while idle
     input  logic   [WORD_W-1:0] i_load_addr,
     input  pword_t              i_load_wdata,
     input  logic                i_start,
     output logic                o_busy,
-    output logic                o_done,        // result in bank 1, points in bit-reversed order
-    input  logic                i_rd_en,       // bank 1, while idle
+    output logic                o_done,        // points in bit-reversed order
+    input  logic                i_rd_en,       // while idle
     input  logic   [WORD_W-1:0] i_rd_addr,
     output pword_t              o_rd_data
 );
 
   localparam int unsigned STAGE_W = 4;
-  localparam int unsigned LAST_STAGE = LOG2 - 1;
-  localparam int unsigned PIPE = 8;  // read issue to the second write of a pair
+  localparam int unsigned LAST_STAGE = 9;  // the last two radix-2 stages, inside each word
+  localparam int unsigned PAIRS = WORDS / 2;
+  localparam int unsigned CYCLE_W = 11;
+  localparam int unsigned PAIR_CYCLES = 4 * (PAIRS + 3);  // reads of every pair, then the last writes
+  localparam int unsigned WORD_CYCLES = 2 * (WORDS + 2);
   localparam int unsigned LOW_W = DATA_W - TW_W;  // unsigned low part of a split product
   localparam int unsigned TW_FRAC = 14;
   localparam logic signed [22:0] MUL_ROUND = 23'sd1 <<< (TW_FRAC - 1);
 
   typedef enum logic [1:0] {
     ST_IDLE,
-    ST_READ,
-    ST_DRAIN
+    ST_RUN,
+    ST_NEXT
   } state_e;
 
   // STAGE SEQUENCER
+  // A pair stage repeats four cycles per pair of words: read the first word,
+  // read the second, write the first word of the pair three periods back,
+  // write its second word. The last stage reads a word in even cycles and
+  // writes it back in odd ones.
   state_e state_r;
   logic [STAGE_W-1:0] stage_r;
-  logic [WORD_W-1:0] count_r;
-  logic [PIPE-1:0] live_r;
-  logic reading;
-  logic last_read;
+  logic [CYCLE_W-1:0] count_r;
   logic final_stage;
+  logic run_end;
 
-  assign reading = state_r == ST_READ;
   assign final_stage = stage_r == STAGE_W'(LAST_STAGE);
-  assign last_read = reading && count_r == WORD_W'(WORDS - 1);
+  assign run_end = count_r == (final_stage ? CYCLE_W'(WORD_CYCLES - 1) : CYCLE_W'(PAIR_CYCLES - 1));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_abort) begin
@@ -54,27 +58,22 @@ module cup_profile_fft
       case (state_r)
         ST_IDLE: begin
           if (i_start) begin
-            state_r <= ST_READ;
+            state_r <= ST_RUN;
             stage_r <= '0;
             count_r <= '0;
           end
         end
-        ST_READ: begin
+        ST_RUN: begin
           count_r <= count_r + 1'b1;
-          if (last_read) begin
-            state_r <= ST_DRAIN;
+          if (run_end) begin
+            state_r <= final_stage ? ST_IDLE : ST_NEXT;
+            o_done  <= final_stage;
           end
         end
-        ST_DRAIN: begin
-          if (live_r == '0) begin
-            if (final_stage) begin
-              state_r <= ST_IDLE;
-              o_done  <= 1'b1;
-            end else begin
-              state_r <= ST_READ;
-              stage_r <= stage_r + 1'b1;
-            end
-          end
+        ST_NEXT: begin
+          state_r <= ST_RUN;
+          stage_r <= stage_r + 1'b1;
+          count_r <= '0;
         end
         default: state_r <= ST_IDLE;
       endcase
@@ -83,231 +82,337 @@ module cup_profile_fft
 
   assign o_busy = state_r != ST_IDLE;
 
-  // READ ADDRESS
-  // Stages 0 to 9 read the two words of a butterfly pair in consecutive
-  // cycles. The last stage finds both points of a butterfly in one word.
-  logic [8:0] pair;
-  logic second;
+  // PAIR ADDRESSES
+  logic running;
+  logic [CYCLE_W-3:0] period;
+  logic [1:0] slot;
+  logic [WORD_W-2:0] pair;
   logic [WORD_W-1:0] span_words;
   logic [WORD_W-1:0] low_mask;
   logic [WORD_W-1:0] first_word;
-  logic [WORD_W-1:0] read_addr;
-  logic [LOG2-1:0] half_mask;
-  logic [ANGLE_W-1:0] angle_low;
-  logic [ANGLE_W-1:0] angle_high;
+  logic pair_read;
+  logic [WORD_W-1:0] word;
+  logic word_read;
 
-  assign pair = count_r[WORD_W-1:1];
-  assign second = count_r[0];
+  assign running = state_r == ST_RUN;
+  assign period = count_r[CYCLE_W-1:2];
+  assign slot = count_r[1:0];
+  assign pair = period[WORD_W-2:0];
   assign span_words = WORD_W'(1) << (STAGE_W'(LAST_STAGE - 1) - stage_r);
   assign low_mask = span_words - 1'b1;
   assign first_word = ((WORD_W'(pair) & ~low_mask) << 1) | (WORD_W'(pair) & low_mask);
-  assign read_addr = final_stage ? count_r : (second ? (first_word | span_words) : first_word);
-  assign half_mask = (LOG2'(span_words) << 1) - 1'b1;
-  assign angle_low = ANGLE_W'({first_word, 1'b0} & half_mask) << (stage_r + 1'b1);
-  assign angle_high = ANGLE_W'({first_word, 1'b1} & half_mask) << (stage_r + 1'b1);
+  assign pair_read = running && !final_stage && period < (CYCLE_W - 2)'(PAIRS) && !slot[1];
+  assign word = count_r[WORD_W:1];
+  assign word_read = running && final_stage && !count_r[0] && count_r < CYCLE_W'(2 * WORDS);
 
-  // BANKS
-  logic src_bank;
-  logic [1:0] bank_en;
-  logic [1:0] bank_we;
-  logic [1:0][WORD_W-1:0] bank_addr;
-  pword_t [1:0] bank_wdata;
-  pword_t [1:0] bank_rdata;
+  // BANK
+  logic bank_en;
+  logic bank_we;
+  logic [WORD_W-1:0] bank_addr;
+  pword_t bank_wdata;
+  pword_t bank_rdata;
   logic write_en;
   logic [WORD_W-1:0] write_addr;
   pword_t write_data;
 
-  assign src_bank = stage_r[0];
+  always_comb begin
+    bank_en = 1'b0;
+    bank_we = 1'b0;
+    bank_addr = first_word;
+    bank_wdata = write_data;
+    if (!o_busy) begin
+      bank_en = i_load_we || i_rd_en;
+      bank_we = i_load_we;
+      bank_addr = i_load_we ? i_load_addr : i_rd_addr;
+      bank_wdata = i_load_wdata;
+    end else if (pair_read) begin
+      bank_en   = 1'b1;
+      bank_addr = slot[0] ? (first_word | span_words) : first_word;
+    end else if (word_read) begin
+      bank_en   = 1'b1;
+      bank_addr = word;
+    end else if (write_en) begin
+      bank_en   = 1'b1;
+      bank_we   = 1'b1;
+      bank_addr = write_addr;
+    end
+  end
+
+  cup_ram_sp #(
+      .DEPTH(WORDS),
+      .WIDTH($bits(pword_t))
+  ) u_ram (
+      .i_clk  (i_clk),
+      .i_en   (i_rst_n && bank_en),
+      .i_we   (bank_we),
+      .i_addr (bank_addr),
+      .i_wdata(bank_wdata),
+      .o_rdata(bank_rdata)
+  );
+
+  assign o_rd_data = bank_rdata;
+
+  function automatic pdata_t halve(logic signed [DATA_W:0] value);
+    return pdata_t'((value + (DATA_W + 1)'(1)) >>> 1);
+  endfunction
+
+  function automatic pcplx_t half_sum(pcplx_t a, pcplx_t b);
+    return
+    '{
+        re: halve((DATA_W + 1)'(a.re) + (DATA_W + 1)'(b.re)),
+        im: halve((DATA_W + 1)'(a.im) + (DATA_W + 1)'(b.im))
+    }
+    ;
+  endfunction
+
+  function automatic pcplx_t half_difference(pcplx_t a, pcplx_t b);
+    return
+    '{
+        re: halve((DATA_W + 1)'(a.re) - (DATA_W + 1)'(b.re)),
+        im: halve((DATA_W + 1)'(a.im) - (DATA_W + 1)'(b.im))
+    }
+    ;
+  endfunction
+
+  // FEED
+  // The two words of a pair give four butterflies, fed one a cycle.
+  logic first_data_r;
+  logic second_data_r;
+  pword_t first_r;
+  pword_t upper_r;
+  pword_t lower_r;
+  logic [WORD_W-1:0] pair_word_r[2];
+  logic [WORD_W-1:0] feed_word_r;
+  logic [3:0] feed_r;  // one-hot butterfly in feed
+  logic [1:0] feed_index;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_abort) begin
+      first_data_r <= 1'b0;
+      second_data_r <= 1'b0;
+      feed_r <= '0;
+    end else begin
+      first_data_r <= pair_read && !slot[0];
+      second_data_r <= pair_read && slot[0];
+      feed_r <= {feed_r[2:0], second_data_r};
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    pair_word_r[0] <= first_word;
+    pair_word_r[1] <= pair_word_r[0];
+    if (first_data_r) begin
+      first_r <= bank_rdata;
+    end
+    if (second_data_r) begin
+      upper_r <= first_r;
+      lower_r <= bank_rdata;
+      feed_word_r <= pair_word_r[1];
+    end
+  end
 
   always_comb begin
-    for (int bank = 0; bank < 2; bank++) begin
-      bank_en[bank] = 1'b0;
-      bank_we[bank] = 1'b0;
-      bank_addr[bank] = read_addr;
-      bank_wdata[bank] = write_data;
-      if (reading && src_bank == 1'(bank)) begin
-        bank_en[bank] = 1'b1;
+    feed_index = '0;
+    for (int index = 0; index < 4; index++) begin
+      if (feed_r[index]) begin
+        feed_index = 2'(index);
       end
-      if (write_en && src_bank != 1'(bank)) begin
-        bank_en[bank]   = 1'b1;
-        bank_we[bank]   = 1'b1;
-        bank_addr[bank] = write_addr;
-      end
-    end
-    if (!o_busy) begin
-      bank_en[0] = i_load_we;
-      bank_we[0] = i_load_we;
-      bank_addr[0] = i_load_addr;
-      bank_wdata[0] = i_load_wdata;
-      bank_en[1] = i_rd_en;
-      bank_we[1] = 1'b0;
-      bank_addr[1] = i_rd_addr;
     end
   end
 
-  for (genvar bank = 0; bank < 2; bank++) begin : g_bank
-    cup_ram_sp #(
-        .DEPTH(WORDS),
-        .WIDTH($bits(pword_t))
-    ) u_ram (
-        .i_clk  (i_clk),
-        .i_en   (i_rst_n && bank_en[bank]),
-        .i_we   (bank_we[bank]),
-        .i_addr (bank_addr[bank]),
-        .i_wdata(bank_wdata[bank]),
-        .o_rdata(bank_rdata[bank])
-    );
-  end
+  // BUTTERFLY, one a cycle
+  logic [LOG2-1:0] feed_point;
+  logic [LOG2-1:0] half_mask;
+  logic [ANGLE_W-1:0] angle;
+  logic [2:0] live_r;
+  pcplx_t sum_r[3];
+  pcplx_t diff_r;
+  logic signed [TW_W-1:0] cos_r;
+  logic signed [TW_W-1:0] sin_r;
 
-  assign o_rd_data = bank_rdata[1];
-
-  // PIPELINE CONTROL
-  // live_r[0]: read data valid, [1]: butterfly sums, [2]: products,
-  // [3]: partial sums, [4]: rotated difference, [5] and [6]: the two writes
-  logic [PIPE-2:0] pair_r;
-  logic [PIPE-2:0] last_stage_r;
-  logic [WORD_W-1:0] addr_r[PIPE];
-  logic [ANGLE_W-1:0] angle_low_r[2];
-  logic [ANGLE_W-1:0] angle_high_r[2];
-  pword_t src_data;
-
-  assign src_data = bank_rdata[src_bank];
+  assign feed_point = {feed_word_r, feed_index};
+  assign half_mask = (LOG2'(span_words) << 2) - 1'b1;
+  assign angle = ANGLE_W'(feed_point & half_mask) << (stage_r + 1'b1);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_abort) begin
       live_r <= '0;
     end else begin
-      live_r <= {live_r[PIPE-2:0], reading};
+      live_r <= {live_r[1:0], feed_r != '0};
     end
   end
 
   always_ff @(posedge i_clk) begin
-    pair_r <= {pair_r[PIPE-3:0], reading && second};
-    last_stage_r <= {last_stage_r[PIPE-3:0], final_stage};
-    addr_r[0] <= read_addr;
-    for (int stage = 1; stage < PIPE; stage++) begin
-      addr_r[stage] <= addr_r[stage-1];
-    end
-    angle_low_r[0]  <= angle_low;
-    angle_high_r[0] <= angle_high;
-    angle_low_r[1]  <= angle_low_r[0];
-    angle_high_r[1] <= angle_high_r[0];
-  end
-
-  // LAST STAGE, butterfly inside a word with a unit twiddle
-  function automatic pdata_t halve(logic signed [DATA_W:0] value);
-    return pdata_t'((value + (DATA_W + 1)'(1)) >>> 1);
-  endfunction
-
-  pword_t inner_r;
-
-  always_ff @(posedge i_clk) begin
-    inner_r[0].re <= halve((DATA_W + 1)'(src_data[0].re) + (DATA_W + 1)'(src_data[1].re));
-    inner_r[0].im <= halve((DATA_W + 1)'(src_data[0].im) + (DATA_W + 1)'(src_data[1].im));
-    inner_r[1].re <= halve((DATA_W + 1)'(src_data[0].re) - (DATA_W + 1)'(src_data[1].re));
-    inner_r[1].im <= halve((DATA_W + 1)'(src_data[0].im) - (DATA_W + 1)'(src_data[1].im));
-  end
-
-  // BUTTERFLY SUMS
-  pword_t first_r;
-  pword_t sum_r[4];
-  pword_t diff_r;
-  logic signed [TW_W-1:0] cos_r[2];
-  logic signed [TW_W-1:0] sin_r[2];
-
-  always_ff @(posedge i_clk) begin
-    if (live_r[0] && !pair_r[0]) begin
-      first_r <= src_data;
-    end
-    for (int half = 0; half < 2; half++) begin
-      sum_r[0][half].re <= halve(
-          (DATA_W + 1)'(first_r[half].re) + (DATA_W + 1)'(src_data[half].re)
-      );
-      sum_r[0][half].im <= halve(
-          (DATA_W + 1)'(first_r[half].im) + (DATA_W + 1)'(src_data[half].im)
-      );
-      diff_r[half].re <= halve((DATA_W + 1)'(first_r[half].re) - (DATA_W + 1)'(src_data[half].re));
-      diff_r[half].im <= halve((DATA_W + 1)'(first_r[half].im) - (DATA_W + 1)'(src_data[half].im));
-    end
-    cos_r[0] <= cos4096(angle_low_r[0]);
-    sin_r[0] <= sin4096(angle_low_r[0]);
-    cos_r[1] <= cos4096(angle_high_r[0]);
-    sin_r[1] <= sin4096(angle_high_r[0]);
-    for (int stage = 1; stage < 4; stage++) begin
+    sum_r[0] <= half_sum(upper_r[feed_index], lower_r[feed_index]);
+    diff_r <= half_difference(upper_r[feed_index], lower_r[feed_index]);
+    cos_r <= cos4096(angle);
+    sin_r <= sin4096(angle);
+    for (int stage = 1; stage < 3; stage++) begin
       sum_r[stage] <= sum_r[stage-1];
     end
   end
 
   // TWIDDLE PRODUCTS
   // The difference is split into a signed high part of 16 bits and an
-  // unsigned low part of 4, so every product is at most 16 x 16.
-  logic signed [31:0] high_rc_r[2];
-  logic signed [31:0] high_is_r[2];
-  logic signed [31:0] high_rs_r[2];
-  logic signed [31:0] high_ic_r[2];
-  logic signed [20:0] low_rc_r [2];
-  logic signed [20:0] low_is_r [2];
-  logic signed [20:0] low_rs_r [2];
-  logic signed [20:0] low_ic_r [2];
+  // unsigned low part, so every product is at most 16 x 16.
+  logic signed [31:0] high_rc_r;
+  logic signed [31:0] high_is_r;
+  logic signed [31:0] high_rs_r;
+  logic signed [31:0] high_ic_r;
+  logic signed [20:0] low_rc_r;
+  logic signed [20:0] low_is_r;
+  logic signed [20:0] low_rs_r;
+  logic signed [20:0] low_ic_r;
 
   always_ff @(posedge i_clk) begin
-    for (int half = 0; half < 2; half++) begin
-      high_rc_r[half] <= $signed(diff_r[half].re[DATA_W-1:LOW_W]) * cos_r[half];
-      high_is_r[half] <= $signed(diff_r[half].im[DATA_W-1:LOW_W]) * sin_r[half];
-      high_rs_r[half] <= $signed(diff_r[half].re[DATA_W-1:LOW_W]) * sin_r[half];
-      high_ic_r[half] <= $signed(diff_r[half].im[DATA_W-1:LOW_W]) * cos_r[half];
-      low_rc_r[half]  <= $signed({1'b0, diff_r[half].re[LOW_W-1:0]}) * cos_r[half];
-      low_is_r[half]  <= $signed({1'b0, diff_r[half].im[LOW_W-1:0]}) * sin_r[half];
-      low_rs_r[half]  <= $signed({1'b0, diff_r[half].re[LOW_W-1:0]}) * sin_r[half];
-      low_ic_r[half]  <= $signed({1'b0, diff_r[half].im[LOW_W-1:0]}) * cos_r[half];
-    end
+    high_rc_r <= $signed(diff_r.re[DATA_W-1:LOW_W]) * cos_r;
+    high_is_r <= $signed(diff_r.im[DATA_W-1:LOW_W]) * sin_r;
+    high_rs_r <= $signed(diff_r.re[DATA_W-1:LOW_W]) * sin_r;
+    high_ic_r <= $signed(diff_r.im[DATA_W-1:LOW_W]) * cos_r;
+    low_rc_r  <= $signed({1'b0, diff_r.re[LOW_W-1:0]}) * cos_r;
+    low_is_r  <= $signed({1'b0, diff_r.im[LOW_W-1:0]}) * sin_r;
+    low_rs_r  <= $signed({1'b0, diff_r.re[LOW_W-1:0]}) * sin_r;
+    low_ic_r  <= $signed({1'b0, diff_r.im[LOW_W-1:0]}) * cos_r;
   end
 
   // PARTIAL SUMS
-  logic signed [32:0] part_high_re_r[2];
-  logic signed [32:0] part_high_im_r[2];
-  logic signed [22:0] part_low_re_r [2];
-  logic signed [22:0] part_low_im_r [2];
+  logic signed [32:0] part_high_re_r;
+  logic signed [32:0] part_high_im_r;
+  logic signed [22:0] part_low_re_r;
+  logic signed [22:0] part_low_im_r;
 
   always_ff @(posedge i_clk) begin
-    for (int half = 0; half < 2; half++) begin
-      part_high_re_r[half] <= 33'(high_rc_r[half]) - 33'(high_is_r[half]);
-      part_high_im_r[half] <= 33'(high_rs_r[half]) + 33'(high_ic_r[half]);
-      part_low_re_r[half]  <= 23'(low_rc_r[half]) - 23'(low_is_r[half]) + MUL_ROUND;
-      part_low_im_r[half]  <= 23'(low_rs_r[half]) + 23'(low_ic_r[half]) + MUL_ROUND;
-    end
+    part_high_re_r <= 33'(high_rc_r) - 33'(high_is_r);
+    part_high_im_r <= 33'(high_rs_r) + 33'(high_ic_r);
+    part_low_re_r  <= 23'(low_rc_r) - 23'(low_is_r) + MUL_ROUND;
+    part_low_im_r  <= 23'(low_rs_r) + 23'(low_ic_r) + MUL_ROUND;
   end
 
   // ROTATED DIFFERENCE, round((16 high + low) / 2^14)
-  pword_t rotated_r;
-  pword_t rotated_hold_r;
+  pcplx_t rotated;
+
+  assign rotated.re = DATA_W'((part_high_re_r + 33'(part_low_re_r >>> LOW_W)) >>> (TW_FRAC - LOW_W));
+  assign rotated.im = DATA_W'((part_high_im_r + 33'(part_low_im_r >>> LOW_W)) >>> (TW_FRAC - LOW_W));
+
+  // COLLECTOR
+  // live_r[2] marks a butterfly whose sum and rotated difference are ready.
+  // The four of a pair go to the write buffer together, and the rotated
+  // word is held one more cycle for its own write slot.
+  logic pair_done;
+  logic pair_write_first;
+  logic pair_write_second;
+  logic hold_valid_r;
+  logic [1:0] out_index_r[3];
+  logic [WORD_W-1:0] out_word_r[3];
+
+  assign pair_done = live_r[2] && out_index_r[2] == 2'd3;
+
+  pcplx_t [WORD_POINTS-2:0] sums_r;  // the first three of a pair
+  pcplx_t [WORD_POINTS-2:0] rotated_r;
+  pword_t write_sums_r;
+  pword_t write_rotated_r;
+  pword_t hold_rotated_r;
+  logic [WORD_W-1:0] write_word_r;
+  logic [WORD_W-1:0] hold_word_r;
+  logic write_full_r;
 
   always_ff @(posedge i_clk) begin
-    for (int half = 0; half < 2; half++) begin
-      rotated_r[half].re <= DATA_W'((part_high_re_r[half] + 33'(part_low_re_r[half] >>> LOW_W)) >>> (TW_FRAC - LOW_W));
-      rotated_r[half].im <= DATA_W'((part_high_im_r[half] + 33'(part_low_im_r[half] >>> LOW_W)) >>> (TW_FRAC - LOW_W));
+    out_index_r[0] <= feed_index;
+    out_word_r[0]  <= feed_word_r;
+    for (int stage = 1; stage < 3; stage++) begin
+      out_index_r[stage] <= out_index_r[stage-1];
+      out_word_r[stage]  <= out_word_r[stage-1];
     end
-    rotated_hold_r <= rotated_r;
+    if (live_r[2] && out_index_r[2] != 2'd3) begin
+      sums_r[out_index_r[2]] <= sum_r[2];
+      rotated_r[out_index_r[2]] <= rotated;
+    end
+    if (pair_done) begin
+      write_sums_r <= {sum_r[2], sums_r[2:0]};
+      write_rotated_r <= {rotated, rotated_r[2:0]};
+      write_word_r <= out_word_r[2];
+    end
+    if (pair_write_first) begin
+      hold_rotated_r <= write_rotated_r;
+      hold_word_r <= write_word_r | span_words;
+    end
   end
 
-  // WRITE BACK
-  // A pair's sums go to its first word and its rotated differences to the
-  // second word one cycle later. The last stage writes each word two cycles
-  // after its read.
+  // WRITE SLOTS
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_abort || state_r != ST_RUN) begin
+      write_full_r <= 1'b0;
+    end else if (pair_done) begin
+      write_full_r <= 1'b1;
+    end else if (pair_write_second) begin
+      write_full_r <= 1'b0;
+    end
+  end
+
+  assign pair_write_first  = running && !final_stage && slot == 2'd2 && write_full_r && !pair_done;
+  assign pair_write_second = running && !final_stage && slot == 2'd3 && hold_valid_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_abort) begin
+      hold_valid_r <= 1'b0;
+    end else begin
+      hold_valid_r <= pair_write_first;
+    end
+  end
+
+  // LAST STAGE, both radix-2 steps inside the word with twiddles 1 and j
+  pword_t inner_r;
+  pword_t outer_r;
+  logic [WORD_W-1:0] inner_word_r;
+  logic [WORD_W-1:0] outer_word_r;
+  logic read_valid_r;
+  logic inner_valid_r;
+  logic outer_valid_r;
+  pcplx_t odd_difference;
+
+  assign odd_difference = half_difference(bank_rdata[1], bank_rdata[3]);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_abort) begin
+      read_valid_r  <= 1'b0;
+      inner_valid_r <= 1'b0;
+      outer_valid_r <= 1'b0;
+    end else begin
+      read_valid_r  <= word_read;
+      inner_valid_r <= read_valid_r;
+      outer_valid_r <= inner_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    inner_word_r <= word;
+    outer_word_r <= inner_word_r;
+    inner_r[0]   <= half_sum(bank_rdata[0], bank_rdata[2]);
+    inner_r[2]   <= half_difference(bank_rdata[0], bank_rdata[2]);
+    inner_r[1]   <= half_sum(bank_rdata[1], bank_rdata[3]);
+    inner_r[3]   <= '{re: -odd_difference.im, im: odd_difference.re};
+    outer_r[0]   <= half_sum(inner_r[0], inner_r[1]);
+    outer_r[1]   <= half_difference(inner_r[0], inner_r[1]);
+    outer_r[2]   <= half_sum(inner_r[2], inner_r[3]);
+    outer_r[3]   <= half_difference(inner_r[2], inner_r[3]);
+  end
+
+  // WRITE PORT
   always_comb begin
     write_en   = 1'b0;
-    write_addr = addr_r[1];
-    write_data = inner_r;
-    if (live_r[1] && last_stage_r[1]) begin
+    write_addr = write_word_r;
+    write_data = write_sums_r;
+    if (running && final_stage) begin
+      write_en   = outer_valid_r;
+      write_addr = outer_word_r;
+      write_data = outer_r;
+    end else if (pair_write_first) begin
       write_en = 1'b1;
-    end else if (live_r[5] && !last_stage_r[5] && !pair_r[5]) begin
+    end else if (pair_write_second) begin
       write_en   = 1'b1;
-      write_addr = addr_r[5];
-      write_data = sum_r[3];
-    end else if (live_r[6] && !last_stage_r[6] && !pair_r[6]) begin
-      write_en   = 1'b1;
-      write_addr = addr_r[5];
-      write_data = rotated_hold_r;
+      write_addr = hold_word_r;
+      write_data = hold_rotated_r;
     end
   end
 
@@ -319,12 +424,13 @@ module cup_profile_fft
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_load_we |-> !o_busy);
   a_read_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rd_en |-> !o_busy);
-  a_one_write :
+  a_one_access :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !((pair_read || word_read) && write_en));
+  a_final_write_odd :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) outer_valid_r && final_stage |-> count_r[0]);
+  a_pair_written :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !(live_r[5] && !last_stage_r[5] && !pair_r[5] && live_r[6] && !last_stage_r[6] && !pair_r[6]));
-  a_no_read_write_clash :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !(reading && write_en && last_stage_r[1] != final_stage));
+      pair_done |-> !write_full_r || pair_write_first);
 `endif
 
 endmodule

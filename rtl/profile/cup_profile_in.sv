@@ -18,8 +18,8 @@ module cup_profile_in
 );
 
   localparam int unsigned A_W = 12;
-  localparam int unsigned ZERO_FIRST = (M_MAX + 1) / 2;  // word 267
-  localparam int unsigned ZERO_LAST = NEG_BASE / 2 - 1;  // word 756
+  localparam int unsigned ZERO_FIRST = M_MAX / WORD_POINTS + 1;  // word 134
+  localparam int unsigned ZERO_LAST = NEG_BASE / WORD_POINTS - 1;  // word 377
   localparam int unsigned PIPE = 4;
   localparam int unsigned INPUT_SHIFT = 12;  // Q1.15 and Q1.14 products down to eight times the estimate
   localparam logic signed [32:0] INPUT_ROUND = 33'sd1 <<< (INPUT_SHIFT - 1);
@@ -121,30 +121,49 @@ module cup_profile_in
   assign tapered.re = DATA_W'(product_re3_r >>> INPUT_SHIFT);
   assign tapered.im = DATA_W'(product_im3_r >>> INPUT_SHIFT);
 
-  // PAIRING
-  // Point 1 (m = 1) shares word 0 with the DC entry, which needs it first, so
-  // that word is written last.
-  logic   entry_we;
-  pcplx_t low_r;
-  pcplx_t dc_high_r;
-  logic   entry_odd;
-  logic   entry_word0;
+  // GROUPING
+  // Points fill a word in fours. Word 0 holds the DC entry, which needs the
+  // entry of m = 1 first, so that word is written last. The last entry of
+  // the positive side (point 533) closes its word with two zero points.
+  logic entry_we;
+  pcplx_t [WORD_POINTS-2:0] held_r;
+  pcplx_t [WORD_POINTS-2:0] word0_r;
+  logic word0_full_r;
+  logic entry_closes;
+  logic entry_word0;
+  pword_t entry_word;
 
-  assign entry_odd = point3_r[0];
-  assign entry_word0 = point3_r == LOG2'(1);
-  assign entry_we = valid_r[2] && entry_odd && !entry_word0;
+  assign entry_closes = point3_r[1:0] == 2'd3 || point3_r == LOG2'(M_MAX);
+  assign entry_word0 = point3_r[LOG2-1:2] == '0;
+  assign entry_we = valid_r[2] && entry_closes && !entry_word0;
+
+  always_comb begin
+    entry_word = {tapered, held_r};
+    if (point3_r[1:0] != 2'd3) begin
+      entry_word = '0;
+      for (int slot = 0; slot < WORD_POINTS - 1; slot++) begin
+        if (2'(slot) < point3_r[1:0]) begin
+          entry_word[slot] = held_r[slot];
+        end else if (2'(slot) == point3_r[1:0]) begin
+          entry_word[slot] = tapered;
+        end
+      end
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (i_start) begin
-      low_r <= '0;
+      held_r <= '0;
+      word0_full_r <= 1'b0;
     end else if (valid_r[2]) begin
-      if (!entry_odd) begin
-        low_r <= tapered;
+      if (entry_closes) begin
+        held_r <= '0;
       end else begin
-        low_r <= '0;
+        held_r[point3_r[1:0]] <= tapered;
       end
-      if (entry_word0) begin
-        dc_high_r <= tapered;
+      if (entry_word0 && entry_closes) begin
+        word0_r <= entry_word[WORD_POINTS-1:1];
+        word0_full_r <= 1'b1;
       end
     end
   end
@@ -165,6 +184,8 @@ module cup_profile_in
   logic signed [32:0] dc_ic_r;
   logic signed [32:0] dc_rs_r;
   pcplx_t dc_r;
+  logic dc_ready_r;
+  logic dc_done_r;
   logic dc_pending_r;
   logic dc_write;
 
@@ -191,11 +212,15 @@ module cup_profile_in
     if (!i_rst_n || i_abort || i_start) begin
       dc_go_r <= 1'b0;
       dc_stage_r <= '0;
+      dc_ready_r <= 1'b0;
       dc_pending_r <= 1'b0;
     end else begin
       dc_go_r <= valid_r[0] && entry1_r == ENTRY_W'(DC_ENTRY + 1);
       dc_stage_r <= {dc_stage_r[1:0], dc_go_r};
       if (dc_stage_r[2]) begin
+        dc_ready_r <= 1'b1;
+      end
+      if (dc_ready_r && word0_full_r && !dc_done_r && !dc_write) begin
         dc_pending_r <= 1'b1;
       end else if (dc_write) begin
         dc_pending_r <= 1'b0;
@@ -230,16 +255,15 @@ module cup_profile_in
     o_addr = zero_addr_r;
     o_wdata = '0;
     if (entry_we) begin
-      o_addr  = WORD_W'(point3_r >> 1);
-      o_wdata = {tapered, low_r};
+      o_addr  = point3_r[LOG2-1:2];
+      o_wdata = entry_word;
     end else if (dc_write) begin
       o_addr  = '0;
-      o_wdata = {dc_high_r, dc_r};
+      o_wdata = {word0_r, dc_r};
     end
   end
 
   // COMPLETION
-  logic dc_done_r;
   logic finish;
 
   assign finish = busy_r && !capture_r && !i_start && valid_r == '0 && dc_done_r &&

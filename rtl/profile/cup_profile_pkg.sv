@@ -7,8 +7,9 @@ package cup_profile_pkg;
   // TRANSFORM
   localparam int unsigned POINTS = 2048;
   localparam int unsigned LOG2 = 11;
-  localparam int unsigned WORDS = POINTS / 2;  // two points per RAM word
-  localparam int unsigned WORD_W = 10;
+  localparam int unsigned WORD_POINTS = 4;  // points per RAM word
+  localparam int unsigned WORDS = POINTS / WORD_POINTS;
+  localparam int unsigned WORD_W = 9;
   localparam int unsigned M_MAX = 533;
   localparam int unsigned ENTRY_W = 11;
   localparam int unsigned DC_ENTRY = M_MAX;
@@ -48,11 +49,12 @@ package cup_profile_pkg;
     pdata_t re;
   } pcplx_t;
 
-  // Point 2j in the low half, 2j + 1 in the high half
-  typedef pcplx_t [1:0] pword_t;
+  // Points 4j .. 4j + 3, the first in the lowest quarter
+  typedef pcplx_t [WORD_POINTS-1:0] pword_t;
 
   typedef logic [ACC_W-1:0] acc_t;
   typedef logic signed [TAP_W-1:0] tap_t;
+
 
   // cos(2*pi*n/4096), Q1.14
   function automatic logic signed [TW_W-1:0] cos4096(logic [ANGLE_W-1:0] n);
@@ -70,7 +72,7 @@ package cup_profile_pkg;
     return cos4096(n - ANGLE_W'(1024));
   endfunction
 
-  function automatic logic [WORD_W-1:0] bitrev10(logic [WORD_W-1:0] value);
+  function automatic logic [WORD_W-1:0] bitrev9(logic [WORD_W-1:0] value);
     logic [WORD_W-1:0] reversed;
     for (int bit_index = 0; bit_index < WORD_W; bit_index++) begin
       reversed[bit_index] = value[WORD_W-1-bit_index];
@@ -78,5 +80,14 @@ package cup_profile_pkg;
     return reversed;
   endfunction
 
+
+  // Word and quarter of tap l: point 4j + q holds tap bitrev9(j) + 512 bitrev2(q)
+  function automatic logic [WORD_W-1:0] tap_word(logic [WORD_W-1:0] tap_low);
+    return bitrev9(tap_low);
+  endfunction
+
+  function automatic logic [1:0] tap_quarter(logic [LOG2-1:0] tap);
+    return {tap[LOG2-2], tap[LOG2-1]};
+  endfunction
 
 endpackage

@@ -3,20 +3,20 @@ module cup_profile_power
   import cup_pkg::*;
   import cup_profile_pkg::*;
 (
-    input  logic                  i_clk,
-    input  logic                  i_rst_n,
-    input  logic                  i_abort,
-    input  logic                  i_start,
-    input  logic                  i_first,      // first profile of the frame: overwrite
-    output logic                  o_rd_en,
-    output logic   [  WORD_W-1:0] o_rd_addr,
-    input  pword_t                i_rd_data,
-    output logic                  o_busy,
-    output logic                  o_done,
-    output logic   [WEIGHT_W-1:0] o_weight,
-    input  logic                  i_eval_en,
-    input  logic   [  WORD_W-1:0] i_eval_addr,
-    output acc_t   [         1:0] o_eval_data
+    input  logic                     i_clk,
+    input  logic                     i_rst_n,
+    input  logic                     i_abort,
+    input  logic                     i_start,
+    input  logic                     i_first,      // first profile of the frame: overwrite
+    output logic                     o_rd_en,
+    output logic   [     WORD_W-1:0] o_rd_addr,
+    input  pword_t                   i_rd_data,
+    output logic                     o_busy,
+    output logic                     o_done,
+    output logic   [   WEIGHT_W-1:0] o_weight,
+    input  logic                     i_eval_en,
+    input  logic   [     WORD_W-1:0] i_eval_addr,
+    output acc_t   [WORD_POINTS-1:0] o_eval_data
 );
 
   localparam int unsigned PIPE = 8;
@@ -85,8 +85,8 @@ module cup_profile_power
   logic acc_en;
   logic acc_we;
   logic [WORD_W-1:0] acc_addr;
-  acc_t [1:0] acc_wdata;
-  acc_t [1:0] acc_rdata;
+  acc_t [WORD_POINTS-1:0] acc_wdata;
+  acc_t [WORD_POINTS-1:0] acc_rdata;
 
   always_comb begin
     acc_en   = i_eval_en && !busy_r;
@@ -104,7 +104,7 @@ module cup_profile_power
 
   cup_ram_sp #(
       .DEPTH(WORDS),
-      .WIDTH(2 * ACC_W)
+      .WIDTH(WORD_POINTS * ACC_W)
   ) u_acc (
       .i_clk  (i_clk),
       .i_en   (i_rst_n && acc_en),
@@ -131,16 +131,16 @@ module cup_profile_power
     return sample_t'(rounded);
   endfunction
 
-  cplx16_t [1:0] tap1_r;
-  acc_t [1:0] old1_r;
-  logic [31:0] square_re2_r[2];
-  logic [31:0] square_im2_r[2];
-  acc_t [1:0] old2_r;
-  logic [31:0] power3_r[2];
-  acc_t [1:0] old3_r;
+  cplx16_t [WORD_POINTS-1:0] tap1_r;
+  acc_t [WORD_POINTS-1:0] old1_r;
+  logic [31:0] square_re2_r[WORD_POINTS];
+  logic [31:0] square_im2_r[WORD_POINTS];
+  acc_t [WORD_POINTS-1:0] old2_r;
+  logic [31:0] power3_r[WORD_POINTS];
+  acc_t [WORD_POINTS-1:0] old3_r;
 
   always_ff @(posedge i_clk) begin
-    for (int half = 0; half < 2; half++) begin
+    for (int half = 0; half < WORD_POINTS; half++) begin
       tap1_r[half].i <= to_sample(i_rd_data[half].re);
       tap1_r[half].q <= to_sample(i_rd_data[half].im);
       old1_r[half] <= first_r ? '0 : acc_rdata[half];
@@ -153,13 +153,13 @@ module cup_profile_power
   end
 
   // ACCUMULATE, low lane then high lane
-  logic [LANE_W:0] low4_r[2];
-  logic [HIGH_W-1:0] old_high4_r[2];
-  logic [31:LANE_W] power_high4_r[2];
-  acc_t [1:0] new5_r;
+  logic [LANE_W:0] low4_r[WORD_POINTS];
+  logic [HIGH_W-1:0] old_high4_r[WORD_POINTS];
+  logic [31:LANE_W] power_high4_r[WORD_POINTS];
+  acc_t [WORD_POINTS-1:0] new5_r;
 
   always_ff @(posedge i_clk) begin
-    for (int half = 0; half < 2; half++) begin
+    for (int half = 0; half < WORD_POINTS; half++) begin
       low4_r[half] <= {1'b0, old3_r[half][LANE_W-1:0]} + {1'b0, power3_r[half][LANE_W-1:0]};
       old_high4_r[half] <= old3_r[half][ACC_W-1:LANE_W];
       power_high4_r[half] <= power3_r[half][31:LANE_W];
@@ -172,42 +172,66 @@ module cup_profile_power
   end
 
   // SPAN WEIGHT
-  // Word j holds taps bitrev(j) and bitrev(j) + 1024.
-  logic [WORD_W-1:0] tap3;
-  logic [32:0] span4_r;
-  logic [WEIGHT_LANE_W:0] weight_low_r;
+  // Point 4j + q holds tap bitrev9(j) + 512 bitrev2(q). The span powers of a
+  // word are summed in pairs, and the two pair sums enter the weight in
+  // consecutive cycles, through a low lane and a high lane one cycle behind.
+  localparam int unsigned PAIR_SUM_W = 33;
+
+  logic [WORD_POINTS-1:0] in_span;
+  logic [PAIR_SUM_W-1:0] span_pair_r[2];
+  logic [PAIR_SUM_W-1:0] second_pair_r;
+  logic second_add_r;
+  logic weight_add;
+  logic [PAIR_SUM_W-1:0] weight_value;
+  logic [WEIGHT_LANE_W-1:0] weight_low_r;
+  logic weight_carry_r;
+  logic [PAIR_SUM_W-WEIGHT_LANE_W-1:0] value_high_r;
+  logic high_add_r;
   logic [WEIGHT_LANE_W-1:0] weight_high_r;
-  logic [32-WEIGHT_LANE_W:0] span_high5_r;
-  logic add_high_r;
 
-  assign tap3 = bitrev10(addr_r[3]);
-
-  always_ff @(posedge i_clk) begin
-    span4_r <= ((tap3 <= WORD_W'(SPAN_LAST)) ? 33'(power3_r[0]) : 33'd0) +
-        ((tap3 >= WORD_W'(POINTS + SPAN_FIRST - WORDS)) ? 33'(power3_r[1]) : 33'd0);
+  always_comb begin
+    for (int quarter = 0; quarter < WORD_POINTS; quarter++) begin
+      logic [LOG2-1:0] tap;
+      tap = {quarter[0], quarter[1], bitrev9(addr_r[3])};
+      in_span[quarter] = tap <= LOG2'(SPAN_LAST) || tap >= LOG2'(POINTS + SPAN_FIRST);
+    end
   end
 
   always_ff @(posedge i_clk) begin
+    for (int pair = 0; pair < 2; pair++) begin
+      span_pair_r[pair] <= (in_span[2*pair] ? PAIR_SUM_W'(power3_r[2*pair]) : '0) +
+          (in_span[2*pair+1] ? PAIR_SUM_W'(power3_r[2*pair+1]) : '0);
+    end
+    if (live_r[4]) begin
+      second_pair_r <= span_pair_r[1];
+    end
+  end
+
+  assign weight_add   = live_r[4] || second_add_r;
+  assign weight_value = live_r[4] ? span_pair_r[0] : second_pair_r;
+
+  always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_start) begin
+      second_add_r <= 1'b0;
+      high_add_r <= 1'b0;
       weight_low_r <= '0;
+      weight_carry_r <= 1'b0;
       weight_high_r <= '0;
-      add_high_r <= 1'b0;
-      span_high5_r <= '0;
     end else begin
-      add_high_r <= live_r[4];
-      if (live_r[4]) begin
-        weight_low_r <= {1'b0, weight_low_r[WEIGHT_LANE_W-1:0]} + (WEIGHT_LANE_W + 1)'(span4_r[WEIGHT_LANE_W-1:0]);
-        span_high5_r <= span4_r[32:WEIGHT_LANE_W];
+      second_add_r <= live_r[4];
+      high_add_r   <= weight_add;
+      if (weight_add) begin
+        {weight_carry_r, weight_low_r} <= {1'b0, weight_low_r} +
+            (WEIGHT_LANE_W + 1)'(weight_value[WEIGHT_LANE_W-1:0]);
+        value_high_r <= weight_value[PAIR_SUM_W-1:WEIGHT_LANE_W];
       end
-      if (add_high_r) begin
-        weight_high_r <= weight_high_r + WEIGHT_LANE_W'(span_high5_r) +
-            WEIGHT_LANE_W'(weight_low_r[WEIGHT_LANE_W]);
-        weight_low_r[WEIGHT_LANE_W] <= 1'b0;
+      if (high_add_r) begin
+        weight_high_r <= weight_high_r + WEIGHT_LANE_W'(value_high_r) + WEIGHT_LANE_W'(weight_carry_r);
       end
     end
   end
 
-  assign o_weight = {weight_high_r, weight_low_r[WEIGHT_LANE_W-1:0]};
+  assign o_weight = {weight_high_r, weight_low_r};
 
   // COMPLETION
   logic busy_q_r;
