@@ -271,11 +271,13 @@ module cup_timebase
           act_ref   = 1'b1;
           state_nxt = TB_ACQ;
         end
+        // A load edge outside the capture range is still accepted, as the
+        // new reference without a frequency step
         TB_ACQ: begin
           act_ref    = 1'b1;
           act_freq   = in_window;
-          is_good    = in_window;
-          is_outlier = !in_window;
+          is_good    = ev_load_r || in_window;
+          is_outlier = !ev_load_r && !in_window;
           state_nxt  = in_window ? TB_LOCK : TB_ACQ;
         end
         TB_LOCK: begin
