@@ -69,6 +69,13 @@ module cup_switch_table
     for (int e = 0; e < SW_ENTRIES; e++) satellite_mask[e] = entry_cfg_r[e].satellite;
   end
 
+  // ARM in judgement and its entry
+  logic          arm_a_r;
+  sw_cfg_t       cfg_a_r;
+  index_t        free_index;
+  mask_t         fresh_r;  // filled before a load and short of the loaded T
+  mask_t         fresh_nxt;
+
   // EPOCH LOAD
   // While the time base offers a loaded value, the due flags are formed from
   // it, so that they describe the new T from the cycle it arrives in. Flags
@@ -94,12 +101,25 @@ module cup_switch_table
   assign load_cycle    = ahead_q[3] && !ahead_q[4];  // first cycle with the loaded T
 
   // DUE TIMES
-  mask_t soon;
-  mask_t window;
-  mask_t late;
-  mask_t past;
-  mask_t window_q;
-  mask_t late_q;
+  // The entry that an ARM may fill already feeds its own time into the due
+  // pipeline in the fill cycle, and the flags follow the next armed state,
+  // so a new entry has flags two cycles after its fill instead of three.
+  // A load in the fifth cycle after the ARM write needs that.
+  mask_t   soon;
+  mask_t   window;
+  mask_t   late;
+  mask_t   past;
+  mask_t   window_q;
+  mask_t   late_q;
+  mask_t   fill_now;
+  tstamp_t due_time [SW_ENTRIES];
+
+  always_comb begin
+    for (int e = 0; e < SW_ENTRIES; e++) begin
+      fill_now[e] = arm_a_r && !armed_r[e] && (free_index == index_t'(e));
+      due_time[e] = fill_now[e] ? cfg_a_r.apply_time : entry_cfg_r[e].apply_time;
+    end
+  end
 
   for (genvar e = 0; e < SW_ENTRIES; e++) begin : g_due
     cup_switch_due #(
@@ -109,8 +129,8 @@ module cup_switch_table
         .i_clk   (i_clk),
         .i_rst_n (i_rst_n),
         .i_t     (t_due),
-        .i_armed (armed_r[e]),
-        .i_time  (entry_cfg_r[e].apply_time),
+        .i_armed (armed_nxt[e]),
+        .i_time  (due_time[e]),
         .o_soon  (soon[e]),
         .o_window(window[e]),
         .o_late  (late[e]),
@@ -141,7 +161,7 @@ module cup_switch_table
   coef_t   [3:0] next_doppler_r;
   coef_t   [3:0] next_delay_r;
 
-  assign soon_armed = soon & armed_r & ~(preview ? past : '0);
+  assign soon_armed = soon & armed_r & ~(preview ? (past | fresh_r) : '0);
   assign soon_index = lowest(soon_armed);
 
   always_ff @(posedge i_clk) begin
@@ -194,31 +214,37 @@ module cup_switch_table
   // A cancel in the load cycle takes its entry first. The marked entry was
   // chosen among entries not behind the new T, so the mask leaves the mark
   // out of its path, which keeps the count's adder off the mark compare.
+  // Entries filled by an ARM written in the four cycles before the load are
+  // rejected as well when they lead the new T by less than the minimum.
   mask_t reject_mask;
 
-  assign reject_mask = load_cycle ? (armed_r & past & ~cancel_request) : '0;
+  assign reject_mask = load_cycle ? (armed_r & (past | fresh_r) & ~cancel_request) : '0;
 
   // ARM STAGE A: copy and split differences
-  logic          arm_a_r;
-  sw_cfg_t       cfg_a_r;
-  coef_t   [3:0] doppler_a_r;
-  coef_t   [3:0] delay_a_r;
-  low_t          lead_low_a_r;
-  high_t         lead_high_a_r;
-  high_t         lead_high_borrow_a_r;
-  low_t          gap_low_a_r           [SW_ENTRIES];
-  high_t         gap_high_a_r          [SW_ENTRIES];
-  high_t         gap_high_borrow_a_r   [SW_ENTRIES];
-  low_t          prior_low_a_r;
-  high_t         prior_high_a_r;
-  high_t         prior_high_borrow_a_r;
-  mask_t         written_r;
+  coef_t [3:0] doppler_a_r;
+  coef_t [3:0] delay_a_r;
+  low_t        lead_low_a_r;
+  high_t       lead_high_a_r;
+  high_t       lead_high_borrow_a_r;
+  low_t        gap_low_a_r           [SW_ENTRIES];
+  high_t       gap_high_a_r          [SW_ENTRIES];
+  high_t       gap_high_borrow_a_r   [SW_ENTRIES];
+  low_t        prior_low_a_r;
+  high_t       prior_high_a_r;
+  high_t       prior_high_borrow_a_r;
+  logic        load_check_a_r;
+  low_t        load_low_a_r;
+  high_t       load_high_a_r;
+  high_t       load_high_borrow_a_r;
+  mask_t       written_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      arm_a_r <= 1'b0;
+      arm_a_r        <= 1'b0;
+      load_check_a_r <= 1'b0;
     end else begin
-      arm_a_r <= i_cmd.arm;
+      arm_a_r        <= i_cmd.arm;
+      load_check_a_r <= i_load_ahead || load_cycle;
     end
   end
 
@@ -237,6 +263,9 @@ module cup_switch_table
     lead_low_a_r <= sub_low(i_cfg.apply_time[HALF_W-1:0], t_write_r[HALF_W-1:0]);
     lead_high_a_r <= sub_high(i_cfg.apply_time[T_W-1:HALF_W], t_write_r[T_W-1:HALF_W], 1'b0);
     lead_high_borrow_a_r <= sub_high(i_cfg.apply_time[T_W-1:HALF_W], t_write_r[T_W-1:HALF_W], 1'b1);
+    load_low_a_r <= sub_low(i_cfg.apply_time[HALF_W-1:0], t_due[HALF_W-1:0]);
+    load_high_a_r <= sub_high(i_cfg.apply_time[T_W-1:HALF_W], t_due[T_W-1:HALF_W], 1'b0);
+    load_high_borrow_a_r <= sub_high(i_cfg.apply_time[T_W-1:HALF_W], t_due[T_W-1:HALF_W], 1'b1);
     prior_low_a_r <= sub_low(i_cfg.apply_time[HALF_W-1:0], cfg_a_r.apply_time[HALF_W-1:0]);
     prior_high_a_r <= sub_high(
         i_cfg.apply_time[T_W-1:HALF_W], cfg_a_r.apply_time[T_W-1:HALF_W], 1'b0
@@ -260,18 +289,29 @@ module cup_switch_table
   // ARM STAGE B: decision
   // An entry written by the command one cycle ahead was compared with its
   // old time in stage A, so the difference to that command is used instead.
-  high_t        lead_high;
-  logic         arm_late;
-  mask_t        conflict_mask;
-  logic         arm_conflict;
-  logic         arm_full;
-  logic         arm_accept;
-  index_t       free_index;
-  mask_t        write_mask;
-  logic   [2:0] reject_reason;
+  high_t       lead_high;
+  high_t       load_high;
+  logic        load_short;
+  logic        load_taken;
+  logic        arm_late;
+  mask_t       conflict_mask;
+  logic        arm_conflict;
+  logic        arm_full;
+  logic        arm_accept;
+  mask_t       write_mask;
+  logic  [2:0] reject_reason;
 
+  // An ARM written in the four cycles before a load is also judged against
+  // the loaded T. Judged before the load cycle, it fills its entry as usual
+  // and the load rejects the entry. Judged in the load cycle or after it,
+  // the ARM itself is late.
   assign lead_high = lead_low_a_r[HALF_W] ? lead_high_borrow_a_r : lead_high_a_r;
-  assign arm_late  = !at_least(lead_high, lead_low_a_r[HALF_W-1:0], LEAD_Q);
+  assign load_high = load_low_a_r[HALF_W] ? load_high_borrow_a_r : load_high_a_r;
+  assign load_short = load_check_a_r && !at_least(load_high, load_low_a_r[HALF_W-1:0], LEAD_Q);
+  assign load_taken = ahead_q[3];
+  assign arm_late = !at_least(
+      lead_high, lead_low_a_r[HALF_W-1:0], LEAD_Q
+  ) || (load_short && load_taken);
 
   always_comb begin
     high_t gap_low;
@@ -298,14 +338,18 @@ module cup_switch_table
 
   // TABLE STATE
   assign armed_nxt = (armed_r & ~cancel_mask & ~mark_mask & ~reject_mask) | write_mask;
+  assign fresh_nxt = (load_cycle ? '0 : fresh_r & armed_nxt) |
+      ((load_short && !load_taken) ? write_mask : '0);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       armed_r   <= '0;
       written_r <= '0;
+      fresh_r   <= '0;
     end else begin
       armed_r   <= armed_nxt;
       written_r <= write_mask;
+      fresh_r   <= fresh_nxt;
     end
   end
 
@@ -511,8 +555,36 @@ module cup_switch_table
   a_load_rejects_behind :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) load_cycle && $past(
       i_rst_n, 4
-  ) |-> reject_mask == (behind & ~cancel_request))
+  ) |-> reject_mask == ((behind | (armed_r & fresh_r)) & ~cancel_request))
   else $error("load rejected the wrong entries");
+
+  // A fresh entry never outlives the load that it was judged against
+  a_fresh_at_load :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (fresh_r != '0) |-> ahead_q[2] && !ahead_q[4])
+  else $error("fresh entry without a load");
+
+  // No switch applies late: an armed entry that T has reached is marked,
+  // rejected or cancelled in that cycle, across epoch loads as well
+  logic [5:1] load_q;
+  logic [5:1] step_fine;
+  logic       steps_fine;
+
+  always_ff @(posedge i_clk) begin
+    load_q <= {load_q[4:1], load_cycle};
+  end
+
+  always_comb begin
+    step_fine[1] = step_small[1] || load_cycle;
+    for (int i = 2; i <= 5; i++) step_fine[i] = step_small[i] || load_q[i-1];
+  end
+
+  assign steps_fine = (&step_fine) && (&rst_n_q);
+
+  a_never_late :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      steps_fine |-> (reached & ~mark_mask & ~reject_mask & ~cancel_mask) == '0)
+  else $error("armed entry behind T neither applied nor rejected");
 
   a_load_marks_at_t :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) load_cycle && $past(
