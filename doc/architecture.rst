@@ -152,48 +152,83 @@ Synthesis
 ---------
 
 ``make synth`` synthesizes the whole design at the ASAP7 slow corner against
-2.5 ns. The layout estimate meets the clock with 28 ps to spare, with
-413,650 cells, 100,141 of them registers, and 131,453 um^2 of cell area. A
-second run with the unit boundaries kept gives the split below (SRAM as macro
-capacity).
+the 2,500 ps clock of the constraints and reports the ideal-clock endpoints
+before repair. Synthesis gives every spare picosecond back to area, and its
+ideal-clock report takes wires from the area of the whole design. On long
+carry chains that report ran up to about 250 ps behind the layout estimate
+that synthesis builds against. The build therefore aims at a setup
+uncertainty of 300 ps instead of the constraints' 50 ps, and the reports time
+against the constraints as written. This costs less than 1% of cell area.
 
-=========  =======  =========  =========
-unit       cells    registers  SRAM bits
-=========  =======  =========  =========
-chest      144,139  34,210     399,360
-fft        48,659   11,573     522,240
-regs       43,459   8,825      0
-acq        42,094   9,123      210,944
-eq         32,009   4,829      0
-resamp     28,204   7,754      0
-ephem      22,399   6,159      0
-derot      17,069   6,635      0
-switch     15,032   5,630      0
-loops      8,739    2,338      0
-timebase   7,338    1,566      0
-llr_out    6,748    1,686      479,232
-ingest     807      195        0
-total      416,961  100,653    1,611,776
-=========  =======  =========  =========
+====================================  ======================================
+item                                  figure (``make synth``)
+====================================  ======================================
+cells                                 476,272
+registers                             115,134
+cell area, macros included            171,062 um^2
+layout estimate, 300 ps uncertainty   met, 16 ps to spare
+ideal clocks, worst slack             +46.7 ps
+ideal clocks, negative total          none
+====================================  ======================================
 
-The ten worst endpoints of the ideal-clock report, before repair, are all in
-the equalizer and the resampler. The layout estimate above includes the
-repair that closes them.
+A second build keeps the unit boundaries for the split below
+(``make synth-units``). Kept boundaries stop optimization across them, so
+the split gives cells, registers and SRAM only, and its totals differ a
+little from the flat build. SRAM is counted as macro capacity.
 
-==  ======  ====================================  ==========
-#   unit    endpoint                              slack (ps)
-==  ======  ====================================  ==========
-1   eq      ``u_scale.scale_r10[19]``             -494
-2   eq      ``u_scale.scale_r10[18]``             -474
-3   eq      ``u_scale.scale_r10[17]``             -404
-4   eq      ``u_scale.scale_r10[16]``             -376
-5   resamp  ``u_farrow.high_r[1][2][30]``         -349
-6   resamp  ``u_farrow.high_r[1][2][31]``         -338
-7   eq      ``u_llr_q.part_low_r11[2][39]``       -315
-8   eq      ``u_llr_q.part_high_r11[2][39]``      -307
-9   eq      ``u_llr_q.part_low_r11[2][38]``       -297
-10  eq      ``u_scale.scale_r10[15]``             -297
-==  ======  ====================================  ==========
+===========  =======  =========  =========
+unit         cells    registers  SRAM bits
+===========  =======  =========  =========
+chest        148,225  36,556     399,360
+fft          47,725   11,573     522,240
+regs         46,623   9,859      0
+acq          45,339   9,661      210,944
+profile      43,229   8,292      718,848
+resamp       33,776   9,473      0
+eq           33,713   5,123      0
+ephem        23,027   6,167      0
+derot        17,368   6,851      0
+switch       16,280   5,799      0
+loops        10,246   2,787      0
+timebase     7,739    1,642      0
+llr_out      7,026    1,686      479,232
+ingest       823      195        0
+top level    266      65         0
+total        481,405  115,729    2,330,624
+===========  =======  =========  =========
+
+The ten worst endpoints of the ideal-clock report of ``make synth``:
+
+==  ========  ===========================================  ==========
+#   unit      endpoint                                     slack (ps)
+==  ========  ===========================================  ==========
+1   chest     ``u_pilot.u_sums.slope_qi_r[30]``            +46.7
+2   eq        ``u_llr_i.offset_r9[0][28]``                 +47.1
+3   acq       ``u_corr.new_ii_r[30]``                      +48.1
+4   eq        ``u_llr_i.part_high_r11[0][39]``             +48.9
+5   chest     ``u_pilot.u_sums.slope_rr_r[30]``            +48.9
+6   eq        ``u_llr_i.offset_r9[0][29]``                 +51.1
+7   chest     ``u_slope.prod_ii_r[30]``                    +54.9
+8   resamp    ``u_farrow.high_r[0][1][30]``                +58.3
+9   chest     ``u_pass.u_fir.prod_ii_r[5][30]``            +58.5
+10  chest     ``u_pass.u_pre.cos_re_r[30]``                +58.9
+==  ========  ===========================================  ==========
+
+The equalizer, resampler and channel estimator reach these figures by their
+structure:
+
+* The LLR scale takes ``llr_scale * A`` while the reciprocal of ``nvar`` is
+  computed and splits its product with the reciprocal over two stages. It
+  leaves in one register per LLR bit and dimension, each different from the
+  others, so no scale bit loads more than one LLR bit's multipliers.
+* The amplitude of the MMSE weight comes from a register, not from a
+  multiplexer in front of the multiplier.
+* The Farrow filter splits every constant product at the coefficient's middle
+  bit over two stages and sums four terms in one stage. Its Q lane runs one
+  stage behind the I lane, so each Horner step of each lane reads ``mu`` from
+  its own stage of the ``mu`` pipeline.
+* The channel estimator's vectoring CORDIC, 34 bits wide, adds the low and
+  high halves of each micro-rotation in two stages.
 
 Unit notes
 ----------

@@ -38,8 +38,15 @@ Structure
   mantissa in [1, 2), a 128-entry seed table indexed by the seven bits below
   the leading one, and one Newton step ``r = s * (2 - m * s)``. The relative
   error is below 2^-16. A zero input is taken as one.
-* ``cup_eq_scale`` forms ``A * llr_scale / nvar`` as a 20-bit mantissa and an
-  exponent.
+* ``cup_eq_scale`` forms ``A * llr_scale / nvar`` as a normalized 20-bit
+  mantissa and an exponent. Both ``A`` and ``llr_scale`` are per-frame fields,
+  so their product is formed and normalized to 18 bits while the reciprocal
+  of ``nvar`` is computed. Its product with the reciprocal is taken as two
+  18 x 9 partial products in one stage and their sum in the next. The scale
+  leaves in one register per LLR bit and dimension, zero when the modulation
+  does not use the bit and negated for the Q dimension, whose demapper flips
+  the sign back at the magnitude. These registers differ, so synthesis keeps
+  them apart and each loads the multipliers of one LLR bit.
 * ``cup_eq_llr_dim`` (one for I, one for Q) compares ``u`` against the 15
   thresholds, looks up ``alpha`` and ``beta`` for the four bits of its
   dimension, forms ``alpha * u + beta * W``, scales, rounds and saturates.
@@ -142,10 +149,11 @@ constellation:
 Synthesis
 ---------
 
-The unit alone was synthesized at the ASAP7 slow corner with a 2,500 ps
-clock: about 30,900 cells, 4,830 of them registers, and the clock met by the
-layout estimate. The widest multipliers are 18 x 20 bits (``Pn * A``, scale)
-and 31 x 10 bits (each half of the scale product), one per stage.
+The unit is synthesized with the whole design (``make synth-units`` keeps its
+boundary) at the ASAP7 slow corner against the 2,500 ps clock. The figures
+are in the synthesis section of the microarchitecture note. The widest
+multipliers are 18 x 20 bits (``Pn * A``, with the amplitude from a register)
+and 31 x 10 bits (each half of the LLR scale product), one per stage.
 
 Tests
 -----
