@@ -38,13 +38,7 @@ module cup_eq_scale
       .o_exponent(nvar_exp)
   );
 
-  // WEIGHT PRODUCT
-  // llr_scale and the constellation amplitude are per-frame fields, so their
-  // product is formed while the reciprocal is still in flight.
-  logic [AMP_W-1:0] amp_r1;
-  logic [LLR_SCALE_W-1:0] llr_scale_r1;
-  logic [WEIGHT_W-1:0] weight_r2;
-
+  // MODULATION DELAY
   mod_e modulation_r[1:9];
 
   always_ff @(posedge i_clk) begin
@@ -53,6 +47,13 @@ module cup_eq_scale
       modulation_r[i] <= modulation_r[i-1];
     end
   end
+
+  // WEIGHT PRODUCT
+  // llr_scale and the constellation amplitude are per-frame fields, so their
+  // product is formed while the reciprocal is still in flight.
+  logic [AMP_W-1:0] amp_r1;
+  logic [LLR_SCALE_W-1:0] llr_scale_r1;
+  logic [WEIGHT_W-1:0] weight_r2;
 
   always_ff @(posedge i_clk) begin
     amp_r1       <= amplitude(i_modulation);
