@@ -13,9 +13,9 @@ Structure
 
 ::
 
-   i_prof --> cup_profile_in --> bank 0 <--> cup_profile_fft <--> bank 1
-              (k = 3m, DC fill,              (11 radix-2 stages)    |
-               taper)                                               v
+   i_prof --> cup_profile_in --> bank (512 x 4 points) <--> cup_profile_fft
+              (k = 3m, DC fill,          |                  (radix-2 stages
+               taper)                    v                   in place)
                                  accumulator <-- cup_profile_power (|h|^2, w_j)
                                       |
    i_loop, i_tl, i_txs --> cup_profile_corr (c_j, sums)   cup_profile_eval
@@ -25,9 +25,10 @@ Structure
 
 * ``cup_profile_in`` picks the bins ``k = 3m`` of an accepted refresh pass,
   multiplies them by the taper, fills the DC entry and writes the 2,048
-  points of the transform, zero padding included, into bank 0.
-* ``cup_profile_fft`` runs the inverse transform in place, one radix-2 stage
-  at a time, from one bank into the other.
+  points of the transform, zero padding included, into the bank.
+* ``cup_profile_fft`` runs the inverse transform in place: nine radix-2
+  stages over pairs of words, then one pass that does the last two stages
+  inside each word.
 * ``cup_profile_power`` forms the tap powers, their sum over the search span
   (the weight ``w_j``) and the frame's accumulated powers ``A(l)``.
 * ``cup_profile_eval`` makes the passes over ``A`` when the frame closes and
@@ -57,9 +58,10 @@ port               dir  use
 =================  ===  =======================================================
 
 A pass is accepted on its first bin when ``refresh`` is set and the comb is
-valid. The engine takes one profile every 14,600 cycles or so, against one
-every 18,432 in TRACK, and the assertion ``a_refresh_taken`` checks that no
-refresh pass is ever refused.
+valid and the previous profile has left the bank, which load, transform and
+power pass share. The engine takes one profile every 14,600 cycles or so,
+against one every 18,432 in TRACK, and the assertion ``a_refresh_taken``
+checks that no refresh pass is ever refused.
 
 Formats and scales
 ------------------
@@ -98,17 +100,17 @@ when ``H`` is counted in the LSBs of ``i_prof.h``. The floor constant makes
 ``lambda * 2,796,203 / 2^22``, which is off by at most 8e-5 samples over
 the span.
 
-Points are stored two to a word, ``2j`` in the low half. After the last stage
-point ``i`` holds tap ``bitrev(i)``, so word ``j`` holds the taps
-``bitrev10(j)`` and ``bitrev10(j) + 1024``. The accumulator uses the same
-layout, and the evaluation reads tap ``l`` from word ``bitrev10(l mod 1024)``,
-half ``l / 1024``.
+Points are stored four to a word, point ``4j + q`` in quarter ``q``. After
+the last stage point ``i`` holds tap ``bitrev11(i)``, so quarter ``q`` of word
+``j`` holds tap ``bitrev9(j) + 512 bitrev2(q)``. The accumulator uses the same
+layout, and the evaluation reads tap ``l`` from word ``bitrev9(l mod 512)``,
+quarter ``q`` with ``bitrev2(q) = l / 512``.
 
 The DC entry is ``(H(-3) exp(-j theta3) + H(3) exp(j theta3)) / 2`` with
 ``theta3 = 2 pi 3 B / 4096``, its cos and sin from the FFT's quarter-wave
-table at index ``3B``. It shares word 0 with the entry of ``m = 1``, which it
-needs first, so word 0 is written after the pass, in the first free cycle of
-the write port.
+table at index ``3B``. It shares word 0 with the entries of ``m = 1, 2, 3``,
+and needs the first of them, so word 0 is written after the entry of
+``m = 3``, in the first free cycle of the write port.
 
 Frame evaluation
 ----------------
@@ -165,6 +167,21 @@ clears the same state and every pipeline, and a pass may be accepted in the
 first cycle after it. A frame without a profile or without a kept tap gives
 ``found = 0`` with every delay and power field zero.
 
+Transform
+---------
+
+A pair stage ``s`` (0 to 8) pairs word ``j`` with word ``j + 256 / 2^s`` and
+repeats four cycles per pair: read the first word, read the second, then
+write the two words of the pair two periods back. The four butterflies of a
+pair go through one butterfly pipeline, one a cycle, and are collected into
+the two words. The twiddle of point ``i`` is ``W^e`` with
+``e = (i mod h) 2^s`` and ``h = 1024 / 2^s``, taken from the FFT's
+quarter-wave table at index ``2e``. The last pass reads a word in even cycles,
+does the stages of ``h = 2`` (twiddles 1 and ``j``) and ``h = 1`` (twiddle 1)
+inside it, and writes it back in the odd cycle three cycles later. Every
+stage halves, and the next stage starts when the writes of the previous one
+are done.
+
 Schedule
 --------
 
@@ -174,8 +191,8 @@ Measured in ``profile_dc`` and ``profile_corr``:
 step                                       cycles
 =========================================  ===========
 load, first bin to last word               3,204
-transform, 11 stages with their drains     11,365
-power pass and accumulation                2,058
+transform, 9 pair stages and the last pass 10,363
+power pass and accumulation                1,034
 evaluation, close to ``o_result``          5,895
 =========================================  ===========
 
@@ -191,15 +208,15 @@ barrel shift ahead of a 31-bit add, and the shift amounts of the centroid and
 the weights come from 40- and 54-bit priority encoders.
 
 Synthesized alone at the ASAP7 slow corner with the unit constraints
-(``syn/cup_unit.sdc``), the unit has 42,456 cells, 8,300 of them registers,
-and an area of 36,227 um^2 beside its macros. The clock is met with 45 ps to
-spare by the layout estimate, and synthesis reports about 1,100 ps to spare
-in a build for speed. The latest path is a twiddle product of the transform. We ran
-``make synth`` with ``SYN_TOP=cup_profile``, ``SYN_SDC=syn/cup_unit.sdc`` and
-a file list of the shared package, the RAM wrapper, the FFT's twiddle
-package and ``rtl/profile/cup_profile.f``. The elaboration check of
-``make elab`` on the same list finds no latch, loop, or undriven or multiply
-driven net.
+(``syn/cup_unit.sdc``), the unit has 45,912 cells, 9,905 of them registers,
+and an area of 13,508 um^2 beside its macros. The clock is met with 2 ps to
+spare by the layout estimate, and synthesis reports about 1,030 ps to spare
+in a build for speed, because it trades spare time for area. The latest
+path is a product of the DC fill. We ran ``make synth`` with
+``SYN_TOP=cup_profile``, ``SYN_SDC=syn/cup_unit.sdc`` and a file list of the
+shared package, the RAM wrapper, the FFT's twiddle package and
+``rtl/profile/cup_profile.f``. The elaboration check of ``make elab`` on the
+same list finds no latch, loop, or undriven or multiply driven net.
 
 RAM
 ---
@@ -207,20 +224,16 @@ RAM
 ============  =============  ======================
 array         words x bits   bits
 ============  =============  ======================
-bank 0        1,024 x 80     81,920
-bank 1        1,024 x 80     81,920
-accumulator   1,024 x 80     81,920
+bank          512 x 160      81,920
+accumulator   512 x 160      81,920
 ============  =============  ======================
 
-The three arrays hold 245,760 bits in ``cup_ram_sp``, against about 130 kbit
-in the architecture's budget. The excess is the second transform bank, which
-lets every stage read one bank and write the other through one-port macros.
-A single in-place bank of four points a word, read and written in alternate
-cycles, would bring the total to about 164 kbit with more logic around the
-butterflies. The bank ports are shared
-by load, stage reads and stage writes, one access a cycle each, and the
-accumulator is read in even cycles and written in odd ones. The weight table
-and the slots are flops (2,560 and 288 bits).
+The two arrays hold 163,840 bits in ``cup_ram_sp``, against about 130 kbit in
+the architecture's budget. The excess comes from the 20-bit points of the
+transform and the 40-bit accumulated powers. The bank is read and written
+through one port, one access a cycle, and the accumulator is read in even
+cycles and written in odd ones. The weight table and the slots are flops
+(2,560 and 288 bits).
 
 Verification
 ------------
@@ -230,7 +243,7 @@ passes with the channel of given paths on every active bin, commits, symbol
 samples, loop updates, invalidations and resets. ``check.py`` replays the
 script through the reference model (``cupref.profile``) and compares every
 result. It also compares the DC word of every accepted profile, which the
-testbench logs from the write port of bank 0. Each test starts from a random
+testbench logs from the write port of the bank. Each test starts from a random
 two-state register state, with assertions on, and the testbench also builds
 and runs in Verilator.
 
@@ -277,10 +290,11 @@ kept power against the model            -0.01 % to +0.10 %, and +2.1 % in
                                         one frame of profile_frac
 ======================================  =======================================
 
-The coverage flow (``make coverage``), run on the first ten tests alone, gives
-98.5 % of the unit's lines and 94.9 % of its branches in Verilator. The
+The coverage flow (``make coverage``), run on these eleven tests alone, gives
+98.6 % of the unit's lines and 95.2 % of its branches in Verilator. The
 uncovered lines are the saturations of the rate state and of the tap value,
-the default arms of the state machines and one arm of the centroid's cut.
+the default arms of the state machines, one arm of the centroid's cut and
+the arms of the package's cosine lookup, for which no hit is recorded.
 
 The largest ``d_1`` difference (``profile_dc`` and the first frame of
 ``profile_frac``) comes from paths that fall halfway between two taps, where
