@@ -259,7 +259,13 @@ offset  name                access  reset        impl  fields
 
 LOAD_EPOCH copies ``TB_EPOCH`` into a load register that the time base takes
 at its next PPS edge, so a later write of ``TB_EPOCH`` does not change a
-load already commanded. The gain formats are in the time-base unit note.
+load already commanded. An edge that only sets the reference (the first
+edge after ``i_rst_n``, or the first after a missing edge during frequency
+acquisition) does not take the load, and the next edge does. The edge that
+takes the load is accepted whatever its distance from the expected edge. It
+counts in ``TB_PPS_COUNT`` and never as an outlier, so a load also recovers
+a time base whose edges have left the window. The gain formats are in the
+time-base unit note.
 The reset values above are the register file's and are the ones the time
 base must work with.
 
@@ -682,10 +688,24 @@ the same cycle as the load's rejection shares the event, with its reasons
 ORed into bits 2:0.
 
 An ARM whose ``SW_CMD`` write completes in one of the four cycles before T
-takes the loaded value is judged against the old T and is not checked at
-the load. If it is accepted with a time behind the new T, it applies a few
-cycles after the load, on the first sample that the table can mark. The
-host avoids this by not arming switches around a commanded epoch load.
+takes the loaded value is judged against both values of T. It is also late
+when ``SW_TIME - T_L < 65536 * 65536``, with ``T_L`` the loaded value, so
+it must lead the loaded T by ``MIN_LEAD`` as well. Because the ARM is judged
+two cycles after its write, the rejection takes one of two forms:
+
+* After a write three or four cycles before the load, the ARM is judged
+  before the load with the usual outcome. If it takes an entry and is late
+  against ``T_L``, the load rejects that entry together with the entries
+  behind the new T. It is in the mask of bits 7:4, in SEG_DISCARDED if it
+  is a satellite switch, and in ``SW_REJECTED_COUNT``, and the LAST fields
+  keep the accepted ARM.
+* After a write one or two cycles before the load, the ARM is judged in the
+  load cycle or the cycle after it. It is rejected by itself as late, with
+  data bit 0 and LAST_LATE set, and shares the load's event when it is
+  judged in the load cycle.
+
+A switch therefore never applies after its time, wherever its ARM falls
+around a load.
 
 Event FIFO
 ~~~~~~~~~~
@@ -1061,7 +1081,9 @@ are where a host access meets the hardware, or two hardware requests meet.
        late and freed. The others stay armed and apply on their own sample
        (section "Switch table").
    * - ARM written in the four cycles before T takes a loaded epoch
-     - Judged against the old T and not checked at the load (section
+     - Judged against the old and the loaded T. If it leads the loaded T by
+       less than ``MIN_LEAD``, the load rejects its entry, or the ARM itself
+       is rejected when it is judged in or after the load cycle (section
        "Switch table").
    * - CANCEL of an entry that an ARM is filling
      - Cannot happen, because the fill comes one cycle after the ARM write

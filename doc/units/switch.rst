@@ -88,6 +88,13 @@ are zero. An entry written by the ARM of the cycle before was compared with
 its old time, so for that entry the difference to the previous command is
 used instead. ARMs written by APB are two cycles apart in any case.
 
+An ARM whose command cycle ``k`` lies in the three cycles before the load
+cycle ``L`` or in ``L`` itself (write in ``L - 4`` to ``L - 1``) is also
+judged against the loaded T, with the same ``MIN_LEAD`` (see Epoch load).
+Stage A forms that difference in parallel from the value the due pipelines
+take, which is ``i_load_t`` while ``i_load_ahead`` is high and ``i_t`` in
+the load cycle.
+
 Rejected commands never enter the table, and their polynomials are dropped
 with them. A satellite entry's polynomials leave the table through its own
 application, a cancel, a rejection at an epoch load or the datapath reset,
@@ -137,7 +144,11 @@ passes the ephemeris input in ``c + 1``.
 T advances by about 65,536 per cycle, steered by the PPS loop, so the mark
 compares rather than predicts. Each ``cup_switch_due`` computes
 ``T - SW_TIME`` of two cycles ago and reports whether it was at least
-``-2^28`` (soon), in ``[-2^20, 0)`` (window) or not negative (late). At most
+``-2^28`` (soon), in ``[-2^20, 0)`` (window) or not negative (late). The
+free entry that an ARM in judgement would take feeds that ARM's time into
+its pipeline in the judging cycle, and the flags are kept only while the
+entry stays armed, so an entry filled at the end of cycle ``f`` has flags
+from ``f + 2``. At most
 one entry can be soon, so its fields are copied into a next-switch register
 ahead of the mark. In cycle ``c`` the window places T within a few samples
 of the switch time, and the low 32 bits of ``T - SW_TIME`` decide the
@@ -163,8 +174,9 @@ cycle           table
 ``L - 1``       flags describe the new T, so the next-switch register is
                 chosen among the entries at or ahead of it. Marks still
                 use the flags of one cycle before, which describe the old T
-``L``           every armed entry with ``SW_TIME < T`` is rejected and freed,
-                and an entry with ``SW_TIME = T`` is marked
+``L``           every armed entry with ``SW_TIME < T``, and every fresh entry
+                (below), is rejected and freed, and an entry with
+                ``SW_TIME = T`` is marked
 ``L + 1``       SW_REJECTED with late set and the mask of the rejected
                 entries in ``reject_mask``, SEG_DISCARDED for the satellite
                 entries among them, SW_REJECTED_COUNT grown by their number
@@ -179,10 +191,28 @@ not change.
 - A CANCEL in cycle ``L`` takes its entry, which is then not rejected.
 - An ARM rejected in cycle ``L`` shares the SW_REJECTED event. Its reasons
   are ORed into bits 2:0 and the count grows by both.
-- The due pipelines take two cycles to follow a newly filled entry, so an
-  entry filled in cycle ``L - 1`` or ``L`` is not checked at the load. Its
-  ARM was judged against the old T. If its time lies behind the new T it is
-  marked in its first cycle with valid flags.
+
+An entry filled in the last cycles before ``L`` has no flags for the new T
+in time, or none early enough to be marked on a sample just after ``L``.
+Its ARM was judged against the old T, so the ARMs of command cycles
+``L - 3`` to ``L`` are judged against the loaded T as well and must lead it
+by ``MIN_LEAD``:
+
+==============  ==============================================================
+command cycle   outcome when the switch leads the loaded T by less
+==============  ==============================================================
+``L - 3``,      judged before the load and accepted as usual. The entry is
+``L - 2``       marked fresh, and in cycle ``L`` it is rejected with the
+                entries behind the new T, in the same mask, count and
+                SEG_DISCARDED. The LAST fields keep the accepted ARM
+``L - 1``,      judged in ``L`` or ``L + 1`` and rejected by itself as late
+``L``           (LAST_LATE). Judged in ``L``, it shares the load's event
+==============  ==============================================================
+
+Fresh entries are left out of the next-switch choice in the cycles around
+the load and the fresh marks clear in ``L``. An ARM of command cycle
+``L - 4`` fills its entry in ``L - 3``, whose flags describe the new T from
+``L - 1``, so it is marked or rejected in ``L`` like any older entry.
 
 Receiver modes
 --------------
@@ -266,6 +296,7 @@ CANCEL of an entry in its mark cycle          the switch is applied, the cancel 
 CANCEL in the cycle an ARM fills the entry    cannot happen through APB, asserted
                                               (``a_cancel_not_on_fill``)
 epoch load past armed entries                 rejected as late in the load cycle, see Epoch load
+ARM in the four cycles before an epoch load   also judged against the loaded T, see Epoch load
 ARM with CANCEL or CLEAR_ALL                  cancel first, then the ARM is judged
 ENABLE low in the apply cycle                 the switch applies, the mode goes to DISABLED
 apply and ``i_acq_applied`` in one cycle      ACQUIRE, no anchor
@@ -287,8 +318,13 @@ Concurrent assertions at the end of each module check:
   (``a_mark_exact``, ``a_crossing_marked``)
 - the late and conflict decisions equal the 64-bit rule
   (``a_late_exact``, ``a_conflict_exact``)
-- in the load cycle exactly the entries behind the new T are rejected and
-  an entry at it is marked (``a_load_rejects_behind``, ``a_load_marks_at_t``)
+- in the load cycle exactly the entries behind the new T and the fresh
+  entries are rejected and an entry at it is marked
+  (``a_load_rejects_behind``, ``a_load_marks_at_t``), and a fresh mark never
+  outlives its load (``a_fresh_at_load``)
+- no switch applies late: an armed entry that T has reached is marked,
+  rejected or cancelled in that cycle, while every T step is below 2^19 or
+  is an announced load (``a_never_late``)
 - a CANCEL never meets the fill of an ARM (``a_cancel_not_on_fill``)
 - a switch changes all of its state on one sample or none: the apply
   strobe, SW_APPLIED, the count, ``o_sw_load``, ``o_sw_seg`` and the freed
@@ -333,6 +369,11 @@ switch_cancel            cancel of satellite and beam entries, of a free entry, 
 switch_steer             30 switches at nominal rate, +23 ppm, -23 ppm, +-1,000 units of
                          random steering and random steps up to 2^19
 switch_jump              forward jump of T past an armed time, backward jump and second pass
+switch_epoch_load        loads past armed entries (mask, SEG_DISCARDED, count, LAST fields
+                         kept), a load onto an entry's time and one unit past it, CANCEL in
+                         the load cycle, ARMs judged in the load cycle
+switch_load_fill         entries filled by ARMs in command cycles ``L - 4`` to ``L - 2`` with
+                         a time behind the loaded T, rejected at the load and never applied
 switch_modes             every transition of the mode table, failed acquisition, holdover
                          timeout once, SYNC timeout, switches in ACQUIRE, SYNC, TRACK,
                          HOLDOVER and DISABLED, switch and acquisition result together
@@ -340,4 +381,6 @@ switch_reset             datapath reset with armed satellite and beam entries, A
                          first cycle after it, reset in the mark and in the apply cycle
 switch_random            20 M cycles of random commands, mode inputs, enables, resets and
                          steering against the model
+switch_random_load       5 M cycles as in switch_random, with epoch loads forwards and
+                         backwards, and cancels and clear-alls in the load cycle
 =======================  ===================================================================

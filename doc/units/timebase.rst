@@ -44,7 +44,8 @@ ACQ        the next edge measures the frequency. If it lies within
            ``ACQ_WINDOW`` cycles (default 50,000, 125 ppm) of the expected
            time, the rate is set from the measured interval and the state
            goes to LOCK. Otherwise it is an outlier and becomes the new
-           reference.
+           reference. A load edge outside the window becomes the new
+           reference as well, but it is accepted, not an outlier.
 LOCK       every edge within ``i_pps_window`` cycles of the expected time
            updates the PI loop. The expected time then advances by one
            period.
@@ -103,9 +104,10 @@ Missing edges and outliers
 --------------------------
 
 - An edge farther than the window from its expected time (``i_pps_window``
-  in LOCK and HOLD, ``ACQ_WINDOW`` in ACQ) is an outlier. It is counted,
-  pulses ``o_ev_pps_outlier`` and is otherwise ignored, so the expected
-  time stays.
+  in LOCK and HOLD, ``ACQ_WINDOW`` in ACQ) is an outlier, unless it is a
+  load edge. An outlier is counted, pulses ``o_ev_pps_outlier`` and is
+  otherwise ignored, so the expected time stays (in ACQ it becomes the
+  reference).
 - When T passes the expected time plus the window without an accepted
   edge, the edge is missing. It is counted and pulses ``o_ev_pps_missing``.
   In LOCK and HOLD it sets ``pps_missing`` and ``holdover``, freezes the
@@ -125,7 +127,7 @@ Missing edges and outliers
 
 After a holdover longer than the window allows, every edge is an outlier.
 An epoch load recovers, because a load edge is accepted whatever its
-distance (below).
+distance, in every state (below).
 
 Epoch load
 ----------
@@ -141,6 +143,12 @@ epoch plus one period, and the load edge starts no loop update. A load
 that moves T backwards breaks the monotonic slot times that ingest checks,
 so the host loads the epoch while the chain is disabled, or moves it
 forward.
+
+The load edge is accepted wherever it falls. It counts in ``pps_count``,
+clears ``pps_missing`` and counts as a good edge towards leaving holdover.
+In ACQ, a load edge inside ``ACQ_WINDOW`` also sets the rate from the
+measured interval and moves the state to LOCK, and one outside it leaves
+the state in ACQ with the loaded epoch as the reference.
 
 The switch table must know the new T before it arrives, so the time base
 forms the value of cycle c + 8 ahead of time, from the epoch and the same
@@ -185,6 +193,18 @@ timebase_reset            block reset in mid-run: T is 0 in the first cycle
                           and steps by 1.0, status cleared, a host load in
                           that first cycle is kept and applied at the second
                           edge, relock within the bound
+timebase_busy_edges       +17.3 ppm: edges a few cycles apart while locked
+                          (one evaluated, one held with its own stamp, one
+                          outlier), and an outlier just before a good edge
+timebase_holdover_load    -22.7 ppm: holdover with the PPS phase moved 300,
+                          -20,000, 90,000 and -60,000 cycles, an outlier
+                          without a load, then a load edge that is accepted,
+                          keeps the held rate and ends the holdover after
+                          good edges
+timebase_acq_load         +8.6 ppm: a load edge in ACQ 5,000 cycles from the
+                          expected edge, far outside ``ACQ_WINDOW`` (40 in
+                          the testbench), accepted and not an outlier, then
+                          lock within the bound
 ========================  ====================================================
 
 Every test starts the block from a random register state and runs with
