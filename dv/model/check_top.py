@@ -872,7 +872,8 @@ def main():
     met = files.read_met(run / "met.txt")
     for name, run_check in (
             ("cfo", lambda: targets.check_cfo(loop, settle)),
-            ("arrival", lambda: targets.check_arrival(met, loop, settle, meta["frame_arrivals"])),
+            ("arrival", lambda: targets.check_arrival(met, loop, settle, meta["frame_arrivals"],
+                                                      cfg.get("arrival_rms") == "pooled")),
             ("prefix", lambda: targets.check_prefix(files.read_win(run / "win.txt"),
                                                     *tap_ranges(cfg, switch_events(run),
                                                                 files.read_slot_times(run / "slot_t.txt")))),

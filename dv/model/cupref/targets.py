@@ -117,8 +117,10 @@ def model_arrival(model, frame, arrival):
     return min(near, key=lambda a: abs(a - arrival)) if near else None
 
 
-def check_arrival(met, loop, settle, model=None):
+def check_arrival(met, loop, settle, model=None, pooled=False):
     """MET_ARRIVAL against the truth is judged, the delay error of the window only reported.
+
+    With pooled set the RMS is left to the pool of several runs.
 
     The ephemeris delay plus TL_CORR at a poll is where the timing loop holds
     the window at that moment, so its error is the loop's jitter rather than
@@ -139,7 +141,7 @@ def check_arrival(met, loop, settle, model=None):
     figures = dict(limit_samples=ARRIVAL_RMS, frames=int(keep.sum()), met_rms=rms(error),
                    met_mean=float(np.mean(error)), met_largest=float(np.max(np.abs(error))),
                    errors=[float(e) for e in error])
-    if figures["met_rms"] > ARRIVAL_RMS:
+    if figures["met_rms"] > ARRIVAL_RMS and not pooled:
         failures.append(f"arrival: MET_ARRIVAL error {figures['met_rms']:.4f} samples RMS")
     if model:
         truth = np.array([int(t) for t in met["truth_arrival_t"]], dtype=float)[keep] / T_ONE
