@@ -57,7 +57,7 @@ port               dir  use
 ``o_result``       out  one pulse per closed frame
 =================  ===  =======================================================
 
-A pass is accepted on its first bin when ``refresh`` is set and the comb is
+A pass is accepted on its first bin when ``refresh`` is set, the comb is
 valid and the previous profile has left the bank, which load, transform and
 power pass share. The engine takes one profile every 14,600 cycles or so,
 against one every 18,432 in TRACK, and the assertion ``a_refresh_taken``
