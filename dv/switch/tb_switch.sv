@@ -81,6 +81,7 @@ module tb_switch;
     logic     armed;
     sw_cfg_t  cfg;
     eph_seg_t seg;
+    logic     late_at_load;  // accepted just before a load, short of the loaded T
   } entry_t;
 
   entry_t            ref_entry            [SW_ENTRIES];
@@ -88,6 +89,8 @@ module tb_switch;
   sw_cfg_t           ref_arm_cfg;
   eph_seg_t          ref_arm_seg;
   tstamp_t           ref_arm_t;
+  logic              ref_arm_near_load;
+  tstamp_t           ref_arm_load_t;
   tstamp_t           ref_t_before;
   mode_e             ref_mode;
   logic              ref_anchor;
@@ -178,7 +181,8 @@ module tb_switch;
     logic [SW_ENTRIES-1:0] passed = '0;
     if (rst_n && load_now) begin
       for (int e = 0; e < SW_ENTRIES; e++)
-      passed[e] = ref_entry[e].armed && signed_diff(ref_entry[e].cfg.apply_time, t) < 0;
+      passed[e] = ref_entry[e].armed &&
+          (signed_diff(ref_entry[e].cfg.apply_time, t) < 0 || ref_entry[e].late_at_load);
     end
     return passed;
   endfunction
@@ -216,6 +220,7 @@ module tb_switch;
     logic        [SW_ENTRIES-1:0] freed;
     logic        [SW_ENTRIES-1:0] conflict;
     logic                         late;
+    logic                         late_loaded;
     logic                         full;
     logic                         accept;
     logic        [           1:0] taken;
@@ -241,16 +246,23 @@ module tb_switch;
 
       // a cancel in the load cycle takes its entry, which is then not rejected
       if (|(passed & freed)) count_cancel_at_load++;
-      passed   = passed & ~freed;
+      passed      = passed & ~freed;
 
       // the ARM of the previous cycle is judged on the entries armed now
-      conflict = '0;
-      late     = 1'b0;
-      full     = 1'b0;
-      accept   = 1'b0;
-      taken    = lowest(~armed);
+      conflict    = '0;
+      late        = 1'b0;
+      full        = 1'b0;
+      accept      = 1'b0;
+      taken       = lowest(~armed);
+      late_loaded = 1'b0;
       if (ref_arm_waiting) begin
+        // an ARM of the three cycles before a load or of the load cycle must
+        // also lead the loaded T; judged before the load, its entry is
+        // rejected at the load instead
         late = signed_diff(ref_arm_cfg.apply_time, ref_arm_t) < longint'(LEAD_Q);
+        late_loaded = ref_arm_near_load &&
+            signed_diff(ref_arm_cfg.apply_time, ref_arm_load_t) < longint'(LEAD_Q);
+        if (!load_ahead) late = late || late_loaded;
         for (int e = 0; e < SW_ENTRIES; e++) begin
           distance = signed_diff(ref_arm_cfg.apply_time, ref_entry[e].cfg.apply_time);
           conflict[e] = armed[e] && distance < longint'(FRAME_Q) && distance > -longint'(FRAME_Q);
@@ -351,16 +363,19 @@ module tb_switch;
         if (freed[e] || due[e] || passed[e]) ref_entry[e].armed = 1'b0;
       end
       if (accept) begin
-        ref_entry[taken].armed = 1'b1;
-        ref_entry[taken].cfg   = ref_arm_cfg;
-        ref_entry[taken].seg   = ref_arm_seg;
+        ref_entry[taken].armed        = 1'b1;
+        ref_entry[taken].cfg          = ref_arm_cfg;
+        ref_entry[taken].seg          = ref_arm_seg;
+        ref_entry[taken].late_at_load = load_ahead && late_loaded;
       end
 
       // the lead of a command is measured from T of the cycle before it
-      ref_arm_waiting = cmd.arm;
-      ref_arm_cfg     = cfg;
-      ref_arm_seg     = eph_seg;
-      ref_arm_t       = ref_t_before;
+      ref_arm_waiting   = cmd.arm;
+      ref_arm_cfg       = cfg;
+      ref_arm_seg       = eph_seg;
+      ref_arm_t         = ref_t_before;
+      ref_arm_near_load = load_ahead || load_now;
+      ref_arm_load_t    = load_now ? t : load_t;
     end
     if (rst_n && load_now) count_loads++;
     if (rst_n) count_load_rejected += ones(passed);
@@ -977,29 +992,60 @@ module tb_switch;
   endtask
 
   // Entries filled in the last cycles before an epoch load that leaves them behind
-  task automatic run_load_fill();
-    tstamp_t next_t;
+  // ARMs in the cycles around an epoch load. The narrow run keeps to ARMs
+  // judged before the load with times behind the loaded T.
+  task automatic run_load_fill(bit wide);
+    tstamp_t     next_t;
+    tstamp_t     when;
+    int unsigned rejected_before;
+    int unsigned applied_before;
+    sw_cmd_t     command;
     enable = 1'b1;
     steer  = STEER_NOMINAL;
     tick(4);
-    for (int lead = 4; lead >= 2; lead--) begin
-      // the ARM of cycle L - lead fills its entry at the end of L - lead + 1
-      next_t = t + 3 * LEAD_Q;
-      if (lead == 4) begin
-        arm(next_t - 100 * SAMPLE, 1'b0);
-        load_announce(next_t, 3);
-      end else begin
-        load_announce(next_t, 3 - lead);
-        arm(next_t - 100 * SAMPLE, 1'(lead[0]));
-        tick(lead - 1);
+    for (int ahead = 0; ahead < (wide ? 2 : 1); ahead++) begin
+      for (int lead = 4; lead >= (wide ? 0 : 2); lead--) begin
+        // ARM in cycle L - lead, behind the loaded T or short of it by less than the lead
+        rejected_before = status.rejected_count;
+        applied_before = status.applied_count;
+        next_t = t + 3 * LEAD_Q;
+        when = ahead != 0 ? next_t + 1000 * SAMPLE : next_t - 100 * SAMPLE;
+        if (lead == 4) begin
+          arm(when, 1'b1);
+          load_announce(next_t, 3);
+          load_take(next_t);
+        end else if (lead == 0) begin
+          load_announce(next_t, 3);
+          cfg.apply_time = when;
+          command = '0;
+          command.arm = 1'b1;
+          load_take(next_t, command);
+        end else begin
+          load_announce(next_t, 3 - lead);
+          arm(when, 1'(lead[0]));
+          tick(lead - 1);
+          load_take(next_t);
+        end
+        tick(4);
+        settle();
+        if (lead == 4 && ahead != 0) begin
+          expect_true(status.armed == 4'b0001 && status.rejected_count == rejected_before,
+                      "entry of an earlier ARM ahead of the loaded T stays armed");
+          wait_marks(1, 1100);
+          expect_true(status.applied_count == applied_before + 1, "and applies on its sample");
+        end else begin
+          expect_true(status.armed == 4'b0000 && status.rejected_count == rejected_before + 1,
+                      $sformatf(
+                      "ARM %0d cycles before the load, %s the loaded T: rejected",
+                      lead,
+                      ahead != 0 ? "short of" : "behind"
+                      ));
+          expect_true(status.applied_count == applied_before, "rejected entries never apply");
+        end
+        // the ARM of cycle L is armed at the front of the next round
+        if (lead == 0) clear_all();
+        tick(2);
       end
-      load_take(next_t);
-      settle();
-      expect_true(ev.rejected && ev.reject_mask == 4'b0001, $sformatf(
-                  "entry of an ARM %0d cycles before the load rejected", lead));
-      tick(4);
-      expect_true(status.armed == 4'b0000 && status.applied_count == 0, $sformatf(
-                  "entry of an ARM %0d cycles before the load never applies", lead));
     end
   endtask
 
@@ -1385,7 +1431,8 @@ module tb_switch;
       "steer": run_steer();
       "jump": run_jump();
       "epoch_load": run_epoch_load();
-      "load_fill": run_load_fill();
+      "load_fill": run_load_fill(1'b0);
+      "load_arm": run_load_fill(1'b1);
       "modes": run_modes();
       "reset": run_reset();
       "random": run_random(20_000_000, 1'b0);
