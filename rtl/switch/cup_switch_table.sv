@@ -88,9 +88,12 @@ module cup_switch_table
 
   assign t_due = i_load_ahead ? i_load_t : i_t;
 
+  // The time base does not take the datapath reset, so the first stage
+  // follows the preview through it. A load that the reset overlaps is then
+  // still seen by an ARM in the first cycle after the reset.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      ahead_q <= '0;
+      ahead_q <= {3'b000, i_load_ahead};
     end else begin
       ahead_q <= {ahead_q[3:1], i_load_ahead};
     end
@@ -244,7 +247,7 @@ module cup_switch_table
       load_check_a_r <= 1'b0;
     end else begin
       arm_a_r        <= i_cmd.arm;
-      load_check_a_r <= i_load_ahead || load_cycle;
+      load_check_a_r <= i_load_ahead || ahead_q[1];
     end
   end
 
