@@ -1,6 +1,6 @@
 # GATE-LEVEL TESTS
-# The synthesized netlist of the whole block runs one chain test and a reset
-# from unknown state. They are not part of TESTS, so CI does not run them.
+# The synthesized netlist of the whole block runs one chain test and a reset,
+# both from unknown state. They are not part of TESTS, so CI does not run them.
 GATE_TESTS := gate_reset gate_top_bypass_qpsk
 GATE_CHAIN_CASE := top_bypass_qpsk
 GATE_CELL_DIR ?= $(FLOW_HOME)/platforms/asap7/verilog/stdcell
