@@ -595,12 +595,29 @@ module cup_switch_table
   ) && (at_t != '0) |-> mark && at_t[next_index_r])
   else $error("entry at the loaded T not applied in the load cycle");
 
+  // The lead on the loaded T counts for an ARM judged in or after the load cycle
+  tstamp_t               t_due_q;
+  logic signed [T_W-1:0] load_lead_exact;
+
+  always_ff @(posedge i_clk) begin
+    t_due_q <= t_due;
+  end
+
+  assign load_lead_exact = $signed(cfg_a_r.apply_time - t_due_q);
+
+  a_load_short_exact :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) arm_a_r && $past(
+      i_rst_n
+  ) |-> load_short == (load_check_a_r && (load_lead_exact < $signed(
+      LEAD_Q
+  ))));
+
   a_late_exact :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) arm_a_r && $past(
       i_rst_n
-  ) |-> arm_late == (lead_exact < $signed(
+  ) |-> arm_late == ((lead_exact < $signed(
       LEAD_Q
-  )));
+  )) || (load_short && load_taken)));
 
   a_conflict_exact :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) arm_a_r && $past(
