@@ -163,11 +163,11 @@ against the constraints as written. This costs less than 1% of cell area.
 ====================================  ======================================
 item                                  figure (``make synth``)
 ====================================  ======================================
-cells                                 476,272
-registers                             115,134
-cell area, macros included            171,062 um^2
-layout estimate, 300 ps uncertainty   met, 16 ps to spare
-ideal clocks, worst slack             +46.7 ps
+cells                                 480,249
+registers                             116,803
+cell area, macros included            148,557 um^2
+layout estimate, 300 ps uncertainty   met, 74 ps to spare
+ideal clocks, worst slack             +58.4 ps
 ideal clocks, negative total          none
 ====================================  ======================================
 
@@ -179,40 +179,40 @@ little from the flat build. SRAM is counted as macro capacity.
 ===========  =======  =========  =========
 unit         cells    registers  SRAM bits
 ===========  =======  =========  =========
-chest        148,225  36,556     399,360
-fft          47,725   11,573     522,240
-regs         46,623   9,859      0
-acq          45,339   9,661      210,944
-profile      43,229   8,292      718,848
-resamp       33,776   9,473      0
-eq           33,713   5,123      0
-ephem        23,027   6,167      0
-derot        17,368   6,851      0
-switch       16,280   5,799      0
-loops        10,246   2,787      0
-timebase     7,739    1,642      0
-llr_out      7,026    1,686      479,232
-ingest       823      195        0
-top level    266      65         0
-total        481,405  115,729    2,330,624
+chest        147,520  36,556     399,360
+fft          47,956   11,573     522,240
+regs         46,757   9,859      0
+profile      46,139   9,897      163,840
+acq          45,393   9,661      210,944
+eq           33,820   5,123      0
+resamp       33,815   9,473      0
+ephem        23,124   6,167      0
+derot        17,340   6,851      0
+switch       16,270   5,799      0
+loops        10,184   2,787      0
+timebase     7,714    1,642      0
+llr_out      6,718    1,686      479,232
+ingest       821      195        0
+top level    267      65         0
+total        483,838  117,334    1,775,616
 ===========  =======  =========  =========
 
 The ten worst endpoints of the ideal-clock report of ``make synth``:
 
-==  ========  ===========================================  ==========
-#   unit      endpoint                                     slack (ps)
-==  ========  ===========================================  ==========
-1   chest     ``u_pilot.u_sums.slope_qi_r[30]``            +46.7
-2   eq        ``u_llr_i.offset_r9[0][28]``                 +47.1
-3   acq       ``u_corr.new_ii_r[30]``                      +48.1
-4   eq        ``u_llr_i.part_high_r11[0][39]``             +48.9
-5   chest     ``u_pilot.u_sums.slope_rr_r[30]``            +48.9
-6   eq        ``u_llr_i.offset_r9[0][29]``                 +51.1
-7   chest     ``u_slope.prod_ii_r[30]``                    +54.9
-8   resamp    ``u_farrow.high_r[0][1][30]``                +58.3
-9   chest     ``u_pass.u_fir.prod_ii_r[5][30]``            +58.5
-10  chest     ``u_pass.u_pre.cos_re_r[30]``                +58.9
-==  ========  ===========================================  ==========
+==  ========  ======================================================  ==========
+#   unit      endpoint                                                slack (ps)
+==  ========  ======================================================  ==========
+1   derot     ``prod_is_r[30]``                                       +58.4
+2   chest     ``u_pass.u_fir.prod_ir_r[5][30]``                       +64.4
+3   fft       ``u_core.g_pair[1].g_twiddle.u_twiddle.high_r[2][28]``  +69.8
+4   derot     ``prod_ic_r[30]``                                       +74.0
+5   chest     ``u_pass.u_fir.prod_ir_r[5][31]``                       +78.3
+6   fft       ``u_core.g_pair[1].g_twiddle.u_twiddle.high_r[2][29]``  +81.6
+7   chest     ``u_pass.u_fir.prod_ir_r[5][29]``                       +87.9
+8   fft       ``u_core.g_pair[1].g_twiddle.u_twiddle.high_r[0][28]``  +90.3
+9   fft       ``u_core.g_pair[1].g_twiddle.u_twiddle.high_r[0][29]``  +95.2
+10  chest     ``u_pilot.u_sums.slope_rr_r[30]``                       +95.4
+==  ========  ======================================================  ==========
 
 The equalizer, resampler and channel estimator reach these figures by their
 structure:
