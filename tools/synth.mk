@@ -34,6 +34,9 @@ synth:
 	@$(call synth_cmd,$(SYN_TOP),-)
 	@grep -E "FLOW-04[0-9]|^worst slack|^total negative slack" $(SYN_DIR)/$(SYN_TOP).log
 	@sed -n '/^=== IDEAL CLOCK ENDPOINTS/,/^=== IDEAL CLOCK WORST PATH/p' $(SYN_DIR)/$(SYN_TOP).log | head -60
+	@grep -q '^=== IDEAL CLOCK WORST ENDPOINTS' $(SYN_DIR)/$(SYN_TOP).log || { echo "no ideal-clock report"; exit 1; }
+	@! sed -n '/^=== IDEAL CLOCK ENDPOINTS/,/^=== IDEAL CLOCK WORST ENDPOINTS/p' $(SYN_DIR)/$(SYN_TOP).log | \
+	  grep -q '^Endpoint' || { echo "negative slack at ideal clocks"; exit 1; }
 
 # Build with the unit boundaries kept, for cells and area by unit
 synth-units:
