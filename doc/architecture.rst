@@ -159,6 +159,8 @@ carry chains that report ran up to about 250 ps behind the layout estimate
 that synthesis builds against. The build therefore aims at a setup
 uncertainty of 300 ps instead of the constraints' 50 ps, and the reports time
 against the constraints as written. This costs less than 1% of cell area.
+The target fails if the report is missing or names an endpoint with negative
+slack.
 
 ====================================  ======================================
 item                                  figure (``make synth``)
