@@ -45,7 +45,7 @@ registers   every register's reset value and access, PSLVERR, PSTRB,   register 
                                                                        interface
                                                                        specification
 acquisition CFO to +-30 kHz, delays to +-1,000 samples, window, echo      NumPy model
-            against the power centroid, periodic decoys, noise, abort  from the
+            against the first path, periodic decoys, noise, abort      from the
             and reset, and a run with the real FFT and channel         specification
             estimator
 loops       closed loop at +-30 kHz, +-6 kHz/s and +-23 ppm, gears,    loop equations
@@ -190,6 +190,36 @@ sample.
 * The statistics over at least 12 frames come from jobs of four frames,
   whose errors ``dv/top/pool_arrival.py`` pools. A job or a pool without an
   arrival figure fails.
+
+The arrival figures below were measured on the current design. Each row
+names its make target, and the pooled rows come from ``make test-long``.
+
+==========================  ======  ============  ==========  ============
+test                        frames  RMS           worst       prefix
+                                    (samples)     (samples)   margin
+==========================  ======  ============  ==========  ============
+``top_arrival_pool_snr10``  14      0.038         0.081       29.5
+``top_arrival_pool_echo40`` 15      0.055         0.182       29.5
+``top_timing_snr10``        3       0.027         0.046       29.5
+``top_timing_echo``         3       0.017         0.026       31.9
+``top_timing_drift23``      3       0.003         0.005       29.5
+``top_arrival_echo200``     3       0.008         0.008       32.0
+``top_arrival_echo450``     3       0.031         0.052       29.9
+==========================  ======  ============  ==========  ============
+
+In every one of these runs the block's arrival lies within 0.007 samples of
+the reference model's on the same input. The switch, datapath-reset and
+no-tap cases report no arrival for the affected frame, the outside case sets
+OUTSIDE and enters HOLDOVER, and the CPE loss-of-lock case enters HOLDOVER
+through the frequency detector, each as the model does.
+
+Four arrival cases fail and are listed as known issues. With a 1.5 ppm
+delay-rate error, and during a pull-in of the timing loop, the correction
+``c_j`` takes the loop's rate state for drift. The first frames after
+acquisition then arrive up to 0.48 samples off, and those of a 2.7-sample
+pull-in up to 1.9 samples off, the model alike. One seed of the 10 dB pool
+loses frequency lock in its last frame on the default CPE threshold, the
+model alike.
 
 The invariants of the requirements are checked as follows. Every input
 sample is consumed or counted as dropped: an assertion in ``cup_ingest``, a
