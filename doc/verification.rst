@@ -207,7 +207,7 @@ test                        frames  RMS           worst       prefix
 ``top_arrival_echo450``     3       0.031         0.052       29.9
 ==========================  ======  ============  ==========  ============
 
-In every one of these runs the block's arrival lies within 0.007 samples of
+In every one of these runs the block's arrival lies within 0.01 samples of
 the reference model's on the same input. The switch, datapath-reset and
 no-tap cases report no arrival for the affected frame, the outside case sets
 OUTSIDE and enters HOLDOVER, and the CPE loss-of-lock case enters HOLDOVER
