@@ -146,10 +146,14 @@ def main():
     pathlib.Path(args.out).with_suffix(".missed").write_text("\n".join(missed) + "\n")
     print(table(unit_rows, ["unit"] + header[1:]))
 
-    # A shipped file that no run built would silently drop out of the figures
+    # A shipped file that no run built would silently drop out of the figures.
+    # Only procedural blocks carry line and branch points, so a package or a
+    # module of continuous assignments has no data of its own.
     absent = []
     if args.require:
-        absent = [name for name in listed_sources(args.require) if is_rtl(name) and name not in names]
+        absent = [name for name in listed_sources(args.require)
+                  if is_rtl(name) and name not in names
+                  and re.search(r"\balways", pathlib.Path(name).read_text())]
         for name in absent:
             print(f"no coverage data for {name}")
 
