@@ -339,8 +339,8 @@ Results
 
 Synthesis of ``cup_switch`` alone at the ASAP7 slow corner (``make synth``
 with ``SYN_TOP=cup_switch`` and ``SYN_SDC=syn/cup_unit.sdc``, 750 ps of
-input and output delay) meets the 2,500 ps clock with 22 ps to spare by the
-layout estimate. It has 15,124 cells, 5,730 of them flops, most of them in
+input and output delay) meets the 2,500 ps clock with 19 ps to spare by the
+layout estimate. It has 15,896 cells, 5,795 of them flops, most of them in
 the four entries' polynomials. The latest paths run from the staging inputs
 and from ``i_load_ahead`` into the first subtract stage.
 
@@ -349,7 +349,9 @@ Tests
 
 ``make test-switch`` runs ``tb_switch``, which compares every output in
 every cycle with a cycle model of the table and the mode machine written
-from this note, from a random start of ``cup_switch``. All tests pass.
+from this note, from a random start of ``cup_switch``. All tests pass. The
+switch proof and its simulation twin (``formal_sim_switch``) check the same
+rules with their own model, epoch loads and ARMs around them included.
 
 =======================  ===================================================================
 test                     covers
@@ -374,6 +376,9 @@ switch_epoch_load        loads past armed entries (mask, SEG_DISCARDED, count, L
                          the load cycle, ARMs judged in the load cycle
 switch_load_fill         entries filled by ARMs in command cycles ``L - 4`` to ``L - 2`` with
                          a time behind the loaded T, rejected at the load and never applied
+switch_load_arm          ARMs in command cycles ``L - 4`` to ``L``, behind the loaded T or
+                         short of it by less than the lead, rejected at the load or by
+                         themselves
 switch_modes             every transition of the mode table, failed acquisition, holdover
                          timeout once, SYNC timeout, switches in ACQUIRE, SYNC, TRACK,
                          HOLDOVER and DISABLED, switch and acquisition result together
