@@ -2,7 +2,7 @@
 module cup_switch_due
   import cup_pkg::*;
 #(
-    parameter int unsigned WINDOW_LOG2 = 20,  // T units, twice the largest T step per cycle
+    parameter int unsigned WINDOW_LOG2 = 21,  // T units, above three of the largest T steps
     parameter int unsigned SOON_LOG2   = 28   // T units, far below one frame
 ) (
     input  logic    i_clk,

@@ -23,7 +23,9 @@ module cup_switch_table
 
   localparam int unsigned HALF_W = T_W / 2;
   localparam int unsigned INDEX_W = $clog2(SW_ENTRIES);
-  localparam int unsigned WINDOW_LOG2 = 20;
+  localparam int unsigned STEP_LOG2 = 19;  // largest T step with an exact mark
+  // The mark in the cycle before a load uses flags three cycles old
+  localparam int unsigned WINDOW_LOG2 = STEP_LOG2 + 2;
   localparam int unsigned SOON_LOG2 = 28;
   localparam tstamp_t LEAD_Q = tstamp_t'(MIN_LEAD) << T_FRAC_W;
   localparam tstamp_t FRAME_Q = tstamp_t'(FRAME_LEN) << T_FRAC_W;
@@ -471,7 +473,7 @@ module cup_switch_table
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  localparam logic signed [T_W-1:0] MAX_STEP = 64'sd1 <<< (WINDOW_LOG2 - 1);
+  localparam logic signed [T_W-1:0] MAX_STEP = 64'sd1 <<< STEP_LOG2;
 
   tstamp_t               t_q         [1:5];
   logic        [    5:1] rst_n_q;
