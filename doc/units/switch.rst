@@ -144,19 +144,19 @@ passes the ephemeris input in ``c + 1``.
 T advances by about 65,536 per cycle, steered by the PPS loop, so the mark
 compares rather than predicts. Each ``cup_switch_due`` computes
 ``T - SW_TIME`` of two cycles ago and reports whether it was at least
-``-2^28`` (soon), in ``[-2^20, 0)`` (window) or not negative (late). The
+``-2^28`` (soon), in ``[-2^21, 0)`` (window) or not negative (late). The
 free entry that an ARM in judgement would take feeds that ARM's time into
 its pipeline in the judging cycle, and the flags are kept only while the
 entry stays armed, so an entry filled at the end of cycle ``f`` has flags
-from ``f + 2``. At most
-one entry can be soon, so its fields are copied into a next-switch register
+from ``f + 2``. At most one entry can be soon, so its fields are copied into a next-switch register
 ahead of the mark. In cycle ``c`` the window places T within a few samples
 of the switch time, and the low 32 bits of ``T - SW_TIME`` decide the
 crossing.
 
 The mark is exact while every T step is positive and below 2^19 units
-(8 samples). A larger step comes only from an epoch load, which is handled
-below.
+(8 samples). The window spans four such steps because the mark in the
+cycle before an epoch load uses flags that are three cycles old (below). A
+larger step comes only from an epoch load.
 
 Epoch load
 ----------
