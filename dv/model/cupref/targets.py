@@ -173,10 +173,16 @@ def check_arrival(met, loop, settle, model=None, pooled=False):
 
 # FFT WINDOW
 def check_prefix(win, tap_ranges, states):
-    """tap_ranges: (lo, hi) tap delays around the centroid per channel state; states(cycle) -> state."""
+    """tap_ranges: (lo, hi) tap delays around the first path per channel state; states(cycle) -> state.
+
+    The first window after an entry into SYNC or TRACK was placed before
+    the acquisition result moved the mapping, so it is left out, as the
+    testbench leaves it out.
+    """
     if win is None:
         return None, ["prefix: no win.txt"]
-    active = (win["mode"] == MODE_SYNC) | (win["mode"] == MODE_TRACK)
+    running = (win["mode"] == MODE_SYNC) | (win["mode"] == MODE_TRACK)
+    active = running & np.concatenate([[False], running[:-1]])
     if not np.any(active):
         return None, ["prefix: no symbol in SYNC or TRACK"]
     failures = []

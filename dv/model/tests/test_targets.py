@@ -144,6 +144,11 @@ class Prefix(unittest.TestCase):
         self.assertAlmostEqual(figures["min_margin"], 60.0)
         _, failures = targets.check_prefix(self.table([0.0, 130.0]), ranges, lambda c: 0)
         self.assertEqual(len(failures), 1)
+        # the first window after the entry into SYNC was placed before the acquisition result
+        table = self.table([0.0, 130.0, 0.0, 10.0])
+        table["mode"][:2] = (1, 2)
+        figures, failures = targets.check_prefix(table, ranges, lambda c: 0)
+        self.assertEqual((failures, figures["symbols"]), ([], 2))
         table = self.table([0.0, 10.0])
         table["late"][1] += 1.0
         _, failures = targets.check_prefix(table, ranges, lambda c: 0)
