@@ -186,7 +186,9 @@ sample.
   the model's, and ARRIVAL_VALID and OUTSIDE must agree with the model's
   whenever both counted the same number of profiles.
 * Every symbol's FFT window in SYNC and TRACK is checked against the first
-  path and the last tap of the link, so no path may leave the prefix.
+  path and the last tap of the link, so no path may leave the prefix. The
+  first window after an entry into SYNC is left out, because it was placed
+  before the acquisition result moved the mapping.
 * The statistics over at least 12 frames come from jobs of four frames,
   whose errors ``dv/top/pool_arrival.py`` pools. A job or a pool without an
   arrival figure fails.
