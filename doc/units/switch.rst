@@ -339,8 +339,8 @@ Results
 
 Synthesis of ``cup_switch`` alone at the ASAP7 slow corner (``make synth``
 with ``SYN_TOP=cup_switch`` and ``SYN_SDC=syn/cup_unit.sdc``, 750 ps of
-input and output delay) meets the 2,500 ps clock with 19 ps to spare by the
-layout estimate. It has 15,896 cells, 5,795 of them flops, most of them in
+input and output delay) meets the 2,500 ps clock with 26 ps to spare by the
+layout estimate. It has 15,900 cells, 5,796 of them flops, most of them in
 the four entries' polynomials. The latest paths run from the staging inputs
 and from ``i_load_ahead`` into the first subtract stage.
 
