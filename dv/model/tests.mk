@@ -1,5 +1,5 @@
 # REFERENCE MODEL SELF-TESTS
-MODEL_TESTS := model_waveform model_receiver model_checker model_sync model_targets model_profile
+MODEL_TESTS := model_waveform model_receiver model_checker model_sync model_targets model_profile model_wiener
 TESTS += $(MODEL_TESTS)
 
 .PHONY: test-model $(MODEL_TESTS)
@@ -15,6 +15,9 @@ model_sync:
 
 model_profile:
 	$(call run_test,model_profile,$(PYTHON) dv/model/tests/test_profile.py)
+
+model_wiener:
+	$(call run_test,model_wiener,$(PYTHON) dv/model/tests/test_wiener.py)
 
 model_targets:
 	$(call run_test,model_targets,$(PYTHON) dv/model/tests/test_targets.py)
