@@ -7,7 +7,7 @@ PNR_EQ_WALL_S ?= 3600
 PNR_DIR = $(BUILD)/pnr
 
 # Units laid out by `make pnr`, smallest first; one layout runs at a time
-PNR_UNITS ?= ingest llr_out timebase loops derot switch ephem resamp eq
+PNR_UNITS ?= ingest llr_out timebase loops switch derot ephem resamp eq acq profile regs fft chest
 
 PNR_SS_LIBS = \
   $(ASAP7_LIB_DIR)/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
