@@ -223,12 +223,6 @@ pull-in up to 1.9 samples off, the model alike. One seed of the 10 dB pool
 loses frequency lock in its last frame on the default CPE threshold, the
 model alike.
 
-The model test ``model_wiener`` also fails. The default Wiener set 0 is
-designed for paths 96 to 160 samples into the window, so with the default
-backoff of 32 it interpolates a single path with an error of -11 dB. The
-block and the model agree, and the EVM comparison passes, but the equalized
-EVM at 25 dB SNR is only -8 dB (``top_evm_loops_snr25``).
-
 The invariants of the requirements are checked as follows. Every input
 sample is consumed or counted as dropped: an assertion in ``cup_ingest``, a
 formal proof, and the top-level testbench's comparison of the driven samples

@@ -311,7 +311,7 @@ n I`` (8 x 8) and ``rho[t] = r(j - 2 - 3t)``, the taps of position ``j`` solve
 ===  =====================  ===========================================
 set  profile ``[t1, t2)``   use
 ===  =====================  ===========================================
-0    [96, 160)              short delay spread around the default B
+0    [16, 80)               short delay spread after a first path at the default B
 1    [0, 512)               paths anywhere in the cyclic prefix
 ===  =====================  ===========================================
 

@@ -65,7 +65,7 @@ def quantize_q14(coef):
 
 
 def default_sets():
-    return [quantize_q14(wiener_rule(96, 160)), quantize_q14(wiener_rule(0, 512))]
+    return [quantize_q14(wiener_rule(16, 80)), quantize_q14(wiener_rule(0, 512))]
 
 
 def window(a):

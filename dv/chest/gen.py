@@ -215,8 +215,9 @@ def build(case, rng):
     elif case == "ramp":
         # A flat channel seen through the window is the backoff ramp alone, so the
         # preamble's comb must hold exp(-j 2 pi k B / 4096) on every entry
-        for gen, frame_no, backoff in ((0, 40, 128), (1, 41, 300)):
-            cfg(gen, 613 + gen, 0, backoff)
+        # Set 1 covers the whole prefix, so both ramps stay inside its design band
+        for gen, frame_no, backoff, wiener in ((0, 40, 128, 1), (1, 41, 300, 1)):
+            cfg(gen, 613 + gen, wiener, backoff)
             settings["truth_paths"][frame_no] = [[backoff, 1.0, 0.0]]
             frame(script, rng, gen, frame_no, 2, channel([(backoff, 1.0)]), snr_db=None, root=613 + gen)
     else:

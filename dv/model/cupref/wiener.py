@@ -7,7 +7,7 @@ POSITIONS = 25
 NOISE = 10.0 ** (-25.0 / 10.0)
 
 # Default sets: uniform power-delay profile [t1, t2) samples after the window start
-PROFILES = {0: (96.0, 160.0), 1: (0.0, 512.0)}
+PROFILES = {0: (16.0, 80.0), 1: (0.0, 512.0)}
 
 # Comb halves split at DC, as entry ranges [lo, hi]
 HALVES = ((0, 533), (534, wf.COMB_ENTRIES - 1))

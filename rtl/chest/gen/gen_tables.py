@@ -16,7 +16,7 @@ BACKOFFS = 512
 TRIG_FRAC = 14
 
 # (delay start, delay end) of the uniform power-delay profile, samples
-DEFAULT_PROFILES = ((96, 160), (0, 512))
+DEFAULT_PROFILES = ((16, 80), (0, 512))
 DESIGN_SNR_DB = 25.0
 
 
