@@ -777,10 +777,10 @@ module tb_top;
           sw_fd,
           "eph %0d %0d %0d %0d %0d",
           cycle,
-          eph_last.fcw,
-          probe_eph.fcw,
-          eph_last.delay,
-          probe_eph.delay
+          longint'(eph_last.fcw),
+          longint'(probe_eph.fcw),
+          longint'(eph_last.delay),
+          longint'(probe_eph.delay)
       );
     foreach (switches[n]) begin
       longint unsigned sw_t = 64'(host.host_t(switches[n].at)) << 16;
@@ -946,7 +946,8 @@ module tb_top;
   longint unsigned preamble_now;
   function automatic void watch_corrections(longint cycle);
     if (probe_corr.update)
-      $fdisplay(corr_fd, "%0d %0d %0d 0", cycle, probe_corr.fcw, probe_corr.delay);
+      $fdisplay(corr_fd, "%0d %0d %0d 0", cycle, longint'(probe_corr.fcw),
+                longint'(probe_corr.delay));
     // The prediction follows the delay every cycle and moves on by a frame
     // once its preamble starts, so the value before each jump is kept.
     if (preamble_now != 0 && (probe_preamble_t > preamble_now + 64'd6553600000 ||
