@@ -9,15 +9,17 @@ module fv_switch
     input logic            i_enable,
     input logic            i_acq_bypass,
     input logic            i_comb_init,
-    input tstamp_t         i_t_start,          // T of the first cycle
-    input logic     [18:0] i_t_step,           // T step of every later cycle, not zero
+    input tstamp_t         i_t_start,           // T of the first cycle
+    input logic     [18:0] i_t_step,            // T step of every later cycle, not zero
     input sw_cfg_t         i_cfg,
     input eph_seg_t        i_eph_seg,
     input sw_cmd_t         i_cmd,
     input logic            i_acq_applied,
     input logic            i_lol,
     input logic            i_frame_start,
-    input logic     [15:0] i_holdover_timeout
+    input logic     [15:0] i_holdover_timeout,
+    input logic            i_load,              // request an epoch load
+    input tstamp_t         i_load_value         // T that the load gives
 );
 
   localparam int unsigned INDEX_W = $clog2(SW_ENTRIES);
@@ -29,6 +31,9 @@ module fv_switch
   typedef logic [INDEX_W-1:0] index_t;
 
   tstamp_t    t;
+  logic       rst_n;
+  logic       load_ahead;
+  tstamp_t    load_value_r;
   mode_e      mode;
   logic       anchor;
   logic       ev_mode;
@@ -41,13 +46,13 @@ module fv_switch
 
   cup_switch u_switch (
       .i_clk             (i_clk),
-      .i_rst_n           (i_rst_n),
+      .i_rst_n           (rst_n),
       .i_enable          (i_enable),
       .i_acq_bypass      (i_acq_bypass),
       .i_comb_init       (i_comb_init),
       .i_t               (t),
-      .i_load_ahead      (1'b0),
-      .i_load_t          ('0),
+      .i_load_ahead      (load_ahead),
+      .i_load_t          (load_value_r),
       .i_cfg             (i_cfg),
       .i_eph_seg         (i_eph_seg),
       .i_cmd             (i_cmd),
@@ -94,6 +99,10 @@ module fv_switch
   coef_t   [3:0] judge_doppler_r;
   coef_t   [3:0] judge_delay_r;
   logic          judge_late_r;
+  logic          judge_check_r;
+  logic          judge_short_r;
+  logic          judge_taken;
+  logic          late;
   mask_t         conflict;
   logic          full;
   logic          accept;
@@ -104,6 +113,11 @@ module fv_switch
   mask_t         cancel_request;
   mask_t         cancelled;
   mask_t         satellite;
+  logic          load_now_r;
+  logic          load_now_q;
+  mask_t         fresh_r;
+  mask_t         passed;
+  mask_t         gone_late;
 
   always_comb begin
     for (int e = 0; e < SW_ENTRIES; e++) begin
@@ -111,12 +125,23 @@ module fv_switch
           ($signed(judge_cfg_r.apply_time - entry_cfg_r[e].apply_time) < $signed(FRAME_Q)) &&
           ($signed(judge_cfg_r.apply_time - entry_cfg_r[e].apply_time) > -$signed(FRAME_Q));
       satellite[e] = entry_cfg_r[e].satellite;
-      due[e] = i_rst_n && armed_r[e] && ($signed(t - entry_cfg_r[e].apply_time) >= 0);
+      if (load_now_r) begin
+        due[e] = rst_n && armed_r[e] && !fresh_r[e] && (t == entry_cfg_r[e].apply_time);
+      end else begin
+        due[e] = rst_n && armed_r[e] && ($signed(t - entry_cfg_r[e].apply_time) >= 0);
+      end
+      passed[e] = rst_n && load_now_r && armed_r[e] &&
+          (fresh_r[e] || ($signed(entry_cfg_r[e].apply_time - t) < 0));
     end
   end
 
+  // An ARM pulsed while a load is announced or in the load cycle must lead
+  // the loaded T too. Judged in or after the load cycle it is late itself,
+  // judged before it the load rejects its entry (fresh).
+  assign judge_taken = load_now_r || load_now_q;
+  assign late = judge_late_r || (judge_check_r && judge_short_r && judge_taken);
   assign full = armed_r == '1;
-  assign accept = judge_r && !judge_late_r && (conflict == '0) && !full;
+  assign accept = judge_r && !late && (conflict == '0) && !full;
   assign free_index = lowest(~armed_r);
   assign due_index = lowest(due);
   assign model_mark = due != '0;
@@ -128,6 +153,7 @@ module fv_switch
   end
 
   assign cancelled = cancel_request & armed_r & ~due;
+  assign gone_late = passed & ~cancelled;
 
   // CANCEL AND FILL
   // An ARM fills its entry one cycle after its pulse, so a CANCEL with no
@@ -138,26 +164,36 @@ module fv_switch
 
   always_ff @(posedge i_clk) begin
     cmd_r            <= i_cmd.arm || i_cmd.cancel || i_cmd.clear_all;
-    cancel_spaced_r  <= i_rst_n && (cancel_request != '0) && !cmd_r;
+    cancel_spaced_r  <= rst_n && (cancel_request != '0) && !cmd_r;
     cancel_request_r <= cancel_request;
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!rst_n) begin
       armed_r <= '0;
       judge_r <= 1'b0;
+      fresh_r <= '0;
     end else begin
-      armed_r <= armed_r & ~cancelled & ~due;
+      armed_r <= armed_r & ~cancelled & ~due & ~gone_late;
       if (accept) armed_r[free_index] <= 1'b1;
       judge_r <= i_cmd.arm;
+      if (load_now_r) fresh_r <= '0;
+      if (accept) fresh_r[free_index] <= judge_check_r && judge_short_r && !judge_taken;
     end
   end
+
+  // T that the load gives, known from the first announced cycle
+  tstamp_t load_t;
+
+  assign load_t = load_ahead ? load_value_r : t;
 
   always_ff @(posedge i_clk) begin
     judge_cfg_r     <= i_cfg;
     judge_doppler_r <= i_eph_seg.doppler;
     judge_delay_r   <= i_eph_seg.delay;
     judge_late_r    <= $signed(i_cfg.apply_time - t_r) < $signed(LEAD_Q);
+    judge_check_r   <= load_ahead || load_now_r;
+    judge_short_r   <= $signed(i_cfg.apply_time - load_t) < $signed(LEAD_Q);
     if (accept) begin
       entry_cfg_r[free_index]     <= judge_cfg_r;
       entry_doppler_r[free_index] <= judge_doppler_r;
@@ -166,17 +202,22 @@ module fv_switch
   end
 
   // EXPECTED OUTPUTS
-  sw_cfg_t    due_cfg;
-  logic       exp_load_r;
-  eph_seg_t   exp_seg_r;
-  sw_apply_t  exp_apply_r;
-  sw_ev_t     exp_ev_r;
-  sw_status_t exp_status_r;
+  sw_cfg_t              due_cfg;
+  logic                 exp_load_r;
+  eph_seg_t             exp_seg_r;
+  sw_apply_t            exp_apply_r;
+  sw_ev_t               exp_ev_r;
+  sw_status_t           exp_status_r;
+
+  logic       [CNT_W:0] rejected_sum;
 
   assign due_cfg = entry_cfg_r[due_index];
+  assign rejected_sum = {1'b0, exp_status_r.rejected_count} + (CNT_W + 1)'($countones(
+      gone_late
+  )) + (CNT_W + 1)'(judge_r && !accept);
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!rst_n) begin
       exp_load_r            <= 1'b0;
       exp_seg_r             <= '0;
       exp_apply_r           <= '0;
@@ -201,27 +242,28 @@ module fv_switch
       exp_ev_r <= '0;
       exp_ev_r.applied <= model_mark;
       exp_ev_r.applied_index <= due_index;
-      exp_ev_r.rejected <= judge_r && !accept;
-      exp_ev_r.reject_reason <= {full, conflict != '0, judge_late_r};
+      exp_ev_r.rejected <= (judge_r && !accept) || (gone_late != '0);
+      exp_ev_r.reject_reason <= {
+        judge_r && full, judge_r && (conflict != '0), (judge_r && late) || (gone_late != '0)
+      };
+      exp_ev_r.reject_mask <= gone_late;
       exp_ev_r.cancelled <= cancelled != '0;
       exp_ev_r.cancel_mask <= cancelled;
-      exp_ev_r.discarded <= (cancelled & satellite) != '0;
-      exp_ev_r.discard_mask <= cancelled & satellite;
+      exp_ev_r.discarded <= ((cancelled | gone_late) & satellite) != '0;
+      exp_ev_r.discard_mask <= (cancelled | gone_late) & satellite;
 
-      exp_status_r.armed <= (armed_r & ~cancelled & ~due) |
+      exp_status_r.armed <= (armed_r & ~cancelled & ~due & ~gone_late) |
           (accept ? mask_t'(1) << free_index : '0);
       if (judge_r) begin
         exp_status_r.last_index    <= accept ? free_index : lowest(conflict);
         exp_status_r.last_rejected <= !accept;
-        exp_status_r.last_late     <= judge_late_r;
+        exp_status_r.last_late     <= late;
         exp_status_r.last_conflict <= conflict != '0;
       end
       if (model_mark && (exp_status_r.applied_count != '1)) begin
         exp_status_r.applied_count <= exp_status_r.applied_count + 1'b1;
       end
-      if (judge_r && !accept && (exp_status_r.rejected_count != '1)) begin
-        exp_status_r.rejected_count <= exp_status_r.rejected_count + 1'b1;
-      end
+      exp_status_r.rejected_count <= rejected_sum[CNT_W] ? '1 : rejected_sum[CNT_W-1:0];
     end
   end
 
@@ -261,7 +303,7 @@ module fv_switch
   logic      events_right;
 
   always_ff @(posedge i_clk) begin
-    run_r         <= i_rst_n;
+    run_r         <= rst_n;
     mode_r        <= mode;
     enable_r      <= i_enable;
     bypass_r      <= i_acq_bypass;
@@ -309,13 +351,15 @@ module fv_switch
   assign mode_right = (mode == mode_expected) || (mode == mode_other);
 
   // Entries that left the table other than by a cancel
-  assign applied_gone = armed_seen_r & ~status.armed & ~ev.cancel_mask;
+  assign applied_gone = armed_seen_r & ~status.armed & ~ev.cancel_mask &
+      ~(ev.rejected ? ev.reject_mask : '0);
   assign applied_mask = apply.apply ? mask_t'(1) << ev.applied_index : '0;
 
   assign events_right = (ev.applied == exp_ev_r.applied) &&
       (!ev.applied || (ev.applied_index == exp_ev_r.applied_index)) &&
       (ev.rejected == exp_ev_r.rejected) &&
       (!ev.rejected || (ev.reject_reason == exp_ev_r.reject_reason)) &&
+      (!ev.rejected || (ev.reject_mask == exp_ev_r.reject_mask)) &&
       (ev.cancelled == exp_ev_r.cancelled) && (ev.cancel_mask == exp_ev_r.cancel_mask) &&
       (ev.discarded == exp_ev_r.discarded) && (ev.discard_mask == exp_ev_r.discard_mask);
 
@@ -341,9 +385,43 @@ module fv_switch
 
   // TIME BASE
   // T rises by less than 2^19 units a cycle, where the switch note promises
-  // an exact mark.
+  // an exact mark, or takes an epoch load. A load is announced in the three
+  // cycles before T takes its value and loads are at least eight cycles
+  // apart. No reset falls on an announced load or its load cycle, because
+  // the table then keeps too short a preview to judge an ARM as specified.
+  logic [1:0] load_count_r;  // announced cycles left
+  logic [2:0] load_gap_r;
+  logic       load_start;
+
+  assign load_start = i_load && !boot_r[2] && (load_count_r == '0) && (load_gap_r == '0);
+  assign load_ahead = !boot_r[2] && (load_count_r != '0);
+  assign rst_n = i_rst_n || load_ahead || (!boot_r[2] && load_now_r);
+
   always_ff @(posedge i_clk) begin
-    t <= (boot_r[2] ? i_t_start : t) + tstamp_t'(i_t_step);
+    if (boot_r[2]) begin
+      load_count_r <= '0;
+      load_gap_r   <= '0;
+      load_now_r   <= 1'b0;
+    end else begin
+      load_now_r <= load_count_r == 2'd1;
+      if (load_start) begin
+        load_count_r <= 2'd3;
+        load_gap_r   <= '1;
+      end else begin
+        if (load_count_r != '0) load_count_r <= load_count_r - 1'b1;
+        if (load_gap_r != '0) load_gap_r <= load_gap_r - 1'b1;
+      end
+    end
+    load_now_q <= load_now_r;
+    if (load_start) load_value_r <= i_load_value;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!boot_r[2] && (load_count_r == 2'd1)) begin
+      t <= load_value_r;
+    end else begin
+      t <= (boot_r[2] ? i_t_start : t) + tstamp_t'(i_t_step);
+    end
   end
 
 `ifdef FORMAL
@@ -353,9 +431,10 @@ module fv_switch
   always_comb begin
     if (boot_r[2]) assume (!i_rst_n && (i_t_start == t) && (t[63:40] == '0));
     assume (i_t_step != '0);
-    assume (i_rst_n || (i_cmd == '0));
+    assume (rst_n || (i_cmd == '0));
     assume (i_cmd.arm || ((i_cfg == '0) && (i_eph_seg == '0)));
     assume (i_cfg.apply_time[63:40] == '0);
+    assume (i_load_value[63:40] == '0);
   end
 
   p_mode_legal :
@@ -413,40 +492,46 @@ module fv_switch
     cover property (@(posedge i_clk) !booting && run_r && ev.discarded);
     c_reset_discard :
     cover property (@(posedge i_clk) !booting && !run_r && ev.discarded);
+    c_load_fresh :
+    cover property (@(posedge i_clk) !booting && ((gone_late & fresh_r) != '0));
+    c_load_late_arm :
+    cover property (@(posedge i_clk) !booting && judge_r && late && !judge_late_r);
+    c_load_mark :
+    cover property (@(posedge i_clk) !booting && load_now_r && model_mark);
   end
 `else
   p_mode_legal :
-  assert property (@(posedge i_clk) disable iff (booting || !i_rst_n)
+  assert property (@(posedge i_clk) disable iff (booting || !rst_n)
       mode inside {MODE_DISABLED, MODE_ACQUIRE, MODE_SYNC, MODE_TRACK, MODE_HOLDOVER});
   p_next_mode :
   assert property (@(posedge i_clk) disable iff (booting) 1'b1 |=> mode_right);
   p_event :
   assert property (@(posedge i_clk) disable iff (booting) 1'b1 |=> ev_mode == ($past(
-      i_rst_n
+      rst_n
   ) && mode != $past(
       mode
   )));
   p_anchor :
   assert property (@(posedge i_clk) disable iff (booting) anchor |-> $past(
-      i_rst_n
+      rst_n
   ) && mode == MODE_SYNC && $past(
       mode
   ) != MODE_SYNC);
   p_anchor_entry :
   assert property (@(posedge i_clk) disable iff (booting) $past(
-      i_rst_n
+      rst_n
   ) && mode == MODE_SYNC && $past(
       mode
   ) != MODE_SYNC |-> anchor);
   p_lock_lost :
   assert property (@(posedge i_clk) disable iff (booting) 1'b1 |=> ev.lock_lost == ($past(
-      i_rst_n
+      rst_n
   ) && $past(
       mode
   ) == MODE_TRACK && mode == MODE_HOLDOVER));
   p_timeout :
   assert property (@(posedge i_clk) disable iff (booting) ev.holdover_timeout |-> $past(
-      i_rst_n
+      rst_n
   ) && $past(
       mode
   ) == MODE_HOLDOVER && !timeout_seen_r);
@@ -465,7 +550,7 @@ module fv_switch
     p_apply_needs_mark :
     assert property (@(posedge i_clk) disable iff (booting) apply.apply |-> $past(mark));
     p_one_apply :
-    assert property (@(posedge i_clk) disable iff (booting) i_rst_n |=> $onehot0(
+    assert property (@(posedge i_clk) disable iff (booting) rst_n |=> $onehot0(
         applied_gone
     ) && applied_gone == applied_mask);
     p_apply_fields :

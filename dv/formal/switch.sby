@@ -6,7 +6,7 @@ mode
 
 [options]
 table: mode bmc
-table: depth 10
+table: depth 9
 table_cover: mode cover
 table_cover: depth 10
 table_full: mode bmc

@@ -21,6 +21,8 @@ module tb_fv_switch;
   logic            lol;
   logic            frame_start;
   logic     [15:0] holdover_timeout;
+  logic            load;
+  tstamp_t         load_value;
 
   always #1 clk = !clk;
 
@@ -38,7 +40,9 @@ module tb_fv_switch;
       .i_acq_applied     (acq_applied),
       .i_lol             (lol),
       .i_frame_start     (frame_start),
-      .i_holdover_timeout(holdover_timeout)
+      .i_holdover_timeout(holdover_timeout),
+      .i_load            (load),
+      .i_load_value      (load_value)
   );
 
   // EVENT COUNTS
@@ -56,6 +60,11 @@ module tb_fv_switch;
   int sync_expiries = 0;
   int mark_cancels = 0;
   int spaced_cancels = 0;
+  int loads = 0;
+  int load_rejects = 0;
+  int fresh_rejects = 0;
+  int load_late_arms = 0;
+  int load_marks = 0;
 
   always_ff @(posedge clk) begin
     if (!u_fv.booting) begin
@@ -72,6 +81,11 @@ module tb_fv_switch;
       anchors <= anchors + int'(u_fv.anchor);
       lock_losses <= lock_losses + int'(u_fv.ev.lock_lost);
       timeouts <= timeouts + int'(u_fv.ev.holdover_timeout);
+      loads <= loads + int'(u_fv.load_now_r);
+      load_rejects <= load_rejects + $countones(u_fv.gone_late);
+      fresh_rejects <= fresh_rejects + $countones(u_fv.gone_late & u_fv.fresh_r);
+      load_late_arms <= load_late_arms + int'(u_fv.judge_r && u_fv.late && !u_fv.judge_late_r);
+      load_marks <= load_marks + int'(u_fv.load_now_r && u_fv.model_mark);
       sync_expiries     <= sync_expiries +
           int'(u_fv.changed && u_fv.mode_r == MODE_SYNC && u_fv.mode == MODE_ACQUIRE && !u_fv.apply_r);
     end
@@ -88,6 +102,45 @@ module tb_fv_switch;
   function automatic tstamp_t random_span(int unsigned bits);
     return {$urandom, $urandom} & ((tstamp_t'(1) << bits) - 1'b1);
   endfunction
+
+  // Load values near armed times, near the lead boundary of the last ARM,
+  // and far forwards or backwards
+  function automatic tstamp_t pick_load();
+    logic [SW_ENTRIES-1:0] armed;
+    int                    index;
+    armed = u_fv.armed_r;
+    index = $urandom_range(SW_ENTRIES - 1);
+    case ($urandom_range(
+        5
+    ))
+      0: if (armed[index]) return u_fv.entry_cfg_r[index].apply_time + $urandom_range(2) - 1;
+      1: return last_time - 4 * 65536 + random_span(19);
+      2: return last_time - LEAD_Q - 4 * 65536 + random_span(19);
+      3: return t_now + random_span(36);
+      4: return t_now - random_span(34);
+      default: ;
+    endcase
+    return t_now + LEAD_Q + random_span(31);
+  endfunction
+
+  // An ARM written while a load is announced, timed against the loaded T
+  task automatic arm_near_load();
+    tstamp_t loaded;
+    loaded = u_fv.load_ahead ? u_fv.load_value_r : u_fv.t;
+    pick_command(1'b0);
+    cmd.arm       = 1'b1;
+    cmd.cancel    = 1'b0;
+    cmd.clear_all = 1'b0;
+    case ($urandom_range(
+        3
+    ))
+      0: cfg.apply_time = loaded + LEAD_Q - 2 * 65536 + random_span(18);
+      1: cfg.apply_time = loaded - random_span(24);
+      2: cfg.apply_time = t_prev + LEAD_Q + random_span(20);
+      default: cfg.apply_time = loaded + random_span(20);
+    endcase
+    last_time = cfg.apply_time;
+  endtask
 
   task automatic pick_command(logic fill);
     int kind;
@@ -130,6 +183,7 @@ module tb_fv_switch;
     static int   command_gap = 0;
     static int   frame_gap = 0;
     static logic fill = 1'b0;
+    static int   load_gap = 100;
     rst_n            = 1'b0;
     enable           = 1'b0;
     acq_bypass       = 1'b0;
@@ -143,6 +197,8 @@ module tb_fv_switch;
     lol              = 1'b0;
     frame_start      = 1'b0;
     holdover_timeout = '0;
+    load             = 1'b0;
+    load_value       = '0;
     last_time        = t_start;
     t_now            = t_start;
     repeat (3) @(negedge clk);
@@ -180,6 +236,17 @@ module tb_fv_switch;
         cmd.cancel_index = 2'(u_fv.due_index);
         cmd.clear_all    = ($urandom_range(3) == 0);
       end
+      // epoch loads, some with an ARM right before or inside the announcement
+      load = 1'b0;
+      if (load_gap == 0) begin
+        load       = 1'b1;
+        load_value = pick_load();
+        load_gap   = $urandom_range(12, 6000);
+        if ($urandom_range(1) == 0) pick_command(fill);
+      end else begin
+        load_gap--;
+      end
+      if ((u_fv.load_ahead || u_fv.load_now_r) && ($urandom_range(1) == 0)) arm_near_load();
       // SW_CMD writes complete at least two cycles apart
       if (u_fv.cmd_r) cmd = '0;
       rst_n = ($urandom_range(199_999) != 0);
@@ -200,6 +267,10 @@ module tb_fv_switch;
       if ($urandom_range(999) == 0) holdover_timeout = 16'($urandom_range(0, 5));
       @(negedge clk);
     end
+    if (loads < 1000 || load_rejects < 200 || fresh_rejects < 20 || load_late_arms < 20 ||
+        load_marks < 5) begin
+      $error("too few checked loads");
+    end
     if (applies < 100 || satellite_applies < 40 || late < 1000 || conflicts < 4000 || fulls < 400 ||
         cancels < 400 || mark_cancels < 30 || spaced_cancels < 400 || reset_discards < 3 || changes < 50000 || anchors < 20000 ||
         lock_losses < 10000 || timeouts < 4000 || sync_expiries < 8000) begin
@@ -210,6 +281,9 @@ module tb_fv_switch;
     $display("tb_fv_switch: %0d cancels, %0d in the mark cycle, %0d discards by reset", cancels,
              mark_cancels, reset_discards);
     $display("tb_fv_switch: %0d cancels with no command in the cycle before", spaced_cancels);
+    $display(
+        "tb_fv_switch: %0d loads, %0d entries rejected at a load (%0d fresh), %0d ARMs late on the loaded T, %0d applied in a load cycle",
+        loads, load_rejects, fresh_rejects, load_late_arms, load_marks);
     $display(
         "tb_fv_switch: %0d mode changes, %0d anchors, %0d lock losses, %0d timeouts, %0d SYNC expiries",
         changes, anchors, lock_losses, timeouts, sync_expiries);
