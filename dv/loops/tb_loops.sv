@@ -1026,6 +1026,15 @@ module tb_loops;
       fail($sformatf("%0d results applied, expected 12", acq_applied_seen - applied_before));
   endtask
 
+  // Both loops held from reset, so no record reaches a loop detector
+  task automatic scenario_held();
+    wait_mode(MODE_TRACK, 2 * SYMS_PER_FRAME, "sync");
+    run_symbols(2 * SYMS_PER_FRAME);
+    if (mode != MODE_TRACK) fail("held loops left TRACK");
+    if (lol_seen != 0) fail($sformatf("%0d loss-of-lock pulses with both loops held", lol_seen));
+    if (status.freq_locked || status.timing_locked) fail("a held loop reports lock");
+  endtask
+
   // Pilot SNR exactly on each threshold passes that test
   task automatic scenario_snr_edge();
     disc_t d;
@@ -1163,6 +1172,10 @@ module tb_loops;
     outside_next = 0;
     acq_timing_extra = 0.0;
     start_channel(f_sign * 30.0e3, f_sign * 6.0e3, -f_sign * 3.2, f_sign * drift);
+    if (test_case == "held") begin
+      cfg.freq_hold   = 1'b1;
+      cfg.timing_hold = 1'b1;
+    end
     repeat (10) @(negedge clk);
     rst_n = 1'b1;
     mode  = MODE_ACQUIRE;
@@ -1173,6 +1186,7 @@ module tb_loops;
       "track": scenario_track(frames);
       "gears": scenario_gears();
       "blockage": scenario_blockage();
+      "held": scenario_held();
       "snr_edge": scenario_snr_edge();
       "sw_reset": scenario_sw_reset();
       "dp_reset": scenario_dp_reset();

@@ -1,5 +1,5 @@
 LOOPS_TESTS := loops_track_pos loops_track_neg loops_spacing loops_gears loops_blockage \
-	loops_sw_reset loops_dp_reset loops_collide loops_snr_edge loops_outside loops_pullin loops_detectors \
+	loops_sw_reset loops_dp_reset loops_collide loops_snr_edge loops_outside loops_pullin loops_detectors loops_held loops_held_seed \
 	loops_analysis loops_analysis_detects
 TESTS += $(LOOPS_TESTS)
 
@@ -52,3 +52,10 @@ loops_pullin:
 
 loops_detectors:
 	$(call run_test,loops_detectors,$(call LOOPS_SIM,42,+case=detectors +snr=20))
+
+# Records never taken by a held loop leave its detector at its reset state
+loops_held:
+	$(call run_test,loops_held,$(call LOOPS_SIM,43,+case=held +snr=20))
+
+loops_held_seed:
+	$(call run_test,loops_held_seed,$(call LOOPS_SIM,44,+case=held +snr=20))

@@ -135,17 +135,29 @@ module cup_loops
     end
   end
 
+  // Reset the record fields, because the lock compares read them on every
+  // SNR result, also with both loops held before any record was taken.
   always_ff @(posedge i_clk) begin
-    if (update_accept) begin
-      update_cpe_r       <= i_disc.cpe;
-      update_freq_r      <= freq_run;
-      update_timing_en_r <= timing_run;
-      update_fl_gear_r   <= i_cfg.fl_gear[freq_gear];
-      update_tl_gear_r   <= i_cfg.tl_gear[timing_gear];
-    end
-    if (acq_accept) begin
-      acq_cfo_r   <= i_acq.cfo;
-      acq_delay_r <= i_acq.timing;
+    if (!i_rst_n) begin
+      update_cpe_r       <= '0;
+      update_freq_r      <= 1'b0;
+      update_timing_en_r <= 1'b0;
+      update_fl_gear_r   <= '0;
+      update_tl_gear_r   <= '0;
+      acq_cfo_r          <= '0;
+      acq_delay_r        <= '0;
+    end else begin
+      if (update_accept) begin
+        update_cpe_r       <= i_disc.cpe;
+        update_freq_r      <= freq_run;
+        update_timing_en_r <= timing_run;
+        update_fl_gear_r   <= i_cfg.fl_gear[freq_gear];
+        update_tl_gear_r   <= i_cfg.tl_gear[timing_gear];
+      end
+      if (acq_accept) begin
+        acq_cfo_r   <= i_acq.cfo;
+        acq_delay_r <= i_acq.timing;
+      end
     end
   end
 
@@ -174,7 +186,11 @@ module cup_loops
   );
 
   always_ff @(posedge i_clk) begin
-    cpe_mag_r <= update_cpe_r[15] ? -update_cpe_r : update_cpe_r;
+    if (!i_rst_n) begin
+      cpe_mag_r <= '0;
+    end else begin
+      cpe_mag_r <= update_cpe_r[15] ? -update_cpe_r : update_cpe_r;
+    end
   end
 
   // GEARS

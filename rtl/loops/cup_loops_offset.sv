@@ -59,8 +59,14 @@ module cup_loops_offset
 
   assign slope_in = wide_t'(i_timing) <<< 8;
 
+  // Reset the record registers, because the timing lock compare reads the
+  // error magnitude before the first record.
   always_ff @(posedge i_clk) begin
-    if (i_accept) begin
+    if (!i_rst_n) begin
+      frame_r <= '0;
+      slope_r <= '0;
+      diff_r  <= '0;
+    end else if (i_accept) begin
       frame_r <= i_frame;
       slope_r <= slope_in;
       diff_r  <= slope_in - wide_t'(offset_r);
@@ -138,7 +144,10 @@ module cup_loops_offset
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_take) begin
+    if (!i_rst_n) begin
+      sum_r        <= '0;
+      slot_frame_r <= '0;
+    end else if (i_take) begin
       sum_r[take_slot]        <= take_same ? sum_r[take_slot] + value_r : value_r;
       slot_frame_r[take_slot] <= frame_r;
     end
