@@ -89,19 +89,33 @@ module cup_acq
 
   assign lead_lo = {1'b0, pred_r[31:0]} - {1'b0, t_now_r[31:0]};
 
+  // Reset the prediction and its lead. WAIT reads the lead three cycles
+  // before a loaded prediction reaches it, and the plateau gate compares
+  // every sample against the prediction, also when acquisition is bypassed.
   always_ff @(posedge i_clk) begin
-    if (i_eslot.slot.valid) begin
-      t_now_r <= i_eslot.slot.t;
+    if (!i_rst_n) begin
+      t_now_r        <= '0;
+      pred_r         <= '0;
+      lead_lo_r      <= '0;
+      lead_borrow_r  <= 1'b0;
+      lead_pred_hi_r <= '0;
+      lead_t_hi_r    <= '0;
+      lead_lo_d_r    <= '0;
+      lead_hi_r      <= '0;
+    end else begin
+      if (i_eslot.slot.valid) begin
+        t_now_r <= i_eslot.slot.t;
+      end
+      if (state_r == ST_WAIT || state_r == ST_ARMED) begin
+        pred_r <= i_preamble_t;
+      end
+      lead_lo_r      <= lead_lo[31:0];
+      lead_borrow_r  <= lead_lo[32];
+      lead_pred_hi_r <= pred_r[63:32];
+      lead_t_hi_r    <= t_now_r[63:32];
+      lead_lo_d_r    <= lead_lo_r;
+      lead_hi_r      <= lead_pred_hi_r - lead_t_hi_r - 32'(lead_borrow_r);
     end
-    if (state_r == ST_WAIT || state_r == ST_ARMED) begin
-      pred_r <= i_preamble_t;
-    end
-    lead_lo_r      <= lead_lo[31:0];
-    lead_borrow_r  <= lead_lo[32];
-    lead_pred_hi_r <= pred_r[63:32];
-    lead_t_hi_r    <= t_now_r[63:32];
-    lead_lo_d_r    <= lead_lo_r;
-    lead_hi_r      <= lead_pred_hi_r - lead_t_hi_r - 32'(lead_borrow_r);
   end
 
   assign lead_above_arm = !lead_hi_r[31] && (lead_hi_r != '0 || lead_lo_d_r > ARM_LEAD);
@@ -118,9 +132,15 @@ module cup_acq
   assign gate_t  = {gate_hi_r, gate_lo_r};
 
   always_ff @(posedge i_clk) begin
-    gate_lo_r    <= gate_lo[31:0];
-    gate_carry_r <= gate_lo[32];
-    gate_hi_r    <= pred_r[63:32] + 32'(gate_carry_r);
+    if (!i_rst_n) begin
+      gate_lo_r    <= '0;
+      gate_carry_r <= 1'b0;
+      gate_hi_r    <= '0;
+    end else begin
+      gate_lo_r    <= gate_lo[31:0];
+      gate_carry_r <= gate_lo[32];
+      gate_hi_r    <= pred_r[63:32] + 32'(gate_carry_r);
+    end
   end
 
   // AUTOCORRELATION
@@ -298,7 +318,13 @@ module cup_acq
   end
 
   always_ff @(posedge i_clk) begin
-    if (gate_clear) begin
+    if (!i_rst_n) begin
+      window_r         <= '0;
+      ac_threshold_r   <= '0;
+      peak_threshold_r <= '0;
+      agree_tol_r      <= '0;
+      fp_threshold_r   <= '0;
+    end else if (gate_clear) begin
       window_r         <= window_now;
       ac_threshold_r   <= i_cfg.ac_threshold;
       peak_threshold_r <= i_cfg.peak_threshold;
