@@ -402,6 +402,9 @@ test                         checks
                              lock cleared, reacquisition, slope bias of 3 samples at 20 dB
 ``loops_pullin``             a 2.7-sample pull-in from TRACK entry at 20 dB without drift,
                              overshoot at most 1.25 samples
+``loops_held``               both loops held from reset through acquisition, SYNC and two
+                             frames of TRACK at 20 dB: no ``o_lol``, no lock reported, from a
+                             random start (seeds 43 and 44, ``loops_held_seed``)
 ``loops_analysis``           the loop analysis of the register defaults
 ``loops_analysis_detects``   the analysis rejects a gear that the delay makes unstable
 ===========================  ===================================================================

@@ -1,11 +1,16 @@
 ACQ_TESTS := acq_cfo acq_delay acq_window acq_multipath acq_pattern acq_decoy acq_noise acq_abort \
-  acq_reset acq_chain acq_first_path
+  acq_reset acq_chain acq_first_path acq_bypass
 TESTS += $(ACQ_TESTS)
 
 # $(1) case, $(2) seed, $(3) testbench
 acq_case = $(PYTHON) dv/acq/gen.py --case dv/tests/cases/$(1).json --seed $(2) --out $(BUILD)/acq/$(1) && \
   $(call sim_run,dv/acq/$(3).f,$(3),$(2),$(call sim_random_start,$(2),cup_acq) +dir=$(BUILD)/acq/$(1) \
   $$(cat $(BUILD)/acq/$(1)/plusargs.txt)) && \
+  $(PYTHON) dv/acq/check.py $(BUILD)/acq/$(1)
+
+# The same from unknown state, so an assertion that reads a never-written register fails
+acq_case_x = $(PYTHON) dv/acq/gen.py --case dv/tests/cases/$(1).json --seed $(2) --out $(BUILD)/acq/$(1) && \
+  $(call sim_run,dv/acq/$(3).f,$(3),$(2),+dir=$(BUILD)/acq/$(1) $$(cat $(BUILD)/acq/$(1)/plusargs.txt)) && \
   $(PYTHON) dv/acq/check.py $(BUILD)/acq/$(1)
 
 .PHONY: test-acq
@@ -45,3 +50,7 @@ acq_chain:
 
 acq_first_path:
 	$(call run_test,acq_first_path,$(call acq_case,acq_first_path,41,tb_acq))
+
+# Samples flow in TRACK and SYNC before the first attempt, as with acquisition bypassed
+acq_bypass:
+	$(call run_test,acq_bypass,$(call acq_case_x,acq_bypass,45,tb_acq))
