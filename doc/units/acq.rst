@@ -255,6 +255,9 @@ test                stimulus                                       truth limits
                     samples ahead, a -16.5 dB early path under
                     the threshold, paths 4 and 1.5 samples apart,
                     an echo 300 samples late
+``acq_bypass``      samples in TRACK and SYNC before the first     no result, then
+                    attempt, run from unknown state instead of a   ok, and no
+                    random one                                     assertion fires
 ==================  =============================================  ================
 
 Against the channel the CFO must be within 0.01 subcarrier (977 Hz). The
