@@ -4,9 +4,9 @@ Sign-off
 We lay out Cupola-OFDMRX one unit at a time on ASAP7, because the whole block
 is far larger than a layout or an equivalence proof can take in one run.
 Every unit is taken whole and at full size, also the five past 40,000 cells
-(chest, fft, regs, profile and acq). Each unit is synthesized alone against the unit constraints, placed and routed by
-the stock OpenROAD flow at the slow (WC) and fast (BC) corners, and its routed
-netlist is proved equal to its RTL. The tool of each step is listed in
+(chest, fft, regs, profile and acq). Each unit is synthesized alone against
+the unit constraints, placed and routed by the stock OpenROAD flow at the slow
+(WC) and fast (BC) corners, and its routed netlist is proved equal to its RTL. The tool of each step is listed in
 ``tools/README.rst``.
 
 Flow
