@@ -22,16 +22,16 @@ PNR_MACRO_LIBS = \
 .PHONY: pnr pnr-unit
 
 pnr:
-	@$(foreach unit,$(PNR_UNITS),$(MAKE) --no-print-directory pnr-unit UNIT=$(unit) PNR_PARAMS='$(PNR_PARAMS_$(unit))' || status=1;) \
+	@$(foreach unit,$(PNR_UNITS),$(MAKE) --no-print-directory pnr-unit UNIT=$(unit) || status=1;) \
 	$(PYTHON) syn/check_layout.py --summary $(addprefix $(PNR_DIR)/,$(PNR_UNITS)); \
 	exit $${status:-0}
 
-# $(UNIT) names cup_$(UNIT); PNR_PARAMS holds -G overrides for a reduced size
+# One unit, cup_$(UNIT), from synthesis to the layout check
 pnr-unit:
 	@test -n "$(UNIT)" || { echo "UNIT is not set"; exit 1; }
 	@rm -rf $(PNR_DIR)/$(UNIT); mkdir -p $(PNR_DIR)/$(UNIT)/flow $(PNR_DIR)/$(UNIT)/eq/in
 	@date +%s > $(PNR_DIR)/$(UNIT)/start_time
-	$(SYN_EXE) --top cup_$(UNIT) $(PNR_PARAMS) $(addprefix --lib ,$(PNR_SS_LIBS) $(PNR_MACRO_LIBS)) \
+	$(SYN_EXE) --top cup_$(UNIT) $(addprefix --lib ,$(PNR_SS_LIBS) $(PNR_MACRO_LIBS)) \
 	  --threads $(PNR_CORES) --dont-use '*x1p*_ASAP7*' --dont-use '*xp*_ASAP7*' \
 	  --dont-use 'SDF*' --dont-use 'ICG*' --same-polarity \
 	  --sdc syn/cup_unit.sdc --stages $(PNR_DIR)/$(UNIT)/eq/in/stages \
@@ -43,7 +43,7 @@ pnr-unit:
 	  WORK_HOME=$(abspath $(PNR_DIR)/$(UNIT)/flow) OPENROAD_EXE=$(PNR_EXE) NUM_CORES=$(PNR_CORES) \
 	  > ../flow.log 2>&1 || { tail -20 ../flow.log; exit 1; }
 	@date +%s > $(PNR_DIR)/$(UNIT)/layout_time
-	$(SYN_EXE) ref --top cup_$(UNIT) $(PNR_PARAMS) $(addprefix --lib ,$(PNR_SS_LIBS) $(PNR_MACRO_LIBS)) \
+	$(SYN_EXE) ref --top cup_$(UNIT) $(addprefix --lib ,$(PNR_SS_LIBS) $(PNR_MACRO_LIBS)) \
 	  -o $(PNR_DIR)/$(UNIT)/eq/in/ref.v --findings $(PNR_DIR)/$(UNIT)/eq/in/ref.found -f $(RTL_F) \
 	  > $(PNR_DIR)/$(UNIT)/eq/ref.log 2>&1 || { tail -20 $(PNR_DIR)/$(UNIT)/eq/ref.log; exit 1; }
 	cp $(PNR_DIR)/$(UNIT)/flow/results/asap7/$(UNIT)/base/6_final.v $(PNR_DIR)/$(UNIT)/eq/in/net.v
