@@ -507,9 +507,9 @@ offset  name                access  reset        impl  fields
 0x64C   LOCK_LOST_COUNT     RO      0x00000000   yes   TRACK to HOLDOVER transitions
 0x650   FL_LOCK_CFG         RW      0x00080100   yes   [15:0] CPE-residual lock threshold,
                                                        2^-16 cycles, [23:16] records
-0x654   FL_LOL_CFG          RW      0x00101000   yes   [15:0] CPE-residual loss-of-lock
+0x654   FL_LOL_CFG          RW      0x00082000   yes   [15:0] CPE-residual loss-of-lock
                                                        threshold, 2^-16 cycles, [23:16] records
-0x658   TL_LOCK_CFG         RW      0x00080080   yes   [15:0] timing-error lock threshold,
+0x658   TL_LOCK_CFG         RW      0x00080200   yes   [15:0] timing-error lock threshold,
                                                        unsigned Q8.8 samples, [23:16] records
 0x65C   TL_LOL_CFG          RW      0x00100800   yes   [15:0] timing-error loss-of-lock
                                                        threshold, Q8.8 samples, [23:16] records

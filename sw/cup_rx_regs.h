@@ -345,8 +345,8 @@
 #define CUP_LOL_CFG_RESET                   0x00100100u
 #define CUP_HOLDOVER_TIMEOUT_RESET          0x00000044u
 #define CUP_FL_LOCK_CFG_RESET               0x00080100u
-#define CUP_FL_LOL_CFG_RESET                0x00101000u
-#define CUP_TL_LOCK_CFG_RESET               0x00080080u
+#define CUP_FL_LOL_CFG_RESET                0x00082000u
+#define CUP_TL_LOCK_CFG_RESET               0x00080200u
 #define CUP_TL_LOL_CFG_RESET                0x00100800u
 #define CUP_SW_TIME_LO_OFFSET               0x0700u
 #define CUP_SW_TIME_HI_OFFSET               0x0704u

@@ -383,8 +383,8 @@ package cup_reg_pkg;
   localparam reg_data_t RST_LOL_CFG = 32'h0010_0100;
   localparam reg_data_t RST_HOLDOVER_TIMEOUT = 32'h0000_0044;
   localparam reg_data_t RST_FL_LOCK_CFG = 32'h0008_0100;
-  localparam reg_data_t RST_FL_LOL_CFG = 32'h0010_1000;
-  localparam reg_data_t RST_TL_LOCK_CFG = 32'h0008_0080;
+  localparam reg_data_t RST_FL_LOL_CFG = 32'h0008_2000;
+  localparam reg_data_t RST_TL_LOCK_CFG = 32'h0008_0200;
   localparam reg_data_t RST_TL_LOL_CFG = 32'h0010_0800;
 
   // SWITCH TABLE

@@ -39,8 +39,8 @@ class Config:
         self.lock_threshold, self.lock_count = (lock & 0xFFFF) / 256.0, (lock >> 16) & 0xFF
         self.lol_threshold, self.lol_count = (lol & 0xFFFF) / 256.0, (lol >> 16) & 0xFF
         self.freq_detector = detector_settings(regs.get("FL_LOCK_CFG", 0x00080100),
-                                               regs.get("FL_LOL_CFG", 0x00101000), 2.0 ** 16)
-        self.timing_detector = detector_settings(regs.get("TL_LOCK_CFG", 0x00080080),
+                                               regs.get("FL_LOL_CFG", 0x00082000), 2.0 ** 16)
+        self.timing_detector = detector_settings(regs.get("TL_LOCK_CFG", 0x00080200),
                                                  regs.get("TL_LOL_CFG", 0x00100800), 256.0)
 
 
