@@ -25,7 +25,7 @@ ACQ_TIMING_TRUTH = 2.0  # samples
 ACQ_TIMING_MODEL = 0.5
 ACQ_CFO_MODEL_HZ = 400.0  # the plateau point differs, and the angle of P moves along it by 250 Hz RMS at 10 dB
 PREAMBLE_T_ERROR = 0.5  # samples between RS_PREAMBLE_T and the predicted arrival
-ACQ_CFO_TRUTH_HZ = 500.0
+ACQ_CFO_TRUTH_HZ = 1250.0  # five times the spread of the angle of P at 10 dB (250 Hz RMS)
 ACQ_CLEAR_MARGIN = 2.0  # factor on a threshold for an attempt the block must decide like the model
 
 
