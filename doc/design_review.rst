@@ -79,8 +79,10 @@ the test or run that covers it.
        change over four symbols, and a constant offset is never removed.
      - serious
      - Absolute pilot delay from the phase slope over 12 bins with the
-       backoff removed, zero at the power centroid B samples into the window.
-     - ``chest_timing``, ``loops_track_pos``, ``loops_track_neg``, ``loops_analysis``, ``top_timing_drift23``, ``top_timing_echo``; the loop's zero lies before the centroid on echoes (known issue)
+       backoff removed. The review of the arrival measurement (T4) replaced
+       the centroid as the loop's zero: the loop subtracts a per-frame offset
+       b, so it holds the first path B samples into the window.
+     - ``chest_timing``, ``loops_track_pos``, ``loops_track_neg``, ``loops_analysis``, ``top_timing_drift23``, ``top_timing_echo``, ``top_arrival_echo200``
    * - R9
      - T in Q48.16 with a 16-bit fraction rate word steers only in 15 ppm
        steps.
@@ -132,9 +134,10 @@ the test or run that covers it.
        samples later. The pull-in turns the phase at the band edge by about
        1 rad per symbol while LLRs already flow.
      - serious
-     - Acquisition evaluates the timing discriminator on the preamble
-       estimate, resolved by the CIR peak, and re-anchors on the centroid.
-     - ``acq_multipath``, ``acq_chain``, ``top_timing_echo``, ``top_acq_16qam``
+     - Superseded by T2 and T4: acquisition re-anchors on the first path
+       of the CIR and loads the loop's offset b from the preamble's 12-bin
+       slope, so the loop starts on the first path with no pull-in.
+     - ``acq_multipath``, ``acq_first_path``, ``acq_chain``, ``top_timing_echo``, ``top_acq_16qam``
    * - S4
      - One pending ephemeris bank cannot hold both a time-started segment and
        an armed satellite switch's segment, and two satellite switches cannot
@@ -173,3 +176,117 @@ Design work on the switch application added one case of the same kind.
        invalid slots and on the switch sample, and ignores loop updates and
        epoch loads between the apply strobe and the flagged sample.
      - ``resamp_switch``, ``resamp_anchor_step``, ``top_switch_sat``
+
+The frame-timing target was missed at 10 dB SNR, so the arrival
+measurement was redesigned around a delay profile of the comb, with
+arrival meaning the channel's first path. A review of the changed plan
+added T1 to T9, and design work on the switch table and the time base
+added D2 to D4.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 30 17
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - T1
+     - With a 1.5 ppm delay-rate error in the ephemeris, every profile is
+       corrected by the loop's whole delay change since the frame start, so
+       the tracked drift becomes a 0.45-sample bias on every frame.
+     - serious
+     - Each profile is corrected by the loop's delay change less its rate
+       state times the updates since the frame start. Steady tracking needs
+       no correction. While the rate state itself is in a transient (after
+       acquisition, in a pull-in) the correction is still wrong (known
+       issue).
+     - ``profile_corr``, ``profile_random``, ``top_arrival_rate_error`` and ``top_arrival_offset_step`` (known failures in the transient frames), ``top_timing_drift23``
+   * - T2
+     - A power centroid's noise grows with each echo's distance from it:
+       0.21 samples RMS at 10 dB with a -6 dB echo 200 samples late.
+     - serious
+     - Arrival is the first path, the local centroid of the earliest tap
+       above a programmed fraction of the strongest, over the frame's
+       accumulated profile powers.
+     - ``top_timing_snr10``, ``top_arrival_echo40_snr10``, ``top_arrival_pool_snr10``, ``top_arrival_pool_echo40``, ``top_arrival_echo200``
+   * - T3
+     - A -6 dB echo one sample late in antiphase puts the band-limited
+       arrival 0.5 samples from the sum over taps, at any SNR.
+     - serious
+     - The truth is the same definition applied to the noiseless tapered
+       profile built from the channel's taps.
+     - ``model_profile``, ``profile_frac``, ``profile_random``, the arrival checks of every ``top_arrival_*`` test
+   * - T4
+     - The 12-bin slope repeats every 341 samples. A -6 dB echo 450 samples
+       late puts its zero 13.7 samples after the direct path, and an
+       equal echo 400 samples late can take the CIR peak and push the
+       window into the next symbol.
+     - serious
+     - The loop subtracts the per-frame offset b from the slope and holds
+       the first path. Acquisition takes the earliest CIR tap above a
+       fraction of the peak. A kept tap outside the window's span is a
+       timing loss of lock.
+     - ``acq_first_path``, ``loops_outside``, ``top_arrival_echo450``, ``top_arrival_outside``
+   * - T5
+     - A plain mean of per-profile corrections misweights a partly faded
+       frame.
+     - minor
+     - Each profile's correction is weighted by its power over the search
+       span.
+     - ``profile_corr``, ``profile_random``
+   * - T6
+     - With B = 128, a -6 dB echo 383.5 samples after the reference is split
+       between the kept taps and the floor, a bias of -27.6 samples.
+     - minor
+     - The floor is taken only from taps 8 samples clear of the search
+       span, which is the prefix widened by 8 samples.
+     - ``profile_edge``, ``model_profile``
+   * - T7
+     - With the comb grid on k = 0 (mod 3), DC has no estimate, and the hole
+       biases the profile by up to 0.24 samples.
+     - minor
+     - The DC entry is filled from its neighbours with the backoff's ramp
+       taken out.
+     - ``profile_dc``, ``model_profile``
+   * - T8
+     - A frequency loop that loses lock at good SNR leaves the receiver in
+       TRACK with bad LLRs.
+     - minor
+     - Each loop has detectors on its own error, and either loop's loss of
+       lock or the pilot-SNR count moves TRACK to HOLDOVER.
+     - ``loops_detectors``, ``loops_held``, ``top_arrival_fl_lol``, ``top_arrival_outside``
+   * - T9
+     - A switch in mid-frame leaves old-satellite profiles in the
+       accumulator, a frame with no kept tap divides by zero, and the result
+       is ready long after the frame's metric latch.
+     - minor
+     - The powers clear on every comb invalidation, only combs refreshed in
+       TRACK count, the result carries a count and a valid flag, and the
+       metric set latches when the arrival is ready.
+     - ``profile_invalid``, ``profile_empty``, ``profile_reset``, ``regs_metrics``, ``top_arrival_switch``, ``top_arrival_reset_dp``, ``top_arrival_no_tap``
+   * - D2
+     - An epoch load jumps T past armed switches, which were then applied
+       three cycles late, or armed in the cycles before the load and judged
+       only against the old T.
+     - serious
+     - A switch whose time the load has passed is rejected whole as late,
+       with its event and mask. An ARM completing around the load is judged
+       against the loaded T as well.
+     - ``switch_epoch_load``, ``switch_load_fill``, ``switch_load_arm``, ``switch_random_load``, ``ctrl_switch_load``, the switch proof
+   * - D3
+     - A CANCEL could meet the fill of the entry that an ARM takes.
+     - minor
+     - Unreachable: ARM fills its entry one cycle after its write, and two
+       APB writes complete at least two cycles apart. An assertion and a
+       proof hold it.
+     - ``ctrl_switch_arm_cancel``, the switch proof (``p_cancel_frees``)
+   * - D4
+     - With the backoff moved to 32 for a first-path reference, the default
+       Wiener set, designed for paths 96 to 160 samples into the window,
+       interpolates a single path with an error of -11 dB.
+     - serious
+     - Set 0 is designed for paths 16 to 80 samples into the window. Set 1
+       still covers the whole prefix.
+     - ``model_wiener``, ``chest_ramp``, ``top_evm_loops_snr25``, ``top_evm_snr25``
