@@ -20,7 +20,7 @@ module fv_regs_frame
   localparam logic [15:0] CFG0_ADDR = 16'h0300;
   localparam logic [15:0] CFG1_ADDR = 16'h0304;
   localparam logic [31:0] CFG0_RESET = 32'h0001_0000;
-  localparam logic [31:0] CFG1_RESET = 32'h0080_0040;
+  localparam logic [31:0] CFG1_RESET = 32'h0020_0040;
   localparam logic [31:0] CFG0_FIELDS = 32'h07FF_0013;
   localparam logic [31:0] CFG1_FIELDS = 32'h01FF_0FFF;
 
