@@ -82,7 +82,8 @@ minutes, so these two units fail sign-off. The checker paired none of their
 registers, and some registers of the reference have no partner because
 synthesis, which takes the reset to be asserted at the start, made them
 constant. We reran both jobs with the reset named (``i_rst_n`` low for one
-cycle). Neither had finished after 20 minutes.
+cycle) and stopped them undecided after 43 minutes (resamp) and 46 minutes
+(regs).
 
 Gate-level simulation
 ---------------------
