@@ -260,6 +260,14 @@ symbol's pass. The comb becomes invalid on reset and when the pilot engine
 starts a job whose block carried ``disc`` (before that symbol's pass), and
 valid one cycle after a preamble's last comb write.
 
+The comb RAM holds no written value until the first preamble after reset has
+filled it. A pilot job that starts before then takes zero for every comb
+entry, so its correlation and comb energy are zero and its CPE, noise
+variance and timing are known values instead of whatever the RAM powered up
+with. Such a symbol is not demapped, because the comb is not valid. The flag
+that selects this is set with comb valid but is cleared only by reset, so a
+symbol that follows a ``disc`` block still reads the old comb as before.
+
 The Wiener set of the pass, the ZC root of the preamble and the backoff of
 the timing discriminator come from ``i_frame_cfg[tag.frame_gen]`` when the
 job starts.

@@ -63,6 +63,7 @@ module cup_chest
   logic pass_busy;
   logic pass_comb_busy;
   logic [FFT_EXP_W-1:0] comb_exp;
+  logic comb_written;
   job_t next_job;
 
   assign next_job = bank_job[job_bank_r];
@@ -146,58 +147,60 @@ module cup_chest
   disc_t pilot_disc;
 
   cup_chest_pilot u_pilot (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_start     (pilot_start),
-      .i_job       (next_job),
-      .i_backoff   (i_frame_cfg[next_job.tag.frame_gen].backoff),
-      .i_comb_exp  (comb_exp),
-      .o_bank_rd   (pilot_rd),
-      .o_bank_addr (pilot_addr),
-      .i_bank_rdata(bank_rdata[pilot_bank_r]),
-      .o_comb_rd   (pilot_comb_rd),
-      .o_comb_addr (pilot_comb_addr),
-      .i_comb_rdata(comb_rdata),
-      .o_busy      (pilot_busy),
-      .o_reading   (pilot_reading),
-      .o_cfg_valid (cfg_valid),
-      .o_cfg       (cfg),
-      .i_cfg_take  (pass_start),
-      .o_disc      (pilot_disc)
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_start       (pilot_start),
+      .i_job         (next_job),
+      .i_backoff     (i_frame_cfg[next_job.tag.frame_gen].backoff),
+      .i_comb_exp    (comb_exp),
+      .i_comb_written(comb_written),
+      .o_bank_rd     (pilot_rd),
+      .o_bank_addr   (pilot_addr),
+      .i_bank_rdata  (bank_rdata[pilot_bank_r]),
+      .o_comb_rd     (pilot_comb_rd),
+      .o_comb_addr   (pilot_comb_addr),
+      .i_comb_rdata  (comb_rdata),
+      .o_busy        (pilot_busy),
+      .o_reading     (pilot_reading),
+      .o_cfg_valid   (cfg_valid),
+      .o_cfg         (cfg),
+      .i_cfg_take    (pass_start),
+      .o_disc        (pilot_disc)
   );
 
   // PASS
   logic pre_valid;
 
   cup_chest_pass u_pass (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_start     (pass_start),
-      .i_cfg       (cfg),
-      .i_frame_cfg (i_frame_cfg),
-      .i_mode      (i_mode),
-      .i_disc_clear(pilot_start && next_job.disc),
-      .o_bank_rd   (pass_rd),
-      .o_bank_addr (pass_addr),
-      .i_bank_rdata(bank_rdata[pass_bank_r]),
-      .o_comb_en   (pass_comb_en),
-      .o_comb_we   (pass_comb_we),
-      .o_comb_addr (pass_comb_addr),
-      .o_comb_wdata(pass_comb_wdata),
-      .i_comb_rdata(comb_rdata),
-      .i_coef_we   (i_coef_we),
-      .i_coef_addr (i_coef_addr),
-      .i_coef_wdata(i_coef_wdata),
-      .o_eq        (o_eq),
-      .o_prof      (o_prof),
-      .o_finv      (o_finv),
-      .o_pre_valid (pre_valid),
-      .o_comb_init (o_comb_init),
-      .o_comb_valid(o_comb_valid),
-      .o_comb_exp  (comb_exp),
-      .o_busy      (pass_busy),
-      .o_comb_busy (pass_comb_busy),
-      .o_bank_done (release_bank)
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_start       (pass_start),
+      .i_cfg         (cfg),
+      .i_frame_cfg   (i_frame_cfg),
+      .i_mode        (i_mode),
+      .i_disc_clear  (pilot_start && next_job.disc),
+      .o_bank_rd     (pass_rd),
+      .o_bank_addr   (pass_addr),
+      .i_bank_rdata  (bank_rdata[pass_bank_r]),
+      .o_comb_en     (pass_comb_en),
+      .o_comb_we     (pass_comb_we),
+      .o_comb_addr   (pass_comb_addr),
+      .o_comb_wdata  (pass_comb_wdata),
+      .i_comb_rdata  (comb_rdata),
+      .i_coef_we     (i_coef_we),
+      .i_coef_addr   (i_coef_addr),
+      .i_coef_wdata  (i_coef_wdata),
+      .o_eq          (o_eq),
+      .o_prof        (o_prof),
+      .o_finv        (o_finv),
+      .o_pre_valid   (pre_valid),
+      .o_comb_init   (o_comb_init),
+      .o_comb_valid  (o_comb_valid),
+      .o_comb_written(comb_written),
+      .o_comb_exp    (comb_exp),
+      .o_busy        (pass_busy),
+      .o_comb_busy   (pass_comb_busy),
+      .o_bank_done   (release_bank)
   );
 
   // PREAMBLE TIMING

@@ -4,34 +4,35 @@ module cup_chest_pass
   import cup_chest_pkg::*;
   import cup_chest_tables_pkg::*;
 (
-    input  logic                           i_clk,
-    input  logic                           i_rst_n,
-    input  logic                           i_start,
-    input  pass_cfg_t                      i_cfg,
-    input  frame_cfg_tab_t                 i_frame_cfg,
-    input  mode_e                          i_mode,
-    input  logic                           i_disc_clear,
-    output logic                           o_bank_rd,
-    output logic           [    BIN_W-1:0] o_bank_addr,
-    input  cplx16_t                        i_bank_rdata,
-    output logic                           o_comb_en,
-    output logic                           o_comb_we,
-    output logic           [   COMB_W-1:0] o_comb_addr,
-    output logic           [         31:0] o_comb_wdata,
-    input  logic           [         31:0] i_comb_rdata,
-    input  logic                           i_coef_we,
-    input  logic           [          9:0] i_coef_addr,
-    input  logic           [         15:0] i_coef_wdata,
-    output eqin_t                          o_eq,
-    output prof_in_t                       o_prof,
-    output finv_t                          o_finv,
-    output logic                           o_pre_valid,
-    output logic                           o_comb_init,
-    output logic                           o_comb_valid,
-    output logic           [FFT_EXP_W-1:0] o_comb_exp,
-    output logic                           o_busy,
-    output logic                           o_comb_busy,
-    output logic                           o_bank_done
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_start,
+    input pass_cfg_t i_cfg,
+    input frame_cfg_tab_t i_frame_cfg,
+    input mode_e i_mode,
+    input logic i_disc_clear,
+    output logic o_bank_rd,
+    output logic [BIN_W-1:0] o_bank_addr,
+    input cplx16_t i_bank_rdata,
+    output logic o_comb_en,
+    output logic o_comb_we,
+    output logic [COMB_W-1:0] o_comb_addr,
+    output logic [31:0] o_comb_wdata,
+    input logic [31:0] i_comb_rdata,
+    input logic i_coef_we,
+    input logic [9:0] i_coef_addr,
+    input logic [15:0] i_coef_wdata,
+    output eqin_t o_eq,
+    output prof_in_t o_prof,
+    output finv_t o_finv,
+    output logic o_pre_valid,
+    output logic o_comb_init,
+    output logic o_comb_valid,
+    output logic o_comb_written,  // a preamble has filled the comb since reset
+    output logic [FFT_EXP_W-1:0] o_comb_exp,
+    output logic o_busy,
+    output logic o_comb_busy,
+    output logic o_bank_done
 );
 
   localparam int unsigned PIPE = 41;  // read issue to FIR output
@@ -60,6 +61,7 @@ module cup_chest_pass
   logic signed [TRIG_W-1:0] ls_cos_r;  // 3/4 cos, Q2.14
   logic signed [TRIG_W-1:0] ls_sin_r;
   logic comb_valid_r;
+  logic comb_written_r;
   logic [FFT_EXP_W-1:0] comb_exp_r;
 
   logic [BIN_W-1:0] t_r;
@@ -108,11 +110,15 @@ module cup_chest_pass
   // COMB STATE
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      comb_valid_r <= 1'b0;
-      comb_exp_r   <= '0;
-      o_comb_init  <= 1'b0;
+      comb_valid_r   <= 1'b0;
+      comb_written_r <= 1'b0;
+      comb_exp_r     <= '0;
+      o_comb_init    <= 1'b0;
     end else begin
       o_comb_init <= pre_done;
+      if (pre_done) begin
+        comb_written_r <= 1'b1;
+      end
       if (i_disc_clear) begin
         comb_valid_r <= 1'b0;
       end else if (pre_done) begin
@@ -125,7 +131,8 @@ module cup_chest_pass
   end
 
   assign o_comb_valid = comb_valid_r;
-  assign o_comb_exp   = comb_exp_r;
+  assign o_comb_written = comb_written_r;
+  assign o_comb_exp = comb_exp_r;
 
   // READ FRONT
   logic [BIN_W-1:0] t_next;
@@ -371,6 +378,8 @@ module cup_chest_pass
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_prof.valid && o_prof.refresh |-> o_eq.demap);
   a_fir_aligned :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) fir_valid == (live_r[PIPE-1] && !preamble_r));
+  a_comb_written :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) comb_valid_r |-> comb_written_r);
 `endif
 
 endmodule

@@ -10,6 +10,7 @@ module cup_chest_pilot
     input  job_t                      i_job,
     input  logic      [BACKOFF_W-1:0] i_backoff,
     input  logic      [FFT_EXP_W-1:0] i_comb_exp,
+    input  logic                      i_comb_written,
     output logic                      o_bank_rd,
     output logic      [    BIN_W-1:0] o_bank_addr,
     input  cplx16_t                   i_bank_rdata,
@@ -56,6 +57,7 @@ module cup_chest_pilot
   logic        [    BIN_W-1:0] bank_addr_r;
   logic                        reading_r;
   logic                        first_pilot_r;
+  logic                        comb_live_r;
 
   logic        [ ACTIVE_W-1:0] active_next;
   logic                        last_read;
@@ -67,9 +69,13 @@ module cup_chest_pilot
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      state_r   <= ST_IDLE;
-      reading_r <= 1'b0;
+      state_r     <= ST_IDLE;
+      reading_r   <= 1'b0;
+      comb_live_r <= 1'b0;
     end else begin
+      if (state_r == ST_IDLE && i_start) begin
+        comb_live_r <= i_comb_written;
+      end
       case (state_r)
         ST_IDLE: begin
           if (i_start) begin
@@ -207,16 +213,18 @@ module cup_chest_pilot
     end
   end
 
+  // A symbol ahead of the first preamble after reset reads a comb that was never
+  // written, so it takes zero there to keep its sums and results known.
   always_ff @(posedge i_clk) begin
     if (read_valid_r) begin
       pilot_r <= i_bank_rdata;
       previous_pilot_r <= pilot_r;
-      comb_re_r <= comb_to_symbol(
+      comb_re_r <= comb_live_r ? comb_to_symbol(
           sample_t'(i_comb_rdata[15:0]), comb_left_r, comb_right_r, comb_half_r
-      );
-      comb_im_r <= comb_to_symbol(
+      ) : '0;
+      comb_im_r <= comb_live_r ? comb_to_symbol(
           sample_t'(i_comb_rdata[31:16]), comb_left_r, comb_right_r, comb_half_r
-      );
+      ) : '0;
       scale_negative_r <= read_negative_r;
       scale_pair_negative_r <= read_negative_r ^ previous_negative_r;
       scale_pair_r <= read_pair_r;
