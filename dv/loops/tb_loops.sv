@@ -887,9 +887,16 @@ module tb_loops;
   task automatic scenario_blockage();
     logic [PHASE_W-1:0] held_fcw;
     delay_t held_delay;
+    real run_snr_db;
+
+    // Lead the loops into lock at 20 dB. At 10 dB a record meets the timing lock threshold only
+    // about a third of the time, so eight in a row are a matter of the noise seed.
+    run_snr_db = snr_db;
+    snr_db = 20.0;
     wait_mode(MODE_TRACK, 2 * SYMS_PER_FRAME, "sync");
     run_symbols(3 * SYMS_PER_FRAME);
     if (!status.freq_locked || !status.timing_locked) fail("loops not locked before the blockage");
+    snr_db  = run_snr_db;
     blocked = 1;
     wait_mode(MODE_HOLDOVER, 40, "loss of lock");
     repeat (20) @(negedge clk);
