@@ -615,6 +615,10 @@ module cup_chest_pilot
   assert property (@(posedge i_clk) disable iff (!i_rst_n) rot_valid |-> !numerator_valid && !nvar_valid && !theta_valid_r);
   a_mag_positive :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) phi_valid |-> !corr_mag[MAG_W-1]);
+  a_comb_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) read_valid_r && comb_live_r |-> !$isunknown(
+      i_comb_rdata
+  ));
 `endif
 
 endmodule
