@@ -3,149 +3,149 @@ Known issues
 
 Each line names a missed or unmeasured target, a failing test or a known
 weakness, with its reason. A failing test listed here is also in
-``dv/xfail.txt``, so that it runs in every CI pass without failing it.
-Every feature of the requirements is built.
+``dv/xfail.txt`` (or, for a test that fails in Verilator only, in
+``dv/coverage/xfail.txt``), so that it runs in every CI pass without failing
+it. Every feature of the requirements is built.
 
 Targets
 -------
 
-* Frame timing is measured per frame by ``MET_ARRIVAL`` (``make test``,
-  ``top_timing_*``). It meets 1/16 sample RMS at 20 dB and above. At low
-  SNR the preamble discriminator of one frame is too noisy for it: the
-  reference model gives a spread of 0.34, 0.12, 0.041 and 0.017 samples at
-  10, 15, 20 and 25 dB with one path. The 12-bin pilot slope that the
-  timing loop uses averages well over a frame but is biased by echoes, so
-  neither estimate alone meets the target below about 18 dB.
-  ``top_timing_snr10`` measures 0.35 samples RMS at 10 dB and fails, and is
-  listed in ``dv/xfail.txt``. This is the
-  second attempt at the figure (the first used the frame's mean 12-bin slope
-  and missed by 0.3 to 1.1 samples on echoes). A slope over the comb
-  entries three bins apart, averaged over the frame's data symbols, is the
-  next step and is not built.
-* The timing loop settles on the zero of the 12-bin discriminator, which
-  lies 0.3 samples (-6 dB echo at 40 samples) to 1.1 samples (-8 dB echo at
-  60 samples) before the power centroid. The window stays inside the prefix
-  (``window_outside`` is 0 on every symbol of every chain test), and the
-  arrival metric does not use this estimate, but the window position is not
-  the centroid.
-* The bias of the preamble discriminator itself depends on the echo's
-  phase: up to 0.05 samples for -8 dB at 60 samples and up to 0.09 samples
-  for -6 dB at 40 samples, without noise.
-* A pull-in of 2.7 samples in TRACK (the acquisition bypass with a
-  two-path channel, ``top_timing_pullin``) overshoots to 4.05 samples
-  because the gear schedule narrows the loop while its integrator still
-  carries the pull-in, and it is 0.75 samples off a frame later. The comb
-  mixes timings during the pull-in, so that frame's EVM falls by about
-  9 dB. After acquisition the re-anchor on the centroid leaves no such
-  pull-in.
-* Synthesis of the full design at the slow corner meets 2.5 ns by the
-  layout estimate with 28 ps to spare (``make synth``), but the report of
-  ideal-clock paths before repair shows the equalizer's LLR scaling stage
-  (``scale_r10``) at -494 ps and the resampler's Farrow multiplies, fed by a
-  ``mu`` register of high fan-out, at -349 ps. The equalizer's stage was not
-  pipelined further, and the resampler's second attempt (a copy of ``mu``
-  per part) was merged away by synthesis. Place and route will show whether
-  repair closes them.
-* The switch table holds 5,630 registers, most of them the entries' copies
-  of the ephemeris polynomials (four entries of 512 bits), a next-switch
-  copy kept for timing, and the held copy that the ephemeris predictor
-  reads.
-* In the FFT, resampler, derotator and channel estimator no stage holds more
-  than one 16x16 product or one add of 32 bits, except the micro-rotations
-  of the channel estimator's vectoring CORDIC for the pilot correlation
-  magnitude. Those add 34 bits, because the 32-bit mantissa that the noise
-  variance needs sets the width and each direction needs the whole previous
-  sum.
-* The SRAM macros hold 1.61 Mbit (channel estimator 399 kbit, FFT 522 kbit,
-  LLR output 479 kbit, acquisition 211 kbit), against the plan's 0.85 Mbit.
-  The figure is macro capacity, so it includes the tiling of the arrays onto
-  the fixed macro sizes, and it includes the FFT's extra input RAM and the
-  acquisition delay lines.
-* Acquisition takes 22,700 cycles from the end of the preamble to its
-  result (``acq_chain``), above the plan's figure of about 20,000, because
-  the FFT holds the preamble until the next window pushes it out.
+* Frame timing meets 1/16 sample RMS in steady tracking at 10 dB SNR, with
+  one path (0.038 samples RMS over 14 frames, ``top_arrival_pool_snr10``) and
+  with a -6 dB echo 40 samples late (0.055 over 15 frames,
+  ``top_arrival_pool_echo40``), both in ``make test-long``. It is missed in
+  the frames where the timing loop's rate state is in a transient, because
+  each profile's correction takes that rate state for the drift:
+
+  - after acquisition with a 1.5 ppm delay-rate error in the ephemeris, the
+    first three frames arrive 0.48, 0.20 and 0.04 samples early
+    (``top_arrival_rate_error``),
+  - during a 2.7-sample pull-in from a TRACK entry without acquisition, two
+    frames are off by -1.86 and 1.40 samples (``top_timing_pullin``),
+  - without acquisition, b starts at 0 and the loop first pulls up to 9.5
+    samples towards the echo's slope bias, so the frame's powers are smeared
+    and the following values of b overshoot. The arrivals are off by up to
+    3.9 samples (``top_arrival_offset_step``).
+
+  The reference model gives the same figures, so the block follows the
+  specification. This is the first attempt with the delay profile. The next
+  step is to locate the first path in each profile and fit the drift over
+  the frame from those positions, which does not depend on the loop's
+  state.
+* A pull-in of 2.7 samples in TRACK still overshoots by 0.74 samples (it was
+  4.05). The loop's states are kept after the gain, so a gear change steps
+  nothing, and the timing gears advance only on updates near lock, but a
+  second-order loop still overshoots a step.
+* ``make synth`` (480,249 cells, 116,803 registers) reports no negative
+  ideal-clock endpoint, worst +58 ps, only because synthesis builds against
+  a setup uncertainty of 300 ps while the reports use the constraints' 50 ps.
+  Without that margin, chest FIR multiplies and one acquisition product come
+  out at -5 to -23 ps in some runs, because area recovery gives back every
+  spare picosecond. The wide-fanout registers that feed several 16x16
+  multiplies are the next place to fix in the RTL.
+* Place and route (``make pnr``) routes all fourteen units at full size with
+  no DRC violation and no negative setup or hold slack at the WC and BC
+  corners, but the equivalence proofs of the routed resampler and register
+  file ended undecided after 13 and 20 minutes, so those two units fail
+  sign-off. The other twelve routed netlists are proved equal to their RTL.
+* ``gate_top_bypass_qpsk`` (``make gate``) fails from an unknown start
+  state. The netlist keeps every output known and its LLRs match the
+  model, but its EVM check fails (block -8.13 dB against the model's
+  -18.36 dB). ``gate_reset`` passes. The run on the RTL from unknown state
+  passes since the pilot engine stopped reading the comb before the first
+  preamble has written it.
+* ``top_skip_boundary_loop`` fails: its TX epoch was tuned to put a
+  resampler skip on a symbol boundary with the earlier loop, and with the
+  loop on the first path and the backoff at 32 its skips fall 250 to 800
+  samples from a boundary. A scan of TX epochs 240 to 266 samples earlier
+  found none. The open-loop cases ``top_skip_boundary`` and
+  ``top_omit_boundary`` still land on a boundary and pass.
+* The SRAM macros hold 1.78 Mbit against the plan's 1.0 Mbit. The figure is
+  macro capacity, so it includes the tiling onto the fixed macro sizes, the
+  FFT's input RAM (kept for the reason given in the FFT note) and the
+  acquisition delay lines. The delay profile alone holds 163,840 bits
+  against about 130 kbit planned, because its points carry 20 bits and its
+  power accumulators 40.
+* Acquisition takes 22,700 to 24,600 cycles from the end of the preamble to
+  its result (``acq_chain``), above the plan's figure of about 20,000,
+  because the FFT holds the preamble until the next window pushes it out
+  and the first-path scan of the CIR adds up to 2,060 cycles.
 
 Known weaknesses
 ----------------
 
-* ``RS_PREAMBLE_T`` is predicted with the delay of the latest slot, so it is
-  off by the delay drift over its lead: up to 13.6 samples one frame ahead
-  at 23 ppm, more after a re-anchor. Acquisition gates on it with a window
-  of up to 1,000 samples, and the arrival metric no longer uses it.
-* The arrival of a frame in which the resampler re-anchors after the
-  preamble (the acquired frame, or a switch) mixes the two mappings. The
-  set is latched before TRACK, and the checks skip it.
+* The arrival of a frame outside TRACK, or one whose profiles were all
+  cleared by an invalidation, is not reported (ARRIVAL_VALID is 0). The
+  acquired frame therefore never has an arrival.
 * At ``ACQ_PEAK_THRESHOLD`` 16.0 a periodic data symbol with the preamble
   3,800 to 4,200 samples late reaches a peak over mean of 8 to 19, so the
   reset value is 64.0. A periodic pattern that starts less than about 530
   samples ahead of the preamble can still pass the agreement test, and the
   CFO then comes from the mixture.
-* When the preamble starts more than B early or 512 - B late, the FFT
-  window holds part of a data symbol, and the acquisition timing error is
-  0.37 samples RMS and 1.1 samples at most at 15 dB. The CFO-leakage
-  correction of the centroid covers only +-1/2 subcarrier.
-* In HOLDOVER the frequency loop holds its last proportional term as well,
-  which can leave a few hundred hertz that the next acquisition measures
-  and removes.
-* The lock detectors run only in TRACK, so FREQ_LOCKED and TIMING_LOCKED
-  differ only through the hold bits.
+* The CFO-leakage correction of the preamble's slope covers only +-1/2
+  subcarrier. The three-point fraction of the acquisition's first path,
+  taken on band-limited powers, is up to 0.18 samples from the truth on a
+  single path, the model alike. The timing loop removes it.
 * Each loop input has a one-entry pending register. A second record within
   about 14 cycles of the first would be lost (an assertion flags it). The
   channel estimator never sends them that close.
 * A switch lands on its exact sample only while T advances by less than 8
-  samples per cycle. An epoch load while switches are armed applies them up
-  to three cycles late.
-* A CANCEL written in the cycle in which an ARM fills the same entry leaves
-  the new switch armed. The APB spacing makes this unreachable.
-* The model inside the switch unit testbench was written with the RTL. The
-  top-level switch tests and the switch proof are independent of it.
+  samples per cycle. A datapath reset that ends inside an epoch load's
+  announcement can turn an ARM's own rejection into an entry rejection one
+  cycle after the load. The switch is never applied late.
+* The switch unit testbench's model judges an ARM written one cycle before
+  or in the cycle of an epoch load against the old T only, and keeps an
+  entry that leads the loaded T by less than the minimum lead. The design
+  follows the specification there. No present case reaches it.
+* The specification leaves open whether a load edge in holdover counts
+  towards the good edges that end holdover and clears the missing-PPS flag,
+  what data PPS_OUTLIER carries for an edge dropped without evaluation,
+  which rule wins for an entry exactly on the loaded T whose ARM is short of
+  the loaded T, and two orderings of the mode table (a comb init in the
+  cycle of the third SYNC frame start, a frame start in the cycle that
+  leaves holdover). SW_APPLIED is stamped with T of the cycle after the
+  switch sample, which the specification does not state.
 * An EVM bin of frame F that reaches the metrics after F's interval closed
   is not counted (about 1,000 cycles of margin). Two frame closes less than
   46 cycles apart would corrupt a set (an assertion flags it).
-* After an acquisition step of one to two samples, ``RS_WINDOW_ERROR_COUNT``
-  can count one spurious window error.
 * The Farrow interpolator's error averaged over the band reaches -34.9 dB at
   the worst fractional position, only just below the -34 dB that the EVM
   margin allows at 25 dB SNR. The measured EVM stays within 0.04 dB of the
-  floating-point model (``make test``), because the worst position is rare.
-* The time base accepts the load edge in holdover at any distance, and counts
-  an edge that arrives while two are waiting as an outlier without
-  evaluating it. Neither path is tested. The PPS-loop tests run on a
-  shortened second (``PPS_PERIOD`` of 200,000 cycles); the chip's
-  400,000,000-cycle second is not simulated.
+  floating-point model, because the worst position is rare.
+* The PPS-loop tests run on a shortened second (``PPS_PERIOD`` of 200,000
+  cycles). The chip's 400,000,000-cycle second is not simulated.
 * An inverse FFT block carries the tag of the last forward window.
-* The FFT keeps a whole input block in an extra 128 kbit RAM so that a window
-  can be dropped at any point.
 * The channel estimator's CPE drifts from the model by up to 3 LSB
   (5e-5 cycles) over about ten comb updates.
 * Where P/nvar is very large and the received point lies far outside the
   constellation, an LLR can be 2 LSB from the floating-point formula before
   clamping (``eq_extremes``).
-* Two surviving mutants are waived (``dv/mutants/waived.txt``): both change
-  a reset value that is never observed. Two more are proved equivalent.
-* The switch-table proof is bounded (depth 10 at a reduced lead, depth 9 at
-  the real size), and the event-FIFO proof is unbounded only at 3 codes and
-  4 entries.
+* The default Wiener set 0 serves a delay spread of up to 48 samples after
+  the first path. It hides echoes more than about 250 samples late from the
+  profile, so channels with long echoes need set 1.
+* Two surviving mutants are waived (``dv/mutants/waived.txt``). M02 changes
+  a reset value that is never observed. M49 changes the equalizer's region
+  compare only on an exact region boundary, where both regions' lines give
+  the same LLR (all 112 boundary cases of the line table agree), but its
+  equivalence proof does not finish because of the multipliers. M01, M31,
+  M35 and M46 are proved equivalent, as the mutant note lists.
+* The switch-table proof is bounded (depth 9 at the reduced and at the real
+  lead, with epoch loads), and the event-FIFO proof is unbounded only at 3
+  codes and 4 entries.
+* The same arithmetic is still written more than once: the wide split adders
+  of the loops, the register file and the channel estimator, the
+  conjugate-product accumulators of acquisition and the channel estimator,
+  the acquisition's sine CORDIC stage beside the derotator's, the
+  phase-slope normalizers of both, and the sequential dividers of
+  acquisition, the loops and the delay profile.
 
 Coverage
 --------
 
-* Verilator 5.052 stops with an internal fault in its delayed-assignment
-  pass while it builds the chain testbench ``tb_top``, so the chain tests do
-  not count toward line and branch coverage. The control-plane tests
-  (``ctrl_*``) build in Verilator but fail there, because their first APB
-  access never completes, while the simulator passes them. So no test
-  covers ``cup_rx_top.sv`` itself in the coverage run, and the coverage
-  figures are those of the units. The simulator runs every chain and
-  control-plane test in ``make test``.
-* ``ingest_random`` fails in Verilator only: the assertion
-  ``a_sample_dropped`` fires at cycle 100,008 of the random run, while the
-  simulator passes the same test. The cause is not found, and the test is in
-  the coverage run's known-failure list.
-
-Sign-off steps not run
-----------------------
-
-* Place and route, the equivalence check of the routed netlist and the
-  gate-level test have not been run. Only synthesis with its timing estimate
-  has (``make synth``).
+* ``make coverage`` runs the unit tests, the control-plane tests and one
+  chain test per feature of the top level. The other chain tests run in the
+  simulator only, because a chain test costs several times its simulator
+  CPU time in Verilator.
+* Verilator 5.052 prints ``$signed`` of a positive struct field wrongly in
+  ``$display`` (it shows bits of the next field). Assigned values are right,
+  and the testbenches print such fields through casts.
