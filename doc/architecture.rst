@@ -22,7 +22,11 @@ pipeline.
 Acquisition (``cup_acq``) watches the derotated stream and the inverse FFT
 blocks, the tracking loops (``cup_loops``) close the frequency and timing
 paths through the derotator and the resampler, and the switch controller
-(``cup_switch``) owns the switch table and the receiver mode.
+(``cup_switch``) owns the switch table and the receiver mode. The delay
+profile (``cup_profile``) is a measurement branch beside the channel
+estimator. It takes the Wiener estimates of every fourth data symbol in
+TRACK and gives each frame's first path to the register file (the arrival
+metric) and to the timing loop (its offset b).
 
 Units and streams
 -----------------
@@ -50,7 +54,14 @@ chest         fft, acq            ``finv_t``: preamble product ``Y * conj(Z)``
                                   in ACQUIRE and HOLDOVER
 derot         acq                 ``eslot_t``: derotated slot stream
 acq           loops, switch       ``acq_result_t``: one pulse per attempt with
-                                  the CFO and delay corrections to add
+                                  the CFO and delay corrections to add and the
+                                  timing loop's offset
+chest         profile             ``prof_in_t``: Wiener estimate of every active
+                                  bin of a pass, with the refresh flag
+resamp, loops profile             ``txs_t``, commit strobe, ``loop_corr_t`` and
+                                  ``tl_state_t`` for the arrival correction
+profile       loops, regs         ``prof_result_t``: one pulse per closed frame
+                                  with the first path, offset and profile count
 loops         derot, resamp       ``loop_corr_t``: frequency and delay
                                   corrections with an update strobe
 switch        ingest              switch mark, copied into ``slot_t.sw`` of the
