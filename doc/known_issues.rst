@@ -48,12 +48,6 @@ Targets
   corners, but the equivalence proofs of the routed resampler and register
   file ended undecided after 13 and 20 minutes, so those two units fail
   sign-off. The other twelve routed netlists are proved equal to their RTL.
-* ``gate_top_bypass_qpsk`` (``make gate``) fails from an unknown start
-  state. The netlist keeps every output known and its LLRs match the
-  model, but its EVM check fails (block -8.13 dB against the model's
-  -18.36 dB). ``gate_reset`` passes. The run on the RTL from unknown state
-  passes since the pilot engine stopped reading the comb before the first
-  preamble has written it.
 * ``top_skip_boundary_loop`` fails: its TX epoch was tuned to put a
   resampler skip on a symbol boundary with the earlier loop, and with the
   loop on the first path and the backoff at 32 its skips fall 250 to 800

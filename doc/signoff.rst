@@ -102,10 +102,11 @@ and no timing:
 
 Both tests start from unknown state. Neither is part of the per-landing CI.
 
-``gate_reset`` passes. ``gate_top_bypass_qpsk`` fails and is a known failure.
-From cycle 136,803 the loss-of-lock output of the loops unit is unknown in the
-netlist, and the mode, ``o_llr_tvalid`` and ``o_obs_valid`` follow it. The
-same case on the RTL from unknown state keeps that output known, but fires the
-gate-or-past assertion of the acquisition plateau from cycle 70,121. Under
+Both pass (``make gate``). The chain test runs all 1.32 M cycles of the
+case with every output known, delivers 258 symbols whose LLRs agree with
+the model, and gives an equalized EVM of -18.36 dB, as the model does. Two
+faults showed only from the unknown start and were fixed in the RTL: the
+loops read record registers that a held loop never wrote, and the pilot
+engine read comb entries before the first preamble had written them. Under
 the random two-state start of ``make test`` the simulator runs the netlist
 at a few cycles per second, too slow for the 1.3 M cycles of the case.
