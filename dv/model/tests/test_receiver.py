@@ -13,7 +13,7 @@ SYMBOLS = 40
 
 
 def run(modulations, snr_db, delay=10.3, rx_delay=None, taps=((0.0, 1.0),), cfo=0.0, seed=1,
-        backoff=128):
+        backoff=32):
     frames = tx.transmit(len(modulations), modulations, [25, 1201], seed)
     sent = np.concatenate([f.samples() for f in frames])
     record = channel.awgn_channel(sent, delay=delay, cfo=cfo, phase=0.7, snr_db=snr_db, taps=taps,
@@ -65,7 +65,7 @@ class IdealChannel(unittest.TestCase):
         for taps, expected in ((((0.0, 1.0),), -4.0), (((0.0, 1.0), (60.0, echo)), slope - 4.0)):
             frames = tx.transmit(1, ["qpsk"], [25], 1)
             record = channel.awgn_channel(frames[0].samples(), delay=10.3, taps=taps)
-            cfgs = [dict(modulation="qpsk", zc_root=25, backoff=128, llr_scale=64, wiener_set=0)]
+            cfgs = [dict(modulation="qpsk", zc_root=25, backoff=32, llr_scale=64, wiener_set=0)]
             receiver = rx.default_receiver()
             results = rx.receive(record, 0.0, 0.0, np.zeros_like, lambda t: np.full_like(t, 14.3), cfgs,
                                  receiver=receiver, last_symbol=8)
