@@ -140,6 +140,12 @@ Coverage
   chain test per feature of the top level. The other chain tests run in the
   simulator only, because a chain test costs several times its simulator
   CPU time in Verilator.
+* The cover point ``c_inv_refuse`` of the FFT window (an inverse block
+  refused while a forward window is in progress) is not reached. The other
+  33 are.
+* ``.ci/run`` takes 36 minutes on 8 cores on a clean clone, against an aim
+  of 30. The test and coverage streams each take about 35 minutes, and
+  tests that wait for a shared Verilator build hold a job slot meanwhile.
 * Verilator 5.052 prints ``$signed`` of a positive struct field wrongly in
   ``$display`` (it shows bits of the next field). Assigned values are right,
   and the testbenches print such fields through casts.
