@@ -215,12 +215,12 @@ no-tap cases report no arrival for the affected frame, the outside case sets
 OUTSIDE and enters HOLDOVER, and the CPE loss-of-lock case enters HOLDOVER
 through the frequency detector, each as the model does.
 
-Four arrival cases fail and are listed as known issues. With a 1.5 ppm
-delay-rate error, and during a pull-in of the timing loop, the correction
-``c_j`` takes the loop's rate state for drift. The first frames after
-acquisition then arrive up to 0.48 samples off, and those of a 2.7-sample
-pull-in up to 1.9 samples off, the model alike. One seed of the 10 dB pool
-loses frequency lock in its last frame on the default CPE threshold, the
+Three arrival cases fail and are listed as known issues
+(``top_arrival_rate_error``, ``top_timing_pullin`` and
+``top_arrival_offset_step``). With a 1.5 ppm delay-rate error, and during a
+pull-in of the timing loop, the correction ``c_j`` takes the loop's rate
+state for drift. The first frames after acquisition then arrive up to 0.48
+samples off, and those of a 2.7-sample pull-in up to 1.9 samples off, the
 model alike.
 
 The invariants of the requirements are checked as follows. Every input
@@ -286,17 +286,20 @@ Coverage
 --------
 
 Line and branch coverage is measured with Verilator by ``make coverage``,
-which runs the unit tests from a random register state. It reaches 99.2 % of
-the units' lines and 98.1 % of their branches, against a target of 90 %, and
-33 of the 34 cover points of the test plan. The chain and control-plane tests
-do not count: Verilator 5.052 cannot build the chain testbench, and the
-control-plane tests fail there although the simulator passes them (see the
-Known issues document). Every exclusion has its reason in the exclusion
-file, and the per-unit results and the cover points are in the coverage note
-in ``dv/coverage``.
+which runs the unit tests, the control-plane tests and one chain test for
+each feature of the top level, every one from a random register state. Every
+test that passes in the simulator also passes in Verilator. The run reaches
+99.4 % of the lines and 98.1 % of the branches of the whole block, the top
+level and the delay profile included, against a target of 90 %, and 33 of
+the 34 cover points of the test plan. Every exclusion has its reason in the
+exclusion file, and the per-unit results, the cover points and the
+differences between the two simulators are in the coverage note in
+``dv/coverage``.
 
 Not run
 -------
 
-Place and route, the equivalence check of the routed netlist, and the
-gate-level test from an unknown start state have not been run.
+The equivalence proofs of the routed resampler and register file do not
+finish (see the sign-off note). The gate-level tests run with ``make gate``,
+outside the per-landing checks, and the layouts with ``make pnr``. The
+chain tests other than the one per feature run in the simulator only.
