@@ -11,8 +11,8 @@ Targets
 -------
 
 * Frame timing meets 1/16 sample RMS in steady tracking at 10 dB SNR, with
-  one path (0.038 samples RMS over 14 frames, ``top_arrival_pool_snr10``) and
-  with a -6 dB echo 40 samples late (0.055 over 15 frames,
+  one path (0.038 samples RMS over 15 frames, ``top_arrival_pool_snr10``) and
+  with a -6 dB echo 40 samples late (0.050 over 15 frames,
   ``top_arrival_pool_echo40``), both in ``make test-long``. It is missed in
   the frames where the timing loop's rate state is in a transient, because
   each profile's correction takes that rate state for the drift:

@@ -200,8 +200,8 @@ names its make target, and the pooled rows come from ``make test-long``.
 test                        frames  RMS           worst       prefix
                                     (samples)     (samples)   margin
 ==========================  ======  ============  ==========  ============
-``top_arrival_pool_snr10``  14      0.038         0.081       29.5
-``top_arrival_pool_echo40`` 15      0.055         0.182       29.5
+``top_arrival_pool_snr10``  15      0.038         0.084       31.8
+``top_arrival_pool_echo40`` 15      0.050         0.146       31.8
 ``top_timing_snr10``        3       0.027         0.046       29.5
 ``top_timing_echo``         3       0.017         0.026       31.9
 ``top_timing_drift23``      3       0.003         0.005       29.5
