@@ -825,7 +825,7 @@ offset  name                access  reset        impl  fields
 0x81C   MET_EVM_REF         RO      0x00000000   yes   sum of ``|d|^2`` over the same symbols
 0x820   MET_DROP_COUNT      RO      0x00000000   yes   LLR symbols dropped in the frame
 0x824   MET_GAP_COUNT       RO      0x00000000   yes   input gaps in the frame
-0x828   MET_FIRST_PATH      RO      0x00000000   yes   first path d_1, signed Q16.16 samples
+0x828   MET_FIRST_PATH      RO      0x00000000   yes   first path o, signed Q16.16 samples
                                                        from the window start
 0x82C   MET_LAST_TAP        RO      0x00000000   yes   last kept tap, signed Q16.16 samples
                                                        from the window start
@@ -858,11 +858,12 @@ number and every sum runs over them.
        halves otherwise. C is the resampler's commit time of F, the receive
        time in Q48.16 at which F's first TX sample is interpolated, taken at
        the last commit of F's frame generation before the close. ``o`` is
-       the profile result's offset ``d_1 - B + c`` in signed Q16.16
+       the profile result's offset ``o - B`` in signed Q16.16
        samples, sign-extended to 64 bits (waveform and receiver algorithm
        specification, section "Frame arrival").
    * - ``MET_FIRST_PATH``
-     - The result's ``d_1`` when ARRIVAL_VALID is set, zero otherwise.
+     - The result's ``o``, the first path relative to the window start at
+       the frame's first sample, when ARRIVAL_VALID is set, zero otherwise.
    * - ``MET_LAST_TAP``
      - The position of the result's last kept tap when ARRIVAL_VALID is
        set, zero otherwise.

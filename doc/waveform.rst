@@ -324,11 +324,15 @@ Tap ``l`` lies ``d(l) = 2*l/3`` samples after the window start for
 unambiguous over 4096/3 = 1,365.33 samples. The scale of ``p`` is the unit's
 own, and the same for every profile of a frame whatever the symbols' FFT
 exponents. Each profile ``j`` of a frame also yields its weight
-``w_j = sum of p_j(l)`` over the search span below, and its correction
-``c_j`` (section "Frame arrival").
+``w_j = sum of p_j(l)`` over the search span below, and the loop terms of
+section "Frame arrival".
 
-The frame's powers ``A(l) = sum over j of p_j(l)`` are evaluated once the
-frame closes:
+The profiles of a frame fall into two groups by symbol: the early group
+holds symbols ``s = 4 .. 64`` (16 profiles) and the late group symbols
+``s = 68 .. 124`` (15 profiles). Each group ``g`` sums its own powers
+``A_g(l) = sum over j in g of p_j(l)``, and each ``A_g`` is evaluated on its
+own once the frame closes, with the rules below (``A`` stands for
+``A_g``):
 
 * The search span holds the taps with ``-8 <= d(l) <= 520``, the prefix
   widened by 8 samples on each side. The floor region holds the taps with
@@ -341,19 +345,23 @@ frame closes:
 * The earliest kept tap ``l_e`` has the smallest ``d(l)``. The path tap
   ``l_f`` is the tap of largest ``A`` among the taps ``l_e .. l_e + 4``
   (within 3 samples, the earliest on a tie).
-* The first path ``d_1`` is the power centroid of the taps within 3 samples
-  of it: ``d_1 = sum d(l) * q(l) / sum q(l)`` over ``l_f - 4 .. l_f + 4``,
+* The group's first path ``d_g`` is the power centroid of the taps within
+  3 samples of it: ``d_g = sum d(l) * q(l) / sum q(l)`` over ``l_f - 4 .. l_f + 4``,
   with ``q(l) = max(A(l) - f, 0)``.
 * The kept power is the sum of ``A(l) - f`` over the kept taps, and the last
   kept tap is the kept tap of largest ``d(l)``.
 * A kept tap with ``d(l) < 0`` or ``d(l) > 512`` lies outside the window's
   span, which the timing loop treats as a loss of lock.
 
+A group is found when it has at least one profile and a kept tap. The
+frame's kept power is the sum of both groups' kept powers, its last kept tap
+the later of the two, and it is outside the span when either group is.
+
 A frame closes when the resampler commits the next frame's first sample,
 after the profile in progress, if any, has been accumulated. The powers are
 cleared when the comb becomes invalid (acquisition, switch, datapath reset),
 so a frame that sees an invalidation reports only the profiles taken after
-it. A frame with no profile or no kept tap reports no arrival.
+it. A frame in which neither group is found reports no arrival.
 
 Frame arrival
 -------------
@@ -363,20 +371,51 @@ symbols. With ``D(s)`` the timing loop's delay in effect for the first
 sample of symbol s, ``n(s)`` the number of timing-loop updates applied from
 the frame's first sample to that sample, and ``r(s)`` the loop's rate state
 then (``speed >>> 8`` of the tracking-loops note, in samples per update),
-profile ``j`` of symbol s carries::
+profile ``j`` of symbol s carries three terms::
 
-    c_j = (D(s) - D(0)) - r(s) * n(s)
+    u_j = D(s) - D(0)
+    n_j = n(s)
+    c_j = u_j - r(s) * n_j
 
-which is zero in steady tracking, where the loop's delay moves only by its
-rate. The frame's correction is ``c = sum w_j * c_j / sum w_j``. The block
-reports the arrival of frame F as::
+The position of the first path in the frame's first mapping is
+``x_j + u_j`` for a profile whose own first path is ``x_j``. It moves only
+with the drift that the ephemeris leaves, which is constant over a frame, so
+it is a straight line in ``n``. The loop's own moves (a pull-in, a gear
+change, a change of b, a rate state that has not yet settled) are all in
+``u_j``. Each group therefore gives one point of that line, weighted by the
+profiles' span powers::
 
-    MET_ARRIVAL = T_c + d_1 - B + c
+    W_g = sum over j in g of w_j
+    y_g = d_g + sum w_j * u_j / W_g
+    m_g = sum w_j * n_j / W_g
+
+where ``d_g`` is the group's first path. When both groups are found and
+``m_late - m_early >= 16`` updates, the frame's offset is the line
+extrapolated to the frame's first sample::
+
+    o = y_early - (y_late - y_early) * m_early / (m_late - m_early)
+
+Otherwise the frame falls back on the loop's rate state, with the group that
+is found (the early one when both are)::
+
+    o = d_g + sum w_j * c_j / W_g
+
+which is exact in steady tracking, where the loop's delay moves only by its
+rate. The block reports the arrival of frame F as::
+
+    MET_ARRIVAL = T_c + o - B
 
 ``T_c`` is the receive time at which the resampler interpolates TX sample
-``589824 * F`` (the commit time), and B is the frame's backoff. The metric
-set of F is latched when its arrival is ready, a few thousand cycles after
-F closes.
+``589824 * F`` (the commit time), and B is the frame's backoff.
+MET_FIRST_PATH reports ``o``, the first path relative to the window start
+at the frame's first sample. The metric set of F is latched when its
+arrival is ready, a few thousand cycles after F closes.
+
+The line costs some noise, because its slope is taken from the frame's own
+profiles: with ``m_early`` about a quarter and ``m_late`` about three
+quarters of the frame, the offset carries about 1.6 times a group's noise,
+or 2.2 times that of a single centroid over the whole frame. In exchange a
+rate state in transient adds no error.
 
 Timing loop offset
 ------------------
@@ -387,10 +426,12 @@ The timing loop's error for a data symbol is ``e = wrap(tau - B - b)``, with
 counts the records. When frame F's profile result has a kept tap and the
 frame has at least one record, ``b`` is replaced by::
 
-    b = wrap(sum v / count - (d_1 - B))
+    b = wrap(sum v / count - (d_m - B))
 
-which is the frame's mean slope less the first path's position relative to
-the window reference. The new ``b`` applies from the next record. A change
+with ``d_m = (W_early * d_early + W_late * d_late) / (W_early + W_late)``
+over the groups that are found, which is the frame's mean slope less the
+mean first path relative to the window reference. Both are means over the
+frame's own mappings, so the loop's moves within the frame cancel. The new ``b`` applies from the next record. A change
 of ``b`` is a step of the error that the loop pulls in at its bandwidth.
 Acquisition loads ``b`` (section "Result" above). Reset, the datapath reset
 and a switch clear it to zero.

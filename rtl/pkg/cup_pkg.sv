@@ -309,10 +309,11 @@ package cup_pkg;
     logic                 outside;     // a kept tap outside the window's span
     logic [7:0]           count;       // profiles accumulated
     logic [BACKOFF_W-1:0] backoff;     // B of the frame's profiles
-    logic signed [31:0]   first_path;  // d_1, Q16.16 samples from the window start
+    logic signed [31:0]   first_path;  // o, Q16.16 samples from the window start at the frame's first sample
+    logic signed [31:0]   mean_path;   // d_m, the groups' weighted first path, Q16.16
     logic signed [31:0]   last_tap;    // Q16.16 samples from the window start
     logic [31:0]          kept_power;
-    logic signed [31:0]   offset;      // d_1 - B + c, Q16.16 samples, added to the commit time
+    logic signed [31:0]   offset;      // o - B, Q16.16 samples, added to the commit time
   } prof_result_t;
 
   // SWITCH TABLE
