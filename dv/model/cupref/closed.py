@@ -72,9 +72,7 @@ class ClosedLoop:
         self.losses = []  # detector of each loss of lock in TRACK
 
     def clear_profiles(self):
-        self.powers = np.zeros(profile.POINTS)
-        self.weights = []
-        self.corrections = []
+        self.groups = (profile.Group(), profile.Group())
 
     def invalidate(self):
         """Comb invalid: the frame's powers start again."""
@@ -144,35 +142,34 @@ class ClosedLoop:
         return float(frontend.rx_position(m0, self.tx_epoch, self.delay_fn, self.delay, times=self.grid_times)[0])
 
     def take_profile(self, frame, symbol, res, backoff):
-        """Profile of a pilot-phase-3 symbol, with its weight and its timing-loop correction."""
+        """Profile of a pilot-phase-3 symbol into its group, with its timing-loop terms."""
+        group = profile.group_of(symbol)
+        if group is None:
+            return
         spectrum = np.zeros(wf.FFT_N, dtype=complex)
         spectrum[wf.ACTIVE_BIN] = res.h
         p = profile.powers(profile.entries(spectrum, backoff))
         m0 = float(frame * wf.FRAME_LEN)
         m = m0 + symbol * wf.SYM_LEN
         updates = sum(1 for at in self.updates if m0 < at <= m)
-        c = profile.correction(float(self.delay(m)), float(self.delay(m0)), float(self.rate(m)), updates)
-        self.powers += p
-        self.weights.append(profile.weight(p))
-        self.corrections.append(c)
+        u, n, c = profile.terms(float(self.delay(m)), float(self.delay(m0)), float(self.rate(m)), updates)
+        self.groups[group].add(p, u, n, c)
 
     def close_frame(self, frame, backoff):
-        """Evaluate the frame's powers, report its arrival and hand the result to the timing loop."""
-        count = len(self.weights)
-        result = profile.evaluate(self.powers, self.prof_threshold) if count else dict(found=False, outside=False)
-        result.update(frame=frame, count=count, mode=self.mode)
+        """Evaluate the frame's groups, report its arrival and hand the result to the timing loop."""
+        result = profile.frame_result(self.groups[0], self.groups[1], backoff, self.prof_threshold)
+        result.update(frame=frame, mode=self.mode)
         if result["found"]:
             commit_t = self.commit_time(frame)
-            offset = profile.frame_offset(result["first_path"], backoff, self.weights, self.corrections)
-            result.update(commit_t=commit_t, offset=offset, correction=offset - result["first_path"] + backoff)
-            self.frame_arrivals.append(dict(frame=frame, commit_t=commit_t, timing=offset,
-                                            arrival_t=commit_t + offset, first_path=result["first_path"],
-                                            last_tap=result["last_tap"], count=count, mode=self.mode))
+            result.update(commit_t=commit_t)
+            self.frame_arrivals.append(dict(frame=frame, commit_t=commit_t, timing=result["offset"],
+                                            arrival_t=commit_t + result["offset"], first_path=result["first_path"],
+                                            mean_path=result["mean_path"], line=result["line"],
+                                            last_tap=result["last_tap"], count=result["count"], mode=self.mode))
         self.frame_results.append(result)
         self.clear_profiles()
         if self.mode == "track":
-            lost = self.loops.frame_result(result["found"], result.get("first_path", 0.0), backoff,
-                                           result["outside"])
+            lost = self.loops.frame_result(result["found"], result["mean_path"], backoff, result["outside"])
             if lost:
                 self.losses.append(self.loops.lost_by)
                 self.mode = "holdover"

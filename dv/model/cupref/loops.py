@@ -134,10 +134,11 @@ class Loops:
         self.offset_sum = 0.0
         self.offset_records = 0
 
-    def frame_result(self, found, first_path, backoff, outside):
-        """A frame's profile result. Returns 'lost' when a kept tap lies outside the window's span."""
+    def frame_result(self, found, mean_path, backoff, outside):
+        """A frame's profile result with its mean first path d_m. Returns 'lost' when a kept tap lies outside
+        the window's span."""
         if found and self.offset_records:
-            self.offset = acq.wrap_offset(self.offset_sum / self.offset_records - (first_path - backoff))
+            self.offset = acq.wrap_offset(self.offset_sum / self.offset_records - (mean_path - backoff))
         self.offset_sum = 0.0
         self.offset_records = 0
         if outside:

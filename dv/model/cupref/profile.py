@@ -12,6 +12,11 @@ PATH_TAPS = 4  # taps after the earliest kept tap searched for the path tap
 CENTROID_TAPS = 4  # taps each side of the path tap in the centroid
 FRAC_BITS = 16
 
+# Profile groups by symbol
+EARLY_SYMBOLS = range(4, 65, 4)
+LATE_SYMBOLS = range(68, 125, 4)
+LINE_SPAN = 16  # updates between the groups' mean positions needed for the line
+
 # Spans in thirds of a sample, so their edges compare exactly
 SPAN_LOW3 = -8 * 3
 SPAN_HIGH3 = 520 * 3
@@ -73,7 +78,7 @@ def weight(p):
 
 # FRAME EVALUATION
 def evaluate(accumulated, threshold_code):
-    """First path, last kept tap, kept power and flags of a frame's powers A(l).
+    """First path d_g, last kept tap, kept power and flags of a group's powers A_g(l).
 
     Delays are in samples after the window start. earliest_tap and path_tap
     are tap indices l, and None when no tap is kept.
@@ -112,18 +117,117 @@ def evaluate(accumulated, threshold_code):
 
 
 # FRAME ARRIVAL
+def group_of(symbol):
+    """0 for a symbol of the early group, 1 for the late group, None for a symbol without a profile."""
+    if symbol in EARLY_SYMBOLS:
+        return 0
+    if symbol in LATE_SYMBOLS:
+        return 1
+    return None
+
+
+def terms(delay_s, delay_0, rate_s, updates_s):
+    """Loop terms (u_j, n_j, c_j) of a profile, in samples and updates.
+
+    delay_s and delay_0 are the timing loop's delay at the first sample of
+    the symbol and of the frame, rate_s its rate state then (samples per
+    update) and updates_s the updates applied in between.
+    """
+    u = delay_s - delay_0
+    return u, float(updates_s), u - rate_s * updates_s
+
+
 def correction(delay_s, delay_0, rate_s, updates_s):
     """c_j = (D(s) - D(0)) - r(s) * n(s), in samples."""
-    return (delay_s - delay_0) - rate_s * updates_s
+    return terms(delay_s, delay_0, rate_s, updates_s)[2]
 
 
 def frame_offset(first_path, backoff, weights, corrections):
-    """d_1 - B + c, the offset that the block adds to the commit time."""
+    """d_g - B + sum w_j * c_j / W_g, the rate-state offset of one group."""
     w = np.asarray(weights, dtype=float)
     c = np.asarray(corrections, dtype=float)
     total = float(np.sum(w))
     mean = float(np.sum(w * c) / total) if total > 0 else 0.0
     return first_path - backoff + mean
+
+
+class Group:
+    """Summed powers A_g(l) and per-profile loop terms of one group of a frame."""
+
+    def __init__(self):
+        self.powers = np.zeros(POINTS)
+        self.weights = []
+        self.u = []
+        self.n = []
+        self.c = []
+
+    @property
+    def count(self):
+        return len(self.weights)
+
+    def add(self, p, u, n, c):
+        """Accumulates profile powers p(l) with the terms of terms()."""
+        p = np.asarray(p, dtype=float)
+        self.powers = self.powers + p
+        self.weights.append(weight(p))
+        self.u.append(float(u))
+        self.n.append(float(n))
+        self.c.append(float(c))
+
+    def means(self):
+        """(W_g, sum w*u / W_g, sum w*n / W_g, sum w*c / W_g); zero means when W_g is zero."""
+        w = np.asarray(self.weights, dtype=float)
+        total = float(np.sum(w))
+        if total <= 0:
+            return total, 0.0, 0.0, 0.0
+        return (total, float(np.sum(w * self.u) / total), float(np.sum(w * self.n) / total),
+                float(np.sum(w * self.c) / total))
+
+
+def frame_result(early, late, backoff, threshold_code):
+    """Profile result of a frame from its early and late Group.
+
+    Keys of the result:
+      found, outside, count   a group found, a kept tap outside the window,
+                              profiles in both groups
+      first_path              o, the first path relative to the window start
+                              at the frame's first sample (samples)
+      mean_path               d_m, the found groups' first paths weighted by W_g
+      offset                  o - B, added to the commit time
+      last_tap, kept_power    later last kept tap and summed kept power of
+                              the found groups
+      line                    True when o comes from the line through both
+                              groups, False for the rate-state fallback
+      groups                  the evaluate() result of each group with its
+                              W, y and m (y and m only for a found group)
+    Delays that need a found group are 0.0 when neither is found.
+    """
+    groups = []
+    for group in (early, late):
+        total, u, n, c = group.means()
+        result = evaluate(group.powers, threshold_code) if group.count else dict(found=False, outside=False)
+        result.update(count=group.count, weight=total)
+        if result["found"]:
+            result.update(y=result["first_path"] + u, m=n, rate_offset=result["first_path"] + c)
+        groups.append(result)
+    found = [g for g in groups if g["found"]]
+    out = dict(found=bool(found), outside=any(g["outside"] for g in groups), count=early.count + late.count,
+               backoff=backoff, first_path=0.0, mean_path=0.0, offset=0.0, last_tap=0.0, kept_power=0.0,
+               line=False, groups=groups)
+    if not found:
+        return out
+
+    first, second = groups
+    if first["found"] and second["found"] and second["m"] - first["m"] >= LINE_SPAN:
+        o = first["y"] - (second["y"] - first["y"]) * first["m"] / (second["m"] - first["m"])
+        out["line"] = True
+    else:
+        o = found[0]["rate_offset"]
+    total = sum(g["weight"] for g in found)
+    mean_path = sum(g["weight"] * g["first_path"] for g in found) / total if total > 0 else found[0]["first_path"]
+    out.update(first_path=o, mean_path=mean_path, offset=o - backoff,
+               last_tap=max(g["last_tap"] for g in found), kept_power=sum(g["kept_power"] for g in found))
+    return out
 
 
 def to_q16(value):
@@ -149,8 +253,8 @@ def truth_first_path(taps, backoff, threshold_code):
     """First path of the noiseless tapered profile, in samples relative to the TX grid.
 
     taps holds (delay, complex gain) pairs with delays relative to the TX
-    grid. The result is d_1 - B, so a single path returns about its own
-    delay. It is None when the profile keeps no tap.
+    grid. The result is the profile's first path less B, so a single path
+    returns about its own delay. It is None when the profile keeps no tap.
     """
     result = evaluate(truth_profile(taps, backoff), threshold_code)
     if not result["found"]:

@@ -129,5 +129,95 @@ class Arrival(unittest.TestCase):
         self.assertEqual(profile.weight(p), 3.0)
 
 
+def path_profile(position, gain=1.0):
+    """Noiseless profile of one path at a first path of position samples from the window start."""
+    return abs(gain) ** 2 * profile.truth_profile([(position - BACKOFF, 1.0)], BACKOFF)
+
+
+def group(position, updates, rate=0.0, move=lambda n: 0.0, gain=1.0):
+    """Profiles of a path at position in their own mapping, with the loop's delay move(n) after n updates."""
+    g = profile.Group()
+    for n in updates:
+        u, count, c = profile.terms(move(n), 0.0, rate, n)
+        g.add(path_profile(position, gain), u, count, c)
+    return g
+
+
+class Groups(unittest.TestCase):
+    def test_group_of(self):
+        self.assertEqual([profile.group_of(s) for s in (4, 64, 68, 124)], [0, 0, 1, 1])
+        self.assertIsNone(profile.group_of(66))
+        self.assertIsNone(profile.group_of(128))
+        self.assertEqual(len(profile.EARLY_SYMBOLS), 16)
+        self.assertEqual(len(profile.LATE_SYMBOLS), 15)
+
+    def test_terms(self):
+        u, n, c = profile.terms(11.0, 10.0, 0.125, 4)
+        self.assertEqual((u, n), (1.0, 4.0))
+        self.assertAlmostEqual(c, 0.5)
+
+    def test_line_removes_loop_moves(self):
+        # The path lies on 40 + 0.01 * n in the frame's first mapping, so a
+        # profile that sees it at 40.3 was taken after the loop moved the
+        # window by 0.01 * n - 0.3. The rate state of 0.05 is wrong on purpose.
+        base = profile.evaluate(path_profile(40.3), THRESHOLD)["first_path"]
+        early = group(40.3, range(2, 32, 2), rate=0.05, move=lambda n: 0.01 * n - 0.3)
+        late = group(40.3, range(34, 64, 2), rate=0.05, move=lambda n: 0.01 * n - 0.3)
+        result = profile.frame_result(early, late, BACKOFF, THRESHOLD)
+        self.assertTrue(result["found"] and result["line"])
+        self.assertAlmostEqual(result["first_path"], base - 0.3, places=9)
+        self.assertAlmostEqual(result["offset"], result["first_path"] - BACKOFF, places=12)
+        self.assertAlmostEqual(result["mean_path"], base, places=9)
+        self.assertEqual(result["count"], 30)
+
+    def test_short_span_falls_back_on_rate(self):
+        early = group(50.0, range(0, 10), rate=0.1, move=lambda n: 0.2 * n)
+        late = group(50.0, range(10, 20), rate=0.1, move=lambda n: 0.2 * n)
+        result = profile.frame_result(early, late, BACKOFF, THRESHOLD)
+        d = profile.evaluate(early.powers, THRESHOLD)["first_path"]
+        self.assertFalse(result["line"])
+        self.assertAlmostEqual(result["first_path"], d + 0.1 * 4.5, places=9)
+
+    def test_late_group_alone(self):
+        late = group(60.0, range(40, 60, 2), rate=0.0, move=lambda n: 0.05 * n)
+        result = profile.frame_result(profile.Group(), late, BACKOFF, THRESHOLD)
+        d = profile.evaluate(late.powers, THRESHOLD)["first_path"]
+        self.assertTrue(result["found"])
+        self.assertFalse(result["line"])
+        self.assertAlmostEqual(result["first_path"], d + 0.05 * 49.0, places=9)
+        self.assertAlmostEqual(result["mean_path"], d, places=9)
+
+    def test_mean_path_weights_and_frame_fields(self):
+        early = group(30.0, range(0, 16), gain=2.0)
+        late = group(33.0, range(30, 45), gain=1.0)
+        late.add(profile.truth_profile([(33.0 - BACKOFF, 1.0), (500.0 - BACKOFF, 1.0)], BACKOFF), 0.0, 46, 0.0)
+        result = profile.frame_result(early, late, BACKOFF, THRESHOLD)
+        first, second = result["groups"]
+        expected = (first["weight"] * first["first_path"] + second["weight"] * second["first_path"]) / (
+            first["weight"] + second["weight"])
+        self.assertAlmostEqual(result["mean_path"], expected, places=9)
+        self.assertGreater(first["weight"], 3.0 * second["weight"] / 2.0)
+        self.assertAlmostEqual(result["kept_power"], first["kept_power"] + second["kept_power"], places=6)
+        self.assertEqual(result["last_tap"], second["last_tap"])
+        self.assertGreater(result["last_tap"], 400.0)
+        self.assertFalse(result["outside"])
+
+    def test_outside_in_either_group(self):
+        early = group(40.0, range(0, 16))
+        late = group(516.0, range(30, 45))
+        result = profile.frame_result(early, late, BACKOFF, THRESHOLD)
+        self.assertTrue(result["outside"])
+        self.assertFalse(result["groups"][0]["outside"])
+
+    def test_no_group_found(self):
+        empty = profile.Group()
+        flat = profile.Group()
+        flat.add(np.ones(profile.POINTS), 0.0, 0, 0.0)
+        result = profile.frame_result(empty, flat, BACKOFF, THRESHOLD)
+        self.assertFalse(result["found"])
+        self.assertEqual(result["count"], 1)
+        self.assertEqual(result["offset"], 0.0)
+
+
 if __name__ == "__main__":
     unittest.main()
