@@ -5,6 +5,8 @@ EQ_EXE ?= eqcheck
 PNR_CORES ?= 3
 PNR_EQ_WALL_S ?= 3600
 PNR_DIR = $(BUILD)/pnr
+# Layout reads the RTL of this commit, never the working tree
+PNR_REV ?= HEAD
 
 # Units laid out by `make pnr`, smallest first; one layout runs at a time
 PNR_UNITS ?= ingest llr_out timebase loops switch derot ephem resamp eq acq profile regs fft chest
@@ -19,34 +21,42 @@ PNR_MACRO_LIBS = \
   $(ASAP7_LIB_DIR)/fakeram7_2048x39.lib \
   $(ASAP7_LIB_DIR)/fakeram7_256x32.lib
 
-.PHONY: pnr pnr-unit
+.PHONY: pnr pnr-unit pnr-current
 
 pnr:
 	@$(foreach unit,$(PNR_UNITS),$(MAKE) --no-print-directory pnr-unit UNIT=$(unit) || status=1;) \
 	$(PYTHON) syn/check_layout.py --summary $(addprefix $(PNR_DIR)/,$(PNR_UNITS)); \
 	exit $${status:-0}
 
-# One unit, cup_$(UNIT), from synthesis to the layout check
+# One unit, cup_$(UNIT), from synthesis to the layout check. Synthesis and the
+# reference both read one snapshot of the RTL, because other work commits to
+# the tree while a layout runs and a netlist and reference of two different
+# states of the RTL can never be proved equal.
+PNR_UNIT_DIR = $(abspath $(PNR_DIR)/$(UNIT))
+PNR_LIB_ARGS = $(addprefix --lib ,$(PNR_SS_LIBS) $(PNR_MACRO_LIBS))
+
 pnr-unit:
 	@test -n "$(UNIT)" || { echo "UNIT is not set"; exit 1; }
-	@rm -rf $(PNR_DIR)/$(UNIT); mkdir -p $(PNR_DIR)/$(UNIT)/flow $(PNR_DIR)/$(UNIT)/eq/in
-	@date +%s > $(PNR_DIR)/$(UNIT)/start_time
-	$(SYN_EXE) --top cup_$(UNIT) $(addprefix --lib ,$(PNR_SS_LIBS) $(PNR_MACRO_LIBS)) \
+	@rm -rf $(PNR_UNIT_DIR); mkdir -p $(PNR_UNIT_DIR)/flow $(PNR_UNIT_DIR)/eq/in $(PNR_UNIT_DIR)/src
+	@date +%s > $(PNR_UNIT_DIR)/start_time
+	@git rev-parse --verify $(PNR_REV)^{commit} > $(PNR_UNIT_DIR)/rtl_commit
+	@git archive $$(cat $(PNR_UNIT_DIR)/rtl_commit) rtl | tar -x -C $(PNR_UNIT_DIR)/src
+	cd $(PNR_UNIT_DIR)/src && $(SYN_EXE) --top cup_$(UNIT) $(PNR_LIB_ARGS) \
 	  --threads $(PNR_CORES) --dont-use '*x1p*_ASAP7*' --dont-use '*xp*_ASAP7*' \
 	  --dont-use 'SDF*' --dont-use 'ICG*' --same-polarity \
-	  --sdc syn/cup_unit.sdc --stages $(PNR_DIR)/$(UNIT)/eq/in/stages \
-	  -o $(PNR_DIR)/$(UNIT)/cup_$(UNIT).v -f $(RTL_F) \
-	  > $(PNR_DIR)/$(UNIT)/synth.log 2>&1 || { tail -20 $(PNR_DIR)/$(UNIT)/synth.log; exit 1; }
-	cd $(PNR_DIR)/$(UNIT)/flow && $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+	  --sdc $(CURDIR)/syn/cup_unit.sdc --stages $(PNR_UNIT_DIR)/eq/in/stages \
+	  -o $(PNR_UNIT_DIR)/cup_$(UNIT).v -f $(RTL_F) \
+	  > $(PNR_UNIT_DIR)/synth.log 2>&1 || { tail -20 $(PNR_UNIT_DIR)/synth.log; exit 1; }
+	cd $(PNR_UNIT_DIR)/src && $(SYN_EXE) ref --top cup_$(UNIT) $(PNR_LIB_ARGS) \
+	  -o $(PNR_UNIT_DIR)/eq/in/ref.v --findings $(PNR_UNIT_DIR)/eq/in/ref.found -f $(RTL_F) \
+	  > $(PNR_UNIT_DIR)/eq/ref.log 2>&1 || { tail -20 $(PNR_UNIT_DIR)/eq/ref.log; exit 1; }
+	cd $(PNR_UNIT_DIR)/flow && $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
 	  DESIGN_CONFIG=$(CURDIR)/syn/config.mk UNIT=$(UNIT) \
-	  PNR_NETLIST=$(abspath $(PNR_DIR)/$(UNIT)/cup_$(UNIT).v) PNR_SYN_DIR=$(CURDIR)/syn \
-	  WORK_HOME=$(abspath $(PNR_DIR)/$(UNIT)/flow) OPENROAD_EXE=$(PNR_EXE) NUM_CORES=$(PNR_CORES) \
+	  PNR_NETLIST=$(PNR_UNIT_DIR)/cup_$(UNIT).v PNR_SYN_DIR=$(CURDIR)/syn \
+	  WORK_HOME=$(PNR_UNIT_DIR)/flow OPENROAD_EXE=$(PNR_EXE) NUM_CORES=$(PNR_CORES) \
 	  > ../flow.log 2>&1 || { tail -20 ../flow.log; exit 1; }
-	@date +%s > $(PNR_DIR)/$(UNIT)/layout_time
-	$(SYN_EXE) ref --top cup_$(UNIT) $(addprefix --lib ,$(PNR_SS_LIBS) $(PNR_MACRO_LIBS)) \
-	  -o $(PNR_DIR)/$(UNIT)/eq/in/ref.v --findings $(PNR_DIR)/$(UNIT)/eq/in/ref.found -f $(RTL_F) \
-	  > $(PNR_DIR)/$(UNIT)/eq/ref.log 2>&1 || { tail -20 $(PNR_DIR)/$(UNIT)/eq/ref.log; exit 1; }
-	cp $(PNR_DIR)/$(UNIT)/flow/results/asap7/$(UNIT)/base/6_final.v $(PNR_DIR)/$(UNIT)/eq/in/net.v
+	@date +%s > $(PNR_UNIT_DIR)/layout_time
+	cp $(PNR_UNIT_DIR)/flow/results/asap7/$(UNIT)/base/6_final.v $(PNR_UNIT_DIR)/eq/in/net.v
 	@{ echo "input_paths:"; \
 	  echo "  - ['in/ref.v', 'in/ref.v.boxes']"; \
 	  echo "  - ['in/net.v', 'in/ref.v.boxes']"; \
@@ -59,11 +69,28 @@ pnr-unit:
 	  echo "clock: [i_clk]"; \
 	  echo "hints: ['in/stages']"; \
 	  echo "budget_wall_s: $(PNR_EQ_WALL_S)"; \
-	  echo "report_json: eq_report.json"; } > $(PNR_DIR)/$(UNIT)/eq/job.yaml
-	@cd $(PNR_DIR)/$(UNIT)/eq && { $(EQ_EXE) --config job.yaml > eq.log 2>&1; echo $$? > eq.rc; }; \
+	  echo "report_json: eq_report.json"; } > $(PNR_UNIT_DIR)/eq/job.yaml
+	@cd $(PNR_UNIT_DIR)/eq && { $(EQ_EXE) --config job.yaml > eq.log 2>&1; echo $$? > eq.rc; }; \
 	  grep -h "Verdict" eq.log | tail -1
-	@date +%s > $(PNR_DIR)/$(UNIT)/end_time
+	@date +%s > $(PNR_UNIT_DIR)/end_time
 	$(PYTHON) syn/check_layout.py $(PNR_DIR)/$(UNIT)
+
+# Whether each routed unit still holds for the RTL of PNR_REV: the reference of
+# that RTL has to match, line for line, the one that the unit was proved against
+pnr-current:
+	@status=0; for unit in $(PNR_UNITS); do \
+	  dir=$(abspath $(PNR_DIR))/$$unit; \
+	  if [ ! -f $$dir/eq/in/ref.v ] || [ ! -f $$dir/rtl_commit ]; then echo "$$unit: no layout run"; status=1; continue; fi; \
+	  rm -rf $$dir/head; mkdir -p $$dir/head/src; \
+	  git archive $(PNR_REV) rtl | tar -x -C $$dir/head/src; \
+	  if ! ( cd $$dir/head/src && $(SYN_EXE) ref --top cup_$$unit $(PNR_LIB_ARGS) -o ../ref.v -f $(RTL_F) > ../ref.log 2>&1 ); then \
+	    echo "$$unit: no reference of $(PNR_REV)"; status=1; \
+	  elif cmp -s <(grep -v generated-by $$dir/eq/in/ref.v) <(grep -v generated-by $$dir/head/ref.v); then \
+	    echo "$$unit: current, run on $$(cut -c1-7 $$dir/rtl_commit)"; rm -rf $$dir/head; \
+	  else \
+	    echo "$$unit: RTL changed since $$(cut -c1-7 $$dir/rtl_commit)"; status=1; \
+	  fi; \
+	done; exit $$status
 
 # GATE-LEVEL NETLIST
 # The unit boundaries are kept so that the chain testbench finds its probes at the unit ports
