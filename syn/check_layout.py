@@ -52,6 +52,15 @@ def read_number(path):
     return int(path.read_text().split()[0])
 
 
+def read_commit(path):
+    if not path.is_file():
+        raise CheckError(f"missing file {path}")
+    words = path.read_text().split()
+    if len(words) != 1 or len(words[0]) != 40:
+        raise CheckError(f"{path} holds no commit")
+    return words[0]
+
+
 def check_unit(unit_dir):
     unit = unit_dir.name
     base = Path("asap7") / unit / "base"
@@ -66,12 +75,14 @@ def check_unit(unit_dir):
                        "finish__design__instance__count__macros"])
     slack, unrouted = read_corners(flow / "reports" / base / "6_corners.rpt")
     equivalence = read_number(unit_dir / "eq" / "eq.rc")
+    commit = read_commit(unit_dir / "rtl_commit")
     start = read_number(unit_dir / "start_time")
     layout_end = read_number(unit_dir / "layout_time")
     end = read_number(unit_dir / "end_time")
 
     figures = {
         "unit": unit,
+        "commit": commit[:7],
         "netlist_cells": floorplan["floorplan__design__instance__count__stdcell"],
         "cells": final["finish__design__instance__count__stdcell"],
         "macros": final["finish__design__instance__count__macros"],
@@ -106,7 +117,7 @@ def row(figures):
             wns, tns = slack[(corner, check)]
             parts.append(f"{wns:.0f}/{tns:.0f}")
     parts += [str(figures["drc"]), "yes" if figures["equivalent"] else "no",
-              f"{figures['total_min']:.0f}"]
+              f"{figures['total_min']:.0f}", figures["commit"]]
     return "  ".join(parts)
 
 
@@ -134,7 +145,7 @@ def main():
         else:
             print(f"PASS {unit_dir.name}")
     if args.summary and rows:
-        print("unit  netlist_cells  layout_cells  macros  area_um2  WC_setup  WC_hold  BC_setup  BC_hold  drc  equivalent  minutes")
+        print("unit  netlist_cells  layout_cells  macros  area_um2  WC_setup  WC_hold  BC_setup  BC_hold  drc  equivalent  minutes  rtl")
         print("\n".join(rows))
     return 1 if failed else 0
 
