@@ -2,6 +2,7 @@ rtl/pkg/cup_pkg.sv
 rtl/common/cup_sync.sv
 rtl/common/cup_fifo.sv
 rtl/common/cup_ram_sp.sv
+-f rtl/common/cup_common.f
 -f rtl/regs/cup_regs.f
 -f rtl/switch/cup_switch.f
 -f rtl/acq/cup_acq.f

@@ -2,6 +2,5 @@ rtl/loops/cup_loops_add.sv
 rtl/loops/cup_loops_snr.sv
 rtl/loops/cup_loops_gear.sv
 rtl/loops/cup_loops_lock.sv
-rtl/loops/cup_loops_div.sv
 rtl/loops/cup_loops_offset.sv
 rtl/loops/cup_loops.sv

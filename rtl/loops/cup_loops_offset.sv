@@ -225,18 +225,18 @@ module cup_loops_offset
     endcase
   end
 
-  cup_loops_div #(
-      .NUM_W(MAG_W),
-      .DEN_W(RECORDS_W)
+  cup_div #(
+      .DIVIDEND_W(MAG_W),
+      .DIVISOR_W (RECORDS_W)
   ) u_div (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_abort(job_abort),
-      .i_start(div_start),
-      .i_num  (job_value_r[MAG_W-1:0]),
-      .i_den  (job_count_r),
-      .o_done (div_done),
-      .o_quo  (div_quo)
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_abort   (job_abort),
+      .i_start   (div_start),
+      .i_dividend(job_value_r[MAG_W-1:0]),
+      .i_divisor (job_count_r),
+      .o_done    (div_done),
+      .o_quotient(div_quo)
   );
 
   assign offset_load = (job_r == JOB_WRAP) && (job_value_r <= HALF) && (job_value_r >= -HALF);

@@ -1,9 +1,9 @@
 [gold]
-read_slang -D SYNTHESIS --dir-prefix gold/ gold/rtl/pkg/cup_pkg.sv -f gold/rtl/loops/cup_loops.f --top cup_loops
+read_slang -D SYNTHESIS --dir-prefix gold/ gold/rtl/pkg/cup_pkg.sv -f gold/rtl/common/cup_common.f -f gold/rtl/loops/cup_loops.f --top cup_loops
 prep -top cup_loops
 
 [gate]
-read_slang -D SYNTHESIS --dir-prefix gate/ gate/rtl/pkg/cup_pkg.sv -f gate/rtl/loops/cup_loops.f --top cup_loops
+read_slang -D SYNTHESIS --dir-prefix gate/ gate/rtl/pkg/cup_pkg.sv -f gate/rtl/common/cup_common.f -f gate/rtl/loops/cup_loops.f --top cup_loops
 prep -top cup_loops
 
 [match *]

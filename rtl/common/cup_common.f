@@ -1,0 +1,1 @@
+rtl/common/cup_div.sv
