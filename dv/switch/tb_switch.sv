@@ -133,6 +133,16 @@ module tb_switch;
   int unsigned       count_reset_discard;
   int unsigned       count_resets;
   int unsigned       count_loads;
+  tstamp_t           last_mark_t;
+
+  // OUTPUT HISTORY
+  // Directed cases read the outputs of a given cycle after the fact
+  longint            cycle_number;
+  bit                record_on;
+  sw_ev_t            ev_at                [longint];
+  sw_status_t        status_at            [longint];
+  logic              mark_at              [longint];
+  tstamp_t           t_at                 [longint];
 
   function automatic longint signed_diff(tstamp_t a, tstamp_t b);
     return longint'(a - b);
@@ -447,7 +457,10 @@ module tb_switch;
                ));
 
       // scenario counts
-      if (mark) count_marks++;
+      if (mark) begin
+        count_marks++;
+        last_mark_t = t;
+      end
       if (ev.applied && sw_load) count_applied_sat++;
       if (ev.rejected) begin
         count_reject_reason[ev.reject_reason]++;
@@ -461,6 +474,17 @@ module tb_switch;
       if (anchor) count_anchor++;
       if (ev.lock_lost) count_lock_lost++;
       if (ev.holdover_timeout) count_timeout++;
+    end
+  end
+
+  always @(posedge clk) cycle_number <= cycle_number + 1;
+
+  always @(negedge clk) begin
+    if (record_on) begin
+      ev_at[cycle_number]     = ev;
+      status_at[cycle_number] = status;
+      mark_at[cycle_number]   = mark;
+      t_at[cycle_number]      = t;
     end
   end
 
@@ -1049,6 +1073,279 @@ module tb_switch;
     end
   endtask
 
+  // ARMS AROUND AN EPOCH LOAD
+  // Load T with value in cycle L and pulse an ARM in command cycle L + offset
+  // (-3 to 2, any other offset arms nothing). The switch time is lead units
+  // after the loaded T, or after T of the write cycle (the cycle before the
+  // command) with from_write set. Returns in cycle L + 3.
+  task automatic load_around_arm(tstamp_t value, int offset, bit from_write, longint lead,
+                                 bit satellite, output tstamp_t when, output longint load_cycle);
+    tstamp_t t_previous;
+    tstamp_t t_current;
+    load_cycle = cycle_number + 4;
+    load_t = value;
+    t_previous = t;
+    for (int c = -4; c <= 2; c++) begin
+      load_ahead = c >= -3 && c <= -1;
+      load_now   = c == 0;
+      if (c == 0) t = value;
+      t_current = t;
+      if (c == offset) begin
+        when = (from_write ? t_previous : value) + tstamp_t'(lead);
+        arm(when, satellite);
+      end else tick();
+      t_previous = t_current;
+    end
+    load_now = 1'b0;
+  endtask
+
+  task automatic expect_quiet(longint at, string what);
+    sw_ev_t seen = ev_at[at];
+    expect_true(!seen.rejected && !seen.applied && !seen.discarded, $sformatf(
+                "%s: event %p", what, seen));
+  endtask
+
+  task automatic expect_rejection(longint at, logic [2:0] reason, logic [SW_ENTRIES-1:0] mask,
+                                  logic [SW_ENTRIES-1:0] discard, string what);
+    sw_ev_t seen = ev_at[at];
+    bit     discard_right = seen.discarded == (discard != 0) &&
+        (discard == 0 || seen.discard_mask == discard);
+    expect_true(
+        seen.rejected && seen.reject_reason == reason && seen.reject_mask == mask && discard_right,
+        $sformatf(
+        "%s: event %p, expected reasons %b mask %b discarded %b", what, seen, reason, mask, discard
+        ));
+  endtask
+
+  // LAST fields and counts of a recorded cycle
+  task automatic expect_status(longint at, logic [SW_ENTRIES-1:0] armed, logic rejected, logic late,
+                               int unsigned rejected_count, string what);
+    sw_status_t seen = status_at[at];
+    expect_true(
+        seen.armed == armed && seen.last_rejected == rejected && seen.last_late == late &&
+                    !seen.last_conflict && seen.rejected_count == rejected_count,
+        $sformatf(
+        "%s: status %p, expected armed %b rejected %b late %b, %0d rejected",
+        what,
+        seen,
+        armed,
+        rejected,
+        late,
+        rejected_count
+        ));
+  endtask
+
+  // An accepted switch applies on the sample of its time and on no other
+  task automatic expect_applied_on(tstamp_t when, string what);
+    int unsigned applied_before = status.applied_count;
+    wait_marks(1, MIN_LEAD + 100);
+    expect_true(last_mark_t == when, $sformatf(
+                "%s: marked at T %h, expected %h", what, last_mark_t, when));
+    tick(2);
+    settle();
+    expect_true(status.applied_count == applied_before + 1 && status.armed == '0, $sformatf(
+                "%s: %0d applied", what, status.applied_count));
+  endtask
+
+  // A rejected switch never marks, also after its time has passed
+  task automatic expect_never_applied(tstamp_t when, string what);
+    int unsigned marks_before = count_marks;
+    while (signed_diff(t, when + 10 * SAMPLE) < 0) tick();
+    expect_true(count_marks == marks_before, $sformatf("%s: applied after its rejection", what));
+  endtask
+
+  task automatic next_round();
+    clear_all();
+    tick(2);
+  endtask
+
+  task automatic run_load_window();
+    tstamp_t     value;
+    tstamp_t     when;
+    tstamp_t     older;
+    longint      load_cycle;
+    sw_ev_t      seen;
+    int unsigned rejected;
+    enable    = 1'b1;
+    steer     = STEER_NOMINAL;
+    record_on = 1'b1;
+    tick(4);
+
+    // ARM written one cycle before the load, one unit short of the loaded T's lead
+    rejected = status.rejected_count;
+    value = t + 8 * FRAME_Q;
+    load_around_arm(value, 0, 1'b0, longint'(LEAD_Q) - 1, 1'b1, when, load_cycle);
+    tick(3);
+    settle();
+    expect_quiet(load_cycle + 1, "nothing behind the load");
+    expect_rejection(load_cycle + 2, 3'b001, '0, '0,
+                     "ARM written one cycle before the load, short of the loaded T");
+    expect_status(load_cycle + 2, '0, 1'b1, 1'b1, rejected + 1,
+                  "ARM written one cycle before the load, short of the loaded T");
+    expect_never_applied(when, "ARM written one cycle before the load");
+
+    // the same write exactly at the lead from the loaded T
+    next_round();
+    value = t + 8 * FRAME_Q;
+    load_around_arm(value, 0, 1'b0, longint'(LEAD_Q), 1'b0, when, load_cycle);
+    tick(3);
+    settle();
+    expect_quiet(load_cycle + 2, "ARM written one cycle before the load at the exact lead");
+    expect_status(load_cycle + 2, 4'b0001, 1'b0, 1'b0, rejected + 1,
+                  "ARM written one cycle before the load at the exact lead");
+    expect_applied_on(when, "ARM written one cycle before the load at the exact lead");
+
+    // ARM written in the load cycle, against the new T: forward, one unit short
+    next_round();
+    rejected = status.rejected_count;
+    value = t + 8 * FRAME_Q;
+    load_around_arm(value, 1, 1'b1, longint'(LEAD_Q) - 1, 1'b0, when, load_cycle);
+    tick(3);
+    settle();
+    expect_true(when == value + LEAD_Q - 1, "ARM in the load cycle measures from the loaded T");
+    expect_quiet(load_cycle + 2, "before the judgement of an ARM written in the load cycle");
+    expect_rejection(load_cycle + 3, 3'b001, '0, '0,
+                     "ARM written in the load cycle, one unit short");
+    expect_status(load_cycle + 3, '0, 1'b1, 1'b1, rejected + 1,
+                  "ARM written in the load cycle, one unit short");
+
+    // backward, at the exact lead from the new T and behind the old one
+    next_round();
+    value = t - 4 * LEAD_Q;
+    load_around_arm(value, 1, 1'b1, longint'(LEAD_Q), 1'b1, when, load_cycle);
+    tick(3);
+    settle();
+    expect_quiet(load_cycle + 3, "ARM written in the load cycle of a backward load");
+    expect_status(load_cycle + 3, 4'b0001, 1'b0, 1'b0, rejected + 1,
+                  "ARM written in the load cycle of a backward load");
+    expect_applied_on(when, "ARM written in the load cycle of a backward load");
+
+    // ARM written one cycle after the load: forward one unit short, backward exact
+    next_round();
+    value = t + 8 * FRAME_Q;
+    load_around_arm(value, 2, 1'b1, longint'(LEAD_Q) - 1, 1'b1, when, load_cycle);
+    tick(3);
+    settle();
+    expect_true(when == value + SAMPLE + LEAD_Q - 1, "ARM after the load measures from the new T");
+    expect_quiet(load_cycle + 3, "before the judgement of an ARM written after the load");
+    expect_rejection(load_cycle + 4, 3'b001, '0, '0,
+                     "ARM written one cycle after the load, one unit short");
+    expect_status(load_cycle + 4, '0, 1'b1, 1'b1, rejected + 2,
+                  "ARM written one cycle after the load, one unit short");
+    next_round();
+    value = t - 4 * LEAD_Q;
+    load_around_arm(value, 2, 1'b1, longint'(LEAD_Q), 1'b0, when, load_cycle);
+    tick(3);
+    settle();
+    expect_status(load_cycle + 4, 4'b0001, 1'b0, 1'b0, rejected + 2,
+                  "ARM written one cycle after a backward load at the exact lead");
+    expect_applied_on(when, "ARM written one cycle after a backward load at the exact lead");
+
+    // an older entry that leads the loaded T by less than the lead stays
+    next_round();
+    rejected = status.rejected_count;
+    value = t + 8 * FRAME_Q;
+    arm(value + 1000 * SAMPLE, 1'b1);
+    tick(4);
+    load_around_arm(value, 99, 1'b0, 0, 1'b0, when, load_cycle);
+    tick(3);
+    settle();
+    expect_quiet(load_cycle + 1, "older entry short of the loaded T's lead");
+    expect_status(load_cycle + 1, 4'b0001, 1'b0, 1'b0, rejected,
+                  "older entry short of the loaded T's lead");
+    expect_applied_on(value + 1000 * SAMPLE, "older entry short of the loaded T's lead");
+    expect_true(sw_load && sw_seg.start == value + 1000 * SAMPLE,
+                "older satellite entry loads its segment");
+
+    // entries filled just before the load and short of the loaded T's lead
+    // are rejected at the load, and the LAST fields keep the accepted ARM
+    next_round();
+    value = t + 8 * FRAME_Q;
+    load_around_arm(value, -3, 1'b0, 1000 * longint'(SAMPLE), 1'b1, when, load_cycle);
+    tick(3);
+    settle();
+    expect_quiet(load_cycle - 1, "ARM written four cycles before the load");
+    expect_status(load_cycle - 1, 4'b0001, 1'b0, 1'b0, rejected,
+                  "ARM written four cycles before the load");
+    expect_rejection(load_cycle + 1, 3'b001, 4'b0001, 4'b0001,
+                     "entry of an ARM written four cycles before the load");
+    expect_status(load_cycle + 1, '0, 1'b0, 1'b0, rejected + 1,
+                  "entry of an ARM written four cycles before the load");
+    expect_never_applied(when, "entry of an ARM written four cycles before the load");
+    next_round();
+    value = t + 8 * FRAME_Q;
+    load_around_arm(value, -2, 1'b0, longint'(LEAD_Q) - 1, 1'b0, when, load_cycle);
+    tick(3);
+    settle();
+    expect_quiet(load_cycle, "ARM written three cycles before the load");
+    expect_status(load_cycle, 4'b0001, 1'b0, 1'b0, rejected + 1,
+                  "ARM written three cycles before the load");
+    expect_rejection(load_cycle + 1, 3'b001, 4'b0001, '0,
+                     "entry one unit short of the loaded T's lead");
+    expect_status(load_cycle + 1, '0, 1'b0, 1'b0, rejected + 2,
+                  "entry one unit short of the loaded T's lead");
+    next_round();
+    value = t + 8 * FRAME_Q;
+    load_around_arm(value, -2, 1'b0, longint'(LEAD_Q), 1'b1, when, load_cycle);
+    tick(3);
+    settle();
+    expect_quiet(load_cycle + 1, "entry exactly at the loaded T's lead");
+    expect_status(load_cycle + 1, 4'b0001, 1'b0, 1'b0, rejected + 2,
+                  "entry exactly at the loaded T's lead");
+    expect_applied_on(when, "entry exactly at the loaded T's lead");
+
+    // an older entry exactly on the loaded T applies in the load cycle
+    next_round();
+    rejected = status.rejected_count;
+    value = t + 8 * FRAME_Q;
+    arm(value, 1'b1);
+    tick(4);
+    load_around_arm(value, 99, 1'b0, 0, 1'b0, when, load_cycle);
+    tick(3);
+    settle();
+    expect_true(
+        mark_at[load_cycle] && t_at[load_cycle] == value, $sformatf(
+        "older entry on the loaded T: mark %b at T %h", mark_at[load_cycle], t_at[load_cycle]));
+    expect_true(!mark_at[load_cycle-1] && !mark_at[load_cycle+1],
+                "older entry on the loaded T marked once");
+    seen = ev_at[load_cycle+1];
+    expect_true(seen.applied && seen.applied_index == 0 && !seen.rejected, $sformatf(
+                "older entry on the loaded T: event %p", seen));
+    expect_status(load_cycle + 1, '0, 1'b0, 1'b0, rejected, "older entry on the loaded T applied");
+    expect_true(sw_load && sw_seg.start == value, "older entry on the loaded T loads its segment");
+
+    // an ARM exactly on the loaded T judged in the load cycle shares the
+    // load's event with an older entry behind the new T
+    next_round();
+    value = t + 8 * FRAME_Q;
+    older = value - 2 * FRAME_Q;
+    arm(older, 1'b1);
+    tick(4);
+    load_around_arm(value, -1, 1'b0, 0, 1'b0, when, load_cycle);
+    tick(3);
+    settle();
+    expect_rejection(load_cycle + 1, 3'b001, 4'b0001, 4'b0001,
+                     "ARM on the loaded T written two cycles before the load");
+    expect_status(load_cycle + 1, '0, 1'b1, 1'b1, rejected + 2,
+                  "ARM on the loaded T written two cycles before the load");
+    expect_quiet(load_cycle + 2, "after the shared event");
+    expect_true(!mark_at[load_cycle], "ARM on the loaded T never marks");
+
+    // and judged after the load it is rejected by itself
+    next_round();
+    value = t + 8 * FRAME_Q;
+    load_around_arm(value, 0, 1'b0, 0, 1'b1, when, load_cycle);
+    tick(3);
+    settle();
+    expect_quiet(load_cycle + 1, "load without entries");
+    expect_rejection(load_cycle + 2, 3'b001, '0, '0,
+                     "ARM on the loaded T written one cycle before the load");
+    expect_status(load_cycle + 2, '0, 1'b1, 1'b1, rejected + 3,
+                  "ARM on the loaded T written one cycle before the load");
+    expect_true(!mark_at[load_cycle], "ARM on the loaded T never marks");
+    record_on = 1'b0;
+  endtask
+
   task automatic switch_in(mode_e wanted);
     arm(t + LEAD_Q + tstamp_t'($urandom_range(0, 32'hffff_ffff)), 1'($urandom));
     wait_marks(1, MIN_LEAD);
@@ -1386,6 +1683,9 @@ module tb_switch;
     count_reset_discard = 0;
     count_resets = 0;
     count_loads = 0;
+    cycle_number = 0;
+    record_on = 1'b0;
+    last_mark_t = '0;
     count_mode_change = 0;
     count_anchor = 0;
     count_lock_lost = 0;
@@ -1433,6 +1733,7 @@ module tb_switch;
       "epoch_load": run_epoch_load();
       "load_fill": run_load_fill(1'b0);
       "load_arm": run_load_fill(1'b1);
+      "load_window": run_load_window();
       "modes": run_modes();
       "reset": run_reset();
       "random": run_random(20_000_000, 1'b0);

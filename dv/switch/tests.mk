@@ -1,7 +1,7 @@
 SWITCH_SIM = $(call sim_run,dv/switch/tb_switch.f,tb_switch,$(1),+case=$(2) $(call sim_random_start,$(1),cup_switch))
 
 SWITCH_TESTS := switch_bypass_modes switch_arm_lead switch_table_full switch_conflict \
-	switch_cancel switch_steer switch_jump switch_epoch_load switch_load_fill switch_load_arm switch_modes \
+	switch_cancel switch_steer switch_jump switch_epoch_load switch_load_fill switch_load_arm switch_load_window switch_modes \
 	switch_reset switch_random switch_random_load
 
 TESTS += $(SWITCH_TESTS)
@@ -35,6 +35,9 @@ switch_load_fill:
 
 switch_load_arm:
 	$(call run_test,switch_load_arm,$(call SWITCH_SIM,31,load_arm))
+
+switch_load_window:
+	$(call run_test,switch_load_window,$(call SWITCH_SIM,33,load_window))
 
 switch_modes:
 	$(call run_test,switch_modes,$(call SWITCH_SIM,17,modes))
