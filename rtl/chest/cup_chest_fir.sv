@@ -24,7 +24,7 @@ module cup_chest_fir
 );
 
   localparam int unsigned BASE_W = $clog2(SR_DEPTH);
-  localparam int unsigned STAGES = 12;
+  localparam int unsigned STAGES = 14;
 
   logic [STAGES-1:0] valid_r;
   logic [ACTIVE_W-1:0] a_pipe_r[STAGES];
@@ -113,9 +113,52 @@ module cup_chest_fir
       .o_row     (coef_row)
   );
 
+  // PARTIAL PRODUCTS
+  // Each 16x16 product is taken as two 16x8 halves of the coefficient and
+  // joined in the next stage, because one stage cannot hold the whole product
+  // with the load that the taps and coefficients carry.
+  localparam int unsigned HALF_W = 8;
+  localparam int unsigned PART_W = 16 + HALF_W + 1;
+
+  typedef logic signed [PART_W-1:0] part_t;
+
+  function automatic part_t part_low(logic [15:0] sample, logic [15:0] coef);
+    return part_t'($signed(sample)) * part_t'($signed({1'b0, coef[HALF_W-1:0]}));
+  endfunction
+
+  function automatic part_t part_high(logic [15:0] sample, logic [15:0] coef);
+    return part_t'($signed(sample)) * part_t'($signed(coef[15:HALF_W]));
+  endfunction
+
+  part_t rr_part_low_r [WIENER_TAPS];
+  part_t rr_part_high_r[WIENER_TAPS];
+  part_t ii_part_low_r [WIENER_TAPS];
+  part_t ii_part_high_r[WIENER_TAPS];
+  part_t ri_part_low_r [WIENER_TAPS];
+  part_t ri_part_high_r[WIENER_TAPS];
+  part_t ir_part_low_r [WIENER_TAPS];
+  part_t ir_part_high_r[WIENER_TAPS];
+
+  always_ff @(posedge i_clk) begin
+    for (int tap = 0; tap < WIENER_TAPS; tap++) begin
+      rr_part_low_r[tap]  <= part_low(taps_r[tap][15:0], coef_row[tap][15:0]);
+      rr_part_high_r[tap] <= part_high(taps_r[tap][15:0], coef_row[tap][15:0]);
+      ii_part_low_r[tap]  <= part_low(taps_r[tap][31:16], coef_row[tap][31:16]);
+      ii_part_high_r[tap] <= part_high(taps_r[tap][31:16], coef_row[tap][31:16]);
+      ri_part_low_r[tap]  <= part_low(taps_r[tap][15:0], coef_row[tap][31:16]);
+      ri_part_high_r[tap] <= part_high(taps_r[tap][15:0], coef_row[tap][31:16]);
+      ir_part_low_r[tap]  <= part_low(taps_r[tap][31:16], coef_row[tap][15:0]);
+      ir_part_high_r[tap] <= part_high(taps_r[tap][31:16], coef_row[tap][15:0]);
+    end
+  end
+
   // PRODUCTS
   // The rounding half of h joins the first tap's products, where it costs no add.
   localparam logic signed [31:0] H_ROUND = 32'sd1 <<< (COEF_FRAC - 1);
+
+  function automatic logic signed [31:0] join_parts(part_t low, part_t high, logic round);
+    return (32'(high) <<< HALF_W) + 32'(low) + (round ? H_ROUND : 32'sd0);
+  endfunction
 
   logic signed [31:0] prod_rr_r[WIENER_TAPS];
   logic signed [31:0] prod_ii_r[WIENER_TAPS];
@@ -124,18 +167,10 @@ module cup_chest_fir
 
   always_ff @(posedge i_clk) begin
     for (int tap = 0; tap < WIENER_TAPS; tap++) begin
-      prod_rr_r[tap] <= $signed(
-          taps_r[tap][15:0]
-      ) * $signed(
-          coef_row[tap][15:0]
-      ) + (tap == 0 ? H_ROUND : 32'sd0);
-      prod_ii_r[tap] <= $signed(taps_r[tap][31:16]) * $signed(coef_row[tap][31:16]);
-      prod_ri_r[tap] <= $signed(
-          taps_r[tap][15:0]
-      ) * $signed(
-          coef_row[tap][31:16]
-      ) + (tap == 0 ? H_ROUND : 32'sd0);
-      prod_ir_r[tap] <= $signed(taps_r[tap][31:16]) * $signed(coef_row[tap][15:0]);
+      prod_rr_r[tap] <= join_parts(rr_part_low_r[tap], rr_part_high_r[tap], tap == 0);
+      prod_ii_r[tap] <= join_parts(ii_part_low_r[tap], ii_part_high_r[tap], 1'b0);
+      prod_ri_r[tap] <= join_parts(ri_part_low_r[tap], ri_part_high_r[tap], tap == 0);
+      prod_ir_r[tap] <= join_parts(ir_part_low_r[tap], ir_part_high_r[tap], 1'b0);
     end
   end
 
@@ -240,8 +275,23 @@ module cup_chest_fir
   endfunction
 
   // COMMON PHASE
+  // Each factor of the phase loads two multipliers from two registers. The
+  // second copy is taken one stage behind the first, so synthesis cannot join
+  // them. The factors are steady through a pass.
   sample_t h_re_r;
   sample_t h_im_r;
+  logic signed [TRIG_W-1:0] cos_r;
+  logic signed [TRIG_W-1:0] sin_r;
+  logic signed [TRIG_W-1:0] cos_late_r;
+  logic signed [TRIG_W-1:0] sin_late_r;
+  part_t rc_part_low_r;
+  part_t rc_part_high_r;
+  part_t is_part_low_r;
+  part_t is_part_high_r;
+  part_t rs_part_low_r;
+  part_t rs_part_high_r;
+  part_t ic_part_low_r;
+  part_t ic_part_high_r;
   logic signed [31:0] g_rc_r;
   logic signed [31:0] g_is_r;
   logic signed [31:0] g_rs_r;
@@ -250,18 +300,33 @@ module cup_chest_fir
   logic signed [47:0] g_im_r;
 
   always_ff @(posedge i_clk) begin
+    cos_r <= i_cos;
+    sin_r <= i_sin;
+    cos_late_r <= cos_r;
+    sin_late_r <= sin_r;
+  end
+
+  always_ff @(posedge i_clk) begin
     h_re_r <= shift_sat16(sum_high_re_r, sum_low_re_r);
     h_im_r <= shift_sat16(sum_high_im_r, sum_low_im_r);
-    g_rc_r <= h_re_r * i_cos;
-    g_is_r <= h_im_r * i_sin;
-    g_rs_r <= h_re_r * i_sin;
-    g_ic_r <= h_im_r * i_cos;
-    g_re_r <= 48'(g_rc_r) - 48'(g_is_r);
-    g_im_r <= 48'(g_rs_r) + 48'(g_ic_r);
+    rc_part_low_r <= part_low(h_re_r, cos_r);
+    rc_part_high_r <= part_high(h_re_r, cos_r);
+    is_part_low_r <= part_low(h_im_r, sin_r);
+    is_part_high_r <= part_high(h_im_r, sin_r);
+    rs_part_low_r <= part_low(h_re_r, sin_late_r);
+    rs_part_high_r <= part_high(h_re_r, sin_late_r);
+    ic_part_low_r <= part_low(h_im_r, cos_late_r);
+    ic_part_high_r <= part_high(h_im_r, cos_late_r);
+    g_rc_r <= join_parts(rc_part_low_r, rc_part_high_r, 1'b0);
+    g_is_r <= join_parts(is_part_low_r, is_part_high_r, 1'b0);
+    g_rs_r <= join_parts(rs_part_low_r, rs_part_high_r, 1'b0);
+    g_ic_r <= join_parts(ic_part_low_r, ic_part_high_r, 1'b0);
+    g_re_r <= 48'(g_rc_r) - 48'(g_is_r) + round_half_r;
+    g_im_r <= 48'(g_rs_r) + 48'(g_ic_r) + round_half_r;
   end
 
   // COMB-FORMAT COPY
-  localparam int unsigned COMB_DELAY = 3;
+  localparam int unsigned COMB_DELAY = 4;
   cplx16_t comb_h_r[COMB_DELAY];
 
   always_ff @(posedge i_clk) begin
@@ -274,12 +339,27 @@ module cup_chest_fir
   assign o_h_comb = comb_h_r[COMB_DELAY-1];
 
   // SCALE TO THE SYMBOL
+  // The rounding half joins the sums above, so the last stage only shifts and
+  // saturates. The result equals round_sat16 of the plain sum.
   logic [4:0] out_shift_r;
+  logic signed [47:0] round_half_r;
+
+  function automatic sample_t shift_sat48(logic signed [47:0] value, logic [4:0] amount);
+    logic signed [47:0] shifted;
+    shifted = value >>> amount;
+    if (shifted > 48'sd32767) begin
+      return 16'sd32767;
+    end else if (shifted < -48'sd32767) begin
+      return -16'sd32767;
+    end
+    return sample_t'(shifted);
+  endfunction
 
   always_ff @(posedge i_clk) begin
     out_shift_r <= 5'(6'sd14 + 6'(COMB_FRAC) + 6'(i_diff));
-    o_h.i <= round_sat16(g_re_r, out_shift_r);
-    o_h.q <= round_sat16(g_im_r, out_shift_r);
+    round_half_r <= (out_shift_r == '0) ? '0 : 48'sd1 <<< (out_shift_r - 5'd1);
+    o_h.i <= shift_sat48(g_re_r, out_shift_r);
+    o_h.q <= shift_sat48(g_im_r, out_shift_r);
   end
 
   // VALID PIPE

@@ -35,7 +35,7 @@ module cup_chest_pass
     output logic o_bank_done
 );
 
-  localparam int unsigned PIPE = 41;  // read issue to FIR output
+  localparam int unsigned PIPE = 43;  // read issue to FIR output
   localparam int unsigned LS_STAGE = 5;  // new comb value ready
   localparam int unsigned FIR_STAGE = 29;  // output front enters the FIR
   localparam int unsigned PRE_STAGE = 31;  // preamble comb write
