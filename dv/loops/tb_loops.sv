@@ -321,7 +321,7 @@ module tb_loops;
     frame = int'(r.frame);
     if (r.found && m_records.exists(frame)) begin
       mean = m_sum[frame] / longint'(m_records[frame]);
-      m_offset = wrap_offset(mean - longint'(r.first_path) + (longint'(r.backoff) <<< 16));
+      m_offset = wrap_offset(mean - longint'(r.mean_path) + (longint'(r.backoff) <<< 16));
       offset_ready = cycle + 80;
     end
     if (m_records.exists(frame)) begin
@@ -603,7 +603,9 @@ module tb_loops;
     r.outside = outside_next;
     r.count = 8'(path_count[frame]);
     r.backoff = BACKOFF_W'(backoff);
-    r.first_path = 32'($rtoi($floor(path * 65536.0 + 0.5)));
+    r.mean_path = 32'($rtoi($floor(path * 65536.0 + 0.5)));
+    // the line's first path differs, so an update from the wrong field shows
+    r.first_path = r.mean_path + 32'sd32768;
     path_sum.delete(frame);
     path_count.delete(frame);
     outside_next = 0;

@@ -17,6 +17,7 @@ LAST_TOL = 1e-3
 POWER_TOL = 0.005
 THRESHOLD_SPREAD = 0.005
 BIAS_LIMIT = 1.0 / 64
+LINE_LIMIT = 1.0 / 64  # offset of a noiseless drift line against its first path
 DC_TOL = 1.5  # LSB of the transform input
 PASS = 3200
 ACTIVE = np.concatenate([np.arange(-1600, 0), np.arange(1, 1601)])
@@ -33,7 +34,7 @@ def comb_of(values):
 
 class Frame:
     def __init__(self):
-        self.profiles = []  # (h mapping, backoff, correction)
+        self.profiles = []  # (h mapping, backoff, symbol, loop terms (u, n, c))
 
 
 def expected_results(stim):
@@ -93,8 +94,7 @@ def expected_results(stim):
             index += PASS
             if refresh and valid:
                 d_s, d_0, r_s, n_s = snapshots.get(symbol, (0.0, 0.0, 0.0, 0))
-                correction = pm.correction(d_s, d_0, r_s, n_s)
-                frame.profiles.append((comb_of(values), backoff[gen], correction))
+                frame.profiles.append((comb_of(values), backoff[gen], symbol, pm.terms(d_s, d_0, r_s, n_s)))
             # a commit inside a pass closes the frame with that pass in it
             if pending_commit is not None:
                 results.append((pending_commit - 1, frame, code))
@@ -106,22 +106,14 @@ def expected_results(stim):
 
 
 def predict(frame, code):
-    if not frame.profiles:
-        return dict(found=False, count=0)
-    accumulated = np.zeros(pm.POINTS)
-    weights, corrections = [], []
-    for h, backoff, correction in frame.profiles:
-        p = pm.powers(pm.entries(h, backoff))
-        accumulated += p
-        weights.append(pm.weight(p))
-        corrections.append(correction)
-    backoff = frame.profiles[-1][1]
-    result = pm.evaluate(accumulated, code)
-    result["count"] = len(frame.profiles)
-    result["backoff"] = backoff
-    if result["found"]:
-        result["offset"] = pm.frame_offset(result["first_path"], backoff, weights, corrections)
-    return result
+    groups = [pm.Group(), pm.Group()]
+    for h, backoff, symbol, terms in frame.profiles:
+        group = pm.group_of(symbol)
+        if group is None:
+            raise ValueError(f"profile of symbol {symbol} belongs to no group")
+        groups[group].add(pm.powers(pm.entries(h, backoff)), *terms)
+    backoff = frame.profiles[-1][1] if frame.profiles else 0
+    return pm.frame_result(groups[0], groups[1], backoff, code)
 
 
 def parse(out):
@@ -132,8 +124,8 @@ def parse(out):
             values = [int(v) for v in fields[1:]]
             results.append(dict(frame=values[0], found=bool(values[1]), outside=bool(values[2]),
                                 count=values[3], backoff=values[4], first_path=values[5] / Q16,
-                                last_tap=values[6] / Q16, kept_power=values[7], offset=values[8] / Q16,
-                                cycle=values[9]))
+                                mean_path=values[6] / Q16, last_tap=values[7] / Q16, kept_power=values[8],
+                                offset=values[9] / Q16, cycle=values[10]))
     return results
 
 
@@ -161,7 +153,8 @@ def main():
             errors.append(f"{tag}: found {rtl['found']}, expected {model['found']}")
             continue
         if not model["found"]:
-            if rtl["outside"] or rtl["first_path"] or rtl["offset"] or rtl["kept_power"]:
+            if rtl["outside"] or rtl["first_path"] or rtl["mean_path"] or rtl["offset"] or rtl["kept_power"] \
+                    or rtl["last_tap"]:
                 errors.append(f"{tag}: fields not zero without an arrival")
             report.append(f"{tag}: count {rtl['count']}, no arrival")
             continue
@@ -170,6 +163,7 @@ def main():
         if rtl["outside"] != model["outside"]:
             errors.append(f"{tag}: outside {rtl['outside']}, expected {model['outside']}")
         first_error = rtl["first_path"] - model["first_path"]
+        mean_error = rtl["mean_path"] - model["mean_path"]
         offset_error = rtl["offset"] - model["offset"]
         last_error = rtl["last_tap"] - model["last_tap"]
         # A tap within rounding of the threshold may go either way, so the
@@ -182,16 +176,33 @@ def main():
         power_inside = low * (1 - POWER_TOL) <= rtl["kept_power"] <= high * (1 + POWER_TOL)
         if abs(first_error) > DELAY_TOL:
             errors.append(f"{tag}: first path {rtl['first_path']:.5f}, model {model['first_path']:.5f}")
+        if abs(mean_error) > DELAY_TOL:
+            errors.append(f"{tag}: mean path {rtl['mean_path']:.5f}, model {model['mean_path']:.5f}")
         if abs(offset_error) > DELAY_TOL:
             errors.append(f"{tag}: offset {rtl['offset']:.5f}, model {model['offset']:.5f}")
         if abs(last_error) > LAST_TOL:
             errors.append(f"{tag}: last tap {rtl['last_tap']:.5f}, model {model['last_tap']:.5f}")
         if not power_inside:
             errors.append(f"{tag}: kept power {rtl['kept_power']}, model {power_model:.1f}")
-        report.append(f"{tag}: count {rtl['count']}, d1 {rtl['first_path']:.5f} ({first_error:+.5f}), "
+        groups = ("E" if model["groups"][0]["found"] else "-") + ("L" if model["groups"][1]["found"] else "-")
+        report.append(f"{tag}: count {rtl['count']}, groups {groups}, {'line' if model['line'] else 'rate'}, "
+                      f"o {rtl['first_path']:.5f} ({first_error:+.5f}), d_m {rtl['mean_path']:.5f} "
+                      f"({mean_error:+.5f}), "
                       f"offset {rtl['offset']:.5f} ({offset_error:+.5f}), last {rtl['last_tap']:.4f}, "
                       f"kept power {rtl['kept_power']} ({power_error:+.4f}), outside {int(rtl['outside'])}, "
                       f"cycle {rtl['cycle']}")
+
+        # the line's choice, and a noiseless line against the path it was drawn from
+        lines = meta.get("line", [])
+        if 0 < frame_no <= len(lines) and bool(lines[frame_no - 1]) != model["line"]:
+            errors.append(f"{tag}: the model takes the {'line' if model['line'] else 'rate state'}, "
+                          f"the case was drawn for the other")
+        line_truth = meta.get("line_truth", [])
+        if 0 < frame_no <= len(line_truth) and line_truth[frame_no - 1] is not None:
+            miss = rtl["offset"] - line_truth[frame_no - 1]
+            report.append(f"{tag}: line first path {line_truth[frame_no - 1]:.5f}, miss {miss:+.5f}")
+            if abs(miss) > LINE_LIMIT:
+                errors.append(f"{tag}: offset {rtl['offset']:.5f} misses the line's first path by {miss:+.5f}")
 
         # bias of one path against the noiseless truth
         if "truth" in meta and 0 < frame_no <= len(meta["truth"]):
@@ -209,7 +220,7 @@ def main():
         profiles = [p for _, frame, _ in expected for p in frame.profiles]
         if len(words) != len(profiles):
             errors.append(f"{len(words)} DC words for {len(profiles)} profiles")
-        for number, (word, (h, backoff, _)) in enumerate(zip(words, profiles)):
+        for number, (word, (h, backoff, _, _)) in enumerate(zip(words, profiles)):
             entries = pm.entries(h, backoff)
             want = [8 * entries[pm.M_MAX], 8 * pm.TAPER[pm.M_MAX + 1] * entries[pm.M_MAX + 1]]
             seen_dc = [word[0] + 1j * word[1], word[2] + 1j * word[3]]

@@ -77,16 +77,20 @@ class Script:
         self.lines.append(f"P {gen} {frame} {symbol} {refresh}")
         self.lines += [f"{a} {b}" for a, b in zip(re, im)]
 
-    def frame(self, frame, profiles, first_symbol=4, loop=None):
+    def frame(self, frame, profiles, first_symbol=4, loop=None, symbols=None):
         """One frame: commit, then a snapshot and a pass for each profile.
 
-        profiles holds (taps, options) pairs. loop, when given, is called
-        before each snapshot with the profile's index and returns nothing.
+        profiles holds (taps, options) pairs, on symbols first_symbol,
+        first_symbol + 4, .. unless symbols lists them. loop, when given, is
+        called before each snapshot with the profile's index and returns the
+        cycles it used.
         """
+        if symbols is None:
+            symbols = [first_symbol + 4 * index for index in range(len(profiles))]
         self.commit(frame)
         self.wait(200)
         for index, (taps, options) in enumerate(profiles):
-            symbol = first_symbol + 4 * index
+            symbol = symbols[index]
             used = 0
             if loop is not None:
                 used = loop(self, index)
@@ -94,7 +98,7 @@ class Script:
             self.wait(PASS_DELAY - used - 1)
             self.profile(frame, symbol, taps, **options)
             if index < len(profiles) - 1:
-                self.wait(PROFILE_PERIOD - PASS_DELAY - PASS)
+                self.wait((symbols[index + 1] - symbol) * wf.SYM_LEN - PASS_DELAY - PASS)
 
     def write(self, out):
         out.mkdir(parents=True, exist_ok=True)
@@ -334,7 +338,166 @@ def case_close(script):
     tail(script)
 
 
+class Loop:
+    """Timing loop that moves its delay by step a symbol and reports rate as its rate state.
+
+    The updates of the symbols since the last call are applied just before
+    the next profile symbol, two cycles each.
+    """
+
+    def __init__(self, step, rate):
+        self.step = step
+        self.rate = rate
+        self.delay = 0.0
+        self.symbol = 0
+
+    def start(self, script):
+        script.rate(self.rate)
+        script.delay(self.delay)
+        self.symbol = 0
+
+    def to(self, script, symbol):
+        count = symbol - self.symbol
+        for _ in range(count):
+            self.delay += self.step
+            script.rate(self.rate)
+            script.delay(self.delay)
+        self.symbol = symbol
+        return 2 * count
+
+
+def drift_taps(first, drift, step, updates, echo=None):
+    """Paths of a profile whose first path lies at first + drift * n in the frame's first mapping.
+
+    The loop has moved the profile's own mapping by step * n, so the path
+    is seen that much earlier.
+    """
+    delay = first + (drift - step) * updates
+    taps = [(delay, 1.0)]
+    if echo is not None:
+        taps.append((delay + echo[0], echo[1]))
+    return taps
+
+
+LINE_FIRST = 6.3  # samples after the TX grid at the frame's first sample
+LINE_DRIFT = 0.004  # samples an update left by the ephemeris
+
+
+def case_line(script):
+    """Both groups found, a loop whose rate state has not settled, and a path drifting on a line."""
+    script.config(32)
+    script.valid(1)
+    loop = Loop(step=0.006, rate=0.0025)
+    loop.start(script)
+    frames = [
+        (list(range(4, 125, 4)), None, None),
+        ([4, 8, 12, 16, 68, 72, 76, 80], (40.0, 0.5), 20),
+    ]
+    truth = []
+    for number, (symbols, echo, snr) in enumerate(frames, start=1):
+        options = {} if snr is None else {"snr_db": snr}
+        profiles = [(drift_taps(LINE_FIRST, LINE_DRIFT, loop.step, symbol, echo), options) for symbol in symbols]
+        script.frame(number, profiles, loop=lambda s, index, sy=symbols: loop.to(s, sy[index]), symbols=symbols)
+        loop.symbol = 0
+        between_frames(script)
+        truth.append(LINE_FIRST if snr is None else None)
+    script.commit(len(frames) + 1)
+    tail(script)
+    script.meta["line_truth"] = truth
+    script.meta["line"] = [1, 1]
+
+
+def case_fallback(script):
+    """One group found: early only, late only, and a late group without a kept tap."""
+    script.config(32)
+    script.valid(1)
+    loop = Loop(step=0.006, rate=0.006)
+    loop.start(script)
+    taps = [(5.7, 1.0), (120.0, 0.4)]
+    plan = [
+        ([4, 8, 12, 16], [taps] * 4),
+        ([68, 72, 76, 80], [taps] * 4),
+        ([8, 12, 72, 76], [taps, taps, [], []]),
+    ]
+    for number, (symbols, paths) in enumerate(plan, start=1):
+        if number == 3:
+            loop.rate = 0.002
+        # a profile without paths has no noise either, so its group keeps no tap
+        profiles = [(path, {"snr_db": 25} if path else {}) for path in paths]
+        script.frame(number, profiles, loop=lambda s, index, sy=symbols: loop.to(s, sy[index]), symbols=symbols)
+        loop.symbol = 0
+        between_frames(script)
+    script.commit(len(plan) + 1)
+    tail(script)
+    script.meta["found"] = [0, 1, 1, 1]
+    script.meta["line"] = [0, 0, 0]
+
+
+def case_span(script):
+    """The line needs 16 updates between the groups' mean positions: about 15.5 and 16.5 of them.
+
+    A spread of exactly 16 is left out, because the model's mean positions
+    land on either side of it by rounding.
+    """
+    script.config(32)
+    script.valid(1)
+    symbols = [60, 64, 68, 72]
+    loop = Loop(step=0.01, rate=0.003)
+    loop.start(script)
+    for number, spread in enumerate([(15, 16), (16, 17), (14, 22)], start=1):
+        updates = [10, 10, 10 + spread[0], 10 + spread[1]]
+        taps = [drift_taps(9.1, 0.002, loop.step, n) for n in updates]
+
+        def apply(s, index, updates=updates):
+            count = updates[index] - (updates[index - 1] if index else 0)
+            used = 0
+            for _ in range(count):
+                loop.delay += loop.step
+                s.rate(loop.rate)
+                s.delay(loop.delay)
+                used += 2
+            return used
+
+        script.frame(number, [(t, {}) for t in taps], loop=apply, symbols=symbols)
+        between_frames(script)
+    script.commit(4)
+    tail(script)
+    script.meta["line"] = [0, 1, 1]
+
+
+def case_split(script):
+    """Comb invalidation between the groups, and inside the late group."""
+    script.config(32)
+    script.valid(1)
+    early = [(33.0, 1.0)]
+    late = [(4.9, 1.0)]
+    for number, cut in enumerate([68, 72], start=1):
+        script.commit(number)
+        script.wait(200)
+        symbols = [56, 60, 64, 68, 72, 76]
+        previous = 0
+        for symbol in symbols:
+            script.wait((symbol - previous) * wf.SYM_LEN - (PASS_DELAY + PASS if previous else 200))
+            previous = symbol
+            script.symbol(number, symbol)
+            script.wait(PASS_DELAY - 1)
+            if symbol == cut:
+                script.valid(0)
+                script.wait(50)
+                script.valid(1)
+                script.wait(50)
+            script.profile(number, symbol, early if symbol < cut else late)
+        between_frames(script)
+    script.commit(3)
+    tail(script)
+    script.meta["found"] = [0, 1, 1]
+
+
 CASES = {
+    "line": case_line,
+    "fallback": case_fallback,
+    "span": case_span,
+    "split": case_split,
     "close": case_close,
     "strong": case_strong,
     "random": case_random,

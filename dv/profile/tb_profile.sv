@@ -42,9 +42,9 @@ module tb_profile;
       $error("result valid at cycle %0d, right after a reset cycle", cycle);
     end
     if (rst_n && result.valid) begin
-      $fdisplay(out_fd, "R %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d", result.frame, result.found,
-                result.outside, result.count, result.backoff, result.first_path, result.last_tap,
-                result.kept_power, result.offset, cycle);
+      $fdisplay(out_fd, "R %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d", result.frame,
+                result.found, result.outside, result.count, result.backoff, result.first_path,
+                result.mean_path, result.last_tap, result.kept_power, result.offset, cycle);
     end
   end
 

@@ -198,7 +198,7 @@ module cup_loops_offset
     end
   end
 
-  // mean, then the mean less d_1 - B, then the wrap one period per cycle
+  // mean, then the mean less d_m - B, then the wrap one period per cycle
   always_ff @(posedge i_clk) begin
     case (job_r)
       JOB_IDLE: begin
@@ -206,7 +206,7 @@ module cup_loops_offset
           job_value_r    <= sum_r[prof_slot];
           job_negative_r <= sum_r[prof_slot][WIDE_W-1];
           job_count_r    <= count_r[prof_slot];
-          job_path_r     <= i_prof.first_path;
+          job_path_r     <= i_prof.mean_path;
           job_backoff_r  <= i_prof.backoff;
         end
       end

@@ -54,6 +54,10 @@ module cup_profile
   logic power_parity_r;
   logic [SYMBOL_W-1:0] in_symbol_r;
   logic [SYMBOL_W-1:0] loaded_symbol_r;
+  logic in_group_r;
+  logic loaded_group_r;
+  logic fft_group_r;
+  logic power_group_r;
   logic [BACKOFF_W-1:0] in_backoff_r;
   logic [BACKOFF_W-1:0] loaded_backoff_r;
   logic [BACKOFF_W-1:0] fft_backoff_r;
@@ -93,19 +97,23 @@ module cup_profile
     if (accept) begin
       in_parity_r  <= frame_parity_r;
       in_symbol_r  <= i_prof.tag.symbol;
+      in_group_r   <= i_prof.tag.symbol >= SYMBOL_W'(LATE_SYMBOL);
       in_backoff_r <= i_frame_cfg[i_prof.tag.frame_gen].backoff;
     end
     if (in_done) begin
       loaded_parity_r  <= in_parity_r;
       loaded_symbol_r  <= in_symbol_r;
+      loaded_group_r   <= in_group_r;
       loaded_backoff_r <= in_backoff_r;
     end
     if (fft_start) begin
       fft_parity_r  <= loaded_parity_r;
+      fft_group_r   <= loaded_group_r;
       fft_backoff_r <= loaded_backoff_r;
     end
     if (power_start) begin
       power_parity_r  <= fft_parity_r;
+      power_group_r   <= fft_group_r;
       power_backoff_r <= fft_backoff_r;
     end
   end
@@ -149,28 +157,33 @@ module cup_profile
       .o_rd_data   (power_rd_data)
   );
 
-  // POWERS AND ACCUMULATOR
+  // POWERS AND ACCUMULATORS
   logic [COUNT_W-1:0] count_r;
+  logic [GROUPS-1:0][COUNT_W-1:0] group_count_r;
+  logic [GROUPS-1:0] group_empty;
   logic [WEIGHT_W-1:0] weight;
+  logic eval_group;
   logic eval_rd_en;
   logic [WORD_W-1:0] eval_rd_addr;
   acc_t [WORD_POINTS-1:0] eval_rd_data;
 
   cup_profile_power u_power (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_abort    (abort),
-      .i_start    (power_start),
-      .i_first    (count_r == '0),
-      .o_rd_en    (power_rd_en),
-      .o_rd_addr  (power_rd_addr),
-      .i_rd_data  (power_rd_data),
-      .o_busy     (power_busy),
-      .o_done     (power_done),
-      .o_weight   (weight),
-      .i_eval_en  (eval_rd_en),
-      .i_eval_addr(eval_rd_addr),
-      .o_eval_data(eval_rd_data)
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_abort     (abort),
+      .i_start     (power_start),
+      .i_first     (group_count_r[fft_group_r] == '0),
+      .i_group     (fft_group_r),
+      .o_rd_en     (power_rd_en),
+      .o_rd_addr   (power_rd_addr),
+      .i_rd_data   (power_rd_data),
+      .o_busy      (power_busy),
+      .o_done      (power_done),
+      .o_weight    (weight),
+      .i_eval_en   (eval_rd_en),
+      .i_eval_group(eval_group),
+      .i_eval_addr (eval_rd_addr),
+      .o_eval_data (eval_rd_data)
   );
 
   // FRAME STATE
@@ -192,6 +205,7 @@ module cup_profile
       closing_parity_r <= 1'b0;
       close_pending_r <= 1'b0;
       count_r <= '0;
+      group_count_r <= '0;
       eval_count_r <= '0;
       closing_frame_r <= '0;
       frame_backoff_r <= '0;
@@ -209,65 +223,121 @@ module cup_profile
       end
       if (frame_clear) begin
         count_r <= '0;
-      end else if (power_done && count_r != '1) begin
-        count_r <= count_r + 1'b1;
+        group_count_r <= '0;
+      end else if (power_done) begin
+        if (count_r != '1) begin
+          count_r <= count_r + 1'b1;
+        end
+        if (group_count_r[power_group_r] != '1) begin
+          group_count_r[power_group_r] <= group_count_r[power_group_r] + 1'b1;
+        end
         frame_backoff_r <= power_backoff_r;
       end
     end
   end
 
-  // CORRECTIONS
+  for (genvar group = 0; group < GROUPS; group++) begin : g_empty
+    assign group_empty[group] = group_count_r[group] == '0;
+  end
+
+  // LOOP TERMS
   logic corr_ready;
-  logic [63:0] sum_wc;
-  logic [30:0] sum_w;
+  logic [GROUPS-1:0][30:0] sum_w;
+  logic [GROUPS-1:0][63:0] sum_u;
+  logic [GROUPS-1:0][63:0] sum_c;
+  logic [GROUPS-1:0][31:0] sum_n;
+  logic [30:0] late_weight;
+  logic [30:0] frame_weight;
 
   cup_profile_corr u_corr (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_loop       (i_loop),
-      .i_tl         (i_tl),
-      .i_txs        (i_txs),
-      .i_commit     (i_commit),
-      .i_take       (fft_start),
-      .i_take_symbol(loaded_symbol_r),
-      .i_store      (power_done && !frame_clear),
-      .i_weight     (weight),
-      .i_clear      (frame_clear),
-      .i_close      (eval_start),
-      .o_ready      (corr_ready),
-      .o_sum_wc     (sum_wc),
-      .o_sum_w      (sum_w)
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_loop        (i_loop),
+      .i_tl          (i_tl),
+      .i_txs         (i_txs),
+      .i_commit      (i_commit),
+      .i_take        (fft_start),
+      .i_take_symbol (loaded_symbol_r),
+      .i_store       (power_done && !frame_clear),
+      .i_store_group (power_group_r),
+      .i_weight      (weight),
+      .i_clear       (frame_clear),
+      .i_close       (eval_start),
+      .o_ready       (corr_ready),
+      .o_sum_w       (sum_w),
+      .o_sum_u       (sum_u),
+      .o_sum_c       (sum_c),
+      .o_sum_n       (sum_n),
+      .o_late_weight (late_weight),
+      .o_frame_weight(frame_weight)
   );
 
-  // EVALUATION
-  logic found;
-  logic outside;
-  logic signed [31:0] first_path;
-  logic signed [31:0] last_tap;
-  logic [31:0] kept_power;
-  logic signed [31:0] offset;
+  // GROUP EVALUATION
+  logic group_start;
+  logic group_busy;
+  logic group_done;
+  logic group_found;
+  logic group_outside;
+  logic signed [31:0] group_path;
+  logic signed [31:0] group_last;
+  logic [31:0] group_kept;
 
   cup_profile_eval u_eval (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
-      .i_start     (eval_start),
-      .i_empty     (count_r == '0),
+      .i_start     (group_start),
       .i_threshold (i_threshold),
-      .i_backoff   (frame_backoff_r),
-      .i_corr_ready(corr_ready),
-      .i_sum_wc    (sum_wc),
-      .i_sum_w     (sum_w),
       .o_rd_en     (eval_rd_en),
       .o_rd_addr   (eval_rd_addr),
       .i_rd_data   (eval_rd_data),
-      .o_busy      (eval_busy),
-      .o_done      (eval_done),
-      .o_found     (found),
-      .o_outside   (outside),
-      .o_first_path(first_path),
-      .o_last_tap  (last_tap),
-      .o_kept_power(kept_power),
-      .o_offset    (offset)
+      .o_busy      (group_busy),
+      .o_done      (group_done),
+      .o_found     (group_found),
+      .o_outside   (group_outside),
+      .o_first_path(group_path),
+      .o_last_tap  (group_last),
+      .o_kept_power(group_kept)
+  );
+
+  // FRAME ARRIVAL
+  logic found;
+  logic outside;
+  logic signed [31:0] first_path;
+  logic signed [31:0] mean_path;
+  logic signed [31:0] last_tap;
+  logic [31:0] kept_power;
+  logic signed [31:0] offset;
+
+  cup_profile_arrival u_arrival (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_start       (eval_start),
+      .i_empty       (group_empty),
+      .i_backoff     (frame_backoff_r),
+      .o_eval_start  (group_start),
+      .o_eval_group  (eval_group),
+      .i_eval_done   (group_done),
+      .i_eval_found  (group_found),
+      .i_eval_outside(group_outside),
+      .i_eval_path   (group_path),
+      .i_eval_last   (group_last),
+      .i_eval_kept   (group_kept),
+      .i_corr_ready  (corr_ready),
+      .i_sum_w       (sum_w),
+      .i_sum_u       (sum_u),
+      .i_sum_c       (sum_c),
+      .i_sum_n       (sum_n),
+      .i_late_weight (late_weight),
+      .i_frame_weight(frame_weight),
+      .o_busy        (eval_busy),
+      .o_done        (eval_done),
+      .o_found       (found),
+      .o_outside     (outside),
+      .o_first_path  (first_path),
+      .o_mean_path   (mean_path),
+      .o_last_tap    (last_tap),
+      .o_kept_power  (kept_power),
+      .o_offset      (offset)
   );
 
   // RESULT
@@ -287,6 +357,7 @@ module cup_profile
       o_result.count <= eval_count_r;
       o_result.backoff <= frame_backoff_r;
       o_result.first_path <= first_path;
+      o_result.mean_path <= mean_path;
       o_result.last_tap <= last_tap;
       o_result.kept_power <= kept_power;
       o_result.offset <= offset;
@@ -306,6 +377,8 @@ module cup_profile
   assert property (@(posedge i_clk) disable iff (!i_rst_n) power_busy |-> !eval_busy);
   a_result_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_result.valid |=> !o_result.valid);
+  a_group_inside_frame :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) group_busy |-> eval_busy);
   a_found_has_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_result.valid && o_result.found |-> o_result.count != '0);
 `endif

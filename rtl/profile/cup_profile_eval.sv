@@ -1,4 +1,4 @@
-// Frame evaluation: floor, threshold, kept taps, first-path centroid and arrival offset.
+// Group evaluation: floor, threshold, kept taps and the first-path centroid of one group's powers.
 module cup_profile_eval
   import cup_pkg::*;
   import cup_profile_pkg::*;
@@ -6,12 +6,7 @@ module cup_profile_eval
     input  logic                          i_clk,
     input  logic                          i_rst_n,
     input  logic                          i_start,
-    input  logic                          i_empty,       // no profile in the frame
     input  logic        [           15:0] i_threshold,
-    input  logic        [  BACKOFF_W-1:0] i_backoff,
-    input  logic                          i_corr_ready,
-    input  logic        [           63:0] i_sum_wc,      // sum of w' (c + 2^31), c in Q16.16
-    input  logic        [           30:0] i_sum_w,
     output logic                          o_rd_en,
     output logic        [     WORD_W-1:0] o_rd_addr,
     input  acc_t        [WORD_POINTS-1:0] i_rd_data,
@@ -21,8 +16,7 @@ module cup_profile_eval
     output logic                          o_outside,
     output logic signed [           31:0] o_first_path,
     output logic signed [           31:0] o_last_tap,
-    output logic        [           31:0] o_kept_power,
-    output logic signed [           31:0] o_offset
+    output logic        [           31:0] o_kept_power
 );
 
   localparam int unsigned FLOOR_SUM_W = 51;
@@ -33,6 +27,8 @@ module cup_profile_eval
   localparam int unsigned SCAN_W = 11;
   localparam int unsigned KEPT_SCAN = SPAN_LAST + PATH_TAPS - SPAN_FIRST + 1;
   localparam int unsigned CENTROID_SCAN = 2 * CENTROID_TAPS + 1;
+  localparam int unsigned THIRDS_W = 34;  // |lambda| * 2^23 / 3 below 2^34 over the span
+  localparam int unsigned THIRDS_SHIFT = 6;
 
   typedef enum logic [4:0] {
     ST_IDLE,
@@ -50,11 +46,11 @@ module cup_profile_eval
     ST_KEPT_HIGH,
     ST_CENTROID_DIV,
     ST_PATH_MUL,
+    ST_PATH_ROUND,
+    ST_PATH_SIGN,
     ST_LAST_MUL,
-    ST_CORR_WAIT,
-    ST_CORR_DIV,
-    ST_OFFSET,
-    ST_BACKOFF,
+    ST_LAST_ROUND,
+    ST_LAST_SIGN,
     ST_FINISH
   } state_e;
 
@@ -84,12 +80,13 @@ module cup_profile_eval
       .o_product(mul_product)
   );
 
-  cup_profile_div #(
+  cup_div #(
       .DIVIDEND_W(64),
       .DIVISOR_W (31)
   ) u_div (
       .i_clk     (i_clk),
       .i_rst_n   (i_rst_n),
+      .i_abort   (1'b0),
       .i_start   (div_start),
       .i_dividend(div_dividend),
       .i_divisor (div_divisor),
@@ -363,9 +360,9 @@ module cup_profile_eval
   logic signed [31:0] fraction_r;
   logic signed [31:0] path_delay_r;
   logic signed [31:0] last_delay_r;
-  logic signed [31:0] correction_r;
   logic signed [31:0] first_path_r;
-  logic signed [31:0] offset_sum_r;
+  logic [THIRDS_W-1:0] thirds_r;
+  logic [THIRDS_W-THIRDS_SHIFT-1:0] thirds_rounded_r;
   logic found_r;
   logic entry_r;  // first cycle of a state that starts a multiply
 
@@ -377,11 +374,10 @@ module cup_profile_eval
     return negative ? -$signed({1'b0, limited}) : $signed({1'b0, limited});
   endfunction
 
-  // 2 lambda / 3 in Q16.16 from |lambda| * 2^23 / 3
-  function automatic logic signed [31:0] thirds_q16(logic negative, logic [79:0] product);
-    logic [63:0] rounded;
-    rounded = 64'((product + 80'd32) >> 6);
-    return signed_q16(negative, rounded);
+  // 2 lambda / 3 in Q16.16 from |lambda| * 2^23 / 3: round, then sign
+  function automatic logic signed [31:0] with_sign(logic negative,
+                                                   logic [THIRDS_W-THIRDS_SHIFT-1:0] magnitude);
+    return negative ? -32'(magnitude) : 32'(magnitude);
   endfunction
 
   function automatic logic [15:0] magnitude16(tap_t value);
@@ -440,11 +436,6 @@ module cup_profile_eval
         mul_value  = 64'(TWO_THIRDS);
         mul_factor = magnitude16(latest_r);
       end
-      ST_CORR_WAIT: begin
-        div_start = i_corr_ready && i_sum_w != '0;
-        div_dividend = i_sum_wc;
-        div_divisor = i_sum_w;
-      end
       default: begin
       end
     endcase
@@ -462,7 +453,7 @@ module cup_profile_eval
         ST_IDLE: begin
           if (i_start) begin
             found_r <= 1'b0;
-            state_r <= i_empty ? ST_FINISH : ST_FLOOR;
+            state_r <= ST_FLOOR;
           end
         end
         ST_FLOOR: begin
@@ -552,39 +543,35 @@ module cup_profile_eval
           if (entry_r) begin
             entry_r <= 1'b0;
           end else if (mul_done) begin
-            path_delay_r <= thirds_q16(path_r < 0, mul_product);
-            state_r <= ST_LAST_MUL;
-            entry_r <= 1'b1;
+            thirds_r <= mul_product[THIRDS_W-1:0];
+            state_r  <= ST_PATH_ROUND;
           end
+        end
+        ST_PATH_ROUND: begin
+          thirds_rounded_r <= (THIRDS_W - THIRDS_SHIFT)'((thirds_r + THIRDS_W'(32)) >> THIRDS_SHIFT);
+          state_r <= ST_PATH_SIGN;
+        end
+        ST_PATH_SIGN: begin
+          path_delay_r <= with_sign(path_r < 0, thirds_rounded_r);
+          state_r <= ST_LAST_MUL;
+          entry_r <= 1'b1;
         end
         ST_LAST_MUL: begin
           if (entry_r) begin
             entry_r <= 1'b0;
           end else if (mul_done) begin
-            last_delay_r <= thirds_q16(latest_r < 0, mul_product);
+            thirds_r <= mul_product[THIRDS_W-1:0];
             first_path_r <= path_delay_r + fraction_r;
-            found_r <= 1'b1;
-            correction_r <= '0;
-            state_r <= ST_CORR_WAIT;
+            state_r <= ST_LAST_ROUND;
           end
         end
-        ST_CORR_WAIT: begin
-          if (i_corr_ready) begin
-            state_r <= (i_sum_w != '0) ? ST_CORR_DIV : ST_OFFSET;
-          end
+        ST_LAST_ROUND: begin
+          thirds_rounded_r <= (THIRDS_W - THIRDS_SHIFT)'((thirds_r + THIRDS_W'(32)) >> THIRDS_SHIFT);
+          state_r <= ST_LAST_SIGN;
         end
-        ST_CORR_DIV: begin
-          if (div_done) begin
-            correction_r <= {~div_quotient[31], div_quotient[30:0]};
-            state_r <= ST_OFFSET;
-          end
-        end
-        ST_OFFSET: begin
-          offset_sum_r <= first_path_r + correction_r;
-          state_r <= ST_BACKOFF;
-        end
-        ST_BACKOFF: begin
-          offset_sum_r <= offset_sum_r - $signed({7'b0, i_backoff, 16'b0});
+        ST_LAST_SIGN: begin
+          last_delay_r <= with_sign(latest_r < 0, thirds_rounded_r);
+          found_r <= 1'b1;
           state_r <= ST_FINISH;
         end
         ST_FINISH: begin
@@ -603,7 +590,6 @@ module cup_profile_eval
   assign o_last_tap = found_r ? last_delay_r : '0;
   assign o_kept_power = !found_r ? '0 : (kept_power_r > KEPT_SUM_W'(32'hFFFF_FFFF)) ? 32'hFFFF_FFFF :
       kept_power_r[31:0];
-  assign o_offset = found_r ? offset_sum_r : '0;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -616,6 +602,9 @@ module cup_profile_eval
   a_path_after_earliest :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       state_r == ST_CENTROID |-> path_r >= earliest_r && path_r <= earliest_r + tap_t'(PATH_TAPS));
+  a_thirds_fit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (state_r == ST_PATH_MUL || state_r == ST_LAST_MUL) && mul_done |-> mul_product[79:THIRDS_W] == '0);
   a_kept_inside_span :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_done && found_r |-> earliest_r <= latest_r && latest_r <= tap_t'(SPAN_LAST));

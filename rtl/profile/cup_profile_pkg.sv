@@ -38,9 +38,13 @@ package cup_profile_pkg;
   localparam int unsigned CENTROID_W = 24;  // significant bits kept for the centroid
   localparam int unsigned CUT_SHIFT_W = 6;
 
-  // PROFILE COUNT
+  // PROFILE COUNT AND GROUPS
   localparam int unsigned COUNT_W = 8;
   localparam int unsigned TABLE_DEPTH = 32;
+  localparam int unsigned GROUPS = 2;  // early and late profiles of a frame
+  localparam int unsigned LATE_SYMBOL = 68;  // first symbol of the late group
+  localparam int unsigned LINE_UPDATES = 16;  // least m_late - m_early for the line
+  localparam int unsigned UPDATE_W = 8;
 
   typedef logic signed [DATA_W-1:0] pdata_t;
 

@@ -1,4 +1,4 @@
-// Tap powers of one profile, their sum over the search span, and the frame's accumulator.
+// Tap powers of one profile, their sum over the search span, and the accumulators of the frame's groups.
 module cup_profile_power
   import cup_pkg::*;
   import cup_profile_pkg::*;
@@ -7,7 +7,8 @@ module cup_profile_power
     input  logic                     i_rst_n,
     input  logic                     i_abort,
     input  logic                     i_start,
-    input  logic                     i_first,      // first profile of the frame: overwrite
+    input  logic                     i_first,       // first profile of its group: overwrite
+    input  logic                     i_group,
     output logic                     o_rd_en,
     output logic   [     WORD_W-1:0] o_rd_addr,
     input  pword_t                   i_rd_data,
@@ -15,6 +16,7 @@ module cup_profile_power
     output logic                     o_done,
     output logic   [   WEIGHT_W-1:0] o_weight,
     input  logic                     i_eval_en,
+    input  logic                     i_eval_group,
     input  logic   [     WORD_W-1:0] i_eval_addr,
     output acc_t   [WORD_POINTS-1:0] o_eval_data
 );
@@ -29,6 +31,7 @@ module cup_profile_power
   logic busy_r;
   logic phase_r;
   logic first_r;
+  logic group_r;
   logic [WORD_W-1:0] word_r;
   logic [PIPE-1:0] live_r;
   logic [WORD_W-1:0] addr_r[PIPE];
@@ -47,6 +50,7 @@ module cup_profile_power
       word_r <= '0;
       issued_all_r <= 1'b0;
       first_r <= i_first;
+      group_r <= i_group;
     end else if (busy_r) begin
       phase_r <= !phase_r;
       if (!phase_r && !issued_all_r) begin
@@ -81,39 +85,54 @@ module cup_profile_power
   assign o_rd_en   = read_now;
   assign o_rd_addr = word_r;
 
-  // ACCUMULATOR RAM
+  // ACCUMULATOR RAMS, one a group
   logic acc_en;
   logic acc_we;
+  logic acc_group;
   logic [WORD_W-1:0] acc_addr;
   acc_t [WORD_POINTS-1:0] acc_wdata;
   acc_t [WORD_POINTS-1:0] acc_rdata;
+  acc_t [GROUPS-1:0][WORD_POINTS-1:0] bank_rdata;
+  logic read_group_r;
 
   always_comb begin
-    acc_en   = i_eval_en && !busy_r;
-    acc_we   = 1'b0;
-    acc_addr = i_eval_addr;
+    acc_en    = i_eval_en && !busy_r;
+    acc_we    = 1'b0;
+    acc_group = i_eval_group;
+    acc_addr  = i_eval_addr;
     if (read_now) begin
-      acc_en   = 1'b1;
-      acc_addr = word_r;
+      acc_en    = 1'b1;
+      acc_group = group_r;
+      acc_addr  = word_r;
     end else if (live_r[6]) begin
-      acc_en   = 1'b1;
-      acc_we   = 1'b1;
-      acc_addr = addr_r[6];
+      acc_en    = 1'b1;
+      acc_we    = 1'b1;
+      acc_group = group_r;
+      acc_addr  = addr_r[6];
     end
   end
 
-  cup_ram_sp #(
-      .DEPTH(WORDS),
-      .WIDTH(WORD_POINTS * ACC_W)
-  ) u_acc (
-      .i_clk  (i_clk),
-      .i_en   (i_rst_n && acc_en),
-      .i_we   (acc_we),
-      .i_addr (acc_addr),
-      .i_wdata(acc_wdata),
-      .o_rdata(acc_rdata)
-  );
+  for (genvar group = 0; group < GROUPS; group++) begin : g_bank
+    cup_ram_sp #(
+        .DEPTH(WORDS),
+        .WIDTH(WORD_POINTS * ACC_W)
+    ) u_acc (
+        .i_clk  (i_clk),
+        .i_en   (i_rst_n && acc_en && acc_group == 1'(group)),
+        .i_we   (acc_we),
+        .i_addr (acc_addr),
+        .i_wdata(acc_wdata),
+        .o_rdata(bank_rdata[group])
+    );
+  end
 
+  always_ff @(posedge i_clk) begin
+    if (acc_en && !acc_we) begin
+      read_group_r <= acc_group;
+    end
+  end
+
+  assign acc_rdata   = bank_rdata[read_group_r];
   assign o_eval_data = acc_rdata;
 
   // TAP VALUE, round(x / 4) saturated to 16 bits
