@@ -1,4 +1,5 @@
 rtl/pkg/cup_pkg.sv
+-f rtl/common/cup_common.f
 rtl/common/cup_ram_sp.sv
 rtl/common/cup_fifo.sv
 rtl/macros/fakeram7_2048x39.sv

@@ -389,7 +389,7 @@ module cup_chest_pilot
   logic signed [WIDE_W-1:0] energy_sum;
 
   // 36 * sum|Y|^2 + sum|C|^2, times 16 below
-  cup_chest_add #(
+  cup_add #(
       .WIDTH   (WIDE_W),
       .SUBTRACT(1'b0)
   ) u_add_nine (
@@ -402,7 +402,7 @@ module cup_chest_pilot
       .o_sum  (nine_sum)
   );
 
-  cup_chest_add #(
+  cup_add #(
       .WIDTH   (WIDE_W),
       .SUBTRACT(1'b0)
   ) u_add_energy (
@@ -457,7 +457,7 @@ module cup_chest_pilot
   logic numerator_valid;
   logic signed [WIDE_W-1:0] numerator;
 
-  cup_chest_add #(
+  cup_add #(
       .WIDTH   (WIDE_W),
       .SUBTRACT(1'b1)
   ) u_add_numerator (

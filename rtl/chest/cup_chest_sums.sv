@@ -300,7 +300,7 @@ module cup_chest_sums
   logic signed [ACC_W-1:0] total[6];
 
   for (genvar pair = 0; pair < 6; pair++) begin : g_total
-    cup_chest_add #(
+    cup_add #(
         .WIDTH   (ACC_W),
         .SUBTRACT(1'b0)
     ) u_add (

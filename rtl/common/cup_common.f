@@ -1,1 +1,2 @@
 rtl/common/cup_div.sv
+rtl/common/cup_add.sv

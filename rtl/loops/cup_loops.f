@@ -1,4 +1,3 @@
-rtl/loops/cup_loops_add.sv
 rtl/loops/cup_loops_snr.sv
 rtl/loops/cup_loops_gear.sv
 rtl/loops/cup_loops_lock.sv

@@ -286,37 +286,63 @@ module cup_loops
   // An acquisition result adds to the output word, which folds the last
   // proportional term into the integral path. The holdover job adds nothing
   // to the frequency integrator, so its output drops that term.
+  // The adders' own valid pipes are left open because the job stages time them.
+  logic [6:0] add_valid_unused;
   state_t rate_sum;
   state_t freq_sum;
   state_t speed_sum;
   state_t delay_sum;
 
-  cup_loops_add u_add_rate (
-      .i_clk(i_clk),
-      .i_a  (rate_r),
-      .i_b  (freq_rate_r),
-      .o_sum(rate_sum)
+  cup_add #(
+      .WIDTH(STATE_W),
+      .LOW_W(32)
+  ) u_add_rate (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(1'b1),
+      .i_a    (rate_r),
+      .i_b    (freq_rate_r),
+      .o_valid(add_valid_unused[0]),
+      .o_sum  (rate_sum)
   );
 
-  cup_loops_add u_add_freq (
-      .i_clk(i_clk),
-      .i_a  (job_acq_r ? fcw_r : freq_r),
-      .i_b  (freq_int_r),
-      .o_sum(freq_sum)
+  cup_add #(
+      .WIDTH(STATE_W),
+      .LOW_W(32)
+  ) u_add_freq (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(1'b1),
+      .i_a    (job_acq_r ? fcw_r : freq_r),
+      .i_b    (freq_int_r),
+      .o_valid(add_valid_unused[1]),
+      .o_sum  (freq_sum)
   );
 
-  cup_loops_add u_add_speed (
-      .i_clk(i_clk),
-      .i_a  (speed_r),
-      .i_b  (timing_int_r),
-      .o_sum(speed_sum)
+  cup_add #(
+      .WIDTH(STATE_W),
+      .LOW_W(32)
+  ) u_add_speed (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(1'b1),
+      .i_a    (speed_r),
+      .i_b    (timing_int_r),
+      .o_valid(add_valid_unused[2]),
+      .o_sum  (speed_sum)
   );
 
-  cup_loops_add u_add_delay (
-      .i_clk(i_clk),
-      .i_a  (delay_r),
-      .i_b  (timing_prop_r),
-      .o_sum(delay_sum)
+  cup_add #(
+      .WIDTH(STATE_W),
+      .LOW_W(32)
+  ) u_add_delay (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(1'b1),
+      .i_a    (delay_r),
+      .i_b    (timing_prop_r),
+      .o_valid(add_valid_unused[3]),
+      .o_sum  (delay_sum)
   );
 
   // SECOND ADDS
@@ -324,30 +350,48 @@ module cup_loops
   state_t speed_step;
   state_t delay_total;
 
-  cup_loops_add u_add_freq_rate (
-      .i_clk(i_clk),
-      .i_a  (freq_sum),
-      .i_b  ((job_acq_r || job_hold_r) ? '0 : rate_sum),
-      .o_sum(freq_total)
+  cup_add #(
+      .WIDTH(STATE_W),
+      .LOW_W(32)
+  ) u_add_freq_rate (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(1'b1),
+      .i_a    (freq_sum),
+      .i_b    ((job_acq_r || job_hold_r) ? '0 : rate_sum),
+      .o_valid(add_valid_unused[4]),
+      .o_sum  (freq_total)
   );
 
   assign speed_step = speed_sum >>> SPEED_FRAC_W;
 
-  cup_loops_add u_add_delay_speed (
-      .i_clk(i_clk),
-      .i_a  (delay_sum),
-      .i_b  (job_acq_r ? '0 : speed_step),
-      .o_sum(delay_total)
+  cup_add #(
+      .WIDTH(STATE_W),
+      .LOW_W(32)
+  ) u_add_delay_speed (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(1'b1),
+      .i_a    (delay_sum),
+      .i_b    (job_acq_r ? '0 : speed_step),
+      .o_valid(add_valid_unused[5]),
+      .o_sum  (delay_total)
   );
 
   // OUTPUT ADD
   state_t fcw_total;
 
-  cup_loops_add u_add_fcw (
-      .i_clk(i_clk),
-      .i_a  (freq_total),
-      .i_b  (freq_prop_r),
-      .o_sum(fcw_total)
+  cup_add #(
+      .WIDTH(STATE_W),
+      .LOW_W(32)
+  ) u_add_fcw (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(1'b1),
+      .i_a    (freq_total),
+      .i_b    (freq_prop_r),
+      .o_valid(add_valid_unused[6]),
+      .o_sum  (fcw_total)
   );
 
   // COMMIT
