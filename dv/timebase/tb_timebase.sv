@@ -553,6 +553,62 @@ module tb_timebase;
     $display("holdover load: ppm %f worst error %f samples over %0d edges", ppm, worst, checks);
   endtask
 
+  // A load edge in holdover clears the missing flag and is the first of the
+  // good edges that end the holdover, on time and far from the expected edge.
+  // With one good edge (or zero) the load edge alone ends it.
+  task automatic scenario_holdover_good();
+    real worst;
+    tstamp_t stamp;
+    int unsigned pulses;
+    int unsigned missing;
+    int second;
+    real shift[4] = '{0.0, -20_000.0, 0.0, -7_000.0};
+    logic [3:0] good[4] = '{4'd3, 4'd3, 4'd1, 4'd0};
+    worst = 0.0;
+    edge_origin = real'(cycle) + 5000.0;
+    pulse_at(edge_time(0) + jitter(), stamp);
+    check_load(1, 64'h0000_0900_0000_0000);
+    run_seconds(2, SETTLE_EDGES + 10, SETTLE_EDGES + 1000, worst);
+    pulses  = SETTLE_EDGES + 11;
+    missing = 0;
+    second  = SETTLE_EDGES + 11;
+    foreach (shift[k]) begin
+      good_edges = good[k];
+      repeat (2) begin
+        sample_at(edge_time(second) + jitter(), stamp);
+        second++;
+        missing++;
+      end
+      edge_origin += shift[k];
+      wait_cycle(longint'(edge_time(second) - 1000.0));
+      check_status($sformatf("holdover before load %0d", k), 1'b0, 1'b1, 1'b1);
+      check_load(second, 64'h0000_0a00_0000_0000 + (tstamp_t'(k) << 40));
+      second++;
+      pulses++;
+      check_counts($sformatf("load edge %0d in holdover", k), pulses, 0, missing);
+      if (good[k] <= 1) begin
+        check_status($sformatf("load edge %0d with %0d good edges", k, good[k]), 1'b1, 1'b0, 1'b0);
+      end else begin
+        check_status($sformatf("load edge %0d in holdover", k), 1'b0, 1'b0, 1'b1);
+        run_seconds(second, second, second, worst);
+        second++;
+        pulses++;
+        check_status($sformatf("one good edge after load %0d", k), 1'b0, 1'b0, 1'b1);
+        run_seconds(second, second, second, worst);
+        second++;
+        pulses++;
+        check_status($sformatf("two good edges after load %0d", k), 1'b1, 1'b0, 1'b0);
+      end
+      run_seconds(second, second + 3, second, worst);
+      second += 4;
+      pulses += 4;
+      check_counts($sformatf("after load %0d", k), pulses, 0, missing);
+    end
+    good_edges = GOOD_EDGES;
+    check_rate("after the loads in holdover");
+    $display("holdover good: ppm %f worst error %f samples over %0d edges", ppm, worst, checks);
+  endtask
+
   // Load edge in ACQ, early and far outside the acquisition window
   task automatic scenario_acq_load();
     real worst;
@@ -601,6 +657,7 @@ module tb_timebase;
       "busy": scenario_busy();
       "acq_load": scenario_acq_load();
       "holdover_load": scenario_holdover_load();
+      "holdover_good": scenario_holdover_good();
       default: fail({"unknown scenario ", scenario});
     endcase
     $display("tb_timebase %s ppm %f checks %0d errors %0d", scenario, ppm, checks, errors);

@@ -1,5 +1,6 @@
 TIMEBASE_TESTS := timebase_lock_fast timebase_lock_slow timebase_lock_random timebase_holdover \
-	timebase_reset timebase_busy_edges timebase_holdover_load timebase_acq_load
+	timebase_reset timebase_busy_edges timebase_holdover_load timebase_acq_load \
+	timebase_holdover_good timebase_lock_pullin
 
 TESTS += $(TIMEBASE_TESTS)
 
@@ -30,6 +31,12 @@ timebase_holdover_load:
 
 timebase_acq_load:
 	$(call run_test,timebase_acq_load,$(call TB_TIMEBASE,28,+scenario=acq_load +ppm_milli=8600 +seed=10))
+
+timebase_holdover_good:
+	$(call run_test,timebase_holdover_good,$(call TB_TIMEBASE,29,+scenario=holdover_good +ppm_milli=-14200 +seed=11))
+
+timebase_lock_pullin:
+	$(call run_test,timebase_lock_pullin,$(call TB_TIMEBASE,30,+scenario=lock +ppm_milli=-14200 +seed=11))
 
 test-timebase:
 	$(MAKE) --no-print-directory -k $(TIMEBASE_TESTS)
