@@ -119,7 +119,7 @@ Output rules
 Latency and reset
 -----------------
 
-The latency from ``i_eq`` to ``o_llr`` and ``o_obs`` is 16 cycles for every
+The latency from ``i_eq`` to ``o_llr`` and ``o_obs`` is 17 cycles for every
 bin (``cup_eq_pkg::LATENCY``). ``i_rst_n`` is the datapath reset. It clears
 the bin flags of every stage, so bins in flight are lost and nothing is
 presented after it. A bin in the first cycle after the reset is processed

@@ -218,7 +218,7 @@ module cup_eq
   logic [DIM_BITS-1:0][SCALE_W:0] scale_i;
   logic [DIM_BITS-1:0][SCALE_W:0] scale_q;
   logic signed [NEXP_W+1:0] scale_exponent;
-  logic [2:0][SR_W-1:0] final_shift_r;
+  logic [3:0][SR_W-1:0] final_shift_r;
 
   cup_eq_scale u_scale (
       .i_clk       (i_clk),
@@ -238,6 +238,7 @@ module cup_eq
     )));
     final_shift_r[1] <= final_shift_r[0];
     final_shift_r[2] <= final_shift_r[1];
+    final_shift_r[3] <= final_shift_r[2];
   end
 
   // DEMAPPER
@@ -257,7 +258,7 @@ module cup_eq
       .i_wp        (wp_r5),
       .i_modulation(modulation_d5),
       .i_scale     (scale_i),
-      .i_shift     (final_shift_r[2]),
+      .i_shift     (final_shift_r[3]),
       .o_llr       (llr_i)
   );
 
@@ -269,7 +270,7 @@ module cup_eq
       .i_wp        (wp_r5),
       .i_modulation(modulation_d5),
       .i_scale     (scale_q),
-      .i_shift     (final_shift_r[2]),
+      .i_shift     (final_shift_r[3]),
       .o_llr       (llr_q)
   );
 
@@ -288,63 +289,87 @@ module cup_eq
   );
 
   // EQUALIZED PRODUCT
-  logic signed [XPROD_W-1:0] x_i_r12;
-  logic signed [XPROD_W-1:0] x_q_r12;
+  // Two halves of the reciprocal in one stage and their sum in the next
+  localparam int unsigned RHALF_W = MANT_W / 2;
+  localparam int unsigned XPART_W = NORM_W + RHALF_W + 1;
+
+  typedef logic signed [XPART_W-1:0] xpart_t;
+
+  logic signed [NORM_W-1:0] un_i_d;
+  logic signed [NORM_W-1:0] un_q_d;
+  xpart_t x_i_low_r12;
+  xpart_t x_i_high_r12;
+  xpart_t x_q_low_r12;
+  xpart_t x_q_high_r12;
+  logic signed [XPROD_W-1:0] x_i_r13;
+  logic signed [XPROD_W-1:0] x_q_r13;
   logic [DEXP_W-1:0] den_exp_r12;
+  logic [DEXP_W-1:0] den_exp_r13;
+
+  assign un_i_d = un_i_r[RECIP_LAT-1];
+  assign un_q_d = un_q_r[RECIP_LAT-1];
 
   always_ff @(posedge i_clk) begin
-    x_i_r12 <= XPROD_W'($signed(un_i_r[RECIP_LAT-1])) * XPROD_W'($signed({1'b0, den_recip}));
-    x_q_r12 <= XPROD_W'($signed(un_q_r[RECIP_LAT-1])) * XPROD_W'($signed({1'b0, den_recip}));
-    den_exp_r12 <= den_exp;
+    x_i_low_r12  <= xpart_t'(un_i_d) * xpart_t'($signed({1'b0, den_recip[RHALF_W-1:0]}));
+    x_i_high_r12 <= xpart_t'(un_i_d) * xpart_t'($signed({1'b0, den_recip[MANT_W-1:RHALF_W]}));
+    x_q_low_r12  <= xpart_t'(un_q_d) * xpart_t'($signed({1'b0, den_recip[RHALF_W-1:0]}));
+    x_q_high_r12 <= xpart_t'(un_q_d) * xpart_t'($signed({1'b0, den_recip[MANT_W-1:RHALF_W]}));
+    den_exp_r12  <= den_exp;
+  end
+
+  always_ff @(posedge i_clk) begin
+    x_i_r13 <= (XPROD_W'(x_i_high_r12) <<< RHALF_W) + XPROD_W'(x_i_low_r12);
+    x_q_r13 <= (XPROD_W'(x_q_high_r12) <<< RHALF_W) + XPROD_W'(x_q_low_r12);
+    den_exp_r13 <= den_exp_r12;
   end
 
   // EQUALIZED MAGNITUDE
-  logic [XPROD_W-1:0] x_i_mag_r13;
-  logic [XPROD_W-1:0] x_q_mag_r13;
-  logic x_i_neg_r13;
-  logic x_q_neg_r13;
-  logic [DEXP_W-1:0] den_exp_r13;
+  logic [XPROD_W-1:0] x_i_mag_r14;
+  logic [XPROD_W-1:0] x_q_mag_r14;
+  logic x_i_neg_r14;
+  logic x_q_neg_r14;
+  logic [DEXP_W-1:0] den_exp_r14;
 
   always_ff @(posedge i_clk) begin
-    x_i_neg_r13 <= x_i_r12 < 0;
-    x_q_neg_r13 <= x_q_r12 < 0;
-    x_i_mag_r13 <= x_i_r12 < 0 ? -x_i_r12 : x_i_r12;
-    x_q_mag_r13 <= x_q_r12 < 0 ? -x_q_r12 : x_q_r12;
-    den_exp_r13 <= den_exp_r12;
+    x_i_neg_r14 <= x_i_r13 < 0;
+    x_q_neg_r14 <= x_q_r13 < 0;
+    x_i_mag_r14 <= x_i_r13 < 0 ? -x_i_r13 : x_i_r13;
+    x_q_mag_r14 <= x_q_r13 < 0 ? -x_q_r13 : x_q_r13;
+    den_exp_r14 <= den_exp_r13;
   end
 
   // EQUALIZED SHIFT
   // x in Q3.12 is u * recip * 2^(3 - exponent). One extra bit is kept for rounding.
   logic [XPROD_W+3:0] x_i_doubled;
   logic [XPROD_W+3:0] x_q_doubled;
-  logic [XROUND_W-1:0] x_i_halves_r14;
-  logic [XROUND_W-1:0] x_q_halves_r14;
-  logic x_i_neg_r14;
-  logic x_q_neg_r14;
+  logic [XROUND_W-1:0] x_i_halves_r15;
+  logic [XROUND_W-1:0] x_q_halves_r15;
+  logic x_i_neg_r15;
+  logic x_q_neg_r15;
 
-  assign x_i_doubled = {x_i_mag_r13, 4'b0} >> den_exp_r13;
-  assign x_q_doubled = {x_q_mag_r13, 4'b0} >> den_exp_r13;
+  assign x_i_doubled = {x_i_mag_r14, 4'b0} >> den_exp_r14;
+  assign x_q_doubled = {x_q_mag_r14, 4'b0} >> den_exp_r14;
 
   always_ff @(posedge i_clk) begin
-    x_i_halves_r14 <= x_i_doubled > (XPROD_W + 4)'(2 * XMAX) ? XROUND_W'(2 * XMAX) :
+    x_i_halves_r15 <= x_i_doubled > (XPROD_W + 4)'(2 * XMAX) ? XROUND_W'(2 * XMAX) :
         XROUND_W'(x_i_doubled);
-    x_q_halves_r14 <= x_q_doubled > (XPROD_W + 4)'(2 * XMAX) ? XROUND_W'(2 * XMAX) :
+    x_q_halves_r15 <= x_q_doubled > (XPROD_W + 4)'(2 * XMAX) ? XROUND_W'(2 * XMAX) :
         XROUND_W'(x_q_doubled);
-    x_i_neg_r14 <= x_i_neg_r13;
-    x_q_neg_r14 <= x_q_neg_r13;
+    x_i_neg_r15 <= x_i_neg_r14;
+    x_q_neg_r15 <= x_q_neg_r14;
   end
 
   // EQUALIZED ROUND
   logic [SAMPLE_W-1:0] x_i_rounded;
   logic [SAMPLE_W-1:0] x_q_rounded;
-  cplx16_t x_r15;
+  cplx16_t x_r16;
 
-  assign x_i_rounded = SAMPLE_W'((x_i_halves_r14 + XROUND_W'(1)) >> 1);
-  assign x_q_rounded = SAMPLE_W'((x_q_halves_r14 + XROUND_W'(1)) >> 1);
+  assign x_i_rounded = SAMPLE_W'((x_i_halves_r15 + XROUND_W'(1)) >> 1);
+  assign x_q_rounded = SAMPLE_W'((x_q_halves_r15 + XROUND_W'(1)) >> 1);
 
   always_ff @(posedge i_clk) begin
-    x_r15.i <= x_i_neg_r14 ? -sample_t'(x_i_rounded) : sample_t'(x_i_rounded);
-    x_r15.q <= x_q_neg_r14 ? -sample_t'(x_q_rounded) : sample_t'(x_q_rounded);
+    x_r16.i <= x_i_neg_r15 ? -sample_t'(x_i_rounded) : sample_t'(x_i_rounded);
+    x_r16.q <= x_q_neg_r15 ? -sample_t'(x_q_rounded) : sample_t'(x_q_rounded);
   end
 
   // BIN INFORMATION
@@ -372,7 +397,7 @@ module cup_eq
       o_llr.llr[2*j+1] = llr_q[j];
     end
     o_obs.valid = info_out.valid;
-    o_obs.data  = x_r15;
+    o_obs.data  = x_r16;
     o_obs.bin   = info_out.bin;
     o_obs.tag   = info_out.tag;
   end

@@ -10,8 +10,8 @@ module cup_eq_llr_dim
     input logic [WP_W-1:0] i_wp,  // A * P, Q.4
     input mod_e i_modulation,
     input logic [DIM_BITS-1:0][SCALE_W:0] i_scale,  // five stages after i_uf, per bit
-    input logic [SR_W-1:0] i_shift,  // eight stages after i_uf
-    output logic [DIM_BITS-1:0][LLR_W-1:0] o_llr  // ten stages after i_uf
+    input logic [SR_W-1:0] i_shift,  // nine stages after i_uf
+    output logic [DIM_BITS-1:0][LLR_W-1:0] o_llr  // eleven stages after i_uf
 );
 
   localparam int unsigned LEVELS = 7;
@@ -133,61 +133,81 @@ module cup_eq_llr_dim
   end
 
   // SCALE SUM
-  logic signed [MAG_W-1:0] product_r12[DIM_BITS];
+  // The sum is split at LOW_W bits, and the high lane takes the low lane's
+  // carry one stage later.
+  localparam int unsigned LOW_W = 26;
+  localparam int unsigned HIGH_W = MAG_W - LOW_W;
+
+  logic [LOW_W-1:0] sum_low_r12[DIM_BITS];
+  logic sum_carry_r12[DIM_BITS];
+  logic signed [HIGH_W-1:0] high_term_r12[DIM_BITS];
+  logic signed [HIGH_W-1:0] low_term_r12[DIM_BITS];
+  logic signed [MAG_W-1:0] product_r13[DIM_BITS];
 
   always_ff @(posedge i_clk) begin
     for (int b = 0; b < DIM_BITS; b++) begin
-      product_r12[b] <= (MAG_W'(part_high_r11[b]) <<< HALF_W) + MAG_W'(part_low_r11[b]);
+      {sum_carry_r12[b], sum_low_r12[b]} <= {1'b0, LOW_W'(MAG_W'(part_high_r11[b]) <<< HALF_W)} +
+          {1'b0, LOW_W'(part_low_r11[b])};
+      high_term_r12[b] <= HIGH_W'((MAG_W'(part_high_r11[b]) <<< HALF_W) >>> LOW_W);
+      low_term_r12[b] <= HIGH_W'(MAG_W'(part_low_r11[b]) >>> LOW_W);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int b = 0; b < DIM_BITS; b++) begin
+      product_r13[b] <= {
+        high_term_r12[b] + low_term_r12[b] + HIGH_W'(sum_carry_r12[b]), sum_low_r12[b]
+      };
     end
   end
 
   // MAGNITUDE
-  logic [DIM_BITS-1:0][MAG_W-1:0] magnitude_r13;
-  logic [DIM_BITS-1:0] negative_r13;
+  logic [DIM_BITS-1:0][MAG_W-1:0] magnitude_r14;
+  logic [DIM_BITS-1:0] negative_r14;
 
   always_ff @(posedge i_clk) begin
     for (int b = 0; b < DIM_BITS; b++) begin
-      negative_r13[b]  <= NEGATED ? product_r12[b] > 0 : product_r12[b] < 0;
-      magnitude_r13[b] <= product_r12[b] < 0 ? -product_r12[b] : product_r12[b];
+      negative_r14[b]  <= NEGATED ? product_r13[b] > 0 : product_r13[b] < 0;
+      magnitude_r14[b] <= product_r13[b] < 0 ? -product_r13[b] : product_r13[b];
     end
   end
 
   // SHIFT AND SATURATE
   // The padding holds the scale's six fraction bits and one rounding bit.
   logic [DIM_BITS-1:0][MAG_W+PAD_W-1:0] doubled;
-  logic [DIM_BITS-1:0][ROUND_W-1:0] halves_r14;
-  logic [DIM_BITS-1:0] negative_r14;
+  logic [DIM_BITS-1:0][ROUND_W-1:0] halves_r15;
+  logic [DIM_BITS-1:0] negative_r15;
 
   always_comb begin
     for (int b = 0; b < DIM_BITS; b++) begin
-      doubled[b] = {magnitude_r13[b], PAD_W'(0)} >> i_shift;
+      doubled[b] = {magnitude_r14[b], PAD_W'(0)} >> i_shift;
     end
   end
 
   always_ff @(posedge i_clk) begin
     for (int b = 0; b < DIM_BITS; b++) begin
-      halves_r14[b]   <= doubled[b] > (MAG_W + PAD_W)'(2 * LLR_MAX) ? ROUND_W'(2 * LLR_MAX) :
+      halves_r15[b]   <= doubled[b] > (MAG_W + PAD_W)'(2 * LLR_MAX) ? ROUND_W'(2 * LLR_MAX) :
           ROUND_W'(doubled[b]);
-      negative_r14[b] <= negative_r13[b];
+      negative_r15[b] <= negative_r14[b];
     end
   end
 
   // ROUND
   logic [DIM_BITS-1:0][LLR_W-1:0] rounded;
-  logic [DIM_BITS-1:0][LLR_W-1:0] llr_r15;
+  logic [DIM_BITS-1:0][LLR_W-1:0] llr_r16;
 
   always_comb begin
     for (int b = 0; b < DIM_BITS; b++) begin
-      rounded[b] = LLR_W'((halves_r14[b] + ROUND_W'(1)) >> 1);
+      rounded[b] = LLR_W'((halves_r15[b] + ROUND_W'(1)) >> 1);
     end
   end
 
   always_ff @(posedge i_clk) begin
     for (int b = 0; b < DIM_BITS; b++) begin
-      llr_r15[b] <= negative_r14[b] ? -rounded[b] : rounded[b];
+      llr_r16[b] <= negative_r15[b] ? -rounded[b] : rounded[b];
     end
   end
 
-  assign o_llr = llr_r15;
+  assign o_llr = llr_r16;
 
 endmodule
