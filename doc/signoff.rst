@@ -45,45 +45,42 @@ The equivalence proof compares the routed netlist with a reference written
 from the RTL, guided by the inner stages of the unit synthesis. The SRAM
 macros are compared at their pins.
 
+Every run reads the RTL of one commit (``PNR_REV``, the head by default),
+never the working tree. Synthesis and the reference are written from the same
+snapshot of that commit, which is kept in the unit folder. Other work commits
+RTL while a layout runs, and a reference written after such a commit describes
+other logic than the netlist, so its proof can never end. This is what kept
+the earlier proofs of resamp and regs undecided. Their netlists had been
+synthesized a minute or two before a commit to the Farrow filter and to the
+metrics, and the references were written after it. The checker then found no
+relation between the registers, and the reset made no difference.
+
+``make pnr-current`` writes the reference of ``PNR_REV`` for each unit and
+compares it with the one that its routed netlist was proved against. A unit
+whose reference is unchanged holds for that commit without a new layout.
+
 Results
 -------
 
-The table gives the figures of ``make pnr``. Cells are standard cells without
+The table gives the figures of ``make pnr-unit`` for each unit, and the RTL
+column names the commit that the run read. Cells are standard cells without
 fill, first in the synthesized netlist and then in the routed layout, which
 adds taps, clock buffers and repair buffers. Area is the standard-cell area
 of the layout. Slack is the worst and total negative slack in ps. Time is the
 whole run of one unit on a shared machine, from synthesis to the proof, on
-3 cores (2 for acq, fft, chest and profile).
+3 cores.
 
-========  =============  ============  ======  ==========  ========  =======  ========  =======  ===  =====  =======
-unit      netlist cells  layout cells  macros  area (um2)  WC setup  WC hold  BC setup  BC hold  DRC  equal  minutes
-========  =============  ============  ======  ==========  ========  =======  ========  =======  ===  =====  =======
-ingest    787            1,362         0       142         841/0     35/0     1287/0    31/0     0    yes    1
-llr_out   7,144          17,713        6       1,456       330/0     67/0     755/0     25/0     0    yes    1
-timebase  7,350          9,083         0       1,228       168/0     61/0     964/0     24/0     0    yes    1
-loops     10,560         15,022        0       1,944       363/0     48/0     899/0     24/0     0    yes    1
-switch    14,618         25,906        0       3,642       42/0      50/0     572/0     19/0     0    yes    3
-derot     18,101         28,210        0       3,763       576/0     62/0     1413/0    24/0     0    yes    1
-ephem     21,753         36,318        0       4,652       238/0     63/0     1256/0    22/0     0    yes    4
-resamp    29,998         38,146        0       5,414       127/0     60/0     944/0     22/0     0    no     15
-eq        32,294         38,494        0       5,230       206/0     60/0     1362/0    23/0     0    yes    5
-acq       45,071         58,723        17      7,689       219/0     62/0     1021/0    19/0     0    yes    9
-profile   45,383         54,896        20      7,295       469/0     55/0     1240/0    19/0     0    yes    13
-regs      47,750         70,368        0       8,969       0/0       54/0     620/0     22/0     0    no     30
-fft       49,213         67,005        20      8,370       238/0     45/0     1036/0    16/0     0    yes    7
-chest     145,355        185,822       5       25,158      336/0     47/0     1069/0    22/0     0    yes    22
-========  =============  ============  ======  ==========  ========  =======  ========  =======  ===  =====  =======
+========  =============  ============  ======  ==========  ========  =======  ========  =======  ===  =====  =======  =======
+unit      netlist cells  layout cells  macros  area (um2)  WC setup  WC hold  BC setup  BC hold  DRC  equal  minutes  RTL
+========  =============  ============  ======  ==========  ========  =======  ========  =======  ===  =====  =======  =======
+resamp    33,899         42,026        0       6,083       206/0     62/0     988/0     24/0     0    yes    7        bcd6e6f
+regs      47,901         73,933        0       9,323       346/0     56/0     685/0     22/0     0    yes    8        bcd6e6f
+========  =============  ============  ======  ==========  ========  =======  ========  =======  ===  =====  =======  =======
 
-Every unit routes with no DRC violation and meets setup and hold at both
-corners. Twelve of the fourteen routed netlists are proved equal to their RTL.
-
-For resamp and regs the proof ended undecided (exit code 2) after 13 and 20
-minutes, so these two units fail sign-off. The checker paired none of their
-registers, and some registers of the reference have no partner because
-synthesis, which takes the reset to be asserted at the start, made them
-constant. We reran both jobs with the reset named (``i_rst_n`` low for one
-cycle) and stopped them undecided after 43 minutes (resamp) and 46 minutes
-(regs).
+Both proofs end equivalent (exit code 0), resamp after 4 minutes and regs
+after 1. The other twelve units were last routed and proved before the
+snapshot flow, on RTL that has changed since, so they are not yet signed off
+on a commit.
 
 Gate-level simulation
 ---------------------
