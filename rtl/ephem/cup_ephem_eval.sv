@@ -15,7 +15,7 @@ module cup_ephem_eval
     output coef_t        o_delay_slope
 );
 
-  localparam int unsigned MUL_LATENCY = 9;
+  localparam int unsigned MUL_LATENCY = 10;  // operand register and multiplier
   localparam int unsigned OPS = 10;
   localparam int unsigned STEP_W = 4;
   localparam int unsigned OP_W = 4;
@@ -32,30 +32,34 @@ module cup_ephem_eval
     EV_RUN   = 2'd3
   } ev_state_e;
 
-  ev_state_e              state_r;
-  logic      [  OP_W-1:0] op_r;
-  logic      [STEP_W-1:0] phase_r;
-  logic      [      47:0] tau_r;
-  coef_t     [       3:0] doppler_r;
-  coef_t     [       3:0] delay_r;
-  coef_t                  triple_dop_r;
-  coef_t                  triple_del_r;
-  logic      [      32:0] triple_dop_low_r;
-  logic      [      32:0] triple_del_low_r;
-  coef_t                  h_r;
-  coef_t                  h_start;
-  coef_t                  addend;
-  coef_t                  product;
-  logic      [      32:0] add_low_r;
-  logic                   done_r;
-  coef_t                  dop_value_r;
-  coef_t                  dop_slope_r;
-  coef_t                  del_value_r;
-  coef_t                  del_slope_r;
-  logic                   delay_poly;
-  logic      [       2:0] poly_op;
-  logic      [      32:0] triple_dop_low;
-  logic      [      32:0] triple_del_low;
+  ev_state_e                    state_r;
+  logic      [  OP_W-1:0]       op_r;
+  logic      [STEP_W-1:0]       phase_r;
+  logic      [      47:0]       tau_r;
+  logic      [       2:0][47:0] tau_copy_r;
+  logic      [       3:0][47:0] tau_digits;
+  coef_t     [       3:0]       doppler_r;
+  coef_t     [       3:0]       delay_r;
+  coef_t                        triple_dop_r;
+  coef_t                        triple_del_r;
+  logic      [      32:0]       triple_dop_low_r;
+  logic      [      32:0]       triple_del_low_r;
+  coef_t                        h_r;
+  coef_t                        h_start;
+  coef_t                        addend;
+  coef_t                        addend_r;
+  coef_t                        operand_r;
+  coef_t                        product;
+  logic      [      32:0]       add_low_r;
+  logic                         done_r;
+  coef_t                        dop_value_r;
+  coef_t                        dop_slope_r;
+  coef_t                        del_value_r;
+  coef_t                        del_slope_r;
+  logic                         delay_poly;
+  logic      [       2:0]       poly_op;
+  logic      [      32:0]       triple_dop_low;
+  logic      [      32:0]       triple_del_low;
 
   assign delay_poly = (op_r >= OP_W'(OPS / 2));
   assign poly_op = delay_poly ? 3'(op_r - OP_W'(OPS / 2)) : 3'(op_r);
@@ -83,10 +87,22 @@ module cup_ephem_eval
     endcase
   end
 
+  // op_r holds its operand and addend for a whole step, so both are registered
+  // to keep the selection out of the multiplier's first stage and the final add.
+  always_ff @(posedge i_clk) begin
+    operand_r <= ((poly_op == 3'd0) || (poly_op == 3'd3)) ? h_start : h_r;
+    addend_r  <= addend;
+  end
+
+  // Each digit of the operand reads its own copy of tau. The copies load in
+  // different cycles of the start, so synthesis keeps them apart, and all
+  // hold tau before the multiplier first reads them.
+  assign tau_digits = {tau_copy_r, tau_r};
+
   cup_ephem_mul u_mul (
       .i_clk(i_clk),
-      .i_a  (((poly_op == 3'd0) || (poly_op == 3'd3)) ? h_start : h_r),
-      .i_b  (tau_r),
+      .i_a  (operand_r),
+      .i_b  (tau_digits),
       .o_p  (product)
   );
 
@@ -100,6 +116,7 @@ module cup_ephem_eval
       op_r             <= '0;
       phase_r          <= '0;
       tau_r            <= '0;
+      tau_copy_r       <= '0;
       doppler_r        <= '0;
       delay_r          <= '0;
       triple_dop_r     <= '0;
@@ -126,11 +143,13 @@ module cup_ephem_eval
         end
         EV_PREP: begin
           state_r          <= EV_PREP2;
+          tau_copy_r[0]    <= tau_r;
           triple_dop_low_r <= triple_dop_low;
           triple_del_low_r <= triple_del_low;
         end
         EV_PREP2: begin
           state_r <= EV_RUN;
+          tau_copy_r[1] <= tau_r;
           op_r <= '0;
           phase_r <= '0;
           triple_dop_r <= {
@@ -145,29 +164,32 @@ module cup_ephem_eval
         end
         default: begin
           phase_r <= phase_r + 1'b1;
+          if (op_r == '0 && phase_r == '0) begin
+            tau_copy_r[2] <= tau_r;
+          end
           if (phase_r == PHASE_ADD_LO) begin
-            add_low_r <= {1'b0, product[31:0]} + {1'b0, addend[31:0]};
+            add_low_r <= {1'b0, product[31:0]} + {1'b0, addend_r[31:0]};
           end
           if (phase_r == PHASE_ADD_HI) begin
-            h_r     <= {product[63:32] + addend[63:32] + {31'b0, add_low_r[32]}, add_low_r[31:0]};
+            h_r     <= {product[63:32] + addend_r[63:32] + {31'b0, add_low_r[32]}, add_low_r[31:0]};
             phase_r <= '0;
             op_r    <= op_r + 1'b1;
             case (op_r)
               OP_W'(2):
               dop_value_r <= {
-                product[63:32] + addend[63:32] + {31'b0, add_low_r[32]}, add_low_r[31:0]
+                product[63:32] + addend_r[63:32] + {31'b0, add_low_r[32]}, add_low_r[31:0]
               };
               OP_W'(4):
               dop_slope_r <= {
-                product[63:32] + addend[63:32] + {31'b0, add_low_r[32]}, add_low_r[31:0]
+                product[63:32] + addend_r[63:32] + {31'b0, add_low_r[32]}, add_low_r[31:0]
               };
               OP_W'(7):
               del_value_r <= {
-                product[63:32] + addend[63:32] + {31'b0, add_low_r[32]}, add_low_r[31:0]
+                product[63:32] + addend_r[63:32] + {31'b0, add_low_r[32]}, add_low_r[31:0]
               };
               OP_W'(9): begin
                 del_slope_r <= {
-                  product[63:32] + addend[63:32] + {31'b0, add_low_r[32]}, add_low_r[31:0]
+                  product[63:32] + addend_r[63:32] + {31'b0, add_low_r[32]}, add_low_r[31:0]
                 };
                 state_r <= EV_IDLE;
                 done_r <= 1'b1;

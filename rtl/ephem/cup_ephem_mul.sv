@@ -1,9 +1,9 @@
 // Pipelined signed 64 by unsigned 48 multiplier returning the product over 2^40.
 module cup_ephem_mul (
-    input  logic               i_clk,
-    input  logic signed [63:0] i_a,
-    input  logic        [47:0] i_b,
-    output logic signed [63:0] o_p     // bits 103:40 of the product, LATENCY cycles later
+    input  logic                     i_clk,
+    input  logic signed [63:0]       i_a,
+    input  logic        [ 3:0][47:0] i_b,    // one copy for each 16-bit digit of i_a
+    output logic signed [63:0]       o_p     // bits 103:40 of the product, LATENCY cycles later
 );
 
   // Twelve 16x16 partial products are summed by 16-bit column, then the
@@ -20,10 +20,10 @@ module cup_ephem_mul (
     for (int i = 0; i < A_DIGITS; i++) begin
       for (int j = 0; j < B_DIGITS; j++) begin
         if (i == A_DIGITS - 1) begin
-          product_r[i][j] <= SUM_W'($signed(i_a[16*i+:16]) * $signed({1'b0, i_b[16*j+:16]}));
+          product_r[i][j] <= SUM_W'($signed(i_a[16*i+:16]) * $signed({1'b0, i_b[i][16*j+:16]}));
         end else begin
           product_r[i][j] <=
-              SUM_W'($signed({1'b0, i_a[16*i+:16]}) * $signed({1'b0, i_b[16*j+:16]}));
+              SUM_W'($signed({1'b0, i_a[16*i+:16]}) * $signed({1'b0, i_b[i][16*j+:16]}));
         end
       end
     end
