@@ -93,18 +93,29 @@ pnr-current:
 	done; exit $$status
 
 # GATE-LEVEL NETLIST
-# The unit boundaries are kept so that the chain testbench finds its probes at the unit ports
+# The unit boundaries are kept so that the chain testbench finds its probes at
+# the unit ports. The netlist is built from the RTL of PNR_REV, and the commit
+# file changes only with the commit, so an unchanged commit keeps the netlist.
 GATE_DIR = $(BUILD)/gate
+GATE_SRC = $(GATE_DIR)/src
+GATE_REV = $(shell git rev-parse --verify $(PNR_REV)^{commit})
 GATE_KEEP_UNITS = regs switch timebase ingest ephem derot resamp fft chest acq loops eq llr_out
 
-$(GATE_DIR)/$(TOP)_netlist.v: $(shell cat $(RTL_F) $(wildcard rtl/*/*.f) 2>/dev/null | grep -v '^-f')
+.PHONY: gate-force
+$(GATE_DIR)/rtl_commit: gate-force
 	@mkdir -p $(GATE_DIR)
-	$(SYN_EXE) --top $(TOP) $(addprefix --lib ,$(PNR_SS_LIBS) $(PNR_MACRO_LIBS)) \
+	@test -n "$(GATE_REV)" || { echo "no commit $(PNR_REV)"; exit 1; }
+	@echo $(GATE_REV) | cmp -s - $@ || echo $(GATE_REV) > $@
+
+$(GATE_DIR)/$(TOP)_netlist.v: $(GATE_DIR)/rtl_commit
+	@rm -rf $(GATE_SRC); mkdir -p $(GATE_SRC)
+	@git archive $$(cat $<) rtl | tar -x -C $(GATE_SRC)
+	cd $(GATE_SRC) && $(SYN_EXE) --top $(TOP) $(PNR_LIB_ARGS) \
 	  --threads $(PNR_CORES) --dont-use '*x1p*_ASAP7*' --dont-use '*xp*_ASAP7*' \
 	  --dont-use 'SDF*' --dont-use 'ICG*' --same-polarity \
 	  $(addprefix --keep cup_,$(GATE_KEEP_UNITS)) --keep-ports \
-	  --sdc syn/$(TOP).sdc -o $(GATE_DIR)/$(TOP).v -f $(RTL_F) \
-	  > $(GATE_DIR)/synth.log 2>&1 || { tail -20 $(GATE_DIR)/synth.log; exit 1; }
+	  --sdc $(CURDIR)/syn/$(TOP).sdc -o $(abspath $(GATE_DIR))/$(TOP).v -f $(RTL_F) \
+	  > $(abspath $(GATE_DIR))/synth.log 2>&1 || { tail -20 $(GATE_DIR)/synth.log; exit 1; }
 	sed 's/^module $(TOP)(/module $(TOP)_netlist(/' $(GATE_DIR)/$(TOP).v > $@
 
 # $(1) files, $(2) top, $(3) seed, $(4) plusargs; cells run from X with their timing off
