@@ -6,8 +6,8 @@ GATE_CHAIN_CASE := top_bypass_qpsk
 GATE_CELL_DIR ?= $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 GATE_CELLS = $(wildcard $(GATE_CELL_DIR)/*_RVT_*.v) $(GATE_CELL_DIR)/empty.v
 GATE_NETLIST = $(GATE_DIR)/$(TOP)_netlist.v
-GATE_MACROS = rtl/macros/fakeram7_2048x39.sv rtl/macros/fakeram7_256x32.sv
-GATE_FILES = rtl/pkg/cup_pkg.sv $(GATE_CELLS) $(GATE_MACROS) $(GATE_NETLIST)
+GATE_MACROS = $(GATE_SRC)/rtl/macros/fakeram7_2048x39.sv $(GATE_SRC)/rtl/macros/fakeram7_256x32.sv
+GATE_FILES = $(GATE_SRC)/rtl/pkg/cup_pkg.sv $(GATE_CELLS) $(GATE_MACROS) $(GATE_NETLIST)
 GATE_TB_TOP = dv/gate/tb_gate_loop_probe.sv dv/gate/tb_gate_top.sv \
   dv/top/tb_top_if.sv dv/top/tb_top_pkg.sv dv/top/tb_top_host.sv dv/top/tb_top.sv
 
