@@ -100,7 +100,8 @@ field                     format
 ========================  ============================================================
 ``TB_T``                  current T, Q48.16
 ``TB_EPOCH``              T given to the next PPS edge after a load command, Q48.16
-``TB_LAST_ERROR``         T at the last accepted PPS edge minus its target, signed Q16.16
+``TB_LAST_ERROR``         stamp of the last evaluated PPS edge minus its expected time,
+                          signed Q16.16, clipped
 ``TB_RATE_OFFSET``        rate word minus 1.0, signed, 2^-40 per cycle
 ``EPH_START``             segment start time, Q48.16
 ``EPH_DOPPLERk``          coefficient of tau^k, FCW units with 16 extra fraction bits
@@ -257,6 +258,34 @@ offset  name                access  reset        impl  fields
 0x13C   TB_RATE_OFFSET      RO      0x00000000   yes   signed, 2^-40 per cycle
 ======  ==================  ======  ===========  ====  ==========================================
 
+The first edge after ``i_rst_n`` sets the reference and counts in
+``TB_PPS_COUNT``. The next edge measures the frequency. Within 50,000
+samples of one second after the reference it sets the rate and locks the
+time base, and otherwise it is an outlier and becomes the new reference.
+Once locked, the time base expects the next edge one
+nominal second (400,000,000 samples of T) after the last. An edge within
+``TB_PPS_WINDOW`` samples of the expected time is good and counts in
+``TB_PPS_COUNT``. An edge farther away is an outlier. It counts in
+``TB_OUTLIER_COUNT``, raises PPS_OUTLIER and is otherwise ignored. When T
+passes the expected time plus the window without an edge, the edge is
+missing. It counts in ``TB_MISSING_COUNT``, raises PPS_MISSING, sets
+PPS_MISSING and HOLDOVER in ``TB_STATUS`` and freezes the rate. PPS_MISSING
+clears at the next good edge. HOLDOVER clears, and the loop resumes, after
+``TB_GOOD_EDGES`` good edges in a row (0 counts as 1). An outlier or a
+missing edge restarts that count.
+
+The time base evaluates one edge at a time, in 13 cycles, and decides
+whether it is good or an outlier in the fourth of them. An edge that
+arrives while another is evaluated waits, with its own stamp, and its
+evaluation starts in the cycle after the other's ends. An edge that arrives
+while another one waits is dropped without evaluation. It counts as an outlier and raises
+PPS_OUTLIER with data zero, which no evaluated outlier carries, because its
+error lies outside the window. When a dropped edge and an evaluated outlier
+fall in one cycle, ``TB_OUTLIER_COUNT`` grows by two and one PPS_OUTLIER is
+raised, with the evaluated edge's error. ``TB_LAST_ERROR`` is the error of
+the last evaluated edge, good or outlier, and a dropped edge leaves it
+unchanged.
+
 LOAD_EPOCH copies ``TB_EPOCH`` into a load register that the time base takes
 at its next PPS edge, so a later write of ``TB_EPOCH`` does not change a
 load already commanded. An edge that only sets the reference (the first
@@ -264,8 +293,11 @@ edge after ``i_rst_n``, or the first after a missing edge during frequency
 acquisition) does not take the load, and the next edge does. The edge that
 takes the load is accepted whatever its distance from the expected edge. It
 counts in ``TB_PPS_COUNT`` and never as an outlier, so a load also recovers
-a time base whose edges have left the window. The gain formats are in the
-time-base unit note.
+a time base whose edges have left the window. The next edge is expected one
+second after the load edge. In holdover the load edge is a good edge: it
+clears PPS_MISSING and counts as the first of the ``TB_GOOD_EDGES`` good
+edges that end the holdover, so with ``TB_GOOD_EDGES`` at 1 (or 0) the
+load edge itself ends it. The gain formats are in the time-base unit note.
 The reset values above are the register file's and are the ones the time
 base must work with.
 
@@ -430,7 +462,8 @@ offset  name                access  reset        impl  fields
                                                        act as 1000
 0x504   ACQ_AC_THRESHOLD    RW      0x00004CCD   yes   [15:0] thr of ``|P|^2 >= thr * R^2``,
                                                        unsigned Q1.15
-0x508   ACQ_PEAK_THRESHOLD  RW      0x00004000   yes   [15:0] CIR peak over mean, unsigned Q8.8
+0x508   ACQ_PEAK_THRESHOLD  RW      0x00004000   yes   [15:0] peak over mean of the CIR,
+                                                       unsigned Q8.8
 0x50C   ACQ_AGREE_TOL       RW      0x00000010   yes   [9:0] peak and plateau agreement, samples
 0x510   ACQ_STATUS          RO      0x00000000   yes   [0] BUSY, [1] LAST_OK
 0x514   ACQ_CFO             RO      0x00000000   yes   last measured CFO, signed, 2^-40 cycles
@@ -648,8 +681,11 @@ are cleared by the datapath reset, like the other chain counters. While the
 datapath reset is in effect a write of ``SW_CMD`` completes with PSLVERR and
 does nothing.
 
-A switch is applied on the first sample with ``T >= SW_TIME``. On the
-applied sample the following change together:
+A switch is applied on the first sample with ``T >= SW_TIME``. This sample
+is exact while T advances by less than 8 samples (2^19 units) per cycle,
+which the time base keeps to at any rate it can steer. Only an epoch load
+moves T further, and it is handled as described below. On the applied
+sample the following change together:
 
 * a satellite switch loads its entry's polynomials into the active
   ephemeris bank with ``SW_TIME`` as their start and discards a pending
@@ -661,6 +697,13 @@ applied sample the following change together:
 * the resampler re-anchors and drops the partial symbol, which invalidates
   the comb,
 * the mode enters ACQUIRE.
+
+SW_APPLIED is raised in the cycle of the applied sample, so its ``EVQ_T``
+is the T of that sample, the first T at or after ``SW_TIME``, and
+EVT_STATUS SW_APPLIED is set two cycles later. The host can therefore
+check the landing of every switch from its event. The apply strobe that
+moves the mode is seen in the next cycle, so MODE_CHANGE to ACQUIRE is
+raised two cycles after SW_APPLIED.
 
 A switch applied while ENABLE is low changes the ephemeris and the ZC root
 as usual and leaves the mode DISABLED. Its TX epoch does not persist,
@@ -704,6 +747,17 @@ two cycles after its write, the rejection takes one of two forms:
   data bit 0 and LAST_LATE set, and shares the load's event when it is
   judged in the load cycle.
 
+The minimum lead wins over the rule for an entry on the new T. An entry
+whose ARM was written three or four cycles before the load and whose
+``SW_TIME`` equals ``T_L`` exactly is rejected at the load and never
+applies. An ARM written five or more cycles before the load is judged
+against the old T only, and its entry applies in the load cycle when its
+time equals ``T_L``.
+
+These rules hold for the first ``SW_CMD`` write after a datapath reset as
+well, wherever the end of the reset falls relative to the load. That write
+completes at the earliest in the first cycle with DP_RESET_ACTIVE low.
+
 A switch therefore never applies after its time, wherever its ARM falls
 around a load.
 
@@ -736,7 +790,8 @@ code  event               data word
 ====  ==================  ==============================================
 0x01  MODE_CHANGE         new mode
 0x02  PPS_MISSING         missing count
-0x03  PPS_OUTLIER         edge error, signed Q16.16
+0x03  PPS_OUTLIER         edge error, signed Q16.16, zero for an edge dropped
+                          without evaluation
 0x04  EPOCH_LOADED        zero
 0x05  SEG_ACTIVATED       zero
 0x06  SEG_REJECTED        zero
@@ -987,8 +1042,13 @@ any           datapath reset                              DISABLED      no (rese
 
 The mode changes one cycle after its condition is seen. Disable wins over a
 switch, and a switch wins over every other condition in the same cycle.
-ACQ_BYPASS is looked at only when leaving DISABLED. Acquisition runs on every
-frame in ACQUIRE and in HOLDOVER. After ``HOLDOVER_TIMEOUT`` frames in
+ACQ_BYPASS is looked at only when leaving DISABLED. A comb initialization in
+the cycle of the third frame start in SYNC wins, and the mode goes to
+TRACK. A frame start counts for the mode of its own cycle, before the
+change. The frame start in the cycle that leaves HOLDOVER therefore still
+counts towards ``HOLDOVER_TIMEOUT`` and can raise HOLDOVER_TIMEOUT in that
+cycle, and it is not one of the three frame starts that SYNC allows.
+Acquisition runs on every frame in ACQUIRE and in HOLDOVER. After ``HOLDOVER_TIMEOUT`` frames in
 HOLDOVER the HOLDOVER_TIMEOUT error is raised once and HOLDOVER continues (0
 turns the timeout off). In ACQUIRE, SYNC and HOLDOVER no LLRs are produced,
 and the loops hold their corrections. The mode machine enters the datapath

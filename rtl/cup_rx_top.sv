@@ -129,8 +129,13 @@ module cup_rx_top
   sw_cmd_t               sw_cmd;
   sw_status_t            sw_status;
   sw_apply_t             sw_apply;
+  // SW_APPLIED is raised from the mark, a cycle ahead of the switch's own pulse
+  /* verilator lint_off UNUSEDSIGNAL */
   sw_ev_t                sw_ev;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                  sw_mark;
+  logic           [ 1:0] sw_mark_index;
+  logic signed    [31:0] tb_outlier_error;
   logic                  sw_load;
   eph_seg_t              sw_seg;
 
@@ -275,6 +280,7 @@ module cup_rx_top
       .o_anchor          (anchor),
       .o_ev_mode         (mode_event),
       .o_mark            (sw_mark),
+      .o_mark_index      (sw_mark_index),
       .o_sw_load         (sw_load),
       .o_sw_seg          (sw_seg),
       .o_apply           (sw_apply),
@@ -290,22 +296,23 @@ module cup_rx_top
       .KI_SHIFT  (KI_SHIFT),
       .FREQ_SHIFT(FREQ_SHIFT)
   ) u_timebase (
-      .i_clk            (i_clk),
-      .i_rst_n          (i_rst_n),
-      .i_pps            (i_pps),
-      .i_epoch          (tb_epoch),
-      .i_epoch_load     (tb_epoch_load),
-      .i_kp             (tb_kp),
-      .i_ki             (tb_ki),
-      .i_pps_window     (tb_pps_window),
-      .i_good_edges     (tb_good_edges),
-      .o_t              (t_now),
-      .o_status         (tb_status),
-      .o_ev_pps_missing (tb_ev_pps_missing),
-      .o_ev_pps_outlier (tb_ev_pps_outlier),
-      .o_ev_epoch_loaded(tb_ev_epoch_loaded),
-      .o_load_ahead     (tb_load_ahead),
-      .o_load_t         (tb_load_t)
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_pps             (i_pps),
+      .i_epoch           (tb_epoch),
+      .i_epoch_load      (tb_epoch_load),
+      .i_kp              (tb_kp),
+      .i_ki              (tb_ki),
+      .i_pps_window      (tb_pps_window),
+      .i_good_edges      (tb_good_edges),
+      .o_t               (t_now),
+      .o_status          (tb_status),
+      .o_ev_pps_missing  (tb_ev_pps_missing),
+      .o_ev_pps_outlier  (tb_ev_pps_outlier),
+      .o_ev_outlier_error(tb_outlier_error),
+      .o_ev_epoch_loaded (tb_ev_epoch_loaded),
+      .o_load_ahead      (tb_load_ahead),
+      .o_load_t          (tb_load_t)
   );
 
   // INGEST
@@ -504,15 +511,16 @@ module cup_rx_top
     events.raise[EV_PPS_MISSING] = tb_ev_pps_missing;
     events.data[EV_PPS_MISSING] = tb_status.missing_count;
     events.raise[EV_PPS_OUTLIER] = tb_ev_pps_outlier;
-    events.data[EV_PPS_OUTLIER] = tb_status.last_error;
+    events.data[EV_PPS_OUTLIER] = tb_outlier_error;
     events.raise[EV_EPOCH_LOADED] = tb_ev_epoch_loaded;
     events.raise[EV_SEG_ACTIVATED] = eph_ev_activated;
     events.raise[EV_SEG_REJECTED] = eph_ev_rejected;
     events.raise[EV_SEG_EXPIRED] = eph_ev_expired;
     events.raise[EV_SEG_DISCARDED] = sw_ev.discarded;
     events.data[EV_SEG_DISCARDED] = 32'(sw_ev.discard_mask);
-    events.raise[EV_SW_APPLIED] = sw_ev.applied;
-    events.data[EV_SW_APPLIED] = 32'(sw_ev.applied_index);
+    // Raised with the mark, so the event carries T of the applied sample itself
+    events.raise[EV_SW_APPLIED] = sw_mark;
+    events.data[EV_SW_APPLIED] = 32'(sw_mark_index);
     events.raise[EV_SW_REJECTED] = sw_ev.rejected;
     events.data[EV_SW_REJECTED] = 32'({sw_ev.reject_mask, 1'b0, sw_ev.reject_reason});
     events.raise[EV_SW_CANCELLED] = sw_ev.cancelled;

@@ -88,6 +88,23 @@ module tb_ctrl;
     registers.push_back(entry);
   endfunction
 
+  // Offsets, reset values and field masks of the C register header
+  typedef struct {
+    int unsigned offset;
+    bit [31:0] reset;
+  } header_entry_t;
+
+  header_entry_t header_entries[string];
+  bit [31:0] header_field_masks[string][$];
+
+  function automatic void add_header(string name, int unsigned offset, bit [31:0] reset);
+    header_entries[name] = '{offset, reset};
+  endfunction
+
+  function automatic void add_header_field(string name, bit [31:0] mask);
+    header_field_masks[name].push_back(mask);
+  endfunction
+
   `include "regtable.svh"
 
   function automatic int unsigned addr(string name);
@@ -129,7 +146,28 @@ module tb_ctrl;
   logic [11:0] obs_bin;
   logic [23:0] obs_tag;
 
-  cup_rx_top dut (
+  // The time-base cases run on a shortened second, scaled as in the time-base testbench
+`ifdef CTRL_SHORT_SECOND
+  localparam int unsigned PPS_PERIOD = 200_000;
+  localparam int unsigned PPS_ACQ_WINDOW = 40;
+  localparam int unsigned PPS_KP_SHIFT = 13;
+  localparam int unsigned PPS_KI_SHIFT = 19;
+  localparam int unsigned PPS_FREQ_SHIFT = 9;
+`else
+  localparam int unsigned PPS_PERIOD = 400_000_000;
+  localparam int unsigned PPS_ACQ_WINDOW = 50_000;
+  localparam int unsigned PPS_KP_SHIFT = 24;
+  localparam int unsigned PPS_KI_SHIFT = 30;
+  localparam int unsigned PPS_FREQ_SHIFT = 20;
+`endif
+
+  cup_rx_top #(
+      .PPS_PERIOD(PPS_PERIOD),
+      .ACQ_WINDOW(PPS_ACQ_WINDOW),
+      .KP_SHIFT  (PPS_KP_SHIFT),
+      .KI_SHIFT  (PPS_KI_SHIFT),
+      .FREQ_SHIFT(PPS_FREQ_SHIFT)
+  ) dut (
       .i_clk        (clk),
       .i_rst_n      (rst_n),
       .i_pps        (pps),
@@ -1340,7 +1378,7 @@ module tb_ctrl;
     arm_and_learn(MIN_LEAD + 2000, 0, entry[0], when[0], "beam switch to apply");
     push_event(EV_SW_APPLIED, entry_word(EV_SW_APPLIED, entry[0]), cycle_of(when[0]),
                "switch applied", 1);
-    push_event(EV_MODE_CHANGE, MODE_ACQUIRE, cycle_of(when[0]) + 1, "ACQUIRE on the switch", 1);
+    push_event(EV_MODE_CHANGE, MODE_ACQUIRE, cycle_of(when[0]) + 2, "ACQUIRE on the switch", 1);
     wait_until(cycle_of(when[0]) + 40);
     expect_value("SW_STATUS", 32'h1 << entry[0], 32'h0, "applied entry freed");
     expect_value("SW_APPLIED_COUNT", 32'hFFFFFFFF, 1, "one switch applied");
@@ -1353,16 +1391,9 @@ module tb_ctrl;
         if (popped[n].code == EV_SW_APPLIED) applied = n;
         if (popped[n].code == EV_MODE_CHANGE && popped[n].data == MODE_ACQUIRE) changed = n;
       end
-      if (applied >= 0 && changed >= 0 && (cycle_of(
-              popped[changed].stamp
-          ) - cycle_of(
-              popped[applied].stamp
-          ) > 1 || cycle_of(
-              popped[changed].stamp
-          ) < cycle_of(
-              popped[applied].stamp
-          )))
-        fail("MODE_CHANGE to ACQUIRE not in the cycle of SW_APPLIED or the next");
+      if (applied >= 0 && changed >= 0 &&
+          cycle_of(popped[changed].stamp) != cycle_of(popped[applied].stamp) + 2)
+        fail("MODE_CHANGE to ACQUIRE not two cycles after SW_APPLIED");
     end
 
     // a satellite switch applied beside a pending time-started segment
@@ -1854,6 +1885,8 @@ module tb_ctrl;
                                    metric_carrier_hz);
   endfunction
 
+  `include "tb_ctrl_order.svh"
+
   // MAIN
   initial begin
     rst_n = 0;
@@ -1874,6 +1907,7 @@ module tb_ctrl;
     model_count = 0;
     model_drops = 0;
     load_register_table();
+    load_header_table();
     if (!$value$plusargs("case=%s", test_case)) $fatal(1, "+case=<name> is required");
     begin
       int seed = 1;
@@ -1897,6 +1931,11 @@ module tb_ctrl;
       "switch_arm_cancel": case_switch_arm_cancel();
       "acq_noise": case_acq_noise();
       "metrics": case_metrics();
+      "regmap_header": case_regmap_header();
+      "pps_burst": case_pps_burst();
+      "holdover_load": case_holdover_load();
+      "switch_load_reset": case_switch_load_reset();
+      "mode_order": case_mode_order();
       default: $fatal(1, "unknown case %s", test_case);
     endcase
 

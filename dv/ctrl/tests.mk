@@ -2,12 +2,14 @@
 # The register table comes from the interface specification; parallel tests
 # share it, so it is replaced in one step.
 CTRL_BUILD = $(BUILD)/ctrl
-CTRL_TABLE = mkdir -p $(CTRL_BUILD) && $(PYTHON) dv/ctrl/regmap.py doc/interface.rst $(CTRL_BUILD)/regtable.svh
+CTRL_TABLE = mkdir -p $(CTRL_BUILD) && $(PYTHON) dv/ctrl/regmap.py doc/interface.rst $(CTRL_BUILD)/regtable.svh \
+  --header sw/cup_rx_regs.h
 CTRL_SIM = $(call sim_run,dv/ctrl/tb_ctrl.f,tb_ctrl,$(1),+incdir+$(CTRL_BUILD) +case=$(2) +seed=$(1) $(3) \
   $(call sim_random_start,$(1),cup_rx_top))
 
 CTRL_TESTS := ctrl_regmap ctrl_modes ctrl_events ctrl_evq_full ctrl_resets ctrl_irq ctrl_switch \
-  ctrl_switch_load ctrl_switch_arm_cancel ctrl_acq_noise ctrl_metrics
+  ctrl_switch_load ctrl_switch_arm_cancel ctrl_acq_noise ctrl_metrics \
+  ctrl_regmap_header ctrl_pps_burst ctrl_holdover_load ctrl_switch_load_reset ctrl_mode_order
 TESTS += $(CTRL_TESTS)
 
 ctrl_regmap:
@@ -39,6 +41,22 @@ ctrl_switch_arm_cancel:
 
 ctrl_acq_noise:
 	$(call run_test,$@,$(CTRL_TABLE) && $(call CTRL_SIM,38,acq_noise))
+
+ctrl_regmap_header:
+	$(call run_test,$@,$(CTRL_TABLE) && $(call CTRL_SIM,44,regmap_header))
+
+ctrl_pps_burst:
+	$(call run_test,$@,$(CTRL_TABLE) && $(call CTRL_SIM,45,pps_burst))
+
+# The time base on a shortened second, so that it locks and holds over in the run
+ctrl_holdover_load:
+	$(call run_test,$@,$(CTRL_TABLE) && $(call CTRL_SIM,46,holdover_load,+define+CTRL_SHORT_SECOND))
+
+ctrl_switch_load_reset:
+	$(call run_test,$@,$(CTRL_TABLE) && $(call CTRL_SIM,47,switch_load_reset))
+
+ctrl_mode_order:
+	$(call run_test,$@,$(CTRL_TABLE) && $(call CTRL_SIM,48,mode_order))
 
 # Chain on a generated QPSK stream with acquisition bypassed
 ctrl_metrics:

@@ -30,6 +30,9 @@ def header_lines(params):
     for name, value in params.items():
         if name.startswith("ADDR_") and name != "ADDR_W":
             lines.append((f"CUP_{name[5:]}_OFFSET", f"0x{value:04X}u"))
+            # Every register gets a reset value, zero where the package has none
+            if "RST_" + name[5:] not in params:
+                lines.append((f"CUP_{name[5:]}_RESET", "0x00000000u"))
         elif name.startswith("RST_"):
             lines.append((f"CUP_{name[4:]}_RESET", f"0x{value:08X}u"))
         elif name.endswith("_LSB"):

@@ -18,6 +18,9 @@ def expression(name, pkg):
     for suffix, prefix in (("_OFFSET", "ADDR_"), ("_RESET", "RST_")):
         if body.endswith(suffix) and prefix + body[: -len(suffix)] in pkg:
             return f"64'({P}{prefix}{body[:-len(suffix)]})", prefix + body[: -len(suffix)]
+    # A register without a reset constant resets to zero, which the register-map tests read back
+    if body.endswith("_RESET") and "ADDR_" + body[:-6] in pkg and "RST_" + body[:-6] not in pkg:
+        return "64'(0)", "ADDR_" + body[:-6]
     if body.endswith("_SHIFT") or body.endswith("_MASK"):
         base = body.rsplit("_", 1)[0]
         shift = body.endswith("_SHIFT")

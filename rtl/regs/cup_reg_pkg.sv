@@ -214,6 +214,11 @@ package cup_reg_pkg;
 
   localparam reg_data_t RST_FRAME_CFG0 = 32'h0001_0000;
   localparam reg_data_t RST_FRAME_CFG1 = 32'h0020_0040;
+  // The table entries reset to the shadow's value
+  localparam reg_data_t RST_FRAME_TAB0_CFG0 = 32'h0001_0000;
+  localparam reg_data_t RST_FRAME_TAB0_CFG1 = 32'h0020_0040;
+  localparam reg_data_t RST_FRAME_TAB1_CFG0 = 32'h0001_0000;
+  localparam reg_data_t RST_FRAME_TAB1_CFG1 = 32'h0020_0040;
 
   // CHANNEL ESTIMATOR
   localparam reg_addr_t ADDR_WIENER_ADDR = 16'h0400;

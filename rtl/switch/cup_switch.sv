@@ -25,6 +25,7 @@ module cup_switch
     output logic               o_anchor,
     output logic               o_ev_mode,
     output logic               o_mark,
+    output logic        [ 1:0] o_mark_index,
     output logic               o_sw_load,
     output eph_seg_t           o_sw_seg,
     output sw_apply_t          o_apply,
@@ -48,6 +49,7 @@ module cup_switch
       .i_eph_seg   (i_eph_seg),
       .i_cmd       (i_cmd),
       .o_mark      (o_mark),
+      .o_mark_index(o_mark_index),
       .o_sw_load   (o_sw_load),
       .o_sw_seg    (o_sw_seg),
       .o_apply     (apply),
@@ -92,6 +94,12 @@ module cup_switch
       (o_mode == ($past(
       i_enable
   ) ? MODE_ACQUIRE : MODE_DISABLED)));
+
+  // The entry announced with the mark is the one that applies
+  a_mark_index_applied :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_mark |=> o_ev.applied_index == $past(
+      o_mark_index
+  ));
 
   a_apply_needs_mark :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(

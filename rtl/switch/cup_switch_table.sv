@@ -2,23 +2,24 @@
 module cup_switch_table
   import cup_pkg::*;
 (
-    input  logic       i_clk,
-    input  logic       i_rst_n,
-    input  tstamp_t    i_t,
-    input  logic       i_load_ahead,  // T takes i_load_t in the cycle after this
-    input  tstamp_t    i_load_t,
-    input  sw_cfg_t    i_cfg,
+    input  logic             i_clk,
+    input  logic             i_rst_n,
+    input  tstamp_t          i_t,
+    input  logic             i_load_ahead,  // T takes i_load_t in the cycle after this
+    input  tstamp_t          i_load_t,
+    input  sw_cfg_t          i_cfg,
     // A switch segment starts at its switch time, so the staged start is not used
     /* verilator lint_off UNUSEDSIGNAL */
-    input  eph_seg_t   i_eph_seg,
+    input  eph_seg_t         i_eph_seg,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  sw_cmd_t    i_cmd,
-    output logic       o_mark,
-    output logic       o_sw_load,
-    output eph_seg_t   o_sw_seg,
-    output sw_apply_t  o_apply,
-    output sw_status_t o_status,
-    output sw_ev_t     o_ev
+    input  sw_cmd_t          i_cmd,
+    output logic             o_mark,
+    output logic       [1:0] o_mark_index,  // entry of the mark, valid with it
+    output logic             o_sw_load,
+    output eph_seg_t         o_sw_seg,
+    output sw_apply_t        o_apply,
+    output sw_status_t       o_status,
+    output sw_ev_t           o_ev
 );
 
   localparam int unsigned HALF_W = T_W / 2;
@@ -454,11 +455,12 @@ module cup_switch_table
   end
 
   // OUTPUTS
-  assign o_mark    = mark;
-  assign o_sw_load = sw_load_r;
-  assign o_sw_seg  = sw_seg_r;
-  assign o_apply   = apply_r;
-  assign o_ev      = ev_r;
+  assign o_mark       = mark;
+  assign o_mark_index = next_index_r;
+  assign o_sw_load    = sw_load_r;
+  assign o_sw_seg     = sw_seg_r;
+  assign o_apply      = apply_r;
+  assign o_ev         = ev_r;
 
   always_comb begin
     o_status                = '0;

@@ -10,22 +10,23 @@ module cup_timebase
     parameter int unsigned FREQ_SHIFT = 20,
     parameter int unsigned FAST_EDGES = 16            // edges in the fast gear after acquisition
 ) (
-    input  logic              i_clk,
-    input  logic              i_rst_n,
-    input  logic              i_pps,
-    input  tstamp_t           i_epoch,
-    input  logic              i_epoch_load,
-    input  logic       [15:0] i_kp,
-    input  logic       [15:0] i_ki,
-    input  logic       [15:0] i_pps_window,
-    input  logic       [ 3:0] i_good_edges,
-    output tstamp_t           o_t,
-    output tb_status_t        o_status,
-    output logic              o_ev_pps_missing,
-    output logic              o_ev_pps_outlier,
-    output logic              o_ev_epoch_loaded,
-    output logic              o_load_ahead,       // T takes o_load_t in the cycle after this
-    output tstamp_t           o_load_t
+    input  logic               i_clk,
+    input  logic               i_rst_n,
+    input  logic               i_pps,
+    input  tstamp_t            i_epoch,
+    input  logic               i_epoch_load,
+    input  logic        [15:0] i_kp,
+    input  logic        [15:0] i_ki,
+    input  logic        [15:0] i_pps_window,
+    input  logic        [ 3:0] i_good_edges,
+    output tstamp_t            o_t,
+    output tb_status_t         o_status,
+    output logic               o_ev_pps_missing,
+    output logic               o_ev_pps_outlier,
+    output logic signed [31:0] o_ev_outlier_error,  // zero for an edge dropped unevaluated
+    output logic               o_ev_epoch_loaded,
+    output logic               o_load_ahead,        // T takes o_load_t in the cycle after this
+    output tstamp_t            o_load_t
 );
 
   localparam int unsigned HALF_W = 32;
@@ -98,8 +99,10 @@ module cup_timebase
   tstamp_t                    epoch_r;
   logic      [LOAD_DELAY-1:0] load_pipe_r;
   logic                       load_now;
+  logic                       drop_edge;
 
-  assign load_now = rise && load_pending_r && (state_r != TB_FREE);
+  // A dropped edge never takes the load, which then waits for the next edge
+  assign load_now = rise && !drop_edge && load_pending_r && (state_r != TB_FREE);
 
   // TIME COUNTER
   logic signed [RATE_W-1:0] rate_r;
@@ -174,11 +177,11 @@ module cup_timebase
   logic           start_held;
   logic           start_rise;
   logic           start_missing;
+  logic           hold_edge;
   logic           held_valid_r;
   tstamp_t        held_stamp_r;
   tstamp_t        held_base_r;
   logic           held_load_r;
-  logic           direct_outlier;
   logic           ev_missing_r;
   logic           ev_load_r;
   tstamp_t        ev_stamp_r;
@@ -189,7 +192,10 @@ module cup_timebase
   assign start_rise = (step_r == STEP_IDLE) && !held_valid_r && rise;
   assign start_missing = (step_r == STEP_IDLE) && !held_valid_r && !rise &&
       deadline_armed_r && late_r;
-  assign direct_outlier = rise && (step_r != STEP_IDLE) && held_valid_r;
+  // An edge that arrives as the waiting one starts takes its place, and only
+  // an edge that finds another one still waiting is dropped
+  assign drop_edge = rise && held_valid_r && !start_held;
+  assign hold_edge = rise && !drop_edge && ((step_r != STEP_IDLE) || held_valid_r);
 
   // EDGE ERROR
   tstamp_t                  expected_r;
@@ -416,10 +422,11 @@ module cup_timebase
   logic signed [HALF_W-1:0] last_error_r;
   logic                     ev_missing_out_r;
   logic                     ev_outlier_out_r;
+  logic signed [HALF_W-1:0] ev_outlier_error_r;
   logic                     ev_loaded_out_r;
   logic        [       1:0] outlier_add;
 
-  assign outlier_add = {1'b0, direct_outlier} + {1'b0, (step_r == STEP_CLASSIFY) && is_outlier};
+  assign outlier_add = {1'b0, drop_edge} + {1'b0, (step_r == STEP_CLASSIFY) && is_outlier};
 
   // REGISTERS
   always_ff @(posedge i_clk) begin
@@ -475,7 +482,7 @@ module cup_timebase
       ev_base_r    <= '0;
     end else begin
       // one edge waits while another is in the sequencer
-      if (rise && (step_r != STEP_IDLE) && !held_valid_r) begin
+      if (hold_edge) begin
         held_valid_r <= 1'b1;
         held_stamp_r <= t_d2_r;
         held_base_r  <= load_now ? epoch_r : t_d2_r;
@@ -641,12 +648,13 @@ module cup_timebase
   // counters and events
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      pps_count_r      <= '0;
-      outlier_count_r  <= '0;
-      missing_count_r  <= '0;
-      ev_missing_out_r <= 1'b0;
-      ev_outlier_out_r <= 1'b0;
-      ev_loaded_out_r  <= 1'b0;
+      pps_count_r        <= '0;
+      outlier_count_r    <= '0;
+      missing_count_r    <= '0;
+      ev_missing_out_r   <= 1'b0;
+      ev_outlier_out_r   <= 1'b0;
+      ev_outlier_error_r <= '0;
+      ev_loaded_out_r    <= 1'b0;
     end else begin
       pps_count_r <= count_add(
           pps_count_r, {1'b0, (step_r == STEP_CLASSIFY) && !ev_missing_r && !is_outlier}
@@ -657,6 +665,7 @@ module cup_timebase
       );
       ev_missing_out_r <= (step_r == STEP_CLASSIFY) && is_missing;
       ev_outlier_out_r <= outlier_add != '0;
+      ev_outlier_error_r <= ((step_r == STEP_CLASSIFY) && is_outlier) ? error_clip : '0;
       ev_loaded_out_r <= load_pipe_r[LOAD_DELAY-1];
     end
   end
@@ -674,9 +683,10 @@ module cup_timebase
     o_status.rate_offset   = rate_r;
   end
 
-  assign o_ev_pps_missing  = ev_missing_out_r;
-  assign o_ev_pps_outlier  = ev_outlier_out_r;
-  assign o_ev_epoch_loaded = ev_loaded_out_r;
+  assign o_ev_pps_missing   = ev_missing_out_r;
+  assign o_ev_pps_outlier   = ev_outlier_out_r;
+  assign o_ev_outlier_error = ev_outlier_error_r;
+  assign o_ev_epoch_loaded  = ev_loaded_out_r;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -704,6 +714,17 @@ module cup_timebase
   a_preview_exact :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) ahead_r[2] |=> (o_t == $past(o_load_t)))
   else $error("T did not take the previewed load value");
+
+  // Every detected edge is evaluated now, waits or is dropped as an outlier
+  a_edge_kept_or_dropped :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      rise |-> start_rise || hold_edge || drop_edge)
+  else $error("PPS edge neither taken nor counted");
+
+  a_outlier_error_source :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_ev_outlier_error != '0 |-> o_ev_pps_outlier && (o_ev_outlier_error == last_error_r))
+  else $error("outlier data without an evaluated outlier");
 
   a_missing_needs_reference :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) start_missing |-> state_r != TB_FREE);
