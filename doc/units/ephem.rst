@@ -43,11 +43,12 @@ Every ``BLOCK`` (256) cycles a boundary slot starts an evaluation. It adds
 256.0 to the boundary slot's T, selects the segment that will be active then
 (the pending one if it is armed and its start is not later), computes
 ``tau`` and runs Horner on one pipelined 64x48 multiplier (twelve 16x16
-partial products, column sums and a 16-bit carry ripple, 9 cycles, behind a
-registered operand). Each
+partial products in 16x8 halves, column sums and a 16-bit carry ripple,
+10 cycles). Each digit of the multiplier reads its own register copy of its
+operand, and the last copy settles 3 cycles into a step. Each
 polynomial needs five steps of ``h = h * tau / 2^40 + c``: three for the
 value and two for the derivative ``3 c3 tau^2 + 2 c2 tau + c1``. The ten
-steps take 120 cycles, well inside a block.
+steps take 150 cycles, well inside a block.
 
 At the next boundary the results are loaded into two ramp accumulators
 (88 bits, 24 fraction bits) if the evaluated segment is still the active one.

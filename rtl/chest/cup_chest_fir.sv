@@ -298,6 +298,8 @@ module cup_chest_fir
   logic signed [31:0] g_ic_r;
   logic signed [47:0] g_re_r;
   logic signed [47:0] g_im_r;
+  logic [4:0] out_shift_r;
+  logic signed [47:0] round_half_r;
 
   always_ff @(posedge i_clk) begin
     cos_r <= i_cos;
@@ -341,9 +343,6 @@ module cup_chest_fir
   // SCALE TO THE SYMBOL
   // The rounding half joins the sums above, so the last stage only shifts and
   // saturates. The result equals round_sat16 of the plain sum.
-  logic [4:0] out_shift_r;
-  logic signed [47:0] round_half_r;
-
   function automatic sample_t shift_sat48(logic signed [47:0] value, logic [4:0] amount);
     logic signed [47:0] shifted;
     shifted = value >>> amount;

@@ -15,12 +15,13 @@ module cup_ephem_eval
     output coef_t        o_delay_slope
 );
 
-  localparam int unsigned MUL_LATENCY = 10;  // operand register and multiplier
+  localparam int unsigned MUL_LATENCY = 10;
+  localparam int unsigned OPERAND_DELAY = 3;  // last operand copy valid
   localparam int unsigned OPS = 10;
   localparam int unsigned STEP_W = 4;
   localparam int unsigned OP_W = 4;
-  localparam logic [STEP_W-1:0] PHASE_ADD_LO = STEP_W'(MUL_LATENCY);
-  localparam logic [STEP_W-1:0] PHASE_ADD_HI = STEP_W'(MUL_LATENCY + 1);
+  localparam logic [STEP_W-1:0] PHASE_ADD_LO = STEP_W'(OPERAND_DELAY + MUL_LATENCY);
+  localparam logic [STEP_W-1:0] PHASE_ADD_HI = STEP_W'(OPERAND_DELAY + MUL_LATENCY + 1);
 
   // Each polynomial takes five operations h = h * tau + c:
   //   value: c3, then + c2, + c1, + c0
@@ -49,6 +50,8 @@ module cup_ephem_eval
   coef_t                        addend;
   coef_t                        addend_r;
   coef_t                        operand_r;
+  coef_t                        operand_late_r;
+  coef_t                        operand_later_r;
   coef_t                        product;
   logic      [      32:0]       add_low_r;
   logic                         done_r;
@@ -89,9 +92,14 @@ module cup_ephem_eval
 
   // op_r holds its operand and addend for a whole step, so both are registered
   // to keep the selection out of the multiplier's first stage and the final add.
+  // Each digit of tau reads its own copy of the operand. The copies trail each
+  // other by a cycle, so synthesis keeps them apart, and the product is read
+  // only after the last one has settled.
   always_ff @(posedge i_clk) begin
-    operand_r <= ((poly_op == 3'd0) || (poly_op == 3'd3)) ? h_start : h_r;
-    addend_r  <= addend;
+    operand_r       <= ((poly_op == 3'd0) || (poly_op == 3'd3)) ? h_start : h_r;
+    operand_late_r  <= operand_r;
+    operand_later_r <= operand_late_r;
+    addend_r        <= addend;
   end
 
   // Each digit of the operand reads its own copy of tau. The copies load in
@@ -101,7 +109,7 @@ module cup_ephem_eval
 
   cup_ephem_mul u_mul (
       .i_clk(i_clk),
-      .i_a  (operand_r),
+      .i_a  ({operand_later_r, operand_late_r, operand_r}),
       .i_b  (tau_digits),
       .o_p  (product)
   );

@@ -129,10 +129,22 @@ module cup_fft_twiddle #(
   end
 
   // PARTIAL PRODUCTS
-  // Each real product is split into a 16x16 high part and a narrow low part.
-  function automatic logic signed [HIGH_W-1:0] high_part(logic signed [TW_W-1:0] high,
-                                                         logic signed [TW_W-1:0] factor);
-    return high * factor;
+  // Each real product is split into a narrow low part and a high part of the
+  // top 16 data bits, itself taken as two 16x8 halves of the twiddle. The
+  // three parts are summed in the next stage.
+  localparam int unsigned HALF_W = TW_W / 2;
+  localparam int unsigned QUARTER_W = TW_W + HALF_W + 1;  // 16 x 8 part
+
+  typedef logic signed [QUARTER_W-1:0] quarter_t;
+
+  function automatic quarter_t part_low(logic signed [TW_W-1:0] high,
+                                        logic signed [TW_W-1:0] factor);
+    return quarter_t'(high) * quarter_t'($signed({1'b0, factor[HALF_W-1:0]}));
+  endfunction
+
+  function automatic quarter_t part_high(logic signed [TW_W-1:0] high,
+                                         logic signed [TW_W-1:0] factor);
+    return quarter_t'(high) * quarter_t'($signed(factor[TW_W-1:HALF_W]));
   endfunction
 
   function automatic logic signed [LOW_W-1:0] low_part(logic [SPLIT_W-1:0] low,
@@ -140,18 +152,32 @@ module cup_fft_twiddle #(
     return signed'({1'b0, low}) * factor;
   endfunction
 
-  logic signed [HIGH_W-1:0] high_r[4];
-  logic signed [ LOW_W-1:0] low_r [4];
+  quarter_t high_low_r[4];
+  quarter_t high_high_r[4];
+  logic signed [LOW_W-1:0] low_r[4];
+  logic signed [TW_W-1:0] data_high[4];
+  logic [SPLIT_W-1:0] data_low[4];
+  logic signed [TW_W-1:0] factor[4];
+
+  assign data_high[0] = data_r[2].re[DATA_W-1-:TW_W];
+  assign data_high[1] = data_r[2].im[DATA_W-1-:TW_W];
+  assign data_high[2] = data_r[2].im[DATA_W-1-:TW_W];
+  assign data_high[3] = data_r[2].re[DATA_W-1-:TW_W];
+  assign data_low[0]  = data_r[2].re[SPLIT_W-1:0];
+  assign data_low[1]  = data_r[2].im[SPLIT_W-1:0];
+  assign data_low[2]  = data_r[2].im[SPLIT_W-1:0];
+  assign data_low[3]  = data_r[2].re[SPLIT_W-1:0];
+  assign factor[0]    = cosine_r;
+  assign factor[1]    = sine_r;
+  assign factor[2]    = cosine_r;
+  assign factor[3]    = minus_sine_r;
 
   always_ff @(posedge i_clk) begin
-    high_r[0] <= high_part(data_r[2].re[DATA_W-1-:TW_W], cosine_r);
-    high_r[1] <= high_part(data_r[2].im[DATA_W-1-:TW_W], sine_r);
-    high_r[2] <= high_part(data_r[2].im[DATA_W-1-:TW_W], cosine_r);
-    high_r[3] <= high_part(data_r[2].re[DATA_W-1-:TW_W], minus_sine_r);
-    low_r[0]  <= low_part(data_r[2].re[SPLIT_W-1:0], cosine_r);
-    low_r[1]  <= low_part(data_r[2].im[SPLIT_W-1:0], sine_r);
-    low_r[2]  <= low_part(data_r[2].im[SPLIT_W-1:0], cosine_r);
-    low_r[3]  <= low_part(data_r[2].re[SPLIT_W-1:0], minus_sine_r);
+    for (int i = 0; i < 4; i++) begin
+      high_low_r[i]  <= part_low(data_high[i], factor[i]);
+      high_high_r[i] <= part_high(data_high[i], factor[i]);
+      low_r[i]       <= low_part(data_low[i], factor[i]);
+    end
   end
 
   // PRODUCTS
@@ -161,7 +187,8 @@ module cup_fft_twiddle #(
 
   always_ff @(posedge i_clk) begin
     for (int i = 0; i < 4; i++) begin
-      part_r[i] <= PART_W'(high_r[i]) + PART_W'(low_r[i] >>> SPLIT_W);
+      part_r[i] <= (PART_W'(high_high_r[i]) <<< HALF_W) + PART_W'(high_low_r[i]) +
+          PART_W'(low_r[i] >>> SPLIT_W);
       part_low_r[i] <= low_r[i][SPLIT_W-1:0];
     end
   end
