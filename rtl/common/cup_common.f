@@ -1,2 +1,5 @@
 rtl/common/cup_div.sv
 rtl/common/cup_add.sv
+rtl/common/cup_acc.sv
+rtl/common/cup_conj_mul.sv
+rtl/common/cup_norm.sv
