@@ -125,28 +125,36 @@ module cup_regs_met
     ppow_term_r <= i_disc.pilot_power;
   end
 
-  cup_regs_acc #(
-      .SUM_W (POWER_SUM_W),
-      .TERM_W(NVAR_W)
+  cup_acc #(
+      .TERM_W (NVAR_W),
+      .SUM_W  (POWER_SUM_W),
+      .LOW_W  (32),
+      .SIGNED (1'b0),
+      .SETTLED(1'b1)
   ) u_nvar_sum (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_clear(sums_clear),
-      .i_add  (disc_add_r),
-      .i_term (nvar_term_r),
-      .o_sum  (nvar_sum)
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_clear   (sums_clear),
+      .i_valid   (disc_add_r),
+      .i_subtract(1'b0),
+      .i_term    (nvar_term_r),
+      .o_sum     (nvar_sum)
   );
 
-  cup_regs_acc #(
-      .SUM_W (POWER_SUM_W),
-      .TERM_W(NVAR_W)
+  cup_acc #(
+      .TERM_W (NVAR_W),
+      .SUM_W  (POWER_SUM_W),
+      .LOW_W  (32),
+      .SIGNED (1'b0),
+      .SETTLED(1'b1)
   ) u_ppow_sum (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_clear(sums_clear),
-      .i_add  (disc_add_r),
-      .i_term (ppow_term_r),
-      .o_sum  (ppow_sum)
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_clear   (sums_clear),
+      .i_valid   (disc_add_r),
+      .i_subtract(1'b0),
+      .i_term    (ppow_term_r),
+      .o_sum     (ppow_sum)
   );
 
   // EVM: DECISION
@@ -251,28 +259,36 @@ module cup_regs_met
 
   assign evm_add = term_valid_r && open_r && !i_chain_off && (term_frame_r == open_frame_r);
 
-  cup_regs_acc #(
-      .SUM_W (EVM_SUM_W),
-      .TERM_W(TERM_W)
+  cup_acc #(
+      .TERM_W (TERM_W),
+      .SUM_W  (EVM_SUM_W),
+      .LOW_W  (32),
+      .SIGNED (1'b0),
+      .SETTLED(1'b1)
   ) u_error_sum (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_clear(sums_clear),
-      .i_add  (evm_add && !sums_clear),
-      .i_term (error_term_r),
-      .o_sum  (error_sum)
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_clear   (sums_clear),
+      .i_valid   (evm_add && !sums_clear),
+      .i_subtract(1'b0),
+      .i_term    (error_term_r),
+      .o_sum     (error_sum)
   );
 
-  cup_regs_acc #(
-      .SUM_W (EVM_SUM_W),
-      .TERM_W(TERM_W)
+  cup_acc #(
+      .TERM_W (TERM_W),
+      .SUM_W  (EVM_SUM_W),
+      .LOW_W  (32),
+      .SIGNED (1'b0),
+      .SETTLED(1'b1)
   ) u_ref_sum (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_clear(sums_clear),
-      .i_add  (evm_add && !sums_clear),
-      .i_term (ref_term_r),
-      .o_sum  (ref_sum)
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_clear   (sums_clear),
+      .i_valid   (evm_add && !sums_clear),
+      .i_subtract(1'b0),
+      .i_term    (ref_term_r),
+      .o_sum     (ref_sum)
   );
 
   // COUNTER BASES
