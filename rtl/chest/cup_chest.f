@@ -1,7 +1,6 @@
 rtl/chest/cup_chest_tables_pkg.sv
 rtl/chest/cup_chest_pkg.sv
 rtl/chest/cup_chest_cordic.sv
-rtl/chest/cup_chest_acc.sv
 rtl/chest/cup_chest_sums.sv
 rtl/chest/cup_chest_norm.sv
 rtl/chest/cup_chest_fscale.sv

@@ -16,10 +16,7 @@ module cup_chest_slope
 
   localparam int unsigned STEP = 2;
   localparam int unsigned SUM_W = 44;  // 33-bit terms over 1,598 pairs
-  localparam int unsigned LO_W = SUM_W / 2;
-  localparam int unsigned HI_W = SUM_W - LO_W;
   localparam int unsigned VEC_W = 24;  // CORDIC input
-  localparam logic [6:0] VEC_LEAD = 7'(VEC_W - 3);  // headroom for the CORDIC gain
   localparam logic [BIN_W-1:0] POS_FIRST = BIN_W'(2 + STEP);
   localparam logic [BIN_W-1:0] POS_LAST = BIN_W'(ACTIVE_HALF);
   localparam logic [BIN_W-1:0] NEG_FIRST = BIN_W'(FFT_N - ACTIVE_HALF + STEP);
@@ -27,17 +24,6 @@ module cup_chest_slope
   localparam int unsigned TAU_W = ANGLE_W + 1;
 
   typedef logic signed [SUM_W-1:0] sum_t;
-
-  function automatic logic [6:0] lead_one(logic [SUM_W-1:0] value);
-    logic [6:0] position;
-    position = '0;
-    for (int bit_index = 0; bit_index < SUM_W; bit_index++) begin
-      if (value[bit_index]) begin
-        position = 7'(bit_index);
-      end
-    end
-    return position;
-  endfunction
 
   // INPUT AND PAIR DELAY
   // The partner two bins down on the same side of DC is two bins back.
@@ -73,145 +59,105 @@ module cup_chest_slope
     end
   end
 
-  // PRODUCTS
-  logic               prod_valid_r;
-  logic               prod_last_r;
-  logic signed [31:0] prod_ii_r;
-  logic signed [31:0] prod_qq_r;
-  logic signed [31:0] prod_qi_r;
-  logic signed [31:0] prod_iq_r;
-  cplx16_t            partner;
+  // CONJUGATE PRODUCT
+  logic               term_valid;
+  logic signed [32:0] term_re;
+  logic signed [32:0] term_im;
 
-  assign partner = history_r[STEP-1];
+  cup_conj_mul u_product (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(in_valid_r && in_pair_r),
+      .i_flush(1'b0),
+      .i_a    (in_data_r),
+      .i_b    (history_r[STEP-1]),
+      .o_valid(term_valid),
+      .o_re   (term_re),
+      .o_im   (term_im)
+  );
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      prod_valid_r <= 1'b0;
-      prod_last_r  <= 1'b0;
-    end else begin
-      prod_valid_r <= in_valid_r && in_pair_r;
-      prod_last_r  <= in_valid_r && in_last_r;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (in_valid_r) begin
-      prod_ii_r <= in_data_r.i * partner.i;
-      prod_qq_r <= in_data_r.q * partner.q;
-      prod_qi_r <= in_data_r.q * partner.i;
-      prod_iq_r <= in_data_r.i * partner.q;
-    end
-  end
-
-  // TERM
-  logic               term_valid_r;
-  logic               term_last_r;
-  logic signed [32:0] term_re_r;
-  logic signed [32:0] term_im_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      term_valid_r <= 1'b0;
-      term_last_r  <= 1'b0;
-    end else begin
-      term_valid_r <= prod_valid_r;
-      term_last_r  <= prod_last_r;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (prod_valid_r) begin
-      term_re_r <= 33'(prod_ii_r) + 33'(prod_qq_r);
-      term_im_r <= 33'(prod_qi_r) - 33'(prod_iq_r);
-    end
-  end
-
-  // SPLIT ACCUMULATOR
+  // SPLIT ACCUMULATORS
   // Cleared with bin 0 of every pass, which never carries a term.
-  logic [LO_W-1:0] sum_re_lo_r;
-  logic [LO_W-1:0] sum_im_lo_r;
-  logic [HI_W-1:0] sum_re_hi_r;
-  logic [HI_W-1:0] sum_im_hi_r;
-  logic            carry_re_r;
-  logic            carry_im_r;
-  logic            hi_valid_r;
-  logic            hi_last_r;
-  logic [HI_W-1:0] term_re_hi_r;
-  logic [HI_W-1:0] term_im_hi_r;
-  logic [  LO_W:0] add_re_lo;
-  logic [  LO_W:0] add_im_lo;
-  sum_t            term_re_wide;
-  sum_t            term_im_wide;
+  logic clear;
+  sum_t sum_re;
+  sum_t sum_im;
 
-  assign term_re_wide = SUM_W'(term_re_r);
-  assign term_im_wide = SUM_W'(term_im_r);
-  assign add_re_lo    = {1'b0, sum_re_lo_r} + {1'b0, term_re_wide[LO_W-1:0]};
-  assign add_im_lo    = {1'b0, sum_im_lo_r} + {1'b0, term_im_wide[LO_W-1:0]};
+  assign clear = i_valid && i_first;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || (i_valid && i_first)) begin
-      sum_re_lo_r <= '0;
-      sum_im_lo_r <= '0;
-      sum_re_hi_r <= '0;
-      sum_im_hi_r <= '0;
-      carry_re_r  <= 1'b0;
-      carry_im_r  <= 1'b0;
-      hi_valid_r  <= 1'b0;
-      hi_last_r   <= 1'b0;
-    end else begin
-      hi_valid_r <= term_valid_r;
-      hi_last_r  <= term_last_r;
-      if (term_valid_r) begin
-        sum_re_lo_r  <= add_re_lo[LO_W-1:0];
-        sum_im_lo_r  <= add_im_lo[LO_W-1:0];
-        carry_re_r   <= add_re_lo[LO_W];
-        carry_im_r   <= add_im_lo[LO_W];
-        term_re_hi_r <= term_re_wide[SUM_W-1:LO_W];
-        term_im_hi_r <= term_im_wide[SUM_W-1:LO_W];
-      end
-      if (hi_valid_r) begin
-        sum_re_hi_r <= sum_re_hi_r + term_re_hi_r + HI_W'(carry_re_r);
-        sum_im_hi_r <= sum_im_hi_r + term_im_hi_r + HI_W'(carry_im_r);
-      end
-    end
-  end
+  cup_acc #(
+      .TERM_W(33),
+      .SUM_W (SUM_W)
+  ) u_sum_re (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_clear   (clear),
+      .i_valid   (term_valid && !clear),
+      .i_subtract(1'b0),
+      .i_term    (term_re),
+      .o_sum     (sum_re)
+  );
 
-  // NORMALIZATION
-  sum_t                    sum_re;
-  sum_t                    sum_im;
-  logic        [      6:0] sum_lead_r;
-  logic        [      5:0] shift;
-  logic                    done_r;
-  logic                    norm_r;
-  logic                    vec_valid_r;
-  logic signed [VEC_W-1:0] vec_re_r;
-  logic signed [VEC_W-1:0] vec_im_r;
+  cup_acc #(
+      .TERM_W(33),
+      .SUM_W (SUM_W)
+  ) u_sum_im (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_clear   (clear),
+      .i_valid   (term_valid && !clear),
+      .i_subtract(1'b0),
+      .i_term    (term_im),
+      .o_sum     (sum_im)
+  );
 
-  assign sum_re = {sum_re_hi_r, sum_re_lo_r};
-  assign sum_im = {sum_im_hi_r, sum_im_lo_r};
-  assign shift  = (sum_lead_r > VEC_LEAD) ? 6'(sum_lead_r - VEC_LEAD) : '0;
-
-  always_ff @(posedge i_clk) begin
-    logic [SUM_W-1:0] magnitude_bits;
-    magnitude_bits = (sum_re[SUM_W-1] ? ~sum_re : sum_re) | (sum_im[SUM_W-1] ? ~sum_im : sum_im);
-    sum_lead_r <= lead_one(magnitude_bits);
-    if (norm_r) begin
-      vec_re_r <= VEC_W'(sum_re >>> shift);
-      vec_im_r <= VEC_W'(sum_im >>> shift);
-    end
-  end
+  // LAST BIN
+  logic last_r;
+  logic term_last_r;
+  logic high_last_r;
+  logic done_r;
+  logic norm_r;
+  logic vec_valid_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      last_r      <= 1'b0;
+      term_last_r <= 1'b0;
       done_r      <= 1'b0;
       norm_r      <= 1'b0;
       vec_valid_r <= 1'b0;
     end else begin
-      done_r      <= hi_last_r;
+      last_r      <= in_valid_r && in_last_r;
+      term_last_r <= last_r;
+      done_r      <= high_last_r;
       norm_r      <= done_r;
       vec_valid_r <= norm_r;
     end
   end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || clear) begin
+      high_last_r <= 1'b0;
+    end else begin
+      high_last_r <= term_last_r;
+    end
+  end
+
+  // NORMALIZATION
+  logic signed [VEC_W-1:0] vec_re_r;
+  logic signed [VEC_W-1:0] vec_im_r;
+
+  cup_norm #(
+      .IN_W (SUM_W),
+      .OUT_W(VEC_W)
+  ) u_norm (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_take (norm_r),
+      .i_re   (sum_re),
+      .i_im   (sum_im),
+      .o_re   (vec_re_r),
+      .o_im   (vec_im_r)
+  );
 
   // ANGLE
   logic                      angle_valid;
@@ -278,11 +224,9 @@ module cup_chest_slope
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  a_normalized :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) norm_r |->
-                   ((sum_re >>> shift) >>> (VEC_W - 2)) == sum_t'(sum_re[SUM_W-1] ? -1 : 0));
   a_sum_settled :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) norm_r |-> !hi_valid_r && !term_valid_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) norm_r |-> !term_valid)
+  else $error("slope sum taken while terms still arrive");
 `endif
 
 endmodule

@@ -269,13 +269,14 @@ module cup_chest_sums
   end
 
   for (genvar index = 0; index < SUMS; index++) begin : g_sum
-    cup_chest_acc #(
+    cup_acc #(
         .TERM_W(TERM_W),
-        .WIDTH (ACC_W)
+        .SUM_W (ACC_W)
     ) u_acc (
         .i_clk     (i_clk),
+        .i_rst_n   (i_rst_n),
         .i_clear   (sum_clear),
-        .i_valid   (sum_valid[index]),
+        .i_valid   (sum_valid[index] && !sum_clear),
         .i_subtract(sum_subtract[index]),
         .i_term    (sum_term[index]),
         .o_sum     (sum_partial[index])
