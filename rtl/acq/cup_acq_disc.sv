@@ -12,8 +12,6 @@ module cup_acq_disc
     output logic signed [15:0] o_s_im
 );
 
-  localparam int unsigned LO_W = DISC_W / 2;
-  localparam int unsigned HI_W = DISC_W - LO_W;
   localparam logic [BIN_W-1:0] POS_FIRST = BIN_W'(2 + DISC_STEP);
   localparam logic [BIN_W-1:0] POS_LAST = BIN_W'(ACTIVE_HALF);
   localparam logic [BIN_W-1:0] NEG_FIRST = BIN_W'(FFT_N - ACTIVE_HALF + DISC_STEP);
@@ -68,128 +66,71 @@ module cup_acq_disc
     end
   end
 
-  // PRODUCTS
+  // CONJUGATE PRODUCT
   // The history shifts one bin behind the input register, so its top entry
   // is the bin 12 below the registered one.
-  logic               prod_valid_r;
-  logic signed [31:0] prod_ii_r;
-  logic signed [31:0] prod_qq_r;
-  logic signed [31:0] prod_qi_r;
-  logic signed [31:0] prod_iq_r;
-  cplx16_t            partner;
+  logic               clear;
+  logic               term_valid;
+  logic signed [32:0] term_re;
+  logic signed [32:0] term_im;
 
-  assign partner = history_r[DISC_STEP-1];
+  assign clear = take && i_finv.first;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      prod_valid_r <= 1'b0;
-    end else begin
-      prod_valid_r <= in_valid_r && in_pair_r && !(take && i_finv.first);
-    end
-  end
+  cup_conj_mul u_product (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(in_valid_r && in_pair_r),
+      .i_flush(clear),
+      .i_a    (in_data_r),
+      .i_b    (history_r[DISC_STEP-1]),
+      .o_valid(term_valid),
+      .o_re   (term_re),
+      .o_im   (term_im)
+  );
 
-  always_ff @(posedge i_clk) begin
-    if (in_valid_r) begin
-      prod_ii_r <= in_data_r.i * partner.i;
-      prod_qq_r <= in_data_r.q * partner.q;
-      prod_qi_r <= in_data_r.q * partner.i;
-      prod_iq_r <= in_data_r.i * partner.q;
-    end
-  end
+  // SPLIT ACCUMULATORS
+  sum_t sum_re;
+  sum_t sum_im;
 
-  // TERM
-  logic               term_valid_r;
-  logic signed [32:0] term_re_r;
-  logic signed [32:0] term_im_r;
+  cup_acc #(
+      .TERM_W(33),
+      .SUM_W (DISC_W)
+  ) u_sum_re (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_clear   (clear),
+      .i_valid   (term_valid && !clear),
+      .i_subtract(1'b0),
+      .i_term    (term_re),
+      .o_sum     (sum_re)
+  );
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      term_valid_r <= 1'b0;
-    end else begin
-      term_valid_r <= prod_valid_r && !(take && i_finv.first);
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (prod_valid_r) begin
-      term_re_r <= 33'(prod_ii_r) + 33'(prod_qq_r);
-      term_im_r <= 33'(prod_qi_r) - 33'(prod_iq_r);
-    end
-  end
-
-  // SPLIT ACCUMULATOR
-  logic [LO_W-1:0] sum_re_lo_r;
-  logic [LO_W-1:0] sum_im_lo_r;
-  logic [HI_W-1:0] sum_re_hi_r;
-  logic [HI_W-1:0] sum_im_hi_r;
-  logic            carry_re_r;
-  logic            carry_im_r;
-  logic            hi_valid_r;
-  logic [HI_W-1:0] term_re_hi_r;
-  logic [HI_W-1:0] term_im_hi_r;
-  logic [  LO_W:0] add_re_lo;
-  logic [  LO_W:0] add_im_lo;
-  sum_t            term_re_wide;
-  sum_t            term_im_wide;
-
-  assign term_re_wide = sum_t'(term_re_r);
-  assign term_im_wide = sum_t'(term_im_r);
-  assign add_re_lo    = {1'b0, sum_re_lo_r} + {1'b0, term_re_wide[LO_W-1:0]};
-  assign add_im_lo    = {1'b0, sum_im_lo_r} + {1'b0, term_im_wide[LO_W-1:0]};
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      sum_re_lo_r <= '0;
-      sum_im_lo_r <= '0;
-      sum_re_hi_r <= '0;
-      sum_im_hi_r <= '0;
-      carry_re_r  <= 1'b0;
-      carry_im_r  <= 1'b0;
-      hi_valid_r  <= 1'b0;
-    end else if (take && i_finv.first) begin
-      sum_re_lo_r <= '0;
-      sum_im_lo_r <= '0;
-      sum_re_hi_r <= '0;
-      sum_im_hi_r <= '0;
-      carry_re_r  <= 1'b0;
-      carry_im_r  <= 1'b0;
-      hi_valid_r  <= 1'b0;
-    end else begin
-      hi_valid_r <= term_valid_r;
-      if (term_valid_r) begin
-        sum_re_lo_r  <= add_re_lo[LO_W-1:0];
-        sum_im_lo_r  <= add_im_lo[LO_W-1:0];
-        carry_re_r   <= add_re_lo[LO_W];
-        carry_im_r   <= add_im_lo[LO_W];
-        term_re_hi_r <= term_re_wide[DISC_W-1:LO_W];
-        term_im_hi_r <= term_im_wide[DISC_W-1:LO_W];
-      end
-      if (hi_valid_r) begin
-        sum_re_hi_r <= sum_re_hi_r + term_re_hi_r + HI_W'(carry_re_r);
-        sum_im_hi_r <= sum_im_hi_r + term_im_hi_r + HI_W'(carry_im_r);
-      end
-    end
-  end
+  cup_acc #(
+      .TERM_W(33),
+      .SUM_W (DISC_W)
+  ) u_sum_im (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_clear   (clear),
+      .i_valid   (term_valid && !clear),
+      .i_subtract(1'b0),
+      .i_term    (term_im),
+      .o_sum     (sum_im)
+  );
 
   // NORMALIZATION
-  sum_t       sum_re;
-  sum_t       sum_im;
-  logic [6:0] sum_lead_r;
-  logic [5:0] shift;
-
-  assign sum_re = {sum_re_hi_r, sum_re_lo_r};
-  assign sum_im = {sum_im_hi_r, sum_im_lo_r};
-  assign shift  = (sum_lead_r > 7'd13) ? 6'(sum_lead_r - 7'd13) : '0;
-
-  always_ff @(posedge i_clk) begin
-    logic [DISC_W-1:0] magnitude_bits;
-    magnitude_bits = (sum_re[DISC_W-1] ? ~sum_re : sum_re) | (sum_im[DISC_W-1] ? ~sum_im : sum_im);
-    sum_lead_r <= lead_one(64'(magnitude_bits));
-    if (state_r == ST_NORM) begin
-      o_s_re <= 16'(sum_re >>> shift);
-      o_s_im <= 16'(sum_im >>> shift);
-    end
-  end
+  cup_norm #(
+      .IN_W (DISC_W),
+      .OUT_W(16)
+  ) u_norm (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_take (state_r == ST_NORM),
+      .i_re   (sum_re),
+      .i_im   (sum_im),
+      .o_re   (o_s_re),
+      .o_im   (o_s_im)
+  );
 
   // CONTROL
   always_ff @(posedge i_clk) begin
@@ -236,11 +177,6 @@ module cup_acq_disc
   a_done_after_block :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_done |-> !in_valid_r)
   else $error("cup_acq_disc: sum taken while bins still arrive");
-
-  a_normalized :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) state_r == ST_NORM |->
-                   ((sum_re >>> shift) >>> 15) == sum_t'(sum_re[DISC_W-1] ? -1 : 0))
-  else $error("cup_acq_disc: normalized sum out of range");
 `endif
 
 endmodule
