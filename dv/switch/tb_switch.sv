@@ -133,6 +133,7 @@ module tb_switch;
   int unsigned       count_reset_discard;
   int unsigned       count_resets;
   int unsigned       count_loads;
+  int unsigned       count_window_arms;
   tstamp_t           last_mark_t;
 
   // OUTPUT HISTORY
@@ -174,12 +175,14 @@ module tb_switch;
   endfunction
 
   // Entries due on the current T: the first sample with T >= SW_TIME. On an
-  // epoch load only an entry exactly at the new T is due.
+  // epoch load only an entry exactly at the new T is due, unless it was
+  // accepted just before the load short of the loaded T's lead.
   function automatic logic [SW_ENTRIES-1:0] ref_due();
     logic [SW_ENTRIES-1:0] due = '0;
     for (int e = 0; e < SW_ENTRIES; e++) begin
       if (ref_entry[e].armed) begin
-        if (load_now) due[e] = signed_diff(t, ref_entry[e].cfg.apply_time) == 0;
+        if (load_now)
+          due[e] = signed_diff(t, ref_entry[e].cfg.apply_time) == 0 && !ref_entry[e].late_at_load;
         else due[e] = signed_diff(t, ref_entry[e].cfg.apply_time) >= 0;
       end
     end
@@ -1075,13 +1078,21 @@ module tb_switch;
 
   // ARMS AROUND AN EPOCH LOAD
   // Load T with value in cycle L and pulse an ARM in command cycle L + offset
-  // (-3 to 2, any other offset arms nothing). The switch time is lead units
+  // (-4 to 2, any other offset arms nothing). The switch time is lead units
   // after the loaded T, or after T of the write cycle (the cycle before the
-  // command) with from_write set. Returns in cycle L + 3.
+  // command) with from_write set. A reset_gap of zero or more holds the
+  // datapath reset from before L - 4 until that many cycles before the
+  // command. Returns in cycle L + 3.
   task automatic load_around_arm(tstamp_t value, int offset, bit from_write, longint lead,
-                                 bit satellite, output tstamp_t when, output longint load_cycle);
+                                 bit satellite, output tstamp_t when, output longint load_cycle,
+                                 input int reset_gap = -1);
     tstamp_t t_previous;
     tstamp_t t_current;
+    if (reset_gap >= 0) begin
+      rst_n = 1'b0;
+      count_resets++;
+      tick();
+    end
     load_cycle = cycle_number + 4;
     load_t = value;
     t_previous = t;
@@ -1089,6 +1100,7 @@ module tb_switch;
       load_ahead = c >= -3 && c <= -1;
       load_now   = c == 0;
       if (c == 0) t = value;
+      if (c == offset - reset_gap) rst_n = 1'b1;
       t_current = t;
       if (c == offset) begin
         when = (from_write ? t_previous : value) + tstamp_t'(lead);
@@ -1166,6 +1178,7 @@ module tb_switch;
     longint      load_cycle;
     sw_ev_t      seen;
     int unsigned rejected;
+    int unsigned applied;
     enable    = 1'b1;
     steer     = STEER_NOMINAL;
     record_on = 1'b1;
@@ -1313,6 +1326,48 @@ module tb_switch;
                 "older entry on the loaded T: event %p", seen));
     expect_status(load_cycle + 1, '0, 1'b0, 1'b0, rejected, "older entry on the loaded T applied");
     expect_true(sw_load && sw_seg.start == value, "older entry on the loaded T loads its segment");
+    applied = status.applied_count;
+
+    // an entry exactly on the loaded T whose ARM was written three or four
+    // cycles before the load is rejected at the load, and one written five
+    // cycles before applies in the load cycle
+    for (int offset = -3; offset <= -2; offset++) begin
+      next_round();
+      rejected = status.rejected_count;
+      value = t + 8 * FRAME_Q;
+      load_around_arm(value, offset, 1'b0, 0, 1'b1, when, load_cycle);
+      tick(3);
+      settle();
+      expect_status(load_cycle, 4'b0001, 1'b0, 1'b0, rejected, $sformatf(
+                    "ARM on the loaded T written %0d cycles before the load", 1 - offset));
+      expect_true(
+          !mark_at[load_cycle], $sformatf(
+          "entry on the loaded T of an ARM written %0d cycles before the load marked", 1 - offset));
+      expect_rejection(
+          load_cycle + 1, 3'b001, 4'b0001, 4'b0001, $sformatf(
+          "entry on the loaded T of an ARM written %0d cycles before the load", 1 - offset));
+      expect_status(load_cycle + 1, '0, 1'b0, 1'b0, rejected + 1, $sformatf(
+                    "entry on the loaded T of an ARM written %0d cycles before the load", 1 - offset
+                    ));
+      expect_true(
+          !ev_at[load_cycle+1].applied && status.applied_count == applied, $sformatf(
+          "entry on the loaded T of an ARM written %0d cycles before the load applied", 1 - offset
+          ));
+    end
+    next_round();
+    rejected = status.rejected_count;
+    value = t + 8 * FRAME_Q;
+    load_around_arm(value, -4, 1'b0, 0, 1'b0, when, load_cycle);
+    tick(3);
+    settle();
+    expect_true(mark_at[load_cycle] && ev_at[load_cycle+1].applied, $sformatf(
+                "entry on the loaded T of an ARM written five cycles before the load: mark %b, event %p",
+                mark_at[load_cycle],
+                ev_at[load_cycle+1]
+                ));
+    expect_status(load_cycle + 1, '0, 1'b0, 1'b0, rejected,
+                  "entry on the loaded T of an ARM written five cycles before the load");
+    applied = status.applied_count;
 
     // an ARM exactly on the loaded T judged in the load cycle shares the
     // load's event with an older entry behind the new T
@@ -1343,6 +1398,40 @@ module tb_switch;
     expect_status(load_cycle + 2, '0, 1'b1, 1'b1, rejected + 3,
                   "ARM on the loaded T written one cycle before the load");
     expect_true(!mark_at[load_cycle], "ARM on the loaded T never marks");
+
+    record_on = 1'b0;
+  endtask
+
+  // The first ARM after a datapath reset that ends around a load follows the
+  // same rules. It comes gap cycles after the release, 1000 samples short of
+  // the loaded T's lead.
+  task automatic run_load_reset(int gap);
+    tstamp_t value;
+    tstamp_t when;
+    longint  load_cycle;
+    string   what;
+    enable    = 1'b1;
+    steer     = STEER_NOMINAL;
+    record_on = 1'b1;
+    tick(4);
+    for (int offset = -3; offset <= 0; offset++) begin
+      value = t + 8 * FRAME_Q;
+      load_around_arm(value, offset, 1'b0, 1000 * longint'(SAMPLE), 1'b1, when, load_cycle, gap);
+      tick(3);
+      settle();
+      what = $sformatf("ARM written %0d cycles before the load, %0d cycles after a reset",
+                       1 - offset, gap);
+      if (offset <= -2) begin
+        expect_status(load_cycle, 4'b0001, 1'b0, 1'b0, 0, what);
+        expect_rejection(load_cycle + 1, 3'b001, 4'b0001, 4'b0001, what);
+        expect_status(load_cycle + 1, '0, 1'b0, 1'b0, 1, what);
+      end else begin
+        expect_rejection(load_cycle + offset + 2, 3'b001, '0, '0, what);
+        expect_status(load_cycle + offset + 2, '0, 1'b1, 1'b1, 1, what);
+        expect_quiet(load_cycle + 1 - offset, what);
+      end
+      expect_never_applied(when, what);
+    end
     record_on = 1'b0;
   endtask
 
@@ -1518,6 +1607,87 @@ module tb_switch;
         "every transition seen");
   endtask
 
+  // Mode-table conditions that meet in one cycle
+  task automatic run_mode_order();
+    int unsigned timeouts;
+    steer = STEER_NOMINAL;
+    holdover_timeout = 16'd2;
+    tick(3);
+
+    // a comb init in the cycle of the third frame start in SYNC goes to TRACK
+    acq_bypass = 1'b1;
+    enable = 1'b1;
+    tick();
+    settle();
+    expect_true(mode == MODE_SYNC, "bypass into SYNC");
+    repeat (2) begin
+      frame_start = 1'b1;
+      tick(5);
+    end
+    settle();
+    expect_true(mode == MODE_SYNC, "SYNC after two frame starts");
+    frame_start = 1'b1;
+    comb_init   = 1'b1;
+    tick();
+    settle();
+    expect_true(mode == MODE_TRACK && ev_mode && !anchor, $sformatf(
+                "comb init with the third frame start in SYNC: mode %s", mode.name()));
+
+    // the frame start of the cycle that leaves HOLDOVER counts there and
+    // raises the timeout, and SYNC still allows three more
+    lol = 1'b1;
+    tick();
+    settle();
+    expect_true(mode == MODE_HOLDOVER, "loss of lock");
+    frame_start = 1'b1;
+    tick(5);
+    timeouts = count_timeout;
+    acq_applied = 1'b1;
+    frame_start = 1'b1;
+    tick();
+    settle();
+    expect_true(
+        mode == MODE_SYNC && anchor && ev.holdover_timeout, $sformatf(
+        "frame start leaving HOLDOVER: mode %s, timeout %b", mode.name(), ev.holdover_timeout));
+    repeat (2) begin
+      frame_start = 1'b1;
+      tick(5);
+    end
+    settle();
+    expect_true(mode == MODE_SYNC, "the frame start that left HOLDOVER is not one of SYNC's three");
+    frame_start = 1'b1;
+    tick();
+    settle();
+    expect_true(mode == MODE_ACQUIRE && ev_mode, "third frame start in SYNC");
+    expect_true(count_timeout == timeouts + 1, "one holdover timeout");
+
+    // below the timeout the leaving frame start raises nothing
+    acq_applied = 1'b1;
+    tick();
+    comb_init = 1'b1;
+    tick();
+    lol = 1'b1;
+    tick();
+    settle();
+    expect_true(mode == MODE_HOLDOVER, "second holdover");
+    acq_applied = 1'b1;
+    frame_start = 1'b1;
+    tick();
+    settle();
+    expect_true(mode == MODE_SYNC && !ev.holdover_timeout, "first frame start leaving HOLDOVER");
+    repeat (2) begin
+      frame_start = 1'b1;
+      tick(5);
+    end
+    settle();
+    expect_true(mode == MODE_SYNC, "two frame starts in SYNC after the second holdover");
+    frame_start = 1'b1;
+    tick();
+    settle();
+    expect_true(mode == MODE_ACQUIRE && count_timeout == timeouts + 1,
+                "third frame start in SYNC after the second holdover");
+  endtask
+
   task automatic run_reset();
     tstamp_t base;
     enable = 1'b1;
@@ -1577,6 +1747,9 @@ module tb_switch;
     tstamp_t           near;
     logic        [1:0] armed_index;
     sw_cmd_t           load_command;
+    longint            lead;
+    tstamp_t           arm_time;
+    longint            load_cycle;
     enable = 1'b1;
     holdover_timeout = 16'd2;
     for (int unsigned i = 0; i < cycles; i++) begin
@@ -1611,12 +1784,28 @@ module tb_switch;
         if ($urandom_range(0, 3) != 0)
           near = t + tstamp_t'($urandom_range(1, 6 * FRAME_LEN)) * SAMPLE;
         else near = t - tstamp_t'($urandom_range(0, FRAME_LEN)) * SAMPLE;
-        load_command = '0;
-        load_command.cancel = $urandom_range(0, 3) == 0;
-        load_command.cancel_index = 2'($urandom);
-        load_command.clear_all = $urandom_range(0, 15) == 0;
-        load_announce(near, 3);
-        load_take(near, load_command);
+        if ($urandom_range(0, 1) != 0) begin
+          // an ARM in the cycles around the load, near the lead of either T
+          // or on the loaded T
+          case ($urandom_range(
+              0, 3
+          ))
+            0: lead = longint'(LEAD_Q) - 1;
+            1: lead = longint'(LEAD_Q);
+            2: lead = 0;
+            default: lead = longint'(LEAD_Q) + longint'($urandom_range(0, 2)) - 1;
+          endcase
+          load_around_arm(near, $urandom_range(0, 6) - 4, 1'($urandom), lead, 1'($urandom),
+                          arm_time, load_cycle);
+          count_window_arms++;
+        end else begin
+          load_command = '0;
+          load_command.cancel = $urandom_range(0, 3) == 0;
+          load_command.cancel_index = 2'($urandom);
+          load_command.clear_all = $urandom_range(0, 15) == 0;
+          load_announce(near, 3);
+          load_take(near, load_command);
+        end
         tick();
       end else begin
         if (draw >= 100 && draw < 300) acq_applied = 1'b1;
@@ -1636,13 +1825,15 @@ module tb_switch;
       end
     end
     $display(
-        "random run: %0d marks, rejections late %0d conflict %0d full %0d, %0d cancels, %0d resets, %0d loads, %0d load rejections, %0d cancels at a load",
+        "random run: %0d marks, rejections late %0d conflict %0d full %0d, %0d cancels, %0d resets, %0d loads, %0d load rejections, %0d cancels at a load, %0d ARMs around a load",
         count_marks, count_reason_seen[0], count_reason_seen[1], count_reason_seen[2],
-        count_cancelled, count_resets, count_loads, count_load_rejected, count_cancel_at_load);
+        count_cancelled, count_resets, count_loads, count_load_rejected, count_cancel_at_load,
+        count_window_arms);
     expect_true(
         count_marks > 5 && count_reason_seen[0] > 0 && count_reason_seen[1] > 0 &&
             count_reason_seen[2] > 0 && count_cancelled > 0 && count_discarded > 0 &&
-            count_resets > 20 && (!loads || (count_load_rejected > 0 && count_cancel_at_load > 0)),
+            count_resets > 20 && (!loads || (count_load_rejected > 0 && count_cancel_at_load > 0 &&
+            count_window_arms > 0)),
         "random run reached every case");
   endtask
 
@@ -1683,6 +1874,7 @@ module tb_switch;
     count_reset_discard = 0;
     count_resets = 0;
     count_loads = 0;
+    count_window_arms = 0;
     cycle_number = 0;
     record_on = 1'b0;
     last_mark_t = '0;
@@ -1734,7 +1926,10 @@ module tb_switch;
       "load_fill": run_load_fill(1'b0);
       "load_arm": run_load_fill(1'b1);
       "load_window": run_load_window();
+      "load_reset": run_load_reset(1);
+      "load_reset_first": run_load_reset(0);
       "modes": run_modes();
+      "mode_order": run_mode_order();
       "reset": run_reset();
       "random": run_random(20_000_000, 1'b0);
       "random_load": run_random(5_000_000, 1'b1);

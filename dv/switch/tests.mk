@@ -1,7 +1,8 @@
 SWITCH_SIM = $(call sim_run,dv/switch/tb_switch.f,tb_switch,$(1),+case=$(2) $(call sim_random_start,$(1),cup_switch))
 
 SWITCH_TESTS := switch_bypass_modes switch_arm_lead switch_table_full switch_conflict \
-	switch_cancel switch_steer switch_jump switch_epoch_load switch_load_fill switch_load_arm switch_load_window switch_modes \
+	switch_cancel switch_steer switch_jump switch_epoch_load switch_load_fill switch_load_arm switch_load_window switch_load_reset \
+	switch_load_reset_first switch_modes switch_mode_order \
 	switch_reset switch_random switch_random_load
 
 TESTS += $(SWITCH_TESTS)
@@ -39,8 +40,17 @@ switch_load_arm:
 switch_load_window:
 	$(call run_test,switch_load_window,$(call SWITCH_SIM,33,load_window))
 
+switch_load_reset:
+	$(call run_test,switch_load_reset,$(call SWITCH_SIM,37,load_reset))
+
+switch_load_reset_first:
+	$(call run_test,switch_load_reset_first,$(call SWITCH_SIM,39,load_reset_first))
+
 switch_modes:
 	$(call run_test,switch_modes,$(call SWITCH_SIM,17,modes))
+
+switch_mode_order:
+	$(call run_test,switch_mode_order,$(call SWITCH_SIM,35,mode_order))
 
 switch_reset:
 	$(call run_test,switch_reset,$(call SWITCH_SIM,19,reset))
