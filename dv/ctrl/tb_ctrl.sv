@@ -37,6 +37,7 @@ module tb_ctrl;
 
   // STICKY BITS
   localparam int ERR_SEG_REJECTED = 0;
+  localparam int ERR_PPS_OUTLIER = 2;
   localparam int ERR_DROP = 4;
   localparam int ERR_SW_REJECTED = 11;
   localparam int ERR_ACQ_FAIL = 12;
@@ -1610,6 +1611,90 @@ module tb_ctrl;
     drain("after the cancelled switches");
   endtask
 
+  // SWITCH AND PPS EVENT DATA
+  // SW_APPLIED is stamped with T of the applied sample, the first at or after
+  // SW_TIME, and sets its sticky bit two cycles later
+  task automatic case_switch_stamp();
+    bit [63:0] when;
+    bit [63:0] landing;
+    longint done;
+    longint landing_cycle;
+    int found;
+    int first;
+    write("EVT_ENABLE", 32'h1 << EVT_SW_APPLIED);
+    irq_watch = 1;
+    for (int n = 0; n < 3; n++) begin
+      clear_sticky();
+      done = cycle + 40;
+      when = t_of(done) + 64'(MIN_LEAD + 100 + n) * 65536 + 64'(n) * 64'h7FFF;
+      landing = (when + 64'hFFFF) & ~64'hFFFF;
+      landing_cycle = cycle_of(landing);
+      write64("SW_TIME", when);
+      write64("SW_TX_EPOCH", 64'h0);
+      write("SW_CFG", 32'd1 << 16);
+      write_at(done, "SW_CMD", SW_ARM);
+      push_event(EV_SW_APPLIED, entry_word(EV_SW_APPLIED, 0), landing_cycle, "switch applied");
+      wait_until(landing_cycle + 10);
+      for (longint c = landing_cycle - 2; c <= landing_cycle + 6; c++)
+      if (irq_log.exists(c) && irq_log[c] != (c >= landing_cycle + 3))
+        fail($sformatf(
+             "switch %0d: o_irq %b in cycle %0d, SW_APPLIED bit due in %0d",
+             n,
+             irq_log[c],
+             c,
+             landing_cycle + 2
+             ));
+      first = popped.size();
+      drain($sformatf("switch %0d applied", n));
+      found = 0;
+      for (int k = first; k < popped.size(); k++) begin
+        if (popped[k].code == EV_SW_APPLIED) begin
+          found++;
+          if (popped[k].stamp != landing)
+            fail($sformatf(
+                 "switch %0d at 0x%016x: SW_APPLIED stamped 0x%016x, expected 0x%016x",
+                 n,
+                 when,
+                 popped[k].stamp,
+                 landing
+                 ));
+        end
+      end
+      if (found != 1) fail($sformatf("switch %0d: %0d SW_APPLIED events", n, found));
+    end
+    expect_value("SW_APPLIED_COUNT", 32'hFFFFFFFF, 3, "three switches applied");
+    expect_value("STATUS", 32'h7, MODE_DISABLED, "mode with the chain disabled");
+    write("EVT_ENABLE", 32'h0);
+    irq_watch = 0;
+  endtask
+
+  // Three edges four cycles apart from FREE: the first sets the reference,
+  // the second waits and is evaluated as an outlier in ACQ, and the third
+  // finds both taken and is dropped
+  task automatic case_pps_drop();
+    longint edge_cycle[3];
+    bit [31:0] value;
+    for (int n = 0; n < 3; n++) begin
+      pps <= 1;
+      edge_cycle[n] = cycle + 1;
+      tick(2);
+      pps <= 0;
+      tick(2);
+    end
+    expect_event(EV_PPS_OUTLIER, 32'h0, edge_cycle[2], 12, "edge dropped without evaluation", 0, 1);
+    expect_event(EV_PPS_OUTLIER, 32'h8000_0000, edge_cycle[1], 48,
+                 "waiting edge a second early, clipped error", 0, 1);
+    model_count += 2;
+    tick(100);
+    expect_value("TB_PPS_COUNT", 32'hFFFFFFFF, 1, "reference edge");
+    expect_value("TB_OUTLIER_COUNT", 32'hFFFFFFFF, 2, "evaluated and dropped outliers");
+    expect_value("TB_LAST_ERROR", 32'hFFFFFFFF, 32'h8000_0000,
+                 "the dropped edge leaves the evaluated error");
+    expect_value("TB_STATUS", 32'h7, 32'h0, "not locked");
+    expect_bit("ERR_STATUS", ERR_PPS_OUTLIER, 1, "outliers");
+    drain("three close edges");
+  endtask
+
   // ACQUISITION ON NOISE
   task automatic bring_up_segment(bit [63:0] tx_epoch, longint delay0);
     bit [31:0] value;
@@ -1929,6 +2014,8 @@ module tb_ctrl;
       "switch": case_switch();
       "switch_load": case_switch_load();
       "switch_arm_cancel": case_switch_arm_cancel();
+      "switch_stamp": case_switch_stamp();
+      "pps_drop": case_pps_drop();
       "acq_noise": case_acq_noise();
       "metrics": case_metrics();
       "regmap_header": case_regmap_header();
