@@ -65,10 +65,12 @@ module cup_profile_arrival
     ST_LINE_HIGH,
     ST_LINE_ADD,
     ST_LINE_SIGN,
+    ST_LINE_POINT,
     ST_MEAN_RATIO,
     ST_MEAN_MUL,
     ST_MEAN_ROUND,
     ST_MEAN_SIGN,
+    ST_MEAN_POINT,
     ST_OFFSET,
     ST_FINISH
   } state_e;
@@ -126,6 +128,7 @@ module cup_profile_arrival
   logic signed [GROUPS-1:0][31:0] rate_point_r;  // d_g + mean c
   logic [GROUPS-1:0][MEAN_W-1:0] mean_updates_r;  // m_g
   logic signed [31:0] quotient_r;  // mean u or c of the group, Q16.16
+  logic signed [31:0] group_path_r;  // d_g of the group in the divider
 
   // LINE AND MEAN PATH
   logic line_r;
@@ -271,6 +274,7 @@ module cup_profile_arrival
           end
         end
         ST_DIV: begin
+          group_path_r <= path_r[group_r];
           state_r <= ST_DIV_WAIT;
         end
         ST_DIV_WAIT: begin
@@ -304,10 +308,10 @@ module cup_profile_arrival
         end
         ST_GROUP_SUM: begin
           if (op_r == OP_U) begin
-            line_point_r[group_r] <= path_r[group_r] + quotient_r;
+            line_point_r[group_r] <= group_path_r + quotient_r;
             op_r <= OP_C;
           end else begin
-            rate_point_r[group_r] <= path_r[group_r] + quotient_r;
+            rate_point_r[group_r] <= group_path_r + quotient_r;
             op_r <= OP_N;
           end
           state_r <= ST_DIV;
@@ -356,11 +360,11 @@ module cup_profile_arrival
           state_r <= ST_DIV;
         end
         ST_LINE_SIGN: begin
-          first_path_r <= spread_negative_r ? line_point_r[0] + $signed(
-              path_step_r
-          ) : line_point_r[0] - $signed(
-              path_step_r
-          );
+          path_step_r <= spread_negative_r ? path_step_r : -path_step_r;
+          state_r <= ST_LINE_POINT;
+        end
+        ST_LINE_POINT: begin
+          first_path_r <= line_point_r[0] + $signed(path_step_r);
           state_r <= ST_MEAN_RATIO;
         end
 
@@ -388,11 +392,11 @@ module cup_profile_arrival
           state_r <= ST_MEAN_SIGN;
         end
         ST_MEAN_SIGN: begin
-          mean_path_r <= path_negative_r ? path_r[0] - $signed(
-              path_step_r
-          ) : path_r[0] + $signed(
-              path_step_r
-          );
+          path_step_r <= path_negative_r ? -path_step_r : path_step_r;
+          state_r <= ST_MEAN_POINT;
+        end
+        ST_MEAN_POINT: begin
+          mean_path_r <= path_r[0] + $signed(path_step_r);
           state_r <= ST_OFFSET;
         end
 

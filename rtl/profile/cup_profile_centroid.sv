@@ -31,6 +31,8 @@ module cup_profile_centroid
   logic [CENTROID_W+2:0] moment_r;
   logic moment_negative_r;
   logic moment_valid_r;
+  logic signed [SUM_W-1:0] signed_moment_r;
+  logic signed_valid_r;
   logic [SUM_W-1:0] sum_r;
   logic signed [SUM_W-1:0] total_moment_r;
   logic [ACC_W-1:0] shifted;
@@ -45,6 +47,7 @@ module cup_profile_centroid
       cut_pending_r <= 1'b0;
       cut_valid_r <= 1'b0;
       moment_valid_r <= 1'b0;
+      signed_valid_r <= 1'b0;
       sum_r <= '0;
       total_moment_r <= '0;
     end else begin
@@ -52,6 +55,7 @@ module cup_profile_centroid
       cut_pending_r  <= high_valid_r;
       cut_valid_r    <= cut_pending_r;
       moment_valid_r <= cut_valid_r;
+      signed_valid_r <= moment_valid_r;
 
       if (i_valid) begin
         low_r <= {1'b0, i_value[LANE_W-1:0]} - {1'b0, i_floor[LANE_W-1:0]};
@@ -91,14 +95,18 @@ module cup_profile_centroid
         sum_r <= sum_r + SUM_W'(cut_r);
       end
 
+      // sign first, so the sum is a plain add
       if (moment_valid_r) begin
-        total_moment_r <= moment_negative_r ? total_moment_r - SUM_W'(moment_r) :
-            total_moment_r + SUM_W'(moment_r);
+        signed_moment_r <= moment_negative_r ? -SUM_W'(moment_r) : SUM_W'(moment_r);
+      end
+
+      if (signed_valid_r) begin
+        total_moment_r <= total_moment_r + signed_moment_r;
       end
     end
   end
 
-  assign o_busy = high_valid_r || cut_pending_r || cut_valid_r || moment_valid_r;
+  assign o_busy = high_valid_r || cut_pending_r || cut_valid_r || moment_valid_r || signed_valid_r;
   assign o_sum = sum_r;
   assign o_moment = total_moment_r;
 

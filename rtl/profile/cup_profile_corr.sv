@@ -220,9 +220,12 @@ module cup_profile_corr
   logic [31:0] correction_code_r;
   logic [UPDATE_W-1:0] entry_updates_r;
   logic [TOTALS-1:0][TOTAL_W-1:0] total;
-  logic [GROUPS-1:0][TERMS-1:0][32:0] sum_low_r;
+  logic [GROUPS-1:0][TERMS-1:0][31:0] sum_low_r;
   logic [GROUPS-1:0][TERMS-1:0][31:0] sum_high_r;
   logic [47:0] term_value_r;
+  logic [31:0] old_low_r;  // the sum that the term goes to, taken ahead of the add
+  logic [31:0] old_high_r;
+  logic [32:0] new_low_r;
   logic [GROUPS-1:0][30:0] sum_w_r;
   logic [30:0] late_weight_r;
   logic [30:0] frame_weight_r;
@@ -333,20 +336,20 @@ module cup_profile_corr
           state_r <= ST_PRODUCT;
         end
         ST_PRODUCT: begin
+          old_low_r  <= sum_low_r[entry_group_r][term_r];
+          old_high_r <= sum_high_r[entry_group_r][term_r];
           if (mul_done) begin
             term_value_r <= 48'(mul_product);
             state_r <= ST_LOW;
           end
         end
         ST_LOW: begin
-          sum_low_r[entry_group_r][term_r] <= {1'b0, sum_low_r[entry_group_r][term_r][31:0]} +
-              {1'b0, term_value_r[31:0]};
-          state_r <= ST_HIGH;
+          new_low_r <= {1'b0, old_low_r} + {1'b0, term_value_r[31:0]};
+          state_r   <= ST_HIGH;
         end
         ST_HIGH: begin
-          sum_high_r[entry_group_r][term_r] <= sum_high_r[entry_group_r][term_r] +
-              32'(term_value_r[47:32]) + 32'(sum_low_r[entry_group_r][term_r][32]);
-          sum_low_r[entry_group_r][term_r][32] <= 1'b0;
+          sum_low_r[entry_group_r][term_r] <= new_low_r[31:0];
+          sum_high_r[entry_group_r][term_r] <= old_high_r + 32'(term_value_r[47:32]) + 32'(new_low_r[32]);
           if (term_r == TERM_N) begin
             index_r <= index_r + 1'b1;
             state_r <= ST_SHIFT;
@@ -416,9 +419,9 @@ module cup_profile_corr
 
   for (genvar group = 0; group < GROUPS; group++) begin : g_sums
     assign o_sum_w[group] = sum_w_r[group];
-    assign o_sum_u[group] = {sum_high_r[group][TERM_U], sum_low_r[group][TERM_U][31:0]};
-    assign o_sum_c[group] = {sum_high_r[group][TERM_C], sum_low_r[group][TERM_C][31:0]};
-    assign o_sum_n[group] = sum_low_r[group][TERM_N][31:0];
+    assign o_sum_u[group] = {sum_high_r[group][TERM_U], sum_low_r[group][TERM_U]};
+    assign o_sum_c[group] = {sum_high_r[group][TERM_C], sum_low_r[group][TERM_C]};
+    assign o_sum_n[group] = sum_low_r[group][TERM_N];
   end
 
   // Only the delay of the corrections and the symbol of the samples are used

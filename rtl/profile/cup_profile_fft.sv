@@ -221,18 +221,22 @@ module cup_profile_fft
   end
 
   // BUTTERFLY, one a cycle
-  logic [LOG2-1:0] feed_point;
+  logic [LOG2-1:0] next_point;
   logic [LOG2-1:0] half_mask;
-  logic [ANGLE_W-1:0] angle;
+  logic [ANGLE_W-1:0] next_angle;
+  logic [ANGLE_W-1:0] angle_r;
   logic [2:0] live_r;
   pcplx_t sum_r[3];
   pcplx_t diff_r;
   logic signed [TW_W-1:0] cos_r;
   logic signed [TW_W-1:0] sin_r;
 
-  assign feed_point = {feed_word_r, feed_index};
-  assign half_mask = (LOG2'(span_words) << 2) - 1'b1;
-  assign angle = ANGLE_W'(feed_point & half_mask) << (stage_r + 1'b1);
+  // The twiddle angle of the next butterfly is registered a cycle ahead of
+  // its table lookup: the first of a pair follows a second read, the others
+  // follow each other in the fed word.
+  assign next_point = second_data_r ? {pair_word_r[1], 2'd0} : {feed_word_r, feed_index + 2'd1};
+  assign half_mask  = (LOG2'(span_words) << 2) - 1'b1;
+  assign next_angle = ANGLE_W'(next_point & half_mask) << (stage_r + 1'b1);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_abort) begin
@@ -245,8 +249,9 @@ module cup_profile_fft
   always_ff @(posedge i_clk) begin
     sum_r[0] <= half_sum(upper_r[feed_index], lower_r[feed_index]);
     diff_r <= half_difference(upper_r[feed_index], lower_r[feed_index]);
-    cos_r <= cos4096(angle);
-    sin_r <= sin4096(angle);
+    angle_r <= next_angle;
+    cos_r <= cos4096(angle_r);
+    sin_r <= sin4096(angle_r);
     for (int stage = 1; stage < 3; stage++) begin
       sum_r[stage] <= sum_r[stage-1];
     end
@@ -418,6 +423,9 @@ module cup_profile_fft
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  a_angle_ahead :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      feed_r != '0 |-> angle_r == ANGLE_W'({feed_word_r, feed_index} & half_mask) << (stage_r + 1'b1));
   a_start_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> !o_busy);
   a_load_idle :

@@ -64,16 +64,15 @@ module cup_profile_in
   logic [BACKOFF_W-1:0] backoff_r;
   logic signed [TW_W-1:0] cos3_r;
   logic signed [TW_W-1:0] sin3_r;
-  logic [ANGLE_W-1:0] angle3;
-
-  assign angle3 = ANGLE_W'(backoff_r) * ANGLE_W'(3);
+  logic [ANGLE_W-1:0] angle3_r;
 
   always_ff @(posedge i_clk) begin
     if (i_start) begin
       backoff_r <= i_backoff;
     end
-    cos3_r <= cos4096(angle3);
-    sin3_r <= sin4096(angle3);
+    angle3_r <= ANGLE_W'(backoff_r) * ANGLE_W'(3);
+    cos3_r   <= cos4096(angle3_r);
+    sin3_r   <= sin4096(angle3_r);
   end
 
   // ENTRY PIPELINE
@@ -86,9 +85,14 @@ module cup_profile_in
   cplx16_t h2_r;
   logic [LOG2-1:0] point2_r;
   logic [15:0] taper2_r;
-  logic signed [32:0] product_re3_r;
-  logic signed [32:0] product_im3_r;
+  logic signed [24:0] low_re3_r;  // estimate times the low byte of the taper
+  logic signed [24:0] low_im3_r;
+  logic signed [24:0] high_re3_r;  // and times its high byte
+  logic signed [24:0] high_im3_r;
   logic [LOG2-1:0] point3_r;
+  logic signed [32:0] product_re4_r;
+  logic signed [32:0] product_im4_r;
+  logic [LOG2-1:0] point4_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_abort) begin
@@ -110,16 +114,21 @@ module cup_profile_in
     h2_r <= h1_r;
     point2_r <= point1;
     taper2_r <= TAPER[taper_index];
-    product_re3_r <= $signed(h2_r.i) * $signed({1'b0, taper2_r}) + INPUT_ROUND;
-    product_im3_r <= $signed(h2_r.q) * $signed({1'b0, taper2_r}) + INPUT_ROUND;
+    low_re3_r <= $signed(h2_r.i) * $signed({1'b0, taper2_r[7:0]});
+    low_im3_r <= $signed(h2_r.q) * $signed({1'b0, taper2_r[7:0]});
+    high_re3_r <= $signed(h2_r.i) * $signed({1'b0, taper2_r[15:8]});
+    high_im3_r <= $signed(h2_r.q) * $signed({1'b0, taper2_r[15:8]});
     point3_r <= point2_r;
+    product_re4_r <= (33'(high_re3_r) <<< 8) + 33'(low_re3_r) + INPUT_ROUND;
+    product_im4_r <= (33'(high_im3_r) <<< 8) + 33'(low_im3_r) + INPUT_ROUND;
+    point4_r <= point3_r;
   end
 
   // Tapered entry, 8 times the estimate
   pcplx_t tapered;
 
-  assign tapered.re = DATA_W'(product_re3_r >>> INPUT_SHIFT);
-  assign tapered.im = DATA_W'(product_im3_r >>> INPUT_SHIFT);
+  assign tapered.re = DATA_W'(product_re4_r >>> INPUT_SHIFT);
+  assign tapered.im = DATA_W'(product_im4_r >>> INPUT_SHIFT);
 
   // GROUPING
   // Points fill a word in fours. Word 0 holds the DC entry, which needs the
@@ -133,18 +142,18 @@ module cup_profile_in
   logic entry_word0;
   pword_t entry_word;
 
-  assign entry_closes = point3_r[1:0] == 2'd3 || point3_r == LOG2'(M_MAX);
-  assign entry_word0 = point3_r[LOG2-1:2] == '0;
-  assign entry_we = valid_r[2] && entry_closes && !entry_word0;
+  assign entry_closes = point4_r[1:0] == 2'd3 || point4_r == LOG2'(M_MAX);
+  assign entry_word0 = point4_r[LOG2-1:2] == '0;
+  assign entry_we = valid_r[3] && entry_closes && !entry_word0;
 
   always_comb begin
     entry_word = {tapered, held_r};
-    if (point3_r[1:0] != 2'd3) begin
+    if (point4_r[1:0] != 2'd3) begin
       entry_word = '0;
       for (int slot = 0; slot < WORD_POINTS - 1; slot++) begin
-        if (2'(slot) < point3_r[1:0]) begin
+        if (2'(slot) < point4_r[1:0]) begin
           entry_word[slot] = held_r[slot];
-        end else if (2'(slot) == point3_r[1:0]) begin
+        end else if (2'(slot) == point4_r[1:0]) begin
           entry_word[slot] = tapered;
         end
       end
@@ -155,11 +164,11 @@ module cup_profile_in
     if (i_start) begin
       held_r <= '0;
       word0_full_r <= 1'b0;
-    end else if (valid_r[2]) begin
+    end else if (valid_r[3]) begin
       if (entry_closes) begin
         held_r <= '0;
       end else begin
-        held_r[point3_r[1:0]] <= tapered;
+        held_r[point4_r[1:0]] <= tapered;
       end
       if (entry_word0 && entry_closes) begin
         word0_r <= entry_word[WORD_POINTS-1:1];
@@ -170,19 +179,38 @@ module cup_profile_in
 
   // DC FILL
   // H(0) = (H(-3) exp(-j theta3) + H(3) exp(j theta3)) / 2, scaled by 8 as the
-  // tapered entries, with the taper at 1.
+  // tapered entries, with the taper at 1. Its four products go through one
+  // 17 x 9 multiplier as eight partial products, a byte of the ramp step each,
+  // because four multipliers on the same ramp registers missed the clock.
+  localparam int unsigned PART_W = 3;
+
   cplx16_t below_r;
   cplx16_t above_r;
   logic dc_go_r;
-  logic [2:0] dc_stage_r;
+  logic sums_valid_r;
   logic signed [16:0] sum_re_r;
   logic signed [16:0] diff_im_r;
   logic signed [16:0] sum_im_r;
   logic signed [16:0] diff_re_r;
-  logic signed [32:0] dc_rc_r;
-  logic signed [32:0] dc_is_r;
-  logic signed [32:0] dc_ic_r;
-  logic signed [32:0] dc_rs_r;
+  logic parts_run_r;
+  logic [PART_W-1:0] part_r;  // rc, is, ic, rs, each low byte then high byte
+  logic operand_valid_r;
+  logic operand_last_r;
+  logic operand_high_r;
+  logic operand_im_r;
+  logic signed [16:0] sample_operand_r;
+  logic signed [8:0] ramp_operand_r;
+  logic product_valid_r;
+  logic product_last_r;
+  logic product_high_r;
+  logic product_im_r;
+  logic signed [25:0] part_product_r;
+  logic sum_last_r;
+  logic signed [32:0] dc_sum_re_r;
+  logic signed [32:0] dc_sum_im_r;
+  logic signed [32:0] part_term;
+  logic signed [TW_W-1:0] ramp_step;
+  logic dc_busy;
   pcplx_t dc_r;
   logic dc_ready_r;
   logic dc_done_r;
@@ -200,24 +228,75 @@ module cup_profile_in
     diff_im_r <= 17'(below_r.q) - 17'(above_r.q);
     sum_im_r  <= 17'(below_r.q) + 17'(above_r.q);
     diff_re_r <= 17'(above_r.i) - 17'(below_r.i);
-    dc_rc_r   <= sum_re_r * cos3_r;
-    dc_is_r   <= diff_im_r * sin3_r;
-    dc_ic_r   <= sum_im_r * cos3_r;
-    dc_rs_r   <= diff_re_r * sin3_r;
-    dc_r.re   <= DATA_W'((dc_rc_r + dc_is_r + INPUT_ROUND) >>> INPUT_SHIFT);
-    dc_r.im   <= DATA_W'((dc_ic_r + dc_rs_r + INPUT_ROUND) >>> INPUT_SHIFT);
   end
+
+  // operands of the partial product, then the product, then its sum
+  assign ramp_step = part_r[1] ? sin3_r : cos3_r;
+  assign part_term = product_high_r ? (33'(part_product_r) <<< 8) : 33'(part_product_r);
+
+  always_ff @(posedge i_clk) begin
+    case (part_r[2:1])
+      2'd0: sample_operand_r <= sum_re_r;
+      2'd1: sample_operand_r <= diff_im_r;
+      2'd2: sample_operand_r <= sum_im_r;
+      default: sample_operand_r <= diff_re_r;
+    endcase
+    ramp_operand_r <= part_r[0] ? 9'($signed(
+        ramp_step[TW_W-1:8]
+    )) : $signed(
+        {1'b0, ramp_step[7:0]}
+    );
+    operand_high_r <= part_r[0];
+    operand_im_r <= part_r[2];
+    part_product_r <= sample_operand_r * ramp_operand_r;
+    product_high_r <= operand_high_r;
+    product_im_r <= operand_im_r;
+    if (sums_valid_r) begin
+      dc_sum_re_r <= INPUT_ROUND;
+      dc_sum_im_r <= INPUT_ROUND;
+    end else if (product_valid_r && product_im_r) begin
+      dc_sum_im_r <= dc_sum_im_r + part_term;
+    end else if (product_valid_r) begin
+      dc_sum_re_r <= dc_sum_re_r + part_term;
+    end
+    if (sum_last_r) begin
+      dc_r.re <= DATA_W'(dc_sum_re_r >>> INPUT_SHIFT);
+      dc_r.im <= DATA_W'(dc_sum_im_r >>> INPUT_SHIFT);
+    end
+  end
+
+  assign dc_busy = dc_go_r || sums_valid_r || parts_run_r || operand_valid_r || product_valid_r ||
+      sum_last_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_abort || i_start) begin
       dc_go_r <= 1'b0;
-      dc_stage_r <= '0;
+      sums_valid_r <= 1'b0;
+      parts_run_r <= 1'b0;
+      part_r <= '0;
+      operand_valid_r <= 1'b0;
+      operand_last_r <= 1'b0;
+      product_valid_r <= 1'b0;
+      product_last_r <= 1'b0;
+      sum_last_r <= 1'b0;
       dc_ready_r <= 1'b0;
       dc_pending_r <= 1'b0;
     end else begin
       dc_go_r <= valid_r[0] && entry1_r == ENTRY_W'(DC_ENTRY + 1);
-      dc_stage_r <= {dc_stage_r[1:0], dc_go_r};
-      if (dc_stage_r[2]) begin
+      sums_valid_r <= dc_go_r;
+      if (sums_valid_r) begin
+        parts_run_r <= 1'b1;
+        part_r <= '0;
+      end else if (parts_run_r) begin
+        part_r <= part_r + 1'b1;
+        parts_run_r <= part_r != '1;
+      end
+      operand_valid_r <= parts_run_r;
+      operand_last_r <= parts_run_r && part_r == '1;
+      product_valid_r <= operand_valid_r;
+      product_last_r <= operand_last_r;
+      sum_last_r <= product_last_r;
+      if (sum_last_r) begin
         dc_ready_r <= 1'b1;
       end
       if (dc_ready_r && word0_full_r && !dc_done_r && !dc_write) begin
@@ -255,7 +334,7 @@ module cup_profile_in
     o_addr = zero_addr_r;
     o_wdata = '0;
     if (entry_we) begin
-      o_addr  = point3_r[LOG2-1:2];
+      o_addr  = point4_r[LOG2-1:2];
       o_wdata = entry_word;
     end else if (dc_write) begin
       o_addr  = '0;
@@ -267,7 +346,7 @@ module cup_profile_in
   logic finish;
 
   assign finish = busy_r && !capture_r && !i_start && valid_r == '0 && dc_done_r &&
-      !dc_pending_r && !zero_left_r && dc_stage_r == '0 && !dc_go_r;
+      !dc_pending_r && !zero_left_r && !dc_busy;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_abort) begin
