@@ -54,11 +54,9 @@ ctrl_regmap_header:
 ctrl_pps_burst:
 	$(call run_test,$@,$(CTRL_TABLE) && $(call CTRL_SIM,45,pps_burst))
 
-# The time base on a shortened second, so that it locks and holds over in the
-# run; the define sits in its own file list, so that every simulator builds it
+# The time base on a shortened second, so that it locks and holds over in the run
 ctrl_holdover_load:
-	$(call run_test,$@,$(CTRL_TABLE) && $(call sim_run,dv/ctrl/tb_ctrl_short.f,tb_ctrl,46, \
-	  +incdir+$(CTRL_BUILD) +case=holdover_load +seed=46 $(call sim_random_start,46,cup_rx_top)))
+	$(call run_test,$@,$(CTRL_TABLE) && $(call CTRL_SIM,46,holdover_load,+define+CTRL_SHORT_SECOND))
 
 ctrl_switch_load_reset:
 	$(call run_test,$@,$(CTRL_TABLE) && $(call CTRL_SIM,47,switch_load_reset))
