@@ -589,16 +589,16 @@ the loop will use.
 Three detectors watch the loops in TRACK, each with a lock count and a
 loss-of-lock count:
 
-===============  ===============  ==============================  ==========================
-detector         settings         measure of a data symbol        lock when the measure is
-===============  ===============  ==============================  ==========================
-pilot SNR        ``LOCK_CFG``,    pilot SNR                       at or above the threshold
+===============  =================  ==============================  ==========================
+detector         settings           measure of a data symbol        lock when the measure is
+===============  =================  ==============================  ==========================
+pilot SNR        ``LOCK_CFG``,      pilot SNR                       at or above the threshold
                  ``LOL_CFG``
-frequency loop   ``FL_LOCK_CFG``, ``|cpe|``, 2^-16 cycles         at or below the threshold
+frequency loop   ``FL_LOCK_CFG``,   ``|cpe|``, 2^-16 cycles         at or below the threshold
                  ``FL_LOL_CFG``
-timing loop      ``TL_LOCK_CFG``, ``|e|``, Q8.8 samples           at or below the threshold
+timing loop      ``TL_LOCK_CFG``,   ``|e|``, Q8.8 samples           at or below the threshold
                  ``TL_LOL_CFG``
-===============  ===============  ==============================  ==========================
+===============  =================  ==============================  ==========================
 
 The pilot-SNR detector qualifies the records. A data symbol whose pilot SNR
 is below the ``LOL_CFG`` threshold moves neither loop and does not advance
@@ -1146,6 +1146,21 @@ are where a host access meets the hardware, or two hardware requests meet.
        less than ``MIN_LEAD``, the load rejects its entry, or the ARM itself
        is rejected when it is judged in or after the load cycle (section
        "Switch table").
+   * - entry on exactly the loaded T whose ARM was written three or four
+       cycles before the load
+     - Rejected at the load, because the ARM is short of the loaded T by
+       the minimum lead. The switch never applies.
+   * - first ``SW_CMD`` write after a datapath reset that ends inside an
+       epoch load's announcement
+     - Judged by the same rules as any ARM around a load.
+   * - PPS edge while one edge is evaluated and another waits
+     - Dropped without evaluation, counted as an outlier, PPS_OUTLIER with
+       data zero (section "Time base").
+   * - comb initialization in the cycle of the third frame start in SYNC
+     - The mode goes to TRACK.
+   * - frame start in the cycle that leaves HOLDOVER
+     - Counts towards ``HOLDOVER_TIMEOUT``, not towards the frame starts of
+       SYNC.
    * - CANCEL of an entry that an ARM is filling
      - Cannot happen, because the fill comes one cycle after the ARM write
        and the next APB write completes two cycles after it at the

@@ -261,7 +261,10 @@ Reset values
 The time-base defaults (``TB_KP`` and ``TB_KI`` 0xABCC, ``TB_PPS_WINDOW`` 64
 cycles, ``TB_GOOD_EDGES`` 3) are the register file's and are the ones that
 the time base works with. ``EVQ_LEVEL`` resets to zero, which turns the
-EVQ_LEVEL interrupt off.
+EVQ_LEVEL interrupt off. The frame table entries reset to the shadow's
+value, and ``cup_reg_pkg`` gives them reset constants of their own so that
+the C header carries them. The header has a reset value for every register,
+zero where the package has no constant.
 
 Tests
 -----
@@ -337,7 +340,9 @@ test                     checks
                          and EVQ_LEVEL follow the FIFO, ignore W1C and are masked
 ``regs_header``          every ``#define`` of ``sw/cup_rx_regs.h`` against ``cup_reg_pkg`` as
                          compiled by the simulator, every package constant present in the
-                         header, and the header compiled as C
+                         header, and the header compiled as C. A reset value without a
+                         package constant must be zero, and ``ctrl_regmap_header`` reads it
+                         back
 =======================  ==========================================================================
 
 The event FIFO model in the testbench samples the raise bits, T and every

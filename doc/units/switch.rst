@@ -43,6 +43,7 @@ port                       dir   type          meaning
 ``o_anchor``               out   logic         re-anchor pulse to the resampler, registered
 ``o_ev_mode``              out   logic         pulse in the first cycle of every new mode, registered
 ``o_mark``                 out   logic         to ingest, high in the cycle whose ``i_t`` is the commanded sample
+``o_mark_index``           out   logic[1:0]    entry of the mark, valid with ``o_mark``
 ``o_sw_load``              out   logic         the last applied switch was a satellite switch, registered
 ``o_sw_seg``               out   eph_seg_t     its polynomials with start equal to its switch time, registered
 ``o_apply``                out   sw_apply_t    apply strobe with the entry's epoch and root fields, registered
@@ -51,7 +52,10 @@ port                       dir   type          meaning
 =========================  ====  ============  ==========================================================
 
 ``o_mark`` is the only output that is not a register. It is formed from
-``i_t`` through one 32-bit subtract in the same cycle.
+``i_t`` through one 32-bit subtract in the same cycle. ``o_mark_index`` is
+the next-switch register. The top level raises SW_APPLIED from these two,
+so the event is stamped with the T of the applied sample, one cycle ahead
+of ``o_ev.applied``.
 
 Arming
 ------
@@ -129,7 +133,8 @@ cycle whose ``i_t`` is that T:
 ==========  ==============================================================
 cycle       outputs
 ==========  ==============================================================
-``c``       ``o_mark`` high, ingest sets ``slot.sw`` of the slot stamped with this T
+``c``       ``o_mark`` high, ingest sets ``slot.sw`` of the slot stamped with this T,
+            the top level raises SW_APPLIED
 ``c + 1``   ``o_apply`` with the entry's fields, SW_APPLIED with the index,
             ``o_sw_load`` and ``o_sw_seg`` take their new values,
             SW_APPLIED_COUNT + 1, the entry is free
@@ -210,7 +215,9 @@ command cycle   outcome when the switch leads the loaded T by less
 ==============  ==============================================================
 
 Fresh entries are left out of the next-switch choice in the cycles around
-the load and the fresh marks clear in ``L``. An ARM of command cycle
+the load and the fresh marks clear in ``L``. A fresh entry whose time is
+exactly the loaded T is therefore rejected in ``L`` and never marked: the
+minimum lead wins over the rule for an entry on the new T. An ARM of command cycle
 ``L - 4`` fills its entry in ``L - 3``, whose flags describe the new T from
 ``L - 1``, so it is marked or rejected in ``L`` like any older entry.
 
@@ -283,6 +290,17 @@ SEG_DISCARDED with their mask, because no state is left to report them
 later. The event FIFO survives the datapath
 reset and keeps the event. After the reset the first cycle already takes
 commands.
+
+Only the first stage of the load preview follows ``i_load_ahead`` through
+the reset, because the time base does not take the datapath reset. When the
+reset ends in ``L - 1`` or ``L``, the later stages see the load one or two
+cycles late. An ARM pulse in the very first cycle after such a reset is then
+accepted as fresh when it is short of the loaded T, and its entry is
+rejected one or two cycles after ``L`` instead of the ARM itself. The switch
+never applies late. Through the register file the first ``SW_CMD`` pulse
+after a datapath reset comes in the second cycle after it, where the ARM is
+judged as specified, so the block never shows this. We keep it rather than
+reset the stages from the block reset, which the table does not see.
 
 Collisions
 ----------

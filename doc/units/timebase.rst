@@ -117,8 +117,12 @@ Missing edges and outliers
   loop resumes, after ``i_good_edges`` good edges in a row (0 counts as 1).
   An outlier or a missing edge restarts that count.
 - An edge that arrives while the sequencer is busy waits in a one-entry
-  holding register with its stamp. A further edge in that time is counted
-  as an outlier without evaluation.
+  holding register with its stamp. An edge that arrives in the cycle in
+  which the waiting edge starts takes its place in the register. Any other
+  edge that finds the register full is counted as an outlier without
+  evaluation and never takes a pending load. Its event carries
+  ``o_ev_outlier_error`` zero, while an evaluated outlier carries its
+  clipped error, which is never zero.
 - ``pps_count`` counts accepted edges: every edge that reaches the classify
   step and is not an outlier. All counters saturate.
 - ``last_error`` is the error of the last edge evaluated in ACQ, LOCK or
@@ -209,3 +213,6 @@ timebase_acq_load         +8.6 ppm: a load edge in ACQ 5,000 cycles from the
 
 Every test starts the block from a random register state and runs with
 the assertions on. ``make test-timebase`` runs them all, in about 5 s each.
+At the block's ports, ``ctrl_pps_burst`` checks edges that wait, take a
+waiting edge's place or are dropped, with their event data and counts, and
+``ctrl_holdover_load`` checks a load edge in holdover on a shortened second.

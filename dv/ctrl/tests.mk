@@ -8,7 +8,7 @@ CTRL_SIM = $(call sim_run,dv/ctrl/tb_ctrl.f,tb_ctrl,$(1),+incdir+$(CTRL_BUILD) +
   $(call sim_random_start,$(1),cup_rx_top))
 
 CTRL_TESTS := ctrl_regmap ctrl_modes ctrl_events ctrl_evq_full ctrl_resets ctrl_irq ctrl_switch \
-  ctrl_switch_load ctrl_switch_arm_cancel ctrl_switch_stamp ctrl_pps_drop ctrl_acq_noise ctrl_metrics \
+  ctrl_switch_load ctrl_switch_arm_cancel ctrl_acq_noise ctrl_metrics \
   ctrl_regmap_header ctrl_pps_burst ctrl_holdover_load ctrl_switch_load_reset ctrl_mode_order
 TESTS += $(CTRL_TESTS)
 
@@ -39,12 +39,6 @@ ctrl_switch_load:
 ctrl_switch_arm_cancel:
 	$(call run_test,$@,$(CTRL_TABLE) && $(call CTRL_SIM,41,switch_arm_cancel))
 
-ctrl_switch_stamp:
-	$(call run_test,$@,$(CTRL_TABLE) && $(call CTRL_SIM,42,switch_stamp))
-
-ctrl_pps_drop:
-	$(call run_test,$@,$(CTRL_TABLE) && $(call CTRL_SIM,43,pps_drop))
-
 ctrl_acq_noise:
 	$(call run_test,$@,$(CTRL_TABLE) && $(call CTRL_SIM,38,acq_noise))
 
@@ -54,9 +48,11 @@ ctrl_regmap_header:
 ctrl_pps_burst:
 	$(call run_test,$@,$(CTRL_TABLE) && $(call CTRL_SIM,45,pps_burst))
 
-# The time base on a shortened second, so that it locks and holds over in the run
+# The time base on a shortened second, so that it locks and holds over in the
+# run; the define sits in its own file list, so that every simulator builds it
 ctrl_holdover_load:
-	$(call run_test,$@,$(CTRL_TABLE) && $(call CTRL_SIM,46,holdover_load,+define+CTRL_SHORT_SECOND))
+	$(call run_test,$@,$(CTRL_TABLE) && $(call sim_run,dv/ctrl/tb_ctrl_short.f,tb_ctrl,46, \
+	  +incdir+$(CTRL_BUILD) +case=holdover_load +seed=46 $(call sim_random_start,46,cup_rx_top)))
 
 ctrl_switch_load_reset:
 	$(call run_test,$@,$(CTRL_TABLE) && $(call CTRL_SIM,47,switch_load_reset))
