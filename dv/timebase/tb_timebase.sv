@@ -129,7 +129,14 @@ module tb_timebase;
     stamp = t;
   endtask
 
+  // The first edges can be given a fixed jitter, so that a case does not
+  // depend on the simulator's random numbers
+  int unsigned jitter_calls;
+  real forced_jitter[$];
+
   function automatic real jitter();
+    jitter_calls++;
+    if (jitter_calls <= forced_jitter.size()) return forced_jitter[jitter_calls-1];
     return real'(int'($urandom_range(0, 2000)) - 1000) / 1000.0 * jitter_cycles;
   endfunction
 
@@ -629,6 +636,7 @@ module tb_timebase;
 
   initial begin
     string scenario;
+    string jitter_name[2] = '{"first_jitter_milli", "second_jitter_milli"};
     int seed;
     int ppm_milli;
     errors  = 0;
@@ -642,6 +650,12 @@ module tb_timebase;
     ppm = real'(ppm_milli) / 1000.0;
     if (ppm_milli == 0) ppm = real'($urandom_range(0, 100000)) / 1000.0 - 50.0;
     jitter_cycles = 1.2;  // 3 ns
+    jitter_calls  = 0;
+    foreach (jitter_name[n]) begin
+      int milli;
+      if ($value$plusargs({jitter_name[n], "=%d"}, milli))
+        forced_jitter.push_back(real'(milli) / 1000.0);
+    end
     pps = 1'b0;
     epoch = '0;
     epoch_load = 1'b0;

@@ -36,7 +36,8 @@ timebase_holdover_good:
 	$(call run_test,timebase_holdover_good,$(call TB_TIMEBASE,29,+scenario=holdover_good +ppm_milli=-14200 +seed=11))
 
 timebase_lock_pullin:
-	$(call run_test,timebase_lock_pullin,$(call TB_TIMEBASE,30,+scenario=lock +ppm_milli=-14200 +seed=11))
+	$(call run_test,timebase_lock_pullin,$(call TB_TIMEBASE,30,+scenario=lock +ppm_milli=-14200 +seed=11 \
+	  +first_jitter_milli=1200 +second_jitter_milli=-1200))
 
 test-timebase:
 	$(MAKE) --no-print-directory -k $(TIMEBASE_TESTS)
