@@ -2,11 +2,12 @@ Delay profile
 =============
 
 The delay-profile unit (``cup_profile``) turns the comb refreshes of a frame
-into the frame's first path, its last kept tap, its kept power and the offset
-that the register file adds to the commit time. The algorithm is defined in
-the waveform specification (sections "Delay profile" and "Frame arrival").
-This note covers the implementation, its fixed-point scales, its schedule and
-its tests. Its ``i_rst_n`` is the datapath reset.
+into the frame's first path, its mean first path, its last kept tap, its kept
+power and the offset that the register file adds to the commit time. The
+algorithm is defined in the waveform specification (sections "Delay
+profile", "Frame arrival" and "Timing loop offset"). This note covers the
+implementation, its fixed-point scales, its schedule and its tests. Its
+``i_rst_n`` is the datapath reset.
 
 Structure
 ---------
@@ -16,12 +17,14 @@ Structure
    i_prof --> cup_profile_in --> bank (512 x 4 points) <--> cup_profile_fft
               (k = 3m, DC fill,          |                  (radix-2 stages
                taper)                    v                   in place)
-                                 accumulator <-- cup_profile_power (|h|^2, w_j)
-                                      |
-   i_loop, i_tl, i_txs --> cup_profile_corr (c_j, sums)   cup_profile_eval
+                       early and late accumulators <-- cup_profile_power
+                                      |                    (|h|^2, w_j)
+                                      v
+   i_loop, i_tl, i_txs --> cup_profile_corr        cup_profile_eval
+                           (u_j, n_j, c_j, sums)   (one group at a time)
                                       \_________________________/
                                                   |
-                                               o_result
+                                         cup_profile_arrival --> o_result
 
 * ``cup_profile_in`` picks the bins ``k = 3m`` of an accepted refresh pass,
   multiplies them by the taper, fills the DC entry and writes the 2,048
@@ -30,15 +33,24 @@ Structure
   stages over pairs of words, then one pass that does the last two stages
   inside each word.
 * ``cup_profile_power`` forms the tap powers, their sum over the search span
-  (the weight ``w_j``) and the frame's accumulated powers ``A(l)``.
-* ``cup_profile_eval`` makes the passes over ``A`` when the frame closes and
-  computes the results, with ``cup_profile_centroid`` forming the sums of the
-  first path's neighbourhood.
-* ``cup_profile_corr`` keeps the timing-loop state at the first sample of each
-  profile symbol, forms ``c_j`` and the weighted sums of the frame.
-* ``cup_profile_smul`` (a wide value times a 16-bit factor, one 16-bit limb a
-  cycle) and ``cup_profile_div`` (restoring divider, one quotient bit a cycle)
-  serve the last two.
+  (the weight ``w_j``) and the accumulated powers ``A_g(l)`` of the
+  profile's group.
+* ``cup_profile_eval`` makes the passes over one group's ``A_g`` and gives
+  that group's first path ``d_g``, last kept tap, kept power and outside
+  flag, with ``cup_profile_centroid`` forming the sums of the first path's
+  neighbourhood.
+* ``cup_profile_corr`` keeps the timing-loop state at the first sample of
+  each profile symbol, forms ``u_j``, ``n_j`` and ``c_j``, and sums them
+  over each group with the profile weights.
+* ``cup_profile_arrival`` runs the evaluation of the early group, then of
+  the late group, and combines them into the frame's result: the line or
+  the rate-state fallback, the mean first path and the frame's flags.
+* ``cup_profile_smul`` (a wide value times a 16-bit factor, one 16-bit limb
+  a cycle) and the shared restoring divider ``cup_div`` serve the last
+  three.
+
+A profile belongs to the early group when its symbol is below 68 and to the
+late group otherwise.
 
 Ports
 -----
@@ -63,6 +75,13 @@ power pass share. The engine takes one profile every 14,600 cycles or so,
 against one every 18,432 in TRACK, and the assertion ``a_refresh_taken``
 checks that no refresh pass is ever refused.
 
+The result carries ``first_path = o``, ``mean_path = d_m``,
+``offset = o - B``, the profile count of both groups, ``found`` when either
+group is found, ``outside`` when a found group has a kept tap outside the
+window, the later of the two last kept taps and the sum of the kept powers.
+The timing loop takes ``mean_path`` for its offset ``b``, and the register
+file takes ``first_path`` and ``offset``.
+
 Formats and scales
 ------------------
 
@@ -82,16 +101,19 @@ transform output       ``h / 256``, with ``h`` the specification's sum
 tap value              ``round(h / 1024)``, saturated to 16 bits
 tap power ``p``        square magnitude of the tap value, 32 bits, about
                        ``|h|^2 / 2^20``
-``A(l)``               40 bits, sum of ``p`` over the frame
+``A_g(l)``             40 bits, sum of ``p`` over the group's profiles
 ``w_j``                48 bits, sum of ``p`` over the search span
 floor ``f``            ``floor(sum * 54,427 / 2^26)`` over the 1,233 floor taps
 threshold              ``A(l) > f + floor(PROF_THRESHOLD * (A_max - f) / 2^16)``
-``c_j``                Q16.16 samples
-``first_path``         Q16.16 samples from the window start
+``u_j``, ``c_j``       Q16.16 samples
+``n_j``                8 bits, saturated at 255
+``m_g``                Q8.16 updates
+``d_g``, ``o``,        Q16.16 samples from the window start
+``d_m``
 ``last_tap``           ``2 lambda / 3`` in Q16.16, ``lambda`` the tap position
-``kept_power``         ``sum (A(l) - f)`` over the kept taps, in the unit of
-                       ``p``, saturated to 32 bits
-``offset``             ``d_1 - B + c``, Q16.16 samples
+``kept_power``         ``sum (A(l) - f)`` over the kept taps of the found
+                       groups, in the unit of ``p``, saturated to 32 bits
+``offset``             ``o - B``, Q16.16 samples
 =====================  ========================================================
 
 The kept power is therefore the specification's kept power divided by 2^20
@@ -102,21 +124,24 @@ the span.
 
 Points are stored four to a word, point ``4j + q`` in quarter ``q``. After
 the last stage point ``i`` holds tap ``bitrev11(i)``, so quarter ``q`` of word
-``j`` holds tap ``bitrev9(j) + 512 bitrev2(q)``. The accumulator uses the same
-layout, and the evaluation reads tap ``l`` from word ``bitrev9(l mod 512)``,
-quarter ``q`` with ``bitrev2(q) = l / 512``.
+``j`` holds tap ``bitrev9(j) + 512 bitrev2(q)``. Each accumulator uses the
+same layout, and the evaluation reads tap ``l`` from word
+``bitrev9(l mod 512)``, quarter ``q`` with ``bitrev2(q) = l / 512``.
 
 The DC entry is ``(H(-3) exp(-j theta3) + H(3) exp(j theta3)) / 2`` with
 ``theta3 = 2 pi 3 B / 4096``, its cos and sin from the FFT's quarter-wave
-table at index ``3B``. It shares word 0 with the entries of ``m = 1, 2, 3``,
-and needs the first of them, so word 0 is written after the entry of
-``m = 3``, in the first free cycle of the write port.
+table at index ``3B``. Its four products go through one 17 x 9 multiplier as
+eight partial products, one byte of the ramp step each, in 13 cycles. The
+entry shares word 0 with the entries of ``m = 1, 2, 3`` and needs the first
+of them, so word 0 is written after the entry of ``m = 3``, in the first
+free cycle of the write port.
 
-Frame evaluation
+Group evaluation
 ----------------
 
 The evaluation reads one tap every two cycles and splits every 40-bit add and
-compare into two lanes of 20 bits.
+compare into two lanes of 20 bits. It runs once for each group that holds a
+profile, the early group first.
 
 1. Floor pass over all 2,048 taps: the floor sum over ``l = 792 .. 2024`` and
    ``A_max`` over the span ``lambda = -12 .. 780``.
@@ -129,43 +154,72 @@ compare into two lanes of 20 bits.
 4. Centroid over ``l_f - 4 .. l_f + 4``: ``q = max(A - f, 0)`` is cut to 24
    significant bits of ``A_max - f``, and the sums ``S = sum q`` and
    ``N = sum o q`` (``o = -4 .. 4``) stay within 32 bits.
-5. ``d_1 = 2 lambda_f / 3 + 2N / (3S)``, the kept power, the last tap and
-   ``c``, then the offset.
+5. ``d_g = 2 lambda_f / 3 + 2N / (3S)``, the kept power and the last tap.
 
-``c`` is the weighted mean of ``c_j`` with 16-bit weights, each ``w_j``
-shifted by the amount that brings ``sum w_j`` below 2^16. The corrections
-enter the products as ``c_j + 2^31`` so that every term is positive, and the
-sign bit of the quotient is inverted afterwards.
+A group is found when it holds a profile and a kept tap.
 
-Corrections
------------
+Loop terms
+----------
 
 ``cup_profile_corr`` registers its inputs once. It holds the loop delay in
 Q16.16 (``i_loop.delay`` bits 55 to 24) and the rate state in Q8.24
 (``i_tl.rate >>> 16``, saturated). A commit stores the delay as ``D(0)`` and
-clears the update count. On the first
-emitted sample of a symbol with ``symbol mod 4 = 0`` one of four slots takes
-``D(s) - D(0)``, ``r(s)`` and ``n(s)``, all before any update of that cycle.
-A slot that was never written since the datapath reset gives a correction of
-zero. When the profile's transform starts, ``c_j = (D(s) - D(0)) - r(s) n(s)``
-is formed, and it is stored with ``w_j`` when the profile has been
-accumulated. The table holds 32 profiles.
+clears the update count. On the first emitted sample of a symbol with
+``symbol mod 4 = 0`` one of four slots takes ``D(s) - D(0)``, ``r(s)`` and
+``n(s)``, all before any update of that cycle. A slot that was never
+written since the datapath reset gives zero terms. When the profile's
+transform starts, ``u_j = D(s) - D(0)``, ``n_j = n(s)`` and
+``c_j = u_j - r(s) n_j`` are formed, and they are stored with ``w_j`` and
+the group when the profile has been accumulated. The table holds 32
+profiles.
+
+When the frame closes, each group's weights are cut to 16 bits, each ``w_j``
+shifted by the amount that brings the group's ``sum w_j`` below 2^16. The
+unit then forms, per group, ``W' = sum w'``, ``sum w' (u + 2^31)``,
+``sum w' (c + 2^31)`` and ``sum w' n``. The delay terms enter the products
+as offset binary so that every term is positive, and the sign bit of each
+quotient is inverted afterwards. The full-width totals of the late group
+and of the frame are cut by one common shift below 2^30 for the weight of
+``d_m``.
+
+Frame arrival
+-------------
+
+``cup_profile_arrival`` divides, for each found group, the three sums by
+``W'`` to get the means of ``u``, ``c`` and ``n`` (``m_g``), and forms
+``y_g = d_g + mean u`` and ``d_g + mean c``. Then:
+
+* When both groups are found and ``m_late - m_early >= 16``, the line gives
+  ``o = y_early - (y_late - y_early) m_early / (m_late - m_early)``. The
+  product ``|y_late - y_early| m_early`` is taken in two passes of the
+  multiplier (the low and high bits of ``m_early``) and divided by the
+  update span. ``|y_late - y_early|`` is saturated at 256 samples.
+* Otherwise ``o = d_g + mean c`` of the early group, or of the late group
+  when only that one is found.
+* ``d_m = d_early + (d_late - d_early) W_late / (W_early + W_late)`` when
+  both groups are found, with the weight ratio a Q0.16 quotient, and the
+  ``d_g`` of the found group otherwise.
+* ``offset = o - B``, with ``B`` the backoff of the frame's last accumulated
+  profile.
+
+A frame in which neither group is found gives ``found = 0`` with every delay
+and power field zero.
 
 Frame close and clearing
 ------------------------
 
-Every profile carries the parity of the frame in which it was accepted. A
-commit closes the frame. The evaluation starts once no profile of the closed
-frame is in load, transform or power pass, so the profile in progress at the
-commit is counted. A profile of the new frame may load and transform
-meanwhile, but its power pass waits for the evaluation.
+Every profile carries the parity of the frame in which it was accepted and
+its group. A commit closes the frame. The evaluation starts once no profile
+of the closed frame is in load, transform or power pass, so the profile in
+progress at the commit is counted. A profile of the new frame may load and
+transform meanwhile, but its power pass waits for the evaluation. The
+first profile of each group overwrites its accumulator.
 
-The fall of ``i_comb_valid`` abandons the profile in flight and clears the
-count and the corrections, so the frame reports only the profiles taken
-after it. An evaluation already running is finished. The datapath reset
-clears the same state and every pipeline, and a pass may be accepted in the
-first cycle after it. A frame without a profile or without a kept tap gives
-``found = 0`` with every delay and power field zero.
+The fall of ``i_comb_valid`` abandons the profile in flight and clears both
+groups, their counts and the loop terms, so the frame reports only the
+profiles taken after it. An evaluation already running is finished. The
+datapath reset clears the same state and every pipeline, and a pass may be
+accepted in the first cycle after it.
 
 Transform
 ---------
@@ -176,64 +230,77 @@ write the two words of the pair two periods back. The four butterflies of a
 pair go through one butterfly pipeline, one a cycle, and are collected into
 the two words. The twiddle of point ``i`` is ``W^e`` with
 ``e = (i mod h) 2^s`` and ``h = 1024 / 2^s``, taken from the FFT's
-quarter-wave table at index ``2e``. The last pass reads a word in even cycles,
-does the stages of ``h = 2`` (twiddles 1 and ``j``) and ``h = 1`` (twiddle 1)
-inside it, and writes it back in the odd cycle three cycles later. Every
-stage halves, and the next stage starts when the writes of the previous one
-are done.
+quarter-wave table at index ``2e``. The angle of each butterfly is
+registered one cycle ahead of its table lookup. The last pass reads a word
+in even cycles, does the stages of ``h = 2`` (twiddles 1 and ``j``) and
+``h = 1`` (twiddle 1) inside it, and writes it back in the odd cycle three
+cycles later. Every stage halves, and the next stage starts when the writes
+of the previous one are done.
 
 Schedule
 --------
 
-Measured in ``profile_dc`` and ``profile_corr``:
+Measured in ``profile_dc``, ``profile_corr`` and ``profile_line``:
 
-=========================================  ===========
-step                                       cycles
-=========================================  ===========
-load, first bin to last word               3,204
-transform, 9 pair stages and the last pass 10,363
-power pass and accumulation                1,034
-evaluation, close to ``o_result``          5,895
-=========================================  ===========
+==============================================  ===========
+step                                            cycles
+==============================================  ===========
+load, first bin to last word                    3,204
+transform, 9 pair stages and the last pass      10,363
+power pass and accumulation                     1,034
+evaluation, close to ``o_result``, one group    6,049
+evaluation, close to ``o_result``, two groups   12,246
+==============================================  ===========
 
 A profile occupies the engine for about 14,600 cycles before the next one
 can load, inside the 18,432 cycles between profile symbols. The result of a
-frame leaves about 6,000 cycles after the last profile of the frame has been
-accumulated.
+frame leaves about 12,300 cycles after the last profile of the frame has
+been accumulated, before the first profile of the next frame reaches its
+power pass.
 
-Every stage holds at most one 16 x 16 product or one add of 33 bits, with
-these exceptions: the DC fill adds two 33-bit products and a rounding
-constant in one stage, the correction sums pass a 32-way table select and a
-barrel shift ahead of a 31-bit add, and the shift amounts of the centroid and
-the weights come from 40- and 54-bit priority encoders.
+Timing
+------
+
+Every stage holds at most a 16 x 8 product or one add of 33 bits, with
+these exceptions: the taper's and the multiplier's partial products are
+summed with their rounding constant in a three-input add, the loop-term
+sums pass a 32-way table select and a barrel shift ahead of a 16-bit
+register, and the shift amounts of the centroid and the weights come from
+40- and 54-bit priority encoders.
 
 Synthesized alone at the ASAP7 slow corner with the unit constraints
-(``syn/cup_unit.sdc``), the unit has 45,912 cells, 9,905 of them registers,
-and an area of 13,508 um^2 beside its macros. The clock is met with 2 ps to
-spare by the layout estimate, and synthesis reports about 1,030 ps to spare
-in a build for speed, because it trades spare time for area. The latest
-path is a product of the DC fill. We ran ``make synth`` with
-``SYN_TOP=cup_profile``, ``SYN_SDC=syn/cup_unit.sdc`` and a file list of the
-shared package, the RAM wrapper, the FFT's twiddle package and
-``rtl/profile/cup_profile.f``. The elaboration check of ``make elab`` on the
-same list finds no latch, loop, or undriven or multiply driven net.
+(``syn/cup_unit.sdc``) and the build's default setup uncertainty, the unit
+has 57,940 cells, 13,486 of them registers, and an area of 18,780 um^2
+beside its macros. The ideal-clock report before repair has no negative
+endpoint (worst +147.6 ps). With the build's uncertainty at the
+constraints' own 50 ps, the report names 16-bit partial products of the
+taper and of the transform's butterfly at -15 to -119 ps, and the endpoints
+change from one build to the next. Those paths start at registers with a
+fanout of about 32 and end in ripple adders that area recovery left behind.
+We ran ``make synth`` with ``SYN_TOP=cup_profile``,
+``SYN_SDC=syn/cup_unit.sdc`` and a file list of the shared package, the RAM
+wrapper, the divider, the FFT's twiddle package and
+``rtl/profile/cup_profile.f``.
 
 RAM
 ---
 
-============  =============  ======================
-array         words x bits   bits
-============  =============  ======================
-bank          512 x 160      81,920
-accumulator   512 x 160      81,920
-============  =============  ======================
+================  =============  ======================
+array             words x bits   bits
+================  =============  ======================
+bank              512 x 160      81,920
+early group       512 x 160      81,920
+late group        512 x 160      81,920
+================  =============  ======================
 
-The two arrays hold 163,840 bits in ``cup_ram_sp``, against about 130 kbit in
-the architecture's budget. The excess comes from the 20-bit points of the
-transform and the 40-bit accumulated powers. The bank is read and written
-through one port, one access a cycle, and the accumulator is read in even
-cycles and written in odd ones. The weight table and the slots are flops
-(2,560 and 288 bits).
+The three arrays hold 245,760 bits in ``cup_ram_sp``, against about 130 kbit
+in the architecture's budget. The excess comes from the 20-bit points of the
+transform, the 40-bit accumulated powers and the second group. A second
+wrapper instance keeps each accumulator on the small macros, where one
+wrapper of twice the depth would take the large ones. The bank is read and
+written through one port, one access a cycle, and the accumulator of the
+profile's group is read in even cycles and written in odd ones. The loop-term
+table and the slots are flops (3,872 and 288 bits).
 
 Verification
 ------------
@@ -241,11 +308,11 @@ Verification
 The testbench (``dv/profile``) drives scripts made by ``gen.py``: refresh
 passes with the channel of given paths on every active bin, commits, symbol
 samples, loop updates, invalidations and resets. ``check.py`` replays the
-script through the reference model (``cupref.profile``) and compares every
-result. It also compares the DC word of every accepted profile, which the
-testbench logs from the write port of the bank. Each test starts from a random
-two-state register state, with assertions on, and the testbench also builds
-and runs in Verilator.
+script through the reference model (``cupref.profile``, its ``Group`` and
+``frame_result``) and compares every result. It also compares the DC word of
+every accepted profile, which the testbench logs from the write port of the
+bank. Each test starts from a random two-state register state, with
+assertions on, and the testbench also builds and runs in Verilator.
 
 ==================  ===========================================================
 test                checks
@@ -271,37 +338,46 @@ profile_strong      a path near full scale, so the centroid cuts its powers,
                     and a frame at 3 dB SNR
 profile_close       a commit on bin 1,500 of a refresh pass: the frame closes
                     with that profile in it
+profile_line        both groups found, a loop that moves 0.006 samples an
+                    update with its rate state at 0.0025, and a path that
+                    drifts 0.004 samples an update: all 31 profiles
+                    noiseless, then eight profiles at 20 dB with an echo
+profile_fallback    the early group alone, the late group alone, and a late
+                    group whose profiles keep no tap
+profile_span        groups 15.5, 16.5 and 18 updates apart, so the first
+                    frame falls back and the others take the line
+profile_split       comb invalidation between the groups, and inside the
+                    late group
 ==================  ===========================================================
 
-Every result must have the model's count, found and outside flags, ``d_1``
-and the offset within 1/256 sample, the last tap within 0.001 sample and the
-kept power within 0.5 % of the model's at thresholds 0.5 % either side. In
-``profile_frac`` ``d_1 - B`` must also be within 1/64 sample of
-``truth_first_path``. Every DC word must be within 1.5 LSB.
+Every result must have the model's count, found and outside flags, ``o``,
+``d_m`` and the offset within 1/256 sample, the last tap within 0.001 sample
+and the kept power within 0.5 % of the model's at thresholds 0.5 % either
+side. In ``profile_frac`` ``o - B`` must also be within 1/64 sample of
+``truth_first_path``. In ``profile_line``, ``profile_fallback`` and
+``profile_span`` the model must take the line, or the fallback, in the
+frames that the case was drawn for, and in the noiseless frame of
+``profile_line`` the offset must be within 1/64 sample of the path that the
+line was drawn from (6.3 samples). Every DC word must be within 1.5 LSB.
 
 ======================================  =======================================
-figure                                  measured
+figure (``make test-profile``)          measured
 ======================================  =======================================
 bias against the truth, profile_frac    -0.00027 to +0.00007 samples
-``d_1`` against the model               -0.0015 to +0.0002 samples
-offset against the model                -0.0015 to +0.0002 samples
+offset of the noiseless line            -0.00085 samples
+``o`` and offset against the model     -0.0015 to +0.0004 samples
+``d_m`` against the model               -0.0015 to +0.0003 samples
 DC word against the model               0.49 LSB
 kept power against the model            -0.01 % to +0.10 %, and +2.1 % in
                                         one frame of profile_frac
 ======================================  =======================================
 
-The coverage flow (``make coverage``), run on these eleven tests alone, gives
-98.6 % of the unit's lines and 95.2 % of its branches in Verilator. The
-uncovered lines are the saturations of the rate state and of the tap value,
-the default arms of the state machines, one arm of the centroid's cut and
-the arms of the package's cosine lookup, for which no hit is recorded.
-
-The largest ``d_1`` difference (``profile_dc`` and the first frame of
+The largest ``o`` difference (``profile_dc`` and the first frame of
 ``profile_frac``) comes from paths that fall halfway between two taps, where
 the two powers differ by less than the rounding and the path tap of the RTL
 and the model differ by one. In the seventh frame of ``profile_frac`` one tap
 lies within the rounding of the threshold, and the RTL keeps it where the
 model does not, which the threshold band of the check allows.
 
-``make test-profile`` runs the eleven tests in about 25 seconds. Seeds 11 to
-13 of ``profile_random`` were also run once, and all pass.
+``make test-profile`` runs the fifteen tests in about three minutes with
+three jobs.
