@@ -8,7 +8,7 @@ CTRL_SIM = $(call sim_run,dv/ctrl/tb_ctrl.f,tb_ctrl,$(1),+incdir+$(CTRL_BUILD) +
   $(call sim_random_start,$(1),cup_rx_top))
 
 CTRL_TESTS := ctrl_regmap ctrl_modes ctrl_events ctrl_evq_full ctrl_resets ctrl_irq ctrl_switch \
-  ctrl_switch_load ctrl_switch_arm_cancel ctrl_acq_noise ctrl_metrics \
+  ctrl_switch_load ctrl_switch_arm_cancel ctrl_switch_stamp ctrl_pps_drop ctrl_acq_noise ctrl_metrics \
   ctrl_regmap_header ctrl_pps_burst ctrl_holdover_load ctrl_switch_load_reset ctrl_mode_order
 TESTS += $(CTRL_TESTS)
 
@@ -38,6 +38,12 @@ ctrl_switch_load:
 
 ctrl_switch_arm_cancel:
 	$(call run_test,$@,$(CTRL_TABLE) && $(call CTRL_SIM,41,switch_arm_cancel))
+
+ctrl_switch_stamp:
+	$(call run_test,$@,$(CTRL_TABLE) && $(call CTRL_SIM,42,switch_stamp))
+
+ctrl_pps_drop:
+	$(call run_test,$@,$(CTRL_TABLE) && $(call CTRL_SIM,43,pps_drop))
 
 ctrl_acq_noise:
 	$(call run_test,$@,$(CTRL_TABLE) && $(call CTRL_SIM,38,acq_noise))
