@@ -119,7 +119,7 @@ Output rules
 Latency and reset
 -----------------
 
-The latency from ``i_eq`` to ``o_llr`` and ``o_obs`` is 17 cycles for every
+The latency from ``i_eq`` to ``o_llr`` and ``o_obs`` is 20 cycles for every
 bin (``cup_eq_pkg::LATENCY``). ``i_rst_n`` is the datapath reset. It clears
 the bin flags of every stage, so bins in flight are lost and nothing is
 presented after it. A bin in the first cycle after the reset is processed
@@ -152,8 +152,11 @@ Synthesis
 The unit is synthesized with the whole design (``make synth-units`` keeps its
 boundary) at the ASAP7 slow corner against the 2,500 ps clock. The figures
 are in the synthesis section of the microarchitecture note. The widest
-multipliers are 18 x 20 bits (``Pn * A``, with the amplitude from a register)
-and 31 x 10 bits (each half of the LLR scale product), one per stage.
+multiplier in a stage is 18 x 10 bits. Every wider product (``h * y``,
+``Pn * A``, the two Newton products, ``line * scale``, ``un * r``) is taken as
+partial products of 8 to 10-bit slices in one stage and summed in the next,
+and the 50-bit denominator and the 51-bit LLR product are added in two
+lanes, the upper one a stage behind the lower one.
 
 Tests
 -----

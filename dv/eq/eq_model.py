@@ -254,7 +254,7 @@ def main():
     parser.add_argument("--case", default="random")
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--dir", required=True)
-    parser.add_argument("--latency", type=int, default=17)
+    parser.add_argument("--latency", type=int, default=20)
     args = parser.parse_args()
     directory = pathlib.Path(args.dir)
     directory.mkdir(parents=True, exist_ok=True)

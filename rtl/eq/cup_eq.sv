@@ -11,8 +11,9 @@ module cup_eq
     output obs_t           o_obs
 );
 
-  localparam int unsigned SCALE_LAT = 10;
-  localparam int unsigned RECIP_LAT = 6;
+  localparam int unsigned SCALE_LAT = 11;
+  localparam int unsigned RECIP_LAT = 7;
+  localparam int unsigned UN_DELAY = RECIP_LAT + 1;  // un from its last stage to the reciprocal
   localparam int unsigned MSB_W = $clog2(U_W);
   localparam int unsigned XPROD_W = NORM_W + MANT_W;
   localparam int unsigned XROUND_W = SAMPLE_W + 1;
@@ -79,31 +80,78 @@ module cup_eq
   end
 
   // PRODUCTS
-  logic signed [PROD_W-1:0] hi_yi_r1;
-  logic signed [PROD_W-1:0] hq_yq_r1;
-  logic signed [PROD_W-1:0] hi_yq_r1;
-  logic signed [PROD_W-1:0] hq_yi_r1;
-  logic signed [PROD_W-1:0] hi_hi_r1;
-  logic signed [PROD_W-1:0] hq_hq_r1;
+  // Each 16x16 product is taken as two 16x8 halves in one stage and summed in
+  // the next.
+  localparam int unsigned HALF_W = SAMPLE_W / 2;
+  localparam int unsigned HALF_PROD_W = SAMPLE_W + HALF_W + 1;
+
+  typedef logic signed [HALF_PROD_W-1:0] half_prod_t;
+
+  function automatic half_prod_t half_low(sample_t a, logic [HALF_W-1:0] b_low);
+    return half_prod_t'(a) * half_prod_t'($signed({1'b0, b_low}));
+  endfunction
+
+  function automatic half_prod_t half_high(sample_t a, logic signed [HALF_W-1:0] b_high);
+    return half_prod_t'(a) * half_prod_t'(b_high);
+  endfunction
+
+  function automatic logic signed [PROD_W-1:0] join_halves(half_prod_t low, half_prod_t high);
+    return (PROD_W'(high) <<< HALF_W) + PROD_W'(low);
+  endfunction
+
+  half_prod_t hi_yi_low_r1;
+  half_prod_t hi_yi_high_r1;
+  half_prod_t hq_yq_low_r1;
+  half_prod_t hq_yq_high_r1;
+  half_prod_t hi_yq_low_r1;
+  half_prod_t hi_yq_high_r1;
+  half_prod_t hq_yi_low_r1;
+  half_prod_t hq_yi_high_r1;
+  half_prod_t hi_hi_low_r1;
+  half_prod_t hi_hi_high_r1;
+  half_prod_t hq_hq_low_r1;
+  half_prod_t hq_hq_high_r1;
 
   always_ff @(posedge i_clk) begin
-    hi_yi_r1 <= h_r0.i * y_r0.i;
-    hq_yq_r1 <= h_r0.q * y_r0.q;
-    hi_yq_r1 <= h_r0.i * y_r0.q;
-    hq_yi_r1 <= h_r0.q * y_r0.i;
-    hi_hi_r1 <= h_r0.i * h_r0.i;
-    hq_hq_r1 <= h_r0.q * h_r0.q;
+    hi_yi_low_r1  <= half_low(h_r0.i, y_r0.i[HALF_W-1:0]);
+    hi_yi_high_r1 <= half_high(h_r0.i, y_r0.i[SAMPLE_W-1:HALF_W]);
+    hq_yq_low_r1  <= half_low(h_r0.q, y_r0.q[HALF_W-1:0]);
+    hq_yq_high_r1 <= half_high(h_r0.q, y_r0.q[SAMPLE_W-1:HALF_W]);
+    hi_yq_low_r1  <= half_low(h_r0.i, y_r0.q[HALF_W-1:0]);
+    hi_yq_high_r1 <= half_high(h_r0.i, y_r0.q[SAMPLE_W-1:HALF_W]);
+    hq_yi_low_r1  <= half_low(h_r0.q, y_r0.i[HALF_W-1:0]);
+    hq_yi_high_r1 <= half_high(h_r0.q, y_r0.i[SAMPLE_W-1:HALF_W]);
+    hi_hi_low_r1  <= half_low(h_r0.i, h_r0.i[HALF_W-1:0]);
+    hi_hi_high_r1 <= half_high(h_r0.i, h_r0.i[SAMPLE_W-1:HALF_W]);
+    hq_hq_low_r1  <= half_low(h_r0.q, h_r0.q[HALF_W-1:0]);
+    hq_hq_high_r1 <= half_high(h_r0.q, h_r0.q[SAMPLE_W-1:HALF_W]);
+  end
+
+  logic signed [PROD_W-1:0] hi_yi_r2;
+  logic signed [PROD_W-1:0] hq_yq_r2;
+  logic signed [PROD_W-1:0] hi_yq_r2;
+  logic signed [PROD_W-1:0] hq_yi_r2;
+  logic signed [PROD_W-1:0] hi_hi_r2;
+  logic signed [PROD_W-1:0] hq_hq_r2;
+
+  always_ff @(posedge i_clk) begin
+    hi_yi_r2 <= join_halves(hi_yi_low_r1, hi_yi_high_r1);
+    hq_yq_r2 <= join_halves(hq_yq_low_r1, hq_yq_high_r1);
+    hi_yq_r2 <= join_halves(hi_yq_low_r1, hi_yq_high_r1);
+    hq_yi_r2 <= join_halves(hq_yi_low_r1, hq_yi_high_r1);
+    hi_hi_r2 <= join_halves(hi_hi_low_r1, hi_hi_high_r1);
+    hq_hq_r2 <= join_halves(hq_hq_low_r1, hq_hq_high_r1);
   end
 
   // CONJ(H) * Y AND |H|^2
-  logic signed [U_W-1:0] u_i_r2;
-  logic signed [U_W-1:0] u_q_r2;
-  logic [POW_W-1:0] power_r2;
+  logic signed [U_W-1:0] u_i_r3;
+  logic signed [U_W-1:0] u_q_r3;
+  logic [POW_W-1:0] power_r3;
 
   always_ff @(posedge i_clk) begin
-    u_i_r2   <= U_W'(hi_yi_r1) + U_W'(hq_yq_r1);
-    u_q_r2   <= U_W'(hi_yq_r1) - U_W'(hq_yi_r1);
-    power_r2 <= hi_hi_r1 + hq_hq_r1;
+    u_i_r3   <= U_W'(hi_yi_r2) + U_W'(hq_yq_r2);
+    u_q_r3   <= U_W'(hi_yq_r2) - U_W'(hq_yi_r2);
+    power_r3 <= hi_hi_r2 + hq_hq_r2;
   end
 
   // NORMALIZATION SHIFT
@@ -112,12 +160,12 @@ module cup_eq
   logic [U_W-1:0] span;
   logic [MSB_W-1:0] span_msb;
   logic signed [SHIFT_W-1:0] shift;
-  logic signed [SHIFT_W-1:0] shift_r3;
-  logic signed [U_W-1:0] u_i_r3;
-  logic signed [U_W-1:0] u_q_r3;
-  logic [POW_W-1:0] power_r3;
+  logic signed [SHIFT_W-1:0] shift_r4;
+  logic signed [U_W-1:0] u_i_r4;
+  logic signed [U_W-1:0] u_q_r4;
+  logic [POW_W-1:0] power_r4;
 
-  assign span = (u_i_r2 ^ {U_W{u_i_r2[U_W-1]}}) | (u_q_r2 ^ {U_W{u_q_r2[U_W-1]}}) | U_W'(power_r2);
+  assign span = (u_i_r3 ^ {U_W{u_i_r3[U_W-1]}}) | (u_q_r3 ^ {U_W{u_q_r3[U_W-1]}}) | U_W'(power_r3);
 
   always_comb begin
     span_msb = '0;
@@ -130,101 +178,128 @@ module cup_eq
   end
 
   always_ff @(posedge i_clk) begin
-    shift_r3 <= shift;
-    u_i_r3   <= u_i_r2;
-    u_q_r3   <= u_q_r2;
-    power_r3 <= power_r2;
+    shift_r4 <= shift;
+    u_i_r4   <= u_i_r3;
+    u_q_r4   <= u_q_r3;
+    power_r4 <= power_r3;
   end
 
   // NORMALIZE
-  logic signed [NORM_W-1:0] un_i_r4;
-  logic signed [NORM_W-1:0] un_q_r4;
-  logic [NORM_W-2:0] pn_r4;
-  logic [DEN_W-1:0] nvar_shifted_r4;
-  logic [NVAR_W-1:0] nvar_d3;
-  mod_e modulation_r[4];
+  logic signed [NORM_W-1:0] un_i_r5;
+  logic signed [NORM_W-1:0] un_q_r5;
+  logic [NORM_W-2:0] pn_r5;
+  logic [DEN_W-1:0] nvar_shifted_r5;
+  logic [NVAR_W-1:0] nvar_d4;
+  mod_e modulation_r[6];
 
   logic [SHIFT_W-2:0] shift_left;
   logic [SHIFT_W-2:0] shift_right;
 
-  assign shift_left  = shift_r3 < 0 ? (SHIFT_W - 1)'(-shift_r3) : '0;
-  assign shift_right = shift_r3 < 0 ? '0 : (SHIFT_W - 1)'(shift_r3);
+  assign shift_left  = shift_r4 < 0 ? (SHIFT_W - 1)'(-shift_r4) : '0;
+  assign shift_right = shift_r4 < 0 ? '0 : (SHIFT_W - 1)'(shift_r4);
 
   always_ff @(posedge i_clk) begin
-    un_i_r4         <= NORM_W'((u_i_r3 <<< shift_left) >>> shift_right);
-    un_q_r4         <= NORM_W'((u_q_r3 <<< shift_left) >>> shift_right);
-    pn_r4           <= (NORM_W - 1)'((power_r3 << shift_left) >> shift_right);
-    nvar_shifted_r4 <= (DEN_W'(nvar_d3) << shift_left) >> shift_right;
+    un_i_r5         <= NORM_W'((u_i_r4 <<< shift_left) >>> shift_right);
+    un_q_r5         <= NORM_W'((u_q_r4 <<< shift_left) >>> shift_right);
+    pn_r5           <= (NORM_W - 1)'((power_r4 << shift_left) >> shift_right);
+    nvar_shifted_r5 <= (DEN_W'(nvar_d4) << shift_left) >> shift_right;
   end
 
   // AMPLITUDE AND DENOMINATOR
+  // W takes two halves of the amplitude, summed in the next stage. The
+  // denominator's add is split at DEN_LOW_W bits, and the upper bits take the
+  // carry one stage later.
+  localparam int unsigned AMP_HALF_W = AMP_W / 2;
+  localparam int unsigned WP_PART_W = NORM_W - 1 + AMP_HALF_W;
+  localparam int unsigned DEN_LOW_W = NORM_W - 1 + NVAR_FRAC_W;
+
   /* verilator lint_off UNUSEDSIGNAL */
   logic [NORM_W+AMP_W-2:0] wp_product;  // low bits below Q.4
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [WP_W-1:0] wp_r5;
-  logic signed [UF_W-1:0] uf_i_r5;
-  logic signed [UF_W-1:0] uf_q_r5;
-  logic [DEN_W-1:0] denominator_r5;
-  logic signed [NORM_W-1:0] un_i_r5;
-  logic signed [NORM_W-1:0] un_q_r5;
-
-  logic [AMP_W-1:0] amp_r4;
+  logic [AMP_W-1:0] amp_r5;
+  logic [WP_PART_W-1:0] wp_low_r6;
+  logic [WP_PART_W-1:0] wp_high_r6;
+  logic [WP_W-1:0] wp_r7;
+  logic signed [UF_W-1:0] uf_i_r6;
+  logic signed [UF_W-1:0] uf_q_r6;
+  logic signed [UF_W-1:0] uf_i_r7;
+  logic signed [UF_W-1:0] uf_q_r7;
+  logic [DEN_LOW_W:0] den_low_r6;
+  logic [DEN_W-DEN_LOW_W-1:0] den_high_r6;
+  logic [DEN_W-1:0] denominator_r7;
+  logic signed [NORM_W-1:0] un_i_r6;
+  logic signed [NORM_W-1:0] un_q_r6;
 
   always_ff @(posedge i_clk) begin
-    amp_r4 <= amplitude(modulation_r[2]);
+    amp_r5 <= amplitude(modulation_r[3]);
   end
 
-  assign wp_product = pn_r4 * amp_r4;
+  always_ff @(posedge i_clk) begin
+    wp_low_r6 <= WP_PART_W'(pn_r5) * WP_PART_W'(amp_r5[AMP_HALF_W-1:0]);
+    wp_high_r6 <= WP_PART_W'(pn_r5) * WP_PART_W'(amp_r5[AMP_W-1:AMP_HALF_W]);
+    uf_i_r6 <= UF_W'(un_i_r5) <<< GUARD_W;
+    uf_q_r6 <= UF_W'(un_q_r5) <<< GUARD_W;
+    den_low_r6  <= (DEN_LOW_W + 1)'({pn_r5, NVAR_FRAC_W'(0)}) +
+        (DEN_LOW_W + 1)'(nvar_shifted_r5[DEN_LOW_W-1:0]);
+    den_high_r6 <= nvar_shifted_r5[DEN_W-1:DEN_LOW_W];
+    un_i_r6 <= un_i_r5;
+    un_q_r6 <= un_q_r5;
+  end
+
+  assign wp_product = ((NORM_W + AMP_W - 1)'(wp_high_r6) << AMP_HALF_W) +
+      (NORM_W + AMP_W - 1)'(wp_low_r6);
 
   always_ff @(posedge i_clk) begin
-    wp_r5          <= wp_product[AMP_W-GUARD_W+:WP_W];
-    uf_i_r5        <= UF_W'(un_i_r4) <<< GUARD_W;
-    uf_q_r5        <= UF_W'(un_q_r4) <<< GUARD_W;
-    denominator_r5 <= (DEN_W'(pn_r4) << NVAR_FRAC_W) + nvar_shifted_r4;
-    un_i_r5        <= un_i_r4;
-    un_q_r5        <= un_q_r4;
+    wp_r7 <= wp_product[AMP_W-GUARD_W+:WP_W];
+    uf_i_r7 <= uf_i_r6;
+    uf_q_r7 <= uf_q_r6;
+    denominator_r7 <= {
+      den_high_r6 + (DEN_W - DEN_LOW_W)'(den_low_r6[DEN_LOW_W]), den_low_r6[DEN_LOW_W-1:0]
+    };
   end
 
   // DATA DELAYS
-  logic [2:0][NVAR_W-1:0] nvar_r;
+  logic [3:0][NVAR_W-1:0] nvar_r;
+  logic [LLR_SCALE_W-1:0] llr_scale_r1;
   logic [SCALE_LAT-4:0][SHIFT_W-1:0] shift_r;
-  logic [RECIP_LAT-1:0][NORM_W-1:0] un_i_r;
-  logic [RECIP_LAT-1:0][NORM_W-1:0] un_q_r;
+  logic [UN_DELAY-1:0][NORM_W-1:0] un_i_r;
+  logic [UN_DELAY-1:0][NORM_W-1:0] un_q_r;
 
   always_ff @(posedge i_clk) begin
     nvar_r[0]       <= nvar_r0;
+    llr_scale_r1    <= llr_scale_r0;
     modulation_r[0] <= info_r0.modulation;
-    shift_r[0]      <= shift_r3;
-    un_i_r[0]       <= un_i_r5;
-    un_q_r[0]       <= un_q_r5;
-    for (int i = 1; i < 3; i++) begin
+    shift_r[0]      <= shift_r4;
+    un_i_r[0]       <= un_i_r6;
+    un_q_r[0]       <= un_q_r6;
+    for (int i = 1; i < 4; i++) begin
       nvar_r[i] <= nvar_r[i-1];
     end
-    for (int i = 1; i < 4; i++) begin
+    for (int i = 1; i < 6; i++) begin
       modulation_r[i] <= modulation_r[i-1];
     end
     for (int i = 1; i < SCALE_LAT - 3; i++) begin
       shift_r[i] <= shift_r[i-1];
     end
-    for (int i = 1; i < RECIP_LAT; i++) begin
+    for (int i = 1; i < UN_DELAY; i++) begin
       un_i_r[i] <= un_i_r[i-1];
       un_q_r[i] <= un_q_r[i-1];
     end
   end
 
-  assign nvar_d3 = nvar_r[2];
+  assign nvar_d4 = nvar_r[3];
 
   // LLR SCALE
   logic [DIM_BITS-1:0][SCALE_W:0] scale_i;
   logic [DIM_BITS-1:0][SCALE_W:0] scale_q;
   logic signed [NEXP_W+1:0] scale_exponent;
-  logic [3:0][SR_W-1:0] final_shift_r;
+  logic [4:0][SR_W-1:0] final_shift_r;
 
   cup_eq_scale u_scale (
       .i_clk       (i_clk),
-      .i_nvar      (nvar_r0),
-      .i_llr_scale (llr_scale_r0),
-      .i_modulation(info_r0.modulation),
+      .i_nvar      (nvar_r[0]),
+      .i_llr_scale (llr_scale_r1),
+      .i_modulation(modulation_r[0]),
       .o_scale_i   (scale_i),
       .o_scale_q   (scale_q),
       .o_exponent  (scale_exponent)
@@ -239,26 +314,27 @@ module cup_eq
     final_shift_r[1] <= final_shift_r[0];
     final_shift_r[2] <= final_shift_r[1];
     final_shift_r[3] <= final_shift_r[2];
+    final_shift_r[4] <= final_shift_r[3];
   end
 
   // DEMAPPER
   logic [DIM_BITS-1:0][LLR_W-1:0] llr_i;
   logic [DIM_BITS-1:0][LLR_W-1:0] llr_q;
-  mod_e modulation_d5;
+  mod_e modulation_d7;
 
   always_ff @(posedge i_clk) begin
-    modulation_d5 <= modulation_r[3];
+    modulation_d7 <= modulation_r[5];
   end
 
   cup_eq_llr_dim #(
       .NEGATED(1'b0)
   ) u_llr_i (
       .i_clk       (i_clk),
-      .i_uf        (uf_i_r5),
-      .i_wp        (wp_r5),
-      .i_modulation(modulation_d5),
+      .i_uf        (uf_i_r7),
+      .i_wp        (wp_r7),
+      .i_modulation(modulation_d7),
       .i_scale     (scale_i),
-      .i_shift     (final_shift_r[3]),
+      .i_shift     (final_shift_r[4]),
       .o_llr       (llr_i)
   );
 
@@ -266,11 +342,11 @@ module cup_eq
       .NEGATED(1'b1)
   ) u_llr_q (
       .i_clk       (i_clk),
-      .i_uf        (uf_q_r5),
-      .i_wp        (wp_r5),
-      .i_modulation(modulation_d5),
+      .i_uf        (uf_q_r7),
+      .i_wp        (wp_r7),
+      .i_modulation(modulation_d7),
       .i_scale     (scale_q),
-      .i_shift     (final_shift_r[3]),
+      .i_shift     (final_shift_r[4]),
       .o_llr       (llr_q)
   );
 
@@ -283,7 +359,7 @@ module cup_eq
       .EXP_W(DEXP_W)
   ) u_recip (
       .i_clk     (i_clk),
-      .i_value   (denominator_r5),
+      .i_value   (denominator_r7),
       .o_recip   (den_recip),
       .o_exponent(den_exp)
   );
@@ -297,79 +373,79 @@ module cup_eq
 
   logic signed [NORM_W-1:0] un_i_d;
   logic signed [NORM_W-1:0] un_q_d;
-  xpart_t x_i_low_r12;
-  xpart_t x_i_high_r12;
-  xpart_t x_q_low_r12;
-  xpart_t x_q_high_r12;
-  logic signed [XPROD_W-1:0] x_i_r13;
-  logic signed [XPROD_W-1:0] x_q_r13;
-  logic [DEXP_W-1:0] den_exp_r12;
-  logic [DEXP_W-1:0] den_exp_r13;
+  xpart_t x_i_low_r15;
+  xpart_t x_i_high_r15;
+  xpart_t x_q_low_r15;
+  xpart_t x_q_high_r15;
+  logic signed [XPROD_W-1:0] x_i_r16;
+  logic signed [XPROD_W-1:0] x_q_r16;
+  logic [DEXP_W-1:0] den_exp_r15;
+  logic [DEXP_W-1:0] den_exp_r16;
 
-  assign un_i_d = un_i_r[RECIP_LAT-1];
-  assign un_q_d = un_q_r[RECIP_LAT-1];
+  assign un_i_d = un_i_r[UN_DELAY-1];
+  assign un_q_d = un_q_r[UN_DELAY-1];
 
   always_ff @(posedge i_clk) begin
-    x_i_low_r12  <= xpart_t'(un_i_d) * xpart_t'($signed({1'b0, den_recip[RHALF_W-1:0]}));
-    x_i_high_r12 <= xpart_t'(un_i_d) * xpart_t'($signed({1'b0, den_recip[MANT_W-1:RHALF_W]}));
-    x_q_low_r12  <= xpart_t'(un_q_d) * xpart_t'($signed({1'b0, den_recip[RHALF_W-1:0]}));
-    x_q_high_r12 <= xpart_t'(un_q_d) * xpart_t'($signed({1'b0, den_recip[MANT_W-1:RHALF_W]}));
-    den_exp_r12  <= den_exp;
+    x_i_low_r15  <= xpart_t'(un_i_d) * xpart_t'($signed({1'b0, den_recip[RHALF_W-1:0]}));
+    x_i_high_r15 <= xpart_t'(un_i_d) * xpart_t'($signed({1'b0, den_recip[MANT_W-1:RHALF_W]}));
+    x_q_low_r15  <= xpart_t'(un_q_d) * xpart_t'($signed({1'b0, den_recip[RHALF_W-1:0]}));
+    x_q_high_r15 <= xpart_t'(un_q_d) * xpart_t'($signed({1'b0, den_recip[MANT_W-1:RHALF_W]}));
+    den_exp_r15  <= den_exp;
   end
 
   always_ff @(posedge i_clk) begin
-    x_i_r13 <= (XPROD_W'(x_i_high_r12) <<< RHALF_W) + XPROD_W'(x_i_low_r12);
-    x_q_r13 <= (XPROD_W'(x_q_high_r12) <<< RHALF_W) + XPROD_W'(x_q_low_r12);
-    den_exp_r13 <= den_exp_r12;
+    x_i_r16 <= (XPROD_W'(x_i_high_r15) <<< RHALF_W) + XPROD_W'(x_i_low_r15);
+    x_q_r16 <= (XPROD_W'(x_q_high_r15) <<< RHALF_W) + XPROD_W'(x_q_low_r15);
+    den_exp_r16 <= den_exp_r15;
   end
 
   // EQUALIZED MAGNITUDE
-  logic [XPROD_W-1:0] x_i_mag_r14;
-  logic [XPROD_W-1:0] x_q_mag_r14;
-  logic x_i_neg_r14;
-  logic x_q_neg_r14;
-  logic [DEXP_W-1:0] den_exp_r14;
+  logic [XPROD_W-1:0] x_i_mag_r17;
+  logic [XPROD_W-1:0] x_q_mag_r17;
+  logic x_i_neg_r17;
+  logic x_q_neg_r17;
+  logic [DEXP_W-1:0] den_exp_r17;
 
   always_ff @(posedge i_clk) begin
-    x_i_neg_r14 <= x_i_r13 < 0;
-    x_q_neg_r14 <= x_q_r13 < 0;
-    x_i_mag_r14 <= x_i_r13 < 0 ? -x_i_r13 : x_i_r13;
-    x_q_mag_r14 <= x_q_r13 < 0 ? -x_q_r13 : x_q_r13;
-    den_exp_r14 <= den_exp_r13;
+    x_i_neg_r17 <= x_i_r16 < 0;
+    x_q_neg_r17 <= x_q_r16 < 0;
+    x_i_mag_r17 <= x_i_r16 < 0 ? -x_i_r16 : x_i_r16;
+    x_q_mag_r17 <= x_q_r16 < 0 ? -x_q_r16 : x_q_r16;
+    den_exp_r17 <= den_exp_r16;
   end
 
   // EQUALIZED SHIFT
   // x in Q3.12 is u * recip * 2^(3 - exponent). One extra bit is kept for rounding.
   logic [XPROD_W+3:0] x_i_doubled;
   logic [XPROD_W+3:0] x_q_doubled;
-  logic [XROUND_W-1:0] x_i_halves_r15;
-  logic [XROUND_W-1:0] x_q_halves_r15;
-  logic x_i_neg_r15;
-  logic x_q_neg_r15;
+  logic [XROUND_W-1:0] x_i_halves_r18;
+  logic [XROUND_W-1:0] x_q_halves_r18;
+  logic x_i_neg_r18;
+  logic x_q_neg_r18;
 
-  assign x_i_doubled = {x_i_mag_r14, 4'b0} >> den_exp_r14;
-  assign x_q_doubled = {x_q_mag_r14, 4'b0} >> den_exp_r14;
+  assign x_i_doubled = {x_i_mag_r17, 4'b0} >> den_exp_r17;
+  assign x_q_doubled = {x_q_mag_r17, 4'b0} >> den_exp_r17;
 
   always_ff @(posedge i_clk) begin
-    x_i_halves_r15 <= x_i_doubled > (XPROD_W + 4)'(2 * XMAX) ? XROUND_W'(2 * XMAX) :
+    x_i_halves_r18 <= x_i_doubled > (XPROD_W + 4)'(2 * XMAX) ? XROUND_W'(2 * XMAX) :
         XROUND_W'(x_i_doubled);
-    x_q_halves_r15 <= x_q_doubled > (XPROD_W + 4)'(2 * XMAX) ? XROUND_W'(2 * XMAX) :
+    x_q_halves_r18 <= x_q_doubled > (XPROD_W + 4)'(2 * XMAX) ? XROUND_W'(2 * XMAX) :
         XROUND_W'(x_q_doubled);
-    x_i_neg_r15 <= x_i_neg_r14;
-    x_q_neg_r15 <= x_q_neg_r14;
+    x_i_neg_r18 <= x_i_neg_r17;
+    x_q_neg_r18 <= x_q_neg_r17;
   end
 
   // EQUALIZED ROUND
   logic [SAMPLE_W-1:0] x_i_rounded;
   logic [SAMPLE_W-1:0] x_q_rounded;
-  cplx16_t x_r16;
+  cplx16_t x_r19;
 
-  assign x_i_rounded = SAMPLE_W'((x_i_halves_r15 + XROUND_W'(1)) >> 1);
-  assign x_q_rounded = SAMPLE_W'((x_q_halves_r15 + XROUND_W'(1)) >> 1);
+  assign x_i_rounded = SAMPLE_W'((x_i_halves_r18 + XROUND_W'(1)) >> 1);
+  assign x_q_rounded = SAMPLE_W'((x_q_halves_r18 + XROUND_W'(1)) >> 1);
 
   always_ff @(posedge i_clk) begin
-    x_r16.i <= x_i_neg_r15 ? -sample_t'(x_i_rounded) : sample_t'(x_i_rounded);
-    x_r16.q <= x_q_neg_r15 ? -sample_t'(x_q_rounded) : sample_t'(x_q_rounded);
+    x_r19.i <= x_i_neg_r18 ? -sample_t'(x_i_rounded) : sample_t'(x_i_rounded);
+    x_r19.q <= x_q_neg_r18 ? -sample_t'(x_q_rounded) : sample_t'(x_q_rounded);
   end
 
   // BIN INFORMATION
@@ -397,7 +473,7 @@ module cup_eq
       o_llr.llr[2*j+1] = llr_q[j];
     end
     o_obs.valid = info_out.valid;
-    o_obs.data  = x_r16;
+    o_obs.data  = x_r19;
     o_obs.bin   = info_out.bin;
     o_obs.tag   = info_out.tag;
   end

@@ -33,7 +33,7 @@ package cup_eq_pkg;
   localparam int unsigned SR_BASE = 44;
 
   // PIPELINE
-  localparam int unsigned LATENCY = 17;  // i_eq to o_llr and o_obs
+  localparam int unsigned LATENCY = 20;  // i_eq to o_llr and o_obs
 
   // Constellation amplitude 1/sqrt(K) of one PAM level unit, Q0.20
   function automatic logic [AMP_W-1:0] amplitude(mod_e modulation);

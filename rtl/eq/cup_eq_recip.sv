@@ -69,47 +69,73 @@ module cup_eq_recip #(
   end
 
   // NEWTON PRODUCT
+  // Both Newton products are taken as two halves of the seed or of the first
+  // product, and each is summed in the stage after its halves.
+  localparam int unsigned HALF_W = MANT_W / 2;
+  localparam int unsigned PART_W = MANT_W + HALF_W;
+
+  logic [PART_W-1:0] product_low_r4;
+  logic [PART_W-1:0] product_high_r4;
+  logic [MANT_W-1:0] seed_r4;
+  logic [ EXP_W-1:0] msb_r4;
+
+  always_ff @(posedge i_clk) begin
+    product_low_r4  <= PART_W'(mant_r3) * PART_W'(seed_r3[HALF_W-1:0]);
+    product_high_r4 <= PART_W'(mant_r3) * PART_W'(seed_r3[MANT_W-1:HALF_W]);
+    seed_r4         <= seed_r3;
+    msb_r4          <= msb_r3;
+  end
+
   /* verilator lint_off UNUSEDSIGNAL */
   logic [2*MANT_W-1:0] product;  // truncated to Q2.17
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [MANT_W:0] product_r4;
-  logic [MANT_W-1:0] seed_r4;
-  logic [EXP_W-1:0] msb_r4;
+  logic [MANT_W:0] product_r5;
+  logic [MANT_W-1:0] seed_r5;
+  logic [EXP_W-1:0] msb_r5;
 
-  assign product = mant_r3 * seed_r3;
+  assign product = ((2 * MANT_W)'(product_high_r4) << HALF_W) + (2 * MANT_W)'(product_low_r4);
 
   always_ff @(posedge i_clk) begin
-    product_r4 <= product[FRAC_W+:MANT_W+1];
-    seed_r4    <= seed_r3;
-    msb_r4     <= msb_r3;
+    product_r5 <= product[FRAC_W+:MANT_W+1];
+    seed_r5    <= seed_r4;
+    msb_r5     <= msb_r4;
   end
 
   // NEWTON CORRECTION
-  logic [  MANT_W:0] correction_r5;
-  logic [MANT_W-1:0] seed_r5;
-  logic [ EXP_W-1:0] msb_r5;
+  // seed * (2 - product) is taken as 2 seed - seed * product. The product stays
+  // near 1.0, so the difference never wraps and the result is exact.
+  localparam int unsigned CORR_W = MANT_W + 1;
+  localparam int unsigned CORR_HALF_W = CORR_W - HALF_W;
+
+  logic [MANT_W+HALF_W-1:0] refine_low_r6;
+  logic [MANT_W+CORR_HALF_W-1:0] refine_high_r6;
+  logic [MANT_W-1:0] seed_r6;
+  logic [EXP_W-1:0] msb_r6;
 
   always_ff @(posedge i_clk) begin
-    correction_r5 <= (MANT_W + 1)'(2 << FRAC_W) - product_r4;
-    seed_r5       <= seed_r4;
-    msb_r5        <= msb_r4;
+    refine_low_r6 <= (MANT_W + HALF_W)'(seed_r5) * (MANT_W + HALF_W)'(product_r5[HALF_W-1:0]);
+    refine_high_r6 <= (MANT_W + CORR_HALF_W)'(seed_r5) *
+        (MANT_W + CORR_HALF_W)'(product_r5[CORR_W-1:HALF_W]);
+    seed_r6 <= seed_r5;
+    msb_r6 <= msb_r5;
   end
 
   // NEWTON RESULT
   /* verilator lint_off UNUSEDSIGNAL */
   logic [2*MANT_W:0] refined;  // truncated to Q1.17
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [MANT_W-1:0] recip_r6;
-  logic [ EXP_W-1:0] msb_r6;
+  logic [MANT_W-1:0] recip_r7;
+  logic [ EXP_W-1:0] msb_r7;
 
-  assign refined = seed_r5 * correction_r5;
+  assign refined = ((2 * MANT_W + 1)'(seed_r6) << (FRAC_W + 1)) -
+      ((2 * MANT_W + 1)'(refine_high_r6) << HALF_W) - (2 * MANT_W + 1)'(refine_low_r6);
 
   always_ff @(posedge i_clk) begin
-    recip_r6 <= refined[FRAC_W+:MANT_W];
-    msb_r6   <= msb_r5;
+    recip_r7 <= refined[FRAC_W+:MANT_W];
+    msb_r7   <= msb_r6;
   end
 
-  assign o_recip    = recip_r6;
-  assign o_exponent = msb_r6;
+  assign o_recip    = recip_r7;
+  assign o_exponent = msb_r7;
 
 endmodule

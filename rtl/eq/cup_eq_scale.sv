@@ -7,7 +7,7 @@ module cup_eq_scale
     input logic [NVAR_W-1:0] i_nvar,
     input logic [LLR_SCALE_W-1:0] i_llr_scale,
     input mod_e i_modulation,
-    output logic [DIM_BITS-1:0][SCALE_W:0] o_scale_i,  // ten stages after the inputs
+    output logic [DIM_BITS-1:0][SCALE_W:0] o_scale_i,  // eleven stages after the inputs
     output logic [DIM_BITS-1:0][SCALE_W:0] o_scale_q,  // negated
     output logic signed [NEXP_W+1:0] o_exponent  // nvar exponent minus scale exponent
 );
@@ -39,61 +39,69 @@ module cup_eq_scale
   );
 
   // MODULATION DELAY
-  mod_e modulation_r[1:9];
+  mod_e modulation_r[1:10];
 
   always_ff @(posedge i_clk) begin
     modulation_r[1] <= i_modulation;
-    for (int i = 2; i <= 9; i++) begin
+    for (int i = 2; i <= 10; i++) begin
       modulation_r[i] <= modulation_r[i-1];
     end
   end
 
   // WEIGHT PRODUCT
   // llr_scale and the constellation amplitude are per-frame fields, so their
-  // product is formed while the reciprocal is still in flight.
+  // product is formed while the reciprocal is still in flight. It is taken as
+  // two halves of the amplitude and summed in the next stage.
+  localparam int unsigned AMP_HALF_W = AMP_W / 2;
+  localparam int unsigned WEIGHT_PART_W = LLR_SCALE_W + AMP_HALF_W;
+
   logic [AMP_W-1:0] amp_r1;
   logic [LLR_SCALE_W-1:0] llr_scale_r1;
-  logic [WEIGHT_W-1:0] weight_r2;
+  logic [WEIGHT_PART_W-1:0] weight_low_r2;
+  logic [WEIGHT_PART_W-1:0] weight_high_r2;
+  logic [WEIGHT_W-1:0] weight_r3;
 
   always_ff @(posedge i_clk) begin
-    amp_r1       <= amplitude(i_modulation);
-    llr_scale_r1 <= i_llr_scale;
-    weight_r2    <= WEIGHT_W'(llr_scale_r1 * amp_r1);
+    amp_r1         <= amplitude(i_modulation);
+    llr_scale_r1   <= i_llr_scale;
+    weight_low_r2  <= WEIGHT_PART_W'(llr_scale_r1) * WEIGHT_PART_W'(amp_r1[AMP_HALF_W-1:0]);
+    weight_high_r2 <= WEIGHT_PART_W'(llr_scale_r1) * WEIGHT_PART_W'(amp_r1[AMP_W-1:AMP_HALF_W]);
+    weight_r3      <= (WEIGHT_W'(weight_high_r2) << AMP_HALF_W) + WEIGHT_W'(weight_low_r2);
   end
 
   // WEIGHT LEADING ONE
   logic [WEIGHT_EXP_W-1:0] weight_msb;
-  logic [WEIGHT_W-1:0] weight_r3;
-  logic [WEIGHT_EXP_W-1:0] weight_msb_r3;
+  logic [WEIGHT_W-1:0] weight_r4;
+  logic [WEIGHT_EXP_W-1:0] weight_msb_r4;
 
   always_comb begin
     weight_msb = '0;
     for (int i = 0; i < WEIGHT_W; i++) begin
-      if (weight_r2[i]) begin
+      if (weight_r3[i]) begin
         weight_msb = WEIGHT_EXP_W'(i);
       end
     end
   end
 
   always_ff @(posedge i_clk) begin
-    weight_r3     <= weight_r2;
-    weight_msb_r3 <= weight_msb;
+    weight_r4     <= weight_r3;
+    weight_msb_r4 <= weight_msb;
   end
 
   // WEIGHT NORMALIZE
   /* verilator lint_off UNUSEDSIGNAL */
   logic [WEIGHT_W+MANT_W-2:0] weight_padded;  // bits above the mantissa are zero
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [2:0][MANT_W-1:0] weight_norm_r;  // stages 4 to 6
+  logic [2:0][MANT_W-1:0] weight_norm_r;  // stages 5 to 7
   logic [2:0][WEIGHT_EXP_W-1:0] weight_msb_r;
   logic [2:0] weight_zero_r;
 
-  assign weight_padded = {weight_r3, (MANT_W - 1)'(0)} >> weight_msb_r3;
+  assign weight_padded = {weight_r4, (MANT_W - 1)'(0)} >> weight_msb_r4;
 
   always_ff @(posedge i_clk) begin
     weight_norm_r[0] <= weight_padded[MANT_W-1:0];
-    weight_msb_r[0]  <= weight_msb_r3;
-    weight_zero_r[0] <= weight_r3 == '0;
+    weight_msb_r[0]  <= weight_msb_r4;
+    weight_zero_r[0] <= weight_r4 == '0;
     for (int i = 1; i < 3; i++) begin
       weight_norm_r[i] <= weight_norm_r[i-1];
       weight_msb_r[i]  <= weight_msb_r[i-1];
@@ -102,53 +110,53 @@ module cup_eq_scale
   end
 
   // SCALE PARTIAL PRODUCTS
-  logic [PART_W-1:0] part_low_r7;
-  logic [PART_W-1:0] part_high_r7;
-  logic signed [EXP_W:0] exp_r7;
-  logic zero_r7;
+  logic [PART_W-1:0] part_low_r8;
+  logic [PART_W-1:0] part_high_r8;
+  logic signed [EXP_W:0] exp_r8;
+  logic zero_r8;
   logic signed [EXP_W:0] exp_sum;
 
   assign exp_sum = (EXP_W + 1)'(nvar_exp) + (EXP_W + 1)'(EXP_OFFSET) - (EXP_W + 1)'(weight_msb_r[2]);
 
   always_ff @(posedge i_clk) begin
-    part_low_r7 <= PART_W'(weight_norm_r[2] * nvar_recip[HALF_W-1:0]);
-    part_high_r7 <= PART_W'(weight_norm_r[2] * nvar_recip[MANT_W-1:HALF_W]);
-    exp_r7 <= exp_sum;
-    zero_r7 <= weight_zero_r[2];
+    part_low_r8 <= PART_W'(weight_norm_r[2] * nvar_recip[HALF_W-1:0]);
+    part_high_r8 <= PART_W'(weight_norm_r[2] * nvar_recip[MANT_W-1:HALF_W]);
+    exp_r8 <= exp_sum;
+    zero_r8 <= weight_zero_r[2];
   end
 
   // SCALE SUM
-  logic [S1_W-1:0] s1_r8;
-  logic signed [EXP_W:0] exp_r8;
-  logic zero_r8;
+  logic [S1_W-1:0] s1_r9;
+  logic signed [EXP_W:0] exp_r9;
+  logic zero_r9;
 
   always_ff @(posedge i_clk) begin
-    s1_r8   <= (S1_W'(part_high_r7) << HALF_W) + S1_W'(part_low_r7);
-    exp_r8  <= exp_r7;
-    zero_r8 <= zero_r7;
+    s1_r9   <= (S1_W'(part_high_r8) << HALF_W) + S1_W'(part_low_r8);
+    exp_r9  <= exp_r8;
+    zero_r9 <= zero_r8;
   end
 
   // SCALE LEADING ONE
   logic [S1_EXP_W-1:0] s1_msb;
-  logic [S1_W-1:0] s1_r9;
-  logic [S1_EXP_W-1:0] s1_msb_r9;
-  logic signed [EXP_W:0] exp_r9;
-  logic zero_r9;
+  logic [S1_W-1:0] s1_r10;
+  logic [S1_EXP_W-1:0] s1_msb_r10;
+  logic signed [EXP_W:0] exp_r10;
+  logic zero_r10;
 
   always_comb begin
     s1_msb = '0;
     for (int i = 0; i < S1_W; i++) begin
-      if (s1_r8[i]) begin
+      if (s1_r9[i]) begin
         s1_msb = S1_EXP_W'(i);
       end
     end
   end
 
   always_ff @(posedge i_clk) begin
-    s1_r9     <= s1_r8;
-    s1_msb_r9 <= s1_msb;
-    exp_r9    <= exp_r8;
-    zero_r9   <= zero_r8;
+    s1_r10     <= s1_r9;
+    s1_msb_r10 <= s1_msb;
+    exp_r10    <= exp_r9;
+    zero_r10   <= zero_r9;
   end
 
   // SCALE NORMALIZE
@@ -156,15 +164,15 @@ module cup_eq_scale
   logic [S1_W+SCALE_W-2:0] s1_padded;  // bits above the mantissa are zero
   /* verilator lint_on UNUSEDSIGNAL */
   logic signed [SCALE_W:0] scale;
-  logic signed [EXP_W-1:0] exponent_r10;
+  logic signed [EXP_W-1:0] exponent_r11;
 
-  assign s1_padded = {s1_r9, (SCALE_W - 1)'(0)} >> s1_msb_r9;
-  assign scale = zero_r9 ? '0 : $signed({1'b0, s1_padded[SCALE_W-1:0]});
+  assign s1_padded = {s1_r10, (SCALE_W - 1)'(0)} >> s1_msb_r10;
+  assign scale = zero_r10 ? '0 : $signed({1'b0, s1_padded[SCALE_W-1:0]});
 
   // A zero weight (llr_scale 0 or no modulation) gives a zero scale, and the
   // exponent is held at zero so that the final shift stays in range.
   always_ff @(posedge i_clk) begin
-    exponent_r10 <= zero_r9 ? '0 : EXP_W'(exp_r9 - $signed((EXP_W + 1)'(s1_msb_r9)));
+    exponent_r11 <= zero_r10 ? '0 : EXP_W'(exp_r10 - $signed((EXP_W + 1)'(s1_msb_r10)));
   end
 
   // DEMAPPER COPIES
@@ -172,18 +180,18 @@ module cup_eq_scale
   // the modulation does not use the bit, where its line is zero anyway. The Q
   // dimension gets the negated scale. Synthesis cannot join registers that
   // differ, so each one loads the multipliers of a single LLR bit.
-  logic [DIM_BITS-1:0][SCALE_W:0] scale_i_r10;
-  logic [DIM_BITS-1:0][SCALE_W:0] scale_q_r10;
+  logic [DIM_BITS-1:0][SCALE_W:0] scale_i_r11;
+  logic [DIM_BITS-1:0][SCALE_W:0] scale_q_r11;
 
   always_ff @(posedge i_clk) begin
     for (int b = 0; b < DIM_BITS; b++) begin
-      scale_i_r10[b] <= int'(modulation_r[9]) >= b ? scale : '0;
-      scale_q_r10[b] <= int'(modulation_r[9]) >= b ? -scale : '0;
+      scale_i_r11[b] <= int'(modulation_r[10]) >= b ? scale : '0;
+      scale_q_r11[b] <= int'(modulation_r[10]) >= b ? -scale : '0;
     end
   end
 
-  assign o_scale_i  = scale_i_r10;
-  assign o_scale_q  = scale_q_r10;
-  assign o_exponent = exponent_r10;
+  assign o_scale_i  = scale_i_r11;
+  assign o_scale_q  = scale_q_r11;
+  assign o_exponent = exponent_r11;
 
 endmodule
