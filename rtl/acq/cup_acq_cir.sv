@@ -332,14 +332,20 @@ module cup_acq_cir
   end
 
   // FIRST-PATH THRESHOLD
-  // thr * p0 as two 16 x 16 products, formed while the neighbours are read
-  logic [           31:0] thr_lo_r;
-  logic [           31:0] thr_hi_r;
+  // thr * p0 as four 16 x 8 products, formed while the neighbours are read.
+  // The peak is final when the drain ends, six cycles before the first
+  // compare, so the three stages of the sum are in time.
+  logic [3:0][23:0] thr_part_r;
+  logic [31:0] thr_lo_r;
+  logic [31:0] thr_hi_r;
   logic [THRESHOLD_W-1:0] thr_power_r;
 
   always_ff @(posedge i_clk) begin
-    thr_lo_r    <= i_fp_threshold * o_peak[15:0];
-    thr_hi_r    <= i_fp_threshold * o_peak[31:16];
+    for (int part = 0; part < 4; part++) begin
+      thr_part_r[part] <= 24'(i_fp_threshold) * 24'(o_peak[8*part+:8]);
+    end
+    thr_lo_r    <= {thr_part_r[1], 8'd0} + 32'(thr_part_r[0]);
+    thr_hi_r    <= {thr_part_r[3], 8'd0} + 32'(thr_part_r[2]);
     thr_power_r <= {thr_hi_r + {16'd0, thr_lo_r[31:16]}, thr_lo_r[15:0]};
   end
 

@@ -112,6 +112,8 @@ module cup_acq_corr
   cplx16_t x0_r;  // r(n)
   cplx16_t x1_r;  // r(n - 2048)
   cplx16_t x2_r;  // r(n - 4096)
+  cplx16_t x0_new_r;  // r(n) where r(n - 2048) is a sample since reset, for the new term
+  cplx16_t x1_old_r;  // r(n - 2048) where r(n - 4096) is one, for the old term
   tag_t    mask_tag_r;
 
   always_ff @(posedge i_clk) begin
@@ -127,7 +129,76 @@ module cup_acq_corr
       x0_r       <= second_side.sample;
       x1_r       <= second_side.tag.first_full ? second_new : '0;
       x2_r       <= second_side.tag.second_full ? second_old : '0;
+      x0_new_r   <= second_side.tag.first_full ? second_side.sample : '0;
+      x1_old_r   <= second_side.tag.second_full ? second_new : '0;
       mask_tag_r <= second_side.tag;
+    end
+  end
+
+  // HALF PRODUCTS
+  // Each product is taken as two 16x8 halves and summed in the next stage. The
+  // new and old terms read their own copies of r(n) and r(n - 2048), which are
+  // zero where the term is zero anyway, so synthesis cannot join them with x0
+  // and x1 and no sample bit loads more than two multipliers.
+  localparam int unsigned HALF_W = SAMPLE_W / 2;
+  localparam int unsigned HALF_PROD_W = SAMPLE_W + HALF_W + 1;
+
+  typedef logic signed [HALF_PROD_W-1:0] half_prod_t;
+
+  typedef struct packed {
+    half_prod_t low;
+    half_prod_t high;
+  } halves_t;
+
+  function automatic halves_t halves(sample_t a, sample_t b);
+    halves_t result;
+    result.low  = half_prod_t'(a) * half_prod_t'($signed({1'b0, b[HALF_W-1:0]}));
+    result.high = half_prod_t'(a) * half_prod_t'($signed(b[SAMPLE_W-1:HALF_W]));
+    return result;
+  endfunction
+
+  function automatic logic signed [31:0] joined(halves_t value);
+    return (32'(value.high) <<< HALF_W) + 32'(value.low);
+  endfunction
+
+  logic    half_valid_r;
+  tag_t    half_tag_r;
+  halves_t new_ii_h_r;
+  halves_t new_qq_h_r;
+  halves_t new_qi_h_r;
+  halves_t new_iq_h_r;
+  halves_t old_ii_h_r;
+  halves_t old_qq_h_r;
+  halves_t old_qi_h_r;
+  halves_t old_iq_h_r;
+  halves_t pow_i_h_r;
+  halves_t pow_q_h_r;
+  halves_t gone_i_h_r;
+  halves_t gone_q_h_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      half_valid_r <= 1'b0;
+    end else begin
+      half_valid_r <= mask_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (mask_valid_r) begin
+      half_tag_r <= mask_tag_r;
+      new_ii_h_r <= halves(x1_r.i, x0_new_r.i);
+      new_qq_h_r <= halves(x1_r.q, x0_new_r.q);
+      new_qi_h_r <= halves(x1_r.i, x0_new_r.q);
+      new_iq_h_r <= halves(x1_r.q, x0_new_r.i);
+      old_ii_h_r <= halves(x1_old_r.i, x2_r.i);
+      old_qq_h_r <= halves(x1_old_r.q, x2_r.q);
+      old_qi_h_r <= halves(x1_old_r.q, x2_r.i);
+      old_iq_h_r <= halves(x1_old_r.i, x2_r.q);
+      pow_i_h_r  <= halves(x0_r.i, x0_r.i);
+      pow_q_h_r  <= halves(x0_r.q, x0_r.q);
+      gone_i_h_r <= halves(x2_r.i, x2_r.i);
+      gone_q_h_r <= halves(x2_r.q, x2_r.q);
     end
   end
 
@@ -151,25 +222,25 @@ module cup_acq_corr
     if (!i_rst_n) begin
       prod_valid_r <= 1'b0;
     end else begin
-      prod_valid_r <= mask_valid_r;
+      prod_valid_r <= half_valid_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (mask_valid_r) begin
-      prod_tag_r <= mask_tag_r;
-      new_ii_r   <= x0_r.i * x1_r.i;
-      new_qq_r   <= x0_r.q * x1_r.q;
-      new_qi_r   <= x0_r.q * x1_r.i;
-      new_iq_r   <= x0_r.i * x1_r.q;
-      old_ii_r   <= x1_r.i * x2_r.i;
-      old_qq_r   <= x1_r.q * x2_r.q;
-      old_qi_r   <= x1_r.q * x2_r.i;
-      old_iq_r   <= x1_r.i * x2_r.q;
-      pow_i_r    <= x0_r.i * x0_r.i;
-      pow_q_r    <= x0_r.q * x0_r.q;
-      gone_i_r   <= x2_r.i * x2_r.i;
-      gone_q_r   <= x2_r.q * x2_r.q;
+    if (half_valid_r) begin
+      prod_tag_r <= half_tag_r;
+      new_ii_r   <= joined(new_ii_h_r);
+      new_qq_r   <= joined(new_qq_h_r);
+      new_qi_r   <= joined(new_qi_h_r);
+      new_iq_r   <= joined(new_iq_h_r);
+      old_ii_r   <= joined(old_ii_h_r);
+      old_qq_r   <= joined(old_qq_h_r);
+      old_qi_r   <= joined(old_qi_h_r);
+      old_iq_r   <= joined(old_iq_h_r);
+      pow_i_r    <= joined(pow_i_h_r);
+      pow_q_r    <= joined(pow_q_h_r);
+      gone_i_r   <= joined(gone_i_h_r);
+      gone_q_r   <= joined(gone_q_h_r);
     end
   end
 
