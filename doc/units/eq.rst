@@ -151,8 +151,8 @@ Synthesis
 
 The unit is synthesized with the whole design (``make synth-units`` keeps its
 boundary) at the ASAP7 slow corner against the 2,500 ps clock. The figures
-are in the synthesis section of the microarchitecture note. The widest
-multiplier in a stage is 18 x 10 bits. Every wider product (``h * y``,
+are in the synthesis section of the microarchitecture note. No multiplier in
+a stage has both operands wider than 10 bits. Every wider product (``h * y``,
 ``Pn * A``, the two Newton products, ``line * scale``, ``un * r``) is taken as
 partial products of 8 to 10-bit slices in one stage and summed in the next,
 and the 50-bit denominator and the 51-bit LLR product are added in two
