@@ -15,7 +15,7 @@ from cupref import waveform as wf  # noqa: E402
 SAMPLE_RATE = 400e6
 CARRIER_HZ = {"ka": 20e9, "ku": 12e9}
 CHECKS = ("framing", "llr", "evm", "window", "cfo", "arrival", "prefix", "metrics", "acq", "preamble_t", "switch",
-          "profile", "holdover", "boundary_skip")
+          "profile", "holdover", "boundary")
 DEFAULT_CHECKS = ("framing", "llr", "evm", "window")
 EV_ACQ_DONE = 0x0C
 EV_ACQ_FAIL = 0x0D
@@ -693,20 +693,20 @@ def check_boundary_skip(run):
     win = files.read_win(run / "win.txt")
     path = run / "skips.txt"
     if win is None or not path.exists():
-        return None, ["boundary_skip: no win.txt or skips.txt"]
+        return None, ["boundary: no win.txt or skips.txt"]
     modes = {(int(f), int(s)): int(m) for f, s, m in zip(win["frame"], win["symbol"], win["mode"])}
     rows = []
     for line in path.read_text().splitlines():
         fields = line.split()
         if len(fields) != 5:
-            return None, [f"boundary_skip: unparsed line '{line}' in skips.txt"]
+            return None, [f"boundary: unparsed line '{line}' in skips.txt"]
         cycle, kind, frame, symbol, sample = fields[0], fields[1], int(fields[2]), int(fields[3]), int(fields[4])
         if kind == "skip" and sample == 0:
             previous = (frame, symbol - 1) if symbol else (frame - 1, wf.SYMS_PER_FRAME - 1)
             rows.append(dict(cycle=int(cycle), frame=frame, symbol=symbol, mode=modes.get((frame, symbol)),
                              previous_mode=modes.get(previous)))
     tracked = [r for r in rows if r["mode"] == targets.MODE_TRACK and r["previous_mode"] == targets.MODE_TRACK]
-    failures = [] if tracked else ["boundary_skip: no resampler skip on a symbol boundary in TRACK"]
+    failures = [] if tracked else ["boundary: no resampler skip on a symbol boundary in TRACK"]
     return dict(boundary_skips=rows, in_track=len(tracked)), failures
 
 
@@ -909,7 +909,7 @@ def main():
                                                       config.as_list(cfg.get("expect_no_arrival", ""), int),
                                                       config.as_list(cfg.get("expect_outside", ""), int))),
             ("holdover", lambda: targets.check_holdover(loop, status, meta["losses"], cfg.get("expect_lol"))),
-            ("boundary_skip", lambda: check_boundary_skip(run))):
+            ("boundary", lambda: check_boundary_skip(run))):
         if name in checks:
             figures, errors = run_check()
             report[name] = figures
