@@ -134,6 +134,7 @@ module tb_switch;
   int unsigned       count_resets;
   int unsigned       count_loads;
   int unsigned       count_window_arms;
+  int unsigned       count_fresh_rejected;
   tstamp_t           last_mark_t;
 
   // OUTPUT HISTORY
@@ -391,6 +392,8 @@ module tb_switch;
       ref_arm_load_t    = load_now ? t : load_t;
     end
     if (rst_n && load_now) count_loads++;
+    for (int e = 0; e < SW_ENTRIES; e++)
+    count_fresh_rejected += int'(passed[e] && ref_entry[e].late_at_load);
     if (rst_n) count_load_rejected += ones(passed);
     ref_t_before = t;
   end
@@ -1795,6 +1798,11 @@ module tb_switch;
             2: lead = 0;
             default: lead = longint'(LEAD_Q) + longint'($urandom_range(0, 2)) - 1;
           endcase
+          // the table is often full, so half of these start from a cleared one
+          if ($urandom_range(0, 1) != 0) begin
+            clear_all();
+            tick();
+          end
           load_around_arm(near, $urandom_range(0, 6) - 4, 1'($urandom), lead, 1'($urandom),
                           arm_time, load_cycle);
           count_window_arms++;
@@ -1825,15 +1833,15 @@ module tb_switch;
       end
     end
     $display(
-        "random run: %0d marks, rejections late %0d conflict %0d full %0d, %0d cancels, %0d resets, %0d loads, %0d load rejections, %0d cancels at a load, %0d ARMs around a load",
+        "random run: %0d marks, rejections late %0d conflict %0d full %0d, %0d cancels, %0d resets, %0d loads, %0d load rejections, %0d cancels at a load, %0d ARMs around a load, %0d of their entries rejected at the load",
         count_marks, count_reason_seen[0], count_reason_seen[1], count_reason_seen[2],
         count_cancelled, count_resets, count_loads, count_load_rejected, count_cancel_at_load,
-        count_window_arms);
+        count_window_arms, count_fresh_rejected);
     expect_true(
         count_marks > 5 && count_reason_seen[0] > 0 && count_reason_seen[1] > 0 &&
             count_reason_seen[2] > 0 && count_cancelled > 0 && count_discarded > 0 &&
             count_resets > 20 && (!loads || (count_load_rejected > 0 && count_cancel_at_load > 0 &&
-            count_window_arms > 0)),
+            count_window_arms > 0 && count_fresh_rejected > 0)),
         "random run reached every case");
   endtask
 
@@ -1875,6 +1883,7 @@ module tb_switch;
     count_resets = 0;
     count_loads = 0;
     count_window_arms = 0;
+    count_fresh_rejected = 0;
     cycle_number = 0;
     record_on = 1'b0;
     last_mark_t = '0;
