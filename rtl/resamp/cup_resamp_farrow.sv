@@ -22,6 +22,8 @@ module cup_resamp_farrow
   localparam int unsigned HORNER_W = 22;
   localparam int unsigned ACC_LOW_W = HORNER_W - SAMPLE_W;  // low bits of the split multiplicand
   localparam int unsigned HIGH_PRODUCT_W = SAMPLE_W + MU_W + 1;
+  localparam int unsigned MU_LOW_W = MU_W / 2;
+  localparam int unsigned HALF_PRODUCT_W = SAMPLE_W + MU_W - MU_LOW_W + 1;
   localparam int unsigned LOW_PRODUCT_W = ACC_LOW_W + MU_W;
   localparam int unsigned JOIN_W = HIGH_PRODUCT_W + 1;
   localparam int unsigned STEPS = FARROW_ORDER - 1;
@@ -33,7 +35,7 @@ module cup_resamp_farrow
   typedef logic signed [TERM_W-1:0] term_t;
   typedef logic signed [BRANCH_W-1:0] branch_t;
   typedef logic signed [HORNER_W-1:0] horner_t;
-  typedef logic signed [HIGH_PRODUCT_W-1:0] high_product_t;
+  typedef logic signed [HALF_PRODUCT_W-1:0] half_product_t;
   typedef logic [LOW_PRODUCT_W-1:0] low_product_t;
   typedef logic signed [JOIN_W-1:0] join_t;
 
@@ -127,15 +129,17 @@ module cup_resamp_farrow
   // HORNER EVALUATION
   // Stage 5 selects the base, then each of the three steps takes three stages.
   // The 22-bit value is split into a 16-bit signed high part and a 6-bit low
-  // part, so each multiply is at most 16x17, and the join of the two partial
-  // products is a single add. The result equals the full 22x17 product.
+  // part, and the high part's product is taken in two halves of mu, so each
+  // multiply is at most 16x9. The join sums the three partial products in one
+  // stage. The result equals the full 22x17 product.
   //
   // The Q lane runs one stage behind the I lane and joins and adds its last
   // step in one stage. Each step of each lane therefore reads mu from its own
   // stage of the mu pipeline, which synthesis cannot merge, and no mu bit
   // loads the multipliers of both lanes.
   horner_t                      coef_r      [PARTS] [5:LAST_STAGE-1] [FARROW_ORDER];
-  high_product_t                high_r      [PARTS] [         STEPS];
+  half_product_t                high_low_r  [PARTS] [         STEPS];
+  half_product_t                high_high_r [PARTS] [         STEPS];
   low_product_t                 low_r       [PARTS] [         STEPS];
   horner_t                      acc_r       [PARTS] [         STEPS];
   horner_t                      multiplicand[PARTS] [         STEPS];
@@ -167,11 +171,16 @@ module cup_resamp_farrow
       localparam bit JOIN_ADD = SKEW == 1 && step == STEPS - 1;
 
       always_ff @(posedge i_clk) begin
-        high_r[part][step] <= $signed(
+        high_low_r[part][step] <= half_product_t'($signed(
             multiplicand[part][step][HORNER_W-1:ACC_LOW_W]
-        ) * $signed(
-            {1'b0, mu_r[FIRST-1]}
-        );
+        )) * half_product_t'($signed(
+            {1'b0, mu_r[FIRST-1][MU_LOW_W-1:0]}
+        ));
+        high_high_r[part][step] <= half_product_t'($signed(
+            multiplicand[part][step][HORNER_W-1:ACC_LOW_W]
+        )) * half_product_t'($signed(
+            {1'b0, mu_r[FIRST-1][MU_W-1:MU_LOW_W]}
+        ));
         low_r[part][step] <= multiplicand[part][step][ACC_LOW_W-1:0] * mu_r[FIRST-1];
       end
 
@@ -183,7 +192,8 @@ module cup_resamp_farrow
 
         logic signed [SUM_W-1:0] sum;
 
-        assign sum = SUM_W'(high_r[part][step]) + SUM_W'(low_r[part][step] >> ACC_LOW_W) +
+        assign sum = (SUM_W'(high_high_r[part][step]) <<< MU_LOW_W) +
+            SUM_W'(high_low_r[part][step]) + SUM_W'(low_r[part][step] >> ACC_LOW_W) +
             (SUM_W'(coef_r[part][FIRST][FARROW_ORDER-2-step]) <<< DROP);
 
         always_ff @(posedge i_clk) begin
@@ -193,7 +203,8 @@ module cup_resamp_farrow
         join_t join_r;
 
         always_ff @(posedge i_clk) begin
-          join_r <= JOIN_W'(high_r[part][step]) + JOIN_W'(low_r[part][step] >> ACC_LOW_W);
+          join_r <= (JOIN_W'(high_high_r[part][step]) <<< MU_LOW_W) +
+              JOIN_W'(high_low_r[part][step]) + JOIN_W'(low_r[part][step] >> ACC_LOW_W);
           acc_r[part][step] <= horner_t'(join_r >>> (MU_W - ACC_LOW_W)) +
               coef_r[part][FIRST+1][FARROW_ORDER-2-step];
         end
