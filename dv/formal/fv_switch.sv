@@ -280,6 +280,29 @@ module fv_switch
     end
   end
 
+  // A frame start counts for the mode of its own cycle, so the one in the
+  // cycle that leaves HOLDOVER still counts towards the timeout
+  logic [15:0] holdover_starts_r;
+  logic [16:0] holdover_starts_next;
+  logic        model_fired_r;
+  logic        timeout_due;
+  logic        timeout_due_r;
+
+  assign holdover_starts_next = {1'b0, holdover_starts_r} + 17'(holdover_starts_r != '1);
+  assign timeout_due = rst_n && (mode == MODE_HOLDOVER) && i_frame_start && !model_fired_r &&
+      (i_holdover_timeout != '0) && (holdover_starts_next[15:0] >= i_holdover_timeout);
+
+  always_ff @(posedge i_clk) begin
+    if (!rst_n || (mode != MODE_HOLDOVER)) begin
+      holdover_starts_r <= '0;
+      model_fired_r     <= 1'b0;
+    end else begin
+      if (i_frame_start) holdover_starts_r <= holdover_starts_next[15:0];
+      if (timeout_due) model_fired_r <= 1'b1;
+    end
+    timeout_due_r <= timeout_due;
+  end
+
   // HISTORY
   logic      run_r;  // last cycle out of reset
   mode_e     mode_r;
@@ -292,7 +315,6 @@ module fv_switch
   logic      apply_r;
   logic      mark_r;
   mask_t     armed_seen_r;
-  mode_e     mode_other;
   mode_e     mode_expected;
   logic      changed;
   logic      mode_right;
@@ -323,10 +345,9 @@ module fv_switch
   end
 
   // Mode after the last cycle, by the priority disable, apply, mode rows.
-  // A comb init that meets the SYNC expiry may give either mode.
+  // A comb init that meets the SYNC expiry wins.
   always_comb begin
     mode_expected = mode_r;
-    mode_other    = mode_r;
     if (!run_r || !enable_r) begin
       mode_expected = MODE_DISABLED;
     end else if (apply_r) begin
@@ -337,18 +358,16 @@ module fv_switch
         MODE_ACQUIRE, MODE_HOLDOVER: if (acq_applied_r) mode_expected = MODE_SYNC;
         MODE_SYNC: begin
           if (comb_init_r) mode_expected = MODE_TRACK;
-          if (sync_expire_r) mode_other = MODE_ACQUIRE;
-          if (!comb_init_r && sync_expire_r) mode_expected = MODE_ACQUIRE;
+          else if (sync_expire_r) mode_expected = MODE_ACQUIRE;
         end
         MODE_TRACK: if (lol_r) mode_expected = MODE_HOLDOVER;
         default: ;
       endcase
     end
-    if (mode_other == mode_r) mode_other = mode_expected;
   end
 
   assign changed = run_r && (mode != mode_r);
-  assign mode_right = (mode == mode_expected) || (mode == mode_other);
+  assign mode_right = mode == mode_expected;
 
   // Entries that left the table other than by a cancel
   assign applied_gone = armed_seen_r & ~status.armed & ~ev.cancel_mask &
@@ -387,15 +406,16 @@ module fv_switch
   // T rises by less than 2^19 units a cycle, where the switch note promises
   // an exact mark, or takes an epoch load. A load is announced in the three
   // cycles before T takes its value and loads are at least eight cycles
-  // apart. No reset falls on an announced load or its load cycle, because
-  // the table then keeps too short a preview to judge an ARM as specified.
+  // apart. A reset may begin or end anywhere, also inside an announcement.
+  // The register file passes no switch command in the first cycle after the
+  // datapath reset, and the harness keeps to that.
   logic [1:0] load_count_r;  // announced cycles left
   logic [2:0] load_gap_r;
   logic       load_start;
 
   assign load_start = i_load && !boot_r[2] && (load_count_r == '0) && (load_gap_r == '0);
   assign load_ahead = !boot_r[2] && (load_count_r != '0);
-  assign rst_n = i_rst_n || load_ahead || (!boot_r[2] && load_now_r);
+  assign rst_n = i_rst_n;
 
   always_ff @(posedge i_clk) begin
     if (boot_r[2]) begin
@@ -432,6 +452,7 @@ module fv_switch
     if (boot_r[2]) assume (!i_rst_n && (i_t_start == t) && (t[63:40] == '0));
     assume (i_t_step != '0);
     assume (rst_n || (i_cmd == '0));
+    assume (run_r || (i_cmd == '0));
     assume (i_cmd.arm || ((i_cfg == '0) && (i_eph_seg == '0)));
     assume (i_cfg.apply_time[63:40] == '0);
     assume (i_load_value[63:40] == '0);
@@ -453,6 +474,8 @@ module fv_switch
   p_timeout :
   assert property (@(posedge i_clk) booting || !ev.holdover_timeout ||
       (run_r && (mode_r == MODE_HOLDOVER) && !timeout_seen_r));
+  p_timeout_exact :
+  assert property (@(posedge i_clk) booting || (ev.holdover_timeout == timeout_due_r));
 
   p_cancel_frees :
   assert property (@(posedge i_clk) booting || !cancel_spaced_r ||
@@ -463,6 +486,10 @@ module fv_switch
   c_holdover_sync :
   cover property (@(posedge i_clk) !booting && changed && (mode_r == MODE_HOLDOVER) &&
       (mode == MODE_SYNC));
+  c_timeout_leaving :
+  cover property (@(posedge i_clk) !booting && ev.holdover_timeout && (mode == MODE_SYNC));
+  c_reset_announced :
+  cover property (@(posedge i_clk) !booting && !run_r && rst_n && load_ahead);
 
   if (TABLE_CHECKS) begin : g_table
     p_armed :
@@ -535,6 +562,8 @@ module fv_switch
   ) && $past(
       mode
   ) == MODE_HOLDOVER && !timeout_seen_r);
+  p_timeout_exact :
+  assert property (@(posedge i_clk) disable iff (booting) ev.holdover_timeout == timeout_due_r);
 
   p_cancel_frees :
   assert property (@(posedge i_clk) disable iff (booting)
