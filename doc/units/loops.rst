@@ -92,7 +92,8 @@ least one record starts an update of ``b``:
 
 * ``mean = sum / count``, truncated toward zero, from a restoring divider
   that takes one quotient bit per cycle (33 cycles),
-* ``x = mean - first_path + (backoff << 16)``,
+* ``x = mean - mean_path + (backoff << 16)``, with ``mean_path`` the
+  profile's mean first path ``d_m``,
 * ``x`` is wrapped into ``[-H, H]`` one period per cycle, and ``b = x``.
 
 The update ends about 45 cycles after the result, and the slot is freed.
