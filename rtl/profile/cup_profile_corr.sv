@@ -336,8 +336,20 @@ module cup_profile_corr
           state_r <= ST_PRODUCT;
         end
         ST_PRODUCT: begin
-          old_low_r  <= sum_low_r[entry_group_r][term_r];
-          old_high_r <= sum_high_r[entry_group_r][term_r];
+          case (term_r)
+            TERM_U: begin
+              old_low_r  <= sum_low_r[entry_group_r][TERM_U];
+              old_high_r <= sum_high_r[entry_group_r][TERM_U];
+            end
+            TERM_C: begin
+              old_low_r  <= sum_low_r[entry_group_r][TERM_C];
+              old_high_r <= sum_high_r[entry_group_r][TERM_C];
+            end
+            default: begin
+              old_low_r  <= sum_low_r[entry_group_r][TERM_N];
+              old_high_r <= sum_high_r[entry_group_r][TERM_N];
+            end
+          endcase
           if (mul_done) begin
             term_value_r <= 48'(mul_product);
             state_r <= ST_LOW;
