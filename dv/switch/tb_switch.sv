@@ -1092,6 +1092,7 @@ module tb_switch;
     tstamp_t t_previous;
     tstamp_t t_current;
     if (reset_gap >= 0) begin
+      if (offset - reset_gap < -4) $fatal(1, "reset released before the announcement");
       rst_n = 1'b0;
       count_resets++;
       tick();
@@ -1753,6 +1754,8 @@ module tb_switch;
     longint            lead;
     tstamp_t           arm_time;
     longint            load_cycle;
+    int                offset;
+    int                gap;
     enable = 1'b1;
     holdover_timeout = 16'd2;
     for (int unsigned i = 0; i < cycles; i++) begin
@@ -1803,8 +1806,11 @@ module tb_switch;
             clear_all();
             tick();
           end
-          load_around_arm(near, $urandom_range(0, 6) - 4, 1'($urandom), lead, 1'($urandom),
-                          arm_time, load_cycle);
+          // a quarter of them are the first command after a datapath reset
+          offset = $urandom_range(0, 6) - 4;
+          gap = offset > -4 && $urandom_range(0, 3) == 0 ? 1 : -1;
+          load_around_arm(near, offset, 1'($urandom), lead, 1'($urandom), arm_time, load_cycle,
+                          gap);
           count_window_arms++;
         end else begin
           load_command = '0;
