@@ -5,6 +5,5 @@ rtl/acq/cup_acq_plateau.sv
 rtl/acq/cup_acq_disc.sv
 rtl/acq/cup_acq_cir.sv
 rtl/acq/cup_acq_cordic.sv
-rtl/acq/cup_acq_sine.sv
 rtl/acq/cup_acq_div.sv
 rtl/acq/cup_acq.sv

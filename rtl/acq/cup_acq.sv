@@ -505,6 +505,7 @@ module cup_acq
   logic        [23:0] leak_phase3_r;
   logic        [23:0] sine_phase;
   logic signed [15:0] sine;
+  logic signed [15:0] cosine_unused;
   logic signed [15:0] sin1_r;
   logic signed [15:0] sin2_r;
   logic signed [15:0] sin3_r;
@@ -543,9 +544,13 @@ module cup_acq
     end
   end
 
-  cup_acq_sine u_sine (
+  cup_sincos #(
+      .STAGES(16),
+      .XY_W  (22)
+  ) u_sine (
       .i_clk  (i_clk),
       .i_phase(sine_phase),
+      .o_cos  (cosine_unused),
       .o_sin  (sine)
   );
 

@@ -1,7 +1,6 @@
 // Derotator that removes the predicted and tracked Doppler from the slot stream.
 module cup_derot
   import cup_pkg::*;
-  import cup_derot_cordic_pkg::*;
 (
     input  logic                     i_clk,
     input  logic                     i_rst_n,
@@ -15,6 +14,7 @@ module cup_derot
 
   // PIPELINE GEOMETRY
   localparam int unsigned HALF_W = PHASE_W / 2;
+  localparam int unsigned CORDIC_STAGES = 18;
   localparam int unsigned CORDIC_LATENCY = CORDIC_STAGES + 2;
   localparam int unsigned PHASE_STAGE = 4;  // register that holds the phase of a slot
   localparam int unsigned MIX_STAGE = PHASE_STAGE + CORDIC_LATENCY;  // cos and sin ready
@@ -150,7 +150,10 @@ module cup_derot
   sample_t nco_cos;
   sample_t nco_sin;
 
-  cup_derot_cordic u_cordic (
+  cup_sincos #(
+      .STAGES(CORDIC_STAGES),
+      .XY_W  (21)
+  ) u_cordic (
       .i_clk  (i_clk),
       .i_phase(phase_hi_4_r),
       .o_cos  (nco_cos),

@@ -2,6 +2,6 @@
 // Package constants are shared by all units and not all of them are used by every build
 lint_off -rule UNUSEDPARAM -file "*rtl/pkg/cup_pkg.sv"
 // The rounded CORDIC outputs keep guard and sign-extension bits above the sample width, dropped on purpose
-lint_off -rule UNUSEDSIGNAL -file "*rtl/derot/cup_derot_cordic.sv" -match "*_round*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/common/cup_sincos.sv" -match "*_round*"
 // The generated CORDIC table records its amplitude for the unit note, not for the logic
-lint_off -rule UNUSEDPARAM -file "*rtl/derot/cup_derot_cordic_pkg.sv" -match "*CORDIC_AMPLITUDE*"
+lint_off -rule UNUSEDPARAM -file "*rtl/common/cup_cordic_pkg.sv" -match "*CORDIC_AMPLITUDE*"

@@ -1,13 +1,14 @@
-// Pipelined CORDIC that turns a phase into cosine and sine.
-module cup_derot_cordic
+// Pipelined rotation CORDIC that turns a phase into cosine and sine.
+module cup_sincos
   import cup_pkg::*;
-  import cup_derot_cordic_pkg::*;
+  import cup_cordic_pkg::*;
 #(
-    parameter int unsigned XY_W = 21
+    parameter int unsigned STAGES = 18,
+    parameter int unsigned XY_W   = 21
 ) (
     input  logic                         i_clk,
     input  logic    [CORDIC_ANGLE_W-1:0] i_phase,  // turns, 2^-24 units
-    output sample_t                      o_cos,
+    output sample_t                      o_cos,    // peak 32,760, STAGES + 2 cycles later
     output sample_t                      o_sin
 );
 
@@ -20,9 +21,9 @@ module cup_derot_cordic
   localparam xy_t START = xy_t'(CORDIC_START);
   localparam xy_t ROUND_HALF = xy_t'(1) <<< (CORDIC_GUARD - 1);
 
-  xy_t     x_r     [CORDIC_STAGES+1];
-  xy_t     y_r     [CORDIC_STAGES+1];
-  angle_t  z_r     [CORDIC_STAGES+1];
+  xy_t     x_r     [STAGES+1];
+  xy_t     y_r     [STAGES+1];
+  angle_t  z_r     [STAGES+1];
   xy_t     x_round;
   xy_t     y_round;
   sample_t cos_r;
@@ -52,7 +53,7 @@ module cup_derot_cordic
   end
 
   // ROTATION STAGES
-  for (genvar stage = 0; stage < CORDIC_STAGES; stage++) begin : g_stage
+  for (genvar stage = 0; stage < STAGES; stage++) begin : g_stage
     always_ff @(posedge i_clk) begin
       if (!z_r[stage][CORDIC_ANGLE_W-1]) begin
         x_r[stage+1] <= x_r[stage] - (y_r[stage] >>> stage);
@@ -67,8 +68,8 @@ module cup_derot_cordic
   end
 
   // ROUND TO SAMPLE WIDTH
-  assign x_round = (x_r[CORDIC_STAGES] + ROUND_HALF) >>> CORDIC_GUARD;
-  assign y_round = (y_r[CORDIC_STAGES] + ROUND_HALF) >>> CORDIC_GUARD;
+  assign x_round = (x_r[STAGES] + ROUND_HALF) >>> CORDIC_GUARD;
+  assign y_round = (y_r[STAGES] + ROUND_HALF) >>> CORDIC_GUARD;
 
   always_ff @(posedge i_clk) begin
     cos_r <= x_round[SAMPLE_W-1:0];
@@ -77,5 +78,17 @@ module cup_derot_cordic
 
   assign o_cos = cos_r;
   assign o_sin = sin_r;
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  // The table holds CORDIC_STAGES_MAX angles, and its start amplitude holds from 16 stages up
+  if (STAGES > CORDIC_STAGES_MAX || STAGES < 16) begin : g_stages_check
+    $error("cup_sincos takes 16 to %0d stages", CORDIC_STAGES_MAX);
+  end
+
+  a_start_on_axis :
+  assert property (@(posedge i_clk) !$isunknown(i_phase) |=> (x_r[0] == '0) != (y_r[0] == '0))
+  else $error("start vector off the axes");
+`endif
 
 endmodule
