@@ -33,9 +33,10 @@ Structure
   block, tracks the peak inside the lag window and the total power, writes
   every lag power into a RAM and reads the two neighbours of the peak once
   the block has passed. It then scans the RAM for the first path (below).
-* ``cup_acq_cordic`` (vectoring, 20 micro-rotations), ``cup_acq_sine``
-  (rotation, 16 micro-rotations) and ``cup_acq_div`` (restoring, one
-  quotient bit per cycle) serve the post-processing in ``cup_acq``.
+* ``cup_acq_cordic`` (vectoring, 20 micro-rotations), the shared
+  ``cup_sincos`` (rotation, 16 micro-rotations) and ``cup_acq_div``
+  (restoring, one quotient bit per cycle) serve the post-processing in
+  ``cup_acq``.
 
 The correlator runs on every valid slot in every mode. Only the attempt
 control looks at the mode.

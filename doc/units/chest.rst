@@ -36,11 +36,12 @@ Structure
 * ``cup_chest_slope`` measures the preamble's timing from its even-bin
   estimate (see Preamble timing).
 * ``cup_chest_cordic`` (unrolled, 22 micro-rotations, angle in 2^-24 cycles),
-  ``cup_chest_norm`` (block normalization), ``cup_chest_fscale``
-  (multiplication of a wide value by a constant), ``cup_chest_add`` (a
-  wide add split at its middle bit over two stages) and ``cup_chest_acc`` (a
-  48-bit accumulator whose upper half runs one cycle behind the lower)
-  serve the pilot engine.
+  ``cup_chest_norm`` (block normalization) and ``cup_chest_fscale``
+  (multiplication of a wide value by a constant) serve the pilot engine,
+  together with the shared ``cup_add`` (a wide add split at its middle bit
+  over two stages) and ``cup_acc`` (a 48-bit accumulator whose upper half
+  runs one cycle behind the lower). ``cup_chest_slope`` forms its products
+  and sums with the shared ``cup_conj_mul``, ``cup_acc`` and ``cup_norm``.
 * ``cup_chest_coef`` holds the Wiener coefficients.
 
 Inverse blocks (``inverse = 1``) are ignored, except that a ``disc`` flag on

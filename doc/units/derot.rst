@@ -28,8 +28,9 @@ one, so no stage holds more than one 24-bit add.
   products. Seven low bits of each product are dropped before the sums, the
   sums are rounded to 16 bits and saturated.
 
-The angle table and the start amplitude come from the generated package
-``cup_derot_cordic_pkg`` (script ``rtl/derot/gen/cordic_table.py``).
+The CORDIC is the shared ``cup_sincos`` with 18 stages on 21-bit vectors.
+Its angle table and start amplitude come from the generated package
+``cup_cordic_pkg`` (script ``rtl/common/gen/cordic_table.py``).
 
 Ports
 -----

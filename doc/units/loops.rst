@@ -303,7 +303,7 @@ Only one job is in flight, because each reads the states that the previous
 one wrote. The jobs are a record's update, an acquisition result and the
 holdover entry, in that order of priority. The timing error is formed in
 five stages of 34-bit adds and selects while the SNR test runs, and the
-offset update (``cup_loops_offset``, divider ``cup_loops_div``) runs beside
+offset update (``cup_loops_offset``, with the shared divider ``cup_div``) runs beside
 the jobs. ``o_tl.update`` pulses with ``o_corr.update`` after every timing
 update, and ``o_tl.rate`` is the ``speed >>> 8`` that the update added. ``o_corr.update`` comes 9 cycles after the cycle in which the
 record or result is presented, and ``o_lol`` 6 cycles after the record. The

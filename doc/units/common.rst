@@ -1,0 +1,211 @@
+Shared arithmetic
+=================
+
+The folder ``rtl/common`` holds the arithmetic that several units need, so
+that each mechanism is written once. The units instantiate these modules and
+keep no copies of their own. The file list ``rtl/common/cup_common.f`` names
+them, package first, and every build and testbench list includes it once.
+The RAM wrapper, the FIFO and the synchronizer sit in the same folder but
+are not part of this note.
+
+Every module carries concurrent assertions that compare its result with an
+independent expression of the same quantity (the quotient against a
+multiplication, the split sum against a plain running sum, the product
+against the four partial products). These run in every unit test that
+instantiates the module.
+
+=================  =======================================  ===============================
+module             function                                 used by
+=================  =======================================  ===============================
+``cup_div``        restoring divider, one bit a cycle       ``cup_loops_offset``,
+                                                            ``cup_profile_eval``,
+                                                            ``cup_profile_arrival``
+``cup_add``        two-stage adder or subtractor            ``cup_loops``,
+                                                            ``cup_chest_pilot``,
+                                                            ``cup_chest_sums``
+``cup_acc``        accumulator split into two halves        ``cup_regs_met``,
+                                                            ``cup_chest_sums``,
+                                                            ``cup_chest_slope``,
+                                                            ``cup_acq_disc``
+``cup_conj_mul``   ``a conj(b)`` over two stages            ``cup_chest_slope``,
+                                                            ``cup_acq_disc``
+``cup_norm``       phase-slope normalizer for a CORDIC      ``cup_chest_slope``,
+                                                            ``cup_acq_disc``
+``cup_sincos``     rotation CORDIC, phase to cos and sin    ``cup_derot``, ``cup_acq``
+``cup_cordic_pkg`` angle table and start amplitude          ``cup_sincos``
+=================  =======================================  ===============================
+
+Divider
+-------
+
+``cup_div`` divides an unsigned dividend by a nonzero divisor. The dividend
+shifts out at the top of one register while the quotient bits shift in
+below. ``o_done`` comes ``DIVIDEND_W + 1`` cycles after ``i_start``, and
+``o_quotient`` holds the quotient from then until the next start. A start is
+only allowed while the divider is idle.
+
+================  ===  ==============  =========================================
+port              dir  width           use
+================  ===  ==============  =========================================
+``i_clk``         in   1
+``i_rst_n``       in   1               synchronous, active low
+``i_abort``       in   1               drops a division in flight, no ``o_done``
+``i_start``       in   1               takes the operands
+``i_dividend``    in   ``DIVIDEND_W``  unsigned
+``i_divisor``     in   ``DIVISOR_W``   unsigned, nonzero
+``o_done``        out  1               one-cycle pulse
+``o_quotient``    out  ``DIVIDEND_W``  ``floor(dividend / divisor)``
+================  ===  ==============  =========================================
+
+The acquisition keeps its own fraction divider ``cup_acq_div``. It loads the
+numerator as the first remainder and needs 8 cycles for an 8-bit fraction,
+where ``cup_div`` would shift a 27-bit dividend through in 27 cycles, so a
+merge would need a remainder input on every divider for one user.
+
+Split adder
+-----------
+
+``cup_add`` adds or subtracts (``SUBTRACT``) two ``WIDTH``-bit words over
+two register stages. The low ``LOW_W`` bits (default half the width) are
+added in the first stage and their carry joins the high half in the second.
+``o_sum`` and ``o_valid`` follow ``i_a``, ``i_b`` and ``i_valid`` by two
+cycles. The loops leave ``o_valid`` open, because their job stages time the
+adds.
+
+=============  ===  =========  =========================================
+port           dir  width      use
+=============  ===  =========  =========================================
+``i_clk``      in   1
+``i_rst_n``    in   1          resets the valid pipe
+``i_valid``    in   1
+``i_a``        in   ``WIDTH``  signed
+``i_b``        in   ``WIDTH``  signed
+``o_valid``    out  1          ``i_valid`` two cycles later
+``o_sum``      out  ``WIDTH``  ``i_a + i_b`` or ``i_a - i_b``, wrapping
+=============  ===  =========  =========================================
+
+Split accumulator
+-----------------
+
+``cup_acc`` adds a ``TERM_W``-bit term, zero- or sign-extended
+(``SIGNED``), to a ``SUM_W``-bit sum, or subtracts it. The low ``LOW_W``
+bits update in the cycle of the term, and the high half adds the term's
+upper bits and the carry one cycle later. ``i_clear`` starts a new sum with
+the term of the same cycle, so a user that must drop that term masks
+``i_valid`` with the clear.
+
+=================  ===  ==========  ==============================================
+port               dir  width       use
+=================  ===  ==========  ==============================================
+``i_clk``          in   1
+``i_rst_n``        in   1           clears the sum
+``i_clear``        in   1           new sum from this cycle's term
+``i_valid``        in   1           adds the term
+``i_subtract``     in   1           subtracts it instead
+``i_term``         in   ``TERM_W``
+``o_sum``          out  ``SUM_W``   see below
+=================  ===  ==========  ==============================================
+
+With ``SETTLED`` clear, ``o_sum`` is the register pair and is complete one
+cycle after the last term reached the low half. With ``SETTLED`` set, the
+pending high add is folded into ``o_sum`` by a short adder on the flops, so
+it holds every term added before the current cycle. The frame metrics use
+the settled form, and the channel estimator and the acquisition read their
+sums only after a drain and use the register pair.
+
+Conjugate product
+-----------------
+
+``cup_conj_mul`` forms ``a conj(b)`` of two ``cplx16_t`` samples. The four
+16 x 16 products are registered in the first stage, and the 33-bit real and
+imaginary terms in the second. ``i_flush`` clears the valid bits in flight,
+so products of a block that ends early never reach the next one.
+
+=============  ===  ============  =========================================
+port           dir  type          use
+=============  ===  ============  =========================================
+``i_clk``      in   1
+``i_rst_n``    in   1             resets the valid pipe
+``i_valid``    in   1
+``i_flush``    in   1             drops the products in flight
+``i_a``        in   ``cplx16_t``
+``i_b``        in   ``cplx16_t``
+``o_valid``    out  1             ``i_valid`` two cycles later
+``o_re``       out  33 bits       ``a.i b.i + a.q b.q``
+``o_im``       out  33 bits       ``a.q b.i - a.i b.q``
+=============  ===  ============  =========================================
+
+Phase-slope normalizer
+----------------------
+
+``cup_norm`` shifts a wide complex sum right until its larger part fits
+``OUT_W - 2`` bits, which leaves headroom for the gain of the vectoring
+CORDIC that follows. The leading one is searched on the one's complement of
+negative parts, registered, and applied in the next cycle, so the sum must
+hold still in the cycle before ``i_take``. The result is registered on
+``i_take``, and a sum that already fits passes unshifted.
+
+=============  ===  =========  =========================================
+port           dir  width      use
+=============  ===  =========  =========================================
+``i_clk``      in   1
+``i_rst_n``    in   1          qualifies the assertions only
+``i_take``     in   1          registers the shifted pair
+``i_re``       in   ``IN_W``   signed
+``i_im``       in   ``IN_W``   signed
+``o_re``       out  ``OUT_W``  ``i_re >>> shift``
+``o_im``       out  ``OUT_W``  ``i_im >>> shift``
+=============  ===  =========  =========================================
+
+The pilot engine's block normalizer ``cup_chest_norm`` is a different rule
+(exact magnitude, shifts in both directions, exponent output) and stays in
+the channel estimator.
+
+Sine and cosine CORDIC
+----------------------
+
+``cup_sincos`` takes a phase in 2^-24 turns. The top two bits pick a start
+vector on an axis, and ``STAGES`` micro-rotations turn the remaining quarter
+turn. The start amplitude is pre-divided by the CORDIC gain, so no gain
+correction follows, and cosine and sine are rounded to 16 bits with a peak
+of 32,760, ``STAGES + 2`` cycles after the phase.
+
+=============  ===  ==========  =========================================
+port           dir  width       use
+=============  ===  ==========  =========================================
+``i_clk``      in   1
+``i_phase``    in   24          turns, 2^-24 units
+``o_cos``      out  ``sample_t``
+``o_sin``      out  ``sample_t``
+=============  ===  ==========  =========================================
+
+The derotator runs 18 stages on 21-bit vectors, and the acquisition's
+leakage sine 16 stages on 22-bit vectors. The table package
+``cup_cordic_pkg`` is written by ``rtl/common/gen/cordic_table.py``. It
+holds 22 angles, and the script checks that the start amplitude is the same
+for every stage count from 16 to 22, because one value serves both users.
+
+What stays apart
+----------------
+
+We merged only mechanisms that give the same result bit for bit. These
+look alike but stay where they are:
+
+* ``cup_regs_div`` divides three lanes by one divisor in the frame metrics.
+  It is the same restoring step with a lane dimension.
+* ``cup_resamp_add64`` is ``cup_add`` at 64 bits without the valid pipe.
+* The split power accumulator and the block state machine of
+  ``cup_acq_cir`` repeat those of ``cup_acq_disc``. The accumulator has a
+  different clear and peak logic around it.
+* The channel estimator's vectoring CORDIC keeps its own copy of the angle
+  table in ``cup_chest_tables_pkg``.
+
+Verification
+------------
+
+The unit tests of the loops, acquisition, channel estimator, derotator and
+register file (``make test TESTS="loops_* acq_* chest_* derot_* regs_*"``)
+gave the same output files and logs before and after the change. The mutant
+rows of these modules (M55 to M60) are in the mutant table, and M59 is
+proved equivalent because the shift is zero either way when the leading one
+sits at the limit.
