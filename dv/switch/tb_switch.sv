@@ -1080,12 +1080,10 @@ module tb_switch;
   endtask
 
   // ARMS AROUND AN EPOCH LOAD
-  // Load T with value in cycle L and pulse an ARM in command cycle L + offset
-  // (-4 to 2, any other offset arms nothing). The switch time is lead units
-  // after the loaded T, or after T of the write cycle (the cycle before the
-  // command) with from_write set. A reset_gap of zero or more holds the
-  // datapath reset from before L - 4 until that many cycles before the
-  // command. Returns in cycle L + 3.
+  // T takes value in cycle L, and the ARM pulses in L + offset (-4 to 2, no
+  // ARM otherwise). Its time is lead units after the loaded T, or after T of
+  // the write cycle with from_write. With reset_gap set, the datapath reset
+  // ends that many cycles before the ARM. Returns in cycle L + 3.
   task automatic load_around_arm(tstamp_t value, int offset, bit from_write, longint lead,
                                  bit satellite, output tstamp_t when, output longint load_cycle,
                                  input int reset_gap = -1);
@@ -1104,7 +1102,7 @@ module tb_switch;
       load_ahead = c >= -3 && c <= -1;
       load_now   = c == 0;
       if (c == 0) t = value;
-      if (c == offset - reset_gap) rst_n = 1'b1;
+      if (reset_gap >= 0 && c == offset - reset_gap) rst_n = 1'b1;
       t_current = t;
       if (c == offset) begin
         when = (from_write ? t_previous : value) + tstamp_t'(lead);
