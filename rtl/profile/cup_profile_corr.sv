@@ -195,9 +195,10 @@ module cup_profile_corr
   // The delay terms enter the products as offset binary (u + 2^31), so every
   // term is positive. The quotient of two sums then carries the same
   // offset, which the divider's user removes by inverting its sign bit.
-  typedef enum logic [2:0] {
+  typedef enum logic [3:0] {
     ST_IDLE,
     ST_TAKE,
+    ST_TAKE_SUM,
     ST_SHIFT,
     ST_ENTRY,
     ST_PRODUCT,
@@ -230,6 +231,7 @@ module cup_profile_corr
   logic [30:0] late_weight_r;
   logic [30:0] frame_weight_r;
   logic [31:0] take_product;
+  logic [31:0] rate_term_r;  // -r(s) n(s), Q16.16
   logic signed [31:0] rate_magnitude;
   logic [INDEX_W-1:0] entry;
   logic mul_busy_r;
@@ -311,10 +313,13 @@ module cup_profile_corr
           if (mul_done) begin
             pending_change_r <= take_r.delay_change;
             pending_updates_r <= take_r.updates;
-            pending_r <= (take_r.rate < 0) ? take_r.delay_change + take_product :
-                take_r.delay_change - take_product;
-            state_r <= ST_IDLE;
+            rate_term_r <= (take_r.rate < 0) ? take_product : -take_product;
+            state_r <= ST_TAKE_SUM;
           end
+        end
+        ST_TAKE_SUM: begin
+          pending_r <= pending_change_r + $signed(rate_term_r);
+          state_r   <= ST_IDLE;
         end
         ST_SHIFT: begin
           late_weight_r  <= 31'(total[1] >> ratio_shift_r);
@@ -374,7 +379,7 @@ module cup_profile_corr
         end
         default: state_r <= ST_IDLE;
       endcase
-      if (i_clear && state_r != ST_TAKE) begin
+      if (i_clear && state_r != ST_TAKE && state_r != ST_TAKE_SUM) begin
         state_r <= ST_IDLE;
       end
     end
@@ -450,7 +455,8 @@ module cup_profile_corr
   a_take_apart :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_take |-> !take_pending_r);
   a_store_after_take :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_store |-> state_r != ST_TAKE);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_store |-> state_r != ST_TAKE && state_r != ST_TAKE_SUM);
   a_cut_weights :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       state_r == ST_READY |-> o_sum_w[0] < 31'h10000 && o_sum_w[1] < 31'h10000);

@@ -220,23 +220,70 @@ module cup_profile_fft
     end
   end
 
-  // BUTTERFLY, one a cycle
-  logic [LOG2-1:0] next_point;
+  // TWIDDLES
+  // The twiddles of a pair's four butterflies are looked up in three stages
+  // (table entry, table, sign) that start at the pair's second read, so each
+  // is ready when its butterfly is fed. The first butterfly takes the word
+  // being read, the other three the word held from that read.
   logic [LOG2-1:0] half_mask;
-  logic [ANGLE_W-1:0] next_angle;
-  logic [ANGLE_W-1:0] angle_r;
+  logic twiddle_start;
+  logic [1:0] twiddle_next_r;  // butterflies 1 and 2 of the pair in the entry stage, else 3
+  logic [WORD_W-1:0] twiddle_word_r;
+  logic [WORD_W-1:0] twiddle_word;
+  logic [1:0] twiddle_index;
+  logic [ANGLE_W-1:0] twiddle_angle;
+  table_ref_t cos_ref_r;
+  table_ref_t sin_ref_r;
+  logic cos_negative_r;
+  logic sin_negative_r;
+  logic signed [TW_W-1:0] cos_magnitude_r;
+  logic signed [TW_W-1:0] sin_magnitude_r;
+
+  assign half_mask = (LOG2'(span_words) << 2) - 1'b1;
+  assign twiddle_start = pair_read && slot[0];
+  assign twiddle_word = twiddle_start ? first_word : twiddle_word_r;
+
+  always_comb begin
+    twiddle_index = 2'd3;
+    if (twiddle_start) begin
+      twiddle_index = 2'd0;
+    end else if (twiddle_next_r[0]) begin
+      twiddle_index = 2'd1;
+    end else if (twiddle_next_r[1]) begin
+      twiddle_index = 2'd2;
+    end
+  end
+
+  assign twiddle_angle = ANGLE_W'({twiddle_word, twiddle_index} & half_mask) << (stage_r + 1'b1);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_abort) begin
+      twiddle_next_r <= '0;
+    end else begin
+      twiddle_next_r <= {twiddle_next_r[0], twiddle_start};
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (twiddle_start) begin
+      twiddle_word_r <= first_word;
+    end
+    cos_ref_r <= cos_ref(twiddle_angle);
+    sin_ref_r <= sin_ref(twiddle_angle);
+    cos_magnitude_r <= quarter_cos(cos_ref_r.index);
+    sin_magnitude_r <= quarter_cos(sin_ref_r.index);
+    cos_negative_r <= cos_ref_r.negative;
+    sin_negative_r <= sin_ref_r.negative;
+  end
+
+  // BUTTERFLY, one a cycle
   logic [2:0] live_r;
   pcplx_t sum_r[3];
   pcplx_t diff_r;
   logic signed [TW_W-1:0] cos_r;
   logic signed [TW_W-1:0] sin_r;
-
-  // The twiddle angle of the next butterfly is registered a cycle ahead of
-  // its table lookup: the first of a pair follows a second read, the others
-  // follow each other in the fed word.
-  assign next_point = second_data_r ? {pair_word_r[1], 2'd0} : {feed_word_r, feed_index + 2'd1};
-  assign half_mask  = (LOG2'(span_words) << 2) - 1'b1;
-  assign next_angle = ANGLE_W'(next_point & half_mask) << (stage_r + 1'b1);
+  logic signed [TW_W-1:0] minus_cos_r;  // for high_ic alone, so cos_r drives fewer products
+  logic signed [TW_W-1:0] minus_sin_r;  // for high_is alone
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_abort) begin
@@ -249,9 +296,10 @@ module cup_profile_fft
   always_ff @(posedge i_clk) begin
     sum_r[0] <= half_sum(upper_r[feed_index], lower_r[feed_index]);
     diff_r <= half_difference(upper_r[feed_index], lower_r[feed_index]);
-    angle_r <= next_angle;
-    cos_r <= cos4096(angle_r);
-    sin_r <= sin4096(angle_r);
+    cos_r <= cos_negative_r ? -cos_magnitude_r : cos_magnitude_r;
+    sin_r <= sin_negative_r ? -sin_magnitude_r : sin_magnitude_r;
+    minus_cos_r <= cos_negative_r ? cos_magnitude_r : -cos_magnitude_r;
+    minus_sin_r <= sin_negative_r ? sin_magnitude_r : -sin_magnitude_r;
     for (int stage = 1; stage < 3; stage++) begin
       sum_r[stage] <= sum_r[stage-1];
     end
@@ -271,9 +319,9 @@ module cup_profile_fft
 
   always_ff @(posedge i_clk) begin
     high_rc_r <= $signed(diff_r.re[DATA_W-1:LOW_W]) * cos_r;
-    high_is_r <= $signed(diff_r.im[DATA_W-1:LOW_W]) * sin_r;
+    high_is_r <= $signed(diff_r.im[DATA_W-1:LOW_W]) * minus_sin_r;
     high_rs_r <= $signed(diff_r.re[DATA_W-1:LOW_W]) * sin_r;
-    high_ic_r <= $signed(diff_r.im[DATA_W-1:LOW_W]) * cos_r;
+    high_ic_r <= $signed(diff_r.im[DATA_W-1:LOW_W]) * minus_cos_r;
     low_rc_r  <= $signed({1'b0, diff_r.re[LOW_W-1:0]}) * cos_r;
     low_is_r  <= $signed({1'b0, diff_r.im[LOW_W-1:0]}) * sin_r;
     low_rs_r  <= $signed({1'b0, diff_r.re[LOW_W-1:0]}) * sin_r;
@@ -287,8 +335,8 @@ module cup_profile_fft
   logic signed [22:0] part_low_im_r;
 
   always_ff @(posedge i_clk) begin
-    part_high_re_r <= 33'(high_rc_r) - 33'(high_is_r);
-    part_high_im_r <= 33'(high_rs_r) + 33'(high_ic_r);
+    part_high_re_r <= 33'(high_rc_r) + 33'(high_is_r);
+    part_high_im_r <= 33'(high_rs_r) - 33'(high_ic_r);
     part_low_re_r  <= 23'(low_rc_r) - 23'(low_is_r) + MUL_ROUND;
     part_low_im_r  <= 23'(low_rs_r) + 23'(low_ic_r) + MUL_ROUND;
   end
@@ -423,9 +471,16 @@ module cup_profile_fft
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  a_angle_ahead :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      feed_r != '0 |-> angle_r == ANGLE_W'({feed_word_r, feed_index} & half_mask) << (stage_r + 1'b1));
+  logic [ANGLE_W-1:0] fed_angle;
+
+  assign fed_angle = ANGLE_W'({feed_word_r, feed_index} & half_mask) << (stage_r + 1'b1);
+
+  a_twiddle_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) feed_r != '0 |=> cos_r == cos4096(
+      $past(fed_angle)
+  ) && sin_r == sin4096(
+      $past(fed_angle)
+  ));
   a_start_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> !o_busy);
   a_load_idle :

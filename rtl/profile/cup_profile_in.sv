@@ -65,14 +65,27 @@ module cup_profile_in
   logic signed [TW_W-1:0] cos3_r;
   logic signed [TW_W-1:0] sin3_r;
   logic [ANGLE_W-1:0] angle3_r;
+  table_ref_t cos3_ref_r;
+  table_ref_t sin3_ref_r;
+  logic signed [TW_W-1:0] cos3_magnitude_r;
+  logic signed [TW_W-1:0] sin3_magnitude_r;
+  logic cos3_negative_r;
+  logic sin3_negative_r;
 
+  // The step follows the backoff a few cycles later, long before the DC entry
   always_ff @(posedge i_clk) begin
     if (i_start) begin
       backoff_r <= i_backoff;
     end
     angle3_r <= ANGLE_W'(backoff_r) * ANGLE_W'(3);
-    cos3_r   <= cos4096(angle3_r);
-    sin3_r   <= sin4096(angle3_r);
+    cos3_ref_r <= cos_ref(angle3_r);
+    sin3_ref_r <= sin_ref(angle3_r);
+    cos3_magnitude_r <= quarter_cos(cos3_ref_r.index);
+    sin3_magnitude_r <= quarter_cos(sin3_ref_r.index);
+    cos3_negative_r <= cos3_ref_r.negative;
+    sin3_negative_r <= sin3_ref_r.negative;
+    cos3_r <= cos3_negative_r ? -cos3_magnitude_r : cos3_magnitude_r;
+    sin3_r <= sin3_negative_r ? -sin3_magnitude_r : sin3_magnitude_r;
   end
 
   // ENTRY PIPELINE
@@ -205,6 +218,10 @@ module cup_profile_in
   logic product_high_r;
   logic product_im_r;
   logic signed [25:0] part_product_r;
+  logic term_valid_r;
+  logic term_last_r;
+  logic term_im_r;
+  logic signed [32:0] term_r;
   logic sum_last_r;
   logic signed [32:0] dc_sum_re_r;
   logic signed [32:0] dc_sum_im_r;
@@ -251,13 +268,15 @@ module cup_profile_in
     part_product_r <= sample_operand_r * ramp_operand_r;
     product_high_r <= operand_high_r;
     product_im_r <= operand_im_r;
+    term_r <= part_term;
+    term_im_r <= product_im_r;
     if (sums_valid_r) begin
       dc_sum_re_r <= INPUT_ROUND;
       dc_sum_im_r <= INPUT_ROUND;
-    end else if (product_valid_r && product_im_r) begin
-      dc_sum_im_r <= dc_sum_im_r + part_term;
-    end else if (product_valid_r) begin
-      dc_sum_re_r <= dc_sum_re_r + part_term;
+    end else if (term_valid_r && term_im_r) begin
+      dc_sum_im_r <= dc_sum_im_r + term_r;
+    end else if (term_valid_r) begin
+      dc_sum_re_r <= dc_sum_re_r + term_r;
     end
     if (sum_last_r) begin
       dc_r.re <= DATA_W'(dc_sum_re_r >>> INPUT_SHIFT);
@@ -266,7 +285,7 @@ module cup_profile_in
   end
 
   assign dc_busy = dc_go_r || sums_valid_r || parts_run_r || operand_valid_r || product_valid_r ||
-      sum_last_r;
+      term_valid_r || sum_last_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_abort || i_start) begin
@@ -278,6 +297,8 @@ module cup_profile_in
       operand_last_r <= 1'b0;
       product_valid_r <= 1'b0;
       product_last_r <= 1'b0;
+      term_valid_r <= 1'b0;
+      term_last_r <= 1'b0;
       sum_last_r <= 1'b0;
       dc_ready_r <= 1'b0;
       dc_pending_r <= 1'b0;
@@ -295,7 +316,9 @@ module cup_profile_in
       operand_last_r <= parts_run_r && part_r == '1;
       product_valid_r <= operand_valid_r;
       product_last_r <= operand_last_r;
-      sum_last_r <= product_last_r;
+      term_valid_r <= product_valid_r;
+      term_last_r <= product_last_r;
+      sum_last_r <= term_last_r;
       if (sum_last_r) begin
         dc_ready_r <= 1'b1;
       end

@@ -76,6 +76,33 @@ package cup_profile_pkg;
     return cos4096(n - ANGLE_W'(1024));
   endfunction
 
+  // Quarter-table entry and sign of cos(2*pi*n/4096) and sin(2*pi*n/4096),
+  // for lookups split over pipeline stages
+  typedef struct packed {
+    logic negative;
+    logic [10:0] index;
+  } table_ref_t;
+
+  function automatic table_ref_t cos_ref(logic [ANGLE_W-1:0] n);
+    logic [10:0] r;
+    r = {1'b0, n[9:0]};
+    case (n[11:10])
+      2'd0: return '{negative: 1'b0, index: r};
+      2'd1: return '{negative: 1'b1, index: 11'd1024 - r};
+      2'd2: return '{negative: 1'b1, index: r};
+      default: return '{negative: 1'b0, index: 11'd1024 - r};
+    endcase
+  endfunction
+
+  function automatic table_ref_t sin_ref(logic [ANGLE_W-1:0] n);
+    return cos_ref(n - ANGLE_W'(1024));
+  endfunction
+
+  function automatic logic signed [TW_W-1:0] quarter_cos(logic [10:0] index);
+    // index 1,024 is the only one with bit 10 set
+    return index[10] ? QUARTER_COS[1024] : QUARTER_COS[{1'b0, index[9:0]}];
+  endfunction
+
   function automatic logic [WORD_W-1:0] bitrev9(logic [WORD_W-1:0] value);
     logic [WORD_W-1:0] reversed;
     for (int bit_index = 0; bit_index < WORD_W; bit_index++) begin
