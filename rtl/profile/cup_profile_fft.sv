@@ -307,21 +307,54 @@ module cup_profile_fft
 
   // TWIDDLE PRODUCTS
   // The difference is split into a signed high part of 16 bits and an
-  // unsigned low part, so every product is at most 16 x 16.
-  logic signed [31:0] high_rc_r;
-  logic signed [31:0] high_is_r;
-  logic signed [31:0] high_rs_r;
-  logic signed [31:0] high_ic_r;
+  // unsigned low part, and the twiddle of a high part into a signed high
+  // byte and an unsigned low byte, so every product is at most 16 x 9.
+  logic signed [15:0] re_high;
+  logic signed [15:0] im_high;
+  logic signed [23:0] rc_high_r;  // high part times the twiddle's high byte
+  logic signed [23:0] is_high_r;
+  logic signed [23:0] rs_high_r;
+  logic signed [23:0] ic_high_r;
+  logic signed [24:0] rc_low_r;  // high part times the twiddle's low byte
+  logic signed [24:0] is_low_r;
+  logic signed [24:0] rs_low_r;
+  logic signed [24:0] ic_low_r;
   logic signed [20:0] low_rc_r;
   logic signed [20:0] low_is_r;
   logic signed [20:0] low_rs_r;
   logic signed [20:0] low_ic_r;
 
+  assign re_high = $signed(diff_r.re[DATA_W-1:LOW_W]);
+  assign im_high = $signed(diff_r.im[DATA_W-1:LOW_W]);
+
+  // Bytes of the twiddles, the high one signed and the low one unsigned
+  logic signed [8:0] cos_high;
+  logic signed [8:0] cos_low;
+  logic signed [8:0] sin_high;
+  logic signed [8:0] sin_low;
+  logic signed [8:0] minus_cos_high;
+  logic signed [8:0] minus_cos_low;
+  logic signed [8:0] minus_sin_high;
+  logic signed [8:0] minus_sin_low;
+
+  assign cos_high = 9'($signed(cos_r[TW_W-1:8]));
+  assign cos_low = $signed({1'b0, cos_r[7:0]});
+  assign sin_high = 9'($signed(sin_r[TW_W-1:8]));
+  assign sin_low = $signed({1'b0, sin_r[7:0]});
+  assign minus_cos_high = 9'($signed(minus_cos_r[TW_W-1:8]));
+  assign minus_cos_low = $signed({1'b0, minus_cos_r[7:0]});
+  assign minus_sin_high = 9'($signed(minus_sin_r[TW_W-1:8]));
+  assign minus_sin_low = $signed({1'b0, minus_sin_r[7:0]});
+
   always_ff @(posedge i_clk) begin
-    high_rc_r <= $signed(diff_r.re[DATA_W-1:LOW_W]) * cos_r;
-    high_is_r <= $signed(diff_r.im[DATA_W-1:LOW_W]) * minus_sin_r;
-    high_rs_r <= $signed(diff_r.re[DATA_W-1:LOW_W]) * sin_r;
-    high_ic_r <= $signed(diff_r.im[DATA_W-1:LOW_W]) * minus_cos_r;
+    rc_high_r <= re_high * cos_high;
+    is_high_r <= im_high * minus_sin_high;
+    rs_high_r <= re_high * sin_high;
+    ic_high_r <= im_high * minus_cos_high;
+    rc_low_r  <= re_high * cos_low;
+    is_low_r  <= im_high * minus_sin_low;
+    rs_low_r  <= re_high * sin_low;
+    ic_low_r  <= im_high * minus_cos_low;
     low_rc_r  <= $signed({1'b0, diff_r.re[LOW_W-1:0]}) * cos_r;
     low_is_r  <= $signed({1'b0, diff_r.im[LOW_W-1:0]}) * sin_r;
     low_rs_r  <= $signed({1'b0, diff_r.re[LOW_W-1:0]}) * sin_r;
@@ -335,10 +368,10 @@ module cup_profile_fft
   logic signed [22:0] part_low_im_r;
 
   always_ff @(posedge i_clk) begin
-    part_high_re_r <= 33'(high_rc_r) + 33'(high_is_r);
-    part_high_im_r <= 33'(high_rs_r) - 33'(high_ic_r);
-    part_low_re_r  <= 23'(low_rc_r) - 23'(low_is_r) + MUL_ROUND;
-    part_low_im_r  <= 23'(low_rs_r) + 23'(low_ic_r) + MUL_ROUND;
+    part_high_re_r <= (33'(rc_high_r) <<< 8) + 33'(rc_low_r) + (33'(is_high_r) <<< 8) + 33'(is_low_r);
+    part_high_im_r <= (33'(rs_high_r) <<< 8) + 33'(rs_low_r) - (33'(ic_high_r) <<< 8) - 33'(ic_low_r);
+    part_low_re_r <= 23'(low_rc_r) - 23'(low_is_r) + MUL_ROUND;
+    part_low_im_r <= 23'(low_rs_r) + 23'(low_ic_r) + MUL_ROUND;
   end
 
   // ROTATED DIFFERENCE, round((16 high + low) / 2^14)

@@ -20,7 +20,7 @@ module cup_profile_in
   localparam int unsigned A_W = 12;
   localparam int unsigned ZERO_FIRST = M_MAX / WORD_POINTS + 1;  // word 134
   localparam int unsigned ZERO_LAST = NEG_BASE / WORD_POINTS - 1;  // word 377
-  localparam int unsigned PIPE = 4;
+  localparam int unsigned PIPE = 5;
   localparam int unsigned INPUT_SHIFT = 12;  // Q1.15 and Q1.14 products down to eight times the estimate
   localparam logic signed [32:0] INPUT_ROUND = 33'sd1 <<< (INPUT_SHIFT - 1);
 
@@ -89,6 +89,8 @@ module cup_profile_in
   end
 
   // ENTRY PIPELINE
+  // The imaginary part is tapered a cycle after the real part, from its own
+  // copy of the taper, so each taper register feeds the products of one part.
   logic [PIPE-1:0] valid_r;
   cplx16_t h1_r;
   logic [ENTRY_W-1:0] entry1_r;
@@ -99,13 +101,17 @@ module cup_profile_in
   logic [LOG2-1:0] point2_r;
   logic [15:0] taper2_r;
   logic signed [24:0] low_re3_r;  // estimate times the low byte of the taper
-  logic signed [24:0] low_im3_r;
   logic signed [24:0] high_re3_r;  // and times its high byte
-  logic signed [24:0] high_im3_r;
+  logic [15:0] taper3_r;
+  logic signed [15:0] im3_r;
+  logic signed [24:0] low_im4_r;
+  logic signed [24:0] high_im4_r;
   logic [LOG2-1:0] point3_r;
   logic signed [32:0] product_re4_r;
-  logic signed [32:0] product_im4_r;
   logic [LOG2-1:0] point4_r;
+  logic signed [32:0] product_re5_r;
+  logic signed [32:0] product_im5_r;
+  logic [LOG2-1:0] point5_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_abort) begin
@@ -128,20 +134,24 @@ module cup_profile_in
     point2_r <= point1;
     taper2_r <= TAPER[taper_index];
     low_re3_r <= $signed(h2_r.i) * $signed({1'b0, taper2_r[7:0]});
-    low_im3_r <= $signed(h2_r.q) * $signed({1'b0, taper2_r[7:0]});
     high_re3_r <= $signed(h2_r.i) * $signed({1'b0, taper2_r[15:8]});
-    high_im3_r <= $signed(h2_r.q) * $signed({1'b0, taper2_r[15:8]});
+    taper3_r <= taper2_r;
+    im3_r <= h2_r.q;
     point3_r <= point2_r;
     product_re4_r <= (33'(high_re3_r) <<< 8) + 33'(low_re3_r) + INPUT_ROUND;
-    product_im4_r <= (33'(high_im3_r) <<< 8) + 33'(low_im3_r) + INPUT_ROUND;
+    low_im4_r <= im3_r * $signed({1'b0, taper3_r[7:0]});
+    high_im4_r <= im3_r * $signed({1'b0, taper3_r[15:8]});
     point4_r <= point3_r;
+    product_re5_r <= product_re4_r;
+    product_im5_r <= (33'(high_im4_r) <<< 8) + 33'(low_im4_r) + INPUT_ROUND;
+    point5_r <= point4_r;
   end
 
   // Tapered entry, 8 times the estimate
   pcplx_t tapered;
 
-  assign tapered.re = DATA_W'(product_re4_r >>> INPUT_SHIFT);
-  assign tapered.im = DATA_W'(product_im4_r >>> INPUT_SHIFT);
+  assign tapered.re = DATA_W'(product_re5_r >>> INPUT_SHIFT);
+  assign tapered.im = DATA_W'(product_im5_r >>> INPUT_SHIFT);
 
   // GROUPING
   // Points fill a word in fours. Word 0 holds the DC entry, which needs the
@@ -155,18 +165,18 @@ module cup_profile_in
   logic entry_word0;
   pword_t entry_word;
 
-  assign entry_closes = point4_r[1:0] == 2'd3 || point4_r == LOG2'(M_MAX);
-  assign entry_word0 = point4_r[LOG2-1:2] == '0;
-  assign entry_we = valid_r[3] && entry_closes && !entry_word0;
+  assign entry_closes = point5_r[1:0] == 2'd3 || point5_r == LOG2'(M_MAX);
+  assign entry_word0 = point5_r[LOG2-1:2] == '0;
+  assign entry_we = valid_r[4] && entry_closes && !entry_word0;
 
   always_comb begin
     entry_word = {tapered, held_r};
-    if (point4_r[1:0] != 2'd3) begin
+    if (point5_r[1:0] != 2'd3) begin
       entry_word = '0;
       for (int slot = 0; slot < WORD_POINTS - 1; slot++) begin
-        if (2'(slot) < point4_r[1:0]) begin
+        if (2'(slot) < point5_r[1:0]) begin
           entry_word[slot] = held_r[slot];
-        end else if (2'(slot) == point4_r[1:0]) begin
+        end else if (2'(slot) == point5_r[1:0]) begin
           entry_word[slot] = tapered;
         end
       end
@@ -177,11 +187,11 @@ module cup_profile_in
     if (i_start) begin
       held_r <= '0;
       word0_full_r <= 1'b0;
-    end else if (valid_r[3]) begin
+    end else if (valid_r[4]) begin
       if (entry_closes) begin
         held_r <= '0;
       end else begin
-        held_r[point4_r[1:0]] <= tapered;
+        held_r[point5_r[1:0]] <= tapered;
       end
       if (entry_word0 && entry_closes) begin
         word0_r <= entry_word[WORD_POINTS-1:1];
@@ -357,7 +367,7 @@ module cup_profile_in
     o_addr = zero_addr_r;
     o_wdata = '0;
     if (entry_we) begin
-      o_addr  = point4_r[LOG2-1:2];
+      o_addr  = point5_r[LOG2-1:2];
       o_wdata = entry_word;
     end else if (dc_write) begin
       o_addr  = '0;
