@@ -42,29 +42,61 @@ done
 # One build per file list, shared by its tests; the lock keeps parallel tests
 # from building the same model twice. Verilator writes C++ on one thread, and
 # the C++ is compiled by a make that takes its jobs from the calling make's
-# pool when there is one, so a build never adds threads of its own.
+# pool when there is one, so a build never adds threads of its own. Large
+# functions are split and the files grouped so that the compile of a chain
+# testbench spreads over the pool instead of one long compiler run.
 build_jobs=${COV_BUILD_JOBS:-2}
 case " ${MAKEFLAGS:-} " in
   *jobserver*) compile_jobs=() ;;
   *) compile_jobs=(-j "$build_jobs") ;;
 esac
+compile_flags="${MAKEFLAGS:-}"
+compile_flags="${compile_flags%% -- *}"
+
+# A test that waits for another test's build lends its job slot to the pool
+# meanwhile, and takes a slot back before it runs.
+jobserver=$(sed -n 's/.*--jobserver-auth=fifo:\([^ ]*\).*/\1/p' <<<"${MAKEFLAGS:-}")
+take_lock() {
+  if flock -n 9; then
+    return
+  fi
+  if [ -n "$jobserver" ] && [ -p "$jobserver" ]; then
+    exec 8<>"$jobserver"
+    printf + >&8
+    flock 9
+    read -r -N 1 -u 8 _
+    exec 8>&-
+  else
+    flock 9
+  fi
+}
+
 (
-  flock 9
+  take_lock
+  if [ -e "$obj_dir/failed" ]; then
+    echo "model $model did not build (log: $obj_dir/build.log)"
+    exit 1
+  fi
   if [ ! -x "$obj_dir/V$top" ]; then
-    {
+    if ! {
       verilator --cc --exe --main --timing --assert \
         --coverage-line --coverage-user \
         --timescale 1ns/1ps \
         --x-initial unique --x-assign unique \
         -Wno-fatal -Wno-lint -Wno-style \
-        -j 1 \
+        --verilate-jobs 1 --output-split 4000 --output-split-cfuncs 4000 --output-groups 24 \
         ${COV_VFLAGS:-} \
         dv/coverage/cup_coverage.vlt \
         -f "$file_list" "${cover_files[@]}" --top-module "$top" \
         -Mdir "$obj_dir" &&
-        MAKEFLAGS="${MAKEFLAGS%% -- *}" make -C "$obj_dir" "${compile_jobs[@]}" -f "V$top.mk" "V$top"
-    } >"$obj_dir/build.log" 2>&1 ||
-      { tail -40 "$obj_dir/build.log"; exit 1; }
+        MAKEFLAGS="$compile_flags" make -C "$obj_dir" "${compile_jobs[@]}" -f "V$top.mk" "V$top"
+    } >"$obj_dir/build.log" 2>&1; then
+      touch "$obj_dir/failed"
+      tail -40 "$obj_dir/build.log"
+      exit 1
+    fi
+    # Only the executable is read after the link
+    find "$obj_dir" -type f ! -name "V$top" ! -name build.log -delete
   fi
 ) 9>"$obj_dir.lock"
 

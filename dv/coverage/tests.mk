@@ -18,13 +18,14 @@ COV_UNIT_TESTS = $(filter-out model_% formal_% top_%,$(TESTS))
 COV_OWN_TESTS := coverage_fft_inverse_abort
 COV_TESTS = $(COV_UNIT_TESTS) $(COV_OWN_TESTS) $(COV_TOP_TESTS)
 
-# The first test of each testbench goes first, so that the models build side
-# by side and few tests wait on the lock of a model in its build
+# The first test of each testbench goes first, the whole-block testbenches
+# ahead of the units, so that the models build side by side and the largest
+# start earliest
 cov_group = $(firstword $(subst _, ,$(1)))
-COV_FIRST = $(foreach group,$(sort $(foreach test,$(COV_TESTS),$(call cov_group,$(test)))), \
-  $(firstword $(filter $(group)_%,$(COV_TESTS)))) \
-  $(foreach list,TOP_CHAIN_TESTS TOP_PPS_TESTS TOP_STEER_TESTS, \
-  $(firstword $(filter $($(list)),$(COV_TESTS))))
+COV_FIRST = $(foreach list,TOP_CHAIN_TESTS TOP_PPS_TESTS TOP_STEER_TESTS CTRL_TESTS, \
+  $(firstword $(filter $($(list)),$(COV_TESTS)))) \
+  $(foreach group,$(sort $(foreach test,$(COV_TESTS),$(call cov_group,$(test)))), \
+  $(firstword $(filter $(group)_%,$(COV_TESTS))))
 COV_ORDER = $(COV_FIRST) $(filter-out $(COV_FIRST),$(call by_time,$(COV_TESTS)))
 
 COV_SIM = dv/coverage/sim.sh $(COV_BUILD) $$@ $$(1) $$(2) $$(3) $$(4)
@@ -32,13 +33,29 @@ COV_SIM = dv/coverage/sim.sh $(COV_BUILD) $$@ $$(1) $$(2) $$(3) $$(4)
 # Every test starts from random register state
 COV_START = +verilator+rand+reset+2
 
-.PHONY: coverage coverage-report $(COV_OWN_TESTS)
+# Settings of a make that runs test targets in Verilator
+COV_ENV = COV_VFLAGS="+incdir+$(COV_RUN)/regs +incdir+$(COV_RUN)/ctrl"
+COV_ARGS = --no-print-directory BUILD=$(COV_RUN) COV_BUILD=$(COV_BUILD) 'sim_run=$(COV_SIM)' \
+  'sim_random_start=$(COV_START)'
 
-coverage:
+# Coverage tests under the names that make ci queues beside the other tests
+COV_JOBS = $(addprefix cov-,$(COV_TESTS))
+
+.PHONY: coverage coverage-prep coverage-summary coverage-report $(COV_OWN_TESTS)
+
+coverage: coverage-prep
+	@$(COV_ENV) $(MAKE) $(COV_ARGS) -k $(SUB_JOBS) $(COV_ORDER) || true
+	@$(MAKE) --no-print-directory coverage-summary
+
+coverage-prep:
 	@rm -rf $(COV_RUN) $(COV_BUILD)/dat $(COV_BUILD)/obj; mkdir -p $(COV_RUN)/test
-	@COV_VFLAGS="+incdir+$(COV_RUN)/regs +incdir+$(COV_RUN)/ctrl" $(MAKE) --no-print-directory -k $(SUB_JOBS) \
-	  BUILD=$(COV_RUN) COV_BUILD=$(COV_BUILD) 'sim_run=$(COV_SIM)' 'sim_random_start=$(COV_START)' \
-	  $(COV_ORDER) || true
+
+# One coverage test in a make of its own, which runs on the slot of its caller.
+# A pattern rule, because TESTS is complete only after every tests.mk is read.
+cov-%:
+	@$(COV_ENV) $(MAKE) $(COV_ARGS) $*
+
+coverage-summary:
 	@cat dv/xfail.txt dv/coverage/xfail.txt > $(COV_BUILD)/xfail.txt
 	@status=0; \
 	$(PYTHON) dv/common/summary.py $(COV_RUN)/test $(COV_BUILD)/xfail.txt $(COV_TESTS) || status=1; \

@@ -10,6 +10,8 @@ import sys
 import threading
 from concurrent.futures import ThreadPoolExecutor
 
+import equiv
+
 COPIED = ["rtl", "dv", "tools", "doc", "sw", "Makefile"]
 TIME_LIMIT_S = 1200
 
@@ -129,6 +131,24 @@ def run_test(copy, test):
     return "no result"
 
 
+def test_times(path):
+    times = {}
+    if path.exists():
+        for line in path.read_text().splitlines():
+            fields = line.split()
+            if len(fields) >= 2 and not line.startswith("#"):
+                times[fields[0]] = float(fields[1])
+    return times
+
+
+def save_log(source, work, name):
+    """Keep a test or proof log beside the verdicts once its copy is gone."""
+    if source.exists():
+        logs = work / "logs"
+        logs.mkdir(exist_ok=True)
+        shutil.copy(source, logs / name)
+
+
 def check(row, root, work):
     copy = work / "check" / row["id"]
     line = prepare(row, root, copy, ["rtl"])
@@ -147,17 +167,30 @@ def check(row, root, work):
     return where
 
 
-def verdict(row, root, work, baseline):
+def verdict(row, root, work, baseline, keep):
+    """Kill or survival of one row, with the survivor's proof, on a copy deleted afterwards."""
     if baseline[row["test"]] != "ok":
         return f"no verdict (test gives '{baseline[row['test']]}' without the mutant)"
     copy = work / row["id"]
     if prepare(row, root, copy, COPIED) is None:
         return "line gone"
     if not builds(copy):
-        return "does not build"
-    result = run_test(copy, row["test"])
-    return {"ok": "survived", "fail": "killed",
-            "time limit": "no verdict (time limit)"}.get(result, "no verdict (no result)")
+        result = "does not build"
+    else:
+        result = run_test(copy, row["test"])
+        save_log(copy / "build" / "test" / f"{row['test']}.log", work, f"{row['id']}.log")
+        result = {"ok": "survived", "fail": "killed",
+                  "time limit": "no verdict (time limit)"}.get(result, "no verdict (no result)")
+    if not keep:
+        shutil.rmtree(copy)
+
+    # A survivor with an equivalence proof counts only if the proof passes today
+    if result == "survived" and equiv.has_proof(row):
+        result = f"survived, {equiv.prove(row, root, work)}"
+        save_log(work / "equiv" / row["id"] / "eqy.log", work, f"{row['id']}.eqy.log")
+        if not keep:
+            shutil.rmtree(work / "equiv" / row["id"], ignore_errors=True)
+    return result
 
 
 def main():
@@ -171,6 +204,9 @@ def main():
     parser.add_argument("--rev", default="", help="take the tree of this commit, not the working tree")
     parser.add_argument("--check", action="store_true",
                         help="only apply and build each row, run no test")
+    parser.add_argument("--times", default="dv/common/test_times.txt")
+    parser.add_argument("--keep", action="store_true",
+                        help="keep each mutated copy, its build and its proof folder")
     args = parser.parse_args()
     root = pathlib.Path.cwd()
     work = root / args.work
@@ -196,19 +232,27 @@ def main():
     copy_tree(root, clean, COPIED)
     with ThreadPoolExecutor(args.jobs) as pool:
         baseline = dict(zip(tests, pool.map(lambda t: SLOTS.run(run_test, clean, t), tests)))
+    for test in tests:
+        save_log(clean / "build" / "test" / f"{test}.log", work, f"clean-{test}.log")
+    if not args.keep:
+        shutil.rmtree(clean)
 
+    # Rows with a proof start first, then rows by the CPU time of their test
+    times = test_times(pathlib.Path(args.times))
+    order = sorted(range(len(rows)),
+                   key=lambda n: (not equiv.has_proof(rows[n]), -times.get(rows[n]["test"], 0.0)))
     with ThreadPoolExecutor(args.jobs) as pool:
-        verdicts = list(pool.map(lambda r: SLOTS.run(verdict, r, root, work, baseline), rows))
+        results = pool.map(lambda n: SLOTS.run(verdict, rows[n], root, work, baseline, args.keep), order)
+        verdicts = [None] * len(rows)
+        for n, result in zip(order, results):
+            verdicts[n] = result
+    if args.rev and not args.keep:
+        shutil.rmtree(root)
     waived = {}
     for line in pathlib.Path(args.waived).read_text().splitlines():
         if line.strip() and not line.startswith("#"):
             name, _, reason = line.partition(" ")
             waived[name] = reason.strip()
-    # A survivor with an equivalence proof counts only if the proof passes today
-    import equiv
-    for index, (row, result) in enumerate(zip(rows, verdicts)):
-        if result == "survived" and equiv.has_proof(row):
-            verdicts[index] = f"survived, {equiv.prove(row, root, work)}"
     good = 0
     for row, result in zip(rows, verdicts):
         good += result == "survived, proved equivalent"
