@@ -8,6 +8,10 @@ import numpy as np
 N = 4096
 CP = 512
 SYM = 4608
+IDLE_FLUSH = 4608  # idle cycles after a forward block's run before a flush
+FLUSH_LEAD = 2  # cycles the sweep starts ahead of the nominal flush start
+FLUSH_SWEEP = 10
+FLUSH_DRAIN = 9000
 
 
 def exponent_rule(block):
@@ -139,6 +143,14 @@ def impulse(rng, value):
     return x
 
 
+def window(stim, body, frame, symbol):
+    """The window samples of a symbol alone, without the samples around it."""
+    start = len(stim.rows)
+    stim.symbol(body, frame=frame, symbol=symbol)
+    first = start + CP - stim.backoff[frame & 1]
+    stim.rows = stim.rows[:start] + stim.rows[first:first + N]
+
+
 def build(case, rng):
     stim = Stimulus(rng)
     if case == "random":
@@ -198,6 +210,26 @@ def build(case, rng):
             re = np.where(swap, small, big) * rng.choice([-1, 1], N)
             im = np.where(swap, big, small) * rng.choice([-1, 1], N)
             stim.symbol(re + 1j * im, frame=13, symbol=s + 1, sqnr=False)
+    elif case == "flush_edge":
+        # A block that starts as a flush begins completes after the flush, so
+        # nothing waits and the inverse block right behind it is taken. The
+        # start sweeps the flush decision a few cycles either way, after an
+        # inverse block (its run ends one block after it) and after a forward
+        # block (4,608 idle cycles after its run).
+        stim.symbol(ofdm(rng), frame=6, symbol=0)
+        for offset in range(FLUSH_SWEEP):
+            stim.inverse(ofdm(rng))
+            stim.idle(N - FLUSH_LEAD + offset)
+            stim.inverse(ofdm(rng))
+            stim.inverse(ofdm(rng))
+            stim.idle(FLUSH_DRAIN)
+        for offset in range(FLUSH_SWEEP):
+            stim.symbol(ofdm(rng), frame=6, symbol=2 * offset + 1)
+            stim.idle(CP - stim.backoff[0] + 2 * N + IDLE_FLUSH - SYM - FLUSH_LEAD + offset)
+            window(stim, ofdm(rng), frame=6, symbol=2 * offset + 2)
+            stim.inverse(ofdm(rng))
+            stim.inverse(ofdm(rng))
+            stim.idle(FLUSH_DRAIN)
     elif case == "reset":
         stim.symbol(ofdm(rng), frame=11, symbol=1, optional=True)
         stim.symbol(ofdm(rng), frame=11, symbol=2, optional=True)

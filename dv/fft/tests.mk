@@ -1,4 +1,4 @@
-FFT_CASES := random ofdm tones inverse abort reset exponent_edge
+FFT_CASES := random ofdm tones inverse abort reset exponent_edge flush_edge
 FFT_TESTS := $(addprefix fft_,$(FFT_CASES))
 TESTS += $(FFT_TESTS)
 
@@ -6,7 +6,7 @@ TESTS += $(FFT_TESTS)
 
 # $(1) case, $(2) seed
 define fft_case
-	$(call run_test,fft_$(1),$(PYTHON) dv/fft/gen.py --case $(1) --seed $(2) --out $(BUILD)/fft/$(1) && $(call sim_run,dv/fft/tb_fft.f,tb_fft,$(2),+dir=$(BUILD)/fft/$(1) $(call sim_random_start,$(2),cup_fft)) && $(PYTHON) dv/fft/check.py $(BUILD)/fft/$(1))
+	$(call run_test,fft_$(1),$(PYTHON) dv/fft/gen.py --case $(1) --seed $(2) --out $(BUILD)/fft/fft_$(1) && $(call sim_run,dv/fft/tb_fft.f,tb_fft,$(2),+dir=$(BUILD)/fft/fft_$(1) $(call sim_random_start,$(2),cup_fft)) && $(PYTHON) dv/fft/check.py $(BUILD)/fft/fft_$(1))
 endef
 
 fft_random:
@@ -29,6 +29,9 @@ fft_reset:
 
 fft_exponent_edge:
 	$(call fft_case,exponent_edge,19)
+
+fft_flush_edge:
+	$(call fft_case,flush_edge,23)
 
 test-fft:
 	@mkdir -p $(BUILD)/test
