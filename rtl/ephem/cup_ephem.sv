@@ -109,7 +109,8 @@ module cup_ephem
     PREP_T_HIGH = 3'd2,
     PREP_D_LOW  = 3'd3,
     PREP_D_HIGH = 3'd4,
-    PREP_WAIT   = 3'd5
+    PREP_WAIT   = 3'd5,
+    PREP_SELECT = 3'd6
   } prep_e;
 
   prep_e               prep_r;
@@ -124,6 +125,8 @@ module cup_ephem
   logic                prep_active_valid_r;
   tstamp_t             pend_diff;
   tstamp_t             act_diff;
+  tstamp_t             pend_diff_r;
+  tstamp_t             act_diff_r;
   logic                use_pending;
   tstamp_t             use_diff;
   logic                eval_start;
@@ -140,11 +143,11 @@ module cup_ephem
 
   assign pend_diff = sub_high(t_next_r[T_W-1:HALF_W], pending_r.start[T_W-1:HALF_W], pend_low_r);
   assign act_diff = sub_high(t_next_r[T_W-1:HALF_W], active_r.start[T_W-1:HALF_W], act_low_r);
-  assign use_pending = prep_pending_armed_r && !pend_diff[T_W-1];
-  assign use_diff = use_pending ? pend_diff : act_diff;
+  assign use_pending = prep_pending_armed_r && !pend_diff_r[T_W-1];
+  assign use_diff = use_pending ? pend_diff_r : act_diff_r;
   assign banks_same = (prep_active_id_r == active_id_r) && (prep_pending_id_r == pending_id_r) &&
       (prep_pending_armed_r == pending_armed_r) && (prep_active_valid_r == active_valid_r);
-  assign eval_start = (prep_r == PREP_D_HIGH) && banks_same && (use_pending || prep_active_valid_r);
+  assign eval_start = (prep_r == PREP_SELECT) && banks_same && (use_pending || prep_active_valid_r);
 
   always_comb begin
     if (use_diff[T_W-1]) begin
@@ -338,6 +341,8 @@ module cup_ephem
       t_next_r             <= '0;
       pend_low_r           <= '0;
       act_low_r            <= '0;
+      pend_diff_r          <= '0;
+      act_diff_r           <= '0;
       prep_active_id_r     <= '0;
       prep_pending_id_r    <= '0;
       prep_pending_armed_r <= 1'b0;
@@ -377,6 +382,11 @@ module cup_ephem
           prep_active_valid_r  <= active_valid_r;
         end
         PREP_D_HIGH: begin
+          prep_r      <= PREP_SELECT;
+          pend_diff_r <= pend_diff;
+          act_diff_r  <= act_diff;
+        end
+        PREP_SELECT: begin
           prep_r      <= eval_start ? PREP_WAIT : PREP_IDLE;
           eval_id_r   <= use_pending ? prep_pending_id_r : prep_active_id_r;
           eval_flat_r <= use_diff[T_W-1];
