@@ -179,7 +179,7 @@ module cup_profile_fft
   logic first_data_r;
   logic second_data_r;
   pword_t first_r;
-  pword_t upper_r;
+  pword_t upper_r;  // rotated a point each fed butterfly, so point 0 is fed
   pword_t lower_r;
   logic [WORD_W-1:0] pair_word_r[2];
   logic [WORD_W-1:0] feed_word_r;
@@ -208,6 +208,9 @@ module cup_profile_fft
       upper_r <= first_r;
       lower_r <= bank_rdata;
       feed_word_r <= pair_word_r[1];
+    end else if (feed_r != '0) begin
+      upper_r <= {upper_r[0], upper_r[WORD_POINTS-1:1]};
+      lower_r <= {lower_r[0], lower_r[WORD_POINTS-1:1]};
     end
   end
 
@@ -294,8 +297,8 @@ module cup_profile_fft
   end
 
   always_ff @(posedge i_clk) begin
-    sum_r[0] <= half_sum(upper_r[feed_index], lower_r[feed_index]);
-    diff_r <= half_difference(upper_r[feed_index], lower_r[feed_index]);
+    sum_r[0] <= half_sum(upper_r[0], lower_r[0]);
+    diff_r <= half_difference(upper_r[0], lower_r[0]);
     cos_r <= cos_negative_r ? -cos_magnitude_r : cos_magnitude_r;
     sin_r <= sin_negative_r ? -sin_magnitude_r : sin_magnitude_r;
     minus_cos_r <= cos_negative_r ? cos_magnitude_r : -cos_magnitude_r;

@@ -230,8 +230,8 @@ module cup_profile_in
   logic signed [25:0] part_product_r;
   logic term_valid_r;
   logic term_last_r;
-  logic term_im_r;
-  logic signed [32:0] term_r;
+  logic signed [32:0] term_re_r;  // the partial product in its own part, zero in the other
+  logic signed [32:0] term_im_r;
   logic sum_last_r;
   logic signed [32:0] dc_sum_re_r;
   logic signed [32:0] dc_sum_im_r;
@@ -278,15 +278,14 @@ module cup_profile_in
     part_product_r <= sample_operand_r * ramp_operand_r;
     product_high_r <= operand_high_r;
     product_im_r <= operand_im_r;
-    term_r <= part_term;
-    term_im_r <= product_im_r;
+    term_re_r <= product_im_r ? '0 : part_term;
+    term_im_r <= product_im_r ? part_term : '0;
     if (sums_valid_r) begin
       dc_sum_re_r <= INPUT_ROUND;
       dc_sum_im_r <= INPUT_ROUND;
-    end else if (term_valid_r && term_im_r) begin
-      dc_sum_im_r <= dc_sum_im_r + term_r;
     end else if (term_valid_r) begin
-      dc_sum_re_r <= dc_sum_re_r + term_r;
+      dc_sum_re_r <= dc_sum_re_r + term_re_r;
+      dc_sum_im_r <= dc_sum_im_r + term_im_r;
     end
     if (sum_last_r) begin
       dc_r.re <= DATA_W'(dc_sum_re_r >>> INPUT_SHIFT);
