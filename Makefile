@@ -31,14 +31,16 @@ KEEP_RECORDS ?=
 drop_records = $(if $(KEEP_RECORDS),,find $(BUILD)/*/$(1) -maxdepth 1 -type f -name '*.txt' -size +1M -delete 2>/dev/null || true;)
 
 # $(1) test name, $(2) command; the log, an .ok or .fail marker and the wall,
-# user and system seconds of the run go to build/test
+# user and system seconds of the run go to build/test. TEST_PREFIX marks the
+# name in the PASS and FAIL lines.
+TEST_PREFIX ?=
 define run_test
 	@mkdir -p $(BUILD)/test/$(1); rm -f $(BUILD)/test/$(1).ok $(BUILD)/test/$(1).fail
 	@TIMEFORMAT='%R %U %S'; \
 	if { time { ( cd $(CURDIR) && $(2) ) > $(BUILD)/test/$(1).log 2>&1; }; } 2> $(BUILD)/test/$(1).time; then \
-	  touch $(BUILD)/test/$(1).ok; echo "PASS $(1)"; $(call drop_records,$(1)) \
+	  touch $(BUILD)/test/$(1).ok; echo "PASS $(TEST_PREFIX)$(1)"; $(call drop_records,$(1)) \
 	else \
-	  touch $(BUILD)/test/$(1).fail; echo "FAIL $(1) (log: $(BUILD)/test/$(1).log)"; \
+	  touch $(BUILD)/test/$(1).fail; echo "FAIL $(TEST_PREFIX)$(1) (log: $(BUILD)/test/$(1).log)"; \
 	fi
 endef
 

@@ -36,7 +36,7 @@ COV_START = +verilator+rand+reset+2
 # Settings of a make that runs test targets in Verilator
 COV_ENV = COV_VFLAGS="+incdir+$(COV_RUN)/regs +incdir+$(COV_RUN)/ctrl"
 COV_ARGS = --no-print-directory BUILD=$(COV_RUN) COV_BUILD=$(COV_BUILD) 'sim_run=$(COV_SIM)' \
-  'sim_random_start=$(COV_START)'
+  'sim_random_start=$(COV_START)' TEST_PREFIX=cov-
 
 # Coverage tests under the names that make ci queues beside the other tests
 COV_JOBS = $(addprefix cov-,$(COV_TESTS))
