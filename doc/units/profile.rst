@@ -131,8 +131,7 @@ same layout, and the evaluation reads tap ``l`` from word
 The DC entry is ``(H(-3) exp(-j theta3) + H(3) exp(j theta3)) / 2`` with
 ``theta3 = 2 pi 3 B / 4096``, its cos and sin from the FFT's quarter-wave
 table at index ``3B``. Its four products go through one 17 x 9 multiplier as
-eight partial products, one byte of the ramp step each, in 13 cycles. The
-entry shares word 0 with the entries of ``m = 1, 2, 3`` and needs the first
+eight partial products, one byte of the ramp step each. The entry shares word 0 with the entries of ``m = 1, 2, 3`` and needs the first
 of them, so word 0 is written after the entry of ``m = 3``, in the first
 free cycle of the write port.
 
@@ -245,7 +244,7 @@ Measured in ``profile_dc``, ``profile_corr`` and ``profile_line``:
 ==============================================  ===========
 step                                            cycles
 ==============================================  ===========
-load, first bin to last word                    3,204
+load, first bin to last word                    3,205
 transform, 9 pair stages and the last pass      10,363
 power pass and accumulation                     1,034
 evaluation, close to ``o_result``, one group    6,049
@@ -261,26 +260,32 @@ power pass.
 Timing
 ------
 
-Every stage holds at most a 16 x 8 product or one add of 33 bits, with
-these exceptions: the taper's and the multiplier's partial products are
-summed with their rounding constant in a three-input add, the loop-term
-sums pass a 32-way table select and a barrel shift ahead of a 16-bit
-register, and the shift amounts of the centroid and the weights come from
-40- and 54-bit priority encoders.
+Every stage holds at most a 17 x 9 product, the square of a 16-bit tap or
+one add of 33 bits, with these exceptions: the butterfly adds four partial
+products of the rotated difference in one stage, the taper's and the
+multiplier's partial products are summed with their rounding constant in a
+three-input add, the loop-term sums pass a 32-way table select and a barrel
+shift ahead of a 16-bit register, and the shift amounts of the centroid and
+the weights come from 40- and 54-bit priority encoders.
+
+Products are split by a byte of their narrower operand. The imaginary part
+of an entry is tapered a cycle after the real part from its own copy of the
+taper, and the butterfly's imaginary products take negated copies of the
+twiddles, so fewer products hang on each register. Without these, 16 x 16
+products and registers that fed four products missed the clock by up to
+120 ps in the ideal-clock report. The twiddles and the DC ramp step are
+looked up in three stages: table entry, table, sign.
 
 Synthesized alone at the ASAP7 slow corner with the unit constraints
-(``syn/cup_unit.sdc``) and the build's default setup uncertainty, the unit
-has 57,940 cells, 13,486 of them registers, and an area of 18,780 um^2
-beside its macros. The ideal-clock report before repair has no negative
-endpoint (worst +147.6 ps). With the build's uncertainty at the
-constraints' own 50 ps, the report names 16-bit partial products of the
-taper and of the transform's butterfly at -15 to -119 ps, and the endpoints
-change from one build to the next. Those paths start at registers with a
-fanout of about 32 and end in ripple adders that area recovery left behind.
-We ran ``make synth`` with ``SYN_TOP=cup_profile``,
-``SYN_SDC=syn/cup_unit.sdc`` and a file list of the shared package, the RAM
-wrapper, the divider, the FFT's twiddle package and
-``rtl/profile/cup_profile.f``.
+(``syn/cup_unit.sdc``) and the setup uncertainty of the constraints
+(50 ps), the unit has 59,405 cells, 13,880 of them registers, and an area
+of 19,011 um^2 beside its macros. The ideal-clock report before repair has
+no negative endpoint (worst +131.6 ps), and the layout estimate meets the
+clock with 10 ps to spare. We ran ``make synth`` with ``SYN_TOP=cup_profile``,
+``SYN_SDC=syn/cup_unit.sdc``, ``SYN_BUILD_UNCERTAINTY=50`` and a file list of
+the shared package, the RAM wrapper, the divider, the FFT's twiddle package
+and ``rtl/profile/cup_profile.f``. The elaboration check on the same list
+finds no latch, loop, or undriven or multiply driven net.
 
 RAM
 ---
@@ -379,5 +384,6 @@ and the model differ by one. In the seventh frame of ``profile_frac`` one tap
 lies within the rounding of the threshold, and the RTL keeps it where the
 model does not, which the threshold band of the check allows.
 
-``make test-profile`` runs the fifteen tests in about three minutes with
-three jobs.
+``make test-profile`` runs the fifteen tests in about 35 seconds. The
+mutant rows of the unit (M45 to M48 and M51 to M54) are killed by their
+tests, except M46, which is proved equivalent (``make mutants``).
