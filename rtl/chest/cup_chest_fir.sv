@@ -122,12 +122,12 @@ module cup_chest_fir
 
   typedef logic signed [PART_W-1:0] part_t;
 
-  function automatic part_t part_low(logic [15:0] sample, logic [15:0] coef);
-    return part_t'($signed(sample)) * part_t'($signed({1'b0, coef[HALF_W-1:0]}));
+  function automatic part_t part_low(logic [15:0] sample, logic [HALF_W-1:0] coef_low);
+    return part_t'($signed(sample)) * part_t'($signed({1'b0, coef_low}));
   endfunction
 
-  function automatic part_t part_high(logic [15:0] sample, logic [15:0] coef);
-    return part_t'($signed(sample)) * part_t'($signed(coef[15:HALF_W]));
+  function automatic part_t part_high(logic [15:0] sample, logic signed [HALF_W-1:0] coef_high);
+    return part_t'($signed(sample)) * part_t'(coef_high);
   endfunction
 
   part_t rr_part_low_r [WIENER_TAPS];
@@ -141,14 +141,14 @@ module cup_chest_fir
 
   always_ff @(posedge i_clk) begin
     for (int tap = 0; tap < WIENER_TAPS; tap++) begin
-      rr_part_low_r[tap]  <= part_low(taps_r[tap][15:0], coef_row[tap][15:0]);
-      rr_part_high_r[tap] <= part_high(taps_r[tap][15:0], coef_row[tap][15:0]);
-      ii_part_low_r[tap]  <= part_low(taps_r[tap][31:16], coef_row[tap][31:16]);
-      ii_part_high_r[tap] <= part_high(taps_r[tap][31:16], coef_row[tap][31:16]);
-      ri_part_low_r[tap]  <= part_low(taps_r[tap][15:0], coef_row[tap][31:16]);
-      ri_part_high_r[tap] <= part_high(taps_r[tap][15:0], coef_row[tap][31:16]);
-      ir_part_low_r[tap]  <= part_low(taps_r[tap][31:16], coef_row[tap][15:0]);
-      ir_part_high_r[tap] <= part_high(taps_r[tap][31:16], coef_row[tap][15:0]);
+      rr_part_low_r[tap]  <= part_low(taps_r[tap][15:0], coef_row[tap][7:0]);
+      rr_part_high_r[tap] <= part_high(taps_r[tap][15:0], coef_row[tap][15:8]);
+      ii_part_low_r[tap]  <= part_low(taps_r[tap][31:16], coef_row[tap][23:16]);
+      ii_part_high_r[tap] <= part_high(taps_r[tap][31:16], coef_row[tap][31:24]);
+      ri_part_low_r[tap]  <= part_low(taps_r[tap][15:0], coef_row[tap][23:16]);
+      ri_part_high_r[tap] <= part_high(taps_r[tap][15:0], coef_row[tap][31:24]);
+      ir_part_low_r[tap]  <= part_low(taps_r[tap][31:16], coef_row[tap][7:0]);
+      ir_part_high_r[tap] <= part_high(taps_r[tap][31:16], coef_row[tap][15:8]);
     end
   end
 
@@ -311,14 +311,14 @@ module cup_chest_fir
   always_ff @(posedge i_clk) begin
     h_re_r <= shift_sat16(sum_high_re_r, sum_low_re_r);
     h_im_r <= shift_sat16(sum_high_im_r, sum_low_im_r);
-    rc_part_low_r <= part_low(h_re_r, cos_r);
-    rc_part_high_r <= part_high(h_re_r, cos_r);
-    is_part_low_r <= part_low(h_im_r, sin_r);
-    is_part_high_r <= part_high(h_im_r, sin_r);
-    rs_part_low_r <= part_low(h_re_r, sin_late_r);
-    rs_part_high_r <= part_high(h_re_r, sin_late_r);
-    ic_part_low_r <= part_low(h_im_r, cos_late_r);
-    ic_part_high_r <= part_high(h_im_r, cos_late_r);
+    rc_part_low_r <= part_low(h_re_r, cos_r[HALF_W-1:0]);
+    rc_part_high_r <= part_high(h_re_r, cos_r[TRIG_W-1:HALF_W]);
+    is_part_low_r <= part_low(h_im_r, sin_r[HALF_W-1:0]);
+    is_part_high_r <= part_high(h_im_r, sin_r[TRIG_W-1:HALF_W]);
+    rs_part_low_r <= part_low(h_re_r, sin_late_r[HALF_W-1:0]);
+    rs_part_high_r <= part_high(h_re_r, sin_late_r[TRIG_W-1:HALF_W]);
+    ic_part_low_r <= part_low(h_im_r, cos_late_r[HALF_W-1:0]);
+    ic_part_high_r <= part_high(h_im_r, cos_late_r[TRIG_W-1:HALF_W]);
     g_rc_r <= join_parts(rc_part_low_r, rc_part_high_r, 1'b0);
     g_is_r <= join_parts(is_part_low_r, is_part_high_r, 1'b0);
     g_rs_r <= join_parts(rs_part_low_r, rs_part_high_r, 1'b0);

@@ -138,13 +138,13 @@ module cup_fft_twiddle #(
   typedef logic signed [QUARTER_W-1:0] quarter_t;
 
   function automatic quarter_t part_low(logic signed [TW_W-1:0] high,
-                                        logic signed [TW_W-1:0] factor);
-    return quarter_t'(high) * quarter_t'($signed({1'b0, factor[HALF_W-1:0]}));
+                                        logic [HALF_W-1:0] factor_low);
+    return quarter_t'(high) * quarter_t'($signed({1'b0, factor_low}));
   endfunction
 
   function automatic quarter_t part_high(logic signed [TW_W-1:0] high,
-                                         logic signed [TW_W-1:0] factor);
-    return quarter_t'(high) * quarter_t'($signed(factor[TW_W-1:HALF_W]));
+                                         logic signed [HALF_W-1:0] factor_high);
+    return quarter_t'(high) * quarter_t'(factor_high);
   endfunction
 
   function automatic logic signed [LOW_W-1:0] low_part(logic [SPLIT_W-1:0] low,
@@ -157,7 +157,7 @@ module cup_fft_twiddle #(
   logic signed [LOW_W-1:0] low_r[4];
   logic signed [TW_W-1:0] data_high[4];
   logic [SPLIT_W-1:0] data_low[4];
-  logic signed [TW_W-1:0] factor[4];
+  logic signed [TW_W-1:0] twiddle[4];
 
   assign data_high[0] = data_r[2].re[DATA_W-1-:TW_W];
   assign data_high[1] = data_r[2].im[DATA_W-1-:TW_W];
@@ -167,16 +167,16 @@ module cup_fft_twiddle #(
   assign data_low[1]  = data_r[2].im[SPLIT_W-1:0];
   assign data_low[2]  = data_r[2].im[SPLIT_W-1:0];
   assign data_low[3]  = data_r[2].re[SPLIT_W-1:0];
-  assign factor[0]    = cosine_r;
-  assign factor[1]    = sine_r;
-  assign factor[2]    = cosine_r;
-  assign factor[3]    = minus_sine_r;
+  assign twiddle[0]   = cosine_r;
+  assign twiddle[1]   = sine_r;
+  assign twiddle[2]   = cosine_r;
+  assign twiddle[3]   = minus_sine_r;
 
   always_ff @(posedge i_clk) begin
     for (int i = 0; i < 4; i++) begin
-      high_low_r[i]  <= part_low(data_high[i], factor[i]);
-      high_high_r[i] <= part_high(data_high[i], factor[i]);
-      low_r[i]       <= low_part(data_low[i], factor[i]);
+      high_low_r[i]  <= part_low(data_high[i], twiddle[i][HALF_W-1:0]);
+      high_high_r[i] <= part_high(data_high[i], twiddle[i][TW_W-1:HALF_W]);
+      low_r[i]       <= low_part(data_low[i], twiddle[i]);
     end
   end
 
