@@ -172,7 +172,7 @@ module cup_chest_pass
   logic pilot0;
   logic [LS_STAGE:1] entry_r;
   logic [LS_STAGE:1] pilot_r;
-  logic [2:1] neg_r;
+  logic neg_r;  // pilot below DC, stage 1
   logic [COMB_W-1:0] entry_c_r[LS_STAGE+1];
   cplx16_t y2_r;
   logic [31:0] old_r[2:LS_STAGE];
@@ -191,7 +191,7 @@ module cup_chest_pass
   end
 
   always_ff @(posedge i_clk) begin
-    neg_r <= {neg_r[1], (c_r < COMB_W'(COMB_ENTRIES)) && PILOT_NEG[c_r]};
+    neg_r <= (c_r < COMB_W'(COMB_ENTRIES)) && PILOT_NEG[c_r];
     entry_c_r[1] <= c_r;
     for (int stage = 2; stage <= LS_STAGE; stage++) begin
       entry_c_r[stage] <= entry_c_r[stage-1];
@@ -207,9 +207,7 @@ module cup_chest_pass
   // L = Y / X * exp(-j phi) with 1 / X = +-3/4
   // The sign of a pilot below DC goes into the factors, so the products need no
   // negation after their sum. The factors stay within +-12,288.
-  logic signed [TRIG_W-1:0] ls_minus_cos_r;
-  logic signed [TRIG_W-1:0] ls_minus_sin_r;
-  logic signed [TRIG_W-1:0] ls_cos;
+  logic signed [TRIG_W-1:0] ls_cos;  // factors of the pilot at stage 2
   logic signed [TRIG_W-1:0] ls_sin;
   logic signed [31:0] ls_rc_r;
   logic signed [31:0] ls_is_r;
@@ -220,13 +218,11 @@ module cup_chest_pass
   cplx16_t ls_r;
   logic [4:0] ls_shift_r;  // rounding shift of the symbol, steady through a pass
 
+  // The factors are chosen a stage ahead, so the products read registers.
   always_ff @(posedge i_clk) begin
-    ls_minus_cos_r <= -ls_cos_r;
-    ls_minus_sin_r <= -ls_sin_r;
+    ls_cos <= neg_r ? -ls_cos_r : ls_cos_r;
+    ls_sin <= neg_r ? -ls_sin_r : ls_sin_r;
   end
-
-  assign ls_cos = neg_r[2] ? ls_minus_cos_r : ls_cos_r;
-  assign ls_sin = neg_r[2] ? ls_minus_sin_r : ls_sin_r;
 
   always_ff @(posedge i_clk) begin
     ls_rc_r <= y2_r.i * ls_cos;
