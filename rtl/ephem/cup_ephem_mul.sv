@@ -42,35 +42,44 @@ module cup_ephem_mul (
   end
 
   // COLUMN SUMS
-  // first stage adds two products of a column, the second adds the third
-  logic signed [SUM_W-1:0] pair_r[COLUMNS];
-  logic signed [SUM_W-1:0] third_r[COLUMNS];
-  logic signed [SUM_W-1:0] column_r[COLUMNS];
+  // The up to three products of a column are summed in two lanes of 18 bits.
+  // The first stage adds the low lanes, and the second adds the high lanes
+  // with the low lanes' carry.
+  localparam int unsigned TERMS = 3;
+  localparam int unsigned LANE_W = SUM_W / 2;
 
-  logic signed [SUM_W-1:0] pair[COLUMNS];
-  logic signed [SUM_W-1:0] third[COLUMNS];
+  logic [SUM_W-1:0] term[COLUMNS][TERMS];
+  logic [LANE_W+1:0] lane_low_r[COLUMNS];
+  logic signed [LANE_W-1:0] lane_high_r[COLUMNS][TERMS];
+  logic signed [SUM_W-1:0] column_r[COLUMNS];
 
   always_comb begin
     for (int k = 0; k < COLUMNS; k++) begin
-      pair[k]  = '0;
-      third[k] = '0;
-      for (int i = 0; i < A_DIGITS; i++) begin
-        for (int j = 0; j < B_DIGITS; j++) begin
-          if ((i + j == k) && (j < 2)) pair[k] = pair[k] + product_r[i][j];
-          if ((i + j == k) && (j == 2)) third[k] = product_r[i][j];
+      for (int j = 0; j < TERMS; j++) begin
+        term[k][j] = '0;
+        for (int i = 0; i < A_DIGITS; i++) begin
+          if (i + j == k) term[k][j] = product_r[i][j];
         end
       end
     end
   end
 
   always_ff @(posedge i_clk) begin
-    pair_r  <= pair;
-    third_r <= third;
+    for (int k = 0; k < COLUMNS; k++) begin
+      lane_low_r[k] <= (LANE_W + 2)'(term[k][0][LANE_W-1:0]) + (LANE_W + 2)'(term[k][1][LANE_W-1:0]) +
+          (LANE_W + 2)'(term[k][2][LANE_W-1:0]);
+      for (int j = 0; j < TERMS; j++) begin
+        lane_high_r[k][j] <= term[k][j][SUM_W-1:LANE_W];
+      end
+    end
   end
 
   always_ff @(posedge i_clk) begin
     for (int k = 0; k < COLUMNS; k++) begin
-      column_r[k] <= pair_r[k] + third_r[k];
+      column_r[k] <= {
+        lane_high_r[k][0] + lane_high_r[k][1] + lane_high_r[k][2] + LANE_W'(lane_low_r[k][LANE_W+1:LANE_W]),
+        lane_low_r[k][LANE_W-1:0]
+      };
     end
   end
 
