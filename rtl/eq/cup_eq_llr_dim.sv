@@ -80,8 +80,8 @@ module cup_eq_llr_dim
   logic signed [BETA_W-1:0] beta[DIM_BITS];
   logic signed [ALPHA_W-1:0] alpha_r10[DIM_BITS];
   logic signed [BETA_W-1:0] beta_r10[DIM_BITS];
-  logic signed [UF_W-1:0] uf_r10;
-  logic [WP_W-1:0] wp_r10;
+  logic signed [UF_W-1:0] uf_r10[DIM_BITS];
+  logic [WP_W-1:0] wp_r10[DIM_BITS];
 
   for (genvar b = 0; b < DIM_BITS; b++) begin : g_table
     cup_eq_llr_table u_table (
@@ -93,11 +93,16 @@ module cup_eq_llr_dim
     );
   end
 
+  // Each bit takes its own copy of uf and W, zero where the modulation does
+  // not use the bit and its line is zero anyway. The copies differ, so
+  // synthesis keeps them apart and each loads the multipliers of one bit.
   always_ff @(posedge i_clk) begin
     alpha_r10 <= alpha;
     beta_r10  <= beta;
-    uf_r10    <= uf_r9;
-    wp_r10    <= wp_r9;
+    for (int b = 0; b < DIM_BITS; b++) begin
+      uf_r10[b] <= int'(modulation_r9) >= b ? uf_r9 : '0;
+      wp_r10[b] <= int'(modulation_r9) >= b ? wp_r9 : '0;
+    end
   end
 
   // LINE TERMS
@@ -106,8 +111,8 @@ module cup_eq_llr_dim
 
   always_ff @(posedge i_clk) begin
     for (int b = 0; b < DIM_BITS; b++) begin
-      slope_r11[b]  <= LINE_W'(alpha_r10[b]) * LINE_W'(uf_r10);
-      offset_r11[b] <= LINE_W'(beta_r10[b]) * LINE_W'($signed({1'b0, wp_r10}));
+      slope_r11[b]  <= LINE_W'(alpha_r10[b]) * LINE_W'(uf_r10[b]);
+      offset_r11[b] <= LINE_W'(beta_r10[b]) * LINE_W'($signed({1'b0, wp_r10[b]}));
     end
   end
 
