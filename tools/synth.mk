@@ -15,25 +15,25 @@ SYN_TOP ?= $(TOP)
 SYN_F ?= $(RTL_F)
 SYN_SDC ?= syn/$(SYN_TOP).sdc
 
-# Setup uncertainty in ps that the build aims at. Synthesis gives every spare
-# picosecond back to area, and its ideal-clock report, with wires taken from
-# the area, runs up to about 250 ps behind its own layout estimate on long
-# carry chains. The reports time against the constraints as written.
-SYN_BUILD_UNCERTAINTY ?= 300
+# Setup uncertainty in ps that the build aims at, or "-" for the constraints'
+# own figure. The reports always time against the constraints as written.
+SYN_BUILD_UNCERTAINTY ?= -
 
 # Units of the per-unit split: the modules that the top level instantiates
 SYN_UNITS ?= $(sort $(shell grep -oE '^\s+cup_[a-z_]+\s+[u\#]' rtl/cup_rx_top.sv | awk '{print $$1}'))
 
 # $(1) run name, $(2) kept units or -
 synth_cmd = mkdir -p $(SYN_DIR) && $(SYN_EXE) tools/synth.tcl $(SYN_TOP) $(SYN_F) $(SYN_SDC) \
-  $(SYN_DIR)/$(1).v $(JOBS) $(2) $(SYN_BUILD_UNCERTAINTY) $(SLOW_LIBS) > $(SYN_DIR)/$(1).log 2>&1 || \
+  $(SYN_DIR)/$(1).v $(JOBS) $(2) $(SYN_BUILD_UNCERTAINTY) "$(SYN_UNITS)" $(SLOW_LIBS) \
+  > $(SYN_DIR)/$(1).log 2>&1 || \
   { tail -30 $(SYN_DIR)/$(1).log; exit 1; }
 
 # Flat build: layout estimate, ideal-clock endpoints before repair, worst paths
 synth:
 	@$(call synth_cmd,$(SYN_TOP),-)
 	@grep -E "FLOW-04[0-9]|^worst slack|^total negative slack" $(SYN_DIR)/$(SYN_TOP).log
-	@sed -n '/^=== IDEAL CLOCK ENDPOINTS/,/^=== IDEAL CLOCK WORST PATH/p' $(SYN_DIR)/$(SYN_TOP).log | head -60
+	@sed -n '/^=== IDEAL CLOCK ENDPOINTS/,/^=== IDEAL CLOCK WORST ENDPOINTS/p' $(SYN_DIR)/$(SYN_TOP).log | head -40
+	@sed -n '/^=== IDEAL CLOCK WORST ENDPOINT BY UNIT/,/^=== IDEAL CLOCK WORST PATH/p' $(SYN_DIR)/$(SYN_TOP).log
 	@grep -q '^=== IDEAL CLOCK WORST ENDPOINTS' $(SYN_DIR)/$(SYN_TOP).log || { echo "no ideal-clock report"; exit 1; }
 	@! sed -n '/^=== IDEAL CLOCK ENDPOINTS/,/^=== IDEAL CLOCK WORST ENDPOINTS/p' $(SYN_DIR)/$(SYN_TOP).log | \
 	  grep -q '^Endpoint' || { echo "negative slack at ideal clocks"; exit 1; }

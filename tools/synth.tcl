@@ -1,8 +1,9 @@
 # ARGUMENTS
 # UNITS names the modules kept whole for the per-unit split, or is "-"
 # BUILD_UNCERTAINTY is the setup uncertainty in ps that the build aims at, or "-"
-lassign $argv top file_list sdc netlist threads units build_uncertainty
-set libs [lrange $argv 7 end]
+# REPORT_UNITS names the modules whose worst endpoint the flat build reports
+lassign $argv top file_list sdc netlist threads units build_uncertainty report_units
+set libs [lrange $argv 8 end]
 
 # FILE LISTS
 proc read_list {path} {
@@ -53,9 +54,15 @@ if {$units ne "-"} {
   report_cell_usage
 } else {
   puts "=== IDEAL CLOCK ENDPOINTS"
-  report_checks -path_count 200 -slack_max 0 -format end
+  report_checks -path_count 5000 -slack_max 0 -format end
   puts "=== IDEAL CLOCK WORST ENDPOINTS"
   report_checks -path_count 20 -format end
+  puts "=== IDEAL CLOCK WORST ENDPOINT BY UNIT"
+  foreach unit $report_units {
+    set instance "u_[string range $unit 4 end]"
+    puts "Unit $instance"
+    report_checks -path_count 1 -format end -to "$instance.*"
+  }
   puts "=== IDEAL CLOCK WORST PATH"
   report_checks -path_count 3 -format full
   puts "=== ESTIMATE"
