@@ -8,8 +8,8 @@ PNR_DIR = $(BUILD)/pnr
 # Layout reads the RTL of this commit, never the working tree
 PNR_REV ?= HEAD
 
-# Units laid out by `make pnr`, smallest first; one layout runs at a time
-PNR_UNITS ?= ingest llr_out timebase loops switch derot ephem resamp eq acq profile regs fft chest
+# Units laid out by `make pnr`, longest first; `make -j2 pnr` runs two at a time
+PNR_UNITS ?= chest profile regs eq resamp acq ephem fft switch llr_out derot timebase loops ingest
 
 PNR_SS_LIBS = \
   $(ASAP7_LIB_DIR)/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
@@ -23,15 +23,21 @@ PNR_MACRO_LIBS = \
 
 .PHONY: pnr pnr-unit pnr-current
 
+# The commit is fixed once, so every unit of one call reads the same RTL
 pnr:
-	@$(foreach unit,$(PNR_UNITS),$(MAKE) --no-print-directory pnr-unit UNIT=$(unit) || status=1;) \
-	$(PYTHON) syn/check_layout.py --summary $(addprefix $(PNR_DIR)/,$(PNR_UNITS)); \
-	exit $${status:-0}
+	@rev=$$(git rev-parse --verify $(PNR_REV)^{commit}) && \
+	  $(MAKE) --no-print-directory -k PNR_REV=$$rev $(addprefix pnr-unit-,$(PNR_UNITS)); \
+	  $(PYTHON) syn/check_layout.py --summary $(addprefix $(PNR_DIR)/,$(PNR_UNITS))
+
+pnr-unit-%:
+	@$(MAKE) --no-print-directory pnr-unit UNIT=$*
 
 # One unit, cup_$(UNIT), from synthesis to the layout check. Synthesis and the
 # reference both read one snapshot of the RTL, because other work commits to
 # the tree while a layout runs and a netlist and reference of two different
-# states of the RTL can never be proved equal.
+# states of the RTL can never be proved equal. The stock flow runs with its
+# own make flags, because it makes some files as side effects of other
+# targets and fails under -k or -j.
 PNR_UNIT_DIR = $(abspath $(PNR_DIR)/$(UNIT))
 PNR_LIB_ARGS = $(addprefix --lib ,$(PNR_SS_LIBS) $(PNR_MACRO_LIBS))
 
@@ -50,7 +56,7 @@ pnr-unit:
 	cd $(PNR_UNIT_DIR)/src && $(SYN_EXE) ref --top cup_$(UNIT) $(PNR_LIB_ARGS) \
 	  -o $(PNR_UNIT_DIR)/eq/in/ref.v --findings $(PNR_UNIT_DIR)/eq/in/ref.found -f $(RTL_F) \
 	  > $(PNR_UNIT_DIR)/eq/ref.log 2>&1 || { tail -20 $(PNR_UNIT_DIR)/eq/ref.log; exit 1; }
-	cd $(PNR_UNIT_DIR)/flow && $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+	cd $(PNR_UNIT_DIR)/flow && MAKEFLAGS= $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
 	  DESIGN_CONFIG=$(CURDIR)/syn/config.mk UNIT=$(UNIT) \
 	  PNR_NETLIST=$(PNR_UNIT_DIR)/cup_$(UNIT).v PNR_SYN_DIR=$(CURDIR)/syn \
 	  WORK_HOME=$(PNR_UNIT_DIR)/flow OPENROAD_EXE=$(PNR_EXE) NUM_CORES=$(PNR_CORES) \
