@@ -22,9 +22,12 @@ SYN_BUILD_UNCERTAINTY ?= -
 # Units of the per-unit split: the modules that the top level instantiates
 SYN_UNITS ?= $(sort $(shell grep -oE '^\s+cup_[a-z_]+\s+[u\#]' rtl/cup_rx_top.sv | awk '{print $$1}'))
 
+# Units whose worst endpoint the flat build of the top level reports
+SYN_REPORT_UNITS ?= $(if $(filter $(TOP),$(SYN_TOP)),$(SYN_UNITS))
+
 # $(1) run name, $(2) kept units or -
 synth_cmd = mkdir -p $(SYN_DIR) && $(SYN_EXE) tools/synth.tcl $(SYN_TOP) $(SYN_F) $(SYN_SDC) \
-  $(SYN_DIR)/$(1).v $(JOBS) $(2) $(SYN_BUILD_UNCERTAINTY) "$(SYN_UNITS)" $(SLOW_LIBS) \
+  $(SYN_DIR)/$(1).v $(JOBS) $(2) $(SYN_BUILD_UNCERTAINTY) "$(SYN_REPORT_UNITS)" $(SLOW_LIBS) \
   > $(SYN_DIR)/$(1).log 2>&1 || \
   { tail -30 $(SYN_DIR)/$(1).log; exit 1; }
 
