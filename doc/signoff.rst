@@ -6,13 +6,13 @@ is far larger than a layout or an equivalence proof can take in one run.
 Every unit is taken whole and at full size, also the five past 40,000 cells
 (chest, fft, regs, profile and acq). Each unit is synthesized alone against
 the unit constraints, placed and routed by the stock OpenROAD flow at the slow
-(WC) and fast (BC) corners, and its routed netlist is proved equal to its RTL. The tool of each step is listed in
-``tools/README.rst``.
+(WC) and fast (BC) corners, and its routed netlist is proved equal to its RTL. The tool of each step
+is listed in ``tools/README.rst``.
 
 Flow
 ----
 
-``make pnr`` runs every unit in ``PNR_UNITS`` in turn, and
+``make -j2 pnr`` runs every unit in ``PNR_UNITS``, two at a time, and
 ``make pnr-unit UNIT=name`` runs one. A unit passes when:
 
 - every signal net is routed and the router reports no DRC violation,
@@ -20,7 +20,8 @@ Flow
 - the routed netlist is proved equal to the unit RTL.
 
 ``syn/check_layout.py`` reads the route, corner and equivalence results of a
-unit and fails it on any unmet item, and on any missing report or line.
+unit and fails it on any unmet item, and on any missing report or line. An
+undecided proof fails like an unequal one.
 
 All units share one layout config (``syn/config.mk``) and one constraint
 file (``syn/cup_unit.sdc``):
