@@ -24,8 +24,6 @@ module cup_acq_disc
     ST_NORM
   } state_e;
 
-  typedef logic signed [DISC_W-1:0] sum_t;
-
   state_e                  state_r;
   logic    [    BIN_W-1:0] index_r;
   logic    [          3:0] drain_r;
@@ -66,68 +64,25 @@ module cup_acq_disc
     end
   end
 
-  // CONJUGATE PRODUCT
+  // SLOPE SUM
   // The history shifts one bin behind the input register, so its top entry
   // is the bin 12 below the registered one.
-  logic               clear;
-  logic               term_valid;
-  logic signed [32:0] term_re;
-  logic signed [32:0] term_im;
+  logic clear;
 
   assign clear = take && i_finv.first;
 
-  cup_conj_mul u_product (
+  cup_slope_sum #(
+      .SUM_W(DISC_W),
+      .OUT_W(16)
+  ) u_sum (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
+      .i_clear(clear),
       .i_valid(in_valid_r && in_pair_r),
       .i_flush(clear),
       .i_a    (in_data_r),
       .i_b    (history_r[DISC_STEP-1]),
-      .o_valid(term_valid),
-      .o_re   (term_re),
-      .o_im   (term_im)
-  );
-
-  // SPLIT ACCUMULATORS
-  sum_t sum_re;
-  sum_t sum_im;
-
-  cup_acc #(
-      .TERM_W(33),
-      .SUM_W (DISC_W)
-  ) u_sum_re (
-      .i_clk     (i_clk),
-      .i_rst_n   (i_rst_n),
-      .i_clear   (clear),
-      .i_valid   (term_valid && !clear),
-      .i_subtract(1'b0),
-      .i_term    (term_re),
-      .o_sum     (sum_re)
-  );
-
-  cup_acc #(
-      .TERM_W(33),
-      .SUM_W (DISC_W)
-  ) u_sum_im (
-      .i_clk     (i_clk),
-      .i_rst_n   (i_rst_n),
-      .i_clear   (clear),
-      .i_valid   (term_valid && !clear),
-      .i_subtract(1'b0),
-      .i_term    (term_im),
-      .o_sum     (sum_im)
-  );
-
-  // NORMALIZATION
-  cup_norm #(
-      .IN_W (DISC_W),
-      .OUT_W(16)
-  ) u_norm (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
       .i_take (state_r == ST_NORM),
-      .i_re   (sum_re),
-      .i_im   (sum_im),
       .o_re   (o_s_re),
       .o_im   (o_s_im)
   );

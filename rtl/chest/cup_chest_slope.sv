@@ -23,8 +23,6 @@ module cup_chest_slope
   localparam logic [BIN_W-1:0] NEG_LAST = BIN_W'(FFT_N - 2);
   localparam int unsigned TAU_W = ANGLE_W + 1;
 
-  typedef logic signed [SUM_W-1:0] sum_t;
-
   // INPUT AND PAIR DELAY
   // The partner two bins down on the same side of DC is two bins back.
   logic                in_valid_r;
@@ -59,55 +57,29 @@ module cup_chest_slope
     end
   end
 
-  // CONJUGATE PRODUCT
-  logic               term_valid;
-  logic signed [32:0] term_re;
-  logic signed [32:0] term_im;
+  // SLOPE SUM
+  // Cleared with bin 0 of every pass, which never carries a term.
+  logic                    clear;
+  logic                    norm_r;
+  logic signed [VEC_W-1:0] vec_re_r;
+  logic signed [VEC_W-1:0] vec_im_r;
 
-  cup_conj_mul u_product (
+  assign clear = i_valid && i_first;
+
+  cup_slope_sum #(
+      .SUM_W(SUM_W),
+      .OUT_W(VEC_W)
+  ) u_sum (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
+      .i_clear(clear),
       .i_valid(in_valid_r && in_pair_r),
       .i_flush(1'b0),
       .i_a    (in_data_r),
       .i_b    (history_r[STEP-1]),
-      .o_valid(term_valid),
-      .o_re   (term_re),
-      .o_im   (term_im)
-  );
-
-  // SPLIT ACCUMULATORS
-  // Cleared with bin 0 of every pass, which never carries a term.
-  logic clear;
-  sum_t sum_re;
-  sum_t sum_im;
-
-  assign clear = i_valid && i_first;
-
-  cup_acc #(
-      .TERM_W(33),
-      .SUM_W (SUM_W)
-  ) u_sum_re (
-      .i_clk     (i_clk),
-      .i_rst_n   (i_rst_n),
-      .i_clear   (clear),
-      .i_valid   (term_valid && !clear),
-      .i_subtract(1'b0),
-      .i_term    (term_re),
-      .o_sum     (sum_re)
-  );
-
-  cup_acc #(
-      .TERM_W(33),
-      .SUM_W (SUM_W)
-  ) u_sum_im (
-      .i_clk     (i_clk),
-      .i_rst_n   (i_rst_n),
-      .i_clear   (clear),
-      .i_valid   (term_valid && !clear),
-      .i_subtract(1'b0),
-      .i_term    (term_im),
-      .o_sum     (sum_im)
+      .i_take (norm_r),
+      .o_re   (vec_re_r),
+      .o_im   (vec_im_r)
   );
 
   // LAST BIN
@@ -115,7 +87,6 @@ module cup_chest_slope
   logic term_last_r;
   logic high_last_r;
   logic done_r;
-  logic norm_r;
   logic vec_valid_r;
 
   always_ff @(posedge i_clk) begin
@@ -141,23 +112,6 @@ module cup_chest_slope
       high_last_r <= term_last_r;
     end
   end
-
-  // NORMALIZATION
-  logic signed [VEC_W-1:0] vec_re_r;
-  logic signed [VEC_W-1:0] vec_im_r;
-
-  cup_norm #(
-      .IN_W (SUM_W),
-      .OUT_W(VEC_W)
-  ) u_norm (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_take (norm_r),
-      .i_re   (sum_re),
-      .i_im   (sum_im),
-      .o_re   (vec_re_r),
-      .o_im   (vec_im_r)
-  );
 
   // ANGLE
   logic                      angle_valid;
@@ -224,9 +178,9 @@ module cup_chest_slope
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  a_sum_settled :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) norm_r |-> !term_valid)
-  else $error("slope sum taken while terms still arrive");
+  a_timing_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> !$isunknown(o_timing))
+  else $error("preamble timing unknown");
 `endif
 
 endmodule

@@ -3,8 +3,8 @@ module cup_acc #(
     parameter int unsigned TERM_W  = 36,
     parameter int unsigned SUM_W   = 48,
     parameter int unsigned LOW_W   = SUM_W / 2,
-    parameter bit          SIGNED  = 1'b1,  // sign-extend the term
-    parameter bit          SETTLED = 1'b0   // fold the pending high add into o_sum
+    parameter bit          SIGNED  = 1'b1,       // sign-extend the term
+    parameter bit          SETTLED = 1'b0        // fold the pending high add into o_sum
 ) (
     input  logic              i_clk,
     input  logic              i_rst_n,
@@ -30,8 +30,8 @@ module cup_acc #(
   // LOW HALF
   // A subtraction adds the complement with a carry into the low half.
   assign term_wide = SIGNED ? SUM_W'($signed(i_term)) : SUM_W'(i_term);
-  assign operand   = i_valid ? (term_wide ^ {SUM_W{i_subtract}}) : '0;
-  assign low_base  = i_clear ? '0 : low_r;
+  assign operand = i_valid ? (term_wide ^ {SUM_W{i_subtract}}) : '0;
+  assign low_base = i_clear ? '0 : low_r;
   assign low_sum   = {1'b0, low_base} + {1'b0, operand[LOW_W-1:0]} +
       (LOW_W + 1)'(i_valid && i_subtract);
 
@@ -75,8 +75,7 @@ module cup_acc #(
   end
 
   a_sum :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   {high_next, low_r} == check_sum_r)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) {high_next, low_r} == check_sum_r)
   else $error("split sum %0h, expected %0h", {high_next, low_r}, check_sum_r);
 
   if (!SIGNED) begin : g_unsigned

@@ -5,3 +5,4 @@ rtl/common/cup_acc.sv
 rtl/common/cup_conj_mul.sv
 rtl/common/cup_norm.sv
 rtl/common/cup_sincos.sv
+rtl/common/cup_slope_sum.sv

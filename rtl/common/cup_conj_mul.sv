@@ -57,10 +57,18 @@ module cup_conj_mul
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  logic signed [32:0] check_re;
+  logic signed [32:0] check_im;
+
+  assign check_re = 33'(i_a.i * i_b.i) + 33'(i_a.q * i_b.q);
+  assign check_im = 33'(i_a.q * i_b.i) - 33'(i_a.i * i_b.q);
+
   a_product :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |->
-                   o_re == $past(i_a.i, 2) * $past(i_b.i, 2) + $past(i_a.q, 2) * $past(i_b.q, 2) &&
-                   o_im == $past(i_a.q, 2) * $past(i_b.i, 2) - $past(i_a.i, 2) * $past(i_b.q, 2))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> o_re == $past(
+      check_re, 2
+  ) && o_im == $past(
+      check_im, 2
+  ))
   else $error("conjugate product %0d %0d wrong", o_re, o_im);
 `endif
 

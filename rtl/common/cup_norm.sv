@@ -5,8 +5,8 @@ module cup_norm #(
 ) (
     input  logic                    i_clk,
     input  logic                    i_rst_n,
-    input  logic                    i_take,  // registers the shifted pair
-    input  logic signed [ IN_W-1:0] i_re,    // held still in the cycle before i_take
+    input  logic                    i_take,   // registers the shifted pair
+    input  logic signed [ IN_W-1:0] i_re,     // held still in the cycle before i_take
     input  logic signed [ IN_W-1:0] i_im,
     output logic signed [OUT_W-1:0] o_re,
     output logic signed [OUT_W-1:0] o_im
@@ -57,7 +57,7 @@ module cup_norm #(
   else $error("normalized pair out of range");
 
   a_settled :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_take |-> $stable(i_re) && $stable(i_im))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_take |-> $stable({i_re, i_im}))
   else $error("sum moved under the leading-one search");
 `endif
 
