@@ -38,7 +38,9 @@ module tb_common;
   function automatic logic [63:0] pick(int unsigned width);
     logic [63:0] mask;
     mask = (width >= 64) ? '1 : (64'd1 << width) - 64'd1;
-    case ($urandom_range(7))
+    case ($urandom_range(
+        7
+    ))
       0: return mask;
       1: return 64'd1;
       2: return mask >> 1;
@@ -243,17 +245,17 @@ module tb_common;
   int                 div_due;  // edge of the expected done, -1 when idle
   logic        [63:0] wide_expected;
   int                 wide_due;
-  logic signed [63:0] add_history[2];
-  logic signed [55:0] sub_history[2];
-  logic               valid_history[2];
+  logic signed [63:0] add_history                                         [ 2];
+  logic signed [55:0] sub_history                                         [ 2];
+  logic               valid_history                                       [ 2];
   logic        [50:0] acc_model;
   logic        [47:0] sacc_model;
   int                 acc_idle;
-  logic signed [32:0] mul_re_history[2];
-  logic signed [32:0] mul_im_history[2];
-  logic               mul_valid_history[2];
+  logic signed [32:0] mul_re_history                                      [ 2];
+  logic signed [32:0] mul_im_history                                      [ 2];
+  logic               mul_valid_history                                   [ 2];
   logic               flush_history;
-  logic        [23:0] phase_history[20];
+  logic        [23:0] phase_history                                       [20];
   int                 norm_step;
   logic               norm_taken;
 
@@ -343,8 +345,13 @@ module tb_common;
       if (mul_valid_history[1]) begin
         checks_mul++;
         if (mul_re !== mul_re_history[1] || mul_im !== mul_im_history[1]) begin
-          fail($sformatf("product %0d %0d, expected %0d %0d", mul_re, mul_im, mul_re_history[1],
-                         mul_im_history[1]));
+          fail($sformatf(
+               "product %0d %0d, expected %0d %0d",
+               mul_re,
+               mul_im,
+               mul_re_history[1],
+               mul_im_history[1]
+               ));
         end
       end
 
@@ -354,8 +361,14 @@ module tb_common;
         shift = fitting_shift(norm_re, norm_im);
         checks_norm++;
         if (norm_out_re !== 16'(norm_re >>> shift) || norm_out_im !== 16'(norm_im >>> shift)) begin
-          fail($sformatf("normalized %0d %0d, expected shift %0d of %0d %0d", norm_out_re,
-                         norm_out_im, shift, norm_re, norm_im));
+          fail($sformatf(
+               "normalized %0d %0d, expected shift %0d of %0d %0d",
+               norm_out_re,
+               norm_out_im,
+               shift,
+               norm_re,
+               norm_im
+               ));
         end
       end
 
@@ -414,11 +427,11 @@ module tb_common;
     sub_history[0]   = sub_a - sub_b;
 
     // bursts of terms with clears between them
-    acc_clear    = rst_n && ($urandom_range(299) == 0);
-    acc_valid    = rst_n && ($urandom_range(2) != 0) && (cycle % 64 < 48);
-    acc_subtract = $urandom_range(1);
-    acc_term     = 32'(pick(32));
-    sacc_term    = 36'(pick(36));
+    acc_clear        = rst_n && ($urandom_range(299) == 0);
+    acc_valid        = rst_n && ($urandom_range(2) != 0) && (cycle % 64 < 48);
+    acc_subtract     = $urandom_range(1);
+    acc_term         = 32'(pick(32));
+    sacc_term        = 36'(pick(36));
     if (acc_clear) begin
       acc_model  = '0;
       sacc_model = '0;
@@ -429,7 +442,7 @@ module tb_common;
       acc_model  = acc_model + 51'(acc_term);
       sacc_model = acc_subtract ? sacc_model - term_wide : sacc_model + term_wide;
     end
-    acc_idle = (acc_valid || acc_clear) ? 0 : acc_idle + 1;
+    acc_idle             = (acc_valid || acc_clear) ? 0 : acc_idle + 1;
 
     mul_valid            = rst_n && ($urandom_range(3) != 0);
     mul_flush            = rst_n && ($urandom_range(49) == 0);
@@ -444,12 +457,12 @@ module tb_common;
     mul_re_history[0]    = 33'(mul_a.i * mul_b.i) + 33'(mul_a.q * mul_b.q);
     mul_im_history[0]    = 33'(mul_a.q * mul_b.i) - 33'(mul_a.i * mul_b.q);
 
-    norm_step = (norm_step + 1) % 4;
+    norm_step            = (norm_step + 1) % 4;
     if (norm_step == 0) begin
       norm_re = wide_random();
       norm_im = wide_random();
     end
-    norm_take  = rst_n && (norm_step == 2);
+    norm_take = rst_n && (norm_step == 2);
     norm_taken = norm_take || (norm_taken && norm_step == 3);
 
     phase = 24'(pick(24));

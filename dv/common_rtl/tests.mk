@@ -1,4 +1,4 @@
-COMMON_RTL_TESTS := common_rtl_random
+COMMON_RTL_TESTS := common_rtl_random common_rtl_tables
 TESTS += $(COMMON_RTL_TESTS)
 
 .PHONY: test-common-rtl
@@ -7,3 +7,7 @@ test-common-rtl:
 
 common_rtl_random:
 	$(call run_test,common_rtl_random,$(call sim_run,dv/common_rtl/tb_common.f,tb_common,51,))
+
+# The committed CORDIC table is what its script writes
+common_rtl_tables:
+	$(call run_test,common_rtl_tables,mkdir -p $(BUILD)/common_rtl && $(PYTHON) rtl/common/gen/cordic_table.py --out $(BUILD)/common_rtl/cup_cordic_pkg.sv && diff rtl/common/cup_cordic_pkg.sv $(BUILD)/common_rtl/cup_cordic_pkg.sv)
