@@ -28,7 +28,8 @@ Structure
 * ``cup_acq_plateau`` gates the metric on candidate arrivals, normalizes
   ``P`` and ``2R`` by one shift and keeps the gate sample of largest ``|P|``.
 * ``cup_acq_disc`` sums ``Hp(k) conj(Hp(k-12))`` over the pairs of the
-  specification as the product stream passes in natural order.
+  specification as the product stream passes in natural order, with the
+  shared ``cup_slope_sum``.
 * ``cup_acq_cir`` takes one copy of each of the 2,048 lags of the inverse
   block, tracks the peak inside the lag window and the total power, writes
   every lag power into a RAM and reads the two neighbours of the peak once

@@ -40,8 +40,8 @@ Structure
   (multiplication of a wide value by a constant) serve the pilot engine,
   together with the shared ``cup_add`` (a wide add split at its middle bit
   over two stages) and ``cup_acc`` (a 48-bit accumulator whose upper half
-  runs one cycle behind the lower). ``cup_chest_slope`` forms its products
-  and sums with the shared ``cup_conj_mul``, ``cup_acc`` and ``cup_norm``.
+  runs one cycle behind the lower). ``cup_chest_slope`` forms its sum with
+  the shared ``cup_slope_sum``.
 * ``cup_chest_coef`` holds the Wiener coefficients.
 
 Inverse blocks (``inverse = 1``) are ignored, except that a ``disc`` flag on

@@ -25,11 +25,10 @@ module             function                                 used by
                                                             ``cup_chest_sums``
 ``cup_acc``        accumulator split into two halves        ``cup_regs_met``,
                                                             ``cup_chest_sums``,
-                                                            ``cup_chest_slope``,
-                                                            ``cup_acq_disc``
-``cup_conj_mul``   ``a conj(b)`` over two stages            ``cup_chest_slope``,
-                                                            ``cup_acq_disc``
-``cup_norm``       phase-slope normalizer for a CORDIC      ``cup_chest_slope``,
+                                                            ``cup_slope_sum``
+``cup_conj_mul``   ``a conj(b)`` over two stages            ``cup_slope_sum``
+``cup_norm``       phase-slope normalizer for a CORDIC      ``cup_slope_sum``
+``cup_slope_sum``  block sum of ``a conj(b)``, normalized   ``cup_chest_slope``,
                                                             ``cup_acq_disc``
 ``cup_sincos``     rotation CORDIC, phase to cos and sin    ``cup_derot``, ``cup_acq``
 ``cup_cordic_pkg`` angle table and start amplitude          ``cup_sincos``
@@ -157,9 +156,39 @@ port           dir  width      use
 ``o_im``       out  ``OUT_W``  ``i_im >>> shift``
 =============  ===  =========  =========================================
 
-The pilot engine's block normalizer ``cup_chest_norm`` is a different rule
+The pilot engine's block normalizer ``cup_chest_norm`` follows a different rule
 (exact magnitude, shifts in both directions, exponent output) and stays in
 the channel estimator.
+
+Phase-slope sum
+---------------
+
+``cup_slope_sum`` is the phase-slope measurement that the acquisition
+(bins 12 apart) and the channel estimator (bins 2 apart) both make on a
+preamble. It chains ``cup_conj_mul``, one ``cup_acc`` for each part and
+``cup_norm``. A term that meets ``i_clear`` is dropped, so the clear on the
+first bin of a block starts an empty sum. The user drains the sum before
+``i_take``, which an assertion checks.
+
+=============  ===  ============  =========================================
+port           dir  type          use
+=============  ===  ============  =========================================
+``i_clk``      in   1
+``i_rst_n``    in   1
+``i_clear``    in   1             starts a new sum
+``i_valid``    in   1             a pair to multiply
+``i_flush``    in   1             drops the products in flight
+``i_a``        in   ``cplx16_t``
+``i_b``        in   ``cplx16_t``  partner, conjugated
+``i_take``     in   1             registers the normalized sum
+``o_re``       out  ``OUT_W``
+``o_im``       out  ``OUT_W``
+=============  ===  ============  =========================================
+
+The acquisition flushes on its clear, because a block can end early and the
+next one start at once. The channel estimator does not flush, because its
+preamble passes come a frame apart. Sums are 44 bits in both, and the outputs are
+16 bits for the acquisition and 24 bits for the channel estimator.
 
 Sine and cosine CORDIC
 ----------------------
@@ -197,15 +226,21 @@ look alike but stay where they are:
 * The split power accumulator and the block state machine of
   ``cup_acq_cir`` repeat those of ``cup_acq_disc``. The accumulator has a
   different clear and peak logic around it.
-* The channel estimator's vectoring CORDIC keeps its own copy of the angle
-  table in ``cup_chest_tables_pkg``.
+* The vectoring CORDICs of the acquisition and the channel estimator differ
+  in angle unit, width and stage split, and the acquisition's angle table is
+  in units of 3 * 2^-24 cycles.
 
 Verification
 ------------
 
-The unit tests of the loops, acquisition, channel estimator, derotator and
-register file (``make test TESTS="loops_* acq_* chest_* derot_* regs_*"``)
-gave the same output files and logs before and after the change. The mutant
-rows of these modules (M55 to M60) are in the mutant table, and M59 is
-proved equivalent because the shift is zero either way when the leading one
-sits at the limit.
+``common_rtl_random`` drives every module with random and corner operands
+for 40,000 cycles and compares each result with a plain expression in the
+testbench: quotients against the divide operator, with aborts, sums against
+a running sum, products against the four partial products, the
+normalizer against the smallest shift that fits, and sine and cosine
+against the real functions to within 2 LSB. ``common_rtl_tables`` checks the
+committed angle table against its script.
+
+The mutant rows of these modules are M55 to M60. M59 is proved equivalent,
+because the shift is zero either way when the leading one sits at the
+limit.
