@@ -37,6 +37,7 @@ module tb_switch;
   logic               anchor;
   logic               ev_mode;
   logic               mark;
+  logic        [ 1:0] mark_index;
   logic               sw_load;
   eph_seg_t           sw_seg;
   sw_apply_t          apply;
@@ -64,6 +65,7 @@ module tb_switch;
       .o_anchor          (anchor),
       .o_ev_mode         (ev_mode),
       .o_mark            (mark),
+      .o_mark_index      (mark_index),
       .o_sw_load         (sw_load),
       .o_sw_seg          (sw_seg),
       .o_apply           (apply),
@@ -430,6 +432,8 @@ module tb_switch;
       checked_cycles++;
       if (mark !== (ref_due() != '0))
         report($sformatf("mark %b, expected %b at T %h", mark, ref_due() != '0, t));
+      else if (mark && mark_index !== lowest(ref_due()))
+        report($sformatf("mark of entry %0d, expected %0d", mark_index, lowest(ref_due())));
       if (!apply_matches()) report($sformatf("apply %p, expected %p", apply, ref_apply));
       if (sw_load !== ref_sw_load)
         report($sformatf("sw_load %b, expected %b", sw_load, ref_sw_load));
