@@ -1,7 +1,7 @@
   // ORDERING RULES OF THE INTERFACE SPECIFICATION
   localparam int EV_LOCK_LOST = 'h0E;
-  localparam int ERR_BIT_PPS_OUTLIER = 2;
   localparam int EV_HOLDOVER_TIMEOUT = 'h0F;
+  localparam int ERR_BIT_PPS_OUTLIER = 2;
   localparam int MODE_HOLDOVER = 4;
   localparam bit [63:0] SECOND_Q = 64'(PPS_PERIOD) << 16;
 
@@ -37,7 +37,7 @@
 
   // REGISTER MAP AGAINST THE C HEADER
   task automatic case_regmap_header();
-    bit [31:0] value, expected_value, lanes;
+    bit [31:0] value, expected_value;
     int checked_fields = 0;
 
     if (header_entries.size() != registers.size())
