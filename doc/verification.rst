@@ -12,52 +12,50 @@ RTL.
 Unit tests
 ----------
 
-==========  =========================================================  ==============
-unit        what the tests check                                       independent
-                                                                       model
-==========  =========================================================  ==============
-time base   lock from +-50 ppm with PPS jitter, T error at each edge,  behavioral
-            missing and outlier edges, holdover, epoch load, reset     model in the
-                                                                       testbench
-ingest      every slot, gaps, drops, full-scale count, saturation,     testbench
-            reset in traffic                                           model
-ephemeris   exact polynomial evaluation over a whole segment, arm,     Python
-            late rejection, activation on the exact slot, switch load  fractions
-derotator   gain, spurs, every sample against a floating-point NCO,    NumPy
-            phase load, gap and invalid slots, reset
-resampler   values against a floating-point Farrow and the analytic    NumPy model
-            signal, skip and insert on symbol boundaries, +-23 ppm,    from the note
-            sign change, anchors, negative TX index, reset
-FFT         random, OFDM, tones, impulses, zero blocks, forward and    ``numpy.fft``
-            inverse, aborted windows, exponent rule edge, reset
-channel     flat, two-path and random channels, first data symbol      NumPy model
-estimator   after a preamble, comb invalidation, mode, inverse         from the
-            stream, coefficient writes, budget, timing, preamble ramp  specification
-equalizer   all modulations, LLRs against brute-force max-log,         NumPy
-            saturation, modulation change, reset
-LLR output  short and long stalls, backlog, datapath reset in mid      reference
-            packet, block reset, short symbols, QPSK partial beats     packer in the
-                                                                       testbench
-registers   every register's reset value and access, PSLVERR, PSTRB,   register model
-            commit cycle, sticky bits, snapshots, resets, C header,    read from the
-            configuration banks, event FIFO bursts and overflow,
-            metrics and their read bank, every interrupt source
-                                                                       interface
-                                                                       specification
-acquisition CFO to +-30 kHz, delays to +-1,000 samples, window, echo      NumPy model
-            against the first path, periodic decoys, noise, abort      from the
-            and reset, and a run with the real FFT and channel         specification
-            estimator
-loops       closed loop at +-30 kHz, +-6 kHz/s and +-23 ppm, gears,    loop equations
-            hold bits, lock and loss of lock, blockage, switch and     in the
-            datapath reset, colliding requests, SNR on each threshold, testbench,
-            stability margins of every gear                            z-domain
-                                                                       analysis
-switch      arm exactly at the lead and one cycle late, full table,    cycle model in
-table and   conflicts, cancel and clear-all, exact mark under steered  the testbench
-modes       T, every mode transition, holdover timeout, reset, 20 M
-            random cycles
-==========  =========================================================  ==============
+===========  =========================================================  ==============
+unit         what the tests check                                       independent
+                                                                        model
+===========  =========================================================  ==============
+time base    lock from +-50 ppm with PPS jitter, T error at each edge,  behavioral
+             missing and outlier edges, holdover, epoch load, reset     model in the
+                                                                        testbench
+ingest       every slot, gaps, drops, full-scale count, saturation,     testbench
+             reset in traffic                                           model
+ephemeris    exact polynomial evaluation over a whole segment, arm,     Python
+             late rejection, activation on the exact slot, switch load  fractions
+derotator    gain, spurs, every sample against a floating-point NCO,    NumPy
+             phase load, gap and invalid slots, reset
+resampler    values against a floating-point Farrow and the analytic    NumPy model
+             signal, skip and insert on symbol boundaries, +-23 ppm,    from the note
+             sign change, anchors, negative TX index, reset
+FFT          random, OFDM, tones, impulses, zero blocks, forward and    ``numpy.fft``
+             inverse, aborted windows, exponent rule edge, reset
+channel      flat, two-path and random channels, first data symbol      NumPy model
+estimator    after a preamble, comb invalidation, mode, inverse         from the
+             stream, coefficient writes, budget, timing, preamble ramp  specification
+equalizer    all modulations, LLRs against brute-force max-log,         NumPy
+             saturation, modulation change, reset
+LLR output   short and long stalls, backlog, datapath reset in mid      reference
+             packet, block reset, short symbols, QPSK partial beats     packer in the
+                                                                        testbench
+registers    every register's reset value and access, PSLVERR, PSTRB,   register model
+             commit cycle, sticky bits, snapshots, resets, C header,    read from the
+             configuration banks, event FIFO bursts and overflow,       interface
+             metrics and their read bank, every interrupt source        specification
+acquisition  CFO to +-30 kHz, delays to +-1,000 samples, window,        NumPy model
+             echo against the first path, periodic decoys, noise,       from the
+             abort and reset, and a run with the real FFT and channel   specification
+             estimator
+loops        closed loop at +-30 kHz, +-6 kHz/s and +-23 ppm, gears,    loop equations
+             hold bits, lock and loss of lock, blockage, switch and     in the
+             datapath reset, colliding requests, SNR on each            testbench,
+             threshold, stability margins of every gear                 z-domain
+                                                                        analysis
+switch       arm exactly at the lead and one cycle late, full table,    cycle model in
+table and    conflicts, cancel and clear-all, exact mark under steered  the testbench
+modes        T, every mode transition, holdover timeout, reset, 20 M
+             random cycles
+===========  =========================================================  ==============
 
 Every unit test starts the unit from a random two-state register state and
 runs with assertions on.
@@ -73,71 +71,72 @@ block over APB. The checker runs the reference receiver on the exact input
 samples and compares framing, LLRs, the equalized trace and the FFT window
 position against the channel's truth.
 
-=====================  ====================================================
-test                   case
-=====================  ====================================================
-top_bypass_*           QPSK to 256-QAM end to end, acquisition bypassed
-top_evm_snr*           EVM against the floating-point model, 0 to 25 dB
-top_drift23            23 ppm delay drift, window inside the CP
-top_skip_boundary,     a resampler skip or omission on a symbol boundary
+=======================  ====================================================
+test                     case
+=======================  ====================================================
+top_bypass_*             QPSK to 256-QAM end to end, acquisition bypassed
+top_evm_snr*             EVM against the floating-point model, 0 to 25 dB
+top_drift23              23 ppm delay drift, window inside the CP
+top_skip_boundary,       a resampler skip or omission on a symbol boundary
 top_omit_boundary
-top_doppler_zero       Doppler zero crossing at peak rate during a preamble
-top_eph_error          ephemeris off by 400 Hz and 0.35 samples
-top_mod_change         modulation change between frames
-top_sink_short,        LLR sink stalls, whole-symbol drops with the flag
+top_doppler_zero         Doppler zero crossing at peak rate during a preamble
+top_eph_error            ephemeris off by 400 Hz and 0.35 samples
+top_mod_change           modulation change between frames
+top_sink_short,          LLR sink stalls, whole-symbol drops with the flag
 top_sink_long
-top_reset_dp,          each reset alone in mid-traffic, with an APB access,
-top_reset_block        an input sample and an LLR handshake in the first
-                       cycle after it ends
-top_pps,               time base with PPS jitter, dropouts and glitches on
-top_pps_outlier        a shortened second
-top_acq_*              acquisition from an 8 kHz and 120-sample ephemeris
-                       error, a Doppler zero crossing in the acquired
-                       preamble, a failure then a success, noise only, a
-                       preamble-like pattern in and out of the gate
-top_reset_acq          datapath reset and disable in mid-acquisition, with a
-                       register access in the first cycle after each
-top_cfo_rate,          residual CFO at 10 dB with a 30 kHz ephemeris error,
-top_cfo_norate         with and without a predicted Doppler rate
-top_timing_*           frame arrival against the first path under 23 ppm
-                       drift, with an echo, from a pull-in, and at 10 dB
-top_arrival_echo*      a -6 dB echo 40 samples late at 10 dB, and 200 and 450
-                       samples late at 25 dB with the default backoff
-top_arrival_rate_error a 30 kHz Doppler error with the ephemeris delay rate
-                       1.5 ppm off, which the timing loop's rate must follow
-top_arrival_offset_    no acquisition, so the first profile result steps the
-step                   loop offset b from 0 to the echo's slope bias
-top_arrival_switch,    a satellite switch and a datapath reset at symbol 60,
-top_arrival_reset_dp   which clear the frame's profiles: no arrival
-top_arrival_no_tap     a frame blocked without noise after its preamble,
-                       whose profiles are zero: no kept tap and no arrival
-top_arrival_fl_lol     a CPE loss-of-lock threshold below the CPE noise at
-                       25 dB: the frequency loop's loss of lock enters
-                       HOLDOVER
-top_arrival_outside    an echo kept 517 samples after the window start:
-                       OUTSIDE and a timing loss of lock
-top_arrival_snr10_*,   (``make test-long``) five jobs each of the one-path
-top_arrival_echo40_*   10 dB case and the 40-sample echo at 10 dB, pooled by
-                       ``top_arrival_pool_snr10`` and
-                       ``top_arrival_pool_echo40``
-top_evm_loops_*        EVM with the loops closed, at 10 and 25 dB
-top_switch_*           beam and satellite switches mid-symbol, exactly at
-                       the minimum lead and one cycle late, a full table, a
-                       conflict, cancel and clear-all, two satellite switches
-                       armed together, a switch during acquisition and one
-                       during a sink stall
-top_switch_pps         a beam switch while the PPS loop steers T: the time
-                       base runs on a 200,000-cycle second with a 4 ppm fast
-                       clock, the reference takes T of every slot from the
-                       run's log, and the switch must land on the first slot
-                       whose T reaches ``SW_TIME``
-top_skip_boundary_loop a resampler skip on a symbol boundary with the loops
-                       closed
-top_blockage_reacq     a short blockage with HOLDOVER and reacquisition
-top_blockage_100ms,    (``make test-long``) 100 ms of blockage with the
-top_blockage           holdover timeout and reacquisition, and a blockage of
-                       300,000 cycles with the loops held
-=====================  ====================================================
+top_reset_dp,            each reset alone in mid-traffic, with an APB access,
+top_reset_block          an input sample and an LLR handshake in the first
+                         cycle after it ends
+top_pps,                 time base with PPS jitter, dropouts and glitches on
+top_pps_outlier          a shortened second
+top_acq_*                acquisition from an 8 kHz and 120-sample ephemeris
+                         error, a Doppler zero crossing in the acquired
+                         preamble, a failure then a success, noise only, a
+                         preamble-like pattern in and out of the gate
+top_reset_acq            datapath reset and disable in mid-acquisition, with a
+                         register access in the first cycle after each
+top_cfo_rate,            residual CFO at 10 dB with a 30 kHz ephemeris error,
+top_cfo_norate           with and without a predicted Doppler rate
+top_timing_*             frame arrival against the first path under 23 ppm
+                         drift, with an echo, from a pull-in, and at 10 dB
+top_arrival_echo*        a -6 dB echo 40 samples late at 10 dB, and 200 and 450
+                         samples late at 25 dB with the default backoff
+top_arrival_rate_error   a 30 kHz Doppler error with the ephemeris delay rate
+                         1.5 ppm off, which the timing loop's rate must follow
+top_arrival_offset_step  no acquisition, so the first profile result steps the
+                         loop offset b from 0 to the echo's slope bias
+top_arrival_switch,      a satellite switch and a datapath reset at symbol 60,
+top_arrival_reset_dp     which clear the frame's profiles: no arrival
+top_arrival_no_tap       a frame blocked without noise after its preamble,
+                         whose profiles are zero: no kept tap and no arrival
+top_arrival_fl_lol       a CPE loss-of-lock threshold below the CPE noise at
+                         25 dB: the frequency loop's loss of lock enters
+                         HOLDOVER
+top_arrival_outside      an echo kept 517 samples after the window start:
+                         OUTSIDE and a timing loss of lock
+top_arrival_snr10_*,     (``make test-long``) five jobs each of the one-path
+top_arrival_echo40_*     10 dB case and the 40-sample echo at 10 dB, pooled by
+                         ``top_arrival_pool_snr10`` and
+                         ``top_arrival_pool_echo40``
+top_evm_loops_*          EVM with the loops closed, at 10 and 25 dB
+top_switch_*             beam and satellite switches mid-symbol, exactly at
+                         the minimum lead and one cycle late, a full table, a
+                         conflict, cancel and clear-all, two satellite switches
+                         armed together, a switch during acquisition and one
+                         during a sink stall
+top_switch_pps           a beam switch while the PPS loop steers T: the time
+                         base runs on a 200,000-cycle second with a 4 ppm fast
+                         clock, the reference takes T of every slot from the
+                         run's log, and the switch must land on the first slot
+                         whose T reaches ``SW_TIME``
+top_skip_boundary_loop   a resampler skip on the boundary before frame 0
+                         symbol 6, in TRACK while the timing loop moves the
+                         window
+top_blockage_reacq       a short blockage with HOLDOVER and reacquisition
+top_blockage_100ms,      (``make test-long``) 100 ms of blockage with the
+top_blockage             holdover timeout and reacquisition, and a blockage of
+                         300,000 cycles with the loops held
+=======================  ====================================================
 
 The tests with acquisition and the loops run the reference receiver with its
 own acquisition and loops (``--sync loops``), which follow the specification.
@@ -151,7 +150,8 @@ channel truth:
 target                     measured by                          limit           test
 =========================  ===================================  ==============  =======================
 residual CFO after lock    truth minus ephemeris minus loop,    200 Hz RMS      ``top_cfo_rate``,
-                           every symbol in TRACK after settling                 ``top_cfo_norate``
+                           every symbol in TRACK after                          ``top_cfo_norate``
+                           settling
 frame timing               ``MET_ARRIVAL`` of every frame in    1/16 sample     ``top_timing_*``,
                            TRACK with ARRIVAL_VALID against     RMS             ``top_arrival_*``,
                            the first-path arrival                               ``top_arrival_pool_*``
@@ -181,10 +181,12 @@ sample.
   with ARRIVAL_VALID set against the truth, and reports the RMS, the mean
   and the worst error. A set without ARRIVAL_VALID must read 0 in both
   halves.
-* The reference receiver runs the same profile, weights and corrections on
-  the block's input. Each frame's arrival must lie within 0.02 samples of
-  the model's, and ARRIVAL_VALID and OUTSIDE must agree with the model's
-  whenever both counted the same number of profiles.
+* The reference receiver runs the same early and late profile groups, the
+  same line through their points and the same rate-state fallback on the
+  block's input, and its timing loop takes b from the groups' mean first
+  path. Each frame's arrival must lie within 0.02 samples of the model's,
+  and ARRIVAL_VALID and OUTSIDE must agree with the model's whenever both
+  counted the same number of profiles.
 * Every symbol's FFT window in SYNC and TRACK is checked against the first
   path and the last tap of the link, so no path may leave the prefix. The
   first window after an entry into SYNC is left out, because it was placed
@@ -195,33 +197,55 @@ sample.
 
 The arrival figures below were measured on the current design. Each row
 names its make target, and the pooled rows come from ``make test-long``.
+The last column is the RMS of the reference model's own arrivals in the same
+runs.
 
-==========================  ======  ============  ==========  ============
-test                        frames  RMS           worst       prefix
-                                    (samples)     (samples)   margin
-==========================  ======  ============  ==========  ============
-``top_arrival_pool_snr10``  15      0.038         0.084       31.8
-``top_arrival_pool_echo40`` 15      0.050         0.146       31.8
-``top_timing_snr10``        3       0.027         0.046       29.5
-``top_timing_echo``         3       0.017         0.026       31.9
-``top_timing_drift23``      3       0.003         0.005       29.5
-``top_arrival_echo200``     3       0.008         0.008       32.0
-``top_arrival_echo450``     3       0.031         0.052       29.9
-==========================  ======  ============  ==========  ============
+============================  ======  =========  =========  =======  =========
+test                          frames  RMS        worst      prefix   model RMS
+                                      (samples)  (samples)  margin   (samples)
+============================  ======  =========  =========  =======  =========
+``top_arrival_pool_snr10``    15      0.0041     0.0090     31.8     0.0043
+``top_arrival_pool_echo40``   15      0.0066     0.0162     31.8     0.0062
+``top_timing_snr10``          3       0.0031     0.0047     31.9     0.0049
+``top_timing_echo``           3       0.0007     0.0009     31.9     0.0010
+``top_timing_drift23``        3       0.0011     0.0019     32.0     0.0009
+``top_arrival_echo200``       3       0.0005     0.0009     32.0     0.0034
+``top_arrival_echo450``       3       0.0020     0.0033     29.9     0.0011
+``top_arrival_rate_error``    3       0.036      0.060      31.7     0.032
+============================  ======  =========  =========  =======  =========
 
-In every one of these runs the block's arrival lies within 0.01 samples of
-the reference model's on the same input. The switch, datapath-reset and
-no-tap cases report no arrival for the affected frame, the outside case sets
+In every one of these runs the block's arrival lies within 0.006 samples of
+the reference model's on the same input. With a 1.5 ppm delay-rate error the
+first frame after acquisition still arrives 0.060 samples late (0.052 in the
+model), while the rate state settles. The switch, datapath-reset and no-tap
+cases report no arrival for the affected frame, the outside case sets
 OUTSIDE and enters HOLDOVER, and the CPE loss-of-lock case enters HOLDOVER
 through the frequency detector, each as the model does.
 
-Three arrival cases fail and are listed as known issues
-(``top_arrival_rate_error``, ``top_timing_pullin`` and
-``top_arrival_offset_step``). With a 1.5 ppm delay-rate error, and during a
-pull-in of the timing loop, the correction ``c_j`` takes the loop's rate
-state for drift. The first frames after acquisition then arrive up to 0.48
-samples off, and those of a 2.7-sample pull-in up to 1.9 samples off, the
-model alike.
+Two arrival cases fail and are listed as known issues:
+
+* ``top_timing_pullin``: the loop pulls the window 2.7 samples from the
+  TRACK entry and overshoots to about 4 samples within frame 0. Each group
+  sums its profiles while the window moves, so its first path is not the
+  mean of their positions and the line misses. Frames 0 to 2 arrive -0.206,
+  -0.058 and -0.021 samples off (0.124 samples RMS), and the model gives
+  -0.160, -0.062 and -0.021. In frame 0 the block lies 0.046 samples from
+  the model, above the 0.02-sample limit, because the two loops pull in
+  along slightly different paths (up to 0.09 samples apart at the polls).
+* ``top_arrival_offset_step``: without acquisition b starts at 0, and the
+  window moves by about 9 samples over frames 0 and 1, which arrive -1.74
+  and -4.34 samples off. Frames 2 and 3 arrive -0.053 and 0.064 samples off.
+  The model declares a frequency loss of lock in frame 0 and reacquires, so
+  it has no arrival to compare for the first two frames.
+
+The TX epoch of ``top_skip_boundary_loop`` was found from the run's own skip
+log. Moving the epoch by d samples moves the skips of the first frame by
+close to d TX samples, and an epoch of -2,314,277 samples puts the skip of
+frame 0 symbol 6 exactly on its boundary, with both symbols in TRACK. The
+checker's ``boundary`` check fails the case when no skip falls on a boundary
+in TRACK. Skips in the second frame were not used, because they follow the
+loop's state and moved by up to 9 samples for a one-sample change of the
+epoch.
 
 The invariants of the requirements are checked as follows. Every input
 sample is consumed or counted as dropped: an assertion in ``cup_ingest``, a
