@@ -217,7 +217,7 @@ test                          frames  RMS        worst      prefix   model RMS
 In every one of these runs the block's arrival lies within 0.006 samples of
 the reference model's on the same input. With a 1.5 ppm delay-rate error the
 first frame after acquisition still arrives 0.060 samples late (0.052 in the
-model), while the rate state settles. The switch, datapath-reset and no-tap
+model), and the next two 0.016 and 0.010. The switch, datapath-reset and no-tap
 cases report no arrival for the affected frame, the outside case sets
 OUTSIDE and enters HOLDOVER, and the CPE loss-of-lock case enters HOLDOVER
 through the frequency detector, each as the model does.
