@@ -19,22 +19,23 @@ module tb_timebase;
   localparam real RATE_BOUND_PPM = 2.0;
   localparam int unsigned SETTLE_EDGES = 100;
 
-  logic              clk;
-  logic              rst_n;
-  logic              pps;
-  tstamp_t           epoch;
-  logic              epoch_load;
-  logic       [15:0] kp;
-  logic       [15:0] ki;
-  logic       [15:0] pps_window;
-  logic       [ 3:0] good_edges;
-  tstamp_t           t;
-  tb_status_t        status;
-  logic              ev_missing;
-  logic              ev_outlier;
-  logic              ev_loaded;
-  logic              load_ahead;
-  tstamp_t           load_t;
+  logic               clk;
+  logic               rst_n;
+  logic               pps;
+  tstamp_t            epoch;
+  logic               epoch_load;
+  logic        [15:0] kp;
+  logic        [15:0] ki;
+  logic        [15:0] pps_window;
+  logic        [ 3:0] good_edges;
+  tstamp_t            t;
+  tb_status_t         status;
+  logic               ev_missing;
+  logic               ev_outlier;
+  logic signed [31:0] outlier_error;
+  logic               ev_loaded;
+  logic               load_ahead;
+  tstamp_t            load_t;
 
   cup_timebase #(
       .PPS_PERIOD(PERIOD),
@@ -43,22 +44,23 @@ module tb_timebase;
       .KI_SHIFT  (KI_SHIFT),
       .FREQ_SHIFT(FREQ_SHIFT)
   ) dut (
-      .i_clk            (clk),
-      .i_rst_n          (rst_n),
-      .i_pps            (pps),
-      .i_epoch          (epoch),
-      .i_epoch_load     (epoch_load),
-      .i_kp             (kp),
-      .i_ki             (ki),
-      .i_pps_window     (pps_window),
-      .i_good_edges     (good_edges),
-      .o_t              (t),
-      .o_status         (status),
-      .o_ev_pps_missing (ev_missing),
-      .o_ev_pps_outlier (ev_outlier),
-      .o_ev_epoch_loaded(ev_loaded),
-      .o_load_ahead     (load_ahead),
-      .o_load_t         (load_t)
+      .i_clk             (clk),
+      .i_rst_n           (rst_n),
+      .i_pps             (pps),
+      .i_epoch           (epoch),
+      .i_epoch_load      (epoch_load),
+      .i_kp              (kp),
+      .i_ki              (ki),
+      .i_pps_window      (pps_window),
+      .i_good_edges      (good_edges),
+      .o_t               (t),
+      .o_status          (status),
+      .o_ev_pps_missing  (ev_missing),
+      .o_ev_pps_outlier  (ev_outlier),
+      .o_ev_outlier_error(outlier_error),
+      .o_ev_epoch_loaded (ev_loaded),
+      .o_load_ahead      (load_ahead),
+      .o_load_t          (load_t)
   );
 
   // CLOCK AND CYCLE COUNT
@@ -74,12 +76,21 @@ module tb_timebase;
   int unsigned checks;
   int unsigned events_missing;
   int unsigned events_outlier;
+  int unsigned events_dropped;
+  int unsigned dropped_expected;
+  logic signed [31:0] last_outlier_error;
   int unsigned events_loaded;
 
   always @(posedge clk) begin
     if (rst_n) begin
       events_missing += ev_missing;
       events_outlier += ev_outlier;
+      // a dropped edge carries zero, an evaluated outlier its clipped error
+      if (ev_outlier) begin
+        if ($isunknown(outlier_error)) fail("outlier event with an unknown error");
+        else if (outlier_error == 0) events_dropped++;
+        else last_outlier_error = outlier_error;
+      end
       events_loaded += ev_loaded;
     end
   end
@@ -265,6 +276,7 @@ module tb_timebase;
     rst_n = 1'b1;
     events_missing = 0;
     events_outlier = 0;
+    events_dropped = 0;
     events_loaded = 0;
   endtask
 
@@ -377,6 +389,7 @@ module tb_timebase;
     rst_n = 1'b1;
     events_missing = 0;
     events_outlier = 0;
+    events_dropped = 0;
     events_loaded = 0;
     // first cycle after reset: T reads 0, then steps by exactly 1.0
     epoch = 64'h0000_0400_0000_0000;
@@ -440,6 +453,14 @@ module tb_timebase;
       pulses += 3;
       outliers += 2;
       check_counts($sformatf("three edges %0d cycles apart", spacing[k]), pulses, outliers, 0);
+      dropped_expected++;
+      if (events_dropped != dropped_expected || last_outlier_error !== 32'sh8000_0000)
+        fail($sformatf(
+             "three edges %0d cycles apart: %0d events with zero error, last error %0d",
+             spacing[k],
+             events_dropped,
+             last_outlier_error
+             ));
       if (status.last_error !== 32'sh8000_0000)
         fail($sformatf(
              "last error %0d after the waiting edge, expected the clipped error of an edge one period early",
@@ -650,7 +671,9 @@ module tb_timebase;
     ppm = real'(ppm_milli) / 1000.0;
     if (ppm_milli == 0) ppm = real'($urandom_range(0, 100000)) / 1000.0 - 50.0;
     jitter_cycles = 1.2;  // 3 ns
-    jitter_calls  = 0;
+    jitter_calls = 0;
+    dropped_expected = 0;
+    last_outlier_error = '0;
     foreach (jitter_name[n]) begin
       int milli;
       if ($value$plusargs({jitter_name[n], "=%d"}, milli))
@@ -674,6 +697,9 @@ module tb_timebase;
       "holdover_good": scenario_holdover_good();
       default: fail({"unknown scenario ", scenario});
     endcase
+    if (events_dropped != dropped_expected)
+      fail($sformatf(
+           "%0d outlier events with zero error, expected %0d", events_dropped, dropped_expected));
     $display("tb_timebase %s ppm %f checks %0d errors %0d", scenario, ppm, checks, errors);
     if (checks == 0) fail("no edge was checked");
     if (errors != 0) $fatal(1, "tb_timebase FAILED");
