@@ -241,6 +241,6 @@ normalizer against the smallest shift that fits, and sine and cosine
 against the real functions to within 2 LSB. ``common_rtl_tables`` checks the
 committed angle table against its script.
 
-The mutant rows of these modules are M55 to M60. M59 is proved equivalent,
+The mutant rows of these modules are M47 and M55 to M60. M59 is proved equivalent,
 because the shift is zero either way when the leading one sits at the
 limit.
