@@ -346,7 +346,9 @@ profile_close       a commit on bin 1,500 of a refresh pass: the frame closes
 profile_line        both groups found, a loop that moves 0.006 samples an
                     update with its rate state at 0.0025, and a path that
                     drifts 0.004 samples an update: all 31 profiles
-                    noiseless, then eight profiles at 20 dB with an echo
+                    noiseless, then eight profiles at 20 dB with an echo,
+                    then eight noiseless profiles with loop, rate state and
+                    drift negated and an echo in the late group only
 profile_fallback    the early group alone, the late group alone, and a late
                     group whose profiles keep no tap
 profile_span        groups 15.5, 16.5 and 18 updates apart, so the first
@@ -361,7 +363,7 @@ and the kept power within 0.5 % of the model's at thresholds 0.5 % either
 side. In ``profile_frac`` ``o - B`` must also be within 1/64 sample of
 ``truth_first_path``. In ``profile_line``, ``profile_fallback`` and
 ``profile_span`` the model must take the line, or the fallback, in the
-frames that the case was drawn for, and in the noiseless frame of
+frames that the case was drawn for, and in the noiseless frames of
 ``profile_line`` the offset must be within 1/64 sample of the path that the
 line was drawn from (6.3 samples). Every DC word must be within 1.5 LSB.
 
@@ -369,7 +371,7 @@ line was drawn from (6.3 samples). Every DC word must be within 1.5 LSB.
 figure (``make test-profile``)          measured
 ======================================  =======================================
 bias against the truth, profile_frac    -0.00027 to +0.00007 samples
-offset of the noiseless line            -0.00085 samples
+offset of the noiseless lines           -0.00085 and -0.00082 samples
 ``o`` and offset against the model     -0.0015 to +0.0004 samples
 ``d_m`` against the model               -0.0015 to +0.0003 samples
 DC word against the model               0.49 LSB
@@ -383,6 +385,13 @@ the two powers differ by less than the rounding and the path tap of the RTL
 and the model differ by one. In the seventh frame of ``profile_frac`` one tap
 lies within the rounding of the threshold, and the RTL keeps it where the
 model does not, which the threshold band of the check allows.
+
+The coverage flow (``make coverage``), run on these fifteen tests alone,
+gives 98.8 % of the unit's lines and 95.5 % of its branches in Verilator.
+The uncovered lines and arms are the saturations of the rate state, the
+tap value, the update mean, the line's step, the weight ratio and the kept
+power, the default arms of the state machines and the arms of the
+package's cosine lookup, for which no hit is recorded.
 
 ``make test-profile`` runs the fifteen tests in about 35 seconds. The
 mutant rows of the unit (M45 to M48 and M51 to M54) are killed by their

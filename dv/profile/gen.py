@@ -384,19 +384,31 @@ LINE_DRIFT = 0.004  # samples an update left by the ephemeris
 
 
 def case_line(script):
-    """Both groups found, a loop whose rate state has not settled, and a path drifting on a line."""
+    """Both groups found, a loop whose rate state has not settled, and a path drifting on a line.
+
+    The third frame turns the loop, its rate state and the drift negative,
+    so the line falls from the early group to the late one, and only the
+    late group sees an echo.
+    """
     script.config(32)
     script.valid(1)
     loop = Loop(step=0.006, rate=0.0025)
     loop.start(script)
+    few = [4, 8, 12, 16, 68, 72, 76, 80]
+    # symbols, loop step, rate state, drift, echo, echo in the late group only, SNR
     frames = [
-        (list(range(4, 125, 4)), None, None),
-        ([4, 8, 12, 16, 68, 72, 76, 80], (40.0, 0.5), 20),
+        (list(range(4, 125, 4)), 0.006, 0.0025, LINE_DRIFT, None, False, None),
+        (few, 0.006, 0.0025, LINE_DRIFT, (40.0, 0.5), False, 20),
+        (few, -0.006, -0.0025, -LINE_DRIFT, (60.0, 0.5), True, None),
     ]
     truth = []
-    for number, (symbols, echo, snr) in enumerate(frames, start=1):
+    for number, (symbols, step, rate, drift, echo, late_only, snr) in enumerate(frames, start=1):
+        loop.step = step
+        loop.rate = rate
         options = {} if snr is None else {"snr_db": snr}
-        profiles = [(drift_taps(LINE_FIRST, LINE_DRIFT, loop.step, symbol, echo), options) for symbol in symbols]
+        profiles = [(drift_taps(LINE_FIRST, drift, step, symbol,
+                                echo if symbol >= 68 or not late_only else None), options)
+                    for symbol in symbols]
         script.frame(number, profiles, loop=lambda s, index, sy=symbols: loop.to(s, sy[index]), symbols=symbols)
         loop.symbol = 0
         between_frames(script)
@@ -404,7 +416,7 @@ def case_line(script):
     script.commit(len(frames) + 1)
     tail(script)
     script.meta["line_truth"] = truth
-    script.meta["line"] = [1, 1]
+    script.meta["line"] = [1, 1, 1]
 
 
 def case_fallback(script):
