@@ -4,7 +4,7 @@ Shared arithmetic
 The folder ``rtl/common`` holds the arithmetic that several units need, so
 that each mechanism is written once. The units instantiate these modules and
 keep no copies of their own. The file list ``rtl/common/cup_common.f`` names
-them, package first, and every build and testbench list includes it once.
+them, package first, and the top-level list and the testbench lists include it.
 The RAM wrapper, the FIFO and the synchronizer sit in the same folder but
 are not part of this note.
 
@@ -14,25 +14,26 @@ multiplication, the split sum against a plain running sum, the product
 against the four partial products). These run in every unit test that
 instantiates the module.
 
-=================  =======================================  ===============================
-module             function                                 used by
-=================  =======================================  ===============================
-``cup_div``        restoring divider, one bit a cycle       ``cup_loops_offset``,
-                                                            ``cup_profile_eval``,
-                                                            ``cup_profile_arrival``
-``cup_add``        two-stage adder or subtractor            ``cup_loops``,
-                                                            ``cup_chest_pilot``,
-                                                            ``cup_chest_sums``
-``cup_acc``        accumulator split into two halves        ``cup_regs_met``,
-                                                            ``cup_chest_sums``,
-                                                            ``cup_slope_sum``
-``cup_conj_mul``   ``a conj(b)`` over two stages            ``cup_slope_sum``
-``cup_norm``       phase-slope normalizer for a CORDIC      ``cup_slope_sum``
-``cup_slope_sum``  block sum of ``a conj(b)``, normalized   ``cup_chest_slope``,
-                                                            ``cup_acq_disc``
-``cup_sincos``     rotation CORDIC, phase to cos and sin    ``cup_derot``, ``cup_acq``
-``cup_cordic_pkg`` angle table and start amplitude          ``cup_sincos``
-=================  =======================================  ===============================
+===================  =======================================  ========================
+module               function                                 used by
+===================  =======================================  ========================
+``cup_div``          restoring divider, one bit a cycle       ``cup_loops_offset``,
+                                                              ``cup_profile_eval``,
+                                                              ``cup_profile_arrival``
+``cup_add``          two-stage adder or subtractor            ``cup_loops``,
+                                                              ``cup_chest_pilot``,
+                                                              ``cup_chest_sums``
+``cup_acc``          accumulator split into two halves        ``cup_regs_met``,
+                                                              ``cup_chest_sums``,
+                                                              ``cup_slope_sum``
+``cup_conj_mul``     ``a conj(b)`` over two stages            ``cup_slope_sum``
+``cup_norm``         phase-slope normalizer for a CORDIC      ``cup_slope_sum``
+``cup_slope_sum``    block sum of ``a conj(b)``, normalized   ``cup_chest_slope``,
+                                                              ``cup_acq_disc``
+``cup_sincos``       rotation CORDIC, phase to cos and sin    ``cup_derot``,
+                                                              ``cup_acq``
+``cup_cordic_pkg``   angle table and start amplitude          ``cup_sincos``
+===================  =======================================  ========================
 
 Divider
 -------
@@ -199,14 +200,14 @@ turn. The start amplitude is pre-divided by the CORDIC gain, so no gain
 correction follows, and cosine and sine are rounded to 16 bits with a peak
 of 32,760, ``STAGES + 2`` cycles after the phase.
 
-=============  ===  ==========  =========================================
-port           dir  width       use
-=============  ===  ==========  =========================================
+=============  ===  ============  =========================================
+port           dir  type          use
+=============  ===  ============  =========================================
 ``i_clk``      in   1
-``i_phase``    in   24          turns, 2^-24 units
+``i_phase``    in   24 bits       turns, 2^-24 units
 ``o_cos``      out  ``sample_t``
 ``o_sin``      out  ``sample_t``
-=============  ===  ==========  =========================================
+=============  ===  ============  =========================================
 
 The derotator runs 18 stages on 21-bit vectors, and the acquisition's
 leakage sine 16 stages on 22-bit vectors. The table package
