@@ -388,10 +388,11 @@ model does not, which the threshold band of the check allows.
 
 The coverage flow (``make coverage``), run on these fifteen tests alone,
 gives 98.8 % of the unit's lines and 95.5 % of its branches in Verilator.
-The uncovered lines and arms are the saturations of the rate state, the
-tap value, the update mean, the line's step, the weight ratio and the kept
-power, the default arms of the state machines and the arms of the
-package's cosine lookup, for which no hit is recorded.
+The uncovered lines and arms are saturations (rate state, tap value,
+centroid cut, update mean, line step, weight ratio, kept power and counts),
+two arms of the group evaluation that these groups never take, the default
+arms of the state machines and the package's full cosine lookup, which only
+an assertion calls.
 
 ``make test-profile`` runs the fifteen tests in about 35 seconds. The
 mutant rows of the unit (M45 to M48 and M51 to M54) are killed by their
