@@ -1,6 +1,7 @@
 // Unrolled CORDIC, vectoring or rotation, one result per cycle.
 module cup_chest_cordic
   import cup_chest_tables_pkg::*;
+  import cup_cordic_pkg::*;
 #(
     parameter int unsigned DATA_W = 16,
     parameter bit VECTORING = 1'b0,
@@ -67,7 +68,7 @@ module cup_chest_cordic
     logic signed [W-1:0] x_shift;
     logic signed [W-1:0] y_shift;
 
-    assign step = $signed(ATAN[stage]);
+    assign step = $signed(CORDIC_ATAN[stage]);
     assign x_shift = x_r[stage] >>> stage;
     assign y_shift = y_r[stage] >>> stage;
     if (VECTORING) begin : g_vec
