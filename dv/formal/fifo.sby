@@ -3,6 +3,7 @@ depth3
 depth4
 
 [options]
+timeout 900
 mode prove
 
 [engines]

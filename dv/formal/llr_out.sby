@@ -4,6 +4,7 @@ reduced_cover small
 full
 
 [options]
+timeout 900
 reduced: mode bmc
 reduced: depth 12
 reduced_cover: mode cover

@@ -4,6 +4,7 @@ cover small
 full
 
 [options]
+timeout 900
 prove: mode prove
 cover: mode cover
 cover: depth 12

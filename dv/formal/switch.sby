@@ -5,6 +5,7 @@ table_full
 mode
 
 [options]
+timeout 900
 table: mode bmc
 table: depth 9
 table_cover: mode cover
