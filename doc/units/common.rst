@@ -32,7 +32,8 @@ module               function                                 used by
                                                               ``cup_acq_disc``
 ``cup_sincos``       rotation CORDIC, phase to cos and sin    ``cup_derot``,
                                                               ``cup_acq``
-``cup_cordic_pkg``   angle table and start amplitude          ``cup_sincos``
+``cup_cordic_pkg``   angle table and start amplitude          ``cup_sincos``,
+                                                              ``cup_chest_cordic``
 ===================  =======================================  ========================
 
 Divider
@@ -212,8 +213,9 @@ port           dir  type          use
 The derotator runs 18 stages on 21-bit vectors, and the acquisition's
 leakage sine 16 stages on 22-bit vectors. The table package
 ``cup_cordic_pkg`` is written by ``rtl/common/gen/cordic_table.py``. It
-holds 22 angles, and the script checks that the start amplitude is the same
-for every stage count from 16 to 22, because one value serves both users.
+holds 22 angles, which the channel estimator's 22-stage CORDIC also reads.
+The script checks that the start amplitude is the same for every stage
+count from 16 to 22, because one value serves both rotation users.
 
 What stays apart
 ----------------
