@@ -66,8 +66,8 @@ event (from the last bin written)      cycles
 =====================================  =============================
 ``o_disc`` of a data symbol            351
 pass start                             352
-first ``o_eq`` bin                     395
-last ``o_eq`` bin                      3,594
+first ``o_eq`` bin                     397
+last ``o_eq`` bin                      3,596
 bank released                          about 3,554
 first ``o_finv`` bin                   32
 last ``o_finv`` bin                    4,127
@@ -75,7 +75,7 @@ last ``o_finv`` bin                    4,127
 preamble ``o_disc``                    4,159
 =====================================  =============================
 
-A data symbol therefore occupies the unit for about 3,598 cycles and a
+A data symbol therefore occupies the unit for about 3,600 cycles and a
 preamble for about 4,130, against 4,608 cycles per symbol. The pass starts
 352 cycles after the end of the FFT write, inside the 500-cycle allowance.
 The noise variance is ready before the cos and sin of the common phase, so

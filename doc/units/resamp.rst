@@ -199,10 +199,11 @@ exact TX samples is -39.7 to -42.6 dB.
 Formats: products are truncated to 2^-4 LSB, branch values to 2^-2 LSB
 (22 bits), ``mu`` has 16 bits, and each Horner step is one 22x17 product and
 one add. We split every Horner step over three stages, so that no stage
-holds more than a 16x17 product or one add. The 22-bit multiplicand is cut
-into a signed high part of 16 bits and an unsigned low part of 6 bits, and
-the two partial products are joined by one add before the branch value is
-added. The result is bit-exact with the full product. The Q lane runs one
+holds more than a 16x9 product or one add. The 22-bit multiplicand is cut
+into a signed high part of 16 bits and an unsigned low part of 6 bits, the
+high part is multiplied by the two 8-bit halves of ``mu``, and the three
+partial products are joined by one add before the branch value is added.
+The result is bit-exact with the full product. The Q lane runs one
 stage behind the I lane and joins and adds its last step in one stage, so
 each step of each lane reads ``mu`` from its own stage of the ``mu`` pipeline
 and synthesis cannot merge the registers that load the two lanes. Constant offsets in the branch sums cancel the mean truncation
