@@ -225,13 +225,16 @@ through the frequency detector, each as the model does.
 Two arrival cases fail and are listed as known issues:
 
 * ``top_timing_pullin``: the loop pulls the window 2.7 samples from the
-  TRACK entry and overshoots to about 4 samples within frame 0. Each group
-  sums its profiles while the window moves, so its first path is not the
-  mean of their positions and the line misses. Frames 0 to 2 arrive -0.206,
-  -0.058 and -0.021 samples off (0.124 samples RMS), and the model gives
-  -0.160, -0.062 and -0.021. In frame 0 the block lies 0.046 samples from
-  the model, above the 0.02-sample limit, because the two loops pull in
-  along slightly different paths (up to 0.09 samples apart at the polls).
+  TRACK entry and overshoots to about 4 samples within frame 0. Frames 0 to
+  2 arrive -0.206, -0.058 and -0.021 samples off (0.124 samples RMS), and
+  the model gives -0.160, -0.062 and -0.021. In frame 0 the early group's
+  profiles spread over 3.6 samples, and the centroid of their summed powers
+  lies 0.19 samples from their mean position. In frames 1 and 2 the profile
+  of symbol s is taken on an estimate that holds pilots of symbols s - 3 to
+  s, while its loop terms are taken at symbol s. In frame 0 the block also
+  lies 0.046 samples from the model, above the 0.02-sample limit, because
+  the two loops pull in along slightly different paths (up to 0.09 samples
+  apart at the polls).
 * ``top_arrival_offset_step``: without acquisition b starts at 0, and the
   window moves by about 9 samples over frames 0 and 1, which arrive -1.74
   and -4.34 samples off. Frames 2 and 3 arrive -0.053 and 0.064 samples off.
