@@ -163,85 +163,91 @@ Synthesis
 ---------
 
 ``make synth`` synthesizes the whole design at the ASAP7 slow corner against
-the 2,500 ps clock of the constraints and reports the ideal-clock endpoints
-before repair. Synthesis gives every spare picosecond back to area, and its
-ideal-clock report takes wires from the area of the whole design. On long
-carry chains that report ran up to about 250 ps behind the layout estimate
-that synthesis builds against. The build therefore aims at a setup
-uncertainty of 300 ps instead of the constraints' 50 ps, and the reports time
-against the constraints as written. This costs less than 1% of cell area.
-The target fails if the report is missing or names an endpoint with negative
-slack.
+the constraints as written, a 2,500 ps clock with 50 ps of setup
+uncertainty. It prints the layout estimate that the build aims at, every
+endpoint with negative slack in the ideal-clock report before repair, and
+the worst endpoint of each unit. The target fails if the report is missing
+or names an endpoint with negative slack, and at present it fails.
+
+Synthesis gives every spare picosecond back to area, measured against its
+own layout estimate, and it does so path by path. A multiplier or a carry
+chain that has time to spare is rebuilt from smaller and slower cells until
+the estimate just meets the clock. The ideal-clock report takes its wires
+from the area of the whole die and times every net without the buffers that
+layout adds. A register of the smallest size that loads a 16-bit multiplier
+operand (16 to 32 pins) costs 0.4 to 0.5 ns there. Which paths end up
+negative also changes with edits elsewhere. The 343 load paths of the
+ephemeris pending bank below are negative although their logic is the same
+as in earlier builds in which they met.
 
 ====================================  ======================================
 item                                  figure (``make synth``)
 ====================================  ======================================
-cells                                 480,249
-registers                             116,803
-cell area, macros included            148,557 um^2
-layout estimate, 300 ps uncertainty   met, 74 ps to spare
-ideal clocks, worst slack             +58.4 ps
-ideal clocks, negative total          none
+cells                                 508,413
+registers                             127,472
+cell area, macros included            156,656 um^2
+layout estimate                       met, 14 ps to spare
+ideal clocks, worst slack             -257.0 ps
+ideal clocks, negative endpoints      799
+ideal clocks, negative total          -65,334 ps
 ====================================  ======================================
 
 A second build keeps the unit boundaries for the split below
 (``make synth-units``). Kept boundaries stop optimization across them, so
 the split gives cells, registers and SRAM only, and its totals differ a
-little from the flat build. SRAM is counted as macro capacity.
+little from the flat build. SRAM is counted as macro capacity. The worst
+slack and the count of negative endpoints come from the flat build of
+``make synth``.
 
-===========  =======  =========  =========
-unit         cells    registers  SRAM bits
-===========  =======  =========  =========
-chest        147,520  36,556     399,360
-fft          47,956   11,573     522,240
-regs         46,757   9,859      0
-profile      46,139   9,897      163,840
-acq          45,393   9,661      210,944
-eq           33,820   5,123      0
-resamp       33,815   9,473      0
-ephem        23,124   6,167      0
-derot        17,340   6,851      0
-switch       16,270   5,799      0
-loops        10,184   2,787      0
-timebase     7,714    1,642      0
-llr_out      6,718    1,686      479,232
-ingest       821      195        0
-top level    267      65         0
-total        483,838  117,334    1,775,616
-===========  =======  =========  =========
+===========  =======  =========  =========  ===========  ==========
+unit         cells    registers  SRAM bits  worst slack  negative
+                                            (ps)         endpoints
+===========  =======  =========  =========  ===========  ==========
+chest        153,117  38,488     399,360    -257.0       112
+profile      59,634   13,874     245,760    -33.4        1
+fft          49,112   11,893     522,240    -180.7       19
+acq          48,984   10,526     210,944    -182.6       24
+regs         46,511   9,856      0          -128.5       78
+eq           38,993   7,455      0          -205.3       38
+resamp       34,373   9,569      0          -150.5       56
+ephem        25,509   7,286      0          -141.2       360
+derot        17,371   6,851      0          -179.0       16
+switch       16,297   5,797      0          -218.9       56
+loops        10,071   2,765      0          -118.5       10
+timebase     7,689    1,674      0          -202.4       29
+llr_out      6,810    1,686      479,232    +194.5       0
+ingest       807      195        0          +104.1       0
+top level    285      65         0
+total        515,563  127,980    1,857,536
+===========  =======  =========  =========  ===========  ==========
 
-The ten worst endpoints of the ideal-clock report of ``make synth``:
+Most negative endpoints are the outputs of 16x16 products whose operand
+register loads two or more multipliers (the pilot engine's sums, the slope
+products, the derotator, the time base, the preamble ramp), and the wide
+loads behind one decision (343 bits of the ephemeris pending bank behind the
+arm check). The RTL keeps its stages short in these ways:
 
-==  ========  ======================================================  ==========
-#   unit      endpoint                                                slack (ps)
-==  ========  ======================================================  ==========
-1   derot     ``prod_is_r[30]``                                       +58.4
-2   chest     ``u_pass.u_fir.prod_ir_r[5][30]``                       +64.4
-3   fft       ``u_core.g_pair[1].g_twiddle.u_twiddle.high_r[2][28]``  +69.8
-4   derot     ``prod_ic_r[30]``                                       +74.0
-5   chest     ``u_pass.u_fir.prod_ir_r[5][31]``                       +78.3
-6   fft       ``u_core.g_pair[1].g_twiddle.u_twiddle.high_r[2][29]``  +81.6
-7   chest     ``u_pass.u_fir.prod_ir_r[5][29]``                       +87.9
-8   fft       ``u_core.g_pair[1].g_twiddle.u_twiddle.high_r[0][28]``  +90.3
-9   fft       ``u_core.g_pair[1].g_twiddle.u_twiddle.high_r[0][29]``  +95.2
-10  chest     ``u_pilot.u_sums.slope_rr_r[30]``                       +95.4
-==  ========  ======================================================  ==========
-
-The equalizer, resampler and channel estimator reach these figures by their
-structure:
-
-* The LLR scale takes ``llr_scale * A`` while the reciprocal of ``nvar`` is
-  computed and splits its product with the reciprocal over two stages. It
-  leaves in one register per LLR bit and dimension, each different from the
-  others, so no scale bit loads more than one LLR bit's multipliers.
-* The amplitude of the MMSE weight comes from a register, not from a
-  multiplexer in front of the multiplier.
-* The Farrow filter splits every constant product at the coefficient's middle
-  bit over two stages and sums four terms in one stage. Its Q lane runs one
-  stage behind the I lane, so each Horner step of each lane reads ``mu`` from
-  its own stage of the ``mu`` pipeline.
-* The channel estimator's vectoring CORDIC, 34 bits wide, adds the low and
-  high halves of each micro-rotation in two stages.
+* No stage holds a multiplier whose operands are both wider than about 10
+  bits. A 16x16 product is taken as two 16x8 halves in one stage and summed
+  in the next. This holds in the Wiener FIR and its common phase, the FFT
+  twiddles, every product of the equalizer, the ephemeris multiplier, the
+  autocorrelator, the first-path threshold and the Farrow filter, whose
+  Horner steps sum their three parts in the join stage.
+* A register that loads several multipliers is copied, one copy for each
+  group, and the copies differ so that synthesis keeps them apart. The
+  demapper's scale, ``uf`` and ``W`` have a copy per LLR bit that is zero
+  where the bit is unused, and the autocorrelator's new and old terms read
+  copies of their samples that are zero where the term is zero. The
+  ephemeris multiplier's digits read copies of the operand and of ``tau``
+  that load in different cycles. The Wiener phase factors, steady through a
+  pass, have a second copy one stage behind the first.
+* Wide adds are split into lanes, the upper lane a stage behind: the
+  Wiener adder tree, the equalizer's 50-bit denominator and 51-bit LLR
+  product, the ephemeris column sums and the channel estimator's vectoring
+  CORDIC.
+* A selection in front of a multiplier is made a stage ahead and
+  registered: the ephemeris operand and addend, the least-squares factors of
+  the channel estimator's pass, and the amplitude of the MMSE weight.
 
 Unit notes
 ----------
