@@ -71,6 +71,30 @@ take_lock() {
   fi
 }
 
+# INITIAL PROCESSES
+# Verilator cannot split a coroutine, and a testbench's initial process is one.
+# The control-plane testbench's is a file of 13 MB, which took over 16 CPU
+# minutes to optimize and 50 s without. That code runs once per statement, so
+# a file that holds almost nothing else compiles without optimization, with
+# the slow path's precompiled header.
+initial_files() {
+  local dir=$1 top=$2 source object share
+  echo "include V$top.mk" >"$dir/build.mk"
+  for source in "$dir"/*.cpp; do
+    case "$source" in *__Slow.cpp) continue ;; esac
+    share=$(awk '/^[A-Za-z].*\(.*\) *\{$/ { inside = ($0 ~ /_eval_initial__.*Vtiming/) }
+      inside { count++ } END { print (NR > 20000 && count > 0.9 * NR) ? 1 : 0 }' "$source")
+    if [ "$share" = 1 ]; then
+      object=$(basename "${source%.cpp}").o
+      {
+        echo "$object: private OPT_FAST = \$(OPT_SLOW)"
+        echo "$object: private VK_PCH_I_FAST = \$(VK_PCH_I_SLOW)"
+        echo "$object: \$(VK_PCH_H).slow.gch"
+      } >>"$dir/build.mk"
+    fi
+  done
+}
+
 (
   take_lock
   if [ -e "$obj_dir/failed" ]; then
@@ -89,7 +113,8 @@ take_lock() {
         dv/coverage/cup_coverage.vlt \
         -f "$file_list" "${cover_files[@]}" --top-module "$top" \
         -Mdir "$obj_dir" &&
-        MAKEFLAGS="$compile_flags" make -C "$obj_dir" "${compile_jobs[@]}" -f "V$top.mk" "V$top"
+        initial_files "$obj_dir" "$top" &&
+        MAKEFLAGS="$compile_flags" make -C "$obj_dir" "${compile_jobs[@]}" -f build.mk "V$top"
     } >"$obj_dir/build.log" 2>&1; then
       touch "$obj_dir/failed"
       tail -40 "$obj_dir/build.log"
