@@ -197,12 +197,13 @@ added D2 to D4.
        corrected by the loop's whole delay change since the frame start, so
        the tracked drift becomes a 0.45-sample bias on every frame.
      - serious
-     - Each profile is corrected by the loop's delay change less its rate
-       state times the updates since the frame start. Steady tracking needs
-       no correction. While the rate state itself is in a transient (after
-       acquisition, in a pull-in) the correction is still wrong (known
-       issue).
-     - ``profile_corr``, ``profile_random``, ``top_arrival_rate_error`` and ``top_arrival_offset_step`` (known failures in the transient frames), ``top_timing_drift23``
+     - The frame's profiles form an early and a late group. Each group's
+       first path plus its mean loop delay change is one point of a line in
+       the loop's updates, and the line's value at the frame's first sample
+       is the arrival, so neither steady drift nor a rate state in transient
+       biases it. A frame with one group found falls back on the loop's
+       delay change less its rate state times the updates.
+     - ``profile_line``, ``profile_fallback``, ``profile_span``, ``profile_split``, ``top_arrival_rate_error``, ``top_timing_drift23``; ``top_timing_pullin`` and ``top_arrival_offset_step`` fail (known issues)
    * - T2
      - A power centroid's noise grows with each echo's distance from it:
        0.21 samples RMS at 10 dB with a -6 dB echo 200 samples late.
