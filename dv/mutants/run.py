@@ -14,6 +14,7 @@ import equiv
 
 COPIED = ["rtl", "dv", "tools", "doc", "sw", "Makefile"]
 TIME_LIMIT_S = 1200
+LOG_TAIL_BYTES = 1 << 16
 
 
 class JobSlots:
@@ -142,11 +143,17 @@ def test_times(path):
 
 
 def save_log(source, work, name):
-    """Keep a test or proof log beside the verdicts once its copy is gone."""
+    """Keep the end of a test or proof log beside the verdicts once its copy is gone.
+
+    A mutant can make a test print without end (one log reached 1.5 GB), so
+    only the last LOG_TAIL_BYTES are kept.
+    """
     if source.exists():
         logs = work / "logs"
         logs.mkdir(exist_ok=True)
-        shutil.copy(source, logs / name)
+        with open(source, "rb") as handle:
+            handle.seek(max(0, source.stat().st_size - LOG_TAIL_BYTES))
+            (logs / name).write_bytes(handle.read())
 
 
 def check(row, root, work):
