@@ -39,7 +39,7 @@ module cup_profile_arrival
 
   localparam int unsigned MEAN_W = 24;  // m_g, Q8.16 updates
   localparam int unsigned SPREAD_W = 24;  // |y_late - y_early|, saturated Q8.16
-  localparam logic signed [31:0] LINE_LEAST = 32'(LINE_UPDATES) <<< 16;
+  localparam logic signed [31:0] LINE_LEAST = LINE_UPDATES <<< 16;
   localparam logic [15:0] RATIO_LIMIT = 16'hFFFF;
 
   typedef enum logic [2:0] {
@@ -157,7 +157,7 @@ module cup_profile_arrival
   // |x| of a difference, saturated to the spread width
   function automatic logic [SPREAD_W-1:0] saturated_magnitude(logic signed [32:0] value);
     logic [32:0] magnitude;
-    magnitude = (value < 0) ? 33'(-value) : 33'(value);
+    magnitude = (value < 0) ? -value : value;
     return (magnitude[32:SPREAD_W] != '0) ? '1 : magnitude[SPREAD_W-1:0];
   endfunction
 
