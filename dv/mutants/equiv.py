@@ -8,7 +8,7 @@ import sys
 
 import run
 
-TIME_LIMIT_S = 1800
+TIME_LIMIT_S = 900
 
 
 def proof_config(row):
