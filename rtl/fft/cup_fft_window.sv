@@ -211,6 +211,12 @@ module cup_fft_window (
   a_start_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (inv_accept || fwd_start) |-> i_free)
   else $error("cup_fft_window: block started while the ring is not free");
+
+  // The ring is busy only in a flush with a block waiting, and that block
+  // completes after the flush ends, so the refusal path is a guard only.
+  a_inv_never_refused :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !inv_refuse)
+  else $error("cup_fft_window: inverse block refused");
 `endif
 
 endmodule

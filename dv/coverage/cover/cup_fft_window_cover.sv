@@ -4,8 +4,7 @@ module cup_fft_window_cover (
     input logic i_rst_n,
     input logic fwd_abort,
     input logic fwd_new_loss,
-    input logic inv_abort,
-    input logic inv_refuse
+    input logic inv_abort
 );
   c_fwd_abort :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) fwd_abort);
@@ -13,8 +12,6 @@ module cup_fft_window_cover (
   cover property (@(posedge i_clk) disable iff (!i_rst_n) fwd_new_loss);
   c_inv_abort :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) inv_abort);
-  c_inv_refuse :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) inv_refuse);
 endmodule
 
 bind cup_fft_window cup_fft_window_cover u_cover (.*);
