@@ -58,8 +58,8 @@ acq           loops, switch       ``acq_result_t``: one pulse per attempt with
                                   timing loop's offset
 chest         profile             ``prof_in_t``: Wiener estimate of every active
                                   bin of a pass, with the refresh flag
-resamp, loops profile             ``txs_t``, commit strobe, ``loop_corr_t`` and
-                                  ``tl_state_t`` for the arrival correction
+resamp        profile             ``txs_t``, commit strobe and ``loop_corr_t``
+loops         profile             ``tl_state_t`` for the arrival correction
 profile       loops, regs         ``prof_result_t``: one pulse per closed frame
                                   with the first path, offset and profile count
 loops         derot, resamp       ``loop_corr_t``: frequency and delay
@@ -162,12 +162,12 @@ SRAM                                   every array above 4,096 bits in
 Synthesis
 ---------
 
-``make synth`` synthesizes the whole design at the ASAP7 slow corner against
-the constraints as written, a 2,500 ps clock with 50 ps of setup
-uncertainty. It prints the layout estimate that the build aims at, every
-endpoint with negative slack in the ideal-clock report before repair, and
-the worst endpoint of each unit. The target fails if the report is missing
-or names an endpoint with negative slack, and at present it fails.
+``make synth`` synthesizes the whole design at the ASAP7 slow corner and
+times it against the constraints as written, a 2,500 ps clock with 50 ps of
+setup uncertainty. It prints the layout estimate that the build aims at,
+every endpoint with negative slack in the ideal-clock report before repair,
+and the worst endpoint of each unit. The target fails if the report is
+missing or names an endpoint with negative slack.
 
 Synthesis gives every spare picosecond back to area, measured against its
 own layout estimate, and it does so path by path. A multiplier or a carry
@@ -175,55 +175,55 @@ chain that has time to spare is rebuilt from smaller and slower cells until
 the estimate just meets the clock. The ideal-clock report takes its wires
 from the area of the whole die and times every net without the buffers that
 layout adds. A register of the smallest size that loads a 16-bit multiplier
-operand (16 to 32 pins) costs 0.4 to 0.5 ns there. Which paths end up
-negative also changes with edits elsewhere. The 343 load paths of the
-ephemeris pending bank below are negative although their logic is the same
-as in earlier builds in which they met.
+operand (16 to 32 pins) costs 0.4 to 0.5 ns there. We therefore build
+against 300 ps of setup uncertainty and report against 50 ps. Built at
+50 ps (``make synth SYN_BUILD_UNCERTAINTY=50``), the same RTL reports 799
+negative endpoints, worst -257 ps, and which endpoints fail changes with
+edits elsewhere (known issues).
 
 ====================================  ======================================
 item                                  figure (``make synth``)
 ====================================  ======================================
-cells                                 508,413
+cells                                 513,159
 registers                             127,472
-cell area, macros included            156,656 um^2
-layout estimate                       met, 14 ps to spare
-ideal clocks, worst slack             -257.0 ps
-ideal clocks, negative endpoints      799
-ideal clocks, negative total          -65,334 ps
+cell area, macros included            157,061 um^2
+layout estimate                       met, 3 ps to spare
+ideal clocks, worst slack             +104.8 ps
+ideal clocks, negative endpoints      0
 ====================================  ======================================
 
 A second build keeps the unit boundaries for the split below
 (``make synth-units``). Kept boundaries stop optimization across them, so
 the split gives cells, registers and SRAM only, and its totals differ a
 little from the flat build. SRAM is counted as macro capacity. The worst
-slack and the count of negative endpoints come from the flat build of
-``make synth``.
+slack of each unit comes from the flat build of ``make synth``.
 
-===========  =======  =========  =========  ===========  ==========
-unit         cells    registers  SRAM bits  worst slack  negative
-                                            (ps)         endpoints
-===========  =======  =========  =========  ===========  ==========
-chest        153,117  38,488     399,360    -257.0       112
-profile      59,634   13,874     245,760    -33.4        1
-fft          49,112   11,893     522,240    -180.7       19
-acq          48,984   10,526     210,944    -182.6       24
-regs         46,511   9,856      0          -128.5       78
-eq           38,993   7,455      0          -205.3       38
-resamp       34,373   9,569      0          -150.5       56
-ephem        25,509   7,286      0          -141.2       360
-derot        17,371   6,851      0          -179.0       16
-switch       16,297   5,797      0          -218.9       56
-loops        10,071   2,765      0          -118.5       10
-timebase     7,689    1,674      0          -202.4       29
-llr_out      6,810    1,686      479,232    +194.5       0
-ingest       807      195        0          +104.1       0
-top level    285      65         0
-total        515,563  127,980    1,857,536
-===========  =======  =========  =========  ===========  ==========
+===========  =======  =========  =========  ===========
+unit         cells    registers  SRAM bits  worst slack
+                                            (ps)
+===========  =======  =========  =========  ===========
+chest        153,312  38,488     399,360    +104.8
+profile      59,789   13,874     245,760    +190.6
+fft          49,068   11,893     522,240    +156.4
+acq          48,774   10,526     210,944    +133.3
+regs         46,975   9,856      0          +162.7
+eq           39,058   7,455      0          +107.7
+resamp       34,317   9,569      0          +135.8
+ephem        25,504   7,286      0          +241.3
+derot        17,383   6,851      0          +171.9
+switch       16,824   5,797      0          +252.9
+loops        10,154   2,765      0          +164.1
+timebase     7,823    1,674      0          +175.0
+llr_out      6,687    1,686      479,232    +341.9
+ingest       808      195        0          +403.2
+top level    272      65         0
+total        516,748  127,980    1,857,536
+===========  =======  =========  =========  ===========
 
-Most negative endpoints are the outputs of 16x16 products whose operand
-register loads two or more multipliers (the pilot engine's sums, the slope
-products, the derotator, the time base, the preamble ramp), and the wide
+In builds at 50 ps, most negative endpoints are the outputs of 16x16
+products whose operand register loads two or more multipliers (the pilot
+engine's sums, the slope products, the derotator, the time base, the
+preamble ramp), and the wide
 loads behind one decision (343 bits of the ephemeris pending bank behind the
 arm check). The RTL keeps its stages short in these ways:
 

@@ -10,56 +10,68 @@ it. Every feature of the requirements is built.
 Targets
 -------
 
-* Frame timing meets 1/16 sample RMS in steady tracking at 10 dB SNR, with
-  one path (0.038 samples RMS over 15 frames, ``top_arrival_pool_snr10``) and
-  with a -6 dB echo 40 samples late (0.050 over 15 frames,
-  ``top_arrival_pool_echo40``), both in ``make test-long``. It is missed in
-  the frames where the timing loop's rate state is in a transient, because
-  each profile's correction takes that rate state for the drift:
+* Frame timing meets 1/16 sample RMS at 10 dB SNR in steady tracking, with
+  one path (0.0041 samples RMS over 15 frames, ``top_arrival_pool_snr10``)
+  and with a -6 dB echo 40 samples late (0.0066 over 15 frames,
+  ``top_arrival_pool_echo40``), both in ``make test-long``, and in the
+  frames after acquisition with a 1.5 ppm delay-rate error
+  (``top_arrival_rate_error``, 0.036 RMS). It is missed in two cases that
+  enter TRACK without acquisition, so that the loop pulls the window by
+  several samples inside one frame:
 
-  - after acquisition with a 1.5 ppm delay-rate error in the ephemeris, the
-    first three frames arrive 0.48, 0.20 and 0.04 samples early
-    (``top_arrival_rate_error``),
-  - during a 2.7-sample pull-in from a TRACK entry without acquisition, two
-    frames are off by -1.86 and 1.40 samples (``top_timing_pullin``),
-  - without acquisition, b starts at 0 and the loop first pulls up to 9.5
-    samples towards the echo's slope bias, so the frame's powers are smeared
-    and the following values of b overshoot. The arrivals are off by up to
-    3.9 samples (``top_arrival_offset_step``).
+  - ``top_timing_pullin`` (a 2.7-sample pull-in) arrives -0.206, -0.058 and
+    -0.021 samples off in frames 0 to 2 (0.124 samples RMS). In frame 0 the
+    early group's profiles spread over 3.6 samples, and the centroid of
+    their summed powers lies 0.19 samples from their mean position. In
+    frames 1 and 2 each profile is taken on an estimate that holds the
+    pilots of symbols s - 3 to s, while its loop terms are taken at symbol
+    s. The reference model gives -0.160, -0.062 and -0.021. In frame 0 the
+    block lies 0.046 samples from the model, because the two loops pull in
+    along slightly different paths (up to 0.09 samples apart). This is not
+    shown to be the only cause.
+  - ``top_arrival_offset_step`` (b starts at 0 and the loop first pulls
+    about 9 samples towards an echo's slope bias) arrives -1.74 and -4.34
+    samples off in frames 0 and 1, and within 0.07 after that. The model
+    declares a frequency loss of lock in frame 0 and reacquires, so it
+    cannot be compared there.
 
-  The reference model gives the same figures, so the block follows the
-  specification. This is the first attempt with the delay profile. The next
-  step is to locate the first path in each profile and fit the drift over
-  the frame from those positions, which does not depend on the loop's
-  state.
-* A pull-in of 2.7 samples in TRACK still overshoots by 0.74 samples (it was
-  4.05). The loop's states are kept after the gain, so a gear change steps
-  nothing, and the timing gears advance only on updates near lock, but a
-  second-order loop still overshoots a step.
-* ``make synth`` (480,249 cells, 116,803 registers) reports no negative
-  ideal-clock endpoint, worst +58 ps, only because synthesis builds against
-  a setup uncertainty of 300 ps while the reports use the constraints' 50 ps.
-  Without that margin, chest FIR multiplies and one acquisition product come
-  out at -5 to -23 ps in some runs, because area recovery gives back every
-  spare picosecond. The wide-fanout registers that feed several 16x16
-  multiplies are the next place to fix in the RTL.
+  This is the second design of the arrival measurement (the line through
+  the early and late profile groups). In the model, taking each profile's
+  loop terms as the mean over symbols s - 3 to s brings frames 1 and 2 of
+  the pull-in to +0.003 and -0.002 but makes frame 0 worse (-0.29), so it
+  was not adopted.
+* ``loops_pullin`` measures an overshoot of 1.06 samples after a 2.7-sample
+  pull-in in TRACK (the unit note's bound is 1.25). The loop's states are
+  kept after the gain, so a gear change steps nothing, and the timing gears
+  advance only on updates near lock, but a second-order loop still
+  overshoots a step.
+* The ideal-clock report of ``make synth`` is clean (513,159 cells, worst
+  slack +104.8 ps) only because synthesis builds against 300 ps of setup
+  uncertainty while the report uses the constraints' 50 ps. Built at 50 ps
+  (``make synth SYN_BUILD_UNCERTAINTY=50``), area recovery slows every path
+  until the layout estimate just meets (14 ps to spare), and the
+  ideal-clock report, which times high fan-out nets without buffers, shows
+  799 negative endpoints, worst -257 ps, total -65.3 ns. Two rounds of RTL
+  changes (16x16 products taken as 16x8 halves over two stages, operand
+  copies per group of multipliers, split adds) did not close it, and which
+  endpoints fail moves with unrelated edits (the 343 load paths of the
+  ephemeris pending bank failed with unchanged logic). Builds at 150 ps of
+  margin (worst -109 ps) and with a fan-out limit of 16 (worst -278 ps) did
+  not close it either. The routed units meet 400 MHz at both corners
+  (``make pnr``).
 * Place and route (``make pnr``) routes all fourteen units at full size with
   no DRC violation and no negative setup or hold slack at the WC and BC
   corners, but the equivalence proofs of the routed resampler and register
   file ended undecided after 13 and 20 minutes, so those two units fail
   sign-off. The other twelve routed netlists are proved equal to their RTL.
-* ``top_skip_boundary_loop`` fails: its TX epoch was tuned to put a
-  resampler skip on a symbol boundary with the earlier loop, and with the
-  loop on the first path and the backoff at 32 its skips fall 250 to 800
-  samples from a boundary. A scan of TX epochs 240 to 266 samples earlier
-  found none. The open-loop cases ``top_skip_boundary`` and
-  ``top_omit_boundary`` still land on a boundary and pass.
-* The SRAM macros hold 1.78 Mbit against the plan's 1.0 Mbit. The figure is
+* The SRAM macros hold 1.86 Mbit against the plan's 1.0 Mbit (``make
+  synth-units``). The figure is
   macro capacity, so it includes the tiling onto the fixed macro sizes, the
   FFT's input RAM (kept for the reason given in the FFT note) and the
-  acquisition delay lines. The delay profile alone holds 163,840 bits
-  against about 130 kbit planned, because its points carry 20 bits and its
-  power accumulators 40.
+  acquisition delay lines. The delay profile alone holds 245,760 bits
+  against about 130 kbit planned, because its points carry 20 bits, its
+  power accumulators 40, and the early and late groups have one
+  accumulator each.
 * Acquisition takes 22,700 to 24,600 cycles from the end of the preamble to
   its result (``acq_chain``), above the plan's figure of about 20,000,
   because the FFT holds the preamble until the next window pushes it out
@@ -83,22 +95,21 @@ Known weaknesses
 * Each loop input has a one-entry pending register. A second record within
   about 14 cycles of the first would be lost (an assertion flags it). The
   channel estimator never sends them that close.
-* A switch lands on its exact sample only while T advances by less than 8
-  samples per cycle. A datapath reset that ends inside an epoch load's
-  announcement can turn an ARM's own rejection into an entry rejection one
-  cycle after the load. The switch is never applied late.
-* The switch unit testbench's model judges an ARM written one cycle before
-  or in the cycle of an epoch load against the old T only, and keeps an
-  entry that leads the loaded T by less than the minimum lead. The design
-  follows the specification there. No present case reaches it.
-* The specification leaves open whether a load edge in holdover counts
-  towards the good edges that end holdover and clears the missing-PPS flag,
-  what data PPS_OUTLIER carries for an edge dropped without evaluation,
-  which rule wins for an entry exactly on the loaded T whose ARM is short of
-  the loaded T, and two orderings of the mode table (a comb init in the
-  cycle of the third SYNC frame start, a frame start in the cycle that
-  leaves holdover). SW_APPLIED is stamped with T of the cycle after the
-  switch sample, which the specification does not state.
+* At the switch unit's own port, an ARM pulse in the first cycle after a
+  datapath reset that ends one cycle before or in the cycle of an epoch
+  load is taken as a fresh entry and rejected one or two cycles after the
+  load, where the interface specification rejects the ARM itself. It never
+  applies. The register file never issues a command in that cycle, so the
+  block's ports cannot reach it (``switch_load_reset_first`` fails and is
+  kept, ``switch_load_reset`` passes at the register file's spacing).
+* ``timebase_lock_pullin`` fails. With the reference edge 1.2 cycles late
+  and the frequency edge 1.2 cycles early, the rate taken from one interval
+  is 2.4 samples per edge off, and the loop with its 16 fast updates leaves
+  a T error of 6.5 samples (6.8 in Verilator) at the 100th edge, against
+  the time-base note's bound of 5. A noiseless model of the note's loop
+  leaves 5.0, so the bound or the fast gear needs a second look. The test
+  runs on the shortened second of 200,000 cycles, where this rate error is
+  12 ppm, and 2,000 times smaller at the chip's second.
 * An EVM bin of frame F that reaches the metrics after F's interval closed
   is not counted (about 1,000 cycles of margin). Two frame closes less than
   46 cycles apart would corrupt a set (an assertion flags it).
@@ -122,16 +133,19 @@ Known weaknesses
   compare only on an exact region boundary, where both regions' lines give
   the same LLR (all 112 boundary cases of the line table agree), but its
   equivalence proof does not finish because of the multipliers. M01, M31,
-  M35 and M46 are proved equivalent, as the mutant note lists.
+  M35, M46 and M59 are proved equivalent, as the mutant note lists.
 * The switch-table proof is bounded (depth 9 at the reduced and at the real
   lead, with epoch loads), and the event-FIFO proof is unbounded only at 3
   codes and 4 entries.
-* The same arithmetic is still written more than once: the wide split adders
-  of the loops, the register file and the channel estimator, the
-  conjugate-product accumulators of acquisition and the channel estimator,
-  the acquisition's sine CORDIC stage beside the derotator's, the
-  phase-slope normalizers of both, and the sequential dividers of
-  acquisition, the loops and the delay profile.
+* The shared arithmetic of ``rtl/common`` serves every user of the split
+  adder, the split accumulator, the conjugate-product slope sum, the
+  phase-slope normalizer, the sine and cosine CORDIC and the integer
+  divider. Four look-alikes stay apart, as the shared-arithmetic note
+  explains: the acquisition's fraction divider (8 cycles, where the shared
+  divider would take 27), the register file's multi-lane divider, the
+  resampler's 64-bit adder (its routed netlist is proved equal as it
+  stands) and the channel estimator's normalizer, which follows another
+  rule.
 
 Coverage
 --------
@@ -140,9 +154,10 @@ Coverage
   chain test per feature of the top level. The other chain tests run in the
   simulator only, because a chain test costs several times its simulator
   CPU time in Verilator.
-* The cover point ``c_inv_refuse`` of the FFT window (an inverse block
-  refused while a forward window is in progress) is not reached. The other
-  33 are.
+* An inverse FFT block refused by a busy ring cannot occur from the ports
+  (``fft_flush_edge`` and the coverage note give the reason), so its cover
+  point was replaced by an assertion and the refusal path is a guard that no
+  test reaches.
 * ``.ci/run`` takes 36 minutes on 8 cores on a clean clone, against an aim
   of 30. The test and coverage streams each take about 35 minutes, and
   tests that wait for a shared Verilator build hold a job slot meanwhile.

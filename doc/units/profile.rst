@@ -372,7 +372,7 @@ figure (``make test-profile``)          measured
 ======================================  =======================================
 bias against the truth, profile_frac    -0.00027 to +0.00007 samples
 offset of the noiseless lines           -0.00085 and -0.00082 samples
-``o`` and offset against the model     -0.0015 to +0.0004 samples
+``o`` and offset against the model      -0.0015 to +0.0004 samples
 ``d_m`` against the model               -0.0015 to +0.0003 samples
 DC word against the model               0.49 LSB
 kept power against the model            -0.01 % to +0.10 %, and +2.1 % in

@@ -245,7 +245,7 @@ test                            content
 ``resamp_switch``               four switch slots: with epoch and delay steps, with a loop
                                 update in the same cycle, on an invalid slot, with an epoch
                                 step back. Loop updates and an anchor pulse between them
-``resamp_acq_small_step``      acquisition steps of -1.99, -2 and -4.51 samples, each with its
+``resamp_acq_small_step``       acquisition steps of -1.99, -2 and -4.51 samples, each with its
                                 anchor pulse a cycle after the update: no window error and one
                                 anchor each (the model counts the slots that waited), and the
                                 preamble prediction carried by the slope over a frame's lead
