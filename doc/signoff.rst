@@ -63,38 +63,38 @@ whose reference is unchanged holds for that commit without a new layout.
 Results
 -------
 
-The table gives the figures of ``make pnr-unit`` for each unit, and the RTL
-column names the commit that the run read. Cells are standard cells without
-fill, first in the synthesized netlist and then in the routed layout, which
-adds taps, clock buffers and repair buffers. Area is the standard-cell area
-of the layout. Slack is the worst and total negative slack in ps. Time is the
-whole run of one unit on a shared machine, from synthesis to the proof, on
-3 cores.
+The table gives the figures of ``make -j2 pnr`` on commit 5663aa8, which
+holds the released RTL. Cells are standard cells without fill, first in the
+synthesized netlist and then in the routed layout, which adds taps, clock
+buffers and repair buffers. Area is the standard-cell area of the layout.
+Slack is the worst and total negative slack in ps. Time is the whole run of
+one unit on a shared machine, from synthesis to the proof, on 3 cores, with
+two units running at once. The whole call took 28 minutes.
 
 ========  =============  ============  ======  ==========  ========  =======  ========  =======  ===  =====  =======  =======
 unit      netlist cells  layout cells  macros  area (um2)  WC setup  WC hold  BC setup  BC hold  DRC  equal  minutes  RTL
 ========  =============  ============  ======  ==========  ========  =======  ========  =======  ===  =====  =======  =======
-ingest    787            1,362         0       142         841/0     35/0     1287/0    31/0     0    yes    1        cd5ae95
-llr_out   7,144          17,713        6       1,456       330/0     67/0     755/0     25/0     0    yes    3        e5db5fe
-timebase  7,432          9,116         0       1,238       162/0     59/0     959/0     24/0     0    yes    2        f8573b0
-loops     10,730         15,340        0       1,981       309/0     62/0     902/0     23/0     0    yes    1        cd5ae95
-switch    15,450         27,440        0       3,780       63/0      58/0     588/0     21/0     0    yes    4        c78095c
-derot     18,101         28,210        0       3,763       576/0     62/0     1413/0    24/0     0    yes    3        cee86aa
-ephem     25,140         39,667        0       5,220       188/0     59/0     1316/0    21/0     0    yes    2        edf935e
-resamp    34,284         42,944        0       6,177       213/0     65/0     999/0     22/0     0    yes    6        edf935e
-eq        38,641         46,331        0       6,369       421/0     59/0     1396/0    21/0     0    yes    4        edf935e
-acq       49,227         63,631        17      8,365       191/0     56/0     999/0     23/0     0    yes    6        a850fdb
-profile   59,309         73,553        30      9,645       539/0     58/0     1193/0    23/0     0    yes    7        edf935e
-regs      48,169         74,428        0       9,408       16/0      60/0     633/0     22/0     0    yes    9        edf935e
-fft       50,674         67,430        20      8,531       509/0     56/0     1155/0    17/0     0    yes    4        edf935e
-chest     150,482        189,218       5       25,968      329/0     55/0     1086/0    12/0     0    yes    9        a850fdb
+ingest    787            1,362         0       142         841/0     35/0     1287/0    31/0     0    yes    1        5663aa8
+llr_out   7,144          17,713        6       1,456       330/0     67/0     755/0     25/0     0    yes    1        5663aa8
+timebase  7,432          9,116         0       1,238       162/0     59/0     959/0     24/0     0    yes    2        5663aa8
+loops     10,730         15,340        0       1,981       309/0     62/0     902/0     23/0     0    yes    2        5663aa8
+switch    15,450         27,440        0       3,780       63/0      58/0     588/0     21/0     0    yes    2        5663aa8
+derot     18,101         28,210        0       3,763       576/0     62/0     1413/0    24/0     0    yes    2        5663aa8
+ephem     25,140         39,667        0       5,220       188/0     59/0     1316/0    21/0     0    yes    3        5663aa8
+resamp    34,284         42,944        0       6,177       213/0     65/0     999/0     22/0     0    yes    5        5663aa8
+eq        38,641         46,331        0       6,369       421/0     59/0     1396/0    21/0     0    yes    4        5663aa8
+acq       49,227         63,631        17      8,365       191/0     56/0     999/0     23/0     0    yes    5        5663aa8
+profile   59,309         73,553        30      9,645       539/0     58/0     1193/0    23/0     0    yes    5        5663aa8
+regs      48,169         74,428        0       9,408       16/0      60/0     633/0     22/0     0    yes    6        5663aa8
+fft       50,674         67,430        20      8,531       509/0     56/0     1155/0    17/0     0    yes    4        5663aa8
+chest     150,482        189,218       5       25,968      329/0     55/0     1086/0    12/0     0    yes    10       5663aa8
 ========  =============  ============  ======  ==========  ========  =======  ========  =======  ===  =====  =======  =======
 
 Every unit routes with no DRC violation, meets setup and hold at both
 corners, and its routed netlist is proved equal to its RTL (exit code 0).
-The longest proof took under three minutes (resamp), and regs two. ``make
-pnr-current`` finds every reference unchanged at commit 7c902d1, so all
-fourteen layouts hold for that commit.
+The longest proof took under three minutes (resamp), and regs one. Later
+commits changed only assertions and documents, and ``make pnr-current``
+finds every reference unchanged at commit 3fe0449.
 
 Gate-level simulation
 ---------------------
