@@ -99,9 +99,9 @@ finds every reference unchanged at commit 3fe0449.
 Gate-level simulation
 ---------------------
 
-``make gate`` synthesizes the whole block with the unit boundaries kept and
-runs two tests on that netlist in the simulator, with the kit's cell models
-and no timing:
+``make gate`` synthesizes the whole block from a snapshot of one commit, with
+the unit boundaries kept, and runs two tests on that netlist in the
+simulator, with the kit's cell models and no timing:
 
 - ``gate_top_bypass_qpsk`` runs the chain test ``top_bypass_qpsk`` through
   the same generator, testbench and checker as ``make test``. The testbench
@@ -113,11 +113,12 @@ and no timing:
 
 Both tests start from unknown state. Neither is part of the per-landing CI.
 
-Both pass (``make gate``). The chain test runs all 1.32 M cycles of the
-case with every output known, delivers 258 symbols whose LLRs agree with
-the model, and gives an equalized EVM of -18.36 dB, as the model does. Two
-faults showed only from the unknown start and were fixed in the RTL: the
-loops read record registers that a held loop never wrote, and the pilot
-engine read comb entries before the first preamble had written them. Under
+Both pass (``make gate``) on commit 5663aa8, the same RTL as the layout,
+in 39 minutes. The chain test runs all 1.32 M cycles of the case with every
+output known, delivers 258 symbols whose LLRs agree with the model, and gives
+an equalized EVM of -18.36 dB, as the model does. Two faults showed only
+from the unknown start and were fixed in the RTL: the loops read record
+registers that a held loop never wrote, and the pilot engine read comb
+entries before the first preamble had written them. Under
 the random two-state start of ``make test`` the simulator runs the netlist
 at a few cycles per second, too slow for the 1.3 M cycles of the case.
