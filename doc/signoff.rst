@@ -6,8 +6,8 @@ is far larger than a layout or an equivalence proof can take in one run.
 Every unit is taken whole and at full size, also the five past 40,000 cells
 (chest, fft, regs, profile and acq). Each unit is synthesized alone against
 the unit constraints, placed and routed by the stock OpenROAD flow at the slow
-(WC) and fast (BC) corners, and its routed netlist is proved equal to its RTL. The tool of each step
-is listed in ``tools/README.rst``.
+(WC) and fast (BC) corners, and its routed netlist is proved equal to its
+RTL. The tool of each step is listed in ``tools/README.rst``.
 
 Flow
 ----
@@ -50,7 +50,7 @@ Every run reads the RTL of one commit (``PNR_REV``, the head by default),
 never the working tree. Synthesis and the reference are written from the same
 snapshot of that commit, which is kept in the unit folder. Other work commits
 RTL while a layout runs, and a reference written after such a commit describes
-other logic than the netlist, so its proof can never end. This is what kept
+other logic than the netlist, so its proof cannot pass. This is what kept
 the earlier proofs of resamp and regs undecided. Their netlists had been
 synthesized a minute or two before a commit to the Farrow filter and to the
 metrics, and the references were written after it. The checker then found no
@@ -92,7 +92,7 @@ chest     150,482        189,218       5       25,968      329/0     55/0     10
 
 Every unit routes with no DRC violation, meets setup and hold at both
 corners, and its routed netlist is proved equal to its RTL (exit code 0).
-The longest proof took under three minutes (resamp), and regs one. Later
+The longest proof, of resamp, took under three minutes. Later
 commits changed only assertions and documents, and ``make pnr-current``
 finds every reference unchanged at commit 3fe0449.
 
