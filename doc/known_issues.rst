@@ -59,11 +59,10 @@ Targets
   margin (worst -109 ps) and with a fan-out limit of 16 (worst -278 ps) did
   not close it either. The routed units meet 400 MHz at both corners
   (``make pnr``).
-* Place and route (``make pnr``) routes all fourteen units at full size with
-  no DRC violation and no negative setup or hold slack at the WC and BC
-  corners, but the equivalence proofs of the routed resampler and register
-  file ended undecided after 13 and 20 minutes, so those two units fail
-  sign-off. The other twelve routed netlists are proved equal to their RTL.
+* The register file routes with 16 ps of setup slack at the WC corner
+  (``make pnr``), the least of the fourteen units. Every unit routes with no
+  DRC violation, meets setup and hold at both corners and is proved equal
+  to its RTL.
 * The SRAM macros hold 1.86 Mbit against the plan's 1.0 Mbit (``make
   synth-units``). The figure is
   macro capacity, so it includes the tiling onto the fixed macro sizes, the
@@ -158,9 +157,12 @@ Coverage
   (``fft_flush_edge`` and the coverage note give the reason), so its cover
   point was replaced by an assertion and the refusal path is a guard that no
   test reaches.
-* ``.ci/run`` takes 36 minutes on 8 cores on a clean clone, against an aim
-  of 30. The test and coverage streams each take about 35 minutes, and
-  tests that wait for a shared Verilator build hold a job slot meanwhile.
+* ``.ci/run`` took 50 minutes (2,981 s) on 8 cores on a clean clone while a
+  layout run and a gate-level simulation shared the machine, against an aim
+  of 30. The longest single job is the coverage run of
+  ``top_pps_outlier``, 125 PPS edges of 200,000 cycles (25 million cycles)
+  of the whole block in Verilator, about 25 CPU minutes, which starts first
+  but bounds the run from below.
 * Verilator 5.052 prints ``$signed`` of a positive struct field wrongly in
   ``$display`` (it shows bits of the next field). Assigned values are right,
   and the testbenches print such fields through casts.
