@@ -406,4 +406,13 @@ switch_random            20 M cycles of random commands, mode inputs, enables, r
                          steering against the model
 switch_random_load       5 M cycles as in switch_random, with epoch loads forwards and
                          backwards, and cancels and clear-alls in the load cycle
+switch_load_window       ARMs one cycle before, in and after the load cycle, short of the
+                         lead and exactly at it, forwards and backwards, entries on the
+                         loaded T from ARMs 1 to 5 cycles before the load
+switch_load_reset        the first ARM after a datapath reset around a load, at the
+                         register file's spacing
+switch_load_reset_first  the same ARM in the very first cycle after the reset (fails, see
+                         the known issues)
+switch_mode_order        comb initialization with the third SYNC frame start, and a frame
+                         start in the cycle that leaves HOLDOVER
 =======================  ===================================================================

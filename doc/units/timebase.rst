@@ -209,6 +209,12 @@ timebase_acq_load         +8.6 ppm: a load edge in ACQ 5,000 cycles from the
                           expected edge, far outside ``ACQ_WINDOW`` (40 in
                           the testbench), accepted and not an outlier, then
                           lock within the bound
+timebase_holdover_good    a load edge in holdover clears the missing flag and
+                          counts as the first good edge, on time and far off,
+                          with 3, 1 and 0 good edges required
+timebase_lock_pullin      -14.2 ppm with the reference edge 1.2 cycles late
+                          and the frequency edge 1.2 cycles early (fails, see
+                          the known issues)
 ========================  ====================================================
 
 Every test starts the block from a random register state and runs with
