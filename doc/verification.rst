@@ -297,16 +297,17 @@ cycle watchdog included, and never when the copy does not build, the test
 fails without the mutant, or the run reaches its time limit. The table, the
 draw and the equivalence proofs are described in the note in ``dv/mutants``.
 
-The table holds 43 rows, 22 of them in control logic. One row left it because
-its line is gone from the RTL, and a new draw replaced it.
+The table holds 57 rows. Rows whose lines moved follow them, and rows
+whose lines are gone are listed in ``dv/mutants/removed.txt`` with the
+reason. The last clean-clone run (``make mutants``) gave:
 
 ==============================  ==========================================
 result                          mutants
 ==============================  ==========================================
-killed                          39
-proved equivalent (eqy)         M31, M35
-waived (reset value never       M01, M02
-observed)
+killed                          50
+proved equivalent (eqy)         M01, M31, M35, M46, M59
+waived                          M02 (reset value never observed), M49
+                                (region boundary, proof does not finish)
 ==============================  ==========================================
 
 Coverage
@@ -316,9 +317,10 @@ Line and branch coverage is measured with Verilator by ``make coverage``,
 which runs the unit tests, the control-plane tests and one chain test for
 each feature of the top level, every one from a random register state. Every
 test that passes in the simulator also passes in Verilator. The run reaches
-99.4 % of the lines and 98.1 % of the branches of the whole block, the top
-level and the delay profile included, against a target of 90 %, and 33 of
-the 34 cover points of the test plan. Every exclusion has its reason in the
+99.3 % of the lines and 97.8 % of the branches of the whole block, the top
+level and the delay profile included, against a target of 90 %. The test
+plan's cover points are all reached, except an inverse FFT block refused by
+a busy ring, which cannot occur from the ports and is now an assertion. Every exclusion has its reason in the
 exclusion file, and the per-unit results, the cover points and the
 differences between the two simulators are in the coverage note in
 ``dv/coverage``.
@@ -326,7 +328,6 @@ differences between the two simulators are in the coverage note in
 Not run
 -------
 
-The equivalence proofs of the routed resampler and register file do not
-finish (see the sign-off note). The gate-level tests run with ``make gate``,
-outside the per-landing checks, and the layouts with ``make pnr``. The
-chain tests other than the one per feature run in the simulator only.
+The gate-level tests run with ``make gate`` and the layouts with ``make
+pnr``, outside the per-landing checks. The chain tests other than the one
+per feature run in the simulator only.
