@@ -145,6 +145,11 @@ Known weaknesses
   resampler's 64-bit adder (its routed netlist is proved equal as it
   stands) and the channel estimator's normalizer, which follows another
   rule.
+* The 16x16 product taken as two 16x8 halves and joined in the next stage,
+  which the timing work added, is written with its own functions in each
+  user (the acquisition's autocorrelator, the Wiener FIR, the equalizer,
+  the FFT twiddles, the ephemeris multiplier and the delay profile). It is
+  the next candidate for a shared module in ``rtl/common``.
 
 Coverage
 --------
