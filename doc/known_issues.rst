@@ -162,9 +162,8 @@ Coverage
   (``fft_flush_edge`` and the coverage note give the reason), so its cover
   point was replaced by an assertion and the refusal path is a guard that no
   test reaches.
-* ``.ci/run`` took 50 minutes (2,981 s) on 8 cores on a clean clone while a
-  layout run and a gate-level simulation shared the machine, against an aim
-  of 30. The longest single job is the coverage run of
+* ``.ci/run`` takes 32.5 minutes (1,948 s) on 8 cores on a clean clone,
+  against an aim of 30. The longest single job is the coverage run of
   ``top_pps_outlier``, 125 PPS edges of 200,000 cycles (25 million cycles)
   of the whole block in Verilator, about 25 CPU minutes, which starts first
   but bounds the run from below.
