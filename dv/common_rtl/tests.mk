@@ -1,4 +1,4 @@
-COMMON_RTL_TESTS := common_rtl_random common_rtl_tables
+COMMON_RTL_TESTS := common_rtl_random common_rtl_mul_split common_rtl_tables
 TESTS += $(COMMON_RTL_TESTS)
 
 .PHONY: test-common-rtl
@@ -7,6 +7,9 @@ test-common-rtl:
 
 common_rtl_random:
 	$(call run_test,common_rtl_random,$(call sim_run,dv/common_rtl/tb_common.f,tb_common,51,))
+
+common_rtl_mul_split:
+	$(call run_test,common_rtl_mul_split,$(call sim_run,dv/common_rtl/tb_mul_split.f,tb_mul_split,52,))
 
 # The committed CORDIC table is what its script writes
 common_rtl_tables:
