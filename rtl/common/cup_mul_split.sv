@@ -86,13 +86,23 @@ module cup_mul_split #(
     assign plain = PLAIN_W'(a_ext) * PLAIN_W'($signed({1'b0, i_b}));
   end
 
+  logic signed [  PLAIN_W-1:0] plain_r;
+  logic                        plain_known_r;
+  logic signed [PRODUCT_W-1:0] expected_r;
+  logic                        known_r;
+
+  always_ff @(posedge i_clk) begin
+    plain_r       <= plain;
+    plain_known_r <= !$isunknown({i_a, i_b});
+    expected_r    <= PRODUCT_W'(CHECK_W'(plain_r) + CHECK_W'(i_addend));
+    known_r       <= plain_known_r && !$isunknown(i_addend);
+  end
+
+  // Unknown operands give no verdict, because a user that needs no valid ties
+  // i_valid high and starts from unknown data.
   a_product :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> o_product == PRODUCT_W'(
-      CHECK_W'($past(
-      plain, 2
-  )) + CHECK_W'($past(
-      i_addend
-  ))))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid && known_r |->
+      o_product == expected_r)
   else $error("split product %0d wrong", o_product);
 `endif
 
