@@ -281,22 +281,42 @@ module cup_profile
   logic signed [31:0] group_path;
   logic signed [31:0] group_last;
   logic [31:0] group_kept;
+  logic eval_mul_start;
+  logic [63:0] eval_mul_value;
+  logic [15:0] eval_mul_factor;
+  logic eval_div_start;
+  logic [63:0] eval_div_dividend;
+  logic [30:0] eval_div_divisor;
+  logic mul_done;
+  logic [79:0] mul_product;
+  logic div_done;
+  logic [63:0] div_quotient;
 
   cup_profile_eval u_eval (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_start     (group_start),
-      .i_threshold (i_threshold),
-      .o_rd_en     (eval_rd_en),
-      .o_rd_addr   (eval_rd_addr),
-      .i_rd_data   (eval_rd_data),
-      .o_busy      (group_busy),
-      .o_done      (group_done),
-      .o_found     (group_found),
-      .o_outside   (group_outside),
-      .o_first_path(group_path),
-      .o_last_tap  (group_last),
-      .o_kept_power(group_kept)
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_start       (group_start),
+      .i_threshold   (i_threshold),
+      .o_rd_en       (eval_rd_en),
+      .o_rd_addr     (eval_rd_addr),
+      .i_rd_data     (eval_rd_data),
+      .o_mul_start   (eval_mul_start),
+      .o_mul_value   (eval_mul_value),
+      .o_mul_factor  (eval_mul_factor),
+      .i_mul_done    (mul_done),
+      .i_mul_product (mul_product),
+      .o_div_start   (eval_div_start),
+      .o_div_dividend(eval_div_dividend),
+      .o_div_divisor (eval_div_divisor),
+      .i_div_done    (div_done),
+      .i_div_quotient(div_quotient),
+      .o_busy        (group_busy),
+      .o_done        (group_done),
+      .o_found       (group_found),
+      .o_outside     (group_outside),
+      .o_first_path  (group_path),
+      .o_last_tap    (group_last),
+      .o_kept_power  (group_kept)
   );
 
   // FRAME ARRIVAL
@@ -309,35 +329,45 @@ module cup_profile
   logic signed [31:0] offset;
 
   cup_profile_arrival u_arrival (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .i_start       (eval_start),
-      .i_empty       (group_empty),
-      .i_backoff     (frame_backoff_r),
-      .o_eval_start  (group_start),
-      .o_eval_group  (eval_group),
-      .i_eval_done   (group_done),
-      .i_eval_found  (group_found),
-      .i_eval_outside(group_outside),
-      .i_eval_path   (group_path),
-      .i_eval_last   (group_last),
-      .i_eval_kept   (group_kept),
-      .i_corr_ready  (corr_ready),
-      .i_sum_w       (sum_w),
-      .i_sum_u       (sum_u),
-      .i_sum_c       (sum_c),
-      .i_sum_n       (sum_n),
-      .i_late_weight (late_weight),
-      .i_frame_weight(frame_weight),
-      .o_busy        (eval_busy),
-      .o_done        (eval_done),
-      .o_found       (found),
-      .o_outside     (outside),
-      .o_first_path  (first_path),
-      .o_mean_path   (mean_path),
-      .o_last_tap    (last_tap),
-      .o_kept_power  (kept_power),
-      .o_offset      (offset)
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_start            (eval_start),
+      .i_empty            (group_empty),
+      .i_backoff          (frame_backoff_r),
+      .o_eval_start       (group_start),
+      .o_eval_group       (eval_group),
+      .i_eval_done        (group_done),
+      .i_eval_found       (group_found),
+      .i_eval_outside     (group_outside),
+      .i_eval_path        (group_path),
+      .i_eval_last        (group_last),
+      .i_eval_kept        (group_kept),
+      .i_eval_mul_start   (eval_mul_start),
+      .i_eval_mul_value   (eval_mul_value),
+      .i_eval_mul_factor  (eval_mul_factor),
+      .i_eval_div_start   (eval_div_start),
+      .i_eval_div_dividend(eval_div_dividend),
+      .i_eval_div_divisor (eval_div_divisor),
+      .o_mul_done         (mul_done),
+      .o_mul_product      (mul_product),
+      .o_div_done         (div_done),
+      .o_div_quotient     (div_quotient),
+      .i_corr_ready       (corr_ready),
+      .i_sum_w            (sum_w),
+      .i_sum_u            (sum_u),
+      .i_sum_c            (sum_c),
+      .i_sum_n            (sum_n),
+      .i_late_weight      (late_weight),
+      .i_frame_weight     (frame_weight),
+      .o_busy             (eval_busy),
+      .o_done             (eval_done),
+      .o_found            (found),
+      .o_outside          (outside),
+      .o_first_path       (first_path),
+      .o_mean_path        (mean_path),
+      .o_last_tap         (last_tap),
+      .o_kept_power       (kept_power),
+      .o_offset           (offset)
   );
 
   // RESULT

@@ -6,7 +6,7 @@ module cup_profile_arrival
     input  logic                              i_clk,
     input  logic                              i_rst_n,
     input  logic                              i_start,
-    input  logic        [   GROUPS-1:0]       i_empty,         // no profile in the group
+    input  logic        [   GROUPS-1:0]       i_empty,              // no profile in the group
     input  logic        [BACKOFF_W-1:0]       i_backoff,
     // group evaluation
     output logic                              o_eval_start,
@@ -14,9 +14,20 @@ module cup_profile_arrival
     input  logic                              i_eval_done,
     input  logic                              i_eval_found,
     input  logic                              i_eval_outside,
-    input  logic signed [         31:0]       i_eval_path,     // d_g, Q16.16
+    input  logic signed [         31:0]       i_eval_path,          // d_g, Q16.16
     input  logic signed [         31:0]       i_eval_last,
     input  logic        [         31:0]       i_eval_kept,
+    // multiplier and divider lent to the evaluation
+    input  logic                              i_eval_mul_start,
+    input  logic        [         63:0]       i_eval_mul_value,
+    input  logic        [         15:0]       i_eval_mul_factor,
+    input  logic                              i_eval_div_start,
+    input  logic        [         63:0]       i_eval_div_dividend,
+    input  logic        [         30:0]       i_eval_div_divisor,
+    output logic                              o_mul_done,
+    output logic        [         79:0]       o_mul_product,
+    output logic                              o_div_done,
+    output logic        [         63:0]       o_div_quotient,
     // loop-term sums
     input  logic                              i_corr_ready,
     input  logic        [   GROUPS-1:0][30:0] i_sum_w,
@@ -30,11 +41,11 @@ module cup_profile_arrival
     output logic                              o_done,
     output logic                              o_found,
     output logic                              o_outside,
-    output logic signed [         31:0]       o_first_path,    // o
-    output logic signed [         31:0]       o_mean_path,     // d_m
+    output logic signed [         31:0]       o_first_path,         // o
+    output logic signed [         31:0]       o_mean_path,          // d_m
     output logic signed [         31:0]       o_last_tap,
     output logic        [         31:0]       o_kept_power,
-    output logic signed [         31:0]       o_offset         // o - B
+    output logic signed [         31:0]       o_offset              // o - B
 );
 
   localparam int unsigned MEAN_W = 24;  // m_g, Q8.16 updates
@@ -78,6 +89,13 @@ module cup_profile_arrival
   state_e state_r;
 
   // SHARED ARITHMETIC
+  logic lent;  // the evaluation holds the pair
+  logic own_mul_start;
+  logic [63:0] own_mul_value;
+  logic [15:0] own_mul_factor;
+  logic own_div_start;
+  logic [63:0] own_div_dividend;
+  logic [30:0] own_div_divisor;
   logic mul_start;
   logic [63:0] mul_value;
   logic [15:0] mul_factor;
@@ -114,6 +132,21 @@ module cup_profile_arrival
       .o_done    (div_done),
       .o_quotient(div_quotient)
   );
+
+  // The evaluation is only ever running while the sequence waits for its
+  // result, so that state alone hands it the pair.
+  assign lent = state_r == ST_EVAL_WAIT;
+  assign mul_start = lent ? i_eval_mul_start : own_mul_start;
+  assign mul_value = lent ? i_eval_mul_value : own_mul_value;
+  assign mul_factor = lent ? i_eval_mul_factor : own_mul_factor;
+  assign div_start = lent ? i_eval_div_start : own_div_start;
+  assign div_dividend = lent ? i_eval_div_dividend : own_div_dividend;
+  assign div_divisor = lent ? i_eval_div_divisor : own_div_divisor;
+
+  assign o_mul_done = mul_done;
+  assign o_mul_product = mul_product;
+  assign o_div_done = div_done;
+  assign o_div_quotient = div_quotient;
 
   // GROUP RESULTS
   logic group_r;
@@ -169,50 +202,50 @@ module cup_profile_arrival
 
   // DIVIDER AND MULTIPLIER OPERANDS
   always_comb begin
-    div_dividend = '0;
-    div_divisor  = 31'd1;
+    own_div_dividend = '0;
+    own_div_divisor  = 31'd1;
     case (op_r)
       OP_U: begin
-        div_dividend = i_sum_u[group_r];
-        div_divisor  = i_sum_w[group_r];
+        own_div_dividend = i_sum_u[group_r];
+        own_div_divisor  = i_sum_w[group_r];
       end
       OP_C: begin
-        div_dividend = i_sum_c[group_r];
-        div_divisor  = i_sum_w[group_r];
+        own_div_dividend = i_sum_c[group_r];
+        own_div_divisor  = i_sum_w[group_r];
       end
       OP_N: begin
-        div_dividend = 64'({i_sum_n[group_r], 16'b0});
-        div_divisor  = i_sum_w[group_r];
+        own_div_dividend = 64'({i_sum_n[group_r], 16'b0});
+        own_div_divisor  = i_sum_w[group_r];
       end
       OP_LINE: begin
-        div_dividend = {16'b0, line_sum_r, low_product_r[15:0]};
-        div_divisor  = span_r[30:0];
+        own_div_dividend = {16'b0, line_sum_r, low_product_r[15:0]};
+        own_div_divisor  = span_r[30:0];
       end
       default: begin
-        div_dividend = {17'b0, i_late_weight, 16'b0};
-        div_divisor  = i_frame_weight;
+        own_div_dividend = {17'b0, i_late_weight, 16'b0};
+        own_div_divisor  = i_frame_weight;
       end
     endcase
   end
 
-  assign div_start = state_r == ST_DIV;
+  assign own_div_start = state_r == ST_DIV;
 
   always_comb begin
-    mul_start  = 1'b0;
-    mul_value  = 64'(spread_r);
-    mul_factor = mean_updates_r[0][15:0];
+    own_mul_start  = 1'b0;
+    own_mul_value  = 64'(spread_r);
+    own_mul_factor = mean_updates_r[0][15:0];
     case (state_r)
       ST_LINE_LOW: begin
-        mul_start = entry_r && line_r;
+        own_mul_start = entry_r && line_r;
       end
       ST_LINE_HIGH: begin
-        mul_start  = entry_r;
-        mul_factor = 16'(mean_updates_r[0][MEAN_W-1:16]);
+        own_mul_start  = entry_r;
+        own_mul_factor = 16'(mean_updates_r[0][MEAN_W-1:16]);
       end
       ST_MEAN_MUL: begin
-        mul_start  = entry_r;
-        mul_value  = 64'(path_spread_r);
-        mul_factor = ratio_r;
+        own_mul_start  = entry_r;
+        own_mul_value  = 64'(path_spread_r);
+        own_mul_factor = ratio_r;
       end
       default: begin
       end
@@ -441,11 +474,16 @@ module cup_profile_arrival
   a_start_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> state_r == ST_IDLE);
   a_mul_free :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) mul_start |-> !div_start);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) own_mul_start |-> !own_div_start);
+  a_users_apart :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_eval_mul_start || i_eval_div_start) |-> !own_mul_start && !own_div_start);
+  a_eval_lent :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_eval_mul_start || i_eval_div_start) |-> lent);
   a_divisor_found :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) div_start |-> div_divisor != '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) own_div_start |-> own_div_divisor != '0);
   a_product_fits :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) mul_done |-> mul_product[79:48] == '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) mul_done && !lent |-> mul_product[79:48] == '0);
   a_line_both :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) line_r |-> both_found);
   a_done_pulse :

@@ -10,6 +10,17 @@ module cup_profile_eval
     output logic                          o_rd_en,
     output logic        [     WORD_W-1:0] o_rd_addr,
     input  acc_t        [WORD_POINTS-1:0] i_rd_data,
+    // multiplier and divider lent by the arrival block
+    output logic                          o_mul_start,
+    output logic        [           63:0] o_mul_value,
+    output logic        [           15:0] o_mul_factor,
+    input  logic                          i_mul_done,
+    input  logic        [           79:0] i_mul_product,
+    output logic                          o_div_start,
+    output logic        [           63:0] o_div_dividend,
+    output logic        [           30:0] o_div_divisor,
+    input  logic                          i_div_done,
+    input  logic        [           63:0] i_div_quotient,
     output logic                          o_busy,
     output logic                          o_done,
     output logic                          o_found,
@@ -56,7 +67,7 @@ module cup_profile_eval
 
   state_e state_r;
 
-  // SHARED ARITHMETIC
+  // BORROWED ARITHMETIC
   logic mul_start;
   logic [63:0] mul_value;
   logic [15:0] mul_factor;
@@ -68,31 +79,16 @@ module cup_profile_eval
   logic div_done;
   logic [63:0] div_quotient;
 
-  cup_profile_smul #(
-      .LIMBS(4)
-  ) u_mul (
-      .i_clk    (i_clk),
-      .i_rst_n  (i_rst_n),
-      .i_start  (mul_start),
-      .i_value  (mul_value),
-      .i_factor (mul_factor),
-      .o_done   (mul_done),
-      .o_product(mul_product)
-  );
-
-  cup_div #(
-      .DIVIDEND_W(64),
-      .DIVISOR_W (31)
-  ) u_div (
-      .i_clk     (i_clk),
-      .i_rst_n   (i_rst_n),
-      .i_abort   (1'b0),
-      .i_start   (div_start),
-      .i_dividend(div_dividend),
-      .i_divisor (div_divisor),
-      .o_done    (div_done),
-      .o_quotient(div_quotient)
-  );
+  assign o_mul_start = mul_start;
+  assign o_mul_value = mul_value;
+  assign o_mul_factor = mul_factor;
+  assign mul_done = i_mul_done;
+  assign mul_product = i_mul_product;
+  assign o_div_start = div_start;
+  assign o_div_dividend = div_dividend;
+  assign o_div_divisor = div_divisor;
+  assign div_done = i_div_done;
+  assign div_quotient = i_div_quotient;
 
   // TAP SCAN
   logic floor_done;
