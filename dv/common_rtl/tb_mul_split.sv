@@ -3,7 +3,7 @@
 module tb_mul_split;
 
   localparam int unsigned CYCLES = 20000;
-  localparam int unsigned CASES = 8;
+  localparam int unsigned CASES = 9;
 
   logic clk;
   logic rst_n;
@@ -16,8 +16,8 @@ module tb_mul_split;
 
   // WIDTH SETS
   // Sample by sample, the twiddle with its low part as the addend, an
-  // ephemeris digit, the equalized product, the amplitude weight, an uneven
-  // split, and a product that wraps.
+  // ephemeris digit, the equalized product, the amplitude weight, the Newton
+  // correction, an uneven split, a product that wraps and a wide low half.
   tb_mul_split_case u_sample (
       .i_clk          (clk),
       .i_rst_n        (rst_n),
@@ -72,6 +72,22 @@ module tb_mul_split;
       .o_checks       (checks[4]),
       .o_corner_checks(corner_checks[4]),
       .o_errors       (errors[4])
+  );
+
+  tb_mul_split_case #(
+      .A_W      (18),
+      .B_W      (19),
+      .LOW_W    (9),
+      .A_SIGNED (1'b0),
+      .B_SIGNED (1'b0),
+      .SUBTRACT (1'b1),
+      .PRODUCT_W(37)
+  ) u_newton (
+      .i_clk          (clk),
+      .i_rst_n        (rst_n),
+      .o_checks       (checks[8]),
+      .o_corner_checks(corner_checks[8]),
+      .o_errors       (errors[8])
   );
 
   tb_mul_split_case #(

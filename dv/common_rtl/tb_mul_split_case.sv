@@ -5,6 +5,7 @@ module tb_mul_split_case #(
     parameter int unsigned LOW_W     = B_W / 2,
     parameter bit          A_SIGNED  = 1'b1,
     parameter bit          B_SIGNED  = 1'b1,
+    parameter bit          SUBTRACT  = 1'b0,
     parameter int unsigned PRODUCT_W = A_W + B_W
 ) (
     input  logic i_clk,
@@ -29,6 +30,7 @@ module tb_mul_split_case #(
       .LOW_W    (LOW_W),
       .A_SIGNED (A_SIGNED),
       .B_SIGNED (B_SIGNED),
+      .SUBTRACT (SUBTRACT),
       .PRODUCT_W(PRODUCT_W)
   ) u_dut (
       .i_clk    (i_clk),
@@ -116,10 +118,14 @@ module tb_mul_split_case #(
     addend           = ($urandom_range(3) == 0) ? PRODUCT_W'(pick(PRODUCT_W, 1'b1)) : '0;
     valid_history[1] = valid_history[0];
     valid_history[0] = valid;
-    expected_history = plain_history + value_of(64'(addend), PRODUCT_W, 1'b1);
-    expected_corner  = corner_history;
-    plain_history    = value_of(64'(a), A_W, A_SIGNED) * value_of(64'(b), B_W, B_SIGNED);
-    corner_history   = extreme(64'(a), A_W, A_SIGNED) && extreme(64'(b), B_W, B_SIGNED);
+    if (SUBTRACT) begin
+      expected_history = value_of(64'(addend), PRODUCT_W, 1'b1) - plain_history;
+    end else begin
+      expected_history = plain_history + value_of(64'(addend), PRODUCT_W, 1'b1);
+    end
+    expected_corner = corner_history;
+    plain_history   = value_of(64'(a), A_W, A_SIGNED) * value_of(64'(b), B_W, B_SIGNED);
+    corner_history  = extreme(64'(a), A_W, A_SIGNED) && extreme(64'(b), B_W, B_SIGNED);
   end
 
 endmodule

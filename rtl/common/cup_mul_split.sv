@@ -5,6 +5,7 @@ module cup_mul_split #(
     parameter int unsigned LOW_W     = B_W / 2,   // bits of i_b in the low half
     parameter bit          A_SIGNED  = 1'b1,
     parameter bit          B_SIGNED  = 1'b1,
+    parameter bit          SUBTRACT  = 1'b0,      // i_addend minus the product
     parameter int unsigned PRODUCT_W = A_W + B_W
 ) (
     input  logic                        i_clk,
@@ -14,7 +15,7 @@ module cup_mul_split #(
     input  logic        [      B_W-1:0] i_b,
     input  logic signed [PRODUCT_W-1:0] i_addend,  // one cycle after its operands
     output logic                        o_valid,
-    output logic signed [PRODUCT_W-1:0] o_product  // i_a * i_b + i_addend, wrapping
+    output logic signed [PRODUCT_W-1:0] o_product  // i_addend + i_a * i_b or - i_a * i_b, wrapping
 );
 
   localparam int unsigned HIGH_W = B_W - LOW_W;
@@ -58,7 +59,11 @@ module cup_mul_split #(
 
   // JOIN
   always_ff @(posedge i_clk) begin
-    product_r <= (PRODUCT_W'(high_r) <<< LOW_W) + PRODUCT_W'(low_r) + i_addend;
+    if (SUBTRACT) begin
+      product_r <= i_addend - (PRODUCT_W'(high_r) <<< LOW_W) - PRODUCT_W'(low_r);
+    end else begin
+      product_r <= (PRODUCT_W'(high_r) <<< LOW_W) + PRODUCT_W'(low_r) + i_addend;
+    end
   end
 
   // VALID PIPE
@@ -92,10 +97,11 @@ module cup_mul_split #(
   logic                        known_r;
 
   always_ff @(posedge i_clk) begin
-    plain_r       <= plain;
+    plain_r <= plain;
     plain_known_r <= !$isunknown({i_a, i_b});
-    expected_r    <= PRODUCT_W'(CHECK_W'(plain_r) + CHECK_W'(i_addend));
-    known_r       <= plain_known_r && !$isunknown(i_addend);
+    expected_r    <= SUBTRACT ? PRODUCT_W'(CHECK_W'(i_addend) - CHECK_W'(plain_r)) :
+        PRODUCT_W'(CHECK_W'(i_addend) + CHECK_W'(plain_r));
+    known_r <= plain_known_r && !$isunknown(i_addend);
   end
 
   // Unknown operands give no verdict, because a user that needs no valid ties
