@@ -158,7 +158,6 @@ module cup_profile_arrival
   logic signed [GROUPS-1:0][31:0] last_r;
   logic [GROUPS-1:0][31:0] kept_r;
   logic signed [GROUPS-1:0][31:0] line_point_r;  // y_g
-  logic signed [GROUPS-1:0][31:0] rate_point_r;  // d_g + mean c
   logic [GROUPS-1:0][MEAN_W-1:0] mean_updates_r;  // m_g
   logic signed [31:0] quotient_r;  // mean u or c of the group, Q16.16
   logic signed [31:0] group_path_r;  // d_g of the group in the divider
@@ -342,12 +341,12 @@ module cup_profile_arrival
         ST_GROUP_SUM: begin
           if (op_r == OP_U) begin
             line_point_r[group_r] <= group_path_r + quotient_r;
-            op_r <= OP_C;
-          end else begin
-            rate_point_r[group_r] <= group_path_r + quotient_r;
             op_r <= OP_N;
+            state_r <= ST_DIV;
+          end else begin
+            first_path_r <= group_path_r + quotient_r;
+            state_r <= ST_MEAN_RATIO;
           end
-          state_r <= ST_DIV;
         end
 
         // line through both groups, or the fallback of the first group found
@@ -355,7 +354,6 @@ module cup_profile_arrival
           line_spread_r <= line_spread;
           path_spread_diff_r <= path_spread;
           span_r <= updates_span;
-          first_path_r <= found_r[0] ? rate_point_r[0] : rate_point_r[1];
           state_r <= ST_LINE_MAGNITUDE;
         end
         ST_LINE_MAGNITUDE: begin
@@ -368,9 +366,13 @@ module cup_profile_arrival
           entry_r <= 1'b1;
         end
         ST_LINE_LOW: begin
+          // The mean of c is divided out only here, for the one group whose
+          // fallback point is used.
           if (!line_r) begin
             entry_r <= 1'b0;
-            state_r <= ST_MEAN_RATIO;
+            group_r <= found_r[0] ? 1'b0 : 1'b1;
+            op_r <= OP_C;
+            state_r <= ST_DIV;
           end else if (entry_r) begin
             entry_r <= 1'b0;
           end else if (mul_done) begin
@@ -484,6 +486,8 @@ module cup_profile_arrival
   assert property (@(posedge i_clk) disable iff (!i_rst_n) own_div_start |-> own_div_divisor != '0);
   a_product_fits :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) mul_done && !lent |-> mul_product[79:48] == '0);
+  a_rate_unused_line :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) own_div_start && op_r == OP_C |-> !line_r);
   a_line_both :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) line_r |-> both_found);
   a_done_pulse :
