@@ -381,8 +381,8 @@ The position of the first path in the frame's first mapping is
 ``x_j + u_j`` for a profile whose own first path is ``x_j``. It moves only
 with the drift that the ephemeris leaves, which is constant over a frame, so
 it is a straight line in ``n``. The loop's own moves (a pull-in, a gear
-change, a change of b, a rate state that has not yet settled) are all in
-``u_j``. Each group therefore gives one point of that line, weighted by the
+change, a change of b, a rate state that has not yet settled, the first
+step of section "Timing loop offset") are all in ``u_j``. Each group therefore gives one point of that line, weighted by the
 profiles' span powers::
 
     W_g = sum over j in g of w_j
@@ -435,4 +435,28 @@ frame's own mappings, so the loop's moves within the frame cancel. The new ``b``
 of ``b`` is a step of the error that the loop pulls in at its bandwidth.
 Acquisition loads ``b`` (section "Result" above). Reset, the datapath reset
 and a switch clear it to zero.
+
+A TRACK entry without acquisition (``ACQ_BYPASS``) starts with ``b`` at
+zero, and with an echo the slope's zero can lie several samples from the
+first path. The timing loop therefore does not steer until its first
+profile result. While it waits it takes its records into the frame's sum of
+``v`` as above, but it moves neither its delay nor its rate state, counts no
+gear update and runs no timing lock detector. The first result that
+replaces ``b`` also gives a step::
+
+    step = d_m - B
+
+which is added to the loop's delay right after the first frame commit that
+follows the result, when the mode is TRACK then. The result of frame F is
+ready after the commit of frame F + 1, so the step lands at the start of
+frame F + 2, in the prefix of its preamble and ahead of its window. No comb
+then holds estimates from both sides of the step. The step is not a timing
+loop update: it is not counted in ``n(s)``, it leaves the rate state as it
+is, and ``D(0)`` of frame F + 2 is the delay before it. The loop steers from
+the next record on. A step that finds the mode outside TRACK at that commit
+is dropped, and the loop waits for the next result. With ``TIMING_HOLD``
+set no step is made.
+
+The loop waits again after reset, the datapath reset and a switch. An
+acquisition result that loads ``b`` ends the wait and drops a pending step.
 
