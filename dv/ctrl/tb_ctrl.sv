@@ -1971,6 +1971,7 @@ module tb_ctrl;
   endfunction
 
   `include "tb_ctrl_order.svh"
+  `include "tb_ctrl_collide.svh"
 
   // MAIN
   initial begin
@@ -2023,6 +2024,10 @@ module tb_ctrl;
       "holdover_load": case_holdover_load();
       "switch_load_reset": case_switch_load_reset();
       "mode_order": case_mode_order();
+      "eph_fire": case_eph_fire();
+      "switch_apply": case_switch_apply();
+      "evq_collide": case_evq_collide();
+      "frame_commit": case_frame_commit();
       default: $fatal(1, "unknown case %s", test_case);
     endcase
 

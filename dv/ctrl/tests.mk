@@ -9,7 +9,8 @@ CTRL_SIM = $(call sim_run,dv/ctrl/tb_ctrl.f,tb_ctrl,$(1),+incdir+$(CTRL_BUILD) +
 
 CTRL_TESTS := ctrl_regmap ctrl_modes ctrl_events ctrl_evq_full ctrl_resets ctrl_irq ctrl_switch \
   ctrl_switch_load ctrl_switch_arm_cancel ctrl_switch_stamp ctrl_pps_drop ctrl_acq_noise ctrl_metrics \
-  ctrl_regmap_header ctrl_pps_burst ctrl_holdover_load ctrl_switch_load_reset ctrl_mode_order
+  ctrl_regmap_header ctrl_pps_burst ctrl_holdover_load ctrl_switch_load_reset ctrl_mode_order \
+  ctrl_eph_fire ctrl_switch_apply ctrl_evq_collide ctrl_frame_commit
 TESTS += $(CTRL_TESTS)
 
 ctrl_regmap:
@@ -65,6 +66,19 @@ ctrl_switch_load_reset:
 
 ctrl_mode_order:
 	$(call run_test,$@,$(CTRL_TABLE) && $(call CTRL_SIM,48,mode_order))
+
+ctrl_eph_fire:
+	$(call run_test,$@,$(CTRL_TABLE) && $(call CTRL_SIM,49,eph_fire))
+
+ctrl_switch_apply:
+	$(call run_test,$@,$(CTRL_TABLE) && $(call CTRL_SIM,50,switch_apply))
+
+ctrl_evq_collide:
+	$(call run_test,$@,$(CTRL_TABLE) && $(call CTRL_SIM,51,evq_collide))
+
+# Chain enabled on an idle input, so that the resampler commits every frame
+ctrl_frame_commit:
+	$(call run_test,$@,$(CTRL_TABLE) && $(call CTRL_SIM,52,frame_commit))
 
 # Chain on a generated QPSK stream with acquisition bypassed
 ctrl_metrics:
