@@ -80,67 +80,32 @@ module cup_eq
   end
 
   // PRODUCTS
-  // Each 16x16 product is taken as two 16x8 halves in one stage and summed in
-  // the next.
-  localparam int unsigned HALF_W = SAMPLE_W / 2;
-  localparam int unsigned HALF_PROD_W = SAMPLE_W + HALF_W + 1;
+  // conj(h) y takes h_i y_i, h_q y_q, h_i y_q and h_q y_i, and |h|^2 the two squares
+  localparam int unsigned PRODUCTS = 6;
 
-  typedef logic signed [HALF_PROD_W-1:0] half_prod_t;
+  sample_t factor_h[PRODUCTS];
+  sample_t factor_other[PRODUCTS];
+  logic signed [PROD_W-1:0] product_r2[PRODUCTS];
+  logic [PRODUCTS-1:0] product_valid_unused;
 
-  function automatic half_prod_t half_low(sample_t a, logic [HALF_W-1:0] b_low);
-    return half_prod_t'(a) * half_prod_t'($signed({1'b0, b_low}));
-  endfunction
+  assign factor_h     = '{h_r0.i, h_r0.q, h_r0.i, h_r0.q, h_r0.i, h_r0.q};
+  assign factor_other = '{y_r0.i, y_r0.q, y_r0.q, y_r0.i, h_r0.i, h_r0.q};
 
-  function automatic half_prod_t half_high(sample_t a, logic signed [HALF_W-1:0] b_high);
-    return half_prod_t'(a) * half_prod_t'(b_high);
-  endfunction
-
-  function automatic logic signed [PROD_W-1:0] join_halves(half_prod_t low, half_prod_t high);
-    return (PROD_W'(high) <<< HALF_W) + PROD_W'(low);
-  endfunction
-
-  half_prod_t hi_yi_low_r1;
-  half_prod_t hi_yi_high_r1;
-  half_prod_t hq_yq_low_r1;
-  half_prod_t hq_yq_high_r1;
-  half_prod_t hi_yq_low_r1;
-  half_prod_t hi_yq_high_r1;
-  half_prod_t hq_yi_low_r1;
-  half_prod_t hq_yi_high_r1;
-  half_prod_t hi_hi_low_r1;
-  half_prod_t hi_hi_high_r1;
-  half_prod_t hq_hq_low_r1;
-  half_prod_t hq_hq_high_r1;
-
-  always_ff @(posedge i_clk) begin
-    hi_yi_low_r1  <= half_low(h_r0.i, y_r0.i[HALF_W-1:0]);
-    hi_yi_high_r1 <= half_high(h_r0.i, y_r0.i[SAMPLE_W-1:HALF_W]);
-    hq_yq_low_r1  <= half_low(h_r0.q, y_r0.q[HALF_W-1:0]);
-    hq_yq_high_r1 <= half_high(h_r0.q, y_r0.q[SAMPLE_W-1:HALF_W]);
-    hi_yq_low_r1  <= half_low(h_r0.i, y_r0.q[HALF_W-1:0]);
-    hi_yq_high_r1 <= half_high(h_r0.i, y_r0.q[SAMPLE_W-1:HALF_W]);
-    hq_yi_low_r1  <= half_low(h_r0.q, y_r0.i[HALF_W-1:0]);
-    hq_yi_high_r1 <= half_high(h_r0.q, y_r0.i[SAMPLE_W-1:HALF_W]);
-    hi_hi_low_r1  <= half_low(h_r0.i, h_r0.i[HALF_W-1:0]);
-    hi_hi_high_r1 <= half_high(h_r0.i, h_r0.i[SAMPLE_W-1:HALF_W]);
-    hq_hq_low_r1  <= half_low(h_r0.q, h_r0.q[HALF_W-1:0]);
-    hq_hq_high_r1 <= half_high(h_r0.q, h_r0.q[SAMPLE_W-1:HALF_W]);
-  end
-
-  logic signed [PROD_W-1:0] hi_yi_r2;
-  logic signed [PROD_W-1:0] hq_yq_r2;
-  logic signed [PROD_W-1:0] hi_yq_r2;
-  logic signed [PROD_W-1:0] hq_yi_r2;
-  logic signed [PROD_W-1:0] hi_hi_r2;
-  logic signed [PROD_W-1:0] hq_hq_r2;
-
-  always_ff @(posedge i_clk) begin
-    hi_yi_r2 <= join_halves(hi_yi_low_r1, hi_yi_high_r1);
-    hq_yq_r2 <= join_halves(hq_yq_low_r1, hq_yq_high_r1);
-    hi_yq_r2 <= join_halves(hi_yq_low_r1, hi_yq_high_r1);
-    hq_yi_r2 <= join_halves(hq_yi_low_r1, hq_yi_high_r1);
-    hi_hi_r2 <= join_halves(hi_hi_low_r1, hi_hi_high_r1);
-    hq_hq_r2 <= join_halves(hq_hq_low_r1, hq_hq_high_r1);
+  for (genvar index = 0; index < PRODUCTS; index++) begin : g_product
+    cup_mul_split #(
+        .A_W      (SAMPLE_W),
+        .B_W      (SAMPLE_W),
+        .PRODUCT_W(PROD_W)
+    ) u_mul (
+        .i_clk    (i_clk),
+        .i_rst_n  (i_rst_n),
+        .i_valid  (1'b1),
+        .i_a      (factor_h[index]),
+        .i_b      (factor_other[index]),
+        .i_addend ('0),
+        .o_valid  (product_valid_unused[index]),
+        .o_product(product_r2[index])
+    );
   end
 
   // CONJ(H) * Y AND |H|^2
@@ -149,9 +114,9 @@ module cup_eq
   logic [POW_W-1:0] power_r3;
 
   always_ff @(posedge i_clk) begin
-    u_i_r3   <= U_W'(hi_yi_r2) + U_W'(hq_yq_r2);
-    u_q_r3   <= U_W'(hi_yq_r2) - U_W'(hq_yi_r2);
-    power_r3 <= hi_hi_r2 + hq_hq_r2;
+    u_i_r3   <= U_W'(product_r2[0]) + U_W'(product_r2[1]);
+    u_q_r3   <= U_W'(product_r2[2]) - U_W'(product_r2[3]);
+    power_r3 <= product_r2[4] + product_r2[5];
   end
 
   // NORMALIZATION SHIFT
@@ -206,20 +171,18 @@ module cup_eq
   end
 
   // AMPLITUDE AND DENOMINATOR
-  // W takes two halves of the amplitude, summed in the next stage. The
-  // denominator's add is split at DEN_LOW_W bits, and the upper bits take the
-  // carry one stage later.
+  // The denominator's add is split at DEN_LOW_W bits, and the upper bits take
+  // the carry one stage later.
   localparam int unsigned AMP_HALF_W = AMP_W / 2;
-  localparam int unsigned WP_PART_W = NORM_W - 1 + AMP_HALF_W;
+  localparam int unsigned WP_PRODUCT_W = NORM_W + AMP_W - 1;
   localparam int unsigned DEN_LOW_W = NORM_W - 1 + NVAR_FRAC_W;
 
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [NORM_W+AMP_W-2:0] wp_product;  // low bits below Q.4
+  logic [WP_PRODUCT_W-1:0] wp_product_r7;  // low bits below Q.4
   /* verilator lint_on UNUSEDSIGNAL */
   logic [AMP_W-1:0] amp_r5;
-  logic [WP_PART_W-1:0] wp_low_r6;
-  logic [WP_PART_W-1:0] wp_high_r6;
   logic [WP_W-1:0] wp_r7;
+  logic wp_valid_unused;
   logic signed [UF_W-1:0] uf_i_r6;
   logic signed [UF_W-1:0] uf_q_r6;
   logic signed [UF_W-1:0] uf_i_r7;
@@ -234,9 +197,27 @@ module cup_eq
     amp_r5 <= amplitude(modulation_r[3]);
   end
 
+  cup_mul_split #(
+      .A_W      (NORM_W - 1),
+      .B_W      (AMP_W),
+      .LOW_W    (AMP_HALF_W),
+      .A_SIGNED (1'b0),
+      .B_SIGNED (1'b0),
+      .PRODUCT_W(WP_PRODUCT_W)
+  ) u_wp (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_valid  (1'b1),
+      .i_a      (pn_r5),
+      .i_b      (amp_r5),
+      .i_addend ('0),
+      .o_valid  (wp_valid_unused),
+      .o_product(wp_product_r7)
+  );
+
+  assign wp_r7 = wp_product_r7[AMP_W-GUARD_W+:WP_W];
+
   always_ff @(posedge i_clk) begin
-    wp_low_r6 <= WP_PART_W'(pn_r5) * WP_PART_W'(amp_r5[AMP_HALF_W-1:0]);
-    wp_high_r6 <= WP_PART_W'(pn_r5) * WP_PART_W'(amp_r5[AMP_W-1:AMP_HALF_W]);
     uf_i_r6 <= UF_W'(un_i_r5) <<< GUARD_W;
     uf_q_r6 <= UF_W'(un_q_r5) <<< GUARD_W;
     den_low_r6  <= (DEN_LOW_W + 1)'({pn_r5, NVAR_FRAC_W'(0)}) +
@@ -246,11 +227,7 @@ module cup_eq
     un_q_r6 <= un_q_r5;
   end
 
-  assign wp_product = ((NORM_W + AMP_W - 1)'(wp_high_r6) << AMP_HALF_W) +
-      (NORM_W + AMP_W - 1)'(wp_low_r6);
-
   always_ff @(posedge i_clk) begin
-    wp_r7 <= wp_product[AMP_W-GUARD_W+:WP_W];
     uf_i_r7 <= uf_i_r6;
     uf_q_r7 <= uf_q_r6;
     denominator_r7 <= {
@@ -297,6 +274,7 @@ module cup_eq
 
   cup_eq_scale u_scale (
       .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
       .i_nvar      (nvar_r[0]),
       .i_llr_scale (llr_scale_r1),
       .i_modulation(modulation_r[0]),
@@ -359,43 +337,58 @@ module cup_eq
       .EXP_W(DEXP_W)
   ) u_recip (
       .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
       .i_value   (denominator_r7),
       .o_recip   (den_recip),
       .o_exponent(den_exp)
   );
 
   // EQUALIZED PRODUCT
-  // Two halves of the reciprocal in one stage and their sum in the next
-  localparam int unsigned RHALF_W = MANT_W / 2;
-  localparam int unsigned XPART_W = NORM_W + RHALF_W + 1;
-
-  typedef logic signed [XPART_W-1:0] xpart_t;
-
   logic signed [NORM_W-1:0] un_i_d;
   logic signed [NORM_W-1:0] un_q_d;
-  xpart_t x_i_low_r15;
-  xpart_t x_i_high_r15;
-  xpart_t x_q_low_r15;
-  xpart_t x_q_high_r15;
   logic signed [XPROD_W-1:0] x_i_r16;
   logic signed [XPROD_W-1:0] x_q_r16;
+  logic [1:0] x_valid_unused;
   logic [DEXP_W-1:0] den_exp_r15;
   logic [DEXP_W-1:0] den_exp_r16;
 
   assign un_i_d = un_i_r[UN_DELAY-1];
   assign un_q_d = un_q_r[UN_DELAY-1];
 
-  always_ff @(posedge i_clk) begin
-    x_i_low_r15  <= xpart_t'(un_i_d) * xpart_t'($signed({1'b0, den_recip[RHALF_W-1:0]}));
-    x_i_high_r15 <= xpart_t'(un_i_d) * xpart_t'($signed({1'b0, den_recip[MANT_W-1:RHALF_W]}));
-    x_q_low_r15  <= xpart_t'(un_q_d) * xpart_t'($signed({1'b0, den_recip[RHALF_W-1:0]}));
-    x_q_high_r15 <= xpart_t'(un_q_d) * xpart_t'($signed({1'b0, den_recip[MANT_W-1:RHALF_W]}));
-    den_exp_r15  <= den_exp;
-  end
+  cup_mul_split #(
+      .A_W      (NORM_W),
+      .B_W      (MANT_W),
+      .B_SIGNED (1'b0),
+      .PRODUCT_W(XPROD_W)
+  ) u_x_i (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_valid  (1'b1),
+      .i_a      (un_i_d),
+      .i_b      (den_recip),
+      .i_addend ('0),
+      .o_valid  (x_valid_unused[0]),
+      .o_product(x_i_r16)
+  );
+
+  cup_mul_split #(
+      .A_W      (NORM_W),
+      .B_W      (MANT_W),
+      .B_SIGNED (1'b0),
+      .PRODUCT_W(XPROD_W)
+  ) u_x_q (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_valid  (1'b1),
+      .i_a      (un_q_d),
+      .i_b      (den_recip),
+      .i_addend ('0),
+      .o_valid  (x_valid_unused[1]),
+      .o_product(x_q_r16)
+  );
 
   always_ff @(posedge i_clk) begin
-    x_i_r16 <= (XPROD_W'(x_i_high_r15) <<< RHALF_W) + XPROD_W'(x_i_low_r15);
-    x_q_r16 <= (XPROD_W'(x_q_high_r15) <<< RHALF_W) + XPROD_W'(x_q_low_r15);
+    den_exp_r15 <= den_exp;
     den_exp_r16 <= den_exp_r15;
   end
 

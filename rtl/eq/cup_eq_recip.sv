@@ -5,6 +5,7 @@ module cup_eq_recip #(
     localparam int unsigned MANT_W = 18
 ) (
     input  logic              i_clk,
+    input  logic              i_rst_n,
     input  logic [  IN_W-1:0] i_value,
     output logic [MANT_W-1:0] o_recip,    // 1/value = o_recip * 2^-(o_exponent + 17)
     output logic [ EXP_W-1:0] o_exponent
@@ -69,73 +70,81 @@ module cup_eq_recip #(
   end
 
   // NEWTON PRODUCT
-  // Both Newton products are taken as two halves of the seed or of the first
-  // product, and each is summed in the stage after its halves.
-  localparam int unsigned HALF_W = MANT_W / 2;
-  localparam int unsigned PART_W = MANT_W + HALF_W;
-
-  logic [PART_W-1:0] product_low_r4;
-  logic [PART_W-1:0] product_high_r4;
-  logic [MANT_W-1:0] seed_r4;
-  logic [ EXP_W-1:0] msb_r4;
-
-  always_ff @(posedge i_clk) begin
-    product_low_r4  <= PART_W'(mant_r3) * PART_W'(seed_r3[HALF_W-1:0]);
-    product_high_r4 <= PART_W'(mant_r3) * PART_W'(seed_r3[MANT_W-1:HALF_W]);
-    seed_r4         <= seed_r3;
-    msb_r4          <= msb_r3;
-  end
+  localparam int unsigned PRODUCT_W = 2 * MANT_W;
+  localparam int unsigned REFINED_W = 2 * MANT_W + 1;
 
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [2*MANT_W-1:0] product;  // truncated to Q2.17
+  logic [PRODUCT_W-1:0] product_r5;  // truncated to Q2.17
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [MANT_W:0] product_r5;
+  logic [MANT_W-1:0] seed_r4;
   logic [MANT_W-1:0] seed_r5;
+  logic [EXP_W-1:0] msb_r4;
   logic [EXP_W-1:0] msb_r5;
+  logic product_valid_unused;
 
-  assign product = ((2 * MANT_W)'(product_high_r4) << HALF_W) + (2 * MANT_W)'(product_low_r4);
+  cup_mul_split #(
+      .A_W      (MANT_W),
+      .B_W      (MANT_W),
+      .A_SIGNED (1'b0),
+      .B_SIGNED (1'b0),
+      .PRODUCT_W(PRODUCT_W)
+  ) u_product (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_valid  (1'b1),
+      .i_a      (mant_r3),
+      .i_b      (seed_r3),
+      .i_addend ('0),
+      .o_valid  (product_valid_unused),
+      .o_product(product_r5)
+  );
 
   always_ff @(posedge i_clk) begin
-    product_r5 <= product[FRAC_W+:MANT_W+1];
-    seed_r5    <= seed_r4;
-    msb_r5     <= msb_r4;
+    seed_r4 <= seed_r3;
+    msb_r4  <= msb_r3;
+    seed_r5 <= seed_r4;
+    msb_r5  <= msb_r4;
   end
 
   // NEWTON CORRECTION
   // seed * (2 - product) is taken as 2 seed - seed * product. The product stays
   // near 1.0, so the difference never wraps and the result is exact.
   localparam int unsigned CORR_W = MANT_W + 1;
-  localparam int unsigned CORR_HALF_W = CORR_W - HALF_W;
 
-  logic [MANT_W+HALF_W-1:0] refine_low_r6;
-  logic [MANT_W+CORR_HALF_W-1:0] refine_high_r6;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [REFINED_W-1:0] refined_r7;  // truncated to Q1.17
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [MANT_W-1:0] seed_r6;
   logic [EXP_W-1:0] msb_r6;
+  logic [EXP_W-1:0] msb_r7;
+  logic refined_valid_unused;
+
+  cup_mul_split #(
+      .A_W      (MANT_W),
+      .B_W      (CORR_W),
+      .LOW_W    (MANT_W / 2),
+      .A_SIGNED (1'b0),
+      .B_SIGNED (1'b0),
+      .SUBTRACT (1'b1),
+      .PRODUCT_W(REFINED_W)
+  ) u_refine (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_valid  (1'b1),
+      .i_a      (seed_r5),
+      .i_b      (product_r5[FRAC_W+:CORR_W]),
+      .i_addend (REFINED_W'(seed_r6) << (FRAC_W + 1)),
+      .o_valid  (refined_valid_unused),
+      .o_product(refined_r7)
+  );
 
   always_ff @(posedge i_clk) begin
-    refine_low_r6 <= (MANT_W + HALF_W)'(seed_r5) * (MANT_W + HALF_W)'(product_r5[HALF_W-1:0]);
-    refine_high_r6 <= (MANT_W + CORR_HALF_W)'(seed_r5) *
-        (MANT_W + CORR_HALF_W)'(product_r5[CORR_W-1:HALF_W]);
     seed_r6 <= seed_r5;
-    msb_r6 <= msb_r5;
+    msb_r6  <= msb_r5;
+    msb_r7  <= msb_r6;
   end
 
-  // NEWTON RESULT
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [2*MANT_W:0] refined;  // truncated to Q1.17
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic [MANT_W-1:0] recip_r7;
-  logic [ EXP_W-1:0] msb_r7;
-
-  assign refined = ((2 * MANT_W + 1)'(seed_r6) << (FRAC_W + 1)) -
-      ((2 * MANT_W + 1)'(refine_high_r6) << HALF_W) - (2 * MANT_W + 1)'(refine_low_r6);
-
-  always_ff @(posedge i_clk) begin
-    recip_r7 <= refined[FRAC_W+:MANT_W];
-    msb_r7   <= msb_r6;
-  end
-
-  assign o_recip    = recip_r7;
+  assign o_recip    = refined_r7[FRAC_W+:MANT_W];
   assign o_exponent = msb_r7;
 
 endmodule

@@ -4,6 +4,7 @@ module cup_eq_scale
   import cup_eq_pkg::*;
 (
     input logic i_clk,
+    input logic i_rst_n,
     input logic [NVAR_W-1:0] i_nvar,
     input logic [LLR_SCALE_W-1:0] i_llr_scale,
     input mod_e i_modulation,
@@ -14,8 +15,6 @@ module cup_eq_scale
 
   localparam int unsigned WEIGHT_W = LLR_SCALE_W + AMP_W;
   localparam int unsigned WEIGHT_EXP_W = $clog2(WEIGHT_W);
-  localparam int unsigned HALF_W = MANT_W / 2;
-  localparam int unsigned PART_W = MANT_W + HALF_W;
   localparam int unsigned S1_W = 2 * MANT_W;
   localparam int unsigned S1_EXP_W = $clog2(S1_W);
   localparam int unsigned EXP_W = NEXP_W + 2;
@@ -33,6 +32,7 @@ module cup_eq_scale
       .EXP_W(NEXP_W)
   ) u_recip (
       .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
       .i_value   (i_nvar),
       .o_recip   (nvar_recip),
       .o_exponent(nvar_exp)
@@ -50,24 +50,36 @@ module cup_eq_scale
 
   // WEIGHT PRODUCT
   // llr_scale and the constellation amplitude are per-frame fields, so their
-  // product is formed while the reciprocal is still in flight. It is taken as
-  // two halves of the amplitude and summed in the next stage.
+  // product is formed while the reciprocal is still in flight.
   localparam int unsigned AMP_HALF_W = AMP_W / 2;
-  localparam int unsigned WEIGHT_PART_W = LLR_SCALE_W + AMP_HALF_W;
 
   logic [AMP_W-1:0] amp_r1;
   logic [LLR_SCALE_W-1:0] llr_scale_r1;
-  logic [WEIGHT_PART_W-1:0] weight_low_r2;
-  logic [WEIGHT_PART_W-1:0] weight_high_r2;
   logic [WEIGHT_W-1:0] weight_r3;
+  logic weight_valid_unused;
 
   always_ff @(posedge i_clk) begin
-    amp_r1         <= amplitude(i_modulation);
-    llr_scale_r1   <= i_llr_scale;
-    weight_low_r2  <= WEIGHT_PART_W'(llr_scale_r1) * WEIGHT_PART_W'(amp_r1[AMP_HALF_W-1:0]);
-    weight_high_r2 <= WEIGHT_PART_W'(llr_scale_r1) * WEIGHT_PART_W'(amp_r1[AMP_W-1:AMP_HALF_W]);
-    weight_r3      <= (WEIGHT_W'(weight_high_r2) << AMP_HALF_W) + WEIGHT_W'(weight_low_r2);
+    amp_r1       <= amplitude(i_modulation);
+    llr_scale_r1 <= i_llr_scale;
   end
+
+  cup_mul_split #(
+      .A_W      (LLR_SCALE_W),
+      .B_W      (AMP_W),
+      .LOW_W    (AMP_HALF_W),
+      .A_SIGNED (1'b0),
+      .B_SIGNED (1'b0),
+      .PRODUCT_W(WEIGHT_W)
+  ) u_weight (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_valid  (1'b1),
+      .i_a      (llr_scale_r1),
+      .i_b      (amp_r1),
+      .i_addend ('0),
+      .o_valid  (weight_valid_unused),
+      .o_product(weight_r3)
+  );
 
   // WEIGHT LEADING ONE
   logic [WEIGHT_EXP_W-1:0] weight_msb;
@@ -109,29 +121,37 @@ module cup_eq_scale
     end
   end
 
-  // SCALE PARTIAL PRODUCTS
-  logic [PART_W-1:0] part_low_r8;
-  logic [PART_W-1:0] part_high_r8;
+  // SCALE PRODUCT
+  logic [S1_W-1:0] s1_r9;
+  logic s1_valid_unused;
   logic signed [EXP_W:0] exp_r8;
+  logic signed [EXP_W:0] exp_r9;
   logic zero_r8;
+  logic zero_r9;
   logic signed [EXP_W:0] exp_sum;
 
   assign exp_sum = (EXP_W + 1)'(nvar_exp) + (EXP_W + 1)'(EXP_OFFSET) - (EXP_W + 1)'(weight_msb_r[2]);
 
+  cup_mul_split #(
+      .A_W      (MANT_W),
+      .B_W      (MANT_W),
+      .A_SIGNED (1'b0),
+      .B_SIGNED (1'b0),
+      .PRODUCT_W(S1_W)
+  ) u_s1 (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_valid  (1'b1),
+      .i_a      (weight_norm_r[2]),
+      .i_b      (nvar_recip),
+      .i_addend ('0),
+      .o_valid  (s1_valid_unused),
+      .o_product(s1_r9)
+  );
+
   always_ff @(posedge i_clk) begin
-    part_low_r8 <= PART_W'(weight_norm_r[2] * nvar_recip[HALF_W-1:0]);
-    part_high_r8 <= PART_W'(weight_norm_r[2] * nvar_recip[MANT_W-1:HALF_W]);
-    exp_r8 <= exp_sum;
+    exp_r8  <= exp_sum;
     zero_r8 <= weight_zero_r[2];
-  end
-
-  // SCALE SUM
-  logic [S1_W-1:0] s1_r9;
-  logic signed [EXP_W:0] exp_r9;
-  logic zero_r9;
-
-  always_ff @(posedge i_clk) begin
-    s1_r9   <= (S1_W'(part_high_r8) << HALF_W) + S1_W'(part_low_r8);
     exp_r9  <= exp_r8;
     zero_r9 <= zero_r8;
   end
