@@ -499,8 +499,10 @@ module cup_acq
   // + sin(6 pi th)/54) samples, th = 6u/1601. We add it back, with eps
   // limited to half a subcarrier.
   logic        [13:0] six_root_r;
-  logic        [24:0] root_step_hi_r;
-  logic        [24:0] root_step_lo_r;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic signed [31:0] root_phase;  // bits below 7 are dropped
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic               root_phase_valid_unused;
   logic        [24:0] leak_phase_r;  // phase bits 31 .. 7
   logic        [23:0] leak_phase3_r;
   logic        [23:0] sine_phase;
@@ -528,11 +530,28 @@ module cup_acq
 
   always_ff @(posedge i_clk) begin
     six_root_r <= (14'(root) << 2) + (14'(root) << 1);
-    root_step_hi_r <= 25'(six_root_r) * 25'(ROOT_STEP[21:11]);
-    root_step_lo_r <= 25'(six_root_r) * 25'(ROOT_STEP[10:0]);
-    leak_phase_r <= 25'(((32'(root_step_hi_r) << 11) + 32'(root_step_lo_r)) >> 7);
     leak_phase3_r <= leak_phase_r[24:1] + {leak_phase_r[23:1], 1'b0};
   end
+
+  cup_mul_split #(
+      .A_W      (14),
+      .B_W      (22),
+      .LOW_W    (11),
+      .A_SIGNED (1'b0),
+      .B_SIGNED (1'b0),
+      .PRODUCT_W(32)
+  ) u_root_phase (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_valid  (1'b1),
+      .i_a      (six_root_r),
+      .i_b      (ROOT_STEP),
+      .i_addend ('0),
+      .o_valid  (root_phase_valid_unused),
+      .o_product(root_phase)
+  );
+
+  assign leak_phase_r = root_phase[31:7];
 
   always_comb begin
     if (post_count_r == '0) begin

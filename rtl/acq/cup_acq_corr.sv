@@ -135,112 +135,98 @@ module cup_acq_corr
     end
   end
 
-  // HALF PRODUCTS
-  // Each product is taken as two 16x8 halves and summed in the next stage. The
-  // new and old terms read their own copies of r(n) and r(n - 2048), which are
-  // zero where the term is zero anyway, so synthesis cannot join them with x0
-  // and x1 and no sample bit loads more than two multipliers.
-  localparam int unsigned HALF_W = SAMPLE_W / 2;
-  localparam int unsigned HALF_PROD_W = SAMPLE_W + HALF_W + 1;
+  // PRODUCTS
+  // The new and old terms read their own copies of r(n) and r(n - 2048), which
+  // are zero where the term is zero anyway, so synthesis cannot join them with
+  // x0 and x1 and no sample bit loads more than two multipliers.
+  localparam int unsigned PRODUCTS = 12;
 
-  typedef logic signed [HALF_PROD_W-1:0] half_prod_t;
+  typedef enum int unsigned {
+    NEW_II,
+    NEW_QQ,
+    NEW_QI,
+    NEW_IQ,
+    OLD_II,
+    OLD_QQ,
+    OLD_QI,
+    OLD_IQ,
+    POW_I,
+    POW_Q,
+    GONE_I,
+    GONE_Q
+  } product_e;
 
-  typedef struct packed {
-    half_prod_t low;
-    half_prod_t high;
-  } halves_t;
+  sample_t                    factor_a             [PRODUCTS];
+  sample_t                    factor_b             [PRODUCTS];
+  logic signed [        31:0] product              [PRODUCTS];
+  logic                       half_valid_r;
+  tag_t                       half_tag_r;
+  logic                       prod_valid_r;
+  tag_t                       prod_tag_r;
+  logic        [PRODUCTS-1:0] product_valid_unused;
 
-  function automatic halves_t halves(sample_t a, sample_t b);
-    halves_t result;
-    result.low  = half_prod_t'(a) * half_prod_t'($signed({1'b0, b[HALF_W-1:0]}));
-    result.high = half_prod_t'(a) * half_prod_t'($signed(b[SAMPLE_W-1:HALF_W]));
-    return result;
-  endfunction
+  assign factor_a = '{
+          x1_r.i,
+          x1_r.q,
+          x1_r.i,
+          x1_r.q,
+          x1_old_r.i,
+          x1_old_r.q,
+          x1_old_r.q,
+          x1_old_r.i,
+          x0_r.i,
+          x0_r.q,
+          x2_r.i,
+          x2_r.q
+      };
+  assign factor_b = '{
+          x0_new_r.i,
+          x0_new_r.q,
+          x0_new_r.q,
+          x0_new_r.i,
+          x2_r.i,
+          x2_r.q,
+          x2_r.i,
+          x2_r.q,
+          x0_r.i,
+          x0_r.q,
+          x2_r.i,
+          x2_r.q
+      };
 
-  function automatic logic signed [31:0] joined(halves_t value);
-    return (32'(value.high) <<< HALF_W) + 32'(value.low);
-  endfunction
-
-  logic    half_valid_r;
-  tag_t    half_tag_r;
-  halves_t new_ii_h_r;
-  halves_t new_qq_h_r;
-  halves_t new_qi_h_r;
-  halves_t new_iq_h_r;
-  halves_t old_ii_h_r;
-  halves_t old_qq_h_r;
-  halves_t old_qi_h_r;
-  halves_t old_iq_h_r;
-  halves_t pow_i_h_r;
-  halves_t pow_q_h_r;
-  halves_t gone_i_h_r;
-  halves_t gone_q_h_r;
+  for (genvar index = 0; index < PRODUCTS; index++) begin : g_product
+    cup_mul_split #(
+        .A_W      (SAMPLE_W),
+        .B_W      (SAMPLE_W),
+        .PRODUCT_W(32)
+    ) u_mul (
+        .i_clk    (i_clk),
+        .i_rst_n  (i_rst_n),
+        .i_valid  (mask_valid_r),
+        .i_a      (factor_a[index]),
+        .i_b      (factor_b[index]),
+        .i_addend ('0),
+        .o_valid  (product_valid_unused[index]),
+        .o_product(product[index])
+    );
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       half_valid_r <= 1'b0;
+      prod_valid_r <= 1'b0;
     end else begin
       half_valid_r <= mask_valid_r;
+      prod_valid_r <= half_valid_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (mask_valid_r) begin
       half_tag_r <= mask_tag_r;
-      new_ii_h_r <= halves(x1_r.i, x0_new_r.i);
-      new_qq_h_r <= halves(x1_r.q, x0_new_r.q);
-      new_qi_h_r <= halves(x1_r.i, x0_new_r.q);
-      new_iq_h_r <= halves(x1_r.q, x0_new_r.i);
-      old_ii_h_r <= halves(x1_old_r.i, x2_r.i);
-      old_qq_h_r <= halves(x1_old_r.q, x2_r.q);
-      old_qi_h_r <= halves(x1_old_r.q, x2_r.i);
-      old_iq_h_r <= halves(x1_old_r.i, x2_r.q);
-      pow_i_h_r  <= halves(x0_r.i, x0_r.i);
-      pow_q_h_r  <= halves(x0_r.q, x0_r.q);
-      gone_i_h_r <= halves(x2_r.i, x2_r.i);
-      gone_q_h_r <= halves(x2_r.q, x2_r.q);
     end
-  end
-
-  // PRODUCTS
-  logic               prod_valid_r;
-  tag_t               prod_tag_r;
-  logic signed [31:0] new_ii_r;
-  logic signed [31:0] new_qq_r;
-  logic signed [31:0] new_qi_r;
-  logic signed [31:0] new_iq_r;
-  logic signed [31:0] old_ii_r;
-  logic signed [31:0] old_qq_r;
-  logic signed [31:0] old_qi_r;
-  logic signed [31:0] old_iq_r;
-  logic signed [31:0] pow_i_r;
-  logic signed [31:0] pow_q_r;
-  logic signed [31:0] gone_i_r;
-  logic signed [31:0] gone_q_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      prod_valid_r <= 1'b0;
-    end else begin
-      prod_valid_r <= half_valid_r;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
     if (half_valid_r) begin
       prod_tag_r <= half_tag_r;
-      new_ii_r   <= joined(new_ii_h_r);
-      new_qq_r   <= joined(new_qq_h_r);
-      new_qi_r   <= joined(new_qi_h_r);
-      new_iq_r   <= joined(new_iq_h_r);
-      old_ii_r   <= joined(old_ii_h_r);
-      old_qq_r   <= joined(old_qq_h_r);
-      old_qi_r   <= joined(old_qi_h_r);
-      old_iq_r   <= joined(old_iq_h_r);
-      pow_i_r    <= joined(pow_i_h_r);
-      pow_q_r    <= joined(pow_q_h_r);
-      gone_i_r   <= joined(gone_i_h_r);
-      gone_q_r   <= joined(gone_q_h_r);
     end
   end
 
@@ -267,12 +253,12 @@ module cup_acq_corr
   always_ff @(posedge i_clk) begin
     if (prod_valid_r) begin
       term_tag_r <= prod_tag_r;
-      new_re_r   <= 33'(new_ii_r) + 33'(new_qq_r);
-      new_im_r   <= 33'(new_qi_r) - 33'(new_iq_r);
-      old_re_r   <= 33'(old_ii_r) + 33'(old_qq_r);
-      old_im_r   <= 33'(old_qi_r) - 33'(old_iq_r);
-      pow_r      <= 33'(pow_i_r) + 33'(pow_q_r);
-      gone_r     <= 33'(gone_i_r) + 33'(gone_q_r);
+      new_re_r   <= 33'(product[NEW_II]) + 33'(product[NEW_QQ]);
+      new_im_r   <= 33'(product[NEW_QI]) - 33'(product[NEW_IQ]);
+      old_re_r   <= 33'(product[OLD_II]) + 33'(product[OLD_QQ]);
+      old_im_r   <= 33'(product[OLD_QI]) - 33'(product[OLD_IQ]);
+      pow_r      <= 33'(product[POW_I]) + 33'(product[POW_Q]);
+      gone_r     <= 33'(product[GONE_I]) + 33'(product[GONE_Q]);
     end
   end
 
