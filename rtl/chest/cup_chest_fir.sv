@@ -113,65 +113,73 @@ module cup_chest_fir
       .o_row     (coef_row)
   );
 
-  // PARTIAL PRODUCTS
-  // Each 16x16 product is taken as two 16x8 halves of the coefficient and
-  // joined in the next stage, because one stage cannot hold the whole product
-  // with the load that the taps and coefficients carry.
-  localparam int unsigned HALF_W = 8;
-  localparam int unsigned PART_W = 16 + HALF_W + 1;
-
-  typedef logic signed [PART_W-1:0] part_t;
-
-  function automatic part_t part_low(logic [15:0] sample, logic [HALF_W-1:0] coef_low);
-    return part_t'($signed(sample)) * part_t'($signed({1'b0, coef_low}));
-  endfunction
-
-  function automatic part_t part_high(logic [15:0] sample, logic signed [HALF_W-1:0] coef_high);
-    return part_t'($signed(sample)) * part_t'(coef_high);
-  endfunction
-
-  part_t rr_part_low_r [WIENER_TAPS];
-  part_t rr_part_high_r[WIENER_TAPS];
-  part_t ii_part_low_r [WIENER_TAPS];
-  part_t ii_part_high_r[WIENER_TAPS];
-  part_t ri_part_low_r [WIENER_TAPS];
-  part_t ri_part_high_r[WIENER_TAPS];
-  part_t ir_part_low_r [WIENER_TAPS];
-  part_t ir_part_high_r[WIENER_TAPS];
-
-  always_ff @(posedge i_clk) begin
-    for (int tap = 0; tap < WIENER_TAPS; tap++) begin
-      rr_part_low_r[tap]  <= part_low(taps_r[tap][15:0], coef_row[tap][7:0]);
-      rr_part_high_r[tap] <= part_high(taps_r[tap][15:0], coef_row[tap][15:8]);
-      ii_part_low_r[tap]  <= part_low(taps_r[tap][31:16], coef_row[tap][23:16]);
-      ii_part_high_r[tap] <= part_high(taps_r[tap][31:16], coef_row[tap][31:24]);
-      ri_part_low_r[tap]  <= part_low(taps_r[tap][15:0], coef_row[tap][23:16]);
-      ri_part_high_r[tap] <= part_high(taps_r[tap][15:0], coef_row[tap][31:24]);
-      ir_part_low_r[tap]  <= part_low(taps_r[tap][31:16], coef_row[tap][7:0]);
-      ir_part_high_r[tap] <= part_high(taps_r[tap][31:16], coef_row[tap][15:8]);
-    end
-  end
-
   // PRODUCTS
-  // The rounding half of h joins the first tap's products, where it costs no add.
+  // Each 16x16 product is taken as two 16x8 halves of the coefficient, because
+  // one stage cannot hold the whole product with the load that the taps and
+  // coefficients carry. The rounding half of h joins the first tap's products,
+  // where it costs no add.
   localparam logic signed [31:0] H_ROUND = 32'sd1 <<< (COEF_FRAC - 1);
-
-  function automatic logic signed [31:0] join_parts(part_t low, part_t high, logic round);
-    return (32'(high) <<< HALF_W) + 32'(low) + (round ? H_ROUND : 32'sd0);
-  endfunction
 
   logic signed [31:0] prod_rr_r[WIENER_TAPS];
   logic signed [31:0] prod_ii_r[WIENER_TAPS];
   logic signed [31:0] prod_ri_r[WIENER_TAPS];
   logic signed [31:0] prod_ir_r[WIENER_TAPS];
+  logic [3:0] prod_valid_unused[WIENER_TAPS];
 
-  always_ff @(posedge i_clk) begin
-    for (int tap = 0; tap < WIENER_TAPS; tap++) begin
-      prod_rr_r[tap] <= join_parts(rr_part_low_r[tap], rr_part_high_r[tap], tap == 0);
-      prod_ii_r[tap] <= join_parts(ii_part_low_r[tap], ii_part_high_r[tap], 1'b0);
-      prod_ri_r[tap] <= join_parts(ri_part_low_r[tap], ri_part_high_r[tap], tap == 0);
-      prod_ir_r[tap] <= join_parts(ir_part_low_r[tap], ir_part_high_r[tap], 1'b0);
-    end
+  for (genvar tap = 0; tap < WIENER_TAPS; tap++) begin : g_tap
+    localparam logic signed [31:0] ROUND = (tap == 0) ? H_ROUND : 32'sd0;
+
+    cup_mul_split #(
+        .PRODUCT_W(32)
+    ) u_rr (
+        .i_clk    (i_clk),
+        .i_rst_n  (i_rst_n),
+        .i_valid  (1'b1),
+        .i_a      (taps_r[tap][15:0]),
+        .i_b      (coef_row[tap][15:0]),
+        .i_addend (ROUND),
+        .o_valid  (prod_valid_unused[tap][0]),
+        .o_product(prod_rr_r[tap])
+    );
+
+    cup_mul_split #(
+        .PRODUCT_W(32)
+    ) u_ii (
+        .i_clk    (i_clk),
+        .i_rst_n  (i_rst_n),
+        .i_valid  (1'b1),
+        .i_a      (taps_r[tap][31:16]),
+        .i_b      (coef_row[tap][31:16]),
+        .i_addend ('0),
+        .o_valid  (prod_valid_unused[tap][1]),
+        .o_product(prod_ii_r[tap])
+    );
+
+    cup_mul_split #(
+        .PRODUCT_W(32)
+    ) u_ri (
+        .i_clk    (i_clk),
+        .i_rst_n  (i_rst_n),
+        .i_valid  (1'b1),
+        .i_a      (taps_r[tap][15:0]),
+        .i_b      (coef_row[tap][31:16]),
+        .i_addend (ROUND),
+        .o_valid  (prod_valid_unused[tap][2]),
+        .o_product(prod_ri_r[tap])
+    );
+
+    cup_mul_split #(
+        .PRODUCT_W(32)
+    ) u_ir (
+        .i_clk    (i_clk),
+        .i_rst_n  (i_rst_n),
+        .i_valid  (1'b1),
+        .i_a      (taps_r[tap][31:16]),
+        .i_b      (coef_row[tap][15:0]),
+        .i_addend ('0),
+        .o_valid  (prod_valid_unused[tap][3]),
+        .o_product(prod_ir_r[tap])
+    );
   end
 
   // ADDER TREE
@@ -284,14 +292,7 @@ module cup_chest_fir
   logic signed [TRIG_W-1:0] sin_r;
   logic signed [TRIG_W-1:0] cos_late_r;
   logic signed [TRIG_W-1:0] sin_late_r;
-  part_t rc_part_low_r;
-  part_t rc_part_high_r;
-  part_t is_part_low_r;
-  part_t is_part_high_r;
-  part_t rs_part_low_r;
-  part_t rs_part_high_r;
-  part_t ic_part_low_r;
-  part_t ic_part_high_r;
+  logic [3:0] g_valid_unused;
   logic signed [31:0] g_rc_r;
   logic signed [31:0] g_is_r;
   logic signed [31:0] g_rs_r;
@@ -311,21 +312,69 @@ module cup_chest_fir
   always_ff @(posedge i_clk) begin
     h_re_r <= shift_sat16(sum_high_re_r, sum_low_re_r);
     h_im_r <= shift_sat16(sum_high_im_r, sum_low_im_r);
-    rc_part_low_r <= part_low(h_re_r, cos_r[HALF_W-1:0]);
-    rc_part_high_r <= part_high(h_re_r, cos_r[TRIG_W-1:HALF_W]);
-    is_part_low_r <= part_low(h_im_r, sin_r[HALF_W-1:0]);
-    is_part_high_r <= part_high(h_im_r, sin_r[TRIG_W-1:HALF_W]);
-    rs_part_low_r <= part_low(h_re_r, sin_late_r[HALF_W-1:0]);
-    rs_part_high_r <= part_high(h_re_r, sin_late_r[TRIG_W-1:HALF_W]);
-    ic_part_low_r <= part_low(h_im_r, cos_late_r[HALF_W-1:0]);
-    ic_part_high_r <= part_high(h_im_r, cos_late_r[TRIG_W-1:HALF_W]);
-    g_rc_r <= join_parts(rc_part_low_r, rc_part_high_r, 1'b0);
-    g_is_r <= join_parts(is_part_low_r, is_part_high_r, 1'b0);
-    g_rs_r <= join_parts(rs_part_low_r, rs_part_high_r, 1'b0);
-    g_ic_r <= join_parts(ic_part_low_r, ic_part_high_r, 1'b0);
     g_re_r <= 48'(g_rc_r) - 48'(g_is_r) + round_half_r;
     g_im_r <= 48'(g_rs_r) + 48'(g_ic_r) + round_half_r;
   end
+
+  cup_mul_split #(
+      .A_W      (SAMPLE_W),
+      .B_W      (TRIG_W),
+      .PRODUCT_W(32)
+  ) u_g_rc (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_valid  (1'b1),
+      .i_a      (h_re_r),
+      .i_b      (cos_r),
+      .i_addend ('0),
+      .o_valid  (g_valid_unused[0]),
+      .o_product(g_rc_r)
+  );
+
+  cup_mul_split #(
+      .A_W      (SAMPLE_W),
+      .B_W      (TRIG_W),
+      .PRODUCT_W(32)
+  ) u_g_is (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_valid  (1'b1),
+      .i_a      (h_im_r),
+      .i_b      (sin_r),
+      .i_addend ('0),
+      .o_valid  (g_valid_unused[1]),
+      .o_product(g_is_r)
+  );
+
+  cup_mul_split #(
+      .A_W      (SAMPLE_W),
+      .B_W      (TRIG_W),
+      .PRODUCT_W(32)
+  ) u_g_rs (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_valid  (1'b1),
+      .i_a      (h_re_r),
+      .i_b      (sin_late_r),
+      .i_addend ('0),
+      .o_valid  (g_valid_unused[2]),
+      .o_product(g_rs_r)
+  );
+
+  cup_mul_split #(
+      .A_W      (SAMPLE_W),
+      .B_W      (TRIG_W),
+      .PRODUCT_W(32)
+  ) u_g_ic (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_valid  (1'b1),
+      .i_a      (h_im_r),
+      .i_b      (cos_late_r),
+      .i_addend ('0),
+      .o_valid  (g_valid_unused[3]),
+      .o_product(g_ic_r)
+  );
 
   // COMB-FORMAT COPY
   localparam int unsigned COMB_DELAY = 4;
