@@ -1,4 +1,5 @@
 rtl/pkg/cup_pkg.sv
+-f rtl/common/cup_common.f
 rtl/macros/fakeram7_2048x39.sv
 rtl/macros/fakeram7_256x32.sv
 rtl/common/cup_fifo.sv

@@ -130,34 +130,21 @@ module cup_fft_twiddle #(
 
   // PARTIAL PRODUCTS
   // Each real product is split into a narrow low part and a high part of the
-  // top 16 data bits, itself taken as two 16x8 halves of the twiddle. The
-  // three parts are summed in the next stage.
-  localparam int unsigned HALF_W = TW_W / 2;
-  localparam int unsigned QUARTER_W = TW_W + HALF_W + 1;  // 16 x 8 part
-
-  typedef logic signed [QUARTER_W-1:0] quarter_t;
-
-  function automatic quarter_t part_low(logic signed [TW_W-1:0] high,
-                                        logic [HALF_W-1:0] factor_low);
-    return quarter_t'(high) * quarter_t'($signed({1'b0, factor_low}));
-  endfunction
-
-  function automatic quarter_t part_high(logic signed [TW_W-1:0] high,
-                                         logic signed [HALF_W-1:0] factor_high);
-    return quarter_t'(high) * quarter_t'(factor_high);
-  endfunction
-
+  // top 16 data bits, itself taken as two 16x8 halves of the twiddle. The low
+  // part joins the halves in the next stage, and only the bits above its low
+  // SPLIT_W bits take the add.
   function automatic logic signed [LOW_W-1:0] low_part(logic [SPLIT_W-1:0] low,
                                                        logic signed [TW_W-1:0] factor);
     return signed'({1'b0, low}) * factor;
   endfunction
 
-  quarter_t high_low_r[4];
-  quarter_t high_high_r[4];
   logic signed [LOW_W-1:0] low_r[4];
   logic signed [TW_W-1:0] data_high[4];
   logic [SPLIT_W-1:0] data_low[4];
   logic signed [TW_W-1:0] twiddle[4];
+  logic signed [PART_W-1:0] part_r[4];
+  logic [SPLIT_W-1:0] part_low_r[4];
+  logic [3:0] part_valid_unused;
 
   assign data_high[0] = data_r[2].re[DATA_W-1-:TW_W];
   assign data_high[1] = data_r[2].im[DATA_W-1-:TW_W];
@@ -174,23 +161,26 @@ module cup_fft_twiddle #(
 
   always_ff @(posedge i_clk) begin
     for (int i = 0; i < 4; i++) begin
-      high_low_r[i]  <= part_low(data_high[i], twiddle[i][HALF_W-1:0]);
-      high_high_r[i] <= part_high(data_high[i], twiddle[i][TW_W-1:HALF_W]);
-      low_r[i]       <= low_part(data_low[i], twiddle[i]);
+      low_r[i]      <= low_part(data_low[i], twiddle[i]);
+      part_low_r[i] <= low_r[i][SPLIT_W-1:0];
     end
   end
 
-  // PRODUCTS
-  // Only the bits above the low part take an add, the low SPLIT_W bits pass.
-  logic signed [PART_W-1:0] part_r[4];
-  logic [SPLIT_W-1:0] part_low_r[4];
-
-  always_ff @(posedge i_clk) begin
-    for (int i = 0; i < 4; i++) begin
-      part_r[i] <= (PART_W'(high_high_r[i]) <<< HALF_W) + PART_W'(high_low_r[i]) +
-          PART_W'(low_r[i] >>> SPLIT_W);
-      part_low_r[i] <= low_r[i][SPLIT_W-1:0];
-    end
+  for (genvar part = 0; part < 4; part++) begin : g_part
+    cup_mul_split #(
+        .A_W      (TW_W),
+        .B_W      (TW_W),
+        .PRODUCT_W(PART_W)
+    ) u_mul (
+        .i_clk    (i_clk),
+        .i_rst_n  (i_rst_n),
+        .i_valid  (1'b1),
+        .i_a      (data_high[part]),
+        .i_b      (twiddle[part]),
+        .i_addend (PART_W'(low_r[part] >>> SPLIT_W)),
+        .o_valid  (part_valid_unused[part]),
+        .o_product(part_r[part])
+    );
   end
 
   // COMPLEX SUM AND ROUNDING
