@@ -109,9 +109,10 @@ module cup_ephem_eval
 
   cup_ephem_mul u_mul (
       .i_clk(i_clk),
-      .i_a  ({operand_later_r, operand_late_r, operand_r}),
-      .i_b  (tau_digits),
-      .o_p  (product)
+      .i_rst_n(i_rst_n),
+      .i_a({operand_later_r, operand_late_r, operand_r}),
+      .i_b(tau_digits),
+      .o_p(product)
   );
 
   assign triple_dop_low = {1'b0, doppler_r[3][30:0], 1'b0} + {1'b0, doppler_r[3][31:0]};

@@ -1,9 +1,10 @@
 // Pipelined signed 64 by unsigned 48 multiplier returning the product over 2^40.
 module cup_ephem_mul (
     input  logic                     i_clk,
-    input  logic        [ 2:0][63:0] i_a,    // one copy for each 16-bit digit of i_b
-    input  logic        [ 3:0][47:0] i_b,    // one copy for each 16-bit digit of i_a
-    output logic signed [63:0]       o_p     // bits 103:40 of the product, LATENCY cycles later
+    input  logic                     i_rst_n,
+    input  logic        [ 2:0][63:0] i_a,      // one copy for each 16-bit digit of i_b
+    input  logic        [ 3:0][47:0] i_b,      // one copy for each 16-bit digit of i_a
+    output logic signed [63:0]       o_p       // bits 103:40 of the product, LATENCY cycles later
 );
 
   // Twelve 16x16 partial products, each taken in two 16x8 halves, are summed
@@ -13,31 +14,30 @@ module cup_ephem_mul (
   localparam int unsigned B_DIGITS = 3;
   localparam int unsigned COLUMNS = A_DIGITS + B_DIGITS - 1;
   localparam int unsigned SUM_W = 36;
-  localparam int unsigned HALF_W = 26;  // 17 x 9 signed
-
-  // HALF PRODUCTS
-  logic signed [HALF_W-1:0] low_r [A_DIGITS][B_DIGITS];
-  logic signed [HALF_W-1:0] high_r[A_DIGITS][B_DIGITS];
-
-  always_ff @(posedge i_clk) begin
-    for (int i = 0; i < A_DIGITS; i++) begin
-      for (int j = 0; j < B_DIGITS; j++) begin
-        logic signed [16:0] digit;
-        digit = (i == A_DIGITS - 1) ? 17'($signed(i_a[j][16*i+:16])) : {1'b0, i_a[j][16*i+:16]};
-        low_r[i][j]  <= HALF_W'(digit) * HALF_W'($signed({1'b0, i_b[i][16*j+:8]}));
-        high_r[i][j] <= HALF_W'(digit) * HALF_W'($signed({1'b0, i_b[i][16*j+8+:8]}));
-      end
-    end
-  end
 
   // PARTIAL PRODUCTS
+  // Digits below the top one of i_a are unsigned.
   logic signed [SUM_W-1:0] product_r[A_DIGITS][B_DIGITS];
+  logic [B_DIGITS-1:0] product_valid_unused[A_DIGITS];
 
-  always_ff @(posedge i_clk) begin
-    for (int i = 0; i < A_DIGITS; i++) begin
-      for (int j = 0; j < B_DIGITS; j++) begin
-        product_r[i][j] <= (SUM_W'(high_r[i][j]) <<< 8) + SUM_W'(low_r[i][j]);
-      end
+  for (genvar i = 0; i < A_DIGITS; i++) begin : g_a_digit
+    for (genvar j = 0; j < B_DIGITS; j++) begin : g_b_digit
+      cup_mul_split #(
+          .A_W      (16),
+          .B_W      (16),
+          .A_SIGNED (i == A_DIGITS - 1),
+          .B_SIGNED (1'b0),
+          .PRODUCT_W(SUM_W)
+      ) u_mul (
+          .i_clk    (i_clk),
+          .i_rst_n  (i_rst_n),
+          .i_valid  (1'b1),
+          .i_a      (i_a[j][16*i+:16]),
+          .i_b      (i_b[i][16*j+:16]),
+          .i_addend ('0),
+          .o_valid  (product_valid_unused[i][j]),
+          .o_product(product_r[i][j])
+      );
     end
   end
 
