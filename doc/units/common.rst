@@ -26,6 +26,14 @@ module               function                                 used by
 ``cup_acc``          accumulator split into two halves        ``cup_regs_met``,
                                                               ``cup_chest_sums``,
                                                               ``cup_slope_sum``
+``cup_mul_split``    product over two stages, one operand     ``cup_acq_corr``,
+                     split in two halves                      ``cup_acq``,
+                                                              ``cup_chest_fir``,
+                                                              ``cup_eq``,
+                                                              ``cup_eq_scale``,
+                                                              ``cup_eq_recip``,
+                                                              ``cup_fft_twiddle``,
+                                                              ``cup_ephem_mul``
 ``cup_conj_mul``     ``a conj(b)`` over two stages            ``cup_slope_sum``
 ``cup_norm``         phase-slope normalizer for a CORDIC      ``cup_slope_sum``
 ``cup_slope_sum``    block sum of ``a conj(b)``, normalized   ``cup_chest_slope``,
@@ -113,6 +121,76 @@ pending high add is folded into ``o_sum`` by a short adder on the flops, so
 it holds every term added before the current cycle. The frame metrics use
 the settled form, and the channel estimator and the acquisition read their
 sums only after a drain and use the register pair.
+
+Split product
+-------------
+
+``cup_mul_split`` multiplies ``i_a`` by ``i_b`` over two register stages.
+The first stage forms two partial products of ``i_a``, one with the low
+``LOW_W`` bits of ``i_b``, which are always unsigned, and one with the upper
+bits. The second stage shifts the upper partial product into place and adds
+the lower one and ``i_addend``, or subtracts both from ``i_addend``. A 16 x 16
+product then needs no more than a 16 x 9 multiplier in one stage, which is
+what the 400 MHz clock allows next to the operand loads of the users.
+
+Both stages load on every cycle. ``o_valid`` follows ``i_valid`` by two
+cycles and is the only reset state. Users that time the product with their
+own pipe leave ``o_valid`` open, and synthesis removes the valid pipe.
+
+=============  =============  =================================================
+parameter      default        use
+=============  =============  =================================================
+``A_W``        16             width of ``i_a``
+``B_W``        16             width of ``i_b``, the split operand
+``LOW_W``      ``B_W / 2``    bits of ``i_b`` in the lower partial product
+``A_SIGNED``   1              ``i_a`` is two's complement
+``B_SIGNED``   1              ``i_b`` is two's complement
+``SUBTRACT``   0              the product is subtracted from ``i_addend``
+``PRODUCT_W``  ``A_W + B_W``  width of the result, which wraps
+=============  =============  =================================================
+
+=============  ===  ===============  ============================================
+port           dir  width            use
+=============  ===  ===============  ============================================
+``i_clk``      in   1
+``i_rst_n``    in   1                resets the valid pipe
+``i_valid``    in   1
+``i_a``        in   ``A_W``
+``i_b``        in   ``B_W``          split at ``LOW_W``
+``i_addend``   in   ``PRODUCT_W``    signed, one cycle after ``i_a`` and ``i_b``
+``o_valid``    out  1                ``i_valid`` two cycles later
+``o_product``  out  ``PRODUCT_W``    ``i_addend + i_a i_b`` or
+                                     ``i_addend - i_a i_b``, two cycles after
+                                     the operands
+=============  ===  ===============  ============================================
+
+Note that ``i_addend`` joins in the second stage, so it must be presented one
+cycle after its operands. The twiddle multiplier passes its low data part in
+this way, the Wiener FIR the rounding half of h on its first tap, and the
+reciprocal its doubled seed.
+
+=====================  ========  ===========================================
+user                   products  form
+=====================  ========  ===========================================
+``cup_acq_corr``       12        16 x 16 signed, ``i_valid`` from the mask
+                                 stage
+``cup_acq``            1         14 x 22 unsigned, by the constant root step
+``cup_chest_fir``      36        16 x 16 signed, rounding addend on tap 0
+``cup_eq``             9         16 x 16 and 18 x 18 signed by unsigned,
+                                 17 x 20 unsigned for the amplitude weight
+``cup_eq_scale``       2         12 x 20 and 18 x 18 unsigned
+``cup_eq_recip``       2         18 x 18 unsigned, and 18 x 19 unsigned
+                                 subtracted from the doubled seed
+``cup_fft_twiddle``    4         16 x 16 signed, low data part as addend
+``cup_ephem_mul``      12        16 x 16 digits, unsigned ``i_b``, the top
+                                 digit of ``i_a`` signed
+=====================  ========  ===========================================
+
+The autocorrelator used to load its partial products only on a valid
+sample. The shared stages load on every cycle, and the terms that follow
+still load on the valid, so its sums are the same bit for bit. The
+amplitude weight, the reciprocal and the root step keep only some bits of
+the product. Synthesis removes the flops of the bits they drop.
 
 Conjugate product
 -----------------
@@ -232,6 +310,9 @@ look alike but stay where they are:
 * The vectoring CORDICs of the acquisition and the channel estimator differ
   in angle unit, width and stage split, and the acquisition's angle table is
   in units of 3 * 2^-24 cycles.
+* The LLR line products of ``cup_eq_llr_dim`` split both operands into
+  four quarter products, and the two joined pairs feed a split sum of their
+  own, so no single product is formed there.
 
 Verification
 ------------
@@ -241,7 +322,13 @@ for 40,000 cycles and compares each result with a plain expression in the
 testbench: quotients against the divide operator, with aborts, sums against
 a running sum, products against the four partial products, the
 normalizer against the smallest shift that fits, and sine and cosine
-against the real functions to within 2 LSB. ``common_rtl_tables`` checks the
+against the real functions to within 2 LSB. ``common_rtl_mul_split`` runs the split
+product in nine width sets (those of the users, an uneven split, a wide low
+half and a result that wraps) for 20,000 cycles with a reset halfway. Each
+product is compared with the plain product of the operands plus the addend.
+Operands are random or at the ends of their range, and every set must see
+at least 20 products with both operands at their most negative (or largest
+unsigned) value. ``common_rtl_tables`` checks the
 committed angle table against its script.
 
 The mutant rows of these modules are M47 and M55 to M60. M59 is proved equivalent,
