@@ -84,7 +84,7 @@ module cup_switch_table
   // it, so that they describe the new T from the cycle it arrives in. Flags
   // of cycle n come from the T of cycle n - 2.
   tstamp_t       t_due;
-  logic    [4:1] ahead_q;
+  logic    [3:1] ahead_q;
   logic          preview;
   logic          preview_first;
   logic          load_cycle;
@@ -92,19 +92,21 @@ module cup_switch_table
   assign t_due = i_load_ahead ? i_load_t : i_t;
 
   // The time base does not take the datapath reset, so the first stage
-  // follows the preview through it. A load that the reset overlaps is then
-  // still seen by an ARM in the first cycle after the reset.
+  // follows the preview through it, while the reset clears the later stages.
+  // An ARM in the first cycle after the reset therefore finds the load from
+  // the first stage and the live preview alone. The later stages only steer
+  // marks, which need an entry that is armed two cycles later at the earliest.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      ahead_q <= {3'b000, i_load_ahead};
+      ahead_q <= {2'b00, i_load_ahead};
     end else begin
-      ahead_q <= {ahead_q[3:1], i_load_ahead};
+      ahead_q <= {ahead_q[2:1], i_load_ahead};
     end
   end
 
   assign preview       = ahead_q[2];
   assign preview_first = ahead_q[2] && !ahead_q[3];  // T not loaded yet
-  assign load_cycle    = ahead_q[3] && !ahead_q[4];  // first cycle with the loaded T
+  assign load_cycle    = ahead_q[1] && !i_load_ahead;  // first cycle with the loaded T
 
   // DUE TIMES
   // The entry that an ARM may fill already feeds its own time into the due
@@ -310,11 +312,12 @@ module cup_switch_table
   // An ARM written in the four cycles before a load is also judged against
   // the loaded T. Judged before the load cycle, it fills its entry as usual
   // and the load rejects the entry. Judged in the load cycle or after it,
-  // the ARM itself is late.
+  // the ARM itself is late. Such an ARM is judged in one of the two cycles
+  // before or after the load cycle, so the preview being over tells which.
   assign lead_high = lead_low_a_r[HALF_W] ? lead_high_borrow_a_r : lead_high_a_r;
   assign load_high = load_low_a_r[HALF_W] ? load_high_borrow_a_r : load_high_a_r;
   assign load_short = load_check_a_r && !at_least(load_high, load_low_a_r[HALF_W-1:0], LEAD_Q);
-  assign load_taken = ahead_q[3];
+  assign load_taken = !i_load_ahead;
   assign arm_late = !at_least(
       lead_high, lead_low_a_r[HALF_W-1:0], LEAD_Q
   ) || (load_short && load_taken);
@@ -568,7 +571,7 @@ module cup_switch_table
   // A fresh entry never outlives the load that it was judged against
   a_fresh_at_load :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (fresh_r != '0) |-> ahead_q[2] && !ahead_q[4])
+      (fresh_r != '0) |-> preview && (i_load_ahead || load_cycle))
   else $error("fresh entry without a load");
 
   // No switch applies late: an armed entry that T has reached is marked,
