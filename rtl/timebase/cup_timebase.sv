@@ -8,7 +8,7 @@ module cup_timebase
     parameter int unsigned KP_SHIFT   = 24,
     parameter int unsigned KI_SHIFT   = 30,
     parameter int unsigned FREQ_SHIFT = 20,
-    parameter int unsigned FAST_EDGES = 16            // edges in the fast gear after acquisition
+    parameter int unsigned FAST_EDGES = 48            // edges in the fast gear after acquisition
 ) (
     input  logic               i_clk,
     input  logic               i_rst_n,
@@ -47,7 +47,7 @@ module cup_timebase
   localparam int P_SHIFT = int'(KP_SHIFT);
   localparam int GEAR_P = 2;  // fast gear: Kp * 4 and Ki * 16
   localparam int GEAR_I = 4;
-  localparam int unsigned GEAR_W = $clog2(FAST_EDGES + 1);
+  localparam int unsigned GEAR_W = $clog2(FAST_EDGES + 2);
 
   function automatic logic signed [INT_W-1:0] scale(logic signed [INT_W-1:0] value, int amount);
     if (amount >= 0) begin
@@ -575,12 +575,13 @@ module cup_timebase
           last_error_r <= error_clip;
         end
         // fast gear for the first edges after the frequency step
+        // The gear set here already serves this edge's update.
         if (act_freq) begin
           gear_fast_r  <= 1'b1;
           gear_count_r <= '0;
         end else if (act_pi && gear_fast_r) begin
           gear_count_r <= gear_count_r + 1'b1;
-          gear_fast_r  <= (gear_count_r + 1'b1) < GEAR_W'(FAST_EDGES);
+          gear_fast_r  <= gear_count_r < GEAR_W'(FAST_EDGES);
         end
         // the holdover exit is a state change of its own
         if ((state_r == TB_HOLD) && is_good && !holdover_nxt) begin
