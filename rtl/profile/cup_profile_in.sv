@@ -100,18 +100,16 @@ module cup_profile_in
   cplx16_t h2_r;
   logic [LOG2-1:0] point2_r;
   logic [15:0] taper2_r;
-  logic signed [24:0] low_re3_r;  // estimate times the low byte of the taper
-  logic signed [24:0] high_re3_r;  // and times its high byte
   logic [15:0] taper3_r;
   logic signed [15:0] im3_r;
-  logic signed [24:0] low_im4_r;
-  logic signed [24:0] high_im4_r;
   logic [LOG2-1:0] point3_r;
-  logic signed [32:0] product_re4_r;
+  logic signed [32:0] product_re4;
   logic [LOG2-1:0] point4_r;
   logic signed [32:0] product_re5_r;
-  logic signed [32:0] product_im5_r;
+  logic signed [32:0] product_im5;
   logic [LOG2-1:0] point5_r;
+  logic taper_re_valid_unused;
+  logic taper_im_valid_unused;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_abort) begin
@@ -133,25 +131,54 @@ module cup_profile_in
     h2_r <= h1_r;
     point2_r <= point1;
     taper2_r <= TAPER[taper_index];
-    low_re3_r <= $signed(h2_r.i) * $signed({1'b0, taper2_r[7:0]});
-    high_re3_r <= $signed(h2_r.i) * $signed({1'b0, taper2_r[15:8]});
     taper3_r <= taper2_r;
     im3_r <= h2_r.q;
     point3_r <= point2_r;
-    product_re4_r <= (33'(high_re3_r) <<< 8) + 33'(low_re3_r) + INPUT_ROUND;
-    low_im4_r <= im3_r * $signed({1'b0, taper3_r[7:0]});
-    high_im4_r <= im3_r * $signed({1'b0, taper3_r[15:8]});
     point4_r <= point3_r;
-    product_re5_r <= product_re4_r;
-    product_im5_r <= (33'(high_im4_r) <<< 8) + 33'(low_im4_r) + INPUT_ROUND;
+    product_re5_r <= product_re4;
     point5_r <= point4_r;
   end
+
+  // TAPER PRODUCTS
+  cup_mul_split #(
+      .A_W      (16),
+      .B_W      (16),
+      .A_SIGNED (1'b1),
+      .B_SIGNED (1'b0),
+      .PRODUCT_W(33)
+  ) u_taper_re (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_valid  (valid_r[1]),
+      .i_a      (h2_r.i),
+      .i_b      (taper2_r),
+      .i_addend (INPUT_ROUND),
+      .o_valid  (taper_re_valid_unused),
+      .o_product(product_re4)
+  );
+
+  cup_mul_split #(
+      .A_W      (16),
+      .B_W      (16),
+      .A_SIGNED (1'b1),
+      .B_SIGNED (1'b0),
+      .PRODUCT_W(33)
+  ) u_taper_im (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_valid  (valid_r[2]),
+      .i_a      (im3_r),
+      .i_b      (taper3_r),
+      .i_addend (INPUT_ROUND),
+      .o_valid  (taper_im_valid_unused),
+      .o_product(product_im5)
+  );
 
   // Tapered entry, 8 times the estimate
   pcplx_t tapered;
 
   assign tapered.re = DATA_W'(product_re5_r >>> INPUT_SHIFT);
-  assign tapered.im = DATA_W'(product_im5_r >>> INPUT_SHIFT);
+  assign tapered.im = DATA_W'(product_im5 >>> INPUT_SHIFT);
 
   // GROUPING
   // Points fill a word in fours. Word 0 holds the DC entry, which needs the

@@ -18,28 +18,22 @@ module cup_profile_smul #(
   logic [COUNT_W-1:0] count_r;
   logic busy_r;
   logic part_valid_r;
-  logic product_valid_r;
-  logic [23:0] part_low_r;  // limb times the low byte of the factor
-  logic [23:0] part_high_r;  // limb times the high byte
-  logic [31:0] product_r;
+  logic product_valid;
+  logic [31:0] product;
   logic [16:0] carry_r;
   logic [16*LIMBS-1:0] digits_r;
   logic [32:0] sum;
 
-  // LIMB PRODUCT
-  // The 16 x 16 product takes two stages, two 16 x 8 halves and their sum,
-  // because one stage missed the clock at the slow corner.
+  // LIMB SEQUENCE
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       busy_r <= 1'b0;
       count_r <= '0;
       part_valid_r <= 1'b0;
-      product_valid_r <= 1'b0;
       o_done <= 1'b0;
     end else begin
       o_done <= 1'b0;
       part_valid_r <= busy_r;
-      product_valid_r <= part_valid_r;
       if (i_start) begin
         busy_r  <= 1'b1;
         count_r <= '0;
@@ -49,7 +43,7 @@ module cup_profile_smul #(
           busy_r <= 1'b0;
         end
       end
-      if (product_valid_r && !part_valid_r) begin
+      if (product_valid && !part_valid_r) begin
         o_done <= 1'b1;
       end
     end
@@ -62,19 +56,36 @@ module cup_profile_smul #(
     end else if (busy_r) begin
       value_r <= value_r >> 16;
     end
-    part_low_r  <= value_r[15:0] * factor_r[7:0];
-    part_high_r <= value_r[15:0] * factor_r[15:8];
-    product_r   <= 32'(part_low_r) + {part_high_r, 8'b0};
   end
 
+  // LIMB PRODUCT
+  // The 16 x 16 product takes two stages, two 16 x 8 halves and their sum,
+  // because one stage missed the clock at the slow corner.
+  cup_mul_split #(
+      .A_W      (16),
+      .B_W      (16),
+      .A_SIGNED (1'b0),
+      .B_SIGNED (1'b0),
+      .PRODUCT_W(32)
+  ) u_limb (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_valid  (busy_r),
+      .i_a      (value_r[15:0]),
+      .i_b      (factor_r),
+      .i_addend ('0),
+      .o_valid  (product_valid),
+      .o_product(product)
+  );
+
   // CARRY CHAIN
-  assign sum = 33'(product_r) + 33'(carry_r);
+  assign sum = 33'(product) + 33'(carry_r);
 
   always_ff @(posedge i_clk) begin
     if (i_start) begin
       carry_r  <= '0;
       digits_r <= '0;
-    end else if (product_valid_r) begin
+    end else if (product_valid) begin
       carry_r  <= sum[32:16];
       digits_r <= {sum[15:0], digits_r[16*LIMBS-1:16]};
     end
@@ -86,7 +97,7 @@ module cup_profile_smul #(
 `ifndef SYNTHESIS
   a_start_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_start |-> !busy_r && !part_valid_r && !product_valid_r);
+      i_start |-> !busy_r && !part_valid_r && !product_valid);
   a_carry_fits :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_done |-> !carry_r[16]);
 `endif
