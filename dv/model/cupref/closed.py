@@ -25,6 +25,16 @@ class Steps:
         self.at.append(float(at))
         self.value.append(float(value))
 
+    def add(self, at, delta):
+        """Add delta to the value from at on, keeping the later steps."""
+        index = int(np.searchsorted(np.array(self.at), float(at), side="right"))
+        if self.at[index - 1] != float(at):
+            self.at.insert(index, float(at))
+            self.value.insert(index, self.value[index - 1])
+            index += 1
+        for k in range(index - 1, len(self.value)):
+            self.value[k] += float(delta)
+
     def __call__(self, x):
         index = np.searchsorted(np.array(self.at), np.asarray(x, dtype=float), side="right") - 1
         return np.array(self.value)[index]
@@ -70,6 +80,7 @@ class ClosedLoop:
         self.frame_arrivals = []
         self.frame_results = []
         self.losses = []  # detector of each loss of lock in TRACK
+        self.steps = []  # timing-loop steps of the first profile result
 
     def clear_profiles(self):
         self.groups = (profile.Group(), profile.Group())
@@ -169,7 +180,8 @@ class ClosedLoop:
         self.frame_results.append(result)
         self.clear_profiles()
         if self.mode == "track":
-            lost = self.loops.frame_result(result["found"], result["mean_path"], backoff, result["outside"])
+            lost = self.loops.frame_result(result["found"], result["mean_path"], backoff, result["outside"],
+                                           frame)
             if lost:
                 self.losses.append(self.loops.lost_by)
                 self.mode = "holdover"
@@ -182,6 +194,11 @@ class ClosedLoop:
     def run(self, last_symbol=wf.SYMS_PER_FRAME - 1):
         results = []
         for frame, cfg in enumerate(self.frame_cfgs):
+            # the first result's step lands one TX sample after the commit, so D(0) and T_c are before it
+            step = self.loops.take_step(frame, self.mode == "track")
+            if step is not None:
+                self.delay.add(frame * wf.FRAME_LEN + 1, step)
+                self.steps.append(dict(frame=frame, step=step))
             if self.mode in ("acquire", "holdover"):
                 self.acquire(frame)
                 self.close_frame(frame, cfg["backoff"])

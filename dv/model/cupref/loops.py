@@ -97,6 +97,9 @@ class Loops:
         self.timing_moves = 0
         self.lost_count = 0
         self.lost_by = None
+        self.waiting = True  # the timing loop steers only once b is known
+        self.step = None  # pending (frame, samples) of the first result
+        self.next_step = None
         self.freq_detector.clear()
         self.timing_detector.clear()
 
@@ -133,18 +136,45 @@ class Loops:
             self.offset = offset
         self.offset_sum = 0.0
         self.offset_records = 0
+        self.waiting = False
+        self.step = None
+        self.next_step = None
 
-    def frame_result(self, found, mean_path, backoff, outside):
+    def frame_result(self, found, mean_path, backoff, outside, frame=None):
         """A frame's profile result with its mean first path d_m. Returns 'lost' when a kept tap lies outside
-        the window's span."""
+        the window's span.
+
+        While the timing loop waits, the result that replaces b also gives a step of d_m - B, due at the
+        commit of frame + 2. The result of the next frame is ready only after that commit, so it is kept
+        aside in case the step is dropped."""
         if found and self.offset_records:
             self.offset = acq.wrap_offset(self.offset_sum / self.offset_records - (mean_path - backoff))
+            if self.waiting and not self.cfg.timing_hold and frame is not None:
+                if self.step is None:
+                    self.step = (frame + 2, mean_path - backoff)
+                elif self.next_step is None:
+                    self.next_step = (frame + 2, mean_path - backoff)
         self.offset_sum = 0.0
         self.offset_records = 0
         if outside:
             self.lose("timing")
             return "lost"
         return None
+
+    def take_step(self, frame, tracking):
+        """The step due at the commit of frame. Returns it in samples once added to the delay, or None.
+
+        A step that finds the mode outside TRACK is dropped and the loop keeps waiting."""
+        if self.step is None or self.step[0] != frame:
+            return None
+        step = self.step[1]
+        self.step, self.next_step = self.next_step, None
+        if not tracking:
+            return None
+        self.step = None
+        self.delay += step
+        self.waiting = False
+        return step
 
     def lose(self, detector):
         self.locked = False
@@ -167,7 +197,7 @@ class Loops:
             self.freq += e * 2.0 ** -(k2 + FL_INT_SHIFT) + self.freq_rate
             self.freq_out = self.freq + e * 2.0 ** -(k1 + FL_PROP_SHIFT)
             self.freq_updates += 1
-        if not self.cfg.timing_hold and not weak:
+        if not self.cfg.timing_hold and not weak and not self.waiting:
             k1, k2 = self.cfg.tl_shifts[self.gear_of(self.timing_updates)]
             self.delay_rate += t * 2.0 ** -(k2 + TL_INT_SHIFT)
             self.delay += t * 2.0 ** -(k1 + TL_PROP_SHIFT) + self.delay_rate
@@ -191,7 +221,7 @@ class Loops:
             lost.append("snr")
         if not weak and self.freq_detector.update(abs(e)):
             lost.append("freq")
-        if not weak and self.timing_detector.update(abs(t)):
+        if not weak and not self.waiting and self.timing_detector.update(abs(t)):
             lost.append("timing")
         if lost:
             self.lose(lost[0])

@@ -131,6 +131,7 @@ def drive(loop, offsets, delay=2):
 def locked_loop(regs=None, gear=0):
     loop = loops.Loops(loops.Config(regs))
     loop.locked = True
+    loop.waiting = False
     loop.freq_updates = loop.timing_updates = sum(loop.cfg.schedule[:gear])
     return loop
 
@@ -239,6 +240,85 @@ class TrackingLoops(unittest.TestCase):
         self.assertAlmostEqual((loop.frequency() - loop.freq) * sym / 2.0 ** -10, 2.25 * 2.0 ** -4)
         self.assertAlmostEqual(loop.delay_rate, 2.0 ** -9)
         self.assertAlmostEqual(loop.delay - loop.delay_rate, 2.0 ** -4)
+
+
+class FirstResultStep(unittest.TestCase):
+    BACKOFF = 32.0
+
+    def waiting_loop(self, regs=None):
+        loop = loops.Loops(loops.Config(regs))
+        for n in range(20):
+            self.assertIsNone(loop.update(0.0, 2.5, 4.0, 1.0))
+        return loop
+
+    def test_wait_moves_nothing(self):
+        # records enter the frame's sum, but delay, rate, gear count and timing detector stay
+        loop = self.waiting_loop()
+        self.assertTrue(loop.waiting)
+        self.assertEqual((loop.delay, loop.delay_rate, loop.timing_updates, loop.timing_moves), (0.0, 0.0, 0, 0))
+        self.assertEqual(loop.timing_detector.good + loop.timing_detector.bad, 0)
+        self.assertEqual(loop.offset_records, 20)
+        self.assertGreater(loop.freq_updates, 0)
+
+    def test_step_two_frames_after_the_result(self):
+        loop = self.waiting_loop()
+        self.assertIsNone(loop.frame_result(True, self.BACKOFF + 3.25, self.BACKOFF, False, frame=4))
+        self.assertAlmostEqual(loop.offset, 2.5 - 3.25)
+        self.assertIsNone(loop.take_step(5, True))
+        self.assertTrue(loop.waiting)
+        self.assertEqual(loop.take_step(6, True), 3.25)
+        self.assertEqual((loop.delay, loop.delay_rate, loop.timing_moves, loop.waiting), (3.25, 0.0, 0, False))
+        self.assertIsNone(loop.take_step(6, True))
+        loop.update(0.0, 2.0, 4.0, 1.0)
+        self.assertNotEqual(loop.delay, 3.25)
+
+    def test_only_the_first_result_steps(self):
+        loop = self.waiting_loop()
+        loop.frame_result(True, self.BACKOFF + 3.25, self.BACKOFF, False, frame=0)
+        loop.update(0.0, 0.0, 4.0, 1.0)
+        loop.frame_result(True, self.BACKOFF + 1.0, self.BACKOFF, False, frame=1)
+        self.assertEqual(loop.take_step(2, True), 3.25)
+        self.assertIsNone(loop.take_step(3, True))
+        self.assertEqual(loop.delay, 3.25)
+
+    def test_step_dropped_outside_track(self):
+        # the loop keeps waiting, and the next result gives the step one frame later
+        loop = self.waiting_loop()
+        loop.frame_result(True, self.BACKOFF + 3.25, self.BACKOFF, False, frame=0)
+        loop.update(0.0, 0.0, 4.0, 1.0)
+        loop.frame_result(True, self.BACKOFF + 1.0, self.BACKOFF, False, frame=1)
+        self.assertIsNone(loop.take_step(2, False))
+        self.assertTrue(loop.waiting)
+        self.assertEqual(loop.delay, 0.0)
+        self.assertEqual(loop.take_step(3, True), 1.0)
+
+    def test_no_step_without_a_kept_tap(self):
+        loop = self.waiting_loop()
+        loop.frame_result(False, 0.0, self.BACKOFF, False, frame=0)
+        self.assertIsNone(loop.take_step(2, True))
+        self.assertTrue(loop.waiting)
+
+    def test_acquisition_ends_the_wait(self):
+        loop = self.waiting_loop()
+        loop.frame_result(True, self.BACKOFF + 3.25, self.BACKOFF, False, frame=0)
+        loop.add_acquisition(0.0, 0.5, offset=1.0)
+        self.assertFalse(loop.waiting)
+        self.assertIsNone(loop.take_step(2, True))
+        self.assertEqual(loop.delay, 0.5)
+
+    def test_timing_hold_makes_no_step(self):
+        loop = self.waiting_loop(dict(LOOP_CTRL=2))
+        loop.frame_result(True, self.BACKOFF + 3.25, self.BACKOFF, False, frame=0)
+        self.assertIsNone(loop.take_step(2, True))
+        self.assertEqual(loop.delay, 0.0)
+
+    def test_step_keeps_later_loop_moves(self):
+        # a step inserted before a later update moves that update's value too
+        delay = closed.Steps()
+        delay.set(100.0, 0.5)
+        delay.set(200.0, 0.75)
+        delay.add(150.0, 3.0)
+        self.assertEqual(list(delay(np.array([99.0, 149.0, 150.0, 199.0, 200.0]))), [0.0, 0.5, 3.5, 3.5, 3.75])
 
 
 class ClosedLoopReceiver(unittest.TestCase):
