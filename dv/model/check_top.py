@@ -130,7 +130,7 @@ def run_reference(run, cfg, truth, sync, interpolator="ideal"):
     switches = switch_events(run)
     results = []
     meta = dict(first_cycle=first_cycle, cycles=int(slots.size), epochs=[], pieces=[], attempts=[],
-                loop_trace=[], frame_arrivals=[], frame_results=[], losses=[])
+                loop_trace=[], frame_arrivals=[], frame_results=[], losses=[], steps=[])
     piece_id = 0
     for first, end in files.epochs(regs, first_cycle + slots.size):
         times = slot_times(table, first, end)
@@ -262,6 +262,7 @@ def run_piece(slots, times, tx_epoch, eph, cfg, truth, sync, interpolator, bypas
         meta["frame_arrivals"] += [dict(a, piece=meta["pieces"][-1]["id"]) for a in receiver.frame_arrivals]
         meta["frame_results"] += [dict(r, piece=meta["pieces"][-1]["id"]) for r in receiver.frame_results]
         meta["losses"] += receiver.losses
+        meta["steps"] += [dict(s, piece=meta["pieces"][-1]["id"]) for s in receiver.steps]
         meta["loop_trace"] += [dict(slot_t=float(np.interp(t[0], np.arange(times.size), times)), freq=t[1],
                                     delay=t[2], locked=bool(t[3]), gear=int(t[4])) for t in receiver.trace]
         return results
@@ -915,6 +916,8 @@ def main():
             report[name] = figures
             failures += errors
 
+    if meta.get("steps"):
+        report["model_steps"] = meta["steps"]
     if args.sync == "loops" and loop is not None and meta["loop_trace"]:
         report["model_loops"] = model_loop_figures(meta, loop, settle)
 
