@@ -18,7 +18,7 @@ module cup_derot
   localparam int unsigned CORDIC_LATENCY = CORDIC_STAGES + 2;
   localparam int unsigned PHASE_STAGE = 4;  // register that holds the phase of a slot
   localparam int unsigned MIX_STAGE = PHASE_STAGE + CORDIC_LATENCY;  // cos and sin ready
-  localparam int unsigned PIPE_DEPTH = MIX_STAGE + 2;  // output register follows
+  localparam int unsigned PIPE_DEPTH = MIX_STAGE + 2;  // products ready, output register follows
   localparam int unsigned PRODUCT_W = 2 * SAMPLE_W;
   localparam int unsigned PRODUCT_DROP = 7;  // low product bits dropped before the sum
   localparam int unsigned SUM_W = PRODUCT_W - PRODUCT_DROP + 1;
@@ -160,31 +160,52 @@ module cup_derot
       .o_sin  (nco_sin)
   );
 
+  // OPERAND COPIES
+  // Every product reads its own copy of both operands, because one register
+  // loading two 16-bit products is too slow before layout buffers it. One copy
+  // of each pair is zero in invalid slots, so that synthesis keeps the pair apart.
+  sample_t data_ic_r;
+  sample_t data_is_r;
+  sample_t data_qc_r;
+  sample_t data_qs_r;
+  sample_t cos_i_r;
+  sample_t cos_q_r;
+  sample_t sin_i_r;
+  sample_t sin_q_r;
+
+  always_ff @(posedge i_clk) begin
+    data_ic_r <= eslot_r[MIX_STAGE].slot.data.i;
+    data_is_r <= valid_r[MIX_STAGE] ? eslot_r[MIX_STAGE].slot.data.i : '0;
+    data_qc_r <= eslot_r[MIX_STAGE].slot.data.q;
+    data_qs_r <= valid_r[MIX_STAGE] ? eslot_r[MIX_STAGE].slot.data.q : '0;
+    cos_i_r   <= nco_cos;
+    cos_q_r   <= valid_r[MIX_STAGE] ? nco_cos : '0;
+    sin_i_r   <= nco_sin;
+    sin_q_r   <= valid_r[MIX_STAGE] ? nco_sin : '0;
+  end
+
   // COMPLEX MULTIPLY
   // The product is x * (cos - j sin), so a positive phase ramp is removed.
   product_t prod_ic_r;
   product_t prod_qs_r;
   product_t prod_qc_r;
   product_t prod_is_r;
-  sum_t     sum_i_r;
-  sum_t     sum_q_r;
+  sum_t     sum_i;
+  sum_t     sum_q;
   sum_t     out_i;
   sum_t     out_q;
 
   always_ff @(posedge i_clk) begin
-    prod_ic_r <= eslot_r[MIX_STAGE].slot.data.i * nco_cos;
-    prod_qs_r <= eslot_r[MIX_STAGE].slot.data.q * nco_sin;
-    prod_qc_r <= eslot_r[MIX_STAGE].slot.data.q * nco_cos;
-    prod_is_r <= eslot_r[MIX_STAGE].slot.data.i * nco_sin;
+    prod_ic_r <= data_ic_r * cos_i_r;
+    prod_qs_r <= data_qs_r * sin_q_r;
+    prod_qc_r <= data_qc_r * cos_q_r;
+    prod_is_r <= data_is_r * sin_i_r;
   end
 
-  always_ff @(posedge i_clk) begin
-    sum_i_r <= sum_t'(prod_ic_r >>> PRODUCT_DROP) + sum_t'(prod_qs_r >>> PRODUCT_DROP) + SUM_ROUND;
-    sum_q_r <= sum_t'(prod_qc_r >>> PRODUCT_DROP) - sum_t'(prod_is_r >>> PRODUCT_DROP) + SUM_ROUND;
-  end
-
-  assign out_i = sum_i_r >>> SUM_SHIFT;
-  assign out_q = sum_q_r >>> SUM_SHIFT;
+  assign sum_i = sum_t'(prod_ic_r >>> PRODUCT_DROP) + sum_t'(prod_qs_r >>> PRODUCT_DROP) + SUM_ROUND;
+  assign sum_q = sum_t'(prod_qc_r >>> PRODUCT_DROP) - sum_t'(prod_is_r >>> PRODUCT_DROP) + SUM_ROUND;
+  assign out_i = sum_i >>> SUM_SHIFT;
+  assign out_q = sum_q >>> SUM_SHIFT;
 
   // SATURATION AND OUTPUT
   eslot_t  eslot_out_r;
