@@ -454,8 +454,9 @@ then holds estimates from both sides of the step. The step is not a timing
 loop update: it is not counted in ``n(s)``, it leaves the rate state as it
 is, and ``D(0)`` of frame F + 2 is the delay before it. The loop steers from
 the next record on. A step that finds the mode outside TRACK at that commit
-is dropped, and the loop waits for the next result. With ``TIMING_HOLD``
-set no step is made.
+is dropped, and the loop waits for the next result, which is that of the
+following frame. With ``TIMING_HOLD`` set no step is made and the loop keeps
+waiting, so the first result after the hold is cleared gives the step.
 
 The loop waits again after reset, the datapath reset and a switch. An
 acquisition result that loads ``b`` ends the wait and drops a pending step.
