@@ -291,16 +291,22 @@ later. The event FIFO survives the datapath
 reset and keeps the event. After the reset the first cycle already takes
 commands.
 
-Only the first stage of the load preview follows ``i_load_ahead`` through
-the reset, because the time base does not take the datapath reset. When the
-reset ends in ``L - 1`` or ``L``, the later stages see the load one or two
-cycles late. An ARM pulse in the very first cycle after such a reset is then
-accepted as fresh when it is short of the loaded T, and its entry is
-rejected one or two cycles after ``L`` instead of the ARM itself. The switch
-never applies late. Through the register file the first ``SW_CMD`` pulse
-after a datapath reset comes in the second cycle after it, where the ARM is
-judged as specified, so the block never shows this. We keep it rather than
-reset the stages from the block reset, which the table does not see.
+The time base does not take the datapath reset, so the first stage of the
+load preview keeps following ``i_load_ahead`` through it, while the reset
+clears the later stages. An ARM in the first cycle after the reset needs
+only the first stage and the live ``i_load_ahead``:
+
+- it is judged against the loaded T when ``i_load_ahead`` or the first
+  stage is high in its command cycle,
+- the load has happened by its judgement when ``i_load_ahead`` is low
+  again in the judging cycle, which is then ``L`` or ``L + 1``,
+- the load cycle ``L`` is the first cycle with ``i_load_ahead`` low after
+  a high one.
+
+The later stages only choose and time marks, and no entry is armed before
+the third cycle after the reset, by which they hold the preview again. An ARM
+in the first cycle after a reset is therefore judged as anywhere else
+(``switch_load_reset_first``).
 
 Collisions
 ----------
@@ -357,8 +363,8 @@ Results
 
 Synthesis of ``cup_switch`` alone at the ASAP7 slow corner (``make synth``
 with ``SYN_TOP=cup_switch`` and ``SYN_SDC=syn/cup_unit.sdc``, 750 ps of
-input and output delay) meets the 2,500 ps clock with 26 ps to spare by the
-layout estimate. It has 15,900 cells, 5,796 of them flops, most of them in
+input and output delay) meets the 2,500 ps clock with 22 ps to spare by the
+layout estimate. It has 15,945 cells, 5,794 of them flops, most of them in
 the four entries' polynomials. The latest paths run from the staging inputs
 and from ``i_load_ahead`` into the first subtract stage.
 
@@ -369,7 +375,8 @@ Tests
 every cycle with a cycle model of the table and the mode machine written
 from this note, from a random start of ``cup_switch``. All tests pass. The
 switch proof and its simulation twin (``formal_sim_switch``) check the same
-rules with their own model, epoch loads and ARMs around them included.
+rules with their own model, epoch loads and ARMs around them included, also
+in the first cycle after a datapath reset.
 
 =======================  ===================================================================
 test                     covers
@@ -411,8 +418,7 @@ switch_load_window       ARMs one cycle before, in and after the load cycle, sho
                          loaded T from ARMs 1 to 5 cycles before the load
 switch_load_reset        the first ARM after a datapath reset around a load, at the
                          register file's spacing
-switch_load_reset_first  the same ARM in the very first cycle after the reset (fails, see
-                         the known issues)
+switch_load_reset_first  the same ARM in the very first cycle after the reset
 switch_mode_order        comb initialization with the third SYNC frame start, and a frame
                          start in the cycle that leaves HOLDOVER
 =======================  ===================================================================
