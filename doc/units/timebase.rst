@@ -87,11 +87,11 @@ register     reset value    meaning
 
 With these values the loop has a damping of 1.0, a natural frequency of
 1/32 rad per edge and a noise bandwidth of 0.0195 per edge, so it averages
-over about 26 edges. For the first ``FAST_EDGES`` (16) loop updates after
+over about 26 edges. For the first ``FAST_EDGES`` (48) loop updates after
 the frequency step the loop uses Kp x 4 and Ki x 16 (damping 1.0,
 1/8 rad per edge) to pull in the error left by a one-interval frequency
-measurement, which is up to about 2.5 cycles per second with a few
-nanoseconds of PPS jitter.
+measurement (see Error bound). The gear is chosen in the classify step of
+an edge and already serves that edge's update.
 
 The loop arithmetic runs once per edge in a sequencer of 13 cycles: two
 32-bit subtracts for the error, a classification step, a two-stage 32x16
@@ -154,12 +154,66 @@ In ACQ, a load edge inside ``ACQ_WINDOW`` also sets the rate from the
 measured interval and moves the state to LOCK, and one outside it leaves
 the state in ACQ with the loaded epoch as the reference.
 
+Note that the edge after such a load sets the rate and becomes the
+reference with its own stamp, as every frequency edge does. T then keeps
+the drift of that second (the clock error times ``PPS_PERIOD``, up to
+``ACQ_WINDOW`` samples) as an offset from the loaded time line until the
+next load. The loop cannot remove it, because it is far outside the edge
+window. The host sees the offset in ``last_error`` of that edge and loads
+the epoch again.
+
 The switch table must know the new T before it arrives, so the time base
 forms the value of cycle c + 8 ahead of time, from the epoch and the same
 rate word, in two 32-bit steps. ``o_load_t`` holds it and ``o_load_ahead``
 is high in cycles c + 5 to c + 7. The rate word does not change while a
 load is in flight (``a_preview_rate_stable``), and ``a_preview_exact``
 checks that ``o_t`` of cycle c + 8 equals ``o_load_t``.
+
+Error bound
+-----------
+
+We follow the loop from edge to edge in samples. With ``x_k`` the error of
+T at the true instant of edge k, ``w_k`` what jitter and stamp
+quantization add to its stamp, and ``u`` the integrator as a drift per
+edge, an update is:
+
+.. code-block:: text
+
+   e_k     = x_k + w_k
+   u       = u - Ki * e_k
+   x_(k+1) = x_k + u - Kp * e_k
+
+The 15 cycles from an edge to its new rate are left out. The jitter is
++-1.2 cycles and the stamp quantization is one cycle wide. The loop takes
+out the mean of ``w_k``, so around that mean ``w_k`` lies within +-1.7.
+
+The frequency step takes the rate from one interval, which leaves a drift
+of ``w_0 - w_1`` per edge. The load on the frequency edge leaves
+``x_1 = -w_1``. Every later error is linear in the ``w_k``. The worst
+first rate has its two edges at opposite limits (``w_0 = 1.7``,
+``w_1 = -1.7``), a drift of 3.4 samples per edge, and the equations give
+the largest error that it leaves from the 100th edge on:
+
+============  =================================================
+fast updates  largest error from the first rate, edge 100 on
+============  =================================================
+16            7.6 samples
+32            2.5 samples
+48            0.75 samples
+============  =================================================
+
+With 16 fast updates the pull-in alone breaks the bound, so
+``FAST_EDGES`` is 48. A longer fast gear gains little, because more of
+its own noise is then left at the 100th edge.
+
+The jitter of the later edges adds its own ``w_k`` (up to 1.7) and what
+the loop passes on from earlier edges. For independent, uniform jitter
+that part is at most 0.28 samples RMS at and after the 100th edge. The
+bound of 5 samples thus holds with 0.75 + 1.7 + 4 x 0.28 = 3.6 samples.
+A jitter sequence that follows the loop's own impulse response over
+100 edges could reach 5.8 samples (1.7 times the sum of the absolute
+coefficients), which we do not take as a design case. The same budget
+holds at the chip's second, because the gains per edge are the same.
 
 Tests
 -----
@@ -173,8 +227,7 @@ testbench runs the block with ``PPS_PERIOD = 200,000`` and the gains scaled
 to give the same Kp and Ki per edge as the reset values above.
 
 The T error bound is 5 samples at every edge from the 100th edge after the
-frequency step: 2 samples of loop residual plus 1.2 cycles of jitter and
-one cycle of stamp quantization. During holdover the bound grows by one
+frequency step (see Error bound). During holdover the bound grows by one
 sample per missing edge, which covers a rate error of 5 ppm at the scaled
 period (it is 2.5 ppb at 400,000,000). The rate must be within 2 ppm of
 ``1 / (1 + ppm) - 1`` at the scaled period.
@@ -213,9 +266,25 @@ timebase_holdover_good    a load edge in holdover clears the missing flag and
                           counts as the first good edge, on time and far off,
                           with 3, 1 and 0 good edges required
 timebase_lock_pullin      -14.2 ppm with the reference edge 1.2 cycles late
-                          and the frequency edge 1.2 cycles early (fails, see
-                          the known issues)
+                          and the frequency edge 1.2 cycles early
 ========================  ====================================================
+
+The largest T error over the checked edges, as the tests print it
+(``make test-timebase``):
+
+========================  ===========  ===============  =============
+test                      clock error  checked edges    worst error
+========================  ===========  ===============  =============
+timebase_lock_fast        +49.8 ppm    61               1.61 samples
+timebase_lock_slow        -49.9 ppm    61               1.91 samples
+timebase_lock_random      +41.8 ppm    61               1.68 samples
+timebase_lock_pullin      -14.2 ppm    61               1.95 samples
+timebase_acq_load         +8.6 ppm     29               3.64 samples
+========================  ===========  ===============  =============
+
+The figure of ``timebase_acq_load`` holds the offset that its load in ACQ
+leaves (see Epoch load), 1.72 samples of drift plus the jitter of that
+edge.
 
 Every test starts the block from a random register state and runs with
 the assertions on. ``make test-timebase`` runs them all, in about 5 s each.
