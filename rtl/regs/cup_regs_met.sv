@@ -90,6 +90,7 @@ module cup_regs_met
   logic [POWER_SUM_W-1:0] nvar_sum;
   logic [POWER_SUM_W-1:0] ppow_sum;
   logic                   sums_clear;
+  logic                   disc_clear_r;
 
   assign sums_clear = new_frame;
 
@@ -112,11 +113,15 @@ module cup_regs_met
   logic [NVAR_W-1:0] nvar_term_r;
   logic [NVAR_W-1:0] ppow_term_r;
 
+  // The discriminator sums clear a cycle late, with the first term of the new
+  // frame, to keep the frame compare off the adders. A close reads them before.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      disc_add_r <= 1'b0;
+      disc_add_r   <= 1'b0;
+      disc_clear_r <= 1'b0;
     end else begin
-      disc_add_r <= data_disc;
+      disc_add_r   <= data_disc;
+      disc_clear_r <= sums_clear;
     end
   end
 
@@ -134,7 +139,7 @@ module cup_regs_met
   ) u_nvar_sum (
       .i_clk     (i_clk),
       .i_rst_n   (i_rst_n),
-      .i_clear   (sums_clear),
+      .i_clear   (disc_clear_r),
       .i_valid   (disc_add_r),
       .i_subtract(1'b0),
       .i_term    (nvar_term_r),
@@ -150,7 +155,7 @@ module cup_regs_met
   ) u_ppow_sum (
       .i_clk     (i_clk),
       .i_rst_n   (i_rst_n),
-      .i_clear   (sums_clear),
+      .i_clear   (disc_clear_r),
       .i_valid   (disc_add_r),
       .i_subtract(1'b0),
       .i_term    (ppow_term_r),
@@ -197,7 +202,8 @@ module cup_regs_met
   // EVM: PIPELINE
   logic                        obs_valid_r;
   cplx16_t                     obs_data_r;
-  mod_e                        obs_modulation_r;
+  mod_e                        obs_modulation_i_r;
+  mod_e                        obs_modulation_q_r;
   logic        [  FRAME_W-1:0] obs_frame_r;
   logic                        decide_valid_r;
   logic signed [   AXIS_W-1:0] error_i_r;
@@ -221,8 +227,8 @@ module cup_regs_met
   logic        [EVM_SUM_W-1:0] error_sum;
   logic        [EVM_SUM_W-1:0] ref_sum;
 
-  assign decided_i = decide(obs_data_r.i, obs_modulation_r);
-  assign decided_q = decide(obs_data_r.q, obs_modulation_r);
+  assign decided_i = decide(obs_data_r.i, obs_modulation_i_r);
+  assign decided_q = decide(obs_data_r.q, obs_modulation_q_r);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -238,23 +244,26 @@ module cup_regs_met
     end
   end
 
+  // Each axis decides with its own copy of the modulation, and the Q copy
+  // is QPSK in idle cycles so that synthesis does not merge the two.
   always_ff @(posedge i_clk) begin
-    obs_data_r       <= i_obs.data;
-    obs_modulation_r <= i_frame_cfg[i_obs.tag.frame_gen].modulation;
-    obs_frame_r      <= i_obs.tag.frame;
-    error_i_r        <= saturate((AXIS_W + 1)'(obs_data_r.i) - (AXIS_W + 1)'(decided_i));
-    error_q_r        <= saturate((AXIS_W + 1)'(obs_data_r.q) - (AXIS_W + 1)'(decided_q));
-    ref_i_r          <= decided_i;
-    ref_q_r          <= decided_q;
-    decide_frame_r   <= obs_frame_r;
-    error_i2_r       <= error_i_r * error_i_r;
-    error_q2_r       <= error_q_r * error_q_r;
-    ref_i2_r         <= ref_i_r * ref_i_r;
-    ref_q2_r         <= ref_q_r * ref_q_r;
-    square_frame_r   <= decide_frame_r;
-    error_term_r     <= error_i2_r + error_q2_r;
-    ref_term_r       <= ref_i2_r + ref_q2_r;
-    term_frame_r     <= square_frame_r;
+    obs_data_r         <= i_obs.data;
+    obs_modulation_i_r <= i_frame_cfg[i_obs.tag.frame_gen].modulation;
+    obs_modulation_q_r <= i_obs.valid ? i_frame_cfg[i_obs.tag.frame_gen].modulation : MOD_QPSK;
+    obs_frame_r        <= i_obs.tag.frame;
+    error_i_r          <= saturate((AXIS_W + 1)'(obs_data_r.i) - (AXIS_W + 1)'(decided_i));
+    error_q_r          <= saturate((AXIS_W + 1)'(obs_data_r.q) - (AXIS_W + 1)'(decided_q));
+    ref_i_r            <= decided_i;
+    ref_q_r            <= decided_q;
+    decide_frame_r     <= obs_frame_r;
+    error_i2_r         <= error_i_r * error_i_r;
+    error_q2_r         <= error_q_r * error_q_r;
+    ref_i2_r           <= ref_i_r * ref_i_r;
+    ref_q2_r           <= ref_q_r * ref_q_r;
+    square_frame_r     <= decide_frame_r;
+    error_term_r       <= error_i2_r + error_q2_r;
+    ref_term_r         <= ref_i2_r + ref_q2_r;
+    term_frame_r       <= square_frame_r;
   end
 
   assign evm_add = term_valid_r && open_r && !i_chain_off && (term_frame_r == open_frame_r);
