@@ -386,6 +386,12 @@ module cup_resamp
 
   // DECISION
   index_t               lag;
+  index_t               lag_r;
+  index_t               lag_nxt;
+  index_t               lag_step                                         [4];
+  index_t               lag_anchor;
+  logic   [INDEX_W-1:0] index_step                                       [4];
+  logic   [INDEX_W-1:0] ceil_next;
   txtag_t               tag_plus                                         [4];
   logic                 window_flag                                      [2];
   logic                 do_anchor;
@@ -398,7 +404,7 @@ module cup_resamp
   txtag_t               emit_tag;
   state_e               state_nxt;
 
-  assign lag = index_t'(next_index_r - win_ceil_r[CENTER]);
+  assign lag = lag_r;
 
   always_comb begin
     tag_plus[0] = tag_r;
@@ -553,6 +559,38 @@ module cup_resamp
     endcase
   end
 
+  // LAG REGISTER
+  // The lag of the next cycle is formed for every step while the decision is
+  // made, so that the decision only selects it. A subtract behind the step
+  // would put two carry chains into the loop through next_index_r.
+  assign ceil_next  = slot_valid_r ? win_ceil_r[CENTER-1] : win_ceil_r[CENTER];
+  assign lag_anchor = index_t'(win_ceil_r[CENTER] + ANCHOR_LEAD - ceil_next);
+
+  always_comb begin
+    for (int k = 0; k < 4; k++) begin
+      index_step[k] = next_index_r + INDEX_W'(k);
+      lag_step[k]   = index_t'(next_index_r + INDEX_W'(k) - ceil_next);
+    end
+  end
+
+  always_comb begin
+    if (do_anchor) begin
+      lag_nxt = lag_anchor;
+    end else if (div_done) begin
+      lag_nxt = lag_step[0];
+    end else begin
+      lag_nxt = lag_step[step];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      lag_r <= index_t'('0 - ceil_next);
+    end else begin
+      lag_r <= lag_nxt;
+    end
+  end
+
   // DECISION REGISTERS
   txtag_t step_tag;
 
@@ -594,7 +632,7 @@ module cup_resamp
         tag_r.sample  <= {remainder_r, start_low_r[SAMPLE_IDX_W-5:0]};
         frame_start_r <= frame_nine_r - (div_time_r[T_W-1] ? NEGATIVE_FRAME_START : '0);
       end else begin
-        next_index_r <= next_index_r + INDEX_W'(step);
+        next_index_r <= index_step[step];
         tag_r        <= step_tag;
         if (step_tag.frame != tag_r.frame) begin
           frame_start_r <= frame_start_r + FRAME_START_STEP;
@@ -828,6 +866,9 @@ module cup_resamp
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  a_lag_tracks :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      item_r |-> lag_r == index_t'(next_index_r - win_ceil_r[CENTER]));
   a_run_has_tags :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) state_r == ST_RUN |-> tags_ready_r);
   a_lead_covers_division :
