@@ -438,6 +438,7 @@ module cup_rx_top
       .i_mode       (mode),
       .i_acq        (acq_result),
       .i_sw_reset   (sw_apply.apply),
+      .i_commit     (commit),
       .i_cfg        (loop_cfg),
       .i_prof       (prof_result),
       .o_corr       (loop_corr),

@@ -33,6 +33,7 @@ module tb_loops;
   mode_e mode;
   acq_result_t acq;
   logic sw_reset;
+  logic commit;
   loop_cfg_t cfg;
   loop_corr_t corr;
   logic acq_applied;
@@ -48,6 +49,7 @@ module tb_loops;
       .i_mode       (mode),
       .i_acq        (acq),
       .i_sw_reset   (sw_reset),
+      .i_commit     (commit),
       .i_cfg        (cfg),
       .i_prof       (prof),
       .o_corr       (corr),
@@ -125,6 +127,10 @@ module tb_loops;
   detector_t m_snr, m_fl, m_tl;
   longint m_lost_count;
   longint m_offset;  // b, Q16.16
+  bit m_aligned;  // b known, so the timing loop steers
+  bit m_step_pending;
+  longint m_step;  // first step, Q16.16
+  int steps_seen;
   longint m_sum[int];  // v per frame, 2^-16 samples
   int m_records[int];
   longint offset_ready;  // cycle by which the unit has applied the last offset update
@@ -203,6 +209,9 @@ module tb_loops;
     m_speed  = 0;
     m_delay  = 0;
     m_offset = 0;
+    m_aligned = 0;
+    m_step_pending = 0;
+    m_step = 0;
     m_sum.delete();
     m_records.delete();
     model_clear_track();
@@ -219,7 +228,7 @@ module tb_loops;
   endfunction
 
   task automatic model_disc(disc_t d);
-    bit f_en, t_en, qualified, lost;
+    bit f_en, t_en, t_take, qualified, lost;
     fl_gear_t fg;
     tl_gear_t tg;
     longint lock_lhs, lock_rhs, lol_rhs;
@@ -251,8 +260,9 @@ module tb_loops;
     // a record below the loss-of-lock threshold moves no loop
     qualified = (lock_lhs >= lol_rhs);
     f_en = !cfg.freq_hold && qualified;
-    t_en = !cfg.timing_hold && qualified;
-    if (f_en || t_en) begin
+    t_take = !cfg.timing_hold && qualified;
+    t_en = t_take && m_aligned;
+    if (f_en || t_take) begin
       fg = cfg.fl_gear[gear_of(m_freq_count)];
       tg = cfg.tl_gear[gear_of(m_timing_count)];
       if (f_en) begin
@@ -265,6 +275,8 @@ module tb_loops;
         m_speed = m_speed + (longint'(error) <<< (39 - int'(tg.k2)));
         m_delay = m_delay + (longint'(error) <<< (32 - int'(tg.k1))) + (m_speed >>> 8);
         if (error_mag <= longint'(cfg.tl_lock_threshold)) m_timing_count++;
+      end
+      if (t_take) begin
         frame = int'(d.tag.frame);
         if (m_records.exists(frame)) begin
           m_sum[frame] += value;
@@ -303,9 +315,22 @@ module tb_loops;
     m_freq = m_fcw;
     m_delay = m_delay + timing;
     m_offset = longint'($signed(offset[55:24]));
+    m_aligned = 1;
+    m_step_pending = 0;
     m_sum.delete();
     m_records.delete();
     push_expect(1, 0);
+  endtask
+
+  // First step at a frame commit in TRACK, or dropped outside it
+  task automatic model_commit();
+    if (!m_step_pending) return;
+    m_step_pending = 0;
+    if (mode != MODE_TRACK) return;
+    m_delay = m_delay + (m_step <<< 24);
+    m_aligned = 1;
+    steps_seen++;
+    push_expect(0, 0);
   endtask
 
   // Holdover drops the last proportional term of the frequency loop
@@ -323,6 +348,10 @@ module tb_loops;
       mean = m_sum[frame] / longint'(m_records[frame]);
       m_offset = wrap_offset(mean - longint'(r.mean_path) + (longint'(r.backoff) <<< 16));
       offset_ready = cycle + 80;
+      if (!m_aligned && !m_step_pending && !cfg.timing_hold) begin
+        m_step_pending = 1;
+        m_step = longint'(r.mean_path) - (longint'(r.backoff) <<< 16);
+      end
     end
     if (m_records.exists(frame)) begin
       m_sum.delete(frame);
@@ -419,6 +448,14 @@ module tb_loops;
     model_prof(r);
     @(negedge clk);
     prof = '0;
+  endtask
+
+  task automatic send_commit();
+    @(negedge clk);
+    commit = 1'b1;
+    model_commit();
+    @(negedge clk);
+    commit = 1'b0;
   endtask
 
   task automatic send_acq_fail();
@@ -616,6 +653,8 @@ module tb_loops;
     real residual, residual_delay, f_err, t_err;
     disc_t d;
     for (int n = 0; n < count; n++) begin
+      if (symbol % SYMS_PER_FRAME == 0) send_commit();
+
       // correction in effect for this symbol
       @(negedge clk);
       residual = true_freq(symbol) - corr_freq();
@@ -858,6 +897,37 @@ module tb_loops;
     $display("%s: step %.2f samples, overshoot %.3f samples", test_case, step, peak);
     if (peak > PULLIN_OVERSHOOT_BOUND)
       fail($sformatf("%s: overshoot %.3f samples after a %.2f-sample step", test_case, peak, step));
+  endtask
+
+  // TRACK entry without acquisition: the timing loop waits for the first
+  // profile result, then steps at the frame commit after it
+  task automatic scenario_bypass();
+    real err, peak;
+    f0 = 0.0;
+    wait_mode(MODE_TRACK, 2, "bypass entry");
+    while ((steps_seen == 0) && (symbol < 4 * SYMS_PER_FRAME)) begin
+      run_symbols(1);
+      if ((steps_seen == 0) && (corr.delay !== '0))
+        fail($sformatf("symbol %0d: timing loop moved before its first step", symbol));
+    end
+    if (steps_seen != 1) fail($sformatf("%0d first steps", steps_seen));
+    if (symbol != 2 * SYMS_PER_FRAME + 1)
+      fail($sformatf("first step in symbol %0d, not at the commit of frame 2", symbol - 1));
+    err = true_delay(symbol) - corr_delay();
+    $display("%s: step to %.4f samples, error %.4f after it", test_case, corr_delay(), err);
+    if (magnitude(err) > 0.25) fail($sformatf("%s: error %.4f after the first step", test_case, err));
+    peak = 0.0;
+    for (int n = 0; n < 3 * SYMS_PER_FRAME; n++) begin
+      run_symbols(1);
+      err = true_delay(symbol) - corr_delay();
+      if (magnitude(err) > peak) peak = magnitude(err);
+    end
+    $display("%s: peak timing error %.4f samples after the step", test_case, peak);
+    if (peak > 0.5) fail($sformatf("%s: peak error %.4f after the first step", test_case, peak));
+    if (lol_seen != 0) fail($sformatf("%0d loss-of-lock pulses", lol_seen));
+    if (acq_applied_seen != 0) fail($sformatf("%0d acquisitions applied", acq_applied_seen));
+    if (steps_seen != 1) fail($sformatf("%0d first steps", steps_seen));
+    check_offset(test_case);
   endtask
 
   // Schedule with a zero-length gear and hold bits toggled in TRACK
@@ -1167,6 +1237,8 @@ module tb_loops;
     disc = '0;
     acq = '0;
     sw_reset = 1'b0;
+    commit = 1'b0;
+    steps_seen = 0;
     mode = MODE_DISABLED;
     rst_n = 1'b0;
     cycle = 0;
@@ -1187,7 +1259,7 @@ module tb_loops;
     end
     repeat (10) @(negedge clk);
     rst_n = 1'b1;
-    mode  = MODE_ACQUIRE;
+    mode  = (test_case == "bypass") ? MODE_SYNC : MODE_ACQUIRE;
     while (cycle % slot_cycles != 0) @(negedge clk);
     symbol = 0;
 
@@ -1204,6 +1276,7 @@ module tb_loops;
       "outside": scenario_outside();
       "detectors": scenario_detectors();
       "pullin": scenario_pullin(step);
+      "bypass": scenario_bypass();
       default: fail($sformatf("unknown case %s", test_case));
     endcase
 

@@ -1,5 +1,5 @@
 LOOPS_TESTS := loops_track_pos loops_track_neg loops_spacing loops_gears loops_blockage \
-	loops_sw_reset loops_dp_reset loops_collide loops_snr_edge loops_outside loops_pullin loops_detectors loops_held loops_held_seed \
+	loops_sw_reset loops_dp_reset loops_collide loops_snr_edge loops_outside loops_pullin loops_bypass loops_detectors loops_held loops_held_seed \
 	loops_analysis loops_analysis_detects
 TESTS += $(LOOPS_TESTS)
 
@@ -49,6 +49,9 @@ loops_outside:
 
 loops_pullin:
 	$(call run_test,loops_pullin,$(call LOOPS_SIM,41,+case=pullin +snr=20 +ppm=0 +step=2.7))
+
+loops_bypass:
+	$(call run_test,loops_bypass,$(call LOOPS_SIM,45,+case=bypass +snr=20 +ppm=0 +bias=9.0))
 
 loops_detectors:
 	$(call run_test,loops_detectors,$(call LOOPS_SIM,42,+case=detectors +snr=20))

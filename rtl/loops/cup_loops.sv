@@ -11,6 +11,7 @@ module cup_loops
     input  acq_result_t  i_acq,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic         i_sw_reset,
+    input  logic         i_commit,       // resampler's frame commit
     input  loop_cfg_t    i_cfg,
     input  prof_result_t i_prof,
     output loop_corr_t   o_corr,
@@ -48,6 +49,8 @@ module cup_loops
   logic        update_accept;
   logic        acq_accept;
   logic        hold_enter;
+  logic        step_accept;
+  logic        aligned_r;  // b known, so the timing loop steers
   mode_e       mode_r;
   logic  [1:0] freq_gear;
   logic  [1:0] timing_gear;
@@ -72,13 +75,17 @@ module cup_loops
   logic               update_pend_r;
   logic signed [15:0] update_cpe_r;
   logic               update_freq_r;
-  logic               update_timing_en_r;
+  logic               update_timing_en_r;  // the record steers the timing loop
+  logic               update_take_r;  // the record counts towards b
   fl_gear_t           update_fl_gear_r;
   tl_gear_t           update_tl_gear_r;
   logic               acq_pend_r;
   fcw_t               acq_cfo_r;
   delay_t             acq_delay_r;
   logic               hold_pend_r;
+  logic               step_pend_r;  // first step waits for a frame commit
+  logic               step_go_r;  // first step waits for its job
+  delay_t             step_delay_r;
   logic               busy_r;
   logic               snr_valid;
   logic               lol_pass;
@@ -88,7 +95,11 @@ module cup_loops
   logic               start_update;
   logic               start_acq;
   logic               start_hold;
+  logic               start_step;
+  logic               job_step_r;
   logic               commit;
+  logic               offset_load;
+  logic signed [31:0] path_error;
 
   // A record waits for its pilot SNR test. One below the loss-of-lock
   // threshold is noise and is dropped, so a fade or a blockage leaves the
@@ -98,6 +109,7 @@ module cup_loops
   assign start_update = !busy_r && update_pend_r && update_checked_r;
   assign start_hold   = !busy_r && !update_pend_r && hold_pend_r;
   assign start_acq    = !busy_r && !update_pend_r && !hold_pend_r && acq_pend_r;
+  assign start_step   = !busy_r && !update_pend_r && !hold_pend_r && !acq_pend_r && step_go_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_sw_reset) begin
@@ -127,10 +139,43 @@ module cup_loops
       end else if (start_hold) begin
         hold_pend_r <= 1'b0;
       end
-      if (start_update || start_acq || start_hold) begin
+      if (start_update || start_acq || start_hold || start_step) begin
         busy_r <= 1'b1;
       end else if (commit) begin
         busy_r <= 1'b0;
+      end
+    end
+  end
+
+  // FIRST STEP
+  // Without acquisition b is unknown and the timing loop waits. The first
+  // profile result that sets b also measures how far the first path lies
+  // from B. That step is applied right after the next frame commit, ahead
+  // of the preamble's window, so no comb mixes estimates from both sides.
+  assign step_accept = i_commit && step_pend_r && track && !acq_accept && !i_sw_reset;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_sw_reset) begin
+      aligned_r    <= 1'b0;
+      step_pend_r  <= 1'b0;
+      step_go_r    <= 1'b0;
+      step_delay_r <= '0;
+    end else begin
+      if (acq_accept || (commit && job_step_r)) begin
+        aligned_r <= 1'b1;
+      end
+      if (acq_accept) begin
+        step_pend_r <= 1'b0;
+      end else if (offset_load && !aligned_r && !step_pend_r && !step_go_r && timing_run) begin
+        step_pend_r  <= 1'b1;
+        step_delay_r <= delay_t'(path_error) <<< (DELAY_FRAC_W - 16);
+      end else if (i_commit) begin
+        step_pend_r <= 1'b0;
+      end
+      if (acq_accept || start_step) begin
+        step_go_r <= 1'b0;
+      end else if (step_accept) begin
+        step_go_r <= 1'b1;
       end
     end
   end
@@ -142,6 +187,7 @@ module cup_loops
       update_cpe_r       <= '0;
       update_freq_r      <= 1'b0;
       update_timing_en_r <= 1'b0;
+      update_take_r      <= 1'b0;
       update_fl_gear_r   <= '0;
       update_tl_gear_r   <= '0;
       acq_cfo_r          <= '0;
@@ -150,7 +196,8 @@ module cup_loops
       if (update_accept) begin
         update_cpe_r       <= i_disc.cpe;
         update_freq_r      <= freq_run;
-        update_timing_en_r <= timing_run;
+        update_timing_en_r <= timing_run && aligned_r;
+        update_take_r      <= timing_run;
         update_fl_gear_r   <= i_cfg.fl_gear[freq_gear];
         update_tl_gear_r   <= i_cfg.tl_gear[timing_gear];
       end
@@ -176,13 +223,15 @@ module cup_loops
       .i_accept    (update_accept),
       .i_timing    (i_disc.timing),
       .i_frame     (i_disc.tag.frame),
-      .i_take      (update_pass && update_timing_en_r),
+      .i_take      (update_pass && update_take_r),
       .i_acq_load  (acq_accept),
       .i_acq_offset(i_acq.offset[DELAY_FRAC_W+15:DELAY_FRAC_W-16]),
       .i_prof      (i_prof),
       .o_error     (timing_error),
       .o_error_mag (timing_error_mag),
-      .o_offset    (timing_offset)
+      .o_offset    (timing_offset),
+      .o_load      (offset_load),
+      .o_path_error(path_error)
   );
 
   always_ff @(posedge i_clk) begin
@@ -249,13 +298,15 @@ module cup_loops
       job_hold_r   <= 1'b0;
       job_freq_r   <= 1'b0;
       job_timing_r <= 1'b0;
+      job_step_r   <= 1'b0;
     end else begin
-      stage_r <= {stage_r[5:0], start_update || start_acq || start_hold};
-      if (start_update || start_acq || start_hold) begin
+      stage_r <= {stage_r[5:0], start_update || start_acq || start_hold || start_step};
+      if (start_update || start_acq || start_hold || start_step) begin
         job_acq_r    <= start_acq;
         job_hold_r   <= start_hold;
-        job_freq_r   <= start_acq || start_hold || update_freq_r;
-        job_timing_r <= start_acq || (start_update && update_timing_en_r);
+        job_freq_r   <= start_acq || start_hold || (start_update && update_freq_r);
+        job_timing_r <= start_acq || start_step || (start_update && update_timing_en_r);
+        job_step_r   <= start_step;
       end
     end
   end
@@ -266,6 +317,12 @@ module cup_loops
       freq_int_r    <= {acq_cfo_r, FCW_FRAC_W'(0)};
       freq_rate_r   <= '0;
       timing_prop_r <= acq_delay_r;
+      timing_int_r  <= '0;
+    end else if (start_step) begin
+      freq_prop_r   <= '0;
+      freq_int_r    <= '0;
+      freq_rate_r   <= '0;
+      timing_prop_r <= step_delay_r;
       timing_int_r  <= '0;
     end else if (start_hold) begin
       freq_prop_r   <= '0;
@@ -373,7 +430,7 @@ module cup_loops
       .i_rst_n(i_rst_n),
       .i_valid(1'b1),
       .i_a    (delay_sum),
-      .i_b    (job_acq_r ? '0 : speed_step),
+      .i_b    ((job_acq_r || job_step_r) ? '0 : speed_step),
       .o_valid(add_valid_unused[5]),
       .o_sum  (delay_total)
   );
@@ -411,14 +468,14 @@ module cup_loops
     end else begin
       update_r      <= commit && !i_sw_reset;
       acq_applied_r <= commit && job_acq_r && !i_sw_reset;
-      tl_update_r   <= commit && job_timing_r && !job_acq_r && !i_sw_reset;
+      tl_update_r   <= commit && job_timing_r && !job_acq_r && !job_step_r && !i_sw_reset;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_sw_reset) begin
       tl_rate_r <= '0;
-    end else if (commit && job_timing_r && !job_acq_r) begin
+    end else if (commit && job_timing_r && !job_acq_r && !job_step_r) begin
       tl_rate_r <= speed_step;
     end
   end
@@ -549,14 +606,14 @@ module cup_loops
 
 `ifndef SYNTHESIS
   // Jobs accepted and not yet presented, for the source check
-  logic [1:0] open_jobs_r;
+  logic [2:0] open_jobs_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_sw_reset) begin
       open_jobs_r <= '0;
     end else begin
-      open_jobs_r <= open_jobs_r + 2'(update_accept) + 2'(acq_accept) + 2'(hold_enter) -
-          2'(commit) - 2'(update_drop);
+      open_jobs_r <= open_jobs_r + 3'(update_accept) + 3'(acq_accept) + 3'(hold_enter) +
+          3'(step_accept) - 3'(commit) - 3'(update_drop) - 3'(acq_accept && step_go_r && !start_step);
     end
   end
 
@@ -565,7 +622,7 @@ module cup_loops
       i_sw_reset
   ) |-> $past(
       open_jobs_r
-  ) != 2'd0)
+  ) != 3'd0)
   else $error("correction update without a discriminator, acquisition or reset");
 
   a_update_in_track :
@@ -609,6 +666,15 @@ module cup_loops
   a_acq_not_lost :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) acq_accept |-> !acq_pend_r)
   else $error("acquisition result arrived while the previous one was still pending");
+
+  a_step_only_waiting :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (step_pend_r || step_go_r) |-> !aligned_r)
+  else $error("first step pending while the timing loop already steers");
+
+  a_steer_aligned :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    commit && job_timing_r && !job_acq_r && !job_step_r |-> aligned_r)
+  else $error("timing loop steered before b was known");
 
   a_lol_in_track :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_lol |-> track)

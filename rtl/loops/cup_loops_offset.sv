@@ -19,7 +19,9 @@ module cup_loops_offset
     /* verilator lint_on UNUSEDSIGNAL */
     output logic signed  [ERROR_W-1:0] o_error,       // e, Q8.8, four cycles after i_accept
     output logic         [       15:0] o_error_mag,   // |e|, five cycles after i_accept
-    output logic signed  [       31:0] o_offset       // b, Q16.16
+    output logic signed  [       31:0] o_offset,      // b, Q16.16
+    output logic                       o_load,        // b replaced by a profile result
+    output logic signed  [       31:0] o_path_error   // d_m - B of that result, Q16.16
 );
 
   localparam int unsigned WIDE_W = 34;
@@ -171,6 +173,7 @@ module cup_loops_offset
   logic        [RECORDS_W-1:0] job_count_r;
   logic signed [         31:0] job_path_r;
   logic        [BACKOFF_W-1:0] job_backoff_r;
+  logic signed [         31:0] path_error_r;
   logic                        div_start;
   logic                        div_done;
   logic        [    MAG_W-1:0] div_quo;
@@ -212,7 +215,10 @@ module cup_loops_offset
       end
       JOB_MAGNITUDE: job_value_r <= job_negative_r ? -job_value_r : job_value_r;
       JOB_SIGN: job_value_r <= job_negative_r ? -wide_t'(div_quo) : wide_t'(div_quo);
-      JOB_PATH: job_value_r <= job_value_r - wide_t'(job_path_r);
+      JOB_PATH: begin
+        job_value_r  <= job_value_r - wide_t'(job_path_r);
+        path_error_r <= job_path_r - (32'(job_backoff_r) <<< 16);
+      end
       JOB_BACKOFF: job_value_r <= job_value_r + (wide_t'(job_backoff_r) <<< 16);
       JOB_WRAP: begin
         if (job_value_r > HALF) begin
@@ -252,7 +258,9 @@ module cup_loops_offset
     end
   end
 
-  assign o_offset = offset_r;
+  assign o_offset     = offset_r;
+  assign o_load       = offset_load && !i_clear && !i_acq_load;
+  assign o_path_error = path_error_r;
 
 `ifndef SYNTHESIS
   a_error_wrapped :
