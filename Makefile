@@ -8,6 +8,12 @@ RTL_F := rtl/cup_rx_top.f
 SIM_F := rtl/sim.f
 JOBS ?= $(shell nproc)
 
+# One BLAS thread a job, because the jobs already fill the pool. With the
+# library's own thread pool, eight Python jobs at once burned up to 19 times
+# the CPU time of one thread on the Farrow matrix product.
+export OPENBLAS_NUM_THREADS := 1
+export OMP_NUM_THREADS := 1
+
 include tools/flow.mk
 include tools/synth.mk
 include tools/pnr.mk
@@ -96,15 +102,29 @@ mutants:
 # the tests of make test and make coverage together, longest first, so that
 # no long coverage run waits behind short tests.
 CI_STREAMS := mutants formal lint elab
+CI_CHECKS := $(addprefix check-,$(CI_STREAMS))
+CI_CHECK_DIR := $(BUILD)/checks
 uniq = $(if $(1),$(firstword $(1)) $(call uniq,$(filter-out $(firstword $(1)),$(1))))
 CI_LEAD = $(call uniq,$(addprefix cov-,$(COV_FIRST)))
-CI_QUEUE = $(CI_LEAD) $(CI_STREAMS) $(filter-out $(CI_LEAD),$(call by_time,$(TESTS) $(COV_JOBS)))
+CI_QUEUE = $(CI_LEAD) $(CI_CHECKS) $(filter-out $(CI_LEAD),$(call by_time,$(TESTS) $(COV_JOBS)))
+
+.PHONY: $(CI_CHECKS)
 
 ci:
-	@rm -rf $(BUILD)/test; mkdir -p $(BUILD)/test
+	@rm -rf $(BUILD)/test $(CI_CHECK_DIR); mkdir -p $(BUILD)/test $(CI_CHECK_DIR)
 	@$(MAKE) --no-print-directory coverage-prep
 	@status=0; \
 	$(MAKE) --no-print-directory -k -j $(JOBS) --output-sync=recurse $(CI_QUEUE) || status=1; \
+	echo "CHECKS"; $(PYTHON) dv/common/summary.py $(CI_CHECK_DIR) /dev/null $(CI_STREAMS) || status=1; \
 	echo "TESTS"; $(PYTHON) dv/common/summary.py $(BUILD)/test dv/xfail.txt $(TESTS) || status=1; \
 	echo "COVERAGE"; $(MAKE) --no-print-directory coverage-summary || status=1; \
+	echo "JOB POOL"; $(PYTHON) dv/common/timeline.py $(BUILD)/test $(COV_RUN)/test --jobs $(JOBS); \
+	if [ $$status = 0 ]; then echo "make ci passed"; else echo "make ci FAILED"; fi; \
 	exit $$status
+
+# Each check leaves a marker, so that one that stops early or never runs is
+# named in the summary like a test
+$(CI_CHECKS): check-%:
+	@mkdir -p $(CI_CHECK_DIR); rm -f $(CI_CHECK_DIR)/$*.ok $(CI_CHECK_DIR)/$*.fail
+	@if $(MAKE) --no-print-directory $*; then touch $(CI_CHECK_DIR)/$*.ok; else touch $(CI_CHECK_DIR)/$*.fail; fi
+
