@@ -2,7 +2,8 @@
 module fv_switch
   import cup_pkg::*;
 #(
-    parameter bit TABLE_CHECKS = 1'b1  // 0 where the table is cut from the proof
+    parameter bit TABLE_CHECKS = 1'b1,  // 0 where the table is cut from the proof
+    parameter bit FIRST_CMD    = 1'b0   // commands only in the first cycle after a reset
 ) (
     input logic            i_clk,
     input logic            i_rst_n,
@@ -408,7 +409,8 @@ module fv_switch
   // cycles before T takes its value and loads are at least eight cycles
   // apart. A reset may begin or end anywhere, also inside an announcement.
   // The register file passes no switch command in the first cycle after the
-  // datapath reset, and the harness keeps to that.
+  // datapath reset, and most runs keep to that. The FIRST_CMD run gives
+  // commands only in that cycle, which the unit must judge as well.
   logic [1:0] load_count_r;  // announced cycles left
   logic [2:0] load_gap_r;
   logic       load_start;
@@ -452,7 +454,7 @@ module fv_switch
     if (boot_r[2]) assume (!i_rst_n && (i_t_start == t) && (t[63:40] == '0));
     assume (i_t_step != '0);
     assume (rst_n || (i_cmd == '0));
-    assume (run_r || (i_cmd == '0));
+    assume ((run_r != FIRST_CMD) || (i_cmd == '0));
     assume (i_cmd.arm || ((i_cfg == '0) && (i_eph_seg == '0)));
     assume (i_cfg.apply_time[63:40] == '0);
     assume (i_load_value[63:40] == '0);
@@ -481,15 +483,23 @@ module fv_switch
   assert property (@(posedge i_clk) booting || !cancel_spaced_r ||
       ((status.armed & cancel_request_r) == '0));
 
-  c_track :
-  cover property (@(posedge i_clk) !booting && changed && (mode == MODE_TRACK));
-  c_holdover_sync :
-  cover property (@(posedge i_clk) !booting && changed && (mode_r == MODE_HOLDOVER) &&
-      (mode == MODE_SYNC));
-  c_timeout_leaving :
-  cover property (@(posedge i_clk) !booting && ev.holdover_timeout && (mode == MODE_SYNC));
-  c_reset_announced :
-  cover property (@(posedge i_clk) !booting && !run_r && rst_n && load_ahead);
+  if (FIRST_CMD) begin : g_first_cover
+    // Every ARM of this run comes in the first cycle after a reset
+    c_first_late :
+    cover property (@(posedge i_clk) !booting && judge_r && late && !judge_late_r);
+    c_first_fresh :
+    cover property (@(posedge i_clk) !booting && ((gone_late & fresh_r) != '0));
+  end else begin : g_cover
+    c_track :
+    cover property (@(posedge i_clk) !booting && changed && (mode == MODE_TRACK));
+    c_holdover_sync :
+    cover property (@(posedge i_clk) !booting && changed && (mode_r == MODE_HOLDOVER) &&
+        (mode == MODE_SYNC));
+    c_timeout_leaving :
+    cover property (@(posedge i_clk) !booting && ev.holdover_timeout && (mode == MODE_SYNC));
+    c_reset_announced :
+    cover property (@(posedge i_clk) !booting && !run_r && rst_n && load_ahead);
+  end
 
   if (TABLE_CHECKS) begin : g_table
     p_armed :
@@ -511,20 +521,22 @@ module fv_switch
     p_status :
     assert property (@(posedge i_clk) booting || (status == exp_status_r));
 
-    c_apply_satellite :
-    cover property (@(posedge i_clk) !booting && run_r && apply.apply && sw_load);
-    c_reject_all :
-    cover property (@(posedge i_clk) !booting && ev.rejected && (ev.reject_reason == 3'b111));
-    c_cancel_satellite :
-    cover property (@(posedge i_clk) !booting && run_r && ev.discarded);
-    c_reset_discard :
-    cover property (@(posedge i_clk) !booting && !run_r && ev.discarded);
-    c_load_fresh :
-    cover property (@(posedge i_clk) !booting && ((gone_late & fresh_r) != '0));
-    c_load_late_arm :
-    cover property (@(posedge i_clk) !booting && judge_r && late && !judge_late_r);
-    c_load_mark :
-    cover property (@(posedge i_clk) !booting && load_now_r && model_mark);
+    if (!FIRST_CMD) begin : g_table_cover
+      c_apply_satellite :
+      cover property (@(posedge i_clk) !booting && run_r && apply.apply && sw_load);
+      c_reject_all :
+      cover property (@(posedge i_clk) !booting && ev.rejected && (ev.reject_reason == 3'b111));
+      c_cancel_satellite :
+      cover property (@(posedge i_clk) !booting && run_r && ev.discarded);
+      c_reset_discard :
+      cover property (@(posedge i_clk) !booting && !run_r && ev.discarded);
+      c_load_fresh :
+      cover property (@(posedge i_clk) !booting && ((gone_late & fresh_r) != '0));
+      c_load_late_arm :
+      cover property (@(posedge i_clk) !booting && judge_r && late && !judge_late_r);
+      c_load_mark :
+      cover property (@(posedge i_clk) !booting && load_now_r && model_mark);
+    end
   end
 `else
   p_mode_legal :

@@ -62,6 +62,7 @@ module tb_fv_switch;
   int spaced_cancels = 0;
   int loads = 0;
   int announced_resets = 0;
+  int first_arms = 0;  // ARMs in the first cycle after a reset, around a load
   int load_rejects = 0;
   int fresh_rejects = 0;
   int load_late_arms = 0;
@@ -252,10 +253,11 @@ module tb_fv_switch;
       // SW_CMD writes complete at least two cycles apart
       if (u_fv.cmd_r) cmd = '0;
       // Some resets fall inside a load announcement. No command comes in
-      // reset or in the first cycle after it, as through the register file.
+      // reset, while one may come in the first cycle after it.
       rst_n = ($urandom_range(199_999) != 0) && !(u_fv.load_ahead && ($urandom_range(31) == 0));
-      if (!rst_n || !rst_before) cmd = '0;
+      if (!rst_n) cmd = '0;
       if (!rst_n && u_fv.load_ahead) announced_resets++;
+      if (rst_n && !rst_before && cmd.arm && (u_fv.load_ahead || u_fv.load_now_r)) first_arms++;
       rst_before = rst_n;
 
       // mode inputs
@@ -274,7 +276,7 @@ module tb_fv_switch;
       @(negedge clk);
     end
     if (loads < 1000 || load_rejects < 200 || fresh_rejects < 20 || load_late_arms < 20 ||
-        load_marks < 5 || announced_resets < 20) begin
+        load_marks < 5 || announced_resets < 20 || first_arms < 40) begin
       $error("too few checked loads");
     end
     if (applies < 100 || satellite_applies < 40 || late < 1000 || conflicts < 4000 || fulls < 400 ||
@@ -290,7 +292,8 @@ module tb_fv_switch;
     $display(
         "tb_fv_switch: %0d loads, %0d entries rejected at a load (%0d fresh), %0d ARMs late on the loaded T, %0d applied in a load cycle",
         loads, load_rejects, fresh_rejects, load_late_arms, load_marks);
-    $display("tb_fv_switch: %0d reset cycles inside a load announcement", announced_resets);
+    $display("tb_fv_switch: %0d reset cycles inside a load announcement, %0d ARMs just after one",
+             announced_resets, first_arms);
     $display(
         "tb_fv_switch: %0d mode changes, %0d anchors, %0d lock losses, %0d timeouts, %0d SYNC expiries",
         changes, anchors, lock_losses, timeouts, sync_expiries);
