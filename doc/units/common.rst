@@ -33,7 +33,9 @@ module               function                                 used by
                                                               ``cup_eq_scale``,
                                                               ``cup_eq_recip``,
                                                               ``cup_fft_twiddle``,
-                                                              ``cup_ephem_mul``
+                                                              ``cup_ephem_mul``,
+                                                              ``cup_profile_smul``,
+                                                              ``cup_profile_in``
 ``cup_conj_mul``     ``a conj(b)`` over two stages            ``cup_slope_sum``
 ``cup_norm``         phase-slope normalizer for a CORDIC      ``cup_slope_sum``
 ``cup_slope_sum``    block sum of ``a conj(b)``, normalized   ``cup_chest_slope``,
@@ -184,6 +186,8 @@ user                   products  form
 ``cup_fft_twiddle``    4         16 x 16 signed, low data part as addend
 ``cup_ephem_mul``      12        16 x 16 digits, unsigned ``i_b``, the top
                                  digit of ``i_a`` signed
+``cup_profile_smul``   1         16 x 16 unsigned
+``cup_profile_in``     2         16 x 16 signed by unsigned
 =====================  ========  ===========================================
 
 The autocorrelator used to load its partial products only on a valid
