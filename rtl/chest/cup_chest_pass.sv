@@ -216,6 +216,8 @@ module cup_chest_pass
   logic signed [47:0] ls_re_r;
   logic signed [47:0] ls_im_r;
   cplx16_t ls_r;
+  logic [4:0] ls_shift;
+  logic signed [47:0] ls_round;
   logic [4:0] ls_shift_r;  // rounding shift of the symbol, steady through a pass
 
   // The factors are chosen a stage ahead, so the products read registers.
@@ -224,16 +226,21 @@ module cup_chest_pass
     ls_sin <= neg_r ? -ls_sin_r : ls_sin_r;
   end
 
+  // The rounding half joins the sum of the products, so that the last stage
+  // only shifts and saturates.
+  assign ls_shift = 5'(6'sd14 - 6'(COMB_FRAC) - 6'(diff_r));
+  assign ls_round = (ls_shift == '0) ? '0 : 48'sd1 <<< (ls_shift - 5'd1);
+
   always_ff @(posedge i_clk) begin
     ls_rc_r <= y2_r.i * ls_cos;
     ls_is_r <= y2_r.q * ls_sin;
     ls_ic_r <= y2_r.q * ls_cos;
     ls_rs_r <= y2_r.i * ls_sin;
-    ls_re_r <= 48'(ls_rc_r) + 48'(ls_is_r);
-    ls_im_r <= 48'(ls_ic_r) - 48'(ls_rs_r);
-    ls_shift_r <= 5'(6'sd14 - 6'(COMB_FRAC) - 6'(diff_r));
-    ls_r.i <= round_sat16(ls_re_r, ls_shift_r);
-    ls_r.q <= round_sat16(ls_im_r, ls_shift_r);
+    ls_re_r <= 48'(ls_rc_r) + 48'(ls_is_r) + ls_round;
+    ls_im_r <= 48'(ls_ic_r) - 48'(ls_rs_r) + ls_round;
+    ls_shift_r <= ls_shift;
+    ls_r.i <= shift_sat16(ls_re_r, ls_shift_r);
+    ls_r.q <= shift_sat16(ls_im_r, ls_shift_r);
   end
 
   // COMB UPDATE

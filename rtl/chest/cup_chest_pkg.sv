@@ -51,6 +51,18 @@ package cup_chest_pkg;
     return sample_t'(shifted);
   endfunction
 
+  // The same after the rounding half has been added
+  function automatic sample_t shift_sat16(logic signed [47:0] rounded, logic [4:0] amount);
+    logic signed [47:0] shifted;
+    shifted = rounded >>> amount;
+    if (shifted > 48'sd32767) begin
+      return 16'sd32767;
+    end else if (shifted < -48'sd32767) begin
+      return -16'sd32767;
+    end
+    return sample_t'(shifted);
+  endfunction
+
   // Clamped exponent difference, symbol minus comb
   function automatic logic signed [4:0] exp_diff(logic [FFT_EXP_W-1:0] symbol_exp,
                                                  logic [FFT_EXP_W-1:0] comb_exp);
