@@ -82,9 +82,14 @@ module cup_fft_twiddle #(
   logic [1:0] quadrant_r;
   logic signed [TW_W-1:0] cos_near_r;
   logic signed [TW_W-1:0] cos_far_r;
+  logic signed [TW_W-1:0] cosine_nxt;
+  logic signed [TW_W-1:0] sine_nxt;
+  logic signed [TW_W-1:0] minus_sine_nxt;
   logic signed [TW_W-1:0] cosine_r;
+  logic signed [TW_W-1:0] cosine_copy_r;
   logic signed [TW_W-1:0] sine_r;
   logic signed [TW_W-1:0] minus_sine_r;
+  fcplx_t data_copy_r;
   logic [TW_QUARTER_W-1:0] near;
   logic [TW_QUARTER_W-1:0] far;
 
@@ -103,29 +108,40 @@ module cup_fft_twiddle #(
   // W = cos - j sin by quadrant
   // The negated sine turns the imaginary difference into a sum. Table values
   // stay within +-2^14, so every negation fits.
-  always_ff @(posedge i_clk) begin
+  always_comb begin
     case (quadrant_r)
       2'd0: begin
-        cosine_r     <= cos_near_r;
-        sine_r       <= cos_far_r;
-        minus_sine_r <= -cos_far_r;
+        cosine_nxt     = cos_near_r;
+        sine_nxt       = cos_far_r;
+        minus_sine_nxt = -cos_far_r;
       end
       2'd1: begin
-        cosine_r     <= -cos_far_r;
-        sine_r       <= cos_near_r;
-        minus_sine_r <= -cos_near_r;
+        cosine_nxt     = -cos_far_r;
+        sine_nxt       = cos_near_r;
+        minus_sine_nxt = -cos_near_r;
       end
       2'd2: begin
-        cosine_r     <= -cos_near_r;
-        sine_r       <= -cos_far_r;
-        minus_sine_r <= cos_far_r;
+        cosine_nxt     = -cos_near_r;
+        sine_nxt       = -cos_far_r;
+        minus_sine_nxt = cos_far_r;
       end
       default: begin
-        cosine_r     <= cos_far_r;
-        sine_r       <= -cos_near_r;
-        minus_sine_r <= cos_near_r;
+        cosine_nxt     = cos_far_r;
+        sine_nxt       = -cos_near_r;
+        minus_sine_nxt = cos_near_r;
       end
     endcase
+  end
+
+  // Parts 2 and 3 read their own copies of the cosine and the data, because a
+  // register that loads four products is too slow before layout buffers it.
+  // The copies are zero in invalid beats, so that synthesis keeps them apart.
+  always_ff @(posedge i_clk) begin
+    cosine_r      <= cosine_nxt;
+    cosine_copy_r <= valid_r[1] ? cosine_nxt : '0;
+    sine_r        <= sine_nxt;
+    minus_sine_r  <= minus_sine_nxt;
+    data_copy_r   <= valid_r[1] ? data_r[1] : '0;
   end
 
   // PARTIAL PRODUCTS
@@ -148,15 +164,15 @@ module cup_fft_twiddle #(
 
   assign data_high[0] = data_r[2].re[DATA_W-1-:TW_W];
   assign data_high[1] = data_r[2].im[DATA_W-1-:TW_W];
-  assign data_high[2] = data_r[2].im[DATA_W-1-:TW_W];
-  assign data_high[3] = data_r[2].re[DATA_W-1-:TW_W];
+  assign data_high[2] = data_copy_r.im[DATA_W-1-:TW_W];
+  assign data_high[3] = data_copy_r.re[DATA_W-1-:TW_W];
   assign data_low[0]  = data_r[2].re[SPLIT_W-1:0];
   assign data_low[1]  = data_r[2].im[SPLIT_W-1:0];
-  assign data_low[2]  = data_r[2].im[SPLIT_W-1:0];
-  assign data_low[3]  = data_r[2].re[SPLIT_W-1:0];
+  assign data_low[2]  = data_copy_r.im[SPLIT_W-1:0];
+  assign data_low[3]  = data_copy_r.re[SPLIT_W-1:0];
   assign twiddle[0]   = cosine_r;
   assign twiddle[1]   = sine_r;
-  assign twiddle[2]   = cosine_r;
+  assign twiddle[2]   = cosine_copy_r;
   assign twiddle[3]   = minus_sine_r;
 
   always_ff @(posedge i_clk) begin
