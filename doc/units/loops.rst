@@ -103,6 +103,35 @@ progress. Reset, the datapath reset and ``i_sw_reset`` clear ``b``. The
 profile results of frames whose records arrive after the result, such as
 the last symbols of a frame, leave those records unused.
 
+TRACK entry without acquisition
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+After reset, the datapath reset or ``i_sw_reset`` the timing loop waits
+until ``b`` is known. An acquisition result ends the wait at once. Without
+one (``ACQ_BYPASS``) the slope's zero can lie several samples from the first
+path, and a loop that steered on it with ``b = 0`` pulled the window about 9
+samples towards a -6 dB echo 40 samples late, then back once the first
+result set ``b``. While it waits:
+
+* records are taken into the frame sums of ``b`` as usual (``TIMING_HOLD``
+  clear),
+* the timing loop's update moves neither ``speed`` nor ``delay`` and sends
+  no ``o_tl`` pulse, though ``o_corr.update`` still pulses,
+* the timing gear does not count and the timing detector sees no record.
+
+The first update of ``b`` in the wait also latches the step
+``mean_path - (backoff << 16)`` (Q16.16, the frame's mean first path against
+B). The step waits for the next ``i_commit``. If the mode is TRACK in that
+cycle, a step job adds ``step << 24`` to ``delay`` and ends the wait.
+Otherwise the step is dropped, and the next result latches a new one. With
+``TIMING_HOLD`` set no step is latched and the wait goes on. The result of
+frame F arrives after the commit of frame F + 1, so the step reaches
+``o_corr`` about 10 cycles after the commit of frame F + 2, far ahead of
+the preamble's window at symbol sample 480. The step job keeps ``speed``,
+adds no ``speed >>> 8`` and sends no ``o_tl`` pulse, so the profile's ``n``
+does not count it, and its ``u`` terms carry it. An acquisition result
+drops a pending step.
+
 The preamble
 ~~~~~~~~~~~~
 
@@ -243,7 +272,8 @@ timing loop        ``|t|``, Q8.8 samples              at or below
 
 * The pilot-SNR detector sees every record. A record below its loss-of-lock
   threshold is not qualified. The loop detectors see only the qualified
-  records of a loop that is not held.
+  records of a loop that is not held, and the timing detector none while
+  the loop waits for ``b``.
 * A detector declares lock after its lock count of records in a row on the
   lock side of its lock threshold, and loss of lock after its loss-of-lock
   count in a row beyond its loss-of-lock threshold. A count of zero acts as
@@ -300,9 +330,9 @@ A job runs through a fixed sequence: the record or result waits in a
 one-entry pending register, the gain terms are formed by shifting, and three
 rows of 64-bit adds follow, each split at bit 32 over two register stages.
 Only one job is in flight, because each reads the states that the previous
-one wrote. The jobs are a record's update, an acquisition result and the
-holdover entry, in that order of priority. The timing error is formed in
-five stages of 34-bit adds and selects while the SNR test runs, and the
+one wrote. The jobs are a record's update, the holdover entry, an
+acquisition result and the first step, in that order of priority. The
+timing error is formed in five stages of 34-bit adds and selects while the SNR test runs, and the
 offset update (``cup_loops_offset``, with the shared divider ``cup_div``) runs beside
 the jobs. ``o_tl.update`` pulses with ``o_corr.update`` after every timing
 update, and ``o_tl.rate`` is the ``speed >>> 8`` that the update added. ``o_corr.update`` comes 9 cycles after the cycle in which the
@@ -331,6 +361,7 @@ port                 dir  type             use
 ``i_mode``           in   mode_e           receiver mode
 ``i_acq``            in   acq_result_t     acquisition result, added when ``ok``
 ``i_sw_reset``       in   logic            switch applied: states to zero
+``i_commit``         in   logic            resampler's frame commit, for the first step
 ``i_cfg``            in   loop_cfg_t       gears, schedule, holds, lock settings
 ``i_prof``           in   prof_result_t    profile result of a closed frame
 ``o_corr``           out  loop_corr_t      corrections and update pulse
@@ -354,9 +385,9 @@ the CPE is that phase since the last preamble, wrapped, and the timing
 discriminator is the true delay minus the delay correction plus a slope
 bias, the distance of the slope's zero from the first path. Both carry
 Gaussian noise from the formulas above, and the record of a symbol arrives
-in the next symbol's slot. Three slots after each frame the testbench sends
-that frame's profile result, with the first path at B plus the mean residual
-delay of its profile symbols and 0.02 samples RMS of noise. The channel has a ±30 kHz frequency error, a
+in the next symbol's slot. A commit pulse starts every frame, and three
+slots after each frame the testbench sends that frame's profile result,
+with the first path at B plus the mean residual delay of its profile symbols and 0.02 samples RMS of noise. The channel has a ±30 kHz frequency error, a
 Doppler ramp of ±6 kHz/s and a delay drift of ±23 ppm that the ephemeris
 does not predict. The testbench also plays the mode machine (acquisition in
 ACQUIRE or HOLDOVER with 100 Hz and 0.25-sample errors, SYNC until the next
@@ -403,6 +434,11 @@ test                         checks
                              lock cleared, reacquisition, slope bias of 3 samples at 20 dB
 ``loops_pullin``             a 2.7-sample pull-in from TRACK entry at 20 dB without drift,
                              overshoot at most 1.25 samples
+``loops_bypass``             TRACK entry without acquisition at 20 dB without drift, the first
+                             path 3.2 samples off and a slope bias of 9 samples: no delay
+                             move before the step, one step at the commit of frame 2, error
+                             at most 0.25 samples after it and 0.5 over the next three
+                             frames, no loss of lock, ``b`` on the slope bias
 ``loops_held``               both loops held from reset through acquisition, SYNC and two
                              frames of TRACK at 20 dB: no ``o_lol``, no lock reported, from a
                              random start (seeds 43 and 44, ``loops_held_seed``)
@@ -424,5 +460,7 @@ test                    residual frequency  timing error
 
 The timing figures are first-path errors and include the tail of the
 pull-in from the 23 ppm drift, which the loop learns from zero after every
-acquisition. ``loops_pullin`` measured an overshoot of 1.06 samples. The
+acquisition. ``loops_pullin`` measured an overshoot of 1.06 samples.
+``loops_bypass`` measured 0.042 samples of error right after a 3.24-sample
+step and a peak of 0.23 samples over the three frames after it. The
 testbench also runs in Verilator.
