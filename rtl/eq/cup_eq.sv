@@ -38,7 +38,10 @@ module cup_eq
   info_t info_nxt;
   info_t info_r0;
   cplx16_t y_r0;
+  cplx16_t y_copy_r0;
   cplx16_t h_r0;
+  cplx16_t h_copy_r0;
+  cplx16_t h_square_r0;
   logic [NVAR_W-1:0] nvar_r0;
   logic [LLR_SCALE_W-1:0] llr_scale_r0;
 
@@ -72,9 +75,15 @@ module cup_eq
     end
   end
 
+  // Every operand register loads at most two products, because one that loads
+  // four is too slow before layout buffers it. The copies take other values in
+  // idle cycles, so that synthesis keeps them apart.
   always_ff @(posedge i_clk) begin
     y_r0         <= i_eq.y;
+    y_copy_r0    <= i_eq.valid ? i_eq.y : '0;
     h_r0         <= i_eq.h;
+    h_copy_r0    <= i_eq.valid ? i_eq.h : '0;
+    h_square_r0  <= i_eq.valid ? i_eq.h : '1;
     nvar_r0      <= i_eq.nvar;
     llr_scale_r0 <= frame_cfg.llr_scale;
   end
@@ -88,8 +97,8 @@ module cup_eq
   logic signed [PROD_W-1:0] product_r2[PRODUCTS];
   logic [PRODUCTS-1:0] product_valid_unused;
 
-  assign factor_h     = '{h_r0.i, h_r0.q, h_r0.i, h_r0.q, h_r0.i, h_r0.q};
-  assign factor_other = '{y_r0.i, y_r0.q, y_r0.q, y_r0.i, h_r0.i, h_r0.q};
+  assign factor_h = '{h_r0.i, h_r0.q, h_copy_r0.i, h_copy_r0.q, h_square_r0.i, h_square_r0.q};
+  assign factor_other = '{y_r0.i, y_r0.q, y_copy_r0.q, y_copy_r0.i, h_square_r0.i, h_square_r0.q};
 
   for (genvar index = 0; index < PRODUCTS; index++) begin : g_product
     cup_mul_split #(
