@@ -1,10 +1,10 @@
 [gold]
-read_slang -D SYNTHESIS --best-effort-hierarchy --dir-prefix gold/ gold/rtl/pkg/cup_pkg.sv gold/rtl/common/cup_sync.sv -f gold/rtl/timebase/cup_timebase.f --top cup_timebase
+read_slang -D SYNTHESIS --best-effort-hierarchy --dir-prefix gold/ gold/rtl/pkg/cup_pkg.sv gold/rtl/common/cup_sync.sv gold/rtl/common/cup_mul_split.sv -f gold/rtl/timebase/cup_timebase.f --top cup_timebase
 blackbox cup_timebase_mul
 prep -top cup_timebase
 
 [gate]
-read_slang -D SYNTHESIS --best-effort-hierarchy --dir-prefix gate/ gate/rtl/pkg/cup_pkg.sv gate/rtl/common/cup_sync.sv -f gate/rtl/timebase/cup_timebase.f --top cup_timebase
+read_slang -D SYNTHESIS --best-effort-hierarchy --dir-prefix gate/ gate/rtl/pkg/cup_pkg.sv gate/rtl/common/cup_sync.sv gate/rtl/common/cup_mul_split.sv -f gate/rtl/timebase/cup_timebase.f --top cup_timebase
 blackbox cup_timebase_mul
 prep -top cup_timebase
 
