@@ -25,9 +25,8 @@ module cup_loops_snr
   logic [TESTS-1:0][15:0] threshold_r;
   logic [NVAR_W-1:0] power_r;
   logic [PRODUCT_W-1:0] scaled_r;
-  logic [TESTS-1:0][31:0] partial_low_r;
-  logic [TESTS-1:0][31:0] partial_high_r;
   logic [TESTS-1:0][PRODUCT_W-1:0] product_r;
+  logic [TESTS-1:0] product_valid_unused;
   logic [TESTS-1:0] high_greater_r;
   logic [TESTS-1:0] high_equal_r;
   logic [TESTS-1:0] low_not_less_r;
@@ -57,18 +56,23 @@ module cup_loops_snr
 
   for (genvar t = 0; t < TESTS; t++) begin : g_test
 
-    // PARTIAL PRODUCTS
-    always_ff @(posedge i_clk) begin
-      partial_low_r[t]  <= threshold_r[t] * nvar_r[15:0];
-      partial_high_r[t] <= threshold_r[t] * nvar_r[31:16];
-    end
-
     // PRODUCT
-    always_ff @(posedge i_clk) begin
-      product_r[t] <= {
-        partial_high_r[t] + {16'd0, partial_low_r[t][31:16]}, partial_low_r[t][15:0]
-      };
-    end
+    cup_mul_split #(
+        .A_W      (16),
+        .B_W      (NVAR_W),
+        .A_SIGNED (1'b0),
+        .B_SIGNED (1'b0),
+        .PRODUCT_W(PRODUCT_W)
+    ) u_mul (
+        .i_clk    (i_clk),
+        .i_rst_n  (i_rst_n),
+        .i_valid  (valid_r[0]),
+        .i_a      (threshold_r[t]),
+        .i_b      (nvar_r),
+        .i_addend ('0),
+        .o_valid  (product_valid_unused[t]),
+        .o_product(product_r[t])
+    );
 
     // COMPARE BY HALVES
     always_ff @(posedge i_clk) begin
