@@ -45,9 +45,11 @@ Structure
 * ``cup_profile_arrival`` runs the evaluation of the early group, then of
   the late group, and combines them into the frame's result: the line or
   the rate-state fallback, the mean first path and the frame's flags.
-* ``cup_profile_smul`` (a wide value times a 16-bit factor, one 16-bit limb
-  a cycle) and the shared restoring divider ``cup_div`` serve the last
-  three.
+* ``cup_profile_smul`` multiplies a wide value by a 16-bit factor, one
+  16-bit limb a cycle, each limb through the shared split product
+  ``cup_mul_split``. The loop terms have one of their own. The arrival block
+  holds the other one and the shared restoring divider ``cup_div``, and
+  lends both to the evaluation.
 
 A profile belongs to the early group when its symbol is below 68 and to the
 late group otherwise.
@@ -184,9 +186,9 @@ and of the frame are cut by one common shift below 2^30 for the weight of
 Frame arrival
 -------------
 
-``cup_profile_arrival`` divides, for each found group, the three sums by
-``W'`` to get the means of ``u``, ``c`` and ``n`` (``m_g``), and forms
-``y_g = d_g + mean u`` and ``d_g + mean c``. Then:
+``cup_profile_arrival`` divides, for each found group, the sums of ``u``
+and ``n`` by ``W'`` to get the mean of ``u`` and ``m_g``, and forms
+``y_g = d_g + mean u``. Then:
 
 * When both groups are found and ``m_late - m_early >= 16``, the line gives
   ``o = y_early - (y_late - y_early) m_early / (m_late - m_early)``. The
@@ -194,7 +196,8 @@ Frame arrival
   multiplier (the low and high bits of ``m_early``) and divided by the
   update span. ``|y_late - y_early|`` is saturated at 256 samples.
 * Otherwise ``o = d_g + mean c`` of the early group, or of the late group
-  when only that one is found.
+  when only that one is found. The sum of ``c`` is divided for that group
+  alone, once the line has been ruled out.
 * ``d_m = d_early + (d_late - d_early) W_late / (W_early + W_late)`` when
   both groups are found, with the weight ratio a Q0.16 quotient, and the
   ``d_g`` of the found group otherwise.
@@ -203,6 +206,30 @@ Frame arrival
 
 A frame in which neither group is found gives ``found = 0`` with every delay
 and power field zero.
+
+Shared multiplier and divider
+-----------------------------
+
+The evaluation has no multiplier or divider of its own. It drives the start
+and the operands of the arrival block's pair through its ports, and the done
+pulses and results go to both blocks. The arrival block starts an evaluation
+and then waits in ``ST_EVAL_WAIT`` for its result, and the evaluation is
+never busy at any other time, so that state alone hands the evaluation the
+pair. No arbiter is needed, and each block reads a done pulse only after a
+start of its own.
+
+The loop terms keep their own multiplier. They take a product at the start
+of every transform, and the next frame's transforms run while a frame is
+evaluated.
+
+==========================  =================================================
+assertion                   checks
+==========================  =================================================
+``a_users_apart``           the two blocks never request in the same cycle
+``a_eval_lent``             the evaluation requests only in ``ST_EVAL_WAIT``
+``a_rate_unused_line``      the sum of ``c`` is divided only when the line is
+                            not taken
+==========================  =================================================
 
 Frame close and clearing
 ------------------------
@@ -239,21 +266,23 @@ of the previous one are done.
 Schedule
 --------
 
-Measured in ``profile_dc``, ``profile_corr`` and ``profile_line``:
+Measured in ``profile_dc``, ``profile_corr``, ``profile_line`` and
+``profile_span``:
 
-==============================================  ===========
-step                                            cycles
-==============================================  ===========
-load, first bin to last word                    3,205
-transform, 9 pair stages and the last pass      10,363
-power pass and accumulation                     1,034
-evaluation, close to ``o_result``, one group    6,049
-evaluation, close to ``o_result``, two groups   12,246
-==============================================  ===========
+=======================================================  ===========
+step                                                     cycles
+=======================================================  ===========
+load, first bin to last word                             3,205
+transform, 9 pair stages and the last pass               10,363
+power pass and accumulation                              1,034
+evaluation, close to ``o_result``, one group             6,049
+evaluation, close to ``o_result``, two groups, line      12,112
+evaluation, close to ``o_result``, two groups, fallback  12,095
+=======================================================  ===========
 
 A profile occupies the engine for about 14,600 cycles before the next one
 can load, inside the 18,432 cycles between profile symbols. The result of a
-frame leaves about 12,300 cycles after the last profile of the frame has
+frame leaves about 12,100 cycles after the last profile of the frame has
 been accumulated, before the first profile of the next frame reaches its
 power pass.
 
@@ -268,24 +297,46 @@ three-input add, the loop-term sums pass a 32-way table select and a barrel
 shift ahead of a 16-bit register, and the shift amounts of the centroid and
 the weights come from 40- and 54-bit priority encoders.
 
-Products are split by a byte of their narrower operand. The imaginary part
-of an entry is tapered a cycle after the real part from its own copy of the
-taper, and the butterfly's imaginary products take negated copies of the
+Products are split by a byte of their narrower operand. The taper products
+and the limb product of ``cup_profile_smul`` are instances of the shared
+split product (``cup_mul_split``). The butterfly and the DC entry keep their
+own partial products, because they sum them in other ways. The imaginary
+part of an entry is tapered a cycle after the real part from its own copy of
+the taper, and the butterfly's imaginary products take negated copies of the
 twiddles, so fewer products hang on each register. Without these, 16 x 16
 products and registers that fed four products missed the clock by up to
 120 ps in the ideal-clock report. The twiddles and the DC ramp step are
 looked up in three stages: table entry, table, sign.
 
-Synthesized alone at the ASAP7 slow corner with the unit constraints
-(``syn/cup_unit.sdc``) and the setup uncertainty of the constraints
-(50 ps), the unit has 59,405 cells, 13,880 of them registers, and an area
-of 19,011 um^2 beside its macros. The ideal-clock report before repair has
-no negative endpoint (worst +131.6 ps), and the layout estimate meets the
-clock with 10 ps to spare. We ran ``make synth`` with ``SYN_TOP=cup_profile``,
+We synthesized the unit alone at the ASAP7 slow corner with the unit
+constraints (``syn/cup_unit.sdc``) and the setup uncertainty of the
+constraints (50 ps). We ran ``make synth`` with ``SYN_TOP=cup_profile``,
 ``SYN_SDC=syn/cup_unit.sdc``, ``SYN_BUILD_UNCERTAINTY=50`` and a file list of
-the shared package, the RAM wrapper, the divider, the FFT's twiddle package
-and ``rtl/profile/cup_profile.f``. The elaboration check on the same list
-finds no latch, loop, or undriven or multiply driven net.
+the shared package, the RAM wrapper, the divider, the split product, the
+FFT's twiddle package and ``rtl/profile/cup_profile.f``. The table compares
+the earlier design, with a multiplier and a divider in each of the
+evaluation and the arrival block, against the current one with the shared
+pair. Areas exclude the macros.
+
+============================  ==============  ==============
+figure (``make synth``)       two pairs       shared pair
+============================  ==============  ==============
+cells                         59,339          57,751
+registers                     13,880          13,465
+area                          19,009 um^2     18,758 um^2
+ideal-clock worst endpoint    +129.9 ps       +65.2 ps
+layout estimate, spare        17 ps           45 ps
+============================  ==============  ==============
+
+The ideal-clock report before repair has no negative endpoint. Its worst
+endpoint with the shared pair is the saturated sum of the kept powers in
+the arrival block, which is logic that the sharing did not change and which
+area recovery built as a ripple adder. In the build that keeps the blocks
+apart (``make synth-units`` with ``SYN_UNITS`` naming the unit's modules)
+a multiplier takes about 1,200 cells and the divider about 475, and the
+evaluation and the arrival block together take 9,269 cells against 9,634
+with a pair in each. The elaboration check on the same list finds no latch,
+loop, or undriven or multiply driven net.
 
 RAM
 ---
@@ -387,7 +438,7 @@ lies within the rounding of the threshold, and the RTL keeps it where the
 model does not, which the threshold band of the check allows.
 
 The coverage flow (``make coverage``), run on these fifteen tests alone,
-gives 98.8 % of the unit's lines and 95.5 % of its branches in Verilator.
+gives 98.6 % of the unit's lines and 95.1 % of its branches in Verilator.
 The uncovered lines and arms are saturations (rate state, tap value,
 centroid cut, update mean, line step, weight ratio, kept power and counts),
 two arms of the group evaluation that these groups never take, the default
