@@ -452,10 +452,14 @@ ready after the commit of frame F + 1, so the step lands at the start of
 frame F + 2, in the prefix of its preamble and ahead of its window. No comb
 then holds estimates from both sides of the step. The step is not a timing
 loop update: it is not counted in ``n(s)``, it leaves the rate state as it
-is, and ``D(0)`` of frame F + 2 is the delay before it. The loop steers from
-the next record on. A step that finds the mode outside TRACK at that commit
-is dropped, and the loop waits for the next result, which is that of the
-following frame. With ``TIMING_HOLD`` set no step is made and the loop keeps
+is, and ``D(0)`` of frame F + 2 is the delay before it. The step reaches
+the resampler in parts of at most one sample, because a move of more than
+two samples at once would re-anchor it. A step of up to 40 samples is
+complete before the preamble's window. The loop steers on the records of
+frame F + 2 and later. The last records of frame F + 1 arrive after the
+commit but were measured before the step, so they do not steer. A step
+that finds the mode outside TRACK at that commit is dropped, and the loop
+waits for the next result, which is that of the following frame. With ``TIMING_HOLD`` set no step is made and the loop keeps
 waiting, so the first result after the hold is cleared gives the step.
 
 The loop waits again after reset, the datapath reset and a switch. An
