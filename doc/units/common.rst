@@ -12,7 +12,8 @@ Every module carries concurrent assertions that compare its result with an
 independent expression of the same quantity (the quotient against a
 multiplication, the split sum against a plain running sum, the product
 against the four partial products). These run in every unit test that
-instantiates the module.
+instantiates the module, except the split product's check in the time base,
+which its wrapper replaces.
 
 ===================  =======================================  ========================
 module               function                                 used by
@@ -35,7 +36,9 @@ module               function                                 used by
                                                               ``cup_fft_twiddle``,
                                                               ``cup_ephem_mul``,
                                                               ``cup_profile_smul``,
-                                                              ``cup_profile_in``
+                                                              ``cup_profile_in``,
+                                                              ``cup_timebase_mul``,
+                                                              ``cup_loops_snr``
 ``cup_conj_mul``     ``a conj(b)`` over two stages            ``cup_slope_sum``
 ``cup_norm``         phase-slope normalizer for a CORDIC      ``cup_slope_sum``
 ``cup_slope_sum``    block sum of ``a conj(b)``, normalized   ``cup_chest_slope``,
@@ -188,6 +191,11 @@ user                   products  form
                                  digit of ``i_a`` signed
 ``cup_profile_smul``   1         16 x 16 unsigned
 ``cup_profile_in``     2         16 x 16 signed by unsigned
+``cup_timebase_mul``   1         16 x 32 unsigned gain by the signed loop
+                                 error, split at bit 16, once for each
+                                 loop term
+``cup_loops_snr``      2         16 x 32 unsigned, threshold by noise
+                                 variance, split at bit 16
 =====================  ========  ===========================================
 
 The autocorrelator used to load its partial products only on a valid
@@ -195,6 +203,14 @@ sample. The shared stages load on every cycle, and the terms that follow
 still load on the valid, so its sums are the same bit for bit. The
 amplitude weight, the reciprocal and the root step keep only some bits of
 the product. Synthesis removes the flops of the bits they drop.
+
+The time base and the SNR tests had split their products at bit 16 before,
+and keep that split, so their results and latency are unchanged. The time
+base has no reset for its multiplier, so ``cup_timebase_mul`` holds the valid
+pipe in reset. A free-running pipe would start from an unknown state and
+could fire the shared check, which therefore stays off there. The wrapper
+checks its own product instead, with a property that keeps the operands of
+each attempt and needs no reset.
 
 Conjugate product
 -----------------
@@ -317,6 +333,22 @@ look alike but stay where they are:
 * The LLR line products of ``cup_eq_llr_dim`` split both operands into
   four quarter products, and the two joined pairs feed a split sum of their
   own, so no single product is formed there.
+* The Horner products of ``cup_resamp_farrow`` split both operands into
+  three partial products of at most 16 x 9. On the shared module one
+  partial product would be 17 x 16 (or 22 x 9 with mu split).
+* The twiddle products of ``cup_profile_fft`` split both operands, and the
+  join adds the two real products of each part of the rotation in one
+  stage. The shared module completes one real product in its second stage,
+  so the pair would need a third.
+
+One candidate remains:
+
+* The constant tap products of the branch filters in ``cup_resamp_farrow``
+  are 16 x 18 signed, split at bit 9 of the coefficient, and joined in the
+  next stage. That is the shared module with its default split, and the
+  truncation to the term width is a bit select of its result. The
+  interpolator has no reset, so it would hold the valid pipe in reset as the
+  time base does.
 
 Verification
 ------------
