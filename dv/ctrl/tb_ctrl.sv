@@ -2001,7 +2001,7 @@ module tb_ctrl;
       rng = new(64'(seed));
     end
 
-    channel_on = (test_case == "metrics");
+    channel_on = (test_case == "metrics" || test_case == "disc_bank");
     tick(16);
     block_reset(0);
 
@@ -2028,6 +2028,9 @@ module tb_ctrl;
       "switch_apply": case_switch_apply();
       "evq_collide": case_evq_collide();
       "frame_commit": case_frame_commit();
+      "eph_copy": case_eph_copy();
+      "reset_access": case_reset_access();
+      "disc_bank": case_disc_bank();
       default: $fatal(1, "unknown case %s", test_case);
     endcase
 

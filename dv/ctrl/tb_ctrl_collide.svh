@@ -619,3 +619,182 @@
     tick(10);
     collect("frame commits", seen);
   endtask
+
+  // STAGING COPIES
+  // The predicted preamble time shows the active delay: with the loops idle
+  // it lies that delay after the TX_EPOCH grid.
+  function automatic bit [63:0] delay_word(real samples);
+    return 64'(longint'(samples * 1099511627776.0));
+  endfunction
+
+  task automatic expect_predicted_delay(bit [63:0] epoch, real samples, string what);
+    bit [63:0] predicted;
+    longint remainder;
+    longint expected = longint'(samples * 65536.0);
+    // The prediction carries the delay to the frame start with a slope taken
+    // over 4,096 running slots, which a delay step while disabled upsets for
+    // two such spans after the enable.
+    write("CTRL", CTRL_ENABLE);
+    tick(12000);
+    read64("RS_PREAMBLE_T", predicted);
+    remainder = longint'(predicted - epoch) % (longint'(FRAME) << 16);
+    if (remainder > (longint'(FRAME) << 15)) remainder -= longint'(FRAME) << 16;
+    if (remainder < -(longint'(FRAME) << 15)) remainder += longint'(FRAME) << 16;
+    $display("%s: RS_PREAMBLE_T 0x%016x, %0d units after the TX_EPOCH grid", what, predicted,
+             remainder);
+    if (predicted == 0 || remainder - expected > 256 || expected - remainder > 256)
+      fail($sformatf(
+           "%s: RS_PREAMBLE_T 0x%016x lies %0d units after the TX_EPOCH grid, expected %0d",
+           what,
+           predicted,
+           remainder,
+           expected
+           ));
+    write("CTRL", 32'h0);
+    tick(10);
+  endtask
+
+  task automatic case_eph_copy();
+    bit [63:0] epoch, start, when;
+    event_t seen[$];
+    all_background();
+    epoch = t_of(cycle) + (64'(3 * FRAME) << 16);
+    write64("TX_EPOCH", epoch);
+
+    // staging rewritten while a segment is armed
+    start = t_of(cycle + MIN_LEAD + 300);
+    stage_segment(start, 0, delay_word(100.25));
+    write("EPH_CMD", EPH_ARM);
+    write64("EPH_DELAY0", delay_word(300.0));
+    write64("EPH_START", start + (64'(FRAME) << 16));
+    wait_until(cycle_of(start) + 40);
+    expect_value("EPH_STATUS", 32'h3, 32'h1, "armed segment active");
+    expect_predicted_delay(epoch, 100.25, "staging rewritten after the ARM");
+
+    // a satellite entry keeps its own copy, beside a pending segment that its apply discards
+    stage_segment(64'h0, 0, delay_word(200.5));
+    arm_switch(MIN_LEAD + 400, 1, when);
+    stage_segment(t_of(cycle) + (64'(10 * MIN_LEAD) << 16), 0, delay_word(50.0));
+    write("EPH_CMD", EPH_ARM);
+    tick(6);
+    expect_value("EPH_STATUS", 32'h3, 32'h3, "segment armed beside a satellite switch");
+    wait_until(cycle_of(when) + 40);
+    expect_value("EPH_STATUS", 32'h3, 32'h1, "pending segment discarded by the satellite switch");
+    expect_predicted_delay(epoch, 200.5, "satellite switch applied");
+    collect("staging copies", seen);
+    if (count_code(seen, EV_SW_APPLIED) != 1 || count_code(seen, EV_SEG_ACTIVATED) != 1 ||
+        count_code(seen, EV_SEG_REJECTED) != 0)
+      fail($sformatf("%0d SW_APPLIED, %0d SEG_ACTIVATED and %0d SEG_REJECTED events",
+                     count_code(seen, EV_SW_APPLIED), count_code(seen, EV_SEG_ACTIVATED),
+                     count_code(seen, EV_SEG_REJECTED)));
+  endtask
+
+  // COMMANDS REFUSED IN THE DATAPATH RESET
+  task automatic case_reset_access();
+    bit [63:0] when;
+    longint set_done, clear_done;
+    event_t seen[$];
+    all_background();
+    write("WIENER_ADDR", 32'd5);
+    when = t_of(cycle) + (64'(4 * MIN_LEAD) << 16);
+    write64("SW_TIME", when);
+    write64("SW_TX_EPOCH", 64'h0);
+    write("SW_CFG", 32'd1 << 16);
+
+    // the first write after DP_RESET = 1 completes in n + 2, inside the reset
+    write("CTRL", CTRL_DP_RESET);
+    set_done = last_done;
+    write_offset(addr("SW_CMD"), SW_ARM, 4'hF, 1);
+    if (last_done != set_done + 2) fail("SW_CMD not written in the second cycle of the reset");
+    write_offset(addr("WIENER_DATA"), 32'h1234, 4'hF, 1);
+    write_offset(addr("DEROT_CMD"), 32'h1, 4'hF, 1);
+    expect_value("WIENER_ADDR", 32'h3FF, 32'd5, "WIENER_DATA refused in the datapath reset");
+    expect_value("SW_STATUS", 32'h73F, 32'h0, "SW_CMD refused in the datapath reset");
+
+    // the first write after DP_RESET = 0 completes in m + 2, the first cycle out of it
+    write("CTRL", 32'h0);
+    clear_done = last_done;
+    write_offset(addr("SW_CMD"), SW_ARM, 4'hF, 0);
+    if (last_done != clear_done + 2) fail("SW_CMD not written in the first cycle after the reset");
+    write_offset(addr("WIENER_DATA"), 32'h1234, 4'hF, 0);
+    expect_value("WIENER_ADDR", 32'h3FF, 32'd6, "WIENER_DATA after the datapath reset");
+    tick(6);
+    expect_value("SW_STATUS", 32'h73F, 32'h1, "SW_CMD in the first cycle after the reset");
+    collect("commands around the datapath reset", seen);
+    no_event(seen, EV_SW_REJECTED, "commands around the datapath reset");
+    write("SW_CMD", SW_CLEAR_ALL);
+    tick(6);
+    collect("clear-all", seen);
+  endtask
+
+  // DISCRIMINATOR READ BANK
+  // The metric test's stream with the bypass, so that the chain reaches TRACK
+  task automatic case_disc_bank();
+    string dir;
+    tb_case cfg;
+    tb_orbit orbit;
+    tb_ephem_fit fit;
+    real carrier_hz;
+    longint segment_span = 1048576;
+    longint limit;
+    string names[4] = '{"CH_CPE", "CH_TIMING", "CH_NVAR", "CH_PILOT_POWER"};
+    bit [31:0] tag, later_tag, value;
+    bit [31:0] first[4], again[4], next[4];
+    int changed = 0;
+    event_t seen[$];
+    all_background();
+
+    if (!$value$plusargs("dir=%s", dir)) $fatal(1, "+dir=<run folder> is required");
+    cfg = new();
+    if (!cfg.load({dir, "/case.cfg"})) $fatal(1, "cannot read %s/case.cfg", dir);
+    carrier_hz = (cfg.text("carrier", "ka") == "ku") ? 12.0e9 : 20.0e9;
+    orbit = new(cfg.number("orbit_alt_km", 550.0), cfg.number("terminal_offset_km", 0.0),
+                cfg.number("pass_time_s", 0.0));
+    channel = new(orbit, carrier_hz, real'(cfg.whole("tx_epoch", 0)), 0.0,
+                  64'(cfg.whole("seed", 1)) + 101);
+    if (!channel.load_tx({dir, "/tx.txt"})) $fatal(1, "cannot read %s/tx.txt", dir);
+    channel.set_taps(cfg.text("taps", "0:0:0"));
+    channel.set_blockage("");
+    channel.set_impairments(cfg.number("snr_db", 0.0), cfg.has_value("snr_db"), 0.0);
+    fit = new(orbit, carrier_hz, 0.0, 0.0, 1);
+    limit = channel_origin() + longint'(channel.arrival_cycle(2.0 * FRAME));
+    watchdog = limit + 400000;
+
+    write("FRAME_CFG0", (32'd25 << 16));
+    write("FRAME_CFG1", (32'd128 << 16) | 32'd64);
+    write64("TX_EPOCH", t_of(channel_origin() + cfg.whole("tx_epoch", 0)));
+    fit.fit(real'(SEGMENT_LEAD), real'(segment_span));
+    arm_fitted(fit, SEGMENT_LEAD);
+    wait_until(channel_origin() + SEGMENT_LEAD + 20);
+    fit.fit(real'(SEGMENT_LEAD + segment_span), real'(segment_span));
+    arm_fitted(fit, SEGMENT_LEAD + segment_span);
+    write("CTRL", CTRL_ENABLE | CTRL_ACQ_BYPASS);
+
+    // a set of one symbol, the bank read across the next symbol end
+    do begin
+      tick(2000);
+      read("STATUS", value);
+    end while (value[2:0] != MODE_TRACK && cycle < limit);
+    if (value[2:0] != MODE_TRACK) $fatal(1, "no TRACK within two frames");
+    tick(3 * 4608);
+    read("CH_DISC_TAG", tag);
+    foreach (names[n]) read(names[n], first[n]);
+    tick(2 * 4608);
+    foreach (names[n]) read(names[n], again[n]);
+    read("CH_DISC_TAG", later_tag);
+    foreach (names[n]) read(names[n], next[n]);
+    $display("CH_DISC_TAG 0x%08x, then 0x%08x two symbols later", tag, later_tag);
+    if (!tag[31] || !later_tag[31]) fail("CH_DISC_TAG without VALID in TRACK");
+    if (later_tag[22:0] == tag[22:0]) fail("no new discriminator set in two symbols");
+    foreach (names[n]) begin
+      if (again[n] != first[n])
+        fail($sformatf("%s 0x%08x after a symbol end, 0x%08x when the tag was read", names[n],
+                       again[n], first[n]));
+      if (next[n] != first[n]) changed++;
+    end
+    if (changed == 0) fail("the read bank kept its set after a new CH_DISC_TAG read");
+    channel_on = 0;
+    write("CTRL", 32'h0);
+    tick(10);
+    collect("discriminator bank", seen);
+  endtask

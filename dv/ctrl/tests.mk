@@ -10,7 +10,8 @@ CTRL_SIM = $(call sim_run,dv/ctrl/tb_ctrl.f,tb_ctrl,$(1),+incdir+$(CTRL_BUILD) +
 CTRL_TESTS := ctrl_regmap ctrl_modes ctrl_events ctrl_evq_full ctrl_resets ctrl_irq ctrl_switch \
   ctrl_switch_load ctrl_switch_arm_cancel ctrl_switch_stamp ctrl_pps_drop ctrl_acq_noise ctrl_metrics \
   ctrl_regmap_header ctrl_pps_burst ctrl_holdover_load ctrl_switch_load_reset ctrl_mode_order \
-  ctrl_eph_fire ctrl_switch_apply ctrl_evq_collide ctrl_frame_commit
+  ctrl_eph_fire ctrl_switch_apply ctrl_evq_collide ctrl_frame_commit ctrl_eph_copy ctrl_reset_access \
+  ctrl_disc_bank
 TESTS += $(CTRL_TESTS)
 
 ctrl_regmap:
@@ -76,6 +77,12 @@ ctrl_switch_apply:
 ctrl_evq_collide:
 	$(call run_test,$@,$(CTRL_TABLE) && $(call CTRL_SIM,51,evq_collide))
 
+ctrl_eph_copy:
+	$(call run_test,$@,$(CTRL_TABLE) && $(call CTRL_SIM,53,eph_copy))
+
+ctrl_reset_access:
+	$(call run_test,$@,$(CTRL_TABLE) && $(call CTRL_SIM,54,reset_access))
+
 # Chain enabled on an idle input, so that the resampler commits every frame
 ctrl_frame_commit:
 	$(call run_test,$@,$(CTRL_TABLE) && $(call CTRL_SIM,52,frame_commit))
@@ -85,6 +92,12 @@ ctrl_metrics:
 	$(call run_test,$@,$(CTRL_TABLE) && \
 	  $(PYTHON) dv/model/gen_tx.py dv/tests/cases/ctrl_metrics.cfg $(CTRL_BUILD)/ctrl_metrics && \
 	  $(call CTRL_SIM,39,metrics,+dir=$(CTRL_BUILD)/ctrl_metrics))
+
+# The metric test's stream, generated into a folder of its own
+ctrl_disc_bank:
+	$(call run_test,$@,$(CTRL_TABLE) && \
+	  $(PYTHON) dv/model/gen_tx.py dv/tests/cases/ctrl_metrics.cfg $(CTRL_BUILD)/ctrl_disc_bank && \
+	  $(call CTRL_SIM,55,disc_bank,+dir=$(CTRL_BUILD)/ctrl_disc_bank))
 
 .PHONY: test-ctrl $(CTRL_TESTS)
 test-ctrl:
