@@ -103,8 +103,9 @@ top_arrival_echo*        a -6 dB echo 40 samples late at 10 dB, and 200 and 450
                          samples late at 25 dB with the default backoff
 top_arrival_rate_error   a 30 kHz Doppler error with the ephemeris delay rate
                          1.5 ppm off, which the timing loop's rate must follow
-top_arrival_offset_step  no acquisition, so the first profile result steps the
-                         loop offset b from 0 to the echo's slope bias
+top_arrival_offset_step  no acquisition, so the timing loop waits for the
+                         first profile result, which sets b and steps the
+                         delay at the start of frame 2
 top_arrival_switch,      a satellite switch and a datapath reset at symbol 60,
 top_arrival_reset_dp     which clear the frame's profiles: no arrival
 top_arrival_no_tap       a frame blocked without noise after its preamble,
@@ -195,10 +196,10 @@ sample.
   whose errors ``dv/top/pool_arrival.py`` pools. A job or a pool without an
   arrival figure fails.
 
-The arrival figures below were measured on the current design. Each row
-names its make target, and the pooled rows come from ``make test-long``.
-The last column is the RMS of the reference model's own arrivals in the same
-runs.
+The arrival figures below were measured on the current design, the timing
+loop's wait for its first profile result included. Each row names its make
+target, and the pooled rows come from ``make test-long``. The last column is
+the RMS of the reference model's own arrivals in the same runs.
 
 ============================  ======  =========  =========  =======  =========
 test                          frames  RMS        worst      prefix   model RMS
@@ -209,12 +210,14 @@ test                          frames  RMS        worst      prefix   model RMS
 ``top_timing_snr10``          3       0.0031     0.0047     31.9     0.0049
 ``top_timing_echo``           3       0.0007     0.0009     31.9     0.0010
 ``top_timing_drift23``        3       0.0011     0.0019     32.0     0.0009
+``top_timing_pullin``         3       0.0014     0.0022     32.0     0.0008
 ``top_arrival_echo200``       3       0.0005     0.0009     32.0     0.0034
 ``top_arrival_echo450``       3       0.0020     0.0033     29.9     0.0011
+``top_arrival_offset_step``   4       0.0026     0.0050     32.0     0.0033
 ``top_arrival_rate_error``    3       0.036      0.060      31.7     0.032
 ============================  ======  =========  =========  =======  =========
 
-In every one of these runs the block's arrival lies within 0.006 samples of
+In every one of these runs the block's arrival lies within 0.008 samples of
 the reference model's on the same input. With a 1.5 ppm delay-rate error the
 first frame after acquisition still arrives 0.060 samples late (0.052 in the
 model), and the next two 0.016 and 0.010. The switch, datapath-reset and no-tap
@@ -222,24 +225,22 @@ cases report no arrival for the affected frame, the outside case sets
 OUTSIDE and enters HOLDOVER, and the CPE loss-of-lock case enters HOLDOVER
 through the frequency detector, each as the model does.
 
-Two arrival cases fail and are listed as known issues:
+``top_timing_pullin`` and ``top_arrival_offset_step`` enter TRACK without
+acquisition, with an echo whose slope bias used to pull the window several
+samples before the first profile result set b. The timing loop now waits for
+that result and takes its step at the start of frame 2, so the window stays
+in place. Each frame's arrival error is given below in samples, the block's
+first and the model's in parentheses:
 
-* ``top_timing_pullin``: the loop pulls the window 2.7 samples from the
-  TRACK entry and overshoots to about 4 samples within frame 0. Frames 0 to
-  2 arrive -0.206, -0.058 and -0.021 samples off (0.124 samples RMS), and
-  the model gives -0.160, -0.062 and -0.021. In frame 0 the early group's
-  profiles spread over 3.6 samples, and the centroid of their summed powers
-  lies 0.19 samples from their mean position. In frames 1 and 2 the profile
-  of symbol s is taken on an estimate that holds pilots of symbols s - 3 to
-  s, while its loop terms are taken at symbol s. In frame 0 the block also
-  lies 0.046 samples from the model, above the 0.02-sample limit, because
-  the two loops pull in along slightly different paths (up to 0.09 samples
-  apart at the polls).
-* ``top_arrival_offset_step``: without acquisition b starts at 0, and the
-  window moves by about 9 samples over frames 0 and 1, which arrive -1.74
-  and -4.34 samples off. Frames 2 and 3 arrive -0.053 and 0.064 samples off.
-  The model declares a frequency loss of lock in frame 0 and reacquires, so
-  it has no arrival to compare for the first two frames.
+===========================  ==================  ==================  ==================  ==================  ==========
+test                         frame 0             frame 1             frame 2             frame 3             model step
+===========================  ==================  ==================  ==================  ==================  ==========
+``top_timing_pullin``        +0.0006 (+0.0006)   -0.0007 (-0.0007)   -0.0022 (-0.0010)                       +0.0003
+``top_arrival_offset_step``  +0.0002 (+0.0002)   -0.0014 (-0.0014)   +0.0050 (+0.0062)   +0.0000 (-0.0014)   +0.0007
+===========================  ==================  ==================  ==================  ==================  ==========
+
+The steps are small because the ephemeris of both cases puts the first path
+on the window reference, so the wait alone removes the pull-in.
 
 The TX epoch of ``top_skip_boundary_loop`` was found from the run's own skip
 log. Moving the epoch by d samples moves the skips of the first frame by
@@ -272,6 +273,39 @@ push in one cycle, the FIFO across both resets, each interrupt source's
 timing and the set-wins rule, the switch table, acquisition failures on
 noise, and the per-frame metrics with a read split across a frame end
 (``make test-ctrl``).
+
+The collision rules of the interface specification are tested at the ports
+where the ports can place both requests. Each case learns the unit's own
+cycle from an event stamp or a register read of the same run and then puts
+the host's access one or two cycles before it, in it and after it:
+
+=========================  ====================================================
+test                       rules
+=========================  ====================================================
+``ctrl_eph_fire``          ephemeris ARM and CANCEL in the fire cycle
+``ctrl_switch_apply``      switch ARM in and before another entry's apply
+                           cycle, CANCEL in the apply cycle, ARM with CANCEL
+                           or CLEAR_ALL, datapath reset on an applied sample,
+                           NEW_ROOT against a ``FRAME_CFG0`` write, NEW_EPOCH
+                           while disabled
+``ctrl_evq_collide``       pop of an empty FIFO as an event enters, two events
+                           with room for one, 64-bit values read and written
+                           in two halves, LOAD_EPOCH twice and ``TB_EPOCH``
+                           after the command
+``ctrl_frame_commit``      shadow write in the commit cycle and while disabled
+``ctrl_eph_copy``          staging written while a segment or a satellite
+                           switch is armed
+``ctrl_reset_access``      commands refused with PSLVERR in the datapath reset
+                           and taken in the first cycle after it
+``ctrl_disc_bank``         discriminator set read across a symbol end
+=========================  ====================================================
+
+The rule-by-rule list, with the rules that the ports cannot reach and the
+reason for each, is in the control-plane testbench note in ``dv/ctrl``.
+Each reset alone in mid-traffic, with an APB access, an input sample and an
+LLR handshake in the first cycle after it ends, is checked by
+``top_reset_dp`` and ``top_reset_block``, and the event FIFO and an access
+in the first cycle after each reset by ``ctrl_resets``.
 
 Formal proofs
 -------------
