@@ -122,15 +122,24 @@ result set ``b``. While it waits:
 The first update of ``b`` in the wait also latches the step
 ``mean_path - (backoff << 16)`` (Q16.16, the frame's mean first path against
 B). The step waits for the next ``i_commit``. If the mode is TRACK in that
-cycle, a step job adds ``step << 24`` to ``delay`` and ends the wait.
+cycle, step jobs add it to ``delay`` in parts of at most one sample
+(``65,536`` in Q16.16, shifted left by 24), one job after the other.
 Otherwise the step is dropped, and the next result latches a new one. With
-``TIMING_HOLD`` set no step is latched and the wait goes on. The result of
-frame F arrives after the commit of frame F + 1, so the step reaches
-``o_corr`` about 10 cycles after the commit of frame F + 2, far ahead of
-the preamble's window at symbol sample 480. The step job keeps ``speed``,
-adds no ``speed >>> 8`` and sends no ``o_tl`` pulse, so the profile's ``n``
-does not count it, and its ``u`` terms carry it. An acquisition result
-drops a pending step.
+``TIMING_HOLD`` set no step is latched and the wait goes on.
+
+The parts are needed because the resampler re-anchors on a lag beyond two
+samples, and a re-anchor commits the frame a second time. A part takes
+about 8 cycles, so a step of 40 samples is done about 330 cycles after the
+commit, ahead of the preamble's window at symbol sample 480. The result of
+frame F arrives after the commit of frame F + 1, so the step lands at the
+start of frame F + 2. A step job keeps ``speed``, adds no ``speed >>> 8``
+and sends no ``o_tl`` pulse, so the profile's ``n`` does not count it, and
+its ``u`` terms carry it.
+
+The wait ends with the preamble record (``i_disc.preamble``) that follows
+the commit, because the records of the last symbols of frame F + 1 arrive
+after the commit but were measured before the step. An acquisition result
+drops a pending step and ends the wait at once.
 
 The preamble
 ~~~~~~~~~~~~
@@ -436,9 +445,9 @@ test                         checks
                              overshoot at most 1.25 samples
 ``loops_bypass``             TRACK entry without acquisition at 20 dB without drift, the first
                              path 3.2 samples off and a slope bias of 9 samples: no delay
-                             move before the step, one step at the commit of frame 2, error
-                             at most 0.25 samples after it and 0.5 over the next three
-                             frames, no loss of lock, ``b`` on the slope bias
+                             move before the step, one step in four parts at the commit of
+                             frame 2, error at most 0.25 samples after it and 0.5 over the
+                             next three frames, no loss of lock, ``b`` on the slope bias
 ``loops_held``               both loops held from reset through acquisition, SYNC and two
                              frames of TRACK at 20 dB: no ``o_lol``, no lock reported, from a
                              random start (seeds 43 and 44, ``loops_held_seed``)
@@ -462,5 +471,5 @@ The timing figures are first-path errors and include the tail of the
 pull-in from the 23 ppm drift, which the loop learns from zero after every
 acquisition. ``loops_pullin`` measured an overshoot of 1.06 samples.
 ``loops_bypass`` measured 0.042 samples of error right after a 3.24-sample
-step and a peak of 0.23 samples over the three frames after it. The
+step and a peak of 0.093 samples over the three frames after it. The
 testbench also runs in Verilator.

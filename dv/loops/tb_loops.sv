@@ -129,6 +129,7 @@ module tb_loops;
   longint m_offset;  // b, Q16.16
   bit m_aligned;  // b known, so the timing loop steers
   bit m_step_pending;
+  bit m_step_armed;  // step made, steering from the next preamble record
   longint m_step;  // first step, Q16.16
   int steps_seen;
   longint m_sum[int];  // v per frame, 2^-16 samples
@@ -211,6 +212,7 @@ module tb_loops;
     m_offset = 0;
     m_aligned = 0;
     m_step_pending = 0;
+    m_step_armed = 0;
     m_step = 0;
     m_sum.delete();
     m_records.delete();
@@ -235,6 +237,10 @@ module tb_loops;
     longint slope, diff, wide_error, value, cpe_mag, error_mag;
     logic signed [17:0] error;
     int frame;
+    if (d.valid && d.preamble && m_step_armed) begin
+      m_aligned = 1;
+      m_step_armed = 0;
+    end
     if (!d.valid || d.preamble || (mode != MODE_TRACK)) return;
     lock_lhs = longint'(d.pilot_power) * 256;
     lock_rhs = longint'(cfg.lock_threshold) * longint'(d.nvar);
@@ -317,20 +323,27 @@ module tb_loops;
     m_offset = longint'($signed(offset[55:24]));
     m_aligned = 1;
     m_step_pending = 0;
+    m_step_armed = 0;
     m_sum.delete();
     m_records.delete();
     push_expect(1, 0);
   endtask
 
-  // First step at a frame commit in TRACK, or dropped outside it
+  // First step at a frame commit in TRACK, in parts of at most one sample,
+  // or dropped outside TRACK
   task automatic model_commit();
+    longint part;
     if (!m_step_pending) return;
     m_step_pending = 0;
     if (mode != MODE_TRACK) return;
-    m_delay = m_delay + (m_step <<< 24);
-    m_aligned = 1;
+    do begin
+      part = (m_step > 65536) ? 65536 : ((m_step < -65536) ? -65536 : m_step);
+      m_delay = m_delay + (part <<< 24);
+      m_step = m_step - part;
+      push_expect(0, 0);
+    end while (m_step != 0);
+    m_step_armed = 1;
     steps_seen++;
-    push_expect(0, 0);
   endtask
 
   // Holdover drops the last proportional term of the frequency loop
@@ -456,6 +469,7 @@ module tb_loops;
     model_commit();
     @(negedge clk);
     commit = 1'b0;
+    repeat (400) if (expected.size() != 0) @(negedge clk);
   endtask
 
   task automatic send_acq_fail();

@@ -84,8 +84,10 @@ module cup_loops
   delay_t             acq_delay_r;
   logic               hold_pend_r;
   logic               step_pend_r;  // first step waits for a frame commit
-  logic               step_go_r;  // first step waits for its job
-  delay_t             step_delay_r;
+  logic               step_go_r;  // parts of the first step left to run
+  logic               step_armed_r;  // first step made, steering from the next preamble
+  logic signed [31:0] step_left_r;  // Q16.16 samples
+  logic signed [31:0] step_part_r;  // Q16.16 samples, at most one
   logic               busy_r;
   logic               snr_valid;
   logic               lol_pass;
@@ -152,30 +154,58 @@ module cup_loops
   // profile result that sets b also measures how far the first path lies
   // from B. That step is applied right after the next frame commit, ahead
   // of the preamble's window, so no comb mixes estimates from both sides.
+  // It goes out in parts of at most one sample, one job each, because the
+  // resampler re-anchors on a lag beyond two samples, and a re-anchor would
+  // commit the frame a second time. The records of the frame before the
+  // step still arrive after it, so steering starts with the next preamble.
+  localparam logic signed [31:0] STEP_ONE = 32'sd65536;
+
   assign step_accept = i_commit && step_pend_r && track && !acq_accept && !i_sw_reset;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_sw_reset) begin
       aligned_r    <= 1'b0;
+      step_armed_r <= 1'b0;
       step_pend_r  <= 1'b0;
       step_go_r    <= 1'b0;
-      step_delay_r <= '0;
+      step_left_r  <= '0;
+      step_part_r  <= '0;
     end else begin
-      if (acq_accept || (commit && job_step_r)) begin
+      if (acq_accept || (step_armed_r && i_disc.valid && i_disc.preamble)) begin
         aligned_r <= 1'b1;
       end
+      if (acq_accept || (step_armed_r && i_disc.valid && i_disc.preamble)) begin
+        step_armed_r <= 1'b0;
+      end else if (step_accept) begin
+        step_armed_r <= 1'b1;
+      end
+
       if (acq_accept) begin
         step_pend_r <= 1'b0;
       end else if (offset_load && !aligned_r && !step_pend_r && !step_go_r && timing_run) begin
-        step_pend_r  <= 1'b1;
-        step_delay_r <= delay_t'(path_error) <<< (DELAY_FRAC_W - 16);
+        step_pend_r <= 1'b1;
+        step_left_r <= path_error;
       end else if (i_commit) begin
         step_pend_r <= 1'b0;
       end
-      if (acq_accept || start_step) begin
+
+      if (acq_accept || (start_step && (step_left_r == step_part_r))) begin
         step_go_r <= 1'b0;
       end else if (step_accept) begin
         step_go_r <= 1'b1;
+      end
+
+      // the part is ready a cycle after the rest changes, and jobs start at
+      // least nine cycles apart
+      if (start_step) begin
+        step_left_r <= step_left_r - step_part_r;
+      end
+      if (step_left_r > STEP_ONE) begin
+        step_part_r <= STEP_ONE;
+      end else if (step_left_r < -STEP_ONE) begin
+        step_part_r <= -STEP_ONE;
+      end else begin
+        step_part_r <= step_left_r;
       end
     end
   end
@@ -322,7 +352,7 @@ module cup_loops
       freq_prop_r   <= '0;
       freq_int_r    <= '0;
       freq_rate_r   <= '0;
-      timing_prop_r <= step_delay_r;
+      timing_prop_r <= delay_t'(step_part_r) <<< (DELAY_FRAC_W - 16);
       timing_int_r  <= '0;
     end else if (start_hold) begin
       freq_prop_r   <= '0;
@@ -613,7 +643,7 @@ module cup_loops
       open_jobs_r <= '0;
     end else begin
       open_jobs_r <= open_jobs_r + 3'(update_accept) + 3'(acq_accept) + 3'(hold_enter) +
-          3'(step_accept) - 3'(commit) - 3'(update_drop) - 3'(acq_accept && step_go_r && !start_step);
+          3'(start_step) - 3'(commit) - 3'(update_drop);
     end
   end
 
@@ -667,8 +697,14 @@ module cup_loops
   assert property (@(posedge i_clk) disable iff (!i_rst_n) acq_accept |-> !acq_pend_r)
   else $error("acquisition result arrived while the previous one was still pending");
 
+  a_step_part :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    start_step |-> (step_part_r <= STEP_ONE) && (step_part_r >= -STEP_ONE))
+  else $error("first step part above one sample");
+
   a_step_only_waiting :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (step_pend_r || step_go_r) |-> !aligned_r)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (step_pend_r || step_armed_r) |-> !aligned_r)
   else $error("first step pending while the timing loop already steers");
 
   a_steer_aligned :
