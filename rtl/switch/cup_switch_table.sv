@@ -312,8 +312,8 @@ module cup_switch_table
   // An ARM written in the four cycles before a load is also judged against
   // the loaded T. Judged before the load cycle, it fills its entry as usual
   // and the load rejects the entry. Judged in the load cycle or after it,
-  // the ARM itself is late. Such an ARM is judged in one of the two cycles
-  // before or after the load cycle, so the preview being over tells which.
+  // the ARM itself is late. Such an ARM is judged in L - 2 to L + 1, and
+  // the preview is over from L on, so a low i_load_ahead tells the two apart.
   assign lead_high = lead_low_a_r[HALF_W] ? lead_high_borrow_a_r : lead_high_a_r;
   assign load_high = load_low_a_r[HALF_W] ? load_high_borrow_a_r : load_high_a_r;
   assign load_short = load_check_a_r && !at_least(load_high, load_low_a_r[HALF_W-1:0], LEAD_Q);
