@@ -929,7 +929,8 @@ module tb_loops;
       fail($sformatf("first step in symbol %0d, not at the commit of frame 2", symbol - 1));
     err = true_delay(symbol) - corr_delay();
     $display("%s: step to %.4f samples, error %.4f after it", test_case, corr_delay(), err);
-    if (magnitude(err) > 0.25) fail($sformatf("%s: error %.4f after the first step", test_case, err));
+    if (magnitude(err) > 0.25)
+      fail($sformatf("%s: error %.4f after the first step", test_case, err));
     peak = 0.0;
     for (int n = 0; n < 3 * SYMS_PER_FRAME; n++) begin
       run_symbols(1);

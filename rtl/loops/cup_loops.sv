@@ -150,14 +150,11 @@ module cup_loops
   end
 
   // FIRST STEP
-  // Without acquisition b is unknown and the timing loop waits. The first
-  // profile result that sets b also measures how far the first path lies
-  // from B. That step is applied right after the next frame commit, ahead
-  // of the preamble's window, so no comb mixes estimates from both sides.
-  // It goes out in parts of at most one sample, one job each, because the
-  // resampler re-anchors on a lag beyond two samples, and a re-anchor would
-  // commit the frame a second time. The records of the frame before the
-  // step still arrive after it, so steering starts with the next preamble.
+  // Without acquisition the timing loop waits for the first profile result.
+  // Its step lands after the next frame commit, ahead of the preamble's
+  // window, in parts of at most one sample, because the resampler re-anchors
+  // on a lag beyond two samples. Steering starts with the next preamble
+  // record, since the last records of the frame before arrive after the step.
   localparam logic signed [31:0] STEP_ONE = 32'sd65536;
 
   assign step_accept = i_commit && step_pend_r && track && !acq_accept && !i_sw_reset;
@@ -195,8 +192,7 @@ module cup_loops
         step_go_r <= 1'b1;
       end
 
-      // the part is ready a cycle after the rest changes, and jobs start at
-      // least nine cycles apart
+      // the part follows the rest a cycle later, and jobs start eight apart
       if (start_step) begin
         step_left_r <= step_left_r - step_part_r;
       end
