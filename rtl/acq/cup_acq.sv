@@ -619,6 +619,11 @@ module cup_acq
   logic signed [33:0] offset_three_r;
   logic signed [ 3:0] offset_turn_r;
   logic signed [31:0] offset_near_r;
+  logic signed [31:0] offset_keep_r;
+  logic signed [31:0] offset_down_r;
+  logic signed [31:0] offset_up_r;
+  logic               offset_above_r;
+  logic               offset_below_r;
   logic signed [31:0] offset_r;
   logic        [63:0] timing_r;
   fcw_t               cfo_r;
@@ -634,12 +639,18 @@ module cup_acq
     offset_three_r <= (34'(offset_raw_r) <<< 1) + 34'(offset_raw_r);
     offset_turn_r <= 4'((offset_three_r + 34'sd33554432) >>> 26);
     offset_near_r <= offset_raw_d_r - TURN_Q16[unsigned'(offset_turn_r)];
-    if (offset_near_r > HALF_Q16) begin
-      offset_r <= offset_near_r - PERIOD_Q16;
-    end else if (offset_near_r < -HALF_Q16) begin
-      offset_r <= offset_near_r + PERIOD_Q16;
+    // The wrap takes two stages, so that its compares select no adder
+    offset_keep_r <= offset_near_r;
+    offset_down_r <= offset_near_r - PERIOD_Q16;
+    offset_up_r <= offset_near_r + PERIOD_Q16;
+    offset_above_r <= offset_near_r > HALF_Q16;
+    offset_below_r <= offset_near_r < -HALF_Q16;
+    if (offset_above_r) begin
+      offset_r <= offset_down_r;
+    end else if (offset_below_r) begin
+      offset_r <= offset_up_r;
     end else begin
-      offset_r <= offset_near_r;
+      offset_r <= offset_keep_r;
     end
     angle_p3_r <= (26'(angle_p_r) <<< 1) + 26'(angle_p_r);
     cfo_r <= fcw_t'(angle_p3_r) <<< 13;
