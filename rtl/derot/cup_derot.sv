@@ -24,8 +24,11 @@ module cup_derot
   localparam int unsigned SUM_W = PRODUCT_W - PRODUCT_DROP + 1;
   localparam int unsigned SUM_SHIFT = SAMPLE_W - 1 - PRODUCT_DROP;
 
+  localparam int unsigned LOW_W = SAMPLE_W / 2;  // factor bits in the low half product
+
   typedef logic [HALF_W-1:0] half_t;
-  typedef logic signed [PRODUCT_W-1:0] product_t;
+  typedef logic signed [SAMPLE_W+LOW_W:0] low_product_t;
+  typedef logic signed [PRODUCT_W-LOW_W-1:0] high_product_t;
   typedef logic signed [SUM_W-1:0] sum_t;
 
   localparam sum_t SUM_ROUND = sum_t'(1) <<< (SUM_SHIFT - 1);
@@ -186,24 +189,47 @@ module cup_derot
 
   // COMPLEX MULTIPLY
   // The product is x * (cos - j sin), so a positive phase ramp is removed.
-  product_t prod_ic_r;
-  product_t prod_qs_r;
-  product_t prod_qc_r;
-  product_t prod_is_r;
-  sum_t     sum_i;
-  sum_t     sum_q;
-  sum_t     out_i;
-  sum_t     out_q;
+  // Each 16x16 product is taken as two halves of the factor, and the halves
+  // join in the sum. The low PRODUCT_DROP bits of the high half are zero, so
+  // dropping them from each half apart gives the same sum.
+  function automatic low_product_t low_product(sample_t x, sample_t factor);
+    return low_product_t'(x) * low_product_t'($signed({1'b0, factor[LOW_W-1:0]}));
+  endfunction
+
+  function automatic high_product_t high_product(sample_t x, sample_t factor);
+    return high_product_t'(x) * high_product_t'($signed(factor[SAMPLE_W-1:LOW_W]));
+  endfunction
+
+  function automatic sum_t joined(high_product_t high, low_product_t low);
+    return (sum_t'(high) <<< (LOW_W - PRODUCT_DROP)) + sum_t'(low >>> PRODUCT_DROP);
+  endfunction
+
+  low_product_t  ic_low_r;
+  low_product_t  qs_low_r;
+  low_product_t  qc_low_r;
+  low_product_t  is_low_r;
+  high_product_t ic_high_r;
+  high_product_t qs_high_r;
+  high_product_t qc_high_r;
+  high_product_t is_high_r;
+  sum_t          sum_i;
+  sum_t          sum_q;
+  sum_t          out_i;
+  sum_t          out_q;
 
   always_ff @(posedge i_clk) begin
-    prod_ic_r <= data_ic_r * cos_i_r;
-    prod_qs_r <= data_qs_r * sin_q_r;
-    prod_qc_r <= data_qc_r * cos_q_r;
-    prod_is_r <= data_is_r * sin_i_r;
+    ic_low_r  <= low_product(data_ic_r, cos_i_r);
+    ic_high_r <= high_product(data_ic_r, cos_i_r);
+    qs_low_r  <= low_product(data_qs_r, sin_q_r);
+    qs_high_r <= high_product(data_qs_r, sin_q_r);
+    qc_low_r  <= low_product(data_qc_r, cos_q_r);
+    qc_high_r <= high_product(data_qc_r, cos_q_r);
+    is_low_r  <= low_product(data_is_r, sin_i_r);
+    is_high_r <= high_product(data_is_r, sin_i_r);
   end
 
-  assign sum_i = sum_t'(prod_ic_r >>> PRODUCT_DROP) + sum_t'(prod_qs_r >>> PRODUCT_DROP) + SUM_ROUND;
-  assign sum_q = sum_t'(prod_qc_r >>> PRODUCT_DROP) - sum_t'(prod_is_r >>> PRODUCT_DROP) + SUM_ROUND;
+  assign sum_i = joined(ic_high_r, ic_low_r) + joined(qs_high_r, qs_low_r) + SUM_ROUND;
+  assign sum_q = joined(qc_high_r, qc_low_r) - joined(is_high_r, is_low_r) + SUM_ROUND;
   assign out_i = sum_i >>> SUM_SHIFT;
   assign out_q = sum_q >>> SUM_SHIFT;
 
