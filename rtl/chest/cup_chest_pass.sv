@@ -209,6 +209,9 @@ module cup_chest_pass
   // negation after their sum. The factors stay within +-12,288.
   logic signed [TRIG_W-1:0] ls_cos;  // factors of the pilot at stage 2
   logic signed [TRIG_W-1:0] ls_sin;
+  logic signed [TRIG_W-1:0] ls_cos_copy;
+  logic signed [TRIG_W-1:0] ls_sin_copy;
+  cplx16_t ls_y_copy;
   logic signed [31:0] ls_rc_r;
   logic signed [31:0] ls_is_r;
   logic signed [31:0] ls_ic_r;
@@ -217,7 +220,7 @@ module cup_chest_pass
   logic signed [47:0] ls_im_r;
   cplx16_t ls_r;
   logic [4:0] ls_shift;
-  logic signed [47:0] ls_round;
+  logic signed [47:0] ls_round_r;
   logic [4:0] ls_shift_r;  // rounding shift of the symbol, steady through a pass
 
   // The factors are chosen a stage ahead, so the products read registers.
@@ -226,18 +229,31 @@ module cup_chest_pass
     ls_sin <= neg_r ? -ls_sin_r : ls_sin_r;
   end
 
+  // Every product reads its own operands, because a register that loads two
+  // products is too slow before layout buffers it. The copies are zero away
+  // from pilots, where no product is used, so that synthesis keeps them apart.
+  always_ff @(posedge i_clk) begin
+    ls_cos_copy <= pilot_r[1] ? (neg_r ? -ls_cos_r : ls_cos_r) : '0;
+    ls_sin_copy <= pilot_r[1] ? (neg_r ? -ls_sin_r : ls_sin_r) : '0;
+    ls_y_copy   <= pilot_r[1] ? i_bank_rdata : '0;
+  end
+
   // The rounding half joins the sum of the products, so that the last stage
-  // only shifts and saturates.
+  // only shifts and saturates. It is registered from the shift, which is set
+  // in the idle state, well before the first value of a pass gets here.
   assign ls_shift = 5'(6'sd14 - 6'(COMB_FRAC) - 6'(diff_r));
-  assign ls_round = (ls_shift == '0) ? '0 : 48'sd1 <<< (ls_shift - 5'd1);
+
+  always_ff @(posedge i_clk) begin
+    ls_round_r <= (ls_shift == '0) ? '0 : 48'sd1 <<< (ls_shift - 5'd1);
+  end
 
   always_ff @(posedge i_clk) begin
     ls_rc_r <= y2_r.i * ls_cos;
     ls_is_r <= y2_r.q * ls_sin;
-    ls_ic_r <= y2_r.q * ls_cos;
-    ls_rs_r <= y2_r.i * ls_sin;
-    ls_re_r <= 48'(ls_rc_r) + 48'(ls_is_r) + ls_round;
-    ls_im_r <= 48'(ls_ic_r) - 48'(ls_rs_r) + ls_round;
+    ls_ic_r <= ls_y_copy.q * ls_cos_copy;
+    ls_rs_r <= ls_y_copy.i * ls_sin_copy;
+    ls_re_r <= 48'(ls_rc_r) + 48'(ls_is_r) + ls_round_r;
+    ls_im_r <= 48'(ls_ic_r) - 48'(ls_rs_r) + ls_round_r;
     ls_shift_r <= ls_shift;
     ls_r.i <= shift_sat16(ls_re_r, ls_shift_r);
     ls_r.q <= shift_sat16(ls_im_r, ls_shift_r);

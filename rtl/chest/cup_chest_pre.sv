@@ -252,12 +252,22 @@ module cup_chest_pre
   // RAMP STEP OF THE FRAME
   logic signed [TRIG_W-1:0] ramp_cos_r;  // Q2.14
   logic signed [TRIG_W-1:0] ramp_sin_r;
+  logic signed [TRIG_W-1:0] ramp_cos_copy_r;  // for the imaginary products
+  logic signed [TRIG_W-1:0] ramp_sin_copy_r;
 
   always_ff @(posedge i_clk) begin
     if (i_load) begin
       ramp_cos_r <= BACKOFF_TRIG[i_backoff][TRIG_W-1:0];
       ramp_sin_r <= BACKOFF_TRIG[i_backoff][2*TRIG_W-1:TRIG_W];
     end
+  end
+
+  // The copies follow a cycle behind, which the load long ahead of the first
+  // entry allows. They keep each register on one product, and synthesis does
+  // not merge them because they differ in the cycle after a load.
+  always_ff @(posedge i_clk) begin
+    ramp_cos_copy_r <= ramp_cos_r;
+    ramp_sin_copy_r <= ramp_sin_r;
   end
 
   // ODD-ENTRY OPERANDS
@@ -319,9 +329,9 @@ module cup_chest_pre
 
   always_ff @(posedge i_clk) begin
     cos_re_r  <= sum_re_r * ramp_cos_r;
-    cos_im_r  <= sum_im_r * ramp_cos_r;
+    cos_im_r  <= sum_im_r * ramp_cos_copy_r;
     sin_re_r  <= dif_re_r * ramp_sin_r;
-    sin_im_r  <= dif_im_r * ramp_sin_r;
+    sin_im_r  <= dif_im_r * ramp_sin_copy_r;
     turn_re_r <= (PROD_W + 1)'(cos_re_r) - (PROD_W + 1)'(sin_im_r);
     turn_im_r <= (PROD_W + 1)'(cos_im_r) + (PROD_W + 1)'(sin_re_r);
   end
@@ -355,6 +365,9 @@ module cup_chest_pre
   assert property (@(posedge i_clk) disable iff (!i_rst_n) rot_valid == live_r[META_STAGES-1]);
   a_last_written :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) rot_valid && meta.last |-> meta.write);
+  a_ramp_copies :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) write_r[1] |->
+      ramp_cos_copy_r == ramp_cos_r && ramp_sin_copy_r == ramp_sin_r);
 `endif
 
 endmodule
