@@ -1,6 +1,6 @@
 TIMEBASE_TESTS := timebase_lock_fast timebase_lock_slow timebase_lock_random timebase_holdover \
 	timebase_reset timebase_busy_edges timebase_holdover_load timebase_acq_load \
-	timebase_holdover_good timebase_lock_pullin
+	timebase_holdover_good timebase_lock_pullin timebase_acq_load_far
 
 TESTS += $(TIMEBASE_TESTS)
 
@@ -38,6 +38,8 @@ timebase_holdover_good:
 timebase_lock_pullin:
 	$(call run_test,timebase_lock_pullin,$(call TB_TIMEBASE,30,+scenario=lock +ppm_milli=-14200 +seed=11 \
 	  +first_jitter_milli=1200 +second_jitter_milli=-1200))
+
+timebase_acq_load_far: ; $(call run_test,timebase_acq_load_far,$(call TB_TIMEBASE,31,+scenario=acq_load +ppm_milli=40000 +seed=10))
 
 test-timebase:
 	$(MAKE) --no-print-directory -k $(TIMEBASE_TESTS)
