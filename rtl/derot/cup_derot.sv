@@ -192,16 +192,17 @@ module cup_derot
   // Each 16x16 product is taken as two halves of the factor, and the halves
   // join in the sum. The low PRODUCT_DROP bits of the high half are zero, so
   // dropping them from each half apart gives the same sum.
-  function automatic low_product_t low_product(sample_t x, sample_t factor);
-    return low_product_t'(x) * low_product_t'($signed({1'b0, factor[LOW_W-1:0]}));
+  function automatic low_product_t low_product(sample_t x, logic [LOW_W-1:0] factor);
+    return low_product_t'(x) * low_product_t'($signed({1'b0, factor}));
   endfunction
 
-  function automatic high_product_t high_product(sample_t x, sample_t factor);
-    return high_product_t'(x) * high_product_t'($signed(factor[SAMPLE_W-1:LOW_W]));
+  function automatic high_product_t high_product(sample_t x,
+                                                 logic signed [SAMPLE_W-LOW_W-1:0] factor);
+    return high_product_t'(x) * high_product_t'(factor);
   endfunction
 
   function automatic sum_t joined(high_product_t high, low_product_t low);
-    return (sum_t'(high) <<< (LOW_W - PRODUCT_DROP)) + sum_t'(low >>> PRODUCT_DROP);
+    return (sum_t'(high) <<< (LOW_W - PRODUCT_DROP)) + (sum_t'(low) >>> PRODUCT_DROP);
   endfunction
 
   low_product_t  ic_low_r;
@@ -218,14 +219,14 @@ module cup_derot
   sum_t          out_q;
 
   always_ff @(posedge i_clk) begin
-    ic_low_r  <= low_product(data_ic_r, cos_i_r);
-    ic_high_r <= high_product(data_ic_r, cos_i_r);
-    qs_low_r  <= low_product(data_qs_r, sin_q_r);
-    qs_high_r <= high_product(data_qs_r, sin_q_r);
-    qc_low_r  <= low_product(data_qc_r, cos_q_r);
-    qc_high_r <= high_product(data_qc_r, cos_q_r);
-    is_low_r  <= low_product(data_is_r, sin_i_r);
-    is_high_r <= high_product(data_is_r, sin_i_r);
+    ic_low_r  <= low_product(data_ic_r, cos_i_r[LOW_W-1:0]);
+    ic_high_r <= high_product(data_ic_r, cos_i_r[SAMPLE_W-1:LOW_W]);
+    qs_low_r  <= low_product(data_qs_r, sin_q_r[LOW_W-1:0]);
+    qs_high_r <= high_product(data_qs_r, sin_q_r[SAMPLE_W-1:LOW_W]);
+    qc_low_r  <= low_product(data_qc_r, cos_q_r[LOW_W-1:0]);
+    qc_high_r <= high_product(data_qc_r, cos_q_r[SAMPLE_W-1:LOW_W]);
+    is_low_r  <= low_product(data_is_r, sin_i_r[LOW_W-1:0]);
+    is_high_r <= high_product(data_is_r, sin_i_r[SAMPLE_W-1:LOW_W]);
   end
 
   assign sum_i = joined(ic_high_r, ic_low_r) + joined(qs_high_r, qs_low_r) + SUM_ROUND;
