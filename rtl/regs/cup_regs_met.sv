@@ -110,17 +110,20 @@ module cup_regs_met
   // The terms are registered ahead of the adders, so that no input port
   // feeds an adder. Sets come a symbol apart, so only the late clear below
   // meets an add, the first of its frame.
-  localparam int unsigned DISC_HIGH_W = POWER_SUM_W - NVAR_W;
+  localparam int unsigned DISC_LOW_W = POWER_SUM_W / 2;
+  localparam int unsigned DISC_HIGH_W = POWER_SUM_W - DISC_LOW_W;
 
+  typedef logic [DISC_LOW_W-1:0] disc_low_t;
   typedef logic [DISC_HIGH_W-1:0] disc_high_t;
 
-  logic                    disc_add_r;
-  logic       [NVAR_W-1:0] disc_term_r [2];  // noise variance, pilot power
-  logic       [NVAR_W-1:0] disc_low_r  [2];
-  logic       [  NVAR_W:0] disc_low_sum[2];
-  logic                    disc_carry_r[2];
-  disc_high_t              disc_high_r [2];
-  disc_high_t              disc_high   [2];
+  logic                      disc_add_r;
+  logic       [  NVAR_W-1:0] disc_term_r [2];  // noise variance, pilot power
+  disc_low_t                 disc_low_r  [2];
+  logic       [DISC_LOW_W:0] disc_low_sum[2];
+  logic                      disc_carry_r[2];
+  disc_high_t                disc_top_r  [2];
+  disc_high_t                disc_high_r [2];
+  disc_high_t                disc_high   [2];
 
   // The discriminator sums clear a cycle late, with the first term of the new
   // frame, to keep the frame compare off the adders. A close reads them before.
@@ -139,13 +142,14 @@ module cup_regs_met
     disc_term_r[1] <= i_disc.pilot_power;
   end
 
-  // Each sum has a 32-bit lower lane and an upper lane that takes its carry a
-  // cycle later. The clear and the add select behind the lower adder, because
-  // they load every bit and would sit in front of the carry chain otherwise.
+  // Each sum has a 20-bit lower lane and an upper lane that takes the upper
+  // term bits and the carry a cycle later. The clear and the add select behind
+  // the lower adder, because they load every bit and would sit in front of the
+  // carry chain otherwise.
   always_comb begin
     for (int sum = 0; sum < 2; sum++) begin
-      disc_low_sum[sum] = {1'b0, disc_low_r[sum]} + {1'b0, disc_term_r[sum]};
-      disc_high[sum]    = disc_high_r[sum] + disc_high_t'(disc_carry_r[sum]);
+      disc_low_sum[sum] = {1'b0, disc_low_r[sum]} + {1'b0, disc_term_r[sum][DISC_LOW_W-1:0]};
+      disc_high[sum] = disc_high_r[sum] + disc_top_r[sum] + disc_high_t'(disc_carry_r[sum]);
     end
   end
 
@@ -154,17 +158,22 @@ module cup_regs_met
       for (int sum = 0; sum < 2; sum++) begin
         disc_low_r[sum]   <= '0;
         disc_carry_r[sum] <= 1'b0;
+        disc_top_r[sum]   <= '0;
         disc_high_r[sum]  <= '0;
       end
     end else begin
       for (int sum = 0; sum < 2; sum++) begin
         disc_high_r[sum]  <= disc_clear_r ? '0 : disc_high[sum];
         disc_carry_r[sum] <= 1'b0;
+        disc_top_r[sum]   <= '0;
         if (disc_clear_r) begin
-          disc_low_r[sum] <= disc_add_r ? disc_term_r[sum] : '0;
+          disc_low_r[sum] <= disc_add_r ? disc_term_r[sum][DISC_LOW_W-1:0] : '0;
         end else if (disc_add_r) begin
-          disc_low_r[sum]   <= disc_low_sum[sum][NVAR_W-1:0];
-          disc_carry_r[sum] <= disc_low_sum[sum][NVAR_W];
+          disc_low_r[sum]   <= disc_low_sum[sum][DISC_LOW_W-1:0];
+          disc_carry_r[sum] <= disc_low_sum[sum][DISC_LOW_W];
+        end
+        if (disc_add_r) begin
+          disc_top_r[sum] <= disc_high_t'(disc_term_r[sum][NVAR_W-1:DISC_LOW_W]);
         end
       end
     end
