@@ -100,6 +100,10 @@ module cup_timebase
   logic      [LOAD_DELAY-1:0] load_pipe_r;
   logic                       load_now;
   logic                       drop_edge;
+  logic                       follow_pending_r;  // the pending load is a follow-on load
+  logic                       follow_take;
+  logic                       follow_drop;
+  tstamp_t                    follow_epoch;
 
   // A dropped edge never takes the load, which then waits for the next edge
   assign load_now = rise && !drop_edge && load_pending_r && (state_r != TB_FREE);
@@ -233,6 +237,7 @@ module cup_timebase
   logic            act_advance;
   logic            act_freq;
   logic            act_pi;
+  logic            act_follow;
   logic            is_outlier;
   logic            is_good;
   logic            is_missing;
@@ -241,6 +246,7 @@ module cup_timebase
   logic            act_advance_r;
   logic            act_freq_r;
   logic            act_pi_r;
+  logic            act_follow_r;
   logic      [3:0] good_goal;
   logic      [3:0] good_count_r;
   logic      [3:0] good_count_nxt;
@@ -256,6 +262,7 @@ module cup_timebase
     act_advance = 1'b0;
     act_freq    = 1'b0;
     act_pi      = 1'b0;
+    act_follow  = 1'b0;
     is_outlier  = 1'b0;
     is_good     = 1'b0;
     is_missing  = 1'b0;
@@ -278,10 +285,12 @@ module cup_timebase
           state_nxt = TB_ACQ;
         end
         // A load edge outside the capture range is still accepted, as the
-        // new reference without a frequency step
+        // new reference without a frequency step, and arms a follow-on load
+        // of the epoch plus one period for the frequency edge
         TB_ACQ: begin
           act_ref    = 1'b1;
           act_freq   = in_window;
+          act_follow = ev_load_r && !in_window;
           is_good    = ev_load_r || in_window;
           is_outlier = !ev_load_r && !in_window;
           state_nxt  = in_window ? TB_LOCK : TB_ACQ;
@@ -336,17 +345,19 @@ module cup_timebase
   assign gain_i = act_freq_r ? FREQ_GAIN : i_ki;
 
   cup_timebase_mul u_mul_p (
-      .i_clk(i_clk),
-      .i_a  (error_r),
-      .i_b  (i_kp),
-      .o_p  (product_p)
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_a    (error_r),
+      .i_b    (i_kp),
+      .o_p    (product_p)
   );
 
   cup_timebase_mul u_mul_i (
-      .i_clk(i_clk),
-      .i_a  (error_r),
-      .i_b  (gain_i),
-      .o_p  (product_i)
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_a    (error_r),
+      .i_b    (gain_i),
+      .o_p    (product_i)
   );
 
   logic                       gear_fast_r;
@@ -411,6 +422,17 @@ module cup_timebase
   assign exp_high = exp_base[T_W-1:HALF_W] + PERIOD_Q[T_W-1:HALF_W] +
       {{(HALF_W - 1) {1'b0}}, exp_carry_r};
 
+  // FOLLOW-ON LOAD
+  // The frequency edge after a load edge in ACQ takes the epoch plus one
+  // period through the normal load path, so the drift of that second stays
+  // out of T. A host load that is pending, arriving or in flight wins, and an
+  // edge already waiting in the holding register cancels it.
+  assign follow_epoch = {exp_high, exp_low_r};
+  assign follow_take = (step_r == STEP_MUL_B) && act_follow_r && !load_pending_r &&
+      !i_epoch_load && (load_pipe_r == '0) && !held_valid_r;
+  assign follow_drop = (step_r == STEP_CLASSIFY) && ev_missing_r && (state_r == TB_ACQ) &&
+      follow_pending_r;
+
   assign deadline_window = {(state_r == TB_ACQ) ? ACQ_WINDOW_W : i_pps_window, 16'b0};
   assign dl_low = {1'b0, expected_r[HALF_W-1:0]} + {1'b0, deadline_window};
   assign dl_high = expected_r[T_W-1:HALF_W] + {{(HALF_W - 1) {1'b0}}, dl_carry_r};
@@ -431,12 +453,13 @@ module cup_timebase
   // REGISTERS
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      pps_prev_r     <= 1'b0;
-      t_d1_r         <= '0;
-      t_d2_r         <= '0;
-      load_pending_r <= 1'b0;
-      epoch_r        <= '0;
-      load_pipe_r    <= '0;
+      pps_prev_r       <= 1'b0;
+      t_d1_r           <= '0;
+      t_d2_r           <= '0;
+      load_pending_r   <= 1'b0;
+      follow_pending_r <= 1'b0;
+      epoch_r          <= '0;
+      load_pipe_r      <= '0;
     end else begin
       pps_prev_r  <= pps_sync;
       t_d1_r      <= o_t;
@@ -444,10 +467,20 @@ module cup_timebase
       load_pipe_r <= {load_pipe_r[LOAD_DELAY-2:0], load_now};
       // The epoch is frozen while a load is in flight to the counter
       if (i_epoch_load && (load_pipe_r == '0) && !load_now) begin
-        load_pending_r <= 1'b1;
-        epoch_r        <= i_epoch;
+        load_pending_r   <= 1'b1;
+        follow_pending_r <= 1'b0;
+        epoch_r          <= i_epoch;
       end else if (load_now) begin
-        load_pending_r <= 1'b0;
+        load_pending_r   <= 1'b0;
+        follow_pending_r <= 1'b0;
+      end else if (follow_take) begin
+        load_pending_r   <= 1'b1;
+        follow_pending_r <= 1'b1;
+        epoch_r          <= follow_epoch;
+      end else if (follow_drop) begin
+        // the time line is lost once ACQ falls back to FREE
+        load_pending_r   <= 1'b0;
+        follow_pending_r <= 1'b0;
       end
     end
   end
@@ -546,6 +579,7 @@ module cup_timebase
       act_advance_r <= 1'b0;
       act_freq_r    <= 1'b0;
       act_pi_r      <= 1'b0;
+      act_follow_r  <= 1'b0;
       state_r       <= TB_FREE;
       good_count_r  <= '0;
       holdover_r    <= 1'b0;
@@ -567,6 +601,7 @@ module cup_timebase
         act_advance_r <= act_advance;
         act_freq_r    <= act_freq;
         act_pi_r      <= act_pi;
+        act_follow_r  <= act_follow;
         state_r       <= state_nxt;
         good_count_r  <= good_count_nxt;
         holdover_r    <= holdover_nxt;
@@ -726,6 +761,11 @@ module cup_timebase
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_ev_outlier_error != '0 |-> o_ev_pps_outlier && (o_ev_outlier_error == last_error_r))
   else $error("outlier data without an evaluated outlier");
+
+  a_follow_only_in_acq :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      follow_pending_r |-> load_pending_r && (state_r == TB_ACQ))
+  else $error("follow-on load pending outside ACQ");
 
   a_missing_needs_reference :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) start_missing |-> state_r != TB_FREE);

@@ -17,6 +17,8 @@ gold-nomatch act_pi
 gate-nomatch act_pi
 gold-nomatch act_advance
 gate-nomatch act_advance
+gold-nomatch act_follow
+gate-nomatch act_follow
 gold-nomatch is_good
 gate-nomatch is_good
 gold-nomatch is_outlier
