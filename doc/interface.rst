@@ -294,10 +294,18 @@ acquisition) does not take the load, and the next edge does. The edge that
 takes the load is accepted whatever its distance from the expected edge. It
 counts in ``TB_PPS_COUNT`` and never as an outlier, so a load also recovers
 a time base whose edges have left the window. The next edge is expected one
-second after the load edge. In holdover the load edge is a good edge: it
-clears PPS_MISSING and counts as the first of the ``TB_GOOD_EDGES`` good
-edges that end the holdover, so with ``TB_GOOD_EDGES`` at 1 (or 0) the
-load edge itself ends it. The gain formats are in the time-base unit note.
+second after the load edge. A load edge during frequency acquisition that
+lies more than 50,000 samples from its expected time does not lock the time
+base. The time base then loads the epoch plus one second (400,000,000
+samples) at the next edge by itself, so the edge that sets the rate keeps T
+on the loaded time line. That load raises EPOCH_LOADED and is accepted like
+a commanded one, so an edge that again misses the range repeats it. A
+LOAD_EPOCH written before that edge replaces it, and a missing edge, which
+restarts the acquisition, cancels it.
+
+In holdover the load edge is a good edge: it clears PPS_MISSING and counts
+as the first of the ``TB_GOOD_EDGES`` good edges that end the holdover, so
+with ``TB_GOOD_EDGES`` at 1 (or 0) the load edge itself ends it. The gain formats are in the time-base unit note.
 The reset values above are the register file's and are the ones the time
 base must work with.
 
@@ -1183,3 +1191,7 @@ are where a host access meets the hardware, or two hardware requests meet.
      - The second value is loaded.
    * - ``TB_EPOCH`` written after LOAD_EPOCH and before the PPS edge
      - The load uses the value at the command.
+   * - LOAD_EPOCH pending at the edge that follows a load edge outside
+       the acquisition range
+     - The commanded epoch is loaded. The time base does not load the
+       earlier epoch plus one second.

@@ -205,12 +205,9 @@ amplitude weight, the reciprocal and the root step keep only some bits of
 the product. Synthesis removes the flops of the bits they drop.
 
 The time base and the SNR tests had split their products at bit 16 before,
-and keep that split, so their results and latency are unchanged. The time
-base has no reset for its multiplier, so ``cup_timebase_mul`` holds the valid
-pipe in reset. A free-running pipe would start from an unknown state and
-could fire the shared check, which therefore stays off there. The wrapper
-checks its own product instead, with a property that keeps the operands of
-each attempt and needs no reset.
+and keep that split, so their results and latency are unchanged.
+``cup_timebase_mul`` passes the block reset to the shared module and holds
+``i_valid`` high, so the shared check covers the loop products as well.
 
 Conjugate product
 -----------------

@@ -45,7 +45,8 @@ ACQ        the next edge measures the frequency. If it lies within
            time, the rate is set from the measured interval and the state
            goes to LOCK. Otherwise it is an outlier and becomes the new
            reference. A load edge outside the window becomes the new
-           reference as well, but it is accepted, not an outlier.
+           reference as well, but it is accepted, not an outlier, and
+           arms a follow-on load (see Epoch load).
 LOCK       every edge within ``i_pps_window`` cycles of the expected time
            updates the PI loop. The expected time then advances by one
            period.
@@ -154,13 +155,24 @@ In ACQ, a load edge inside ``ACQ_WINDOW`` also sets the rate from the
 measured interval and moves the state to LOCK, and one outside it leaves
 the state in ACQ with the loaded epoch as the reference.
 
-Note that the edge after such a load sets the rate and becomes the
-reference with its own stamp, as every frequency edge does. T then keeps
-the drift of that second (the clock error times ``PPS_PERIOD``, up to
-``ACQ_WINDOW`` samples) as an offset from the loaded time line until the
-next load. The loop cannot remove it, because it is far outside the edge
-window. The host sees the offset in ``last_error`` of that edge and loads
-the epoch again.
+Such a load edge outside the window arms a follow-on load. In the
+``STEP_MUL_B`` step that writes the expected time, the epoch register takes
+the same value, the epoch plus one period, and the load is pending again.
+The frequency edge that follows takes it like any load, so T reads the
+epoch plus one period at that edge, and the frequency step and the
+reference use that value. Without it, the frequency edge would become the
+reference by its own stamp, and T would keep the drift of that second (the
+clock error times ``PPS_PERIOD``, up to ``ACQ_WINDOW`` samples) as an
+offset that the loop cannot remove. The follow-on load goes through the
+same path as a commanded one, with the preview and ``o_ev_epoch_loaded``.
+An edge that misses the window again arms the next one.
+
+A commanded load wins. The follow-on load is not armed when a load is
+pending, commanded in that cycle or in flight, or when an edge waits in the
+holding register, because that edge was detected before the load existed.
+A command that comes later replaces it (``follow_pending_r`` clears). A
+missing edge in ACQ drops it, because the state returns to FREE and the
+next edges are no longer one period from the loaded one.
 
 The switch table must know the new T before it arrives, so the time base
 forms the value of cycle c + 8 ahead of time, from the epoch and the same
@@ -262,6 +274,8 @@ timebase_acq_load         +8.6 ppm: a load edge in ACQ 5,000 cycles from the
                           expected edge, far outside ``ACQ_WINDOW`` (40 in
                           the testbench), accepted and not an outlier, then
                           lock within the bound
+timebase_acq_load_far     the same at +40 ppm, where the drift of the second
+                          after the load (8 samples) is larger than the bound
 timebase_holdover_good    a load edge in holdover clears the missing flag and
                           counts as the first good edge, on time and far off,
                           with 3, 1 and 0 good edges required
@@ -279,12 +293,9 @@ timebase_lock_fast        +49.8 ppm    61               1.61 samples
 timebase_lock_slow        -49.9 ppm    61               1.91 samples
 timebase_lock_random      +41.8 ppm    61               1.68 samples
 timebase_lock_pullin      -14.2 ppm    61               1.95 samples
-timebase_acq_load         +8.6 ppm     29               3.64 samples
+timebase_acq_load         +8.6 ppm     29               1.64 samples
+timebase_acq_load_far     +40.0 ppm    29               1.69 samples
 ========================  ===========  ===============  =============
-
-The figure of ``timebase_acq_load`` holds the offset that its load in ACQ
-leaves (see Epoch load), 1.72 samples of drift plus the jitter of that
-edge.
 
 Every test starts the block from a random register state and runs with
 the assertions on. ``make test-timebase`` runs them all, in about 5 s each.
