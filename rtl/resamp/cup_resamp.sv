@@ -349,13 +349,21 @@ module cup_resamp
 
   // WINDOW LIMITS PER FRAME GENERATION
   logic [SAMPLE_IDX_W-1:0] win_start_r[2];
-  logic [SAMPLE_IDX_W-1:0] win_end_r  [2];
+  logic [SAMPLE_IDX_W-1:0] win_end_r[2];
+
+  logic [SAMPLE_IDX_W-1:0] win_start_nxt[2];
+  logic [SAMPLE_IDX_W-1:0] win_end_nxt[2];
+
+  always_comb begin
+    for (int gen = 0; gen < 2; gen++) begin
+      win_start_nxt[gen] = SAMPLE_IDX_W'(CP_LEN) - SAMPLE_IDX_W'(i_frame_cfg[gen].backoff);
+      win_end_nxt[gen]   = SAMPLE_IDX_W'(SYM_LEN) - SAMPLE_IDX_W'(i_frame_cfg[gen].backoff);
+    end
+  end
 
   always_ff @(posedge i_clk) begin
-    for (int gen = 0; gen < 2; gen++) begin
-      win_start_r[gen] <= SAMPLE_IDX_W'(CP_LEN) - SAMPLE_IDX_W'(i_frame_cfg[gen].backoff);
-      win_end_r[gen]   <= SAMPLE_IDX_W'(SYM_LEN) - SAMPLE_IDX_W'(i_frame_cfg[gen].backoff);
-    end
+    win_start_r <= win_start_nxt;
+    win_end_r   <= win_end_nxt;
   end
 
   function automatic logic in_window(
@@ -394,6 +402,11 @@ module cup_resamp
   logic   [INDEX_W-1:0] ceil_next;
   txtag_t               tag_plus                                         [4];
   logic                 window_flag                                      [2];
+  logic                 window_flag_r                                    [2];
+  logic                 flag_step                                        [5];
+  logic                 flag_loaded                                      [2];
+  txtag_t               tag_far;
+  txtag_t               tag_loaded;
   logic                 do_anchor;
   logic                 do_emit;
   logic                 do_skip;
@@ -411,10 +424,8 @@ module cup_resamp
     for (int k = 1; k < 4; k++) begin
       tag_plus[k] = advance(tag_r, 2'(k));
     end
-    window_flag[0] =
-        in_window(tag_plus[0], win_start_r[0], win_end_r[0], win_start_r[1], win_end_r[1]);
-    window_flag[1] =
-        in_window(tag_plus[1], win_start_r[0], win_end_r[0], win_start_r[1], win_end_r[1]);
+    window_flag[0] = window_flag_r[0];
+    window_flag[1] = window_flag_r[1];
   end
 
   always_comb begin
@@ -591,6 +602,50 @@ module cup_resamp
     end
   end
 
+  // WINDOW FLAGS
+  // The flags of the next tag and of the one after it are found for every
+  // step, and for the tag of a finished division, against the next window
+  // limits while the decision is made. The decision then only selects them.
+  assign tag_far = advance(tag_plus[3], 2'd1);
+  assign tag_loaded = '{
+          frame: quotient_r[SYMBOL_W+:FRAME_W],
+          symbol: quotient_r[SYMBOL_W-1:0],
+          sample : {remainder_r, start_low_r[SAMPLE_IDX_W-5:0]}
+      };
+
+  always_comb begin
+    for (int k = 0; k < 4; k++) begin
+      flag_step[k] = in_window(tag_plus[k], win_start_nxt[0], win_end_nxt[0], win_start_nxt[1],
+                               win_end_nxt[1]);
+    end
+    flag_step[4] =
+        in_window(tag_far, win_start_nxt[0], win_end_nxt[0], win_start_nxt[1], win_end_nxt[1]);
+    flag_loaded[0] =
+        in_window(tag_loaded, win_start_nxt[0], win_end_nxt[0], win_start_nxt[1], win_end_nxt[1]);
+    flag_loaded[1] = in_window(advance(tag_loaded, 2'd1), win_start_nxt[0], win_end_nxt[0],
+                               win_start_nxt[1], win_end_nxt[1]);
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      window_flag_r[0] <= in_window(
+          '0, win_start_nxt[0], win_end_nxt[0], win_start_nxt[1], win_end_nxt[1]
+      );
+      window_flag_r[1] <= in_window(
+          advance('0, 2'd1), win_start_nxt[0], win_end_nxt[0], win_start_nxt[1], win_end_nxt[1]
+      );
+    end else if (do_anchor) begin
+      window_flag_r[0] <= flag_step[0];
+      window_flag_r[1] <= flag_step[1];
+    end else if (div_done) begin
+      window_flag_r[0] <= flag_loaded[0];
+      window_flag_r[1] <= flag_loaded[1];
+    end else begin
+      window_flag_r[0] <= flag_step[3'(step)];
+      window_flag_r[1] <= flag_step[3'(step)+3'd1];
+    end
+  end
+
   // DECISION REGISTERS
   txtag_t step_tag;
 
@@ -627,9 +682,7 @@ module cup_resamp
         anchor_count_r <= anchor_count_r + 1'b1;
       end else if (div_done) begin
         tags_ready_r  <= 1'b1;
-        tag_r.frame   <= quotient_r[SYMBOL_W+:FRAME_W];
-        tag_r.symbol  <= quotient_r[SYMBOL_W-1:0];
-        tag_r.sample  <= {remainder_r, start_low_r[SAMPLE_IDX_W-5:0]};
+        tag_r         <= tag_loaded;
         frame_start_r <= frame_nine_r - (div_time_r[T_W-1] ? NEGATIVE_FRAME_START : '0);
       end else begin
         next_index_r <= index_step[step];
@@ -866,6 +919,12 @@ module cup_resamp
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  a_flags_track :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) window_flag_r[0] == in_window(
+      tag_r, win_start_r[0], win_end_r[0], win_start_r[1], win_end_r[1]
+  ) && window_flag_r[1] == in_window(
+      tag_plus[1], win_start_r[0], win_end_r[0], win_start_r[1], win_end_r[1]
+  ));
   a_lag_tracks :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       item_r |-> lag_r == index_t'(next_index_r - win_ceil_r[CENTER]));
