@@ -24,8 +24,7 @@ module               function                                 used by
 ``cup_add``          two-stage adder or subtractor            ``cup_loops``,
                                                               ``cup_chest_pilot``,
                                                               ``cup_chest_sums``
-``cup_acc``          accumulator split into two halves        ``cup_regs_met``,
-                                                              ``cup_chest_sums``,
+``cup_acc``          accumulator split into two halves        ``cup_chest_sums``,
                                                               ``cup_slope_sum``
 ``cup_mul_split``    product over two stages, one operand     ``cup_acq_corr``,
                      split in two halves                      ``cup_acq``,

@@ -31,8 +31,9 @@ one bank.
   configuration, the switch commands, their status registers and the
   ``FL_CORR`` and ``TL_CORR`` snapshots.
 * ``cup_regs_evq`` is the event FIFO.
-* ``cup_regs_met`` computes the per-frame metrics. It uses the shared ``cup_acc``
-  (wide accumulator) and ``cup_regs_div`` (sequential divider).
+* ``cup_regs_met`` computes the per-frame metrics. It uses ``cup_regs_sum``
+  (frame sum in two lanes, whose clear and add select behind the adder) and
+  ``cup_regs_div`` (sequential divider).
 
 Offsets, field positions and reset values are in ``cup_reg_pkg``, together
 with the decode function ``reg_access`` that the front end uses for PSLVERR

@@ -6,5 +6,6 @@ rtl/regs/cup_regs_frame.sv
 rtl/regs/cup_regs_chain.sv
 rtl/regs/cup_regs_evq.sv
 rtl/regs/cup_regs_div.sv
+rtl/regs/cup_regs_sum.sv
 rtl/regs/cup_regs_met.sv
 rtl/regs/cup_regs.sv

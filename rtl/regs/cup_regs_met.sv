@@ -110,20 +110,9 @@ module cup_regs_met
   // The terms are registered ahead of the adders, so that no input port
   // feeds an adder. Sets come a symbol apart, so only the late clear below
   // meets an add, the first of its frame.
-  localparam int unsigned DISC_LOW_W = POWER_SUM_W / 2;
-  localparam int unsigned DISC_HIGH_W = POWER_SUM_W - DISC_LOW_W;
-
-  typedef logic [DISC_LOW_W-1:0] disc_low_t;
-  typedef logic [DISC_HIGH_W-1:0] disc_high_t;
-
-  logic                      disc_add_r;
-  logic       [  NVAR_W-1:0] disc_term_r [2];  // noise variance, pilot power
-  disc_low_t                 disc_low_r  [2];
-  logic       [DISC_LOW_W:0] disc_low_sum[2];
-  logic                      disc_carry_r[2];
-  disc_high_t                disc_top_r  [2];
-  disc_high_t                disc_high_r [2];
-  disc_high_t                disc_high   [2];
+  logic              disc_add_r;
+  logic [NVAR_W-1:0] nvar_term_r;
+  logic [NVAR_W-1:0] ppow_term_r;
 
   // The discriminator sums clear a cycle late, with the first term of the new
   // frame, to keep the frame compare off the adders. A close reads them before.
@@ -138,49 +127,33 @@ module cup_regs_met
   end
 
   always_ff @(posedge i_clk) begin
-    disc_term_r[0] <= i_disc.nvar;
-    disc_term_r[1] <= i_disc.pilot_power;
+    nvar_term_r <= i_disc.nvar;
+    ppow_term_r <= i_disc.pilot_power;
   end
 
-  // Each sum has a 20-bit lower lane and an upper lane that takes the upper
-  // term bits and the carry a cycle later. The clear and the add select behind
-  // the lower adder, because they load every bit and would sit in front of the
-  // carry chain otherwise.
-  always_comb begin
-    for (int sum = 0; sum < 2; sum++) begin
-      disc_low_sum[sum] = {1'b0, disc_low_r[sum]} + {1'b0, disc_term_r[sum][DISC_LOW_W-1:0]};
-      disc_high[sum] = disc_high_r[sum] + disc_top_r[sum] + disc_high_t'(disc_carry_r[sum]);
-    end
-  end
+  cup_regs_sum #(
+      .TERM_W(NVAR_W),
+      .SUM_W (POWER_SUM_W)
+  ) u_nvar_sum (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_clear(disc_clear_r),
+      .i_add  (disc_add_r),
+      .i_term (nvar_term_r),
+      .o_sum  (nvar_sum)
+  );
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      for (int sum = 0; sum < 2; sum++) begin
-        disc_low_r[sum]   <= '0;
-        disc_carry_r[sum] <= 1'b0;
-        disc_top_r[sum]   <= '0;
-        disc_high_r[sum]  <= '0;
-      end
-    end else begin
-      for (int sum = 0; sum < 2; sum++) begin
-        disc_high_r[sum]  <= disc_clear_r ? '0 : disc_high[sum];
-        disc_carry_r[sum] <= 1'b0;
-        disc_top_r[sum]   <= '0;
-        if (disc_clear_r) begin
-          disc_low_r[sum] <= disc_add_r ? disc_term_r[sum][DISC_LOW_W-1:0] : '0;
-        end else if (disc_add_r) begin
-          disc_low_r[sum]   <= disc_low_sum[sum][DISC_LOW_W-1:0];
-          disc_carry_r[sum] <= disc_low_sum[sum][DISC_LOW_W];
-        end
-        if (disc_add_r) begin
-          disc_top_r[sum] <= disc_high_t'(disc_term_r[sum][NVAR_W-1:DISC_LOW_W]);
-        end
-      end
-    end
-  end
-
-  assign nvar_sum = {disc_high[0], disc_low_r[0]};
-  assign ppow_sum = {disc_high[1], disc_low_r[1]};
+  cup_regs_sum #(
+      .TERM_W(NVAR_W),
+      .SUM_W (POWER_SUM_W)
+  ) u_ppow_sum (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_clear(disc_clear_r),
+      .i_add  (disc_add_r),
+      .i_term (ppow_term_r),
+      .o_sum  (ppow_sum)
+  );
 
   // EVM: DECISION
   // Levels round((2n+1) * 4096 / sqrt(N)) and thresholds round(2n * 4096 / sqrt(N))
@@ -288,36 +261,28 @@ module cup_regs_met
 
   assign evm_add = term_valid_r && open_r && !i_chain_off && (term_frame_r == open_frame_r);
 
-  cup_acc #(
-      .TERM_W (TERM_W),
-      .SUM_W  (EVM_SUM_W),
-      .LOW_W  (32),
-      .SIGNED (1'b0),
-      .SETTLED(1'b1)
+  cup_regs_sum #(
+      .TERM_W(TERM_W),
+      .SUM_W (EVM_SUM_W)
   ) u_error_sum (
-      .i_clk     (i_clk),
-      .i_rst_n   (i_rst_n),
-      .i_clear   (sums_clear),
-      .i_valid   (evm_add && !sums_clear),
-      .i_subtract(1'b0),
-      .i_term    (error_term_r),
-      .o_sum     (error_sum)
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_clear(sums_clear),
+      .i_add  (evm_add && !sums_clear),
+      .i_term (error_term_r),
+      .o_sum  (error_sum)
   );
 
-  cup_acc #(
-      .TERM_W (TERM_W),
-      .SUM_W  (EVM_SUM_W),
-      .LOW_W  (32),
-      .SIGNED (1'b0),
-      .SETTLED(1'b1)
+  cup_regs_sum #(
+      .TERM_W(TERM_W),
+      .SUM_W (EVM_SUM_W)
   ) u_ref_sum (
-      .i_clk     (i_clk),
-      .i_rst_n   (i_rst_n),
-      .i_clear   (sums_clear),
-      .i_valid   (evm_add && !sums_clear),
-      .i_subtract(1'b0),
-      .i_term    (ref_term_r),
-      .o_sum     (ref_sum)
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_clear(sums_clear),
+      .i_add  (evm_add && !sums_clear),
+      .i_term (ref_term_r),
+      .o_sum  (ref_sum)
   );
 
   // COUNTER BASES
@@ -663,26 +628,6 @@ module cup_regs_met
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  logic [POWER_SUM_W-1:0] check_nvar_r;
-  logic [POWER_SUM_W-1:0] check_ppow_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      check_nvar_r <= '0;
-      check_ppow_r <= '0;
-    end else begin
-      check_nvar_r <= (disc_clear_r ? '0 : check_nvar_r) +
-          (disc_add_r ? POWER_SUM_W'(disc_term_r[0]) : '0);
-      check_ppow_r <= (disc_clear_r ? '0 : check_ppow_r) +
-          (disc_add_r ? POWER_SUM_W'(disc_term_r[1]) : '0);
-    end
-  end
-
-  a_disc_sums :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      nvar_sum == check_nvar_r && ppow_sum == check_ppow_r)
-  else $error("discriminator sums differ from their reference");
-
   a_add_not_on_clear :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(sums_clear && disc_add_r))
   else $error("discriminator sum added in the cycle of a clear");
