@@ -206,16 +206,38 @@ module cup_chest_pass
   // LEAST SQUARES
   // L = Y / X * exp(-j phi) with 1 / X = +-3/4
   // The sign of a pilot below DC goes into the factors, so the products need no
-  // negation after their sum. The factors stay within +-12,288.
+  // negation after their sum. The factors stay within +-12,288. Each product is
+  // taken as two halves of its factor, and the halves join in the sum.
+  localparam int unsigned LS_LOW_W = TRIG_W / 2;
+
+  typedef logic signed [SAMPLE_W+LS_LOW_W:0] ls_low_t;
+  typedef logic signed [SAMPLE_W+TRIG_W-LS_LOW_W-1:0] ls_high_t;
+
+  function automatic ls_low_t ls_low(sample_t y, logic [LS_LOW_W-1:0] factor);
+    return ls_low_t'(y) * ls_low_t'($signed({1'b0, factor}));
+  endfunction
+
+  function automatic ls_high_t ls_high(sample_t y, logic signed [TRIG_W-LS_LOW_W-1:0] factor);
+    return ls_high_t'(y) * ls_high_t'(factor);
+  endfunction
+
+  function automatic logic signed [47:0] ls_join(ls_high_t high, ls_low_t low);
+    return (48'(high) <<< LS_LOW_W) + 48'(low);
+  endfunction
+
   logic signed [TRIG_W-1:0] ls_cos;  // factors of the pilot at stage 2
   logic signed [TRIG_W-1:0] ls_sin;
   logic signed [TRIG_W-1:0] ls_cos_copy;
   logic signed [TRIG_W-1:0] ls_sin_copy;
   cplx16_t ls_y_copy;
-  logic signed [31:0] ls_rc_r;
-  logic signed [31:0] ls_is_r;
-  logic signed [31:0] ls_ic_r;
-  logic signed [31:0] ls_rs_r;
+  ls_low_t ls_rc_low_r;
+  ls_low_t ls_is_low_r;
+  ls_low_t ls_ic_low_r;
+  ls_low_t ls_rs_low_r;
+  ls_high_t ls_rc_high_r;
+  ls_high_t ls_is_high_r;
+  ls_high_t ls_ic_high_r;
+  ls_high_t ls_rs_high_r;
   logic signed [47:0] ls_re_r;
   logic signed [47:0] ls_im_r;
   cplx16_t ls_r;
@@ -248,12 +270,16 @@ module cup_chest_pass
   end
 
   always_ff @(posedge i_clk) begin
-    ls_rc_r <= y2_r.i * ls_cos;
-    ls_is_r <= y2_r.q * ls_sin;
-    ls_ic_r <= ls_y_copy.q * ls_cos_copy;
-    ls_rs_r <= ls_y_copy.i * ls_sin_copy;
-    ls_re_r <= 48'(ls_rc_r) + 48'(ls_is_r) + ls_round_r;
-    ls_im_r <= 48'(ls_ic_r) - 48'(ls_rs_r) + ls_round_r;
+    ls_rc_low_r <= ls_low(y2_r.i, ls_cos[LS_LOW_W-1:0]);
+    ls_rc_high_r <= ls_high(y2_r.i, ls_cos[TRIG_W-1:LS_LOW_W]);
+    ls_is_low_r <= ls_low(y2_r.q, ls_sin[LS_LOW_W-1:0]);
+    ls_is_high_r <= ls_high(y2_r.q, ls_sin[TRIG_W-1:LS_LOW_W]);
+    ls_ic_low_r <= ls_low(ls_y_copy.q, ls_cos_copy[LS_LOW_W-1:0]);
+    ls_ic_high_r <= ls_high(ls_y_copy.q, ls_cos_copy[TRIG_W-1:LS_LOW_W]);
+    ls_rs_low_r <= ls_low(ls_y_copy.i, ls_sin_copy[LS_LOW_W-1:0]);
+    ls_rs_high_r <= ls_high(ls_y_copy.i, ls_sin_copy[TRIG_W-1:LS_LOW_W]);
+    ls_re_r <= ls_join(ls_rc_high_r, ls_rc_low_r) + ls_join(ls_is_high_r, ls_is_low_r) + ls_round_r;
+    ls_im_r <= ls_join(ls_ic_high_r, ls_ic_low_r) - ls_join(ls_rs_high_r, ls_rs_low_r) + ls_round_r;
     ls_shift_r <= ls_shift;
     ls_r.i <= shift_sat16(ls_re_r, ls_shift_r);
     ls_r.q <= shift_sat16(ls_im_r, ls_shift_r);
