@@ -303,6 +303,13 @@ a commanded one, so an edge that again misses the range repeats it. A
 LOAD_EPOCH written before that edge replaces it, and a missing edge, which
 restarts the acquisition, cancels it.
 
+A LOAD_EPOCH written while an earlier load is being taken, from the load
+edge until T reads the loaded epoch, is kept. The load in progress completes
+with its own value and raises its own EPOCH_LOADED, and the new command is
+taken at the next edge that can take a load, like any LOAD_EPOCH written
+after the load edge. It uses the ``TB_EPOCH`` value at the command, and it
+wins over a follow-on load, which is then not armed.
+
 In holdover the load edge is a good edge: it clears PPS_MISSING and counts
 as the first of the ``TB_GOOD_EDGES`` good edges that end the holdover, so
 with ``TB_GOOD_EDGES`` at 1 (or 0) the load edge itself ends it. The gain formats are in the time-base unit note.
@@ -1195,3 +1202,8 @@ are where a host access meets the hardware, or two hardware requests meet.
        the acquisition range
      - The commanded epoch is loaded. The time base does not load the
        earlier epoch plus one second.
+   * - LOAD_EPOCH written while an earlier load is being taken (from the
+       load edge until T reads the loaded epoch)
+     - The earlier load completes unchanged. The new command is kept and
+       taken at the next edge that can take a load, with the ``TB_EPOCH``
+       value at the command, and no follow-on load is armed.
