@@ -99,6 +99,9 @@ module cup_timebase
   tstamp_t                    epoch_r;
   logic      [LOAD_DELAY-1:0] load_pipe_r;
   logic                       load_now;
+  logic                       load_flight;
+  logic                       load_deferred_r;  // command met a load in flight
+  logic                       load_take;
   logic                       drop_edge;
   logic                       follow_pending_r;  // the pending load is a follow-on load
   logic                       follow_take;
@@ -107,6 +110,13 @@ module cup_timebase
 
   // A dropped edge never takes the load, which then waits for the next edge
   assign load_now = rise && !drop_edge && load_pending_r && (state_r != TB_FREE);
+
+  // The epoch register is frozen from the load edge until the counter takes
+  // it. A command in those cycles is deferred to the first cycle after them
+  // and then reads i_epoch, which the register file holds until the next
+  // command.
+  assign load_flight = load_now || (load_pipe_r != '0);
+  assign load_take = (i_epoch_load || load_deferred_r) && !load_flight;
 
   // TIME COUNTER
   logic signed [RATE_W-1:0] rate_r;
@@ -429,7 +439,7 @@ module cup_timebase
   // edge already waiting in the holding register cancels it.
   assign follow_epoch = {exp_high, exp_low_r};
   assign follow_take = (step_r == STEP_MUL_B) && act_follow_r && !load_pending_r &&
-      !i_epoch_load && (load_pipe_r == '0) && !held_valid_r;
+      !i_epoch_load && !load_deferred_r && (load_pipe_r == '0) && !held_valid_r;
   assign follow_drop = (step_r == STEP_CLASSIFY) && ev_missing_r && (state_r == TB_ACQ) &&
       follow_pending_r;
 
@@ -457,16 +467,17 @@ module cup_timebase
       t_d1_r           <= '0;
       t_d2_r           <= '0;
       load_pending_r   <= 1'b0;
+      load_deferred_r  <= 1'b0;
       follow_pending_r <= 1'b0;
       epoch_r          <= '0;
       load_pipe_r      <= '0;
     end else begin
-      pps_prev_r  <= pps_sync;
-      t_d1_r      <= o_t;
-      t_d2_r      <= t_d1_r;
-      load_pipe_r <= {load_pipe_r[LOAD_DELAY-2:0], load_now};
-      // The epoch is frozen while a load is in flight to the counter
-      if (i_epoch_load && (load_pipe_r == '0) && !load_now) begin
+      pps_prev_r      <= pps_sync;
+      t_d1_r          <= o_t;
+      t_d2_r          <= t_d1_r;
+      load_pipe_r     <= {load_pipe_r[LOAD_DELAY-2:0], load_now};
+      load_deferred_r <= load_flight && (i_epoch_load || load_deferred_r);
+      if (load_take) begin
         load_pending_r   <= 1'b1;
         follow_pending_r <= 1'b0;
         epoch_r          <= i_epoch;
@@ -761,6 +772,25 @@ module cup_timebase
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_ev_outlier_error != '0 |-> o_ev_pps_outlier && (o_ev_outlier_error == last_error_r))
   else $error("outlier data without an evaluated outlier");
+
+  // The register file holds i_epoch from a command until the next one
+  a_epoch_held_while_deferred :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      load_deferred_r && !i_epoch_load |-> $stable(
+      i_epoch
+  ))
+  else $error("i_epoch changed under a deferred load without a command");
+
+  a_epoch_frozen_in_flight :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (load_pipe_r != '0) |-> $stable(epoch_r))
+  else $error("epoch register changed while a load was in flight");
+
+  a_deferred_load_taken :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      load_deferred_r && !load_flight |=> load_pending_r && !follow_pending_r && (epoch_r == $past(
+      i_epoch
+  )))
+  else $error("deferred load not taken after the flight");
 
   a_follow_only_in_acq :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
