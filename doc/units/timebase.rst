@@ -167,9 +167,24 @@ offset that the loop cannot remove. The follow-on load goes through the
 same path as a commanded one, with the preview and ``o_ev_epoch_loaded``.
 An edge that misses the window again arms the next one.
 
+A load is in flight from its edge's cycle c + 2, in which the edge is
+detected and takes it, until cycle c + 5, in which the counter takes the
+epoch register. The register is frozen in those cycles, because the held
+edge's base, the preview and the counter all read it. A command that
+arrives in flight sets ``load_deferred_r`` and is taken in the first cycle
+after the flight, like a command in that cycle. It then reads ``i_epoch``,
+so the port assumes that ``i_epoch`` holds its value from a command until
+the next one, which the register file does (``o_tb_epoch`` is its load
+register). ``a_epoch_held_while_deferred`` checks this assumption, and
+``a_deferred_load_taken`` checks the take. A second command in flight
+replaces the value, as one before an edge does. The load in flight
+completes unchanged, with its own ``o_ev_epoch_loaded``, and the deferred
+one waits for the next edge that can take a load.
+
 A commanded load wins. The follow-on load is not armed when a load is
-pending, commanded in that cycle or in flight, or when an edge waits in the
-holding register, because that edge was detected before the load existed.
+pending, commanded in that cycle, deferred or in flight, or when an edge
+waits in the holding register, because that edge was detected before the
+load existed.
 A command that comes later replaces it (``follow_pending_r`` clears). A
 missing edge in ACQ drops it, because the state returns to FREE and the
 next edges are no longer one period from the loaded one.
