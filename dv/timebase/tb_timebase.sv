@@ -185,13 +185,14 @@ module tb_timebase;
     end
   endtask
 
-  // Epoch load at the second after the pulse, checked against the counter math
-  task automatic check_load(int second, tstamp_t value);
+  // Epoch load at the second after the pulse, checked against the counter math.
+  // Without command the load must already be pending from an earlier pulse.
+  task automatic check_load(int second, tstamp_t value, bit command = 1'b1);
     tstamp_t stamp;
     longint  step;
     real     instant;
     tstamp_t preview [5:7];
-    host_load(value);
+    if (command) host_load(value);
     instant = edge_time(second) + jitter();
     wait_cycle(longint'($floor(instant)));
     #0.4;
@@ -655,6 +656,100 @@ module tb_timebase;
     $display("acq load: ppm %f worst error %f samples over %0d edges", ppm, worst, checks);
   endtask
 
+  // LOAD_EPOCH DURING A LOAD
+  // Cycles of the second pulse after the load edge's cycle c: the flight
+  // (c to c + 7, before T reads the epoch), the two cycles after it, and the
+  // edge's evaluation, which arms the follow-on load in ACQ
+  int flight_offsets[13] = '{0, 1, 2, 3, 4, 5, 6, 7, 8, 9, 12, 16, 20};
+
+  // Pulse i_epoch_load in cycle c + offset of the next PPS edge, with the
+  // epoch held afterwards as the register file holds it
+  task automatic command_in_flight(int offset, tstamp_t value);
+    @(posedge pps);
+    repeat (offset) @(posedge clk);
+    host_load(value);
+  endtask
+
+  // A command in the flight of a load is kept for the next edge, which
+  // loads it exactly, and the load in flight keeps its own value
+  task automatic scenario_load_in_flight();
+    real worst;
+    tstamp_t stamp;
+    tstamp_t value;
+    tstamp_t next;
+    int unsigned loaded;
+    int second;
+    bit command;
+
+    // locked: each load edge carries the next command in its flight
+    worst = 0.0;
+    edge_origin = real'(cycle) + 5000.0;
+    pulse_at(edge_time(0) + jitter(), stamp);
+    second  = 1;
+    value   = 64'h0000_0c00_0000_0000;
+    command = 1'b1;
+    foreach (flight_offsets[k]) begin
+      next   = 64'h0000_0c00_0000_0000 + (tstamp_t'(k + 1) << 40);
+      loaded = events_loaded;
+      $display("load edge %0d, command at c + %0d", second, flight_offsets[k]);
+      fork
+        check_load(second, value, command);
+        command_in_flight(flight_offsets[k], next);
+      join
+      if (events_loaded != loaded + 1)
+        fail($sformatf(
+             "load edge %0d with a command at c + %0d: %0d EPOCH_LOADED",
+             second,
+             flight_offsets[k],
+             events_loaded - loaded
+             ));
+      value   = next;
+      command = 1'b0;
+      second++;
+    end
+    check_load(second, value, 1'b0);
+    check_counts("loads with a command in flight", second + 1, 0, 0);
+    second++;
+    if (events_loaded != flight_offsets.size() + 1)
+      fail($sformatf("%0d EPOCH_LOADED for %0d commands", events_loaded, flight_offsets.size() + 1
+           ));
+    run_seconds(second, second + SETTLE_EDGES + 20, second + SETTLE_EDGES, worst);
+    check_status("after the loads in flight", 1'b1, 1'b0, 1'b0);
+    check_counts("after the loads in flight", second + SETTLE_EDGES + 21, 0, 0);
+    check_rate("after the loads in flight");
+    if (events_loaded != flight_offsets.size() + 1) fail("EPOCH_LOADED without a command");
+
+    // ACQ: a load edge far outside the window with a command in its flight;
+    // the command wins over the follow-on load of the epoch plus one period
+    foreach (flight_offsets[k]) begin
+      reset_block();
+      value = 64'h0000_0d00_0000_0000 + (tstamp_t'(k) << 40);
+      next = value + (tstamp_t'(1) << 36);
+      edge_origin = real'(cycle) + 5000.0;
+      pulse_at(edge_time(0) + jitter(), stamp);
+      edge_origin -= 5000.0;
+      $display("ACQ load edge, command at c + %0d", flight_offsets[k]);
+      fork
+        check_load(1, value, 1'b1);
+        command_in_flight(flight_offsets[k], next);
+      join
+      check_status($sformatf("ACQ load edge, command at c + %0d", flight_offsets[k]), 1'b0, 1'b0,
+                   1'b0);
+      check_load(2, next, 1'b0);
+      check_status($sformatf("frequency edge, command at c + %0d", flight_offsets[k]), 1'b1, 1'b0,
+                   1'b0);
+      run_seconds(3, 4, 5, worst);
+      check_counts($sformatf("ACQ load, command at c + %0d", flight_offsets[k]), 5, 0, 0);
+      if (events_loaded != 2)
+        fail($sformatf(
+             "ACQ load, command at c + %0d: %0d EPOCH_LOADED, expected 2",
+             flight_offsets[k],
+             events_loaded
+             ));
+    end
+    $display("load in flight: ppm %f worst error %f samples over %0d edges", ppm, worst, checks);
+  endtask
+
   initial begin
     string scenario;
     string jitter_name[2] = '{"first_jitter_milli", "second_jitter_milli"};
@@ -695,6 +790,7 @@ module tb_timebase;
       "acq_load": scenario_acq_load();
       "holdover_load": scenario_holdover_load();
       "holdover_good": scenario_holdover_good();
+      "load_in_flight": scenario_load_in_flight();
       default: fail({"unknown scenario ", scenario});
     endcase
     if (events_dropped != dropped_expected)

@@ -1,6 +1,6 @@
 TIMEBASE_TESTS := timebase_lock_fast timebase_lock_slow timebase_lock_random timebase_holdover \
 	timebase_reset timebase_busy_edges timebase_holdover_load timebase_acq_load \
-	timebase_holdover_good timebase_lock_pullin timebase_acq_load_far
+	timebase_holdover_good timebase_lock_pullin timebase_acq_load_far timebase_load_in_flight
 
 TESTS += $(TIMEBASE_TESTS)
 
@@ -40,6 +40,9 @@ timebase_lock_pullin:
 	  +first_jitter_milli=1200 +second_jitter_milli=-1200))
 
 timebase_acq_load_far: ; $(call run_test,timebase_acq_load_far,$(call TB_TIMEBASE,31,+scenario=acq_load +ppm_milli=40000 +seed=10))
+
+timebase_load_in_flight:
+	$(call run_test,timebase_load_in_flight,$(call TB_TIMEBASE,32,+scenario=load_in_flight +ppm_milli=-37500 +seed=12))
 
 test-timebase:
 	$(MAKE) --no-print-directory -k $(TIMEBASE_TESTS)
