@@ -2022,6 +2022,7 @@ module tb_ctrl;
       "regmap_header": case_regmap_header();
       "pps_burst": case_pps_burst();
       "holdover_load": case_holdover_load();
+      "load_in_flight": case_load_in_flight();
       "switch_load_reset": case_switch_load_reset();
       "mode_order": case_mode_order();
       "eph_fire": case_eph_fire();

@@ -216,6 +216,72 @@
     drain("after the loads");
   endtask
 
+  // LOAD_EPOCH WHILE A LOAD IS TAKEN
+  // Edges a few hundred cycles apart stay in frequency acquisition, far outside
+  // its range, so every edge takes the command written in the flight of the
+  // one before. A lost command would leave the follow-on load of the epoch
+  // plus one second in its place.
+  task automatic case_load_in_flight();
+    int offsets[13] = '{0, 1, 2, 3, 4, 5, 6, 7, 8, 9, 12, 16, 20};
+    longint edges[$];
+    longint edge_cycle, low_done;
+    bit [63:0] epoch, next;
+    bit [31:0] low, high;
+    int accepted;
+
+    // reference, then the first command
+    edges = '{cycle + 20};
+    fork
+      pps_edges(edges);
+    join_none
+    wait_until(edges[0] + 100);
+    accepted = 1;
+    epoch = t_of(cycle) + (64'h1 << 44);
+    write64("TB_EPOCH", epoch);
+    write("TB_CMD", 32'h1);
+
+    for (int k = 0; k <= $size(offsets); k++) begin
+      string what;
+      edge_cycle = cycle + 300;
+      edges = '{edge_cycle};
+      fork
+        pps_edges(edges);
+      join_none
+
+      // the next command completes in cycle edge + offset
+      if (k < $size(offsets)) begin
+        what = $sformatf("load edge with LOAD_EPOCH at edge + %0d", offsets[k]);
+        next = epoch + (64'(k + 1) << 40);
+        write_at(edge_cycle + offsets[k] - 4, "TB_EPOCH_LO", next[31:0]);
+        write_at(edge_cycle + offsets[k] - 2, "TB_EPOCH_HI", next[63:32]);
+        write_at(edge_cycle + offsets[k], "TB_CMD", 32'h1);
+      end else begin
+        what = "last load edge";
+      end
+      expect_window(EV_EPOCH_LOADED, 32'h0, edge_cycle, 10, what);
+      wait_until(edge_cycle + 100);
+      accepted++;
+      drain(what);
+
+      // the load in flight keeps its own epoch
+      origin = edge_cycle - longint'(epoch >> 16);
+      read("TB_T_LO", low);
+      low_done = last_done;
+      read("TB_T_HI", high);
+      if ({high, low} != t_of(low_done - 1)) begin
+        fail($sformatf("%s: TB_T 0x%016x, expected 0x%016x", what, {high, low}, t_of(low_done - 1)
+             ));
+        // follow the time line seen, so that the next edge is judged on its own
+        origin = low_done - 1 - longint'({high, low} >> 16);
+      end
+      expect_value("TB_PPS_COUNT", 32'hFFFFFFFF, accepted, what);
+      expect_value("TB_OUTLIER_COUNT", 32'hFFFFFFFF, 0, what);
+      expect_value("TB_MISSING_COUNT", 32'hFFFFFFFF, 0, what);
+      expect_tb_status(0, 0, 0, what);
+      epoch = next;
+    end
+  endtask
+
   // ARMS AROUND AN EPOCH LOAD, EACH THE FIRST WRITE AFTER A DATAPATH RESET
   task automatic case_switch_load_reset();
     int offsets[5] = '{-5, -4, -3, -2, -1};

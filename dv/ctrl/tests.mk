@@ -11,7 +11,7 @@ CTRL_TESTS := ctrl_regmap ctrl_modes ctrl_events ctrl_evq_full ctrl_resets ctrl_
   ctrl_switch_load ctrl_switch_arm_cancel ctrl_switch_stamp ctrl_pps_drop ctrl_acq_noise ctrl_metrics \
   ctrl_regmap_header ctrl_pps_burst ctrl_holdover_load ctrl_switch_load_reset ctrl_mode_order \
   ctrl_eph_fire ctrl_switch_apply ctrl_evq_collide ctrl_frame_commit ctrl_eph_copy ctrl_reset_access \
-  ctrl_disc_bank
+  ctrl_disc_bank ctrl_load_in_flight
 TESTS += $(CTRL_TESTS)
 
 ctrl_regmap:
@@ -98,6 +98,9 @@ ctrl_disc_bank:
 	$(call run_test,$@,$(CTRL_TABLE) && \
 	  $(PYTHON) dv/model/gen_tx.py dv/tests/cases/ctrl_metrics.cfg $(CTRL_BUILD)/ctrl_disc_bank && \
 	  $(call CTRL_SIM,55,disc_bank,+dir=$(CTRL_BUILD)/ctrl_disc_bank))
+
+ctrl_load_in_flight:
+	$(call run_test,$@,$(CTRL_TABLE) && $(call CTRL_SIM,56,load_in_flight))
 
 .PHONY: test-ctrl $(CTRL_TESTS)
 test-ctrl:
