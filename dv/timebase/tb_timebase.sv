@@ -710,14 +710,14 @@ module tb_timebase;
     check_load(second, value, 1'b0);
     check_counts("loads with a command in flight", second + 1, 0, 0);
     second++;
-    if (events_loaded != flight_offsets.size() + 1)
-      fail($sformatf("%0d EPOCH_LOADED for %0d commands", events_loaded, flight_offsets.size() + 1
+    if (events_loaded != $size(flight_offsets) + 1)
+      fail($sformatf("%0d EPOCH_LOADED for %0d commands", events_loaded, $size(flight_offsets) + 1
            ));
     run_seconds(second, second + SETTLE_EDGES + 20, second + SETTLE_EDGES, worst);
     check_status("after the loads in flight", 1'b1, 1'b0, 1'b0);
     check_counts("after the loads in flight", second + SETTLE_EDGES + 21, 0, 0);
     check_rate("after the loads in flight");
-    if (events_loaded != flight_offsets.size() + 1) fail("EPOCH_LOADED without a command");
+    if (events_loaded != $size(flight_offsets) + 1) fail("EPOCH_LOADED without a command");
 
     // ACQ: a load edge far outside the window with a command in its flight;
     // the command wins over the follow-on load of the epoch plus one period
