@@ -350,7 +350,13 @@ Coverage
 Line and branch coverage is measured with Verilator by ``make coverage``,
 which runs the unit tests, the control-plane tests and one chain test for
 each feature of the top level, every one from a random register state. Every
-test that passes in the simulator also passes in Verilator. The run reaches
+test that passes in the simulator also passes in Verilator, except
+``ctrl_switch_apply`` and ``ctrl_eph_copy`` (``cov-ctrl_switch_apply``,
+``cov-ctrl_eph_copy``). From the random state of their seeds (50 and 53) the
+split product's assertion in the time base fails in the first cycles of the
+block reset, before the testbench acts. The same start states fail
+``ctrl_regmap`` in the same way, and both cases pass in Verilator from
+another start state. The run reaches
 99.3 % of the lines and 97.8 % of the branches of the whole block, the top
 level and the delay profile included, against a target of 90 %. The test
 plan's cover points are all reached, except an inverse FFT block refused by
