@@ -99,6 +99,8 @@ module cup_timebase
   tstamp_t                    epoch_r;
   logic      [LOAD_DELAY-1:0] load_pipe_r;
   logic                       load_now;
+  logic      [           1:0] command_pipe_r;
+  logic                       command;  // i_epoch_load in step with the synchronized edge
   logic                       load_flight;
   logic                       load_deferred_r;  // command met a load in flight
   logic                       load_take;
@@ -111,12 +113,15 @@ module cup_timebase
   // A dropped edge never takes the load, which then waits for the next edge
   assign load_now = rise && !drop_edge && load_pending_r && (state_r != TB_FREE);
 
-  // The epoch register is frozen from the load edge until the counter takes
-  // it. A command in those cycles is deferred to the first cycle after them
-  // and then reads i_epoch, which the register file holds until the next
-  // command.
+  // A command is delayed by the two synchronizer cycles, so that one sampled
+  // with the first high sample of i_pps comes after that edge. The epoch
+  // register is frozen from the load edge until the counter takes it, and a
+  // command in those cycles is deferred to the first cycle after them. Both
+  // read i_epoch late, which the register file holds from a command until
+  // the next one.
+  assign command = command_pipe_r[1];
   assign load_flight = load_now || (load_pipe_r != '0);
-  assign load_take = (i_epoch_load || load_deferred_r) && !load_flight;
+  assign load_take = (command || load_deferred_r) && !load_flight;
 
   // TIME COUNTER
   logic signed [RATE_W-1:0] rate_r;
@@ -439,7 +444,8 @@ module cup_timebase
   // edge already waiting in the holding register cancels it.
   assign follow_epoch = {exp_high, exp_low_r};
   assign follow_take = (step_r == STEP_MUL_B) && act_follow_r && !load_pending_r &&
-      !i_epoch_load && !load_deferred_r && (load_pipe_r == '0) && !held_valid_r;
+      !i_epoch_load && (command_pipe_r == '0) && !load_deferred_r && (load_pipe_r == '0) &&
+      !held_valid_r;
   assign follow_drop = (step_r == STEP_CLASSIFY) && ev_missing_r && (state_r == TB_ACQ) &&
       follow_pending_r;
 
@@ -467,6 +473,7 @@ module cup_timebase
       t_d1_r           <= '0;
       t_d2_r           <= '0;
       load_pending_r   <= 1'b0;
+      command_pipe_r   <= '0;
       load_deferred_r  <= 1'b0;
       follow_pending_r <= 1'b0;
       epoch_r          <= '0;
@@ -476,7 +483,8 @@ module cup_timebase
       t_d1_r          <= o_t;
       t_d2_r          <= t_d1_r;
       load_pipe_r     <= {load_pipe_r[LOAD_DELAY-2:0], load_now};
-      load_deferred_r <= load_flight && (i_epoch_load || load_deferred_r);
+      command_pipe_r  <= {command_pipe_r[0], i_epoch_load};
+      load_deferred_r <= load_flight && (command || load_deferred_r);
       if (load_take) begin
         load_pending_r   <= 1'b1;
         follow_pending_r <= 1'b0;
@@ -774,6 +782,12 @@ module cup_timebase
   else $error("outlier data without an evaluated outlier");
 
   // The register file holds i_epoch from a command until the next one
+  a_epoch_held_for_command :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (command_pipe_r != '0) |-> $stable(
+      i_epoch
+  ))
+  else $error("i_epoch changed before its command was taken");
+
   a_epoch_held_while_deferred :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       load_deferred_r && !i_epoch_load |-> $stable(
@@ -785,12 +799,12 @@ module cup_timebase
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (load_pipe_r != '0) |-> $stable(epoch_r))
   else $error("epoch register changed while a load was in flight");
 
-  a_deferred_load_taken :
+  a_command_taken :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      load_deferred_r && !load_flight |=> load_pending_r && !follow_pending_r && (epoch_r == $past(
+      load_take |=> load_pending_r && !follow_pending_r && (epoch_r == $past(
       i_epoch
   )))
-  else $error("deferred load not taken after the flight");
+  else $error("command not taken");
 
   a_follow_only_in_acq :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
