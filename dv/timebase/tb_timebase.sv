@@ -707,17 +707,27 @@ module tb_timebase;
       command = 1'b0;
       second++;
     end
+
+    // two commands in one flight: the later one is kept
+    next = 64'h0000_0c00_0000_0000 + (tstamp_t'($size(flight_offsets) + 1) << 40);
+    $display("load edge %0d, commands at c + 3 and c + 6", second);
+    fork
+      check_load(second, value, 1'b0);
+      command_in_flight(3, next + (tstamp_t'(1) << 36));
+      command_in_flight(6, next);
+    join
+    value = next;
+    second++;
     check_load(second, value, 1'b0);
     check_counts("loads with a command in flight", second + 1, 0, 0);
     second++;
-    if (events_loaded != $size(flight_offsets) + 1)
-      fail($sformatf("%0d EPOCH_LOADED for %0d commands", events_loaded, $size(flight_offsets) + 1
-           ));
+    if (events_loaded != $size(flight_offsets) + 2)
+      fail($sformatf("%0d EPOCH_LOADED for %0d loads", events_loaded, $size(flight_offsets) + 2));
     run_seconds(second, second + SETTLE_EDGES + 20, second + SETTLE_EDGES, worst);
     check_status("after the loads in flight", 1'b1, 1'b0, 1'b0);
     check_counts("after the loads in flight", second + SETTLE_EDGES + 21, 0, 0);
     check_rate("after the loads in flight");
-    if (events_loaded != $size(flight_offsets) + 1) fail("EPOCH_LOADED without a command");
+    if (events_loaded != $size(flight_offsets) + 2) fail("EPOCH_LOADED without a command");
 
     // ACQ: a load edge far outside the window with a command in its flight;
     // the command wins over the follow-on load of the epoch plus one period
