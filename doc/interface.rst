@@ -303,12 +303,16 @@ a commanded one, so an edge that again misses the range repeats it. A
 LOAD_EPOCH written before that edge replaces it, and a missing edge, which
 restarts the acquisition, cancels it.
 
-A LOAD_EPOCH written while an earlier load is being taken, from the load
-edge until T reads the loaded epoch, is kept. The load in progress completes
-with its own value and raises its own EPOCH_LOADED, and the new command is
-taken at the next edge that can take a load, like any LOAD_EPOCH written
-after the load edge. It uses the ``TB_EPOCH`` value at the command, and it
-wins over a follow-on load, which is then not armed.
+The edge falls in the cycle at whose end ``i_pps`` is first sampled high,
+and T of that cycle is its stamp. A LOAD_EPOCH whose ``TB_CMD`` write
+completes in the cycle before that one or later is written after the edge,
+and one that completes two cycles before it or earlier is taken at that
+edge. A LOAD_EPOCH written while an earlier load is being taken, from the
+load edge until T reads the loaded epoch, is kept. The load in progress
+completes with its own value and raises its own EPOCH_LOADED, and the new
+command is taken at the next edge that can take a load, like any LOAD_EPOCH
+written after the load edge. It uses the ``TB_EPOCH`` value at the command,
+and it wins over a follow-on load, which is then not armed.
 
 In holdover the load edge is a good edge: it clears PPS_MISSING and counts
 as the first of the ``TB_GOOD_EDGES`` good edges that end the holdover, so
