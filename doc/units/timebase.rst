@@ -167,24 +167,34 @@ offset that the loop cannot remove. The follow-on load goes through the
 same path as a commanded one, with the preview and ``o_ev_epoch_loaded``.
 An edge that misses the window again arms the next one.
 
-A load is in flight from its edge's cycle c + 2, in which the edge is
-detected and takes it, until cycle c + 5, in which the counter takes the
-epoch register. The register is frozen in those cycles, because the held
-edge's base, the preview and the counter all read it. A command that
-arrives in flight sets ``load_deferred_r`` and is taken in the first cycle
-after the flight, like a command in that cycle. It then reads ``i_epoch``,
-so the port assumes that ``i_epoch`` holds its value from a command until
-the next one, which the register file does (``o_tb_epoch`` is its load
-register). ``a_epoch_held_while_deferred`` checks this assumption, and
-``a_deferred_load_taken`` checks the take. A second command in flight
-replaces the value, as one before an edge does. The load in flight
-completes unchanged, with its own ``o_ev_epoch_loaded``, and the deferred
-one waits for the next edge that can take a load.
+A command on ``i_epoch_load`` passes through two registers
+(``command_pipe_r``), in step with the synchronizer of ``i_pps``. A pulse
+sampled by the same clock edge as the first high sample of ``i_pps`` (in
+cycle c) therefore comes after that edge, and one in cycle c - 1 is taken by
+it. The register file adds one cycle, so a ``TB_CMD`` write that completes
+in cycle c - 1 is already after the edge.
+
+A load is in flight from cycle c + 2, in which the edge is detected and
+takes it, until cycle c + 5, in which the counter takes the epoch register.
+The register is frozen in those cycles, because the held edge's base, the
+preview and the counter all read it. A delayed command that meets the
+flight (a pulse in cycles c to c + 3) sets ``load_deferred_r`` and is taken
+in the first cycle after the flight. The load in flight completes
+unchanged, with its own ``o_ev_epoch_loaded``, and the deferred one waits
+for the next edge that can take a load. A second command replaces the
+value, as one before an edge does.
+
+Both the delayed and the deferred take read ``i_epoch`` late, so the port
+assumes that ``i_epoch`` holds its value from a command until the next one.
+The register file does this (``o_tb_epoch`` is its load register, and two
+LOAD_EPOCH commands with different values are at least four cycles apart).
+``a_epoch_held_for_command`` and ``a_epoch_held_while_deferred`` check the
+assumption, and ``a_command_taken`` checks the take.
 
 A commanded load wins. The follow-on load is not armed when a load is
-pending, commanded in that cycle, deferred or in flight, or when an edge
-waits in the holding register, because that edge was detected before the
-load existed.
+pending, commanded in that cycle or still in ``command_pipe_r``, deferred
+or in flight, or when an edge waits in the holding register, because that
+edge was detected before the load existed.
 A command that comes later replaces it (``follow_pending_r`` clears). A
 missing edge in ACQ drops it, because the state returns to FREE and the
 next edges are no longer one period from the loaded one.
@@ -296,6 +306,10 @@ timebase_holdover_good    a load edge in holdover clears the missing flag and
                           with 3, 1 and 0 good edges required
 timebase_lock_pullin      -14.2 ppm with the reference edge 1.2 cycles late
                           and the frequency edge 1.2 cycles early
+timebase_load_in_flight   -37.5 ppm: a command 0 to 9, 12, 16 and 20 cycles
+                          after each load edge, in lock and at a load edge
+                          far outside the window in ACQ, kept for the next
+                          edge, which loads it exactly
 ========================  ====================================================
 
 The largest T error over the checked edges, as the tests print it
