@@ -218,16 +218,39 @@
 
   // LOAD_EPOCH WHILE A LOAD IS TAKEN
   // Edges a few hundred cycles apart stay in frequency acquisition, far outside
-  // its range, so every edge takes the command written in the flight of the
-  // one before. A lost command would leave the follow-on load of the epoch
-  // plus one second in its place.
-  task automatic case_load_in_flight();
-    int offsets[13] = '{0, 1, 2, 3, 4, 5, 6, 7, 8, 9, 12, 16, 20};
-    longint edges[$];
-    longint edge_cycle, low_done;
-    bit [63:0] epoch, next;
+  // its range, so every edge takes a load. A lost command would leave the
+  // follow-on load of the epoch plus one second in its place.
+
+  // The edge in cycle edge_cycle loads epoch: one EPOCH_LOADED, the counts and T
+  task automatic check_load_edge(longint edge_cycle, bit [63:0] epoch, int accepted, string what);
     bit [31:0] low, high;
+    longint low_done;
+    expect_window(EV_EPOCH_LOADED, 32'h0, edge_cycle, 10, what);
+    wait_until(edge_cycle + 100);
+    drain(what);
+    origin = edge_cycle - longint'(epoch >> 16);
+    read("TB_T_LO", low);
+    low_done = last_done;
+    read("TB_T_HI", high);
+    if ({high, low} != t_of(low_done - 1)) begin
+      fail($sformatf("%s: TB_T 0x%016x, expected 0x%016x", what, {high, low}, t_of(low_done - 1)));
+      // follow the time line seen, so that the next edge is judged on its own
+      origin = low_done - 1 - longint'({high, low} >> 16);
+    end
+    expect_value("TB_PPS_COUNT", 32'hFFFFFFFF, accepted, what);
+    expect_value("TB_OUTLIER_COUNT", 32'hFFFFFFFF, 0, what);
+    expect_value("TB_MISSING_COUNT", 32'hFFFFFFFF, 0, what);
+    expect_tb_status(0, 0, 0, what);
+  endtask
+
+  task automatic case_load_in_flight();
+    int late[14] = '{-1, 0, 1, 2, 3, 4, 5, 6, 7, 8, 9, 12, 16, 20};
+    int early[2] = '{-2, -3};
+    longint edges[$];
+    longint edge_cycle;
+    bit [63:0] epoch, next;
     int accepted;
+    string what;
 
     // reference, then the first command
     edges = '{cycle + 20};
@@ -237,48 +260,50 @@
     wait_until(edges[0] + 100);
     accepted = 1;
     epoch = t_of(cycle) + (64'h1 << 44);
+    next = epoch;
     write64("TB_EPOCH", epoch);
     write("TB_CMD", 32'h1);
 
-    for (int k = 0; k <= $size(offsets); k++) begin
-      string what;
+    // each edge loads the command written in the flight of the one before;
+    // a write that completes in the cycle before an edge is after it
+    for (int k = 0; k <= $size(late); k++) begin
       edge_cycle = cycle + 300;
       edges = '{edge_cycle};
       fork
         pps_edges(edges);
       join_none
-
-      // the next command completes in cycle edge + offset
-      if (k < $size(offsets)) begin
-        what = $sformatf("load edge with LOAD_EPOCH at edge + %0d", offsets[k]);
+      if (k < $size(late)) begin
+        what = $sformatf("load edge with LOAD_EPOCH at edge %s %0d", (late[k] < 0) ? "-" : "+",
+                         (late[k] < 0) ? -late[k] : late[k]);
         next = epoch + (64'(k + 1) << 40);
-        write_at(edge_cycle + offsets[k] - 4, "TB_EPOCH_LO", next[31:0]);
-        write_at(edge_cycle + offsets[k] - 2, "TB_EPOCH_HI", next[63:32]);
-        write_at(edge_cycle + offsets[k], "TB_CMD", 32'h1);
+        write_at(edge_cycle + late[k] - 4, "TB_EPOCH_LO", next[31:0]);
+        write_at(edge_cycle + late[k] - 2, "TB_EPOCH_HI", next[63:32]);
+        write_at(edge_cycle + late[k], "TB_CMD", 32'h1);
       end else begin
-        what = "last load edge";
+        what = "load edge after the last command in flight";
       end
-      expect_window(EV_EPOCH_LOADED, 32'h0, edge_cycle, 10, what);
-      wait_until(edge_cycle + 100);
       accepted++;
-      drain(what);
-
-      // the load in flight keeps its own epoch
-      origin = edge_cycle - longint'(epoch >> 16);
-      read("TB_T_LO", low);
-      low_done = last_done;
-      read("TB_T_HI", high);
-      if ({high, low} != t_of(low_done - 1)) begin
-        fail($sformatf("%s: TB_T 0x%016x, expected 0x%016x", what, {high, low}, t_of(low_done - 1)
-             ));
-        // follow the time line seen, so that the next edge is judged on its own
-        origin = low_done - 1 - longint'({high, low} >> 16);
-      end
-      expect_value("TB_PPS_COUNT", 32'hFFFFFFFF, accepted, what);
-      expect_value("TB_OUTLIER_COUNT", 32'hFFFFFFFF, 0, what);
-      expect_value("TB_MISSING_COUNT", 32'hFFFFFFFF, 0, what);
-      expect_tb_status(0, 0, 0, what);
+      check_load_edge(edge_cycle, epoch, accepted, what);
       epoch = next;
+    end
+
+    // a second command written just before an edge replaces the first
+    foreach (early[k]) begin
+      what = $sformatf("load edge with a second LOAD_EPOCH at edge - %0d", -early[k]);
+      edge_cycle = cycle + 300;
+      edges = '{edge_cycle};
+      fork
+        pps_edges(edges);
+      join_none
+      next = epoch + (64'h1 << 44);
+      write64("TB_EPOCH", next + (64'h1 << 36));
+      write("TB_CMD", 32'h1);
+      write_at(edge_cycle + early[k] - 4, "TB_EPOCH_LO", next[31:0]);
+      write_at(edge_cycle + early[k] - 2, "TB_EPOCH_HI", next[63:32]);
+      write_at(edge_cycle + early[k], "TB_CMD", 32'h1);
+      epoch = next;
+      accepted++;
+      check_load_edge(edge_cycle, epoch, accepted, what);
     end
   endtask
 
