@@ -185,6 +185,8 @@ module tb_timebase;
     end
   endtask
 
+  longint load_edge_cycle;  // value of cycle while the load edge's pulse is sampled
+
   // Epoch load at the second after the pulse, checked against the counter math.
   // Without command the load must already be pending from an earlier pulse.
   task automatic check_load(int second, tstamp_t value, bit command = 1'b1);
@@ -194,6 +196,7 @@ module tb_timebase;
     tstamp_t preview [5:7];
     if (command) host_load(value);
     instant = edge_time(second) + jitter();
+    load_edge_cycle = longint'($floor(instant)) + 1;
     wait_cycle(longint'($floor(instant)));
     #0.4;
     pps = 1'b1;
@@ -670,6 +673,17 @@ module tb_timebase;
     host_load(value);
   endtask
 
+  // Pulse i_epoch_load in the cycle before the next edge that check_load drives
+  task automatic command_before_edge(tstamp_t value);
+    longint edge_cycle;
+    wait (load_edge_cycle >= 0);
+    edge_cycle = load_edge_cycle;
+    wait (cycle == edge_cycle - 1);
+    host_load(value);
+    if (pps !== 1'b1 || cycle != edge_cycle)
+      fail($sformatf("command placed in cycle %0d, the edge in %0d", edge_cycle - 1, cycle));
+  endtask
+
   // A command in the flight of a load is kept for the next edge, which
   // loads it exactly, and the load in flight keeps its own value
   task automatic scenario_load_in_flight();
@@ -723,11 +737,27 @@ module tb_timebase;
     second++;
     if (events_loaded != $size(flight_offsets) + 2)
       fail($sformatf("%0d EPOCH_LOADED for %0d loads", events_loaded, $size(flight_offsets) + 2));
+
+    // a pulse in the cycle before the edge replaces the pending command, and
+    // the edge after it loads nothing
+    host_load(64'h0000_0e00_0000_0000);
+    value = 64'h0000_0e10_0000_0000;
+    $display("load edge %0d, second command at c - 1", second);
+    load_edge_cycle = -1;
+    fork
+      check_load(second, value, 1'b0);
+      command_before_edge(value);
+    join
+    second++;
+    run_seconds(second, second, second, worst);
+    second++;
+    if (events_loaded != $size(flight_offsets) + 3)
+      fail($sformatf("%0d EPOCH_LOADED after a second command before the edge", events_loaded));
     run_seconds(second, second + SETTLE_EDGES + 20, second + SETTLE_EDGES, worst);
     check_status("after the loads in flight", 1'b1, 1'b0, 1'b0);
     check_counts("after the loads in flight", second + SETTLE_EDGES + 21, 0, 0);
     check_rate("after the loads in flight");
-    if (events_loaded != $size(flight_offsets) + 2) fail("EPOCH_LOADED without a command");
+    if (events_loaded != $size(flight_offsets) + 3) fail("EPOCH_LOADED without a command");
 
     // ACQ: a load edge far outside the window with a command in its flight;
     // the command wins over the follow-on load of the epoch plus one period
