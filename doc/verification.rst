@@ -210,10 +210,10 @@ test                          frames  RMS        worst      prefix   model RMS
 ``top_timing_snr10``          3       0.0031     0.0047     31.9     0.0049
 ``top_timing_echo``           3       0.0007     0.0009     31.9     0.0010
 ``top_timing_drift23``        3       0.0011     0.0019     32.0     0.0009
-``top_timing_pullin``         3       0.0014     0.0022     32.0     0.0008
+``top_timing_pullin``         3       0.0013     0.0021     32.0     0.0008
 ``top_arrival_echo200``       3       0.0005     0.0009     32.0     0.0034
 ``top_arrival_echo450``       3       0.0020     0.0033     29.9     0.0011
-``top_arrival_offset_step``   4       0.0026     0.0050     32.0     0.0033
+``top_arrival_offset_step``   4       0.0027     0.0052     32.0     0.0033
 ``top_arrival_rate_error``    3       0.036      0.060      31.7     0.032
 ============================  ======  =========  =========  =======  =========
 
@@ -228,15 +228,15 @@ through the frequency detector, each as the model does.
 ``top_timing_pullin`` and ``top_arrival_offset_step`` enter TRACK without
 acquisition, with an echo whose slope bias used to pull the window several
 samples before the first profile result set b. The timing loop now waits for
-that result and takes its step at the start of frame 2, so the window stays
-in place. Each frame's arrival error is given below in samples, the block's
+that result and takes its step at the start of frame 2, in parts of at most
+one sample, so the window stays in place. Each frame's arrival error is given below in samples, the block's
 first and the model's in parentheses:
 
 ===========================  ==================  ==================  ==================  ==================  ==========
 test                         frame 0             frame 1             frame 2             frame 3             model step
 ===========================  ==================  ==================  ==================  ==================  ==========
-``top_timing_pullin``        +0.0006 (+0.0006)   -0.0007 (-0.0007)   -0.0022 (-0.0010)                       +0.0003
-``top_arrival_offset_step``  +0.0002 (+0.0002)   -0.0014 (-0.0014)   +0.0050 (+0.0062)   +0.0000 (-0.0014)   +0.0007
+``top_timing_pullin``        +0.0006 (+0.0006)   -0.0007 (-0.0007)   -0.0021 (-0.0010)                       +0.0003
+``top_arrival_offset_step``  +0.0002 (+0.0002)   -0.0014 (-0.0014)   +0.0052 (+0.0062)   -0.0002 (-0.0014)   +0.0007
 ===========================  ==================  ==================  ==================  ==================  ==========
 
 The steps are small because the ephemeris of both cases puts the first path
