@@ -172,82 +172,116 @@ missing or names an endpoint with negative slack.
 Synthesis gives every spare picosecond back to area, measured against its
 own layout estimate, and it does so path by path. A multiplier or a carry
 chain that has time to spare is rebuilt from smaller and slower cells until
-the estimate just meets the clock. The ideal-clock report takes its wires
-from the area of the whole die and times every net without the buffers that
-layout adds. A register of the smallest size that loads a 16-bit multiplier
-operand (16 to 32 pins) costs 0.4 to 0.5 ns there. We therefore build
-against 300 ps of setup uncertainty and report against 50 ps. Built at
-50 ps (``make synth SYN_BUILD_UNCERTAINTY=50``), the same RTL reports 799
-negative endpoints, worst -257 ps, and which endpoints fail changes with
-edits elsewhere (known issues).
+the estimate just meets the clock. The estimate sizes and buffers every
+driver as repair will, while the ideal-clock report times the netlist as it
+stands, with the smallest cells driving their loads. A register of the
+smallest size that loads a 16-bit multiplier operand (16 to 32 pins) costs
+0.4 to 0.5 ns there, and so does a Booth select net inside a 16x16 product
+that drives a whole row of partial products. A path that ends in a full
+carry chain behind such nets misses in that report by about the difference.
+We therefore build against 300 ps of setup uncertainty and report against
+50 ps.
 
-====================================  ======================================
-item                                  figure (``make synth``)
-====================================  ======================================
-cells                                 513,159
-registers                             127,472
-cell area, macros included            157,061 um^2
-layout estimate                       met, 3 ps to spare
-ideal clocks, worst slack             +104.8 ps
-ideal clocks, negative endpoints      0
-====================================  ======================================
+The same RTL built at the constraints' 50 ps still misses in the
+ideal-clock report. The table gives the default build (``make synth``) and
+the build at 50 ps (``make synth SYN_BUILD_UNCERTAINTY=50``) of the same
+commit:
+
+==================================  ===================  ===================
+item                                built at 300 ps      built at 50 ps
+==================================  ===================  ===================
+cells                               512,886              510,546
+registers                           128,123              128,123
+cell area, macros included          156,959 um^2         156,773 um^2
+layout estimate                     met, 13 ps to spare  met, 9 ps to spare
+ideal clocks, worst slack           +9.8 ps              -195.6 ps
+ideal clocks, negative endpoints    0                    214
+ideal clocks, total negative slack  0                    -14.2 ns
+==================================  ===================  ===================
+
+Before the copies, splits and registered selections listed below, the
+50 ps build showed 799 negative endpoints, worst -257 ps and -65.3 ns in
+total. Its figures move by up to 100 ps between builds of nearly the same
+RTL, because area recovery picks other cells each time, so one endpoint is
+no measure of a single change. The builds made while the changes went in
+showed 181 to 459 negative endpoints, a worst slack of -196 to -337 ps and
+a total of -10.8 to -42.3 ns.
 
 A second build keeps the unit boundaries for the split below
 (``make synth-units``). Kept boundaries stop optimization across them, so
 the split gives cells, registers and SRAM only, and its totals differ a
 little from the flat build. SRAM is counted as macro capacity. The worst
-slack of each unit comes from the flat build of ``make synth``.
+slack of each unit comes from the flat builds above.
 
-===========  =======  =========  =========  ===========
-unit         cells    registers  SRAM bits  worst slack
-                                            (ps)
-===========  =======  =========  =========  ===========
-chest        153,312  38,488     399,360    +104.8
-profile      59,789   13,874     245,760    +190.6
-fft          49,068   11,893     522,240    +156.4
-acq          48,774   10,526     210,944    +133.3
-regs         46,975   9,856      0          +162.7
-eq           39,058   7,455      0          +107.7
-resamp       34,317   9,569      0          +135.8
-ephem        25,504   7,286      0          +241.3
-derot        17,383   6,851      0          +171.9
-switch       16,824   5,797      0          +252.9
-loops        10,154   2,765      0          +164.1
-timebase     7,823    1,674      0          +175.0
-llr_out      6,687    1,686      479,232    +341.9
-ingest       808      195        0          +403.2
+===========  =======  =========  =========  ===========  ===========
+unit         cells    registers  SRAM bits  worst slack  worst slack
+                                            (ps)         at 50 ps
+                                                         (ps)
+===========  =======  =========  =========  ===========  ===========
+chest        153,617  38,677     399,360    +32.2        -195.6
+profile      58,374   13,461     245,760    +188.8       +18.2
+fft          50,512   12,181     522,240    +97.2        -87.5
+acq          48,131   10,612     210,944    +9.8         -147.8
+regs         47,110   10,046     0          +190.2       -21.7
+eq           39,444   7,551      0          +78.7        -162.3
+resamp       34,204   9,567      0          +98.3        -147.1
+ephem        25,783   7,286      0          +113.3       -112.2
+derot        18,108   7,007      0          +224.1       -144.1
+switch       16,617   5,796      0          +124.8       -176.0
+loops        10,795   2,853      0          +123.1       -141.9
+timebase     7,837    1,680      0          +58.1        -169.7
+llr_out      6,838    1,686      479,232    +281.0       +198.8
+ingest       817      195        0          +456.7       +182.3
 top level    272      65         0
-total        516,748  127,980    1,857,536
-===========  =======  =========  =========  ===========
+total        518,459  128,663    1,857,536
+===========  =======  =========  =========  ===========  ===========
 
-In builds at 50 ps, most negative endpoints are the outputs of 16x16
-products whose operand register loads two or more multipliers (the pilot
-engine's sums, the slope products, the derotator, the time base, the
-preamble ramp), and the wide
-loads behind one decision (343 bits of the ephemeris pending bank behind the
-arm check). The RTL keeps its stages short in these ways:
+In the 50 ps build most negative endpoints are still the outputs of 16x16
+products, now mostly those whose only slow nets are the operand register and
+the Booth selects of one multiplier (the pilot engine's sums, the slope
+products of the acquisition and the channel estimator, the time base, the
+loops' offset sums, the Farrow filter), and the switch table's due compare
+behind its fill select. The RTL keeps its stages short in these ways:
 
 * No stage holds a multiplier whose operands are both wider than about 10
   bits. A 16x16 product is taken as two 16x8 halves in one stage and summed
   in the next. This holds in the Wiener FIR and its common phase, the FFT
   twiddles, every product of the equalizer, the ephemeris multiplier, the
   autocorrelator, the first-path threshold and the Farrow filter, whose
-  Horner steps sum their three parts in the join stage.
+  Horner steps sum their three parts in the join stage. The derotator and
+  the channel estimator's least-squares value join their halves in the
+  stage that sums the products.
 * A register that loads several multipliers is copied, one copy for each
   group, and the copies differ so that synthesis keeps them apart. The
   demapper's scale, ``uf`` and ``W`` have a copy per LLR bit that is zero
   where the bit is unused, and the autocorrelator's new and old terms read
   copies of their samples that are zero where the term is zero. The
-  ephemeris multiplier's digits read copies of the operand and of ``tau``
-  that load in different cycles. The Wiener phase factors, steady through a
-  pass, have a second copy one stage behind the first.
+  derotator's four products, the equalizer's cross products and squares,
+  the second cosine product of each FFT twiddle and the channel estimator's
+  least-squares products read copies that are zero in invalid slots, beats
+  or entries. The ephemeris multiplier's digits read copies of the operand
+  and of ``tau`` that load in different cycles. The Wiener phase factors
+  and the preamble ramp factors, steady through a pass, have a second copy
+  one stage behind the first. The register file decides each EVM axis with
+  its own copy of the modulation.
 * Wide adds are split into lanes, the upper lane a stage behind: the
   Wiener adder tree, the equalizer's 50-bit denominator and 51-bit LLR
-  product, the ephemeris column sums and the channel estimator's vectoring
-  CORDIC.
+  product, the ephemeris column sums, the channel estimator's vectoring
+  CORDIC and the register file's frame sums.
 * A selection in front of a multiplier is made a stage ahead and
   registered: the ephemeris operand and addend, the least-squares factors of
   the channel estimator's pass, and the amplitude of the MMSE weight.
+* A control that loads every bit of a sum selects behind the adder, not in
+  front of it. The register file's frame sums clear and add that way, and
+  its discriminator sums clear a cycle late, together with their first
+  term.
+* A decision that feeds itself back selects values formed for every outcome
+  while it is made. The resampler keeps its lag and the window flags of its
+  next tag in registers formed for every step, the register file ranks the
+  events before their capture register, and the acquisition's offset wrap
+  registers its compares and both wrapped values before it selects.
+* The channel estimator's least-squares value adds its rounding half in the
+  sum of the products, so the last stage only shifts and saturates.
 
 Unit notes
 ----------
