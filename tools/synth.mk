@@ -19,8 +19,8 @@ SYN_SDC ?= syn/$(SYN_TOP).sdc
 # own figure. The reports always time against the constraints as written.
 # Built at the constraints' 50 ps, area recovery slows every path until the
 # layout estimate just meets, and the ideal-clock report, which leaves high
-# fan-out nets unbuffered, then misses by up to 257 ps. A 300 ps build keeps
-# that report clean. The routed units meet at 50 ps at both corners.
+# fan-out nets unbuffered, then misses by up to about 200 ps. A 300 ps build
+# keeps that report clean. The routed units meet at 50 ps at both corners.
 SYN_BUILD_UNCERTAINTY ?= 300
 
 # Units of the per-unit split: the modules that the top level instantiates
