@@ -131,8 +131,8 @@ top_switch_pps           a beam switch while the PPS loop steers T: the time
                          run's log, and the switch must land on the first slot
                          whose T reaches ``SW_TIME``
 top_skip_boundary_loop   a resampler skip on the boundary before frame 0
-                         symbol 6, in TRACK while the timing loop moves the
-                         window
+                         symbol 75, in TRACK with the loops closed while the
+                         timing loop waits for its first profile result
 top_blockage_reacq       a short blockage with HOLDOVER and reacquisition
 top_blockage_100ms,      (``make test-long``) 100 ms of blockage with the
 top_blockage             holdover timeout and reacquisition, and a blockage of
@@ -244,8 +244,10 @@ on the window reference, so the wait alone removes the pull-in.
 
 The TX epoch of ``top_skip_boundary_loop`` was found from the run's own skip
 log. Moving the epoch by d samples moves the skips of the first frame by
-close to d TX samples, and an epoch of -2,314,277 samples puts the skip of
-frame 0 symbol 6 exactly on its boundary, with both symbols in TRACK. The
+close to d TX samples, and an epoch of -2,314,071 samples puts the skip of
+frame 0 symbol 75 exactly on its boundary, with both symbols in TRACK. Since
+the timing loop waits for its first profile result after a TRACK entry
+without acquisition, the loop does not move the window in frame 0. The
 checker's ``boundary`` check fails the case when no skip falls on a boundary
 in TRACK. Skips in the second frame were not used, because they follow the
 loop's state and moved by up to 9 samples for a one-sample change of the
