@@ -1079,6 +1079,13 @@ Collisions and ordering
 
 APB transfers are serial, so two host accesses never meet. The cases below
 are where a host access meets the hardware, or two hardware requests meet.
+A register takes a written value at the end of the access cycle, so a
+command or a control bit acts from the next cycle. Where a row below says
+that a command, a reset or a write comes "in" a cycle n, its APB write
+completes in cycle n - 1, unless the row names the completing cycle itself.
+For example, an ARM whose write completes in cycle a - 1 meets the applied
+sample of cycle a, and one whose write completes in cycle a - 2 comes in the
+cycle before it.
 
 .. list-table::
    :header-rows: 1
@@ -1131,7 +1138,10 @@ are where a host access meets the hardware, or two hardware requests meet.
      - No switch. The entry is cleared with the table.
    * - switch with NEW_ROOT applied in the cycle of a ``FRAME_CFG0`` write
      - ZC_ROOT takes the switch's root and the other fields take the write.
-       Both commit with the next frame.
+       Both commit with the next frame. The shadow takes the root at the end
+       of cycle a + 1, with a the cycle of the applied sample, so a write
+       that completes in cycle a + 1 or earlier loses ZC_ROOT to the switch
+       and one that completes in cycle a + 2 or later sets it.
    * - switch with NEW_EPOCH applied while the chain is disabled
      - The working copy keeps following ``TX_EPOCH``.
    * - pop of an empty event FIFO while events enter
