@@ -382,6 +382,31 @@ module cup_rx_top
       .o_window_error_count(rs_window_error_count)
   );
 
+  // FRAME COMMIT
+  // A re-anchor inside the open frame also pulses the commit. The profile and
+  // the loops take only a commit whose sample lies in a newer frame (modulo
+  // 2^16, half range), because a re-anchor must neither close the open frame
+  // nor move its delay reference. A switch may restart the numbering, so it
+  // forgets the open frame.
+  logic frame_commit;
+  logic open_frame_valid_r;
+  logic [FRAME_W-1:0] open_frame_r;
+  logic [FRAME_W-1:0] frame_ahead;
+
+  assign frame_ahead = txs.tag.frame - open_frame_r;
+  assign frame_commit = commit &&
+      (!open_frame_valid_r || (frame_ahead != '0 && !frame_ahead[FRAME_W-1]));
+
+  always_ff @(posedge i_clk) begin
+    if (!dp_rst_n || sw_apply.apply) begin
+      open_frame_valid_r <= 1'b0;
+      open_frame_r       <= '0;
+    end else if (frame_commit) begin
+      open_frame_valid_r <= 1'b1;
+      open_frame_r       <= txs.tag.frame;
+    end
+  end
+
   // FFT
   cup_fft u_fft (
       .i_clk          (i_clk),
@@ -438,7 +463,7 @@ module cup_rx_top
       .i_mode       (mode),
       .i_acq        (acq_result),
       .i_sw_reset   (sw_apply.apply),
-      .i_commit     (commit),
+      .i_commit     (frame_commit),
       .i_cfg        (loop_cfg),
       .i_prof       (prof_result),
       .o_corr       (loop_corr),
@@ -457,7 +482,7 @@ module cup_rx_top
       .i_comb_valid(comb_valid),
       .i_threshold (prof_threshold),
       .i_txs       (txs),
-      .i_commit    (commit),
+      .i_commit    (frame_commit),
       .i_loop      (loop_corr),
       .i_tl        (tl_state),
       .o_result    (prof_result)

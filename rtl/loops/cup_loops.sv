@@ -11,7 +11,7 @@ module cup_loops
     input  acq_result_t  i_acq,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic         i_sw_reset,
-    input  logic         i_commit,       // resampler's frame commit
+    input  logic         i_commit,       // first sample of a newer frame
     input  loop_cfg_t    i_cfg,
     input  prof_result_t i_prof,
     output loop_corr_t   o_corr,

@@ -10,7 +10,7 @@ module cup_profile
     input  logic                  i_comb_valid,
     input  logic           [15:0] i_threshold,
     input  txs_t                  i_txs,
-    input  logic                  i_commit,
+    input  logic                  i_commit,      // first sample of a newer frame
     input  loop_corr_t            i_loop,
     input  tl_state_t             i_tl,
     output prof_result_t          o_result
@@ -210,7 +210,10 @@ module cup_profile
       closing_frame_r <= '0;
       frame_backoff_r <= '0;
     end else begin
-      if (i_commit) begin
+      // A newer frame that commits while a close is pending came with a
+      // re-anchor, which also invalidates the comb. It opens the frame without
+      // closing the interrupted one, so the pending close keeps its frame.
+      if (i_commit && !close_pending_r) begin
         frame_parity_r   <= !frame_parity_r;
         closing_parity_r <= frame_parity_r;
         close_pending_r  <= 1'b1;
@@ -400,7 +403,7 @@ module cup_profile
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_prof.valid && i_prof.first && i_prof.refresh && i_comb_valid |-> accept);
   a_close_done :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_commit |-> !close_pending_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_commit && close_pending_r |-> i_txs.disc);
   a_commit_sample :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_commit |-> i_txs.valid);
   a_power_outside_eval :
