@@ -357,8 +357,23 @@ A group is found when it has at least one profile and a kept tap. The
 frame's kept power is the sum of both groups' kept powers, its last kept tap
 the later of the two, and it is outside the span when either group is.
 
-A frame closes when the resampler commits the next frame's first sample,
-after the profile in progress, if any, has been accumulated. The powers are
+A frame closes at a frame commit, after the profile in progress, if any,
+has been accumulated. A frame commit is a resampler commit whose sample lies
+in a newer frame than the open one, that is 1 to 2^15 - 1 frames ahead
+modulo 2^16. The resampler also commits the first sample after every
+re-anchor, and such a commit in the open frame or an earlier one is not a
+frame commit. It closes no frame and stores no ``D(0)``, and the timing
+loop's first step does not take it (section "Timing loop offset"). The
+re-anchor invalidates the comb, which clears the powers as below, and the
+frame stays open until the next frame commit. A switch and the datapath reset forget
+the open frame, and the next commit is then a frame commit whatever its
+number.
+
+A frame commit cannot follow the previous one while its close is still
+pending, except after a re-anchor that jumps the frame number (a switch, or
+an anchor mark with a large step), which also invalidates the comb. Such a
+commit opens the new frame without a second close, so the pending close
+keeps its frame and the interrupted frame is never reported. The powers are
 cleared when the comb becomes invalid (acquisition, switch, datapath reset),
 so a frame that sees an invalidation reports only the profiles taken after
 it. A frame in which neither group is found reports no arrival.

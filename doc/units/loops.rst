@@ -121,14 +121,18 @@ result set ``b``. While it waits:
 
 The first update of ``b`` in the wait also latches the step
 ``mean_path - (backoff << 16)`` (Q16.16, the frame's mean first path against
-B). The step waits for the next ``i_commit``. If the mode is TRACK in that
-cycle, step jobs add it to ``delay`` in parts of at most one sample
+B). The step waits for the next ``i_commit``, which is a frame commit: a
+resampler commit whose sample lies in a newer frame than the open one
+(modulo 2^16, half range). A re-anchor inside a frame also commits, but the
+top does not pass it on, so a pending step is neither taken nor dropped by
+it. If the mode is TRACK in the cycle of the frame commit, step jobs add
+the step to ``delay`` in parts of at most one sample
 (``65,536`` in Q16.16, shifted left by 24), one job after the other.
 Otherwise the step is dropped, and the next result latches a new one. With
 ``TIMING_HOLD`` set no step is latched and the wait goes on.
 
 The parts are needed because the resampler re-anchors on a lag beyond two
-samples, and a re-anchor commits the frame a second time. A part takes
+samples, and a re-anchor invalidates the comb. A part takes
 about 8 cycles, so a step of 40 samples is done about 330 cycles after the
 commit, ahead of the preamble's window at symbol sample 480. The result of
 frame F arrives after the commit of frame F + 1, so the step lands at the
@@ -370,7 +374,7 @@ port                 dir  type             use
 ``i_mode``           in   mode_e           receiver mode
 ``i_acq``            in   acq_result_t     acquisition result, added when ``ok``
 ``i_sw_reset``       in   logic            switch applied: states to zero
-``i_commit``         in   logic            resampler's frame commit, for the first step
+``i_commit``         in   logic            frame commit, for the first step
 ``i_cfg``            in   loop_cfg_t       gears, schedule, holds, lock settings
 ``i_prof``           in   prof_result_t    profile result of a closed frame
 ``o_corr``           out  loop_corr_t      corrections and update pulse

@@ -65,7 +65,7 @@ port               dir  use
 ``i_comb_valid``   in   comb valid flag, its fall clears the frame
 ``i_threshold``    in   ``PROF_THRESHOLD``, unsigned Q0.16
 ``i_txs``          in   resampler output, first emitted sample of each symbol
-``i_commit``       in   resampler commit, closes the previous frame
+``i_commit``       in   frame commit, closes the open frame
 ``i_loop``         in   corrections taken by the resampler (``delay``)
 ``i_tl``           in   timing-loop update pulses and rate state
 ``o_result``       out  one pulse per closed frame
@@ -235,11 +235,26 @@ Frame close and clearing
 ------------------------
 
 Every profile carries the parity of the frame in which it was accepted and
-its group. A commit closes the frame. The evaluation starts once no profile
-of the closed frame is in load, transform or power pass, so the profile in
+its group. A frame commit closes the frame. The top forms it from the
+resampler's commit and a register of the open frame number, and passes a
+commit only when its sample lies in a newer frame, modulo 2^16 in the half
+range. A re-anchor inside the open frame therefore neither closes the frame
+nor stores ``D(0)``. It still invalidates the comb, which clears the frame
+as described below, and the frame closes at the next frame commit.
+
+The evaluation starts once no profile of the closed frame is in load,
+transform or power pass, so the profile in
 progress at the commit is counted. A profile of the new frame may load and
 transform meanwhile, but its power pass waits for the evaluation. The
 first profile of each group overwrites its accumulator.
+
+A frame commit that arrives while a close is still pending is taken as the
+start of a frame and nothing else. The parity, the closing frame and the
+pending close stay as they are, so the pending close reports its own frame.
+Only a re-anchor can bring a frame commit this early (a switch, or an anchor
+mark with a large step), and it also invalidates the comb, which clears the
+profiles of the interrupted frame. Assertion ``a_close_done`` checks that
+such a commit carries ``disc``.
 
 The fall of ``i_comb_valid`` abandons the profile in flight and clears both
 groups, their counts and the loop terms, so the frame reports only the
