@@ -6,11 +6,15 @@ COV_BUILD := $(BUILD)/coverage
 COV_RUN := $(COV_BUILD)/run
 
 # Top-level tests. A chain test costs minutes of CPU in Verilator, so the run
-# takes one chain test for each feature of the top level, from every
-# testbench variant (chain, PPS and steering). Set COV_TOP_TESTS to
-# $(filter top_%,$(TESTS)) to take them all.
+# takes one chain test for each feature of the top level, from the chain and
+# steering testbenches. Set COV_TOP_TESTS to $(filter top_%,$(TESTS)) to take
+# them all.
+# The PPS testbench runs in the simulator only. Its 25 million cycles took
+# 25 CPU minutes in Verilator, three times the next job of make ci, and every
+# line and branch that top_pps_outlier reaches is also reached by the unit
+# tests, ctrl_holdover_load and top_switch_pps.
 COV_TOP_CHOSEN := top_models top_mod_change top_sink_long top_reset_dp top_reset_block \
-  top_skip_boundary top_pps_outlier top_acq_decoy top_blockage_reacq top_switch_sat \
+  top_skip_boundary top_acq_decoy top_blockage_reacq top_switch_sat \
   top_switch_late top_switch_pps top_arrival_outside
 COV_TOP_TESTS ?= $(filter $(COV_TOP_CHOSEN),$(TESTS))
 COV_UNIT_TESTS = $(filter-out model_% formal_% top_%,$(TESTS))
