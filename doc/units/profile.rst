@@ -253,8 +253,9 @@ start of a frame and nothing else. The parity, the closing frame and the
 pending close stay as they are, so the pending close reports its own frame.
 Only a re-anchor can bring a frame commit this early (a switch, or an anchor
 mark with a large step), and it also invalidates the comb, which clears the
-profiles of the interrupted frame. Assertion ``a_close_done`` checks that
-such a commit carries ``disc``.
+profiles of the interrupted frame. If that invalidation arrives before the
+evaluation starts, it clears the closing frame as well. Assertion
+``a_close_done`` checks that such a commit carries ``disc``.
 
 The fall of ``i_comb_valid`` abandons the profile in flight and clears both
 groups, their counts and the loop terms, so the frame reports only the
@@ -409,6 +410,9 @@ profile_strong      a path near full scale, so the centroid cuts its powers,
                     and a frame at 3 dB SNR
 profile_close       a commit on bin 1,500 of a refresh pass: the frame closes
                     with that profile in it
+profile_jump        as ``profile_close``, then 20 cycles later a commit with
+                    ``disc`` of frame 3 while frame 1 still waits for that
+                    profile: results for frames 1 and 3 only
 profile_line        both groups found, a loop that moves 0.006 samples an
                     update with its rate state at 0.0025, and a path that
                     drifts 0.004 samples an update: all 31 profiles

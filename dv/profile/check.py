@@ -83,6 +83,11 @@ def expected_results(stim):
             frame = Frame()
             delay0 = delay
             updates = 0
+        elif cmd == "D":
+            # a frame commit during a pending close opens its frame and closes none
+            frame = Frame()
+            delay0 = delay
+            updates = 0
         elif cmd == "K":
             pending_commit = int(fields[2])
         elif cmd == "P":

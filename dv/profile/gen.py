@@ -45,6 +45,10 @@ class Script:
     def commit(self, frame):
         self.lines.append(f"C {frame}")
 
+    def reanchor_commit(self, frame):
+        """A re-anchor commits a newer frame while the previous close is pending."""
+        self.lines.append(f"D {frame}")
+
     def commit_during_pass(self, bin_index, frame):
         """The next pass carries a commit of frame on its bin bin_index."""
         self.lines.append(f"K {bin_index} {frame}")
@@ -338,6 +342,33 @@ def case_close(script):
     tail(script)
 
 
+def case_jump(script):
+    script.config(32)
+    script.valid(1)
+    old = [(21.4, 1.0)]
+    new = [(13.7, 1.0)]
+    script.frame(1, [(old, {}), (old, {})])
+    script.wait(PROFILE_PERIOD - PASS_DELAY - PASS)
+    script.symbol(1, 12)
+    script.wait(PASS_DELAY - 1)
+    script.commit_during_pass(1500, 2)
+    script.profile(1, 12, old)
+    # frame 1 still waits for the pass above, and a re-anchor jumps to frame 3
+    script.wait(20)
+    script.reanchor_commit(3)
+    script.wait(PROFILE_PERIOD - PASS)
+    script.symbol(3, 4)
+    script.wait(PASS_DELAY - 1)
+    script.profile(3, 4, new)
+    script.wait(PROFILE_PERIOD - PASS_DELAY - PASS)
+    script.symbol(3, 8)
+    script.wait(PASS_DELAY - 1)
+    script.profile(3, 8, new)
+    between_frames(script)
+    script.commit(4)
+    tail(script)
+
+
 class Loop:
     """Timing loop that moves its delay by step a symbol and reports rate as its rate state.
 
@@ -511,6 +542,7 @@ CASES = {
     "span": case_span,
     "split": case_split,
     "close": case_close,
+    "jump": case_jump,
     "strong": case_strong,
     "random": case_random,
     "frac": case_frac,

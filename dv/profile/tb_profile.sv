@@ -166,6 +166,18 @@ module tb_profile;
           commit <= 1'b1;
           @(posedge clk);
         end
+        // commit of the first sample after a re-anchor
+        "D": begin
+          code = $fscanf(in_fd, "%d", value[0]);
+          txs.valid <= 1'b1;
+          txs.disc <= 1'b1;
+          txs.tag.frame <= 16'(value[0]);
+          txs.tag.frame_gen <= value[0][0];
+          txs.tag.symbol <= '0;
+          txs.sample <= '0;
+          commit <= 1'b1;
+          @(posedge clk);
+        end
         "S": begin
           code = $fscanf(in_fd, "%d %d", value[0], value[1]);
           txs.valid <= 1'b1;
