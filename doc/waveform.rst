@@ -365,9 +365,10 @@ re-anchor, and such a commit in the open frame or an earlier one is not a
 frame commit. It closes no frame and stores no ``D(0)``, and the timing
 loop's first step does not take it (section "Timing loop offset"). The
 re-anchor invalidates the comb, which clears the powers as below, and the
-frame stays open until the next frame commit. A switch and the datapath reset forget
-the open frame, and the next commit is then a frame commit whatever its
-number.
+frame stays open until the next frame commit. Outside TRACK, after a
+switch and during the datapath reset no frame is open, and every commit is
+a frame commit whatever its number, because acquisition, a switch or an
+epoch load while the chain is disabled can restart the numbering.
 
 A frame commit cannot follow the previous one while its close is still
 pending, except after a re-anchor that jumps the frame number (a switch, or

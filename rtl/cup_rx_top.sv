@@ -386,8 +386,9 @@ module cup_rx_top
   // A re-anchor inside the open frame also pulses the commit. The profile and
   // the loops take only a commit whose sample lies in a newer frame (modulo
   // 2^16, half range), because a re-anchor must neither close the open frame
-  // nor move its delay reference. A switch may restart the numbering, so it
-  // forgets the open frame.
+  // nor move its delay reference. Outside TRACK every commit counts, because
+  // acquisition, a switch or an epoch load while disabled may restart the
+  // numbering, and no profile or first step is taken there.
   logic frame_commit;
   logic open_frame_valid_r;
   logic [FRAME_W-1:0] open_frame_r;
@@ -398,7 +399,7 @@ module cup_rx_top
       (!open_frame_valid_r || (frame_ahead != '0 && !frame_ahead[FRAME_W-1]));
 
   always_ff @(posedge i_clk) begin
-    if (!dp_rst_n || sw_apply.apply) begin
+    if (!dp_rst_n || sw_apply.apply || (mode != MODE_TRACK)) begin
       open_frame_valid_r <= 1'b0;
       open_frame_r       <= '0;
     end else if (frame_commit) begin

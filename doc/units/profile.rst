@@ -238,7 +238,7 @@ Every profile carries the parity of the frame in which it was accepted and
 its group. A frame commit closes the frame. The top forms it from the
 resampler's commit and a register of the open frame number, and passes a
 commit only when its sample lies in a newer frame, modulo 2^16 in the half
-range. A re-anchor inside the open frame therefore neither closes the frame
+range, and in TRACK only. A re-anchor inside the open frame therefore neither closes the frame
 nor stores ``D(0)``. It still invalidates the comb, which clears the frame
 as described below, and the frame closes at the next frame commit.
 
