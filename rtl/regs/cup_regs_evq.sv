@@ -32,44 +32,17 @@ module cup_regs_evq
     logic [EVENT_DATA_W-1:0] data;
   } entry_t;
 
-  // RANK
-  // Slot k takes the raised code with k raised codes below it, so a burst
-  // leaves in code order. The ranks are found ahead of the capture register,
-  // because the compaction behind it is as deep as a cycle allows.
-  logic [EV_CODES-1:0][  RANK_W-1:0] rank;
-  logic [  RANK_W-1:0]               total;
-  logic [EV_CODES-1:0][EV_CODES-1:0] pick;  // slot, code
-
-  always_comb begin
-    total = '0;
-    for (int c = 0; c < EV_CODES; c++) begin
-      rank[c] = total;
-      total   = total + RANK_W'(i_events.raise[c]);
-    end
-  end
-
-  always_comb begin
-    for (int k = 0; k < EV_CODES; k++) begin
-      for (int c = 0; c < EV_CODES; c++) begin
-        pick[k][c] = i_events.raise[c] && (rank[c] == RANK_W'(k));
-      end
-    end
-  end
-
   // CAPTURE
   // Every raise is registered with the T of its own cycle
-  logic    [EV_CODES-1:0][    EV_CODES-1:0] capture_pick_r;
-  logic    [  RANK_W-1:0]                   capture_total_r;
+  logic    [EV_CODES-1:0]                   capture_raise_r;
   logic    [EV_CODES-1:0][EVENT_DATA_W-1:0] capture_data_r;
   tstamp_t                                  capture_t_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      capture_pick_r  <= '0;
-      capture_total_r <= '0;
+      capture_raise_r <= '0;
     end else begin
-      capture_pick_r  <= pick;
-      capture_total_r <= total;
+      capture_raise_r <= i_events.raise;
     end
   end
 
@@ -78,17 +51,29 @@ module cup_regs_evq
     capture_t_r    <= i_t;
   end
 
-  // COMPACT
-  entry_t  [EV_CODES-1:0] compact;
-  entry_t  [EV_CODES-1:0] compact_r;
-  logic    [  RANK_W-1:0] compact_total_r;
-  tstamp_t                compact_t_r;
+  // RANK AND COMPACT
+  // Slot k takes the raised code with k raised codes below it, so a burst
+  // leaves in code order
+  logic    [EV_CODES-1:0][RANK_W-1:0] rank;
+  logic    [  RANK_W-1:0]             total;
+  entry_t  [EV_CODES-1:0]             compact;
+  entry_t  [EV_CODES-1:0]             compact_r;
+  logic    [  RANK_W-1:0]             compact_total_r;
+  tstamp_t                            compact_t_r;
+
+  always_comb begin
+    total = '0;
+    for (int c = 0; c < EV_CODES; c++) begin
+      rank[c] = total;
+      total   = total + RANK_W'(capture_raise_r[c]);
+    end
+  end
 
   always_comb begin
     for (int k = 0; k < EV_CODES; k++) begin
       compact[k] = '0;
       for (int c = 0; c < EV_CODES; c++) begin
-        if (capture_pick_r[k][c]) begin
+        if (capture_raise_r[c] && (rank[c] == RANK_W'(k))) begin
           compact[k].code = CODE_W'(c + 1);
           compact[k].data = capture_data_r[c];
         end
@@ -100,7 +85,7 @@ module cup_regs_evq
     if (!i_rst_n) begin
       compact_total_r <= '0;
     end else begin
-      compact_total_r <= capture_total_r;
+      compact_total_r <= total;
     end
   end
 
