@@ -234,9 +234,9 @@ module cup_switch_table
   low_t        lead_low_a_r;
   high_t       lead_high_a_r;
   high_t       lead_high_borrow_a_r;
-  low_t        gap_low_a_r           [SW_ENTRIES];
-  high_t       gap_high_a_r          [SW_ENTRIES];
-  high_t       gap_high_borrow_a_r   [SW_ENTRIES];
+  low_t        gap_low_a_r             [SW_ENTRIES];
+  high_t       gap_high_a_r            [SW_ENTRIES];
+  high_t       gap_high_borrow_a_r     [SW_ENTRIES];
   low_t        prior_low_a_r;
   high_t       prior_high_a_r;
   high_t       prior_high_borrow_a_r;
@@ -244,6 +244,9 @@ module cup_switch_table
   low_t        load_low_a_r;
   high_t       load_high_a_r;
   high_t       load_high_borrow_a_r;
+  low_t        preview_low_a_r;
+  high_t       preview_high_a_r;
+  high_t       preview_high_borrow_a_r;
   mask_t       written_r;
 
   always_ff @(posedge i_clk) begin
@@ -271,9 +274,16 @@ module cup_switch_table
     lead_low_a_r <= sub_low(i_cfg.apply_time[HALF_W-1:0], t_write_r[HALF_W-1:0]);
     lead_high_a_r <= sub_high(i_cfg.apply_time[T_W-1:HALF_W], t_write_r[T_W-1:HALF_W], 1'b0);
     lead_high_borrow_a_r <= sub_high(i_cfg.apply_time[T_W-1:HALF_W], t_write_r[T_W-1:HALF_W], 1'b1);
-    load_low_a_r <= sub_low(i_cfg.apply_time[HALF_W-1:0], t_due[HALF_W-1:0]);
-    load_high_a_r <= sub_high(i_cfg.apply_time[T_W-1:HALF_W], t_due[T_W-1:HALF_W], 1'b0);
-    load_high_borrow_a_r <= sub_high(i_cfg.apply_time[T_W-1:HALF_W], t_due[T_W-1:HALF_W], 1'b1);
+    // The lead is taken against T and against the previewed T, and the
+    // preview picks one in stage B, because i_load_ahead arrives late.
+    load_low_a_r <= sub_low(i_cfg.apply_time[HALF_W-1:0], i_t[HALF_W-1:0]);
+    load_high_a_r <= sub_high(i_cfg.apply_time[T_W-1:HALF_W], i_t[T_W-1:HALF_W], 1'b0);
+    load_high_borrow_a_r <= sub_high(i_cfg.apply_time[T_W-1:HALF_W], i_t[T_W-1:HALF_W], 1'b1);
+    preview_low_a_r <= sub_low(i_cfg.apply_time[HALF_W-1:0], i_load_t[HALF_W-1:0]);
+    preview_high_a_r <= sub_high(i_cfg.apply_time[T_W-1:HALF_W], i_load_t[T_W-1:HALF_W], 1'b0);
+    preview_high_borrow_a_r <= sub_high(
+        i_cfg.apply_time[T_W-1:HALF_W], i_load_t[T_W-1:HALF_W], 1'b1
+    );
     prior_low_a_r <= sub_low(i_cfg.apply_time[HALF_W-1:0], cfg_a_r.apply_time[HALF_W-1:0]);
     prior_high_a_r <= sub_high(
         i_cfg.apply_time[T_W-1:HALF_W], cfg_a_r.apply_time[T_W-1:HALF_W], 1'b0
@@ -298,6 +308,7 @@ module cup_switch_table
   // An entry written by the command one cycle ahead was compared with its
   // old time in stage A, so the difference to that command is used instead.
   high_t       lead_high;
+  high_t       load_low;
   high_t       load_high;
   logic        load_short;
   logic        load_taken;
@@ -315,8 +326,17 @@ module cup_switch_table
   // the ARM itself is late. Such an ARM is judged in L - 2 to L + 1, and
   // the preview is over from L on, so a low i_load_ahead tells the two apart.
   assign lead_high = lead_low_a_r[HALF_W] ? lead_high_borrow_a_r : lead_high_a_r;
-  assign load_high = load_low_a_r[HALF_W] ? load_high_borrow_a_r : load_high_a_r;
-  assign load_short = load_check_a_r && !at_least(load_high, load_low_a_r[HALF_W-1:0], LEAD_Q);
+  always_comb begin
+    if (ahead_q[1]) begin
+      load_low  = preview_low_a_r[HALF_W-1:0];
+      load_high = preview_low_a_r[HALF_W] ? preview_high_borrow_a_r : preview_high_a_r;
+    end else begin
+      load_low  = load_low_a_r[HALF_W-1:0];
+      load_high = load_low_a_r[HALF_W] ? load_high_borrow_a_r : load_high_a_r;
+    end
+  end
+
+  assign load_short = load_check_a_r && !at_least(load_high, load_low, LEAD_Q);
   assign load_taken = !i_load_ahead;
   assign arm_late = !at_least(
       lead_high, lead_low_a_r[HALF_W-1:0], LEAD_Q
