@@ -46,12 +46,30 @@ module cup_switch_table
     return index;
   endfunction
 
+  // The differences of stage A start at input ports, so each is taken as two
+  // 16-bit parts with the upper part formed for both borrows.
+  localparam int unsigned PART_W = HALF_W / 2;
+
+  typedef logic [PART_W:0] part_t;
+
+  function automatic low_t sub_parts(high_t a, high_t b, logic borrow);
+    part_t low;
+    part_t high_plain;
+    part_t high_borrow;
+    part_t high;
+    low = {1'b0, a[PART_W-1:0]} - {1'b0, b[PART_W-1:0]} - {{PART_W{1'b0}}, borrow};
+    high_plain = {1'b0, a[HALF_W-1:PART_W]} - {1'b0, b[HALF_W-1:PART_W]};
+    high_borrow = {1'b0, a[HALF_W-1:PART_W]} - {1'b0, b[HALF_W-1:PART_W]} - 1'b1;
+    high = low[PART_W] ? high_borrow : high_plain;
+    return {high, low[PART_W-1:0]};
+  endfunction
+
   function automatic low_t sub_low(high_t a, high_t b);
-    return {1'b0, a} - {1'b0, b};
+    return sub_parts(a, b, 1'b0);
   endfunction
 
   function automatic high_t sub_high(high_t a, high_t b, logic borrow);
-    return a - b - {{(HALF_W - 1) {1'b0}}, borrow};
+    return high_t'(sub_parts(a, b, borrow));
   endfunction
 
   // {high, low} >= bound, signed
