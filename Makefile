@@ -6,7 +6,8 @@ BUILD ?= build
 TOP := cup_rx_top
 RTL_F := rtl/cup_rx_top.f
 SIM_F := rtl/sim.f
-JOBS ?= $(shell nproc)
+# The OpenMP limit below would make nproc report one core, so it is left out
+JOBS ?= $(shell env -u OMP_NUM_THREADS -u OMP_THREAD_LIMIT nproc)
 
 # One BLAS thread a job, because the jobs already fill the pool. With the
 # library's own thread pool, eight Python jobs at once burned up to 19 times
