@@ -181,7 +181,8 @@ The frame-timing target was missed at 10 dB SNR, so the arrival
 measurement was redesigned around a delay profile of the comb, with
 arrival meaning the channel's first path. A review of the changed plan
 added T1 to T9, and design work on the switch table and the time base
-added D2 to D4.
+added D2 to D4. Tests of the released design found D5 to D8, each a case
+that the plan left open.
 
 .. list-table::
    :header-rows: 1
@@ -291,3 +292,37 @@ added D2 to D4.
      - Set 0 is designed for paths 16 to 80 samples into the window. Set 1
        still covers the whole prefix.
      - ``model_wiener``, ``chest_ramp``, ``top_evm_loops_snr25``, ``top_evm_snr25``
+   * - D5
+     - A TRACK entry without acquisition starts with b at zero. With an echo,
+       the slope's zero lies several samples from the first path, so the
+       loop first pulls the window towards the echo and back once the first
+       profile result sets b (1.7 and 4.3 samples of arrival error).
+     - serious
+     - The timing loop waits for its first profile result, which sets b and
+       steps the delay, in parts of at most one sample, at the start of the
+       frame after the next.
+     - ``loops_bypass``, ``top_arrival_offset_step``, ``top_timing_pullin``
+   * - D6
+     - The resampler commits the first sample after every re-anchor. A loop
+       that moves the window by more than two samples several times in one
+       frame closed that frame again while its close was pending.
+     - serious
+     - In TRACK only a commit into a newer frame closes a frame, stores
+       D(0) or releases the first step. Outside TRACK every commit does.
+     - ``profile_jump``, ``top_skip_boundary_loop``
+   * - D7
+     - A load edge in ACQ outside the window was followed by a frequency
+       edge that became the reference by its own stamp, so T kept that
+       second's drift (up to 50,000 samples) as an offset from the loaded
+       time line.
+     - serious
+     - The frequency edge after such a load takes the loaded time line
+       through a follow-on load of the epoch plus one period.
+     - ``timebase_acq_load_far``, ``timebase_acq_load``
+   * - D8
+     - A LOAD_EPOCH that reached the time base while an earlier load was in
+       flight to the counter was dropped without a sign.
+     - minor
+     - The command is deferred and taken at the next edge. A write that
+       completes in the cycle before an edge counts as after it.
+     - ``timebase_load_in_flight``, ``ctrl_load_in_flight``
