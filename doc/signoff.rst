@@ -63,38 +63,49 @@ whose reference is unchanged holds for that commit without a new layout.
 Results
 -------
 
-The table gives the figures of ``make -j2 pnr`` on commit 5663aa8, which
-holds the released RTL. Cells are standard cells without fill, first in the
-synthesized netlist and then in the routed layout, which adds taps, clock
-buffers and repair buffers. Area is the standard-cell area of the layout.
-Slack is the worst and total negative slack in ps. Time is the whole run of
-one unit on a shared machine, from synthesis to the proof, on 3 cores, with
-two units running at once. The whole call took 28 minutes.
+The table gives the figures of ``make -j2 pnr`` on the commits in its last
+column. Cells are standard cells without fill, first in the synthesized
+netlist and then in the routed layout, which adds taps, clock buffers and
+repair buffers. Area is the standard-cell area of the layout. Slack is the
+worst and total negative slack in ps. Time is the whole run of one unit on a
+shared machine, from synthesis to the proof, on 3 cores, with two units
+running at once.
 
 ========  =============  ============  ======  ==========  ========  =======  ========  =======  ===  =====  =======  =======
 unit      netlist cells  layout cells  macros  area (um2)  WC setup  WC hold  BC setup  BC hold  DRC  equal  minutes  RTL
 ========  =============  ============  ======  ==========  ========  =======  ========  =======  ===  =====  =======  =======
-ingest    787            1,362         0       142         841/0     35/0     1287/0    31/0     0    yes    1        5663aa8
-llr_out   7,144          17,713        6       1,456       330/0     67/0     755/0     25/0     0    yes    1        5663aa8
-timebase  7,432          9,116         0       1,238       162/0     59/0     959/0     24/0     0    yes    2        5663aa8
-loops     10,730         15,340        0       1,981       309/0     62/0     902/0     23/0     0    yes    2        5663aa8
-switch    15,450         27,440        0       3,780       63/0      58/0     588/0     21/0     0    yes    2        5663aa8
-derot     18,101         28,210        0       3,763       576/0     62/0     1413/0    24/0     0    yes    2        5663aa8
-ephem     25,140         39,667        0       5,220       188/0     59/0     1316/0    21/0     0    yes    3        5663aa8
-resamp    34,284         42,944        0       6,177       213/0     65/0     999/0     22/0     0    yes    5        5663aa8
-eq        38,641         46,331        0       6,369       421/0     59/0     1396/0    21/0     0    yes    4        5663aa8
-acq       49,227         63,631        17      8,365       191/0     56/0     999/0     23/0     0    yes    5        5663aa8
-profile   59,309         73,553        30      9,645       539/0     58/0     1193/0    23/0     0    yes    5        5663aa8
-regs      48,169         74,428        0       9,408       16/0      60/0     633/0     22/0     0    yes    6        5663aa8
-fft       50,674         67,430        20      8,531       509/0     56/0     1155/0    17/0     0    yes    4        5663aa8
-chest     150,482        189,218       5       25,968      329/0     55/0     1086/0    12/0     0    yes    10       5663aa8
+ingest    787            1,362         0       142         841/0     35/0     1287/0    31/0     0    yes    1        c1c1fc9
+llr_out   7,144          17,713        6       1,456       330/0     67/0     755/0     25/0     0    yes    1        c1c1fc9
+timebase  7,523          9,372         0       1,262       176/0     67/0     969/0     25/0     0    yes    2        ead60f4
+loops     11,161         15,768        0       2,038       312/0     50/0     844/0     22/0     0    yes    3        aad7582
+switch    15,859         27,921        0       3,828       43/0      61/0     620/0     23/0     0    yes    2        683f053
+derot     18,731         28,912        0       3,852       736/0     54/0     1416/0    20/0     0    yes    1        ead60f4
+ephem     25,140         39,876        0       5,186       171/0     55/0     1289/0    21/0     0    yes    2        ead60f4
+resamp    34,987         43,288        0       6,211       191/0     61/0     974/0     23/0     0    yes    6        ead60f4
+eq        38,655         46,414        0       6,400       424/0     61/0     1378/0    22/0     0    yes    3        ead60f4
+acq       47,995         62,343        17      8,155       326/0     57/0     1045/0    18/0     0    yes    3        ead60f4
+profile   57,703         77,743        30      9,793       509/0     60/0     1185/0    19/0     0    yes    6        aad7582
+regs      47,986         72,944        0       9,226       287/0     60/0     762/0     22/0     0    yes    4        7ca3fda
+fft       51,737         67,789        20      8,600       462/0     52/0     1137/0    20/0     0    yes    5        ead60f4
+chest     150,911        194,310       5       26,561      351/0     54/0     1097/0    20/0     0    yes    9        ead60f4
 ========  =============  ============  ======  ==========  ========  =======  ========  =======  ===  =====  =======  =======
 
 Every unit routes with no DRC violation, meets setup and hold at both
 corners, and its routed netlist is proved equal to its RTL (exit code 0).
-The longest proof, of resamp, took under three minutes. Later
-commits changed only assertions and documents, and ``make pnr-current``
-finds every reference unchanged at commit 3fe0449.
+The switch table has the least setup slack at the WC corner (43 ps).
+
+The layout found two paths that the synthesis estimate had passed, both
+from an input port, where 750 ps of input delay and the hold buffers that
+the port's 50 ps minimum delay needs leave about 1.6 ns for logic. The
+register file missed by 42 ps where the event FIFO ranked the raised
+events ahead of its capture register, so the ranking went back behind it.
+The switch table missed by 2 to 5 ps in the ripple subtractors of its ARM
+stage, so it now takes the lead against T and against the previewed T and
+picks one after the register, and forms each 32-bit difference as two
+16-bit parts.
+
+``make pnr-current`` finds the reference of every unit unchanged at commit
+c1c1fc9, so all fourteen layouts hold for that RTL.
 
 Gate-level simulation
 ---------------------
