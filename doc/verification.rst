@@ -351,25 +351,21 @@ Coverage
 
 Line and branch coverage is measured with Verilator by ``make coverage``,
 which runs the unit tests, the control-plane tests and one chain test for
-each feature of the top level, every one from a random register state. Every
-test that passes in the simulator also passes in Verilator, except
-``ctrl_switch_apply`` and ``ctrl_eph_copy`` (``cov-ctrl_switch_apply``,
-``cov-ctrl_eph_copy``). From the random state of their seeds (50 and 53) the
-split product's assertion in the time base fails in the first cycles of the
-block reset, before the testbench acts. The same start states fail
-``ctrl_regmap`` in the same way, and both cases pass in Verilator from
-another start state. The run reaches
-99.3 % of the lines and 97.8 % of the branches of the whole block, the top
-level and the delay profile included, against a target of 90 %. The test
-plan's cover points are all reached, except an inverse FFT block refused by
-a busy ring, which cannot occur from the ports and is now an assertion. Every exclusion has its reason in the
-exclusion file, and the per-unit results, the cover points and the
-differences between the two simulators are in the coverage note in
-``dv/coverage``.
+each feature of the top level, every one from a random register state. In
+the clean-clone CI run all 190 of them pass in Verilator, and the run
+reaches 99.3 % of the lines and 97.8 % of the branches of the whole block,
+the top level and the delay profile included, against a target of 90 %.
+All 33 cover points of the test plan are reached. An inverse FFT block
+refused by a busy ring cannot occur from the ports and is an assertion.
+Every exclusion has its reason in the exclusion file, and the per-unit
+results, the cover points and the differences between the two simulators
+are in the coverage note in ``dv/coverage``. Every top-level test of
+``make test`` has also passed in Verilator, in two passes outside CI that
+the coverage note lists.
 
 Not run
 -------
 
 The gate-level tests run with ``make gate`` and the layouts with ``make
-pnr``, outside the per-landing checks. The chain tests other than the one
-per feature run in the simulator only.
+pnr``, outside the per-landing checks. In CI the chain tests other than the
+one per feature, and the PPS testbench, run in the simulator only.
