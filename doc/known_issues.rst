@@ -10,55 +10,29 @@ it. Every feature of the requirements is built.
 Targets
 -------
 
-* Frame timing meets 1/16 sample RMS at 10 dB SNR in steady tracking, with
-  one path (0.0041 samples RMS over 15 frames, ``top_arrival_pool_snr10``)
-  and with a -6 dB echo 40 samples late (0.0066 over 15 frames,
-  ``top_arrival_pool_echo40``), both in ``make test-long``, and in the
-  frames after acquisition with a 1.5 ppm delay-rate error
-  (``top_arrival_rate_error``, 0.036 RMS). It is missed in two cases that
-  enter TRACK without acquisition, so that the loop pulls the window by
-  several samples inside one frame:
-
-  - ``top_timing_pullin`` (a 2.7-sample pull-in) arrives -0.206, -0.058 and
-    -0.021 samples off in frames 0 to 2 (0.124 samples RMS). In frame 0 the
-    early group's profiles spread over 3.6 samples, and the centroid of
-    their summed powers lies 0.19 samples from their mean position. In
-    frames 1 and 2 each profile is taken on an estimate that holds the
-    pilots of symbols s - 3 to s, while its loop terms are taken at symbol
-    s. The reference model gives -0.160, -0.062 and -0.021. In frame 0 the
-    block lies 0.046 samples from the model, because the two loops pull in
-    along slightly different paths (up to 0.09 samples apart). This is not
-    shown to be the only cause.
-  - ``top_arrival_offset_step`` (b starts at 0 and the loop first pulls
-    about 9 samples towards an echo's slope bias) arrives -1.74 and -4.34
-    samples off in frames 0 and 1, and within 0.07 after that. The model
-    declares a frequency loss of lock in frame 0 and reacquires, so it
-    cannot be compared there.
-
-  This is the second design of the arrival measurement (the line through
-  the early and late profile groups). In the model, taking each profile's
-  loop terms as the mean over symbols s - 3 to s brings frames 1 and 2 of
-  the pull-in to +0.003 and -0.002 but makes frame 0 worse (-0.29), so it
-  was not adopted.
+* Frame timing meets 1/16 sample RMS in every test that measures it. After
+  a TRACK entry without acquisition the timing loop does not steer until
+  its first profile result, which sets b and steps the delay at the start
+  of the frame after the next (``top_timing_pullin`` 0.0013 samples RMS,
+  ``top_arrival_offset_step`` 0.0027, ``make test``). Until that step, two
+  frames after the entry, the window stays where the ephemeris puts it.
 * ``loops_pullin`` measures an overshoot of 1.06 samples after a 2.7-sample
   pull-in in TRACK (the unit note's bound is 1.25). The loop's states are
   kept after the gain, so a gear change steps nothing, and the timing gears
   advance only on updates near lock, but a second-order loop still
   overshoots a step.
-* The ideal-clock report of ``make synth`` is clean (513,159 cells, worst
-  slack +104.8 ps) only because synthesis builds against 300 ps of setup
-  uncertainty while the report uses the constraints' 50 ps. Built at 50 ps
-  (``make synth SYN_BUILD_UNCERTAINTY=50``), area recovery slows every path
-  until the layout estimate just meets (14 ps to spare), and the
-  ideal-clock report, which times high fan-out nets without buffers, shows
-  799 negative endpoints, worst -257 ps, total -65.3 ns. Two rounds of RTL
-  changes (16x16 products taken as 16x8 halves over two stages, operand
-  copies per group of multipliers, split adds) did not close it, and which
-  endpoints fail moves with unrelated edits (the 343 load paths of the
-  ephemeris pending bank failed with unchanged logic). Builds at 150 ps of
-  margin (worst -109 ps) and with a fan-out limit of 16 (worst -278 ps) did
-  not close it either. The routed units meet 400 MHz at both corners
-  (``make pnr``).
+* The ideal-clock report of ``make synth`` is clean (worst slack +9.8 ps)
+  only because synthesis builds against 300 ps of setup uncertainty while
+  the report uses the constraints' 50 ps. Built at 50 ps (``make synth
+  SYN_BUILD_UNCERTAINTY=50``), it shows 214 negative endpoints, worst
+  -195.6 ps, total -14.2 ns (799, -257 ps and -65.3 ns before the operand
+  copies, split products and registered decisions that the architecture
+  note lists). The figures move by up to 100 ps between builds of nearly
+  the same RTL. Most remaining misses are 16x16 products whose operand
+  register and Booth selects drive 16 to 30 pins from the smallest cells,
+  and the switch table's due compare behind its fill select. Three rounds
+  of RTL changes have not closed it. The routed units meet 400 MHz at both
+  corners (``make pnr``).
 * The register file routes with 16 ps of setup slack at the WC corner
   (``make pnr``), the least of the fourteen units. Every unit routes with no
   DRC violation, meets setup and hold at both corners and is proved equal
@@ -94,21 +68,6 @@ Known weaknesses
 * Each loop input has a one-entry pending register. A second record within
   about 14 cycles of the first would be lost (an assertion flags it). The
   channel estimator never sends them that close.
-* At the switch unit's own port, an ARM pulse in the first cycle after a
-  datapath reset that ends one cycle before or in the cycle of an epoch
-  load is taken as a fresh entry and rejected one or two cycles after the
-  load, where the interface specification rejects the ARM itself. It never
-  applies. The register file never issues a command in that cycle, so the
-  block's ports cannot reach it (``switch_load_reset_first`` fails and is
-  kept, ``switch_load_reset`` passes at the register file's spacing).
-* ``timebase_lock_pullin`` fails. With the reference edge 1.2 cycles late
-  and the frequency edge 1.2 cycles early, the rate taken from one interval
-  is 2.4 samples per edge off, and the loop with its 16 fast updates leaves
-  a T error of 6.5 samples (6.8 in Verilator) at the 100th edge, against
-  the time-base note's bound of 5. A noiseless model of the note's loop
-  leaves 5.0, so the bound or the fast gear needs a second look. The test
-  runs on the shortened second of 200,000 cycles, where this rate error is
-  12 ppm, and 2,000 times smaller at the chip's second.
 * An EVM bin of frame F that reaches the metrics after F's interval closed
   is not counted (about 1,000 cycles of margin). Two frame closes less than
   46 cycles apart would corrupt a set (an assertion flags it).
@@ -145,28 +104,48 @@ Known weaknesses
   resampler's 64-bit adder (its routed netlist is proved equal as it
   stands) and the channel estimator's normalizer, which follows another
   rule.
-* The 16x16 product taken as two 16x8 halves and joined in the next stage,
-  which the timing work added, is written with its own functions in each
-  user (the acquisition's autocorrelator, the Wiener FIR, the equalizer,
-  the FFT twiddles, the ephemeris multiplier and the delay profile). It is
-  the next candidate for a shared module in ``rtl/common``.
+* Every split 16x16 product uses the shared ``cup_mul_split``, except the
+  equalizer's LLR line products (split in both operands), the Farrow
+  filter's Horner products (three partial products of both operands) and
+  the delay profile's FFT twiddles (two products summed in one stage), as
+  the shared-arithmetic note explains. The Farrow filter's constant tap
+  products would fit the module and still have their own code.
+* After a delay step while the chain is disabled (a satellite switch from
+  100.25 to 200.5 samples in ``ctrl_switch_apply``), ``RS_PREAMBLE_T`` is
+  255.69 samples after the TX grid 3,000 cycles after ENABLE and exact only
+  after about 12,000 cycles, because the step saturates the resampler's
+  4,096-slot slope estimate. The specification does not state this
+  settling time.
+* ``ctrl_switch_apply`` logs, but does not check, the cycle in which a
+  switch's NEW_ROOT lands in the ``FRAME_CFG0`` shadow against a host write
+  (the collision table now gives it).
+* ``top_skip_boundary_loop`` puts a resampler skip on a symbol boundary in
+  TRACK with the loops closed, but in frame 0, where the timing loop waits
+  for its first profile result. No test puts a skip on a boundary while
+  the timing loop moves the window.
 
 Coverage
 --------
 
 * ``make coverage`` runs the unit tests, the control-plane tests and one
-  chain test per feature of the top level. The other chain tests run in the
-  simulator only, because a chain test costs several times its simulator
-  CPU time in Verilator.
+  chain test per feature of the top level. The other chain tests and the
+  PPS testbench run in the simulator only in CI, because a chain test costs
+  several times its simulator CPU time in Verilator. Every top-level test
+  has passed in Verilator in two passes outside CI, but not all on the
+  final RTL, as the coverage note lists.
 * An inverse FFT block refused by a busy ring cannot occur from the ports
   (``fft_flush_edge`` and the coverage note give the reason), so its cover
   point was replaced by an assertion and the refusal path is a guard that no
   test reaches.
-* ``.ci/run`` takes 32.5 minutes (1,948 s) on 8 cores on a clean clone,
-  against an aim of 30. The longest single job is the coverage run of
-  ``top_pps_outlier``, 125 PPS edges of 200,000 cycles (25 million cycles)
-  of the whole block in Verilator, about 25 CPU minutes, which starts first
-  but bounds the run from below.
+* ``.ci/run`` took 41.7 minutes (2,502 s) on 8 cores on a clean clone,
+  against an aim of 30, while the gate-level simulation ran on the same
+  machine. Its test order came from an older run, so the new
+  control-plane coverage tests, several minutes each, started last, and
+  the job pool held one or two jobs for its last eight minutes. The order
+  now comes from that run's times. The last landing's CI took 1,820 s.
+* The gate-level chain test ``gate_top_bypass_qpsk`` passed on commit
+  5663aa8 and had not finished on the final RTL (commit 683f053) when this
+  list was written. ``gate_reset`` passes on the final RTL.
 * Verilator 5.052 prints ``$signed`` of a positive struct field wrongly in
   ``$display`` (it shows bits of the next field). Assigned values are right,
   and the testbenches print such fields through casts.

@@ -124,8 +124,10 @@ simulator, with the kit's cell models and no timing:
 
 Both tests start from unknown state. Neither is part of the per-landing CI.
 
-Both pass (``make gate``) on commit 5663aa8, the same RTL as the layout,
-in 39 minutes. The chain test runs all 1.32 M cycles of the case with every
+On the final RTL (commit 683f053) ``gate_reset`` passes. Its chain test
+was still running, on a machine shared with the CI run, when this note was
+written, so the last full result of ``make gate`` is that of commit
+5663aa8. Both tests pass there (``make gate``), in 39 minutes. The chain test runs all 1.32 M cycles of the case with every
 output known, delivers 258 symbols whose LLRs agree with the model, and gives
 an equalized EVM of -18.36 dB, as the model does. Two faults showed only
 from the unknown start and were fixed in the RTL: the loops read record
