@@ -33,10 +33,12 @@ Targets
   and the switch table's due compare behind its fill select. Three rounds
   of RTL changes have not closed it. The routed units meet 400 MHz at both
   corners (``make pnr``).
-* The register file routes with 16 ps of setup slack at the WC corner
-  (``make pnr``), the least of the fourteen units. Every unit routes with no
-  DRC violation, meets setup and hold at both corners and is proved equal
-  to its RTL.
+* The switch table routes with 43 ps of setup slack at the WC corner
+  (``make pnr``), the least of the fourteen units. Paths that start at a
+  unit's input port keep little margin, because the port's 750 ps input
+  delay and its hold buffers leave about 1.6 ns for logic, and synthesis
+  builds narrow adders on them. Every unit routes with no DRC violation,
+  meets setup and hold at both corners and is proved equal to its RTL.
 * The SRAM macros hold 1.86 Mbit against the plan's 1.0 Mbit (``make
   synth-units``). The figure is
   macro capacity, so it includes the tiling onto the fixed macro sizes, the
