@@ -139,12 +139,12 @@ Coverage
   (``fft_flush_edge`` and the coverage note give the reason), so its cover
   point was replaced by an assertion and the refusal path is a guard that no
   test reaches.
-* ``.ci/run`` took 41.7 minutes (2,502 s) on 8 cores on a clean clone,
+* ``.ci/run`` took 35.6 minutes (2,136 s) on 8 cores on a clean clone,
   against an aim of 30, while the gate-level simulation ran on the same
-  machine. Its test order came from an older run, so the new
-  control-plane coverage tests, several minutes each, started last, and
-  the job pool held one or two jobs for its last eight minutes. The order
-  now comes from that run's times. The last landing's CI took 1,820 s.
+  machine. The job pool was full to the end, so the run is bounded by its
+  total CPU time (about 4,600 CPU seconds of tests and 8,700 of coverage
+  tests, plus the mutants and proofs), not by one job. The last landing's
+  CI took 1,820 s.
 * The gate-level chain test ``gate_top_bypass_qpsk`` passed on commit
   5663aa8 and had not finished on the final RTL (commit 683f053) when this
   list was written. ``gate_reset`` passes on the final RTL.
