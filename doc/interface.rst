@@ -17,8 +17,10 @@ port                      dir   width  meaning
 ``i_clk``                 in    1      clock, 400 MHz
 ``i_rst_n``               in    1      synchronous active-low reset of the whole block
 ``i_pps``                 in    1      GNSS pulse per second, asynchronous, rising edge
-``i_rx_tvalid``           in    1      AXI4-Stream TVALID of the sample input (no TREADY)
-``i_rx_tdata``            in    32     sample word, I in 15:0, Q in 31:16
+``i_rx_tvalid``           in    N      AXI4-Stream TVALID of the sample inputs (no TREADY),
+                                         bit c for chain c
+``i_rx_tdata``            in    32 N   sample words, word c for chain c, I in 15:0,
+                                         Q in 31:16
 ``o_llr_tvalid``          out   1      AXI4-Stream TVALID of the LLR output
 ``i_llr_tready``          in    1      TREADY of the LLR output
 ``o_llr_tdata``           out   48     eight LLRs, LLR j in bits 6j+5:6j
@@ -39,7 +41,12 @@ port                      dir   width  meaning
 ``o_obs_data``            out   32     equalized symbol, I in 15:0, Q in 31:16, 1.0 = 4096
 ``o_obs_bin``             out   12     natural FFT bin n of the traced symbol
 ``o_obs_tag``             out   24     symbol tag {frame_gen, frame[15:0], symbol[6:0]}
+``o_obs_chain``           out   1      chain of the traced symbol
 ========================  ====  =====  ==================================================
+
+N is the top-level parameter ``RX_CHAINS``, 1 or 2 (section "Receive chains
+and output selection"). Each sample input belongs to its chain, and
+everything said below of the sample input holds for each of them.
 
 Sample input
 ~~~~~~~~~~~~
@@ -74,7 +81,8 @@ bits     field       meaning
 25       drop        set on every beat of the first delivered symbol after one
                      or more dropped symbols
 28:26    count       number of valid LLRs in the beat minus 1
-31:29    zero
+29       chain       chain of the symbol
+31:30    zero
 =======  ==========  ==========================================================
 
 A symbol is admitted to the output FIFO only if the FIFO has room for all of
@@ -120,6 +128,190 @@ In the ephemeris polynomials ``tau = (T - start) / 2^24`` samples. The
 segment's Doppler in FCW units is ``sum of EPH_DOPPLERk * tau^k`` and its
 delay ``sum of EPH_DELAYk * tau^k``.
 
+Receive chains and output selection
+-----------------------------------
+
+The block is built with ``RX_CHAINS`` receive chains, a parameter of the
+top level that is 1 or 2 (default 2). Each chain holds ingest, the ephemeris
+predictor, the derotator, the resampler, acquisition, the FFT, the channel
+estimator, the delay profile, the tracking loops and its own receiver-mode
+machine. One time base, one switch table, one register file, the output
+selector, one equalizer and one LLR output serve every chain. The
+single-chain build is the release-1.0 block. Its register offsets, events
+and port behaviour are those of release 1.0, with the additions of this
+section.
+
+Chain c has its own sample input (element c of ``i_rx_tvalid`` and
+``i_rx_tdata``), timestamped by the one time base, and its own register
+window. Its enable, datapath reset, ephemeris segments, TX epoch, ZC root,
+shadowed frame configuration, Wiener coefficients, acquisition, loop and
+profile settings, counters and metric set are its own. A chain's reset,
+mode change, loss of lock or switch never changes the state of the other
+chain.
+
+Output selection
+~~~~~~~~~~~~~~~~
+
+The selector sits between the chains' channel estimators and the shared
+equalizer. It passes the data symbols of exactly one chain at a time to
+the equalizer, and it decides per frame. The serving chain is 0 after
+``i_rst_n``. A HANDOVER entry of the switch table (section "Switch table")
+names a new serving chain and its time ``T_h`` (its ``SW_TIME``).
+
+Every frame carries its commit time C, the T at which its resampler
+interpolates its first TX sample (the commit time of ``MET_ARRIVAL``). A
+frame belongs to the serving chain by its T when
+
+* no HANDOVER has been applied since ``i_rst_n`` and the frame's chain is
+  chain 0, or
+* ``C - T_h >= 0`` (signed 64-bit difference) and the frame's chain is the
+  chain named by the last applied HANDOVER, or
+* ``C - T_h < 0`` and the frame's chain is the serving chain from before
+  that HANDOVER.
+
+A frame of a chain is in flight from the commit of its first sample at the
+resampler (the commit pulse of section "Per-frame configuration") until
+one of these ends:
+
+* the last bin of its symbol 127 leaves the selector,
+* a symbol of a later frame of the same chain reaches the selector,
+* it is cut, that is its chain re-anchors (a commit pulse inside the
+  frame), applies a BEAM or SATELLITE switch, enters the datapath reset,
+  is disabled, or leaves TRACK.
+
+The pass decision is taken when the first data symbol of the frame (the
+first symbol with a number from 1 to 127) reaches the selector. The frame
+is passed if, at that moment,
+
+* its chain is in TRACK,
+* it belongs to the serving chain by its T, and
+* no frame of the other chain is in flight, belongs to the serving chain by
+  its T, has an earlier C and has not been refused.
+
+Otherwise the frame is refused whole. A passed frame's data symbols go to
+the equalizer until the frame ends. A refused frame's symbols go nowhere.
+The preamble never reaches the equalizer. Within a passed frame a symbol
+that the channel estimator does not demap (its comb is not valid) is not
+passed, as in release 1.0.
+
+A frame refused only because of the third condition is counted in its
+chain's ``SEL_REFUSED_COUNT`` and raises FRAME_REFUSED. A passed frame that
+is cut is counted in its chain's ``SEL_CUT_COUNT`` and raises FRAME_CUT,
+and the symbols that it delivered stay delivered. A cut that falls inside a
+symbol stops that symbol at the selector, and the LLR output discards the
+partial symbol without counting it as dropped. ``SEL_PASSED_COUNT``
+counts the passed frames. A frame that is refused for another reason, or
+cut before its decision, is not counted.
+
+So when the new chain's first frame starts after the old chain's last frame
+has ended at the terminal, no frame is lost. When the two overlap, the new
+chain's frame is refused, because the old one has the earlier C, and the
+next frame of the new chain is passed. The order in which the two chains'
+first data symbols reach the selector (their backoffs and latencies differ)
+does not change the outcome.
+
+A HANDOVER is applied on the first sample with ``T >= T_h``. It raises
+SW_APPLIED with the new chain. If the new chain is not in TRACK in that
+cycle it still applies, and HANDOVER_NOT_READY is raised with the new
+chain. The chain's frames are then passed from its first frame at or after
+``T_h`` whose first data symbol finds it in TRACK. A HANDOVER naming the
+chain that already serves applies and changes nothing else.
+
+The selector hands the chain index on with every symbol, so the equalizer
+and the LLR output use that chain's per-frame configuration table. TUSER
+bit 29 carries the chain. The equalizer computes the trace, and with it
+``MET_EVM_ERR`` and ``MET_EVM_REF``, only for passed symbols, so a chain
+that does not serve reports zero EVM. The trace port shows the chain in
+``o_obs_chain``.
+
+The equalizer, the selector and the LLR output are shared and are reset by
+``i_rst_n`` only. Every symbol in the LLR FIFO keeps its chain. A chain's
+datapath reset, its disable (ENABLE low) and any mode change of the chain
+discard that chain's symbols that have not started at the port. A packet
+that has started finishes through TLAST, and the other chain's symbols are
+untouched. The drop flag marks the first delivered symbol after one or more
+dropped symbols, whatever their chain, and the sink tells whose symbol was
+lost from the LLR_DROP event, which carries the dropped symbol's chain.
+
+Register windows
+~~~~~~~~~~~~~~~~
+
+Chain c's registers lie in a window at byte offset ``c * 0x1000``. The
+window of every chain has the same layout: the registers of the sections
+below that are marked "chain" in their section heading table. The common
+block holds the registers marked "common". It lies in the first 4 KB page at
+offsets that the window layout leaves free, so chain 0's window and the
+common block together give the release-1.0 map.
+
+==================================  ======  =========================================
+section                             block   registers
+==================================  ======  =========================================
+Global control and status           both    ``ID`` common, the others chain
+Time base                           common  ``TB_*``
+Ingest                              chain   ``IN_*``
+Ephemeris                           chain   ``EPH_*``
+Derotator                           chain   ``DEROT_*``
+Resampler and TX epoch              chain   ``TX_EPOCH_*``, ``RS_*``
+Per-frame configuration             chain   ``FRAME_*``
+Channel estimator                   chain   ``WIENER_*``, ``CH_*``
+FFT and LLR output                  chain   ``FFT_*``, ``LLR_*``, ``SEL_*_COUNT``
+Acquisition                         chain   ``ACQ_*``
+Delay profile                       chain   ``PROF_*``
+Tracking loops                      chain   ``LOOP_*`` to ``TL_OFFSET``, ``HOLDOVER_TIMEOUT``
+Switch table                        common  ``SW_*``
+Event FIFO                          common  ``EVQ_*``
+Output selection                    common  ``SEL_STATUS``, ``SEL_HANDOVER_*``
+Per-frame metrics                   chain   ``MET_*``
+==================================  ======  =========================================
+
+An access to an offset of the common block in any window other than chain
+0's, or to the window of a chain that the build does not have, is an
+access to an unmapped address and completes with PSLVERR. In the
+single-chain build every address from 0x1000 up is therefore unmapped.
+
+``LLR_DROP_COUNT`` and ``LLR_SYMBOL_COUNT`` count the symbols of the
+window's chain. The three time-base bits of ``STATUS`` (TB_LOCKED,
+PPS_MISSING, TB_HOLDOVER) show the one time base in every window.
+
+The interrupt registers (``ERR_STATUS``, ``ERR_ENABLE``, ``EVT_STATUS``,
+``EVT_ENABLE``) are per window. A bit whose source is a chain unit is set in
+that chain's window. The bits whose source is common (ERR_STATUS
+PPS_MISSING, PPS_OUTLIER, SW_REJECTED and EVQ_OVERFLOW, EVT_STATUS
+EPOCH_LOADED, EVQ_NOT_EMPTY and EVQ_LEVEL) are set in chain 0's window only,
+and read zero in the others. SW_APPLIED is set in the window of the applied
+entry's chain. ``o_irq`` is the OR of every window's enabled bits.
+
+Events name their chain in ``EVQ_CODE`` bits 9:8. Events of the time base
+and the switch table's command results (SW_REJECTED, SW_CANCELLED,
+SEG_DISCARDED) carry chain 0, and their masks name the entries. SW_APPLIED
+carries the chain named by the applied entry, and every other event the
+chain that raised it. Events raised in one cycle enter the FIFO in
+increasing code order, and within one code chain 0 first.
+
+Output selection registers
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+======  ===================  ======  ===========  ====  ==========================================
+offset  name                 access  reset        impl  fields
+======  ===================  ======  ===========  ====  ==========================================
+0x4C0   SEL_CUT_COUNT        RO      0x00000000   yes   passed frames of the chain that were cut
+0x4C4   SEL_REFUSED_COUNT    RO      0x00000000   yes   frames of the chain refused for an
+                                                        earlier frame of the other chain
+0x4C8   SEL_PASSED_COUNT     RO      0x00000000   yes   passed frames of the chain
+0x7C0   SEL_STATUS           RO      0x00000000   yes   [0] SERVING, [8] PASSING,
+                                                        [9] PASSING_CHAIN
+0x7C4   SEL_HANDOVER_T_LO    RO      0x00000000   yes   T_h of the last applied HANDOVER,
+                                                        bits 31:0, snapshot of the high half
+0x7C8   SEL_HANDOVER_T_HI    RO      0x00000000   yes   bits 63:32 from the snapshot
+0x7CC   SEL_HANDOVER_COUNT   RO      0x00000000   yes   applied HANDOVER entries
+======  ===================  ======  ===========  ====  ==========================================
+
+The three counters at 0x4C0 to 0x4C8 are chain registers and the others are
+common. All of them are cleared by ``i_rst_n`` only. SERVING is the serving
+chain. PASSING is set while a passed frame is in flight, and PASSING_CHAIN
+is its chain. ``SEL_HANDOVER_COUNT`` counts every applied HANDOVER,
+including one that names the serving chain.
+
 Register access
 ---------------
 
@@ -133,8 +325,9 @@ access is allowed whatever its protection type.
   access cycle and high in the second. PRDATA is the register's value in the
   first access cycle.
 * PSLVERR is high with PREADY for an access to an unmapped address, for a
-  write to an RO register, and for a write of ``WIENER_DATA``,
-  ``DEROT_CMD`` or ``SW_CMD`` while the datapath reset is in effect (see
+  write to an RO register, for a write of ``DEROT_CMD`` while its chain's
+  datapath reset is in effect, and for a write of ``SW_CMD`` while the
+  datapath reset of the chain that ``SW_CFG`` names is in effect (see
   Resets). A write
   that completes with PSLVERR changes nothing. A read with PSLVERR returns
   zero.
@@ -172,17 +365,18 @@ offset  name            access  reset        impl  fields
                                                    [5] PPS_MISSING, [6] TB_HOLDOVER,
                                                    [7] EPH_ACTIVE, [8] EPH_PENDING,
                                                    [9] DP_RESET_ACTIVE, [10] FREQ_LOCKED,
-                                                   [11] TIMING_LOCKED
+                                                   [11] TIMING_LOCKED, [12] SERVING
 0x00C   ERR_STATUS      W1C     0x00000000   yes   [15:0] sticky error bits, table below
 0x010   ERR_ENABLE      RW      0x00000000   yes   [15:0] interrupt enable per ERR_STATUS bit
-0x014   EVT_STATUS      W1C     0x00000000   yes   [8:0] sticky and level event bits, table below
-0x018   EVT_ENABLE      RW      0x00000000   yes   [8:0] interrupt enable per EVT_STATUS bit
+0x014   EVT_STATUS      W1C     0x00000000   yes   [11:0] sticky and level event bits, table below
+0x018   EVT_ENABLE      RW      0x00000000   yes   [11:0] interrupt enable per EVT_STATUS bit
 ======  ==============  ======  ===========  ====  ==============================================
 
 MODE uses the receiver-mode codes: 0 DISABLED, 1 ACQUIRE, 2 SYNC, 3 TRACK,
 4 HOLDOVER. DP_RESET_ACTIVE is high while the datapath reset is in effect.
 FREQ_LOCKED and TIMING_LOCKED are the lock flags of ``LOOP_STATUS``, each
-from its own loop's detector.
+from its own loop's detector. SERVING is set while the window's chain is the
+serving chain of the output selector.
 
 ``o_irq`` is ``OR(ERR_STATUS & ERR_ENABLE) | OR(EVT_STATUS & EVT_ENABLE)``,
 registered, so it rises one cycle after the sticky bit or the enable bit is
@@ -228,6 +422,10 @@ bit  EVT_STATUS field      impl  set when
 7    EVQ_NOT_EMPTY         yes   the event FIFO holds an entry (level)
 8    EVQ_LEVEL             yes   ``EVQ_LEVEL`` is not zero and ``EVQ_STATUS.COUNT`` is at least
                                  ``EVQ_LEVEL`` (level)
+9    FRAME_CUT             yes   a passed frame of the chain is cut (event 0x12)
+10   FRAME_REFUSED         yes   a frame of the chain is refused for an earlier frame of the
+                                 other chain (event 0x13)
+11   HANDOVER_NOT_READY    yes   a HANDOVER to the chain finds it outside TRACK (event 0x14)
 ===  ====================  ====  ==============================================================
 
 EVQ_NOT_EMPTY and EVQ_LEVEL are not sticky. They show the event FIFO in the
@@ -649,9 +847,18 @@ switch is dropped.
 Switch table
 ~~~~~~~~~~~~
 
-The switch table has four entries. The staging registers describe one
-switch. ARM copies them, and for a satellite switch also the ephemeris
-staging registers, into a free entry.
+The switch table has four entries per chain, four in the single-chain build
+and eight in the two-chain build, shared by the chains. The staging
+registers describe one switch. ARM copies them, and for a satellite switch
+also the ephemeris staging registers of the chain that it names, into a free
+entry. Each entry names its chain (CHAIN) and has one of three kinds:
+
+* BEAM (HANDOVER and SATELLITE clear): the chain's TX epoch and ZC root,
+* SATELLITE (SATELLITE set, HANDOVER clear): as BEAM, and the chain's
+  ephemeris polynomials,
+* HANDOVER (HANDOVER set): the named chain becomes the serving chain of the
+  output selector (section "Output selection"). SATELLITE, NEW_EPOCH,
+  NEW_ROOT, ZC_ROOT and ``SW_TX_EPOCH`` are ignored.
 
 ======  ==================  ======  ===========  ====  ==========================================
 offset  name                access  reset        impl  fields
@@ -661,19 +868,24 @@ offset  name                access  reset        impl  fields
 0x708   SW_TX_EPOCH_LO      RW      0x00000000   yes   new TX epoch bits 31:0
 0x70C   SW_TX_EPOCH_HI      RW      0x00000000   yes   new TX epoch bits 63:32
 0x710   SW_CFG              RW      0x00010000   yes   [0] SATELLITE, [1] NEW_EPOCH,
-                                                       [2] NEW_ROOT, [26:16] ZC_ROOT
-0x714   SW_CMD              WO      0x00000000   yes   [0] ARM, [1] CANCEL, [5:4] CANCEL_INDEX,
+                                                       [2] NEW_ROOT, [3] HANDOVER, [12] CHAIN,
+                                                       [26:16] ZC_ROOT
+0x714   SW_CMD              WO      0x00000000   yes   [0] ARM, [1] CANCEL, [6:4] CANCEL_INDEX,
                                                        [8] CLEAR_ALL
-0x718   SW_STATUS           RO      0x00000000   yes   [3:0] ARMED, [5:4] LAST_INDEX,
+0x718   SW_STATUS           RO      0x00000000   yes   [3:0] ARMED entries 3:0, [6:4] LAST_INDEX,
                                                        [8] LAST_REJECTED, [9] LAST_LATE,
-                                                       [10] LAST_CONFLICT
+                                                       [10] LAST_CONFLICT, [11] LAST_ABSENT,
+                                                       [15:12] ARMED entries 7:4
 0x71C   SW_APPLIED_COUNT    RO      0x00000000   yes   applied switches
 0x720   SW_REJECTED_COUNT   RO      0x00000000   yes   rejected switch commands
 ======  ==================  ======  ===========  ====  ==========================================
 
 A switch command is rejected whole if its time is not at least ``MIN_LEAD``
-(65,536 samples) ahead of T when it is armed, if no entry is free, or if its
-time is within one frame of an armed entry's.
+(65,536 samples) ahead of T when it is armed, if no entry is free, if its
+time is within one frame of an armed entry's that names the same chain or
+is a HANDOVER like itself, or if it names a chain that the build does not
+have. Entries of different chains may share a time, and all of them apply
+on that sample.
 
 ARM copies the staging registers in the cycle of the write. The command is
 judged one cycle later against the entries armed in that cycle, and an
@@ -683,8 +895,9 @@ together:
 * late when ``SW_TIME - T < 65536 * 65536``, as a signed 64-bit difference
   with T of the cycle in which the ``SW_CMD`` write completes,
 * conflict when ``|SW_TIME - SW_TIME_e| < 589824 * 65536`` for an armed
-  entry e,
-* table full when no entry is free.
+  entry e that names the same chain, or when both are HANDOVER entries,
+* table full when no entry is free,
+* absent when CHAIN names a chain that the build does not have.
 
 CANCEL frees entry ``CANCEL_INDEX`` and CLEAR_ALL frees every entry, in the
 cycle of the write. An ARM written together with CANCEL or CLEAR_ALL is
@@ -695,10 +908,19 @@ CANCEL or CLEAR_ALL can never be written in the cycle in which an ARM fills
 an entry, and it always finds the entry either free or filled.
 LAST_INDEX is the entry taken, or for a rejected ARM the lowest conflicting
 entry (0 without a conflict). Only ARM updates LAST_INDEX, LAST_REJECTED,
-LAST_LATE and LAST_CONFLICT. ``SW_APPLIED_COUNT`` and ``SW_REJECTED_COUNT``
-are cleared by the datapath reset, like the other chain counters. While the
-datapath reset is in effect a write of ``SW_CMD`` completes with PSLVERR and
-does nothing.
+LAST_LATE, LAST_CONFLICT and LAST_ABSENT. ``SW_APPLIED_COUNT`` counts every
+applied entry, HANDOVER entries included, and ``SW_REJECTED_COUNT`` every
+rejected ARM and every entry rejected at an epoch load. Both are common and
+cleared by ``i_rst_n`` only. While the datapath reset of the chain that
+``SW_CFG`` CHAIN names is in effect, a write of ``SW_CMD`` completes with
+PSLVERR and does nothing.
+
+The datapath reset of chain c clears every armed BEAM and SATELLITE entry
+that names chain c in the first cycle in which the reset is in effect, and
+discards their segments (SEG_DISCARDED with the mask of the cleared
+satellite entries). It never clears a HANDOVER entry, whichever chain that
+names, and it leaves the other chain's entries alone. ``i_rst_n`` clears the
+whole table.
 
 A switch is applied on the first sample with ``T >= SW_TIME``. This sample
 is exact while T advances by less than 8 samples (2^19 units) per cycle,
@@ -716,6 +938,9 @@ sample the following change together:
 * the resampler re-anchors and drops the partial symbol, which invalidates
   the comb,
 * the mode enters ACQUIRE.
+
+Each of these acts on the chain that the entry names, and the other chain
+is untouched. A HANDOVER applies as section "Output selection" describes.
 
 SW_APPLIED is raised in the cycle of the applied sample, so its ``EVQ_T``
 is the T of that sample, the first T at or after ``SW_TIME``, and
@@ -735,9 +960,9 @@ difference, is rejected whole as late:
 
 * the entry is freed and never applies, and a satellite entry's
   polynomials are discarded (SEG_DISCARDED with the mask of those entries),
-* SW_REJECTED is raised once, with data bit 0 (late) set and bits 7:4
-  holding the mask of the rejected entries, and ERR_STATUS SW_REJECTED is
-  set,
+* SW_REJECTED is raised once, with data bit 0 (late) set and bits 11:4
+  holding the mask of the rejected entries (entry e in bit 4 + e), and
+  ERR_STATUS SW_REJECTED is set,
 * ``SW_REJECTED_COUNT`` grows by the number of rejected entries,
 * LAST_INDEX, LAST_REJECTED, LAST_LATE and LAST_CONFLICT keep their values.
 
@@ -794,7 +1019,8 @@ while VALID is set it reads the other head registers and pops.
 offset  name                access  reset        impl  fields
 ======  ==================  ======  ===========  ====  ==========================================
 0x780   EVQ_STATUS          RO      0x00000100   yes   [5:0] COUNT, [8] EMPTY, [9] FULL
-0x784   EVQ_CODE            RO      0x00000000   yes   head entry [7:0] CODE, [31] VALID
+0x784   EVQ_CODE            RO      0x00000000   yes   head entry [7:0] CODE, [9:8] CHAIN,
+                                                       [31] VALID
 0x788   EVQ_T_LO            RO      0x00000000   yes   head entry stamp bits 31:0
 0x78C   EVQ_T_HI            RO      0x00000000   yes   head entry stamp bits 63:32
 0x790   EVQ_DATA            RO      0x00000000   yes   head entry data word
@@ -817,8 +1043,8 @@ code  event               data word
 0x07  SEG_EXPIRED         zero
 0x08  SEG_DISCARDED       mask of the switch entries whose segments were discarded
 0x09  SW_APPLIED          switch entry index
-0x0A  SW_REJECTED         [0] late, [1] conflict, [2] table full,
-                          [7:4] entries rejected at an epoch load
+0x0A  SW_REJECTED         [0] late, [1] conflict, [2] table full, [3] absent,
+                          [11:4] entries rejected at an epoch load
 0x0B  SW_CANCELLED        mask of the cancelled switch entries
 0x0C  ACQ_DONE            timing offset, signed Q16.16
 0x0D  ACQ_FAIL            frame number
@@ -826,6 +1052,9 @@ code  event               data word
 0x0F  HOLDOVER_TIMEOUT    frame number
 0x10  LLR_DROP            frame and symbol, as TUSER bits 22:0
 0x11  CHEST_OVERRUN       frame and symbol, as TUSER bits 22:0
+0x12  FRAME_CUT           [15:0] frame number of the cut frame
+0x13  FRAME_REFUSED       [15:0] frame number of the refused frame
+0x14  HANDOVER_NOT_READY  [2:0] mode of the new serving chain at the handover
 ====  ==================  ==============================================
 
 An event raised in cycle n is stamped with the T of cycle n and is in the
@@ -842,8 +1071,10 @@ written, as 32 minus COUNT before any pop of that cycle. If the cycle raised
 k events and the room is r, the first min(k, r) of them in code order are
 written and the other k - min(k, r) are dropped. The dropped events are
 added to ``EVQ_DROP_COUNT`` (cycle n + 4, saturating at 2^32 - 1) and set
-ERR_STATUS EVQ_OVERFLOW (cycle n + 5). A burst of all 17 codes therefore
-fits whole in a FIFO that holds at most 15 entries.
+ERR_STATUS EVQ_OVERFLOW (cycle n + 5). A burst of all 20 codes therefore
+fits whole in a FIFO that holds at most 12 entries in the single-chain
+build. The two-chain build can raise more events in one cycle than the
+FIFO holds, and the rule above then drops the last of them.
 
 * A write of ``EVQ_POP`` with bit 0 set (byte lane 0 enabled) removes the
   head entry at the end of its write cycle. The next read sees the next
@@ -983,6 +1214,7 @@ component of ``x - d`` is saturated to +-32,767 before it is squared. The
 frame's EVM is ``MET_EVM_ERR / MET_EVM_REF``.
 
 Every address from 0x000 to 0xFFFC that is not listed above is unmapped.
+Section "Register windows" gives the addresses from 0x1000 up.
 
 Resets
 ------
@@ -1001,7 +1233,8 @@ are emptied, the mode machine is DISABLED and every FIFO is emptied. While
 * From the first clock edge inside the reset, ``o_llr_tvalid`` and ``o_irq``
   are low.
 
-The datapath reset is the DP_RESET bit of ``CTRL``. The top level forms
+Each chain has its own datapath reset, the DP_RESET bit of ``CTRL`` in its
+window, and what follows describes one chain's. The top level forms
 ``dp_rst_n = i_rst_n & ~DP_RESET`` in a register and resets the receive chain
 with it: derotator, resampler, FFT, channel estimator, equalizer, the input
 side of the LLR output, the mode machine, the tracking loops, acquisition
@@ -1014,10 +1247,11 @@ m + 1, and ``STATUS.DP_RESET_ACTIVE`` is high in exactly those cycles.
 
 * The APB port works normally through a datapath reset, and an access in the
   first cycle after it ends completes normally.
-* While the datapath reset is in effect, writes of ``WIENER_DATA``,
-  ``DEROT_CMD`` and ``SW_CMD`` complete with PSLVERR and do nothing, because
-  the logic behind them (the channel estimator, the derotator and the
-  switch table) is in reset.
+* While the datapath reset is in effect, writes of ``DEROT_CMD`` and, for
+  an ``SW_CFG`` naming the chain, ``SW_CMD`` complete with PSLVERR and do
+  nothing, because the derotator is in reset and the chain's switch entries
+  are being cleared. A write of ``WIENER_DATA`` completes normally, because
+  the coefficient store is reset by ``i_rst_n`` only.
 * Input samples are counted as dropped, as while the chain is disabled.
 * The LLR port finishes a packet that it had already started, through
   TLAST, with TREADY honoured. It then presents nothing (TVALID low) until
@@ -1027,11 +1261,16 @@ m + 1, and ``STATUS.DP_RESET_ACTIVE`` is high in exactly those cycles.
   ends with ENABLE set, the mode machine starts as after an enable.
 * Both per-frame table entries follow the shadow, and the TX epoch working
   copy follows ``TX_EPOCH``.
-* Armed switch entries are cleared and their segments discarded.
-  SEG_DISCARDED (with the mask of the cleared satellite entries) is raised
-  as the datapath reset begins.
-* The Wiener coefficient sets return to their defaults, because they live in
-  the channel estimator. The host rewrites any custom set after the reset.
+* The armed BEAM and SATELLITE entries of the chain are cleared and their
+  segments discarded. SEG_DISCARDED (with the mask of the cleared satellite
+  entries) is raised as the datapath reset begins. HANDOVER entries stay
+  armed (section "Switch table").
+* The Wiener coefficient sets keep their values. They are configuration,
+  like the other registers, and return to their defaults only with
+  ``i_rst_n``.
+* The chain's frame in flight at the output selector is cut, and the
+  chain's symbols not yet started at the LLR port are discarded. The
+  selector, the equalizer, the LLR output and the other chain go on.
 
 Clearing ENABLE without the datapath reset stops the chain at the input (every
 sample is counted as dropped) and returns the mode to DISABLED with a
@@ -1040,8 +1279,10 @@ MODE_CHANGE event. The chain units are not reset by it.
 Receiver modes
 --------------
 
-The mode machine has the states DISABLED, ACQUIRE, SYNC, TRACK and
-HOLDOVER. ``STATUS.MODE`` shows the state.
+Each chain has its own mode machine, with the states DISABLED, ACQUIRE,
+SYNC, TRACK and HOLDOVER. ``STATUS.MODE`` of the chain's window shows the
+state. Only the chain's own enable, reset, acquisition, loops and switch
+entries move it.
 
 ============  ==========================================  ============  =================
 from          condition                                   to            re-anchor pulse
@@ -1202,6 +1443,28 @@ cycle before it.
    * - events raised in one cycle
      - All are written, in increasing code order, as long as there is room.
        Those that find the FIFO full are dropped and counted.
+   * - HANDOVER and a BEAM or SATELLITE entry of the other chain on one
+       sample
+     - Both apply. A switch of the old serving chain cuts its passed frame,
+       and the stream goes on with the new chain's first frame that passes.
+   * - HANDOVER and a datapath reset or disable of either chain in the same
+       cycle
+     - The HANDOVER applies, because a datapath reset never clears it. The
+       reset or disable cuts that chain's frame in flight. If the new chain
+       is not in TRACK, HANDOVER_NOT_READY is raised.
+   * - ARM naming chain c while chain c's datapath reset is in effect
+     - The ``SW_CMD`` write completes with PSLVERR and does nothing. An ARM
+       naming the other chain is judged as usual.
+   * - ARM of a BEAM or SATELLITE entry of chain c accepted just before
+       chain c's datapath reset takes effect
+     - The entry is filled and then cleared in the first cycle of the
+       reset, with SEG_DISCARDED for a satellite entry. A HANDOVER entry
+       stays armed.
+   * - first data symbols of both chains' frames reach the selector in the
+       same cycle
+     - Each decision is taken as if the other frame's had come first: the
+       frame with the later C is refused if the earlier one belongs to the
+       serving chain.
    * - ``WIENER_DATA`` write while the chain runs
      - The coefficient changes from the next bin that reads it. The host
        writes the Wiener set that no frame in flight uses, or writes while
