@@ -43,6 +43,12 @@ package cup_pkg;
   // Minimum lead of an armed segment start or switch time ahead of T, in samples
   localparam int unsigned MIN_LEAD = 65536;
 
+  // RECEIVE CHAINS
+  localparam int unsigned MAX_CHAINS = 2;
+  localparam int unsigned CHAIN_W = 1;
+
+  typedef logic [CHAIN_W-1:0] chain_t;
+
   // SCALAR TYPES
   typedef logic signed [SAMPLE_W-1:0] sample_t;
   typedef logic [T_W-1:0] tstamp_t;  // Q48.16 nominal sample periods
@@ -173,14 +179,24 @@ package cup_pkg;
     logic [NVAR_W-1:0]  pilot_power;
   } disc_t;
 
+  // Equalizer input after the output selector. A cut ends the symbol in
+  // progress without its last bin.
+  typedef struct packed {
+    eqin_t  eq;
+    chain_t chain;
+    logic   cut;
+  } seleq_t;
+
   // Demapped data bin
   typedef struct packed {
     logic                                valid;
     logic                                first;
     logic                                last;
+    logic                                cut;         // symbol in progress ends without its last bin
     logic [LLRS_PER_BEAT-1:0][LLR_W-1:0] llr;         // bit b_i of the bin in llr[i]
     mod_e                                modulation;
     sym_tag_t                            tag;
+    chain_t                              chain;
   } llrbin_t;
 
   // Equalized data symbol, 1.0 = 4096
@@ -189,7 +205,42 @@ package cup_pkg;
     cplx16_t          data;
     logic [BIN_W-1:0] bin;
     sym_tag_t         tag;
+    chain_t           chain;
   } obs_t;
+
+  // OUTPUT SELECTION
+  // Frame events of one chain, as the selector sees them
+  typedef struct packed {
+    logic               commit;    // first sample of a frame, or the first after a re-anchor
+    logic               reanchor;  // the commit follows a re-anchor
+    logic [FRAME_W-1:0] frame;
+    tstamp_t            t;         // commit time C
+    logic               cut;       // switch applied or datapath reset in effect
+  } sel_frame_t;
+
+  // HANDOVER entry applied on its sample
+  typedef struct packed {
+    logic    apply;
+    chain_t  chain;
+    tstamp_t time;   // SW_TIME of the entry, T_h
+  } handover_t;
+
+  typedef struct packed {
+    chain_t  serving;
+    logic    passing;
+    chain_t  passing_chain;
+    tstamp_t handover_time;
+    count_t  handover_count;
+  } sel_status_t;
+
+  // Selector events of one chain, each a one-cycle pulse
+  typedef struct packed {
+    logic               cut;
+    logic               refused;
+    logic [FRAME_W-1:0] frame;      // frame of the cut or refused frame
+    logic               not_ready;
+    mode_e              mode;       // mode of the chain at a HANDOVER that found it not ready
+  } sel_ev_t;
 
   // TIME-BASE STATUS
   typedef struct packed {
@@ -317,22 +368,32 @@ package cup_pkg;
   } prof_result_t;
 
   // SWITCH TABLE
-  localparam int unsigned SW_ENTRIES = 4;
+  // Four entries per chain; the types are sized for the largest build
+  localparam int unsigned SW_ENTRIES_PER_CHAIN = 4;
+  localparam int unsigned SW_ENTRIES = SW_ENTRIES_PER_CHAIN * MAX_CHAINS;
+  localparam int unsigned SW_INDEX_W = 3;
+
+  typedef enum logic [1:0] {
+    SW_BEAM      = 2'd0,
+    SW_SATELLITE = 2'd1,
+    SW_HANDOVER  = 2'd2
+  } sw_kind_e;
 
   typedef struct packed {
     tstamp_t           apply_time;
     tstamp_t           tx_epoch;
-    logic              satellite;
+    sw_kind_e          kind;
+    chain_t            chain;
     logic              new_epoch;
     logic              new_root;
     logic [ROOT_W-1:0] zc_root;
   } sw_cfg_t;
 
   typedef struct packed {
-    logic       arm;
-    logic       cancel;
-    logic [1:0] cancel_index;
-    logic       clear_all;
+    logic                  arm;
+    logic                  cancel;
+    logic [SW_INDEX_W-1:0] cancel_index;
+    logic                  clear_all;
   } sw_cmd_t;
 
   // Fields that the register file takes on a switch, valid with apply
@@ -346,32 +407,30 @@ package cup_pkg;
 
   typedef struct packed {
     logic [SW_ENTRIES-1:0] armed;
-    logic [1:0]            last_index;
+    logic [SW_INDEX_W-1:0] last_index;
     logic                  last_rejected;
     logic                  last_late;
     logic                  last_conflict;
+    logic                  last_absent;
     count_t                applied_count;
     count_t                rejected_count;
   } sw_status_t;
 
-  // Switch-controller events, each a one-cycle pulse
+  // Switch-table events, each a one-cycle pulse; an applied entry is
+  // reported per chain by the table's apply outputs
   typedef struct packed {
-    logic                  applied;
-    logic [1:0]            applied_index;
     logic                  rejected;
-    logic [2:0]            reject_reason;     // [0] late, [1] conflict, [2] table full
+    logic [3:0]            reject_reason;     // [0] late, [1] conflict, [2] table full, [3] absent
     logic [SW_ENTRIES-1:0] reject_mask;       // entries rejected at an epoch load
     logic                  cancelled;
     logic [SW_ENTRIES-1:0] cancel_mask;
     logic                  discarded;         // switch-owned segments discarded
     logic [SW_ENTRIES-1:0] discard_mask;
-    logic                  lock_lost;         // TRACK to HOLDOVER
-    logic                  holdover_timeout;
   } sw_ev_t;
 
   // EVENTS
   // One raise bit and one data word per event code; bit c - 1 raises code c.
-  localparam int unsigned EV_CODES = 17;
+  localparam int unsigned EV_CODES = 20;
 
   // Raise-bit index of each event code (code minus one)
   localparam int unsigned EV_MODE_CHANGE = 0;
@@ -391,6 +450,9 @@ package cup_pkg;
   localparam int unsigned EV_HOLDOVER_TIMEOUT = 14;
   localparam int unsigned EV_LLR_DROP = 15;
   localparam int unsigned EV_CHEST_OVERRUN = 16;
+  localparam int unsigned EV_FRAME_CUT = 17;
+  localparam int unsigned EV_FRAME_REFUSED = 18;
+  localparam int unsigned EV_HANDOVER_NOT_READY = 19;
 
   typedef struct packed {
     logic [EV_CODES-1:0]       raise;
