@@ -142,6 +142,56 @@ enabling the chain moves DISABLED straight to SYNC on the ephemeris timing. A da
 TRACK when its natural-order pass starts, and it then leaves the block whole
 or is dropped whole.
 
+Receive chains and handover
+---------------------------
+
+The top level holds ``RX_CHAINS`` receive chains (``cup_rx_chain``, 1 or 2,
+default 2). A chain holds everything that belongs to one satellite: ingest,
+ephemeris predictor, derotator, resampler, acquisition, FFT, channel
+estimator, delay profile, tracking loops, its mode machine
+(``cup_switch_mode``), its datapath-reset register and its frame-commit
+register. One time base, one switch table (``cup_switch``), one register
+file, the output selector (``cup_select``), one equalizer and one LLR output
+serve both chains. The single-chain build is the release-1.0 block.
+
+::
+
+   rx in 0 --> chain 0 (ingest .. chest, acq, profile, loops, mode) --+
+   rx in 1 --> chain 1 (same, own ephemeris, modes and settings)    --+--> select --> eq --> llr_out
+   i_pps --> timebase (one T)      switch table (entries name a chain) --> chains, select
+   APB --> regs (common block, one window per chain)
+
+============  ==================  ====================================================
+from          to                  stream (``cup_pkg`` type) and content
+============  ==================  ====================================================
+chain         select              ``eqin_t``: the chain's estimator output
+chain         select              ``sel_frame_t``: commit pulse, re-anchor flag,
+                                  frame number, commit time C, cut
+switch        select              ``handover_t``: a HANDOVER applied, its chain
+                                  and time T_h
+select        eq                  ``seleq_t``: passed symbols with their chain and
+                                  the cut of a symbol in progress
+eq            llr_out, trace      ``llrbin_t``, ``obs_t`` with the chain
+============  ==================  ====================================================
+
+The selector works on frames. A frame is in flight from its commit at the
+resampler, so the order in which the two chains' first symbols arrive does
+not matter, and the pass decision waits for the frame's first data symbol, so
+the second full frame after a switch, which starts in SYNC, is still passed.
+A frame is cut by any event of its own chain that stops its symbols (a
+re-anchor, a switch, a datapath reset, a disable, leaving TRACK), so a stalled
+old frame never blocks the new chain. Frames are assigned to a chain by their
+commit time against T_h, and an older frame of the old chain wins over an
+overlapping one of the new chain.
+
+The equalizer and the LLR output are shared, so only ``i_rst_n`` resets them.
+Every symbol carries its chain from the selector on: the equalizer reads that
+chain's per-frame table, the LLR FIFO keeps the chain in every entry and
+discards only that chain's unstarted symbols on its reset, disable or mode
+change, and TUSER shows it. The switch table is shared too. A chain's
+datapath reset clears only that chain's BEAM and SATELLITE entries and never
+a HANDOVER, so the handover to a chain that is being reset still lands.
+
 Budgets
 -------
 
