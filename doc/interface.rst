@@ -185,8 +185,13 @@ is passed if, at that moment,
 
 * its chain is in TRACK,
 * it belongs to the serving chain by its T, and
-* no frame of the other chain is in flight, belongs to the serving chain by
-  its T, has an earlier C and has not been refused.
+* no frame of the other chain blocks it. A frame of the other chain blocks
+  while it is in flight and either passed, or not yet decided, belonging to
+  the serving chain by its T and with an earlier C.
+
+A passed frame blocks even when a later HANDOVER has made it no longer
+belong (two HANDOVER entries within one frame), so two chains never reach
+the equalizer at once.
 
 Otherwise the frame is refused whole. A passed frame's data symbols go to
 the equalizer until the frame ends. A refused frame's symbols go nowhere.
@@ -215,7 +220,8 @@ SW_APPLIED with the new chain. If the new chain is not in TRACK in that
 cycle it still applies, and HANDOVER_NOT_READY is raised with the new
 chain. The chain's frames are then passed from its first frame at or after
 ``T_h`` whose first data symbol finds it in TRACK. A HANDOVER naming the
-chain that already serves applies and changes nothing else.
+chain that already serves applies and changes nothing else: it raises no
+HANDOVER_NOT_READY and keeps T_h and the chain from before.
 
 The selector hands the chain index on with every symbol, so the equalizer
 and the LLR output use that chain's per-frame configuration table. TUSER
@@ -300,8 +306,9 @@ offset  name                 access  reset        impl  fields
 0x4C8   SEL_PASSED_COUNT     RO      0x00000000   yes   passed frames of the chain
 0x7C0   SEL_STATUS           RO      0x00000000   yes   [0] SERVING, [8] PASSING,
                                                         [9] PASSING_CHAIN
-0x7C4   SEL_HANDOVER_T_LO    RO      0x00000000   yes   T_h of the last applied HANDOVER,
-                                                        bits 31:0, snapshot of the high half
+0x7C4   SEL_HANDOVER_T_LO    RO      0x00000000   yes   T_h of the last HANDOVER that moved
+                                                        the serving chain, bits 31:0,
+                                                        snapshot of the high half
 0x7C8   SEL_HANDOVER_T_HI    RO      0x00000000   yes   bits 63:32 from the snapshot
 0x7CC   SEL_HANDOVER_COUNT   RO      0x00000000   yes   applied HANDOVER entries
 ======  ===================  ======  ===========  ====  ==========================================
