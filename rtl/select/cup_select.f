@@ -1,0 +1,1 @@
+rtl/select/cup_select.sv
