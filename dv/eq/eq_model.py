@@ -48,16 +48,22 @@ class Stimulus:
         self.lines = []
         self.symbols = []
 
-    def idle(self, count, cfg):
-        for _ in range(count):
-            self.lines.append([0] * 14 + cfg + [0])
+    @staticmethod
+    def tail(cfg, reset=0, chain=0, cut=0):
+        # cfg holds the tables of both chains, chain 0 first
+        return cfg[:4] + [reset, chain, cut] + (cfg[4:] if len(cfg) > 4 else [0, 64, 0, 64])
+
+    def idle(self, count, cfg, cut=0):
+        for index in range(count):
+            self.lines.append([0] * 14 + self.tail(cfg, cut=cut if index == 0 else 0))
 
     def reset(self, count, cfg):
         # bins offered during the reset must be ignored
         for _ in range(count):
-            self.lines.append([1, 1, 0, 0, 1] + [0] * 9 + cfg + [1])
+            self.lines.append([1, 1, 0, 0, 1] + [0] * 9 + self.tail(cfg, reset=1))
 
-    def symbol(self, frame, number, gen, demap, modulation, scale, cfg, quality, gap_prob):
+    def symbol(self, frame, number, gen, demap, modulation, scale, cfg, quality, gap_prob,
+               chain=0, cut_first=0):
         rng = self.rng
         phase = (number - 1) % 4
         points, _ = constellation(modulation)
@@ -86,13 +92,15 @@ class Stimulus:
             if quality.get("zero_h") and rng.random() < 0.01:
                 hi = hq = 0
             line = [1, int(a == 0), int(a == ACTIVE - 1), pilot, demap, yi, yq, hi, hq,
-                    nvar, active_to_bin(a), gen, frame, number] + cfg + [0]
+                    nvar, active_to_bin(a), gen, frame, number] + self.tail(
+                        cfg, chain=chain, cut=cut_first if a == 0 else 0)
             self.lines.append(line)
             bins.append((len(self.lines) - 1, line))
             if quality.get("cut_at") == a:
                 break
         self.symbols.append(dict(frame=frame, number=number, gen=gen, demap=demap,
-                                 modulation=modulation, scale=scale, bins=bins))
+                                 modulation=modulation, scale=scale, bins=bins, chain=chain,
+                                 cut=False))
 
     def write(self, path):
         with open(path / "stim.txt", "w") as out:
@@ -100,9 +108,47 @@ class Stimulus:
                 out.write(" ".join(str(int(v)) for v in line) + "\n")
 
 
+def build_chains(stim):
+    """Whole symbols of two chains in turn, each chain with its own table, and
+    symbols cut at a random bin, the cut on an idle line or on the next first bin."""
+    rng = stim.rng
+    quality = {"h_log2": (4, 13), "snr_db": (-5, 35)}
+    # per chain and table entry: modulation, llr_scale
+    tables = [[(0, 64), (2, int(rng.integers(8, 200)))],
+              [(3, int(rng.integers(1, 4096))), (1, 64)]]
+    cfg = [tables[0][0][0], tables[0][0][1], tables[0][1][0], tables[0][1][1],
+           tables[1][0][0], tables[1][0][1], tables[1][1][0], tables[1][1][1]]
+    stim.reset(4, cfg)
+    pending_cut = 0
+    for index in range(16):
+        chain = int(rng.integers(0, 2))
+        gen = int(rng.integers(0, 2))
+        modulation, scale = tables[chain][gen]
+        number = int(rng.integers(1, 128))
+        cut_at = int(rng.integers(10, 3000)) if index % 3 == 1 else None
+        stim.symbol(60 + chain * 100 + index, number, gen, 1, modulation, scale, list(cfg),
+                    dict(quality, cut_at=cut_at), 0.01, chain=chain, cut_first=pending_cut)
+        if pending_cut:
+            # the cut came with this symbol's first bin, so it ends the one before
+            stim.symbols[-2]["cut"] = True
+        pending_cut = 0
+        if cut_at is not None:
+            if rng.random() < 0.5:
+                stim.idle(int(rng.integers(1, 20)), list(cfg), cut=1)
+                stim.symbols[-1]["cut"] = True
+            else:
+                pending_cut = 1
+        else:
+            stim.idle(int(rng.integers(0, 30)), list(cfg))
+    stim.idle(40, list(cfg))
+    return stim
+
+
 def build(case, seed):
     stim = Stimulus(seed)
     rng = stim.rng
+    if case == "chains":
+        return build_chains(stim)
     stim.reset(4, [0, 64, 0, 64])
     quality = {"h_log2": (4, 13), "snr_db": (-5, 35)}
     gap_prob = 0.02
@@ -155,10 +201,12 @@ def build(case, seed):
 
 
 def reference(stim, latency):
-    resets = np.array([line[-1] for line in stim.lines] + [0] * (latency + 1))
+    resets = np.array([line[18] for line in stim.lines] + [0] * (latency + 1))
     expected = []
     for sym in stim.symbols:
         if not sym["demap"]:
+            if sym["cut"]:
+                expected.append(dict(cut=True))
             continue
         points, labels = constellation(sym["modulation"])
         q = BITS[sym["modulation"]]
@@ -190,13 +238,22 @@ def reference(stim, latency):
             expected.append(dict(bin=b[10], frame=sym["frame"], symbol=sym["number"],
                                  gen=sym["gen"], first=int(index == 0), last=b[2],
                                  modulation=sym["modulation"], llr=llr, terms=terms,
-                                 x=x * 4096))
+                                 x=x * 4096, chain=sym["chain"], cut=False))
+        if sym["cut"]:
+            expected.append(dict(cut=True))
     return expected
 
 
 def check(directory, expected):
-    rows = [list(map(int, line.split())) for line in open(directory / "out.txt")]
+    lines = [line.split() for line in open(directory / "out.txt")]
     errors = []
+    # cut markers must sit between the right bins
+    marks = [index for index, line in enumerate(lines) if line[0] == "cut"]
+    wanted = [index for index, exp in enumerate(expected) if exp["cut"]]
+    if marks != wanted:
+        errors.append(f"cut markers at output rows {marks[:10]}, expected {wanted[:10]}")
+    rows = [list(map(int, line)) for line in lines if line[0] != "cut"]
+    expected = [exp for exp in expected if not exp["cut"]]
     if len(rows) != len(expected):
         errors.append(f"{len(rows)} output bins, expected {len(expected)}")
     worst_llr = 0.0
@@ -207,6 +264,10 @@ def check(directory, expected):
         bin_, frame, symbol, gen, first, last, modulation = row[:7]
         llr = np.array(row[7:15])
         xi, xq = row[15], row[16]
+        if row[17] != exp["chain"]:
+            mismatch_fields += 1
+            if mismatch_fields < 5:
+                errors.append(f"chain {row[17]} expected {exp['chain']}")
         if (bin_, frame, symbol, gen, first, last, modulation) != (
                 exp["bin"], exp["frame"], exp["symbol"], exp["gen"], exp["first"],
                 exp["last"], exp["modulation"]):

@@ -3,16 +3,19 @@ module tb_eq;
   timeunit 1ns; timeprecision 10ps;
   import cup_pkg::*;
 
-  localparam int unsigned FIELDS = 19;
+  localparam int unsigned FIELDS = 25;
+  localparam int unsigned CHAINS = 2;
 
-  logic           clk;
-  logic           rst_n;
-  eqin_t          eq_in;
-  frame_cfg_tab_t frame_cfg;
-  llrbin_t        llr;
-  obs_t           obs;
+  logic                        clk;
+  logic                        rst_n;
+  seleq_t                      eq_in;
+  frame_cfg_tab_t [CHAINS-1:0] frame_cfg;
+  llrbin_t                     llr;
+  obs_t                        obs;
 
-  cup_eq u_dut (
+  cup_eq #(
+      .RX_CHAINS(CHAINS)
+  ) u_dut (
       .i_clk      (clk),
       .i_rst_n    (rst_n),
       .i_eq       (eq_in),
@@ -37,26 +40,32 @@ module tb_eq;
   bit done;
 
   task automatic apply_line();
-    eq_in.valid             = field[0][0];
-    eq_in.first             = field[1][0];
-    eq_in.last              = field[2][0];
-    eq_in.pilot             = field[3][0];
-    eq_in.demap             = field[4][0];
-    eq_in.y.i               = sample_t'(field[5]);
-    eq_in.y.q               = sample_t'(field[6]);
-    eq_in.h.i               = sample_t'(field[7]);
-    eq_in.h.q               = sample_t'(field[8]);
-    eq_in.nvar              = NVAR_W'(unsigned'(field[9]));
-    eq_in.bin               = BIN_W'(field[10]);
-    eq_in.tag.frame_gen     = field[11][0];
-    eq_in.tag.frame         = FRAME_W'(field[12]);
-    eq_in.tag.symbol        = SYMBOL_W'(field[13]);
-    frame_cfg               = '0;
-    frame_cfg[0].modulation = mod_e'(field[14][1:0]);
-    frame_cfg[0].llr_scale  = LLR_SCALE_W'(field[15]);
-    frame_cfg[1].modulation = mod_e'(field[16][1:0]);
-    frame_cfg[1].llr_scale  = LLR_SCALE_W'(field[17]);
-    rst_n                   = !field[18][0];
+    eq_in.eq.valid         = field[0][0];
+    eq_in.eq.first         = field[1][0];
+    eq_in.eq.last          = field[2][0];
+    eq_in.eq.pilot         = field[3][0];
+    eq_in.eq.demap         = field[4][0];
+    eq_in.eq.y.i           = sample_t'(field[5]);
+    eq_in.eq.y.q           = sample_t'(field[6]);
+    eq_in.eq.h.i           = sample_t'(field[7]);
+    eq_in.eq.h.q           = sample_t'(field[8]);
+    eq_in.eq.nvar          = NVAR_W'(unsigned'(field[9]));
+    eq_in.eq.bin           = BIN_W'(field[10]);
+    eq_in.eq.tag.frame_gen = field[11][0];
+    eq_in.eq.tag.frame     = FRAME_W'(field[12]);
+    eq_in.eq.tag.symbol    = SYMBOL_W'(field[13]);
+    rst_n                  = !field[18][0];
+    eq_in.chain            = chain_t'(field[19]);
+    eq_in.cut              = field[20][0];
+    frame_cfg              = '0;
+    for (int c = 0; c < CHAINS; c++) begin
+      int base;
+      base = (c == 0) ? 14 : 21;
+      frame_cfg[c][0].modulation = mod_e'(field[base][1:0]);
+      frame_cfg[c][0].llr_scale = LLR_SCALE_W'(field[base+1]);
+      frame_cfg[c][1].modulation = mod_e'(field[base+2][1:0]);
+      frame_cfg[c][1].llr_scale = LLR_SCALE_W'(field[base+3]);
+    end
   endtask
 
   initial begin
@@ -107,6 +116,9 @@ module tb_eq;
   int x_q;
 
   always @(posedge clk) begin
+    if (!done && rst_n && llr.cut) begin
+      $fwrite(out_fd, "cut\n");
+    end
     if (!done && rst_n && llr.valid) begin
       outputs++;
       $fwrite(out_fd, "%0d %0d %0d %0d %0d %0d %0d", obs.bin, llr.tag.frame, llr.tag.symbol,
@@ -117,9 +129,10 @@ module tb_eq;
       end
       x_i = int'(obs.data.i);
       x_q = int'(obs.data.q);
-      $fwrite(out_fd, " %0d %0d\n", x_i, x_q);
+      $fwrite(out_fd, " %0d %0d %0d\n", x_i, x_q, llr.chain);
     end
-    if (!done && rst_n && (obs.valid !== llr.valid || (llr.valid && obs.tag !== llr.tag))) begin
+    if (!done && rst_n && (obs.valid !== llr.valid ||
+                           (llr.valid && (obs.tag !== llr.tag || obs.chain !== llr.chain)))) begin
       errors++;
       $error("tb_eq: trace and LLR outputs disagree");
     end

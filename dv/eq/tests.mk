@@ -1,4 +1,4 @@
-EQ_TESTS := eq_tables eq_random eq_saturation eq_extremes eq_modchange eq_reset eq_back2back
+EQ_TESTS := eq_tables eq_random eq_saturation eq_extremes eq_modchange eq_reset eq_back2back eq_chains
 TESTS += $(EQ_TESTS)
 
 # $(1) case, $(2) seed
@@ -29,3 +29,6 @@ eq_back2back:
 # the committed tables must be what their generator writes
 eq_tables:
 	$(call run_test,eq_tables,mkdir -p $(BUILD)/eq/tables && $(PYTHON) rtl/eq/gen/gen_tables.py --out $(BUILD)/eq/tables && diff rtl/eq/cup_eq_recip_seed.sv $(BUILD)/eq/tables/cup_eq_recip_seed.sv && diff rtl/eq/cup_eq_llr_table.sv $(BUILD)/eq/tables/cup_eq_llr_table.sv)
+
+eq_chains:
+	$(call run_test,eq_chains,$(call eq_case,chains,27))

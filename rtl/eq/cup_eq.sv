@@ -2,13 +2,15 @@
 module cup_eq
   import cup_pkg::*;
   import cup_eq_pkg::*;
-(
-    input  logic           i_clk,
-    input  logic           i_rst_n,
-    input  eqin_t          i_eq,
-    input  frame_cfg_tab_t i_frame_cfg,
-    output llrbin_t        o_llr,
-    output obs_t           o_obs
+#(
+    parameter int unsigned RX_CHAINS = 2
+) (
+    input  logic                           i_clk,
+    input  logic                           i_rst_n,
+    input  seleq_t                         i_eq,
+    input  frame_cfg_tab_t [RX_CHAINS-1:0] i_frame_cfg,
+    output llrbin_t                        o_llr,
+    output obs_t                           o_obs
 );
 
   localparam int unsigned SCALE_LAT = 11;
@@ -23,15 +25,19 @@ module cup_eq
     logic             valid;
     logic             first;
     logic             last;
+    logic             cut;
     mod_e             modulation;
     logic [BIN_W-1:0] bin;
     sym_tag_t         tag;
+    chain_t           chain;
   } info_t;
 
   // INPUT STAGE
   /* verilator lint_off UNUSEDSIGNAL */
   frame_cfg_t frame_cfg;  // modulation and LLR scale only
   /* verilator lint_on UNUSEDSIGNAL */
+  eqin_t in_bin;
+  int unsigned chain_index;
   logic data_bin;
   logic seen_data_r;
   logic seen_data_nxt;
@@ -45,24 +51,30 @@ module cup_eq
   logic [NVAR_W-1:0] nvar_r0;
   logic [LLR_SCALE_W-1:0] llr_scale_r0;
 
-  assign frame_cfg = i_frame_cfg[i_eq.tag.frame_gen];
-  assign data_bin  = i_eq.valid && !i_eq.pilot;
+  // The single-chain build has one table whatever the chain field says
+  assign in_bin = i_eq.eq;
+  assign chain_index = (RX_CHAINS > 1) ? 32'(i_eq.chain) : 0;
+  assign frame_cfg = i_frame_cfg[chain_index][in_bin.tag.frame_gen];
+  assign data_bin = in_bin.valid && !in_bin.pilot;
 
   always_comb begin
     seen_data_nxt = seen_data_r;
-    if (i_eq.valid) begin
-      seen_data_nxt = i_eq.first ? !i_eq.pilot : (seen_data_r || !i_eq.pilot);
+    if (in_bin.valid) begin
+      seen_data_nxt = in_bin.first ? !in_bin.pilot : (seen_data_r || !in_bin.pilot);
     end
   end
 
-  // The last active bin of a symbol is never a pilot, so it marks the last data bin
+  // The last active bin of a symbol is never a pilot, so it marks the last data
+  // bin. A cut ends the open symbol ahead of the bin of its own cycle.
   always_comb begin
-    info_nxt.valid      = data_bin && i_eq.demap;
-    info_nxt.first      = info_nxt.valid && (i_eq.first || !seen_data_r);
-    info_nxt.last       = info_nxt.valid && i_eq.last;
+    info_nxt.valid      = data_bin && in_bin.demap;
+    info_nxt.first      = info_nxt.valid && (in_bin.first || !seen_data_r);
+    info_nxt.last       = info_nxt.valid && in_bin.last;
+    info_nxt.cut        = i_eq.cut;
     info_nxt.modulation = frame_cfg.modulation;
-    info_nxt.bin        = i_eq.bin;
-    info_nxt.tag        = i_eq.tag;
+    info_nxt.bin        = in_bin.bin;
+    info_nxt.tag        = in_bin.tag;
+    info_nxt.chain      = i_eq.chain;
   end
 
   always_ff @(posedge i_clk) begin
@@ -79,12 +91,12 @@ module cup_eq
   // four is too slow before layout buffers it. The copies take other values in
   // idle cycles, so that synthesis keeps them apart.
   always_ff @(posedge i_clk) begin
-    y_r0         <= i_eq.y;
-    y_copy_r0    <= i_eq.valid ? i_eq.y : '0;
-    h_r0         <= i_eq.h;
-    h_copy_r0    <= i_eq.valid ? i_eq.h : '0;
-    h_square_r0  <= i_eq.valid ? i_eq.h : '1;
-    nvar_r0      <= i_eq.nvar;
+    y_r0         <= in_bin.y;
+    y_copy_r0    <= in_bin.valid ? in_bin.y : '0;
+    h_r0         <= in_bin.h;
+    h_copy_r0    <= in_bin.valid ? in_bin.h : '0;
+    h_square_r0  <= in_bin.valid ? in_bin.h : '1;
+    nvar_r0      <= in_bin.nvar;
     llr_scale_r0 <= frame_cfg.llr_scale;
   end
 
@@ -468,8 +480,10 @@ module cup_eq
     o_llr.valid      = info_out.valid;
     o_llr.first      = info_out.first;
     o_llr.last       = info_out.last;
+    o_llr.cut        = info_out.cut;
     o_llr.modulation = info_out.modulation;
     o_llr.tag        = info_out.tag;
+    o_llr.chain      = info_out.chain;
     for (int j = 0; j < DIM_BITS; j++) begin
       o_llr.llr[2*j]   = llr_i[j];
       o_llr.llr[2*j+1] = llr_q[j];
@@ -478,18 +492,23 @@ module cup_eq
     o_obs.data  = x_r19;
     o_obs.bin   = info_out.bin;
     o_obs.tag   = info_out.tag;
+    o_obs.chain = info_out.chain;
   end
 
   // ASSERTIONS
 `ifndef SYNTHESIS
   a_last_is_data :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_eq.valid && i_eq.last |-> !i_eq.pilot)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) in_bin.valid && in_bin.last |-> !in_bin.pilot)
   else $error("cup_eq: last active bin flagged as pilot");
 
   a_nvar_steady :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_eq.valid && !i_eq.first && info_r0.valid |-> i_eq.nvar == nvar_r0 || !i_eq.demap)
+      in_bin.valid && !in_bin.first && info_r0.valid |-> in_bin.nvar == nvar_r0 || !in_bin.demap)
   else $error("cup_eq: nvar changed inside a symbol");
+
+  a_chain_built :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) in_bin.valid |-> 32'(i_eq.chain) < RX_CHAINS)
+  else $error("cup_eq: bin of a chain that the build does not have");
 
   for (genvar j = 0; j < LLRS_PER_BEAT; j++) begin : g_llr_range
     a_llr_range :
