@@ -1,4 +1,4 @@
-LLR_OUT_TESTS := llr_out_short_stalls llr_out_qpsk llr_out_backlog llr_out_long_stall llr_out_dp_reset llr_out_block_reset llr_out_malformed
+LLR_OUT_TESTS := llr_out_short_stalls llr_out_qpsk llr_out_backlog llr_out_long_stall llr_out_dp_reset llr_out_block_reset llr_out_malformed llr_out_flush llr_out_cut
 TESTS += $(LLR_OUT_TESTS)
 
 # $(1) case, $(2) seed
@@ -28,3 +28,9 @@ llr_out_block_reset:
 
 llr_out_malformed:
 	$(call run_test,llr_out_malformed,$(call llr_out_case,malformed,37))
+
+llr_out_flush:
+	$(call run_test,llr_out_flush,$(call llr_out_case,flush,38))
+
+llr_out_cut:
+	$(call run_test,llr_out_cut,$(call llr_out_case,cut,39))

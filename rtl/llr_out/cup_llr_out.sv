@@ -1,20 +1,23 @@
-// LLR packing, whole-symbol FIFO and AXI4-Stream output.
+// LLR packing, whole-symbol FIFO and AXI4-Stream output shared by the receive chains.
 module cup_llr_out
   import cup_pkg::*;
   import cup_llr_out_pkg::*;
-(
-    input  logic            i_clk,
-    input  logic            i_rst_n,
-    input  logic            i_dp_rst_n,
-    input  llrbin_t         i_llr,
-    output logic            o_tvalid,
-    input  logic            i_tready,
-    output logic     [47:0] o_tdata,
-    output logic            o_tlast,
-    output logic     [31:0] o_tuser,
-    output count_t          o_drop_count,
-    output sym_tag_t        o_drop_tag,
-    output count_t          o_symbol_count
+#(
+    parameter int unsigned RX_CHAINS = 2
+) (
+    input  logic                     i_clk,
+    input  logic                     i_rst_n,
+    input  logic     [RX_CHAINS-1:0] i_flush,
+    input  llrbin_t                  i_llr,
+    output logic                     o_tvalid,
+    input  logic                     i_tready,
+    output logic     [         47:0] o_tdata,
+    output logic                     o_tlast,
+    output logic     [         31:0] o_tuser,
+    output count_t   [RX_CHAINS-1:0] o_drop_count,
+    output sym_tag_t                 o_drop_tag,
+    output chain_t                   o_drop_chain,
+    output count_t   [RX_CHAINS-1:0] o_symbol_count
 );
 
   localparam int unsigned WQ_DEPTH = 4;
@@ -24,54 +27,86 @@ module cup_llr_out
   localparam int unsigned MIN_SYM_WORDS = 32'(symbol_words(symbol_beats(MOD_QPSK, SYMBOL_W'(1))));
   localparam int unsigned DESC_DEPTH = CAP_WORDS / MIN_SYM_WORDS + 1;
   localparam int unsigned WQ_W = WORD_W + 2 + $bits(desc_t);
+  localparam int unsigned DQ_W = 1 + $bits(desc_t);
+  localparam int unsigned WQ_COUNT_W = $clog2(WQ_DEPTH + 1);
   localparam int unsigned RQ_COUNT_W = $clog2(RQ_DEPTH + 1);
   localparam int unsigned DESC_COUNT_W = $clog2(DESC_DEPTH + 1);
+  localparam int unsigned ITEM_COUNT_W = $clog2(DESC_DEPTH + WQ_DEPTH + 2);
 
-  // RESETS
-  // The input side and every symbol not yet shown at the port are cleared by
-  // either reset. A packet already shown is kept through a datapath reset.
+  typedef logic [RX_CHAINS-1:0] chains_t;
+
+  function automatic logic chain_in(chains_t chains, chain_t chain);
+    return (32'(chain) < RX_CHAINS) ? chains[32'(chain)] : 1'b0;
+  endfunction
+
+  // FLUSH
+  // A flush discards the flushed chains' symbols that have not started at the
+  // port. When nothing of another chain waits, the unit is cleared as a whole
+  // and keeps only a started packet, so the freed space is usable at once.
+  // Otherwise each discarded symbol keeps its words until the output reaches
+  // it and skips it.
   logic run;
   logic keep;
-
-  assign run = i_rst_n && i_dp_rst_n;
+  logic clear;
+  logic other_waits;
 
   // PACKER
   logic admit;
   logic [WORDS_W-1:0] admit_words;
+  chain_mask_t admit_drop;
   logic drop;
   logic abort;
+  logic silent;
+  logic pack_active;
+  logic pack_flushing;
+  /* verilator lint_off UNUSEDSIGNAL */
+  desc_t pack_desc;  // chain and flags only
+  /* verilator lint_on UNUSEDSIGNAL */
   sym_tag_t active_tag;
   logic pack_push;
   logic [WORD_W-1:0] pack_word;
   logic pack_last;
   logic pack_abort;
-  desc_t pack_desc;
+  desc_t word_desc;
+  chain_mask_t clear_owed;
   logic [WORDS_W-1:0] reserved_r;
   logic [WORDS_W-1:0] reserved_nxt;
 
-  cup_llr_out_pack u_pack (
+  cup_llr_out_pack #(
+      .RX_CHAINS(RX_CHAINS)
+  ) u_pack (
       .i_clk        (i_clk),
-      .i_rst_n      (run),
+      .i_rst_n      (i_rst_n),
+      .i_clear      (clear),
+      .i_flush      (i_flush),
+      .i_owed       (clear_owed),
       .i_llr        (i_llr),
       .i_free_words (WORDS_W'(CAP_WORDS) - reserved_r),
       .o_admit      (admit),
       .o_admit_words(admit_words),
+      .o_admit_drop (admit_drop),
       .o_drop       (drop),
       .o_abort      (abort),
+      .o_silent     (silent),
+      .o_active     (pack_active),
+      .o_flushing   (pack_flushing),
+      .o_active_desc(pack_desc),
       .o_active_tag (active_tag),
       .o_push       (pack_push),
       .o_word       (pack_word),
       .o_word_last  (pack_last),
       .o_word_abort (pack_abort),
-      .o_word_desc  (pack_desc)
+      .o_word_desc  (word_desc)
   );
+
+  assign run = i_rst_n && !clear;
 
   // WRITE QUEUE
   logic wq_pop;
   logic [WQ_W-1:0] wq_data;
   logic wq_empty;
   logic wq_full;
-  logic [$clog2(WQ_DEPTH+1)-1:0] wq_count;
+  logic [WQ_COUNT_W-1:0] wq_count;
   logic [WORD_W-1:0] wq_word;
   logic wq_last;
   logic wq_abort;
@@ -84,7 +119,7 @@ module cup_llr_out
       .i_clk  (i_clk),
       .i_rst_n(run),
       .i_push (pack_push),
-      .i_data ({pack_word, pack_last, pack_abort, pack_desc}),
+      .i_data ({pack_word, pack_last, pack_abort, word_desc}),
       .i_pop  (wq_pop),
       .o_data (wq_data),
       .o_empty(wq_empty),
@@ -145,27 +180,102 @@ module cup_llr_out
 
   // DESCRIPTORS
   // A descriptor enters when the symbol's last word is in the RAM, so only
-  // complete symbols are ever released to the port.
+  // complete symbols are ever released to the port. A flushed symbol enters
+  // marked dead, or is one of the chain's entries counted dead at the flush.
   logic desc_pop;
+  logic desc_push;
+  logic desc_kill_in;
+  logic desc_head_kill;
   desc_t desc_head;
   logic desc_empty;
   logic desc_full;
   logic [DESC_COUNT_W-1:0] desc_count;
+  logic head_dead;
+  logic load;
+  logic skip;
+
+  assign desc_push = ram_write && wq_last;
 
   cup_fifo #(
-      .WIDTH($bits(desc_t)),
+      .WIDTH(DQ_W),
       .DEPTH(DESC_DEPTH)
   ) u_desc_queue (
       .i_clk  (i_clk),
       .i_rst_n(run),
-      .i_push (ram_write && wq_last),
-      .i_data (wq_desc),
+      .i_push (desc_push),
+      .i_data ({desc_kill_in, wq_desc}),
       .i_pop  (desc_pop),
-      .o_data (desc_head),
+      .o_data ({desc_head_kill, desc_head}),
       .o_empty(desc_empty),
       .o_full (desc_full),
       .o_count(desc_count)
   );
+
+  // KILL COUNTS
+  // At a flush of chain c, every last word of c in the write queue and every
+  // entry of c in the descriptor queue is dead. Both queues keep their order,
+  // so counting the dead ones and taking them first at the head is exact.
+  logic [RX_CHAINS-1:0][  WQ_COUNT_W-1:0] wq_words_r;  // entries of the chain
+  logic [RX_CHAINS-1:0][  WQ_COUNT_W-1:0] wq_words_nxt;
+  logic [RX_CHAINS-1:0][  WQ_COUNT_W-1:0] wq_lasts_r;  // last words of the chain
+  logic [RX_CHAINS-1:0][  WQ_COUNT_W-1:0] wq_lasts_nxt;
+  logic [RX_CHAINS-1:0][  WQ_COUNT_W-1:0] wq_dead_r;
+  logic [RX_CHAINS-1:0][  WQ_COUNT_W-1:0] wq_dead_nxt;
+  logic [RX_CHAINS-1:0][DESC_COUNT_W-1:0] dq_entries_r;
+  logic [RX_CHAINS-1:0][DESC_COUNT_W-1:0] dq_entries_nxt;
+  logic [RX_CHAINS-1:0][DESC_COUNT_W-1:0] dq_dead_r;
+  logic [RX_CHAINS-1:0][DESC_COUNT_W-1:0] dq_dead_nxt;
+
+  always_comb begin
+    desc_kill_in = 1'b0;
+    head_dead    = 1'b0;
+    for (int c = 0; c < RX_CHAINS; c++) begin
+      logic push_here;
+      logic pop_here;
+      logic last_in;
+      logic last_out;
+      logic enter;
+      logic leave;
+      push_here = pack_push && (32'(word_desc.chain) == c);
+      pop_here = wq_pop && (32'(wq_desc.chain) == c);
+      last_in = push_here && pack_last;
+      last_out = pop_here && wq_last;
+      enter = desc_push && (32'(wq_desc.chain) == c);
+      leave = desc_pop && (32'(desc_head.chain) == c);
+      if (last_out && (wq_dead_r[c] != '0 || i_flush[c])) begin
+        desc_kill_in = 1'b1;
+      end
+      if (!desc_empty && (32'(desc_head.chain) == c) && (dq_dead_r[c] != '0 || i_flush[c])) begin
+        head_dead = 1'b1;
+      end
+      wq_words_nxt[c] = wq_words_r[c] + WQ_COUNT_W'(push_here) - WQ_COUNT_W'(pop_here);
+      wq_lasts_nxt[c] = wq_lasts_r[c] + WQ_COUNT_W'(last_in) - WQ_COUNT_W'(last_out);
+      dq_entries_nxt[c] = dq_entries_r[c] + DESC_COUNT_W'(enter) - DESC_COUNT_W'(leave);
+      wq_dead_nxt[c] = wq_dead_r[c] - WQ_COUNT_W'(last_out && wq_dead_r[c] != '0);
+      dq_dead_nxt[c] = dq_dead_r[c] - DESC_COUNT_W'(leave && dq_dead_r[c] != '0);
+      if (i_flush[c]) begin
+        wq_dead_nxt[c] = wq_lasts_nxt[c];
+        dq_dead_nxt[c] = dq_entries_nxt[c];
+      end
+    end
+    head_dead = head_dead || desc_head_kill;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!run) begin
+      wq_words_r   <= '0;
+      wq_lasts_r   <= '0;
+      wq_dead_r    <= '0;
+      dq_entries_r <= '0;
+      dq_dead_r    <= '0;
+    end else begin
+      wq_words_r   <= wq_words_nxt;
+      wq_lasts_r   <= wq_lasts_nxt;
+      wq_dead_r    <= wq_dead_nxt;
+      dq_entries_r <= dq_entries_nxt;
+      dq_dead_r    <= dq_dead_nxt;
+    end
+  end
 
   // READ QUEUE
   logic rq_rst_n;
@@ -173,8 +283,9 @@ module cup_llr_out
   logic [WORD_W-1:0] rq_word;
   logic rq_empty;
   logic rq_full;
+  logic drop_active;  // the loaded packet has not started and its chain is flushed
 
-  assign rq_rst_n = i_rst_n && (i_dp_rst_n || keep);
+  assign rq_rst_n = i_rst_n && !drop_active && !(clear && !keep);
 
   cup_fifo #(
       .WIDTH(WORD_W),
@@ -192,13 +303,17 @@ module cup_llr_out
   );
 
   // OUTPUT PACKET
-  desc_t active_desc_r;
+  /* verilator lint_off UNUSEDSIGNAL */
+  desc_t active_desc_r;  // flags are kept in active_drop_r
+  /* verilator lint_on UNUSEDSIGNAL */
+  chain_mask_t active_drop_r;  // drop flags that the packet carries
+  chain_mask_t carry_r;  // flags of skipped symbols, for the next packet
+  chain_mask_t carry_nxt;
   logic [BEATS_W-1:0] beat_r;
   logic half_r;
   logic shown_r;
   logic [ADDR_W-1:0] end_ptr_r;
   logic [ADDR_W-1:0] end_ptr_sum;
-  logic load;
   logic handshake;
   logic last_beat;
 
@@ -206,9 +321,11 @@ module cup_llr_out
   assign last_beat = (beat_r == active_desc_r.beats - 1'b1);
   assign handshake = o_tvalid && i_tready;
   assign rq_pop = handshake && (half_r || last_beat);
-  assign load = !active_r && !desc_empty;
-  assign desc_pop = load;
+  assign desc_pop = run && !active_r && !desc_empty;
+  assign load = desc_pop && !head_dead;
+  assign skip = desc_pop && head_dead;
   assign keep = active_r && (shown_r || o_tvalid);
+  assign drop_active = active_r && !keep && chain_in(i_flush, active_desc_r.chain);
 
   // Packet end address, for the write pointer after a datapath reset
   assign end_ptr_sum = (32'(rd_ptr_r) + 32'(symbol_words(
@@ -227,9 +344,26 @@ module cup_llr_out
     o_tuser[TUSER_SYMBOL_LSB+:SYMBOL_W] = active_desc_r.symbol;
     o_tuser[TUSER_FRAME_LSB+:FRAME_W] = active_desc_r.frame;
     o_tuser[TUSER_MOD_LSB+:2] = active_desc_r.modulation;
-    o_tuser[TUSER_DROP_BIT] = active_desc_r.drop;
+    o_tuser[TUSER_DROP_BIT] = active_drop_r != '0;
     o_tuser[TUSER_COUNT_LSB+:COUNT_W] = last_beat ? active_desc_r.last_count :
         COUNT_W'(LLRS_PER_BEAT - 1);
+    o_tuser[TUSER_CHAIN_BIT] = active_desc_r.chain;
+  end
+
+  // A skipped or dropped symbol passes on the flags of other chains' drops;
+  // those of its own chain were forgiven by the flush that killed it.
+  always_comb begin
+    carry_nxt = carry_r;
+    if (skip) begin
+      carry_nxt = carry_nxt | (desc_head.drop & ~chain_bit(desc_head.chain));
+    end
+    if (drop_active) begin
+      carry_nxt = carry_nxt | (active_drop_r & ~chain_bit(active_desc_r.chain));
+    end
+    if (load) begin
+      carry_nxt = '0;
+    end
+    carry_nxt = carry_nxt & ~chain_mask_t'(i_flush);
   end
 
   // OUTPUT STATE
@@ -259,8 +393,8 @@ module cup_llr_out
       shown_nxt     = 1'b0;
       read_left_nxt = symbol_words(desc_head.beats);
     end
-    // a packet not yet shown is dropped by the datapath reset
-    if (!i_dp_rst_n && !keep) begin
+    // a packet not yet shown is dropped by a flush of its chain
+    if (drop_active) begin
       active_nxt = 1'b0;
     end
   end
@@ -275,7 +409,15 @@ module cup_llr_out
     if (discard) begin
       wr_ptr_nxt = commit_ptr_r;
     end
-    if (!i_dp_rst_n) begin
+    if (skip) begin
+      rd_ptr_nxt   = end_ptr_sum;
+      reserved_nxt = reserved_nxt - symbol_words(desc_head.beats);
+    end
+    if (drop_active) begin
+      rd_ptr_nxt   = end_ptr_r;
+      reserved_nxt = reserved_nxt - read_left_nxt;
+    end
+    if (clear) begin
       if (keep) begin
         wr_ptr_nxt     = end_ptr_r;
         commit_ptr_nxt = end_ptr_r;
@@ -304,41 +446,86 @@ module cup_llr_out
       read_left_r   <= '0;
       end_ptr_r     <= '0;
       active_desc_r <= '0;
+      active_drop_r <= '0;
+      carry_r       <= '0;
     end else begin
       phase_r      <= !phase_r;
       wr_ptr_r     <= wr_ptr_nxt;
       commit_ptr_r <= commit_ptr_nxt;
       rd_ptr_r     <= rd_ptr_nxt;
       reserved_r   <= reserved_nxt;
-      inflight_r   <= ram_read && (i_dp_rst_n || keep);
+      inflight_r   <= ram_read && !drop_active && !(clear && !keep);
       active_r     <= active_nxt;
       beat_r       <= beat_nxt;
       half_r       <= half_nxt;
       shown_r      <= shown_nxt;
       read_left_r  <= read_left_nxt;
+      carry_r      <= carry_nxt;
       if (load) begin
         end_ptr_r     <= end_ptr_sum;
         active_desc_r <= desc_head;
+        active_drop_r <= desc_head.drop | carry_r;
       end
     end
   end
 
+  // FULL CLEAR
+  // Symbols that wait and carry flags of other chains owe them again after a
+  // clear, so each chain's flagged symbols are counted from admission.
+  logic [MAX_CHAINS-1:0][ITEM_COUNT_W-1:0] flagged_r;
+  logic [MAX_CHAINS-1:0][ITEM_COUNT_W-1:0] flagged_nxt;
+
+  // Only registers and the input bin decide, because the clear acts on the packer
+  always_comb begin
+    other_waits = 1'b0;
+    for (int c = 0; c < RX_CHAINS; c++) begin
+      if (!i_flush[c]) begin
+        other_waits = other_waits || (pack_active && 32'(pack_desc.chain) == c) ||
+            (pack_flushing && 32'(pack_desc.chain) == c) || (wq_words_r[c] != '0) ||
+            (dq_entries_r[c] != '0) || (active_r && !keep && 32'(active_desc_r.chain) == c) ||
+            (i_llr.valid && 32'(i_llr.chain) == c);
+      end
+    end
+    clear = i_rst_n && (i_flush != '0) && !other_waits;
+    for (int c = 0; c < MAX_CHAINS; c++) begin
+      clear_owed[c] = clear && (flagged_r[c] != '0);
+      flagged_nxt[c] = flagged_r[c] + ITEM_COUNT_W'(admit && admit_drop[c]) -
+          ITEM_COUNT_W'((abort || silent) && pack_desc.drop[c]) -
+          ITEM_COUNT_W'(desc_pop && desc_head.drop[c]);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!run) begin
+      flagged_r <= '0;
+    end else begin
+      flagged_r <= flagged_nxt;
+    end
+  end
+
   // COUNTERS
-  count_t drop_count_r;
-  count_t symbol_count_r;
+  count_t [RX_CHAINS-1:0] drop_count_r;
+  count_t [RX_CHAINS-1:0] symbol_count_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       drop_count_r   <= '0;
       symbol_count_r <= '0;
     end else begin
-      // A cycle can refuse one symbol and abort the one before it
-      if (run && (drop || abort)) begin
-        drop_count_r <= (drop_count_r > count_t'('1) - count_t'(2)) ? '1 :
-            drop_count_r + count_t'(drop) + count_t'(abort);
-      end
-      if (handshake && last_beat && symbol_count_r != '1) begin
-        symbol_count_r <= symbol_count_r + 1'b1;
+      for (int c = 0; c < RX_CHAINS; c++) begin
+        logic refused_here;
+        logic aborted_here;
+        // A cycle can refuse one symbol and abort the one before it
+        refused_here = drop && (32'(i_llr.chain) == c);
+        aborted_here = abort && (32'(pack_desc.chain) == c);
+        if (refused_here || aborted_here) begin
+          drop_count_r[c] <= (drop_count_r[c] > count_t'('1) - count_t'(2)) ? '1 :
+              drop_count_r[c] + count_t'(refused_here) + count_t'(aborted_here);
+        end
+        if (handshake && last_beat && (32'(active_desc_r.chain) == c) &&
+            symbol_count_r[c] != '1) begin
+          symbol_count_r[c] <= symbol_count_r[c] + 1'b1;
+        end
       end
     end
   end
@@ -348,27 +535,36 @@ module cup_llr_out
   // LAST DROPPED SYMBOL
   // A refused symbol is younger than the one its first bin aborts
   sym_tag_t drop_tag_r;
+  chain_t   drop_chain_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      drop_tag_r <= '0;
-    end else if (run && (drop || abort)) begin
-      drop_tag_r <= drop ? i_llr.tag : active_tag;
+      drop_tag_r   <= '0;
+      drop_chain_r <= '0;
+    end else if (drop || abort) begin
+      drop_tag_r   <= drop ? i_llr.tag : active_tag;
+      drop_chain_r <= drop ? i_llr.chain : pack_desc.chain;
     end
   end
 
   assign o_drop_tag = drop_tag_r;
+  assign o_drop_chain = drop_chain_r;
   assign o_symbol_count = symbol_count_r;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
   logic [BEATS_W-1:0] beats_seen_r;
+  logic packet_open_r;
+  chain_t packet_chain_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      beats_seen_r <= '0;
+      beats_seen_r  <= '0;
+      packet_open_r <= 1'b0;
     end else if (handshake) begin
-      beats_seen_r <= o_tlast ? '0 : beats_seen_r + 1'b1;
+      beats_seen_r   <= o_tlast ? '0 : beats_seen_r + 1'b1;
+      packet_open_r  <= !o_tlast;
+      packet_chain_r <= active_desc_r.chain;
     end
   end
 
@@ -390,6 +586,11 @@ module cup_llr_out
   )))
   else $error("cup_llr_out: TLAST not on the symbol's last beat");
 
+  a_packet_one_chain :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      handshake && packet_open_r |-> o_tuser[TUSER_CHAIN_BIT] == packet_chain_r)
+  else $error("cup_llr_out: a packet mixes chains");
+
   a_capacity :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(reserved_r) <= CAP_WORDS)
   else $error("cup_llr_out: reservation beyond capacity");
@@ -403,7 +604,7 @@ module cup_llr_out
   else $error("cup_llr_out: read queue overflow");
 
   a_desc_queue :
-  assert property (@(posedge i_clk) disable iff (!run) ram_write && wq_last |-> !desc_full)
+  assert property (@(posedge i_clk) disable iff (!run) desc_push |-> !desc_full)
   else $error("cup_llr_out: descriptor queue overflow");
 
   a_no_valid_in_reset :
@@ -411,8 +612,8 @@ module cup_llr_out
   else $error("cup_llr_out: TVALID during block reset");
 
   a_admit_in_run :
-  assert property (@(posedge i_clk) admit |-> run)
-  else $error("cup_llr_out: admission during reset");
+  assert property (@(posedge i_clk) admit |-> run && !chain_in(i_flush, i_llr.chain))
+  else $error("cup_llr_out: admission during reset or a flush of the chain");
 
   a_desc_bound :
   assert property (@(posedge i_clk) disable iff (!run) 32'(desc_count) < DESC_DEPTH)
@@ -421,6 +622,10 @@ module cup_llr_out
   a_write_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(wq_count) <= WQ_DEPTH)
   else $error("cup_llr_out: write queue count out of range");
+
+  a_skip_whole :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) skip |-> !active_r && read_left_r == '0)
+  else $error("cup_llr_out: a symbol skipped while a packet is read");
 
 `endif
 

@@ -2,21 +2,31 @@
 module cup_llr_out_pack
   import cup_pkg::*;
   import cup_llr_out_pkg::*;
-(
-    input  logic                   i_clk,
-    input  logic                   i_rst_n,        // block and datapath reset
-    input  llrbin_t                i_llr,
-    input  logic     [WORDS_W-1:0] i_free_words,
-    output logic                   o_admit,        // reserve o_admit_words
-    output logic     [WORDS_W-1:0] o_admit_words,
-    output logic                   o_drop,         // a symbol refused at its first bin
-    output logic                   o_abort,        // an admitted symbol ended malformed
-    output sym_tag_t               o_active_tag,   // tag of the admitted symbol
-    output logic                   o_push,
-    output logic     [ WORD_W-1:0] o_word,
-    output logic                   o_word_last,
-    output logic                   o_word_abort,   // marker without data: discard the symbol
-    output desc_t                  o_word_desc     // descriptor, valid with last or abort
+#(
+    parameter int unsigned RX_CHAINS = 2
+) (
+    input  logic                        i_clk,
+    input  logic                        i_rst_n,        // block reset
+    input  logic                        i_clear,        // forget the symbol in progress
+    input  logic        [RX_CHAINS-1:0] i_flush,        // chains whose bins are ignored
+    input  chain_mask_t                 i_owed,         // drop flags of discarded symbols
+    input  llrbin_t                     i_llr,
+    input  logic        [  WORDS_W-1:0] i_free_words,
+    output logic                        o_admit,        // reserve o_admit_words
+    output logic        [  WORDS_W-1:0] o_admit_words,
+    output chain_mask_t                 o_admit_drop,   // drop flags the admitted symbol takes
+    output logic                        o_drop,         // a symbol refused at its first bin
+    output logic                        o_abort,        // an admitted symbol ended malformed
+    output logic                        o_silent,       // a symbol cut or flushed, not counted
+    output logic                        o_active,       // a symbol is in progress
+    output logic                        o_flushing,     // the last word of a symbol is pushed
+    output desc_t                       o_active_desc,
+    output sym_tag_t                    o_active_tag,   // tag of the admitted symbol
+    output logic                        o_push,
+    output logic        [   WORD_W-1:0] o_word,
+    output logic                        o_word_last,
+    output logic                        o_word_abort,   // marker without data: discard the symbol
+    output desc_t                       o_word_desc     // descriptor, valid with last or abort
 );
 
   localparam int unsigned SLOT_W = $clog2(WORD_LLRS);
@@ -26,14 +36,18 @@ module cup_llr_out_pack
   localparam int unsigned LLR_COUNT_W = $clog2(LLRS_PER_BEAT + 1);
 
   // ADMISSION
+  logic bin;
   logic first_bin;
   logic [BEATS_W-1:0] beats;
   logic [WORDS_W-1:0] words;
   logic fits;
   logic active_r;
   logic active_nxt;
-  logic drop_pending_r;
-  logic drop_pending_nxt;
+  logic live;  // the symbol in progress survives a cut or flush of this cycle
+  chain_mask_t owed_r;  // chains with a drop not yet flagged on an admitted symbol
+  chain_mask_t owed_nxt;
+  chain_mask_t owed_now;
+  chain_mask_t flush_mask;
   desc_t desc_r;
   desc_t desc_nxt;
   sym_tag_t active_tag_r;
@@ -42,7 +56,13 @@ module cup_llr_out_pack
   logic accept;
   logic final_bin;
 
-  assign first_bin = i_rst_n && i_llr.valid && i_llr.first;
+  function automatic logic flushed(logic [RX_CHAINS-1:0] flush, chain_t chain);
+    return (32'(chain) < RX_CHAINS) ? flush[32'(chain)] : 1'b0;
+  endfunction
+
+  assign flush_mask = chain_mask_t'(i_flush);
+  assign bin = i_rst_n && !i_clear && i_llr.valid && !flushed(i_flush, i_llr.chain);
+  assign first_bin = bin && i_llr.first;
   assign beats = symbol_beats(i_llr.modulation, i_llr.tag.symbol);
   assign words = symbol_words(beats);
   assign fits = i_free_words >= words;
@@ -50,37 +70,65 @@ module cup_llr_out_pack
   assign o_admit_words = words;
   assign o_drop = first_bin && !fits;
 
-  // A symbol ends with its last due bin. A new first bin or a last flag
-  // before that aborts it, and bins after it are ignored, so a malformed
-  // stream never leaves a partial symbol in the FIFO.
-  assign o_abort = i_rst_n && i_llr.valid && active_r &&
-      (i_llr.first || (i_llr.last && bins_left_r != BEATS_W'(1)));
-  assign accept = i_rst_n && i_llr.valid && (first_bin ? fits : active_r && !o_abort);
+  // A cut from the selector or a flush of its chain ends the symbol in
+  // progress ahead of the bin of the same cycle, uncounted and unflagged.
+  assign o_silent = i_rst_n && !i_clear && active_r && (i_llr.cut || flushed(
+      i_flush, desc_r.chain
+  ));
+  assign live = active_r && !o_silent;
+
+  // A symbol ends with its last due bin. A new first bin, a last flag before
+  // that or a bin of another chain aborts it, and bins after it are ignored,
+  // so a malformed stream never leaves a partial symbol in the FIFO.
+  assign o_abort = bin && live &&
+      (i_llr.first || (i_llr.last && bins_left_r != BEATS_W'(1)) || i_llr.chain != desc_r.chain);
+  assign accept = bin && (first_bin ? fits : live && !o_abort);
   assign final_bin = accept && !first_bin && (bins_left_r == BEATS_W'(1));
 
+  // DROP FLAGS
+  // A flag owed for a chain is forgiven when that chain is flushed. The flags
+  // of a discarded symbol are owed again, by the next admitted symbol.
   always_comb begin
-    active_nxt       = active_r;
-    drop_pending_nxt = drop_pending_r || o_abort;
-    desc_nxt         = desc_r;
-    bins_left_nxt    = bins_left_r - BEATS_W'(accept);
+    owed_now = owed_r | i_owed;
+    if (o_silent) begin
+      owed_now = owed_now | desc_r.drop;
+    end
+    if (o_abort) begin
+      owed_now = owed_now | desc_r.drop | chain_bit(desc_r.chain);
+    end
+    owed_now = owed_now & ~flush_mask;
+  end
+
+  assign o_admit_drop = owed_now;
+
+  always_comb begin
+    active_nxt    = live;
+    owed_nxt      = owed_now;
+    desc_nxt      = desc_r;
+    bins_left_nxt = bins_left_r - BEATS_W'(accept);
     if (first_bin) begin
       active_nxt = fits;
       if (fits) begin
-        drop_pending_nxt    = 1'b0;
+        owed_nxt            = '0;
         desc_nxt.symbol     = i_llr.tag.symbol;
         desc_nxt.frame      = i_llr.tag.frame;
         desc_nxt.modulation = i_llr.modulation;
-        desc_nxt.drop       = drop_pending_r || o_abort;
+        desc_nxt.chain      = i_llr.chain;
+        desc_nxt.drop       = owed_now;
         desc_nxt.beats      = beats;
         desc_nxt.last_count = COUNT_W'(symbol_llrs(i_llr.modulation, i_llr.tag.symbol) - 1);
         bins_left_nxt       = data_bins(i_llr.tag.symbol) - 1'b1;
       end else begin
-        drop_pending_nxt = 1'b1;
+        owed_nxt = owed_now | chain_bit(i_llr.chain);
       end
     end else if (o_abort || final_bin) begin
       active_nxt = 1'b0;
     end
   end
+
+  assign o_active = active_r;
+  assign o_flushing = flush_r;
+  assign o_active_desc = desc_r;
 
   // PACKING
   logic [SLOT_W-1:0] held_r;  // LLRs waiting for a full word
@@ -115,10 +163,10 @@ module cup_llr_out_pack
     acc_nxt        = acc_r;
     flush_nxt      = 1'b0;
     flush_word_nxt = flush_word_r;
-    o_push         = flush_r || o_abort;
+    o_push         = flush_r || o_abort || o_silent;
     o_word         = flush_word_r;
     o_word_last    = flush_r;
-    o_word_abort   = o_abort;
+    o_word_abort   = o_abort || o_silent;
     if (accept) begin
       if (total >= TOTAL_W'(WORD_LLRS)) begin
         o_push      = 1'b1;
@@ -148,17 +196,23 @@ module cup_llr_out_pack
   // The flushed or aborted symbol's descriptor is still in desc_r
   assign o_word_desc = desc_r;
 
+  // A clear keeps the owed flags, which the parent returns with i_owed
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      active_r       <= 1'b0;
-      drop_pending_r <= 1'b0;
-      held_r         <= '0;
-      flush_r        <= 1'b0;
+      active_r <= 1'b0;
+      owed_r   <= '0;
+      held_r   <= '0;
+      flush_r  <= 1'b0;
+    end else if (i_clear) begin
+      active_r <= 1'b0;
+      owed_r   <= owed_now;
+      held_r   <= '0;
+      flush_r  <= 1'b0;
     end else begin
-      active_r       <= active_nxt;
-      drop_pending_r <= drop_pending_nxt;
-      held_r         <= held_nxt;
-      flush_r        <= flush_nxt;
+      active_r <= active_nxt;
+      owed_r   <= owed_nxt;
+      held_r   <= held_nxt;
+      flush_r  <= flush_nxt;
     end
   end
 
@@ -175,6 +229,7 @@ module cup_llr_out_pack
     end
   end
 
+
   assign o_active_tag = active_tag_r;
 
   // ASSERTIONS
@@ -182,7 +237,7 @@ module cup_llr_out_pack
   logic [WORDS_W-1:0] words_pushed_r;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!i_rst_n || i_clear) begin
       words_pushed_r <= '0;
     end else if (o_push) begin
       words_pushed_r <= (o_word_last || o_word_abort) ? '0 : words_pushed_r + 1'b1;
@@ -205,12 +260,17 @@ module cup_llr_out_pack
 
   a_one_push :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (flush_r || o_abort) |-> !(accept && total >= TOTAL_W'(WORD_LLRS)))
+      (flush_r || o_abort || o_silent) |-> !(accept && total >= TOTAL_W'(WORD_LLRS)))
   else $error("cup_llr_out_pack: flush or abort met a full word");
 
   a_exclusive :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(flush_r && o_abort))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0({flush_r, o_abort, o_silent}))
   else $error("cup_llr_out_pack: flush and abort together");
+
+  a_one_chain :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      accept && !first_bin |-> i_llr.chain == desc_r.chain)
+  else $error("cup_llr_out_pack: a symbol takes bins of two chains");
 `endif
 
 endmodule

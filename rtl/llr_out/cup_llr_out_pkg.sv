@@ -21,15 +21,23 @@ package cup_llr_out_pkg;
   localparam int unsigned TUSER_MOD_LSB = 23;
   localparam int unsigned TUSER_DROP_BIT = 25;
   localparam int unsigned TUSER_COUNT_LSB = 26;
+  localparam int unsigned TUSER_CHAIN_BIT = 29;
+
+  typedef logic [MAX_CHAINS-1:0] chain_mask_t;
 
   typedef struct packed {
     logic [SYMBOL_W-1:0] symbol;
     logic [FRAME_W-1:0]  frame;
     mod_e                modulation;
-    logic                drop;
+    chain_t              chain;
+    chain_mask_t         drop;        // chains whose dropped symbols the flag reports
     logic [BEATS_W-1:0]  beats;
     logic [COUNT_W-1:0]  last_count;  // valid LLRs in the last beat minus 1
   } desc_t;
+
+  function automatic chain_mask_t chain_bit(chain_t chain);
+    return chain_mask_t'(1) << chain;
+  endfunction
 
   // Data bins of a symbol by pilot phase
   function automatic logic [BEATS_W-1:0] data_bins(logic [SYMBOL_W-1:0] symbol);
