@@ -5,26 +5,26 @@ module tb_fv_llr_out;
 
   localparam int unsigned SYMBOLS = 300;
 
-  logic    clk = 1'b0;
-  logic    rst_n;
-  logic    dp_rst_n;
-  llrbin_t llr;
-  logic    tready;
-  logic    pick;
-  int      sent_a = 0;
-  int      ordered = 0;
-  int      flagged = 0;
-  int      beats = 0;
+  logic          clk = 1'b0;
+  logic          rst_n;
+  logic    [1:0] flush;
+  llrbin_t       llr;
+  logic          tready;
+  logic          pick;
+  int            sent_a = 0;
+  int            ordered = 0;
+  int            flagged = 0;
+  int            beats = 0;
 
   always #1 clk = !clk;
 
   fv_llr_out u_fv (
-      .i_clk     (clk),
-      .i_rst_n   (rst_n),
-      .i_dp_rst_n(dp_rst_n),
-      .i_llr     (llr),
-      .i_tready  (tready),
-      .i_pick    (pick)
+      .i_clk   (clk),
+      .i_rst_n (rst_n),
+      .i_flush (flush),
+      .i_llr   (llr),
+      .i_tready(tready),
+      .i_pick  (pick)
   );
 
   // EVENT COUNTS
@@ -52,13 +52,30 @@ module tb_fv_llr_out;
   end
 
   // SYMBOL SOURCE
-  // Tags rise symbol by symbol. Some symbols end early on a last flag or are
-  // cut by the next first bin, and resets come between and inside symbols.
+  // Tags rise symbol by symbol and runs of symbols come from one chain. Some
+  // symbols end early on a last flag, are cut by the next first bin or by a
+  // cut pulse, and flushes of either chain come between and inside symbols.
+  int chain;
+
   task automatic send_symbol(int frame, int symbol, mod_e modulation);
     int total;
     int cut;
     total = (symbol % 4 == 0) ? MAX_DATA_BINS : MAX_DATA_BINS - 1;
-    cut   = ($urandom_range(9) == 0) ? $urandom_range(1, total - 1) : total;
+    cut = ($urandom_range(9) == 0) ? $urandom_range(1, total - 1) : total;
+    llr.chain = chain_t'(chain);
+    // now and then a flush of either chain inside the symbol
+    if ($urandom_range(19) == 0) begin
+      fork
+        begin
+          int which;
+          which = $urandom_range(1);
+          repeat ($urandom_range(1, 3000)) @(negedge clk);
+          flush[which] = 1'b1;
+          repeat ($urandom_range(1, 5)) @(negedge clk);
+          flush[which] = 1'b0;
+        end
+      join_none
+    end
     for (int index = 0; index < cut; index++) begin
       while ($urandom_range(
           9
@@ -67,6 +84,7 @@ module tb_fv_llr_out;
         @(negedge clk);
       end
       llr.valid = 1'b1;
+      llr.cut = 1'b0;
       llr.first = (index == 0);
       llr.last = (index == total - 1) || ((cut < total) && (index == cut - 1) && $urandom_range(1));
       for (int i = 0; i < LLRS_PER_BEAT; i++) begin
@@ -79,28 +97,34 @@ module tb_fv_llr_out;
       @(negedge clk);
     end
     llr.valid = 1'b0;
+    llr.cut   = (cut < total) && ($urandom_range(2) == 0);
+    @(negedge clk);
+    llr.cut = 1'b0;
     repeat ($urandom_range(2, 1500)) @(negedge clk);
   endtask
 
   initial begin
     int frame;
     int symbol;
-    rst_n    = 1'b0;
-    dp_rst_n = 1'b0;
-    llr      = '0;
-    pick     = 1'b0;
+    rst_n = 1'b0;
+    flush = '0;
+    llr   = '0;
+    pick  = 1'b0;
+    chain = 0;
     repeat (3) @(negedge clk);
-    rst_n    = 1'b1;
-    dp_rst_n = 1'b1;
-    frame    = 5;
-    symbol   = 1;
+    rst_n  = 1'b1;
+    frame  = 5;
+    symbol = 1;
     for (int count = 0; count < SYMBOLS; count++) begin
       pick = $urandom_range(1) == 0;
       send_symbol(frame, symbol, mod_e'($urandom_range(3)));
       if (count % 13 == 12) begin
-        dp_rst_n = 1'b0;
+        flush[$urandom_range(1)] = 1'b1;
         repeat ($urandom_range(1, 20)) @(negedge clk);
-        dp_rst_n = 1'b1;
+        flush = '0;
+      end
+      if ($urandom_range(5) == 0) begin
+        chain = 1 - chain;
       end
       if (count == 150) begin
         rst_n = 1'b0;

@@ -127,7 +127,6 @@ module cup_llr_out_pack
   end
 
   assign o_active = active_r;
-  assign o_flushing = flush_r;
   assign o_active_desc = desc_r;
 
   // PACKING
@@ -195,6 +194,7 @@ module cup_llr_out_pack
 
   // The flushed or aborted symbol's descriptor is still in desc_r
   assign o_word_desc = desc_r;
+  assign o_flushing  = flush_r;
 
   // A clear keeps the owed flags, which the parent returns with i_owed
   always_ff @(posedge i_clk) begin
