@@ -1,12 +1,12 @@
 # Formal proofs (not part of TESTS) and simulation runs of the same properties.
 
 FORMAL_DIR := $(BUILD)/formal
-FORMAL_JOBS := fifo ingest switch regs_frame regs_evq llr_out
+FORMAL_JOBS := fifo ingest switch regs_frame regs_evq llr_out select
 FORMAL_RTL := rtl/pkg/cup_pkg.sv rtl/common/cup_fifo.sv rtl/ingest/cup_ingest.sv \
   rtl/switch/cup_switch_due.sv rtl/switch/cup_switch_table.sv rtl/switch/cup_switch_mode.sv \
   rtl/switch/cup_switch.sv rtl/regs/cup_reg_pkg.sv rtl/regs/cup_regs_frame.sv rtl/regs/cup_regs_evq.sv \
   rtl/llr_out/cup_llr_out_pkg.sv rtl/llr_out/cup_llr_out_pack.sv rtl/llr_out/cup_llr_out.sv \
-  rtl/common/cup_ram_sp.sv rtl/macros/fakeram7_2048x39.sv
+  rtl/common/cup_ram_sp.sv rtl/macros/fakeram7_2048x39.sv rtl/select/cup_select.sv
 
 .PHONY: formal formal-src $(addprefix formal-,$(FORMAL_JOBS))
 
@@ -14,7 +14,8 @@ FORMAL_RTL := rtl/pkg/cup_pkg.sv rtl/common/cup_fifo.sv rtl/ingest/cup_ingest.sv
 # assertion sections are cut from a build copy of each file. The wrappers
 # carry the properties instead. Reduced package copies give the LLR output
 # 6 words of capacity and 3 or 4 bins a symbol, the switch table a minimum
-# lead of 40 samples, and the event FIFO 3 event codes and 4 entries.
+# lead of 40 samples, the event FIFO 3 event codes and 4 entries, and the
+# selector frames of 4 symbols.
 formal-src:
 	@rm -rf $(FORMAL_DIR); mkdir -p $(FORMAL_DIR)/src
 	@for f in $(FORMAL_RTL); do \
@@ -38,6 +39,10 @@ formal-src:
 	@test $$(cat $(FORMAL_DIR)/src/cup_pkg.sv $(FORMAL_DIR)/src/cup_reg_pkg.sv | \
 	  diff - <(cat $(FORMAL_DIR)/src/small/cup_pkg.sv $(FORMAL_DIR)/src/small/cup_reg_pkg.sv) | grep -c '^>') -eq 2 \
 	  || { echo "FAIL formal regs_evq: EV_CODES or EVQ_DEPTH not found in the packages"; exit 1; }
+	@mkdir -p $(FORMAL_DIR)/src/select
+	@sed 's/SYMS_PER_FRAME = 128;/SYMS_PER_FRAME = 4;/' $(FORMAL_DIR)/src/cup_pkg.sv > $(FORMAL_DIR)/src/select/cup_pkg.sv
+	@test $$(diff $(FORMAL_DIR)/src/cup_pkg.sv $(FORMAL_DIR)/src/select/cup_pkg.sv | grep -c '^>') -eq 1 \
+	  || { echo "FAIL formal select: SYMS_PER_FRAME not found in the package"; exit 1; }
 	@cp dv/formal/*.sby $(FORMAL_DIR)/
 
 $(addprefix formal-,$(FORMAL_JOBS)): formal-%:
@@ -55,7 +60,7 @@ formal:
 FORMAL_SIM = $(call sim_run,dv/formal/tb_fv_$(1).f,tb_fv_$(1),$(2),$(call sim_random_start,$(2),$(3)))
 
 TESTS += formal_sim_fifo formal_sim_ingest formal_sim_switch formal_sim_regs_frame \
-  formal_sim_regs_evq formal_sim_llr_out
+  formal_sim_regs_evq formal_sim_llr_out formal_sim_select
 
 formal_sim_fifo:
 	$(call run_test,formal_sim_fifo,$(call FORMAL_SIM,fifo,11,cup_fifo))
@@ -75,7 +80,10 @@ formal_sim_regs_evq:
 formal_sim_llr_out:
 	$(call run_test,formal_sim_llr_out,$(call FORMAL_SIM,llr_out,15,cup_llr_out))
 
+formal_sim_select:
+	$(call run_test,formal_sim_select,$(call FORMAL_SIM,select,17,cup_select))
+
 .PHONY: test-formal
 test-formal:
 	@$(MAKE) --no-print-directory -k formal_sim_fifo formal_sim_ingest formal_sim_switch \
-	  formal_sim_regs_frame formal_sim_regs_evq formal_sim_llr_out
+	  formal_sim_regs_frame formal_sim_regs_evq formal_sim_llr_out formal_sim_select
