@@ -8,6 +8,12 @@ symbol ``x`` (trace port) and the max-log LLRs of its bits. It is a fixed
 pipeline without stalls or flow control. Pilots and symbols with ``demap = 0``
 pass through the pipeline and produce nothing.
 
+The receive chains share the equalizer. Its input is the output selector's
+stream (``seleq_t``), which carries the chain of every bin, so the unit reads
+the per-frame table of that chain. The parameter ``RX_CHAINS`` (1 or 2) sets
+the number of tables on ``i_frame_cfg``. In the single-chain build the chain
+field is not read and table 0 is used.
+
 The math is the one of the waveform specification, sections "Equalizer" and
 "Log-likelihood ratios". No per-bin division is needed for the LLRs: with
 ``u = conj(G) Y`` and ``P = |G|^2``, the max-log LLR of a Gray PAM bit is
@@ -106,10 +112,16 @@ Output rules
   pilot, so it is the last data bin. An assertion checks this.
 * ``llr[i]`` is bit ``b_i`` of the bin. Even bits come from the I dimension and
   odd bits from Q.
-* The modulation and ``llr_scale`` are read from ``i_frame_cfg[tag.frame_gen]``
-  in the bin's input cycle and travel with it. The two table entries can
-  therefore hold different frames, and a symbol of the old frame is demapped
-  at the old modulation after the new frame's entry has been written.
+* The modulation and ``llr_scale`` are read from
+  ``i_frame_cfg[chain][tag.frame_gen]`` in the bin's input cycle and travel
+  with it. The two table entries can therefore hold different frames, and a
+  symbol of the old frame is demapped at the old modulation after the new
+  frame's entry has been written.
+* The chain travels with the bin to ``o_llr.chain`` and ``o_obs.chain``.
+* ``i_eq.cut`` travels to ``o_llr.cut`` with the latency of a bin, in a cycle
+  of its own or with the bin of its input cycle. It ends the symbol that was
+  open before that cycle, so the LLR output discards it. Bins of that symbol
+  already traced stay traced, and nothing more of it comes.
 * The output is ``clamp(round(L * llr_scale / 64), -31, 31)`` with
   ``llr_scale`` the raw Q6.6 field (64 is a gain of 1.0).
 * ``nvar = 0`` is taken as one Q24.8 LSB (1/256). ``P = 0`` gives
@@ -120,11 +132,12 @@ Latency and reset
 -----------------
 
 The latency from ``i_eq`` to ``o_llr`` and ``o_obs`` is 20 cycles for every
-bin (``cup_eq_pkg::LATENCY``). ``i_rst_n`` is the datapath reset. It clears
-the bin flags of every stage, so bins in flight are lost and nothing is
-presented after it. A bin in the first cycle after the reset is processed
-normally. Bins offered during the reset are ignored. The data registers are
-not reset.
+bin and for the cut mark (``cup_eq_pkg::LATENCY``). The equalizer is shared
+by the chains, so only the block reset ``i_rst_n`` resets it, and a chain's
+datapath reset does not. The reset clears the bin flags of every stage, so
+bins in flight are lost and nothing is presented after it. A bin in the
+first cycle after the reset is processed normally. Bins offered during the
+reset are ignored. The data registers are not reset.
 
 Accuracy
 --------
@@ -163,10 +176,12 @@ Tests
 
 Each test drives full symbols (3,200 active bins in natural order, pilots by
 phase) from a stimulus written by ``dv/eq/eq_model.py``, records every output
-bin and compares it with the NumPy model in the same script. The model checks
-the count of output bins, the bin, tag, first, last, modulation, all eight
-LLRs and ``x``. The testbench also checks that ``o_obs`` and ``o_llr`` agree
-every cycle. Every test starts from a random register state.
+bin and every cut mark, and compares them with the NumPy model in the same
+script. The model checks the count of output bins, the bin, tag, chain,
+first, last, modulation, all eight LLRs and ``x``, and the place of each cut
+mark between the bins. The testbench also checks that ``o_obs`` and
+``o_llr`` agree every cycle, chain included. Every test starts from a random
+register state. The tests other than ``eq_chains`` send chain 0 only.
 
 ================  ==================================================  ===============================
 test              content                                             result
@@ -179,12 +194,15 @@ eq_extremes       random ``y``, tiny to large ``h``, SNR -20..60 dB   pass, 2 LS
 eq_modchange      symbols 1, 2, 126, 127 of frames on alternating     pass, 1 LSB, x -79.8 dB
                   table entries, the modulation changing, the next
                   entry written before the old frame ends
-eq_reset          datapath reset in mid-symbol with bins offered      pass, 1 LSB, x -79.9 dB
+eq_reset          block reset in mid-symbol with bins offered         pass, 1 LSB, x -79.9 dB
                   during it, next symbol in the first cycle after
 eq_back2back      symbols back to back without gaps                   pass, 1 LSB, x -79.6 dB
+eq_chains         symbols of both chains in turn, each chain with     pass, 1 LSB, x -80.1 dB
+                  its own table, and symbols cut at a random bin,
+                  the cut on an idle cycle or on the next first bin
 ================  ==================================================  ===============================
 
 ``make test-eq`` runs them. The same testbench also runs in Verilator, where
-the six simulation tests together covered every line of the unit except the default
-branches of the two generated tables (measured once, not part of the test
-target).
+the six simulation tests of the single-chain unit together covered every line
+except the default branches of the two generated tables (measured once, not
+part of the test target).

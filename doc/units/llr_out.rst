@@ -9,6 +9,12 @@ complete in the FIFO, so a packet never stalls on missing data and no partial
 symbol ever leaves. The port format (TDATA, TUSER, TLAST) is given in the
 interface specification, section "LLR output".
 
+The receive chains share the unit. Every symbol keeps its chain from the
+packer to the port, TUSER bit 29 carries it, and the drop and symbol counts
+are kept per chain. A chain's datapath reset, disable or mode change comes
+in as a flush of that chain (``i_flush``), which discards only that chain's
+symbols. The parameter ``RX_CHAINS`` (1 or 2) sets the number of chains.
+
 Structure
 ---------
 
@@ -31,11 +37,14 @@ Structure
   write queue holds a word and either the reader does not want it or the
   cycle is odd, and read otherwise. Writes therefore get at least every other
   cycle, which is the packer's peak rate, and reads the rest.
-* A descriptor (symbol, frame, modulation, drop flag, beats, LLRs in the last
-  beat) enters the descriptor queue when the symbol's last word is written.
+* A descriptor (symbol, frame, modulation, chain, drop flags, beats, LLRs in
+  the last beat) enters the descriptor queue when the symbol's last word is
+  written, with a mark if its chain was flushed meanwhile.
 * The output side takes the head descriptor when it is idle, reads that
   packet's words into the read queue (``cup_fifo``, 4 words), and presents
-  the beats. Only the current packet's words are read.
+  the beats. Only the current packet's words are read. A head descriptor of
+  a flushed symbol is skipped instead: the read pointer moves over its words
+  and their reservation is released, in one cycle.
 
 Packing and sizes
 -----------------
@@ -67,14 +76,23 @@ the words reserved, covers all its words. An admitted symbol reserves its
 words at once. Every waiting symbol holds at least 367 words, so at most seven
 descriptors wait and the descriptor queue has eight entries. A word's reservation is
 released when the word is read from the RAM. A symbol that is not admitted is
-dropped whole: its bins are ignored up to the next first bin,
-``o_drop_count`` counts it, and the next admitted symbol carries the drop
-flag (TUSER bit 25) on every beat.
+dropped whole: its bins are ignored up to the next first bin, its chain's
+``o_drop_count`` counts it, and the next admitted symbol, of either chain,
+carries the drop flag (TUSER bit 25) on every beat.
 
-``o_drop_tag`` shows the tag of the last symbol counted as dropped and
-changes with ``o_drop_count``, which raises the LLR_DROP event with it. When
-a refused first bin also aborts the symbol before it, the tag is the refused
-one's.
+``o_drop_tag`` and ``o_drop_chain`` show the tag and chain of the last symbol
+counted as dropped and change with the count, which raises the LLR_DROP
+event. When a refused first bin also aborts the symbol before it, they are
+the refused one's.
+
+The flag is owed per chain. A drop of chain c owes it for c, the next
+admitted symbol takes every owed flag, and a flush of chain c forgives what
+is owed for c and has not been taken. A symbol that took flags and is then
+discarded passes them on: a symbol cut or flushed in the packer owes them
+again, and a flushed symbol skipped at the output hands them to the next
+packet that goes out. A flushed symbol drops the flag of its own chain,
+which its flush forgave. In the single-chain build this is the release-1.0
+rule, under which a datapath reset clears the flag.
 
 The release rule keeps a symbol in the FIFO from its first bin until it has
 been sent. At 256-QAM with one symbol every 4,608 cycles, a symbol completes
@@ -95,42 +113,69 @@ Timing
 * TVALID, TDATA, TUSER and TLAST are stable while TVALID is high and TREADY
   low. TVALID depends only on registers and ``i_rst_n``.
 
-Resets
-------
+Resets and flushes
+------------------
 
 ``i_rst_n`` (block reset) clears everything in one cycle: queues, pointers,
-reservations, the packet at the port and both counters. TVALID is low while
-it is asserted.
+reservations, the packet at the port and the counters. TVALID is low while
+it is asserted. It is the only reset of the unit, which the chains share.
 
-``i_dp_rst_n`` (datapath reset) clears the input side and every symbol that
-has not started at the port. A packet has started once TVALID has been high
-for it. While the datapath reset is in effect:
+``i_flush[c]`` discards chain c's symbols that have not started at the port.
+A packet has started once TVALID has been high for it. In every cycle with
+the flush:
 
-* no bin is accepted and nothing is admitted or counted as dropped,
-* the descriptor queue and the packer are cleared, and the pending drop flag
-  with them,
-* a started packet is read out of the RAM and sent through TLAST, with TREADY
-  honoured. Its unread words stay reserved and the write pointer is set to its
-  end, so symbols admitted after the reset ends queue behind it,
-* once no packet is started, TVALID stays low, and pointers and reservations
-  return to zero.
+* chain c's bins are ignored, nothing of it is admitted or counted as
+  dropped, and a symbol of chain c in the packer ends without being counted,
+* a started packet, of either chain, is read out of the RAM and sent through
+  TLAST, with TREADY honoured,
+* a loaded packet of chain c that has not started is dropped, and the read
+  pointer moves to its end,
+* chain c's symbols in the write and descriptor queues are marked dead, and
+  the output skips them when they reach the head,
+* the other chain's symbols are untouched.
 
-A symbol whose first bin arrives in the first cycle after either reset is
-admitted normally. The counters are cleared only by ``i_rst_n`` and saturate
-at 2^32 - 1. ``o_symbol_count`` counts packets whose TLAST was transferred.
+The dead symbols are found by count. At the flush, the number of chain c's
+last words in the write queue and of its entries in the descriptor queue is
+taken, and that many of chain c's next entries at each head are dead. Both
+queues keep their order, so the count is exact.
+
+A dead symbol keeps its words until the output skips it. When nothing of
+another chain waits (in the packer, the queues or an unstarted packet), the
+flush instead clears the unit as a whole: the queues and the packer are
+emptied, and the pointers and reservations return to zero or to the end of
+the started packet, whose unread words stay reserved. Symbols admitted
+after that queue behind the started packet, and the freed space is usable
+at once. In the single-chain build every flush is of this kind, which is
+the release-1.0 datapath reset.
+
+A symbol whose first bin arrives in the first cycle after the block reset
+or after a flush is admitted normally. The counters are cleared only by
+``i_rst_n`` and saturate at 2^32 - 1. ``o_symbol_count`` counts packets of
+its chain whose TLAST was transferred.
+
+Cut symbols
+-----------
+
+``i_llr.cut`` comes from the output selector when a frame ends inside a
+symbol. It ends the symbol open in the packer ahead of the bin of the same
+cycle, which may be the first bin of the next symbol. The symbol is
+discarded like an aborted one, through an abort marker, but it is not
+counted and sets no drop flag. A flag it had taken is owed again. A cut with
+no symbol open does nothing, and a cut symbol that had been refused for
+room stays counted as that drop.
 
 Malformed symbols
 -----------------
 
 The packer counts the data bins of an admitted symbol against the count of
 its pilot phase, and the symbol ends with its last due bin. A symbol that
-ends early, by a last flag before its due count or by a new first bin, is
-aborted: an abort marker goes through the write queue, rewinds the write
-pointer to the end of the last complete symbol and releases the symbol's
-reservation. It is counted in ``o_drop_count`` and flagged like a dropped
-symbol. Bins beyond the due count are ignored, so a long symbol is delivered
-with its due bins. A partial symbol therefore never reaches the port and no
-reservation is lost.
+ends early, by a last flag before its due count, by a new first bin or by a
+bin of another chain, is aborted: an abort marker goes through the write
+queue, rewinds the write pointer to the end of the last complete symbol and
+releases the symbol's reservation. It is counted in ``o_drop_count`` and
+flagged like a dropped symbol. Bins beyond the due count are ignored, so a
+long symbol is delivered with its due bins. A partial symbol therefore never
+reaches the port and no reservation is lost.
 
 Assertions
 ----------
@@ -138,6 +183,10 @@ Assertions
 * AXI4-Stream stability while TVALID is high and TREADY low.
 * TLAST exactly on the symbol's last beat, counted independently from the
   modulation and symbol number.
+* A packet never mixes chains, and a symbol in the packer takes bins of one
+  chain only.
+* Nothing of a chain is admitted during its flush, and a symbol is skipped
+  only when no packet is being read.
 * Reservations never exceed the capacity, nothing is admitted in reset, and
   the descriptor queue never fills.
 * No overflow of the write, read and descriptor queues.
@@ -148,10 +197,11 @@ Assertions
 Synthesis
 ---------
 
-The unit alone was synthesized at the ASAP7 slow corner with a 2,500 ps
-clock: about 6,980 cells, 1,660 of them registers, plus the six RAM macros,
-and the clock met by the layout estimate. The longest path runs from the
-reservation count through the admission compare into the write queue.
+The two-chain unit alone was synthesized at the ASAP7 slow corner with a
+2,500 ps clock: about 8,240 cells, 1,840 of them registers, plus the six RAM
+macros, and the clock met by the layout estimate. The longest path runs
+from the chain of the input bin through its flush and the admission compare
+into the write queue.
 
 Tests
 -----
@@ -159,9 +209,14 @@ Tests
 The testbench (``dv/llr_out/tb_llr_out.sv``) drives symbols bin by bin with
 pilot gaps and random LLRs (random values also in the unused slots), packs
 each symbol with its own reference packer written from the port format, and
-checks every beat (TDATA, TUSER fields, TLAST position), packet order, the
-drop flag against the symbols skipped since the last delivered one, stability
-under stall, and the counters. Every test starts from a random register state.
+checks every beat (TDATA, TUSER fields with the chain, TLAST position),
+packet order, the drop flag against the symbols skipped since the last
+delivered one (or against the flag that a flush or cut case sets by hand),
+stability under stall, the counters and the drop tag and chain. At every
+flush of a chain it marks that chain's symbols that have not started at the
+port, and fails if one of them is delivered. The unit is built with two
+chains, and the tests of the release-1.0 unit send chain 0 and flush it as
+their datapath reset. Every test starts from a random register state.
 
 ====================  =====================================================  ======
 test                  content                                                result
@@ -189,6 +244,22 @@ llr_out_malformed     short symbols (early last flag, new first bin) are     pas
                       keeps its due bins, 256-QAM symbols after them all
                       arrive, an early last flag in a full FIFO frees room
                       for the next symbol at once
+llr_out_flush         chain 1 changes mode and is reset while chain 0        pass
+                      serves with two symbols queued behind a stall, and
+                      nothing of chain 0 is lost; a flush of chain 1 with
+                      its symbol queued behind chain 0's, and of chain 0
+                      with its symbol between its started packet and one
+                      of chain 1; a room drop of chain 0 flagged on chain
+                      1's next symbol, with the drop tag and chain; a flag
+                      that a flushed symbol of chain 1 had taken, delivered
+                      on chain 0's next one; a drop of chain 1 forgiven by
+                      its flush; a 256-QAM symbol admitted right after a
+                      flush beside a stalled packet; flushes of chain 1 in
+                      each of the ten cycles from its symbol's last bin
+llr_out_cut           symbols cut in an idle cycle and on the next first     pass
+                      bin are discarded, uncounted and unflagged; a cut
+                      with no symbol open; a flag that a cut symbol had
+                      taken goes to the next one
 ====================  =====================================================  ======
 
 ``make test-llr_out`` runs them. The same testbench also runs in Verilator,
