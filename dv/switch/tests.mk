@@ -1,9 +1,15 @@
-SWITCH_SIM = $(call sim_run,dv/switch/tb_switch.f,tb_switch,$(1),+case=$(2) $(call sim_random_start,$(1),cup_switch))
+SWITCH_SIM = $(call sim_run,dv/switch/tb_switch.f,tb_switch,$(1),+case=$(2) $(call sim_random_start,$(1),tb_switch_unit))
+SWITCH_DUAL_SIM = $(call sim_run,dv/switch/tb_switch_dual.f,tb_switch_dual,$(1),+case=$(2) $(call sim_random_start,$(1),tb_switch_unit))
 
+# Single-chain build
 SWITCH_TESTS := switch_bypass_modes switch_arm_lead switch_table_full switch_conflict \
 	switch_cancel switch_steer switch_jump switch_epoch_load switch_load_fill switch_load_arm switch_load_window switch_load_reset \
 	switch_load_reset_first switch_modes switch_mode_order \
-	switch_reset switch_random switch_random_load
+	switch_reset switch_random switch_random_load switch_absent
+
+# Two-chain build
+SWITCH_TESTS += switch_kinds switch_same_time switch_handover_sat switch_chain_clear \
+	switch_conflict_chains switch_table_full_chains switch_random_chains
 
 TESTS += $(SWITCH_TESTS)
 
@@ -60,6 +66,30 @@ switch_random:
 
 switch_random_load:
 	$(call run_test,switch_random_load,$(call SWITCH_SIM,29,random_load))
+
+switch_absent:
+	$(call run_test,switch_absent,$(call SWITCH_SIM,41,absent))
+
+switch_kinds:
+	$(call run_test,switch_kinds,$(call SWITCH_DUAL_SIM,43,kinds))
+
+switch_same_time:
+	$(call run_test,switch_same_time,$(call SWITCH_DUAL_SIM,45,same_time))
+
+switch_handover_sat:
+	$(call run_test,switch_handover_sat,$(call SWITCH_DUAL_SIM,47,handover_sat))
+
+switch_chain_clear:
+	$(call run_test,switch_chain_clear,$(call SWITCH_DUAL_SIM,49,chain_clear))
+
+switch_conflict_chains:
+	$(call run_test,switch_conflict_chains,$(call SWITCH_DUAL_SIM,51,conflict_chains))
+
+switch_table_full_chains:
+	$(call run_test,switch_table_full_chains,$(call SWITCH_DUAL_SIM,53,full_chains))
+
+switch_random_chains:
+	$(call run_test,switch_random_chains,$(call SWITCH_DUAL_SIM,55,random_chains))
 
 .PHONY: test-switch
 test-switch:
