@@ -17,12 +17,32 @@ module cup_switch_due
 );
 
   localparam int unsigned HALF_W = T_W / 2;
+  localparam int unsigned PART_W = HALF_W / 2;
+
+  typedef logic [HALF_W:0] low_t;
+  typedef logic [HALF_W-1:0] high_t;
+  typedef logic [PART_W:0] part_t;
+
+  // T starts at input ports and fans out to every entry, so each 32-bit
+  // difference is taken as two 16-bit parts with the upper part formed for
+  // both borrows
+  function automatic low_t sub_parts(high_t a, high_t b, logic borrow);
+    part_t low;
+    part_t upper_plain;
+    part_t upper_borrow;
+    part_t upper;
+    low = {1'b0, a[PART_W-1:0]} - {1'b0, b[PART_W-1:0]} - {{PART_W{1'b0}}, borrow};
+    upper_plain = {1'b0, a[HALF_W-1:PART_W]} - {1'b0, b[HALF_W-1:PART_W]};
+    upper_borrow = {1'b0, a[HALF_W-1:PART_W]} - {1'b0, b[HALF_W-1:PART_W]} - 1'b1;
+    upper = low[PART_W] ? upper_borrow : upper_plain;
+    return {upper, low[PART_W-1:0]};
+  endfunction
 
   // STAGE A: low half and both high-half candidates
-  logic              valid_a_r;
-  logic [  HALF_W:0] low_a_r;
-  logic [HALF_W-1:0] high_a_r;
-  logic [HALF_W-1:0] high_borrow_a_r;
+  logic  valid_a_r;
+  low_t  low_a_r;
+  high_t high_a_r;
+  high_t high_borrow_a_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -33,9 +53,9 @@ module cup_switch_due
   end
 
   always_ff @(posedge i_clk) begin
-    low_a_r         <= {1'b0, i_t[HALF_W-1:0]} - {1'b0, i_time[HALF_W-1:0]};
-    high_a_r        <= i_t[T_W-1:HALF_W] - i_time[T_W-1:HALF_W];
-    high_borrow_a_r <= i_t[T_W-1:HALF_W] - i_time[T_W-1:HALF_W] - 1'b1;
+    low_a_r         <= sub_parts(i_t[HALF_W-1:0], i_time[HALF_W-1:0], 1'b0);
+    high_a_r        <= high_t'(sub_parts(i_t[T_W-1:HALF_W], i_time[T_W-1:HALF_W], 1'b0));
+    high_borrow_a_r <= high_t'(sub_parts(i_t[T_W-1:HALF_W], i_time[T_W-1:HALF_W], 1'b1));
   end
 
   // STAGE B: flags
