@@ -29,10 +29,10 @@ table_first_cover: smtbmc yices
 mode: abc pdr
 
 [script]
-lead: read_slang -D FORMAL lead/cup_pkg.sv cup_switch_due.sv cup_switch_table.sv cup_switch_mode.sv cup_switch.sv fv_switch.sv --top fv_switch
-table_full: read_slang -D FORMAL cup_pkg.sv cup_switch_due.sv cup_switch_table.sv cup_switch_mode.sv cup_switch.sv fv_switch.sv --top fv_switch
-first: read_slang -D FORMAL lead/cup_pkg.sv cup_switch_due.sv cup_switch_table.sv cup_switch_mode.sv cup_switch.sv fv_switch.sv --top fv_switch -G FIRST_CMD=1
-mode: read_slang -D FORMAL cup_pkg.sv cup_switch_due.sv cup_switch_table.sv cup_switch_mode.sv cup_switch.sv fv_switch.sv --top fv_switch -G TABLE_CHECKS=0
+lead: read_slang -D FORMAL lead/cup_pkg.sv cup_switch_due.sv cup_switch_arm.sv cup_switch_lane.sv cup_switch_mode.sv cup_switch.sv fv_switch.sv --top fv_switch
+table_full: read_slang -D FORMAL cup_pkg.sv cup_switch_due.sv cup_switch_arm.sv cup_switch_lane.sv cup_switch_mode.sv cup_switch.sv fv_switch.sv --top fv_switch
+first: read_slang -D FORMAL lead/cup_pkg.sv cup_switch_due.sv cup_switch_arm.sv cup_switch_lane.sv cup_switch_mode.sv cup_switch.sv fv_switch.sv --top fv_switch -G FIRST_CMD=1
+mode: read_slang -D FORMAL cup_pkg.sv cup_switch_due.sv cup_switch_arm.sv cup_switch_lane.sv cup_switch_mode.sv cup_switch.sv fv_switch.sv --top fv_switch -G TABLE_CHECKS=0
 prep -top fv_switch
 memory_map
 
@@ -40,7 +40,8 @@ memory_map
 src/cup_pkg.sv
 src/lead
 src/cup_switch_due.sv
-src/cup_switch_table.sv
+src/cup_switch_arm.sv
+src/cup_switch_lane.sv
 src/cup_switch_mode.sv
 src/cup_switch.sv
 src/fv_switch.sv

@@ -3,8 +3,8 @@
 FORMAL_DIR := $(BUILD)/formal
 FORMAL_JOBS := fifo ingest switch regs_frame regs_evq llr_out
 FORMAL_RTL := rtl/pkg/cup_pkg.sv rtl/common/cup_fifo.sv rtl/ingest/cup_ingest.sv \
-  rtl/switch/cup_switch_due.sv rtl/switch/cup_switch_table.sv rtl/switch/cup_switch_mode.sv \
-  rtl/switch/cup_switch.sv rtl/regs/cup_reg_pkg.sv rtl/regs/cup_regs_frame.sv rtl/regs/cup_regs_evq.sv \
+  rtl/switch/cup_switch_due.sv rtl/switch/cup_switch_arm.sv rtl/switch/cup_switch_lane.sv \
+  rtl/switch/cup_switch_mode.sv rtl/switch/cup_switch.sv rtl/regs/cup_reg_pkg.sv rtl/regs/cup_regs_frame.sv rtl/regs/cup_regs_evq.sv \
   rtl/llr_out/cup_llr_out_pkg.sv rtl/llr_out/cup_llr_out_pack.sv rtl/llr_out/cup_llr_out.sv \
   rtl/common/cup_ram_sp.sv rtl/macros/fakeram7_2048x39.sv
 
@@ -14,7 +14,8 @@ FORMAL_RTL := rtl/pkg/cup_pkg.sv rtl/common/cup_fifo.sv rtl/ingest/cup_ingest.sv
 # assertion sections are cut from a build copy of each file. The wrappers
 # carry the properties instead. Reduced package copies give the LLR output
 # 6 words of capacity and 3 or 4 bins a symbol, the switch table a minimum
-# lead of 40 samples, and the event FIFO 3 event codes and 4 entries.
+# lead of 40 samples and two entries a chain, and the event FIFO 3 event
+# codes and 4 entries.
 formal-src:
 	@rm -rf $(FORMAL_DIR); mkdir -p $(FORMAL_DIR)/src
 	@for f in $(FORMAL_RTL); do \
@@ -29,9 +30,11 @@ formal-src:
 	@test $$(diff $(FORMAL_DIR)/src/cup_llr_out_pkg.sv $(FORMAL_DIR)/src/reduced/cup_llr_out_pkg.sv | grep -c '^>') -eq 3 \
 	  || { echo "FAIL formal llr_out: size constants not found in the LLR output package"; exit 1; }
 	@mkdir -p $(FORMAL_DIR)/src/lead
-	@sed 's/MIN_LEAD = 65536;/MIN_LEAD = 40;/' $(FORMAL_DIR)/src/cup_pkg.sv > $(FORMAL_DIR)/src/lead/cup_pkg.sv
-	@test $$(diff $(FORMAL_DIR)/src/cup_pkg.sv $(FORMAL_DIR)/src/lead/cup_pkg.sv | grep -c '^>') -eq 1 \
-	  || { echo "FAIL formal switch: MIN_LEAD not found in the package"; exit 1; }
+	@sed -e 's/MIN_LEAD = 65536;/MIN_LEAD = 40;/' \
+	  -e 's/SW_ENTRIES_PER_CHAIN = 4;/SW_ENTRIES_PER_CHAIN = 2;/' \
+	  $(FORMAL_DIR)/src/cup_pkg.sv > $(FORMAL_DIR)/src/lead/cup_pkg.sv
+	@test $$(diff $(FORMAL_DIR)/src/cup_pkg.sv $(FORMAL_DIR)/src/lead/cup_pkg.sv | grep -c '^>') -eq 2 \
+	  || { echo "FAIL formal switch: MIN_LEAD or SW_ENTRIES_PER_CHAIN not found in the package"; exit 1; }
 	@mkdir -p $(FORMAL_DIR)/src/small
 	@sed 's/EV_CODES = 17;/EV_CODES = 3;/' $(FORMAL_DIR)/src/cup_pkg.sv > $(FORMAL_DIR)/src/small/cup_pkg.sv
 	@sed 's/EVQ_DEPTH = 32;/EVQ_DEPTH = 4;/' $(FORMAL_DIR)/src/cup_reg_pkg.sv > $(FORMAL_DIR)/src/small/cup_reg_pkg.sv
