@@ -90,7 +90,7 @@ clean:
 
 # MUTANTS
 # Units whose share of the mutant table runs in every CI pass
-MUTANT_UNITS ?= timebase ingest ephem derot resamp fft regs switch chest eq llr_out acq loops profile
+MUTANT_UNITS ?= timebase ingest ephem derot resamp fft regs switch chest eq llr_out acq loops profile select
 
 # The runner takes its jobs from the calling make's pool when there is one
 mutants:
