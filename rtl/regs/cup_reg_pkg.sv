@@ -65,6 +65,8 @@ package cup_reg_pkg;
   localparam int unsigned STATUS_FREQ_LOCKED_W = 1;
   localparam int unsigned STATUS_TIMING_LOCKED_LSB = 11;
   localparam int unsigned STATUS_TIMING_LOCKED_W = 1;
+  localparam int unsigned STATUS_SERVING_LSB = 12;
+  localparam int unsigned STATUS_SERVING_W = 1;
 
   // ERR_STATUS and ERR_ENABLE bits
   localparam int unsigned ERR_W = 16;
@@ -86,7 +88,7 @@ package cup_reg_pkg;
   localparam int unsigned ERR_EVQ_OVERFLOW_BIT = 15;
 
   // EVT_STATUS and EVT_ENABLE bits
-  localparam int unsigned EVT_W = 9;
+  localparam int unsigned EVT_W = 12;
   localparam int unsigned EVT_MODE_CHANGE_BIT = 0;
   localparam int unsigned EVT_EPOCH_LOADED_BIT = 1;
   localparam int unsigned EVT_SEG_ACTIVATED_BIT = 2;
@@ -96,6 +98,9 @@ package cup_reg_pkg;
   localparam int unsigned EVT_METRICS_READY_BIT = 6;
   localparam int unsigned EVT_EVQ_NOT_EMPTY_BIT = 7;
   localparam int unsigned EVT_EVQ_LEVEL_BIT = 8;
+  localparam int unsigned EVT_FRAME_CUT_BIT = 9;
+  localparam int unsigned EVT_FRAME_REFUSED_BIT = 10;
+  localparam int unsigned EVT_HANDOVER_NOT_READY_BIT = 11;
 
   // TIME BASE
   localparam reg_addr_t ADDR_TB_EPOCH_LO = 16'h0100;
@@ -250,6 +255,22 @@ package cup_reg_pkg;
   localparam reg_addr_t ADDR_FFT_DISCARD_COUNT = 16'h0444;
   localparam reg_addr_t ADDR_LLR_DROP_COUNT = 16'h0480;
   localparam reg_addr_t ADDR_LLR_SYMBOL_COUNT = 16'h0484;
+
+  // OUTPUT SELECTION
+  localparam reg_addr_t ADDR_SEL_CUT_COUNT = 16'h04C0;
+  localparam reg_addr_t ADDR_SEL_REFUSED_COUNT = 16'h04C4;
+  localparam reg_addr_t ADDR_SEL_PASSED_COUNT = 16'h04C8;
+  localparam reg_addr_t ADDR_SEL_STATUS = 16'h07C0;
+  localparam reg_addr_t ADDR_SEL_HANDOVER_T_LO = 16'h07C4;
+  localparam reg_addr_t ADDR_SEL_HANDOVER_T_HI = 16'h07C8;
+  localparam reg_addr_t ADDR_SEL_HANDOVER_COUNT = 16'h07CC;
+
+  localparam int unsigned SEL_STATUS_SERVING_LSB = 0;
+  localparam int unsigned SEL_STATUS_SERVING_W = 1;
+  localparam int unsigned SEL_STATUS_PASSING_LSB = 8;
+  localparam int unsigned SEL_STATUS_PASSING_W = 1;
+  localparam int unsigned SEL_STATUS_PASSING_CHAIN_LSB = 9;
+  localparam int unsigned SEL_STATUS_PASSING_CHAIN_W = 1;
 
   // ACQUISITION
   localparam reg_addr_t ADDR_ACQ_WINDOW = 16'h0500;
@@ -409,6 +430,10 @@ package cup_reg_pkg;
   localparam int unsigned SW_CFG_NEW_EPOCH_W = 1;
   localparam int unsigned SW_CFG_NEW_ROOT_LSB = 2;
   localparam int unsigned SW_CFG_NEW_ROOT_W = 1;
+  localparam int unsigned SW_CFG_HANDOVER_LSB = 3;
+  localparam int unsigned SW_CFG_HANDOVER_W = 1;
+  localparam int unsigned SW_CFG_CHAIN_LSB = 12;
+  localparam int unsigned SW_CFG_CHAIN_W = 1;
   localparam int unsigned SW_CFG_ZC_ROOT_LSB = 16;
   localparam int unsigned SW_CFG_ZC_ROOT_W = 11;
   localparam int unsigned SW_CMD_ARM_LSB = 0;
@@ -416,19 +441,24 @@ package cup_reg_pkg;
   localparam int unsigned SW_CMD_CANCEL_LSB = 1;
   localparam int unsigned SW_CMD_CANCEL_W = 1;
   localparam int unsigned SW_CMD_CANCEL_INDEX_LSB = 4;
-  localparam int unsigned SW_CMD_CANCEL_INDEX_W = 2;
+  localparam int unsigned SW_CMD_CANCEL_INDEX_W = 3;
   localparam int unsigned SW_CMD_CLEAR_ALL_LSB = 8;
   localparam int unsigned SW_CMD_CLEAR_ALL_W = 1;
   localparam int unsigned SW_STATUS_ARMED_LSB = 0;
   localparam int unsigned SW_STATUS_ARMED_W = 4;
   localparam int unsigned SW_STATUS_LAST_INDEX_LSB = 4;
-  localparam int unsigned SW_STATUS_LAST_INDEX_W = 2;
+  localparam int unsigned SW_STATUS_LAST_INDEX_W = 3;
   localparam int unsigned SW_STATUS_LAST_REJECTED_LSB = 8;
   localparam int unsigned SW_STATUS_LAST_REJECTED_W = 1;
   localparam int unsigned SW_STATUS_LAST_LATE_LSB = 9;
   localparam int unsigned SW_STATUS_LAST_LATE_W = 1;
   localparam int unsigned SW_STATUS_LAST_CONFLICT_LSB = 10;
   localparam int unsigned SW_STATUS_LAST_CONFLICT_W = 1;
+  localparam int unsigned SW_STATUS_LAST_ABSENT_LSB = 11;
+  localparam int unsigned SW_STATUS_LAST_ABSENT_W = 1;
+  // Entries 7:4, above the release-1.0 fields
+  localparam int unsigned SW_STATUS_ARMED_HI_LSB = 12;
+  localparam int unsigned SW_STATUS_ARMED_HI_W = 4;
 
   localparam reg_data_t RST_SW_CFG = 32'h0001_0000;
 
@@ -450,6 +480,8 @@ package cup_reg_pkg;
   localparam int unsigned EVQ_STATUS_FULL_W = 1;
   localparam int unsigned EVQ_CODE_CODE_LSB = 0;
   localparam int unsigned EVQ_CODE_CODE_W = 8;
+  localparam int unsigned EVQ_CODE_CHAIN_LSB = 8;
+  localparam int unsigned EVQ_CODE_CHAIN_W = 2;
   localparam int unsigned EVQ_CODE_VALID_LSB = 31;
   localparam int unsigned EVQ_CODE_VALID_W = 1;
   localparam int unsigned EVQ_POP_POP_LSB = 0;
@@ -478,6 +510,9 @@ package cup_reg_pkg;
   localparam logic [7:0] EVCODE_HOLDOVER_TIMEOUT = 8'h0F;
   localparam logic [7:0] EVCODE_LLR_DROP = 8'h10;
   localparam logic [7:0] EVCODE_CHEST_OVERRUN = 8'h11;
+  localparam logic [7:0] EVCODE_FRAME_CUT = 8'h12;
+  localparam logic [7:0] EVCODE_FRAME_REFUSED = 8'h13;
+  localparam logic [7:0] EVCODE_HANDOVER_NOT_READY = 8'h14;
 
   // PER-FRAME METRICS
   localparam reg_addr_t ADDR_MET_FRAME = 16'h0800;
@@ -507,7 +542,16 @@ package cup_reg_pkg;
   localparam int unsigned MET_PROFILE_OUTSIDE_W = 1;
   // SW_REJECTED event data, entries rejected at an epoch load
   localparam int unsigned SW_REJECTED_EPOCH_MASK_LSB = 4;
-  localparam int unsigned SW_REJECTED_EPOCH_MASK_W = 4;
+  localparam int unsigned SW_REJECTED_EPOCH_MASK_W = 8;
+
+  // REGISTER WINDOWS
+  // Chain c's window starts at c * CHAIN_STRIDE. The common block lies in
+  // the first page only, at offsets that the window layout leaves free.
+  localparam int unsigned WINDOW_LSB = 12;
+  localparam int unsigned WINDOW_W = 4;
+  localparam reg_addr_t CHAIN_STRIDE = 16'h1000;
+
+  typedef logic [WINDOW_W-1:0] window_t;
 
   // ADDRESS DECODE
   // PADDR[1:0] is ignored, so the low address bits are unused on purpose
@@ -546,11 +590,13 @@ package cup_reg_pkg;
       ADDR_CH_DISC_TAG, ADDR_CH_CPE, ADDR_CH_TIMING, ADDR_CH_NVAR, ADDR_CH_PILOT_POWER,
       ADDR_CH_OVERRUN_COUNT, ADDR_FFT_SAT_COUNT, ADDR_FFT_DISCARD_COUNT,
       ADDR_LLR_DROP_COUNT, ADDR_LLR_SYMBOL_COUNT,
+      ADDR_SEL_CUT_COUNT, ADDR_SEL_REFUSED_COUNT, ADDR_SEL_PASSED_COUNT,
       ADDR_ACQ_STATUS, ADDR_ACQ_CFO, ADDR_ACQ_TIMING, ADDR_ACQ_FAIL_COUNT, ADDR_ACQ_SUCCESS_COUNT,
       ADDR_LOOP_STATUS, ADDR_FL_CORR_LO, ADDR_FL_CORR_HI, ADDR_TL_CORR_LO, ADDR_TL_CORR_HI,
       ADDR_LOCK_LOST_COUNT, ADDR_TL_OFFSET, ADDR_SW_STATUS, ADDR_SW_APPLIED_COUNT, ADDR_SW_REJECTED_COUNT,
       ADDR_EVQ_STATUS, ADDR_EVQ_CODE, ADDR_EVQ_T_LO, ADDR_EVQ_T_HI, ADDR_EVQ_DATA,
       ADDR_EVQ_DROP_COUNT,
+      ADDR_SEL_STATUS, ADDR_SEL_HANDOVER_T_LO, ADDR_SEL_HANDOVER_T_HI, ADDR_SEL_HANDOVER_COUNT,
       ADDR_MET_FRAME, ADDR_MET_ARRIVAL_LO, ADDR_MET_ARRIVAL_HI, ADDR_MET_CFO, ADDR_MET_PPOW,
       ADDR_MET_NVAR, ADDR_MET_EVM_ERR, ADDR_MET_EVM_REF, ADDR_MET_DROP_COUNT,
       ADDR_MET_GAP_COUNT, ADDR_MET_FIRST_PATH, ADDR_MET_LAST_TAP, ADDR_MET_KEPT_POWER,
@@ -563,11 +609,26 @@ package cup_reg_pkg;
     endcase
   endfunction
 
-  // Commands into the receive chain, refused while the datapath reset is in effect
-  function automatic logic reg_chain_cmd(reg_addr_t addr);
+  // Offsets of the common block: ID, the time base, the switch table, the
+  // event FIFO and the output selection. Only mapped offsets are asked.
+  function automatic logic reg_common(reg_addr_t addr);
     reg_addr_t word;
-    word = {addr[ADDR_W-1:2], 2'b00};
-    return (word == ADDR_WIENER_DATA) || (word == ADDR_DEROT_CMD) || (word == ADDR_SW_CMD);
+    word = {{WINDOW_W{1'b0}}, addr[WINDOW_LSB-1:2], 2'b00};
+    return (word == ADDR_ID) || ((word >= ADDR_TB_EPOCH_LO) && (word <= ADDR_TB_RATE_OFFSET))
+        || ((word >= ADDR_SW_TIME_LO) && (word <= ADDR_SEL_HANDOVER_COUNT));
+  endfunction
+
+  // Access type of a full address in a build of the given chain count
+  function automatic access_e reg_window_access(reg_addr_t addr, int unsigned chains);
+    window_t   window;
+    reg_addr_t offset;
+    access_e   access;
+    window = addr[WINDOW_LSB+:WINDOW_W];
+    offset = {{WINDOW_W{1'b0}}, addr[WINDOW_LSB-1:0]};
+    access = reg_access(offset);
+    if (32'(window) >= chains) return ACC_NONE;
+    if ((window != '0) && reg_common(offset)) return ACC_NONE;
+    return access;
   endfunction
 
   /* verilator lint_on UNUSEDSIGNAL */

@@ -8,4 +8,6 @@ rtl/regs/cup_regs_evq.sv
 rtl/regs/cup_regs_div.sv
 rtl/regs/cup_regs_sum.sv
 rtl/regs/cup_regs_met.sv
+rtl/regs/cup_regs_common.sv
+rtl/regs/cup_regs_window.sv
 rtl/regs/cup_regs.sv

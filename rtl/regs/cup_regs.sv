@@ -1,102 +1,103 @@
-// APB4 register file of the receiver.
+// APB4 register file of the receiver, a common block and one window per chain.
 module cup_regs
   import cup_pkg::*;
   import cup_reg_pkg::*;
-(
-    input  logic                  i_clk,
-    input  logic                  i_rst_n,
+#(
+    parameter int unsigned RX_CHAINS = 2
+) (
+    input  logic                                 i_clk,
+    input  logic                                 i_rst_n,
     // APB4
-    input  logic                  i_apb_psel,
-    input  logic                  i_apb_penable,
-    input  logic                  i_apb_pwrite,
-    input  logic           [15:0] i_apb_paddr,
-    input  logic           [31:0] i_apb_pwdata,
-    input  logic           [ 3:0] i_apb_pstrb,
-    input  logic           [ 2:0] i_apb_pprot,
-    output logic                  o_apb_pready,
-    output logic           [31:0] o_apb_prdata,
-    output logic                  o_apb_pslverr,
-    output logic                  o_irq,
+    input  logic                                 i_apb_psel,
+    input  logic                                 i_apb_penable,
+    input  logic                                 i_apb_pwrite,
+    input  logic           [         15:0]       i_apb_paddr,
+    input  logic           [         31:0]       i_apb_pwdata,
+    input  logic           [          3:0]       i_apb_pstrb,
+    input  logic           [          2:0]       i_apb_pprot,
+    output logic                                 o_apb_pready,
+    output logic           [         31:0]       o_apb_prdata,
+    output logic                                 o_apb_pslverr,
+    output logic                                 o_irq,
     // chain control
-    output logic                  o_enable,
-    output logic                  o_dp_reset,
-    output logic                  o_acq_bypass,
-    output logic                  o_accept,
+    output logic           [RX_CHAINS-1:0]       o_enable,
+    output logic           [RX_CHAINS-1:0]       o_dp_reset,
+    output logic           [RX_CHAINS-1:0]       o_acq_bypass,
+    output logic           [RX_CHAINS-1:0]       o_accept,
     // time base
-    input  tstamp_t               i_t,
-    input  tb_status_t            i_tb_status,
-    input  logic                  i_tb_ev_pps_missing,
-    input  logic                  i_tb_ev_pps_outlier,
-    input  logic                  i_tb_ev_epoch_loaded,
-    output tstamp_t               o_tb_epoch,
-    output logic                  o_tb_epoch_load,
-    output logic           [15:0] o_tb_kp,
-    output logic           [15:0] o_tb_ki,
-    output logic           [15:0] o_tb_pps_window,
-    output logic           [ 3:0] o_tb_good_edges,
+    input  tstamp_t                              i_t,
+    input  tb_status_t                           i_tb_status,
+    output tstamp_t                              o_tb_epoch,
+    output logic                                 o_tb_epoch_load,
+    output logic           [         15:0]       o_tb_kp,
+    output logic           [         15:0]       o_tb_ki,
+    output logic           [         15:0]       o_tb_pps_window,
+    output logic           [          3:0]       o_tb_good_edges,
     // ingest
-    input  count_t                i_in_gap_count,
-    input  count_t                i_in_drop_count,
-    input  count_t                i_in_fullscale_count,
+    input  count_t         [RX_CHAINS-1:0]       i_in_gap_count,
+    input  count_t         [RX_CHAINS-1:0]       i_in_drop_count,
+    input  count_t         [RX_CHAINS-1:0]       i_in_fullscale_count,
     // ephemeris
-    output eph_seg_t              o_eph_seg,
-    output logic                  o_eph_arm,
-    output logic                  o_eph_cancel,
-    input  logic                  i_eph_active_valid,
-    input  logic                  i_eph_pending_armed,
-    input  logic                  i_eph_ev_rejected,
-    input  logic                  i_eph_ev_activated,
-    input  logic                  i_eph_ev_expired,
+    output eph_seg_t       [RX_CHAINS-1:0]       o_eph_seg,
+    output logic           [RX_CHAINS-1:0]       o_eph_arm,
+    output logic           [RX_CHAINS-1:0]       o_eph_cancel,
+    input  logic           [RX_CHAINS-1:0]       i_eph_active_valid,
+    input  logic           [RX_CHAINS-1:0]       i_eph_pending_armed,
     // derotator
-    output logic                  o_phase_load,
-    output logic           [47:0] o_phase_value,
-    input  count_t                i_derot_sat_count,
+    output logic           [RX_CHAINS-1:0]       o_phase_load,
+    output logic           [RX_CHAINS-1:0][47:0] o_phase_value,
+    input  count_t         [RX_CHAINS-1:0]       i_derot_sat_count,
     // resampler
-    output tstamp_t               o_tx_epoch,
-    input  logic                  i_commit,
-    input  logic                  i_commit_gen,
-    input  tstamp_t               i_preamble_t,
-    input  tstamp_t               i_commit_t,
-    input  count_t                i_rs_skip_count,
-    input  count_t                i_rs_omit_count,
-    input  count_t                i_rs_anchor_count,
-    input  count_t                i_rs_window_error_count,
-    output frame_cfg_tab_t        o_frame_cfg,
+    output tstamp_t        [RX_CHAINS-1:0]       o_tx_epoch,
+    input  logic           [RX_CHAINS-1:0]       i_commit,
+    input  logic           [RX_CHAINS-1:0]       i_commit_gen,
+    input  tstamp_t        [RX_CHAINS-1:0]       i_preamble_t,
+    input  tstamp_t        [RX_CHAINS-1:0]       i_commit_t,
+    input  count_t         [RX_CHAINS-1:0]       i_rs_skip_count,
+    input  count_t         [RX_CHAINS-1:0]       i_rs_omit_count,
+    input  count_t         [RX_CHAINS-1:0]       i_rs_anchor_count,
+    input  count_t         [RX_CHAINS-1:0]       i_rs_window_error_count,
+    output frame_cfg_tab_t [RX_CHAINS-1:0]       o_frame_cfg,
     // FFT
-    input  count_t                i_fft_sat_count,
-    input  count_t                i_fft_discard_count,
+    input  count_t         [RX_CHAINS-1:0]       i_fft_sat_count,
+    input  count_t         [RX_CHAINS-1:0]       i_fft_discard_count,
     // channel estimator
-    output logic                  o_coef_we,
-    output logic           [ 9:0] o_coef_addr,
-    output logic           [15:0] o_coef_wdata,
-    input  disc_t                 i_disc,
-    input  logic                  i_comb_valid,
-    input  count_t                i_ch_overrun_count,
+    output logic           [RX_CHAINS-1:0]       o_coef_we,
+    output logic           [RX_CHAINS-1:0][ 9:0] o_coef_addr,
+    output logic           [RX_CHAINS-1:0][15:0] o_coef_wdata,
+    input  disc_t          [RX_CHAINS-1:0]       i_disc,
+    input  logic           [RX_CHAINS-1:0]       i_comb_valid,
+    input  count_t         [RX_CHAINS-1:0]       i_ch_overrun_count,
     // LLR output
-    input  count_t                i_llr_drop_count,
-    input  count_t                i_llr_symbol_count,
+    input  count_t         [RX_CHAINS-1:0]       i_llr_drop_count,
+    input  count_t         [RX_CHAINS-1:0]       i_llr_symbol_count,
+    // output selection
+    input  sel_status_t                          i_sel_status,
+    input  count_t         [RX_CHAINS-1:0]       i_sel_cut_count,
+    input  count_t         [RX_CHAINS-1:0]       i_sel_refused_count,
+    input  count_t         [RX_CHAINS-1:0]       i_sel_passed_count,
     // receiver mode
-    input  mode_e                 i_mode,
-    input  logic                  i_ev_mode,
+    input  mode_e          [RX_CHAINS-1:0]       i_mode,
     // acquisition
-    output acq_cfg_t              o_acq_cfg,
-    input  acq_status_t           i_acq_status,
+    output acq_cfg_t       [RX_CHAINS-1:0]       o_acq_cfg,
+    input  acq_status_t    [RX_CHAINS-1:0]       i_acq_status,
     // delay profile
-    input  prof_result_t          i_prof,
-    output logic           [15:0] o_prof_threshold,
+    input  prof_result_t   [RX_CHAINS-1:0]       i_prof,
+    output logic           [RX_CHAINS-1:0][15:0] o_prof_threshold,
     // tracking loops
-    output loop_cfg_t             o_loop_cfg,
-    input  loop_status_t          i_loop_status,
-    // switch controller
-    output logic           [15:0] o_holdover_timeout,
-    output sw_cfg_t               o_sw_cfg,
-    output sw_cmd_t               o_sw_cmd,
-    input  sw_status_t            i_sw_status,
-    input  sw_apply_t             i_sw_apply,
+    output loop_cfg_t      [RX_CHAINS-1:0]       o_loop_cfg,
+    input  loop_status_t   [RX_CHAINS-1:0]       i_loop_status,
+    output logic           [RX_CHAINS-1:0][15:0] o_holdover_timeout,
+    // switch table
+    output sw_cfg_t                              o_sw_cfg,
+    output sw_cmd_t                              o_sw_cmd,
+    input  sw_status_t                           i_sw_status,
+    output eph_seg_t                             o_sw_eph_seg,
+    input  sw_apply_t      [RX_CHAINS-1:0]       i_sw_apply,
     // events and metrics
-    input  ev_vec_t               i_events,
-    input  obs_t                  i_obs,
-    input  fcw_t                  i_fcw_ephem
+    input  ev_vec_t        [RX_CHAINS-1:0]       i_events,
+    input  obs_t                                 i_obs,
+    input  fcw_t           [RX_CHAINS-1:0]       i_fcw_ephem
 );
 
   logic wr_en;
@@ -106,23 +107,22 @@ module cup_regs
   logic rd_en;
   reg_addr_t rd_addr;
   reg_data_t rd_data;
-  reg_data_t core_rd_data;
-  reg_data_t stat_rd_data;
-  reg_data_t frame_rd_data;
-  reg_data_t chain_rd_data;
-  reg_data_t evq_rd_data;
-  reg_data_t met_rd_data;
+  logic common_select;
+  logic [RX_CHAINS-1:0] window_select;
+  reg_data_t common_rd_data;
+  reg_data_t [RX_CHAINS-1:0] window_rd_data;
+  logic [RX_CHAINS-1:0] dp_active;
+  logic [RX_CHAINS-1:0] pending;
   logic evq_not_empty;
   logic evq_level;
   logic evq_overflow;
-  logic metrics_ready;
-  logic dp_active;
-  logic chain_off;
-  logic [ERR_W-1:0] err_count_set;
+  logic irq_r;
 
   // APB FRONT END
   // PPROT carries no meaning here: every access is allowed
-  cup_regs_apb u_apb (
+  cup_regs_apb #(
+      .RX_CHAINS(RX_CHAINS)
+  ) u_apb (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
       .i_psel     (i_apb_psel),
@@ -135,6 +135,9 @@ module cup_regs
       .o_prdata   (o_apb_prdata),
       .o_pslverr  (o_apb_pslverr),
       .i_dp_active(dp_active),
+      .i_sw_chain (o_sw_cfg.chain),
+      .o_common   (common_select),
+      .o_window   (window_select),
       .o_wr_en    (wr_en),
       .o_wr_addr  (wr_addr),
       .o_wr_data  (wr_data),
@@ -144,193 +147,171 @@ module cup_regs
       .i_rd_data  (rd_data)
   );
 
-  assign rd_data = core_rd_data | stat_rd_data | frame_rd_data | chain_rd_data | evq_rd_data
-      | met_rd_data;
+  // Exactly one block answers a mapped address, so the gated read data are ORed
+  always_comb begin
+    rd_data = common_select ? common_rd_data : '0;
+    for (int c = 0; c < RX_CHAINS; c++) begin
+      rd_data = rd_data | (window_select[c] ? window_rd_data[c] : '0);
+    end
+  end
 
-  // CONTROL BANK
-  cup_regs_core u_core (
-      .i_clk               (i_clk),
-      .i_rst_n             (i_rst_n),
-      .i_wr_en             (wr_en),
-      .i_wr_addr           (wr_addr),
-      .i_wr_data           (wr_data),
-      .i_wr_mask           (wr_mask),
-      .i_rd_addr           (rd_addr),
-      .o_rd_data           (core_rd_data),
-      .o_enable            (o_enable),
-      .o_dp_reset          (o_dp_reset),
-      .o_acq_bypass        (o_acq_bypass),
-      .o_dp_active         (dp_active),
-      .o_chain_off         (chain_off),
-      .o_irq               (o_irq),
-      .i_mode              (i_mode),
-      .i_ev_mode           (i_ev_mode),
-      .i_comb_valid        (i_comb_valid),
-      .i_freq_locked       (i_loop_status.freq_locked),
-      .i_timing_locked     (i_loop_status.timing_locked),
-      .i_tb_locked         (i_tb_status.locked),
-      .i_tb_pps_missing    (i_tb_status.pps_missing),
-      .i_tb_holdover       (i_tb_status.holdover),
-      .i_tb_ev_pps_missing (i_tb_ev_pps_missing),
-      .i_tb_ev_pps_outlier (i_tb_ev_pps_outlier),
-      .i_tb_ev_epoch_loaded(i_tb_ev_epoch_loaded),
-      .o_tb_epoch          (o_tb_epoch),
-      .o_tb_epoch_load     (o_tb_epoch_load),
-      .o_tb_kp             (o_tb_kp),
-      .o_tb_ki             (o_tb_ki),
-      .o_tb_pps_window     (o_tb_pps_window),
-      .o_tb_good_edges     (o_tb_good_edges),
-      .o_eph_seg           (o_eph_seg),
-      .o_eph_arm           (o_eph_arm),
-      .o_eph_cancel        (o_eph_cancel),
-      .i_eph_active_valid  (i_eph_active_valid),
-      .i_eph_pending_armed (i_eph_pending_armed),
-      .i_eph_ev_rejected   (i_eph_ev_rejected),
-      .i_eph_ev_activated  (i_eph_ev_activated),
-      .i_eph_ev_expired    (i_eph_ev_expired),
-      .o_phase_load        (o_phase_load),
-      .o_phase_value       (o_phase_value),
-      .o_tx_epoch          (o_tx_epoch),
-      .i_epoch_apply       (i_sw_apply.apply && i_sw_apply.new_epoch),
-      .i_epoch_value       (i_sw_apply.tx_epoch),
-      .i_err_count_set     (err_count_set),
-      .i_ev_raise          (i_events.raise),
-      .i_evq_overflow      (evq_overflow),
-      .i_evq_not_empty     (evq_not_empty),
-      .i_evq_level         (evq_level),
-      .i_metrics_ready     (metrics_ready)
-  );
-
-  assign o_accept = !chain_off;
-
-  // STATUS BANK
-  cup_regs_stat u_stat (
-      .i_clk                  (i_clk),
-      .i_rst_n                (i_rst_n),
-      .i_wr_en                (wr_en),
-      .i_wr_addr              (wr_addr),
-      .i_wr_data              (wr_data[WIENER_DATA_VALUE_W-1:0]),
-      .i_wr_mask              (wr_mask[WIENER_DATA_VALUE_W-1:0]),
-      .i_rd_en                (rd_en),
-      .i_rd_addr              (rd_addr),
-      .o_rd_data              (stat_rd_data),
-      .i_t                    (i_t),
-      .i_tb_status            (i_tb_status),
-      .i_in_gap_count         (i_in_gap_count),
-      .i_in_drop_count        (i_in_drop_count),
-      .i_in_fullscale_count   (i_in_fullscale_count),
-      .i_derot_sat_count      (i_derot_sat_count),
-      .i_rs_skip_count        (i_rs_skip_count),
-      .i_rs_omit_count        (i_rs_omit_count),
-      .i_rs_anchor_count      (i_rs_anchor_count),
-      .i_rs_window_error_count(i_rs_window_error_count),
-      .i_preamble_t           (i_preamble_t),
-      .i_fft_sat_count        (i_fft_sat_count),
-      .i_fft_discard_count    (i_fft_discard_count),
-      .i_ch_overrun_count     (i_ch_overrun_count),
-      .i_llr_drop_count       (i_llr_drop_count),
-      .i_llr_symbol_count     (i_llr_symbol_count),
-      .i_disc                 (i_disc),
-      .o_coef_we              (o_coef_we),
-      .o_coef_addr            (o_coef_addr),
-      .o_coef_wdata           (o_coef_wdata),
-      .o_err_count_set        (err_count_set)
-  );
-
-  // FRAME CONFIGURATION
-  cup_regs_frame u_frame (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_wr_en     (wr_en),
-      .i_wr_addr   (wr_addr),
-      .i_wr_data   (wr_data),
-      .i_wr_mask   (wr_mask),
-      .i_rd_addr   (rd_addr),
-      .o_rd_data   (frame_rd_data),
-      .i_chain_off (chain_off),
-      .i_commit    (i_commit),
-      .i_commit_gen(i_commit_gen),
-      .i_root_apply(i_sw_apply.apply && i_sw_apply.new_root),
-      .i_root_value(i_sw_apply.zc_root),
-      .o_frame_cfg (o_frame_cfg)
-  );
-
-  // ACQUISITION, LOOPS AND SWITCH TABLE
-  cup_regs_chain u_chain (
-      .i_clk             (i_clk),
-      .i_rst_n           (i_rst_n),
-      .i_wr_en           (wr_en),
-      .i_wr_addr         (wr_addr),
-      .i_wr_data         (wr_data),
-      .i_wr_mask         (wr_mask),
-      .i_rd_en           (rd_en),
-      .i_rd_addr         (rd_addr),
-      .o_rd_data         (chain_rd_data),
-      .o_acq_cfg         (o_acq_cfg),
-      .i_acq_status      (i_acq_status),
-      .o_prof_threshold  (o_prof_threshold),
-      .o_loop_cfg        (o_loop_cfg),
-      .i_loop_status     (i_loop_status),
-      .o_holdover_timeout(o_holdover_timeout),
-      .o_sw_cfg          (o_sw_cfg),
-      .o_sw_cmd          (o_sw_cmd),
-      .i_sw_status       (i_sw_status)
-  );
-
-  // EVENT FIFO
-  cup_regs_evq u_evq (
+  // COMMON BLOCK
+  cup_regs_common #(
+      .RX_CHAINS(RX_CHAINS)
+  ) u_common (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
-      .i_wr_en        (wr_en),
+      .i_wr_en        (wr_en && common_select),
       .i_wr_addr      (wr_addr),
       .i_wr_data      (wr_data),
       .i_wr_mask      (wr_mask),
+      .i_rd_en        (rd_en && common_select),
       .i_rd_addr      (rd_addr),
-      .o_rd_data      (evq_rd_data),
+      .o_rd_data      (common_rd_data),
       .i_t            (i_t),
+      .i_tb_status    (i_tb_status),
+      .o_tb_epoch     (o_tb_epoch),
+      .o_tb_epoch_load(o_tb_epoch_load),
+      .o_tb_kp        (o_tb_kp),
+      .o_tb_ki        (o_tb_ki),
+      .o_tb_pps_window(o_tb_pps_window),
+      .o_tb_good_edges(o_tb_good_edges),
+      .o_sw_cfg       (o_sw_cfg),
+      .o_sw_cmd       (o_sw_cmd),
+      .i_sw_status    (i_sw_status),
+      .i_eph_seg      (o_eph_seg),
+      .o_sw_eph_seg   (o_sw_eph_seg),
+      .i_sel_status   (i_sel_status),
       .i_events       (i_events),
-      .o_not_empty    (evq_not_empty),
-      .o_level_reached(evq_level),
-      .o_overflow     (evq_overflow)
+      .o_evq_not_empty(evq_not_empty),
+      .o_evq_level    (evq_level),
+      .o_evq_overflow (evq_overflow)
   );
 
-  // PER-FRAME METRICS
-  cup_regs_met u_met (
-      .i_clk           (i_clk),
-      .i_rst_n         (i_rst_n),
-      .i_rd_en         (rd_en),
-      .i_rd_addr       (rd_addr),
-      .o_rd_data       (met_rd_data),
-      .i_chain_off     (chain_off),
-      .i_commit        (i_commit),
-      .i_commit_gen    (i_commit_gen),
-      .i_commit_t      (i_commit_t),
-      .i_fcw_ephem     (i_fcw_ephem),
-      .i_freq_corr     (i_loop_status.freq_corr),
-      .i_frame_cfg     (o_frame_cfg),
-      .i_disc          (i_disc),
-      .i_obs           (i_obs),
-      .i_llr_drop_count(i_llr_drop_count),
-      .i_in_gap_count  (i_in_gap_count),
-      .i_prof          (i_prof),
-      .o_ready         (metrics_ready)
-  );
+  // CHAIN WINDOWS
+  // The FIFO sources of the sticky bits belong to window 0
+  for (genvar c = 0; c < RX_CHAINS; c++) begin : g_window
+    cup_regs_window #(
+        .CHAIN(c)
+    ) u_window (
+        .i_clk                  (i_clk),
+        .i_rst_n                (i_rst_n),
+        .i_wr_en                (wr_en && window_select[c]),
+        .i_wr_addr              (wr_addr),
+        .i_wr_data              (wr_data),
+        .i_wr_mask              (wr_mask),
+        .i_rd_en                (rd_en && window_select[c]),
+        .i_rd_addr              (rd_addr),
+        .o_rd_data              (window_rd_data[c]),
+        .o_pending              (pending[c]),
+        .o_enable               (o_enable[c]),
+        .o_dp_reset             (o_dp_reset[c]),
+        .o_acq_bypass           (o_acq_bypass[c]),
+        .o_accept               (o_accept[c]),
+        .o_dp_active            (dp_active[c]),
+        .i_tb_locked            (i_tb_status.locked),
+        .i_tb_pps_missing       (i_tb_status.pps_missing),
+        .i_tb_holdover          (i_tb_status.holdover),
+        .i_serving              (i_sel_status.serving),
+        .i_ev_raise             (i_events[c].raise),
+        .i_evq_not_empty        ((c == 0) && evq_not_empty),
+        .i_evq_level            ((c == 0) && evq_level),
+        .i_evq_overflow         ((c == 0) && evq_overflow),
+        .i_obs                  (i_obs),
+        .i_in_gap_count         (i_in_gap_count[c]),
+        .i_in_drop_count        (i_in_drop_count[c]),
+        .i_in_fullscale_count   (i_in_fullscale_count[c]),
+        .o_eph_seg              (o_eph_seg[c]),
+        .o_eph_arm              (o_eph_arm[c]),
+        .o_eph_cancel           (o_eph_cancel[c]),
+        .i_eph_active_valid     (i_eph_active_valid[c]),
+        .i_eph_pending_armed    (i_eph_pending_armed[c]),
+        .o_phase_load           (o_phase_load[c]),
+        .o_phase_value          (o_phase_value[c]),
+        .i_derot_sat_count      (i_derot_sat_count[c]),
+        .o_tx_epoch             (o_tx_epoch[c]),
+        .i_commit               (i_commit[c]),
+        .i_commit_gen           (i_commit_gen[c]),
+        .i_preamble_t           (i_preamble_t[c]),
+        .i_commit_t             (i_commit_t[c]),
+        .i_rs_skip_count        (i_rs_skip_count[c]),
+        .i_rs_omit_count        (i_rs_omit_count[c]),
+        .i_rs_anchor_count      (i_rs_anchor_count[c]),
+        .i_rs_window_error_count(i_rs_window_error_count[c]),
+        .o_frame_cfg            (o_frame_cfg[c]),
+        .i_fft_sat_count        (i_fft_sat_count[c]),
+        .i_fft_discard_count    (i_fft_discard_count[c]),
+        .o_coef_we              (o_coef_we[c]),
+        .o_coef_addr            (o_coef_addr[c]),
+        .o_coef_wdata           (o_coef_wdata[c]),
+        .i_disc                 (i_disc[c]),
+        .i_comb_valid           (i_comb_valid[c]),
+        .i_ch_overrun_count     (i_ch_overrun_count[c]),
+        .i_llr_drop_count       (i_llr_drop_count[c]),
+        .i_llr_symbol_count     (i_llr_symbol_count[c]),
+        .i_sel_cut_count        (i_sel_cut_count[c]),
+        .i_sel_refused_count    (i_sel_refused_count[c]),
+        .i_sel_passed_count     (i_sel_passed_count[c]),
+        .i_mode                 (i_mode[c]),
+        .o_holdover_timeout     (o_holdover_timeout[c]),
+        .o_acq_cfg              (o_acq_cfg[c]),
+        .i_acq_status           (i_acq_status[c]),
+        .i_prof                 (i_prof[c]),
+        .o_prof_threshold       (o_prof_threshold[c]),
+        .o_loop_cfg             (o_loop_cfg[c]),
+        .i_loop_status          (i_loop_status[c]),
+        .i_sw_apply             (i_sw_apply[c]),
+        .i_fcw_ephem            (i_fcw_ephem[c])
+    );
+  end
+
+  // INTERRUPT
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      irq_r <= 1'b0;
+    end else begin
+      irq_r <= |pending;
+    end
+  end
+
+  assign o_irq = irq_r;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  a_no_accept_in_dp_reset :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_dp_reset |-> !o_accept)
-  else $error("ingest accepting during the datapath reset");
-
   a_pprot_ignored :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) 1'b1 || |i_apb_pprot);
+
+  a_one_block_selected :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (rd_en || wr_en) |-> $onehot0(
+      {common_select, window_select}
+  ))
+  else $error("access selects more than one block");
+
+  a_write_reaches_one_block :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) wr_en |-> $onehot(
+      {common_select, window_select}
+  ))
+  else $error("write reaches no block or more than one");
+
+  a_irq_follows_windows :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (|pending) |=> o_irq)
+  else $error("enabled status bit without interrupt");
+
+  logic sw_chain_active;
+
+  always_comb begin
+    sw_chain_active = 1'b0;
+    for (int c = 0; c < RX_CHAINS; c++) begin
+      if (o_sw_cfg.chain == chain_t'(c)) sw_chain_active = dp_active[c];
+    end
+  end
 
   a_sw_cmd_outside_reset :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (o_sw_cmd.arm || o_sw_cmd.cancel || o_sw_cmd.clear_all) |-> !$past(
-      o_dp_reset
+      sw_chain_active
   ))
-  else $error("switch command issued into the datapath reset");
+  else $error("switch command issued into the datapath reset of its chain");
 `endif
 
 endmodule

@@ -1,26 +1,32 @@
 // APB4 slave front end of the register file.
 module cup_regs_apb
+  import cup_pkg::*;
   import cup_reg_pkg::*;
-(
-    input  logic                   i_clk,
-    input  logic                   i_rst_n,
-    input  logic                   i_psel,
-    input  logic                   i_penable,
-    input  logic                   i_pwrite,
-    input  reg_addr_t              i_paddr,
-    input  reg_data_t              i_pwdata,
-    input  logic      [STRB_W-1:0] i_pstrb,
-    output logic                   o_pready,
-    output reg_data_t              o_prdata,
-    output logic                   o_pslverr,
-    input  logic                   i_dp_active,  // chain commands refused
-    output logic                   o_wr_en,
-    output reg_addr_t              o_wr_addr,
-    output reg_data_t              o_wr_data,
-    output reg_data_t              o_wr_mask,
-    output logic                   o_rd_en,
-    output reg_addr_t              o_rd_addr,
-    input  reg_data_t              i_rd_data
+#(
+    parameter int unsigned RX_CHAINS = 2
+) (
+    input  logic                      i_clk,
+    input  logic                      i_rst_n,
+    input  logic                      i_psel,
+    input  logic                      i_penable,
+    input  logic                      i_pwrite,
+    input  reg_addr_t                 i_paddr,
+    input  reg_data_t                 i_pwdata,
+    input  logic      [   STRB_W-1:0] i_pstrb,
+    output logic                      o_pready,
+    output reg_data_t                 o_prdata,
+    output logic                      o_pslverr,
+    input  logic      [RX_CHAINS-1:0] i_dp_active,  // chain commands refused
+    input  chain_t                    i_sw_chain,   // chain named by SW_CFG
+    output logic                      o_common,     // access to the common block
+    output logic      [RX_CHAINS-1:0] o_window,     // access to a chain window
+    output logic                      o_wr_en,
+    output reg_addr_t                 o_wr_addr,
+    output reg_data_t                 o_wr_data,
+    output reg_data_t                 o_wr_mask,
+    output logic                      o_rd_en,
+    output reg_addr_t                 o_rd_addr,
+    input  reg_data_t                 i_rd_data
 );
 
   typedef enum logic [1:0] {
@@ -33,29 +39,51 @@ module cup_regs_apb
   state_e state_r;
   state_e state_nxt;
   reg_addr_t addr_r;
+  window_t window_r;
   logic unmapped_r;
   logic read_only_r;
-  logic chain_cmd_r;
+  logic derot_cmd_r;
+  logic sw_cmd_r;
+  logic common_r;
+  logic [RX_CHAINS-1:0] select_r;
   logic pready_r;
   logic pready_nxt;
   reg_data_t prdata_r;
+  logic derot_refused;
+  logic sw_refused;
   logic write_error;
   logic error;
   logic setup;
   access_e access;
+  reg_addr_t offset;
+  window_t window;
+  logic common;
 
   // SETUP DECODE
+  // The address is kept as its offset in the page, with the page as a select
   assign setup  = i_psel && !i_penable;
-  assign access = reg_access(i_paddr);
+  assign access = reg_window_access(i_paddr, RX_CHAINS);
+  assign offset = {{WINDOW_W{1'b0}}, i_paddr[WINDOW_LSB-1:2], 2'b00};
+  assign window = i_paddr[WINDOW_LSB+:WINDOW_W];
+  assign common = reg_common(offset);
 
   always_ff @(posedge i_clk) begin
     if (setup && (state_r == ST_IDLE)) begin
-      addr_r      <= {i_paddr[ADDR_W-1:2], 2'b00};
+      addr_r      <= offset;
+      window_r    <= window;
       unmapped_r  <= (access == ACC_NONE);
       read_only_r <= (access == ACC_RO);
-      chain_cmd_r <= reg_chain_cmd(i_paddr);
+      derot_cmd_r <= (offset == ADDR_DEROT_CMD);
+      sw_cmd_r    <= (offset == ADDR_SW_CMD);
+      common_r    <= (access != ACC_NONE) && common;
+      for (int c = 0; c < RX_CHAINS; c++) begin
+        select_r[c] <= (access != ACC_NONE) && !common && (window == window_t'(c));
+      end
     end
   end
+
+  assign o_common = common_r;
+  assign o_window = select_r;
 
   // STATE
   always_comb begin
@@ -89,7 +117,18 @@ module cup_regs_apb
   end
 
   // WRITE
-  assign write_error = unmapped_r || read_only_r || (chain_cmd_r && i_dp_active);
+  // DEROT_CMD is refused in its own chain's datapath reset, SW_CMD in that
+  // of the chain SW_CFG names, if the build has that chain
+  assign derot_refused = derot_cmd_r && |(select_r & i_dp_active);
+
+  always_comb begin
+    sw_refused = 1'b0;
+    for (int c = 0; c < RX_CHAINS; c++) begin
+      if (sw_cmd_r && (i_sw_chain == chain_t'(c)) && i_dp_active[c]) sw_refused = 1'b1;
+    end
+  end
+
+  assign write_error = unmapped_r || read_only_r || derot_refused || sw_refused;
   assign error = (state_r == ST_WRITE) ? write_error : unmapped_r;
 
   assign o_wr_en = (state_r == ST_WRITE) && !write_error;
@@ -123,7 +162,7 @@ module cup_regs_apb
 
   property p_addr_stable;
     @(posedge i_clk) disable iff (!i_rst_n)
-      (state_r != ST_IDLE) |-> ({i_paddr[ADDR_W-1:2], 2'b00} == addr_r);
+      (state_r != ST_IDLE) |-> ((offset == addr_r) && (window == window_r));
   endproperty
   a_addr_stable :
   assert property (p_addr_stable)
@@ -146,5 +185,33 @@ module cup_regs_apb
   a_no_ready_in_reset :
   assert property (@(posedge i_clk) !i_rst_n |=> !o_pready)
   else $error("PREADY high after a reset cycle");
+
+  a_select_onehot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (state_r != ST_IDLE) |-> $onehot0(
+      {common_r, select_r}
+  ))
+  else $error("access selects more than one block");
+
+  a_mapped_selects :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (state_r != ST_IDLE) |-> (unmapped_r == !(common_r || (|select_r))))
+  else $error("mapped access without a block, or unmapped access with one");
+
+  a_absent_window_refused :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (o_pready && (32'(window_r) >= RX_CHAINS)) |-> o_pslverr)
+  else $error("access to the window of an absent chain completed without PSLVERR");
+
+  a_common_in_page_zero :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (o_pready && (window_r != '0) && reg_common(
+      addr_r
+  )) |-> o_pslverr)
+  else $error("common offset outside the first page completed without PSLVERR");
+
+  a_refused_command :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (o_pready && (state_r == ST_WRITE) && (derot_refused || sw_refused)) |-> o_pslverr)
+  else $error("chain command completed in its datapath reset without PSLVERR");
 
 endmodule

@@ -1,4 +1,4 @@
-// Acquisition, tracking-loop and switch-table registers.
+// Acquisition, delay-profile and tracking-loop registers of one chain.
 module cup_regs_chain
   import cup_pkg::*;
   import cup_reg_pkg::*;
@@ -21,14 +21,11 @@ module cup_regs_chain
     // tracking loops
     output loop_cfg_t           o_loop_cfg,
     input  loop_status_t        i_loop_status,
-    // switch controller
-    output logic         [15:0] o_holdover_timeout,
-    output sw_cfg_t             o_sw_cfg,
-    output sw_cmd_t             o_sw_cmd,
-    input  sw_status_t          i_sw_status
+    // receiver mode
+    output logic         [15:0] o_holdover_timeout
 );
 
-  localparam int unsigned WORDS = 29;
+  localparam int unsigned WORDS = 24;
   localparam int unsigned TL_OFFSET_LSB = 24;  // Q24.40 to Q16.16
 
   typedef enum int unsigned {
@@ -50,11 +47,6 @@ module cup_regs_chain
     W_LOCK_CFG,
     W_LOL_CFG,
     W_HOLDOVER_TIMEOUT,
-    W_SW_TIME_LO,
-    W_SW_TIME_HI,
-    W_SW_TX_EPOCH_LO,
-    W_SW_TX_EPOCH_HI,
-    W_SW_CFG,
     W_ACQ_FP_THRESHOLD,
     W_PROF_THRESHOLD,
     W_FL_LOCK_CFG,
@@ -80,15 +72,6 @@ module cup_regs_chain
   ) | field_mask(
       LOCK_CFG_COUNT_LSB, LOCK_CFG_COUNT_W
   );
-  localparam reg_data_t SW_CFG_FIELDS = field_mask(
-      SW_CFG_SATELLITE_LSB, SW_CFG_SATELLITE_W
-  ) | field_mask(
-      SW_CFG_NEW_EPOCH_LSB, SW_CFG_NEW_EPOCH_W
-  ) | field_mask(
-      SW_CFG_NEW_ROOT_LSB, SW_CFG_NEW_ROOT_W
-  ) | field_mask(
-      SW_CFG_ZC_ROOT_LSB, SW_CFG_ZC_ROOT_W
-  );
 
   localparam reg_addr_t [WORDS-1:0] WORD_ADDR = {
     ADDR_TL_LOL_CFG,
@@ -97,11 +80,6 @@ module cup_regs_chain
     ADDR_FL_LOCK_CFG,
     ADDR_PROF_THRESHOLD,
     ADDR_ACQ_FP_THRESHOLD,
-    ADDR_SW_CFG,
-    ADDR_SW_TX_EPOCH_HI,
-    ADDR_SW_TX_EPOCH_LO,
-    ADDR_SW_TIME_HI,
-    ADDR_SW_TIME_LO,
     ADDR_HOLDOVER_TIMEOUT,
     ADDR_LOL_CFG,
     ADDR_LOCK_CFG,
@@ -129,11 +107,6 @@ module cup_regs_chain
     RST_FL_LOCK_CFG,
     RST_PROF_THRESHOLD,
     RST_ACQ_FP_THRESHOLD,
-    RST_SW_CFG,
-    32'd0,
-    32'd0,
-    32'd0,
-    32'd0,
     RST_HOLDOVER_TIMEOUT,
     RST_LOL_CFG,
     RST_LOCK_CFG,
@@ -161,11 +134,6 @@ module cup_regs_chain
     LOCK_FIELDS,
     field_mask(PROF_THRESHOLD_VALUE_LSB, PROF_THRESHOLD_VALUE_W),
     field_mask(ACQ_FP_THRESHOLD_VALUE_LSB, ACQ_FP_THRESHOLD_VALUE_W),
-    SW_CFG_FIELDS,
-    32'hFFFF_FFFF,
-    32'hFFFF_FFFF,
-    32'hFFFF_FFFF,
-    32'hFFFF_FFFF,
     field_mask(HOLDOVER_TIMEOUT_VALUE_LSB, HOLDOVER_TIMEOUT_VALUE_W),
     LOCK_FIELDS,
     LOCK_FIELDS,
@@ -253,34 +221,6 @@ module cup_regs_chain
   assign o_holdover_timeout =
       word_r[W_HOLDOVER_TIMEOUT][HOLDOVER_TIMEOUT_VALUE_LSB+:HOLDOVER_TIMEOUT_VALUE_W];
 
-  // SWITCH STAGING
-  assign o_sw_cfg.apply_time = {word_r[W_SW_TIME_HI], word_r[W_SW_TIME_LO]};
-  assign o_sw_cfg.tx_epoch = {word_r[W_SW_TX_EPOCH_HI], word_r[W_SW_TX_EPOCH_LO]};
-  assign o_sw_cfg.satellite = word_r[W_SW_CFG][SW_CFG_SATELLITE_LSB];
-  assign o_sw_cfg.new_epoch = word_r[W_SW_CFG][SW_CFG_NEW_EPOCH_LSB];
-  assign o_sw_cfg.new_root = word_r[W_SW_CFG][SW_CFG_NEW_ROOT_LSB];
-  assign o_sw_cfg.zc_root = word_r[W_SW_CFG][SW_CFG_ZC_ROOT_LSB+:SW_CFG_ZC_ROOT_W];
-
-  // SWITCH COMMANDS
-  // Every bit written 1 becomes a pulse. The switch controller ranks bits written together.
-  sw_cmd_t   sw_cmd_r;
-  reg_data_t cmd_bits;
-
-  assign cmd_bits = (i_wr_en && (i_wr_addr == ADDR_SW_CMD)) ? (i_wr_data & i_wr_mask) : '0;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      sw_cmd_r <= '0;
-    end else begin
-      sw_cmd_r.arm          <= cmd_bits[SW_CMD_ARM_LSB];
-      sw_cmd_r.cancel       <= cmd_bits[SW_CMD_CANCEL_LSB];
-      sw_cmd_r.cancel_index <= cmd_bits[SW_CMD_CANCEL_INDEX_LSB+:SW_CMD_CANCEL_INDEX_W];
-      sw_cmd_r.clear_all    <= cmd_bits[SW_CMD_CLEAR_ALL_LSB];
-    end
-  end
-
-  assign o_sw_cmd = sw_cmd_r;
-
   // 64-BIT SNAPSHOTS
   logic [31:0] fl_corr_hi_snap_r;
   logic [31:0] tl_corr_hi_snap_r;
@@ -332,26 +272,15 @@ module cup_regs_chain
       ADDR_TL_CORR_HI: o_rd_data = tl_corr_hi_snap_r;
       ADDR_LOCK_LOST_COUNT: o_rd_data = i_loop_status.lock_lost_count;
       ADDR_TL_OFFSET: o_rd_data = i_loop_status.timing_offset[TL_OFFSET_LSB+:32];
-      ADDR_SW_STATUS: begin
-        o_rd_data[SW_STATUS_ARMED_LSB+:SW_STATUS_ARMED_W] = i_sw_status.armed;
-        o_rd_data[SW_STATUS_LAST_INDEX_LSB+:SW_STATUS_LAST_INDEX_W] = i_sw_status.last_index;
-        o_rd_data[SW_STATUS_LAST_REJECTED_LSB] = i_sw_status.last_rejected;
-        o_rd_data[SW_STATUS_LAST_LATE_LSB] = i_sw_status.last_late;
-        o_rd_data[SW_STATUS_LAST_CONFLICT_LSB] = i_sw_status.last_conflict;
-      end
-      ADDR_SW_APPLIED_COUNT: o_rd_data = i_sw_status.applied_count;
-      ADDR_SW_REJECTED_COUNT: o_rd_data = i_sw_status.rejected_count;
       default: ;
     endcase
   end
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  a_command_pulse :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (o_sw_cmd.arm || o_sw_cmd.cancel || o_sw_cmd.clear_all) |=> !(o_sw_cmd.arm || o_sw_cmd.cancel
-      || o_sw_cmd.clear_all))
-  else $error("switch command longer than one cycle");
+  a_words_change_by_write :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_wr_en |=> $stable(word_r))
+  else $error("configuration word changed without a write");
 `endif
 
 endmodule

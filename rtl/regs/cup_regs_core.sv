@@ -1,8 +1,10 @@
-// Control, interrupt, time-base, ephemeris, derotator and TX-epoch registers.
+// Control, status, interrupt, ephemeris, derotator and TX-epoch registers of one chain window.
 module cup_regs_core
   import cup_pkg::*;
   import cup_reg_pkg::*;
-(
+#(
+    parameter int unsigned CHAIN = 0  // window index; window 0 also shows the common sources
+) (
     input  logic                     i_clk,
     input  logic                     i_rst_n,
     // register access
@@ -18,35 +20,23 @@ module cup_regs_core
     output logic                     o_acq_bypass,
     output logic                     o_dp_active,
     output logic                     o_chain_off,
-    output logic                     o_irq,
+    output logic                     o_pending,            // an enabled status bit is set
     // receiver mode
     input  mode_e                    i_mode,
-    input  logic                     i_ev_mode,
     input  logic                     i_comb_valid,
     input  logic                     i_freq_locked,
     input  logic                     i_timing_locked,
+    input  logic                     i_serving,
     // time base
     input  logic                     i_tb_locked,
     input  logic                     i_tb_pps_missing,
     input  logic                     i_tb_holdover,
-    input  logic                     i_tb_ev_pps_missing,
-    input  logic                     i_tb_ev_pps_outlier,
-    input  logic                     i_tb_ev_epoch_loaded,
-    output tstamp_t                  o_tb_epoch,
-    output logic                     o_tb_epoch_load,
-    output logic      [        15:0] o_tb_kp,
-    output logic      [        15:0] o_tb_ki,
-    output logic      [        15:0] o_tb_pps_window,
-    output logic      [         3:0] o_tb_good_edges,
     // ephemeris
     output eph_seg_t                 o_eph_seg,
     output logic                     o_eph_arm,
     output logic                     o_eph_cancel,
     input  logic                     i_eph_active_valid,
     input  logic                     i_eph_pending_armed,
-    input  logic                     i_eph_ev_rejected,
-    input  logic                     i_eph_ev_activated,
-    input  logic                     i_eph_ev_expired,
     // derotator and resampler
     output logic                     o_phase_load,
     output logic      [ PHASE_W-1:0] o_phase_value,
@@ -82,7 +72,6 @@ module cup_regs_core
   logic wr_err_enable;
   logic wr_evt_status;
   logic wr_evt_enable;
-  logic wr_tb_cmd;
   logic wr_eph_cmd;
   logic wr_derot_cmd;
   logic wr_eph_word;
@@ -94,7 +83,6 @@ module cup_regs_core
   assign wr_err_enable = i_wr_en && (i_wr_addr == ADDR_ERR_ENABLE);
   assign wr_evt_status = i_wr_en && (i_wr_addr == ADDR_EVT_STATUS);
   assign wr_evt_enable = i_wr_en && (i_wr_addr == ADDR_EVT_ENABLE);
-  assign wr_tb_cmd = i_wr_en && (i_wr_addr == ADDR_TB_CMD);
   assign wr_eph_cmd = i_wr_en && (i_wr_addr == ADDR_EPH_CMD);
   assign wr_derot_cmd = i_wr_en && (i_wr_addr == ADDR_DEROT_CMD);
   assign wr_eph_word   = i_wr_en && (i_wr_addr >= ADDR_EPH_START_LO)
@@ -143,19 +131,30 @@ module cup_regs_core
   assign o_chain_off  = !enable_r || o_dp_active;
 
   // STICKY STATUS AND INTERRUPT
+  // Bits of the time base, the switch-table commands and the event FIFO are
+  // shown in window 0 only, so the other windows mask them
+  localparam bit COMMON_SOURCES = (CHAIN == 0);
+  localparam logic [ERR_W-1:0] ERR_COMMON = ERR_W'((1 << ERR_PPS_MISSING_BIT)
+      | (1 << ERR_PPS_OUTLIER_BIT) | (1 << ERR_SW_REJECTED_BIT) | (1 << ERR_EVQ_OVERFLOW_BIT));
+  localparam logic [EVT_W-1:0] EVT_COMMON = EVT_W'((1 << EVT_EPOCH_LOADED_BIT)
+      | (1 << EVT_EVQ_NOT_EMPTY_BIT) | (1 << EVT_EVQ_LEVEL_BIT));
+  localparam logic [ERR_W-1:0] ERR_SHOWN = COMMON_SOURCES ? '1 : ~ERR_COMMON;
+  localparam logic [EVT_W-1:0] EVT_SHOWN = COMMON_SOURCES ? '1 : ~EVT_COMMON;
+
   logic [ERR_W-1:0] err_r;
   logic [ERR_W-1:0] err_nxt;
+  logic [ERR_W-1:0] err_set;
   logic [ERR_W-1:0] err_set_r;
   logic [ERR_W-1:0] err_enable_r;
   logic [EVT_W-1:0] evt_r;
   logic [EVT_W-1:0] evt_nxt;
+  logic [EVT_W-1:0] evt_set;
   logic [EVT_W-1:0] evt_set_r;
   logic [EVT_W-1:0] evt_enable_r;
   logic [ERR_W-1:0] err_clear;
   logic [EVT_W-1:0] evt_clear;
   logic [EVT_W-1:0] evt_level;
   logic [EVT_W-1:0] evt_view;
-  logic irq_r;
 
   // Event codes count from 1, the raise vector from 0
   function automatic logic raised(logic [EV_CODES-1:0] raise, logic [7:0] code);
@@ -165,9 +164,32 @@ module cup_regs_core
   assign err_clear = wr_err_status ? wr_bits[ERR_W-1:0] : '0;
   assign evt_clear = wr_evt_status ? wr_bits[EVT_W-1:0] : '0;
 
+  always_comb begin
+    err_set                             = '0;
+    err_set[ERR_SEG_REJECTED_BIT]       = raised(i_ev_raise, EVCODE_SEG_REJECTED);
+    err_set[ERR_PPS_MISSING_BIT]        = raised(i_ev_raise, EVCODE_PPS_MISSING);
+    err_set[ERR_PPS_OUTLIER_BIT]        = raised(i_ev_raise, EVCODE_PPS_OUTLIER);
+    err_set[ERR_SW_REJECTED_BIT]        = raised(i_ev_raise, EVCODE_SW_REJECTED);
+    err_set[ERR_ACQ_FAIL_BIT]           = raised(i_ev_raise, EVCODE_ACQ_FAIL);
+    err_set[ERR_LOCK_LOST_BIT]          = raised(i_ev_raise, EVCODE_LOCK_LOST);
+    err_set[ERR_HOLDOVER_TIMEOUT_BIT]   = raised(i_ev_raise, EVCODE_HOLDOVER_TIMEOUT);
+    err_set[ERR_EVQ_OVERFLOW_BIT]       = i_evq_overflow;
+    evt_set                             = '0;
+    evt_set[EVT_MODE_CHANGE_BIT]        = raised(i_ev_raise, EVCODE_MODE_CHANGE);
+    evt_set[EVT_EPOCH_LOADED_BIT]       = raised(i_ev_raise, EVCODE_EPOCH_LOADED);
+    evt_set[EVT_SEG_ACTIVATED_BIT]      = raised(i_ev_raise, EVCODE_SEG_ACTIVATED);
+    evt_set[EVT_SEG_EXPIRED_BIT]        = raised(i_ev_raise, EVCODE_SEG_EXPIRED);
+    evt_set[EVT_SW_APPLIED_BIT]         = raised(i_ev_raise, EVCODE_SW_APPLIED);
+    evt_set[EVT_ACQ_DONE_BIT]           = raised(i_ev_raise, EVCODE_ACQ_DONE);
+    evt_set[EVT_METRICS_READY_BIT]      = i_metrics_ready;
+    evt_set[EVT_FRAME_CUT_BIT]          = raised(i_ev_raise, EVCODE_FRAME_CUT);
+    evt_set[EVT_FRAME_REFUSED_BIT]      = raised(i_ev_raise, EVCODE_FRAME_REFUSED);
+    evt_set[EVT_HANDOVER_NOT_READY_BIT] = raised(i_ev_raise, EVCODE_HANDOVER_NOT_READY);
+  end
+
   // A set in the clearing cycle wins
-  assign err_nxt   = (err_r & ~err_clear) | err_set_r | i_err_count_set;
-  assign evt_nxt   = (evt_r & ~evt_clear) | evt_set_r;
+  assign err_nxt = ((err_r & ~err_clear) | err_set_r | i_err_count_set) & ERR_SHOWN;
+  assign evt_nxt = ((evt_r & ~evt_clear) | evt_set_r) & EVT_SHOWN;
 
   // The FIFO level bits follow the FIFO and cannot be cleared
   always_comb begin
@@ -176,7 +198,7 @@ module cup_regs_core
     evt_level[EVT_EVQ_LEVEL_BIT]     = i_evq_level;
   end
 
-  assign evt_view = evt_r | evt_level;
+  assign evt_view = evt_r | (evt_level & EVT_SHOWN);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -186,27 +208,11 @@ module cup_regs_core
       evt_r        <= '0;
       err_enable_r <= '0;
       evt_enable_r <= '0;
-      irq_r        <= 1'b0;
     end else begin
-      err_set_r                           <= '0;
-      err_set_r[ERR_SEG_REJECTED_BIT]     <= i_eph_ev_rejected;
-      err_set_r[ERR_PPS_MISSING_BIT]      <= i_tb_ev_pps_missing;
-      err_set_r[ERR_PPS_OUTLIER_BIT]      <= i_tb_ev_pps_outlier;
-      err_set_r[ERR_SW_REJECTED_BIT]      <= raised(i_ev_raise, EVCODE_SW_REJECTED);
-      err_set_r[ERR_ACQ_FAIL_BIT]         <= raised(i_ev_raise, EVCODE_ACQ_FAIL);
-      err_set_r[ERR_LOCK_LOST_BIT]        <= raised(i_ev_raise, EVCODE_LOCK_LOST);
-      err_set_r[ERR_HOLDOVER_TIMEOUT_BIT] <= raised(i_ev_raise, EVCODE_HOLDOVER_TIMEOUT);
-      err_set_r[ERR_EVQ_OVERFLOW_BIT]     <= i_evq_overflow;
-      evt_set_r                           <= '0;
-      evt_set_r[EVT_MODE_CHANGE_BIT]      <= i_ev_mode;
-      evt_set_r[EVT_EPOCH_LOADED_BIT]     <= i_tb_ev_epoch_loaded;
-      evt_set_r[EVT_SEG_ACTIVATED_BIT]    <= i_eph_ev_activated;
-      evt_set_r[EVT_SEG_EXPIRED_BIT]      <= i_eph_ev_expired;
-      evt_set_r[EVT_SW_APPLIED_BIT]       <= raised(i_ev_raise, EVCODE_SW_APPLIED);
-      evt_set_r[EVT_ACQ_DONE_BIT]         <= raised(i_ev_raise, EVCODE_ACQ_DONE);
-      evt_set_r[EVT_METRICS_READY_BIT]    <= i_metrics_ready;
-      err_r                               <= err_nxt;
-      evt_r                               <= evt_nxt;
+      err_set_r <= err_set;
+      evt_set_r <= evt_set;
+      err_r     <= err_nxt;
+      evt_r     <= evt_nxt;
       if (wr_err_enable) begin
         err_enable_r <=
             ERR_W'(rw_merge(DATA_W'(err_enable_r), i_wr_data, i_wr_mask, field_mask(0, ERR_W)));
@@ -215,65 +221,11 @@ module cup_regs_core
         evt_enable_r <=
             EVT_W'(rw_merge(DATA_W'(evt_enable_r), i_wr_data, i_wr_mask, field_mask(0, EVT_W)));
       end
-      irq_r <= |(err_r & err_enable_r) || |(evt_view & evt_enable_r);
     end
   end
 
-  assign o_irq = irq_r;
-
-  // TIME BASE
-  tstamp_t tb_epoch_r;
-  tstamp_t tb_epoch_load_r;
-  logic tb_epoch_load_r_pulse;
-  logic [15:0] tb_kp_r;
-  logic [15:0] tb_ki_r;
-  logic [15:0] tb_pps_window_r;
-  logic [3:0] tb_good_edges_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      tb_epoch_r            <= '0;
-      tb_epoch_load_r       <= '0;
-      tb_epoch_load_r_pulse <= 1'b0;
-      tb_kp_r               <= RST_TB_KP[15:0];
-      tb_ki_r               <= RST_TB_KI[15:0];
-      tb_pps_window_r       <= RST_TB_PPS_WINDOW[15:0];
-      tb_good_edges_r       <= RST_TB_GOOD_EDGES[3:0];
-    end else begin
-      tb_epoch_load_r_pulse <= wr_tb_cmd && wr_bits[TB_CMD_LOAD_EPOCH_LSB];
-      if (wr_tb_cmd && wr_bits[TB_CMD_LOAD_EPOCH_LSB]) begin
-        tb_epoch_load_r <= tb_epoch_r;
-      end
-      if (i_wr_en) begin
-        case (i_wr_addr)
-          ADDR_TB_EPOCH_LO:
-          tb_epoch_r[31:0] <= rw_merge(tb_epoch_r[31:0], i_wr_data, i_wr_mask, '1);
-          ADDR_TB_EPOCH_HI:
-          tb_epoch_r[63:32] <= rw_merge(tb_epoch_r[63:32], i_wr_data, i_wr_mask, '1);
-          ADDR_TB_KP:
-          tb_kp_r <= 16'(rw_merge(DATA_W'(tb_kp_r), i_wr_data, i_wr_mask, field_mask(0, 16)));
-          ADDR_TB_KI:
-          tb_ki_r <= 16'(rw_merge(DATA_W'(tb_ki_r), i_wr_data, i_wr_mask, field_mask(0, 16)));
-          ADDR_TB_PPS_WINDOW:
-          tb_pps_window_r <= 16'(rw_merge(
-              DATA_W'(tb_pps_window_r), i_wr_data, i_wr_mask, field_mask(0, 16)
-          ));
-          ADDR_TB_GOOD_EDGES:
-          tb_good_edges_r <= 4'(rw_merge(
-              DATA_W'(tb_good_edges_r), i_wr_data, i_wr_mask, field_mask(0, 4)
-          ));
-          default: ;
-        endcase
-      end
-    end
-  end
-
-  assign o_tb_epoch      = tb_epoch_load_r;
-  assign o_tb_epoch_load = tb_epoch_load_r_pulse;
-  assign o_tb_kp         = tb_kp_r;
-  assign o_tb_ki         = tb_ki_r;
-  assign o_tb_pps_window = tb_pps_window_r;
-  assign o_tb_good_edges = tb_good_edges_r;
+  // The windows' levels are ORed and registered into the interrupt
+  assign o_pending = |(err_r & err_enable_r) || |(evt_view & evt_enable_r);
 
   // EPHEMERIS STAGING
   logic [EPH_WORDS-1:0][DATA_W-1:0] eph_words_r;
@@ -363,7 +315,6 @@ module cup_regs_core
   always_comb begin
     o_rd_data = '0;
     case (i_rd_addr)
-      ADDR_ID: o_rd_data = RST_ID;
       ADDR_CTRL: begin
         o_rd_data[CTRL_ENABLE_LSB]     = enable_r;
         o_rd_data[CTRL_DP_RESET_LSB]   = dp_reset_r;
@@ -380,17 +331,12 @@ module cup_regs_core
         o_rd_data[STATUS_DP_RESET_ACTIVE_LSB]     = o_dp_active;
         o_rd_data[STATUS_FREQ_LOCKED_LSB]         = i_freq_locked;
         o_rd_data[STATUS_TIMING_LOCKED_LSB]       = i_timing_locked;
+        o_rd_data[STATUS_SERVING_LSB]             = i_serving;
       end
       ADDR_ERR_STATUS: o_rd_data = DATA_W'(err_r);
       ADDR_ERR_ENABLE: o_rd_data = DATA_W'(err_enable_r);
       ADDR_EVT_STATUS: o_rd_data = DATA_W'(evt_view);
       ADDR_EVT_ENABLE: o_rd_data = DATA_W'(evt_enable_r);
-      ADDR_TB_EPOCH_LO: o_rd_data = tb_epoch_r[31:0];
-      ADDR_TB_EPOCH_HI: o_rd_data = tb_epoch_r[63:32];
-      ADDR_TB_KP: o_rd_data = DATA_W'(tb_kp_r);
-      ADDR_TB_KI: o_rd_data = DATA_W'(tb_ki_r);
-      ADDR_TB_PPS_WINDOW: o_rd_data = DATA_W'(tb_pps_window_r);
-      ADDR_TB_GOOD_EDGES: o_rd_data = DATA_W'(tb_good_edges_r);
       ADDR_EPH_START_LO, ADDR_EPH_START_HI,
       ADDR_EPH_DOPPLER0_LO, ADDR_EPH_DOPPLER0_HI, ADDR_EPH_DOPPLER1_LO, ADDR_EPH_DOPPLER1_HI,
       ADDR_EPH_DOPPLER2_LO, ADDR_EPH_DOPPLER2_HI, ADDR_EPH_DOPPLER3_LO, ADDR_EPH_DOPPLER3_HI,
@@ -418,9 +364,9 @@ module cup_regs_core
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_phase_load |-> !dp_reset_d_r)
   else $error("phase load issued into the datapath reset");
 
-  a_irq_follows_status :
+  a_common_bits_in_window_zero :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (|(err_r & err_enable_r) || |(evt_view & evt_enable_r)) |=> o_irq)
-  else $error("enabled sticky bit without interrupt");
+    ((err_r & ~ERR_SHOWN) == '0) && ((evt_view & ~EVT_SHOWN) == '0))
+  else $error("common status bit set outside window 0");
 
 endmodule

@@ -1,97 +1,151 @@
-// Event FIFO with time stamps, taking every event raised in a cycle.
+// Event FIFO with time stamps, taking every event of every chain raised in a cycle.
 module cup_regs_evq
   import cup_pkg::*;
   import cup_reg_pkg::*;
-(
-    input  logic      i_clk,
-    input  logic      i_rst_n,
+#(
+    parameter int unsigned RX_CHAINS = 2
+) (
+    input  logic                      i_clk,
+    input  logic                      i_rst_n,
     // register access
-    input  logic      i_wr_en,
-    input  reg_addr_t i_wr_addr,
-    input  reg_data_t i_wr_data,
-    input  reg_data_t i_wr_mask,
-    input  reg_addr_t i_rd_addr,
-    output reg_data_t o_rd_data,
+    input  logic                      i_wr_en,
+    input  reg_addr_t                 i_wr_addr,
+    input  reg_data_t                 i_wr_data,
+    input  reg_data_t                 i_wr_mask,
+    input  reg_addr_t                 i_rd_addr,
+    output reg_data_t                 o_rd_data,
     // event sources
-    input  tstamp_t   i_t,
-    input  ev_vec_t   i_events,
+    input  tstamp_t                   i_t,
+    input  ev_vec_t   [RX_CHAINS-1:0] i_events,
     // status to the sticky bits
-    output logic      o_not_empty,
-    output logic      o_level_reached,
-    output logic      o_overflow
+    output logic                      o_not_empty,
+    output logic                      o_level_reached,
+    output logic                      o_overflow
 );
 
   localparam int unsigned PTR_W = $clog2(EVQ_DEPTH);
   localparam int unsigned COUNT_W = PTR_W + 1;
-  localparam int unsigned RANK_W = $clog2(EV_CODES + 1);
+  localparam int unsigned FILL_W = COUNT_W + 1;
+  localparam int unsigned RAISES = EV_CODES * RX_CHAINS;
+  localparam int unsigned GROUPS = RX_CHAINS;
+  localparam int unsigned GROUP_RAISES = EV_CODES;
+  localparam int unsigned RANK_W = $clog2(GROUP_RAISES + 1);
+  localparam int unsigned BURST_W = COUNT_W;  // raises of a cycle, and the writes and drops
   localparam int unsigned CODE_W = 8;
   localparam int unsigned EVENT_DATA_W = 32;
 
   typedef struct packed {
-    logic [CODE_W-1:0]    code;
+    logic [CODE_W-1:0]       code;
+    chain_t                  chain;
     logic [EVENT_DATA_W-1:0] data;
   } entry_t;
 
-  // CAPTURE
-  // Every raise is registered with the T of its own cycle
-  logic    [EV_CODES-1:0]                   capture_raise_r;
-  logic    [EV_CODES-1:0][EVENT_DATA_W-1:0] capture_data_r;
-  tstamp_t                                  capture_t_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      capture_raise_r <= '0;
-    end else begin
-      capture_raise_r <= i_events.raise;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    capture_data_r <= i_events.data;
-    capture_t_r    <= i_t;
-  end
-
-  // RANK AND COMPACT
-  // Slot k takes the raised code with k raised codes below it, so a burst
-  // leaves in code order
-  logic    [EV_CODES-1:0][RANK_W-1:0] rank;
-  logic    [  RANK_W-1:0]             total;
-  entry_t  [EV_CODES-1:0]             compact;
-  entry_t  [EV_CODES-1:0]             compact_r;
-  logic    [  RANK_W-1:0]             compact_total_r;
-  tstamp_t                            compact_t_r;
+  // RAISE ORDER
+  // Raise i is code i / RX_CHAINS + 1 of chain i % RX_CHAINS, so a burst
+  // leaves in code order and, within a code, chain 0 first
+  logic [RAISES-1:0]                   raise;
+  logic [RAISES-1:0][EVENT_DATA_W-1:0] raise_data;
 
   always_comb begin
-    total = '0;
     for (int c = 0; c < EV_CODES; c++) begin
-      rank[c] = total;
-      total   = total + RANK_W'(capture_raise_r[c]);
-    end
-  end
-
-  always_comb begin
-    for (int k = 0; k < EV_CODES; k++) begin
-      compact[k] = '0;
-      for (int c = 0; c < EV_CODES; c++) begin
-        if (capture_raise_r[c] && (rank[c] == RANK_W'(k))) begin
-          compact[k].code = CODE_W'(c + 1);
-          compact[k].data = capture_data_r[c];
-        end
+      for (int k = 0; k < RX_CHAINS; k++) begin
+        raise[c*RX_CHAINS+k]      = i_events[k].raise[c];
+        raise_data[c*RX_CHAINS+k] = i_events[k].data[c];
       end
     end
   end
 
+  // CAPTURE, RANK AND COMPACT
+  // Every raise is registered with the T of its own cycle. The raises are
+  // ranked in groups as wide as one chain's codes, so a second chain adds no
+  // depth to the rank adder, and the write stage places each group behind
+  // the ones before it.
+  entry_t  [GROUPS-1:0][GROUP_RAISES-1:0] compact_q;
+  logic    [GROUPS-1:0][      RANK_W-1:0] group_total;
+  logic    [GROUPS-1:0][      RANK_W-1:0] group_total_r;
+  tstamp_t                                capture_t_r;
+  tstamp_t                                compact_t_r;
+
+  for (genvar g = 0; g < GROUPS; g++) begin : g_group
+    logic   [GROUP_RAISES-1:0]                   capture_raise_r;
+    logic   [GROUP_RAISES-1:0][EVENT_DATA_W-1:0] capture_data_r;
+    logic   [GROUP_RAISES-1:0][      RANK_W-1:0] rank;
+    logic   [      RANK_W-1:0]                   total;
+    entry_t [GROUP_RAISES-1:0]                   compact;
+    entry_t [GROUP_RAISES-1:0]                   compact_r;
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        capture_raise_r <= '0;
+      end else begin
+        capture_raise_r <= raise[g*GROUP_RAISES+:GROUP_RAISES];
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      capture_data_r <= raise_data[g*GROUP_RAISES+:GROUP_RAISES];
+    end
+
+    // Slot k takes the raise with k raises below it in the group
+    always_comb begin
+      total = '0;
+      for (int c = 0; c < GROUP_RAISES; c++) begin
+        rank[c] = total;
+        total   = total + RANK_W'(capture_raise_r[c]);
+      end
+    end
+
+    always_comb begin
+      for (int k = 0; k < GROUP_RAISES; k++) begin
+        compact[k] = '0;
+        for (int c = 0; c < GROUP_RAISES; c++) begin
+          if (capture_raise_r[c] && (rank[c] == RANK_W'(k))) begin
+            compact[k].code  = CODE_W'((g * GROUP_RAISES + c) / RX_CHAINS + 1);
+            compact[k].chain = chain_t'((g * GROUP_RAISES + c) % RX_CHAINS);
+            compact[k].data  = capture_data_r[c];
+          end
+        end
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      compact_r <= compact;
+    end
+
+    assign group_total[g] = total;
+    assign compact_q[g]   = compact_r;
+  end
+
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      compact_total_r <= '0;
-    end else begin
-      compact_total_r <= total;
+    capture_t_r <= i_t;
+    compact_t_r <= capture_t_r;
+  end
+
+  // BURST PLACEMENT
+  // Group g starts base[g] entries into the burst
+  logic [ GROUPS-1:0][BURST_W-1:0] base;
+  logic [ GROUPS-1:0][BURST_W-1:0] base_r;
+  logic [BURST_W-1:0]              burst_total;
+  logic [BURST_W-1:0]              burst_total_r;
+
+  always_comb begin
+    burst_total = '0;
+    for (int g = 0; g < GROUPS; g++) begin
+      base[g]     = burst_total;
+      burst_total = burst_total + BURST_W'(group_total[g]);
     end
   end
 
   always_ff @(posedge i_clk) begin
-    compact_r   <= compact;
-    compact_t_r <= capture_t_r;
+    if (!i_rst_n) begin
+      group_total_r <= '0;
+      base_r        <= '0;
+      burst_total_r <= '0;
+    end else begin
+      group_total_r <= group_total;
+      base_r        <= base;
+      burst_total_r <= burst_total;
+    end
   end
 
   // POINTERS AND COUNT
@@ -100,16 +154,16 @@ module cup_regs_evq
   logic   [  PTR_W-1:0] rd_ptr_r;
   logic   [COUNT_W-1:0] count_r;
   logic   [COUNT_W-1:0] room;
-  logic   [ RANK_W-1:0] written;
-  logic   [ RANK_W-1:0] dropped;
+  logic   [BURST_W-1:0] written;
+  logic   [BURST_W-1:0] dropped;
   logic                 pop_request;
   logic                 pop;
   count_t               drop_count_r;
-  logic   [ RANK_W-1:0] dropped_r;  // counted one cycle after the write
+  logic   [BURST_W-1:0] dropped_r;  // counted one cycle after the write
 
   assign room = COUNT_W'(EVQ_DEPTH) - count_r;
-  assign written = (COUNT_W'(compact_total_r) > room) ? RANK_W'(room) : compact_total_r;
-  assign dropped = compact_total_r - written;
+  assign written = (burst_total_r > room) ? room : burst_total_r;
+  assign dropped = burst_total_r - written;
   assign pop_request = i_wr_en && (i_wr_addr == ADDR_EVQ_POP)
       && i_wr_data[EVQ_POP_POP_LSB] && i_wr_mask[EVQ_POP_POP_LSB];
   assign pop = pop_request && (count_r != '0);
@@ -122,9 +176,9 @@ module cup_regs_evq
       drop_count_r <= '0;
       dropped_r    <= '0;
     end else begin
-      wr_ptr_r  <= wr_ptr_r + written;
+      wr_ptr_r  <= wr_ptr_r + PTR_W'(written);
       rd_ptr_r  <= rd_ptr_r + PTR_W'(pop);
-      count_r   <= count_r + COUNT_W'(written) - COUNT_W'(pop);
+      count_r   <= count_r + written - COUNT_W'(pop);
       dropped_r <= dropped;
       if (dropped_r != '0) begin
         drop_count_r <= (drop_count_r > ('1 - count_t'(dropped_r))) ? '1 :
@@ -134,24 +188,46 @@ module cup_regs_evq
   end
 
   // STORAGE
-  // Flops, because a burst writes up to 17 entries in one cycle
-  entry_t  [EVQ_DEPTH-1:0] entry_r;
-  tstamp_t [EVQ_DEPTH-1:0] stamp_r;
-  logic    [    PTR_W-1:0] slot    [EVQ_DEPTH];
+  // Flops, because a burst writes up to 32 entries in one cycle. Slot k of
+  // group g lands at wr_ptr + base[g] + k while the FIFO has room for it, so
+  // each entry compares the group's first entry with the constant e - k.
+  entry_t  [EVQ_DEPTH-1:0]             entry_r;
+  tstamp_t [EVQ_DEPTH-1:0]             stamp_r;
+  logic    [   GROUPS-1:0][ PTR_W-1:0] group_ptr;
+  logic    [   GROUPS-1:0][FILL_W-1:0] group_fill;
+  logic    [EVQ_DEPTH-1:0]             entry_we;
+  entry_t  [EVQ_DEPTH-1:0]             entry_in;
 
   always_comb begin
+    for (int g = 0; g < GROUPS; g++) begin
+      group_ptr[g]  = wr_ptr_r + PTR_W'(base_r[g]);
+      group_fill[g] = FILL_W'(count_r) + FILL_W'(base_r[g]);
+    end
+  end
+
+  // At most one slot meets an entry, so the slots are ORed
+  always_comb begin
     for (int e = 0; e < EVQ_DEPTH; e++) begin
-      slot[e] = PTR_W'(e) - wr_ptr_r;
+      entry_we[e] = 1'b0;
+      entry_in[e] = '0;
+      for (int g = 0; g < GROUPS; g++) begin
+        for (int k = 0; k < GROUP_RAISES; k++) begin
+          if ((k < EVQ_DEPTH) && (group_ptr[g] == PTR_W'(e - k))
+              && (RANK_W'(k) < group_total_r[g])
+              && (group_fill[g] < FILL_W'(EVQ_DEPTH - k))) begin
+            entry_we[e] = 1'b1;
+            entry_in[e] = entry_in[e] | compact_q[g][k];
+          end
+        end
+      end
     end
   end
 
   always_ff @(posedge i_clk) begin
     for (int e = 0; e < EVQ_DEPTH; e++) begin
-      for (int k = 0; k < EV_CODES; k++) begin
-        if ((slot[e] == PTR_W'(k)) && (PTR_W'(k) < written)) begin
-          entry_r[e] <= compact_r[k];
-          stamp_r[e] <= compact_t_r;
-        end
+      if (entry_we[e]) begin
+        entry_r[e] <= entry_in[e];
+        stamp_r[e] <= compact_t_r;
       end
     end
   end
@@ -190,6 +266,7 @@ module cup_regs_evq
       end
       ADDR_EVQ_CODE: begin
         o_rd_data[EVQ_CODE_CODE_LSB+:EVQ_CODE_CODE_W] = head.code;
+        o_rd_data[EVQ_CODE_CHAIN_LSB+:EVQ_CODE_CHAIN_W] = EVQ_CODE_CHAIN_W'(head.chain);
         o_rd_data[EVQ_CODE_VALID_LSB] = o_not_empty;
       end
       ADDR_EVQ_T_LO: o_rd_data = head_t[31:0];
@@ -202,6 +279,10 @@ module cup_regs_evq
   end
 
   // ASSERTIONS
+  if (RAISES >= (1 << BURST_W)) begin : g_burst_width
+    $error("the burst count cannot hold every raise bit");
+  end
+
 `ifndef SYNTHESIS
   a_count_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) count_r <= COUNT_W'(EVQ_DEPTH))
@@ -217,8 +298,12 @@ module cup_regs_evq
   else $error("event FIFO written while full");
 
   a_write_within_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) COUNT_W'(written) <= room)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) written <= room)
   else $error("event FIFO burst beyond its room");
+
+  a_entries_written :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $countones(entry_we) == int'(written))
+  else $error("event FIFO wrote other entries than the burst's room allows");
 
   a_no_read_when_empty :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) pop |-> (count_r != '0))
@@ -228,7 +313,7 @@ module cup_regs_evq
   assert property (@(posedge i_clk) disable iff (!i_rst_n) 1'b1 |=> count_r == $past(
       count_r
   ) + $past(
-      COUNT_W'(written)
+      written
   ) - $past(
       COUNT_W'(pop)
   ))
@@ -236,12 +321,12 @@ module cup_regs_evq
 
   a_nothing_lost :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    COUNT_W'(written) + COUNT_W'(dropped) == COUNT_W'(compact_total_r))
+    FILL_W'(written) + FILL_W'(dropped) == FILL_W'(burst_total_r))
   else $error("event neither written nor counted as dropped");
 
   a_burst_size :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(compact_total_r) <= EV_CODES)
-  else $error("more events in a burst than codes");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(burst_total_r) <= RAISES)
+  else $error("more events in a burst than raise bits");
 `endif
 
 endmodule

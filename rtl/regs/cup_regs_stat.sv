@@ -1,43 +1,43 @@
-// Status, counter and measurement registers and the Wiener coefficient window.
+// Counter and measurement registers and the Wiener coefficient window of one chain.
 module cup_regs_stat
   import cup_pkg::*;
   import cup_reg_pkg::*;
 (
-    input  logic                                 i_clk,
-    input  logic                                 i_rst_n,
+    input  logic                                i_clk,
+    input  logic                                i_rst_n,
     // register access
-    input  logic                                 i_wr_en,
-    input  reg_addr_t                            i_wr_addr,
-    input  logic       [WIENER_DATA_VALUE_W-1:0] i_wr_data,
-    input  logic       [WIENER_DATA_VALUE_W-1:0] i_wr_mask,
-    input  logic                                 i_rd_en,
-    input  reg_addr_t                            i_rd_addr,
-    output reg_data_t                            o_rd_data,
-    // time base
-    input  tstamp_t                              i_t,
-    input  tb_status_t                           i_tb_status,
+    input  logic                                i_wr_en,
+    input  reg_addr_t                           i_wr_addr,
+    input  logic      [WIENER_DATA_VALUE_W-1:0] i_wr_data,
+    input  logic      [WIENER_DATA_VALUE_W-1:0] i_wr_mask,
+    input  logic                                i_rd_en,
+    input  reg_addr_t                           i_rd_addr,
+    output reg_data_t                           o_rd_data,
     // unit counters
-    input  count_t                               i_in_gap_count,
-    input  count_t                               i_in_drop_count,
-    input  count_t                               i_in_fullscale_count,
-    input  count_t                               i_derot_sat_count,
-    input  count_t                               i_rs_skip_count,
-    input  count_t                               i_rs_omit_count,
-    input  count_t                               i_rs_anchor_count,
-    input  count_t                               i_rs_window_error_count,
-    input  tstamp_t                              i_preamble_t,
-    input  count_t                               i_fft_sat_count,
-    input  count_t                               i_fft_discard_count,
-    input  count_t                               i_ch_overrun_count,
-    input  count_t                               i_llr_drop_count,
-    input  count_t                               i_llr_symbol_count,
+    input  count_t                              i_in_gap_count,
+    input  count_t                              i_in_drop_count,
+    input  count_t                              i_in_fullscale_count,
+    input  count_t                              i_derot_sat_count,
+    input  count_t                              i_rs_skip_count,
+    input  count_t                              i_rs_omit_count,
+    input  count_t                              i_rs_anchor_count,
+    input  count_t                              i_rs_window_error_count,
+    input  tstamp_t                             i_preamble_t,
+    input  count_t                              i_fft_sat_count,
+    input  count_t                              i_fft_discard_count,
+    input  count_t                              i_ch_overrun_count,
+    input  count_t                              i_llr_drop_count,
+    input  count_t                              i_llr_symbol_count,
+    input  count_t                              i_sel_cut_count,
+    input  count_t                              i_sel_refused_count,
+    input  count_t                              i_sel_passed_count,
     // channel estimator
-    input  disc_t                                i_disc,
-    output logic                                 o_coef_we,
-    output logic       [                    9:0] o_coef_addr,
-    output logic       [                   15:0] o_coef_wdata,
+    input  disc_t                               i_disc,
+    output logic                                o_coef_we,
+    output logic      [                    9:0] o_coef_addr,
+    output logic      [                   15:0] o_coef_wdata,
     // counter changes to the sticky status
-    output logic       [              ERR_W-1:0] o_err_count_set
+    output logic      [              ERR_W-1:0] o_err_count_set
 );
 
   localparam int unsigned WATCHED = 8;
@@ -89,21 +89,14 @@ module cup_regs_stat
     o_err_count_set[ERR_LLR_DROP_BIT]      = changed[7];
   end
 
-  // 64-BIT SNAPSHOTS
-  logic [31:0] t_hi_snap_r;
+  // 64-BIT SNAPSHOT
   logic [31:0] preamble_hi_snap_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      t_hi_snap_r        <= '0;
       preamble_hi_snap_r <= '0;
-    end else if (i_rd_en) begin
-      if (i_rd_addr == ADDR_TB_T_LO) begin
-        t_hi_snap_r <= i_t[63:32];
-      end
-      if (i_rd_addr == ADDR_RS_PREAMBLE_T_LO) begin
-        preamble_hi_snap_r <= i_preamble_t[63:32];
-      end
+    end else if (i_rd_en && (i_rd_addr == ADDR_RS_PREAMBLE_T_LO)) begin
+      preamble_hi_snap_r <= i_preamble_t[63:32];
     end
   end
 
@@ -187,18 +180,6 @@ module cup_regs_stat
   always_comb begin
     o_rd_data = '0;
     case (i_rd_addr)
-      ADDR_TB_T_LO:               o_rd_data = i_t[31:0];
-      ADDR_TB_T_HI:               o_rd_data = t_hi_snap_r;
-      ADDR_TB_STATUS: begin
-        o_rd_data[TB_STATUS_LOCKED_LSB]      = i_tb_status.locked;
-        o_rd_data[TB_STATUS_PPS_MISSING_LSB] = i_tb_status.pps_missing;
-        o_rd_data[TB_STATUS_HOLDOVER_LSB]    = i_tb_status.holdover;
-      end
-      ADDR_TB_PPS_COUNT:          o_rd_data = i_tb_status.pps_count;
-      ADDR_TB_OUTLIER_COUNT:      o_rd_data = i_tb_status.outlier_count;
-      ADDR_TB_MISSING_COUNT:      o_rd_data = i_tb_status.missing_count;
-      ADDR_TB_LAST_ERROR:         o_rd_data = i_tb_status.last_error;
-      ADDR_TB_RATE_OFFSET:        o_rd_data = i_tb_status.rate_offset;
       ADDR_IN_GAP_COUNT:          o_rd_data = i_in_gap_count;
       ADDR_IN_DROP_COUNT:         o_rd_data = i_in_drop_count;
       ADDR_IN_FULLSCALE_COUNT:    o_rd_data = i_in_fullscale_count;
@@ -226,6 +207,9 @@ module cup_regs_stat
       ADDR_FFT_DISCARD_COUNT:     o_rd_data = i_fft_discard_count;
       ADDR_LLR_DROP_COUNT:        o_rd_data = i_llr_drop_count;
       ADDR_LLR_SYMBOL_COUNT:      o_rd_data = i_llr_symbol_count;
+      ADDR_SEL_CUT_COUNT:         o_rd_data = i_sel_cut_count;
+      ADDR_SEL_REFUSED_COUNT:     o_rd_data = i_sel_refused_count;
+      ADDR_SEL_PASSED_COUNT:      o_rd_data = i_sel_passed_count;
       default:                    o_rd_data = '0;
     endcase
   end
