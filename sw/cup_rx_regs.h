@@ -48,6 +48,8 @@
 #define CUP_STATUS_FREQ_LOCKED_MASK         0x00000400u
 #define CUP_STATUS_TIMING_LOCKED_SHIFT      11u
 #define CUP_STATUS_TIMING_LOCKED_MASK       0x00000800u
+#define CUP_STATUS_SERVING_SHIFT            12u
+#define CUP_STATUS_SERVING_MASK             0x00001000u
 #define CUP_ERR_SEG_REJECTED_SHIFT          0u
 #define CUP_ERR_SEG_REJECTED_MASK           0x00000001u
 #define CUP_ERR_PPS_MISSING_SHIFT           1u
@@ -98,6 +100,12 @@
 #define CUP_EVT_EVQ_NOT_EMPTY_MASK          0x00000080u
 #define CUP_EVT_EVQ_LEVEL_SHIFT             8u
 #define CUP_EVT_EVQ_LEVEL_MASK              0x00000100u
+#define CUP_EVT_FRAME_CUT_SHIFT             9u
+#define CUP_EVT_FRAME_CUT_MASK              0x00000200u
+#define CUP_EVT_FRAME_REFUSED_SHIFT         10u
+#define CUP_EVT_FRAME_REFUSED_MASK          0x00000400u
+#define CUP_EVT_HANDOVER_NOT_READY_SHIFT    11u
+#define CUP_EVT_HANDOVER_NOT_READY_MASK     0x00000800u
 #define CUP_TB_EPOCH_LO_OFFSET              0x0100u
 #define CUP_TB_EPOCH_LO_RESET               0x00000000u
 #define CUP_TB_EPOCH_HI_OFFSET              0x0104u
@@ -286,6 +294,26 @@
 #define CUP_LLR_DROP_COUNT_RESET            0x00000000u
 #define CUP_LLR_SYMBOL_COUNT_OFFSET         0x0484u
 #define CUP_LLR_SYMBOL_COUNT_RESET          0x00000000u
+#define CUP_SEL_CUT_COUNT_OFFSET            0x04C0u
+#define CUP_SEL_CUT_COUNT_RESET             0x00000000u
+#define CUP_SEL_REFUSED_COUNT_OFFSET        0x04C4u
+#define CUP_SEL_REFUSED_COUNT_RESET         0x00000000u
+#define CUP_SEL_PASSED_COUNT_OFFSET         0x04C8u
+#define CUP_SEL_PASSED_COUNT_RESET          0x00000000u
+#define CUP_SEL_STATUS_OFFSET               0x07C0u
+#define CUP_SEL_STATUS_RESET                0x00000000u
+#define CUP_SEL_HANDOVER_T_LO_OFFSET        0x07C4u
+#define CUP_SEL_HANDOVER_T_LO_RESET         0x00000000u
+#define CUP_SEL_HANDOVER_T_HI_OFFSET        0x07C8u
+#define CUP_SEL_HANDOVER_T_HI_RESET         0x00000000u
+#define CUP_SEL_HANDOVER_COUNT_OFFSET       0x07CCu
+#define CUP_SEL_HANDOVER_COUNT_RESET        0x00000000u
+#define CUP_SEL_STATUS_SERVING_SHIFT        0u
+#define CUP_SEL_STATUS_SERVING_MASK         0x00000001u
+#define CUP_SEL_STATUS_PASSING_SHIFT        8u
+#define CUP_SEL_STATUS_PASSING_MASK         0x00000100u
+#define CUP_SEL_STATUS_PASSING_CHAIN_SHIFT  9u
+#define CUP_SEL_STATUS_PASSING_CHAIN_MASK   0x00000200u
 #define CUP_ACQ_WINDOW_OFFSET               0x0500u
 #define CUP_ACQ_AC_THRESHOLD_OFFSET         0x0504u
 #define CUP_ACQ_PEAK_THRESHOLD_OFFSET       0x0508u
@@ -451,6 +479,10 @@
 #define CUP_SW_CFG_NEW_EPOCH_MASK           0x00000002u
 #define CUP_SW_CFG_NEW_ROOT_SHIFT           2u
 #define CUP_SW_CFG_NEW_ROOT_MASK            0x00000004u
+#define CUP_SW_CFG_HANDOVER_SHIFT           3u
+#define CUP_SW_CFG_HANDOVER_MASK            0x00000008u
+#define CUP_SW_CFG_CHAIN_SHIFT              12u
+#define CUP_SW_CFG_CHAIN_MASK               0x00001000u
 #define CUP_SW_CFG_ZC_ROOT_SHIFT            16u
 #define CUP_SW_CFG_ZC_ROOT_MASK             0x07FF0000u
 #define CUP_SW_CMD_ARM_SHIFT                0u
@@ -458,19 +490,23 @@
 #define CUP_SW_CMD_CANCEL_SHIFT             1u
 #define CUP_SW_CMD_CANCEL_MASK              0x00000002u
 #define CUP_SW_CMD_CANCEL_INDEX_SHIFT       4u
-#define CUP_SW_CMD_CANCEL_INDEX_MASK        0x00000030u
+#define CUP_SW_CMD_CANCEL_INDEX_MASK        0x00000070u
 #define CUP_SW_CMD_CLEAR_ALL_SHIFT          8u
 #define CUP_SW_CMD_CLEAR_ALL_MASK           0x00000100u
 #define CUP_SW_STATUS_ARMED_SHIFT           0u
 #define CUP_SW_STATUS_ARMED_MASK            0x0000000Fu
 #define CUP_SW_STATUS_LAST_INDEX_SHIFT      4u
-#define CUP_SW_STATUS_LAST_INDEX_MASK       0x00000030u
+#define CUP_SW_STATUS_LAST_INDEX_MASK       0x00000070u
 #define CUP_SW_STATUS_LAST_REJECTED_SHIFT   8u
 #define CUP_SW_STATUS_LAST_REJECTED_MASK    0x00000100u
 #define CUP_SW_STATUS_LAST_LATE_SHIFT       9u
 #define CUP_SW_STATUS_LAST_LATE_MASK        0x00000200u
 #define CUP_SW_STATUS_LAST_CONFLICT_SHIFT   10u
 #define CUP_SW_STATUS_LAST_CONFLICT_MASK    0x00000400u
+#define CUP_SW_STATUS_LAST_ABSENT_SHIFT     11u
+#define CUP_SW_STATUS_LAST_ABSENT_MASK      0x00000800u
+#define CUP_SW_STATUS_ARMED_HI_SHIFT        12u
+#define CUP_SW_STATUS_ARMED_HI_MASK         0x0000F000u
 #define CUP_SW_CFG_RESET                    0x00010000u
 #define CUP_EVQ_STATUS_OFFSET               0x0780u
 #define CUP_EVQ_CODE_OFFSET                 0x0784u
@@ -495,6 +531,8 @@
 #define CUP_EVQ_STATUS_FULL_MASK            0x00000200u
 #define CUP_EVQ_CODE_CODE_SHIFT             0u
 #define CUP_EVQ_CODE_CODE_MASK              0x000000FFu
+#define CUP_EVQ_CODE_CHAIN_SHIFT            8u
+#define CUP_EVQ_CODE_CHAIN_MASK             0x00000300u
 #define CUP_EVQ_CODE_VALID_SHIFT            31u
 #define CUP_EVQ_CODE_VALID_MASK             0x80000000u
 #define CUP_EVQ_POP_POP_SHIFT               0u
@@ -519,6 +557,9 @@
 #define CUP_EVCODE_HOLDOVER_TIMEOUT         0x0Fu
 #define CUP_EVCODE_LLR_DROP                 0x10u
 #define CUP_EVCODE_CHEST_OVERRUN            0x11u
+#define CUP_EVCODE_FRAME_CUT                0x12u
+#define CUP_EVCODE_FRAME_REFUSED            0x13u
+#define CUP_EVCODE_HANDOVER_NOT_READY       0x14u
 #define CUP_MET_FRAME_OFFSET                0x0800u
 #define CUP_MET_FRAME_RESET                 0x00000000u
 #define CUP_MET_ARRIVAL_LO_OFFSET           0x0804u
@@ -558,6 +599,12 @@
 #define CUP_MET_PROFILE_OUTSIDE_SHIFT       9u
 #define CUP_MET_PROFILE_OUTSIDE_MASK        0x00000200u
 #define CUP_SW_REJECTED_EPOCH_MASK_SHIFT    4u
-#define CUP_SW_REJECTED_EPOCH_MASK_MASK     0x000000F0u
+#define CUP_SW_REJECTED_EPOCH_MASK_MASK     0x00000FF0u
+#define CUP_WINDOW_SHIFT                    12u
+#define CUP_WINDOW_MASK                     0x0000F000u
+#define CUP_RX_CHAIN_STRIDE                 0x1000u
+
+/* Register of chain c's window, for the registers that are not common */
+#define CUP_RX_CHAIN_ADDR(chain, offset) ((chain) * CUP_RX_CHAIN_STRIDE + (offset))
 
 #endif /* CUP_RX_REGS_H */

@@ -48,7 +48,12 @@ def header_lines(params):
             lines.append((f"CUP_MODE_{name[9:]}", f"{value}u"))
         elif name.startswith("EVCODE_"):
             lines.append((f"CUP_{name}", f"0x{value:02X}u"))
+        elif name == "CHAIN_STRIDE":
+            lines.append(("CUP_RX_CHAIN_STRIDE", f"0x{value:04X}u"))
     return lines
+
+
+CHAIN_ADDR = "#define CUP_RX_CHAIN_ADDR(chain, offset) ((chain) * CUP_RX_CHAIN_STRIDE + (offset))\n"
 
 
 def main():
@@ -64,6 +69,8 @@ def main():
         out.write("#ifndef CUP_RX_REGS_H\n#define CUP_RX_REGS_H\n\n")
         for name, value in lines:
             out.write(f"#define {name:<{width}}{value}\n")
+        out.write("\n/* Register of chain c's window, for the registers that are not common */\n")
+        out.write(CHAIN_ADDR)
         out.write("\n#endif /* CUP_RX_REGS_H */\n")
 
 

@@ -36,7 +36,31 @@ def expression(name, pkg):
         return f"64'({P}{body})", body
     if body.startswith("MODE_") and "MODECODE_" + body[5:] in pkg:
         return f"64'({P}MODECODE_{body[5:]})", "MODECODE_" + body[5:]
+    if body == "RX_CHAIN_STRIDE" and "CHAIN_STRIDE" in pkg:
+        return f"64'({P}CHAIN_STRIDE)", "CHAIN_STRIDE"
     return None, None
+
+
+# Chain windows and registers whose address the header's chain macro must give
+CHAIN_PROBES = [(0, "CTRL"), (1, "CTRL"), (1, "MET_PROFILE"), (1, "SEL_CUT_COUNT"), (0, "EVQ_CODE")]
+
+
+def chain_addresses(header, folder):
+    """CUP_RX_CHAIN_ADDR of each probe, computed by a C program built with the header."""
+    source = os.path.join(folder, "chain.c")
+    binary = os.path.join(folder, "chain")
+    with open(source, "w") as handle:
+        handle.write(f'#include <stdio.h>\n#include "{os.path.abspath(header)}"\nint main(void) {{\n')
+        for chain, name in CHAIN_PROBES:
+            handle.write(f'  printf("%u\\n", (unsigned)CUP_RX_CHAIN_ADDR({chain}u, CUP_{name}_OFFSET));\n')
+        handle.write("  return 0;\n}\n")
+    built = subprocess.run(["gcc", "-std=c99", "-Wall", "-Werror", "-o", binary, source],
+                           capture_output=True, text=True)
+    if built.returncode != 0:
+        print(built.stderr)
+        return None
+    ran = subprocess.run([binary], capture_output=True, text=True)
+    return [int(word) for word in ran.stdout.split()] if ran.returncode == 0 else None
 
 
 def main():
@@ -71,7 +95,7 @@ def main():
 
     # Every offset, reset value, field and code of the package must be in the header
     wanted = {n for n in pkg if (n.startswith(("ADDR_", "RST_", "EVCODE_", "MODECODE_"))
-                                 or n.endswith(("_LSB", "_BIT"))) and n != "ADDR_W"}
+                                 or n.endswith(("_LSB", "_BIT")) or n == "CHAIN_STRIDE") and n != "ADDR_W"}
     missing = [n for n in sorted(wanted) if n not in covered]
     for name in missing:
         print(f"{name} of the register package is missing from the header")
@@ -88,6 +112,16 @@ def main():
         if result.returncode != 0:
             print(result.stderr)
             failures += 1
+
+        # The chain macro against the window stride and offsets of the package
+        addresses = chain_addresses(args.header, folder)
+        if addresses is None or len(addresses) != len(CHAIN_PROBES):
+            print("CUP_RX_CHAIN_ADDR did not build or run")
+            failures += 1
+        else:
+            for (chain, name), address in zip(CHAIN_PROBES, addresses):
+                lines.append(f'check_value("CUP_RX_CHAIN_ADDR({chain}, CUP_{name}_OFFSET)", '
+                             f"64'd{address}, 64'({chain}) * {P}CHAIN_STRIDE + {P}ADDR_{name});\n")
 
     with open(args.out, "w") as out:
         out.writelines(lines)

@@ -1,11 +1,18 @@
 // Testbench of the register file against a register model taken from the interface specification.
-module tb_regs;
+module tb_regs #(
+    parameter int unsigned RX_CHAINS = 1
+);
   import cup_pkg::*;
 
   localparam int ACC_RW = 1;
   localparam int ACC_RO = 2;
   localparam int ACC_WO = 3;
   localparam int ACC_W1C = 4;
+  localparam int WINDOWS = 16;
+  localparam logic [15:0] STRIDE = 16'h1000;
+
+  // Chain whose window and ports the scalar stimulus and probes below stand for
+  int test_chain;
 
   // REGISTER MODEL
   typedef struct {
@@ -15,14 +22,15 @@ module tb_regs;
     logic [31:0] reset;
     logic [31:0] mask;
     bit          impl;
+    bit          common;
   } reg_entry_t;
 
   reg_entry_t model[$];
   int by_name[string];
-  bit mapped[int];
+  int by_offset[int];
 
   task automatic add_reg(logic [15:0] offset, string name, int access, logic [31:0] reset,
-                         logic [31:0] mask, bit impl);
+                         logic [31:0] mask, bit impl, bit common);
     reg_entry_t entry;
     entry.offset = offset;
     entry.name = name;
@@ -30,16 +38,43 @@ module tb_regs;
     entry.reset = reset;
     entry.mask = mask;
     entry.impl = impl;
+    entry.common = common;
     by_name[name] = model.size();
-    mapped[int'(offset)] = 1'b1;
+    by_offset[int'(offset)] = model.size();
     model.push_back(entry);
   endtask
 
   `include "regmodel.svh"
 
+  // A common register lies in the first page, a chain register in the window of the chain under test
   function automatic logic [15:0] addr_of(string name);
     if (!by_name.exists(name)) $fatal(1, "register %s not in the specification", name);
-    return model[by_name[name]].offset;
+    return model[by_name[name]].offset
+        + (model[by_name[name]].common ? 16'h0 : STRIDE * 16'(test_chain));
+  endfunction
+
+  function automatic logic [15:0] addr_in(string name, int window);
+    if (!by_name.exists(name)) $fatal(1, "register %s not in the specification", name);
+    return model[by_name[name]].offset + STRIDE * 16'(window);
+  endfunction
+
+  // Whether an address is mapped in a build of RX_CHAINS chains
+  function automatic bit mapped_at(int addr);
+    int window;
+    int offset;
+    window = addr / int'(STRIDE);
+    offset = addr % int'(STRIDE);
+    offset = offset - offset % 4;
+    if (window >= int'(RX_CHAINS) || !by_offset.exists(offset)) return 0;
+    return window == 0 || !model[by_offset[offset]].common;
+  endfunction
+
+  // Reset value of a register in a window; STATUS shows SERVING in the serving chain's window
+  function automatic logic [31:0] reset_of(int index, int window);
+    logic [31:0] value;
+    value = model[index].impl ? model[index].reset : 32'h0;
+    if (model[index].name == "STATUS" && window == 0) value[12] = 1'b1;
+    return value;
   endfunction
 
   // DUT
@@ -56,21 +91,26 @@ module tb_regs;
   logic [31:0] prdata;
   logic pslverr;
   logic irq;
-  logic enable;
-  logic dp_reset;
-  logic acq_bypass;
-  logic accept;
   tstamp_t t;
   tb_status_t tb_status;
-  logic tb_ev_pps_missing;
-  logic tb_ev_pps_outlier;
-  logic tb_ev_epoch_loaded;
   tstamp_t tb_epoch;
   logic tb_epoch_load;
   logic [15:0] tb_kp;
   logic [15:0] tb_ki;
   logic [15:0] tb_pps_window;
   logic [3:0] tb_good_edges;
+  sw_cfg_t sw_cfg;
+  sw_cmd_t sw_cmd;
+  sw_status_t sw_status;
+  eph_seg_t sw_eph_seg;
+  sel_status_t sel_status;
+  obs_t obs;
+
+  // Ports of the chain under test
+  logic enable;
+  logic dp_reset;
+  logic acq_bypass;
+  logic accept;
   count_t in_gap_count;
   count_t in_drop_count;
   count_t in_fullscale_count;
@@ -79,9 +119,6 @@ module tb_regs;
   logic eph_cancel;
   logic eph_active_valid;
   logic eph_pending_armed;
-  logic eph_ev_rejected;
-  logic eph_ev_activated;
-  logic eph_ev_expired;
   logic phase_load;
   logic [47:0] phase_value;
   count_t derot_sat_count;
@@ -105,24 +142,178 @@ module tb_regs;
   count_t ch_overrun_count;
   count_t llr_drop_count;
   count_t llr_symbol_count;
+  count_t sel_cut_count;
+  count_t sel_refused_count;
+  count_t sel_passed_count;
   mode_e mode;
-  logic ev_mode;
   acq_cfg_t acq_cfg;
   acq_status_t acq_status;
   loop_cfg_t loop_cfg;
   loop_status_t loop_status;
   logic [15:0] holdover_timeout;
-  sw_cfg_t sw_cfg;
-  sw_cmd_t sw_cmd;
-  sw_status_t sw_status;
   sw_apply_t sw_apply;
   ev_vec_t events;
-  obs_t obs;
   fcw_t fcw_ephem;
   prof_result_t prof;
   logic [15:0] prof_threshold;
 
-  cup_regs dut (
+  // Events of the other chains, zero unless a case drives them
+  ev_vec_t other_events[RX_CHAINS];
+
+  // Port buses of every chain
+  logic [RX_CHAINS-1:0] enable_bus;
+  logic [RX_CHAINS-1:0] dp_reset_bus;
+  logic [RX_CHAINS-1:0] acq_bypass_bus;
+  logic [RX_CHAINS-1:0] accept_bus;
+  count_t [RX_CHAINS-1:0] in_gap_count_bus;
+  count_t [RX_CHAINS-1:0] in_drop_count_bus;
+  count_t [RX_CHAINS-1:0] in_fullscale_count_bus;
+  eph_seg_t [RX_CHAINS-1:0] eph_seg_bus;
+  logic [RX_CHAINS-1:0] eph_arm_bus;
+  logic [RX_CHAINS-1:0] eph_cancel_bus;
+  logic [RX_CHAINS-1:0] eph_active_valid_bus;
+  logic [RX_CHAINS-1:0] eph_pending_armed_bus;
+  logic [RX_CHAINS-1:0] phase_load_bus;
+  logic [RX_CHAINS-1:0][47:0] phase_value_bus;
+  count_t [RX_CHAINS-1:0] derot_sat_count_bus;
+  tstamp_t [RX_CHAINS-1:0] tx_epoch_bus;
+  logic [RX_CHAINS-1:0] commit_bus;
+  logic [RX_CHAINS-1:0] commit_gen_bus;
+  tstamp_t [RX_CHAINS-1:0] preamble_t_bus;
+  tstamp_t [RX_CHAINS-1:0] commit_t_bus;
+  count_t [RX_CHAINS-1:0] rs_skip_count_bus;
+  count_t [RX_CHAINS-1:0] rs_omit_count_bus;
+  count_t [RX_CHAINS-1:0] rs_anchor_count_bus;
+  count_t [RX_CHAINS-1:0] rs_window_error_count_bus;
+  frame_cfg_tab_t [RX_CHAINS-1:0] frame_cfg_bus;
+  count_t [RX_CHAINS-1:0] fft_sat_count_bus;
+  count_t [RX_CHAINS-1:0] fft_discard_count_bus;
+  logic [RX_CHAINS-1:0] coef_we_bus;
+  logic [RX_CHAINS-1:0][9:0] coef_addr_bus;
+  logic [RX_CHAINS-1:0][15:0] coef_wdata_bus;
+  disc_t [RX_CHAINS-1:0] disc_bus;
+  logic [RX_CHAINS-1:0] comb_valid_bus;
+  count_t [RX_CHAINS-1:0] ch_overrun_count_bus;
+  count_t [RX_CHAINS-1:0] llr_drop_count_bus;
+  count_t [RX_CHAINS-1:0] llr_symbol_count_bus;
+  count_t [RX_CHAINS-1:0] sel_cut_count_bus;
+  count_t [RX_CHAINS-1:0] sel_refused_count_bus;
+  count_t [RX_CHAINS-1:0] sel_passed_count_bus;
+  mode_e [RX_CHAINS-1:0] mode_bus;
+  acq_cfg_t [RX_CHAINS-1:0] acq_cfg_bus;
+  acq_status_t [RX_CHAINS-1:0] acq_status_bus;
+  prof_result_t [RX_CHAINS-1:0] prof_bus;
+  logic [RX_CHAINS-1:0][15:0] prof_threshold_bus;
+  loop_cfg_t [RX_CHAINS-1:0] loop_cfg_bus;
+  loop_status_t [RX_CHAINS-1:0] loop_status_bus;
+  logic [RX_CHAINS-1:0][15:0] holdover_timeout_bus;
+  sw_apply_t [RX_CHAINS-1:0] sw_apply_bus;
+  ev_vec_t [RX_CHAINS-1:0] events_bus;
+  fcw_t [RX_CHAINS-1:0] fcw_ephem_bus;
+
+  // Background of a chain not under test: every counter and status input is
+  // distinct and not zero, so a read of the wrong window shows
+  function automatic count_t background(int chain, int input_index);
+    return 32'hB000_0000 | (32'(chain) << 16) | 32'(input_index);
+  endfunction
+
+  always_comb begin
+    for (int c = 0; c < RX_CHAINS; c++) begin
+      if (c == test_chain) begin
+        in_gap_count_bus[c]          = in_gap_count;
+        in_drop_count_bus[c]         = in_drop_count;
+        in_fullscale_count_bus[c]    = in_fullscale_count;
+        eph_active_valid_bus[c]      = eph_active_valid;
+        eph_pending_armed_bus[c]     = eph_pending_armed;
+        derot_sat_count_bus[c]       = derot_sat_count;
+        commit_bus[c]                = commit;
+        commit_gen_bus[c]            = commit_gen;
+        preamble_t_bus[c]            = preamble_t;
+        commit_t_bus[c]              = commit_t;
+        rs_skip_count_bus[c]         = rs_skip_count;
+        rs_omit_count_bus[c]         = rs_omit_count;
+        rs_anchor_count_bus[c]       = rs_anchor_count;
+        rs_window_error_count_bus[c] = rs_window_error_count;
+        fft_sat_count_bus[c]         = fft_sat_count;
+        fft_discard_count_bus[c]     = fft_discard_count;
+        disc_bus[c]                  = disc;
+        comb_valid_bus[c]            = comb_valid;
+        ch_overrun_count_bus[c]      = ch_overrun_count;
+        llr_drop_count_bus[c]        = llr_drop_count;
+        llr_symbol_count_bus[c]      = llr_symbol_count;
+        sel_cut_count_bus[c]         = sel_cut_count;
+        sel_refused_count_bus[c]     = sel_refused_count;
+        sel_passed_count_bus[c]      = sel_passed_count;
+        mode_bus[c]                  = mode;
+        acq_status_bus[c]            = acq_status;
+        prof_bus[c]                  = prof;
+        loop_status_bus[c]           = loop_status;
+        sw_apply_bus[c]              = sw_apply;
+        events_bus[c]                = events;
+        fcw_ephem_bus[c]             = fcw_ephem;
+      end else begin
+        in_gap_count_bus[c]                = background(c, 1);
+        in_drop_count_bus[c]               = background(c, 2);
+        in_fullscale_count_bus[c]          = background(c, 3);
+        eph_active_valid_bus[c]            = 1'b1;
+        eph_pending_armed_bus[c]           = 1'b1;
+        derot_sat_count_bus[c]             = background(c, 4);
+        commit_bus[c]                      = 1'b0;
+        commit_gen_bus[c]                  = 1'b0;
+        preamble_t_bus[c]                  = {background(c, 5), background(c, 6)};
+        commit_t_bus[c]                    = {background(c, 7), background(c, 8)};
+        rs_skip_count_bus[c]               = background(c, 9);
+        rs_omit_count_bus[c]               = background(c, 10);
+        rs_anchor_count_bus[c]             = background(c, 11);
+        rs_window_error_count_bus[c]       = background(c, 12);
+        fft_sat_count_bus[c]               = background(c, 13);
+        fft_discard_count_bus[c]           = background(c, 14);
+        disc_bus[c]                        = '0;
+        comb_valid_bus[c]                  = 1'b1;
+        ch_overrun_count_bus[c]            = background(c, 15);
+        llr_drop_count_bus[c]              = background(c, 16);
+        llr_symbol_count_bus[c]            = background(c, 17);
+        sel_cut_count_bus[c]               = background(c, 18);
+        sel_refused_count_bus[c]           = background(c, 19);
+        sel_passed_count_bus[c]            = background(c, 20);
+        mode_bus[c]                        = MODE_HOLDOVER;
+        acq_status_bus[c]                  = '0;
+        acq_status_bus[c].fail_count       = background(c, 21);
+        prof_bus[c]                        = '0;
+        loop_status_bus[c]                 = '0;
+        loop_status_bus[c].lock_lost_count = background(c, 22);
+        loop_status_bus[c].freq_corr       = {background(c, 23), 16'h0};
+        sw_apply_bus[c]                    = '0;
+        events_bus[c]                      = other_events[c];
+        fcw_ephem_bus[c]                   = '0;
+      end
+    end
+  end
+
+  always_comb begin
+    enable           = enable_bus[test_chain];
+    dp_reset         = dp_reset_bus[test_chain];
+    acq_bypass       = acq_bypass_bus[test_chain];
+    accept           = accept_bus[test_chain];
+    eph_seg          = eph_seg_bus[test_chain];
+    eph_arm          = eph_arm_bus[test_chain];
+    eph_cancel       = eph_cancel_bus[test_chain];
+    phase_load       = phase_load_bus[test_chain];
+    phase_value      = phase_value_bus[test_chain];
+    tx_epoch         = tx_epoch_bus[test_chain];
+    frame_cfg        = frame_cfg_bus[test_chain];
+    coef_we          = coef_we_bus[test_chain];
+    coef_addr        = coef_addr_bus[test_chain];
+    coef_wdata       = coef_wdata_bus[test_chain];
+    acq_cfg          = acq_cfg_bus[test_chain];
+    prof_threshold   = prof_threshold_bus[test_chain];
+    loop_cfg         = loop_cfg_bus[test_chain];
+    holdover_timeout = holdover_timeout_bus[test_chain];
+  end
+
+  cup_regs #(
+      .RX_CHAINS(RX_CHAINS)
+  ) dut (
       .i_clk                  (clk),
       .i_rst_n                (rst_n),
       .i_apb_psel             (psel),
@@ -136,72 +327,81 @@ module tb_regs;
       .o_apb_prdata           (prdata),
       .o_apb_pslverr          (pslverr),
       .o_irq                  (irq),
-      .o_enable               (enable),
-      .o_dp_reset             (dp_reset),
-      .o_acq_bypass           (acq_bypass),
-      .o_accept               (accept),
+      .o_enable               (enable_bus),
+      .o_dp_reset             (dp_reset_bus),
+      .o_acq_bypass           (acq_bypass_bus),
+      .o_accept               (accept_bus),
       .i_t                    (t),
       .i_tb_status            (tb_status),
-      .i_tb_ev_pps_missing    (tb_ev_pps_missing),
-      .i_tb_ev_pps_outlier    (tb_ev_pps_outlier),
-      .i_tb_ev_epoch_loaded   (tb_ev_epoch_loaded),
       .o_tb_epoch             (tb_epoch),
       .o_tb_epoch_load        (tb_epoch_load),
       .o_tb_kp                (tb_kp),
       .o_tb_ki                (tb_ki),
       .o_tb_pps_window        (tb_pps_window),
       .o_tb_good_edges        (tb_good_edges),
-      .i_in_gap_count         (in_gap_count),
-      .i_in_drop_count        (in_drop_count),
-      .i_in_fullscale_count   (in_fullscale_count),
-      .o_eph_seg              (eph_seg),
-      .o_eph_arm              (eph_arm),
-      .o_eph_cancel           (eph_cancel),
-      .i_eph_active_valid     (eph_active_valid),
-      .i_eph_pending_armed    (eph_pending_armed),
-      .i_eph_ev_rejected      (eph_ev_rejected),
-      .i_eph_ev_activated     (eph_ev_activated),
-      .i_eph_ev_expired       (eph_ev_expired),
-      .o_phase_load           (phase_load),
-      .o_phase_value          (phase_value),
-      .i_derot_sat_count      (derot_sat_count),
-      .o_tx_epoch             (tx_epoch),
-      .i_commit               (commit),
-      .i_commit_gen           (commit_gen),
-      .i_preamble_t           (preamble_t),
-      .i_commit_t             (commit_t),
-      .i_rs_skip_count        (rs_skip_count),
-      .i_rs_omit_count        (rs_omit_count),
-      .i_rs_anchor_count      (rs_anchor_count),
-      .i_rs_window_error_count(rs_window_error_count),
-      .o_frame_cfg            (frame_cfg),
-      .i_fft_sat_count        (fft_sat_count),
-      .i_fft_discard_count    (fft_discard_count),
-      .o_coef_we              (coef_we),
-      .o_coef_addr            (coef_addr),
-      .o_coef_wdata           (coef_wdata),
-      .i_disc                 (disc),
-      .i_comb_valid           (comb_valid),
-      .i_ch_overrun_count     (ch_overrun_count),
-      .i_llr_drop_count       (llr_drop_count),
-      .i_llr_symbol_count     (llr_symbol_count),
-      .i_mode                 (mode),
-      .i_ev_mode              (ev_mode),
-      .o_acq_cfg              (acq_cfg),
-      .i_acq_status           (acq_status),
-      .i_prof                 (prof),
-      .o_prof_threshold       (prof_threshold),
-      .o_loop_cfg             (loop_cfg),
-      .i_loop_status          (loop_status),
-      .o_holdover_timeout     (holdover_timeout),
+      .i_in_gap_count         (in_gap_count_bus),
+      .i_in_drop_count        (in_drop_count_bus),
+      .i_in_fullscale_count   (in_fullscale_count_bus),
+      .o_eph_seg              (eph_seg_bus),
+      .o_eph_arm              (eph_arm_bus),
+      .o_eph_cancel           (eph_cancel_bus),
+      .i_eph_active_valid     (eph_active_valid_bus),
+      .i_eph_pending_armed    (eph_pending_armed_bus),
+      .o_phase_load           (phase_load_bus),
+      .o_phase_value          (phase_value_bus),
+      .i_derot_sat_count      (derot_sat_count_bus),
+      .o_tx_epoch             (tx_epoch_bus),
+      .i_commit               (commit_bus),
+      .i_commit_gen           (commit_gen_bus),
+      .i_preamble_t           (preamble_t_bus),
+      .i_commit_t             (commit_t_bus),
+      .i_rs_skip_count        (rs_skip_count_bus),
+      .i_rs_omit_count        (rs_omit_count_bus),
+      .i_rs_anchor_count      (rs_anchor_count_bus),
+      .i_rs_window_error_count(rs_window_error_count_bus),
+      .o_frame_cfg            (frame_cfg_bus),
+      .i_fft_sat_count        (fft_sat_count_bus),
+      .i_fft_discard_count    (fft_discard_count_bus),
+      .o_coef_we              (coef_we_bus),
+      .o_coef_addr            (coef_addr_bus),
+      .o_coef_wdata           (coef_wdata_bus),
+      .i_disc                 (disc_bus),
+      .i_comb_valid           (comb_valid_bus),
+      .i_ch_overrun_count     (ch_overrun_count_bus),
+      .i_llr_drop_count       (llr_drop_count_bus),
+      .i_llr_symbol_count     (llr_symbol_count_bus),
+      .i_sel_status           (sel_status),
+      .i_sel_cut_count        (sel_cut_count_bus),
+      .i_sel_refused_count    (sel_refused_count_bus),
+      .i_sel_passed_count     (sel_passed_count_bus),
+      .i_mode                 (mode_bus),
+      .o_acq_cfg              (acq_cfg_bus),
+      .i_acq_status           (acq_status_bus),
+      .i_prof                 (prof_bus),
+      .o_prof_threshold       (prof_threshold_bus),
+      .o_loop_cfg             (loop_cfg_bus),
+      .i_loop_status          (loop_status_bus),
+      .o_holdover_timeout     (holdover_timeout_bus),
       .o_sw_cfg               (sw_cfg),
       .o_sw_cmd               (sw_cmd),
       .i_sw_status            (sw_status),
-      .i_sw_apply             (sw_apply),
-      .i_events               (events),
+      .o_sw_eph_seg           (sw_eph_seg),
+      .i_sw_apply             (sw_apply_bus),
+      .i_events               (events_bus),
       .i_obs                  (obs),
-      .i_fcw_ephem            (fcw_ephem)
+      .i_fcw_ephem            (fcw_ephem_bus)
   );
+
+  // Internal probes of each window
+  logic [RX_CHAINS-1:0][15:0] err_probe;
+  logic [RX_CHAINS-1:0][15:0] err_count_set_probe;
+  logic [RX_CHAINS-1:0] met_ready_probe;
+
+  for (genvar c = 0; c < RX_CHAINS; c++) begin : g_probe
+    assign err_probe[c] = dut.g_window[c].u_window.u_core.err_r;
+    assign err_count_set_probe[c] = dut.g_window[c].u_window.u_core.i_err_count_set;
+    assign met_ready_probe[c] = dut.g_window[c].u_window.u_met.o_ready;
+  end
 
   initial clk = 1'b0;
   always #1 clk = !clk;
@@ -313,9 +513,8 @@ module tb_regs;
   task automatic quiet_inputs();
     t = '0;
     tb_status = '0;
-    {tb_ev_pps_missing, tb_ev_pps_outlier, tb_ev_epoch_loaded} = '0;
     {in_gap_count, in_drop_count, in_fullscale_count} = '0;
-    {eph_active_valid, eph_pending_armed, eph_ev_rejected, eph_ev_activated, eph_ev_expired} = '0;
+    {eph_active_valid, eph_pending_armed} = '0;
     derot_sat_count = '0;
     {commit, commit_gen} = '0;
     preamble_t = '0;
@@ -325,13 +524,15 @@ module tb_regs;
     disc = '0;
     comb_valid = 1'b0;
     {ch_overrun_count, llr_drop_count, llr_symbol_count} = '0;
+    {sel_cut_count, sel_refused_count, sel_passed_count} = '0;
+    sel_status = '0;
     mode = MODE_DISABLED;
-    ev_mode = 1'b0;
     acq_status = '0;
     loop_status = '0;
     sw_status = '0;
     sw_apply = '0;
     events = '0;
+    foreach (other_events[c]) other_events[c] = '0;
     obs = '0;
     fcw_ephem = '0;
     prof = '0;
@@ -355,25 +556,28 @@ module tb_regs;
     reset_block();
     idle(1);
 
-    // reset values
-    foreach (model[i]) begin
-      read_reg(model[i].offset, data);
-      expected = model[i].impl ? model[i].reset : 32'h0;
-      check(data === expected, $sformatf(
-            "%s reset %08h, expected %08h", model[i].name, data, expected));
+    // reset values in every window of the build
+    for (int window = 0; window < int'(RX_CHAINS); window++) begin
+      foreach (model[i]) begin
+        if (window > 0 && model[i].common) continue;
+        read_reg(addr_in(model[i].name, window), data);
+        expected = reset_of(i, window);
+        check(data === expected, $sformatf(
+              "%s of window %0d reset %08h, expected %08h", model[i].name, window, data, expected));
+      end
     end
 
-    // unmapped addresses, every word below 0x1000 and a sample above
-    for (int addr = 0; addr < 16'h1000; addr += 4) begin
-      if (!mapped.exists(addr)) begin
+    // unmapped addresses: every word of the first two pages and a sample above
+    for (int addr = 0; addr < 2 * int'(STRIDE); addr += 4) begin
+      if (!mapped_at(addr)) begin
         read_reg(16'(addr), data, 1);
         check(data === 0, $sformatf("unmapped read %0h returned %08h", addr, data));
         write_reg(16'(addr), $urandom, 4'hF, 1);
       end
     end
     for (int i = 0; i < 64; i++) begin
-      value = 32'($urandom_range(16'h1000, 16'hFFFF));
-      read_reg(16'(value), data, 1);
+      value = 32'($urandom_range(2 * int'(STRIDE), 16'hFFFF));
+      read_reg(16'(value), data, !mapped_at(int'(value)));
     end
 
     // low address bits are ignored
@@ -531,10 +735,11 @@ module tb_regs;
   endtask
 
   // CASE: STICKY STATUS AND INTERRUPT
-  task automatic pulse(ref logic signal_to_pulse);
-    signal_to_pulse = 1'b1;
+  // One event of the chain under test, raised for one cycle
+  task automatic pulse_code(logic [7:0] code);
+    events.raise[code-1] = 1'b1;
     @(negedge clk);
-    signal_to_pulse = 1'b0;
+    events.raise = '0;
   endtask
 
   task automatic run_sticky();
@@ -542,16 +747,17 @@ module tb_regs;
     reset_block();
     idle(1);
     check(!irq, "irq after reset");
-    pulse(eph_ev_rejected);
-    pulse(tb_ev_pps_missing);
-    pulse(tb_ev_pps_outlier);
-    pulse(ev_mode);
-    pulse(tb_ev_epoch_loaded);
-    pulse(eph_ev_activated);
-    pulse(eph_ev_expired);
+    pulse_code(8'h06);  // SEG_REJECTED
+    pulse_code(8'h02);  // PPS_MISSING
+    pulse_code(8'h03);  // PPS_OUTLIER
+    pulse_code(8'h01);  // MODE_CHANGE
+    pulse_code(8'h04);  // EPOCH_LOADED
+    pulse_code(8'h05);  // SEG_ACTIVATED
+    pulse_code(8'h07);  // SEG_EXPIRED
     idle(3);
     expect_reg("ERR_STATUS", 32'h0007);
-    expect_reg("EVT_STATUS", 32'h000F);
+    // the events are in the FIFO too, so EVQ_NOT_EMPTY shows
+    expect_reg("EVT_STATUS", 32'h008F);
     check(!irq, "irq without enable");
 
     // counter changes, each in its own bit
@@ -577,9 +783,9 @@ module tb_regs;
     @(negedge clk);
     in_drop_count = 6;
     @(negedge clk);
-    check(dut.u_core.err_r[4] === 1'b0, "drop bit set one cycle after the change");
+    check(err_probe[test_chain][4] === 1'b0, "drop bit set one cycle after the change");
     @(negedge clk);
-    check(dut.u_core.err_r[4] === 1'b1, "drop bit not set two cycles after the change");
+    check(err_probe[test_chain][4] === 1'b1, "drop bit not set two cycles after the change");
 
     // counter cleared by the datapath reset sets nothing
     write_reg(addr_of("ERR_STATUS"), 32'hFFFF_FFFF);
@@ -589,8 +795,8 @@ module tb_regs;
     expect_reg("ERR_STATUS", 32'h0);
 
     // W1C with byte strobes
-    pulse(eph_ev_rejected);
-    pulse(tb_ev_pps_missing);
+    pulse_code(8'h06);
+    pulse_code(8'h02);
     in_gap_count   = 2;
     llr_drop_count = 4;
     idle(3);
@@ -629,7 +835,7 @@ module tb_regs;
     @(negedge clk);
     penable = 1'b1;
     check(pready, "W1C write access cycle");
-    check(dut.u_core.i_err_count_set[3] === 1'b1, "count set not in the clearing cycle");
+    check(err_count_set_probe[test_chain][3] === 1'b1, "count set not in the clearing cycle");
     @(negedge clk);
     psel = 1'b0;
     penable = 1'b0;
@@ -809,7 +1015,9 @@ module tb_regs;
     tb_status.pps_count = 32'd17;
     tb_status.last_error = -32'sd5;
     in_fullscale_count = 32'd99;
-    expect_reg("STATUS", 32'h0000_019B);
+    // SERVING shows whether the window's chain serves
+    expect_reg("STATUS",
+               32'h0000_019B | (sel_status.serving == chain_t'(test_chain) ? 32'h1000 : 0));
     expect_reg("TB_PPS_COUNT", 32'd17);
     expect_reg("TB_LAST_ERROR", 32'hFFFF_FFFB);
     expect_reg("IN_FULLSCALE_COUNT", 32'd99);
@@ -863,14 +1071,15 @@ module tb_regs;
     write_reg(addr_of("FRAME_CFG1"), 32'h0011_0022);
     expect_reg("TB_KI", 32'h0000_ABCC);
 
-    // datapath reset refuses chain commands and keeps the register file
+    // datapath reset refuses the derotator command, takes Wiener writes, and keeps the register file
     write_reg(addr_of("EPH_START_LO"), 32'hCAFE_0001);
     write_reg(addr_of("CTRL"), 32'h3);
     check(dp_reset && !accept, "datapath reset bit and accept");
     writes_before = coef_writes;
-    write_reg(addr_of("WIENER_DATA"), 32'h1, 4'hF, 1);
+    write_reg(addr_of("WIENER_DATA"), 32'h1, 4'hF, 0);
     write_reg(addr_of("DEROT_CMD"), 32'h1, 4'hF, 1);
-    check(coef_writes == writes_before && !phase_load, "refused commands had no effect");
+    check(coef_writes == writes_before + 1 && !phase_load,
+          "Wiener write refused or derotator command taken in the datapath reset");
     read_reg(addr_of("STATUS"), data);
     check(data[9] === 1'b1, "DP_RESET_ACTIVE");
     expect_reg("EPH_START_LO", 32'hCAFE_0001);
@@ -880,7 +1089,7 @@ module tb_regs;
     write_reg(addr_of("CTRL"), 32'h1);
     write_reg(addr_of("WIENER_DATA"), 32'h2);
     idle(1);
-    check(coef_writes == writes_before + 1, "Wiener write right after the datapath reset");
+    check(coef_writes == writes_before + 2, "Wiener write right after the datapath reset");
     check(accept, "accept after the datapath reset");
 
     // back-to-back: clear and a DEROT command in the next setup phase
@@ -928,7 +1137,8 @@ module tb_regs;
     check(acq_cfg.ac_threshold === word["ACQ_AC_THRESHOLD"][15:0], {what, ": AC threshold"});
     check(acq_cfg.peak_threshold === word["ACQ_PEAK_THRESHOLD"][15:0], {what, ": peak threshold"});
     check(acq_cfg.agree_tol === word["ACQ_AGREE_TOL"][9:0], {what, ": agreement tolerance"});
-    check(acq_cfg.fp_threshold === word["ACQ_FP_THRESHOLD"][15:0], {what, ": first-path threshold"});
+    check(acq_cfg.fp_threshold === word["ACQ_FP_THRESHOLD"][15:0], {what, ": first-path threshold"
+          });
     check(prof_threshold === word["PROF_THRESHOLD"][15:0], {what, ": profile threshold"});
     check(
         loop_cfg.fl_lock_threshold === word["FL_LOCK_CFG"][15:0]
@@ -976,8 +1186,10 @@ module tb_regs;
     check(sw_cfg.apply_time === {word["SW_TIME_HI"], word["SW_TIME_LO"]}, {what, ": switch time"});
     check(sw_cfg.tx_epoch === {word["SW_TX_EPOCH_HI"], word["SW_TX_EPOCH_LO"]}, {
           what, ": switch epoch"});
+    // HANDOVER makes the entry a HANDOVER whatever SATELLITE says
     check(
-        sw_cfg.satellite === word["SW_CFG"][0] && sw_cfg.new_epoch === word["SW_CFG"][1]
+        sw_cfg.kind === (word["SW_CFG"][3] ? SW_HANDOVER : word["SW_CFG"][0] ? SW_SATELLITE : SW_BEAM)
+          && sw_cfg.chain === word["SW_CFG"][12] && sw_cfg.new_epoch === word["SW_CFG"][1]
           && sw_cfg.new_root === word["SW_CFG"][2] && sw_cfg.zc_root === word["SW_CFG"][26:16],
         {what, ": switch configuration"});
   endtask
@@ -996,7 +1208,7 @@ module tb_regs;
         else
           check(
               sw_cmd.arm === bits[0] && sw_cmd.cancel === bits[1] && sw_cmd.clear_all === bits[8]
-                && (!bits[1] || sw_cmd.cancel_index === bits[5:4]),
+                && (!bits[1] || sw_cmd.cancel_index === bits[6:4]),
               $sformatf("switch command %08h strobe %h gave %p", value, strb, sw_cmd));
         @(negedge clk);
         check(!sw_cmd.arm && !sw_cmd.cancel && !sw_cmd.clear_all, "switch command pulse too long");
@@ -1031,7 +1243,7 @@ module tb_regs;
     for (int pass = 0; pass < 4; pass++) begin
       foreach (model[i]) begin
         if (model[i].access == ACC_RW && model[i].offset >= 16'h0500 && model[i].offset < 16'h0780) begin
-          write_reg(model[i].offset, $urandom, 4'($urandom));
+          write_reg(addr_of(model[i].name), $urandom, 4'($urandom));
         end
       end
       expect_chain_outputs($sformatf("random pass %0d", pass));
@@ -1049,11 +1261,12 @@ module tb_regs;
     loop_status.freq_gear = 2'd2;
     loop_status.timing_gear = 2'd3;
     loop_status.lock_lost_count = 32'd4;
-    sw_status.armed = 4'b1010;
-    sw_status.last_index = 2'd3;
+    sw_status.armed = 8'b0110_1010;
+    sw_status.last_index = 3'd5;
     sw_status.last_rejected = 1'b1;
     sw_status.last_late = 1'b0;
     sw_status.last_conflict = 1'b1;
+    sw_status.last_absent = 1'b1;
     sw_status.applied_count = 32'd11;
     sw_status.rejected_count = 32'd12;
     expect_reg("ACQ_STATUS", 32'h1);
@@ -1067,7 +1280,11 @@ module tb_regs;
     expect_reg("TL_OFFSET", 32'hEDCB_A988);
     loop_status.timing_offset = 64'sh00AA_BBCC_DD00_0000;
     expect_reg("TL_OFFSET", 32'hAABB_CCDD);
-    expect_reg("SW_STATUS", 32'h0000_053A);
+    expect_reg("SW_STATUS", 32'h0000_6D5A);
+    sw_status.armed = 8'b1001_0101;
+    sw_status.last_absent = 1'b0;
+    sw_status.last_late = 1'b1;
+    expect_reg("SW_STATUS", 32'h0000_9755);
     expect_reg("SW_APPLIED_COUNT", 32'd11);
     expect_reg("SW_REJECTED_COUNT", 32'd12);
     read_reg(addr_of("STATUS"), data);
@@ -1117,10 +1334,14 @@ module tb_regs;
     sw_command(32'h0000_0133, 4'hF, 0);
     sw_command(32'h0000_0133, 4'h1, 0);
     sw_command(32'h0000_0133, 4'h2, 0);
+    sw_command(32'h0000_0062, 4'hF, 0);
+    sw_command(32'h0000_0072, 4'hF, 0);
     sw_command(32'h0000_0000, 4'hF, 0);
     expect_reg("SW_CMD", 32'h0);
 
-    // refused during the datapath reset, taken in the first access after it
+    // refused during the datapath reset of the chain SW_CFG names, taken in
+    // the first access after it
+    write_reg(addr_of("SW_CFG"), 32'h0001_0000 | (32'(test_chain) << 12));
     write_reg(addr_of("CTRL"), 32'h3);
     sw_command(32'h0000_0001, 4'hF, 1);
     sw_command(32'h0000_0100, 4'hF, 1);
@@ -1128,6 +1349,14 @@ module tb_regs;
     sw_command(32'h0000_0001, 4'hF, 0);
     write_reg(addr_of("CTRL"), 32'h0);
     sw_command(32'h0000_0101, 4'hF, 0);
+
+    // SW_CFG naming the other chain, or a chain the build lacks, is not refused
+    write_reg(addr_of("SW_CFG"), 32'h0001_0000 | (32'(1 - test_chain) << 12));
+    write_reg(addr_of("CTRL"), 32'h3);
+    sw_command(32'h0000_0001, 4'hF, 0);
+    write_reg(addr_of("SW_CFG"), 32'h0001_0000 | (32'(test_chain) << 12));
+    sw_command(32'h0000_0001, 4'hF, 1);
+    write_reg(addr_of("CTRL"), 32'h0);
 
     // switch apply: epoch into the working copy while the chain runs
     write_reg(addr_of("TX_EPOCH_LO"), 32'h1111_0000);
@@ -1197,13 +1426,13 @@ module tb_regs;
 
   typedef struct {
     logic [7:0]  code;
+    int          chain;
     tstamp_t     t;
     logic [31:0] data;
   } event_t;
 
   typedef struct {
-    logic [EV_CODES-1:0] raise;
-    logic [EV_CODES-1:0][31:0] data;
+    ev_vec_t events[RX_CHAINS];
     tstamp_t t;
   } burst_t;
 
@@ -1225,8 +1454,7 @@ module tb_regs;
       burst_line.delete();
       evq_drop_model = 0;
     end else begin
-      burst.raise = events.raise;
-      burst.data = events.data;
+      for (int k = 0; k < int'(RX_CHAINS); k++) burst.events[k] = events_bus[k];
       burst.t = t;
       burst_line.push_back(burst);
       pop_now = psel && penable && pwrite && pready && (paddr[15:2] == evq_pop_addr[15:2])
@@ -1235,13 +1463,17 @@ module tb_regs;
       room = EVQ_SLOTS - size_before;
       if (burst_line.size() > EVQ_WRITE_EDGE) begin
         burst = burst_line.pop_front();
+        // code order, and chain 0 first within a code
         for (int c = 0; c < EV_CODES; c++) begin
-          if (burst.raise[c]) begin
-            if (room > 0) begin
-              evq_model.push_back('{code: 8'(c + 1), t: burst.t, data: burst.data[c]});
-              room--;
-            end else begin
-              evq_drop_model++;
+          for (int k = 0; k < int'(RX_CHAINS); k++) begin
+            if (burst.events[k].raise[c]) begin
+              if (room > 0) begin
+                evq_model.push_back('{code: 8'(c + 1), chain: k, t: burst.t,
+                                    data: burst.events[k].data[c]});
+                room--;
+              end else begin
+                evq_drop_model++;
+              end
             end
           end
         end
@@ -1282,8 +1514,13 @@ module tb_regs;
       expect_reg("EVQ_T_LO", 32'h0);
       expect_reg("EVQ_DATA", 32'h0);
     end else begin
-      check(data === {1'b1, 23'd0, evq_model[0].code}, $sformatf(
-            "%s: EVQ_CODE %08h, expected code %02h", what, data, evq_model[0].code));
+      check(data === {1'b1, 21'd0, 2'(evq_model[0].chain), evq_model[0].code}, $sformatf(
+            "%s: EVQ_CODE %08h, expected code %02h of chain %0d",
+            what,
+            data,
+            evq_model[0].code,
+            evq_model[0].chain
+            ));
       expect_reg("EVQ_T_LO", evq_model[0].t[31:0]);
       expect_reg("EVQ_T_HI", evq_model[0].t[63:32]);
       expect_reg("EVQ_DATA", evq_model[0].data);
@@ -1343,11 +1580,11 @@ module tb_regs;
     check(evq_model.size() == 29, "model took four bursts");
     drain_evq("consecutive bursts");
 
-    // two full bursts back to back: the second finds room for 15
+    // two full bursts back to back: the second finds room for 12 of its 20
     raise_burst('1);
     raise_burst('1);
     idle(4);
-    check(evq_drop_model == 2, "model dropped two of the second burst");
+    check(evq_drop_model == 2 * EV_CODES - EVQ_SLOTS, "model dropped the end of the second burst");
     check_evq("two full bursts");
     read_reg(addr_of("ERR_STATUS"), data);
     check(data[15] === 1'b1, "EVQ_OVERFLOW after a drop");
@@ -1401,12 +1638,12 @@ module tb_regs;
     expect_reg("EVQ_STATUS", 32'h0000_001D);
     check_evq("pop and push in one cycle");
 
-    // room is judged per burst: 29 held, a burst of 17 writes 3
+    // room is judged per burst: 29 held, a burst of all codes writes 3
     drops = evq_drop_model;
     raise_burst('1);
     idle(4);
-    check(evq_drop_model == drops + 14, "partial burst in the model");
-    expect_reg("EVQ_DROP_COUNT", 32'(drops + 14));
+    check(evq_drop_model == drops + EV_CODES - 3, "partial burst in the model");
+    expect_reg("EVQ_DROP_COUNT", 32'(drops + EV_CODES - 3));
     drain_evq("partial burst");
 
     // pop of an empty FIFO
@@ -1440,7 +1677,7 @@ module tb_regs;
       begin
         for (int i = 0; i < 3000; i++) begin
           if ($urandom_range(0, 9) == 0) begin
-            events.raise = random_mask($urandom_range(1, $urandom_range(0, 3) == 0 ? 17 : 3));
+            events.raise = random_mask($urandom_range(1, $urandom_range(0, 3) == 0 ? EV_CODES : 3));
             for (int c = 0; c < EV_CODES; c++) events.data[c] = $urandom;
           end else begin
             events.raise = '0;
@@ -1605,19 +1842,21 @@ module tb_regs;
   logic [31:0] gap_at_open;
   int metric_ready_count;
 
-  always @(posedge clk) if (rst_n === 1'b1 && dut.u_met.o_ready === 1'b1) metric_ready_count++;
+  always @(posedge clk)
+    if (rst_n === 1'b1 && met_ready_probe[test_chain] === 1'b1)
+      metric_ready_count++;
 
   function automatic metric_set_t expected_set(logic [15:0] frame);
     metric_set_t set;
     longint cfo_total;
     prof_result_t result;
-    result      = frame_result[frame[0]];
-    set.frame   = frame;
-    set.arrival = '0;
+    result         = frame_result[frame[0]];
+    set.frame      = frame;
+    set.arrival    = '0;
     set.first_path = '0;
-    set.last_tap = '0;
+    set.last_tap   = '0;
     set.kept_power = '0;
-    set.profile = '0;
+    set.profile    = '0;
     if (result.valid && (result.frame == frame)) begin
       set.profile = {22'd0, result.outside, result.found, result.count};
       if (result.found) begin
@@ -1627,8 +1866,8 @@ module tb_regs;
         set.kept_power = result.kept_power;
       end
     end
-    cfo_total   = longint'(frame_ephem[frame[0]]) + longint'(frame_corr[frame[0]]);
-    cfo_total   = cfo_total >>> 8;
+    cfo_total = longint'(frame_ephem[frame[0]]) + longint'(frame_corr[frame[0]]);
+    cfo_total = cfo_total >>> 8;
     if (cfo_total > 64'sh7FFF_FFFF) cfo_total = 64'sh7FFF_FFFF;
     if (cfo_total < -64'sh8000_0000) cfo_total = -64'sh8000_0000;
     set.cfo = 32'(cfo_total);
@@ -1743,6 +1982,7 @@ module tb_regs;
       for (int b = 0; b < bin_count; b++) begin
         obs = '0;
         obs.valid = 1'b1;
+        obs.chain = chain_t'(test_chain);
         obs.tag.frame = frame;
         obs.tag.frame_gen = frame[0];
         obs.tag.symbol = 7'(s);
@@ -1766,9 +2006,19 @@ module tb_regs;
       obs = '0;
       // a bin of another frame is not counted
       obs.valid = 1'b1;
+      obs.chain = chain_t'(test_chain);
       obs.tag.frame = frame + 16'd7;
       obs.data = 32'h4000_4000;
       @(negedge clk);
+      // nor one of the same frame number from another chain
+      for (int c = 0; c < int'(RX_CHAINS); c++) begin
+        if (c == test_chain) continue;
+        obs.chain = chain_t'(c);
+        obs.tag.frame = frame;
+        obs.tag.frame_gen = frame[0];
+        obs.tag.symbol = 7'(s);
+        @(negedge clk);
+      end
       obs = '0;
       llr_drop_count += 32'($urandom_range(0, 2));
       in_gap_count += 32'($urandom_range(0, 5));
@@ -2121,9 +2371,10 @@ module tb_regs;
     events.raise = EV_CODES'(1) << (8'h0D - 1);
     @(negedge clk);
     events.raise = '0;
-    check(dut.u_core.err_r[12] === 1'b0, "ACQ_FAIL set one cycle after the raise");
+    check(err_probe[test_chain][12] === 1'b0, "ACQ_FAIL set one cycle after the raise");
     @(negedge clk);
-    check(dut.u_core.err_r[12] === 1'b1 && !irq, "ACQ_FAIL not set two cycles after the raise");
+    check(err_probe[test_chain][12] === 1'b1 && !irq,
+          "ACQ_FAIL not set two cycles after the raise");
     @(negedge clk);
     check(irq, "interrupt not one cycle after the bit");
     write_reg(addr_of("ERR_ENABLE"), 32'h0);
@@ -2181,6 +2432,612 @@ module tb_regs;
     check(data[8] === 1'b0, "EVQ_LEVEL above any count");
   endtask
 
+  // CASE: TWO WINDOWS AND THE COMMON BLOCK AGAINST THE MODEL
+  // Expected read of a counter or status input of a chain: the scalar input
+  // of the chain under test, the background of the other
+  function automatic bit known_input(string name, int window, output logic [31:0] value);
+    string names[$] = '{
+        "IN_GAP_COUNT",
+        "IN_DROP_COUNT",
+        "IN_FULLSCALE_COUNT",
+        "DEROT_SAT_COUNT",
+        "RS_SKIP_COUNT",
+        "RS_OMIT_COUNT",
+        "RS_ANCHOR_COUNT",
+        "RS_WINDOW_ERROR_COUNT",
+        "FFT_SAT_COUNT",
+        "FFT_DISCARD_COUNT",
+        "CH_OVERRUN_COUNT",
+        "LLR_DROP_COUNT",
+        "LLR_SYMBOL_COUNT",
+        "SEL_CUT_COUNT",
+        "SEL_REFUSED_COUNT",
+        "SEL_PASSED_COUNT",
+        "ACQ_FAIL_COUNT",
+        "LOCK_LOST_COUNT"
+    };
+    int index[$] = '{1, 2, 3, 4, 9, 10, 11, 12, 13, 14, 15, 16, 17, 18, 19, 20, 21, 22};
+    count_t own[$];
+    own = '{
+        in_gap_count,
+        in_drop_count,
+        in_fullscale_count,
+        derot_sat_count,
+        rs_skip_count,
+        rs_omit_count,
+        rs_anchor_count,
+        rs_window_error_count,
+        fft_sat_count,
+        fft_discard_count,
+        ch_overrun_count,
+        llr_drop_count,
+        llr_symbol_count,
+        sel_cut_count,
+        sel_refused_count,
+        sel_passed_count,
+        acq_status.fail_count,
+        loop_status.lock_lost_count
+    };
+    foreach (names[i]) begin
+      if (names[i] == name) begin
+        value = (window == test_chain) ? own[i] : background(window, index[i]);
+        return 1;
+      end
+    end
+    return 0;
+  endfunction
+
+  task automatic run_dual_map();
+    logic [31:0] shadow[WINDOWS][int];
+    logic [31:0] data;
+    logic [31:0] value;
+    logic [31:0] expected;
+    logic [31:0] strobe_mask;
+    logic [3:0] strb;
+    int index;
+    int window;
+    int reads;
+    reset_block();
+    idle(1);
+
+    // the chain under test's counters take values of their own
+    in_gap_count = 32'h0000_1111;
+    in_drop_count = 32'h0000_2222;
+    in_fullscale_count = 32'h0000_3333;
+    derot_sat_count = 32'h0000_4444;
+    rs_skip_count = 32'h0000_5555;
+    fft_sat_count = 32'h0000_6666;
+    llr_drop_count = 32'h0000_7777;
+    llr_symbol_count = 32'h0000_8888;
+    sel_cut_count = 32'h0000_9999;
+    sel_refused_count = 32'h0000_AAAA;
+    sel_passed_count = 32'h0000_BBBB;
+    acq_status.fail_count = 32'h0000_CCCC;
+    loop_status.lock_lost_count = 32'h0000_DDDD;
+
+    // reset values of both windows and of the common block, read once
+    for (window = 0; window < int'(RX_CHAINS); window++) begin
+      foreach (model[i]) begin
+        if (window > 0 && model[i].common) continue;
+        if (model[i].access == ACC_RW) shadow[window][i] = reset_of(i, window);
+        // STATUS of the other chain shows its background inputs
+        if (model[i].access != ACC_RW && model[i].name != "ID"
+            && !(model[i].name == "STATUS" && window == test_chain))
+          continue;
+        read_reg(addr_in(model[i].name, window), data);
+        check(data === reset_of(i, window), $sformatf(
+              "%s of window %0d reset %08h, expected %08h",
+              model[i].name,
+              window,
+              data,
+              reset_of(
+                  i, window
+              )
+              ));
+      end
+    end
+
+    // every common offset is unmapped in window 1, and a refused write leaves
+    // the common register as it was
+    foreach (model[i]) begin
+      if (!model[i].common) continue;
+      read_reg(addr_in(model[i].name, 1), data, 1);
+      check(data === 0, $sformatf("%s in window 1 read %08h", model[i].name, data));
+      write_reg(addr_in(model[i].name, 1), 32'hFFFF_FFFF, 4'hF, 1);
+      if (model[i].access == ACC_RW) begin
+        read_reg(addr_in(model[i].name, 0), data);
+        check(data === shadow[0][i], $sformatf(
+              "%s changed by a write to its offset in window 1", model[i].name));
+      end
+    end
+
+    // the windows of absent chains
+    for (window = int'(RX_CHAINS); window < WINDOWS; window++) begin
+      repeat (6) begin
+        index = $urandom_range(0, model.size() - 1);
+        read_reg(addr_in(model[index].name, window), data, 1);
+        write_reg(addr_in(model[index].name, window), $urandom, 4'hF, 1);
+      end
+    end
+
+    // random accesses to random windows against the model
+    reads = 0;
+    repeat (4000) begin
+      index  = $urandom_range(0, model.size() - 1);
+      window = model[index].common ? 0 : $urandom_range(0, int'(RX_CHAINS) - 1);
+      case (model[index].access)
+        ACC_RW: begin
+          if ($urandom_range(0, 1) == 0) begin
+            value = $urandom;
+            strb  = 4'($urandom);
+            // CTRL keeps its datapath reset clear, so the chain commands stay open
+            if (model[index].name == "CTRL") value[1] = 1'b0;
+            write_reg(addr_in(model[index].name, window), value, strb);
+            strobe_mask = {{8{strb[3]}}, {8{strb[2]}}, {8{strb[1]}}, {8{strb[0]}}};
+            shadow[window][index] = (shadow[window][index] & ~(model[index].mask & strobe_mask))
+                | (value & model[index].mask & strobe_mask);
+          end else begin
+            read_reg(addr_in(model[index].name, window), data);
+            reads++;
+            check(data === shadow[window][index], $sformatf(
+                  "%s of window %0d reads %08h, expected %08h",
+                  model[index].name,
+                  window,
+                  data,
+                  shadow[window][index]
+                  ));
+          end
+        end
+        ACC_RO: begin
+          if (known_input(model[index].name, window, expected)) begin
+            read_reg(addr_in(model[index].name, window), data);
+            reads++;
+            check(data === expected, $sformatf(
+                  "%s of window %0d reads %08h, expected %08h",
+                  model[index].name,
+                  window,
+                  data,
+                  expected
+                  ));
+          end
+          write_reg(addr_in(model[index].name, window), $urandom, 4'hF, 1);
+        end
+        default: ;
+      endcase
+    end
+    check(reads > 1000, $sformatf("only %0d reads in the random phase", reads));
+
+    // every RW register of every window against the model at the end
+    for (window = 0; window < int'(RX_CHAINS); window++) begin
+      foreach (model[i]) begin
+        if (model[i].access != ACC_RW || (window > 0 && model[i].common)) continue;
+        read_reg(addr_in(model[i].name, window), data);
+        check(data === shadow[window][i], $sformatf(
+              "%s of window %0d reads %08h at the end, expected %08h",
+              model[i].name,
+              window,
+              data,
+              shadow[window][i]
+              ));
+      end
+      check(
+          enable_bus[window] === shadow[window][by_name["CTRL"]][0]
+            && acq_bypass_bus[window] === shadow[window][by_name["CTRL"]][2]
+            && holdover_timeout_bus[window] === shadow[window][by_name["HOLDOVER_TIMEOUT"]][15:0]
+            && prof_threshold_bus[window] === shadow[window][by_name["PROF_THRESHOLD"]][15:0]
+            && acq_cfg_bus[window].window === shadow[window][by_name["ACQ_WINDOW"]][9:0],
+          $sformatf("outputs of chain %0d differ from its window", window));
+    end
+  endtask
+
+  // CASE: EVENTS OF BOTH CHAINS
+  task automatic raise_both(logic [EV_CODES-1:0] own, logic [EV_CODES-1:0] other);
+    events.raise = own;
+    other_events[1-test_chain].raise = other;
+    for (int c = 0; c < EV_CODES; c++) begin
+      events.data[c] = $urandom;
+      other_events[1-test_chain].data[c] = $urandom;
+    end
+    @(negedge clk);
+    events.raise = '0;
+    other_events[1-test_chain].raise = '0;
+  endtask
+
+  function automatic logic [EV_CODES-1:0] code_mask(logic [7:0] code);
+    return EV_CODES'(1) << (code - 8'd1);
+  endfunction
+
+  task automatic run_dual_evq();
+    logic [31:0] data;
+    reset_block();
+    t = 64'h0000_0003_FFFF_0000;
+    run_t = 1;
+    idle(1);
+
+    // one event of chain 1 alone: its chain in EVQ_CODE, in the FIFO from n + 3
+    write_reg(addr_in("EVT_ENABLE", 0), 32'h0000_0080);
+    raise_both('0, code_mask(8'h0E));
+    @(negedge clk);
+    @(negedge clk);
+    check(!irq, "interrupt in cycle n + 3 from a chain-1 event");
+    @(negedge clk);
+    check(irq, "no interrupt in n + 4 from a chain-1 event");
+    write_reg(addr_in("EVT_ENABLE", 0), 32'h0);
+    check(evq_model.size() == 1 && evq_model[0].chain == 1, "model took the chain-1 event");
+    drain_evq("one chain-1 event");
+
+    // one code on both chains, chain 0 first; codes ranked across the chains
+    raise_both(code_mask(8'h05), code_mask(8'h05));
+    idle(4);
+    check(evq_model.size() == 2 && evq_model[0].chain == 0 && evq_model[1].chain == 1,
+          "model order of one code on two chains");
+    drain_evq("one code on both chains");
+    raise_both(code_mask(8'h02) | code_mask(8'h05) | code_mask(8'h14), code_mask(8'h03) | code_mask(
+               8'h05) | code_mask(8'h0B) | code_mask(8'h14));
+    idle(4);
+    drain_evq("codes of both chains interleaved");
+
+    // chain 1's events only among the low codes, chain 0's only among the high ones
+    raise_both(random_mask(6) & ~EV_CODES'((1 << (EV_CODES / 2)) - 1), random_mask(6
+               ) & EV_CODES'((1 << (EV_CODES / 2)) - 1));
+    raise_both(EV_CODES'((1 << (EV_CODES / 2)) - 1), '0);
+    raise_both('0, ~EV_CODES'((1 << (EV_CODES / 2)) - 1));
+    idle(4);
+    drain_evq("one chain per half of the codes");
+
+    // every code on both chains: 32 written, 8 dropped, EVQ_OVERFLOW
+    raise_both('1, '1);
+    idle(4);
+    check(evq_drop_model == longint'(2 * EV_CODES - EVQ_SLOTS), "model dropped the last 8");
+    check_evq("all codes of both chains");
+    read_reg(addr_in("ERR_STATUS", 0), data);
+    check(data[15] === 1'b1, "EVQ_OVERFLOW after the double burst");
+    drain_evq("all codes of both chains");
+
+    // a partial room taken in the middle of chain 1's half
+    raise_both(random_mask(10), random_mask(10));
+    raise_both(random_mask(8), random_mask(7));
+    idle(4);
+    raise_both('1, random_mask(9));
+    idle(4);
+    drain_evq("room ending inside a burst of two chains");
+
+    // random bursts of both chains against random pops
+    write_reg(addr_in("EVQ_LEVEL", 0), 32'd24);
+    fork
+      begin
+        for (int i = 0; i < 3000; i++) begin
+          events.raise = '0;
+          other_events[1-test_chain].raise = '0;
+          if ($urandom_range(0, 9) == 0) begin
+            events.raise = random_mask($urandom_range(0, $urandom_range(0, 3) == 0 ? EV_CODES : 3));
+            other_events[1-test_chain].raise =
+                random_mask($urandom_range(0, $urandom_range(0, 3) == 0 ? EV_CODES : 3));
+            for (int c = 0; c < EV_CODES; c++) begin
+              events.data[c] = $urandom;
+              other_events[1-test_chain].data[c] = $urandom;
+            end
+          end
+          @(negedge clk);
+        end
+        events.raise = '0;
+        other_events[1-test_chain].raise = '0;
+      end
+      begin
+        repeat (700) begin
+          if ($urandom_range(0, 2) == 0) idle($urandom_range(1, 6));
+          write_reg(addr_of("EVQ_POP"), 32'h1);
+        end
+      end
+    join
+    idle(4);
+    check(evq_pops > 100 && evq_drop_model > 8, $sformatf(
+          "random traffic reached %0d pops and %0d drops", evq_pops, evq_drop_model));
+    drain_evq("random traffic of two chains");
+  endtask
+
+  // CASE: STATUS BITS AND INTERRUPT OF EACH WINDOW
+  // Raises one code on a chain's element of the event input
+  task automatic raise_on(int chain, logic [7:0] code);
+    if (chain == test_chain) events.raise = code_mask(code);
+    else other_events[chain].raise = code_mask(code);
+    @(negedge clk);
+    events.raise = '0;
+    other_events[chain].raise = '0;
+  endtask
+
+  task automatic clear_windows();
+    for (int w = 0; w < int'(RX_CHAINS); w++) begin
+      write_reg(addr_in("ERR_STATUS", w), '1);
+      write_reg(addr_in("EVT_STATUS", w), '1);
+    end
+  endtask
+
+  task automatic run_dual_irq();
+    // chain sources: code, register, bit
+    logic [7:0] codes[12] = '{
+        8'h06,
+        8'h0D,
+        8'h0E,
+        8'h0F,
+        8'h01,
+        8'h05,
+        8'h07,
+        8'h09,
+        8'h0C,
+        8'h12,
+        8'h13,
+        8'h14
+    };
+    bit is_err[12] = '{1, 1, 1, 1, 0, 0, 0, 0, 0, 0, 0, 0};
+    int bits[12] = '{0, 12, 13, 14, 0, 2, 3, 4, 5, 9, 10, 11};
+    // common sources on chain 0's element
+    logic [7:0] common_codes[4] = '{8'h02, 8'h03, 8'h0A, 8'h04};
+    bit common_err[4] = '{1, 1, 1, 0};
+    int common_bits[4] = '{1, 2, 11, 1};
+    logic [31:0] data;
+    logic [31:0] own;
+    logic [31:0] other;
+    string status;
+    reset_block();
+    t = 64'h0000_0020_0000_0000;
+    run_t = 1;
+    idle(4);
+    clear_windows();
+    for (int w = 0; w < int'(RX_CHAINS); w++) begin
+      read_reg(addr_in("ERR_STATUS", w), data);
+      check(data === 0, $sformatf("ERR_STATUS of window %0d not clear", w));
+    end
+
+    // a chain source sets its bit in its own window only
+    foreach (codes[i]) begin
+      status = is_err[i] ? "ERR_STATUS" : "EVT_STATUS";
+      for (int chain = 0; chain < int'(RX_CHAINS); chain++) begin
+        clear_windows();
+        raise_on(chain, codes[i]);
+        idle(3);
+        for (int w = 0; w < int'(RX_CHAINS); w++) begin
+          read_reg(addr_in(status, w), data);
+          check(data[bits[i]] === (w == chain), $sformatf(
+                "code %02h of chain %0d: %s bit %0d of window %0d is %b",
+                codes[i],
+                chain,
+                status,
+                bits[i],
+                w,
+                data[bits[i]]
+                ));
+        end
+      end
+      repeat (4) write_reg(addr_of("EVQ_POP"), 32'h1);
+    end
+
+    // counter changes of the chain under test set bits of its window only
+    clear_windows();
+    in_gap_count   = 32'd5;
+    llr_drop_count = 32'd2;
+    idle(3);
+    read_reg(addr_of("ERR_STATUS"), own);
+    read_reg(addr_in("ERR_STATUS", 1 - test_chain), other);
+    check(own === 32'h0000_0408 && other === 0, $sformatf(
+          "counter bits: window %0d %08h, window %0d %08h", test_chain, own, 1 - test_chain, other
+          ));
+
+    // common sources are shown in window 0 only, from chain 0's element
+    foreach (common_codes[i]) begin
+      status = common_err[i] ? "ERR_STATUS" : "EVT_STATUS";
+      for (int chain = 0; chain < int'(RX_CHAINS); chain++) begin
+        clear_windows();
+        raise_on(chain, common_codes[i]);
+        idle(3);
+        read_reg(addr_in(status, 0), own);
+        read_reg(addr_in(status, 1), other);
+        check(own[common_bits[i]] === (chain == 0) && other[common_bits[i]] === 1'b0, $sformatf(
+              "common code %02h on chain %0d: window 0 %08h, window 1 %08h",
+              common_codes[i],
+              chain,
+              own,
+              other
+              ));
+      end
+    end
+    repeat (10) write_reg(addr_of("EVQ_POP"), 32'h1);
+
+    // the FIFO bits: window 0 only, and enabling them in window 1 raises nothing
+    clear_windows();
+    write_reg(addr_in("EVQ_LEVEL", 0), 32'd1);
+    raise_on(1, 8'h0C);
+    idle(4);
+    read_reg(addr_in("EVT_STATUS", 0), own);
+    read_reg(addr_in("EVT_STATUS", 1), other);
+    check(own[8:7] === 2'b11 && other[8:7] === 2'b00, $sformatf(
+          "FIFO level bits: window 0 %08h, window 1 %08h", own, other));
+    write_reg(addr_in("EVT_STATUS", 1), '1);
+    write_reg(addr_in("EVT_ENABLE", 1), 32'h0000_0180);
+    write_reg(addr_in("ERR_ENABLE", 1), 32'h0000_8806);
+    idle(2);
+    check(!irq, "interrupt from a common bit enabled in window 1");
+    raise_both('1, '1);
+    raise_both('1, '1);
+    raise_on(0, 8'h02);
+    raise_on(0, 8'h0A);
+    idle(6);
+    read_reg(addr_in("ERR_STATUS", 0), own);
+    read_reg(addr_in("ERR_STATUS", 1), other);
+    check(own[15] && own[11] && own[1] && !other[15] && !other[11] && !other[1], $sformatf(
+          "EVQ_OVERFLOW, SW_REJECTED, PPS_MISSING: window 0 %08h, window 1 %08h", own, other));
+    check(!irq, "interrupt from common bits enabled in window 1");
+    write_reg(addr_in("EVT_ENABLE", 1), 32'h0);
+    write_reg(addr_in("ERR_ENABLE", 1), 32'h0);
+    repeat (34) write_reg(addr_of("EVQ_POP"), 32'h1);
+    write_reg(addr_in("EVQ_LEVEL", 0), 32'd0);
+
+    // the interrupt from window 1: bit two cycles after the raise, interrupt one later
+    clear_windows();
+    write_reg(addr_in("ERR_ENABLE", 1), 32'h0000_2000);
+    other_events[1].raise = code_mask(8'h0E);
+    if (test_chain == 1) events.raise = code_mask(8'h0E);
+    @(negedge clk);
+    other_events[1].raise = '0;
+    events.raise = '0;
+    check(err_probe[1][13] === 1'b0, "LOCK_LOST of window 1 set one cycle after the raise");
+    @(negedge clk);
+    check(err_probe[1][13] === 1'b1 && !irq, "LOCK_LOST of window 1 not set two cycles after");
+    @(negedge clk);
+    check(irq, "no interrupt one cycle after the window-1 bit");
+
+    // both windows enabled: the interrupt stays until the last enabled bit clears
+    write_reg(addr_in("ERR_ENABLE", 0), 32'h0000_2000);
+    raise_on(0, 8'h0E);
+    idle(3);
+    write_reg(addr_in("ERR_STATUS", 1), 32'h0000_2000);
+    @(negedge clk);
+    check(irq, "interrupt dropped while window 0 still has an enabled bit");
+    write_reg(addr_in("ERR_STATUS", 0), 32'h0000_2000);
+    check(irq, "interrupt fell in the clearing cycle");
+    @(negedge clk);
+    check(!irq, "interrupt after both windows are clear");
+
+    // raised again in window 1, then masked
+    raise_on(1, 8'h0E);
+    idle(3);
+    check(irq, "interrupt from window 1 again");
+    write_reg(addr_in("ERR_ENABLE", 1), 32'h0);
+    @(negedge clk);
+    check(!irq, "window 1 masked");
+    write_reg(addr_in("ERR_ENABLE", 0), 32'h0);
+  endtask
+
+  // CASE: OUTPUT SELECTION, SWITCH STAGING AND CHAIN COMMANDS ACROSS WINDOWS
+  task automatic run_dual_select();
+    logic [31:0] data;
+    logic [31:0] low;
+    logic [31:0] high;
+    logic [31:0] words[2][18];
+    reset_block();
+    idle(1);
+
+    // SERVING in STATUS of each window, and SEL_STATUS
+    for (int serving = 0; serving < 2; serving++) begin
+      sel_status.serving = chain_t'(serving);
+      sel_status.passing = 1'(serving);
+      sel_status.passing_chain = chain_t'(1 - serving);
+      for (int w = 0; w < int'(RX_CHAINS); w++) begin
+        read_reg(addr_in("STATUS", w), data);
+        check(data[12] === (w == serving), $sformatf(
+              "STATUS.SERVING of window %0d with chain %0d serving", w, serving));
+      end
+      expect_reg("SEL_STATUS", {22'd0, 1'(1 - serving), 1'(serving), 7'd0, 1'(serving)});
+    end
+
+    // handover time read in halves, with the input changing between them
+    sel_status.handover_time  = 64'h1234_5678_9ABC_DEF0;
+    sel_status.handover_count = 32'd3;
+    read_reg(addr_of("SEL_HANDOVER_T_LO"), low);
+    sel_status.handover_time = 64'hFFFF_0000_1111_2222;
+    read_reg(addr_of("SEL_HANDOVER_T_HI"), high);
+    check({high, low} === 64'h1234_5678_9ABC_DEF0, "SEL_HANDOVER_T snapshot");
+    expect_reg("SEL_HANDOVER_COUNT", 32'd3);
+    read_reg(addr_in("SEL_HANDOVER_T_LO", 1), data, 1);
+    read_reg(addr_of("SEL_HANDOVER_T_HI"), high);
+    check(high === 32'h1234_5678, "a refused read in window 1 took a snapshot");
+
+    // the switch table takes the ephemeris staging of the chain that SW_CFG names
+    for (int w = 0; w < 2; w++) begin
+      for (int k = 0; k < 18; k++) begin
+        words[w][k] = $urandom;
+        write_reg(addr_in("EPH_START_LO", w) + 16'(4 * k), words[w][k]);
+      end
+    end
+    for (int named = 0; named < 2; named++) begin
+      write_reg(addr_of("SW_CFG"), 32'h0001_0001 | (32'(named) << 12));
+      check(sw_cfg.chain === chain_t'(named) && sw_cfg.kind === SW_SATELLITE, "SW_CFG chain");
+      check(
+          sw_eph_seg.start === {words[named][1], words[named][0]}
+              && sw_eph_seg.doppler[3] === {words[named][9], words[named][8]}
+              && sw_eph_seg.delay[0] === {words[named][11], words[named][10]},
+          $sformatf("switch segment is not chain %0d's staging", named));
+    end
+    write_reg(addr_of("SW_CFG"), 32'h0001_0009);
+    check(sw_cfg.kind === SW_HANDOVER, "HANDOVER with SATELLITE set is a HANDOVER entry");
+    write_reg(addr_of("SW_CFG"), 32'h0001_0008);
+    check(sw_cfg.kind === SW_HANDOVER, "HANDOVER entry");
+    write_reg(addr_of("SW_CFG"), 32'h0001_0000);
+    check(sw_cfg.kind === SW_BEAM, "BEAM entry");
+
+    // chain 1 in its datapath reset: its commands refused, chain 0's taken
+    write_reg(addr_in("CTRL", 1), 32'h3);
+    check(dp_reset_bus === 2'b10 && accept_bus[1] === 1'b0, "datapath reset of chain 1 only");
+    write_reg(addr_of("SW_CFG"), 32'h0000_1000);
+    sw_command(32'h0000_0001, 4'hF, 1);
+    write_reg(addr_of("SW_CFG"), 32'h0000_0000);
+    sw_command(32'h0000_0001, 4'hF, 0);
+    write_reg(addr_in("DEROT_CMD", 1), 32'h1, 4'hF, 1);
+    fork
+      write_reg(addr_in("DEROT_CMD", 0), 32'h1);
+      begin
+        @(negedge clk);
+        @(negedge clk);
+        check(phase_load_bus === 2'b01, "LOAD_PHASE of chain 0 during chain 1's reset");
+      end
+    join
+    fork
+      write_reg(addr_in("WIENER_DATA", 1), 32'h0000_0ABC);
+      begin
+        @(negedge clk);
+        @(negedge clk);
+        check(coef_we_bus === 2'b10 && coef_wdata_bus[1] === 16'h0ABC,
+              "Wiener write of chain 1 in its datapath reset");
+      end
+    join
+    read_reg(addr_in("STATUS", 1), data);
+    check(data[9] === 1'b1, "DP_RESET_ACTIVE of window 1");
+    read_reg(addr_in("STATUS", 0), data);
+    check(data[9] === 1'b0, "DP_RESET_ACTIVE of window 0");
+    write_reg(addr_in("CTRL", 1), 32'h0);
+    write_reg(addr_of("SW_CFG"), 32'h0000_1000);
+    sw_command(32'h0000_0101, 4'hF, 0);
+
+    // CTRL of each window drives its own chain only
+    write_reg(addr_in("CTRL", 0), 32'h5);
+    write_reg(addr_in("CTRL", 1), 32'h1);
+    idle(1);
+    check(enable_bus === 2'b11 && acq_bypass_bus === 2'b01 && dp_reset_bus === 2'b00,
+          "CTRL outputs of the two chains");
+    write_reg(addr_in("CTRL", 1), 32'h2);
+    idle(1);
+    check(enable_bus === 2'b01 && dp_reset_bus === 2'b10 && accept_bus === 2'b01,
+          "datapath reset of chain 1 with chain 0 enabled");
+
+    // a switch apply of one chain reaches only that chain's epoch and root
+    write_reg(addr_in("CTRL", 1), 32'h1);
+    write_reg(addr_in("TX_EPOCH_LO", 0), 32'h0000_0100);
+    write_reg(addr_in("TX_EPOCH_LO", 1), 32'h0000_0200);
+    write_reg(addr_in("CTRL", 0), 32'h0);
+    idle(1);
+    write_reg(addr_in("CTRL", 0), 32'h1);
+    write_reg(addr_in("CTRL", 1), 32'h0);
+    idle(1);
+    write_reg(addr_in("CTRL", 1), 32'h1);
+    sw_apply = '0;
+    sw_apply.new_epoch = 1'b1;
+    sw_apply.tx_epoch = 64'h0000_0077_0000_0000;
+    sw_apply.new_root = 1'b1;
+    sw_apply.zc_root = 11'd999;
+    sw_apply.apply = 1'b1;
+    @(negedge clk);
+    sw_apply = '0;
+    idle(1);
+    check(
+        tx_epoch_bus[test_chain] === 64'h0000_0077_0000_0000
+            && tx_epoch_bus[1-test_chain] === (test_chain == 0 ? 64'h200 : 64'h100),
+        "switch epoch reached the other chain");
+    read_reg(addr_in("FRAME_CFG0", test_chain), data);
+    check(data[26:16] === 11'd999, "switch root of the chain under test");
+    read_reg(addr_in("FRAME_CFG0", 1 - test_chain), data);
+    check(data[26:16] === 11'd1, "switch root reached the other chain");
+  endtask
+
   bit case_started;
   bit case_done;
   bit case_known;
@@ -2201,6 +3058,9 @@ module tb_regs;
     pstrb = '0;
     pprot = '0;
     rst_n = 1'b0;
+    if (!$value$plusargs("chain=%d", test_chain)) test_chain = 0;
+    if (test_chain < 0 || test_chain >= int'(RX_CHAINS))
+      $fatal(1, "chain %0d not built", test_chain);
     quiet_inputs();
     load_model();
     evq_pop_addr = addr_of("EVQ_POP");
@@ -2350,6 +3210,46 @@ module tb_regs;
       case_known = 1'b1;
       void'($urandom(11));
       run_irq();
+      case_done = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (case_started);
+    if (test_case == "dual_map") begin
+      case_known = 1'b1;
+      void'($urandom(11));
+      run_dual_map();
+      case_done = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (case_started);
+    if (test_case == "dual_evq") begin
+      case_known = 1'b1;
+      void'($urandom(11));
+      run_dual_evq();
+      case_done = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (case_started);
+    if (test_case == "dual_irq") begin
+      case_known = 1'b1;
+      void'($urandom(11));
+      run_dual_irq();
+      case_done = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (case_started);
+    if (test_case == "dual_select") begin
+      case_known = 1'b1;
+      void'($urandom(11));
+      run_dual_select();
       case_done = 1'b1;
     end
   end

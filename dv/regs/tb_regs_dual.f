@@ -1,0 +1,2 @@
+-f dv/regs/tb_regs.f
+dv/regs/tb_regs_dual.sv
