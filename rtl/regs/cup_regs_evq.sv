@@ -3,7 +3,8 @@ module cup_regs_evq
   import cup_pkg::*;
   import cup_reg_pkg::*;
 #(
-    parameter int unsigned RX_CHAINS = 2
+    parameter int unsigned RX_CHAINS  = 2,
+    parameter int unsigned RANK_GROUP = 10  // raises ranked together
 ) (
     input  logic                      i_clk,
     input  logic                      i_rst_n,
@@ -27,9 +28,8 @@ module cup_regs_evq
   localparam int unsigned COUNT_W = PTR_W + 1;
   localparam int unsigned FILL_W = COUNT_W + 1;
   localparam int unsigned RAISES = EV_CODES * RX_CHAINS;
-  localparam int unsigned GROUPS = RX_CHAINS;
-  localparam int unsigned GROUP_RAISES = EV_CODES;
-  localparam int unsigned RANK_W = $clog2(GROUP_RAISES + 1);
+  localparam int unsigned GROUPS = (RAISES + RANK_GROUP - 1) / RANK_GROUP;
+  localparam int unsigned RANK_W = $clog2(RANK_GROUP + 1);
   localparam int unsigned BURST_W = COUNT_W;  // raises of a cycle, and the writes and drops
   localparam int unsigned CODE_W = 8;
   localparam int unsigned EVENT_DATA_W = 32;
@@ -42,11 +42,14 @@ module cup_regs_evq
 
   // RAISE ORDER
   // Raise i is code i / RX_CHAINS + 1 of chain i % RX_CHAINS, so a burst
-  // leaves in code order and, within a code, chain 0 first
-  logic [RAISES-1:0]                   raise;
-  logic [RAISES-1:0][EVENT_DATA_W-1:0] raise_data;
+  // leaves in code order and, within a code, chain 0 first. The vector is
+  // padded to whole groups with raises that never come.
+  logic [GROUPS*RANK_GROUP-1:0]                   raise;
+  logic [GROUPS*RANK_GROUP-1:0][EVENT_DATA_W-1:0] raise_data;
 
   always_comb begin
+    raise      = '0;
+    raise_data = '0;
     for (int c = 0; c < EV_CODES; c++) begin
       for (int k = 0; k < RX_CHAINS; k++) begin
         raise[c*RX_CHAINS+k]      = i_events[k].raise[c];
@@ -57,51 +60,51 @@ module cup_regs_evq
 
   // CAPTURE, RANK AND COMPACT
   // Every raise is registered with the T of its own cycle. The raises are
-  // ranked in groups as wide as one chain's codes, so a second chain adds no
-  // depth to the rank adder, and the write stage places each group behind
-  // the ones before it.
-  entry_t  [GROUPS-1:0][GROUP_RAISES-1:0] compact_q;
-  logic    [GROUPS-1:0][      RANK_W-1:0] group_total;
-  logic    [GROUPS-1:0][      RANK_W-1:0] group_total_r;
-  tstamp_t                                capture_t_r;
-  tstamp_t                                compact_t_r;
+  // ranked in groups of RANK_GROUP, so the rank adder and the compaction do
+  // not grow with the chains and codes, and the write stage places each
+  // group behind the ones before it.
+  entry_t  [GROUPS-1:0][RANK_GROUP-1:0] compact_q;
+  logic    [GROUPS-1:0][    RANK_W-1:0] group_total;
+  logic    [GROUPS-1:0][    RANK_W-1:0] group_total_r;
+  tstamp_t                              capture_t_r;
+  tstamp_t                              compact_t_r;
 
   for (genvar g = 0; g < GROUPS; g++) begin : g_group
-    logic   [GROUP_RAISES-1:0]                   capture_raise_r;
-    logic   [GROUP_RAISES-1:0][EVENT_DATA_W-1:0] capture_data_r;
-    logic   [GROUP_RAISES-1:0][      RANK_W-1:0] rank;
-    logic   [      RANK_W-1:0]                   total;
-    entry_t [GROUP_RAISES-1:0]                   compact;
-    entry_t [GROUP_RAISES-1:0]                   compact_r;
+    logic   [RANK_GROUP-1:0]                   capture_raise_r;
+    logic   [RANK_GROUP-1:0][EVENT_DATA_W-1:0] capture_data_r;
+    logic   [RANK_GROUP-1:0][      RANK_W-1:0] rank;
+    logic   [    RANK_W-1:0]                   total;
+    entry_t [RANK_GROUP-1:0]                   compact;
+    entry_t [RANK_GROUP-1:0]                   compact_r;
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
         capture_raise_r <= '0;
       end else begin
-        capture_raise_r <= raise[g*GROUP_RAISES+:GROUP_RAISES];
+        capture_raise_r <= raise[g*RANK_GROUP+:RANK_GROUP];
       end
     end
 
     always_ff @(posedge i_clk) begin
-      capture_data_r <= raise_data[g*GROUP_RAISES+:GROUP_RAISES];
+      capture_data_r <= raise_data[g*RANK_GROUP+:RANK_GROUP];
     end
 
     // Slot k takes the raise with k raises below it in the group
     always_comb begin
       total = '0;
-      for (int c = 0; c < GROUP_RAISES; c++) begin
+      for (int c = 0; c < RANK_GROUP; c++) begin
         rank[c] = total;
         total   = total + RANK_W'(capture_raise_r[c]);
       end
     end
 
     always_comb begin
-      for (int k = 0; k < GROUP_RAISES; k++) begin
+      for (int k = 0; k < RANK_GROUP; k++) begin
         compact[k] = '0;
-        for (int c = 0; c < GROUP_RAISES; c++) begin
+        for (int c = 0; c < RANK_GROUP; c++) begin
           if (capture_raise_r[c] && (rank[c] == RANK_W'(k))) begin
-            compact[k].code  = CODE_W'((g * GROUP_RAISES + c) / RX_CHAINS + 1);
-            compact[k].chain = chain_t'((g * GROUP_RAISES + c) % RX_CHAINS);
+            compact[k].code  = CODE_W'((g * RANK_GROUP + c) / RX_CHAINS + 1);
+            compact[k].chain = chain_t'((g * RANK_GROUP + c) % RX_CHAINS);
             compact[k].data  = capture_data_r[c];
           end
         end
@@ -211,7 +214,7 @@ module cup_regs_evq
       entry_we[e] = 1'b0;
       entry_in[e] = '0;
       for (int g = 0; g < GROUPS; g++) begin
-        for (int k = 0; k < GROUP_RAISES; k++) begin
+        for (int k = 0; k < RANK_GROUP; k++) begin
           if ((k < EVQ_DEPTH) && (group_ptr[g] == PTR_W'(e - k))
               && (RANK_W'(k) < group_total_r[g])
               && (group_fill[g] < FILL_W'(EVQ_DEPTH - k))) begin
