@@ -3,7 +3,9 @@ module fv_regs_evq
   import cup_pkg::*;
   import cup_reg_pkg::*;
 #(
-    parameter int unsigned DEPTH = 32  // entries, as the FIFO is built
+    parameter int unsigned DEPTH = 32,  // entries, as the FIFO is built
+    parameter int unsigned RX_CHAINS = 2,
+    parameter int unsigned RANK_GROUP = 10
 ) (
     input logic                               i_clk,
     input logic                               i_rst_n,
@@ -13,14 +15,15 @@ module fv_regs_evq
     input logic    [                    31:0] i_wr_mask,
     input logic    [                    15:0] i_rd_addr,
     input tstamp_t                            i_t,
-    input ev_vec_t                            i_events,
-    input logic                               i_watch,       // follow an event raised now
-    input logic    [$clog2(EV_CODES + 1)-1:0] i_watch_index  // raise bit of the followed event
+    input ev_vec_t [           RX_CHAINS-1:0] i_events,
+    input logic                               i_watch,        // follow an event raised now
+    input logic    [$clog2(EV_CODES + 1)-1:0] i_watch_index,  // raise bit of the followed event
+    input chain_t                             i_watch_chain   // and its chain
 );
 
   localparam int unsigned INDEX_W = $clog2(EV_CODES + 1);
   localparam int unsigned COUNT_W = $clog2(DEPTH + 1);
-  localparam int unsigned BURST_W = $clog2(EV_CODES + 1);
+  localparam int unsigned BURST_W = $clog2(EV_CODES * RX_CHAINS + 1);
 
   // Register map of the interface specification, section Event FIFO
   localparam logic [15:0] STATUS_ADDR = 16'h0780;
@@ -37,7 +40,10 @@ module fv_regs_evq
   logic        level_reached;
   logic        overflow;
 
-  cup_regs_evq u_evq (
+  cup_regs_evq #(
+      .RX_CHAINS (RX_CHAINS),
+      .RANK_GROUP(RANK_GROUP)
+  ) u_evq (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
       .i_wr_en        (i_wr_en),
@@ -53,9 +59,11 @@ module fv_regs_evq
       .o_overflow     (overflow)
   );
 
-  function automatic logic [BURST_W-1:0] ones(logic [EV_CODES-1:0] raise);
+  function automatic logic [BURST_W-1:0] ones(ev_vec_t [RX_CHAINS-1:0] events);
     logic [BURST_W-1:0] total = '0;
-    for (int c = 0; c < EV_CODES; c++) total = total + BURST_W'(raise[c]);
+    for (int k = 0; k < RX_CHAINS; k++) begin
+      for (int c = 0; c < EV_CODES; c++) total = total + BURST_W'(events[k].raise[c]);
+    end
     return total;
   endfunction
 
@@ -90,7 +98,7 @@ module fv_regs_evq
       drops_r   <= '0;
       level_r   <= '0;
     end else begin
-      burst1_r <= ones(i_events.raise);
+      burst1_r <= ones(i_events);
       burst2_r <= burst1_r;
       count_r <= count_r + COUNT_W'(taken) - COUNT_W'(pop);
       refused_r <= refused;
@@ -102,9 +110,10 @@ module fv_regs_evq
   end
 
   // FOLLOWED EVENT
-  // One raised event, picked by a free input, is followed through the FIFO
+  // One raised event, picked by free inputs, is followed through the FIFO
   // with the number of entries ahead of it. Its rank among the events of its
-  // own cycle places it behind every lower code.
+  // own cycle places it behind every lower code of any chain and behind its
+  // own code of every lower chain.
   typedef enum logic [1:0] {
     WATCH_IDLE,
     WATCH_CAPTURED,
@@ -114,6 +123,7 @@ module fv_regs_evq
 
   watch_e                watch_r;
   logic    [INDEX_W-1:0] code_r;  // event code, raise bit plus one
+  chain_t                chain_r;
   logic    [BURST_W-1:0] rank_r;
   tstamp_t               stamp_r;
   logic    [       31:0] word_r;
@@ -126,13 +136,17 @@ module fv_regs_evq
 
   always_comb begin
     rank_now = '0;
-    for (int c = 0; c < EV_CODES; c++) begin
-      if (c < int'(i_watch_index)) rank_now = rank_now + BURST_W'(i_events.raise[c]);
+    for (int k = 0; k < RX_CHAINS; k++) begin
+      for (int c = 0; c < EV_CODES; c++) begin
+        if ((c < int'(i_watch_index)) || ((c == int'(i_watch_index)) && (k < int'(i_watch_chain))))
+          rank_now = rank_now + BURST_W'(i_events[k].raise[c]);
+      end
     end
   end
 
   assign start = i_rst_n && i_watch && (watch_r == WATCH_IDLE) &&
-      (int'(i_watch_index) < EV_CODES) && i_events.raise[i_watch_index];
+      (int'(i_watch_index) < EV_CODES) && (int'(i_watch_chain) < RX_CHAINS) &&
+      i_events[i_watch_chain].raise[i_watch_index];
   assign at_head = (watch_r == WATCH_INSIDE) && (ahead_r == '0);
 
   always_ff @(posedge i_clk) begin
@@ -170,9 +184,10 @@ module fv_regs_evq
     end
     if (start) begin
       code_r  <= i_watch_index + 1'b1;
+      chain_r <= i_watch_chain;
       rank_r  <= rank_now;
       stamp_r <= i_t;
-      word_r  <= i_events.data[i_watch_index];
+      word_r  <= i_events[i_watch_chain].data[i_watch_index];
     end
   end
 
@@ -194,7 +209,7 @@ module fv_regs_evq
       LEVEL_ADDR: read_right = rd_data == 32'(level_r);
       CODE_ADDR: begin
         if (count_r == '0) read_right = rd_data == '0;
-        head_right = rd_data == {1'b1, 23'd0, 8'(code_r)};
+        head_right = rd_data == {1'b1, 21'd0, 2'(chain_r), 8'(code_r)};
       end
       T_LO_ADDR: begin
         if (count_r == '0) read_right = rd_data == '0;
@@ -246,6 +261,8 @@ module fv_regs_evq
   c_full_pop :
   cover property (@(posedge i_clk) !booting && (count_r == COUNT_W'(DEPTH)) && (burst2_r != '0) &&
       pop);
+  c_chain_one :
+  cover property (@(posedge i_clk) !booting && at_head && (chain_r != '0) && (rank_r != '0) && pop);
 `else
   p_reads :
   assert property (@(posedge i_clk) disable iff (booting) read_right);

@@ -17,8 +17,8 @@ cover: smtbmc yices
 full: abc bmc3
 
 [script]
-small: read_slang -D FORMAL small/cup_pkg.sv small/cup_reg_pkg.sv cup_regs_evq.sv fv_regs_evq.sv --top fv_regs_evq -G DEPTH=4
-full: read_slang -D FORMAL cup_pkg.sv cup_reg_pkg.sv cup_regs_evq.sv fv_regs_evq.sv --top fv_regs_evq
+small: read_slang -D FORMAL small/cup_pkg.sv small/cup_reg_pkg.sv cup_regs_evq.sv fv_regs_evq.sv --top fv_regs_evq -G DEPTH=4 -G RANK_GROUP=4
+full: read_slang -D FORMAL cup_pkg.sv cup_reg_pkg.sv cup_regs_evq.sv fv_regs_evq.sv --top fv_regs_evq -G RX_CHAINS=1
 prep -top fv_regs_evq
 memory_map
 

@@ -3,6 +3,7 @@ module tb_fv_regs_evq;
   import cup_pkg::*;
 
   localparam int unsigned CYCLES = 400_000;
+  localparam int unsigned RX_CHAINS = 2;
   localparam logic [15:0] ADDRS[8] = '{
       16'h0780,
       16'h0784,
@@ -14,21 +15,24 @@ module tb_fv_regs_evq;
       16'h079C
   };
 
-  logic           clk = 1'b0;
-  logic           rst_n;
-  logic           wr_en;
-  logic    [15:0] wr_addr;
-  logic    [31:0] wr_data;
-  logic    [31:0] wr_mask;
-  logic    [15:0] rd_addr;
-  tstamp_t        t;
-  ev_vec_t        events;
-  logic           watch;
-  logic    [ 4:0] watch_index;
+  logic                    clk = 1'b0;
+  logic                    rst_n;
+  logic                    wr_en;
+  logic    [         15:0] wr_addr;
+  logic    [         31:0] wr_data;
+  logic    [         31:0] wr_mask;
+  logic    [         15:0] rd_addr;
+  tstamp_t                 t;
+  ev_vec_t [RX_CHAINS-1:0] events;
+  logic                    watch;
+  logic    [          4:0] watch_index;
+  chain_t                  watch_chain;
 
   always #1 clk = !clk;
 
-  fv_regs_evq u_fv (
+  fv_regs_evq #(
+      .RX_CHAINS(RX_CHAINS)
+  ) u_fv (
       .i_clk        (clk),
       .i_rst_n      (rst_n),
       .i_wr_en      (wr_en),
@@ -39,12 +43,14 @@ module tb_fv_regs_evq;
       .i_t          (t),
       .i_events     (events),
       .i_watch      (watch),
-      .i_watch_index(watch_index)
+      .i_watch_index(watch_index),
+      .i_watch_chain(watch_chain)
   );
 
   // EVENT COUNTS
   int followed = 0;
   int followed_burst = 0;
+  int followed_chain = 0;
   int lost = 0;
   int dropped = 0;
   int full_pops = 0;
@@ -54,6 +60,7 @@ module tb_fv_regs_evq;
     if (!u_fv.booting) begin
       followed <= followed + int'(u_fv.left_r);
       followed_burst <= followed_burst + int'(u_fv.left_r && u_fv.rank_r != '0);
+      followed_chain <= followed_chain + int'(u_fv.left_r && u_fv.chain_r != '0);
       lost <= lost + int'(u_fv.lost_r);
       dropped <= dropped + int'(u_fv.refused);
       full_pops <= full_pops + int'(u_fv.count_r == 32 && u_fv.burst2_r != '0 && u_fv.pop);
@@ -79,6 +86,7 @@ module tb_fv_regs_evq;
     events      = '0;
     watch       = 1'b0;
     watch_index = '0;
+    watch_chain = '0;
     repeat (3) @(negedge clk);
     for (int cycle = 0; cycle < CYCLES; cycle++) begin
       if (phase_left == 0) begin
@@ -89,13 +97,17 @@ module tb_fv_regs_evq;
       phase_left--;
 
       t = t + 64'($urandom_range(65000, 66000));
-      events.raise = '0;
-      if ($urandom_range(99) < event_rate) begin
-        events.raise = EV_CODES'({$urandom, $urandom});
-        if ($urandom_range(19) == 0) events.raise = '1;
-        if ($urandom_range(1) == 0) events.raise = EV_CODES'(1) << $urandom_range(EV_CODES - 1);
+      for (int k = 0; k < RX_CHAINS; k++) begin
+        events[k].raise = '0;
+        if ($urandom_range(99) < event_rate) begin
+          events[k].raise = EV_CODES'({$urandom, $urandom});
+          if ($urandom_range(19) == 0) events[k].raise = '1;
+          if ($urandom_range(1) == 0)
+            events[k].raise = EV_CODES'(1) << $urandom_range(EV_CODES - 1);
+          if ($urandom_range(3) == 0) events[k].raise = '0;
+        end
+        for (int c = 0; c < EV_CODES; c++) events[k].data[c] = $urandom;
       end
-      for (int c = 0; c < EV_CODES; c++) events.data[c] = $urandom;
 
       wr_en   = ($urandom_range(99) < pop_rate);
       wr_addr = ($urandom_range(9) == 0) ? ADDRS[$urandom_range(7)] : 16'h0794;
@@ -105,15 +117,17 @@ module tb_fv_regs_evq;
       rd_addr     = ADDRS[$urandom_range(7)];
       watch       = 1'($urandom);
       watch_index = 5'($urandom_range(0, EV_CODES));
+      watch_chain = chain_t'($urandom_range(0, RX_CHAINS - 1));
       rst_n       = ($urandom_range(19_999) != 0);
       @(negedge clk);
     end
-    if (followed < 1000 || followed_burst < 700 || lost < 900 || dropped < 60000 ||
+    if (followed < 1000 || followed_burst < 700 || followed_chain < 300 || lost < 900 || dropped < 60000 ||
         full_pops < 1000 || head_reads < 1500) begin
       $error("too few checked events");
     end
-    $display("tb_fv_regs_evq: %0d followed events popped (%0d behind a lower code), %0d lost",
-             followed, followed_burst, lost);
+    $display(
+        "tb_fv_regs_evq: %0d followed events popped (%0d behind another event of their cycle, %0d of chain 1), %0d lost",
+        followed, followed_burst, followed_chain, lost);
     $display("tb_fv_regs_evq: %0d events dropped, %0d full writes with a pop, %0d head reads",
              dropped, full_pops, head_reads);
     $finish;

@@ -33,7 +33,7 @@ formal-src:
 	@test $$(diff $(FORMAL_DIR)/src/cup_pkg.sv $(FORMAL_DIR)/src/lead/cup_pkg.sv | grep -c '^>') -eq 1 \
 	  || { echo "FAIL formal switch: MIN_LEAD not found in the package"; exit 1; }
 	@mkdir -p $(FORMAL_DIR)/src/small
-	@sed 's/EV_CODES = 17;/EV_CODES = 3;/' $(FORMAL_DIR)/src/cup_pkg.sv > $(FORMAL_DIR)/src/small/cup_pkg.sv
+	@sed 's/EV_CODES = 20;/EV_CODES = 3;/' $(FORMAL_DIR)/src/cup_pkg.sv > $(FORMAL_DIR)/src/small/cup_pkg.sv
 	@sed 's/EVQ_DEPTH = 32;/EVQ_DEPTH = 4;/' $(FORMAL_DIR)/src/cup_reg_pkg.sv > $(FORMAL_DIR)/src/small/cup_reg_pkg.sv
 	@test $$(cat $(FORMAL_DIR)/src/cup_pkg.sv $(FORMAL_DIR)/src/cup_reg_pkg.sv | \
 	  diff - <(cat $(FORMAL_DIR)/src/small/cup_pkg.sv $(FORMAL_DIR)/src/small/cup_reg_pkg.sv) | grep -c '^>') -eq 2 \
