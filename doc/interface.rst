@@ -260,13 +260,13 @@ Derotator                           chain   ``DEROT_*``
 Resampler and TX epoch              chain   ``TX_EPOCH_*``, ``RS_*``
 Per-frame configuration             chain   ``FRAME_*``
 Channel estimator                   chain   ``WIENER_*``, ``CH_*``
-FFT and LLR output                  chain   ``FFT_*``, ``LLR_*``, ``SEL_*_COUNT``
+FFT and LLR output                  chain   ``FFT_*``, ``LLR_*``
 Acquisition                         chain   ``ACQ_*``
 Delay profile                       chain   ``PROF_*``
 Tracking loops                      chain   ``LOOP_*`` to ``TL_OFFSET``, ``HOLDOVER_TIMEOUT``
 Switch table                        common  ``SW_*``
 Event FIFO                          common  ``EVQ_*``
-Output selection                    common  ``SEL_STATUS``, ``SEL_HANDOVER_*``
+Output selection registers          both    ``SEL_STATUS`` common, ``SEL_HANDOVER_*`` common, the others chain
 Per-frame metrics                   chain   ``MET_*``
 ==================================  ======  =========================================
 
@@ -368,7 +368,7 @@ offset  name            access  reset        impl  fields
 ======  ==============  ======  ===========  ====  ==============================================
 0x000   ID              RO      0x43550001   yes   block identifier and version
 0x004   CTRL            RW      0x00000000   yes   [0] ENABLE, [1] DP_RESET, [2] ACQ_BYPASS
-0x008   STATUS          RO      0x00000000   yes   [2:0] MODE, [3] COMB_VALID, [4] TB_LOCKED,
+0x008   STATUS          RO      0x00001000   yes   [2:0] MODE, [3] COMB_VALID, [4] TB_LOCKED,
                                                    [5] PPS_MISSING, [6] TB_HOLDOVER,
                                                    [7] EPH_ACTIVE, [8] EPH_PENDING,
                                                    [9] DP_RESET_ACTIVE, [10] FREQ_LOCKED,
@@ -383,7 +383,8 @@ MODE uses the receiver-mode codes: 0 DISABLED, 1 ACQUIRE, 2 SYNC, 3 TRACK,
 4 HOLDOVER. DP_RESET_ACTIVE is high while the datapath reset is in effect.
 FREQ_LOCKED and TIMING_LOCKED are the lock flags of ``LOOP_STATUS``, each
 from its own loop's detector. SERVING is set while the window's chain is the
-serving chain of the output selector.
+serving chain of the output selector, so ``STATUS`` resets to 0x00001000 in
+chain 0's window and to zero in the others.
 
 ``o_irq`` is ``OR(ERR_STATUS & ERR_ENABLE) | OR(EVT_STATUS & EVT_ENABLE)``,
 registered, so it rises one cycle after the sticky bit or the enable bit is
@@ -879,10 +880,11 @@ offset  name                access  reset        impl  fields
                                                        [26:16] ZC_ROOT
 0x714   SW_CMD              WO      0x00000000   yes   [0] ARM, [1] CANCEL, [6:4] CANCEL_INDEX,
                                                        [8] CLEAR_ALL
-0x718   SW_STATUS           RO      0x00000000   yes   [3:0] ARMED entries 3:0, [6:4] LAST_INDEX,
-                                                       [8] LAST_REJECTED, [9] LAST_LATE,
-                                                       [10] LAST_CONFLICT, [11] LAST_ABSENT,
-                                                       [15:12] ARMED entries 7:4
+0x718   SW_STATUS           RO      0x00000000   yes   [3:0] ARMED (entries 3:0),
+                                                       [6:4] LAST_INDEX, [8] LAST_REJECTED,
+                                                       [9] LAST_LATE, [10] LAST_CONFLICT,
+                                                       [11] LAST_ABSENT,
+                                                       [15:12] ARMED_HI (entries 7:4)
 0x71C   SW_APPLIED_COUNT    RO      0x00000000   yes   applied switches
 0x720   SW_REJECTED_COUNT   RO      0x00000000   yes   rejected switch commands
 ======  ==================  ======  ===========  ====  ==========================================

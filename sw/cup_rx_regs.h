@@ -6,7 +6,6 @@
 #define CUP_ID_OFFSET                       0x0000u
 #define CUP_CTRL_OFFSET                     0x0004u
 #define CUP_STATUS_OFFSET                   0x0008u
-#define CUP_STATUS_RESET                    0x00000000u
 #define CUP_ERR_STATUS_OFFSET               0x000Cu
 #define CUP_ERR_STATUS_RESET                0x00000000u
 #define CUP_ERR_ENABLE_OFFSET               0x0010u
@@ -17,6 +16,7 @@
 #define CUP_EVT_ENABLE_RESET                0x00000000u
 #define CUP_ID_RESET                        0x43550001u
 #define CUP_CTRL_RESET                      0x00000000u
+#define CUP_STATUS_RESET                    0x00001000u
 #define CUP_CTRL_ENABLE_SHIFT               0u
 #define CUP_CTRL_ENABLE_MASK                0x00000001u
 #define CUP_CTRL_DP_RESET_SHIFT             1u

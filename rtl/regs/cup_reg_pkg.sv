@@ -30,6 +30,8 @@ package cup_reg_pkg;
 
   localparam reg_data_t RST_ID = 32'h4355_0001;
   localparam reg_data_t RST_CTRL = 32'h0000_0000;
+  // Chain 0 serves after the block reset, so its window's STATUS shows SERVING
+  localparam reg_data_t RST_STATUS = 32'h0000_1000;
 
   localparam int unsigned CTRL_ENABLE_LSB = 0;
   localparam int unsigned CTRL_ENABLE_W = 1;
