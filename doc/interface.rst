@@ -179,8 +179,11 @@ one of these ends:
   frame), applies a BEAM or SATELLITE switch, enters the datapath reset,
   is disabled, or leaves TRACK.
 
-The pass decision is taken when the first data symbol of the frame (the
-first symbol with a number from 1 to 127) reaches the selector. The frame
+Every symbol that a chain's FFT delivers reaches the selector with the
+channel estimator's pass, in every mode, with its demap flag clear where it
+is not demapped. The pass decision is taken when the first data symbol of
+the frame (the first symbol with a number from 1 to 127) reaches the
+selector. The frame
 is passed if, at that moment,
 
 * its chain is in TRACK,
@@ -211,7 +214,11 @@ cut before its decision, is not counted.
 So when the new chain's first frame starts after the old chain's last frame
 has ended at the terminal, no frame is lost. When the two overlap, the new
 chain's frame is refused, because the old one has the earlier C, and the
-next frame of the new chain is passed. The order in which the two chains'
+next frame of the new chain is passed. The exact condition is the one at the
+selector: the new frame is refused when its first data symbol arrives while
+the old frame is still in flight, so an overlap shorter than about one
+symbol (plus the difference of the two backoffs and latencies) loses no
+frame either. The order in which the two chains'
 first data symbols reach the selector (their backoffs and latencies differ)
 does not change the outcome.
 
