@@ -179,6 +179,12 @@ one of these ends:
   frame), applies a BEAM or SATELLITE switch, enters the datapath reset,
   is disabled, or leaves TRACK.
 
+A re-anchor commit cuts the chain's frames and starts a new frame in
+flight, whose C is the commit time of the re-anchor. Within one cycle the
+selector takes a HANDOVER first, then the cuts, then the commits and last
+the symbols and their decisions, so a symbol never belongs to a frame
+committed in the same cycle.
+
 Every symbol that a chain's FFT delivers reaches the selector with the
 channel estimator's pass, in every mode, with its demap flag clear where it
 is not demapped. The pass decision is taken when the first data symbol of
