@@ -46,16 +46,8 @@ def first_paths(cfg):
     return out
 
 
-def main():
-    parser = argparse.ArgumentParser()
-    parser.add_argument("case")
-    parser.add_argument("out")
-    args = parser.parse_args()
-
-    cfg = config.with_defaults(config.read(args.case))
-    out = pathlib.Path(args.out)
-    out.mkdir(parents=True, exist_ok=True)
-
+def write_stream(cfg, out, suffix=""):
+    """TX samples, bits and symbols of one satellite's frames, the file names ending in suffix."""
     frames = int(cfg["frames"])
     mods = config.as_list(cfg["mods"])
     roots = config.as_list(cfg["zc_root"], int)
@@ -73,21 +65,47 @@ def main():
             sys.exit(f"decoy {item} is not a data symbol of a transmitted frame")
         sent[frame].grid[symbol] = tx.decoy_grid(decoy_rng, float(gain_db))
 
-    write_samples(out / "tx.txt", np.concatenate([f.samples() for f in sent]))
+    write_samples(out / f"tx{suffix}.txt", np.concatenate([f.samples() for f in sent]))
     np.savez_compressed(
-        out / "tx_bits.npz",
+        out / f"tx_bits{suffix}.npz",
         bits=np.stack([f.bits for f in sent]),
         bits_per_bin=np.array([wf.BITS_PER_BIN[f.modulation] for f in sent]),
         data_bins=np.array([wf.data_bins(s).size for s in range(1, wf.SYMS_PER_FRAME)]),
     )
     np.savez_compressed(
-        out / "tx_syms.npz",
+        out / f"tx_syms{suffix}.npz",
         grid=np.stack([f.grid for f in sent]),
         data=np.stack([f.data for f in sent]),
         modulation=np.array([wf.MOD_CODE[f.modulation] for f in sent]),
         zc_root=np.array([f.root for f in sent]),
     )
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("case")
+    parser.add_argument("out")
+    args = parser.parse_args()
+
+    cfg = config.with_defaults(config.read(args.case))
+    out = pathlib.Path(args.out)
+    out.mkdir(parents=True, exist_ok=True)
+
+    write_stream(cfg, out)
     cfg.update(first_paths(cfg))
+
+    # satellite B, received by chain 1
+    if config.chains(cfg) == 2:
+        view = config.chain_view(cfg, 1)
+        write_stream(view, out, "_b")
+        spec = view.get("taps", "0:0:0")
+        found = profile.truth_first_path(parse_taps(spec), config.as_list(view["backoff"], int)[0],
+                                         int(view.get("prof_threshold", "0x1000"), 0))
+        if found is None:
+            sys.exit(f"satb_taps {spec} has no kept tap in its noiseless profile")
+        cfg["satb_taps_first_path"] = f"{found:.6f}"
+    elif config.chains(cfg) != 1:
+        sys.exit(f"chains {cfg['chains']}: the build has one or two receive chains")
     config.write(out / "case.cfg", cfg)
 
 

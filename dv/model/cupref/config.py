@@ -41,6 +41,31 @@ def as_list(value, kind=str):
     return [kind(v) for v in value.replace(",", " ").split()]
 
 
+CHAIN_PREFIX = "satb_"
+
+
+def chains(cfg):
+    return int(cfg.get("chains", "1"))
+
+
+def chain_view(cfg, chain):
+    """The case as chain c reads it: chain 1 takes satb_X in place of X where given."""
+    if chain == 0:
+        return dict(cfg)
+    view = {k: v for k, v in cfg.items() if not k.startswith(CHAIN_PREFIX)}
+    view["seed"] = str(int(cfg.get("seed", DEFAULTS["seed"])) + 1)
+    view.update({k[len(CHAIN_PREFIX):]: v for k, v in cfg.items() if k.startswith(CHAIN_PREFIX)})
+    return view
+
+
+def record(name, chain):
+    """File name of a per-chain record: chain 1 puts _1 before the extension."""
+    if chain == 0:
+        return name
+    stem, dot, ext = name.rpartition(".")
+    return f"{stem}_{chain}{dot}{ext}" if dot else f"{name}_{chain}"
+
+
 def snr_db(cfg):
     value = cfg.get("snr_db", "none")
     return None if value in ("none", "") else float(value)
