@@ -1,5 +1,6 @@
 # REFERENCE MODEL SELF-TESTS
-MODEL_TESTS := model_waveform model_receiver model_checker model_sync model_targets model_profile model_wiener
+MODEL_TESTS := model_waveform model_receiver model_checker model_sync model_targets model_profile model_wiener \
+  model_select
 TESTS += $(MODEL_TESTS)
 
 .PHONY: test-model $(MODEL_TESTS)
@@ -18,6 +19,9 @@ model_profile:
 
 model_wiener:
 	$(call run_test,model_wiener,$(PYTHON) dv/model/tests/test_wiener.py)
+
+model_select:
+	$(call run_test,model_select,$(PYTHON) dv/model/tests/test_select.py)
 
 model_targets:
 	$(call run_test,model_targets,$(PYTHON) dv/model/tests/test_targets.py)
