@@ -9,6 +9,7 @@ import numpy as np
 
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent))
 
+import check_select  # noqa: E402
 from cupref import acq, closed, config, ephem, files, frontend, loops, rx, targets  # noqa: E402
 from cupref import waveform as wf  # noqa: E402
 
@@ -17,6 +18,8 @@ CARRIER_HZ = {"ka": 20e9, "ku": 12e9}
 CHECKS = ("framing", "llr", "evm", "window", "cfo", "arrival", "prefix", "metrics", "acq", "preamble_t", "switch",
           "profile", "holdover", "boundary")
 DEFAULT_CHECKS = ("framing", "llr", "evm", "window")
+BOTH_CHAINS = ("framing", "llr", "evm")  # each symbol against its own chain's reference
+NEEDS_RECEIVER = ("llr", "evm", "window", "metrics", "acq", "preamble_t", "switch", "profile", "holdover")
 EV_ACQ_DONE = 0x0C
 EV_ACQ_FAIL = 0x0D
 SWITCH_FCW_HZ = 1.0  # ephemeris FCW against the model's segment at the switch
@@ -61,6 +64,36 @@ def db(value):
     return 10.0 * math.log10(value) if value > 0 else -math.inf
 
 
+# RECORDS OF ONE CHAIN
+SHARED_RECORDS = ("sw.txt", "evq.txt", "llr.txt", "obs.txt", "case.cfg", "sel.txt", "report.json")
+SATELLITE_B = {"tx.txt": "tx_b.txt", "tx_bits.npz": "tx_bits_b.npz", "tx_syms.npz": "tx_syms_b.npz"}
+
+
+class ChainDir:
+    """A run folder as one chain sees it: run / name gives that chain's record."""
+
+    def __init__(self, base, chain=0):
+        self.base = pathlib.Path(base)
+        self.chain = chain
+
+    def __truediv__(self, name):
+        if self.chain == 0 or name in SHARED_RECORDS:
+            return self.base / name
+        if name in SATELLITE_B:
+            return self.base / SATELLITE_B[name]
+        own = self.base / config.record(name, self.chain)
+        if name == "slot_t.txt" and not own.exists():
+            return self.base / name
+        return own
+
+    def __str__(self):
+        return str(self.base)
+
+
+def chain_of(run):
+    return getattr(run, "chain", None)
+
+
 # REFERENCE RUN
 def epoch_tx_epoch(regs, first, end, default):
     """TX_EPOCH written last before the end of the epoch, in samples."""
@@ -92,17 +125,25 @@ def slot_times(table, first, end):
     return np.where(cycles > c[-1], t[-1] + cycles - c[-1], times)
 
 
+def arm_record(f):
+    return dict(cycle=int(f[0]), index=int(f[1]), kind=f[2], sw_time=int(f[3]), lead=float(f[4]), sat=int(f[5]),
+                new_epoch=int(f[6]), epoch_t=int(f[7]), new_root=int(f[8]), root=int(f[9]), expect=f[10])
+
+
 def switch_events(run):
-    """Applied switches as dicts with the mark cycle and the arm record, in mark order."""
-    records = files.read_switch(run / "sw.txt")
+    """Applied switches of the chain as dicts with the mark cycle and the arm record, in mark order.
+
+    HANDOVER entries move no chain and are listed apart.
+    """
+    records = files.read_switch(run / "sw.txt", chain_of(run))
     if records is None:
         return None
-    arms, marks, channel = [], [], []
+    arms, marks, channel, handovers = [], [], [], []
     for kind, f in records:
-        if kind == "arm" and len(f) >= 11:
-            arms.append(dict(cycle=int(f[0]), index=int(f[1]), kind=f[2], sw_time=int(f[3]),
-                             lead=float(f[4]), sat=int(f[5]), new_epoch=int(f[6]), epoch_t=int(f[7]),
-                             new_root=int(f[8]), root=int(f[9]), expect=f[10]))
+        if kind == "arm" and len(f) >= 11 and f[2] == "handover":
+            handovers.append(arm_record(f))
+        elif kind == "arm" and len(f) >= 11:
+            arms.append(arm_record(f))
         elif kind == "mark" and len(f) >= 2:
             marks.append(dict(cycle=int(f[0]), slot_t=int(f[1])))
         elif kind == "channel" and len(f) >= 2:
@@ -110,7 +151,7 @@ def switch_events(run):
     for mark in marks:
         before = [a for a in arms if a["sw_time"] <= mark["slot_t"] and a["cycle"] < mark["cycle"]]
         mark["arm"] = max(before, key=lambda a: a["sw_time"]) if before else None
-    return dict(arms=arms, marks=marks, channel=channel)
+    return dict(arms=arms, marks=marks, channel=channel, handovers=handovers)
 
 
 def pieces_of_epoch(first, end, switches):
@@ -120,9 +161,13 @@ def pieces_of_epoch(first, end, switches):
     return [(bounds[n], bounds[n + 1], None if n == 0 else marks[n - 1]) for n in range(len(bounds) - 1)]
 
 
-def run_reference(run, cfg, truth, sync, interpolator="ideal"):
+def run_reference(run, cfg, truth, sync, interpolator="ideal", receive=True):
+    """The reference receiver over the record, part by part. Without receive only the mappings are made."""
     first_cycle, slots = files.read_input(run / "in.txt")
     regs = files.read_regs(run / "regs.txt")
+    if chain_of(run):
+        resets = [r for r in files.read_regs(run.base / "regs.txt") if r[1] == "RESET"]
+        regs = sorted([r for r in regs if r[1] != "RESET"] + resets, key=lambda r: r[0])
     segments = ephem.read_eph(run / "eph.txt").segments
     if not segments:
         raise SystemExit("no ephemeris segment in eph.txt")
@@ -161,7 +206,7 @@ def run_reference(run, cfg, truth, sync, interpolator="ideal"):
                                        mark_t=None if mark is None else mark["slot_t"] / t_one))
             meta.setdefault("_mappers", {})[piece_id] = tx_mapper(tx_epoch, eph, times)
             meta.setdefault("_ephemeris", {})[piece_id] = eph
-            if eph.segments and record.size:
+            if eph.segments and record.size and receive:
                 sat = sum(1 for c in (switches or {}).get("channel", []) if c["cycle"] <= piece_first)
                 meta["pieces"][-1]["sat"] = sat
                 piece_truth = files.read_truth(run / "truth.txt", sat)
@@ -257,6 +302,7 @@ def run_piece(slots, times, tx_epoch, eph, cfg, truth, sync, interpolator, bypas
                                      loop_config(cfg), acq_config(cfg), bypass=bypass, interpolator=interpolator,
                                      latency=latency, prof_threshold=int(cfg.get("prof_threshold", "0x1000"), 0))
         results = receiver.run()
+        meta.setdefault("_loop_mappers", {})[meta["pieces"][-1]["id"]] = receiver.commit_mapper()
         meta["attempts"] += [dict(a.as_dict(), piece=meta["pieces"][-1]["id"], sat=meta["pieces"][-1]["sat"])
                              for a in receiver.attempts]
         meta["frame_arrivals"] += [dict(a, piece=meta["pieces"][-1]["id"]) for a in receiver.frame_arrivals]
@@ -320,7 +366,9 @@ def piece_finder(meta):
     return find
 
 
-def check_framing(beats, cfgs, status, piece_of=lambda cycle, frame, symbol: [0]):
+def check_framing(beats, cfgs, status, piece_of=lambda cycle, frame, symbol: [0], chain=None):
+    """Whole symbols of one chain's beats. With chain (two-chain build) TUSER bit 29 must be it, and the
+    drop flags are left to the stream check, because a drop in one chain flags a symbol of either."""
     errors = []
     warnings = []
     beyond = 0
@@ -332,7 +380,7 @@ def check_framing(beats, cfgs, status, piece_of=lambda cycle, frame, symbol: [0]
     for beat in beats:
         current.append(beat)
         if beat[3]:
-            key, llrs, err = parse_symbol(current, cfgs)
+            key, llrs, err = parse_symbol(current, cfgs, chain)
             errors += err
             first_cycle = current[0][0]
             current = []
@@ -349,7 +397,7 @@ def check_framing(beats, cfgs, status, piece_of=lambda cycle, frame, symbol: [0]
             user = files.unpack_tuser(beat[2])
             if previous is not None and order <= previous:
                 errors.append(f"symbol {key} out of order")
-            if user["drop"]:
+            if user["drop"] and chain is None:
                 drops += 1
                 expected = previous + 1 if previous is not None else None
                 if expected is not None and expected % wf.SYMS_PER_FRAME == 0:
@@ -366,23 +414,29 @@ def check_framing(beats, cfgs, status, piece_of=lambda cycle, frame, symbol: [0]
     if beyond:
         warnings.append(f"{beyond} symbols of frames after the transmitted ones")
     count = status.get("LLR_DROP_COUNT")
-    if count is not None and drops > count:
+    if count is not None and drops > count and chain is None:
         errors.append(f"{drops} drop flags against a drop count of {count}")
     return symbols, errors, drops, warnings
 
 
-def parse_symbol(beats, cfgs):
+def parse_symbol(beats, cfgs, chain=None):
     errors = []
     users = [files.unpack_tuser(b[2]) for b in beats]
     first = users[0]
     key = (first["frame"], first["symbol"])
-    for u in users:
-        if (u["frame"], u["symbol"], u["modulation"], u["drop"]) != \
-                (first["frame"], first["symbol"], first["modulation"], first["drop"]):
+    for beat, u in zip(beats, users):
+        if (u["frame"], u["symbol"], u["modulation"], u["drop"], u["chain"]) != \
+                (first["frame"], first["symbol"], first["modulation"], first["drop"], first["chain"]):
             errors.append(f"symbol {key}: TUSER changes inside the packet")
             break
-        if u["zero"]:
+        if chain is None and u["zero"]:
             errors.append(f"symbol {key}: TUSER bits 31:29 not zero")
+            break
+        if chain is not None and (u["high"] or u["chain"] != chain):
+            errors.append(f"symbol {key} of chain {chain}: TUSER bits 31:29 are {u['zero']:03b}")
+            break
+        if len(beat) > 4 and beat[4] is not None and beat[4] != u["chain"]:
+            errors.append(f"symbol {key}: chain column {beat[4]} against TUSER bit 29 {u['chain']}")
             break
     if not 1 <= key[1] < wf.SYMS_PER_FRAME:
         return None, None, errors + [f"symbol {key}: no such data symbol"]
@@ -413,6 +467,10 @@ def parse_symbol(beats, cfgs):
 
 # LLR COMPARISON
 def compare_llr(dut, ref_by_key, bits):
+    return llr_figures(llr_rows(dut, ref_by_key, bits))
+
+
+def llr_rows(dut, ref_by_key, bits):
     rows = []
     for key, codes in sorted(dut.items()):
         ref = ref_by_key.get(key)
@@ -421,6 +479,10 @@ def compare_llr(dut, ref_by_key, bits):
         q = codes.shape[1]
         sent = bits[key[1], key[2] - 1, : codes.shape[0], :q]
         rows.append((codes.ravel(), ref.codes.ravel(), sent.ravel()))
+    return rows
+
+
+def llr_figures(rows):
     if not rows:
         return None
     dut_all = np.concatenate([r[0] for r in rows])
@@ -465,8 +527,13 @@ def compare_evm(obs, ref_by_key, grid, piece_of=lambda cycle, frame, symbol: np.
         symbols += 1
     if symbols == 0:
         return None
-    return dict(symbols=symbols, unmatched_symbols=missing, evm_dut_db=db(err_dut / power),
-                evm_ref_db=db(err_ref / power), difference_db=db(err_dut / power) - db(err_ref / power))
+    return evm_figures(dict(symbols=symbols, unmatched_symbols=missing, err_dut=err_dut, err_ref=err_ref, power=power))
+
+
+def evm_figures(sums):
+    err_dut, err_ref, power = sums["err_dut"], sums["err_ref"], sums["power"]
+    return dict(sums, evm_dut_db=db(err_dut / power), evm_ref_db=db(err_ref / power),
+                difference_db=db(err_dut / power) - db(err_ref / power))
 
 
 # TIMING AND WINDOW
@@ -537,7 +604,7 @@ def acquisition_attempts(run):
                      timing=targets.signed(t, 32), preamble_t=int(p))
                 for c, f, o, v, t, p in zip(table["cycle"], table["frame"], table["ok"], table["cfo"],
                                             table["timing"], table["preamble_t"])], "acq.txt"
-    events = files.read_evq(run / "evq.txt")
+    events = files.read_evq(run / "evq.txt", chain_of(run))
     if events is None:
         return None, None
     out = []
@@ -716,7 +783,7 @@ def check_switch(run, cfg, meta, dut, ref_by_key, bits):
     switches = switch_events(run)
     if switches is None:
         return None, ["switch: no sw.txt"]
-    records = files.read_switch(run / "sw.txt")
+    records = files.read_switch(run / "sw.txt", chain_of(run))
     failures = []
     rows = []
     table = files.read_slot_times(run / "slot_t.txt")
@@ -811,6 +878,69 @@ def tap_ranges(cfg, switches, table):
     return ranges, state
 
 
+def split_check(name):
+    """A check name and its chain: X runs on chain 0, X_1 on chain 1."""
+    base, _, suffix = name.rpartition("_")
+    if base and suffix.isdigit():
+        return base, int(suffix)
+    return name, 0
+
+
+def chain_context(base, cfg, chain, sync, interp, receive=True):
+    """The reference receiver of one chain on that chain's records, with what its checks read."""
+    run = ChainDir(base, chain)
+    view = config.chain_view(cfg, chain)
+    truth = files.read_truth(run / "truth.txt")
+    results, meta = run_reference(run, view, truth, sync, interp, receive)
+    return dict(chain=chain, run=run, cfg=view, cfgs=frame_configs(view), truth=truth,
+                status=files.read_pairs(run / "status.txt"), bits=np.load(run / "tx_bits.npz")["bits"],
+                grid=np.load(run / "tx_syms.npz")["grid"], results=results, meta=meta,
+                ref_by_key={(r.piece, r.frame, r.symbol): r for r in results}, piece_of=piece_finder(meta),
+                settle=int(view.get("settle_symbols", "256")))
+
+
+def chain_check(name, ctx, checks, report, dut):
+    """One release-1.0 check on one chain's records: (figures, failures)."""
+    run, cfg, meta, results = ctx["run"], ctx["cfg"], ctx["meta"], ctx["results"]
+    settle = ctx["settle"]
+    if name == "window":
+        rows = window_figures([r for r in results if r.piece == 0], ctx["truth"], cfg)
+        failures = [] if rows else ["window: no frame with truth"]
+        failures += [f"window: frame {row['frame']} leaves the prefix by {-row['margin']:.2f}"
+                     for row in rows if row["margin"] < 0]
+        return rows, failures
+    loop = files.read_loop(run / "loop.txt")
+    if loop is not None:
+        loop["end_t"] = files.transmission_end_t(run / "truth.txt")
+    met = files.read_met(run / "met.txt")
+    truth, status = ctx["truth"], ctx["status"]
+    if name == "cfo":
+        return targets.check_cfo(loop, settle)
+    if name == "arrival":
+        return targets.check_arrival(met, loop, settle, meta["frame_arrivals"], cfg.get("arrival_rms") == "pooled")
+    if name == "prefix":
+        return targets.check_prefix(files.read_win(run / "win.txt"),
+                                    *tap_ranges(cfg, switch_events(run), files.read_slot_times(run / "slot_t.txt")))
+    if name == "metrics":
+        return targets.check_metrics(met, loop, settle, results, config.snr_db(cfg), meta["frame_arrivals"])
+    if name == "acq":
+        return check_acq(run, cfg, status, meta, truth)
+    if name == "preamble_t":
+        key = "acq" if ctx["chain"] == 0 else f"acq_{ctx['chain']}"
+        return check_preamble_t(report.get(key) or check_acq(run, cfg, status, meta, truth)[0])
+    if name == "switch":
+        return check_switch(run, cfg, meta, dut, ctx["ref_by_key"], ctx["bits"])
+    if name == "profile":
+        return targets.check_profile(met, loop, settle, meta["frame_results"],
+                                     config.as_list(cfg.get("expect_no_arrival", ""), int),
+                                     config.as_list(cfg.get("expect_outside", ""), int))
+    if name == "holdover":
+        return targets.check_holdover(loop, status, meta["losses"], cfg.get("expect_lol"))
+    if name == "boundary":
+        return check_boundary_skip(run)
+    raise SystemExit(f"unknown check {name}")
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("run")
@@ -821,44 +951,66 @@ def main():
     run = pathlib.Path(args.run)
 
     cfg = config.with_defaults(config.read(run / "case.cfg"))
-    chosen = args.checks if args.checks is not None else cfg.get("checks", ",".join(DEFAULT_CHECKS))
+    chains = config.chains(cfg)
+    defaults = DEFAULT_CHECKS if chains == 1 else DEFAULT_CHECKS + check_select.CHECKS[:2]
+    chosen = args.checks if args.checks is not None else cfg.get("checks", ",".join(defaults))
     checks = [c for c in chosen.split(",") if c]
     for c in checks:
-        if c not in CHECKS:
+        name, chain = split_check(c)
+        if name not in CHECKS + check_select.CHECKS or chain >= chains or (chain and name in BOTH_CHAINS):
             raise SystemExit(f"unknown check {c}")
-    cfgs = frame_configs(cfg)
-    truth = files.read_truth(run / "truth.txt")
-    status = files.read_pairs(run / "status.txt")
-    bits = np.load(run / "tx_bits.npz")["bits"]
-    grid = np.load(run / "tx_syms.npz")["grid"]
-    settle = int(cfg.get("settle_symbols", "256"))
 
-    results, meta = run_reference(run, cfg, truth, args.sync, args.interp)
-    ref_by_key = {(r.piece, r.frame, r.symbol): r for r in results}
-    piece_of = piece_finder(meta)
+    # reference of every chain that a check needs; the selector checks and the loop-file checks need the
+    # mappings only, unless the loops move them
+    wanted = {0} if chains == 1 else set()
+    receive = {c: args.sync == "loops" for c in range(chains)}
+    for c in checks:
+        name, chain = split_check(c)
+        mine = set(range(chains)) if name in BOTH_CHAINS + check_select.CHECKS else {chain}
+        wanted |= mine
+        for m in mine:
+            receive[m] |= name in NEEDS_RECEIVER
+    contexts = {c: chain_context(run, cfg, c, args.sync, args.interp, receive[c]) for c in sorted(wanted)}
     failures = []
-    report = dict(sync=args.sync, interpolator=args.interp, checks=checks,
-                  reference=dict(meta, symbols=len(results)))
-    if not results and {"llr", "evm", "window", "metrics", "switch"} & set(checks):
-        failures.append("reference: no symbol could be received")
+    report = dict(sync=args.sync, interpolator=args.interp, checks=checks)
+    for c, ctx in contexts.items():
+        results = ctx["results"]
+        ref = dict(ctx["meta"], symbols=len(results))
+        if results:
+            ref["snr_db"] = db(np.mean([r.ppow for r in results]) / np.mean([r.nvar for r in results]))
+            ref["residual_cfo_hz_rms"] = residual_cfo_hz(results)
+        report["reference" if c == 0 else f"reference_{c}"] = ref
+        mine = {split_check(x)[0] for x in checks if split_check(x)[1] == c or split_check(x)[0] in BOTH_CHAINS}
+        if not results and {"llr", "evm", "window", "metrics", "switch"} & mine:
+            failures.append("reference: no symbol could be received" + (f" on chain {c}" if c else ""))
 
-    if results:
-        report["reference"]["snr_db"] = db(np.mean([r.ppow for r in results]) /
-                                           np.mean([r.nvar for r in results]))
-        report["reference"]["residual_cfo_hz_rms"] = residual_cfo_hz(results)
-
-    dut = {}
-    if {"framing", "llr", "switch"} & set(checks):
-        dut, errors, drops, warnings = check_framing(files.read_llr(run / "llr.txt"), cfgs, status, piece_of)
-        report["framing"] = dict(symbols=len(dut), drop_flags=drops, errors=errors[:20],
-                                 error_count=len(errors), warnings=warnings)
+    # LLR packets of each chain
+    duts = {c: {} for c in contexts}
+    beats = files.read_llr(run / "llr.txt")
+    if {"framing", "llr", "switch"} & {split_check(x)[0] for x in checks}:
+        framing = {}
+        for c, ctx in contexts.items():
+            mine = beats if chains == 1 else [b for b in beats if files.unpack_tuser(b[2])["chain"] == c]
+            duts[c], errors, drops, warnings = check_framing(mine, ctx["cfgs"], ctx["status"], ctx["piece_of"],
+                                                             None if chains == 1 else c)
+            framing[c] = dict(symbols=len(duts[c]), drop_flags=drops, errors=errors[:20], error_count=len(errors),
+                              warnings=warnings)
+        report["framing"] = framing[0] if chains == 1 else {f"chain{c}": f for c, f in framing.items()}
         if "framing" in checks:
-            if errors:
-                failures.append(f"framing: {len(errors)} errors, first: {errors[0]}")
-            if not dut:
+            for c, f in framing.items():
+                if f["errors"]:
+                    where = "" if chains == 1 else f" on chain {c}"
+                    failures.append(f"framing: {f['error_count']} errors{where}, first: {f['errors'][0]}")
+            if not any(duts.values()):
                 failures.append("framing: no LLR symbol delivered")
         if "llr" in checks:
-            llr = compare_llr(dut, ref_by_key, bits)
+            rows = []
+            for c, ctx in contexts.items():
+                mine = llr_rows(duts[c], ctx["ref_by_key"], ctx["bits"])
+                if chains == 2:
+                    report[f"llr_chain{c}"] = llr_figures(mine)
+                rows += mine
+            llr = llr_figures(rows)
             report["llr"] = llr
             if llr is None:
                 failures.append("llr: no delivered symbol matches a reference symbol")
@@ -869,65 +1021,62 @@ def main():
                     failures.append(f"llr: mean |diff| {llr['mean_abs_diff']:.3f} LSB")
 
     if "evm" in checks:
-        obs = files.read_obs(run / "obs.txt")
-        evm = compare_evm(obs, ref_by_key, grid, piece_of) if obs is not None else None
+        sums = []
+        for c, ctx in contexts.items():
+            obs = files.read_obs(run / "obs.txt", None if chains == 1 else c)
+            if obs is not None:
+                evm = compare_evm(obs, ctx["ref_by_key"], ctx["grid"], ctx["piece_of"])
+                if evm is not None:
+                    sums.append(evm)
+        evm = None
+        if sums:
+            evm = evm_figures({k: sum(e[k] for e in sums) for k in ("symbols", "unmatched_symbols", "err_dut",
+                                                                      "err_ref", "power")})
         report["evm"] = evm
         if evm is None:
             failures.append("evm: no traced symbol matches a reference symbol")
         elif abs(evm["difference_db"]) > EVM_MARGIN_DB:
             failures.append(f"evm: DUT {evm['evm_dut_db']:.2f} dB, model {evm['evm_ref_db']:.2f} dB")
 
-    if "window" in checks:
-        first_piece = [r for r in results if r.piece == 0]
-        rows = window_figures(first_piece, truth, cfg)
-        report["window"] = rows
-        if not rows:
-            failures.append("window: no frame with truth")
-        for row in rows:
-            if row["margin"] < 0:
-                failures.append(f"window: frame {row['frame']} leaves the prefix by {-row['margin']:.2f}")
-        if rows:
-            errs = np.array([r["model_window_error_rms"] for r in rows])
-            report["timing"] = dict(model_window_error_rms=float(np.sqrt(np.mean(errs ** 2))))
+    # release-1.0 checks of one chain, in the order of CHECKS
+    for name in CHECKS:
+        for c in sorted(contexts):
+            key = name if c == 0 else f"{name}_{c}"
+            if key not in checks or name in BOTH_CHAINS:
+                continue
+            figures, errors = chain_check(name, contexts[c], checks, report, duts[c])
+            if name == "window" and figures:
+                errs = np.array([r["model_window_error_rms"] for r in figures])
+                report["timing" if c == 0 else f"timing_{c}"] = dict(
+                    model_window_error_rms=float(np.sqrt(np.mean(errs ** 2))))
+            report[key] = figures
+            failures += [e if c == 0 else f"chain {c} {e}" for e in errors]
 
-    loop = files.read_loop(run / "loop.txt")
-    if loop is not None:
-        loop["end_t"] = files.transmission_end_t(run / "truth.txt")
-    met = files.read_met(run / "met.txt")
-    for name, run_check in (
-            ("cfo", lambda: targets.check_cfo(loop, settle)),
-            ("arrival", lambda: targets.check_arrival(met, loop, settle, meta["frame_arrivals"],
-                                                      cfg.get("arrival_rms") == "pooled")),
-            ("prefix", lambda: targets.check_prefix(files.read_win(run / "win.txt"),
-                                                    *tap_ranges(cfg, switch_events(run),
-                                                                files.read_slot_times(run / "slot_t.txt")))),
-            ("metrics", lambda: targets.check_metrics(met, loop, settle, results, config.snr_db(cfg),
-                                                      meta["frame_arrivals"])),
-            ("acq", lambda: check_acq(run, cfg, status, meta, truth)),
-            ("preamble_t", lambda: check_preamble_t(report.get("acq") or check_acq(run, cfg, status, meta, truth)[0])),
-            ("switch", lambda: check_switch(run, cfg, meta, dut, ref_by_key, bits)),
-            ("profile", lambda: targets.check_profile(met, loop, settle, meta["frame_results"],
-                                                      config.as_list(cfg.get("expect_no_arrival", ""), int),
-                                                      config.as_list(cfg.get("expect_outside", ""), int))),
-            ("holdover", lambda: targets.check_holdover(loop, status, meta["losses"], cfg.get("expect_lol"))),
-            ("boundary", lambda: check_boundary_skip(run))):
-        if name in checks:
-            figures, errors = run_check()
-            report[name] = figures
-            failures += errors
+    # output selection
+    selected = [c for c in check_select.CHECKS if c in checks]
+    if selected:
+        figures, errors = check_select.run_checks(selected, run, cfg, contexts, duts, beats)
+        report.update(figures)
+        failures += errors
 
-    if meta.get("steps"):
-        report["model_steps"] = meta["steps"]
-    if args.sync == "loops" and loop is not None and meta["loop_trace"]:
-        report["model_loops"] = model_loop_figures(meta, loop, settle)
+    for c, ctx in contexts.items():
+        meta = ctx["meta"]
+        suffix = "" if c == 0 else f"_{c}"
+        if meta.get("steps"):
+            report["model_steps" + suffix] = meta["steps"]
+        loop = files.read_loop(ctx["run"] / "loop.txt")
+        if args.sync == "loops" and loop is not None and meta["loop_trace"]:
+            report["model_loops" + suffix] = model_loop_figures(meta, loop, ctx["settle"])
+        ref = report["reference" + suffix]
+        for hidden in ("_mappers", "_loop_mappers"):
+            ref.pop(hidden, None)
 
-    report["reference"].pop("_mappers", None)
     report["failures"] = failures
     (run / "report.json").write_text(json.dumps(report, indent=2, default=str) + "\n")
     for line in failures:
         print("FAIL", line)
-    print(json.dumps({k: v for k, v in report.items() if k not in ("window", "reference")}, indent=1,
-                     default=str)[:4000])
+    print(json.dumps({k: v for k, v in report.items() if k not in ("window", "reference", "reference_1")},
+                     indent=1, default=str)[:4000])
     sys.exit(1 if failures else 0)
 
 

@@ -1,6 +1,6 @@
 # REFERENCE MODEL SELF-TESTS
 MODEL_TESTS := model_waveform model_receiver model_checker model_sync model_targets model_profile model_wiener \
-  model_select
+  model_select model_checker_chains
 TESTS += $(MODEL_TESTS)
 
 .PHONY: test-model $(MODEL_TESTS)
@@ -28,6 +28,9 @@ model_targets:
 
 model_checker:
 	$(call run_test,model_checker,$(PYTHON) dv/model/tests/test_checker.py $(BUILD)/model/checker)
+
+model_checker_chains:
+	$(call run_test,model_checker_chains,$(PYTHON) dv/model/tests/test_checker_chains.py $(BUILD)/model/checker_chains)
 
 test-model:
 	@$(MAKE) --no-print-directory -k -j 5 $(MODEL_TESTS)

@@ -152,6 +152,15 @@ class ClosedLoop:
         m0 = np.array([float(frame * wf.FRAME_LEN)])
         return float(frontend.rx_position(m0, self.tx_epoch, self.delay_fn, self.delay, times=self.grid_times)[0])
 
+    def commit_mapper(self):
+        """Receive T of a TX index with the loop delay that the run left, for the selector's event times."""
+
+        def mapper(m):
+            m = np.array([float(m)])
+            return float(frontend.rx_position(m, self.tx_epoch, self.delay_fn, self.delay, times=self.grid_times)[0])
+
+        return mapper
+
     def take_profile(self, frame, symbol, res, backoff):
         """Profile of a pilot-phase-3 symbol into its group, with its timing-loop terms."""
         group = profile.group_of(symbol)

@@ -78,40 +78,43 @@ def to_signed(value, width):
 
 
 def read_llr(path):
-    """llr.txt beats: (cycle, tdata, tuser, tlast) as Python ints."""
+    """llr.txt beats: (cycle, tdata, tuser, tlast, chain) as Python ints, chain None without its column."""
     beats = []
     p = pathlib.Path(path)
     if not p.exists():
         return beats
     for line in p.read_text().splitlines():
         f = line.split()
-        if len(f) == 4:
-            beats.append((int(f[0]), int(f[1], 16), int(f[2], 16), int(f[3])))
+        if len(f) in (4, 5):
+            beats.append((int(f[0]), int(f[1], 16), int(f[2], 16), int(f[3]), int(f[4]) if len(f) == 5 else None))
     return beats
 
 
 def unpack_tuser(tuser):
     return dict(symbol=tuser & 0x7F, frame=(tuser >> 7) & 0xFFFF, modulation=(tuser >> 23) & 3,
-                drop=(tuser >> 25) & 1, count=((tuser >> 26) & 7) + 1, zero=(tuser >> 29) & 7)
+                drop=(tuser >> 25) & 1, count=((tuser >> 26) & 7) + 1, zero=(tuser >> 29) & 7,
+                chain=(tuser >> 29) & 1, high=(tuser >> 30) & 3)
 
 
 def unpack_llrs(tdata):
     return [to_signed(tdata >> (6 * j), 6) for j in range(8)]
 
 
-def pack_beat(llrs, symbol, frame, modulation, drop):
+def pack_beat(llrs, symbol, frame, modulation, drop, chain=0):
     tdata = 0
     for j, v in enumerate(llrs):
         tdata |= (int(v) & 0x3F) << (6 * j)
     tuser = (symbol & 0x7F) | ((frame & 0xFFFF) << 7) | ((modulation & 3) << 23) \
-        | ((drop & 1) << 25) | (((len(llrs) - 1) & 7) << 26)
+        | ((drop & 1) << 25) | (((len(llrs) - 1) & 7) << 26) | ((chain & 1) << 29)
     return tdata, tuser
 
 
-def read_obs(path):
-    """obs.txt: arrays cycle, complex value (1.0 = 4096), bin, frame, symbol."""
+def read_obs(path, chain=None):
+    """obs.txt: arrays cycle, complex value (1.0 = 4096), bin, frame, symbol; only chain's rows when given."""
     p = pathlib.Path(path)
     rows = [line.split() for line in p.read_text().splitlines() if line.strip()] if p.exists() else []
+    if chain is not None:
+        rows = [r for r in rows if (int(r[4]) if len(r) > 4 else 0) == chain]
     if not rows:
         return None
     data = np.array([int(r[1], 16) for r in rows], dtype=np.int64)
@@ -191,8 +194,30 @@ def read_acq(path):
     return read_table(path, ACQ_COLUMNS)
 
 
-def read_evq(path):
-    return read_table(path, ("cycle", "code", "t", "data"))
+def read_evq(path, chain=None):
+    """evq.txt; with chain, only the events that carry that chain (chain 0 without the column)."""
+    table = read_table(path, ("cycle", "code", "t", "data"))
+    if table is None or chain is None:
+        return table
+    p = pathlib.Path(path)
+    rows = [line.split() for line in p.read_text().splitlines() if line.strip() and not line.startswith("#")]
+    chains = np.array([int(r[4]) if len(r) > 4 else 0 for r in rows if len(r) >= 4])
+    keep = chains == chain
+    return {name: values[keep] for name, values in table.items()}
+
+
+def read_events(path):
+    """evq.txt as a list of dicts with the chain (0 without the column); None when the file is missing."""
+    p = pathlib.Path(path)
+    if not p.exists():
+        return None
+    out = []
+    for line in p.read_text().splitlines():
+        f = line.split()
+        if len(f) >= 4 and not line.startswith("#"):
+            out.append(dict(cycle=int(f[0]), code=int(f[1]), t=int(f[2]), data=int(f[3]),
+                            chain=int(f[4]) if len(f) > 4 else 0))
+    return out
 
 
 def read_slot_times(path):
@@ -203,9 +228,45 @@ def read_slot_times(path):
     return table["cycle"].astype(np.int64), np.array([int(t) for t in table["T"]], dtype=float) / 65536.0
 
 
-def read_switch(path):
-    """sw.txt records as a list of (kind, fields); None when the file is missing."""
+# Fields after the kind word of each sw.txt record; one more is the chain
+SWITCH_FIELDS = dict(arm=12, mark=2, channel=2, eph=5, disc=4, phase=2, cancel=3, clear=2, result=2)
+
+
+def read_switch(path, chain=None):
+    """sw.txt records as a list of (kind, fields); None when the file is missing.
+
+    With chain, only that chain's records, the chain column taken off (a
+    record without it is chain 0's).
+    """
     p = pathlib.Path(path)
     if not p.exists():
         return None
-    return [(line.split()[0], line.split()[1:]) for line in p.read_text().splitlines() if line.strip()]
+    records = [(line.split()[0], line.split()[1:]) for line in p.read_text().splitlines() if line.strip()]
+    if chain is None:
+        return records
+    out = []
+    for kind, fields in records:
+        base = SWITCH_FIELDS.get(kind)
+        own = 0
+        if base is not None and len(fields) == base + 1:
+            own = int(fields[-1])
+            fields = fields[:-1]
+        if own == chain:
+            out.append((kind, fields))
+    return out
+
+
+def read_sel(path):
+    """sel.txt as {(name, chain): last value}, chain None for a common register; None when missing."""
+    p = pathlib.Path(path)
+    if not p.exists():
+        return None
+    out = {}
+    for line in p.read_text().splitlines():
+        f = line.split()
+        if len(f) == 4:
+            f = f[1:]
+        if len(f) != 3:
+            continue
+        out[(f[0], None if f[1] == "-" else int(f[1]))] = int(f[2], 0)
+    return out

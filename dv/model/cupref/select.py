@@ -243,6 +243,7 @@ class Selector:
         stream.sort(key=lambda s: s["reach"])
         events.sort(key=lambda e: (e["at"], e["code"], e["chain"]))
         return dict(frames=frames, count=count, events=events, stream=stream,
+                    handovers=[dict(at=h.at, chain=h.chain, t_h=h.t_h) for h in self.handovers],
                     serving=self.handovers[-1].chain if self.handovers else 0)
 
     def _mode_near(self, chain, t):
