@@ -192,6 +192,29 @@ def applied_events(arms, events):
     return out
 
 
+def serving_view(run, cfg, ctx):
+    """(piece, frame) -> (the chain serves the frame by its C, the chain is in TRACK at its first data symbol)."""
+    base = run.base
+    events = files.read_events(base / "evq.txt") or []
+    tb = TimeBase(files.read_slot_times(base / "slot_t.txt"))
+    arms = handover_arms(base, config.chains(cfg))
+    applied = applied_events(arms, events)
+    moves = sorted((arm["sw_time"] / 65536.0, arm["chain"]) for n, arm in enumerate(arms)
+                   if arm["expect"] == "apply" and applied[n])
+    modes = chain_timeline(ctx, events, tb)[0]
+    mode = select.Chain(modes=modes).mode
+    mappers = dict(ctx["meta"].get("_mappers", {}))
+    mappers.update(ctx["meta"].get("_loop_mappers", {}))
+
+    def view(piece, frame):
+        c = mappers[piece](float(frame * wf.FRAME_LEN))
+        serving = ([chain for t_h, chain in moves if c >= t_h] or [0])[-1]
+        first_symbol = tb.cycle(c) + 2 * wf.SYM_LEN + SELECTOR_LATENCY
+        return serving == ctx["chain"], mode(first_symbol) == select.TRACK
+
+    return view
+
+
 # CHECKS
 def run_checks(selected, run, cfg, contexts, duts, beats):
     figures, failures = {}, []

@@ -779,7 +779,10 @@ def check_boundary_skip(run):
 
 
 # SWITCHES
-def check_switch(run, cfg, meta, dut, ref_by_key, bits):
+def check_switch(run, cfg, meta, dut, ref_by_key, bits, serving=None):
+    """serving (two-chain build): (piece, frame) -> whether the chain serves that frame, and whether the
+    chain is in TRACK when its first data symbol reaches the selector. A chain that does not serve the
+    second full frame after its switch must be in TRACK there instead of delivering it."""
     switches = switch_events(run)
     if switches is None:
         return None, ["switch: no sw.txt"]
@@ -844,6 +847,14 @@ def check_switch(run, cfg, meta, dut, ref_by_key, bits):
         if early:
             failures.append(f"switch {arm['index']}: {len(early)} symbols delivered from the first full frame "
                             f"{first_full} or before")
+        serves, in_track = (True, None) if serving is None else serving(piece["id"], second_full)
+        if not serves:
+            row.update(serving=False, track_at_second_frame=in_track)
+            if not in_track:
+                failures.append(f"switch {arm['index']}: the chain, which does not serve frame {second_full}, is "
+                                "not in TRACK at its first data symbol")
+            rows.append(row)
+            continue
         if missing:
             failures.append(f"switch {arm['index']}: {len(missing)} symbols of frame {second_full} not delivered")
         llr = compare_llr({k: mine[k] for k in wanted if k in mine}, ref_by_key, bits)
@@ -929,7 +940,8 @@ def chain_check(name, ctx, checks, report, dut):
         key = "acq" if ctx["chain"] == 0 else f"acq_{ctx['chain']}"
         return check_preamble_t(report.get(key) or check_acq(run, cfg, status, meta, truth)[0])
     if name == "switch":
-        return check_switch(run, cfg, meta, dut, ctx["ref_by_key"], ctx["bits"])
+        serving = None if config.chains(cfg) == 1 else check_select.serving_view(run, cfg, ctx)
+        return check_switch(run, cfg, meta, dut, ctx["ref_by_key"], ctx["bits"], serving)
     if name == "profile":
         return targets.check_profile(met, loop, settle, meta["frame_results"],
                                      config.as_list(cfg.get("expect_no_arrival", ""), int),
