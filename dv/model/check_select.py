@@ -132,7 +132,7 @@ def window_ends(ctx, tb, modes, record_end):
     return out
 
 
-def measured_latency(contexts, frames, port):
+def measured_latency(frames, port):
     """Window end to the first bin at the selector, from the earliest first beats at the port."""
     deltas = []
     for p in port:
@@ -216,7 +216,7 @@ def serving_view(run, cfg, ctx):
 
 
 # CHECKS
-def run_checks(selected, run, cfg, contexts, duts, beats):
+def run_checks(selected, run, cfg, contexts, beats):
     figures, failures = {}, []
     events = files.read_events(run / "evq.txt")
     sel = files.read_sel(run / "sel.txt")
@@ -237,7 +237,7 @@ def run_checks(selected, run, cfg, contexts, duts, beats):
     # the selector's inputs and the model's outcome
     timelines = {c: chain_timeline(ctx, events, tb) for c, ctx in contexts.items()}
     frames = {c: window_ends(ctx, tb, timelines[c][0], record_end) for c, ctx in contexts.items()}
-    measured = measured_latency(contexts, frames, port)
+    measured = measured_latency(frames, port)
     latency = SELECTOR_LATENCY if measured is None else measured
     chains = model_chains(contexts, frames, timelines, latency)
     handovers = [select.Handover(tb.cycle(applied[n][0]["t"] / 65536.0), arm["chain"], arm["sw_time"] / 65536.0)
@@ -252,7 +252,7 @@ def run_checks(selected, run, cfg, contexts, duts, beats):
                                              if f["outcome"] != select.UNDECIDED],
                                      count=final["count"], open=len(force))
     if "select" in selected:
-        f, e = check_outcomes(final, seen, sel, events, cfg, record_end, contexts)
+        f, e = check_outcomes(final, seen, sel, events, cfg, record_end, port)
         figures["select"] = f
         failures += e
     if "stream" in selected:
@@ -277,7 +277,7 @@ def delivered_frames(frames, port):
     return out
 
 
-def check_outcomes(result, seen, sel, events, cfg, record_end, contexts):
+def check_outcomes(result, seen, sel, events, cfg, record_end, port):
     failures = []
     figures = dict(outcomes={})
     decided = [(n, f) for n, f in enumerate(result["frames"]) if f["outcome"] != select.UNDECIDED]
@@ -331,13 +331,17 @@ def check_outcomes(result, seen, sel, events, cfg, record_end, contexts):
     # handover target
     expect = cfg.get("expect_overlap", "none")
     if expect != "none":
-        figures["target"], errors = handover_target(result, seen, expect == "on", sel)
+        figures["target"], errors = handover_target(result, expect == "on", sel, port, events)
         failures += errors
     return figures, failures
 
 
-def handover_target(result, seen, overlap, sel):
-    """No frame lost without overlap; with it exactly one frame of the new chain refused and the next passed."""
+def handover_target(result, overlap, sel, port, events):
+    """No frame lost without overlap; with it exactly one frame of the new chain refused and the next passed.
+
+    The model must give the case its kind, and the port must show every symbol of the old chain's last
+    frame and of the new chain's first passed one, except those that LLR_DROP names.
+    """
     frames = result["frames"]
     failures = []
     moves = []
@@ -378,6 +382,18 @@ def handover_target(result, seen, overlap, sel):
         passed_next = g
     if passed_next["outcome"] != select.PASSED or stream.get((passed_next["chain"], passed_next["frame"])) != whole:
         failures.append(f"select: frame {passed_next['frame']} of the new chain is not passed whole by the model")
+    dropped = {(e["chain"], (e["data"] >> 7) & 0xFFFF, e["data"] & 0x7F) for e in events if e["code"] == EV_LLR_DROP}
+    for f in (last, passed_next):
+        shown = {p["symbol"] for p in port if p["chain"] == f["chain"] and p["frame"] == f["frame"] & 0xFFFF}
+        shown |= {s for c, frame, s in dropped if c == f["chain"] and frame == f["frame"] & 0xFFFF}
+        missing = sorted(whole - shown)
+        figures[f"missing_{f['chain']}_{f['frame']}"] = len(missing)
+        if missing:
+            failures.append(f"select: {len(missing)} symbols of chain {f['chain']} frame {f['frame']} neither at the "
+                            f"port nor dropped, first {missing[0]}")
+    refused_frame = [p for p in port if p["chain"] == g["chain"] and p["frame"] == g["frame"] & 0xFFFF]
+    if overlap and refused_frame:
+        failures.append(f"select: {len(refused_frame)} symbols of the refused frame {g['frame']} at the port")
     if sel is not None:
         refused = sel.get(("SEL_REFUSED_COUNT", move["chain"]))
         if refused != (1 if overlap else 0):

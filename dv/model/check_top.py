@@ -1067,7 +1067,7 @@ def main():
     # output selection
     selected = [c for c in check_select.CHECKS if c in checks]
     if selected:
-        figures, errors = check_select.run_checks(selected, run, cfg, contexts, duts, beats)
+        figures, errors = check_select.run_checks(selected, run, cfg, contexts, beats)
         report.update(figures)
         failures += errors
 
