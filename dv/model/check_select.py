@@ -251,13 +251,14 @@ def run_checks(selected, run, cfg, contexts, beats):
                                      frames=[dict(f, seen_passed=seen[n]) for n, f in enumerate(final["frames"])
                                              if f["outcome"] != select.UNDECIDED],
                                      count=final["count"], open=len(force))
+    discards = [d for c in timelines for d in timelines[c][2]]
+    view = port_view(final["stream"], port, events, discards, margin)
     if "select" in selected:
-        f, e = check_outcomes(final, seen, sel, events, cfg, record_end, port)
+        f, e = check_outcomes(final, seen, sel, events, cfg, record_end, port, view["lost"])
         figures["select"] = f
         failures += e
     if "stream" in selected:
-        discards = [d for c in timelines for d in timelines[c][2]]
-        f, e = check_stream(final["stream"], port, events, discards, latency, margin, record_end)
+        f, e = check_stream(final["stream"], port, view, latency)
         figures["stream"] = f
         failures += e
     if "handover" in selected:
@@ -277,11 +278,12 @@ def delivered_frames(frames, port):
     return out
 
 
-def check_outcomes(result, seen, sel, events, cfg, record_end, port):
+def check_outcomes(result, seen, sel, events, cfg, record_end, port, lost):
     failures = []
     figures = dict(outcomes={})
     decided = [(n, f) for n, f in enumerate(result["frames"]) if f["outcome"] != select.UNDECIDED]
-    streamed = {(s["chain"], s["frame"]) for s in result["stream"]}
+    # a passed frame may show nothing when all it passed was dropped or discarded
+    streamed = {(chain, frame) for chain, frame, _ in lost}
     for n, f in decided:
         name = f"chain {f['chain']} frame {f['frame']}"
         figures["outcomes"][f"{f['chain']}:{f['frame']}:{f['commit']:.0f}"] = f["outcome"]
@@ -402,39 +404,24 @@ def handover_target(result, overlap, sel, port, events):
     return figures, failures
 
 
-def check_stream(stream, port, events, discards, latency, margin, record_end):
-    """The LLR port against the symbols that the model's selector passes."""
-    failures = []
+def port_view(stream, port, events, discards, margin):
+    """Each packet matched to a symbol of the model's stream, and the reason of every stream symbol not shown."""
     index = {}
     for n, s in enumerate(stream):
         index.setdefault((s["chain"], s["frame"] & 0xFFFF, s["symbol"]), []).append(n)
     dropped = {(e["chain"], (e["data"] >> 7) & 0xFFFF, e["data"] & 0x7F) for e in events if e["code"] == EV_LLR_DROP}
-    matched = []
+    matched, unknown = [], []
     started = {}
-    unknown = 0
     for p in port:
         key = (p["chain"], p["frame"], p["symbol"])
         candidates = [n for n in index.get(key, []) if stream[n]["reach"] <= p["start"]]
         if not candidates:
-            unknown += 1
-            if unknown <= 5:
-                failures.append(f"stream: chain {key[0]} frame {key[1]} symbol {key[2]} at cycle {p['start']} is "
-                                "not passed by the model's selector")
+            unknown.append(p)
             matched.append(None)
             continue
-        n = candidates[-1]
-        matched.append(n)
-        started[(stream[n]["chain"], stream[n]["frame"], stream[n]["symbol"])] = p["start"]
-
-    # port order is selector order
-    last = -1
-    for p, n in zip(port, matched):
-        if n is None:
-            continue
-        if n <= last:
-            failures.append(f"stream: chain {p['chain']} frame {p['frame']} symbol {p['symbol']} out of order")
-            break
-        last = n
+        matched.append(candidates[-1])
+        s = stream[candidates[-1]]
+        started[(s["chain"], s["frame"], s["symbol"])] = p["start"]
 
     # every passed symbol at the port, or dropped, or discarded by its own chain
     discarded, late = select.port_symbols(stream, discards, started, ENTRY_LATENCY, margin)
@@ -449,10 +436,32 @@ def check_stream(stream, port, events, discards, latency, margin, record_end):
         if (s["chain"], s["frame"] & 0xFFFF, s["symbol"]) in dropped or key in discarded:
             continue
         lost.append(key)
+    return dict(matched=matched, unknown=unknown, taken=taken, dropped=dropped, discarded=discarded, late=late,
+                lost=lost)
+
+
+def check_stream(stream, port, view, latency):
+    """The LLR port against the symbols that the model's selector passes."""
+    failures = []
+    matched, taken, dropped, lost = view["matched"], view["taken"], view["dropped"], view["lost"]
+    for p in view["unknown"][:5]:
+        failures.append(f"stream: chain {p['chain']} frame {p['frame']} symbol {p['symbol']} at cycle {p['start']} "
+                        "is not passed by the model's selector")
+
+    # port order is selector order
+    last = -1
+    for p, n in zip(port, matched):
+        if n is None:
+            continue
+        if n <= last:
+            failures.append(f"stream: chain {p['chain']} frame {p['frame']} symbol {p['symbol']} out of order")
+            break
+        last = n
+
     if lost:
         failures.append(f"stream: {len(lost)} passed symbols neither delivered, dropped nor discarded, first "
                         f"chain {lost[0][0]} frame {lost[0][1]} symbol {lost[0][2]}")
-    for item in late[:5]:
+    for item in view["late"][:5]:
         failures.append(f"stream: chain {item['key'][0]} frame {item['key'][1]} symbol {item['key'][2]} started at "
                         f"cycle {item['started']}, after its chain's discard at {item['discard']:.0f}")
 
@@ -468,8 +477,8 @@ def check_stream(stream, port, events, discards, latency, margin, record_end):
         previous = n
     if flags_without:
         failures.append(f"stream: {flags_without} drop flags without a dropped symbol before them")
-    figures = dict(model_symbols=len(stream), delivered=len(port), matched=len(taken), unknown=unknown,
-                   dropped=len(dropped), discarded=len(discarded), lost=len(lost), late=len(late),
+    figures = dict(model_symbols=len(stream), delivered=len(port), matched=len(taken), unknown=len(view["unknown"]),
+                   dropped=len(dropped), discarded=len(view["discarded"]), lost=len(lost), late=len(view["late"]),
                    selector_latency=latency)
     if not port:
         failures.append("stream: no LLR symbol delivered")

@@ -910,7 +910,7 @@ def chain_context(base, cfg, chain, sync, interp, receive=True):
                 settle=int(view.get("settle_symbols", "256")))
 
 
-def chain_check(name, ctx, checks, report, dut):
+def chain_check(name, ctx, report, dut):
     """One release-1.0 check on one chain's records: (figures, failures)."""
     run, cfg, meta, results = ctx["run"], ctx["cfg"], ctx["meta"], ctx["results"]
     settle = ctx["settle"]
@@ -1056,7 +1056,7 @@ def main():
             key = name if c == 0 else f"{name}_{c}"
             if key not in checks or name in BOTH_CHAINS:
                 continue
-            figures, errors = chain_check(name, contexts[c], checks, report, duts[c])
+            figures, errors = chain_check(name, contexts[c], report, duts[c])
             if name == "window" and figures:
                 errs = np.array([r["model_window_error_rms"] for r in figures])
                 report["timing" if c == 0 else f"timing_{c}"] = dict(

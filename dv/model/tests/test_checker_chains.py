@@ -22,8 +22,8 @@ PIPE = 3226  # selector to the first beat
 # at 374,000, while symbol 60 of A waits in the LLR output.
 T_H = 200000 * 65536 + 32768
 TRACK_1 = 374000
-CASE = ["frames 1", "satb_frames 2", "mods qpsk", "seed 5", "tx_epoch 2000", "chains 2", "satb_mods 16qam", "satb_zc_root 7",
-        "satb_tx_epoch 2000", "expect_overlap on"]
+CASE = ["frames 1", "satb_frames 2", "mods qpsk", "seed 5", "tx_epoch 2000", "chains 2", "satb_mods 16qam",
+        "satb_zc_root 7", "satb_tx_epoch 2000", "expect_overlap on"]
 
 
 def check(run, *options):
@@ -56,9 +56,10 @@ def write_block(run, refs, corrupt=None):
     for c, f in deliver:
         for s in range(1, wf.SYMS_PER_FRAME):
             r = refs[c][(f, s)]
-            if corrupt == "h3" and (c, f, s) == (0, 0, 60):
+            if corrupt in ("h3", "dropped") and (c, f, s) == (0, 0, 60):
                 continue
-            drop = int(corrupt == "drop_flag" and (c, f, s) == (0, 0, 10))
+            drop = int((corrupt == "drop_flag" and (c, f, s) == (0, 0, 10)) or
+                       (corrupt == "dropped" and (c, f, s) == (0, 0, 61)))
             packets.append((start_of(r), c, r, drop))
             traced.append((start_of(r) - PIPE, c, r))
     loopback.write_packets(run / "llr.txt", packets)
@@ -72,6 +73,8 @@ def write_block(run, refs, corrupt=None):
         events.append((applied, 0x14, 2, 1))
     if corrupt != "no_refused_event":
         events.append((refused_at, 0x13, 0, 1))
+    if corrupt == "dropped":
+        events.append((start_of(refs[0][(0, 60)]) - PIPE, 0x10, 60, 0))
     with open(run / "evq.txt", "w") as f:
         for cycle, code, data, chain in sorted(events):
             f.write(f"{cycle + 100} {code} {cycle << 16} {data} {chain}\n")
@@ -99,11 +102,21 @@ def main():
     if code != 0:
         failed.append("clean")
 
+    # a symbol dropped whole by the LLR output, with LLR_DROP and the flag on the next one, is no fault
+    folder = base / "dropped"
+    shutil.rmtree(folder, ignore_errors=True)
+    shutil.copytree(run, folder)
+    write_block(folder, refs, "dropped")
+    code, report = check(folder, "--checks", "select,stream,handover")
+    print(f"dropped: exit {code}, failures {report['failures']}, stream {report.get('stream')}")
+    if code != 0:
+        failed.append("dropped")
+
     # each fault is caught by its check
     selection = "select,stream,handover"
-    for corrupt, caught in (("refused_delivered", ("select", "stream")), ("no_refused_event", ("select",)),
-                            ("counter", ("select",)), ("ready", ("select",)), ("late_handover", ("handover",)), ("h3", ("stream",)),
-                            ("drop_flag", ("stream",))):
+    faults = (("refused_delivered", ("select", "stream")), ("no_refused_event", ("select",)), ("counter", ("select",)),
+              ("ready", ("select",)), ("late_handover", ("handover",)), ("h3", ("stream",)), ("drop_flag", ("stream",)))
+    for corrupt, caught in faults:
         folder = base / corrupt
         shutil.rmtree(folder, ignore_errors=True)
         shutil.copytree(run, folder)
