@@ -120,7 +120,7 @@ def window_ends(ctx, tb, modes, record_end):
             commit = tb.cycle(commit_t)
             if commit >= min(piece["end"], record_end):
                 break
-            if commit < piece["first"] or chain_mode(commit) == select.DISABLED:
+            if commit < piece["first"]:
                 continue
             cfg = ctx["cfgs"][min(max(number, 0), len(ctx["cfgs"]) - 1)]
             ends = {}
@@ -128,7 +128,9 @@ def window_ends(ctx, tb, modes, record_end):
                 end_t = mapper(float(number * wf.FRAME_LEN + s * wf.SYM_LEN + wf.SYM_LEN - cfg["backoff"]))
                 if np.isfinite(end_t):
                     ends[s] = tb.cycle(end_t)
-            out.append(dict(number=number, commit=commit, c=commit_t, ends=ends, piece=piece["id"]))
+            # a disabled chain commits nothing, but a re-anchor may fall inside such a frame
+            out.append(dict(number=number, commit=commit, c=commit_t, ends=ends, piece=piece["id"],
+                            disabled=chain_mode(commit) == select.DISABLED))
     return out
 
 
@@ -153,6 +155,8 @@ def model_chains(contexts, frames, timelines, latency):
         modes, cuts, _ = timelines[c]
         items = []
         for f in frames[c]:
+            if f["disabled"]:
+                continue
             symbols = [select.Symbol(s, end + latency) for s, end in sorted(f["ends"].items())]
             items.append(select.Frame(c, f["number"], f["commit"], f["c"], symbols))
         # a re-anchor (an entry into SYNC) commits the first sample after it and opens a frame
