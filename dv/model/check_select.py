@@ -2,7 +2,7 @@ import math
 
 import numpy as np
 
-from cupref import config, files, select
+from cupref import files, select
 from cupref import waveform as wf
 
 CHECKS = ("select", "stream", "handover")
@@ -175,10 +175,10 @@ def model_chains(contexts, frames, timelines, latency):
     return chains
 
 
-def handover_arms(run, chains):
-    """ARM records of HANDOVER entries, with the chain that each names."""
+def handover_arms(run):
+    """ARM records of HANDOVER entries, with the chain that each names (chain 1 also in the single-chain build)."""
     arms = []
-    for c in range(chains):
+    for c in range(2):
         for kind, f in files.read_switch(run / "sw.txt", c) or []:
             if kind == "arm" and len(f) >= 11 and f[2] == "handover":
                 arms.append(dict(cycle=int(f[0]), index=int(f[1]), sw_time=int(f[3]), expect=f[10], chain=c))
@@ -196,15 +196,14 @@ def applied_events(arms, events):
     return out
 
 
-def serving_view(run, cfg, ctx):
+def serving_view(run, ctx):
     """(piece, frame) -> (the chain serves the frame by its C, the chain is in TRACK at its first data symbol)."""
     base = run.base
     events = files.read_events(base / "evq.txt") or []
     tb = TimeBase(files.read_slot_times(base / "slot_t.txt"))
-    arms = handover_arms(base, config.chains(cfg))
+    arms = handover_arms(base)
     applied = applied_events(arms, events)
-    moves = sorted((arm["sw_time"] / 65536.0, arm["chain"]) for n, arm in enumerate(arms)
-                   if arm["expect"] == "apply" and applied[n])
+    moves = sorted((arm["sw_time"] / 65536.0, arm["chain"]) for n, arm in enumerate(arms) if applied[n])
     modes = chain_timeline(ctx, events, tb)[0]
     mode = select.Chain(modes=modes).mode
     mappers = dict(ctx["meta"].get("_mappers", {}))
@@ -234,7 +233,7 @@ def run_checks(selected, run, cfg, contexts, beats):
     port = packets(beats)
     record_end = max([p["end"] for p in port] + [ctx["meta"]["first_cycle"] + ctx["meta"]["cycles"]
                                                   for ctx in contexts.values()])
-    arms = handover_arms(run, config.chains(cfg))
+    arms = handover_arms(run)
     applied = applied_events(arms, events)
     margin = float(cfg.get("sel_margin", "64"))
 
@@ -245,7 +244,10 @@ def run_checks(selected, run, cfg, contexts, beats):
     latency = SELECTOR_LATENCY if measured is None else measured
     chains = model_chains(contexts, frames, timelines, latency)
     handovers = [select.Handover(tb.cycle(applied[n][0]["t"] / 65536.0), arm["chain"], arm["sw_time"] / 65536.0)
-                 for n, arm in enumerate(arms) if arm["expect"] == "apply" and applied[n]]
+                 for n, arm in enumerate(arms) if applied[n] and arm["chain"] in contexts]
+    absent = [arm for n, arm in enumerate(arms) if applied[n] and arm["chain"] not in contexts]
+    failures += [f"select: HANDOVER entry {arm['index']} to chain {arm['chain']}, which the build does not have, "
+                 "applied" for arm in absent]
     first = select.predict(chains, handovers, margin)
     seen = delivered_frames(first["frames"], port)
     force = {(f["chain"], f["frame"], f["commit"]): seen[n] for n, f in enumerate(first["frames"]) if f["open"]}

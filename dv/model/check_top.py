@@ -940,7 +940,7 @@ def chain_check(name, ctx, report, dut):
         key = "acq" if ctx["chain"] == 0 else f"acq_{ctx['chain']}"
         return check_preamble_t(report.get(key) or check_acq(run, cfg, status, meta, truth)[0])
     if name == "switch":
-        serving = None if config.chains(cfg) == 1 else check_select.serving_view(run, cfg, ctx)
+        serving = None if config.chains(cfg) == 1 else check_select.serving_view(run, ctx)
         return check_switch(run, cfg, meta, dut, ctx["ref_by_key"], ctx["bits"], serving)
     if name == "profile":
         return targets.check_profile(met, loop, settle, meta["frame_results"],

@@ -102,6 +102,20 @@ def main():
     if code != 0:
         failed.append("clean")
 
+    # the switch check's view of a chain that does not serve: by C against T_h, and TRACK at symbol 1
+    import check_select
+    import check_top
+    views = {}
+    for c, offset in ((0, 82000.25), (1, 382000.25)):
+        ctx = dict(chain=c, run=check_top.ChainDir(run, c),
+                   meta=dict(_mappers={0: lambda m, offset=offset: m + offset}, pieces=[]))
+        view = check_select.serving_view(check_top.ChainDir(run, c), ctx)
+        views[c] = [view(0, f) for f in (-1, 0, 1)]
+    wanted = {0: [(True, False), (True, True), (False, True)], 1: [(False, False), (True, True), (True, True)]}
+    print(f"serving view: {views}")
+    if views != wanted:
+        failed.append("serving view")
+
     # a symbol dropped whole by the LLR output, with LLR_DROP and the flag on the next one, is no fault
     folder = base / "dropped"
     shutil.rmtree(folder, ignore_errors=True)
