@@ -424,6 +424,7 @@ module cup_rx_top
   cup_chest u_chest (
       .i_clk          (i_clk),
       .i_rst_n        (dp_rst_n),
+      .i_coef_rst_n   (i_rst_n),
       .i_bin          (fft_bin),
       .i_frame_cfg    (frame_cfg),
       .i_mode         (mode),

@@ -329,8 +329,9 @@ The largest default component is 1.21, inside Q1.14.
 Coefficient memory
 ------------------
 
-The sets are reset to the defaults and can be overwritten one 16-bit word at
-a time with ``i_coef_we``. The address is
+The sets are configuration. ``i_coef_rst_n``, the block reset, returns them
+to the defaults, and the datapath reset leaves them alone. They can be
+overwritten one 16-bit word at a time with ``i_coef_we``. The address is
 ``{set[9], position[8:4], tap[3:1], imag[0]}``, so word
 ``512 set + 16 j + 2 t + part`` holds the real (part 0) or imaginary
 (part 1) component of ``coef[set][j][t]`` in Q1.14. Positions 25 to 31 are
@@ -338,12 +339,31 @@ ignored. A write takes effect in the next cycle. A pass that reads the same
 set during the writes mixes old and new taps, so the host rewrites a set only
 while no frame uses it.
 
+The two sets hold 2 x 25 x 8 taps of 32 bits, 12,800 bits, which is above
+the 4,096 bits that the RAM wrapper leaves in flops. We keep them in flops
+all the same, for these reasons:
+
+* The FIR reads a whole row of eight taps (256 bits) in every cycle of the
+  pass, and interior bins step through positions 11, 12 and 13 bin by bin, so
+  a new row is read in every cycle for 3,200 cycles.
+* A host write of one 16-bit word may come in any cycle. The ASAP7 macros
+  are one-port with no write mask, so a RAM would need a read-modify-write
+  that takes cycles from the pass, or a write buffer that holds the word
+  until the pass ends.
+* The defaults return with every block reset. A RAM cannot be reset, so it
+  would need a sequencer that copies the 50 default rows into it after
+  ``i_rst_n``, and the default table would be built as logic anyway.
+* The wrapper would tile 50 x 256 bits onto eight 256 x 32 macros, 65,536
+  bits installed for 12,800 used.
+
 Reset
 -----
 
 ``i_rst_n`` is the datapath reset. It clears the bank state, the job queue,
-the comb valid flag, ``E_c``, the overrun count, all valid pipelines and the
-coefficient sets (back to the defaults). Work in flight is lost and no output
+the comb valid flag, ``E_c``, the overrun count and all valid pipelines.
+The coefficient sets have their own reset, ``i_coef_rst_n``, which the top
+level drives from the block reset, so they keep their values through a
+datapath reset. Work in flight is lost and no output
 of it appears after the reset. The RAM enables are held low during reset. The comb RAM keeps its contents, but the comb
 is invalid until the next preamble. A block may start in the first cycle
 after the reset.
@@ -376,6 +396,7 @@ port                 dir  use
 ``i_frame_cfg``      in   Wiener set, ZC root and backoff per frame generation
 ``i_mode``           in   ACQUIRE and HOLDOVER (``o_finv``), TRACK
                           (``demap``), sampled at the start of each pass
+``i_coef_rst_n``     in   block reset of the coefficient sets, to the defaults
 ``i_coef_*``         in   coefficient memory write port
 ``o_eq``             out  active bins of data symbols with ``y``, ``h``,
                           ``nvar``
@@ -420,6 +441,10 @@ chest_mode            ``demap`` follows SYNC, TRACK and HOLDOVER, a preamble in
 chest_acq             ``o_finv`` in ACQUIRE against ``Hp``, inverse block
                       ignored, its disc flag carried to the next block
 chest_coef            coefficient writes to set 1 used by a frame
+chest_keep            coefficient writes to set 1 used by a frame, kept
+                      through a datapath reset (``i_rst_n`` alone) for the
+                      next frame, and back to the defaults after a block
+                      reset (both resets)
 chest_long            46 data symbols of 256-QAM at the normal spacing, bank
                       and comb assertions, no overrun
 chest_reset           reset in the middle of a block and a pass, new block in

@@ -40,6 +40,7 @@ module tb_acq_chain;
   cup_chest u_chest (
       .i_clk          (clk),
       .i_rst_n        (rst_n),
+      .i_coef_rst_n   (rst_n),
       .i_bin          (bin),
       .i_frame_cfg    (frame_cfg),
       .i_mode         (mode),
@@ -113,7 +114,7 @@ module tb_acq_chain;
     cfg.ac_threshold   = 16'(ac_thr);
     cfg.peak_threshold = 16'(peak_thr);
     cfg.agree_tol      = 10'(tol);
-    cfg.fp_threshold = $value$plusargs("fp_thr=%d", fp_thr) ? 16'(fp_thr) : 16'h1000;
+    cfg.fp_threshold   = $value$plusargs("fp_thr=%d", fp_thr) ? 16'(fp_thr) : 16'h1000;
     frame_cfg          = '0;
     for (int gen = 0; gen < 2; gen++) begin
       frame_cfg[gen].modulation = MOD_QPSK;

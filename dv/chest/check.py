@@ -114,11 +114,16 @@ def main():
     truth_paths = settings.get("truth_paths", {})
     worst_h = -300.0
     reset_after = settings.get("reset_after")
+    defaults_after = settings.get("defaults_after")
     cpe_errors = []
 
     pending_disc = False
     for index, (info, y) in enumerate(zip(case["blocks"], data)):
         if reset_after is not None and index == reset_after:
+            model.reset()
+            pending_disc = False
+        if defaults_after is not None and index == defaults_after:
+            model.sets = cm.default_sets()
             model.reset()
             pending_disc = False
         if info["inverse"]:

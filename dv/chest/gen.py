@@ -6,8 +6,8 @@ import numpy as np
 
 import chest_model as cm
 
-CASES = ["flat", "twopath", "first", "disc", "mode", "acq", "coef", "long", "reset", "timing", "overrun", "random", "echo",
-         "ramp"]
+CASES = ["flat", "twopath", "first", "disc", "mode", "acq", "coef", "keep", "long", "reset", "timing", "overrun", "random",
+         "echo", "ramp"]
 
 
 def bitrev(count, bits=12):
@@ -161,6 +161,27 @@ def build(case, rng):
                 for part, number in ((0, value.real), (1, value.imag)):
                     script.cmd("W %d %d" % ((1 << 9) | (j << 4) | (t << 1) | part, int(round(number * 2 ** 14)) & 0xFFFF))
         frame(script, rng, 0, 12, 4, channel([(128, 1.0), (140, 0.3)]), root=77)
+    elif case == "keep":
+        # Written coefficients hold through the datapath reset (R) and return to
+        # their defaults only with the block reset (Z)
+        cfg(0, 77, 1, 128)
+        taps = cm.quantize_q14(cm.wiener_rule(110, 150, 20.0) * np.exp(0.1j))
+        settings["coef"] = [[[v.real, v.imag] for v in row] for row in taps]
+        for j in range(cm.POSITIONS):
+            for t in range(cm.TAPS):
+                value = taps[j, t]
+                for part, number in ((0, value.real), (1, value.imag)):
+                    script.cmd("W %d %d" % ((1 << 9) | (j << 4) | (t << 1) | part, int(round(number * 2 ** 14)) & 0xFFFF))
+        h = channel([(128, 1.0), (140, 0.3)])
+        frame(script, rng, 0, 12, 2, h, root=77)
+        script.cmd("G 8000")
+        script.cmd("R 16")
+        settings["reset_after"] = len(script.blocks)
+        frame(script, rng, 0, 14, 3, h, root=77)
+        script.cmd("G 8000")
+        script.cmd("Z 16")
+        settings["defaults_after"] = len(script.blocks)
+        frame(script, rng, 0, 16, 3, h, root=77)
     elif case == "long":
         cfg(0, 999, 1, 128)
         cfg(1, 998, 0, 128)

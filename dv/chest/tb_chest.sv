@@ -4,6 +4,7 @@ module tb_chest;
 
   logic clk = 1'b0;
   logic rst_n;
+  logic coef_rst_n;  // block reset, which alone returns the coefficients to their defaults
   fbin_t bin;
   frame_cfg_tab_t frame_cfg;
   mode_e mode;
@@ -23,6 +24,7 @@ module tb_chest;
   cup_chest u_dut (
       .i_clk          (clk),
       .i_rst_n        (rst_n),
+      .i_coef_rst_n   (coef_rst_n),
       .i_bin          (bin),
       .i_frame_cfg    (frame_cfg),
       .i_mode         (mode),
@@ -138,6 +140,7 @@ module tb_chest;
       $fatal(1, "cannot open files in %s", dir);
     end
     rst_n = 1'b0;
+    coef_rst_n = 1'b0;
     bin = '0;
     mode = MODE_TRACK;
     coef_we = 1'b0;
@@ -154,6 +157,7 @@ module tb_chest;
     end
     repeat (8) @(posedge clk);
     rst_n <= 1'b1;
+    coef_rst_n <= 1'b1;
     @(posedge clk);
     while (!$feof(
         in_fd
@@ -175,6 +179,15 @@ module tb_chest;
           idle_bin();
           repeat (value[0]) @(posedge clk);
           rst_n <= 1'b1;
+        end
+        "Z": begin
+          code = $fscanf(in_fd, "%d", value[0]);
+          rst_n <= 1'b0;
+          coef_rst_n <= 1'b0;
+          idle_bin();
+          repeat (value[0]) @(posedge clk);
+          rst_n <= 1'b1;
+          coef_rst_n <= 1'b1;
         end
         "G": begin
           code = $fscanf(in_fd, "%d", value[0]);

@@ -5,6 +5,7 @@ module cup_chest
 (
     input  logic                  i_clk,
     input  logic                  i_rst_n,
+    input  logic                  i_coef_rst_n,     // block reset of the Wiener coefficient store
     input  fbin_t                 i_bin,
     input  frame_cfg_tab_t        i_frame_cfg,
     input  mode_e                 i_mode,
@@ -187,6 +188,7 @@ module cup_chest
       .o_comb_addr   (pass_comb_addr),
       .o_comb_wdata  (pass_comb_wdata),
       .i_comb_rdata  (comb_rdata),
+      .i_coef_rst_n  (i_coef_rst_n),
       .i_coef_we     (i_coef_we),
       .i_coef_addr   (i_coef_addr),
       .i_coef_wdata  (i_coef_wdata),

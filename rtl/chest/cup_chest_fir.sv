@@ -14,6 +14,7 @@ module cup_chest_fir
     input  logic                       i_shift,        // a new comb value in entry order
     input  logic        [        31:0] i_shift_value,
     input  logic                       i_bin,          // one output bin, in increasing a
+    input  logic                       i_coef_rst_n,
     input  logic                       i_coef_we,
     input  logic        [         9:0] i_coef_addr,
     input  logic        [        15:0] i_coef_wdata,
@@ -102,9 +103,10 @@ module cup_chest_fir
     end
   end
 
+  // The coefficients are configuration and survive the datapath reset
   cup_chest_coef u_coef (
       .i_clk     (i_clk),
-      .i_rst_n   (i_rst_n),
+      .i_rst_n   (i_coef_rst_n),
       .i_we      (i_coef_we),
       .i_addr    (i_coef_addr),
       .i_wdata   (i_coef_wdata),
