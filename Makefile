@@ -56,9 +56,12 @@ endef
 all: lint test elab
 
 # LINT
+# Both shipped builds: two receive chains (the default) and one
 lint:
-	verilator --lint-only -Wall --top-module $(TOP) rtl/lint/waivers.vlt -f $(SIM_F)
-	slang --top $(TOP) -f $(SIM_F) -Wextra --error-limit 50
+	verilator --lint-only -Wall --top-module $(TOP) -GRX_CHAINS=2 rtl/lint/waivers.vlt -f $(SIM_F)
+	verilator --lint-only -Wall --top-module $(TOP) -GRX_CHAINS=1 rtl/lint/waivers.vlt -f $(SIM_F)
+	slang --top $(TOP) -f $(SIM_F) -GRX_CHAINS=2 -Wextra --error-limit 50
+	slang --top $(TOP) -f $(SIM_F) -GRX_CHAINS=1 -Wextra --error-limit 50
 
 # TESTS
 test:
@@ -79,8 +82,12 @@ test-long:
 	@$(PYTHON) dv/common/summary.py $(BUILD)/test dv/xfail.txt $(LONG_TESTS)
 
 # ELABORATION CHECK
+# The single-chain build sets its parameter in its own file list
+RTL_SINGLE_F := rtl/cup_rx_top_single.f
+
 elab:
 	$(call elab_cmd,$(TOP),$(RTL_F))
+	$(call elab_cmd,$(TOP),$(RTL_SINGLE_F))
 
 format:
 	verible-verilog-format --inplace $$(find rtl dv -name '*.sv')

@@ -1,0 +1,2 @@
+-GRX_CHAINS=1
+-f rtl/cup_rx_top.f
