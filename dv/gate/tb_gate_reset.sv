@@ -8,27 +8,28 @@ module tb_gate_reset #(
   localparam logic [15:0] ID_ADDR = 16'h000;
   localparam logic [31:0] ID_VALUE = 32'h4355_0001;
 
-  logic        clk;
-  logic        rst_n;
-  logic        llr_tvalid;
-  logic [47:0] llr_tdata;
-  logic        llr_tlast;
-  logic [31:0] llr_tuser;
-  logic        apb_psel;
-  logic        apb_penable;
-  logic [15:0] apb_paddr;
-  logic        apb_pready;
-  logic [31:0] apb_prdata;
-  logic        apb_pslverr;
-  logic        irq;
-  logic        obs_valid;
-  logic [31:0] obs_data;
-  logic [11:0] obs_bin;
-  logic [23:0] obs_tag;
+  logic               clk;
+  logic               rst_n;
+  logic               llr_tvalid;
+  logic        [47:0] llr_tdata;
+  logic               llr_tlast;
+  logic        [31:0] llr_tuser;
+  logic               apb_psel;
+  logic               apb_penable;
+  logic        [15:0] apb_paddr;
+  logic               apb_pready;
+  logic        [31:0] apb_prdata;
+  logic               apb_pslverr;
+  logic               irq;
+  logic               obs_valid;
+  logic        [31:0] obs_data;
+  logic        [11:0] obs_bin;
+  logic        [23:0] obs_tag;
+  logic               obs_chain;
 
-  int unsigned failures;
-  int unsigned checked_cycles;
-  bit          checking;
+  int unsigned        failures;
+  int unsigned        checked_cycles;
+  bit                 checking;
 
   initial clk = 1'b0;
   always #1.25 clk = ~clk;
@@ -37,8 +38,8 @@ module tb_gate_reset #(
       .i_clk        (clk),
       .i_rst_n      (rst_n),
       .i_pps        (1'b0),
-      .i_rx_tvalid  (1'b0),
-      .i_rx_tdata   (32'h0),
+      .i_rx_tvalid  ('0),
+      .i_rx_tdata   ('0),
       .o_llr_tvalid (llr_tvalid),
       .i_llr_tready (1'b1),
       .o_llr_tdata  (llr_tdata),
@@ -58,17 +59,19 @@ module tb_gate_reset #(
       .o_obs_valid  (obs_valid),
       .o_obs_data   (obs_data),
       .o_obs_bin    (obs_bin),
-      .o_obs_tag    (obs_tag)
+      .o_obs_tag    (obs_tag),
+      .o_obs_chain  (obs_chain)
   );
 
   // CONTROL OUTPUTS AFTER RESET
   always @(posedge clk) begin
     if (checking) begin
       checked_cycles <= checked_cycles + 1;
-      if ($isunknown({llr_tvalid, apb_pready, irq, obs_valid})) begin
+      if ($isunknown({llr_tvalid, apb_pready, irq, obs_valid, obs_chain})) begin
         failures <= failures + 1;
-        $error("cycle %0d after reset: control output unknown (tvalid %b pready %b irq %b obs_valid %b)",
-               checked_cycles, llr_tvalid, apb_pready, irq, obs_valid);
+        $error(
+            "cycle %0d after reset: control output unknown (tvalid %b pready %b irq %b obs_valid %b)",
+            checked_cycles, llr_tvalid, apb_pready, irq, obs_valid);
       end
       if (llr_tvalid === 1'b1 && $isunknown(llr_tlast)) begin
         failures <= failures + 1;
@@ -130,7 +133,8 @@ module tb_gate_reset #(
       $error("only %0d cycles checked", checked_cycles);
     end
     if (failures != 0) $fatal(1, "FAIL: %0d checks failed", failures);
-    $display("PASS: control outputs known for %0d cycles after reset, ID 0x%08h", checked_cycles, id);
+    $display("PASS: control outputs known for %0d cycles after reset, ID 0x%08h", checked_cycles,
+             id);
     $finish;
   end
 
