@@ -24,9 +24,6 @@ module cup_rx_chain
     input  logic                  i_eph_cancel,
     output logic                  o_eph_active_valid,
     output logic                  o_eph_pending_armed,
-    output logic                  o_eph_ev_rejected,
-    output logic                  o_eph_ev_activated,
-    output logic                  o_eph_ev_expired,
     // DEROTATOR
     input  logic                  i_phase_load,
     input  logic           [47:0] i_phase_value,
@@ -90,6 +87,9 @@ module cup_rx_chain
   // FRONT END
   slot_t        slot;
   eslot_t       eph_eslot;
+  logic         eph_ev_rejected;
+  logic         eph_ev_activated;
+  logic         eph_ev_expired;
   eslot_t       derot_eslot;
   txs_t         txs;
   logic         commit;
@@ -167,9 +167,9 @@ module cup_rx_chain
       .o_eslot        (eph_eslot),
       .o_active_valid (o_eph_active_valid),
       .o_pending_armed(o_eph_pending_armed),
-      .o_ev_rejected  (o_eph_ev_rejected),
-      .o_ev_activated (o_eph_ev_activated),
-      .o_ev_expired   (o_eph_ev_expired)
+      .o_ev_rejected  (eph_ev_rejected),
+      .o_ev_activated (eph_ev_activated),
+      .o_ev_expired   (eph_ev_expired)
   );
 
   // DEROTATOR
@@ -377,9 +377,9 @@ module cup_rx_chain
     o_events = '0;
     o_events.raise[EV_MODE_CHANGE] = mode_event;
     o_events.data[EV_MODE_CHANGE] = 32'(mode);
-    o_events.raise[EV_SEG_ACTIVATED] = o_eph_ev_activated;
-    o_events.raise[EV_SEG_REJECTED] = o_eph_ev_rejected;
-    o_events.raise[EV_SEG_EXPIRED] = o_eph_ev_expired;
+    o_events.raise[EV_SEG_ACTIVATED] = eph_ev_activated;
+    o_events.raise[EV_SEG_REJECTED] = eph_ev_rejected;
+    o_events.raise[EV_SEG_EXPIRED] = eph_ev_expired;
     o_events.raise[EV_ACQ_DONE] = acq_result.valid && acq_result.ok;
     o_events.data[EV_ACQ_DONE] = 32'(acq_result.timing >>> (DELAY_FRAC_W - T_FRAC_W));
     o_events.raise[EV_ACQ_FAIL] = acq_result.valid && !acq_result.ok;
