@@ -16,6 +16,7 @@ rtl/common/cup_ram_sp.sv
 -f rtl/chest/cup_chest.f
 -f rtl/profile/cup_profile.f
 -f rtl/eq/cup_eq.f
+-f rtl/select/cup_select.f
 -f rtl/llr_out/cup_llr_out.f
 rtl/cup_rx_chain.sv
 rtl/cup_rx_top.sv
