@@ -37,7 +37,6 @@ module cup_eq
   frame_cfg_t frame_cfg;  // modulation and LLR scale only
   /* verilator lint_on UNUSEDSIGNAL */
   eqin_t in_bin;
-  int unsigned chain_index;
   logic data_bin;
   logic seen_data_r;
   logic seen_data_nxt;
@@ -51,10 +50,14 @@ module cup_eq
   logic [NVAR_W-1:0] nvar_r0;
   logic [LLR_SCALE_W-1:0] llr_scale_r0;
 
-  // The single-chain build has one table whatever the chain field says
   assign in_bin = i_eq.eq;
-  assign chain_index = (RX_CHAINS > 1) ? 32'(i_eq.chain) : 0;
-  assign frame_cfg = i_frame_cfg[chain_index][in_bin.tag.frame_gen];
+
+  // The single-chain build has one table whatever the chain field says
+  if (RX_CHAINS > 1) begin : g_chain_table
+    assign frame_cfg = i_frame_cfg[i_eq.chain][in_bin.tag.frame_gen];
+  end else begin : g_one_table
+    assign frame_cfg = i_frame_cfg[0][in_bin.tag.frame_gen];
+  end
   assign data_bin = in_bin.valid && !in_bin.pilot;
 
   always_comb begin
