@@ -9,7 +9,7 @@ PNR_DIR = $(BUILD)/pnr
 PNR_REV ?= HEAD
 
 # Units laid out by `make pnr`, longest first; `make -j2 pnr` runs two at a time
-PNR_UNITS ?= chest profile regs eq resamp acq ephem fft switch llr_out derot timebase loops ingest
+PNR_UNITS ?= chest profile regs eq resamp acq ephem fft switch llr_out derot timebase loops ingest select
 
 PNR_SS_LIBS = \
   $(ASAP7_LIB_DIR)/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
@@ -105,7 +105,7 @@ pnr-current:
 GATE_DIR = $(BUILD)/gate
 GATE_SRC = $(GATE_DIR)/src
 GATE_REV = $(shell git rev-parse --verify $(PNR_REV)^{commit})
-GATE_KEEP_UNITS = regs switch timebase ingest ephem derot resamp fft chest acq loops eq llr_out
+GATE_KEEP_UNITS = rx_chain regs switch select timebase ingest ephem derot resamp fft chest acq loops eq llr_out
 
 .PHONY: gate-force
 $(GATE_DIR)/rtl_commit: gate-force
