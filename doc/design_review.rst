@@ -4,8 +4,9 @@ Design review
 The plan was reviewed before design work by reviewers who had only the
 requirements and the plan. Each of them worked concrete cases through it and
 reported faults they could show. A second review of the plan added the
-cases S1 to S5. The table keeps the failing case, its severity, the fix, and
-the test or run that covers it.
+cases S1 to S5. The second receive chain and the make-before-break handover
+were reviewed the same way, which added H1 to H5. The table keeps the
+failing case, its severity, the fix, and the test or run that covers it.
 
 .. list-table::
    :header-rows: 1
@@ -326,3 +327,54 @@ that the plan left open.
      - The command is deferred and taken at the next edge. A write that
        completes in the cycle before an edge counts as after it.
      - ``timebase_load_in_flight``, ``ctrl_load_in_flight``
+   * - H1
+     - A HANDOVER to chain 1 and a SATELLITE switch on chain 0 at the same
+       T_h. Chain 0's frame at symbol 65 was to be passed to its end, but
+       chain 0 re-anchors and its symbols 66 to 127 never come, so every
+       later frame of chain 1 finds it in flight and the LLR stream stops
+       for good. A datapath reset, disable or loss of lock of chain 0 does
+       the same.
+     - serious
+     - A frame is cut by the first re-anchor, switch, datapath reset,
+       disable or exit from TRACK of its own chain, counted and reported.
+       Its delivered symbols stay delivered.
+     - ``select_cut_switch``, ``select_cut_dp_reset``, ``select_cut_disable``, ``select_cut_track``, ``switch_handover_sat``, the selector proof, ``model_select``, ``top_ho_sat``, ``top_ho_cut``, ``top_ho_lock_lost``
+   * - H2
+     - Chain 0 has B = 16 and chain 1 B = 200, and their frames start 100
+       samples before and at T_h. The new chain's first data symbol reaches
+       the selector 84 cycles before the old one's, finds nothing passing
+       and is passed, and then the old frame is passed too, so both chains
+       feed the one equalizer.
+     - serious
+     - A frame is in flight at the selector from its commit at the
+       resampler, and a frame of the other chain with an earlier commit
+       time blocks the decision, so the arrival order changes nothing.
+     - ``select_backoff``, ``select_same_cycle``, the selector proof, ``model_select``, ``top_ho_overlap``, ``top_ho_overlap_rev``
+   * - H3
+     - Chain 0 serves with two symbols queued behind a stalled sink when
+       chain 1 moves from ACQUIRE to SYNC. A discard on any chain's mode
+       change loses chain 0's symbols, and a drop flag of chain 0 lands on
+       chain 1's first symbol.
+     - serious
+     - Every LLR FIFO entry keeps its chain, and a chain's reset, disable
+       or mode change discards only its own unstarted symbols. The
+       equalizer and LLR output are reset by the block reset only, and
+       TUSER carries the chain.
+     - ``llr_out_flush``, ``llr_out_cut``, the LLR output proof, ``eq_chains``, ``top_ho_stall``
+   * - H4
+     - Checking TRACK at frame start refuses the second full frame after a
+       switch, which starts in SYNC, so LLRs resume only with the third
+       and the switch target fails on the two-chain build.
+     - serious
+     - The pass decision is taken when the frame's first data symbol
+       reaches the selector, and "at or after T_h" is the rule everywhere.
+     - ``select_gap``, ``top_ho_sat``, ``top_chain1_targets``, and every ``top_switch_*`` test on the single-chain build
+   * - H5
+     - A HANDOVER to chain 1 is armed and the host resets chain 1 a frame
+       before T_h: one reading cancels it, the other keeps it. In the
+       single-chain build nothing rejects an entry naming chain 1.
+     - minor
+     - An entry naming a chain that the build does not have is rejected at
+       arming. A chain's datapath reset clears only its own BEAM and
+       SATELLITE entries, never a HANDOVER.
+     - ``switch_absent``, ``switch_chain_clear``, the switch proof, ``top_switch_absent``, ``top_ho_not_ready``
