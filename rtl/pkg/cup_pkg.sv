@@ -222,7 +222,7 @@ package cup_pkg;
   typedef struct packed {
     logic    apply;
     chain_t  chain;
-    tstamp_t time;   // SW_TIME of the entry, T_h
+    tstamp_t apply_time;  // SW_TIME of the entry, T_h
   } handover_t;
 
   typedef struct packed {
