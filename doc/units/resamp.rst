@@ -35,6 +35,23 @@ up to 73 ppm (50 ppm time base, 23 ppm delay rate), so the interpolation
 point is off by at most 7.3e-5 samples. That is -73 dB of phase error at
 0.39 fs.
 
+Modules
+-------
+
+=========================  ==============================================================
+module                     content
+=========================  ==============================================================
+``cup_resamp``             TX time of each slot, sample window, decision, emission
+                           pipeline, commit time and counters
+``cup_resamp_anchor_div``  serial division of a re-anchor's TX index into frame, symbol
+                           and sample, with the start of the next frame
+``cup_resamp_predict``     delay slope and the preamble prediction ``o_preamble_t``
+``cup_resamp_farrow``      Farrow interpolator
+``cup_resamp_add64``       64-bit add or subtract split over two stages
+``cup_resamp_pkg``         TX tag type and the anchor lead
+``cup_resamp_farrow_pkg``  coefficient table (generated)
+=========================  ==============================================================
+
 Decision rules
 --------------
 
@@ -78,8 +95,8 @@ A re-anchor happens on the first base slot after the datapath reset, on a
 lag outside [-2, 2], and on a base slot that carries an anchor mark or a
 switch flag. It sets
 ``m = ceil(u) + 64`` for that slot, counts an anchor and stops emission.
-A serial division by 9 of ``m / 512`` then gives frame, symbol and sample in
-45 cycles. The lead of 64 samples covers the division (assertion
+A serial division by 9 of ``m / 512`` (``cup_resamp_anchor_div``) then gives
+frame, symbol and sample in 45 cycles. The lead of 64 samples covers the division (assertion
 ``a_lead_covers_division``). Emission restarts at the slot where
 ``lag <= 0`` under the rules above, and the first sample carries ``disc``.
 An ``i_anchor`` pulse in cycle ``k`` marks the slot presented in cycle

@@ -1,6 +1,7 @@
 // Resampler that maps the slot stream onto the TX sample grid.
 module cup_resamp
   import cup_pkg::*;
+  import cup_resamp_pkg::*;
 (
     input  logic           i_clk,
     input  logic           i_rst_n,
@@ -27,45 +28,18 @@ module cup_resamp
   localparam int unsigned WINDOW = TAPS + 1;
   localparam int unsigned FILL_W = 3;
   localparam int unsigned MU_W = T_FRAC_W;
-  localparam int unsigned INDEX_W = 16;  // low bits of TX indices in the decision
   localparam int unsigned DELAY_SHIFT = DELAY_FRAC_W - T_FRAC_W;
   localparam int unsigned ALIGN = 4;  // input register to time-offset result
   localparam int unsigned OUT_DELAY = 14;  // decision to interpolated sample
-  localparam int unsigned QUOTIENT_W = 39;
-  localparam int unsigned HALF_INDEX_W = 24;
   localparam int unsigned FRAME_START_STEP = FRAME_LEN >> T_FRAC_W;
   localparam int unsigned PROTECT = 32;  // first samples of a frame are never omitted
-  localparam logic [INDEX_W-1:0] ANCHOR_LEAD = 16'd64;
-  localparam logic [3:0] DIVISOR = 4'd9;
-  // A negative TX index is divided as index + 32769 * 2^32, a multiple of
-  // 2^16 frames, so the tag stays right and the dividend stays below 2^48.
-  localparam logic [HALF_INDEX_W-1:0] NEGATIVE_OFFSET = 24'h800100;
-  localparam logic [31:0] NEGATIVE_FRAME_START = 32'h8001_0000;
-  localparam int unsigned SPAN_W = 12;  // slots per delay-slope span, log2
-  localparam int unsigned LEAD_W = 21;  // lead to the frame start, whole samples, signed
 
   typedef logic signed [INDEX_W-1:0] index_t;
-
-  typedef struct packed {
-    logic [FRAME_W-1:0]              frame;
-    logic [SYMBOL_W-1:0]             symbol;
-    logic [SAMPLE_IDX_W-1:0] sample;
-  } txtag_t;
 
   typedef enum logic {
     ST_WAIT = 1'b0,
     ST_RUN  = 1'b1
   } state_e;
-
-  typedef enum logic [2:0] {
-    DIV_IDLE  = 3'd0,
-    DIV_LOW   = 3'd1,
-    DIV_HIGH  = 3'd2,
-    DIV_RUN   = 3'd3,
-    DIV_FRAME = 3'd4,
-    DIV_NINE  = 3'd5,
-    DIV_START = 3'd6
-  } div_state_e;
 
   // TAG ARITHMETIC
   function automatic txtag_t advance(txtag_t tag, logic [1:0] count);
@@ -406,7 +380,6 @@ module cup_resamp
   logic                 flag_step                                        [5];
   logic                 flag_loaded                                      [2];
   txtag_t               tag_far;
-  txtag_t               tag_loaded;
   logic                 do_anchor;
   logic                 do_emit;
   logic                 do_skip;
@@ -491,84 +464,19 @@ module cup_resamp
   end
 
   // ANCHOR DIVIDER
-  // m0 = ceil(u) + ANCHOR_LEAD, split into frame, symbol and sample by a serial
-  // division of m0 / 512 by 9; the lead covers the division time.
-  div_state_e                    div_state_r;
-  logic       [         T_W-1:0] div_time_r;
-  logic       [HALF_INDEX_W-1:0] start_low_r;
-  logic                          start_carry_r;
-  logic       [  QUOTIENT_W-1:0] quotient_r;
-  logic       [             3:0] remainder_r;
-  logic       [             5:0] div_count_r;
-  logic       [            31:0] frame_next_r;
-  logic       [            31:0] frame_nine_r;  // next frame start, 2^16 samples
-  logic       [  HALF_INDEX_W:0] start_low_sum;
-  logic       [             4:0] remainder_shift;
-  logic                          div_done;
+  logic          div_done;
+  txtag_t        tag_loaded;
+  logic   [31:0] frame_loaded;  // next frame start, 2^16 samples
 
-  assign start_low_sum = {1'b0, div_time_r[T_FRAC_W+:HALF_INDEX_W]} +
-      (HALF_INDEX_W + 1)'(ANCHOR_LEAD) + (HALF_INDEX_W + 1)'(div_time_r[T_FRAC_W-1:0] != '0);
-  assign remainder_shift = {remainder_r, quotient_r[QUOTIENT_W-1]};
-  assign div_done = div_state_r == DIV_START;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      div_state_r <= DIV_IDLE;
-      div_count_r <= '0;
-    end else if (do_anchor) begin
-      div_state_r <= DIV_LOW;
-    end else begin
-      case (div_state_r)
-        DIV_LOW:   div_state_r <= DIV_HIGH;
-        DIV_HIGH: begin
-          div_state_r <= DIV_RUN;
-          div_count_r <= '0;
-        end
-        DIV_RUN: begin
-          div_count_r <= div_count_r + 1'b1;
-          if (div_count_r == 6'(QUOTIENT_W - 1)) begin
-            div_state_r <= DIV_FRAME;
-          end
-        end
-        DIV_FRAME: div_state_r <= DIV_NINE;
-        DIV_NINE:  div_state_r <= DIV_START;
-        DIV_START: div_state_r <= DIV_IDLE;
-        default:   div_state_r <= DIV_IDLE;
-      endcase
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (do_anchor) begin
-      div_time_r <= win_time_r[CENTER];
-    end
-    case (div_state_r)
-      DIV_LOW: begin
-        start_low_r   <= start_low_sum[HALF_INDEX_W-1:0];
-        start_carry_r <= start_low_sum[HALF_INDEX_W];
-      end
-      DIV_HIGH: begin
-        quotient_r <= {
-          div_time_r[T_FRAC_W+HALF_INDEX_W+:HALF_INDEX_W] + HALF_INDEX_W'(start_carry_r) +
-              (div_time_r[T_W-1] ? NEGATIVE_OFFSET : '0),
-          start_low_r[HALF_INDEX_W-1:SAMPLE_IDX_W-4]
-        };
-        remainder_r <= '0;
-      end
-      DIV_RUN: begin
-        if (remainder_shift >= {1'b0, DIVISOR}) begin
-          remainder_r <= 4'(remainder_shift - {1'b0, DIVISOR});
-          quotient_r  <= {quotient_r[QUOTIENT_W-2:0], 1'b1};
-        end else begin
-          remainder_r <= remainder_shift[3:0];
-          quotient_r  <= {quotient_r[QUOTIENT_W-2:0], 1'b0};
-        end
-      end
-      DIV_FRAME: frame_next_r <= quotient_r[QUOTIENT_W-1:SYMBOL_W] + 1'b1;
-      DIV_NINE:  frame_nine_r <= {frame_next_r[28:0], 3'b000} + frame_next_r;
-      default:   ;
-    endcase
-  end
+  cup_resamp_anchor_div u_anchor_div (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_start      (do_anchor),
+      .i_time       (win_time_r[CENTER]),
+      .o_done       (div_done),
+      .o_tag        (tag_loaded),
+      .o_frame_start(frame_loaded)
+  );
 
   // LAG REGISTER
   // The lag of the next cycle is formed for every step while the decision is
@@ -607,11 +515,6 @@ module cup_resamp
   // step, and for the tag of a finished division, against the next window
   // limits while the decision is made. The decision then only selects them.
   assign tag_far = advance(tag_plus[3], 2'd1);
-  assign tag_loaded = '{
-          frame: quotient_r[SYMBOL_W+:FRAME_W],
-          symbol: quotient_r[SYMBOL_W-1:0],
-          sample : {remainder_r, start_low_r[SAMPLE_IDX_W-5:0]}
-      };
 
   always_comb begin
     for (int k = 0; k < 4; k++) begin
@@ -683,7 +586,7 @@ module cup_resamp
       end else if (div_done) begin
         tags_ready_r  <= 1'b1;
         tag_r         <= tag_loaded;
-        frame_start_r <= frame_nine_r - (div_time_r[T_W-1] ? NEGATIVE_FRAME_START : '0);
+        frame_start_r <= frame_loaded;
       end else begin
         next_index_r <= index_step[step];
         tag_r        <= step_tag;
@@ -824,97 +727,17 @@ module cup_resamp
   assign o_anchor_count       = anchor_count_r;
   assign o_window_error_count = window_error_count_r;
 
-  // DELAY SLOPE
-  // The ephemeris delay of every 4,096th valid slot. The difference over the
-  // span is the slope in 2^-28 samples per slot, saturated to 16 bits, which
-  // holds 122 ppm.
-  logic        [SPAN_W-1:0] span_count_r;
-  logic                     span_primed_r;
-  logic                     span_done_r;
-  logic        [      31:0] span_delay_r;  // delay bits 47:16 at the last checkpoint
-  logic signed [      31:0] span_diff_r;
-  logic signed [      23:0] span_slope;
-  logic signed [      15:0] slope_r;
-
-  assign span_slope = 24'(span_diff_r >>> 8);
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      span_count_r  <= '0;
-      span_primed_r <= 1'b0;
-      span_done_r   <= 1'b0;
-      slope_r       <= '0;
-    end else begin
-      span_done_r <= 1'b0;
-      if (i_eslot.slot.valid) begin
-        span_count_r <= span_count_r + 1'b1;
-        if (span_count_r == '0) begin
-          span_primed_r <= 1'b1;
-          span_done_r   <= span_primed_r;
-        end
-      end
-      if (span_done_r) begin
-        if (span_slope > 24'sd32767) begin
-          slope_r <= 16'sd32767;
-        end else if (span_slope < -24'sd32768) begin
-          slope_r <= -16'sd32768;
-        end else begin
-          slope_r <= 16'(span_slope);
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (i_eslot.slot.valid && (span_count_r == '0)) begin
-      span_diff_r  <= i_eslot.delay[47:16] - span_delay_r;
-      span_delay_r <= i_eslot.delay[47:16];
-    end
-  end
-
   // PREAMBLE PREDICTION
-  // The latest slot's delay is carried to the frame start M by the slope over
-  // the lead M - u, taken in whole samples and counted in steps of 32.
-  logic        [LEAD_W-1:0] lead_r;
-  logic        [      14:0] lead_steps;
-  logic signed [      31:0] extension_r;  // 2^-23 samples
-  logic        [   T_W-1:0] extension_q;
-  logic        [   T_W-1:0] delay_ahead;
-  logic        [   T_W-1:0] preamble_base;
-
-  assign lead_steps  = lead_r[LEAD_W-1] ? '0 : lead_r[LEAD_W-2:5];
-  assign extension_q = T_W'(extension_r >>> 7);
-
-  always_ff @(posedge i_clk) begin
-    lead_r      <= {frame_start_r[4:0], 16'd0} - tx_time[T_FRAC_W+LEAD_W-1:T_FRAC_W];
-    extension_r <= slope_r * $signed({1'b0, lead_steps});
-  end
-
-  cup_resamp_add64 #(
-      .SUBTRACT(1'b0)
-  ) u_delay_ahead (
-      .i_clk(i_clk),
-      .i_a  (delay_sum),
-      .i_b  (extension_q),
-      .o_sum(delay_ahead)
-  );
-
-  cup_resamp_add64 #(
-      .SUBTRACT(1'b0)
-  ) u_preamble_base (
-      .i_clk(i_clk),
-      .i_a  (epoch_r),
-      .i_b  ({frame_start_r, 32'd0}),
-      .o_sum(preamble_base)
-  );
-
-  cup_resamp_add64 #(
-      .SUBTRACT(1'b0)
-  ) u_preamble (
-      .i_clk(i_clk),
-      .i_a  (preamble_base),
-      .i_b  (delay_ahead),
-      .o_sum(o_preamble_t)
+  cup_resamp_predict u_predict (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_valid      (i_eslot.slot.valid),
+      .i_delay      (i_eslot.delay[47:16]),
+      .i_delay_sum  (delay_sum),
+      .i_tx_sample  (tx_time[T_FRAC_W+:LEAD_W]),
+      .i_epoch      (epoch_r),
+      .i_frame_start(frame_start_r),
+      .o_preamble_t (o_preamble_t)
   );
 
   // ASSERTIONS
