@@ -362,6 +362,22 @@ meets the clock by the layout estimate with 3 ps to spare. Synthesis trades
 spare time for area here, and estimates about 650 ps to spare in a build for
 speed. The latest path is the frame compare and add of the offset sums.
 
+Modules
+-------
+
+=====================  ================================================================
+module                 content
+=====================  ================================================================
+``cup_loops``          requests, job sequence, loop states and corrections, first step
+``cup_loops_offset``   wrapped timing error of each record, frame sums and the update
+                       of ``b``
+``cup_loops_snr``      pilot-SNR tests against the lock and loss-of-lock thresholds
+``cup_loops_lock``     lock and loss-of-lock detector, one per test
+``cup_loops_gear``     gear of one loop from its update count
+``cup_add``            shared wide adder split over two stages
+``cup_div``            shared restoring divider of the offset update
+=====================  ================================================================
+
 Ports
 -----
 

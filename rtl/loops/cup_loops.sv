@@ -50,6 +50,7 @@ module cup_loops
   logic        acq_accept;
   logic        hold_enter;
   logic        step_accept;
+  logic        steer_start;  // acquisition, or the preamble after the first step
   logic        aligned_r;  // b known, so the timing loop steers
   mode_e       mode_r;
   logic  [1:0] freq_gear;
@@ -158,6 +159,7 @@ module cup_loops
   localparam logic signed [31:0] STEP_ONE = 32'sd65536;
 
   assign step_accept = i_commit && step_pend_r && track && !acq_accept && !i_sw_reset;
+  assign steer_start = acq_accept || (step_armed_r && i_disc.valid && i_disc.preamble);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_sw_reset) begin
@@ -168,10 +170,8 @@ module cup_loops
       step_left_r  <= '0;
       step_part_r  <= '0;
     end else begin
-      if (acq_accept || (step_armed_r && i_disc.valid && i_disc.preamble)) begin
-        aligned_r <= 1'b1;
-      end
-      if (acq_accept || (step_armed_r && i_disc.valid && i_disc.preamble)) begin
+      if (steer_start) begin
+        aligned_r    <= 1'b1;
         step_armed_r <= 1'b0;
       end else if (step_accept) begin
         step_armed_r <= 1'b1;
