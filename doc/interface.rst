@@ -229,9 +229,12 @@ first data symbols reach the selector (their backoffs and latencies differ)
 does not change the outcome.
 
 A HANDOVER is applied on the first sample with ``T >= T_h``. It raises
-SW_APPLIED with the new chain. If the new chain is not in TRACK in that
-cycle it still applies, and HANDOVER_NOT_READY is raised with the new
-chain. The chain's frames are then passed from its first frame at or after
+SW_APPLIED with the new chain in the cycle of that sample, and the selector
+takes it two cycles later: SERVING, ``SEL_HANDOVER_T`` and
+``SEL_HANDOVER_COUNT`` change then. If the new chain is not in TRACK in the
+cycle of the applied sample the HANDOVER still applies, and
+HANDOVER_NOT_READY is raised with the new chain two cycles after
+SW_APPLIED. The chain's frames are then passed from its first frame at or after
 ``T_h`` whose first data symbol finds it in TRACK. A HANDOVER naming the
 chain that already serves applies and changes nothing else: it raises no
 HANDOVER_NOT_READY and keeps T_h and the chain from before.
