@@ -370,10 +370,11 @@ Register map
 
 Offsets are byte offsets from the block's base. Every counter is 32 bits,
 unsigned and saturates at 2^32 - 1 in its unit. The counters of the time
-base, ingest and LLR output are cleared only by ``i_rst_n``. Those of the
-derotator, resampler, FFT and channel estimator are also cleared by the
-datapath reset, and so are the counters of acquisition, the tracking loops
-and the switch table. Fields not listed are reserved. The column "impl" is
+base, ingest, the switch table, the output selector and the LLR output are
+cleared only by ``i_rst_n``. Those of the derotator, resampler, FFT and
+channel estimator are also cleared by the chain's datapath reset, and so are
+the counters of acquisition and the tracking loops. Fields not listed are
+reserved. The column "impl" is
 "yes" for every register of this version.
 
 Global control and status
