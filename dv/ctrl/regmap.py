@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 """Register table of the control-plane testbench, read from the register map of the interface specification and the C register header."""
 import argparse
+import fnmatch
 import functools
 import operator
 import os
@@ -16,6 +17,9 @@ EVENT = re.compile(r"^0x([0-9A-F]{2})\s+([A-Z_]+)\s+(\S.*)$")
 DEFINE = re.compile(r"^#define\s+CUP_(\w+)\s+(0x[0-9A-Fa-f]+|\d+)u$")
 MODE_CODES = re.compile(r"MODE uses the receiver-mode codes:\s+((?:\d+ [A-Z]+,?\s*(?:and\s+)?)+)")
 NAME = re.compile(r"^[A-Z][A-Z0-9_]+$")
+HEADING = re.compile(r"^(-{3,}|~{3,})$")
+WINDOW_ROW = re.compile(r"^(\S.*?)\s{2,}(both|chain|common)\s{2,}(\S.*)$")
+STRIDE = re.compile(r"window at byte offset\s+``c \* (0x[0-9A-Fa-f]+)``")
 KINDS = {"RW": "ACCESS_RW", "RO": "ACCESS_RO", "WO": "ACCESS_WO", "W1C": "ACCESS_W1C"}
 
 
@@ -52,13 +56,17 @@ def read_spec(path, problems):
     bit_tables = {}
     events = {}
     modes = {}
+    windows = []
     text = open(path).read()
     lines = text.splitlines()
     inside = False
-    table = None  # "reg", "bits:<group>", "event" or "other"
+    table = None  # "reg", "bits:<group>", "event", "window" or "other"
     border_count = 0
+    section = ""
     for number, raw in enumerate(lines, 1):
         line = raw.rstrip()
+        if number < len(lines) and HEADING.match(lines[number]) and len(lines[number]) == len(line):
+            section = line
         if line.startswith("Register map") or line.startswith("Times and formats"):
             inside = True
         elif line.startswith("Resets") and inside and lines[number].startswith("---"):
@@ -81,6 +89,8 @@ def read_spec(path, problems):
                 kind = "bits:" + heading[1][:3]
             elif heading[:2] == ["code", "event"]:
                 kind = "event"
+            elif heading[:3] == ["section", "block", "registers"]:
+                kind = "window"
             else:
                 kind = "other"
             table = kind
@@ -91,7 +101,8 @@ def read_spec(path, problems):
             found = ROW.match(line)
             if found:
                 offset, name, access, reset, implemented, fields = found.groups()
-                registers.append([int(offset, 16), name, access, int(reset, 16), implemented == "yes", fields])
+                registers.append([int(offset, 16), name, access, int(reset, 16), implemented == "yes", fields,
+                                  section])
             elif MORE.match(line) and registers:
                 registers[-1][5] += " " + line.strip()
             else:
@@ -102,6 +113,14 @@ def read_spec(path, problems):
                 bit_tables.setdefault(table[5:], []).append((int(found.group(1)), found.group(2)))
             elif not re.match(r"^\s{20,}\S", line):
                 problems.add(f"{path}:{number}: status bit row not understood: {line.strip()}")
+        elif table == "window":
+            found = WINDOW_ROW.match(line)
+            if found:
+                windows.append([found.group(1), found.group(2), found.group(3), number])
+            elif re.match(r"^\s{20,}\S", line) and windows:
+                windows[-1][2] += " " + line.strip()
+            else:
+                problems.add(f"{path}:{number}: register window row not understood: {line.strip()}")
         elif table == "event":
             found = EVENT.match(line)
             if found:
@@ -117,7 +136,66 @@ def read_spec(path, problems):
     else:
         for value, name in re.findall(r"(\d+) ([A-Z]+)", codes.group(1)):
             modes[name] = int(value)
-    return registers, bit_tables, events, modes
+    stride = STRIDE.search(" ".join(text.split()))
+    if not stride:
+        problems.add(f"{path}: the stride of the register windows is not stated")
+    return registers, bit_tables, events, modes, windows, int(stride.group(1), 16) if stride else 0
+
+
+def window_blocks(path, registers, windows, problems):
+    """Block of every register, "chain" or "common", from the table of register windows.
+
+    A row lists patterns with fnmatch wildcards, a range "``A`` to ``B``" in offset order, a pattern
+    followed by its own block, or "the others" of the row's section. A register takes the row of its
+    own section first (a section heading that starts with the row's name), and any row otherwise."""
+    items = []
+    for section, block, text, number in windows:
+        for part in (piece.strip() for piece in text.split(",")):
+            span = re.match(r"^``([A-Z0-9_*]+)``\s+to\s+``([A-Z0-9_*]+)``$", part)
+            single = re.match(r"^``([A-Z0-9_*]+)``(?:\s+(chain|common))?$", part)
+            others = re.match(r"^the others\s+(chain|common)$", part)
+            if span:
+                matching = [row for row in registers if fnmatch.fnmatchcase(row[1], span.group(1))]
+                ending = [row for row in registers if fnmatch.fnmatchcase(row[1], span.group(2))]
+                if not matching or not ending:
+                    problems.add(f"{path}:{number}: range {part} matches no register")
+                    continue
+                low, high = min(row[0] for row in matching), max(row[0] for row in ending)
+                items.append((section, block, lambda row, low=low, high=high: low <= row[0] <= high, part))
+            elif single:
+                pattern = single.group(1)
+                own = single.group(2) or block
+                if own not in ("chain", "common"):
+                    problems.add(f"{path}:{number}: {part} has no block")
+                    continue
+                items.append((section, own, lambda row, pattern=pattern: fnmatch.fnmatchcase(row[1], pattern), part))
+            elif others:
+                items.append((section, others.group(1), None, part))
+            else:
+                problems.add(f"{path}:{number}: register window entry not understood: {part}")
+    blocks = {}
+    notes = []
+    for row in registers:
+        name, heading = row[1], row[6]
+        own = [item for item in items if heading.startswith(item[0])]
+        found = [item for item in own if item[2] is not None and item[2](row)]
+        if not found:
+            found = [item for item in items if item[2] is not None and item[2](row)]
+        if not found:
+            found = [item for item in own if item[2] is None]
+        if not found:
+            problems.add(f"register {name} ({heading}) is in no register window")
+            continue
+        kinds = {item[1] for item in found}
+        if len(kinds) > 1:
+            problems.add(f"register {name} is both chain and common ({', '.join(item[3] for item in found)})")
+            continue
+        elsewhere = [item for item in items if item[2] is not None and item[2](row) and item[1] not in kinds]
+        if elsewhere:
+            notes.append(f"{name}: {found[0][3]} of section {found[0][0]} ({found[0][1]}) taken over "
+                         f"{elsewhere[0][3]} of section {elsewhere[0][0]} ({elsewhere[0][1]})")
+        blocks[name] = kinds.pop()
+    return blocks, notes
 
 
 def read_header(path, problems):
@@ -174,7 +252,7 @@ def cross_check(registers, bit_tables, events, modes, header, problems):
         return owned
 
     # Registers: offset, reset and fields
-    for offset, name, access, reset, implemented, text in registers:
+    for offset, name, access, reset, implemented, text, _ in registers:
         want(name + "_OFFSET", offset, "offset")
         want(name + "_RESET", reset, "reset value")
         alias = re.match(r"(?:as|.*layout of) (\w+)", text)
@@ -195,8 +273,12 @@ def cross_check(registers, bit_tables, events, modes, header, problems):
             continue
         owned = header_fields(source)
         register_fields[name] = sorted(owned.values())
+        repeated = {field for _, field in spec if field is not None and [f for _, f in spec].count(field) > 1}
         for mask, field in spec:
-            if field is not None:
+            if field in repeated:
+                if mask not in owned.values():
+                    problems.add(f"{name}: specified field {field} 0x{mask:08X} has no header field")
+            elif field is not None:
                 if owned.get(field) != mask:
                     problems.add(f"{name} field {field}: header mask "
                                  f"{'missing' if field not in owned else f'0x{owned[field]:08X}'}, specified 0x{mask:08X}")
@@ -204,7 +286,7 @@ def cross_check(registers, bit_tables, events, modes, header, problems):
                 problems.add(f"{name}: specified field 0x{mask:08X} has no header field")
         spec_masks = {mask for mask, _ in spec}
         for field, mask in owned.items():
-            if mask not in spec_masks:
+            if mask not in spec_masks and field not in repeated:
                 problems.add(f"{name}: header field {field} (0x{mask:08X}) is not in the specification")
 
     # Status bits, receiver modes and event codes
@@ -234,7 +316,8 @@ def main():
     args = parser.parse_args()
 
     problems = Problems()
-    rows, bit_tables, events, modes = read_spec(args.spec, problems)
+    rows, bit_tables, events, modes, windows, stride = read_spec(args.spec, problems)
+    blocks, notes = window_blocks(args.spec, rows, windows, problems)
     if len(rows) < 100:
         problems.add(f"{args.spec}: only {len(rows)} registers in the register map")
     if len({row[0] for row in rows}) != len(rows):
@@ -259,15 +342,16 @@ def main():
     partial = f"{args.out}.{os.getpid()}"
     with open(partial, "w") as out:
         out.write("function automatic void load_register_table();\n")
-        for offset, name, access, reset, implemented, fields in rows:
+        for offset, name, access, reset, implemented, fields, _ in rows:
             out.write(f"  add_register('h{offset:03X}, \"{name}\", {KINDS[access]}, 32'h{reset:08X}, "
-                      f"32'h{masks[name]:08X}, {int(implemented)});\n")
+                      f"32'h{masks[name]:08X}, {int(implemented)}, {int(blocks.get(name) == 'chain')});\n")
         out.write("endfunction\n\n")
+        out.write(f"function automatic int unsigned window_stride();\n  return 'h{stride:X};\nendfunction\n\n")
 
         # Header values and fields, read back through the bus by the header case
         out.write("function automatic void load_header_table();\n")
         if args.header:
-            for offset, name, access, reset, implemented, fields in rows:
+            for offset, name, access, reset, implemented, fields, _ in rows:
                 out.write(f"  add_header(\"{name}\", 'h{header[name + '_OFFSET']:03X}, "
                           f"32'h{header[name + '_RESET']:08X});\n")
             for name, masks in header_fields.items():
@@ -283,7 +367,10 @@ def main():
                 out.write(f"    'h{code:02X}: return 1;  // {name}\n")
         out.write("    default: return 0;\n  endcase\nendfunction\n")
     os.replace(partial, args.out)
-    print(f"{len(rows)} registers, {len(header)} header values")
+    for note in notes:
+        print(f"window table: {note}")
+    print(f"{len(rows)} registers ({sum(block == 'chain' for block in blocks.values())} per chain), "
+          f"window stride 0x{stride:X}, {len(header)} header values")
 
 
 if __name__ == "__main__":
