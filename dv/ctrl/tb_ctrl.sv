@@ -1,8 +1,20 @@
 // Control-plane testbench: registers, event FIFO, switch table, interrupts and metrics at the top-level ports.
 `timescale 1ps / 1ps
+`ifndef CTRL_CHAINS
+`define CTRL_CHAINS 1
+`endif
+// Hierarchy of a chain's ingest slot and mode machine, which a few cases observe or drive
+`ifndef CTRL_CHAIN_PATH
+`define CTRL_CHAIN_PATH(c) dut.g_chain[c].u_chain
+`endif
+`ifndef CTRL_MODE_PATH
+`define CTRL_MODE_PATH(c) `CTRL_CHAIN_PATH(c).u_switch_mode
+`endif
 module tb_ctrl;
   import tb_top_pkg::*;
 
+  localparam int CHAINS = `CTRL_CHAINS;
+  localparam int SW_TABLE = 4 * CHAINS;  // switch-table entries
   localparam int PERIOD_PS = 2500;
   localparam longint MIN_LEAD = 65536;  // samples
   localparam longint FRAME = 589824;  // samples
@@ -28,6 +40,9 @@ module tb_ctrl;
   localparam int EV_SW_CANCELLED = 'h0B;
   localparam int EV_ACQ_DONE = 'h0C;
   localparam int EV_ACQ_FAIL = 'h0D;
+  localparam int EV_FRAME_CUT = 'h12;
+  localparam int EV_FRAME_REFUSED = 'h13;
+  localparam int EV_HANDOVER_NOT_READY = 'h14;
 
   // RECEIVER MODES
   localparam int MODE_DISABLED = 0;
@@ -48,6 +63,12 @@ module tb_ctrl;
   localparam int EVT_ACQ_DONE = 5;
   localparam int EVT_METRICS_READY = 6;
   localparam int EVT_EVQ_NOT_EMPTY = 7;
+  localparam int EVT_EVQ_LEVEL = 8;
+  localparam int EVT_FRAME_CUT = 9;
+  localparam int EVT_FRAME_REFUSED = 10;
+  localparam int EVT_HANDOVER_NOT_READY = 11;
+  localparam int STATUS_DP_RESET_ACTIVE = 9;
+  localparam int STATUS_SERVING = 12;
 
   // CTRL AND COMMAND FIELDS
   localparam bit [31:0] CTRL_ENABLE = 32'h1;
@@ -59,9 +80,33 @@ module tb_ctrl;
   localparam bit [31:0] SW_CANCEL = 32'h2;
   localparam bit [31:0] SW_CLEAR_ALL = 32'h100;
   localparam bit [31:0] SW_SATELLITE = 32'h1;
+  localparam bit [31:0] SW_HANDOVER = 32'h8;
+  localparam int SW_CHAIN_BIT = 12;
   localparam bit [31:0] SW_REASON_LATE = 32'h1;
   localparam bit [31:0] SW_REASON_CONFLICT = 32'h2;
   localparam bit [31:0] SW_REASON_FULL = 32'h4;
+  localparam bit [31:0] SW_REASON_ABSENT = 32'h8;
+
+  // SW_STATUS fields
+  localparam bit [31:0] SW_ARMED_MASK = 32'hF00F;
+  localparam bit [31:0] SW_INDEX_MASK = 32'h70;
+  localparam int SW_LAST_REJECTED = 8;
+  localparam int SW_LAST_LATE = 9;
+  localparam int SW_LAST_CONFLICT = 10;
+  localparam int SW_LAST_ABSENT = 11;
+
+  // Entry e of the table in its SW_STATUS position
+  function automatic bit [31:0] armed_bits(bit [7:0] entries);
+    return {16'h0, entries[7:4], 8'h0, entries[3:0]};
+  endfunction
+
+  function automatic bit [7:0] armed_of(bit [31:0] status);
+    return {status[15:12], status[3:0]};
+  endfunction
+
+  function automatic int last_index(bit [31:0] status);
+    return int'(status[6:4]);
+  endfunction
 
   // REGISTER TABLE
   typedef struct {
@@ -71,13 +116,15 @@ module tb_ctrl;
     bit [31:0] reset;
     bit [31:0] mask;
     bit implemented;
+    bit per_chain;  // in every chain's window, or else in the common block
   } register_t;
 
   register_t registers[$];
   int register_index[string];
 
   function automatic void add_register(int unsigned offset, string name, int access,
-                                       bit [31:0] reset, bit [31:0] mask, bit implemented);
+                                       bit [31:0] reset, bit [31:0] mask, bit implemented,
+                                       bit per_chain);
     register_t entry;
     entry.offset = offset;
     entry.name = name;
@@ -85,6 +132,7 @@ module tb_ctrl;
     entry.reset = reset;
     entry.mask = mask;
     entry.implemented = implemented;
+    entry.per_chain = per_chain;
     register_index[name] = registers.size();
     registers.push_back(entry);
   endfunction
@@ -92,7 +140,7 @@ module tb_ctrl;
   // Offsets, reset values and field masks of the C register header
   typedef struct {
     int unsigned offset;
-    bit [31:0] reset;
+    bit [31:0]   reset;
   } header_entry_t;
 
   header_entry_t header_entries[string];
@@ -108,14 +156,34 @@ module tb_ctrl;
 
   `include "regtable.svh"
 
-  function automatic int unsigned addr(string name);
+  // Byte address of a register in the window of a chain; common registers have one address
+  function automatic int unsigned addr(string name, int chain = 0);
     if (!register_index.exists(name)) $fatal(1, "register %s is not in the register map", name);
-    return registers[register_index[name]].offset;
+    if (chain != 0 && !registers[register_index[name]].per_chain)
+      $fatal(1, "register %s is common and has no address in window %0d", name, chain);
+    return registers[register_index[name]].offset + chain * window_stride();
+  endfunction
+
+  // Register at a byte address of the build, or -1 for an unmapped address
+  function automatic int register_at(int unsigned offset);
+    int chain = offset / window_stride();
+    int unsigned offset_in_window = offset % window_stride();
+    if (chain >= CHAINS) return -1;
+    foreach (registers[n])
+    if (registers[n].offset == offset_in_window && (chain == 0 || registers[n].per_chain)) return n;
+    return -1;
   endfunction
 
   function automatic bit mapped(int unsigned offset);
-    foreach (registers[n]) if (registers[n].offset == offset) return 1;
-    return 0;
+    return register_at(offset) >= 0;
+  endfunction
+
+  // Value of a register after i_rst_n: its reset value, with SERVING set in chain 0's STATUS
+  function automatic bit [31:0] value_after_reset(int n, int chain);
+    if (registers[n].access == ACCESS_WO) return 32'h0;
+    if (registers[n].name == "STATUS" && chain == 0)
+      return registers[n].reset | (32'h1 << STATUS_SERVING);
+    return registers[n].reset;
   endfunction
 
   // CLOCK AND PORTS
@@ -124,8 +192,8 @@ module tb_ctrl;
 
   logic rst_n;
   logic pps;
-  logic rx_tvalid;
-  logic [31:0] rx_tdata;
+  logic [CHAINS-1:0] rx_tvalid;
+  logic [CHAINS-1:0][31:0] rx_tdata;
   logic llr_tvalid;
   logic llr_tready;
   logic [47:0] llr_tdata;
@@ -146,6 +214,7 @@ module tb_ctrl;
   logic [31:0] obs_data;
   logic [11:0] obs_bin;
   logic [23:0] obs_tag;
+  logic obs_chain;
 
   // The time-base cases run on a shortened second, scaled as in the time-base testbench
 `ifdef CTRL_SHORT_SECOND
@@ -163,6 +232,7 @@ module tb_ctrl;
 `endif
 
   cup_rx_top #(
+      .RX_CHAINS (CHAINS),
       .PPS_PERIOD(PPS_PERIOD),
       .ACQ_WINDOW(PPS_ACQ_WINDOW),
       .KP_SHIFT  (PPS_KP_SHIFT),
@@ -193,7 +263,8 @@ module tb_ctrl;
       .o_obs_valid  (obs_valid),
       .o_obs_data   (obs_data),
       .o_obs_bin    (obs_bin),
-      .o_obs_tag    (obs_tag)
+      .o_obs_tag    (obs_tag),
+      .o_obs_chain  (obs_chain)
   );
 
   // CYCLES AND TIME
@@ -234,35 +305,42 @@ module tb_ctrl;
   typedef struct {
     bit [63:0] t;
     bit [63:0] t_before;
+    int chain;
   } flagged_slot_t;
 
-  cup_pkg::slot_t probe_slot;
   flagged_slot_t flagged[$];
-  bit [63:0] slot_t_before;
 
-  assign probe_slot = dut.slot;
+  for (genvar c = 0; c < CHAINS; c++) begin : g_probe
+    cup_pkg::slot_t probe_slot;
+    bit [63:0] slot_t_before;
 
-  always @(posedge clk) begin
-    flagged_slot_t item;
-    if (rst_n === 1'b1 && probe_slot.sw === 1'b1) begin
-      item.t = probe_slot.t;
-      item.t_before = slot_t_before;
-      flagged.push_back(item);
+    assign probe_slot = `CTRL_CHAIN_PATH(c).slot;
+
+    always @(posedge clk) begin
+      flagged_slot_t item;
+      if (rst_n === 1'b1 && probe_slot.sw === 1'b1) begin
+        item.t = probe_slot.t;
+        item.t_before = slot_t_before;
+        item.chain = c;
+        flagged.push_back(item);
+      end
+      slot_t_before = probe_slot.t;
     end
-    slot_t_before = probe_slot.t;
   end
 
   // PORT MONITOR
   bit in_reset_before;
   bit irq_watch;
   bit irq_log[longint];
-  int source_kind;  // 0 idle, 1 noise, 2 channel
+  int source_kind[CHAINS];  // 0 idle, 1 noise
   real noise_sigma;
+  longint noise_until;  // last cycle of noise, or -1 for no end
   tb_channel channel;
   bit channel_on;
+  bit [CHAINS-1:0] channel_chains;  // inputs that carry the channel
   longint gap_from;
   longint gap_to;
-  longint drive_at;  // one valid sample is driven in this cycle
+  longint drive_at[CHAINS];  // one valid sample is driven in this cycle
 
   always @(posedge clk) begin
     if (rst_n === 1'b0) begin
@@ -281,36 +359,52 @@ module tb_ctrl;
   end
 
   // LLR OUTPUT
-  int llr_symbols;
+  // Every delivered symbol, with the cycle of its last beat
+  typedef struct {
+    longint done;
+    bit [31:0] tuser;
+  } llr_symbol_t;
 
-  always @(posedge clk) if (rst_n === 1'b1 && llr_tvalid && llr_tready && llr_tlast) llr_symbols++;
+  int llr_symbols;
+  llr_symbol_t llr_log[$];
+
+  always @(posedge clk)
+    if (rst_n === 1'b1 && llr_tvalid && llr_tready && llr_tlast) begin
+      llr_symbols++;
+      llr_log.push_back('{cycle, llr_tuser});
+    end
 
   // SAMPLE INPUT
   always @(posedge clk) begin
     shortint sample_i, sample_q;
+    shortint channel_i, channel_q;
     bit valid;
     longint next;
     next = cycle + 1;
-    sample_i = 0;
-    sample_q = 0;
-    valid = 0;
     // The channel's cycle 0 is the second cycle after the release, whatever
     // the order of processes at the release edge.
-    if (channel_on && channel != null && rst_n === 1'b1) begin
-      channel.receive(sample_i, sample_q);
-      valid = !(next >= gap_from && next <= gap_to);
-    end else if (source_kind == 1) begin
-      sample_i = saturate16(noise_sigma * rng.gauss());
-      sample_q = saturate16(noise_sigma * rng.gauss());
-      valid = 1;
+    if (channel_on && channel != null && rst_n === 1'b1) channel.receive(channel_i, channel_q);
+    for (int c = 0; c < CHAINS; c++) begin
+      sample_i = 0;
+      sample_q = 0;
+      valid = 0;
+      if (channel_on && channel != null && rst_n === 1'b1 && channel_chains[c]) begin
+        sample_i = channel_i;
+        sample_q = channel_q;
+        valid = !(next >= gap_from && next <= gap_to);
+      end else if (source_kind[c] == 1 && (noise_until < 0 || next <= noise_until)) begin
+        sample_i = saturate16(noise_sigma * rng.gauss());
+        sample_q = saturate16(noise_sigma * rng.gauss());
+        valid = 1;
+      end
+      if (next == drive_at[c]) valid = 1;
+      rx_tvalid[c] <= valid;
+      rx_tdata[c]  <= valid ? {sample_q, sample_i} : 32'h0;
     end
-    if (next == drive_at) valid = 1;
-    rx_tvalid <= valid;
-    rx_tdata  <= valid ? {sample_q, sample_i} : 32'h0;
   end
 
   // APB HOST
-  bit [31:0] ctrl_value;
+  bit [31:0] ctrl_value[CHAINS];
   longint last_done;
   bit bus_busy;  // a transfer owns the bus
 
@@ -347,14 +441,14 @@ module tb_ctrl;
     @(posedge clk);
     while (pready !== 1'b1) begin
       waits++;
-      if (waits > 8) $fatal(1, "APB access to 0x%03x never completed", offset);
+      if (waits > 8) $fatal(1, "APB access to 0x%04x never completed", offset);
       @(posedge clk);
     end
     rdata = prdata;
     slverr = pslverr;
     last_done = cycle;
     if (waits != (write ? 0 : 1))
-      fail($sformatf("%s of 0x%03x took %0d wait states", write ? "write" : "read", offset, waits));
+      fail($sformatf("%s of 0x%04x took %0d wait states", write ? "write" : "read", offset, waits));
     bus_busy = 0;
   endtask
 
@@ -364,7 +458,7 @@ module tb_ctrl;
     bit slverr;
     transfer(1, offset, value, strobe, rdata, slverr);
     if (slverr !== error_expected)
-      fail($sformatf("write of 0x%03x: PSLVERR %b, expected %b", offset, slverr, error_expected));
+      fail($sformatf("write of 0x%04x: PSLVERR %b, expected %b", offset, slverr, error_expected));
   endtask
 
   task automatic read_offset(int unsigned offset, output bit [31:0] value,
@@ -372,64 +466,73 @@ module tb_ctrl;
     bit slverr;
     transfer(0, offset, 0, 4'h0, value, slverr);
     if (slverr !== error_expected)
-      fail($sformatf("read of 0x%03x: PSLVERR %b, expected %b", offset, slverr, error_expected));
+      fail($sformatf("read of 0x%04x: PSLVERR %b, expected %b", offset, slverr, error_expected));
     if (error_expected && value != 0)
-      fail($sformatf("read of 0x%03x with PSLVERR returned 0x%08x", offset, value));
+      fail($sformatf("read of 0x%04x with PSLVERR returned 0x%08x", offset, value));
   endtask
 
-  task automatic write(string name, bit [31:0] value);
-    write_offset(addr(name), value, 4'hF, 0);
-    if (name == "CTRL") ctrl_value = value;
+  // Registers by name; chain picks the window of a chain register
+  task automatic write(string name, bit [31:0] value, input int chain = 0);
+    write_offset(addr(name, chain), value, 4'hF, 0);
+    if (name == "CTRL") ctrl_value[chain] = value;
   endtask
 
-  task automatic read(string name, output bit [31:0] value);
-    read_offset(addr(name), value, 0);
+  task automatic read(string name, output bit [31:0] value, input int chain = 0);
+    read_offset(addr(name, chain), value, 0);
   endtask
 
-  task automatic write64(string name, bit [63:0] value);
-    write({name, "_LO"}, value[31:0]);
-    write({name, "_HI"}, value[63:32]);
+  task automatic write64(string name, bit [63:0] value, input int chain = 0);
+    write({name, "_LO"}, value[31:0], chain);
+    write({name, "_HI"}, value[63:32], chain);
   endtask
 
-  task automatic read64(string name, output bit [63:0] value);
+  task automatic read64(string name, output bit [63:0] value, input int chain = 0);
     bit [31:0] low, high;
-    read({name, "_LO"}, low);
-    read({name, "_HI"}, high);
+    read({name, "_LO"}, low, chain);
+    read({name, "_HI"}, high, chain);
     value = {high, low};
   endtask
 
   // A write that completes exactly in cycle done
-  task automatic write_at(longint done, string name, bit [31:0] value);
+  task automatic write_at(longint done, string name, bit [31:0] value, input int chain = 0);
     if (cycle > done - 2) $fatal(1, "write of %s due in cycle %0d is too late", name, done);
     wait_until(done - 2);
-    write(name, value);
+    write(name, value, chain);
     if (last_done != done)
       fail($sformatf("write of %s completed in %0d, not %0d", name, last_done, done));
   endtask
 
   // A read whose first access cycle is exactly at
-  task automatic read_at(longint at, string name, output bit [31:0] value);
+  task automatic read_at(longint at, string name, output bit [31:0] value, input int chain = 0);
     if (cycle > at - 2) $fatal(1, "read of %s due in cycle %0d is too late", name, at);
     wait_until(at - 2);
-    read(name, value);
+    read(name, value, chain);
     if (last_done != at + 1) fail($sformatf("read of %s completed in %0d", name, last_done));
   endtask
 
-  task automatic expect_value(string name, bit [31:0] mask, bit [31:0] value, string why);
+  task automatic expect_value(string name, bit [31:0] mask, bit [31:0] value, string why,
+                              input int chain = 0);
     bit [31:0] seen;
-    read(name, seen);
+    read(name, seen, chain);
     if ((seen & mask) != (value & mask))
       fail($sformatf(
-           "%s: %s reads 0x%08x, expected 0x%08x under mask 0x%08x", why, name, seen, value, mask));
+           "%s: %s of window %0d reads 0x%08x, expected 0x%08x under mask 0x%08x",
+           why,
+           name,
+           chain,
+           seen,
+           value,
+           mask
+           ));
   endtask
 
-  task automatic expect_bit(string name, int position, bit value, string why);
-    expect_value(name, 32'h1 << position, 32'(value) << position, why);
+  task automatic expect_bit(string name, int position, bit value, string why, input int chain = 0);
+    expect_value(name, 32'h1 << position, 32'(value) << position, why, chain);
   endtask
 
-  task automatic clear_sticky();
-    write("ERR_STATUS", 32'hFFFF);
-    write("EVT_STATUS", 32'hFF);
+  task automatic clear_sticky(int chain = 0);
+    write("ERR_STATUS", 32'hFFFF, chain);
+    write("EVT_STATUS", 32'hFFF, chain);
   endtask
 
   // EVENT MODEL
@@ -437,6 +540,7 @@ module tb_ctrl;
   // of one group may appear in any order among themselves.
   typedef struct {
     int code;
+    int chain;
     bit [31:0] data;
     bit [31:0] care;
     longint first;
@@ -448,6 +552,7 @@ module tb_ctrl;
 
   typedef struct {
     int code;
+    int chain;
     bit [31:0] data;
     bit [63:0] stamp;
   } event_t;
@@ -458,14 +563,16 @@ module tb_ctrl;
   event_t popped[$];
   bit [63:0] previous_stamp;
   int previous_code;
+  int previous_chain;
   int model_count;  // entries the model puts in the FIFO
   longint model_drops;
 
   function automatic void expect_event(int code, bit [31:0] data, longint first, longint span,
                                        string what, bit optional = 0, int group = 0,
-                                       bit [31:0] care = 32'hFFFFFFFF);
+                                       bit [31:0] care = 32'hFFFFFFFF, int chain = 0);
     expected_event_t entry;
     entry.code = code;
+    entry.chain = chain;
     entry.data = data;
     entry.care = care;
     entry.first = first;
@@ -480,43 +587,55 @@ module tb_ctrl;
     return event_data_is_mask(code) ? (32'h1 << index) : 32'(index);
   endfunction
 
-  function automatic bit fits(expected_event_t entry, int code, bit [31:0] data);
-    return entry.code == code && (entry.data & entry.care) == (data & entry.care);
+  function automatic bit fits(expected_event_t entry, int code, int chain, bit [31:0] data);
+    return entry.code == code && entry.chain == chain &&
+        (entry.data & entry.care) == (data & entry.care);
   endfunction
 
-  function automatic void check_event(int code, bit [31:0] data, bit [63:0] stamp);
+  // Events of one cycle come in code order, and within one code chain 0 first
+  function automatic void check_event(int code, int chain, bit [31:0] data, bit [63:0] stamp);
     event_t seen;
     int found = -1;
     seen.code  = code;
+    seen.chain = chain;
     seen.data  = data;
     seen.stamp = stamp;
     popped.push_back(seen);
-    $display("event 0x%02x data 0x%08x T 0x%016x (cycle %0d)", code, data, stamp, cycle_of(stamp));
+    $display("event 0x%02x chain %0d data 0x%08x T 0x%016x (cycle %0d)", code, chain, data, stamp,
+             cycle_of(stamp));
 
     if (stamp[15:0] != 0)
       fail($sformatf("event 0x%02x stamp 0x%016x is not a whole sample", code, stamp));
+    if (chain >= CHAINS) fail($sformatf("event 0x%02x names chain %0d", code, chain));
     if (popped.size() > 1) begin
       if ($signed(stamp - previous_stamp) < 0)
         fail($sformatf("event 0x%02x stamped before the entry ahead of it", code));
-      else if (stamp == previous_stamp && code <= previous_code)
+      else if (stamp == previous_stamp &&
+               (code < previous_code || (code == previous_code && chain <= previous_chain)))
         fail($sformatf(
-             "events 0x%02x and 0x%02x of one cycle out of code order", previous_code, code));
+             "events 0x%02x of chain %0d and 0x%02x of chain %0d of one cycle out of order",
+             previous_code,
+             previous_chain,
+             code,
+             chain
+             ));
     end
     previous_stamp = stamp;
     previous_code  = code;
+    previous_chain = chain;
 
     if (background.exists(code)) begin
       background_seen.push_back(seen);
       return;
     end
     while (expected.size() > 0) begin
-      if (fits(expected[0], code, data)) begin
+      if (fits(expected[0], code, chain, data)) begin
         found = 0;
         break;
       end
       if (expected[0].group != 0) begin
         for (int n = 1; n < expected.size() && expected[n].group == expected[0].group; n++)
-        if (fits(expected[n], code, data)) begin
+        if (fits(expected[n], code, chain, data)) begin
           found = n;
           break;
         end
@@ -527,13 +646,16 @@ module tb_ctrl;
       expected.delete(0);
     end
     if (found < 0) begin
-      if (expected.size() == 0) fail($sformatf("unexpected event 0x%02x data 0x%08x", code, data));
+      if (expected.size() == 0)
+        fail($sformatf("unexpected event 0x%02x of chain %0d data 0x%08x", code, chain, data));
       else begin
         fail($sformatf(
-             "event 0x%02x data 0x%08x where 0x%02x data 0x%08x (%s) was expected",
+             "event 0x%02x of chain %0d data 0x%08x where 0x%02x of chain %0d data 0x%08x (%s) was expected",
              code,
+             chain,
              data,
              expected[0].code,
+             expected[0].chain,
              expected[0].data,
              expected[0].what
              ));
@@ -579,12 +701,13 @@ module tb_ctrl;
   endfunction
 
   task automatic read_head(output int code, output bit [31:0] data, output bit [63:0] stamp,
-                           output bit valid);
+                           output bit valid, output int chain);
     bit [31:0] value, low, high;
     read("EVQ_CODE", value);
     valid = value[31];
     code  = int'(value[7:0]);
-    if (value[30:8] != 0) fail($sformatf("EVQ_CODE 0x%08x has reserved bits set", value));
+    chain = int'(value[9:8]);
+    if (value[30:10] != 0) fail($sformatf("EVQ_CODE 0x%08x has reserved bits set", value));
     read("EVQ_T_LO", low);
     read("EVQ_T_HI", high);
     read("EVQ_DATA", data);
@@ -603,6 +726,7 @@ module tb_ctrl;
     bit [31:0] status, data;
     bit [63:0] stamp;
     int code;
+    int chain;
     bit valid;
     int count;
     read("EVQ_STATUS", status);
@@ -612,10 +736,10 @@ module tb_ctrl;
     if (check_count && count != model_count)
       fail($sformatf("%s: EVQ_STATUS count %0d, model %0d", where, count, model_count));
     for (int n = 0; n < count; n++) begin
-      read_head(code, data, stamp, valid);
+      read_head(code, data, stamp, valid, chain);
       if (!valid) fail($sformatf("%s: head entry %0d not valid", where, n));
       write("EVQ_POP", 32'h1);
-      check_event(code, data, stamp);
+      check_event(code, chain, data, stamp);
     end
     model_count = 0;
     expect_all_seen(where);
@@ -630,13 +754,13 @@ module tb_ctrl;
 
   // Expected entry that also lands in the model count, dropped when the FIFO is full
   function automatic void push_event(int code, bit [31:0] data, longint first, string what,
-                                     int group = 0);
+                                     int group = 0, int chain = 0);
     if (model_count >= EVQ_DEPTH) begin
       model_drops++;
       return;
     end
     model_count++;
-    expect_event(code, data, first, EVENT_SLACK, what, 0, group);
+    expect_event(code, data, first, EVENT_SLACK, what, 0, group, 32'hFFFFFFFF, chain);
   endfunction
 
   // RESETS
@@ -645,43 +769,53 @@ module tb_ctrl;
     tick(length);
     rst_n <= 1;
     origin = cycle + 1;
-    ctrl_value = 0;
+    foreach (ctrl_value[c]) ctrl_value[c] = 0;
     model_count = 0;
     model_drops = 0;
     expected.delete();
     popped.delete();
   endtask
 
-  // DP_RESET set in cycle set_done and cleared in clear_done
-  task automatic datapath_reset(longint length, output longint set_done, output longint clear_done);
-    bit [31:0] running = ctrl_value;
-    write("CTRL", running | CTRL_DP_RESET);
+  // DP_RESET of one chain set in cycle set_done and cleared in clear_done
+  task automatic datapath_reset(longint length, output longint set_done, output longint clear_done,
+                                input int chain = 0);
+    bit [31:0] running = ctrl_value[chain];
+    write("CTRL", running | CTRL_DP_RESET, chain);
     set_done = last_done;
     wait_until(set_done + length);
-    write("CTRL", running);
+    write("CTRL", running, chain);
     clear_done = last_done;
   endtask
 
   // EPHEMERIS AND SWITCH HELPERS
-  task automatic stage_segment(bit [63:0] start, longint doppler0, longint delay0);
-    write64("EPH_START", start);
-    write64("EPH_DOPPLER0", doppler0);
-    for (int k = 1; k < 4; k++) write64($sformatf("EPH_DOPPLER%0d", k), 0);
-    write64("EPH_DELAY0", delay0);
-    for (int k = 1; k < 4; k++) write64($sformatf("EPH_DELAY%0d", k), 0);
+  task automatic stage_segment(bit [63:0] start, longint doppler0, longint delay0,
+                               input int chain = 0);
+    write64("EPH_START", start, chain);
+    write64("EPH_DOPPLER0", doppler0, chain);
+    for (int k = 1; k < 4; k++) write64($sformatf("EPH_DOPPLER%0d", k), 0, chain);
+    write64("EPH_DELAY0", delay0, chain);
+    for (int k = 1; k < 4; k++) write64($sformatf("EPH_DELAY%0d", k), 0, chain);
   endtask
 
+  // SW_CFG of a switch entry: a beam or satellite switch of a chain, or a HANDOVER to it
+  function automatic bit [31:0] switch_cfg(bit satellite, int chain = 0, bit handover = 0);
+    return (32'd1 << 16) | (satellite ? SW_SATELLITE : 32'h0) | (handover ? SW_HANDOVER : 32'h0) |
+        (32'(chain) << SW_CHAIN_BIT);
+  endfunction
+
   // Switch ARM completing in cycle done, its time lead samples after T(done)
-  task automatic arm_switch_at(longint done, longint lead, bit satellite, output bit [63:0] when);
+  task automatic arm_switch_at(longint done, longint lead, bit satellite, output bit [63:0] when,
+                               input int chain = 0, input bit handover = 0);
     when = t_of(done) + 64'(lead) * 65536;
     write64("SW_TIME", when);
     write64("SW_TX_EPOCH", 64'h0);
-    write("SW_CFG", (32'd1 << 16) | (satellite ? SW_SATELLITE : 32'h0));
+    write("SW_CFG", switch_cfg(satellite, chain, handover));
     write_at(done, "SW_CMD", SW_ARM);
   endtask
 
-  task automatic arm_switch(longint lead, bit satellite, output bit [63:0] when);
-    arm_switch_at(cycle + 40, lead, satellite, when);
+  task automatic arm_switch(longint lead, bit satellite, output bit [63:0] when,
+                            input int chain = 0, input bit handover = 0);
+    arm_switch_at(cycle + 40, lead, satellite, when, chain, handover);
   endtask
 
   task automatic switch_status(output bit [31:0] value);
@@ -689,79 +823,104 @@ module tb_ctrl;
   endtask
 
   // REGISTER MAP
+  // Every register of every window against its reset value
+  task automatic check_reset_values(string why);
+    bit [31:0] value, model;
+    foreach (registers[n])
+      for (int chain = 0; chain < (registers[n].per_chain ? CHAINS : 1); chain++) begin
+        if (registers[n].name == "TB_T_LO") continue;
+        read_offset(addr(registers[n].name, chain), value, 0);
+        model = value_after_reset(n, chain);
+        if (value != model)
+          fail($sformatf(
+               "%s: %s of window %0d reads 0x%08x, specified 0x%08x",
+               why,
+               registers[n].name,
+               chain,
+               value,
+               model
+               ));
+      end
+  endtask
+
   task automatic case_regmap();
     bit [31:0] value, prior, later, model;
-    int unmapped_reads = 0;
+    int unmapped = 0;
 
-    // reset values, every register
-    foreach (registers[n]) begin
-      if (registers[n].name == "TB_T_LO") continue;
-      read_offset(registers[n].offset, value, 0);
-      model = (registers[n].access == ACCESS_WO) ? 32'h0 : registers[n].reset;
-      if (value != model)
-        fail($sformatf(
-             "%s reads 0x%08x after reset, specified 0x%08x", registers[n].name, value, model));
-    end
+    check_reset_values("after reset");
 
-    // unmapped words, and the ignored address bits
-    for (int unsigned offset = 0; offset < 'h1000; offset += 4)
+    // every unmapped word of the 16-bit address space, read and written
+    for (int unsigned offset = 0; offset < 'h10000; offset += 4)
       if (!mapped(offset)) begin
         read_offset(offset, value, 1);
         write_offset(offset, rng.next(), 4'hF, 1);
-        unmapped_reads++;
+        unmapped++;
       end
-    for (int unsigned offset = 'h1000; offset < 'h10000; offset += 'h1234) begin
-      read_offset(offset & 'hFFFC, value, 1);
-      unmapped_reads++;
-    end
-    $display("%0d unmapped words refused", unmapped_reads);
+    $display("%0d unmapped words refused", unmapped);
+    check_reset_values("after the writes to unmapped words");
     for (int low = 1; low < 4; low++) begin
       read_offset(addr("ID") + low, value, 0);
       if (value != registers[register_index["ID"]].reset)
         fail($sformatf("ID at byte address %0d reads 0x%08x", low, value));
     end
 
-    // RW fields with byte strobes, three rounds
-    foreach (registers[n]) begin
-      if (registers[n].access != ACCESS_RW || registers[n].name == "CTRL") continue;
-      model = registers[n].reset;
-      repeat (3) begin
-        bit [31:0] data = rng.next();
-        bit [ 3:0] strobe = 4'(rng.below(16));
-        bit [31:0] lanes = {{8{strobe[3]}}, {8{strobe[2]}}, {8{strobe[1]}}, {8{strobe[0]}}};
-        write_offset(registers[n].offset, data, strobe, 0);
-        model = ((model & ~lanes) | (data & lanes)) & registers[n].mask;
-        read_offset(registers[n].offset, value, 0);
-        if (value != model)
-          fail($sformatf(
-               "%s reads 0x%08x after a write of 0x%08x with strobe %b, model 0x%08x",
-               registers[n].name,
-               value,
-               data,
-               strobe,
-               model
-               ));
+    // RW fields with byte strobes, three rounds in every window
+    foreach (registers[n])
+      for (int chain = 0; chain < (registers[n].per_chain ? CHAINS : 1); chain++) begin
+        int unsigned offset = addr(registers[n].name, chain);
+        if (registers[n].access != ACCESS_RW || registers[n].name == "CTRL") continue;
+        model = registers[n].reset;
+        repeat (3) begin
+          bit [31:0] data = rng.next();
+          bit [ 3:0] strobe = 4'(rng.below(16));
+          bit [31:0] lanes = {{8{strobe[3]}}, {8{strobe[2]}}, {8{strobe[1]}}, {8{strobe[0]}}};
+          write_offset(offset, data, strobe, 0);
+          model = ((model & ~lanes) | (data & lanes)) & registers[n].mask;
+          read_offset(offset, value, 0);
+          if (value != model)
+            fail($sformatf(
+                 "%s of window %0d reads 0x%08x after a write of 0x%08x with strobe %b, model 0x%08x",
+                 registers[n].name,
+                 chain,
+                 value,
+                 data,
+                 strobe,
+                 model
+                 ));
+        end
+        write_offset(offset, registers[n].reset, 4'hF, 0);
       end
-      write_offset(registers[n].offset, registers[n].reset, 4'hF, 0);
-    end
 
     // RO registers refuse writes; their value stays
-    foreach (registers[n]) begin
-      string name = registers[n].name;
-      if (registers[n].access != ACCESS_RO || name == "TB_T_LO") continue;
-      read_offset(registers[n].offset, prior, 0);
-      write_offset(registers[n].offset, ~prior, 4'hF, 1);
-      read_offset(registers[n].offset, later, 0);
-      if (later != prior)
-        fail($sformatf("%s changed from 0x%08x to 0x%08x by a refused write", name, prior, later));
-    end
+    foreach (registers[n])
+      for (int chain = 0; chain < (registers[n].per_chain ? CHAINS : 1); chain++) begin
+        string name = registers[n].name;
+        int unsigned offset = addr(name, chain);
+        if (registers[n].access != ACCESS_RO || name == "TB_T_LO") continue;
+        read_offset(offset, prior, 0);
+        write_offset(offset, ~prior, 4'hF, 1);
+        read_offset(offset, later, 0);
+        if (later != prior)
+          fail($sformatf(
+               "%s of window %0d changed from 0x%08x to 0x%08x by a refused write",
+               name,
+               chain,
+               prior,
+               later
+               ));
+      end
 
     // CTRL fields
-    write("CTRL", CTRL_ACQ_BYPASS);
-    expect_value("CTRL", 32'hFFFFFFFF, CTRL_ACQ_BYPASS, "CTRL write");
-    write("CTRL", 32'hFFFFFFF8);
-    expect_value("CTRL", 32'hFFFFFFFF, 32'h0, "CTRL reserved bits");
-    expect_value("STATUS", 32'hFFFFFFFF, 32'h0, "idle block");
+    for (int chain = 0; chain < CHAINS; chain++) begin
+      write("CTRL", CTRL_ACQ_BYPASS, chain);
+      expect_value("CTRL", 32'hFFFFFFFF, CTRL_ACQ_BYPASS, "CTRL write", chain);
+      write("CTRL", 32'hFFFFFFF8, chain);
+      expect_value("CTRL", 32'hFFFFFFFF, 32'h0, "CTRL reserved bits", chain);
+      expect_value("STATUS", 32'hFFFFFFFF, (chain == 0) ? (32'h1 << STATUS_SERVING) : 32'h0,
+                   "idle block", chain);
+    end
+
+    case_windows_random(3000);
   endtask
 
   // RECEIVER MODES AND MODE_CHANGE EVENTS
@@ -906,9 +1065,9 @@ module tb_ctrl;
                  0);
     tick(10);
     read("SW_STATUS", value);
-    if (value[3:0] != status_before[3:0])
-      fail($sformatf("ARMED changed to %b by a late switch", value[3:0]));
-    if (value[10:8] != 3'b011) fail($sformatf("SW_STATUS 0x%08x after a late switch", value));
+    if (armed_of(value) != armed_of(status_before))
+      fail($sformatf("ARMED changed to %b by a late switch", armed_of(value)));
+    if (value[11:8] != 4'b0011) fail($sformatf("SW_STATUS 0x%08x after a late switch", value));
     expect_value("SW_REJECTED_COUNT", 32'hFFFFFFFF, 32'h1, "late switch");
     expect_value("EPH_STATUS", 32'h3, 32'h1, "late satellite switch leaves the ephemeris");
     expect_value("STATUS", 32'h7, MODE_DISABLED, "late switch leaves the mode");
@@ -919,20 +1078,20 @@ module tb_ctrl;
     arm_switch_at(done, MIN_LEAD, 0, when);
     tick(10);
     read("SW_STATUS", value);
-    index = int'(value[5:4]);
-    if (value[3:0] != (4'b1 << index) || value[8])
+    index = last_index(value);
+    if (armed_of(value) != (8'b1 << index) || value[SW_LAST_REJECTED])
       fail($sformatf("SW_STATUS 0x%08x after a switch armed exactly at the minimum lead", value));
     write("SW_CMD", SW_CANCEL | (32'(index) << 4));
     push_event(EV_SW_CANCELLED, entry_word(EV_SW_CANCELLED, index), last_done + 1,
                "beam switch cancelled");
     tick(10);
-    expect_value("SW_STATUS", 32'hF, 32'h0, "cancelled switch");
+    expect_value("SW_STATUS", SW_ARMED_MASK, 32'h0, "cancelled switch");
 
     // a satellite switch cancelled: SEG_DISCARDED and SW_CANCELLED in one cycle
     arm_switch(4 * MIN_LEAD, 1, when);
     tick(10);
     read("SW_STATUS", value);
-    index = int'(value[5:4]);
+    index = last_index(value);
     write("SW_CMD", SW_CANCEL | (32'(index) << 4));
     push_event(EV_SEG_DISCARDED, entry_word(EV_SEG_DISCARDED, index), last_done + 1,
                "segment of the cancelled switch");
@@ -953,6 +1112,7 @@ module tb_ctrl;
     bit [31:0] value;
     bit [63:0] stamp;
     int code;
+    int chain;
     bit valid;
     longint enable_done;
     longint latency;
@@ -963,8 +1123,9 @@ module tb_ctrl;
     enable_done = last_done;
     push_event(EV_MODE_CHANGE, MODE_ACQUIRE, enable_done + 2, "enable");
     tick(10);
-    read_head(code, value, stamp, valid);
-    if (!valid || code != EV_MODE_CHANGE) $fatal(1, "no MODE_CHANGE at the head after ENABLE");
+    read_head(code, value, stamp, valid, chain);
+    if (!valid || code != EV_MODE_CHANGE || chain != 0)
+      $fatal(1, "no MODE_CHANGE of chain 0 at the head after ENABLE");
     latency = cycle_of(stamp) - enable_done;
     $display("MODE_CHANGE raised %0d cycles after the ENABLE write", latency);
     if (latency < 2) $fatal(1, "MODE_CHANGE stamped %0d cycles after the ENABLE write", latency);
@@ -1016,6 +1177,7 @@ module tb_ctrl;
     bit [31:0] value;
     bit [63:0] stamp;
     int code;
+    int chain;
     bit valid;
     longint set_done, clear_done;
     event_t kept[$];
@@ -1026,7 +1188,7 @@ module tb_ctrl;
       push_event(EV_SEG_REJECTED, 0, last_done + 1, "late ARM before the resets");
     end
     tick(10);
-    read_head(code, value, stamp, valid);
+    read_head(code, value, stamp, valid, chain);
 
     // datapath reset: the FIFO keeps its entries, first access right after it
     datapath_reset(200, set_done, clear_done);
@@ -1039,9 +1201,9 @@ module tb_ctrl;
     begin
       bit [31:0] data_after;
       bit [63:0] stamp_after;
-      int code_after;
-      read_head(code_after, data_after, stamp_after, valid);
-      if (!valid || code_after != code || stamp_after != stamp)
+      int code_after, chain_after;
+      read_head(code_after, data_after, stamp_after, valid, chain_after);
+      if (!valid || code_after != code || chain_after != chain || stamp_after != stamp)
         fail("head entry changed across the datapath reset");
     end
     drain("datapath reset");
@@ -1071,20 +1233,31 @@ module tb_ctrl;
   // INTERRUPTS
   // Each action completes in its own cycle; the sticky bit it raises is
   // located by reads placed one cycle apart.
-  task automatic raise(int source, output longint done);
+  task automatic raise(int source, output longint done, input int chain = 0);
     done = cycle + 4;
     case (source)
-      0: write_at(done, "EPH_CMD", EPH_ARM);
+      0: write_at(done, "EPH_CMD", EPH_ARM, chain);
       1: write_at(done, "SW_CMD", SW_ARM);
-      2: write_at(done, "CTRL", ctrl_value ^ CTRL_ENABLE);
+      2: write_at(done, "CTRL", ctrl_value[chain] ^ CTRL_ENABLE, chain);
       default: begin
-        drive_at = done;
+        drive_at[chain] = done;
         wait_until(done);
       end
     endcase
   endtask
 
-  task automatic case_irq();
+  // No o_irq in the cycles from first to the present
+  task automatic expect_irq_low(longint first, string what);
+    for (longint c = first; c <= cycle; c++)
+      if (irq_log.exists(c) && irq_log[c]) begin
+        fail($sformatf("%s: o_irq high in cycle %0d", what, c));
+        break;
+      end
+  endtask
+
+  // The sources of one chain: its late ephemeris ARM, a late switch ARM naming
+  // it (a common bit, so in chain 0's window), its enable and its input
+  task automatic case_irq_window(int chain);
     string status_name[4] = '{"ERR_STATUS", "ERR_STATUS", "EVT_STATUS", "ERR_STATUS"};
     string enable_name[4] = '{"ERR_ENABLE", "ERR_ENABLE", "EVT_ENABLE", "ERR_ENABLE"};
     int position[4] = '{ERR_SEG_REJECTED, ERR_SW_REJECTED, EVT_MODE_CHANGE, ERR_DROP};
@@ -1096,41 +1269,68 @@ module tb_ctrl;
     background[EV_MODE_CHANGE] = 1;
     background[EV_SEG_DISCARDED] = 1;
     background[EV_ACQ_FAIL] = 1;
-    stage_segment(64'h0, 0, 0);
+    stage_segment(64'h0, 0, 0, chain);
     write64("SW_TIME", 64'h0);
+    write("SW_CFG", switch_cfg(0, chain));
     irq_watch = 1;
 
     for (int source = 0; source < 4; source++) begin
       string status = status_name[source];
       int bit_at = position[source];
+      int window = (source == 1) ? 0 : chain;
+      int event_chain = (source == 1) ? 0 : chain;
       int set_offset = -1;
       longint set_cycle;
 
       // locate the set cycle with the source masked
       for (int offset = 2; offset <= 10 && set_offset < 0; offset++) begin
-        clear_sticky();
-        raise(source, done);
-        read_at(done + offset, status, value);
+        clear_sticky(window);
+        raise(source, done, chain);
+        read_at(done + offset, status, value, window);
         if (value[bit_at]) set_offset = offset;
         tick(12);
       end
       if (set_offset < 0) begin
-        fail($sformatf("%s bit %0d never set by source %0d", status, bit_at, source));
+        fail($sformatf(
+             "%s bit %0d of window %0d never set by source %0d of chain %0d",
+             status,
+             bit_at,
+             window,
+             source,
+             chain
+             ));
         continue;
       end
-      $display("source %0d sets %s bit %0d %0d cycles after its action", source, status, bit_at,
-               set_offset);
-      read(status, value);
-      for (longint c = done; c <= cycle; c++)
-      if (irq_log.exists(c) && irq_log[c])
-        fail($sformatf("o_irq high in cycle %0d with the source masked", c));
+      $display("source %0d of chain %0d sets %s bit %0d of window %0d %0d cycles after its action",
+               source, chain, status, bit_at, window, set_offset);
+      read(status, value, window);
+      expect_irq_low(done, "source masked");
+
+      // the bit is set in its own window only; enabled in another it raises nothing
+      for (int other = 0; other < CHAINS; other++) begin
+        if (other == window) continue;
+        clear_sticky(window);
+        clear_sticky(other);
+        write(enable_name[source], 32'h1 << bit_at, other);
+        raise(source, done, chain);
+        tick(12);
+        expect_bit(status, bit_at, 1, "bit set in its own window", window);
+        expect_bit(status, bit_at, 0, $sformatf(
+                   "source %0d of chain %0d seen from window %0d", source, chain, other), other);
+        expect_irq_low(done, $sformatf(
+                       "source %0d of chain %0d enabled in window %0d", source, chain, other));
+        write(status, 32'h1 << bit_at, other);
+        expect_bit(status, bit_at, 1, "W1C of another window leaves the bit", window);
+        write(enable_name[source], 32'h0, other);
+        if (source == 2) write("CTRL", ctrl_value[chain] ^ CTRL_ENABLE, chain);
+      end
 
       // enabled: o_irq rises one cycle after the bit
-      clear_sticky();
-      write(enable_name[source], 32'h1 << bit_at);
+      clear_sticky(window);
+      write(enable_name[source], 32'h1 << bit_at, window);
       tick(4);
       if (irq !== 1'b0) fail("o_irq high with the enabled bit clear");
-      raise(source, done);
+      raise(source, done, chain);
       set_cycle = done + set_offset;
       tick(12);
       for (longint c = (set_offset > 2) ? done : set_cycle + 1; c <= done + 12; c++)
@@ -1141,7 +1341,7 @@ module tb_ctrl;
 
       // W1C: o_irq falls one cycle after the bit clears
       done = cycle + 4;
-      write_at(done, status, 32'h1 << bit_at);
+      write_at(done, status, 32'h1 << bit_at, window);
       tick(6);
       for (longint c = done; c <= done + 5; c++)
       if (irq_log.exists(c) && irq_log[c] != (c < done + 2))
@@ -1152,14 +1352,14 @@ module tb_ctrl;
              c,
              done
              ));
-      expect_bit(status, bit_at, 0, "after W1C");
+      expect_bit(status, bit_at, 0, "after W1C", window);
 
       // raised again, then masked by its enable bit
-      raise(source, done);
+      raise(source, done, chain);
       tick(12);
       if (irq !== 1'b1) fail($sformatf("source %0d: o_irq low after the second raise", source));
       done = cycle + 4;
-      write_at(done, enable_name[source], 32'h0);
+      write_at(done, enable_name[source], 32'h0, window);
       tick(6);
       for (longint c = done; c <= done + 5; c++)
       if (irq_log.exists(c) && irq_log[c] != (c < done + 2))
@@ -1170,11 +1370,11 @@ module tb_ctrl;
              c,
              done
              ));
-      expect_bit(status, bit_at, 1, "masked bit stays set");
+      expect_bit(status, bit_at, 1, "masked bit stays set", window);
 
       // enable write raises o_irq on a bit already set, one cycle after the enable
       done = cycle + 4;
-      write_at(done, enable_name[source], 32'h1 << bit_at);
+      write_at(done, enable_name[source], 32'h1 << bit_at, window);
       tick(6);
       for (longint c = done; c <= done + 5; c++)
       if (irq_log.exists(c) && irq_log[c] != (c >= done + 2))
@@ -1188,18 +1388,18 @@ module tb_ctrl;
 
       // W1C in the cycle that sets the bit again: the set wins
       if (set_offset >= 3) begin
-        raise(source, done);
+        raise(source, done, chain);
         wait_until(done);
-        write_at(done + set_offset - 1, status, 32'h1 << bit_at);
+        write_at(done + set_offset - 1, status, 32'h1 << bit_at, window);
         tick(4);
-        expect_bit(status, bit_at, 1, $sformatf("W1C meeting a set of source %0d", source));
+        expect_bit(status, bit_at, 1, $sformatf("W1C meeting a set of source %0d", source), window);
         if (irq !== 1'b1)
           fail($sformatf("source %0d: o_irq low after a W1C lost to a set", source));
       end else
         $display("source %0d: the set is too close to its action for a W1C in its cycle", source);
-      write(enable_name[source], 32'h0);
-      clear_sticky();
-      if (source == 2 && ctrl_value != 0) write("CTRL", 32'h0);
+      write(enable_name[source], 32'h0, window);
+      clear_sticky(window);
+      if (source == 2 && ctrl_value[chain] != 0) write("CTRL", 32'h0, chain);
       background_seen.delete();
       drain_background();
 
@@ -1207,18 +1407,28 @@ module tb_ctrl;
       if (event_code[source] != 0 && set_offset > 2) begin
         bit stamped = 0;
         foreach (background_seen[n])
-        if (background_seen[n].code == event_code[source] && cycle_of(
+        if (background_seen[n].code == event_code[source] &&
+            background_seen[n].chain == event_chain &&
+            cycle_of(
                 background_seen[n].stamp
             ) == set_cycle - 2)
           stamped = 1;
         if (!stamped)
           fail($sformatf(
-               "no event 0x%02x stamped in cycle %0d, two cycles before its sticky bit",
+               "no event 0x%02x of chain %0d stamped in cycle %0d, two cycles before its sticky bit",
                event_code[source],
+               event_chain,
                set_cycle - 2
                ));
       end
     end
+  endtask
+
+  task automatic case_irq();
+    bit [31:0] value;
+    longint done;
+    case_irq_window(0);
+    irq_watch = 1;
 
     // EVQ_NOT_EMPTY is a level: enabled, it holds o_irq until the FIFO is empty
     clear_sticky();
@@ -1231,23 +1441,22 @@ module tb_ctrl;
     if (irq !== 1'b0) fail("o_irq high with the FIFO empty");
 
     // EVQ_LEVEL: a level bit once COUNT reaches the programmed level
-    if (register_index.exists("EVQ_LEVEL")) begin
-      write("EVT_ENABLE", 32'h1 << 8);
-      write("EVQ_LEVEL", 32'd3);
-      for (int n = 0; n < 3; n++) begin
-        raise(0, done);
-        tick(12);
-        if (irq !== (n == 2))
-          fail($sformatf("o_irq %b with %0d entries and EVQ_LEVEL 3", irq, n + 1));
-        expect_bit("EVT_STATUS", 8, n == 2, "EVQ_LEVEL");
-      end
-      write("EVT_STATUS", 32'h1 << 8);
-      expect_bit("EVT_STATUS", 8, 1, "EVQ_LEVEL is not cleared by a write");
-      write("EVQ_LEVEL", 32'd0);
-      tick(4);
-      expect_bit("EVT_STATUS", 8, 0, "EVQ_LEVEL zero");
-      drain_background();
-    end else $display("EVQ_LEVEL is not in the register map");
+    write("EVT_ENABLE", 32'h1 << EVT_EVQ_LEVEL);
+    write("EVQ_LEVEL", 32'd3);
+    for (int n = 0; n < 3; n++) begin
+      raise(0, done);
+      tick(12);
+      if (irq !== (n == 2))
+        fail($sformatf("o_irq %b with %0d entries and EVQ_LEVEL 3", irq, n + 1));
+      expect_bit("EVT_STATUS", EVT_EVQ_LEVEL, n == 2, "EVQ_LEVEL");
+    end
+    write("EVT_STATUS", 32'h1 << EVT_EVQ_LEVEL);
+    expect_bit("EVT_STATUS", EVT_EVQ_LEVEL, 1, "EVQ_LEVEL is not cleared by a write");
+    write("EVQ_LEVEL", 32'd0);
+    tick(4);
+    expect_bit("EVT_STATUS", EVT_EVQ_LEVEL, 0, "EVQ_LEVEL zero");
+    write("EVT_ENABLE", 32'h0);
+    drain_background();
     irq_watch = 0;
   endtask
 
@@ -1255,47 +1464,65 @@ module tb_ctrl;
     bit [31:0] status, data;
     bit [63:0] stamp;
     int code;
+    int chain;
     bit valid;
     read("EVQ_STATUS", status);
     repeat (int'(status[5:0])) begin
-      read_head(code, data, stamp, valid);
+      read_head(code, data, stamp, valid, chain);
       write("EVQ_POP", 32'h1);
-      check_event(code, data, stamp);
+      check_event(code, chain, data, stamp);
     end
   endtask
 
   // SWITCH TABLE THROUGH REGISTERS
+  function automatic int lowest_free(bit [7:0] armed);
+    for (int entry = 0; entry < SW_TABLE; entry++) if (!armed[entry]) return entry;
+    return -1;
+  endfunction
+
+  // An accepted ARM takes the lowest free entry
+  task automatic check_accepted(bit [31:0] prior, bit [31:0] later, string what, output int index);
+    index = last_index(later);
+    if (later[SW_LAST_REJECTED]) fail($sformatf("%s rejected (SW_STATUS 0x%08x)", what, later));
+    else if (index != lowest_free(armed_of(prior)))
+      fail(
+          $sformatf(
+          "%s took entry %0d, the lowest free one is %0d", what, index, lowest_free(armed_of(prior))
+          ));
+    else if (armed_of(later) != (armed_of(prior) | (8'b1 << index)))
+      fail($sformatf(
+           "%s: ARMED %b, was %b, entry %0d", what, armed_of(later), armed_of(prior), index));
+  endtask
+
   task automatic arm_and_learn(longint lead, bit satellite, output int index,
-                               output bit [63:0] when, input string what);
+                               output bit [63:0] when, input string what, input int chain = 0,
+                               input bit handover = 0);
     bit [31:0] prior, later;
     read("SW_STATUS", prior);
-    arm_switch(lead, satellite, when);
+    arm_switch(lead, satellite, when, chain, handover);
     tick(6);
     read("SW_STATUS", later);
-    index = int'(later[5:4]);
-    if (later[8]) fail($sformatf("%s rejected (SW_STATUS 0x%08x)", what, later));
-    else if (prior[index]) fail($sformatf("%s took entry %0d, which was armed", what, index));
-    else if (later[3:0] != (prior[3:0] | (4'b1 << index)))
-      fail($sformatf("%s: ARMED %b, was %b, entry %0d", what, later[3:0], prior[3:0], index));
+    check_accepted(prior, later, what, index);
   endtask
 
   task automatic expect_reject(longint lead, bit satellite, bit [31:0] reason, string what,
-                               ref int rejected);
+                               ref int rejected, input int chain = 0, input bit handover = 0);
     bit [31:0] prior, later;
     bit [63:0] when;
     read("SW_STATUS", prior);
-    arm_switch(lead, satellite, when);
+    arm_switch(lead, satellite, when, chain, handover);
     push_event(EV_SW_REJECTED, reason, last_done + 1, what);
-    if (satellite)
+    if (satellite && !handover)
       expect_event(EV_SEG_DISCARDED, 0, last_done + 1, EVENT_SLACK, "segment of a rejected switch",
                    1, 0, 0);
     rejected++;
     tick(6);
     read("SW_STATUS", later);
-    if (later[3:0] != prior[3:0])
-      fail($sformatf("%s changed ARMED from %b to %b", what, prior[3:0], later[3:0]));
-    if (!later[8] || later[9] != reason[0] || later[10] != reason[1])
-      fail($sformatf("%s: SW_STATUS 0x%08x", what, later));
+    if (armed_of(later) != armed_of(prior))
+      fail($sformatf("%s changed ARMED from %b to %b", what, armed_of(prior), armed_of(later)));
+    if (!later[SW_LAST_REJECTED] || later[SW_LAST_LATE] != reason[0] ||
+        later[SW_LAST_CONFLICT] != reason[1] || later[SW_LAST_ABSENT] != reason[3])
+      fail($sformatf("%s: SW_STATUS 0x%08x for reasons 0x%0x", what, later, reason));
     expect_value("SW_REJECTED_COUNT", 32'hFFFFFFFF, rejected, what);
   endtask
 
@@ -1314,7 +1541,7 @@ module tb_ctrl;
     for (int n = 0; n < 4; n++)
       arm_and_learn(far + 2 * n * FRAME, satellite[n], entry[n], when[n], $sformatf("entry %0d", n
                     ));
-    expect_value("SW_STATUS", 32'hF, 32'hF, "four entries");
+    expect_value("SW_STATUS", SW_ARMED_MASK, 32'hF, "four entries");
     expect_reject(far + 10 * FRAME, 0, SW_REASON_FULL, "fifth switch", rejected);
 
     // cancel a beam entry by index, then a conflict within one frame
@@ -1322,14 +1549,12 @@ module tb_ctrl;
     push_event(EV_SW_CANCELLED, entry_word(EV_SW_CANCELLED, entry[1]), last_done + 1,
                "cancel by index");
     tick(6);
-    expect_value("SW_STATUS", 32'hF, 32'hF & ~(32'h1 << entry[1]), "cancelled entry");
+    expect_value("SW_STATUS", SW_ARMED_MASK, 32'hF & ~(32'h1 << entry[1]), "cancelled entry");
     expect_reject(far + 4 * FRAME + FRAME / 2, 0, SW_REASON_CONFLICT,
                   "switch half a frame from another", rejected);
     expect_reject(MIN_LEAD - 1, 0, SW_REASON_LATE, "switch one cycle late", rejected);
     arm_and_learn(far + 12 * FRAME, 0, spare, spare_when,
                   "switch three frames clear of the others");
-    if (spare != entry[1])
-      $display("the freed entry %0d was not reused (took %0d)", entry[1], spare);
 
     // cancel a satellite entry: segment discarded and cancel event in one cycle
     write("SW_CMD", SW_CANCEL | (32'(entry[0]) << 4));
@@ -1344,7 +1569,7 @@ module tb_ctrl;
     push_event(EV_SW_CANCELLED, entry_word(EV_SW_CANCELLED, spare), last_done + 1,
                "beam switch cancelled");
     tick(6);
-    expect_value("SW_STATUS", 32'hF, 32'h1 << entry[3], "one satellite entry left");
+    expect_value("SW_STATUS", SW_ARMED_MASK, 32'h1 << entry[3], "one satellite entry left");
 
     // clear-all with one satellite entry left
     write("SW_CMD", SW_CLEAR_ALL);
@@ -1353,7 +1578,7 @@ module tb_ctrl;
     push_event(EV_SW_CANCELLED, entry_word(EV_SW_CANCELLED, entry[3]), last_done + 1,
                "switch cleared");
     tick(6);
-    expect_value("SW_STATUS", 32'hF, 32'h0, "clear-all");
+    expect_value("SW_STATUS", SW_ARMED_MASK, 32'h0, "clear-all");
     expect_value("SW_APPLIED_COUNT", 32'hFFFFFFFF, 0, "nothing applied");
     drain("switch table");
 
@@ -1361,15 +1586,16 @@ module tb_ctrl;
     arm_and_learn(far, 1, entry[0], when[0], "satellite entry before the datapath reset");
     arm_and_learn(far + 2 * FRAME, 0, entry[1], when[1], "beam entry before the datapath reset");
     datapath_reset(100, set_done, clear_done);
-    expect_event(EV_SEG_DISCARDED, entry_word(EV_SEG_DISCARDED, entry[0]), set_done, 8,
-                 "segment cleared by the datapath reset", 1);
+    expect_event(EV_SEG_DISCARDED, entry_word(EV_SEG_DISCARDED, entry[0]), set_done + 1,
+                 EVENT_SLACK, "segment cleared by the datapath reset");
     expect_event(EV_SW_CANCELLED, 0, set_done, 8, "switches cleared by the datapath reset", 1, 0,
                  0);
     tick(6);
-    expect_value("SW_STATUS", 32'hF, 32'h0, "datapath reset");
+    expect_value("SW_STATUS", SW_ARMED_MASK, 32'h0, "datapath reset");
     drain("datapath reset", 0);
-    read("SW_REJECTED_COUNT", value);
-    $display("SW_REJECTED_COUNT %0d after the datapath reset, %0d before", value, rejected);
+    expect_value("SW_REJECTED_COUNT", 32'hFFFFFFFF, rejected,
+                 "rejected count kept through the datapath reset");
+    expect_value("SW_APPLIED_COUNT", 32'hFFFFFFFF, 0, "applied count after the datapath reset");
 
     // a beam switch applied while the chain runs with the bypass
     write("CTRL", CTRL_ENABLE | CTRL_ACQ_BYPASS);
@@ -1381,7 +1607,7 @@ module tb_ctrl;
                "switch applied", 1);
     push_event(EV_MODE_CHANGE, MODE_ACQUIRE, cycle_of(when[0]) + 2, "ACQUIRE on the switch", 1);
     wait_until(cycle_of(when[0]) + 40);
-    expect_value("SW_STATUS", 32'h1 << entry[0], 32'h0, "applied entry freed");
+    expect_value("SW_STATUS", armed_bits(8'h1 << entry[0]), 32'h0, "applied entry freed");
     expect_value("SW_APPLIED_COUNT", 32'hFFFFFFFF, 1, "one switch applied");
     expect_value("STATUS", 32'h7, MODE_ACQUIRE, "mode after the switch");
     expect_bit("EVT_STATUS", EVT_SW_APPLIED, 1, "switch applied");
@@ -1392,8 +1618,11 @@ module tb_ctrl;
         if (popped[n].code == EV_SW_APPLIED) applied = n;
         if (popped[n].code == EV_MODE_CHANGE && popped[n].data == MODE_ACQUIRE) changed = n;
       end
-      if (applied >= 0 && changed >= 0 &&
-          cycle_of(popped[changed].stamp) != cycle_of(popped[applied].stamp) + 2)
+      if (applied >= 0 && changed >= 0 && cycle_of(
+              popped[changed].stamp
+          ) != cycle_of(
+              popped[applied].stamp
+          ) + 2)
         fail("MODE_CHANGE to ACQUIRE not two cycles after SW_APPLIED");
     end
 
@@ -1416,11 +1645,15 @@ module tb_ctrl;
   endtask
 
   // SWITCHES ACROSS AN EPOCH LOAD
-  // The switch at when lands on the first slot whose T reaches it, exactly
-  function automatic void expect_flagged(bit [63:0] when, string what);
+  // The switch at when lands on the first slot of its chain whose T reaches it, exactly
+  function automatic void expect_flagged(bit [63:0] when, string what, int chain = 0);
     int found = 0;
     foreach (flagged[n]) begin
-      if ($signed(flagged[n].t - when) >= 0 && $signed(flagged[n].t_before - when) < 0) begin
+      if (flagged[n].chain == chain && $signed(
+              flagged[n].t - when
+          ) >= 0 && $signed(
+              flagged[n].t_before - when
+          ) < 0) begin
         found++;
         if (flagged[n].t != when)
           fail($sformatf(
@@ -1445,18 +1678,17 @@ module tb_ctrl;
     pps <= 0;
   endtask
 
-  task automatic arm_at_time(bit [63:0] when, bit satellite, output int index, input string what);
+  task automatic arm_at_time(bit [63:0] when, bit satellite, output int index, input string what,
+                             input int chain = 0, input bit handover = 0);
     bit [31:0] prior, later;
     read("SW_STATUS", prior);
     write64("SW_TIME", when);
     write64("SW_TX_EPOCH", 64'h0);
-    write("SW_CFG", (32'd1 << 16) | (satellite ? SW_SATELLITE : 32'h0));
+    write("SW_CFG", switch_cfg(satellite, chain, handover));
     write("SW_CMD", SW_ARM);
     tick(6);
     read("SW_STATUS", later);
-    index = int'(later[5:4]);
-    if (later[8] || later[3:0] != (prior[3:0] | (4'b1 << index)))
-      fail($sformatf("%s: SW_STATUS 0x%08x after the ARM, 0x%08x before", what, later, prior));
+    check_accepted(prior, later, what, index);
   endtask
 
   task automatic case_switch_load();
@@ -1473,8 +1705,8 @@ module tb_ctrl;
     bit [63:0] when[4];
     bit [63:0] epoch;
     bit [31:0] status_before, rejected_before, value;
-    bit [3:0] behind;
-    bit [3:0] applied;
+    bit [7:0] behind;
+    bit [7:0] applied;
     longint first_edge, load_edge, old_origin, lo_done;
     bit [31:0] low, high;
     int loaded;
@@ -1498,7 +1730,9 @@ module tb_ctrl;
     drain("armed before the load");
     read("SW_STATUS", status_before);
     read("SW_REJECTED_COUNT", rejected_before);
-    if (status_before[3:0] != 4'hF || !status_before[8] || !status_before[9])
+    if (armed_of(
+            status_before
+        ) != 8'hF || !status_before[SW_LAST_REJECTED] || !status_before[SW_LAST_LATE])
       fail($sformatf("SW_STATUS 0x%08x before the load", status_before));
     clear_sticky();
 
@@ -1510,13 +1744,13 @@ module tb_ctrl;
     pps_pulse(load_edge);
     old_origin = origin;
     origin = load_edge - longint'(epoch >> 16);
-    behind = 4'(1 << entry[0]) | 4'(1 << entry[1]);
+    behind = 8'(1 << entry[0]) | 8'(1 << entry[1]);
     push_event(EV_SEG_DISCARDED, 32'h1 << entry[0], load_edge + 8,
                "segment of the satellite entry behind the load", 1);
     push_event(EV_SW_APPLIED, entry_word(EV_SW_APPLIED, entry[2]), load_edge + 8, name[2], 1);
     push_event(EV_SW_REJECTED, SW_REASON_LATE | (32'(behind) << 4), load_edge + 8,
                "entries behind the load rejected", 1);
-    applied = 4'(1 << entry[2]);
+    applied = 8'(1 << entry[2]);
     tick(100);
 
     // T follows the loaded time line from the eighth cycle after the edge
@@ -1527,13 +1761,17 @@ module tb_ctrl;
       fail($sformatf("TB_T 0x%016x after the load, expected 0x%016x", {high, low}, t_of(lo_done - 1)
            ));
     read("SW_STATUS", value);
-    if (value[3:0] != (status_before[3:0] & ~behind & ~applied))
+    if (armed_of(value) != (armed_of(status_before) & ~behind & ~applied))
       fail($sformatf(
            "ARMED %b after the load, expected %b",
-           value[3:0],
-           status_before[3:0] & ~behind & ~applied
+           armed_of(
+               value
+           ),
+           armed_of(
+               status_before
+           ) & ~behind & ~applied
            ));
-    if (value[10:4] != status_before[10:4])
+    if (value[11:4] != status_before[11:4])
       fail($sformatf(
            "SW_STATUS 0x%08x after the load, LAST fields were 0x%08x", value, status_before));
     expect_value("SW_REJECTED_COUNT", 32'hFFFFFFFF, rejected_before + 2,
@@ -1562,7 +1800,7 @@ module tb_ctrl;
     expect_flagged(when[3], name[3]);
     if (flagged.size() != 2)
       fail($sformatf("%0d switch-flagged slots, expected 2", flagged.size()));
-    expect_value("SW_STATUS", 32'hF, 32'h0, "table empty");
+    expect_value("SW_STATUS", SW_ARMED_MASK, 32'h0, "table empty");
     expect_value("SW_APPLIED_COUNT", 32'hFFFFFFFF, 2, "only the entries ahead applied");
     expect_value("EPH_STATUS", 32'h1, 32'h1, "satellite entry ahead loaded");
     expect_value("STATUS", 32'h7, MODE_DISABLED, "mode with the chain disabled");
@@ -1583,12 +1821,11 @@ module tb_ctrl;
       bit satellite = round == 0;
       if (round == 1) arm_at_time(t_of(cycle) + 64'(20 * FRAME) * 65536, 0, keeper, "keeper entry");
       read("SW_STATUS", prior);
-      index = 0;
-      while (prior[index]) index++;
+      index = lowest_free(armed_of(prior));
       when[round] = t_of(cycle + 40) + 64'(MIN_LEAD + 1000) * 65536;
       write64("SW_TIME", when[round]);
       write64("SW_TX_EPOCH", 64'h0);
-      write("SW_CFG", (32'd1 << 16) | (satellite ? SW_SATELLITE : 32'h0));
+      write("SW_CFG", switch_cfg(satellite));
       write("SW_CMD", SW_ARM);
       arm_done = last_done;
       write("SW_CMD", SW_CANCEL | (32'(index) << 4));
@@ -1599,14 +1836,20 @@ module tb_ctrl;
       push_event(EV_SW_CANCELLED, 32'h1 << index, last_done + 1, "entry cancelled after its fill");
       tick(6);
       read("SW_STATUS", value);
-      if (value[3:0] != prior[3:0] || value[5:4] != 2'(index) || value[8])
+      if (armed_of(
+              value
+          ) != armed_of(
+              prior
+          ) || last_index(
+              value
+          ) != index || value[SW_LAST_REJECTED])
         fail($sformatf("SW_STATUS 0x%08x after ARM and CANCEL, 0x%08x before", value, prior));
       drain($sformatf("ARM and CANCEL, round %0d", round));
     end
     wait_until(cycle_of(when[1]) + 40);
     if (flagged.size() != 0) fail($sformatf("%0d switch-flagged slots", flagged.size()));
     expect_value("SW_APPLIED_COUNT", 32'hFFFFFFFF, 0, "cancelled switches never apply");
-    expect_value("SW_STATUS", 32'hF, 32'h1 << keeper, "keeper entry still armed");
+    expect_value("SW_STATUS", SW_ARMED_MASK, 32'h1 << keeper, "keeper entry still armed");
     expect_value("EPH_STATUS", 32'h1, 32'h0, "no segment loaded");
     drain("after the cancelled switches");
   endtask
@@ -1696,13 +1939,13 @@ module tb_ctrl;
   endtask
 
   // ACQUISITION ON NOISE
-  task automatic bring_up_segment(bit [63:0] tx_epoch, longint delay0);
+  task automatic bring_up_segment(bit [63:0] tx_epoch, longint delay0, input int chain = 0);
     bit [31:0] value;
-    write64("TX_EPOCH", tx_epoch);
-    stage_segment(t_of(origin + SEGMENT_LEAD), 0, delay0);
-    write("EPH_CMD", EPH_ARM);
+    write64("TX_EPOCH", tx_epoch, chain);
+    stage_segment(t_of(origin + SEGMENT_LEAD), 0, delay0, chain);
+    write("EPH_CMD", EPH_ARM, chain);
     wait_until(origin + SEGMENT_LEAD + 20);
-    read("EPH_STATUS", value);
+    read("EPH_STATUS", value, chain);
     if (!value[0]) fail($sformatf("ephemeris segment not active (EPH_STATUS 0x%08x)", value));
   endtask
 
@@ -1714,7 +1957,7 @@ module tb_ctrl;
     int last_frame = -1;
     event_t fails[$];
     noise_sigma = 0.25 * FULL_SCALE / $sqrt(2.0);
-    source_kind = 1;
+    source_kind[0] = 1;
     bring_up_segment(tx_epoch, 0);
     push_event(EV_SEG_ACTIVATED, 0, origin + SEGMENT_LEAD, "first segment");
     write("CTRL", CTRL_ENABLE);
@@ -1750,7 +1993,7 @@ module tb_ctrl;
         fail($sformatf("ACQ_FAIL of frame %0d stamped outside its frame", frame));
       last_frame = int'(frame);
     end
-    source_kind = 0;
+    source_kind[0] = 0;
     write("CTRL", 32'h0);
   endtask
 
@@ -1915,13 +2158,14 @@ module tb_ctrl;
   int split_first [4] = '{0, 1, 3, 4};
   int split_second[6] = '{2, 5, 6, 7, 8, 9};
 
-  task automatic arm_fitted(tb_ephem_fit fit, longint start);
-    write64("EPH_START", t_of(channel_origin() + start));
+  task automatic arm_fitted(tb_ephem_fit fit, longint start, input int chain = 0);
+    write64("EPH_START", t_of(channel_origin() + start), chain);
     for (int k = 0; k < 4; k++) begin
-      write64($sformatf("EPH_DOPPLER%0d", k), round_long(fit.doppler[k] * 18446744073709551616.0));
-      write64($sformatf("EPH_DELAY%0d", k), round_long(fit.delay[k] * 1099511627776.0));
+      write64($sformatf("EPH_DOPPLER%0d", k), round_long(fit.doppler[k] * 18446744073709551616.0),
+              chain);
+      write64($sformatf("EPH_DELAY%0d", k), round_long(fit.delay[k] * 1099511627776.0), chain);
     end
-    write("EPH_CMD", EPH_ARM);
+    write("EPH_CMD", EPH_ARM, chain);
   endtask
 
   function automatic void check_metric_set(bit [31:0] set[10], ref int last_frame,
@@ -1972,6 +2216,7 @@ module tb_ctrl;
 
   `include "tb_ctrl_order.svh"
   `include "tb_ctrl_collide.svh"
+  `include "tb_ctrl_chains.svh"
 
   // MAIN
   initial begin
@@ -1981,15 +2226,17 @@ module tb_ctrl;
     bus_idle();
     failures = 0;
     llr_symbols = 0;
-    source_kind = 0;
+    foreach (source_kind[c]) source_kind[c] = 0;
+    noise_until = -1;
     channel_on = 0;
+    channel_chains = 1;
     gap_from = -1;
     gap_to = -2;
-    drive_at = -1;
+    foreach (drive_at[c]) drive_at[c] = -1;
     irq_watch = 0;
     in_reset_before = 0;
     bus_busy = 0;
-    ctrl_value = 0;
+    foreach (ctrl_value[c]) ctrl_value[c] = 0;
     model_count = 0;
     model_drops = 0;
     load_register_table();
@@ -2001,7 +2248,8 @@ module tb_ctrl;
       rng = new(64'(seed));
     end
 
-    channel_on = (test_case == "metrics" || test_case == "disc_bank");
+    channel_on = (test_case == "metrics" || test_case == "disc_bank" || test_case == "handover");
+    if (test_case == "handover") channel_chains = CHAINS'(2);
     tick(16);
     block_reset(0);
 
@@ -2032,6 +2280,14 @@ module tb_ctrl;
       "eph_copy": case_eph_copy();
       "reset_access": case_reset_access();
       "disc_bank": case_disc_bank();
+      "switch_absent": case_switch_absent();
+      "switch2": case_switch2();
+      "handover": case_handover();
+      "reset_clear": case_reset_clear();
+      "collide2": case_collide2();
+      "order2": case_order2();
+      "irq2": case_irq2();
+      "resets2": case_resets2();
       default: $fatal(1, "unknown case %s", test_case);
     endcase
 

@@ -2,7 +2,7 @@
   localparam bit [31:0] SW_NEW_EPOCH = 32'h2;
   localparam bit [31:0] SW_NEW_ROOT = 32'h4;
   localparam bit [31:0] FRAME_CFG0_MASK = 32'h07FF_0013;
-  localparam int EV_LAST_CODE = 'h11;
+  localparam int EV_LAST_CODE = 'h14;
 
   // Every code goes to background_seen, and each case judges what it popped
   function automatic void all_background();
@@ -207,20 +207,22 @@
       if (offset < -1) begin
         event_in(seen, EV_SW_REJECTED, SW_REASON_CONFLICT | SW_REASON_FULL, done, done + EVENT_SLACK,
                  what);
-        if (value[3:0] != far_mask[3:0] || value[5:4] != 2'(index) || !value[8] || value[9] ||
-            !value[10])
+        if (armed_of(value) != far_mask[7:0] || last_index(value) != index ||
+            !value[SW_LAST_REJECTED] || value[SW_LAST_LATE] || !value[SW_LAST_CONFLICT])
           fail($sformatf("%s: SW_STATUS 0x%08x, expected a conflicting full-table reject", what,
                          value));
       end else begin
         no_event(seen, EV_SW_REJECTED, what);
-        if (value[3:0] != (far_mask[3:0] | (4'b1 << index)) || value[5:4] != 2'(index) || value[8])
+        if (armed_of(value) != (far_mask[7:0] | (8'b1 << index)) || last_index(value) != index ||
+            value[SW_LAST_REJECTED])
           fail($sformatf("%s: SW_STATUS 0x%08x, expected entry %0d taken", what, value, index));
       end
-      for (int entry = 0; entry < 4; entry++)
-      if (value[entry] && !far_mask[entry]) write("SW_CMD", SW_CANCEL | (32'(entry) << 4));
+      for (int entry = 0; entry < SW_TABLE; entry++)
+      if (value[(entry < 4) ? entry : entry + 8] && !far_mask[entry])
+        write("SW_CMD", SW_CANCEL | (32'(entry) << 4));
       tick(6);
       collect("entries of the round cancelled", seen);
-      expect_value("SW_STATUS", 32'hF, far_mask, "entries of the round cancelled");
+      expect_value("SW_STATUS", SW_ARMED_MASK, far_mask, "entries of the round cancelled");
     end
     expect_value("SW_APPLIED_COUNT", 32'hFFFFFFFF, applied_count, "ARMs around an applied sample");
 
@@ -244,7 +246,7 @@
         applied_count++;
       end
       if (seen.size() != 1) fail($sformatf("%s: %0d events", what, seen.size()));
-      expect_value("SW_STATUS", 32'hF, far_mask, what);
+      expect_value("SW_STATUS", SW_ARMED_MASK, far_mask, what);
       expect_value("SW_APPLIED_COUNT", 32'hFFFFFFFF, applied_count, what);
     end
 
@@ -285,7 +287,8 @@
     no_event(seen, EV_SW_REJECTED, "ARM with CANCEL");
     index = (far_index[0] < spare) ? far_index[0] : spare;
     far_mask = (far_mask & ~(32'h1 << far_index[0])) | (32'h1 << index);
-    expect_switch_status(32'h13F, far_mask | (32'(index) << 4), "ARM with CANCEL");
+    expect_switch_status(SW_ARMED_MASK | SW_INDEX_MASK | 32'h100, far_mask | (32'(index) << 4),
+                         "ARM with CANCEL");
 
     arm_raw(cycle + 40, t_of(cycle + 40), 32'd1 << 16, SW_ARM | SW_CANCEL | (32'(far_index[1]) << 4
             ));
@@ -297,16 +300,18 @@
     event_in(seen, EV_SW_REJECTED, SW_REASON_LATE, done, done + EVENT_SLACK,
              "late ARM with CANCEL");
     far_mask &= ~(32'h1 << far_index[1]);
-    expect_switch_status(32'h73F, far_mask | 32'h300, "late ARM with CANCEL");
+    expect_switch_status(SW_ARMED_MASK | SW_INDEX_MASK | 32'hF00, far_mask | 32'h300,
+                         "late ARM with CANCEL");
 
     read("SW_STATUS", value);
     arm_raw(cycle + 40, far_when[2], 32'd1 << 16, SW_ARM | SW_CLEAR_ALL);
     done = last_done;
     tick(6);
     collect("ARM with CLEAR_ALL", seen);
-    event_in(seen, EV_SW_CANCELLED, value[3:0], done, done + EVENT_SLACK, "ARM with CLEAR_ALL");
+    event_in(seen, EV_SW_CANCELLED, 32'(armed_of(value)), done, done + EVENT_SLACK,
+             "ARM with CLEAR_ALL");
     no_event(seen, EV_SW_REJECTED, "ARM with CLEAR_ALL");
-    expect_switch_status(32'h73F, 32'h1, "ARM with CLEAR_ALL");
+    expect_switch_status(SW_ARMED_MASK | SW_INDEX_MASK | 32'hF00, 32'h1, "ARM with CLEAR_ALL");
     write("SW_CMD", SW_CLEAR_ALL);
     tick(6);
     collect("clear-all", seen);
@@ -326,7 +331,7 @@
       else
         event_in(seen, EV_SW_APPLIED, entry_word(EV_SW_APPLIED, index), applied_at, applied_at,
                  what);
-      expect_value("SW_STATUS", 32'hF, 32'h0, what);
+      expect_value("SW_STATUS", SW_ARMED_MASK, 32'h0, what);
     end
 
     // NEW_EPOCH applied while the chain is disabled: the working copy follows TX_EPOCH
@@ -403,7 +408,7 @@
     arm_switch(4 * MIN_LEAD, 1, when);
     tick(6);
     read("SW_STATUS", snapshot);
-    index = int'(snapshot[5:4]);
+    index = last_index(snapshot);
     write("SW_CMD", SW_CANCEL | (32'(index) << 4));
     tick(10);
     check_evq_status(EVQ_DEPTH, "SEG_DISCARDED and SW_CANCELLED into one place");
@@ -701,15 +706,17 @@
     write64("SW_TX_EPOCH", 64'h0);
     write("SW_CFG", 32'd1 << 16);
 
-    // the first write after DP_RESET = 1 completes in n + 2, inside the reset
+    // the first write after DP_RESET = 1 completes in n + 2, inside the reset; the
+    // coefficient store is reset by i_rst_n only and takes WIENER_DATA
     write("CTRL", CTRL_DP_RESET);
     set_done = last_done;
     write_offset(addr("SW_CMD"), SW_ARM, 4'hF, 1);
     if (last_done != set_done + 2) fail("SW_CMD not written in the second cycle of the reset");
-    write_offset(addr("WIENER_DATA"), 32'h1234, 4'hF, 1);
+    write_offset(addr("WIENER_DATA"), 32'h1234, 4'hF, 0);
     write_offset(addr("DEROT_CMD"), 32'h1, 4'hF, 1);
-    expect_value("WIENER_ADDR", 32'h3FF, 32'd5, "WIENER_DATA refused in the datapath reset");
-    expect_value("SW_STATUS", 32'h73F, 32'h0, "SW_CMD refused in the datapath reset");
+    expect_value("WIENER_ADDR", 32'h3FF, 32'd6, "WIENER_DATA taken in the datapath reset");
+    expect_value("SW_STATUS", SW_ARMED_MASK | SW_INDEX_MASK | 32'hF00, 32'h0,
+                 "SW_CMD refused in the datapath reset");
 
     // the first write after DP_RESET = 0 completes in m + 2, the first cycle out of it
     write("CTRL", 32'h0);
@@ -717,9 +724,10 @@
     write_offset(addr("SW_CMD"), SW_ARM, 4'hF, 0);
     if (last_done != clear_done + 2) fail("SW_CMD not written in the first cycle after the reset");
     write_offset(addr("WIENER_DATA"), 32'h1234, 4'hF, 0);
-    expect_value("WIENER_ADDR", 32'h3FF, 32'd6, "WIENER_DATA after the datapath reset");
+    expect_value("WIENER_ADDR", 32'h3FF, 32'd7, "WIENER_DATA after the datapath reset");
     tick(6);
-    expect_value("SW_STATUS", 32'h73F, 32'h1, "SW_CMD in the first cycle after the reset");
+    expect_value("SW_STATUS", SW_ARMED_MASK | SW_INDEX_MASK | 32'hF00, 32'h1,
+                 "SW_CMD in the first cycle after the reset");
     collect("commands around the datapath reset", seen);
     no_event(seen, EV_SW_REJECTED, "commands around the datapath reset");
     write("SW_CMD", SW_CLEAR_ALL);

@@ -57,6 +57,7 @@
       if (name == "TB_T_LO") continue;
       read_offset(header_entries[name].offset, value, 0);
       expected_value = (registers[n].access == ACCESS_WO) ? 32'h0 : header_entries[name].reset;
+      if (name == "STATUS") expected_value |= 32'h1 << STATUS_SERVING;
       if (value != expected_value)
         fail($sformatf("%s reads 0x%08x after reset, header reset 0x%08x", name, value,
                        expected_value));
@@ -314,6 +315,8 @@
     longint reference[$];
     bit [63:0] epoch, loaded;
     bit [31:0] value;
+    int applied_total = 0;
+    int rejected_total = 0;
 
     background[EV_PPS_OUTLIER]  = 1;
     background[EV_PPS_MISSING]  = 1;
@@ -340,17 +343,17 @@
       epoch = t_of(cycle) + 64'(20 * FRAME) * 65536;
       loaded = epoch + 64'(8) * 65536;
 
-      write("CTRL", ctrl_value | CTRL_DP_RESET);
+      write("CTRL", ctrl_value[0] | CTRL_DP_RESET);
       write64("SW_TIME", loaded);
       write64("SW_TX_EPOCH", 64'h0);
-      write("SW_CFG", (32'd1 << 16) | (satellite ? SW_SATELLITE : 32'h0));
+      write("SW_CFG", switch_cfg(satellite));
       write64("TB_EPOCH", epoch);
       write("TB_CMD", 32'h1);
       reference = '{edge_cycle};
       fork
         pps_edges(reference);
       join_none
-      write_at(write_cycle - 2, "CTRL", ctrl_value & ~CTRL_DP_RESET);
+      write_at(write_cycle - 2, "CTRL", ctrl_value[0] & ~CTRL_DP_RESET);
       write_at(write_cycle, "SW_CMD", SW_ARM);
       wait_until(load_cycle + 100);
 
@@ -358,35 +361,37 @@
       if (offsets[k] == -5) begin
         // judged against the old T only: the entry applies in the load cycle
         read("SW_STATUS", flags);
-        index = int'(flags[5:4]);
+        index = last_index(flags);
         expect_window(EV_SW_APPLIED, entry_word(EV_SW_APPLIED, index), load_cycle, 0, what);
-        expect_value("SW_APPLIED_COUNT", 32'hFFFFFFFF, 1, what);
-        expect_value("SW_REJECTED_COUNT", 32'hFFFFFFFF, 0, what);
+        applied_total++;
         expect_flagged(loaded, what);
-        if (flags[3:0] != 0 || flags[8])
+        if (armed_of(flags) != 0 || flags[SW_LAST_REJECTED])
           fail($sformatf("%s: SW_STATUS 0x%08x after it applied", what, flags));
       end else if (offsets[k] <= -3) begin
         // accepted before the load, then rejected by it although on the loaded T
         read("SW_STATUS", flags);
-        index = int'(flags[5:4]);
+        index = last_index(flags);
         if (satellite)
           expect_window(EV_SEG_DISCARDED, 32'h1 << index, load_cycle + 1, 0, what, 3);
         expect_window(EV_SW_REJECTED, SW_REASON_LATE | (32'h1 << (4 + index)), load_cycle + 1, 0,
                       what, 3);
-        expect_value("SW_APPLIED_COUNT", 32'hFFFFFFFF, 0, what);
-        expect_value("SW_REJECTED_COUNT", 32'hFFFFFFFF, 1, what);
-        if (flags[3:0] != 0 || flags[8] || flags[9])
+        rejected_total++;
+        if (armed_of(flags) != 0 || flags[SW_LAST_REJECTED] || flags[SW_LAST_LATE])
           fail($sformatf("%s: SW_STATUS 0x%08x, expected the accepted ARM and no entry", what,
                          flags));
       end else begin
         // judged in or after the load cycle and rejected by itself
         read("SW_STATUS", flags);
         expect_window(EV_SW_REJECTED, SW_REASON_LATE, write_cycle + 3, 0, what);
-        expect_value("SW_APPLIED_COUNT", 32'hFFFFFFFF, 0, what);
-        expect_value("SW_REJECTED_COUNT", 32'hFFFFFFFF, 1, what);
-        if (flags[3:0] != 0 || !flags[8] || !flags[9] || flags[10])
+        rejected_total++;
+        if (armed_of(flags) != 0 || !flags[SW_LAST_REJECTED] || !flags[SW_LAST_LATE] ||
+            flags[SW_LAST_CONFLICT])
           fail($sformatf("%s: SW_STATUS 0x%08x, expected a late ARM", what, flags));
       end
+
+      // both counts are common and kept through the datapath resets of the rounds
+      expect_value("SW_APPLIED_COUNT", 32'hFFFFFFFF, applied_total, what);
+      expect_value("SW_REJECTED_COUNT", 32'hFFFFFFFF, rejected_total, what);
       drain(what, 0);
       expect_value("EPH_STATUS", 32'h1, 32'h0, "no switch segment loaded");
     end
@@ -424,10 +429,10 @@
     mode_comb_init = 0;
     mode_acq_applied = 0;
     mode_lol = 0;
-    force dut.u_switch.i_frame_start = mode_commit;
-    force dut.u_switch.i_comb_init = mode_comb_init;
-    force dut.u_switch.i_acq_applied = mode_acq_applied;
-    force dut.u_switch.i_lol = mode_lol;
+    force `CTRL_MODE_PATH(0).i_frame_start = mode_commit;
+    force `CTRL_MODE_PATH(0).i_comb_init = mode_comb_init;
+    force `CTRL_MODE_PATH(0).i_acq_applied = mode_acq_applied;
+    force `CTRL_MODE_PATH(0).i_lol = mode_lol;
     write("HOLDOVER_TIMEOUT", 2);
 
     // SYNC, two frame starts, then a comb initialization with the third
@@ -469,9 +474,9 @@
     write("CTRL", 32'h0);
     expect_window(EV_MODE_CHANGE, MODE_DISABLED, last_done + 2, 0, "disable");
     tick(10);
-    release dut.u_switch.i_frame_start;
-    release dut.u_switch.i_comb_init;
-    release dut.u_switch.i_acq_applied;
-    release dut.u_switch.i_lol;
+    release `CTRL_MODE_PATH(0).i_frame_start;
+    release `CTRL_MODE_PATH(0).i_comb_init;
+    release `CTRL_MODE_PATH(0).i_acq_applied;
+    release `CTRL_MODE_PATH(0).i_lol;
     drain("mode orderings");
   endtask

@@ -6,13 +6,18 @@ CTRL_TABLE = mkdir -p $(CTRL_BUILD) && $(PYTHON) dv/ctrl/regmap.py doc/interface
   --header sw/cup_rx_regs.h
 CTRL_SIM = $(call sim_run,dv/ctrl/tb_ctrl.f,tb_ctrl,$(1),+incdir+$(CTRL_BUILD) +case=$(2) +seed=$(1) $(3) \
   $(call sim_random_start,$(1),cup_rx_top))
+# The two-chain build, from its own file list
+CTRL2_SIM = $(call sim_run,dv/ctrl/tb_ctrl2.f,tb_ctrl,$(1),+incdir+$(CTRL_BUILD) +case=$(2) +seed=$(1) $(3) \
+  $(call sim_random_start,$(1),cup_rx_top))
 
 CTRL_TESTS := ctrl_regmap ctrl_modes ctrl_events ctrl_evq_full ctrl_resets ctrl_irq ctrl_switch \
   ctrl_switch_load ctrl_switch_arm_cancel ctrl_switch_stamp ctrl_pps_drop ctrl_acq_noise ctrl_metrics \
   ctrl_regmap_header ctrl_pps_burst ctrl_holdover_load ctrl_switch_load_reset ctrl_mode_order \
   ctrl_eph_fire ctrl_switch_apply ctrl_evq_collide ctrl_frame_commit ctrl_eph_copy ctrl_reset_access \
-  ctrl_disc_bank ctrl_load_in_flight
-TESTS += $(CTRL_TESTS)
+  ctrl_disc_bank ctrl_load_in_flight ctrl_switch_absent
+CTRL2_TESTS := ctrl2_regmap ctrl2_switch ctrl2_handover ctrl2_reset_clear ctrl2_collide ctrl2_order \
+  ctrl2_irq ctrl2_resets
+TESTS += $(CTRL_TESTS) $(CTRL2_TESTS)
 
 ctrl_regmap:
 	$(call run_test,$@,$(CTRL_TABLE) && $(call CTRL_SIM,31,regmap))
@@ -102,7 +107,39 @@ ctrl_disc_bank:
 ctrl_load_in_flight:
 	$(call run_test,$@,$(CTRL_TABLE) && $(call CTRL_SIM,56,load_in_flight))
 
-.PHONY: test-ctrl $(CTRL_TESTS)
+ctrl_switch_absent:
+	$(call run_test,$@,$(CTRL_TABLE) && $(call CTRL_SIM,57,switch_absent))
+
+# TWO-CHAIN BUILD
+ctrl2_regmap:
+	$(call run_test,$@,$(CTRL_TABLE) && $(call CTRL2_SIM,60,regmap))
+
+ctrl2_switch:
+	$(call run_test,$@,$(CTRL_TABLE) && $(call CTRL2_SIM,61,switch2))
+
+# Chain 1 on a generated QPSK stream with acquisition bypassed
+ctrl2_handover:
+	$(call run_test,$@,$(CTRL_TABLE) && \
+	  $(PYTHON) dv/model/gen_tx.py dv/tests/cases/ctrl2_handover.cfg $(CTRL_BUILD)/ctrl2_handover && \
+	  $(call CTRL2_SIM,62,handover,+dir=$(CTRL_BUILD)/ctrl2_handover))
+
+ctrl2_reset_clear:
+	$(call run_test,$@,$(CTRL_TABLE) && $(call CTRL2_SIM,63,reset_clear))
+
+ctrl2_collide:
+	$(call run_test,$@,$(CTRL_TABLE) && $(call CTRL2_SIM,64,collide2))
+
+ctrl2_order:
+	$(call run_test,$@,$(CTRL_TABLE) && $(call CTRL2_SIM,65,order2))
+
+ctrl2_irq:
+	$(call run_test,$@,$(CTRL_TABLE) && $(call CTRL2_SIM,66,irq2))
+
+# Both chains acquire on noise through the resets
+ctrl2_resets:
+	$(call run_test,$@,$(CTRL_TABLE) && $(call CTRL2_SIM,67,resets2))
+
+.PHONY: test-ctrl $(CTRL_TESTS) $(CTRL2_TESTS)
 test-ctrl:
-	@$(MAKE) --no-print-directory -k -j $(JOBS) $(CTRL_TESTS)
-	@$(PYTHON) dv/common/summary.py $(BUILD)/test dv/xfail.txt $(CTRL_TESTS)
+	@$(MAKE) --no-print-directory -k -j $(JOBS) $(CTRL_TESTS) $(CTRL2_TESTS)
+	@$(PYTHON) dv/common/summary.py $(BUILD)/test dv/xfail.txt $(CTRL_TESTS) $(CTRL2_TESTS)
