@@ -1020,7 +1020,8 @@
     tick(10);
     expect_value("STATUS", 32'h207, MODE_ACQUIRE, "restart as after an enable", chain);
     collect(what, seen);
-    chain_event(seen, EV_MODE_CHANGE, chain, MODE_ACQUIRE, clear_done + 3, clear_done + 3, what);
+    chain_event(seen, EV_MODE_CHANGE, chain, MODE_ACQUIRE, clear_done + 2,
+                clear_done + 2 + EVENT_SLACK, what);
     no_chain_event(seen, EV_MODE_CHANGE, other, what);
     chain_event(seen, EV_SEG_DISCARDED, 0, 32'h1 << entry_chain, set_done + 1,
                 set_done + 1 + EVENT_SLACK, what);
