@@ -156,7 +156,7 @@
   // ENTRIES NAMING A CHAIN THAT THE BUILD DOES NOT HAVE
   task automatic case_switch_absent();
     bit [31:0] value;
-    bit [63:0] far;
+    bit [63:0] far, when;
     int index;
     int rejected = 0;
     longint set_done, done;
@@ -217,6 +217,23 @@
     tick(6);
     collect("clear-all", seen);
     expect_value("SW_APPLIED_COUNT", 32'hFFFFFFFF, 0, "nothing applied");
+
+    // a HANDOVER to the serving chain applies and changes nothing else, T_h included
+    when = t_of(cycle + 40) + (64'(MIN_LEAD + 500) << 16);
+    arm_accepted(when, switch_cfg(0, 0, 1), "HANDOVER to serving chain 0", index);
+    wait_until(cycle_of(when) + 20);
+    collect("HANDOVER to serving chain 0", seen);
+    chain_event(seen, EV_SW_APPLIED, 0, entry_word(EV_SW_APPLIED, index), cycle_of(when), cycle_of(
+                when), "HANDOVER to serving chain 0");
+    no_event(seen, EV_HANDOVER_NOT_READY, "HANDOVER to serving chain 0");
+    expect_value("SEL_STATUS", 32'hFFFFFFFF, 32'h0, "HANDOVER to serving chain 0");
+    expect_value("SEL_HANDOVER_T_LO", 32'hFFFFFFFF, 32'h0, "T_h kept");
+    expect_value("SEL_HANDOVER_T_HI", 32'hFFFFFFFF, 32'h0, "T_h kept");
+    expect_value("SEL_HANDOVER_COUNT", 32'hFFFFFFFF, 32'h1, "HANDOVER to serving chain 0");
+    expect_value("SW_APPLIED_COUNT", 32'hFFFFFFFF, 32'h1, "HANDOVER to serving chain 0");
+    expect_bit("STATUS", STATUS_SERVING, 1, "HANDOVER to serving chain 0");
+    expect_bit("EVT_STATUS", EVT_SW_APPLIED, 1, "HANDOVER to serving chain 0");
+    expect_bit("EVT_STATUS", EVT_HANDOVER_NOT_READY, 0, "HANDOVER to serving chain 0");
   endtask
 
   // ENTRIES OF BOTH CHAINS IN THE SHARED TABLE
@@ -534,6 +551,11 @@
       expect_value("SEL_REFUSED_COUNT", 32'hFFFFFFFF, 0, "no frame refused", c);
     end
     expect_value("SEL_PASSED_COUNT", 32'hFFFFFFFF, 0, "chain 0 never in TRACK", 0);
+
+    // HANDOVER to the serving chain outside TRACK: no HANDOVER_NOT_READY, T_h kept
+    handover_at(t_of(cycle + 40) + (64'(MIN_LEAD + 900) << 16), 0, 0, 0, when, 4,
+                "HANDOVER to serving chain 0 outside TRACK");
+    applied++;
     expect_value("SW_APPLIED_COUNT", 32'hFFFFFFFF, applied, "HANDOVER entries counted");
     channel_on = 0;
     write("CTRL", 32'h0, 1);
