@@ -15,6 +15,7 @@ BITS = re.compile(r"\[(\d+)(?::(\d+))?\]")
 BIT_ROW = re.compile(r"^(\d+)\s+([A-Z][A-Z0-9_]+)\s+(yes|no)\s+(\S.*)$")
 EVENT = re.compile(r"^0x([0-9A-F]{2})\s+([A-Z_]+)\s+(\S.*)$")
 DEFINE = re.compile(r"^#define\s+CUP_(\w+)\s+(0x[0-9A-Fa-f]+|\d+)u$")
+MACRO = re.compile(r"^#define\s+CUP_\w+\(\s*\w+(?:\s*,\s*\w+)*\s*\)\s+(.*)$")
 MODE_CODES = re.compile(r"MODE uses the receiver-mode codes:\s+((?:\d+ [A-Z]+,?\s*(?:and\s+)?)+)")
 NAME = re.compile(r"^[A-Z][A-Z0-9_]+$")
 HEADING = re.compile(r"^(-{3,}|~{3,})$")
@@ -205,14 +206,18 @@ def read_header(path, problems):
         if not line.startswith("#define"):
             continue
         found = DEFINE.match(line)
+        macro = MACRO.match(line)
         if found:
             values[found.group(1)] = int(found.group(2), 0)
+        elif macro and not re.search(r"\b\d", macro.group(1)):
+            # a function-like macro of names only adds no number
+            continue
         elif line != "#define CUP_RX_REGS_H":
             problems.add(f"{path}:{number}: define not understood: {line}")
     return values
 
 
-def cross_check(registers, bit_tables, events, modes, header, problems):
+def cross_check(registers, bit_tables, events, modes, stride, header, problems):
     """Compare offsets, resets and fields of the specification with the header.
 
     Returns the header's field masks of every register."""
@@ -289,6 +294,8 @@ def cross_check(registers, bit_tables, events, modes, header, problems):
             if mask not in spec_masks and field not in repeated:
                 problems.add(f"{name}: header field {field} (0x{mask:08X}) is not in the specification")
 
+    want("RX_CHAIN_STRIDE", stride, "stride of the register windows")
+
     # Status bits, receiver modes and event codes
     for group, rows in bit_tables.items():
         for bit, field in rows:
@@ -325,7 +332,7 @@ def main():
     header = read_header(args.header, problems) if args.header else {}
     header_fields = {}
     if args.header:
-        header_fields = cross_check(rows, bit_tables, events, modes, header, problems)
+        header_fields = cross_check(rows, bit_tables, events, modes, stride, header, problems)
     if problems.lines:
         for line in problems.lines:
             print(line)

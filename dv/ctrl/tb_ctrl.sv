@@ -178,11 +178,11 @@ module tb_ctrl;
     return register_at(offset) >= 0;
   endfunction
 
-  // Value of a register after i_rst_n: its reset value, with SERVING set in chain 0's STATUS
+  // Value of a register after i_rst_n: its reset value, with SERVING only in chain 0's STATUS
   function automatic bit [31:0] value_after_reset(int n, int chain);
     if (registers[n].access == ACCESS_WO) return 32'h0;
-    if (registers[n].name == "STATUS" && chain == 0)
-      return registers[n].reset | (32'h1 << STATUS_SERVING);
+    if (registers[n].name == "STATUS")
+      return (chain == 0) ? registers[n].reset : registers[n].reset & ~(32'h1 << STATUS_SERVING);
     return registers[n].reset;
   endfunction
 

@@ -57,7 +57,6 @@
       if (name == "TB_T_LO") continue;
       read_offset(header_entries[name].offset, value, 0);
       expected_value = (registers[n].access == ACCESS_WO) ? 32'h0 : header_entries[name].reset;
-      if (name == "STATUS") expected_value |= 32'h1 << STATUS_SERVING;
       if (value != expected_value)
         fail($sformatf("%s reads 0x%08x after reset, header reset 0x%08x", name, value,
                        expected_value));
