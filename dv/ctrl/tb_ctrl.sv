@@ -8,7 +8,7 @@
 `define CTRL_CHAIN_PATH(c) dut.g_chain[c].u_chain
 `endif
 `ifndef CTRL_MODE_PATH
-`define CTRL_MODE_PATH(c) `CTRL_CHAIN_PATH(c).u_switch_mode
+`define CTRL_MODE_PATH(c) `CTRL_CHAIN_PATH(c).u_mode
 `endif
 module tb_ctrl;
   import tb_top_pkg::*;
