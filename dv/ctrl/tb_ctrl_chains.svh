@@ -417,7 +417,8 @@
     wait_with_segments(at + 20, 1);
     collect(what, seen);
     chain_event(seen, EV_SW_APPLIED, chain, entry_word(EV_SW_APPLIED, index), at, at, what);
-    if (not_ready) chain_event(seen, EV_HANDOVER_NOT_READY, chain, 32'(mode), at, at, what);
+    if (not_ready)
+      chain_event(seen, EV_HANDOVER_NOT_READY, chain, 32'(mode), at, at + EVENT_SLACK, what);
     else no_event(seen, EV_HANDOVER_NOT_READY, what);
     no_event(seen, EV_FRAME_CUT, what);
     no_event(seen, EV_FRAME_REFUSED, what);
@@ -654,8 +655,8 @@
     collect("HANDOVER after chain 1's datapath reset", seen);
     chain_event(seen, EV_SW_APPLIED, 1, entry_word(EV_SW_APPLIED, handover[1]), cycle_of(t0),
                 cycle_of(t0), "HANDOVER after chain 1's datapath reset");
-    chain_event(seen, EV_HANDOVER_NOT_READY, 1, MODE_DISABLED, cycle_of(t0), cycle_of(t0),
-                "HANDOVER after chain 1's datapath reset");
+    chain_event(seen, EV_HANDOVER_NOT_READY, 1, MODE_DISABLED, cycle_of(t0), cycle_of(t0
+                ) + EVENT_SLACK, "HANDOVER after chain 1's datapath reset");
     expect_value("SEL_STATUS", 32'h1, 32'h1, "HANDOVER after chain 1's datapath reset");
     armed &= ~8'(1 << handover[1]);
     expect_value("SW_STATUS", SW_ARMED_MASK, armed_bits(armed), "HANDOVER entry freed");
@@ -685,7 +686,7 @@
     collect(what, seen);
     chain_event(seen, EV_SW_APPLIED, chain, entry_word(EV_SW_APPLIED, index), at, at, what);
     if (mode_at == MODE_TRACK) no_event(seen, EV_HANDOVER_NOT_READY, what);
-    else chain_event(seen, EV_HANDOVER_NOT_READY, chain, 32'(mode_at), at, at, what);
+    else chain_event(seen, EV_HANDOVER_NOT_READY, chain, 32'(mode_at), at, at + EVENT_SLACK, what);
     if (other_kind == 0)
       chain_event(seen, EV_SW_APPLIED, other_chain, entry_word(EV_SW_APPLIED, switch_index), at, at,
                   what);
@@ -777,23 +778,21 @@
   endtask
 
   // EVENTS OF ONE CYCLE FROM BOTH CHAINS
-  // Two segment starts, a beam switch of chain 0 and a HANDOVER to chain 1 in one cycle:
-  // SEG_ACTIVATED of chains 0 and 1, SW_APPLIED of chains 0 and 1, HANDOVER_NOT_READY
+  // Two segment starts, a beam switch of chain 0 and a HANDOVER to chain 1 on one sample:
+  // SEG_ACTIVATED of chains 0 and 1 and SW_APPLIED of chains 0 and 1 in that cycle. The
+  // HANDOVER_NOT_READY that follows has no cycle of its own in the specification, so it is
+  // taken from the event model's window after the sample.
   task automatic one_cycle_burst(longint fire_latency, int room, string what);
+    localparam int BURST = 4;
     bit [63:0] when;
     longint at;
     int beam, handover;
-    int codes[5] = '{
-        EV_SEG_ACTIVATED,
-        EV_SEG_ACTIVATED,
-        EV_SW_APPLIED,
-        EV_SW_APPLIED,
-        EV_HANDOVER_NOT_READY
-    };
-    int chains[5] = '{0, 1, 0, 1, 1};
-    bit [31:0] data[5];
+    int codes[BURST] = '{EV_SEG_ACTIVATED, EV_SEG_ACTIVATED, EV_SW_APPLIED, EV_SW_APPLIED};
+    int chains[BURST] = '{0, 1, 0, 1};
+    bit [31:0] data[BURST];
     bit [31:0] value, drops_before;
-    event_t seen [$];
+    int dropped;
+    event_t seen[$];
     event_t burst[$];
 
     when = t_of(cycle + 40) + (64'(MIN_LEAD + 3000) << 16);
@@ -804,7 +803,7 @@
     end
     arm_accepted(when, switch_cfg(0, 0), what, beam);
     arm_accepted(when, switch_cfg(0, 1, 1), what, handover);
-    data = '{0, 0, entry_word(EV_SW_APPLIED, beam), entry_word(EV_SW_APPLIED, handover), 0};
+    data = '{0, 0, entry_word(EV_SW_APPLIED, beam), entry_word(EV_SW_APPLIED, handover)};
 
     // fill the FIFO up to the room wanted with late ephemeris ARMs of chain 0
     stage_segment(64'h0, 0, 0, 0);
@@ -814,11 +813,12 @@
     wait_until(at + 20);
     collect(what, seen);
     foreach (seen[n]) if (cycle_of(seen[n].stamp) == at) burst.push_back(seen[n]);
-    if (burst.size() != ((room < 5) ? room : 5))
+    if (burst.size() != ((room < BURST) ? room : BURST))
       fail($sformatf(
            "%s: %0d events in the cycle of the burst with room for %0d", what, burst.size(), room));
     foreach (burst[n])
-      if (n < 5 && (burst[n].code != codes[n] || burst[n].chain != chains[n] || burst[n].data != data[n]))
+      if (n < BURST && (burst[n].code != codes[n] || burst[n].chain != chains[n] ||
+                        burst[n].data != data[n]))
         fail($sformatf(
              "%s: entry %0d of the cycle is 0x%02x of chain %0d data 0x%08x, expected 0x%02x of chain %0d data 0x%08x",
              what,
@@ -830,9 +830,16 @@
              chains[n],
              data[n]
              ));
-    expect_value("EVQ_DROP_COUNT", 32'hFFFFFFFF, drops_before + ((room < 5) ? 5 - room : 0), what);
-    expect_bit("ERR_STATUS", ERR_EVQ_OVERFLOW, room < 5, what);
+
+    // the FIFO is full after a burst larger than its room, so HANDOVER_NOT_READY is dropped too
+    if (room >= BURST)
+      chain_event(seen, EV_HANDOVER_NOT_READY, 1, MODE_DISABLED, at, at + EVENT_SLACK, what);
+    else no_event(seen, EV_HANDOVER_NOT_READY, what);
+    dropped = (room < BURST) ? BURST - room + 1 : 0;
+    expect_value("EVQ_DROP_COUNT", 32'hFFFFFFFF, drops_before + dropped, what);
+    expect_bit("ERR_STATUS", ERR_EVQ_OVERFLOW, room < BURST, what);
     write("ERR_STATUS", 32'h1 << ERR_EVQ_OVERFLOW);
+
     // dropped events leave their causes: the HANDOVER applied, its bits set
     expect_value("SEL_STATUS", 32'h1, 32'h1, what);
     expect_bit("EVT_STATUS", EVT_HANDOVER_NOT_READY, 1, what, 1);
@@ -867,14 +874,14 @@
     if (found.chain != 1) fail($sformatf("SEG_ACTIVATED of window 1 names chain %0d", found.chain));
     fire_latency = cycle_of(found.stamp) - start_cycle;
 
-    // five events in one cycle, then the same with room for three
-    one_cycle_burst(fire_latency, EVQ_DEPTH, "five events of one cycle");
+    // four events in one cycle, then the same with room for three
+    one_cycle_burst(fire_latency, EVQ_DEPTH, "four events of one cycle");
     write("SW_CFG", switch_cfg(0, 0, 1));
     write64("SW_TIME", t_of(cycle + 40) + (64'(MIN_LEAD + 500) << 16));
     write("SW_CMD", SW_ARM);
     wait_until(cycle + MIN_LEAD + 600);
     collect("HANDOVER back to chain 0", seen);
-    one_cycle_burst(fire_latency, 3, "five events of one cycle with room for three");
+    one_cycle_burst(fire_latency, 3, "four events of one cycle with room for three");
     model_drops = 0;
 
     // MODE_CHANGE of both chains in one cycle, two cycles after both switches
@@ -907,23 +914,42 @@
     irq_watch = 1;
     write64("SW_TX_EPOCH", 64'h0);
 
-    // SW_APPLIED and HANDOVER_NOT_READY of chain 1 set window 1's bits, o_irq one cycle later
+    // SW_APPLIED and HANDOVER_NOT_READY of chain 1 set window 1's bits two cycles after their
+    // events, and o_irq follows one cycle later
     for (int handover = 0; handover < 2; handover++) begin
       string what = handover ? "HANDOVER to chain 1" : "beam switch of chain 1";
       int position = handover ? EVT_HANDOVER_NOT_READY : EVT_SW_APPLIED;
+      int code = handover ? EV_HANDOVER_NOT_READY : EV_SW_APPLIED;
+      longint raised = -1;
       for (int c = 0; c < 2; c++) clear_sticky(c);
       write("EVT_ENABLE", 32'h1 << position, 1);
       write("EVT_ENABLE", 32'h1 << position, 0);
       when = t_of(cycle + 40) + (64'(MIN_LEAD + 400) << 16);
       at   = cycle_of(when);
       arm_accepted(when, switch_cfg(0, 1, handover), what, index);
-      wait_until(at + 10);
-      for (longint c = at - 2; c <= at + 6; c++)
-      if (irq_log.exists(c) && irq_log[c] != (c >= at + 3))
-        fail($sformatf("%s: o_irq %b in cycle %0d, bit due in %0d", what, irq_log[c], c, at + 2));
+      wait_until(at + 2 * EVENT_SLACK);
+      collect(what, seen);
+      chain_event(seen, EV_SW_APPLIED, 1, entry_word(EV_SW_APPLIED, index), at, at, what);
+      foreach (seen[n])
+      if (seen[n].code == code && seen[n].chain == 1) raised = cycle_of(seen[n].stamp);
+      if (raised < at || raised > at + EVENT_SLACK) begin
+        fail($sformatf(
+             "%s: event 0x%02x of chain 1 raised in cycle %0d, applied in %0d",
+             what,
+             code,
+             raised,
+             at
+             ));
+        raised = at;
+      end
+      for (longint c = at - 2; c <= raised + 6; c++)
+      if (irq_log.exists(c) && irq_log[c] != (c >= raised + 3))
+        fail($sformatf("%s: o_irq %b in cycle %0d, bit due in %0d", what, irq_log[c], c, raised + 2
+             ));
       expect_bit("EVT_STATUS", position, 1, what, 1);
       expect_bit("EVT_STATUS", EVT_SW_APPLIED, 1, what, 1);
-      expect_value("EVT_STATUS", 32'hFFF, 32'h0, $sformatf("%s seen from window 0", what), 0);
+      expect_value("EVT_STATUS", 32'hFFF & ~(32'h3 << EVT_EVQ_NOT_EMPTY), 32'h0, $sformatf(
+                   "%s seen from window 0", what), 0);
 
       // o_irq is the OR of the windows: window 1's bit cleared ends it
       done = cycle + 4;
@@ -935,8 +961,6 @@
              ));
       write("EVT_ENABLE", 32'h0, 1);
       write("EVT_ENABLE", 32'h0, 0);
-      collect(what, seen);
-      chain_event(seen, EV_SW_APPLIED, 1, entry_word(EV_SW_APPLIED, index), at, at, what);
     end
 
     // the common level bits read zero in window 1 and enabled there raise nothing
@@ -978,27 +1002,33 @@
   task automatic chain_reset_alone(int chain, string what);
     int other = 1 - chain;
     bit [31:0] drops_before, other_drops, other_fails, fails, value;
-    bit [31:0] head_before, head_after;
+    bit [31:0] head_before, head_after, stamp_before, stamp_after;
     int entry_chain, entry_other, entry_handover, entry_after;
     longint set_done, clear_done, dropped;
     bit [7:0] armed;
     event_t seen[$];
 
-    // entries of both chains and a HANDOVER, far ahead
+    // entries of both chains and a HANDOVER, far ahead, and an event queued
     arm_accepted(t_of(cycle) + (64'(30 * FRAME) << 16), switch_cfg(1, chain), what, entry_chain);
     arm_accepted(t_of(cycle) + (64'(30 * FRAME) << 16), switch_cfg(0, other), what, entry_other);
     arm_accepted(t_of(cycle) + (64'(32 * FRAME) << 16), switch_cfg(0, chain, 1), what,
                  entry_handover);
+    armed = 8'(1 << entry_chain) | 8'(1 << entry_other) | 8'(1 << entry_handover);
     read("ACQ_FAIL_COUNT", fails, chain);
     read("ACQ_FAIL_COUNT", other_fails, other);
-    if (fails == 0 || other_fails == 0) fail($sformatf("%s: no acquisition failure yet", what));
+    if (fails == 0) fail($sformatf("%s: no acquisition failure of chain %0d yet", what, chain));
     read("IN_DROP_COUNT", drops_before, chain);
     read("IN_DROP_COUNT", other_drops, other);
+    stage_segment(64'h0, 0, 0, other);
+    write("EPH_CMD", EPH_ARM, other);
+    tick(6);
     read("EVQ_CODE", head_before);
+    read("EVQ_T_LO", stamp_before);
+    if (!head_before[31]) fail($sformatf("%s: no event queued before the reset", what));
     write64("SW_TIME", t_of(cycle) + (64'(34 * FRAME) << 16));
     write("SW_CFG", switch_cfg(0, chain));
 
-    // in the reset: the chain's counts of acquisition cleared, the other chain untouched
+    // in the reset: the chain's entry and acquisition counts cleared, the other chain untouched
     write("CTRL", ctrl_value[chain] | CTRL_DP_RESET, chain);
     set_done = last_done;
     expect_value("STATUS", 32'h207, 32'h200 | MODE_DISABLED, what, chain);
@@ -1009,12 +1039,14 @@
       fail($sformatf(
            "%s: ACQ_FAIL_COUNT of chain %0d went from %0d to %0d", what, other, other_fails, value
            ));
+    armed &= ~8'(1 << entry_chain);
+    expect_value("SW_STATUS", SW_ARMED_MASK, armed_bits(armed), "the chain's entry cleared");
     write_offset(addr("SW_CMD"), SW_ARM, 4'hF, 1);
     wait_until(set_done + 3000);
     write("CTRL", ctrl_value[chain] & ~CTRL_DP_RESET, chain);
     clear_done = last_done;
 
-    // the first access after the reset: an ARM naming the chain, taken
+    // the first access after the reset: an ARM naming the chain, taken into the freed entry
     write_offset(addr("SW_CMD"), SW_ARM, 4'hF, 0);
     if (last_done != clear_done + 2)
       fail($sformatf("%s: no write in the first cycle after it", what));
@@ -1030,13 +1062,15 @@
     expect_value("IN_DROP_COUNT", 32'hFFFFFFFF, other_drops, "the other chain drops nothing",
                  other);
     read("EVQ_CODE", head_after);
-    if (head_after != head_before) fail($sformatf("%s: FIFO head changed", what));
+    read("EVQ_T_LO", stamp_after);
+    if (head_after != head_before || stamp_after != stamp_before)
+      fail($sformatf("%s: FIFO head changed from 0x%08x to 0x%08x", what, head_before, head_after));
     read("SW_STATUS", value);
     entry_after = last_index(value);
-    armed = armed_of(value);
-    if (armed[entry_chain] || !armed[entry_other] || !armed[entry_handover] || !armed[entry_after] ||
-        value[SW_LAST_REJECTED])
-      fail($sformatf("%s: SW_STATUS 0x%08x", what, value));
+    if (entry_after != entry_chain || armed_of(
+            value
+        ) != (armed | 8'(1 << entry_after)) || value[SW_LAST_REJECTED])
+      fail($sformatf("%s: SW_STATUS 0x%08x after the ARM out of the reset", what, value));
     write("SW_CFG", switch_cfg(0, 0));
     write("SW_CMD", SW_CLEAR_ALL);
     tick(10);
