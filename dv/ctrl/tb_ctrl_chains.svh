@@ -487,14 +487,17 @@
     arm_fitted(handover_fit, segment_next, 1);
     segment_next += SEGMENT_SPAN;
 
-    // HANDOVER to a disabled chain 1 on a fractional time: it applies, not ready
+    // HANDOVER to a disabled chain 1 on a fractional time: it applies, not ready; then back
     first_time = t_of(cycle + 40) + (64'(MIN_LEAD + 500) << 16) + 64'h4321;
     handover_at(first_time, 1, 1, MODE_DISABLED, first_time, 1, "HANDOVER to disabled chain 1");
     applied++;
     expect_value("SW_APPLIED_COUNT", 32'hFFFFFFFF, applied, "HANDOVER to disabled chain 1");
     expect_value("STATUS", 32'h7, MODE_DISABLED, "a HANDOVER moves no mode", 1);
+    when = t_of(cycle + 40) + (64'(MIN_LEAD + 600) << 16);
+    handover_at(when, 0, 1, MODE_DISABLED, when, 2, "HANDOVER back to disabled chain 0");
+    applied++;
 
-    // chain 1 on the stream into TRACK
+    // chain 1 on the stream into TRACK; its frames are refused while chain 0 serves
     enable_bypass(1);
     do begin
       wait_with_segments(cycle + 4000, 1);
@@ -502,10 +505,25 @@
     end while (value[2:0] != MODE_TRACK && cycle < limit);
     if (value[2:0] != MODE_TRACK) $fatal(1, "chain 1 not in TRACK");
     wait_with_segments(cycle + FRAME / 2, 1);
+    if (llr_log.size() != 0) fail("LLR symbols from chain 1 in TRACK while chain 0 serves");
+
+    // HANDOVER to chain 1 in TRACK: no HANDOVER_NOT_READY, and whole frames from after T_h
+    when = t_of(cycle + 40) + (64'(MIN_LEAD + 800) << 16);
+    at   = cycle_of(when);
+    handover_at(when, 1, 0, 0, when, 3, "HANDOVER to chain 1 in TRACK");
+    applied++;
+    wait_with_segments(cycle + FRAME, 1);
     if (llr_log.size() == 0) fail("no LLR symbol from chain 1 serving in TRACK");
+    else if (llr_log[0].done <= at || llr_log[0].tuser[6:0] != 1)
+      fail($sformatf(
+           "first LLR symbol after the HANDOVER is symbol %0d, delivered in cycle %0d",
+           llr_log[0].tuser[6:0],
+           llr_log[0].done
+           ));
+    first_time = when;
 
     // HANDOVER to the serving chain in TRACK changes only the count
-    handover_at(t_of(cycle + 40) + (64'(MIN_LEAD + 700) << 16), 1, 0, 0, first_time, 2,
+    handover_at(t_of(cycle + 40) + (64'(MIN_LEAD + 700) << 16), 1, 0, 0, first_time, 4,
                 "HANDOVER to serving chain 1");
     applied++;
 
@@ -514,7 +532,7 @@
     when = predicted + (64'(FRAME / 2) << 16);
     if ($signed(when - t_of(cycle + 200)) < (longint'(MIN_LEAD) << 16)) when += 64'(FRAME) << 16;
     at = cycle_of(landing_of(when));
-    handover_at(when, 0, 1, MODE_DISABLED, when, 3, "HANDOVER to disabled chain 0");
+    handover_at(when, 0, 1, MODE_DISABLED, when, 5, "HANDOVER to disabled chain 0");
     applied++;
     read("SEL_STATUS", value);
     if (value != 32'h300)
@@ -554,7 +572,7 @@
     expect_value("SEL_PASSED_COUNT", 32'hFFFFFFFF, 0, "chain 0 never in TRACK", 0);
 
     // HANDOVER to the serving chain outside TRACK: no HANDOVER_NOT_READY, T_h kept
-    handover_at(t_of(cycle + 40) + (64'(MIN_LEAD + 900) << 16), 0, 0, 0, when, 4,
+    handover_at(t_of(cycle + 40) + (64'(MIN_LEAD + 900) << 16), 0, 0, 0, when, 6,
                 "HANDOVER to serving chain 0 outside TRACK");
     applied++;
     expect_value("SW_APPLIED_COUNT", 32'hFFFFFFFF, applied, "HANDOVER entries counted");
