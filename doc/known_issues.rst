@@ -126,6 +126,38 @@ Known weaknesses
   for its first profile result. No test puts a skip on a boundary while
   the timing loop moves the window.
 
+* The two-chain build has not been synthesized whole, laid out or run at
+  gate level. The units that changed for it (selector, register file,
+  switch table, equalizer, LLR output, channel estimator, resampler) were
+  synthesized alone against the 2,500 ps clock while they were built (the
+  selector, switch table and register file meet it by the layout estimate,
+  the LLR output with 13 ps to spare), but the layouts and equivalence
+  proofs of the sign-off note are those of the release-1.0 RTL.
+* A third frame committed by a chain while two of its frames are in flight
+  at the selector pushes the oldest out without a count. The resampler
+  commits one frame per 589,824 samples, so this needs a frame whose
+  symbols never reach the selector (for example one whose windows were all
+  discarded).
+* The selector's simulation twin of its proof does not catch a planted
+  fault in which a frame not yet decided never blocks. The proof and
+  ``select_backoff`` do.
+* The switch proof is bounded (depth 9 on the two-chain table, depth 8 for
+  commands in the first cycle after a chain's reset). In its simulation
+  twin two cover counts were lowered when the table grew to eight entries
+  (table-full rejections from 400 to 200, ARMs right after a reset from 40
+  to 20), because both events are rarer in the larger table.
+* The event FIFO's full-size proof runs on the single-chain build (depth 9).
+  The two-chain FIFO is proved unbounded only at its reduced size, because
+  the full-size two-chain run reached depth 5 in 11 minutes.
+* One selector collision row, both chains' first data symbols in one cycle,
+  cannot be set up from the ports. It is covered by ``select_same_cycle``
+  and the selector proof only.
+* The reference model takes a selector decision that a shift of 64 cycles
+  would change as open, and then follows the outcome seen at the port,
+  because the testbench infers the selector's timing from the port.
+* ``ctrl_mode_order`` and one switch-landing check of the control-plane
+  testbench reach inside the design, at the receive chain's instance names.
+
 Coverage
 --------
 
