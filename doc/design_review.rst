@@ -368,7 +368,7 @@ that the plan left open.
      - serious
      - The pass decision is taken when the frame's first data symbol
        reaches the selector, and "at or after T_h" is the rule everywhere.
-     - ``select_gap``, ``top_ho_sat``, ``top_chain1_targets``, and every ``top_switch_*`` test on the single-chain build
+     - ``select_gap``, ``top_chain1_targets`` (beam switch of the serving chain), ``top_chain1_reset_ref`` (satellite switch of the serving chain), and every ``top_switch_*`` test on the single-chain build
    * - H5
      - A HANDOVER to chain 1 is armed and the host resets chain 1 a frame
        before T_h: one reading cancels it, the other keeps it. In the
