@@ -1,13 +1,20 @@
-// Top-level testbench: satellite channel, host, PPS, stalling LLR sink and scoreboards.
+// Top-level testbench: satellite channels, host, PPS, stalling LLR sink and scoreboards.
 `timescale 1ps / 1ps
+`ifndef TB_RX_CHAINS
+`define TB_RX_CHAINS 1
+`endif
+// Chain c inside the DUT, whose unit streams the probes read
+`define TB_CHAIN(c) dut.g_chain[c].u_chain
 module tb_top;
   import tb_top_pkg::*;
   import tb_top_host_pkg::*;
 
+  localparam int CHAINS = `TB_RX_CHAINS;
   localparam int PERIOD_PS = 2500;
   localparam longint MIN_LEAD = 65536;
   localparam longint SEGMENT_LEAD = 70000;  // first segment start after a reset release
   localparam longint DRAIN = 40000;  // cycles after the last frame for the pipeline
+  localparam real COMMIT_MARGIN = 32.0;  // samples around T_h in which a frame's side is not judged
 
   // CLOCK AND PORTS
   logic clk = 0;
@@ -16,8 +23,8 @@ module tb_top;
   tb_host_if bus (.clk(clk));
 
   logic pps;
-  logic rx_tvalid;
-  logic [31:0] rx_tdata;
+  logic [CHAINS-1:0] rx_tvalid;
+  logic [CHAINS-1:0][31:0] rx_tdata;
   logic llr_tvalid;
   logic llr_tready;
   logic [47:0] llr_tdata;
@@ -28,29 +35,32 @@ module tb_top;
   logic [31:0] obs_data;
   logic [11:0] obs_bin;
   logic [23:0] obs_tag;
+  logic obs_chain;
 
-  // Documented streams between the units, read for the logs
-  cup_pkg::slot_t probe_slot;
-  cup_pkg::eslot_t probe_eph;
-  cup_pkg::eslot_t probe_derot;
-  cup_pkg::txs_t probe_txs;
-  logic [2:0] probe_mode;
-  cup_pkg::loop_corr_t probe_corr;
-  cup_pkg::tstamp_t probe_preamble_t;
-  assign probe_corr = dut.u_derot.i_loop;
-  assign probe_preamble_t = dut.preamble_t;
-  assign probe_slot = dut.slot;
-  assign probe_eph = dut.eph_eslot;
-  assign probe_derot = dut.derot_eslot;
-  assign probe_txs = dut.txs;
-  assign probe_mode = dut.mode;
+  // Documented streams between the units of each chain, read for the logs
+  cup_pkg::slot_t probe_slot[CHAINS];
+  cup_pkg::eslot_t probe_eph[CHAINS];
+  cup_pkg::eslot_t probe_derot[CHAINS];
+  cup_pkg::txs_t probe_txs[CHAINS];
+  logic [2:0] probe_mode[CHAINS];
+  cup_pkg::loop_corr_t probe_corr[CHAINS];
+  cup_pkg::tstamp_t probe_preamble_t[CHAINS];
+  for (genvar c = 0; c < CHAINS; c++) begin : g_probe
+    assign probe_corr[c] = `TB_CHAIN(c).u_derot.i_loop;
+    assign probe_preamble_t[c] = `TB_CHAIN(c).preamble_t;
+    assign probe_slot[c] = `TB_CHAIN(c).slot;
+    assign probe_eph[c] = `TB_CHAIN(c).eph_eslot;
+    assign probe_derot[c] = `TB_CHAIN(c).derot_eslot;
+    assign probe_txs[c] = `TB_CHAIN(c).txs;
+    assign probe_mode[c] = `TB_CHAIN(c).mode;
+  end
 
   // A steering build runs the time base on the shortened second of the PPS tests
 `ifdef TB_STEER
   localparam int unsigned STEER_PPS_PERIOD = 200_000;
-  `define TB_TOP_PARAMS .PPS_PERIOD(STEER_PPS_PERIOD), .ACQ_WINDOW(40), .KP_SHIFT(13), .KI_SHIFT(19), .FREQ_SHIFT(9)
+  `define TB_TOP_PARAMS .RX_CHAINS(CHAINS), .PPS_PERIOD(STEER_PPS_PERIOD), .ACQ_WINDOW(40), .KP_SHIFT(13), .KI_SHIFT(19), .FREQ_SHIFT(9)
 `else
-  `define TB_TOP_PARAMS
+  `define TB_TOP_PARAMS .RX_CHAINS(CHAINS)
 `endif
 
   cup_rx_top #(`TB_TOP_PARAMS) dut (
@@ -78,32 +88,40 @@ module tb_top;
       .o_obs_valid  (obs_valid),
       .o_obs_data   (obs_data),
       .o_obs_bin    (obs_bin),
-      .o_obs_tag    (obs_tag)
+      .o_obs_tag    (obs_tag),
+      .o_obs_chain  (obs_chain)
   );
 
   // CASE AND MODELS
+  // Chain c's input is beam c: chain 0's points at satellite A, chain 1's at
+  // satellite B, the next one in the plane.
   string dir;
   tb_case cfg;
-  tb_orbit orbit;
-  tb_channel channel;
-  tb_ephem_fit fit;
+  tb_orbit orbit[2];
+  tb_channel channel[2];
+  tb_ephem_fit fit[2];
   tb_stall_profile sink;
   tb_pps_source pps_source;
   tb_llr_board board;
   tb_host host;
-  tb_rng gap_rng;
+  tb_rng gap_rng[2];
 
-  int in_fd, llr_fd, obs_fd, regs_fd, eph_fd, truth_fd, status_fd;
-  int frames;
+  int in_fd[2], regs_fd[2], eph_fd[2], truth_fd[2], status_fd[2];
+  int llr_fd, obs_fd, sum_fd;
+  bit [63:0] symbol_hash;  // of the beats of the LLR packet in progress
+  longint symbol_first;
+  int frames[2];  // frames of each chain's satellite
   real carrier_hz;
-  longint tx_epoch;
+  longint tx_epoch[2];
   longint end_cycle;
   real gap_chance;
   bit strict;
   int failures;
 
   // LOGS OF THE LOOPS, METRICS, WINDOWS, SWITCHES AND EVENTS
-  int loop_fd, met_fd, win_fd, slot_fd, sw_fd, evq_fd, targets_fd, corr_fd, acq_fd, skips_fd;
+  int loop_fd[2], met_fd[2], win_fd[2], slot_fd[2], targets_fd[2], corr_fd[2], acq_fd[2];
+  int skips_fd[2];
+  int sw_fd, evq_fd, sel_fd;
   bit poll_on;
   bit window_check;
   bit log_input;
@@ -112,57 +130,64 @@ module tb_top;
   bit poll_due;
   longint last_poll;
   int settle_symbols;
-  real tl_corr_samples;  // last TL_CORR read
-  bit [31:0] met_last;
+  real tl_corr_samples[2];  // last TL_CORR read
+  bit [31:0] met_last[2];
   int run_frames;
-  tb_ephem_fit fit_first;  // first satellite
+  tb_ephem_fit fit_first[2];  // first satellite of each chain
+  bit configured[2];  // the host loads the chain's segments and configuration
+  longint enable_at[2];  // chain enabled at bring-up (0), at a cycle, or never (-1)
+  bit [2:0] serving_seen[2];  // SERVING of STATUS at the last poll, 4 before one
 
   // T of every input cycle, from the ingest slots
   localparam int T_RING = 65536;
   longint unsigned t_ring[T_RING];
   longint t_ring_last;
-  int ingest_latency;
-  bit [32:0] driven[16];
-  longint unsigned slot_t_last;
-  longint slot_cycle_last;
-  longint slot_logged;
+  int ingest_latency[2];
+  bit [32:0] driven[2][16];
+  longint unsigned slot_t_last[2];
+  longint slot_cycle_last[2];
+  longint slot_logged[2];
   longint steer_steps;  // cycles whose T step is not exactly one sample
   longint steer_first;
 
-  // receiver mode seen at the top
-  int mode_now;
-  longint tracking_since;  // entry into SYNC or TRACK from another mode
-  bit saw_holdover;
+  // receiver mode seen in each chain
+  int mode_now[2];
+  longint tracking_since[2];  // entry into SYNC or TRACK from another mode
+  bit saw_holdover[2];
+  longint mode_cycle[2][$];  // every mode change: cycle and new mode
+  int mode_value[2][$];
 
   // figures of the targets
-  real cfo_error[$];
-  real delay_error[$];
-  real arrival_error[$];
-  int track_polls;
-  real window_margin;
-  int windows_checked;
-  int windows_outside;
+  real cfo_error[2][$];
+  real delay_error[2][$];
+  real arrival_error[2][$];
+  int track_polls[2];
+  real window_margin[2];
+  int windows_checked[2];
+  int windows_outside[2];
 
   // events popped from the event FIFO
   longint event_cycle[$];
   int event_code[$];
+  int event_chain[$];
+  longint unsigned event_t[$];
   bit [31:0] event_data[$];
 
   // NCO phase from the derotator's input and output
   localparam real PHASE_STEP_LIMIT = 0.002;  // cycles
-  cup_pkg::cplx16_t phase_input[64];
-  longint unsigned phase_input_t[64];
-  longint unsigned phase_last_t;
-  real phase_last;
-  bit phase_valid;
-  int phase_steps;
-  int phase_slots;
-  real phase_step_max;
+  cup_pkg::cplx16_t phase_input[2][64];
+  longint unsigned phase_input_t[2][64];
+  longint unsigned phase_last_t[2];
+  real phase_last[2];
+  bit phase_valid[2];
+  int phase_steps[2];
+  int phase_slots[2];
+  real phase_step_max[2];
 
   // switches and channel states
   tb_switch_item switches[$];
   tb_orbit orbit_second;
-  tb_ephem_fit fit_second;
+  tb_ephem_fit fit_second[2];
   int switch_pending;  // next item whose apply cycle the host has not passed
 
   // TICK STATE
@@ -173,16 +198,23 @@ module tb_top;
   bit input_on;
   realtime release_time;
 
-  // Effective CTRL per cycle: a write completing in cycle n acts from n + 1
-  longint ctrl_from[$];
-  bit [31:0] ctrl_value[$];
-  bit [31:0] ctrl_now;
-  bit [31:0] ctrl_before;
-  longint enable_edge;  // last cycle in which ENABLE changed
+  // Effective CTRL per cycle and chain: a write completing in cycle n acts from n + 1
+  longint ctrl_from[2][$];
+  bit [31:0] ctrl_value[2][$];
+  bit [31:0] ctrl_now[2];
+  bit [31:0] ctrl_before[2];
+  longint enable_edge[2];  // last cycle in which ENABLE changed
 
   // expected ingest counters
-  longint expect_drop, expect_gap, expect_fullscale, drop_slack, gap_slack;
-  longint first_dp_cycle;  // first cycle after the last datapath reset
+  longint expect_drop[2], expect_gap[2], expect_fullscale[2], drop_slack[2], gap_slack[2];
+  longint first_dp_cycle;  // first cycle after the last datapath reset or disable
+  int first_dp_chain;
+
+  // reset actions of the case
+  string reset_kind[$];
+  int reset_chain[$];
+  longint reset_at[$];
+  longint reset_length[$];
 
   // reset test observations
   longint first_block_cycle;  // first cycle after the last block reset
@@ -191,18 +223,74 @@ module tb_top;
   bit packet_open_after_dp;
   bit first_cycle_seen;
 
+  // Case keys that bound the selector's counters, one value or lo:hi per chain
+  const string SEL_EXPECT_KEYS[3] = '{"expect_sel_cut", "expect_sel_refused", "expect_sel_passed"};
+
+  // Key of a chain: the release-1.0 name for chain 0, satb_ before it for chain 1
+  function automatic string chain_key(int c, string key);
+    return (c == 0) ? key : {"satb_", key};
+  endfunction
+
+  // Case text of a chain's key, chain 1 falling back to chain 0's
+  function automatic string chain_text(int c, string key, string fallback);
+    if (c == 1 && cfg.has_value(chain_key(1, key))) return cfg.text(chain_key(1, key), fallback);
+    return cfg.text(key, fallback);
+  endfunction
+
+  function automatic string chain_per_frame(int c, string key, string fallback, int f);
+    return cfg.per_frame(chain_key(c, key), chain_text(c, key, fallback), f);
+  endfunction
+
+  // Record file of a chain: chain 1 adds _1 before the extension
+  function automatic string record(string name, int c);
+    return (c == 0) ? {dir, "/", name, ".txt"} : {dir, "/", name, "_1.txt"};
+  endfunction
+
   // CONFIGURATION OF THE CASE
+  function automatic void build_chain(int c, real ppm);
+    string taps_key = chain_key(c, "taps");
+    tb_channel other;
+    channel[c] = new(orbit[c], carrier_hz, real'(tx_epoch[c]), ppm,
+                     64'(cfg.whole("seed", 1)) + 101 + 1000 * c);
+    if (!channel[c].load_tx({dir, (c == 0) ? "/tx.txt" : "/tx_b.txt"}))
+      $fatal(1, "cannot read the TX stream of chain %0d in %s", c, dir);
+    channel[c].set_taps(cfg.text(taps_key, "0:0:0"));
+    if (cfg.has_value({taps_key, "_first_path"}))
+      channel[c].links[0].set_first_path(cfg.number({taps_key, "_first_path"}, 0.0));
+    channel[c].set_blockage(cfg.text(chain_key(c, "blockage"), ""));
+    fit[c] = new(
+        orbit[c],
+        carrier_hz,
+        cfg.number(
+            chain_key(c, "eph_doppler_err_hz"), 0.0
+        ),
+        cfg.number(
+            chain_key(c, "eph_delay_err_samples"), 0.0
+        ),
+        cfg.text(
+            chain_key(c, "eph_rate"), "on"
+        ) != "off"
+    );
+    fit[c].delay_rate_error = cfg.number(chain_key(c, "eph_delay_rate_err_ppm"), 0.0) * 1.0e-6;
+    gap_rng[c] = new(64'(cfg.whole("seed", 1)) + 404 + 1000 * c);
+    fit_first[c] = fit[c];
+  endfunction
+
   function automatic void build();
     string text;
     real   ppm;
     if (!$value$plusargs("dir=%s", dir)) $fatal(1, "+dir=<run folder> is required");
     cfg = new();
     if (!cfg.load({dir, "/case.cfg"})) $fatal(1, "cannot read %s/case.cfg", dir);
-    frames = int'(cfg.whole("frames", 2));
+    if (cfg.whole("chains", 1) != CHAINS)
+      $fatal(1, "the case is for %0d chains, the build has %0d", cfg.whole("chains", 1), CHAINS);
+    frames[0] = int'(cfg.whole("frames", 2));
+    frames[1] = int'(cfg.whole("satb_frames", frames[0]));
     carrier_hz = (cfg.text("carrier", "ka") == "ku") ? 12.0e9 : 20.0e9;
-    tx_epoch = cfg.whole("tx_epoch", 0);
+    tx_epoch[0] = cfg.whole("tx_epoch", 0);
+    tx_epoch[1] = cfg.whole("satb_tx_epoch", tx_epoch[0]);
     ppm = cfg.number("clock_ppm", 0.0);
-    orbit = new(
+    orbit[0] = new(
         cfg.number(
             "orbit_alt_km", 550.0
         ),
@@ -213,28 +301,18 @@ module tb_top;
             "pass_time_s", 0.0
         )
     );
-    channel = new(orbit, carrier_hz, real'(tx_epoch), ppm, 64'(cfg.whole("seed", 1)) + 101);
-    if (!channel.load_tx({dir, "/tx.txt"})) $fatal(1, "cannot read %s/tx.txt", dir);
-    channel.set_taps(cfg.text("taps", "0:0:0"));
-    if (cfg.has_value("taps_first_path"))
-      channel.links[0].set_first_path(cfg.number("taps_first_path", 0.0));
-    channel.set_blockage(cfg.text("blockage", ""));
-    channel.set_impairments(cfg.number("snr_db", 0.0), cfg.has_value("snr_db"), cfg.number(
-                            "phase_noise_hz", 0.0));
-    fit = new(
-        orbit,
-        carrier_hz,
-        cfg.number(
-            "eph_doppler_err_hz", 0.0
-        ),
-        cfg.number(
-            "eph_delay_err_samples", 0.0
-        ),
-        cfg.text(
-            "eph_rate", "on"
-        ) != "off"
-    );
-    fit.delay_rate_error = cfg.number("eph_delay_rate_err_ppm", 0.0) * 1.0e-6;
+    orbit[1] = orbit[0].trailing(cfg.number("satb_plane_deg", 10.0));
+    for (int c = 0; c < CHAINS; c++) build_chain(c, ppm);
+    if (CHAINS > 1 && cfg.text("leak_db", "-30") != "none") begin
+      channel[0].set_leak(channel[1], cfg.number("leak_db", -30.0));
+      channel[1].set_leak(channel[0], cfg.number("leak_db", -30.0));
+    end
+    for (int c = 0; c < CHAINS; c++) begin
+      string snr_key = (c == 1 && cfg.has_value("satb_snr_db")) ? "satb_snr_db" : "snr_db";
+      channel[c].set_impairments(cfg.number(snr_key, 0.0), cfg.has_value(snr_key), cfg.number(
+                                 "phase_noise_hz", 0.0));
+      channel[c].tx_repeat = cfg.text("tx_repeat", "off") == "on";
+    end
     sink = new(cfg.text("sink", "none"), 64'(cfg.whole("seed", 1)) + 202);
     if (!sink.known()) $fatal(1, "unknown sink profile %s", sink.name);
     pps_source = new(
@@ -262,74 +340,119 @@ module tb_top;
     if (cfg.text("pps", "off") == "on" && cfg.number("pps_period", 0.0) != real'(STEER_PPS_PERIOD))
       $fatal(1, "pps_period must be %0d in the steering build", STEER_PPS_PERIOD);
 `endif
-    gap_rng = new(64'(cfg.whole("seed", 1)) + 404);
     gap_chance = cfg.number("gap_chance", 0.0);
     strict = !cfg.is_set("resets");
-    board = new(cfg, strict);
-    fit_first = fit;
-    channel.tx_repeat = cfg.text("tx_repeat", "off") == "on";
-    run_frames = int'(cfg.whole("run_frames", frames));
-    if (run_frames != frames) begin
-      frames = run_frames;
-      board.frames = run_frames;
+    board = new(cfg, strict, CHAINS);
+    run_frames = int'(cfg.whole("run_frames", frames[0]));
+    if (run_frames != frames[0]) begin
+      frames[0] = run_frames;
+      board.frames[0] = run_frames;
     end
-    poll_on = cfg.text("poll", (cfg.text("acq_bypass", "on") == "off" || cfg.is_set("switches")) ?
-                       "on" : "off") == "on";
+    poll_on = cfg.text(
+        "poll",
+        (cfg.text(
+            "acq_bypass", "on"
+        ) == "off" || cfg.is_set(
+            "switches") || CHAINS > 1) ? "on" : "off"
+    ) == "on";
     window_check = cfg.text("window_check", "off") == "on";
     log_input = cfg.text("log_input", "on") == "on";
     settle_symbols = int'(cfg.whole("settle_symbols", 32));
+    configured[0] = 1;
+    enable_at[0] = 0;
+    configured[1] = CHAINS > 1 && cfg.text("satb_enable", "on") != "off";
+    enable_at[1] = -1;
+    if (configured[1] && cfg.text("satb_enable", "on") != "on")
+      enable_at[1] = parse_time(cfg.text("satb_enable", ""));
+    else if (configured[1]) enable_at[1] = 0;
+    plan_resets();
     plan_switches();
-    end_cycle = longint'(channel.arrival_cycle(real'(frames) * FRAME_SAMPLES)) + DRAIN;
+    end_cycle = 0;
+    for (int c = 0; c < CHAINS; c++) begin
+      longint last = longint'(channel[c].arrival_cycle(real'(frames[c]) * FRAME_SAMPLES)) + DRAIN;
+      if (configured[c] && last > end_cycle) end_cycle = last;
+    end
     if (cfg.is_set("cycles")) end_cycle = cfg.whole("cycles", end_cycle);
 
-    in_fd = $fopen({dir, "/in.txt"}, "w");
-    loop_fd = $fopen({dir, "/loop.txt"}, "w");
-    met_fd = $fopen({dir, "/met.txt"}, "w");
-    win_fd = $fopen({dir, "/win.txt"}, "w");
-    slot_fd = $fopen({dir, "/slot_t.txt"}, "w");
-    sw_fd = $fopen({dir, "/sw.txt"}, "w");
+    for (int c = 0; c < CHAINS; c++) begin
+      in_fd[c] = $fopen(record("in", c), "w");
+      loop_fd[c] = $fopen(record("loop", c), "w");
+      met_fd[c] = $fopen(record("met", c), "w");
+      win_fd[c] = $fopen(record("win", c), "w");
+      slot_fd[c] = $fopen(record("slot_t", c), "w");
+      targets_fd[c] = $fopen(record("targets", c), "w");
+      corr_fd[c] = $fopen(record("corr", c), "w");
+      acq_fd[c] = $fopen(record("acq", c), "w");
+      skips_fd[c] = $fopen(record("skips", c), "w");
+      regs_fd[c] = $fopen(record("regs", c), "w");
+      eph_fd[c] = $fopen(record("eph", c), "w");
+      truth_fd[c] = $fopen(record("truth", c), "w");
+      status_fd[c] = $fopen(record("status", c), "w");
+    end
+    sw_fd  = $fopen({dir, "/sw.txt"}, "w");
     evq_fd = $fopen({dir, "/evq.txt"}, "w");
-    targets_fd = $fopen({dir, "/targets.txt"}, "w");
-    corr_fd = $fopen({dir, "/corr.txt"}, "w");
-    acq_fd = $fopen({dir, "/acq.txt"}, "w");
-    skips_fd = $fopen({dir, "/skips.txt"}, "w");
     llr_fd = $fopen({dir, "/llr.txt"}, "w");
     obs_fd = $fopen({dir, "/obs.txt"}, "w");
-    regs_fd = $fopen({dir, "/regs.txt"}, "w");
-    eph_fd = $fopen({dir, "/eph.txt"}, "w");
-    truth_fd = $fopen({dir, "/truth.txt"}, "w");
-    status_fd = $fopen({dir, "/status.txt"}, "w");
+    sum_fd = $fopen({dir, "/llr_sum.txt"}, "w");
+    if (CHAINS > 1) sel_fd = $fopen({dir, "/sel.txt"}, "w");
     host = new(bus, regs_fd, eph_fd);
     $display("case %s: %0d frames, carrier %.0f GHz, elevation %.2f deg, %0d TX samples", dir,
-             frames, carrier_hz / 1.0e9, orbit.elevation_deg(0.0), channel.tx_length);
-    $display("first frame arrives at cycle %.1f, run ends at cycle %0d", channel.arrival_cycle(0.0
-             ), end_cycle);
+             frames[0], carrier_hz / 1.0e9, orbit[0].elevation_deg(0.0), channel[0].tx_length);
+    $display("first frame arrives at cycle %.1f, run ends at cycle %0d", channel[0].arrival_cycle(
+             0.0), end_cycle);
+    if (CHAINS > 1) show_second_satellite();
   endfunction
 
-  // Truth per frame, in T of the first reset release
-  function automatic void write_truth();
-    for (int f = 0; f < frames; f++) begin
+  // Satellite B against A at the start and at the end of the run
+  function automatic void show_second_satellite();
+    foreach (channel[c])
+    if (c < CHAINS)
+      $display(
+          "chain %0d: elevation %.2f deg, Doppler %.1f kHz, delay %.4f ms, first frame at cycle %.1f, %0d frames",
+          c,
+          orbit[c].elevation_deg(
+              0.0
+          ),
+          orbit[c].doppler_hz(
+              0.0, carrier_hz
+          ) / 1.0e3,
+          orbit[c].delay_s(
+              0.0
+          ) * 1.0e3,
+          channel[c].arrival_cycle(
+              0.0
+          ),
+          frames[c]
+      );
+    $display("B against A: Doppler %.1f kHz, delay %.4f ms", (orbit[1].doppler_hz(0.0, carrier_hz
+             ) - orbit[0].doppler_hz(0.0, carrier_hz)) / 1.0e3, (orbit[1].delay_s(0.0
+             ) - orbit[0].delay_s(0.0)) * 1.0e3);
+  endfunction
+
+  // Truth per frame of a chain's satellite, in T of the first reset release
+  function automatic void write_truth(int c);
+    for (int f = 0; f < frames[c]; f++) begin
       real m = real'(f) * FRAME_SAMPLES;
-      int link = channel.link_of(m);
-      tb_link path = channel.links[link];
-      real arrival = channel.arrival_via(link, m);
-      real seconds = channel.true_samples(arrival) / SAMPLE_RATE;
+      int link = channel[c].link_of(m);
+      tb_link path = channel[c].links[link];
+      real arrival = channel[c].arrival_via(link, m);
+      real seconds = channel[c].true_samples(arrival) / SAMPLE_RATE;
       longint epoch = longint'(path.tx_epoch);
-      $fdisplay(truth_fd, "%0d %0d %0d %.3f %.6f %.3f %0d", f, (epoch + longint'(m)) * 65536,
+      $fdisplay(truth_fd[c], "%0d %0d %0d %.3f %.6f %.3f %0d", f, (epoch + longint'(m)) * 65536,
                 round_long(arrival * T_ONE), path.orbit.doppler_hz(seconds, carrier_hz),
                 arrival - epoch - m, path.orbit.doppler_rate_hz_s(seconds, carrier_hz), link);
     end
 
     // The case must place the Doppler zero crossing inside the preamble it names
-    if (cfg.is_set("doppler_zero_frame")) begin
+    if (c == 0 && cfg.is_set("doppler_zero_frame")) begin
       int f = int'(cfg.whole("doppler_zero_frame", 0));
-      real first = channel.true_samples(channel.arrival_cycle(real'(f) * FRAME_SAMPLES));
-      real last = channel.true_samples(
-          channel.arrival_cycle(real'(f) * FRAME_SAMPLES + SYMBOL_SAMPLES - 1)
+      real first = channel[0].true_samples(channel[0].arrival_cycle(real'(f) * FRAME_SAMPLES));
+      real last = channel[0].true_samples(
+          channel[0].arrival_cycle(real'(f) * FRAME_SAMPLES + SYMBOL_SAMPLES - 1)
       );
-      real doppler_first = orbit.doppler_hz(first / SAMPLE_RATE, carrier_hz);
-      real doppler_last = orbit.doppler_hz(last / SAMPLE_RATE, carrier_hz);
-      real rate = orbit.doppler_rate_hz_s(first / SAMPLE_RATE, carrier_hz);
+      real doppler_first = orbit[0].doppler_hz(first / SAMPLE_RATE, carrier_hz);
+      real doppler_last = orbit[0].doppler_hz(last / SAMPLE_RATE, carrier_hz);
+      real rate = orbit[0].doppler_rate_hz_s(first / SAMPLE_RATE, carrier_hz);
       $display("frame %0d preamble: Doppler %.4f Hz to %.4f Hz, rate %.1f Hz/s", f, doppler_first,
                doppler_last, rate);
       if (doppler_first * doppler_last > 0.0 || abs_real(rate) < 6000.0)
@@ -365,18 +488,20 @@ module tb_top;
   end
 
   task automatic drive(longint cycle);
-    shortint sample_i, sample_q;
-    bit valid;
-    channel.receive(sample_i, sample_q);
-    valid = input_on && !(gap_chance > 0.0 && gap_rng.uniform() < gap_chance);
-    if (cycle >= quiet_from && cycle <= quiet_to) valid = 0;
-    if (cycle == first_dp_cycle || cycle == first_block_cycle) valid = input_on;
-    rx_tvalid <= valid;
-    rx_tdata  <= valid ? {sample_q, sample_i} : 32'h0;
-    driven[cycle%16] = {valid, valid ? {sample_q, sample_i} : 32'h0};
-    if (log_input) begin
-      if (valid) $fdisplay(in_fd, "%0d 1 %0d %0d", cycle, sample_i, sample_q);
-      else $fdisplay(in_fd, "%0d 0 0 0", cycle);
+    for (int c = 0; c < CHAINS; c++) begin
+      shortint sample_i, sample_q;
+      bit valid;
+      channel[c].receive(sample_i, sample_q);
+      valid = input_on && !(gap_chance > 0.0 && gap_rng[c].uniform() < gap_chance);
+      if (cycle >= quiet_from && cycle <= quiet_to) valid = 0;
+      if (cycle == first_dp_cycle || cycle == first_block_cycle) valid = input_on;
+      rx_tvalid[c] <= valid;
+      rx_tdata[c]  <= valid ? {sample_q, sample_i} : 32'h0;
+      driven[c][cycle%16] = {valid, valid ? {sample_q, sample_i} : 32'h0};
+      if (log_input) begin
+        if (valid) $fdisplay(in_fd[c], "%0d 1 %0d %0d", cycle, sample_i, sample_q);
+        else $fdisplay(in_fd[c], "%0d 0 0 0", cycle);
+      end
     end
     llr_tready <= (sink.next_ready() || cycle == first_dp_cycle || cycle == first_block_cycle) &&
         !bus.sink_hold && !sink_held(
@@ -384,37 +509,45 @@ module tb_top;
     );
   endtask
 
-  // Everything below reads the values of the cycle that just ended
-  task automatic monitor(longint cycle);
+  // Effective CTRL and the expected ingest counters of a chain
+  function automatic void watch_input(int c, longint cycle);
     bit accepting;
     bit dp_active;
-    ctrl_before = ctrl_now;
-    while (ctrl_from.size() > 0 && ctrl_from[0] <= cycle) begin
-      void'(ctrl_from.pop_front());
-      ctrl_now = ctrl_value.pop_front();
+    ctrl_before[c] = ctrl_now[c];
+    while (ctrl_from[c].size() > 0 && ctrl_from[c][0] <= cycle) begin
+      void'(ctrl_from[c].pop_front());
+      ctrl_now[c] = ctrl_value[c].pop_front();
     end
-    if (!bus.rst_n) ctrl_now = 0;
-    if (ctrl_now[0] != ctrl_before[0]) enable_edge = cycle;
-    dp_active = ctrl_now[1] || ctrl_before[1];
-    accepting = bus.rst_n && ctrl_now[0] && !dp_active;
-
-    // ingest counters
+    if (!bus.rst_n) ctrl_now[c] = 0;
+    if (ctrl_now[c][0] != ctrl_before[c][0]) enable_edge[c] = cycle;
+    dp_active = ctrl_now[c][1] || ctrl_before[c][1];
+    accepting = bus.rst_n && ctrl_now[c][0] && !dp_active;
     if (!bus.rst_n) begin
-      expect_drop = 0;
-      expect_gap = 0;
-      expect_fullscale = 0;
-      drop_slack = 0;
-      gap_slack = 0;
+      expect_drop[c] = 0;
+      expect_gap[c] = 0;
+      expect_fullscale[c] = 0;
+      drop_slack[c] = 0;
+      gap_slack[c] = 0;
     end else begin
-      bit near_enable = cycle - enable_edge <= 2;
-      if (rx_tvalid && !accepting) expect_drop++;
-      if (!rx_tvalid && accepting) expect_gap++;
-      if (near_enable && rx_tvalid) drop_slack++;
-      if (near_enable && !rx_tvalid) gap_slack++;
-      if (rx_tvalid && (rx_tdata[15:0] == 16'h8000 || rx_tdata[15:0] == 16'h7FFF ||
-                        rx_tdata[31:16] == 16'h8000 || rx_tdata[31:16] == 16'h7FFF))
-        expect_fullscale++;
+      bit near_enable = cycle - enable_edge[c] <= 2;
+      if (rx_tvalid[c] && !accepting) expect_drop[c]++;
+      if (!rx_tvalid[c] && accepting) expect_gap[c]++;
+      if (near_enable && rx_tvalid[c]) drop_slack[c]++;
+      if (near_enable && !rx_tvalid[c]) gap_slack[c]++;
+      if (rx_tvalid[c] && (rx_tdata[c][15:0] == 16'h8000 || rx_tdata[c][15:0] == 16'h7FFF ||
+                           rx_tdata[c][31:16] == 16'h8000 || rx_tdata[c][31:16] == 16'h7FFF))
+        expect_fullscale[c]++;
     end
+  endfunction
+
+  // A new LLR packet may start only from the chains out of their datapath reset
+  function automatic bit in_dp_reset(int c);
+    return ctrl_now[c][1] || ctrl_before[c][1];
+  endfunction
+
+  // Everything below reads the values of the cycle that just ended
+  task automatic monitor(longint cycle);
+    for (int c = 0; c < CHAINS; c++) watch_input(c, cycle);
 
     // ports inside the block reset, low from its first clock edge on
     if (!bus.rst_n) begin
@@ -423,28 +556,32 @@ module tb_top;
       if (bus.pready !== 1'b0) fail($sformatf("cycle %0d: PREADY %b in reset", cycle, bus.pready));
       if (!was_running && irq !== 1'b0) fail($sformatf("cycle %0d: IRQ %b in reset", cycle, irq));
       was_running = 0;
-      phase_valid = 0;
+      for (int c = 0; c < CHAINS; c++) phase_valid[c] = 0;
       if (board.in_packet) board.block_reset();
       bus.mid_packet <= 0;
       return;
     end
     was_running = 1;
-    if (!accepting) phase_valid = 0;
-    watch_slot(cycle);
-    watch_ephemeris(cycle);
-    watch_mode(cycle);
-    watch_windows(cycle);
-    watch_corrections(cycle);
-    watch_phase(cycle);
+    for (int c = 0; c < CHAINS; c++) begin
+      if (!(ctrl_now[c][0] && !in_dp_reset(c))) phase_valid[c] = 0;
+      watch_slot(c, cycle);
+      watch_ephemeris(c, cycle);
+      watch_mode(c, cycle);
+      watch_windows(c, cycle);
+      watch_corrections(c, cycle);
+      watch_phase(c, cycle);
+    end
+    watch_handovers(cycle);
 
     // first cycle after a reset: APB setup phase, input sample, LLR handshake
     if (cycle == first_dp_cycle || cycle == first_block_cycle) begin
       string kind = (cycle == first_dp_cycle) ? "datapath" : "block";
+      int c = (cycle == first_dp_cycle) ? first_dp_chain : 0;
       first_cycle_seen = 1;
       if (!(bus.psel && !bus.penable))
         fail($sformatf(
              "cycle %0d: no APB setup phase in the first cycle after the %s reset", cycle, kind));
-      if (rx_tvalid !== 1'b1)
+      if (rx_tvalid[c] !== 1'b1)
         fail($sformatf(
              "cycle %0d: no input sample in the first cycle after the %s reset", cycle, kind));
       if (llr_tready !== 1'b1)
@@ -456,17 +593,38 @@ module tb_top;
 
     // LLR output
     if ($isunknown(llr_tvalid)) fail($sformatf("cycle %0d: LLR TVALID unknown", cycle));
-    if (llr_tvalid && !board.in_packet && dp_active)
+    if (llr_tvalid && !board.in_packet && in_dp_reset(int'(llr_tuser[29]) % CHAINS))
       fail($sformatf(
-           "cycle %0d: a new LLR packet starts while the datapath reset is in effect", cycle));
+           "cycle %0d: a new LLR packet of chain %0d starts while its datapath reset is in effect",
+           cycle,
+           llr_tuser[29]
+           ));
     if (llr_tvalid && llr_tready) begin
       if (cycle == first_dp_cycle) llr_after_dp_reset = 1;
-      $fdisplay(llr_fd, "%0d %012x %08x %0d", cycle, llr_tdata, llr_tuser, llr_tlast);
+      $fdisplay(llr_fd, "%0d %012x %08x %0d %0d", cycle, llr_tdata, llr_tuser, llr_tlast,
+                llr_tuser[29]);
+      if (!board.in_packet) begin
+        symbol_hash  = 64'hCBF29CE484222325;
+        symbol_first = cycle;
+      end
+      symbol_hash = (symbol_hash ^ 64'({llr_tdata, llr_tuser[15:0]})) * 64'h100000001B3;
+      symbol_hash = (symbol_hash ^ 64'({llr_tuser[31:16], llr_tlast})) * 64'h100000001B3;
       board.accept(cycle, llr_tdata, llr_tuser, llr_tlast);
+      if (!board.in_packet)
+        $fdisplay(
+            sum_fd,
+            "%0d %0d %0d %0d %0d %016x",
+            llr_tuser[29],
+            llr_tuser[22:7],
+            llr_tuser[6:0],
+            symbol_first,
+            cycle,
+            symbol_hash
+        );
       bus.mid_packet <= board.in_packet;
     end
     if (obs_valid === 1'b1)
-      $fdisplay(obs_fd, "%0d %08x %0d %06x", cycle, obs_data, obs_bin, obs_tag);
+      $fdisplay(obs_fd, "%0d %08x %0d %06x %0d", cycle, obs_data, obs_bin, obs_tag, obs_chain);
     if (cycle > end_cycle + 400000) $fatal(1, "watchdog: cycle %0d", cycle);
   endtask
 
@@ -512,6 +670,10 @@ module tb_top;
   assert property (@(posedge clk) disable iff (!bus.rst_n) !$isunknown(obs_valid))
   else fail("trace valid unknown");
 
+  a_obs_chain :
+  assert property (@(posedge clk) disable iff (!bus.rst_n) obs_valid |-> obs_chain < CHAINS)
+  else fail("trace names a chain that the build does not have");
+
   // SWITCH PLAN
   function automatic void split_text(string text, byte separator, ref string items[$]);
     int start = 0;
@@ -523,13 +685,19 @@ module tb_top;
     end
   endfunction
 
-  // A cycle, or F/S/K: the arrival cycle of sample K of symbol S of frame F
+  // A cycle, F/S/K (the arrival cycle of sample K of symbol S of frame F of
+  // satellite A) or bF/S/K (the same of satellite B)
   function automatic longint parse_time(string text);
     string parts[$];
+    int c = 0;
+    if (text.len() > 0 && text[0] == "b") begin
+      c = 1;
+      text = text.substr(1, text.len() - 1);
+    end
     split_text(text, "/", parts);
     if (parts.size() == 3)
       return round_long(
-          channel.arrival_cycle(
+          channel[c].arrival_cycle(
               real'(to_long(
                   parts[0]
               )) * FRAME_SAMPLES + real'(to_long(
@@ -540,8 +708,39 @@ module tb_top;
     return to_long(text);
   endfunction
 
+  // Receive cycle of TX sample m of a chain's first satellite, as the host
+  // predicts it from its ephemeris
+  function automatic real predicted_arrival(int c, real m);
+    real cycle = real'(tx_epoch[c]) + m;
+    repeat (4) cycle = real'(tx_epoch[c]) + m + fit_first[c].predicted_delay(cycle);
+    return cycle;
+  endfunction
+
+  // HANDOVER time after frame f of the old chain, from the predicted frame
+  // starts of both satellites. The old chain keeps its frame f, and the new
+  // chain serves from its first frame that starts after f started, unless
+  // the old chain's frame f + 1 starts first: T_h lies before the earlier of
+  // the two, and after the start of frame f.
+  function automatic longint handover_time(int old_chain, int new_chain, int f);
+    real old_start = predicted_arrival(old_chain, real'(f) * FRAME_SAMPLES);
+    real old_next = predicted_arrival(old_chain, real'(f + 1) * FRAME_SAMPLES);
+    real new_start = predicted_arrival(new_chain, -4.0 * FRAME_SAMPLES);
+    real limit;
+    if (new_chain >= CHAINS)
+      $fatal(1, "a HANDOVER time from the ephemeris needs chain %0d", new_chain);
+    for (int g = -4; new_start <= old_start && g < 1000; g++)
+    new_start = predicted_arrival(new_chain, real'(g) * FRAME_SAMPLES);
+    limit = (new_start < old_next) ? new_start : old_next;
+    $display(
+        "handover after frame %0d of chain %0d: it starts at %.1f, its next at %.1f, chain %0d's next at %.1f",
+        f, old_chain, old_start, old_next, new_chain, new_start);
+    return longint'($floor(
+        limit - ((limit - old_start) / 2.0 < 2000.0 ? (limit - old_start) / 2.0 : 2000.0)
+    ));
+  endfunction
+
   // Entries still armed when an ARM completes in cycle now
-  function automatic int armed_at(longint now, longint at, output bit conflict);
+  function automatic int armed_at(longint now, tb_switch_item arming, output bit conflict);
     int count = 0;
     conflict = 0;
     foreach (switches[n]) begin
@@ -552,18 +751,32 @@ module tb_top;
       if (switches[j].action == "clear" && switches[j].expected != "reject" &&
           switches[j].undo_cycle < now && switches[j].undo_cycle > item.arm_cycle)
         gone = 1;
+      if (!item.handover() && cleared_by_reset(item, now)) gone = 1;
       if (gone) continue;
       count++;
-      if (item.at - at < FRAME_SAMPLES && at - item.at < FRAME_SAMPLES) conflict = 1;
+      if (item.at - arming.at < FRAME_SAMPLES && arming.at - item.at < FRAME_SAMPLES &&
+          (item.chain == arming.chain || (item.handover() && arming.handover())))
+        conflict = 1;
     end
     return count;
   endfunction
 
-  // Items kind:time:lead:action, their expected outcome and the channel links they start
+  // A datapath reset of the entry's chain between its ARM and a cycle clears
+  // a BEAM or SATELLITE entry
+  function automatic bit cleared_by_reset(tb_switch_item item, longint before_cycle);
+    foreach (reset_at[n])
+    if ((reset_kind[n] == "dp" || reset_kind[n] == "dpacq") && reset_chain[n] == item.chain &&
+        reset_at[n] > item.arm_cycle && reset_at[n] < before_cycle)
+      return 1;
+    return 0;
+  endfunction
+
+  // Items kind:time:lead:action:undo, their expected outcome and the channel links they start
   function automatic void plan_switches();
     string items[$];
     string fields[$];
     tb_switch_item applied[$];
+    int serving = 0;
     split_list(cfg.text("switches", ""), items);
     orbit_second = new(
         cfg.number(
@@ -576,30 +789,48 @@ module tb_top;
             "sat2_pass_time_s", 0.0
         )
     );
-    fit_second = new(
+    for (int c = 0; c < CHAINS; c++)
+    fit_second[c] = new(
         orbit_second,
         carrier_hz,
         cfg.number(
-            "eph_doppler_err_hz", 0.0
+            chain_key(c, "eph_doppler_err_hz"), 0.0
         ),
         cfg.number(
-            "eph_delay_err_samples", 0.0
+            chain_key(c, "eph_delay_err_samples"), 0.0
         ),
         cfg.text(
-            "eph_rate", "on"
+            chain_key(c, "eph_rate"), "on"
         ) != "off"
     );
     foreach (items[n]) begin
       tb_switch_item item;
+      string kind;
+      int chain = 0;
+      longint at;
       split_text(items[n], ":", fields);
       while (fields.size() < 5) fields.push_back("");
-      if (fields[0] != "beam" && fields[0] != "sat") $fatal(1, "bad switch item %s", items[n]);
+      kind = fields[0];
+      // A trailing digit names the chain
+      if (kind.len() > 1 && kind[kind.len()-1] >= "0" && kind[kind.len()-1] <= "9") begin
+        chain = kind[kind.len()-1] - "0";
+        kind  = kind.substr(0, kind.len() - 2);
+      end else if (kind == "hand") $fatal(1, "switch item %s names no chain", items[n]);
+      if (kind != "beam" && kind != "sat" && kind != "hand")
+        $fatal(1, "bad switch item %s", items[n]);
+      if (kind != "hand" && chain >= CHAINS)
+        $fatal(1, "switch item %s names a chain without a channel", items[n]);
+      if (fields[1].len() > 1 && fields[1][0] == "h") begin
+        if (kind != "hand")
+          $fatal(1, "switch item %s: only a HANDOVER takes its time from h", items[n]);
+        at = handover_time(serving, chain, int'(to_long(fields[1].substr(1, fields[1].len() - 1))));
+      end else at = parse_time(fields[1]);
+      if (kind == "hand" && chain < CHAINS) serving = chain;
       item = new(
-          fields[0],
+          kind,
+          chain,
           (fields[3] == "") ? "apply" : fields[3],
-          parse_time(
-              fields[1]
-          ),
+          at,
           (fields[2] == "") ? 200000 : to_long(
               fields[2]
           )
@@ -619,12 +850,14 @@ module tb_top;
     foreach (switches[n]) begin
       tb_switch_item item = switches[n];
       bit conflict;
-      int count = armed_at(item.arm_cycle, item.at, conflict);
+      int count = armed_at(item.arm_cycle, item, conflict);
       if (item.lead < MIN_LEAD) item.reason[0] = 1;
-      if (count >= 4) item.reason[2] = 1;
+      if (item.chain >= CHAINS) item.reason[3] = 1;
+      if (count >= 4 * CHAINS) item.reason[2] = 1;
       else if (conflict) item.reason[1] = 1;
       if (item.reason != 0) item.expected = "reject";
       else if (item.action != "apply") item.expected = item.action;
+      else if (!item.handover() && cleared_by_reset(item, item.at)) item.expected = "reset";
     end
     foreach (switches[n]) begin
       tb_switch_item item = switches[n];
@@ -638,36 +871,41 @@ module tb_top;
     // configuration words and channel links, in apply order
     foreach (switches[n]) begin
       tb_switch_item item = switches[n];
-      if (item.kind == "sat") begin
+      if (item.handover()) begin
+        item.config_word = SW_HANDOVER;
+        item.epoch_cycle = tx_epoch[0];
+      end else if (item.kind == "sat") begin
         item.config_word = SW_SATELLITE;
-        item.epoch_cycle = cfg.whole("sat2_tx_epoch", tx_epoch);
+        item.epoch_cycle = cfg.whole("sat2_tx_epoch", tx_epoch[item.chain]);
         if (cfg.is_set("sat2_tx_epoch")) item.config_word |= SW_NEW_EPOCH;
         if (cfg.is_set("sat2_zc_root"))
           item.config_word |= SW_NEW_ROOT | (32'(cfg.whole("sat2_zc_root", 1)) << 16);
       end else begin
-        item.epoch_cycle = tx_epoch;
+        item.epoch_cycle = tx_epoch[item.chain];
         if (cfg.is_set("beam_zc_root"))
           item.config_word |= SW_NEW_ROOT | (32'(cfg.whole("beam_zc_root", 1)) << 16);
       end
-      if (item.expected == "apply") begin
+      item.config_word |= 32'(item.chain) << SW_CHAIN_BIT;
+      if (item.expected == "apply" && !item.handover()) begin
         int place = applied.size();
         while (place > 0 && applied[place-1].at > item.at) place--;
         applied.insert(place, item);
       end
     end
     foreach (applied[n]) begin
-      tb_link last = channel.links[channel.links.size()-1];
+      int c = applied[n].chain;
+      tb_link last = channel[c].links[channel[c].links.size()-1];
       string first_path_key;
       if (applied[n].kind == "sat")
-        channel.add_link(orbit_second, real'(applied[n].epoch_cycle), cfg.text(
-                         "sat2_taps", cfg.text("taps", "0:0:0")), applied[n].at);
+        channel[c].add_link(orbit_second, real'(applied[n].epoch_cycle), cfg.text(
+                            "sat2_taps", cfg.text(chain_key(c, "taps"), "0:0:0")), applied[n].at);
       else
-        channel.add_link(last.orbit, last.tx_epoch, cfg.text("beam_taps", "0:0:90,30:-6:200"),
-                         applied[n].at);
+        channel[c].add_link(last.orbit, last.tx_epoch, cfg.text("beam_taps", "0:0:90,30:-6:200"),
+                            applied[n].at);
       first_path_key = (applied[n].kind == "sat") ? "sat2_taps_first_path" : "beam_taps_first_path";
       if (cfg.has_value(first_path_key))
-        channel.links[channel.links.size()-1].set_first_path(cfg.number(first_path_key, 0.0));
-      applied[n].link = channel.links.size() - 1;
+        channel[c].links[channel[c].links.size()-1].set_first_path(cfg.number(first_path_key, 0.0));
+      applied[n].link = channel[c].links.size() - 1;
     end
     switch_pending = 0;
   endfunction
@@ -675,9 +913,9 @@ module tb_top;
   function automatic void log_switch_plan();
     foreach (switches[n]) begin
       tb_switch_item item = switches[n];
-      $display("switch %0d: %s at cycle %0d, ARM %0d samples ahead, %s, expected %s", n, item.kind,
-               item.at, item.lead, item.action, item.expected);
-      if (item.link >= 0) $fdisplay(sw_fd, "channel %0d %0d", item.at, item.link);
+      $display("switch %0d: %s of chain %0d at cycle %0d, ARM %0d samples ahead, %s, expected %s",
+               n, item.kind, item.chain, item.at, item.lead, item.action, item.expected);
+      if (item.link >= 0) $fdisplay(sw_fd, "channel %0d %0d %0d", item.at, item.link, item.chain);
     end
   endfunction
 
@@ -685,7 +923,7 @@ module tb_top;
   // T of an input cycle: exact on the nominal time base, else from the slots seen
   function automatic real t_of(real cycle);
     longint base;
-    if (cfg.text("pps", "off") != "on" || ingest_latency < 0)
+    if (cfg.text("pps", "off") != "on" || ingest_latency[0] < 0)
       return (cycle - real'(host.origin)) * T_ONE;
     base = longint'($floor(cycle));
     if (base >= t_ring_last - T_RING + 2 && base < t_ring_last)
@@ -695,59 +933,63 @@ module tb_top;
   endfunction
 
   // Delay the resampler needs so that TX index m is read at its first path
-  function automatic real truth_delay(int link, real m);
-    real arrival = channel.arrival_via(link, m);
-    return t_of(arrival) / T_ONE - (channel.links[link].tx_epoch - real'(host.origin)) - m;
+  function automatic real truth_delay(int c, int link, real m);
+    real arrival = channel[c].arrival_via(link, m);
+    return t_of(arrival) / T_ONE - (channel[c].links[link].tx_epoch - real'(host.origin)) - m;
   endfunction
 
-  function automatic int link_now(longint cycle);
-    return channel.link_index(real'(cycle));
+  function automatic int link_now(int c, longint cycle);
+    return channel[c].link_index(real'(cycle));
   endfunction
 
   // Ingest slot: latency, T per input cycle, T log and switch marks
-  function automatic void watch_slot(longint cycle);
+  function automatic void watch_slot(int c, longint cycle);
     longint input_cycle;
-    if (!probe_slot.valid) return;
-    if (ingest_latency < 0 && !probe_slot.gap && probe_slot.data != 0) begin
+    cup_pkg::slot_t slot = probe_slot[c];
+    if (!slot.valid) return;
+    if (ingest_latency[c] < 0 && !slot.gap && slot.data != 0) begin
       for (int lag = 0; lag < 12; lag++) begin
-        bit [32:0] word = driven[(cycle-lag)%16];
-        if (word[32] && word[31:0] == probe_slot.data) begin
-          ingest_latency = lag;
+        bit [32:0] word = driven[c][(cycle-lag)%16];
+        if (word[32] && word[31:0] == slot.data) begin
+          ingest_latency[c] = lag;
           break;
         end
       end
     end
-    if (ingest_latency < 0) return;
-    input_cycle = cycle - ingest_latency;
-    t_ring[input_cycle%T_RING] = probe_slot.t;
-    t_ring_last = input_cycle;
+    if (ingest_latency[c] < 0) return;
+    input_cycle = cycle - ingest_latency[c];
+    if (c == 0 || ingest_latency[0] < 0 || !probe_slot[0].valid) begin
+      t_ring[input_cycle%T_RING] = slot.t;
+      t_ring_last = input_cycle;
+    end
 
-    if (slot_cycle_last == input_cycle - 1 && probe_slot.t - slot_t_last != 65536) begin
+    if (c == 0 && slot_cycle_last[0] == input_cycle - 1 && slot.t - slot_t_last[0] != 65536) begin
       if (steer_steps == 0) steer_first = input_cycle;
       steer_steps++;
     end
     foreach (switches[n])
-    if (switches[n].due_cycle < 0 && probe_slot.t >= 64'(host.host_t(switches[n].at)) << 16)
+    if (switches[n].due_cycle < 0 && slot.t >= 64'(host.host_t(switches[n].at)) << 16)
       switches[n].due_cycle = input_cycle;
 
     // every 256 cycles and around every step of T
-    if (slot_cycle_last == input_cycle - 1 && (probe_slot.t - slot_t_last > 65538 ||
-                                               probe_slot.t - slot_t_last < 65534)) begin
-      if (slot_logged != slot_cycle_last)
-        $fdisplay(slot_fd, "%0d %0d", slot_cycle_last, slot_t_last);
-      $fdisplay(slot_fd, "%0d %0d", input_cycle, probe_slot.t);
-      slot_logged = input_cycle;
+    if (slot_cycle_last[c] == input_cycle - 1 && (slot.t - slot_t_last[c] > 65538 ||
+                                                  slot.t - slot_t_last[c] < 65534)) begin
+      if (slot_logged[c] != slot_cycle_last[c])
+        $fdisplay(slot_fd[c], "%0d %0d", slot_cycle_last[c], slot_t_last[c]);
+      $fdisplay(slot_fd[c], "%0d %0d", input_cycle, slot.t);
+      slot_logged[c] = input_cycle;
     end else if (input_cycle % 256 == 0) begin
-      $fdisplay(slot_fd, "%0d %0d", input_cycle, probe_slot.t);
-      slot_logged = input_cycle;
+      $fdisplay(slot_fd[c], "%0d %0d", input_cycle, slot.t);
+      slot_logged[c] = input_cycle;
     end
 
-    if (probe_slot.sw) begin
+    if (slot.sw) begin
       bit matched = 0;
-      $fdisplay(sw_fd, "mark %0d %0d", input_cycle, probe_slot.t);
+      $fdisplay(sw_fd, "mark %0d %0d %0d", input_cycle, slot.t, c);
       foreach (switches[n]) begin
         longint unsigned sw_t = 64'(host.host_t(switches[n].at)) << 16;
-        if (probe_slot.t >= sw_t && (slot_cycle_last != input_cycle - 1 || slot_t_last < sw_t))
+        if (switches[n].chain != c || switches[n].handover()) continue;
+        if (slot.t >= sw_t && (slot_cycle_last[c] != input_cycle - 1 || slot_t_last[c] < sw_t))
         begin
           matched = 1;
           switches[n].marks++;
@@ -759,122 +1001,118 @@ module tb_top;
       end
       if (!matched)
         fail($sformatf(
-             "cycle %0d: slot T %0d flagged as a switch that no armed entry commands",
+             "cycle %0d: slot T %0d of chain %0d flagged as a switch that no armed entry commands",
              input_cycle,
-             probe_slot.t
+             slot.t,
+             c
              ));
     end
-    slot_t_last = probe_slot.t;
-    slot_cycle_last = input_cycle;
+    slot_t_last[c] = slot.t;
+    slot_cycle_last[c] = input_cycle;
   endfunction
 
   // Ephemeris stream: the step of FCW and delay where a switch time passes
-  cup_pkg::eslot_t eph_last;
-  function automatic void watch_ephemeris(longint cycle);
-    if (!probe_eph.slot.valid) return;
-    if (probe_eph.slot.sw)
+  cup_pkg::eslot_t eph_last[2];
+  function automatic void watch_ephemeris(int c, longint cycle);
+    cup_pkg::eslot_t eph = probe_eph[c];
+    if (!eph.slot.valid) return;
+    if (eph.slot.sw)
       $fdisplay(
           sw_fd,
-          "eph %0d %0d %0d %0d %0d",
+          "eph %0d %0d %0d %0d %0d %0d",
           cycle,
-          longint'(eph_last.fcw),
-          longint'(probe_eph.fcw),
-          longint'(eph_last.delay),
-          longint'(probe_eph.delay)
+          longint'(eph_last[c].fcw),
+          longint'(eph.fcw),
+          longint'(eph_last[c].delay),
+          longint'(eph.delay),
+          c
       );
     foreach (switches[n]) begin
       longint unsigned sw_t = 64'(host.host_t(switches[n].at)) << 16;
-      if (!switches[n].step_seen && eph_last.slot.valid && probe_eph.slot.t >= sw_t &&
-          eph_last.slot.t < sw_t) begin
+      if (switches[n].chain != c || switches[n].handover()) continue;
+      if (!switches[n].step_seen && eph_last[c].slot.valid && eph.slot.t >= sw_t &&
+          eph_last[c].slot.t < sw_t) begin
         switches[n].step_seen = 1;
-        switches[n].fcw_step = longint'(probe_eph.fcw) - longint'(eph_last.fcw);
-        switches[n].fcw_at = longint'(probe_eph.fcw);
-        switches[n].delay_at = longint'(probe_eph.delay);
+        switches[n].fcw_step = longint'(eph.fcw) - longint'(eph_last[c].fcw);
+        switches[n].fcw_at = longint'(eph.fcw);
+        switches[n].delay_at = longint'(eph.delay);
       end
     end
-    eph_last = probe_eph;
+    eph_last[c] = eph;
   endfunction
 
   // Resampler stream: the FFT window of every symbol against the channel
-  longint txs_cycle_last;
-  int txs_sample_last;
-  int boundary_skips;
-  int boundary_omits;
-  function automatic void watch_windows(longint cycle);
+  longint txs_cycle_last[2];
+  int txs_sample_last[2];
+  int boundary_skips[2];
+  int boundary_omits[2];
+  function automatic void watch_windows(int c, longint cycle);
     int frame, symbol, backoff, link;
     real m, block_delay, truth, offset, early, late;
     bit ok;
-    if (!probe_txs.valid) return;
+    cup_pkg::txs_t txs = probe_txs[c];
+    if (!txs.valid) return;
 
     // a bubble between the last sample of a symbol and the first of the next,
     // or the first sample of a symbol omitted
-    if (txs_sample_last == 4607 && probe_txs.sample == 0 && cycle - txs_cycle_last > 1 &&
-        !probe_txs.disc) begin
-      boundary_skips++;
-      $display("cycle %0d: resampler skip between symbols, before frame %0d symbol %0d", cycle,
-               probe_txs.tag.frame, probe_txs.tag.symbol);
+    if (txs_sample_last[c] == 4607 && txs.sample == 0 && cycle - txs_cycle_last[c] > 1 &&
+        !txs.disc) begin
+      boundary_skips[c]++;
+      $display("cycle %0d: chain %0d resampler skip between symbols, before frame %0d symbol %0d",
+               cycle, c, txs.tag.frame, txs.tag.symbol);
     end
-    if (txs_sample_last == 4607 && probe_txs.sample == 1 && !probe_txs.disc) begin
-      boundary_omits++;
-      $display("cycle %0d: sample 0 of frame %0d symbol %0d omitted", cycle, probe_txs.tag.frame,
-               probe_txs.tag.symbol);
+    if (txs_sample_last[c] == 4607 && txs.sample == 1 && !txs.disc) begin
+      boundary_omits[c]++;
+      $display("cycle %0d: chain %0d sample 0 of frame %0d symbol %0d omitted", cycle, c,
+               txs.tag.frame, txs.tag.symbol);
     end
-    if (txs_sample_last >= 0 && cycle - txs_cycle_last > 1)
+    if (txs_sample_last[c] >= 0 && cycle - txs_cycle_last[c] > 1)
       $fdisplay(
-          skips_fd,
-          "%0d skip %0d %0d %0d",
-          cycle,
-          probe_txs.tag.frame,
-          probe_txs.tag.symbol,
-          probe_txs.sample
+          skips_fd[c], "%0d skip %0d %0d %0d", cycle, txs.tag.frame, txs.tag.symbol, txs.sample
       );
-    else if (txs_sample_last >= 0 && int'(probe_txs.sample) != (txs_sample_last + 1) % 4608)
+    else if (txs_sample_last[c] >= 0 && int'(txs.sample) != (txs_sample_last[c] + 1) % 4608)
       $fdisplay(
-          skips_fd,
-          "%0d omit %0d %0d %0d",
-          cycle,
-          probe_txs.tag.frame,
-          probe_txs.tag.symbol,
-          probe_txs.sample
+          skips_fd[c], "%0d omit %0d %0d %0d", cycle, txs.tag.frame, txs.tag.symbol, txs.sample
       );
-    txs_sample_last = int'(probe_txs.sample);
-    txs_cycle_last  = cycle;
-    if (probe_txs.disc)
+    txs_sample_last[c] = int'(txs.sample);
+    txs_cycle_last[c]  = cycle;
+    if (txs.disc)
       foreach (switches[n])
-      if (switches[n].mark_cycle >= 0 && !switches[n].disc_seen &&
+      if (switches[n].chain == c && switches[n].mark_cycle >= 0 && !switches[n].disc_seen &&
           cycle > switches[n].mark_cycle) begin
         switches[n].disc_seen = 1;
-        $fdisplay(sw_fd, "disc %0d %0d %0d %0d", cycle, probe_txs.tag.frame, probe_txs.tag.symbol,
-                  probe_txs.sample);
+        $fdisplay(sw_fd, "disc %0d %0d %0d %0d %0d", cycle, txs.tag.frame, txs.tag.symbol,
+                  txs.sample, c);
       end
     // frame numbers wrap at 2^16, and the frames before TX sample 0 count down from it
-    frame = int'(probe_txs.tag.frame);
+    frame = int'(txs.tag.frame);
     if (frame >= 32768) frame -= 65536;
-    symbol  = int'(probe_txs.tag.symbol);
-    backoff = int'(to_long(cfg.per_frame("backoff", "128", (frame < 0) ? 0 : frame)));
-    if (int'(probe_txs.sample) != 512 - backoff) return;
-    poll_due = 1;
+    symbol  = int'(txs.tag.symbol);
+    backoff = int'(to_long(chain_per_frame(c, "backoff", "128", (frame < 0) ? 0 : frame)));
+    if (int'(txs.sample) != 512 - backoff) return;
+    if (c == 0) poll_due = 1;
     m = real'(frame) * FRAME_SAMPLES + real'(symbol) * SYMBOL_SAMPLES + real'(512 - backoff);
-    link = channel.link_of(m);
-    block_delay = real'(probe_eph.delay) / 1099511627776.0 + tl_corr_samples;
-    truth = truth_delay(link, m);
+    link = channel[c].link_of(m);
+    block_delay = real'(probe_eph[c].delay) / 1099511627776.0 + tl_corr_samples[c];
+    truth = truth_delay(c, link, m);
     offset = block_delay - truth;
-    early = channel.links[link].early - (offset - backoff);
-    late = (512.0 - backoff + offset) - channel.links[link].late;
+    early = channel[c].links[link].early - (offset - backoff);
+    late = (512.0 - backoff + offset) - channel[c].links[link].late;
     ok = early >= 0.0 && late >= 0.0;
-    $fdisplay(win_fd, "%0d %0d %0d %0d %0d %.4f %.4f %.4f %.4f %.4f %0d", cycle, frame, symbol,
-              backoff, mode_now, block_delay, truth, offset, early, late, ok);
-    if ((mode_now == 2 || mode_now == 3) && cycle - tracking_since > SYMBOL_SAMPLES &&
-        frame >= 0 && frame < frames) begin
-      windows_checked++;
-      if (windows_checked == 1 || early < window_margin) window_margin = early;
-      if (late < window_margin) window_margin = late;
+    $fdisplay(win_fd[c], "%0d %0d %0d %0d %0d %.4f %.4f %.4f %.4f %.4f %0d", cycle, frame, symbol,
+              backoff, mode_now[c], block_delay, truth, offset, early, late, ok);
+    if ((mode_now[c] == 2 || mode_now[c] == 3) && cycle - tracking_since[c] > SYMBOL_SAMPLES &&
+        frame >= 0 && frame < frames[c]) begin
+      windows_checked[c]++;
+      if (windows_checked[c] == 1 || early < window_margin[c]) window_margin[c] = early;
+      if (late < window_margin[c]) window_margin[c] = late;
       if (!ok) begin
-        windows_outside++;
+        windows_outside[c]++;
         if (window_check)
           fail($sformatf(
-               "cycle %0d: frame %0d symbol %0d window %.2f samples off, a path leaves the prefix",
+               "cycle %0d: chain %0d frame %0d symbol %0d window %.2f samples off, a path leaves the prefix",
                cycle,
+               c,
                frame,
                symbol,
                offset
@@ -886,21 +1124,23 @@ module tb_top;
   // NCO phase of every slot from the derotator's input and output. Between
   // two slots it must advance by the FCW alone, which is far below the
   // limit, so a step of the phase shows however the FCW was split.
-  function automatic void watch_phase(longint cycle);
+  function automatic void watch_phase(int c, longint cycle);
     int slot;
     real in_re, in_im, out_re, out_im, cross_re, cross_im, phase, step;
-    if (probe_eph.slot.valid && !probe_eph.slot.gap) begin
-      slot = int'(probe_eph.slot.t[21:16]);
-      phase_input[slot] = probe_eph.slot.data;
-      phase_input_t[slot] = probe_eph.slot.t;
+    cup_pkg::eslot_t eph = probe_eph[c];
+    cup_pkg::eslot_t derot = probe_derot[c];
+    if (eph.slot.valid && !eph.slot.gap) begin
+      slot = int'(eph.slot.t[21:16]);
+      phase_input[c][slot] = eph.slot.data;
+      phase_input_t[c][slot] = eph.slot.t;
     end
-    if (!probe_derot.slot.valid || probe_derot.slot.gap) return;
-    slot = int'(probe_derot.slot.t[21:16]);
-    if (phase_input_t[slot] != probe_derot.slot.t) return;
-    in_re  = real'(phase_input[slot].i);
-    in_im  = real'(phase_input[slot].q);
-    out_re = real'(probe_derot.slot.data.i);
-    out_im = real'(probe_derot.slot.data.q);
+    if (!derot.slot.valid || derot.slot.gap) return;
+    slot = int'(derot.slot.t[21:16]);
+    if (phase_input_t[c][slot] != derot.slot.t) return;
+    in_re  = real'(phase_input[c][slot].i);
+    in_im  = real'(phase_input[c][slot].q);
+    out_re = real'(derot.slot.data.i);
+    out_im = real'(derot.slot.data.q);
     // Small samples lose the angle to rounding, and clipped ones to the clipping
     if (in_re * in_re + in_im * in_im < 1.0e6 || out_re * out_re + out_im * out_im < 1.0e6 ||
         abs_real(
@@ -912,85 +1152,114 @@ module tb_top;
         ) > 32000.0 || abs_real(
             out_im
         ) > 32000.0) begin
-      phase_valid = 0;
+      phase_valid[c] = 0;
       return;
     end
     cross_re = out_re * in_re + out_im * in_im;
     cross_im = out_im * in_re - out_re * in_im;
     phase = -$atan2(cross_im, cross_re) / (2.0 * PI);
-    if (phase_valid && probe_derot.slot.t - phase_last_t == 65536) begin
-      phase_slots++;
-      step = phase - phase_last - real'(probe_derot.fcw) / 281474976710656.0;
+    if (phase_valid[c] && derot.slot.t - phase_last_t[c] == 65536) begin
+      phase_slots[c]++;
+      step = phase - phase_last[c] - real'(derot.fcw) / 281474976710656.0;
       step = step - $floor(step + 0.5);
-      if (abs_real(step) > phase_step_max) phase_step_max = abs_real(step);
-      if (probe_derot.slot.sw) $fdisplay(sw_fd, "phase %0d %.6f", cycle, step);
+      if (abs_real(step) > phase_step_max[c]) phase_step_max[c] = abs_real(step);
+      if (derot.slot.sw) $fdisplay(sw_fd, "phase %0d %.6f %0d", cycle, step, c);
       if (abs_real(step) > PHASE_STEP_LIMIT) begin
-        phase_steps++;
-        if (phase_steps <= 10)
+        phase_steps[c]++;
+        if (phase_steps[c] <= 10)
           fail($sformatf(
-               "cycle %0d: NCO phase stepped by %.4f cycles on the slot of T %0d",
+               "cycle %0d: chain %0d NCO phase stepped by %.4f cycles on the slot of T %0d",
                cycle,
+               c,
                step,
-               probe_derot.slot.t
+               derot.slot.t
                ));
       end
     end
-    phase_last   = phase;
-    phase_last_t = probe_derot.slot.t;
-    phase_valid  = 1;
+    phase_last[c]   = phase;
+    phase_last_t[c] = derot.slot.t;
+    phase_valid[c]  = 1;
   endfunction
 
   // Loop corrections as they reach the derotator and the resampler, and the
   // predicted preambles that acquisition works on
-  longint unsigned preambles[$];
-  longint unsigned preamble_now;
-  function automatic void watch_corrections(longint cycle);
-    if (probe_corr.update)
-      $fdisplay(corr_fd, "%0d %0d %0d 0", cycle, longint'(probe_corr.fcw),
-                longint'(probe_corr.delay));
+  longint unsigned preambles[2][$];
+  longint unsigned preamble_now[2];
+  function automatic void watch_corrections(int c, longint cycle);
+    cup_pkg::loop_corr_t corr = probe_corr[c];
+    cup_pkg::tstamp_t preamble_t = probe_preamble_t[c];
+    if (corr.update)
+      $fdisplay(corr_fd[c], "%0d %0d %0d 0", cycle, longint'(corr.fcw), longint'(corr.delay));
     // The prediction follows the delay every cycle and moves on by a frame
     // once its preamble starts, so the value before each jump is kept.
-    if (preamble_now != 0 && (probe_preamble_t > preamble_now + 64'd6553600000 ||
-                              preamble_now > probe_preamble_t + 64'd6553600000))
-      preambles.push_back(preamble_now);
-    preamble_now = probe_preamble_t;
+    if (preamble_now[c] != 0 && (preamble_t > preamble_now[c] + 64'd6553600000 ||
+                                 preamble_now[c] > preamble_t + 64'd6553600000))
+      preambles[c].push_back(preamble_now[c]);
+    preamble_now[c] = preamble_t;
   endfunction
 
   // Prediction of the preamble that an attempt reported at stamp T measured
-  function automatic longint unsigned attempt_preamble(longint unsigned stamp);
+  function automatic longint unsigned attempt_preamble(int c, longint unsigned stamp);
     longint unsigned best = 0;
-    foreach (preambles[n]) if (preambles[n] < stamp && preambles[n] > best) best = preambles[n];
+    for (int n = 0; n < preambles[c].size(); n++)
+    if (preambles[c][n] < stamp && preambles[c][n] > best) best = preambles[c][n];
     return best;
   endfunction
 
   // Frame whose arrival lies nearest to a predicted preamble
-  function automatic int attempt_frame(longint unsigned preamble_t);
+  function automatic int attempt_frame(int c, longint unsigned preamble_t);
     real cycle = real'(preamble_t) / T_ONE + real'(host.origin);
     int  best = 0;
-    for (int f = 0; f <= frames; f++)
+    for (int f = 0; f <= frames[c]; f++)
     if (abs_real(
-            channel.arrival_cycle(real'(f) * FRAME_SAMPLES) - cycle
+            channel[c].arrival_cycle(real'(f) * FRAME_SAMPLES) - cycle
         ) < abs_real(
-            channel.arrival_cycle(real'(best) * FRAME_SAMPLES) - cycle
+            channel[c].arrival_cycle(real'(best) * FRAME_SAMPLES) - cycle
         ))
       best = f;
     return best;
   endfunction
 
-  function automatic void watch_mode(longint cycle);
-    int mode = int'(probe_mode);
+  function automatic void watch_mode(int c, longint cycle);
+    int mode = int'(probe_mode[c]);
     bit running = mode == 2 || mode == 3;
-    bit was = mode_now == 2 || mode_now == 3;
-    if (running && !was) tracking_since = cycle;
-    if (mode == 4) saw_holdover = 1;
+    bit was = mode_now[c] == 2 || mode_now[c] == 3;
+    if (running && !was) tracking_since[c] = cycle;
+    if (mode == 4) saw_holdover[c] = 1;
+    if (mode != mode_now[c]) begin
+      mode_cycle[c].push_back(cycle);
+      mode_value[c].push_back(mode);
+    end
     // symbols that no mode produced are not drops
-    if (mode != 3) board.gap_excused = 1;
-    mode_now = mode;
+    if (mode != 3) board.gap_excused[c] = 1;
+    mode_now[c] = mode;
+  endfunction
+
+  // Mode of a chain in a cycle, from its changes
+  function automatic int mode_in(int c, longint cycle);
+    int mode = 0;
+    for (int n = 0; n < mode_cycle[c].size(); n++)
+    if (mode_cycle[c][n] <= cycle) mode = mode_value[c][n];
+    return mode;
+  endfunction
+
+  // A HANDOVER changes the serving chain, so the symbols that either chain
+  // does not deliver from then on are not drops
+  function automatic void watch_handovers(longint cycle);
+    foreach (switches[n])
+    if (switches[n].handover() && switches[n].expected == "apply" && switches[n].at == cycle)
+      for (int c = 0; c < CHAINS; c++) board.gap_excused[c] = 1;
   endfunction
 
   // POLLER
-  // Once per symbol: mode, loop corrections, a new metric set and the events
+  // Once per symbol: mode, loop corrections and a new metric set of every
+  // chain, then the events
   task automatic poll();
+    for (int c = 0; c < CHAINS; c++) if (configured[c]) poll_chain(c);
+    poll_events();
+  endtask
+
+  task automatic poll_chain(int c);
     bit [31:0] status, loop_status, low, high, word;
     bit [31:0] metrics[MET_WORDS];
     bit [31:0] tl_offset;
@@ -1001,99 +1270,127 @@ module tb_top;
     real truth_hz, truth, residual, error;
     int link;
     longint input_cycle;
-    host.read(STATUS, status);
-    host.read(LOOP_STATUS, loop_status);
-    host.read(FL_CORR_LO, low);
+    host.read(STATUS, status, c);
+    host.read(LOOP_STATUS, loop_status, c);
+    host.read(FL_CORR_LO, low, c);
     done = bus.cycle;
-    eph_fcw = longint'(probe_eph.fcw);
-    eph_delay = longint'(probe_eph.delay);
-    eph_t = probe_eph.slot.t;
-    host.read(FL_CORR_HI, high);
+    eph_fcw = longint'(probe_eph[c].fcw);
+    eph_delay = longint'(probe_eph[c].delay);
+    eph_t = probe_eph[c].slot.t;
+    host.read(FL_CORR_HI, high, c);
     fl_corr = longint'({{16{high[15]}}, high[15:0], low});
-    host.read(TL_CORR_LO, low);
-    host.read(TL_CORR_HI, high);
+    host.read(TL_CORR_LO, low, c);
+    host.read(TL_CORR_HI, high, c);
     tl_corr = longint'({high, low});
-    tl_corr_samples = real'(tl_corr) / 1099511627776.0;
+    tl_corr_samples[c] = real'(tl_corr) / 1099511627776.0;
+    if (CHAINS > 1 && status[12] != serving_seen[c]) begin
+      serving_seen[c] = status[12];
+      $fdisplay(sel_fd, "serving %0d %0d %0d", done, c, status[12]);
+    end
 
     // truth at the input cycle of the probed slot
-    input_cycle = done - ((ingest_latency < 0) ? 0 : ingest_latency);
+    input_cycle = done - ((ingest_latency[c] < 0) ? 0 : ingest_latency[c]);
     for (int back = 0; back < 64; back++)
       if (t_ring[(done-back)%T_RING] == eph_t) begin
         input_cycle = done - back;
         break;
       end
-    link = link_now(input_cycle);
-    truth_hz = channel.doppler_at(real'(input_cycle));
-    truth = t_of(real'(input_cycle)) / T_ONE - (channel.links[link].tx_epoch - real'(host.origin)) -
-        channel.position_via(link, real'(input_cycle), channel.links[link].first_path);
-    host.read(TL_OFFSET, tl_offset);
-    $fdisplay(loop_fd, "%0d %0d %0d %0d %0d %0d %0d %0d %.3f %.6f %0d %0d", done, status[2:0],
+    link = link_now(c, input_cycle);
+    truth_hz = channel[c].doppler_at(real'(input_cycle));
+    truth =
+        t_of(real'(input_cycle)) / T_ONE - (channel[c].links[link].tx_epoch - real'(host.origin)) -
+        channel[c].position_via(link, real'(input_cycle), channel[c].links[link].first_path);
+    host.read(TL_OFFSET, tl_offset, c);
+    $fdisplay(loop_fd[c], "%0d %0d %0d %0d %0d %0d %0d %0d %.3f %.6f %0d %0d", done, status[2:0],
               loop_status, fl_corr, tl_corr, eph_t, eph_fcw, eph_delay, truth_hz, truth, link,
               $signed(tl_offset));
     residual = truth_hz - real'(eph_fcw + fl_corr) * SAMPLE_RATE / 281474976710656.0;
     error = real'(eph_delay + tl_corr) / 1099511627776.0 - truth;
     // the run drains past the last frame on noise alone
-    if (status[2:0] == 3 && real'(input_cycle) < channel.arrival_cycle(
-            real'(frames) * FRAME_SAMPLES
+    if (status[2:0] == 3 && real'(input_cycle) < channel[c].arrival_cycle(
+            real'(frames[c]) * FRAME_SAMPLES
         )) begin
-      track_polls++;
-      if (track_polls > settle_symbols && loop_status[0]) cfo_error.push_back(residual);
-      if (track_polls > settle_symbols && loop_status[1]) delay_error.push_back(error);
-    end else track_polls = 0;
+      track_polls[c]++;
+      if (track_polls[c] > settle_symbols && loop_status[0]) cfo_error[c].push_back(residual);
+      if (track_polls[c] > settle_symbols && loop_status[1]) delay_error[c].push_back(error);
+    end else track_polls[c] = 0;
 
     // metric set, MET_FRAME first
-    host.read(MET_FRAME, word);
-    if (word != met_last) begin
-      met_last   = word;
-      metrics[0] = word;
-      for (int k = 1; k < MET_WORDS; k++) host.read(MET_FRAME + 4 * k, metrics[k]);
-      log_metrics(done, metrics, status[2:0]);
+    host.read(MET_FRAME, word, c);
+    if (word != met_last[c]) begin
+      met_last[c] = word;
+      metrics[0]  = word;
+      for (int k = 1; k < MET_WORDS; k++) host.read(MET_FRAME + 4 * k, metrics[k], c);
+      log_metrics(c, done, metrics, status[2:0]);
     end
+  endtask
 
-    // events
+  task automatic poll_events();
+    bit [31:0] word;
     host.read(EVQ_STATUS, word);
     for (int k = 0; k < 8 && !word[8]; k++) begin
       bit [31:0] code, stamp_low, stamp_high, data;
+      int chain;
       host.read(EVQ_CODE, code);
       host.read(EVQ_T_LO, stamp_low);
       host.read(EVQ_T_HI, stamp_high);
       host.read(EVQ_DATA, data);
       host.write_quiet("EVQ_POP", EVQ_POP, 32'h1);
-      $fdisplay(evq_fd, "%0d %0d %0d %0d", bus.cycle, code[7:0], {stamp_high, stamp_low}, data);
+      chain = int'(code[9:8]);
+      $fdisplay(evq_fd, "%0d %0d %0d %0d %0d", bus.cycle, code[7:0], {stamp_high, stamp_low}, data,
+                chain);
       if (!code[31]) fail($sformatf("cycle %0d: EVQ_CODE 0x%08x without VALID", bus.cycle, code));
-      if (code[7:0] == 8'h0C || code[7:0] == 8'h0D) begin
+      if (chain >= CHAINS)
+        fail($sformatf(
+             "cycle %0d: EVQ_CODE 0x%08x names a chain that the build lacks", bus.cycle, code));
+      else if (code[7:0] == 8'h0C || code[7:0] == 8'h0D) begin
         bit [31:0] cfo, timing;
         int frame;
         frame = (code[7:0] == 8'h0D) ? int'(data) :
-            attempt_frame(attempt_preamble({stamp_high, stamp_low}));
-        host.read(ACQ_CFO, cfo);
-        host.read(ACQ_TIMING, timing);
-        $fdisplay(acq_fd, "%0d %0d %0d %0d %0d %0d", bus.cycle, frame, code[7:0] == 8'h0C,
-                  $signed(cfo), $signed(timing), attempt_preamble({stamp_high, stamp_low}));
+            attempt_frame(chain, attempt_preamble(chain, {stamp_high, stamp_low}));
+        host.read(ACQ_CFO, cfo, chain);
+        host.read(ACQ_TIMING, timing, chain);
+        $fdisplay(acq_fd[chain], "%0d %0d %0d %0d %0d %0d", bus.cycle, frame, code[7:0] == 8'h0C,
+                  $signed(cfo), $signed(timing), attempt_preamble(chain, {stamp_high, stamp_low}));
       end
+      if (CHAINS > 1 && code[7:0] >= 8'h12 && code[7:0] <= 8'h14)
+        $fdisplay(
+            sel_fd,
+            "%s %0d %0d %0d %0d",
+            (code[7:0] == 8'h12) ? "cut" : (code[7:0] == 8'h13) ? "refused" : "not_ready",
+            bus.cycle,
+            chain,
+            {
+              stamp_high, stamp_low
+            },
+            data
+        );
       event_cycle.push_back(bus.cycle);
       event_code.push_back(int'(code[7:0]));
+      event_chain.push_back(chain);
+      event_t.push_back({stamp_high, stamp_low});
       event_data.push_back(data);
       host.read(EVQ_STATUS, word);
     end
   endtask
 
-  function automatic void log_metrics(longint cycle, bit [31:0] metrics[MET_WORDS], bit [2:0] mode);
+  function automatic void log_metrics(int c, longint cycle, bit [31:0] metrics[MET_WORDS],
+                                      bit [2:0] mode);
     int frame = int'(metrics[0][15:0]) - (metrics[0][15] ? 65536 : 0);
     real m = real'(frame) * FRAME_SAMPLES;
-    int link = channel.link_of(m);
-    real arrival = channel.arrival_via(link, m);
+    int link = channel[c].link_of(m);
+    real arrival = channel[c].arrival_via(link, m);
     real truth_t = t_of(arrival);
     longint unsigned arrival_t = {metrics[2], metrics[1]};
-    $fdisplay(met_fd, "%0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %.3f %0d %0d %0d %0d %0d", cycle,
-              metrics[0], arrival_t, $signed(metrics[3]), metrics[4], metrics[5], metrics[6],
-              metrics[7], metrics[8], metrics[9], round_long(truth_t), channel.doppler_at(arrival),
-              link, $signed(metrics[10]), $signed(metrics[11]), metrics[12], metrics[13]);
+    $fdisplay(met_fd[c], "%0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %.3f %0d %0d %0d %0d %0d",
+              cycle, metrics[0], arrival_t, $signed(metrics[3]), metrics[4], metrics[5], metrics[6],
+              metrics[7], metrics[8], metrics[9], round_long(truth_t), channel[c].doppler_at(arrival
+              ), link, $signed(metrics[10]), $signed(metrics[11]), metrics[12], metrics[13]);
     // A set read in the first symbols of TRACK belongs to the frame that was
     // acquired, whose preamble was measured before the re-anchor
-    if (metrics[0][31] && metrics[13][8] && mode == 3 && track_polls > 4 && frame >= 0 &&
-        frame < frames)
-      arrival_error.push_back((real'(arrival_t) - truth_t) / T_ONE);
+    if (metrics[0][31] && metrics[13][8] && mode == 3 && track_polls[c] > 4 && frame >= 0 &&
+        frame < frames[c])
+      arrival_error[c].push_back((real'(arrival_t) - truth_t) / T_ONE);
   endfunction
 
   initial begin
@@ -1118,54 +1415,59 @@ module tb_top;
   endtask
 
   // HOST SEQUENCE
-  function automatic void log_ctrl(longint done, bit [31:0] value);
-    ctrl_from.push_back(done + 1);
-    ctrl_value.push_back(value);
+  function automatic void log_ctrl(int c, longint done, bit [31:0] value);
+    ctrl_from[c].push_back(done + 1);
+    ctrl_value[c].push_back(value);
   endfunction
 
-  task automatic set_ctrl(bit [31:0] value, output longint done);
-    host.set_ctrl(value, done);
-    log_ctrl(done, value);
+  task automatic set_ctrl(int c, bit [31:0] value, output longint done);
+    host.set_ctrl(value, done, c);
+    log_ctrl(c, done, value);
   endtask
 
-  function automatic int frame_mod(int f);
-    return mod_code(cfg.per_frame("mods", "qpsk", f));
+  function automatic bit [31:0] enable_word(int c);
+    return CTRL_ENABLE | (chain_text(c, "acq_bypass", "on") == "on" ? CTRL_ACQ_BYPASS : 0);
   endfunction
 
-  task automatic frame_config(int f);
-    host.frame_config(frame_mod(f), int'(to_long(cfg.per_frame("wiener_set", "0", f))),
-                      int'(to_long(cfg.per_frame("zc_root", "25", f))), int'(to_long(
-                      cfg.per_frame("llr_scale", "64", f))), int'(to_long(
-                      cfg.per_frame("backoff", "128", f))));
+  task automatic frame_config(int c, int f);
+    host.frame_config(mod_code(chain_per_frame(c, "mods", "qpsk", f)), int'(to_long(
+                      chain_per_frame(c, "wiener_set", "0", f))), int'(to_long(
+                      chain_per_frame(c, "zc_root", "25", f))), int'(to_long(
+                      chain_per_frame(c, "llr_scale", "64", f))), int'(to_long(
+                      chain_per_frame(c, "backoff", "128", f))), c);
   endtask
 
-  // Frame of the next preamble after a cycle
-  function automatic int next_frame(longint cycle);
-    for (int f = 0; f < frames; f++)
-    if (channel.arrival_cycle(real'(f) * FRAME_SAMPLES) > cycle) return f;
-    return frames;
+  // Frame of a chain's next preamble after a cycle
+  function automatic int next_frame(int c, longint cycle);
+    for (int f = 0; f < frames[c]; f++)
+    if (channel[c].arrival_cycle(real'(f) * FRAME_SAMPLES) > cycle) return f;
+    return frames[c];
   endfunction
 
-  longint segment_start;
+  longint segment_start [2];
   longint segment_span;
-  bit segment_pending;
+  longint segment_starts[2] [$];  // every segment start armed, for the activation events
 
-  task automatic arm_next_segment();
-    fit.fit(real'(segment_start), real'(segment_span));
-    host.arm_segment(fit, segment_start);
+  task automatic arm_next_segment(int c);
+    fit[c].fit(real'(segment_start[c]), real'(segment_span));
+    host.arm_segment(fit[c], segment_start[c], c);
+    segment_starts[c].push_back(segment_start[c]);
   endtask
 
-  // Acquisition and loop registers that the case sets, as raw words
-  task automatic write_settings();
+  // Acquisition and loop registers that the case sets, as raw words; chain 1
+  // takes the satb_ key where the case gives one
+  task automatic write_settings(int c);
     foreach (SETTING_LIST[n]) begin
       string  text;
+      string  key = SETTING_LIST[n].key;
       longint value = 0;
-      if (!cfg.has_value(SETTING_LIST[n].key)) continue;
-      text = cfg.text(SETTING_LIST[n].key, "0");
+      if (c == 1 && cfg.has_value(chain_key(1, key))) key = chain_key(1, key);
+      if (!cfg.has_value(key)) continue;
+      text = cfg.text(key, "0");
       if (text.len() > 2 && (text.substr(0, 1) == "0x" || text.substr(0, 1) == "0X"))
         void'($sscanf(text.substr(2, text.len() - 1), "%h", value));
       else value = to_long(text);
-      host.write_quiet(SETTING_LIST[n].key.toupper(), SETTING_LIST[n].offset, 32'(value));
+      host.write_quiet(SETTING_LIST[n].key.toupper(), SETTING_LIST[n].offset, 32'(value), c);
     end
   endtask
 
@@ -1184,8 +1486,8 @@ module tb_top;
     foreach (switches[n])
     if (switches[n].due_cycle >= 0 && (first_due < 0 || switches[n].due_cycle < first_due))
       first_due = switches[n].due_cycle;
-    $fdisplay(targets_fd, "t_steps_off_nominal %0d 0 %0d", steer_steps, steer_steps > 0);
-    $fdisplay(targets_fd, "t_first_steer_cycle %0d %0d %0d", steer_first, first_due,
+    $fdisplay(targets_fd[0], "t_steps_off_nominal %0d 0 %0d", steer_steps, steer_steps > 0);
+    $fdisplay(targets_fd[0], "t_first_steer_cycle %0d %0d %0d", steer_first, first_due,
               steer_first >= 0 && (first_due < 0 || steer_first < first_due));
     if (steer_steps == 0)
       fail("T stepped by exactly one sample in every cycle, so no PPS edge steered it");
@@ -1198,48 +1500,70 @@ module tb_top;
   endfunction
 `endif
 
-  // Configuration, epoch, first segment and enable after a reset release
+  // Configuration, epoch, first segment and enable of every configured chain
+  // after a reset release. The chains' segments start together.
   task automatic bring_up();
     bit [31:0] value;
     longint done;
-    int f = next_frame(bus.cycle + SEGMENT_LEAD);
 `ifdef TB_STEER
     write_time_base();
 `endif
-    frame_config((f < frames) ? f : frames - 1);
-    host.tx_epoch(tx_epoch);
-    segment_start = host.origin + SEGMENT_LEAD;
-    arm_next_segment();
-    segment_pending = 1;
-    host.wait_cycle(segment_start + 8);
-    host.read(EPH_STATUS, value);
-    if (!value[0])
-      fail($sformatf("ephemeris segment not active at cycle %0d (EPH_STATUS %0x)", bus.cycle, value
-           ));
-    segment_start += segment_span;
-    arm_next_segment();
-    write_settings();
-    set_ctrl(CTRL_ENABLE | (cfg.text("acq_bypass", "on") == "on" ? CTRL_ACQ_BYPASS : 0), done);
+    for (int c = 0; c < CHAINS; c++) begin
+      int f = next_frame(c, bus.cycle + SEGMENT_LEAD);
+      if (!configured[c]) continue;
+      frame_config(c, (f < frames[c]) ? f : frames[c] - 1);
+      host.tx_epoch(tx_epoch[c], c);
+      segment_start[c] = host.origin + SEGMENT_LEAD;
+      arm_next_segment(c);
+    end
+    host.wait_cycle(host.origin + SEGMENT_LEAD + 8);
+    for (int c = 0; c < CHAINS; c++) begin
+      if (!configured[c]) continue;
+      host.read(EPH_STATUS, value, c);
+      if (!value[0])
+        fail($sformatf(
+             "chain %0d: ephemeris segment not active at cycle %0d (EPH_STATUS %0x)",
+             c,
+             bus.cycle,
+             value
+             ));
+      segment_start[c] += segment_span;
+      arm_next_segment(c);
+    end
+    for (int c = 0; c < CHAINS; c++) if (configured[c]) write_settings(c);
+    for (int c = 0; c < CHAINS; c++)
+      if (configured[c] && enable_at[c] == 0) set_ctrl(c, enable_word(c), done);
+  endtask
+
+  // A chain whose enable the case puts later, on its exact cycle
+  task automatic enable_chain(int c);
+    longint done;
+    hold_poll();
+    host.wait_cycle(enable_at[c] - 2);
+    set_ctrl(c, enable_word(c), done);
+    $display("chain %0d enabled in cycle %0d", c, done);
+    enable_at[c] = 0;
+    poll_hold = 0;
   endtask
 
   // Keep a pending segment armed behind the active one
-  task automatic service_segments();
+  task automatic service_segments(int c);
     bit [31:0] value;
-    host.read(EPH_STATUS, value);
+    host.read(EPH_STATUS, value, c);
     if (!value[1] && host.host_t(
             bus.cycle
         ) + MIN_LEAD + 1000 < host.host_t(
-            segment_start + segment_span
+            segment_start[c] + segment_span
         )) begin
-      segment_start += segment_span;
-      arm_next_segment();
+      segment_start[c] += segment_span;
+      arm_next_segment(c);
     end
   endtask
 
-  task automatic datapath_reset(longint length, bit need_packet);
+  task automatic datapath_reset(int c, longint length, bit need_packet);
     bit [31:0] value;
     longint done;
-    bit [31:0] running = host.ctrl;
+    bit [31:0] running = host.ctrl[c];
     bit [31:0] drops_before, drops_after;
     longint reset_done;
     hold_poll();
@@ -1257,23 +1581,24 @@ module tb_top;
         @(posedge clk);
       end
     if (need_packet && !bus.mid_packet) fail("no LLR packet open before the datapath reset");
-    host.read(IN_DROP_COUNT, drops_before);
-    set_ctrl(running | CTRL_DP_RESET, done);
+    host.read(IN_DROP_COUNT, drops_before, c);
+    set_ctrl(c, running | CTRL_DP_RESET, done);
     reset_done = done;
     // The mode machine is reset from cycle done + 2 and shows DISABLED a cycle later
     host.wait_cycle(done + 3);
-    host.read(STATUS, value);
+    host.read(STATUS, value, c);
     if (!value[9]) fail($sformatf("STATUS 0x%08x: DP_RESET_ACTIVE low during the reset", value));
     if (value[2:0] != 0) fail($sformatf("STATUS 0x%08x: mode not DISABLED in reset", value));
-    board.gap_excused = 1;
+    board.gap_excused[c] = 1;
     host.wait_cycle(done + length);
     first_cycle_seen = 0;
-    set_ctrl(running, done);
+    set_ctrl(c, running, done);
     first_dp_cycle = done + 2;
+    first_dp_chain = c;
     bus.sink_hold <= 0;
     @(posedge clk);
     // setup phase in cycle done + 2, the first cycle after the reset
-    host.read(STATUS, value);
+    host.read(STATUS, value, c);
     if (value[9]) fail($sformatf("STATUS 0x%08x: DP_RESET_ACTIVE after the reset", value));
     if (!first_cycle_seen) fail("first cycle after the datapath reset not monitored");
     if (need_packet && !packet_open_after_dp)
@@ -1284,7 +1609,7 @@ module tb_top;
            ));
 
     // Every sample of the cycles in effect is dropped, and only those
-    host.read(IN_DROP_COUNT, drops_after);
+    host.read(IN_DROP_COUNT, drops_after, c);
     if (drops_after - drops_before != first_dp_cycle - 1 - reset_done)
       fail($sformatf(
            "IN_DROP_COUNT rose by %0d over the datapath reset, %0d samples driven in effect",
@@ -1292,37 +1617,38 @@ module tb_top;
            first_dp_cycle - 1 - reset_done
            ));
     $display(
-        "datapath reset: in effect cycles %0d to %0d, LLR handshake in the first cycle after: %0d",
-        reset_done + 1, first_dp_cycle - 1, llr_after_dp_reset);
+        "chain %0d datapath reset: in effect cycles %0d to %0d, LLR handshake in the first cycle after: %0d",
+        c, reset_done + 1, first_dp_cycle - 1, llr_after_dp_reset);
     poll_hold = 0;
   endtask
 
   // ENABLE cleared for a while, then set again with a STATUS read in the first enabled cycle
-  task automatic disable_pause(longint length);
+  task automatic disable_pause(int c, longint length);
     bit [31:0] value;
     longint done, off_done;
-    bit [31:0] running = host.ctrl;
+    bit [31:0] running = host.ctrl[c];
     bit [31:0] drops_before, drops_after;
     hold_poll();
-    host.read(IN_DROP_COUNT, drops_before);
-    set_ctrl(running & ~CTRL_ENABLE, done);
+    host.read(IN_DROP_COUNT, drops_before, c);
+    set_ctrl(c, running & ~CTRL_ENABLE, done);
     off_done = done;
     host.wait_cycle(done + 4);
-    host.read(STATUS, value);
+    host.read(STATUS, value, c);
     if (value[2:0] != 0) fail($sformatf("STATUS 0x%08x: mode not DISABLED while disabled", value));
-    board.gap_excused = 1;
+    board.gap_excused[c] = 1;
     host.wait_cycle(off_done + length);
     first_cycle_seen = 0;
-    set_ctrl(running, done);
+    set_ctrl(c, running, done);
     first_dp_cycle = done + 1;
+    first_dp_chain = c;
     // setup phase in cycle done + 1, the first enabled cycle
-    host.read(STATUS, value);
+    host.read(STATUS, value, c);
     if (value[9]) fail($sformatf("STATUS 0x%08x: DP_RESET_ACTIVE after a disable", value));
     if (!first_cycle_seen) fail("first cycle after the disable not monitored");
-    host.read(STATUS, value);
+    host.read(STATUS, value, c);
     if (value[2:0] != ((running & CTRL_ACQ_BYPASS) ? 2 : 1))
       fail($sformatf("STATUS 0x%08x: mode after the enable", value));
-    host.read(IN_DROP_COUNT, drops_after);
+    host.read(IN_DROP_COUNT, drops_after, c);
     if (drops_after - drops_before > done - off_done + 2 ||
         drops_after - drops_before + 2 < done - off_done)
       fail($sformatf(
@@ -1330,7 +1656,7 @@ module tb_top;
            drops_after - drops_before,
            done - off_done
            ));
-    $display("disable: cycles %0d to %0d", off_done + 1, done);
+    $display("chain %0d disable: cycles %0d to %0d", c, off_done + 1, done);
     poll_hold = 0;
   endtask
 
@@ -1340,7 +1666,8 @@ module tb_top;
     hold_poll();
     @(posedge clk);
     rst_block <= 1;
-    $fdisplay(regs_fd, "%0d RESET 0", bus.cycle + 1);
+    $fdisplay(regs_fd[0], "%0d RESET 0", bus.cycle + 1);
+    if (CHAINS > 1) $fdisplay(regs_fd[1], "%0d RESET 0", bus.cycle + 1);
     // The first cycle after the reset carries a sample and TREADY, and the
     // input stays quiet until the drop count is read, so that it reads 1.
     first_block_cycle = bus.cycle + 1 + length;
@@ -1351,9 +1678,10 @@ module tb_top;
     rst_block <= 0;
     release_cycle = bus.cycle + 1;
     host.origin = release_cycle;
-    host.ctrl = 0;
+    host.ctrl = '{0, 0};
     board.block_reset();
-    $fdisplay(regs_fd, "%0d RESET 1", release_cycle);
+    $fdisplay(regs_fd[0], "%0d RESET 1", release_cycle);
+    if (CHAINS > 1) $fdisplay(regs_fd[1], "%0d RESET 1", release_cycle);
     // setup phase in the first cycle after the reset
     host.read(ID, value);
     if (value != 32'h43550001) fail($sformatf("ID 0x%08x after the block reset", value));
@@ -1390,14 +1718,23 @@ module tb_top;
     return next;
   endfunction
 
+  // SW_STATUS fields
+  function automatic bit entry_armed(bit [31:0] status, int entry);
+    return (entry < 4) ? status[entry] : status[12+entry-4];
+  endfunction
+
+  function automatic int last_index(bit [31:0] status);
+    return int'(status[6:4]);
+  endfunction
+
   task automatic arm_switch(int n);
     tb_switch_item item = switches[n];
     bit [31:0] status;
     longint done;
     hold_poll();
     if (item.kind == "sat") begin
-      fit_second.fit(real'(item.at), real'(segment_span));
-      host.stage_segment(fit_second, item.at, item.doppler, item.delay);
+      fit_second[item.chain].fit(real'(item.at), real'(segment_span));
+      host.stage_segment(fit_second[item.chain], item.at, item.doppler, item.delay, item.chain);
     end
     host.stage_switch(item.at, item.config_word, item.epoch_cycle);
     host.command_at("SW_CMD", SW_CMD, SW_ARM, item.arm_cycle, done);
@@ -1409,7 +1746,7 @@ module tb_top;
     item.done = done;
     if (item.kind == "sat" && !status[8])
       $fdisplay(
-          eph_fd,
+          eph_fd[item.chain],
           "%0d %0d %0d %0d %0d %0d %0d %0d %0d %0d sw",
           done,
           64'(host.host_t(
@@ -1427,13 +1764,14 @@ module tb_top;
     if (done != item.arm_cycle)
       fail($sformatf("switch %0d: ARM completed in cycle %0d, planned %0d", n, done, item.arm_cycle
            ));
-    $fdisplay(sw_fd, "arm %0d %0d %s %0d %0d %0d %0d %0d %0d %0d %s %0d", done, status[5:4],
-              item.kind, 64'(host.host_t(item.at)) << 16, item.at - done, item.link,
+    $fdisplay(sw_fd, "arm %0d %0d %s %0d %0d %0d %0d %0d %0d %0d %s %0d %0d", done, last_index(
+              status), item.kind, 64'(host.host_t(item.at)) << 16, item.at - done, item.link,
               item.config_word[1], 64'(host.host_t(item.epoch_cycle)) << 16, item.config_word[2],
-              item.config_word[26:16], item.expected, status);
+              item.config_word[26:16], item.expected, status, item.chain);
     if (item.expected == "reject") begin
       if (!status[8] || status[9] != item.reason[0] ||
-          (!item.reason[0] && status[10] != item.reason[1]))
+          (!item.reason[0] && status[10] != item.reason[1]) ||
+          ((CHAINS > 1 || item.reason[3]) && status[11] != item.reason[3]))
         fail($sformatf(
              "switch %0d: SW_STATUS 0x%08x after an ARM that must be rejected (reason %b)",
              n,
@@ -1441,8 +1779,8 @@ module tb_top;
              item.reason
              ));
     end else begin
-      item.index = int'(status[5:4]);
-      if (status[8] || !status[item.index])
+      item.index = last_index(status);
+      if (status[8] || !entry_armed(status, item.index))
         fail($sformatf("switch %0d: SW_STATUS 0x%08x after an ARM that must be taken", n, status));
     end
   endtask
@@ -1455,15 +1793,16 @@ module tb_top;
       host.write("SW_CMD", SW_CMD, SW_CANCEL | (32'(item.index) << 4), done);
       host.wait_cycle(done + 8);
       host.read(SW_STATUS, status);
-      $fdisplay(sw_fd, "cancel %0d %0d %0d", done, item.index, status);
-      if (status[item.index])
+      $fdisplay(sw_fd, "cancel %0d %0d %0d %0d", done, item.index, status, item.chain);
+      if (entry_armed(status, item.index))
         fail($sformatf("switch %0d: entry %0d still armed after CANCEL", n, item.index));
     end else begin
       host.write("SW_CMD", SW_CMD, SW_CLEAR_ALL, done);
       host.wait_cycle(done + 8);
       host.read(SW_STATUS, status);
-      $fdisplay(sw_fd, "clear %0d %0d", done, status);
-      if (status[3:0] != 0) fail($sformatf("SW_STATUS 0x%08x after CLEAR_ALL", status));
+      $fdisplay(sw_fd, "clear %0d %0d %0d", done, status, item.chain);
+      if (status[3:0] != 0 || status[15:12] != 0)
+        fail($sformatf("SW_STATUS 0x%08x after CLEAR_ALL", status));
     end
   endtask
 
@@ -1489,8 +1828,8 @@ module tb_top;
               n
           ) && bus.cycle >= item.at + 1000) begin
         switch_passed[n] = 1;
-        fit = fit_second;
-        segment_start = item.at;
+        fit[item.chain] = fit_second[item.chain];
+        segment_start[item.chain] = item.at;
       end
     end
   endtask
@@ -1523,55 +1862,71 @@ module tb_top;
     return value >= to_long(parts[0]) && value <= to_long(parts[1]);
   endfunction
 
-  function automatic void check_acquisition(int unsigned seen[string]);
+  function automatic void check_acquisition(int c, int unsigned seen[string]);
     string items[$];
     int attempt = 0;
     int successes = 0;
     int fails = 0;
+    string fail_key = chain_key(c, "expect_acq_fail");
+    string success_key = chain_key(c, "expect_acq_success");
+    string holdover_key = chain_key(c, "expect_holdover");
     foreach (event_code[n]) begin
+      if (event_chain[n] != c) continue;
       if (event_code[n] == 'h0C) successes++;
       if (event_code[n] == 'h0D) fails++;
     end
-    if (cfg.has_value("expect_acq_fail")) begin
-      if (!in_bounds("expect_acq_fail", seen["ACQ_FAIL_COUNT"]))
+    if (cfg.has_value(fail_key)) begin
+      if (!in_bounds(fail_key, seen["ACQ_FAIL_COUNT"]))
         fail($sformatf(
-             "ACQ_FAIL_COUNT %0d, expected %s",
+             "chain %0d: ACQ_FAIL_COUNT %0d, expected %s",
+             c,
              seen["ACQ_FAIL_COUNT"],
              cfg.text(
-                 "expect_acq_fail", ""
+                 fail_key, ""
              )
              ));
       if (fails != seen["ACQ_FAIL_COUNT"])
-        fail($sformatf("%0d ACQ_FAIL events, ACQ_FAIL_COUNT %0d", fails, seen["ACQ_FAIL_COUNT"]));
-    end
-    if (cfg.has_value("expect_acq_success")) begin
-      if (!in_bounds("expect_acq_success", seen["ACQ_SUCCESS_COUNT"]))
         fail($sformatf(
-             "ACQ_SUCCESS_COUNT %0d, expected %s",
+             "chain %0d: %0d ACQ_FAIL events, ACQ_FAIL_COUNT %0d", c, fails, seen["ACQ_FAIL_COUNT"]
+             ));
+    end
+    if (cfg.has_value(success_key)) begin
+      if (!in_bounds(success_key, seen["ACQ_SUCCESS_COUNT"]))
+        fail($sformatf(
+             "chain %0d: ACQ_SUCCESS_COUNT %0d, expected %s",
+             c,
              seen["ACQ_SUCCESS_COUNT"],
              cfg.text(
-                 "expect_acq_success", ""
+                 success_key, ""
              )
              ));
       if (successes != seen["ACQ_SUCCESS_COUNT"])
         fail($sformatf(
-             "%0d ACQ_DONE events, ACQ_SUCCESS_COUNT %0d", successes, seen["ACQ_SUCCESS_COUNT"]));
+             "chain %0d: %0d ACQ_DONE events, ACQ_SUCCESS_COUNT %0d",
+             c,
+             successes,
+             seen["ACQ_SUCCESS_COUNT"]
+             ));
     end
 
     // outcomes in event order, fail:F naming the frame of a failure
-    split_list(cfg.text("acq_sequence", ""), items);
+    split_list(cfg.text(chain_key(c, "acq_sequence"), ""), items);
     foreach (event_code[n]) begin
       string parts[$];
       string seen_kind;
-      if (event_code[n] != 'h0C && event_code[n] != 'h0D) continue;
+      if (event_chain[n] != c || (event_code[n] != 'h0C && event_code[n] != 'h0D)) continue;
       seen_kind = (event_code[n] == 'h0C) ? "ok" : "fail";
       if (attempt < items.size()) begin
         split_text(items[attempt], ":", parts);
         if (parts[0] != seen_kind)
-          fail($sformatf("acquisition attempt %0d: %s, expected %s", attempt, seen_kind, parts[0]));
+          fail(
+              $sformatf(
+              "chain %0d: acquisition attempt %0d: %s, expected %s", c, attempt, seen_kind, parts[0]
+              ));
         else if (seen_kind == "fail" && parts.size() > 1 && event_data[n] != to_long(parts[1]))
           fail($sformatf(
-               "acquisition attempt %0d failed on frame %0d, expected frame %s",
+               "chain %0d: acquisition attempt %0d failed on frame %0d, expected frame %s",
+               c,
                attempt,
                event_data[n],
                parts[1]
@@ -1580,38 +1935,45 @@ module tb_top;
       attempt++;
     end
     if (attempt < items.size())
-      fail($sformatf("%0d acquisition attempts reported, %0d expected", attempt, items.size()));
+      fail($sformatf(
+           "chain %0d: %0d acquisition attempts reported, %0d expected", c, attempt, items.size()));
 
-    if (cfg.text("expect_holdover", "off") != "off") begin
+    if (cfg.text(holdover_key, "off") != "off") begin
       bit timeout = 0;
       longint last_block = 0;
       bit after = 0;
-      foreach (event_code[n]) if (event_code[n] == 'h0F) timeout = 1;
-      foreach (channel.block_end[n])
-      if (channel.block_end[n] > last_block) last_block = channel.block_end[n];
-      foreach (board.symbol_cycle[n]) if (board.symbol_cycle[n] > last_block) after = 1;
-      if (!saw_holdover) fail("the mode never reached HOLDOVER");
-      if (seen["LOCK_LOST_COUNT"] == 0) fail("LOCK_LOST_COUNT is zero");
-      if (cfg.text("expect_holdover", "off") == "timeout" && !timeout)
-        fail("no HOLDOVER_TIMEOUT event");
-      if (!after)
-        fail($sformatf("no LLR symbol delivered after the blockage ended at cycle %0d", last_block
+      foreach (event_code[n]) if (event_chain[n] == c && event_code[n] == 'h0F) timeout = 1;
+      foreach (channel[c].block_end[n])
+      if (channel[c].block_end[n] > last_block) last_block = channel[c].block_end[n];
+      foreach (board.symbol_cycle[n])
+      if (board.symbol_chain[n] == c && board.symbol_cycle[n] > last_block) after = 1;
+      if (!saw_holdover[c]) fail($sformatf("chain %0d: the mode never reached HOLDOVER", c));
+      if (seen["LOCK_LOST_COUNT"] == 0) fail($sformatf("chain %0d: LOCK_LOST_COUNT is zero", c));
+      if (cfg.text(holdover_key, "off") == "timeout" && !timeout)
+        fail($sformatf("chain %0d: no HOLDOVER_TIMEOUT event", c));
+      if (!after && cfg.text(chain_key(c, "expect_llr_after_blockage"), "on") == "on")
+        fail($sformatf(
+             "chain %0d: no LLR symbol delivered after the blockage ended at cycle %0d",
+             c,
+             last_block
              ));
     end
   endfunction
 
   // SWITCH OUTCOMES
-  function automatic void check_switches(int unsigned seen[string]);
+  function automatic void check_switches(int unsigned common[string]);
     int applied = 0;
     int rejected = 0;
     foreach (switches[n]) begin
       tb_switch_item item = switches[n];
       string outcome = (item.marks > 0) ? "applied" : "not applied";
-      $fdisplay(sw_fd, "result %0d %s", n, outcome);
+      if (item.handover()) outcome = (item.applied_t >= 0) ? "applied" : "not applied";
+      $fdisplay(sw_fd, "result %0d %s %0d", n, outcome, item.chain);
       if (item.expected == "reject") rejected++;
       // an entry still armed at the end of the run
       if (item.expected == "apply" && item.at > end_cycle) begin
-        if (item.marks > 0) fail($sformatf("switch %0d for cycle %0d applied early", n, item.at));
+        if (item.marks > 0 || item.applied_t >= 0)
+          fail($sformatf("switch %0d for cycle %0d applied early", n, item.at));
         continue;
       end
       if (item.expected != "apply") begin
@@ -1623,16 +1985,23 @@ module tb_top;
                item.expected,
                item.fcw_step
                ));
+        if (item.applied_t >= 0)
+          fail($sformatf("switch %0d (%s): SW_APPLIED event for it", n, item.expected));
         continue;
       end
       applied++;
+      if (CHAINS > 1) check_applied_event(n);
+      if (item.handover()) begin
+        if (item.marks != 0) fail($sformatf("HANDOVER %0d marked %0d slots", n, item.marks));
+        continue;
+      end
       if (item.marks != 1) begin
         fail($sformatf("switch %0d at cycle %0d: %0d marked slots", n, item.at, item.marks));
         continue;
       end
       if (cfg.text("pps", "off") != "on") begin
-        $fdisplay(targets_fd, "switch%0d_mark_error %0d 0 %0d", n, item.mark_cycle - item.at,
-                  item.mark_cycle == item.at);
+        $fdisplay(targets_fd[item.chain], "switch%0d_mark_error %0d 0 %0d", n,
+                  item.mark_cycle - item.at, item.mark_cycle == item.at);
         if (item.mark_cycle != item.at)
           fail($sformatf(
                "switch %0d: applied on input cycle %0d, commanded cycle %0d",
@@ -1642,9 +2011,10 @@ module tb_top;
                ));
       end else begin
         // A steered T reaches SW_TIME away from the commanded cycle
-        $fdisplay(targets_fd, "switch%0d_mark_error %0d 0 %0d", n,
+        $fdisplay(targets_fd[item.chain], "switch%0d_mark_error %0d 0 %0d", n,
                   item.mark_cycle - item.due_cycle, item.mark_cycle == item.due_cycle);
-        $fdisplay(targets_fd, "switch%0d_due_offset %0d 0 1", n, item.due_cycle - item.at);
+        $fdisplay(targets_fd[item.chain], "switch%0d_due_offset %0d 0 1", n,
+                  item.due_cycle - item.at);
         if (item.mark_cycle != item.due_cycle)
           fail($sformatf(
                "switch %0d: applied on input cycle %0d, first slot with T >= SW_TIME on %0d",
@@ -1674,53 +2044,471 @@ module tb_top;
       check_resume(n);
     end
     if (switches.size() > 0) begin
-      if (seen["SW_APPLIED_COUNT"] != applied)
-        fail($sformatf("SW_APPLIED_COUNT %0d, expected %0d", seen["SW_APPLIED_COUNT"], applied));
-      if (seen["SW_REJECTED_COUNT"] != rejected)
-        fail($sformatf("SW_REJECTED_COUNT %0d, expected %0d", seen["SW_REJECTED_COUNT"], rejected));
+      if (common["SW_APPLIED_COUNT"] != applied)
+        fail($sformatf("SW_APPLIED_COUNT %0d, expected %0d", common["SW_APPLIED_COUNT"], applied));
+      if (common["SW_REJECTED_COUNT"] != rejected)
+        fail($sformatf("SW_REJECTED_COUNT %0d, expected %0d", common["SW_REJECTED_COUNT"], rejected
+             ));
     end
   endfunction
 
-  // The first full frame after a switch is for acquisition, the next one
-  // must leave the block whole, and nothing in between.
+  // SW_APPLIED of an applied entry: its chain, its index and the T of its
+  // commanded sample, the first T at or after SW_TIME
+  function automatic void check_applied_event(int n);
+    tb_switch_item item = switches[n];
+    longint unsigned sw_t = 64'(host.host_t(item.at)) << 16;
+    int found = 0;
+    foreach (event_code[k])
+    if (event_code[k] == 'h09 && event_chain[k] == item.chain && int'(event_data[k]) == item.index &&
+        event_t[k] >= sw_t && event_t[k] < sw_t + 64'(8 * 65536) &&
+        (found == 0 || event_t[k] < item.applied_t)) begin
+      item.applied_t = event_t[k];
+      found++;
+    end
+    if (found == 0) begin
+      fail($sformatf(
+           "switch %0d (%s of chain %0d, entry %0d): no SW_APPLIED event at T %0d",
+           n,
+           item.kind,
+           item.chain,
+           item.index,
+           sw_t
+           ));
+      return;
+    end
+    $fdisplay(targets_fd[item.chain], "switch%0d_applied_t_error %0d 0 %0d", n,
+              longint'(item.applied_t - sw_t), cfg.text("pps", "off"
+              ) == "on" || item.applied_t == sw_t);
+    if (cfg.text("pps", "off") != "on" && item.applied_t != sw_t)
+      fail($sformatf(
+           "switch %0d (%s of chain %0d): SW_APPLIED at T %0d, commanded T %0d",
+           n,
+           item.kind,
+           item.chain,
+           item.applied_t,
+           sw_t
+           ));
+  endfunction
+
+  // After a switch the first full frame is for acquisition and the next one
+  // must be whole: on the port when the chain serves it, else in TRACK.
   function automatic void check_resume(int n);
     tb_switch_item item = switches[n];
-    int link = channel.link_index(real'(item.at));
+    int c = item.chain;
+    int link = channel[c].link_index(real'(item.at));
     int first_full = 0;
     longint settle = item.at + 30000;
-    while (channel.arrival_via(
+    real second_start;
+    while (channel[c].arrival_via(
         link, real'(first_full) * FRAME_SAMPLES
     ) < real'(item.at))
     first_full++;
-    if (first_full + 1 >= frames) begin
+    if (first_full + 1 >= frames[c]) begin
       fail($sformatf(
            "switch %0d: the run ends before frame %0d, the second full frame", n, first_full + 1));
       return;
     end
     foreach (switches[j])
-    if (j != n && switches[j].expected == "apply" && switches[j].at > item.at &&
-        switches[j].at < channel.arrival_via(
+    if (j != n && switches[j].expected == "apply" && switches[j].chain == c &&
+        switches[j].at > item.at && switches[j].at < channel[c].arrival_via(
             link, real'(first_full + 2) * FRAME_SAMPLES
         ))
       return;
-    if (!board.frame_symbols.exists(first_full + 1) || board.frame_symbols[first_full+1] != 127)
+    second_start = channel[c].arrival_via(link, real'(first_full + 1) * FRAME_SAMPLES);
+    if (belongs(c, second_start) != 1) begin
+      // A chain that does not serve shows it by its mode at the first data symbol
+      longint due = longint'(second_start) + 2 * SYMBOL_SAMPLES;
+      if (mode_in(c, due) != 3)
+        fail($sformatf(
+             "switch %0d: chain %0d in mode %0d at frame %0d symbol 1, the second full frame",
+             n,
+             c,
+             mode_in(
+                 c, due
+             ),
+             first_full + 1
+             ));
+      $fdisplay(targets_fd[c], "switch%0d_track_frame %0d %0d %0d", n, first_full + 1,
+                first_full + 1, mode_in(c, due) == 3);
+      return;
+    end
+    if (board.symbols_of(c, first_full + 1) != 127)
       fail($sformatf(
-           "switch %0d: %0d LLR symbols of frame %0d, the second full frame after it",
+           "switch %0d: %0d LLR symbols of chain %0d frame %0d, the second full frame after it",
            n,
-           board.frame_symbols.exists(
-               first_full + 1
-           ) ? board.frame_symbols[first_full+1] : 0,
+           board.symbols_of(
+               c, first_full + 1
+           ),
+           c,
            first_full + 1
            ));
     foreach (board.symbol_cycle[k])
-    if (board.symbol_cycle[k] > settle && board.symbol_frame[k] <= first_full)
+    if (board.symbol_chain[k] == c && board.symbol_cycle[k] > settle &&
+        board.symbol_frame[k] <= first_full)
       fail($sformatf(
            "switch %0d: frame %0d symbol delivered at cycle %0d, before the second full frame",
            n,
            board.symbol_frame[k],
            board.symbol_cycle[k]
            ));
-    $fdisplay(targets_fd, "switch%0d_llr_frame %0d %0d 1", n, first_full + 1, first_full + 1);
+    $fdisplay(targets_fd[c], "switch%0d_llr_frame %0d %0d 1", n, first_full + 1, first_full + 1);
+  endfunction
+
+  // OUTPUT SELECTION
+  // Applied HANDOVER entries in the order of their times
+  function automatic void applied_handovers(ref tb_switch_item list[$]);
+    list.delete();
+    foreach (switches[n])
+    if (switches[n].handover() && switches[n].expected == "apply" && switches[n].at <= end_cycle)
+    begin
+      int place = list.size();
+      while (place > 0 && list[place-1].at > switches[n].at) place--;
+      list.insert(place, switches[n]);
+    end
+  endfunction
+
+  // Whether a frame of chain c that starts at cycle commit belongs to the
+  // serving chain by its T when its first data symbol reaches the selector:
+  // 1 or 0, and -1 where a HANDOVER lies too close to judge.
+  function automatic int belongs(int c, real commit);
+    tb_switch_item list[$];
+    int serving = 0;
+    int previous = 0;
+    longint last_at = -1;
+    int last_chain = 0;
+    applied_handovers(list);
+    foreach (list[n]) begin
+      if (real'(list[n].at) <= commit + real'(SYMBOL_SAMPLES)) begin
+        previous = serving;
+        serving = list[n].chain;
+        last_at = list[n].at;
+        last_chain = list[n].chain;
+      end else if (real'(list[n].at) < commit + 30000.0) return -1;
+    end
+    if (last_at < 0) return c == 0;
+    if (abs_real(commit - real'(last_at)) < COMMIT_MARGIN) return -1;
+    return (commit >= real'(last_at)) ? c == last_chain : c == previous;
+  endfunction
+
+  // Frame number of TUSER or an event, with the frames before TX sample 0 below zero
+  function automatic int signed_frame(int frame);
+    return (frame >= 32768) ? frame - 65536 : frame;
+  endfunction
+
+  // Receive cycle of symbol s of frame f of a chain, which orders the symbols of both chains
+  function automatic real symbol_arrival(int c, int f, int s);
+    return channel[c].arrival_cycle(real'(f) * FRAME_SAMPLES + real'(s) * SYMBOL_SAMPLES);
+  endfunction
+
+  // Value or lo:hi of one chain in a comma-separated per-chain list
+  function automatic bit chain_bounds(string key, int c, longint value);
+    string items[$];
+    string parts[$];
+    split_list(cfg.text(key, ""), items);
+    if (c >= items.size()) return 1;
+    split_text(items[c], ":", parts);
+    if (parts.size() == 1) return value == to_long(parts[0]);
+    return value >= to_long(parts[0]) && value <= to_long(parts[1]);
+  endfunction
+
+  function automatic void check_selection(int unsigned seen[2][string],
+                                          int unsigned common[string]);
+    tb_switch_item list[$];
+    bit judged[int];
+    int cuts[2], refusals[2], drops[2], distinct[2];
+    int serving_end = 0;
+    bit events_whole = poll_on && common["EVQ_DROP_COUNT"] == 0;
+    string items[$];
+
+    // every delivered frame belongs to the serving chain by its T
+    foreach (board.symbol_chain[n]) begin
+      int  c = board.symbol_chain[n];
+      int  f = signed_frame(board.symbol_frame[n]);
+      real commit;
+      if (judged.exists(tb_llr_board::key(c, board.symbol_frame[n]))) continue;
+      judged[tb_llr_board::key(c, board.symbol_frame[n])] = 1;
+      distinct[c]++;
+      if (f >= frames[c]) continue;
+      commit = channel[c].arrival_cycle(real'(f) * FRAME_SAMPLES);
+      if (belongs(c, commit) == 0)
+        fail($sformatf(
+             "chain %0d frame %0d (start at cycle %.1f) delivered, but the serving chain by its T is the other one",
+             c,
+             f,
+             commit
+             ));
+    end
+
+    // the selector's events against its counters and the delivered frames
+    foreach (event_code[k]) begin
+      int c = event_chain[k];
+      int f = int'(event_data[k][15:0]);
+      if (c >= CHAINS) continue;
+      if (event_code[k] == 'h12) begin
+        cuts[c]++;
+        if (board.symbols_of(c, f) >= 127)
+          fail($sformatf(
+               "FRAME_CUT of chain %0d frame %0d, whose 127 symbols were all delivered", c, f));
+      end
+      if (event_code[k] == 'h13) begin
+        refusals[c]++;
+        if (board.symbols_of(c, f) != 0)
+          fail($sformatf(
+               "FRAME_REFUSED of chain %0d frame %0d, of which %0d symbols were delivered",
+               c,
+               f,
+               board.symbols_of(
+                   c, f
+               )
+               ));
+      end
+      if (event_code[k] == 'h10) begin
+        drops[c]++;
+        if (board.was_delivered(c, int'(event_data[k][22:7]), int'(event_data[k][6:0])))
+          fail($sformatf(
+               "LLR_DROP of chain %0d frame %0d symbol %0d, which was delivered",
+               c,
+               event_data[k][22:7],
+               event_data[k][6:0]
+               ));
+      end
+    end
+    for (int c = 0; c < CHAINS; c++) begin
+      $fdisplay(sel_fd, "count %0d %0d %0d %0d", c, seen[c]["SEL_CUT_COUNT"],
+                seen[c]["SEL_REFUSED_COUNT"], seen[c]["SEL_PASSED_COUNT"]);
+      if (events_whole && cuts[c] != seen[c]["SEL_CUT_COUNT"])
+        fail($sformatf(
+             "chain %0d: %0d FRAME_CUT events, SEL_CUT_COUNT %0d",
+             c,
+             cuts[c],
+             seen[c]["SEL_CUT_COUNT"]
+             ));
+      if (events_whole && refusals[c] != seen[c]["SEL_REFUSED_COUNT"])
+        fail($sformatf(
+             "chain %0d: %0d FRAME_REFUSED events, SEL_REFUSED_COUNT %0d",
+             c,
+             refusals[c],
+             seen[c]["SEL_REFUSED_COUNT"]
+             ));
+      if (events_whole && drops[c] != seen[c]["LLR_DROP_COUNT"])
+        fail($sformatf(
+             "chain %0d: %0d LLR_DROP events, LLR_DROP_COUNT %0d",
+             c,
+             drops[c],
+             seen[c]["LLR_DROP_COUNT"]
+             ));
+      if (events_whole && board.missing[c] > drops[c])
+        fail($sformatf(
+             "chain %0d: %0d symbols missing in its sequence, %0d LLR_DROP events",
+             c,
+             board.missing[c],
+             drops[c]
+             ));
+      if (seen[c]["SEL_PASSED_COUNT"] < distinct[c] || seen[c]["SEL_PASSED_COUNT"] > distinct[c] +
+          seen[c]["SEL_CUT_COUNT"])
+        fail($sformatf(
+             "chain %0d: SEL_PASSED_COUNT %0d with %0d frames delivered and %0d cut",
+             c,
+             seen[c]["SEL_PASSED_COUNT"],
+             distinct[c],
+             seen[c]["SEL_CUT_COUNT"]
+             ));
+      foreach (SEL_EXPECT_KEYS[k]) begin
+        string name = SEL_EXPECT_KEYS[k].toupper();
+        name = name.substr(11, name.len() - 1);
+        if (cfg.has_value(
+                SEL_EXPECT_KEYS[k]
+            ) && !chain_bounds(
+                SEL_EXPECT_KEYS[k], c, seen[c][{"SEL_", name, "_COUNT"}]
+            ))
+          fail($sformatf(
+               "chain %0d: SEL_%s_COUNT %0d, expected %s",
+               c,
+               name,
+               seen[c][{
+                 "SEL_", name, "_COUNT"
+               }],
+               cfg.text(
+                   SEL_EXPECT_KEYS[k], ""
+               )
+               ));
+      end
+    end
+
+    // the drop flag on the first delivered symbol after every dropped one, whatever its chain
+    foreach (event_code[k]) begin
+      int  c = event_chain[k];
+      real dropped;
+      if (event_code[k] != 'h10 || c >= CHAINS) continue;
+      dropped =
+          symbol_arrival(c, signed_frame(int'(event_data[k][22:7])), int'(event_data[k][6:0]));
+      foreach (board.symbol_chain[n])
+      if (symbol_arrival(
+              board.symbol_chain[n], signed_frame(board.symbol_frame[n]), board.symbol_number[n]
+          ) > dropped) begin
+        if (!board.symbol_flag[n])
+          fail($sformatf(
+               "chain %0d frame %0d symbol %0d follows the dropped chain %0d frame %0d symbol %0d without the drop flag",
+               board.symbol_chain[n],
+               board.symbol_frame[n],
+               board.symbol_number[n],
+               c,
+               event_data[k][22:7],
+               event_data[k][6:0]
+               ));
+        break;
+      end
+    end
+
+    // HANDOVER entries: selector registers and the not-ready event
+    applied_handovers(list);
+    foreach (list[n]) begin
+      tb_switch_item item = list[n];
+      longint unsigned sw_t = 64'(host.host_t(item.at)) << 16;
+      int mode = mode_in(item.chain, item.at);
+      bit steady = mode_in(
+          item.chain, item.at - 16
+      ) == mode && mode_in(
+          item.chain, item.at + 16
+      ) == mode;
+      int found = -1;
+      serving_end = item.chain;
+      foreach (event_code[k])
+      if (event_code[k] == 'h14 && event_chain[k] == item.chain && event_t[k] >= sw_t &&
+          event_t[k] < sw_t + 64'(8 * 65536))
+        found = int'(event_data[k][2:0]);
+      $fdisplay(sel_fd, "handover %0d %0d %0d %0d %0d", item.at, item.chain, sw_t, item.applied_t,
+                found);
+      if (steady && mode != 3 && found != mode)
+        fail($sformatf(
+             "HANDOVER to chain %0d at cycle %0d finds mode %0d: HANDOVER_NOT_READY %s",
+             item.chain,
+             item.at,
+             mode,
+             (found < 0) ? "missing" : $sformatf(
+                 "with mode %0d", found
+             )
+             ));
+      if (steady && mode == 3 && found >= 0)
+        fail($sformatf(
+             "HANDOVER to chain %0d at cycle %0d finds TRACK, but HANDOVER_NOT_READY came",
+             item.chain,
+             item.at
+             ));
+      if (cfg.text(
+              "expect_not_ready", ""
+          ) != "" && n == 0 && (found >= 0) != (cfg.text(
+              "expect_not_ready", ""
+          ) == "on"))
+        fail($sformatf(
+             "HANDOVER_NOT_READY %0s, expected %s",
+             (found >= 0) ? "seen" : "not seen",
+             cfg.text(
+                 "expect_not_ready", ""
+             )
+             ));
+    end
+    $fdisplay(sel_fd, "status %0d %0d %0d", common["SEL_STATUS"], {common["SEL_HANDOVER_T_HI"],
+                                                                   common["SEL_HANDOVER_T_LO"]},
+              common["SEL_HANDOVER_COUNT"]);
+    if (common["SEL_HANDOVER_COUNT"] != list.size())
+      fail($sformatf(
+           "SEL_HANDOVER_COUNT %0d, %0d HANDOVER entries applied",
+           common["SEL_HANDOVER_COUNT"],
+           list.size()
+           ));
+    if (list.size() > 0 && {common["SEL_HANDOVER_T_HI"], common["SEL_HANDOVER_T_LO"]} !=
+        64'(host.host_t(
+            list[list.size()-1].at
+        )) << 16)
+      fail($sformatf(
+           "SEL_HANDOVER_T %0d, the last HANDOVER has T %0d",
+           {
+             common["SEL_HANDOVER_T_HI"], common["SEL_HANDOVER_T_LO"]
+           },
+           64'(host.host_t(
+               list[list.size()-1].at
+           )) << 16
+           ));
+    if (int'(common["SEL_STATUS"] & 1) != serving_end)
+      fail($sformatf(
+           "SEL_STATUS 0x%08x, the serving chain is %0d", common["SEL_STATUS"], serving_end));
+    for (int c = 0; c < CHAINS; c++) begin
+      bit [31:0] status = seen[c]["STATUS"];
+      if (status[12] != (c == serving_end))
+        fail($sformatf("chain %0d: STATUS 0x%08x, SERVING must be %0d", c, status, c == serving_end
+             ));
+    end
+
+    // frames that must be whole on the port, and frames that must not appear
+    split_list(cfg.text("expect_whole", ""), items);
+    foreach (items[n]) begin
+      string parts[$];
+      split_text(items[n], ":", parts);
+      if (board.symbols_of(int'(to_long(parts[0])), int'(to_long(parts[1]))) != 127)
+        fail($sformatf(
+             "chain %s frame %s: %0d symbols delivered, expected the whole frame",
+             parts[0],
+             parts[1],
+             board.symbols_of(
+                 int'(to_long(parts[0])), int'(to_long(parts[1]))
+             )
+             ));
+    end
+    split_list(cfg.text("expect_none", ""), items);
+    foreach (items[n]) begin
+      string parts[$];
+      split_text(items[n], ":", parts);
+      if (board.symbols_of(int'(to_long(parts[0])), int'(to_long(parts[1]))) != 0)
+        fail($sformatf(
+             "chain %s frame %s: %0d symbols delivered, expected none",
+             parts[0],
+             parts[1],
+             board.symbols_of(
+                 int'(to_long(parts[0])), int'(to_long(parts[1]))
+             )
+             ));
+    end
+    check_event_chains();
+  endfunction
+
+  // Each event names the chain that raised it, as its own chain's probes saw it
+  function automatic void check_event_chains();
+    foreach (event_code[k]) begin
+      int c = event_chain[k];
+      int code = event_code[k];
+      longint at = longint'(event_t[k] >> 16) + host.origin;
+      bit ok = 1;
+      if (c >= CHAINS) continue;
+      case (code)
+        'h02, 'h03, 'h04, 'h08, 'h0A, 'h0B: ok = c == 0;
+        'h01, 'h0E: begin
+          int mode = (code == 'h01) ? int'(event_data[k][2:0]) : 4;
+          ok = 0;
+          for (int n = 0; n < mode_cycle[c].size(); n++)
+          if (mode_value[c][n] == mode && mode_cycle[c][n] >= at - 16 && mode_cycle[c][n] <= at + 16)
+            ok = 1;
+        end
+        'h0C, 'h0D: begin
+          int mode = mode_in(c, at);
+          ok = mode == 1 || mode == 4;
+        end
+        'h05: begin
+          ok = 0;
+          for (int n = 0; n < segment_starts[c].size(); n++)
+          if (segment_starts[c][n] >= at - 16 && segment_starts[c][n] <= at + 16) ok = 1;
+        end
+        default: ok = 1;
+      endcase
+      if (!ok)
+        fail($sformatf(
+             "event 0x%02x at T %0d (cycle %0d) names chain %0d, whose probes saw no such event",
+             code,
+             event_t[k],
+             at,
+             c
+             ));
+    end
   endfunction
 
   // TARGETS
@@ -1731,13 +2519,15 @@ module tb_top;
     return (values.size() > 0) ? $sqrt(sum / values.size()) : 0.0;
   endfunction
 
-  function automatic void target(string name, real value, real limit, int count);
+  function automatic void target(int c, string name, real value, real limit, int count);
     bit pass = count > 0 && value <= limit;
-    $fdisplay(targets_fd, "%s %.6f %.6f %0d", name, value, limit, pass);
-    $display("target %s: %.6f over %0d values, limit %.6f", name, value, count, limit);
+    $fdisplay(targets_fd[c], "%s %.6f %.6f %0d", name, value, limit, pass);
+    $display("target %s of chain %0d: %.6f over %0d values, limit %.6f", name, c, value, count,
+             limit);
     if (!pass)
       fail($sformatf(
-           "%s %.6f over %0d values, limit %.6f%s",
+           "chain %0d: %s %.6f over %0d values, limit %.6f%s",
+           c,
            name,
            value,
            count,
@@ -1746,42 +2536,57 @@ module tb_top;
            ));
   endfunction
 
-  function automatic void check_targets();
+  function automatic void check_targets(int c);
     string items[$];
-    split_list(cfg.text("targets", ""), items);
+    split_list(cfg.text(chain_key(c, "targets"), ""), items);
     foreach (items[n]) begin
       case (items[n])
-        "cfo": target("cfo_rms_hz", rms(cfo_error), 200.0, cfo_error.size());
+        "cfo": target(c, "cfo_rms_hz", rms(cfo_error[c]), 200.0, cfo_error[c].size());
         "timing": begin
           // The window delay is the loop's jitter and is logged as a figure
-          $fdisplay(targets_fd, "delay_rms_samples %.6f 0 1", rms(delay_error));
-          target("arrival_rms_samples", rms(arrival_error), 1.0 / 16.0, arrival_error.size());
+          $fdisplay(targets_fd[c], "delay_rms_samples %.6f 0 1", rms(delay_error[c]));
+          target(c, "arrival_rms_samples", rms(arrival_error[c]), 1.0 / 16.0,
+                 arrival_error[c].size());
         end
-        "window": target("window_outside", real'(windows_outside), 0.0, windows_checked);
+        "window": target(c, "window_outside", real'(windows_outside[c]), 0.0, windows_checked[c]);
         default: $fatal(1, "unknown target %s", items[n]);
       endcase
     end
-    if (windows_checked > 0)
-      $fdisplay(targets_fd, "window_min_margin %.4f 0 %0d", window_margin, window_margin >= 0.0);
-    $fdisplay(targets_fd, "phase_step_max_cycles %.6f %.6f %0d", phase_step_max, PHASE_STEP_LIMIT,
-              phase_steps == 0 && phase_slots > 0);
-    $fdisplay(targets_fd, "phase_slots %0d 0 %0d", phase_slots, phase_slots > 0);
-    if (phase_slots == 0) fail("the NCO phase was never compared between two slots");
-    $fdisplay(targets_fd, "boundary_skips %0d 0 1", boundary_skips);
-    $fdisplay(targets_fd, "boundary_omissions %0d 0 1", boundary_omits);
-    if (cfg.text("expect_boundary_skip", "off") == "on" && boundary_skips + boundary_omits == 0)
-      fail("no resampler skip or omission fell on a symbol boundary");
+    if (windows_checked[c] > 0)
+      $fdisplay(
+          targets_fd[c], "window_min_margin %.4f 0 %0d", window_margin[c], window_margin[c] >= 0.0
+      );
+    $fdisplay(targets_fd[c], "phase_step_max_cycles %.6f %.6f %0d", phase_step_max[c],
+              PHASE_STEP_LIMIT, phase_steps[c] == 0 && phase_slots[c] > 0);
+    $fdisplay(targets_fd[c], "phase_slots %0d 0 %0d", phase_slots[c], phase_slots[c] > 0);
+    if (phase_slots[c] == 0)
+      fail($sformatf("chain %0d: the NCO phase was never compared between two slots", c));
+    $fdisplay(targets_fd[c], "boundary_skips %0d 0 1", boundary_skips[c]);
+    $fdisplay(targets_fd[c], "boundary_omissions %0d 0 1", boundary_omits[c]);
+    if (cfg.text(
+            chain_key(c, "expect_boundary_skip"), "off"
+        ) == "on" && boundary_skips[c] + boundary_omits[c] == 0)
+      fail($sformatf("chain %0d: no resampler skip or omission fell on a symbol boundary", c));
   endfunction
 
+  // FINAL REPORT
   // Final counters, compared with the driven traffic
   task automatic report();
     bit [31:0] value;
     counter_t counters[$];
-    int unsigned seen[string];
+    int unsigned seen[2][string];
+    int unsigned common[string];
     longint done;
     hold_poll();
     if (poll_on) poll();
-    set_ctrl(0, done);
+    // The selector checks need every event, so the rest of the FIFO is read too
+    if (CHAINS > 1)
+      repeat (8) begin
+        host.read(EVQ_STATUS, value);
+        if (value[8]) break;
+        poll_events();
+      end
+    for (int c = 0; c < CHAINS; c++) set_ctrl(c, 0, done);
     repeat (8) @(posedge clk);
     input_on = 0;
     repeat (16) @(posedge clk);
@@ -1818,105 +2623,165 @@ module tb_top;
         '{"EVQ_STATUS", EVQ_STATUS},
         '{"EVQ_DROP_COUNT", EVQ_DROP_COUNT}
     };
-    foreach (counters[n]) begin
-      host.read(counters[n].offset, value);
-      seen[counters[n].name] = value;
-      $fdisplay(status_fd, "%s %0d", counters[n].name, value);
+    if (CHAINS > 1) begin
+      counters.push_back('{"SEL_CUT_COUNT", SEL_CUT_COUNT});
+      counters.push_back('{"SEL_REFUSED_COUNT", SEL_REFUSED_COUNT});
+      counters.push_back('{"SEL_PASSED_COUNT", SEL_PASSED_COUNT});
+      counters.push_back('{"SEL_STATUS", SEL_STATUS});
+      counters.push_back('{"SEL_HANDOVER_T_LO", SEL_HANDOVER_T_LO});
+      counters.push_back('{"SEL_HANDOVER_T_HI", SEL_HANDOVER_T_HI});
+      counters.push_back('{"SEL_HANDOVER_COUNT", SEL_HANDOVER_COUNT});
     end
-    $fdisplay(status_fd, "TB_LLR_SYMBOLS %0d", board.delivered);
-    $fdisplay(status_fd, "TB_LLR_FLAGGED %0d", board.flagged);
-    $fdisplay(status_fd, "TB_LLR_MISSING %0d", board.missing);
-    $fdisplay(status_fd, "TB_CYCLES %0d", bus.cycle);
+    for (int c = 0; c < CHAINS; c++)
+      foreach (counters[n]) begin
+        // The common block is read in chain 0's window only
+        bit shared = counters[n].offset >= 'h100 && counters[n].offset < 'h180 ||
+          counters[n].offset >= 'h700 && counters[n].offset < 'h800;
+        if (c > 0 && shared) continue;
+        host.read(counters[n].offset, value, c);
+        seen[c][counters[n].name] = value;
+        if (shared) common[counters[n].name] = value;
+        $fdisplay(status_fd[c], "%s %0d", counters[n].name, value);
+      end
+    for (int c = 0; c < CHAINS; c++) begin
+      if (CHAINS > 1) $fdisplay(status_fd[c], "TB_LLR_SYMBOLS %0d", board.delivered_chain[c]);
+      else $fdisplay(status_fd[c], "TB_LLR_SYMBOLS %0d", board.delivered);
+      $fdisplay(status_fd[c], "TB_LLR_FLAGGED %0d", board.flagged);
+      $fdisplay(status_fd[c], "TB_LLR_MISSING %0d", board.missing[c]);
+      $fdisplay(status_fd[c], "TB_CYCLES %0d", bus.cycle);
+    end
 
-    // every input sample consumed or counted
-    if (seen["IN_DROP_COUNT"] > expect_drop + drop_slack ||
-        seen["IN_DROP_COUNT"] + drop_slack < expect_drop)
-      fail($sformatf(
-           "IN_DROP_COUNT %0d, driven while not accepting %0d (slack %0d)",
-           seen["IN_DROP_COUNT"],
-           expect_drop,
-           drop_slack
-           ));
-    if (seen["IN_GAP_COUNT"] > expect_gap + gap_slack || seen["IN_GAP_COUNT"] + gap_slack <
-        expect_gap)
-      fail($sformatf(
-           "IN_GAP_COUNT %0d, gaps driven while accepting %0d (slack %0d)",
-           seen["IN_GAP_COUNT"],
-           expect_gap,
-           gap_slack
-           ));
-    if (seen["IN_FULLSCALE_COUNT"] != expect_fullscale)
-      fail($sformatf(
-           "IN_FULLSCALE_COUNT %0d, driven %0d", seen["IN_FULLSCALE_COUNT"], expect_fullscale));
-
-    // LLR symbols
-    if (seen["LLR_SYMBOL_COUNT"] != board.delivered_since_reset)
-      fail($sformatf(
-           "LLR_SYMBOL_COUNT %0d, delivered %0d",
-           seen["LLR_SYMBOL_COUNT"],
-           board.delivered_since_reset
-           ));
+    for (int c = 0; c < CHAINS; c++) check_chain_counters(c, seen[c]);
     if (board.open_in_sent_frame()) fail("an LLR packet was left open");
     if (board.delivered == 0 && cfg.text("expect_llr", "on") == "on")
       fail("no LLR symbol was delivered");
-    if (sink.name != "long" && !cfg.is_set("sink_hold") && seen["LLR_DROP_COUNT"] != 0)
-      fail($sformatf("LLR_DROP_COUNT %0d with sink stalls that fit the FIFO", seen["LLR_DROP_COUNT"]
+    if (strict && board.delivered > 0 && CHAINS == 1 &&
+        seen[0]["LLR_DROP_COUNT"] != board.missing[0] + board.missing_at_end(
+            0
+        ))
+      fail($sformatf(
+           "LLR_DROP_COUNT %0d, symbols missing in the sequence %0d",
+           seen[0]["LLR_DROP_COUNT"],
+           board.missing[0] + board.missing_at_end(
+               0
+           )
            ));
-    if (strict && board.delivered > 0) begin
-      if (seen["LLR_DROP_COUNT"] != board.missing + board.missing_at_end())
-        fail($sformatf(
-             "LLR_DROP_COUNT %0d, symbols missing in the sequence %0d",
-             seen["LLR_DROP_COUNT"],
-             board.missing + board.missing_at_end()
-             ));
-      if (cfg.text(
-              "acq_bypass", "on"
-          ) == "on" && (board.first_frame != 0 || board.first_symbol != 1))
-        fail($sformatf(
-             "first symbol delivered is frame %0d symbol %0d, expected frame 0 symbol 1",
-             board.first_frame,
-             board.first_symbol
-             ));
-    end
-    check_acquisition(seen);
-    check_switches(seen);
+    if (strict && board.delivered > 0 && cfg.text(
+            "acq_bypass", "on"
+        ) == "on" && (board.first_frame[0] != 0 || board.first_symbol[0] != 1))
+      fail($sformatf(
+           "first symbol delivered is frame %0d symbol %0d, expected frame 0 symbol 1",
+           board.first_frame[0],
+           board.first_symbol[0]
+           ));
+    for (int c = 0; c < CHAINS; c++) if (configured[c]) check_acquisition(c, seen[c]);
+    if (CHAINS == 1) common = seen[0];
+    check_switches(common);
+    if (CHAINS > 1) check_selection(seen, common);
+    else check_absent_chain();
 `ifdef TB_STEER
     check_steering();
 `endif
-    check_targets();
+    for (int c = 0; c < CHAINS; c++) if (configured[c]) check_targets(c);
     failures += board.errors + host.errors;
-    $display("LLR symbols delivered %0d, flagged %0d, missing %0d, beats %0d", board.delivered,
-             board.flagged, board.missing, board.beats_total);
+    $display("LLR symbols delivered %0d, flagged %0d, missing %0d and %0d, beats %0d",
+             board.delivered, board.flagged, board.missing[0], board.missing[1], board.beats_total);
   endtask
 
-  // Reset actions of the case: dp:cycle:length or block:cycle:length
-  string reset_kind[$];
-  longint reset_at[$];
-  longint reset_length[$];
+  // Counters of one chain's window against the traffic of its input and its symbols
+  function automatic void check_chain_counters(int c, int unsigned seen[string]);
+    string name = (CHAINS > 1) ? $sformatf("chain %0d: ", c) : "";
+    if (seen["IN_DROP_COUNT"] > expect_drop[c] + drop_slack[c] ||
+        seen["IN_DROP_COUNT"] + drop_slack[c] < expect_drop[c])
+      fail($sformatf(
+           "%sIN_DROP_COUNT %0d, driven while not accepting %0d (slack %0d)",
+           name,
+           seen["IN_DROP_COUNT"],
+           expect_drop[c],
+           drop_slack[c]
+           ));
+    if (seen["IN_GAP_COUNT"] > expect_gap[c] + gap_slack[c] ||
+        seen["IN_GAP_COUNT"] + gap_slack[c] < expect_gap[c])
+      fail($sformatf(
+           "%sIN_GAP_COUNT %0d, gaps driven while accepting %0d (slack %0d)",
+           name,
+           seen["IN_GAP_COUNT"],
+           expect_gap[c],
+           gap_slack[c]
+           ));
+    if (seen["IN_FULLSCALE_COUNT"] != expect_fullscale[c])
+      fail($sformatf(
+           "%sIN_FULLSCALE_COUNT %0d, driven %0d",
+           name,
+           seen["IN_FULLSCALE_COUNT"],
+           expect_fullscale[c]
+           ));
+    if (seen["LLR_SYMBOL_COUNT"] != board.delivered_since_reset[c])
+      fail($sformatf(
+           "%sLLR_SYMBOL_COUNT %0d, delivered %0d",
+           name,
+           seen["LLR_SYMBOL_COUNT"],
+           board.delivered_since_reset[c]
+           ));
+    if (sink.name != "long" && !cfg.is_set("sink_hold") && seen["LLR_DROP_COUNT"] != 0)
+      fail($sformatf(
+           "%sLLR_DROP_COUNT %0d with sink stalls that fit the FIFO", name, seen["LLR_DROP_COUNT"]
+           ));
+  endfunction
 
+  // The single-chain build has no chain 1: an entry naming it is rejected
+  // (the switch checks), and its window is unmapped
+  task automatic check_absent_chain();
+    bit [31:0] value;
+    bit slverr;
+    bit named = 0;
+    foreach (switches[n]) if (switches[n].chain > 0) named = 1;
+    if (!named) return;
+    host.read_status(STATUS, value, slverr, 1);
+    $fdisplay(status_fd[0], "WINDOW1_STATUS_SLVERR %0d", slverr);
+    if (!slverr || value != 0)
+      fail($sformatf(
+           "read of chain 1's STATUS in the single-chain build: PSLVERR %0d, data 0x%08x",
+           slverr,
+           value
+           ));
+  endtask
+
+  // Reset actions of the case: kind:cycle:length with kind dp, dpacq, off
+  // or block, and a chain digit after dp, dpacq and off
   function automatic void plan_resets();
-    string items [$];
-    real   fields[$];
+    string items[$];
     split_list(cfg.text("resets", ""), items);
     foreach (items[n]) begin
-      string kind = "";
-      for (int k = 0; k < items[n].len(); k++)
-      if (items[n][k] == ":") begin
-        kind = items[n].substr(0, k - 1);
-        split_fields(items[n].substr(k + 1, items[n].len() - 1), fields);
-        break;
+      string parts[$];
+      string kind;
+      int chain = 0;
+      split_text(items[n], ":", parts);
+      kind = parts[0];
+      if (kind.len() > 1 && kind[kind.len()-1] >= "0" && kind[kind.len()-1] <= "9") begin
+        chain = kind[kind.len()-1] - "0";
+        kind  = kind.substr(0, kind.len() - 2);
       end
       if ((kind != "dp" && kind != "dpacq" && kind != "off" && kind != "block") ||
-          fields.size() < 1)
+          parts.size() < 2 || chain >= CHAINS)
         $fatal(1, "bad reset item %s", items[n]);
-      begin
-        string parts[$];
-        split_text(items[n], ":", parts);
-        reset_kind.push_back(kind);
-        reset_at.push_back(parse_time(parts[1]));
-      end
-      reset_length.push_back(fields.size() > 1 ? longint'(fields[1]) : 1000);
+      reset_kind.push_back(kind);
+      reset_chain.push_back(chain);
+      reset_at.push_back(parse_time(parts[1]));
+      reset_length.push_back(parts.size() > 2 ? longint'(to_real(parts[2])) : 1000);
     end
+  endfunction
+
+  // Next frame of each chain whose configuration the host writes, in the
+  // middle of the frame before it
+  int config_frame[2];
+
+  function automatic longint config_cycle(int c);
+    if (!configured[c] || config_frame[c] > frames[c]) return 64'h7FFF_FFFF_FFFF_FFFF;
+    if (config_frame[c] == frames[c]) return end_cycle;
+    return longint'(channel[c].arrival_cycle(
+        real'(config_frame[c]) * FRAME_SAMPLES - FRAME_SAMPLES / 2
+    ));
   endfunction
 
   initial begin
@@ -1938,46 +2803,50 @@ module tb_top;
     started = 0;
     release_request = 0;
     input_on = 1;
-    ctrl_now = 0;
-    enable_edge = -100;
     first_dp_cycle = -1;
+    first_dp_chain = 0;
     first_block_cycle = -1;
     quiet_from = -1;
     quiet_to = -2;
     llr_after_dp_reset = 0;
     packet_open_after_dp = 0;
     first_cycle_seen = 0;
-    ingest_latency = -1;
     t_ring_last = -1;
-    slot_cycle_last = -10;
-    slot_logged = -1;
     steer_steps = 0;
     steer_first = -1;
-    mode_now = 0;
-    tracking_since = 0;
-    saw_holdover = 0;
     poll_hold = 0;
     poll_due = 0;
     last_poll = 0;
-    tl_corr_samples = 0.0;
-    met_last = 0;
-    track_polls = 0;
-    window_margin = 0.0;
-    windows_checked = 0;
-    windows_outside = 0;
-    txs_cycle_last = -10;
-    phase_valid = 0;
-    phase_steps = 0;
-    phase_slots = 0;
-    phase_step_max = 0.0;
-    txs_sample_last = -1;
-    preamble_now = 0;
-    boundary_skips = 0;
-    boundary_omits = 0;
+    for (int c = 0; c < 2; c++) begin
+      ctrl_now[c] = 0;
+      enable_edge[c] = -100;
+      ingest_latency[c] = -1;
+      slot_cycle_last[c] = -10;
+      slot_logged[c] = -1;
+      mode_now[c] = 0;
+      tracking_since[c] = 0;
+      saw_holdover[c] = 0;
+      tl_corr_samples[c] = 0.0;
+      met_last[c] = 0;
+      track_polls[c] = 0;
+      window_margin[c] = 0.0;
+      windows_checked[c] = 0;
+      windows_outside[c] = 0;
+      txs_cycle_last[c] = -10;
+      txs_sample_last[c] = -1;
+      phase_valid[c] = 0;
+      phase_steps[c] = 0;
+      phase_slots[c] = 0;
+      phase_step_max[c] = 0.0;
+      preamble_now[c] = 0;
+      boundary_skips[c] = 0;
+      boundary_omits[c] = 0;
+      serving_seen[c] = 4;
+      config_frame[c] = 1;
+    end
     build();
-    write_truth();
+    for (int c = 0; c < CHAINS; c++) write_truth(c);
     log_switch_plan();
-    plan_resets();
     plan_sink_holds();
     segment_span = cfg.whole("eph_span", 1048576);
 
@@ -1986,53 +2855,71 @@ module tb_top;
     @(posedge clk);
     bring_up();
 
-    // per-frame configuration, segments and resets until the end
-    for (int f = 1; f <= frames; f++) begin
+    // per-frame configuration, segments, enables and resets until the end
+    forever begin
       longint write_at;
-      write_at = (f < frames) ?
-          longint'(channel.arrival_cycle(real'(f) * FRAME_SAMPLES - FRAME_SAMPLES / 2)) : end_cycle;
+      int due;
+      write_at = config_cycle(0);
+      due = 0;
+      for (int c = 1; c < CHAINS; c++)
+      if (config_cycle(c) < write_at) begin
+        write_at = config_cycle(c);
+        due = c;
+      end
+      if (write_at == 64'h7FFF_FFFF_FFFF_FFFF) break;
       while (bus.cycle < write_at) begin
         longint next_stop;
         next_stop = (write_at < bus.cycle + 50000) ? write_at : bus.cycle + 50000;
         if (reset_at.size() > 0 && reset_at[0] < next_stop) next_stop = reset_at[0];
         if (next_switch_cycle() < next_stop) next_stop = next_switch_cycle();
+        for (int c = 0; c < CHAINS; c++)
+        if (enable_at[c] > 0 && enable_at[c] - 2000 < next_stop) next_stop = enable_at[c] - 2000;
         host.wait_cycle(next_stop);
         run_switch_actions();
+        for (int c = 0; c < CHAINS; c++)
+        if (enable_at[c] > 0 && bus.cycle >= enable_at[c] - 2000) enable_chain(c);
         if (reset_at.size() > 0 && bus.cycle >= reset_at[0]) begin
           string  kind;
+          int     chain;
           longint length;
           kind   = reset_kind.pop_front();
+          chain  = reset_chain.pop_front();
           length = reset_length.pop_front();
           void'(reset_at.pop_front());
-          if (kind == "dp") datapath_reset(length, 1);
-          else if (kind == "dpacq") datapath_reset(length, 0);
-          else if (kind == "off") disable_pause(length);
+          if (kind == "dp") datapath_reset(chain, length, 1);
+          else if (kind == "dpacq") datapath_reset(chain, length, 0);
+          else if (kind == "off") disable_pause(chain, length);
           else block_reset(length);
         end
-        service_segments();
+        for (int c = 0; c < CHAINS; c++) if (configured[c]) service_segments(c);
       end
-      if (f < frames) frame_config(f);
+      if (config_frame[due] < frames[due]) frame_config(due, config_frame[due]);
+      config_frame[due]++;
     end
     report();
     if (failures == 0) $display("PASS tb_top %s", dir);
     else $error("FAIL tb_top %s: %0d failures", dir, failures);
-    $fclose(in_fd);
+    for (int c = 0; c < CHAINS; c++) begin
+      $fclose(in_fd[c]);
+      $fclose(regs_fd[c]);
+      $fclose(eph_fd[c]);
+      $fclose(truth_fd[c]);
+      $fclose(status_fd[c]);
+      $fclose(loop_fd[c]);
+      $fclose(met_fd[c]);
+      $fclose(win_fd[c]);
+      $fclose(slot_fd[c]);
+      $fclose(targets_fd[c]);
+      $fclose(corr_fd[c]);
+      $fclose(acq_fd[c]);
+      $fclose(skips_fd[c]);
+    end
     $fclose(llr_fd);
     $fclose(obs_fd);
-    $fclose(regs_fd);
-    $fclose(eph_fd);
-    $fclose(truth_fd);
-    $fclose(status_fd);
-    $fclose(loop_fd);
-    $fclose(met_fd);
-    $fclose(win_fd);
-    $fclose(slot_fd);
+    $fclose(sum_fd);
     $fclose(sw_fd);
     $fclose(evq_fd);
-    $fclose(targets_fd);
-    $fclose(corr_fd);
-    $fclose(acq_fd);
-    $fclose(skips_fd);
+    if (CHAINS > 1) $fclose(sel_fd);
     $finish;
   end
 

@@ -45,6 +45,9 @@ package tb_top_host_pkg;
   localparam int unsigned FFT_DISCARD_COUNT = 'h444;
   localparam int unsigned LLR_DROP_COUNT = 'h480;
   localparam int unsigned LLR_SYMBOL_COUNT = 'h484;
+  localparam int unsigned SEL_CUT_COUNT = 'h4C0;
+  localparam int unsigned SEL_REFUSED_COUNT = 'h4C4;
+  localparam int unsigned SEL_PASSED_COUNT = 'h4C8;
   localparam int unsigned ACQ_WINDOW = 'h500;
   localparam int unsigned ACQ_AC_THRESHOLD = 'h504;
   localparam int unsigned ACQ_PEAK_THRESHOLD = 'h508;
@@ -89,8 +92,13 @@ package tb_top_host_pkg;
   localparam int unsigned EVQ_DATA = 'h790;
   localparam int unsigned EVQ_POP = 'h794;
   localparam int unsigned EVQ_DROP_COUNT = 'h798;
+  localparam int unsigned SEL_STATUS = 'h7C0;
+  localparam int unsigned SEL_HANDOVER_T_LO = 'h7C4;
+  localparam int unsigned SEL_HANDOVER_T_HI = 'h7C8;
+  localparam int unsigned SEL_HANDOVER_COUNT = 'h7CC;
   localparam int unsigned MET_FRAME = 'h800;
   localparam int MET_WORDS = 14;  // MET_FRAME up to MET_PROFILE, one read bank
+  localparam int unsigned WINDOW_STRIDE = 'h1000;  // register window of chain c at c * WINDOW_STRIDE
 
   // Loop and acquisition settings a case may write: key, offset
   typedef struct {
@@ -101,7 +109,9 @@ package tb_top_host_pkg;
   localparam int SETTINGS = 24;
   // A constant variable, not a parameter, because Verilator 5.052 faults while
   // it writes C++ for a parameter array of structs that hold strings.
-  const setting_t SETTING_LIST[SETTINGS] = '{
+  const
+  setting_t
+  SETTING_LIST[SETTINGS] = '{
       '{"acq_window", ACQ_WINDOW},
       '{"acq_ac_threshold", ACQ_AC_THRESHOLD},
       '{"acq_peak_threshold", ACQ_PEAK_THRESHOLD},
@@ -135,6 +145,8 @@ package tb_top_host_pkg;
   localparam bit [31:0] SW_SATELLITE = 32'h1;
   localparam bit [31:0] SW_NEW_EPOCH = 32'h2;
   localparam bit [31:0] SW_NEW_ROOT = 32'h4;
+  localparam bit [31:0] SW_HANDOVER = 32'h8;
+  localparam int SW_CHAIN_BIT = 12;
 
   // CTRL fields
   localparam bit [31:0] CTRL_ENABLE = 32'h1;
@@ -149,20 +161,20 @@ package tb_top_host_pkg;
 
   class tb_host;
     virtual tb_host_if bus;
-    int regs_fd;
-    int eph_fd;
+    int regs_fd[2];  // writes of each chain's window, the common block with chain 0's
+    int eph_fd[2];
     longint origin;  // cycle of the last block reset release, T = 0 there
-    bit [31:0] ctrl;
+    bit [31:0] ctrl[2];
     int errors;
     semaphore bus_lock;  // the main sequence and the poller share the bus
 
-    function new(virtual tb_host_if bus, int regs_fd, int eph_fd);
+    function new(virtual tb_host_if bus, int regs_fd[2], int eph_fd[2]);
       this.bus = bus;
       bus_lock = new(1);
       this.regs_fd = regs_fd;
       this.eph_fd = eph_fd;
       origin = 0;
-      ctrl = 0;
+      ctrl = '{0, 0};
       errors = 0;
     endfunction
 
@@ -173,58 +185,69 @@ package tb_top_host_pkg;
 
     // BUS
     // Tasks start in the time step of a clock edge and return in one, so
-    // that transfers run back to back.
+    // that transfers run back to back. Offsets are those of the register
+    // map, and chain selects the window.
     task automatic transfer(bit write, int unsigned offset, bit [31:0] wdata, bit [3:0] strobe,
-                            output bit [31:0] rdata, output bit slverr, output longint done);
+                            output bit [31:0] rdata, output bit slverr, output longint done,
+                            input int chain = 0);
       bus_lock.get(1);
       bus.busy = 1;
       bus.psel <= 1;
       bus.penable <= 0;
       bus.pwrite <= write;
-      bus.paddr <= 16'(offset);
+      bus.paddr <= 16'(offset + chain * WINDOW_STRIDE);
       bus.pwdata <= wdata;
       bus.pstrb <= write ? strobe : 4'h0;
       bus.pprot <= 3'b000;
       @(posedge bus.clk);
       bus.penable <= 1;
       do @(posedge bus.clk); while (!bus.pready);
-      rdata  = bus.prdata;
+      rdata = bus.prdata;
       slverr = bus.pslverr;
-      done   = bus.cycle;
+      done = bus.cycle;
       bus.busy = 0;
       bus_lock.put(1);
     endtask
 
     // Write one register and log it; returns the cycle in which it completed
-    task automatic write(string name, int unsigned offset, bit [31:0] value, output longint done);
+    task automatic write(string name, int unsigned offset, bit [31:0] value, output longint done,
+                         input int chain = 0);
       bit [31:0] rdata;
       bit slverr;
-      transfer(1, offset, value, 4'hF, rdata, slverr, done);
-      $fdisplay(regs_fd, "%0d %s %0d", done, name, value);
+      transfer(1, offset, value, 4'hF, rdata, slverr, done, chain);
+      $fdisplay(regs_fd[chain], "%0d %s %0d", done, name, value);
       if (slverr) begin
         errors++;
-        $error("write of %s (0x%03x) completed with PSLVERR", name, offset);
+        $error("write of %s (0x%03x) of chain %0d completed with PSLVERR", name, offset, chain);
       end
     endtask
 
-    task automatic write_quiet(string name, int unsigned offset, bit [31:0] value);
+    task automatic write_quiet(string name, int unsigned offset, bit [31:0] value,
+                               input int chain = 0);
       longint done;
-      write(name, offset, value, done);
+      write(name, offset, value, done, chain);
     endtask
 
-    task automatic read(int unsigned offset, output bit [31:0] value);
+    task automatic read(int unsigned offset, output bit [31:0] value, input int chain = 0);
       bit slverr;
       longint done;
-      transfer(0, offset, 0, 4'h0, value, slverr, done);
+      transfer(0, offset, 0, 4'h0, value, slverr, done, chain);
       if (slverr) begin
         errors++;
-        $error("read of 0x%03x completed with PSLVERR", offset);
+        $error("read of 0x%03x of chain %0d completed with PSLVERR", offset, chain);
       end
     endtask
 
-    task automatic write64(string name, int unsigned offset, bit [63:0] value);
-      write_quiet({name, "_LO"}, offset, value[31:0]);
-      write_quiet({name, "_HI"}, offset + 4, value[63:32]);
+    // A read whose PSLVERR the caller judges
+    task automatic read_status(int unsigned offset, output bit [31:0] value, output bit slverr,
+                               input int chain = 0);
+      longint done;
+      transfer(0, offset, 0, 4'h0, value, slverr, done, chain);
+    endtask
+
+    task automatic write64(string name, int unsigned offset, bit [63:0] value, input int chain = 0);
+      write_quiet({name, "_LO"}, offset, value[31:0], chain);
+      write_quiet({name, "_HI"}, offset + 4, value[63:32], chain);
     endtask
 
     task automatic wait_cycle(longint cycle);
@@ -232,46 +255,46 @@ package tb_top_host_pkg;
     endtask
 
     // CONFIGURATION
-    task automatic set_ctrl(bit [31:0] value, output longint done);
-      ctrl = value;
-      write("CTRL", CTRL, value, done);
+    task automatic set_ctrl(bit [31:0] value, output longint done, input int chain = 0);
+      ctrl[chain] = value;
+      write("CTRL", CTRL, value, done, chain);
     endtask
 
     task automatic frame_config(int modulation, int wiener_set, int zc_root, int llr_scale,
-                                int backoff);
+                                int backoff, input int chain = 0);
       write_quiet("FRAME_CFG0", FRAME_CFG0,
-                  (32'(zc_root) << 16) | (32'(wiener_set) << 4) | 32'(modulation));
-      write_quiet("FRAME_CFG1", FRAME_CFG1, (32'(backoff) << 16) | 32'(llr_scale));
+                  (32'(zc_root) << 16) | (32'(wiener_set) << 4) | 32'(modulation), chain);
+      write_quiet("FRAME_CFG1", FRAME_CFG1, (32'(backoff) << 16) | 32'(llr_scale), chain);
     endtask
 
-    task automatic tx_epoch(longint epoch_samples);
-      write64("TX_EPOCH", TX_EPOCH_LO, 64'(host_t(epoch_samples)) << 16);
+    task automatic tx_epoch(longint epoch_samples, input int chain = 0);
+      write64("TX_EPOCH", TX_EPOCH_LO, 64'(host_t(epoch_samples)) << 16, chain);
     endtask
 
     // Ephemeris staging registers from a fit; start in cycles of the testbench
     task automatic stage_segment(tb_ephem_fit fit, longint start_cycle, output longint doppler[4],
-                                 output longint delay[4]);
+                                 output longint delay[4], input int chain = 0);
       bit [63:0] start_t = 64'(host_t(start_cycle)) << 16;
       for (int k = 0; k < 4; k++) begin
         doppler[k] = round_long(fit.doppler[k] * 18446744073709551616.0);
         delay[k]   = round_long(fit.delay[k] * 1099511627776.0);
       end
-      write64("EPH_START", EPH_START_LO, start_t);
+      write64("EPH_START", EPH_START_LO, start_t, chain);
       for (int k = 0; k < 4; k++)
-        write64($sformatf("EPH_DOPPLER%0d", k), EPH_DOPPLER0_LO + 8 * k, doppler[k]);
+        write64($sformatf("EPH_DOPPLER%0d", k), EPH_DOPPLER0_LO + 8 * k, doppler[k], chain);
       for (int k = 0; k < 4; k++)
-        write64($sformatf("EPH_DELAY%0d", k), EPH_DELAY0_LO + 8 * k, delay[k]);
+        write64($sformatf("EPH_DELAY%0d", k), EPH_DELAY0_LO + 8 * k, delay[k], chain);
     endtask
 
     // Arm one fitted segment
-    task automatic arm_segment(tb_ephem_fit fit, longint start_cycle);
+    task automatic arm_segment(tb_ephem_fit fit, longint start_cycle, input int chain = 0);
       longint doppler[4];
       longint delay[4];
       bit [63:0] start_t = 64'(host_t(start_cycle)) << 16;
       longint done;
-      stage_segment(fit, start_cycle, doppler, delay);
-      write("EPH_CMD", EPH_CMD, 32'h1, done);
-      $fdisplay(eph_fd, "%0d %0d %0d %0d %0d %0d %0d %0d %0d %0d", done, start_t, doppler[0],
+      stage_segment(fit, start_cycle, doppler, delay, chain);
+      write("EPH_CMD", EPH_CMD, 32'h1, done, chain);
+      $fdisplay(eph_fd[chain], "%0d %0d %0d %0d %0d %0d %0d %0d %0d %0d", done, start_t, doppler[0],
                 doppler[1], doppler[2], doppler[3], delay[0], delay[1], delay[2], delay[3]);
     endtask
 
@@ -285,15 +308,15 @@ package tb_top_host_pkg;
 
     // A command write that completes in the given cycle, or as soon after it as the bus allows
     task automatic command_at(string name, int unsigned offset, bit [31:0] value, longint cycle,
-                              output longint done);
+                              output longint done, input int chain = 0);
       wait_cycle(cycle - 2);
-      write(name, offset, value, done);
+      write(name, offset, value, done, chain);
     endtask
 
-    task automatic read64(int unsigned offset, output bit [63:0] value);
+    task automatic read64(int unsigned offset, output bit [63:0] value, input int chain = 0);
       bit [31:0] low, high;
-      read(offset, low);
-      read(offset + 4, high);
+      read(offset, low, chain);
+      read(offset + 4, high, chain);
       value = {high, low};
     endtask
   endclass

@@ -45,6 +45,63 @@ module tb_top_models;
     check("10 deg pass elevation (deg)", low.elevation_deg(0.0), 10.0, 0.2);
   endtask
 
+  // SECOND SATELLITE
+  // The next satellite in the plane passes every point a fixed time later,
+  // and the other beam's satellite leaks in at its programmed level.
+  task automatic test_second_satellite();
+    tb_orbit first = new(550.0, 400.0, 30.0);
+    tb_orbit next = first.trailing(10.0);
+    real spacing = 10.0 / 360.0 * 2.0 * PI / first.angular_rate;
+    tb_channel beam[2];
+    real re[2][$], im[2][$];
+    real leak = 0.0;
+    real own = 0.0;
+    real level = 0.0;
+    int blocked_nonzero = 0;
+    tb_rng rng = new(13);
+    check("next satellite: delay is the first one's, spacing earlier (s)", next.delay_s(0.0),
+          first.delay_s(-spacing), 1.0e-12);
+    check("next satellite: Doppler (Hz)", next.doppler_hz(0.0, 20.0e9), first.doppler_hz(
+          -spacing, 20.0e9), 1.0e-3);
+    check("next satellite: Doppler step at 10 deg spacing (kHz)", (next.doppler_hz(0.0, 20.0e9
+          ) - first.doppler_hz(0.0, 20.0e9)) / 1.0e3, 536.3, 1.0);
+    check("next satellite: delay step (ms)", (next.delay_s(0.0) - first.delay_s(0.0)) * 1.0e3,
+          1.4724, 1.0e-3);
+
+    for (int c = 0; c < 2; c++) begin
+      for (int m = 0; m < 40000; m++) begin
+        re[c].push_back((0.5 + 0.5 * c) * rng.gauss());
+        im[c].push_back((0.5 + 0.5 * c) * rng.gauss());
+      end
+      tb_orbit sat = (c == 0) ? first : next;
+      beam[c] = new(sat, 20.0e9, -sat.delay_s(0.0) * SAMPLE_RATE - 5000.0, 0.0, 21 + c);
+      beam[c].set_tx(re[c], im[c]);
+    end
+    beam[0].set_leak(beam[1], -10.0);
+    beam[1].set_leak(beam[0], -20.0);
+    beam[0].set_impairments(0.0, 0, 0.0);
+    beam[1].set_impairments(0.0, 0, 0.0);
+    beam[0].set_blockage("10000:10500");
+    for (int cycle = 0; cycle < 12000; cycle++) begin
+      shortint out_i[2], out_q[2];
+      real clean_re[2], clean_im[2];
+      for (int c = 0; c < 2; c++) beam[c].receive(out_i[c], out_q[c]);
+      for (int c = 0; c < 2; c++) beam[c].clean_at(cycle, clean_re[c], clean_im[c]);
+      if (cycle >= 10000 && cycle < 10500) begin
+        if (out_i[0] != 0 || out_q[0] != 0) blocked_nonzero++;
+        continue;
+      end
+      if (cycle < 1000) continue;
+      own += clean_re[0] ** 2 + clean_im[0] ** 2;
+      leak += (out_i[0] / beam[0].gain - clean_re[0]) ** 2 + (out_q[0] / beam[0].gain - clean_im[0]) ** 2;
+      level += real'(out_i[0]) ** 2 + real'(out_q[0]) ** 2;
+    end
+    check("leak of the other satellite (dB)", 10.0 * $log10(leak / own), -10.0, 0.2);
+    check("input level with the leak (dBFS)", 10.0 * $log10(level / 10500.0 / (FULL_SCALE ** 2)),
+          -12.0, 0.2);
+    check("blocked beam: samples other than zero", blocked_nonzero, 0, 0);
+  endtask
+
   // INTERPOLATOR
   task automatic test_interpolator();
     tb_orbit orbit = new(550.0, 0.0, 0.0);
@@ -228,6 +285,7 @@ module tb_top_models;
 
   initial begin
     test_orbit();
+    test_second_satellite();
     test_interpolator();
     test_channel();
     test_noise();

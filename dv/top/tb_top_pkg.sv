@@ -229,6 +229,8 @@ package tb_top_pkg;
   // Circular orbit in the x-z plane over a non-rotating Earth. The terminal
   // sits cross_angle off the ground track, so 0 gives a pass through zenith.
   class tb_orbit;
+    real altitude_km;
+    real offset_km;
     real sat_radius;
     real angular_rate;  // rad/s
     real cross_angle;
@@ -237,12 +239,22 @@ package tb_top_pkg;
     real pass_time;  // orbit time at reset release, s from closest approach
 
     function new(real altitude_km, real offset_km, real pass_time_s);
+      this.altitude_km = altitude_km;
+      this.offset_km = offset_km;
       sat_radius = EARTH_RADIUS + altitude_km * 1.0e3;
       angular_rate = $sqrt(EARTH_MU / (sat_radius * sat_radius * sat_radius));
       cross_angle = offset_km * 1.0e3 / EARTH_RADIUS;
       term_y = EARTH_RADIUS * $sin(cross_angle);
       term_z = EARTH_RADIUS * $cos(cross_angle);
       pass_time = pass_time_s;
+    endfunction
+
+    // The satellite that follows this one in the plane, spacing_deg behind it
+    function tb_orbit trailing(real spacing_deg);
+      tb_orbit next = new(
+          altitude_km, offset_km, pass_time - spacing_deg * PI / 180.0 / angular_rate
+      );
+      return next;
     endfunction
 
     function real range_m(real orbit_time);
@@ -334,7 +346,7 @@ package tb_top_pkg;
         tap_re[n] /= $sqrt(power);
         tap_im[n] /= $sqrt(power);
       end
-      centroid = weighted / power;
+      centroid   = weighted / power;
       first_path = tap_delay[0];
       foreach (tap_delay[n]) if (tap_delay[n] < first_path) first_path = tap_delay[n];
       set_first_path(first_path);
@@ -379,6 +391,15 @@ package tb_top_pkg;
     tb_link links[$];
     real centroid;  // of link 0
 
+    // the other satellite, seen through this beam's sidelobe
+    tb_channel leak_source;
+    real leak_amplitude;
+
+    // noise-free baseband of the last cycle asked for
+    longint clean_cycle;
+    real clean_re;
+    real clean_im;
+
     // impairments
     real snr_db;
     bit noise_on;
@@ -411,6 +432,9 @@ package tb_top_pkg;
       tx_length = 0;
       tx_power = 1.0;
       tx_repeat = 0;
+      leak_source = null;
+      leak_amplitude = 0.0;
+      clean_cycle = -1;
       begin
         tb_link first = new(orbit, tx_epoch, "0:0:0", 0);
         links.push_back(first);
@@ -510,13 +534,22 @@ package tb_top_pkg;
     // Noise and scaling: SNR is the mean TX sample power over the noise power
     // that falls inside the 3,200 occupied bins of the 4,096, and the sum of
     // signal and noise is scaled to -12 dBFS RMS.
+    // The other beam's satellite leaks in level_db below this beam's own.
+    // Call before set_impairments, which counts it in the input level.
+    function void set_leak(tb_channel source, real level_db);
+      leak_source = source;
+      leak_amplitude = $pow(10.0, level_db / 20.0) * $sqrt(tx_power / source.tx_power);
+    endfunction
+
     function void set_impairments(real snr_db, bit noise_on, real linewidth_hz);
       real noise_power = 0.0;
+      real leak_power = 0.0;
       this.snr_db   = snr_db;
       this.noise_on = noise_on;
       if (noise_on) noise_power = tx_power * (4096.0 / 3200.0) / $pow(10.0, snr_db / 10.0);
       noise_sigma = $sqrt(noise_power / 2.0);
-      gain = FULL_SCALE * $pow(10.0, -12.0 / 20.0) / $sqrt(tx_power + noise_power);
+      if (leak_source != null) leak_power = leak_amplitude * leak_amplitude * leak_source.tx_power;
+      gain = FULL_SCALE * $pow(10.0, -12.0 / 20.0) / $sqrt(tx_power + leak_power + noise_power);
       pn_linewidth_hz = linewidth_hz;
       pn_sigma = $sqrt(2.0 * PI * linewidth_hz / SAMPLE_RATE);
     endfunction
@@ -629,13 +662,30 @@ package tb_top_pkg;
       end
     endfunction
 
-    // Input word of the next cycle; call once per cycle, in order
+    // Noise-free baseband of a whole cycle, computed once for both beams
+    function void clean_at(longint cycle, output real re, output real im);
+      if (cycle != clean_cycle) begin
+        clean(real'(cycle), clean_re, clean_im);
+        clean_cycle = cycle;
+      end
+      re = clean_re;
+      im = clean_im;
+    endfunction
+
+    // Input word of the next cycle; call once per cycle, in order. A blocked
+    // beam loses every satellite and keeps its noise.
     function void receive(output shortint out_i, output shortint out_q);
       real re = 0.0;
       real im = 0.0;
       if (!blocked(next_cycle)) begin
         real rot_re, rot_im;
-        clean(real'(next_cycle), re, im);
+        clean_at(next_cycle, re, im);
+        if (leak_source != null) begin
+          real leak_re, leak_im;
+          leak_source.clean_at(next_cycle, leak_re, leak_im);
+          re += leak_amplitude * leak_re;
+          im += leak_amplitude * leak_im;
+        end
         if (pn_sigma > 0.0) begin
           rot_re = re * $cos(pn_phase) - im * $sin(pn_phase);
           rot_im = re * $sin(pn_phase) + im * $cos(pn_phase);
@@ -841,14 +891,15 @@ package tb_top_pkg;
   // One item of the case's switch list with the outcome the testbench expects
   // and what it saw of it.
   class tb_switch_item;
-    string kind;  // beam or sat
+    string kind;  // beam, sat or hand (HANDOVER)
+    int chain;  // chain that the entry names
     string action;  // apply, cancel or clear
     longint at;  // apply cycle, the first with T >= SW_TIME
     longint lead;  // samples from the ARM completion to the apply time
     longint arm_cycle;
     longint undo_cycle;  // cancel or clear-all
-    string expected;  // apply, reject, cancel or clear
-    bit [2:0] reason;  // late, conflict, table full
+    string expected;  // apply, reject, cancel, clear or reset (cleared by a datapath reset)
+    bit [3:0] reason;  // late, conflict, table full, absent
     int link;  // channel link that the switch starts, -1 for none
     bit [31:0] config_word;
     longint epoch_cycle;
@@ -864,9 +915,13 @@ package tb_top_pkg;
     longint fcw_step;
     longint fcw_at;
     longint delay_at;
+    longint applied_t;  // stamp of its SW_APPLIED event, -1 before one is seen
+    int not_ready_mode;  // HANDOVER: mode in its HANDOVER_NOT_READY event, -1 for none
+    int mode_at;  // HANDOVER: probed mode of the new chain on the applied sample
 
-    function new(string kind, string action, longint at, longint lead);
+    function new(string kind, int chain, string action, longint at, longint lead);
       this.kind = kind;
+      this.chain = chain;
       this.action = action;
       this.at = at;
       this.lead = lead;
@@ -887,18 +942,28 @@ package tb_top_pkg;
       fcw_step = 0;
       fcw_at = 0;
       delay_at = 0;
+      applied_t = -1;
+      not_ready_mode = -1;
+      mode_at = -1;
+    endfunction
+
+    function bit handover();
+      return kind == "hand";
     endfunction
   endclass
 
   // LLR SCOREBOARD
   // Checks every accepted beat: whole symbols with the beat count and LLR
-  // counts of their modulation, TLAST on the last beat only, symbols in
-  // increasing order, and the drop flag against the gaps in the sequence.
+  // counts of their modulation, TLAST on the last beat only, symbols of each
+  // chain in increasing order, and the drop flag against the gaps in each
+  // chain's sequence. Frame numbers and modulations are those of the chain's
+  // own satellite.
   class tb_llr_board;
     tb_case cfg;
-    int frames;
+    int chains;
+    int frames[2];
     bit strict;  // no reset or disable, so every gap is a drop
-    bit gap_excused;  // a reset or disable came since the last symbol
+    bit gap_excused[2];  // a reset, disable or mode change of the chain came since its last symbol
 
     // packet in progress
     bit in_packet;
@@ -907,38 +972,51 @@ package tb_top_pkg;
     int llrs;
     bit [31:0] first_user;
 
-    // sequence
-    bit have_last;
-    int last_frame;
-    int last_symbol;
-    int first_frame;
-    int first_symbol;
+    // sequence of each chain
+    bit have_last[2];
+    int last_frame[2];
+    int last_symbol[2];
+    int first_frame[2];
+    int first_symbol[2];
+    int last_chain;  // chain of the last delivered symbol, -1 before one
     int delivered;
-    int delivered_since_reset;
+    int delivered_chain[2];
+    int delivered_since_reset[2];
     int flagged;
-    int missing;
+    int missing[2];
     int excused;  // symbols missing across a reset, disable or mode change
+    int cross_flags;  // drop flags on a chain's symbol after the other chain's, with no gap of its own
     int beats_total;
-    int frame_symbols[int];  // symbols delivered per frame
-    longint symbol_cycle[$];  // cycle and frame of every delivered symbol
+    int frame_symbols[int];  // symbols delivered per chain and frame, key chain * 65536 + frame
+    longint symbol_cycle[$];  // every delivered symbol
     int symbol_frame[$];
+    int symbol_number[$];
+    int symbol_chain[$];
+    bit symbol_flag[$];
     int extra;  // symbols of frames after the transmitted ones, framing checked only
     int errors;
 
-    function new(tb_case cfg, bit strict);
+    function new(tb_case cfg, bit strict, int chains);
       this.cfg = cfg;
       this.strict = strict;
-      frames = int'(cfg.whole("frames", 2));
+      this.chains = chains;
+      frames[0] = int'(cfg.whole("frames", 2));
+      frames[1] = int'(cfg.whole("satb_frames", frames[0]));
       in_packet = 0;
-      have_last = 0;
-      gap_excused = 0;
-      first_frame = -1;
-      first_symbol = -1;
+      last_chain = -1;
+      for (int c = 0; c < 2; c++) begin
+        have_last[c] = 0;
+        gap_excused[c] = 0;
+        first_frame[c] = -1;
+        first_symbol[c] = -1;
+        delivered_chain[c] = 0;
+        delivered_since_reset[c] = 0;
+        missing[c] = 0;
+      end
       delivered = 0;
-      delivered_since_reset = 0;
       flagged = 0;
-      missing = 0;
       excused = 0;
+      cross_flags = 0;
       beats_total = 0;
       extra = 0;
       errors = 0;
@@ -953,61 +1031,93 @@ package tb_top_pkg;
       return frame * 127 + symbol - 1;
     endfunction
 
+    static function int key(int chain, int frame);
+      return chain * 65536 + frame;
+    endfunction
+
+    function int symbols_of(int chain, int frame);
+      return frame_symbols.exists(key(chain, frame)) ? frame_symbols[key(chain, frame)] : 0;
+    endfunction
+
+    // Modulation of a frame of a chain's satellite
+    function int frame_mod(int chain, int frame);
+      string name = (chain == 0) ? "mods" : "satb_mods";
+      return mod_code(cfg.per_frame(name, cfg.text("mods", "qpsk"), frame));
+    endfunction
+
+    function bit was_delivered(int chain, int frame, int symbol);
+      foreach (symbol_chain[n])
+      if (symbol_chain[n] == chain && symbol_frame[n] == frame && symbol_number[n] == symbol)
+        return 1;
+      return 0;
+    endfunction
+
     function void start_symbol(longint cycle, bit [31:0] user);
       int symbol = int'(user[6:0]);
       int frame = int'(user[22:7]);
       int modulation = int'(user[24:23]);
       bit drop = user[25];
+      int chain = int'(user[29]);
       int expected_mod;
       int gap;
       if (symbol < 1 || symbol > 127) fail($sformatf("cycle %0d: symbol %0d", cycle, symbol));
       // The receiver goes on after the transmitted frames end, on noise
-      if (frame >= frames) extra++;
-      expected_mod = mod_code(cfg.per_frame("mods", "qpsk", frame));
-      if (frame < frames && modulation != expected_mod)
+      if (frame >= frames[chain]) extra++;
+      expected_mod = frame_mod(chain, frame);
+      if (frame < frames[chain] && modulation != expected_mod)
         fail($sformatf(
-             "cycle %0d: frame %0d symbol %0d modulation %0d, sent %0d",
+             "cycle %0d: chain %0d frame %0d symbol %0d modulation %0d, sent %0d",
              cycle,
+             chain,
              frame,
              symbol,
              modulation,
              expected_mod
              ));
-      if (have_last) begin
-        gap = position(frame, symbol) - position(last_frame, last_symbol) - 1;
+      if (have_last[chain]) begin
+        gap = position(frame, symbol) - position(last_frame[chain], last_symbol[chain]) - 1;
         if (gap < 0)
           fail($sformatf(
-               "cycle %0d: frame %0d symbol %0d after frame %0d symbol %0d",
+               "cycle %0d: chain %0d frame %0d symbol %0d after frame %0d symbol %0d",
                cycle,
+               chain,
                frame,
                symbol,
-               last_frame,
-               last_symbol
+               last_frame[chain],
+               last_symbol[chain]
                ));
         else begin
-          if (gap_excused) excused += gap;
-          else missing += gap;
-          if (drop && gap == 0)
+          if (gap_excused[chain]) excused += gap;
+          else missing[chain] += gap;
+          // A symbol dropped at the end of the other chain's passes flags the
+          // first symbol of this chain that follows it
+          if (drop && gap == 0 && last_chain != chain) cross_flags++;
+          else if (drop && gap == 0)
             fail($sformatf(
-                 "cycle %0d: drop flag on frame %0d symbol %0d with no symbol missing",
+                 "cycle %0d: drop flag on chain %0d frame %0d symbol %0d with no symbol missing",
                  cycle,
+                 chain,
                  frame,
                  symbol
                  ));
-          if (!drop && gap > 0 && !gap_excused)
+          if (!drop && gap > 0 && !gap_excused[chain])
             fail($sformatf(
-                 "cycle %0d: %0d symbols missing before frame %0d symbol %0d, no flag",
+                 "cycle %0d: %0d symbols missing before chain %0d frame %0d symbol %0d, no flag",
                  cycle,
                  gap,
+                 chain,
                  frame,
                  symbol
                  ));
         end
-      end else if (first_frame < 0) begin
-        first_frame  = frame;
-        first_symbol = symbol;
+      end else begin
+        if (first_frame[chain] < 0) begin
+          first_frame[chain]  = frame;
+          first_symbol[chain] = symbol;
+        end
+        if (drop && last_chain >= 0 && last_chain != chain) cross_flags++;
       end
-      gap_excused = 0;
+      gap_excused[chain] = 0;
       beats = beats_per_symbol(symbol, modulation);
       llrs = data_bins(symbol) * 2 * (modulation + 1);
       beat = 0;
@@ -1019,7 +1129,8 @@ package tb_top_pkg;
       int count = int'(user[28:26]) + 1;
       int expected_count;
       beats_total++;
-      if (user[31:29] != 0) fail($sformatf("cycle %0d: TUSER 31:29 = %0d", cycle, user[31:29]));
+      if (user[31:30] != 0 || int'(user[29]) >= chains)
+        fail($sformatf("cycle %0d: TUSER 31:29 = %0d", cycle, user[31:29]));
       if (!in_packet) start_symbol(cycle, user);
       else if ((user & ~32'h1C00_0000) != (first_user & ~32'h1C00_0000))
         fail($sformatf(
@@ -1044,36 +1155,45 @@ package tb_top_pkg;
         fail($sformatf("cycle %0d: TLAST %0d on beat %0d of %0d", cycle, last, beat, beats));
       beat++;
       if (last || beat >= beats) begin
-        in_packet   = 0;
-        have_last   = 1;
-        last_frame  = int'(first_user[22:7]);
-        last_symbol = int'(first_user[6:0]);
+        int chain = int'(first_user[29]);
+        in_packet = 0;
+        have_last[chain] = 1;
+        last_frame[chain] = int'(first_user[22:7]);
+        last_symbol[chain] = int'(first_user[6:0]);
+        last_chain = chain;
         delivered++;
-        delivered_since_reset++;
-        if (frame_symbols.exists(last_frame)) frame_symbols[last_frame]++;
-        else frame_symbols[last_frame] = 1;
+        delivered_chain[chain]++;
+        delivered_since_reset[chain]++;
+        if (frame_symbols.exists(key(chain, last_frame[chain])))
+          frame_symbols[key(chain, last_frame[chain])]++;
+        else frame_symbols[key(chain, last_frame[chain])] = 1;
         symbol_cycle.push_back(cycle);
-        symbol_frame.push_back(last_frame);
+        symbol_frame.push_back(last_frame[chain]);
+        symbol_number.push_back(last_symbol[chain]);
+        symbol_chain.push_back(chain);
+        symbol_flag.push_back(first_user[25]);
         if (first_user[25]) flagged++;
       end
     endfunction
 
     // A packet still open at the end is excused only after the transmitted frames
     function bit open_in_sent_frame();
-      return in_packet && int'(first_user[22:7]) < frames;
+      return in_packet && int'(first_user[22:7]) < frames[first_user[29]];
     endfunction
 
     // Block reset: a packet in progress is abandoned
     function void block_reset();
       in_packet = 0;
-      gap_excused = 1;
-      delivered_since_reset = 0;
+      for (int c = 0; c < 2; c++) begin
+        gap_excused[c] = 1;
+        delivered_since_reset[c] = 0;
+      end
     endfunction
 
-    // Symbols after the last delivered one up to the last one sent
-    function int missing_at_end();
-      if (!have_last || last_frame >= frames || gap_excused) return 0;
-      return position(frames - 1, 127) - position(last_frame, last_symbol);
+    // Symbols of a chain after its last delivered one up to the last one sent
+    function int missing_at_end(int chain);
+      if (!have_last[chain] || last_frame[chain] >= frames[chain] || gap_excused[chain]) return 0;
+      return position(frames[chain] - 1, 127) - position(last_frame[chain], last_symbol[chain]);
     endfunction
   endclass
 

@@ -42,6 +42,7 @@ module tb_top_pps;
   logic [23:0] obs_tag;
 
   cup_rx_top #(
+      .RX_CHAINS (1),
       .PPS_PERIOD(PPS_PERIOD),
       .ACQ_WINDOW(ACQ_WINDOW),
       .KP_SHIFT  (KP_SHIFT),
@@ -72,7 +73,8 @@ module tb_top_pps;
       .o_obs_valid  (obs_valid),
       .o_obs_data   (obs_data),
       .o_obs_bin    (obs_bin),
-      .o_obs_tag    (obs_tag)
+      .o_obs_tag    (obs_tag),
+      .o_obs_chain  ()
   );
 
   // CASE
@@ -161,7 +163,7 @@ module tb_top_pps;
     eph_fd = $fopen({dir, "/eph.txt"}, "w");
     status_fd = $fopen({dir, "/status.txt"}, "w");
     pps_fd = $fopen({dir, "/pps.txt"}, "w");
-    host = new(bus, regs_fd, eph_fd);
+    host = new(bus, '{regs_fd, 0}, '{eph_fd, 0});
   endfunction
 
   // PPS SOURCE

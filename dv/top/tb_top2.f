@@ -1,0 +1,2 @@
++define+TB_RX_CHAINS=2
+-f dv/top/tb_top.f
