@@ -136,7 +136,6 @@ module tb_top;
   tb_ephem_fit fit_first[2];  // first satellite of each chain
   bit configured[2];  // the host loads the chain's segments and configuration
   longint enable_at[2];  // chain enabled at bring-up (0), at a cycle, or never (-1)
-  bit [2:0] serving_seen[2];  // SERVING of STATUS at the last poll, 4 before one
 
   // T of every input cycle, from the ingest slots
   localparam int T_RING = 65536;
@@ -233,7 +232,8 @@ module tb_top;
 
   // Case text of a chain's key, chain 1 falling back to chain 0's
   function automatic string chain_text(int c, string key, string fallback);
-    if (c == 1 && cfg.has_value(chain_key(1, key))) return cfg.text(chain_key(1, key), fallback);
+    if (c == 1 && cfg.text(chain_key(1, key), "") != "")
+      return cfg.text(chain_key(1, key), fallback);
     return cfg.text(key, fallback);
   endfunction
 
@@ -254,7 +254,7 @@ module tb_top;
                      64'(cfg.whole("seed", 1)) + 101 + 1000 * c);
     if (!channel[c].load_tx({dir, (c == 0) ? "/tx.txt" : "/tx_b.txt"}))
       $fatal(1, "cannot read the TX stream of chain %0d in %s", c, dir);
-    channel[c].set_taps(cfg.text(taps_key, "0:0:0"));
+    channel[c].set_taps(cfg.text(taps_key, cfg.text("taps", "0:0:0")));
     if (cfg.has_value({taps_key, "_first_path"}))
       channel[c].links[0].set_first_path(cfg.number({taps_key, "_first_path"}, 0.0));
     channel[c].set_blockage(cfg.text(chain_key(c, "blockage"), ""));
@@ -717,26 +717,32 @@ module tb_top;
   endfunction
 
   // HANDOVER time after frame f of the old chain, from the predicted frame
-  // starts of both satellites. The old chain keeps its frame f, and the new
-  // chain serves from its first frame that starts after f started, unless
-  // the old chain's frame f + 1 starts first: T_h lies before the earlier of
-  // the two, and after the start of frame f.
+  // starts of both satellites. The old chain keeps frame f, and the new
+  // chain serves from its first frame that starts after f has ended: T_h
+  // lies after the start of f and of every new-chain frame that starts
+  // before f ends, and up to 2,000 samples before the end of f.
   function automatic longint handover_time(int old_chain, int new_chain, int f);
-    real old_start = predicted_arrival(old_chain, real'(f) * FRAME_SAMPLES);
-    real old_next = predicted_arrival(old_chain, real'(f + 1) * FRAME_SAMPLES);
-    real new_start = predicted_arrival(new_chain, -4.0 * FRAME_SAMPLES);
-    real limit;
-    if (new_chain >= CHAINS)
-      $fatal(1, "a HANDOVER time from the ephemeris needs chain %0d", new_chain);
-    for (int g = -4; new_start <= old_start && g < 1000; g++)
+    real old_start, old_end, new_start, lower, margin;
+    int g = -4;
+    if (new_chain >= CHAINS || old_chain >= CHAINS)
+      $fatal(
+          1, "a HANDOVER time from the ephemeris needs chains %0d and %0d", old_chain, new_chain
+      );
+    old_start = predicted_arrival(old_chain, real'(f) * FRAME_SAMPLES);
+    old_end = predicted_arrival(old_chain, real'(f + 1) * FRAME_SAMPLES);
+    lower = old_start;
     new_start = predicted_arrival(new_chain, real'(g) * FRAME_SAMPLES);
-    limit = (new_start < old_next) ? new_start : old_next;
+    while (new_start < old_end) begin
+      if (new_start > lower) lower = new_start;
+      g++;
+      new_start = predicted_arrival(new_chain, real'(g) * FRAME_SAMPLES);
+    end
+    margin = (old_end - lower) / 2.0;
+    if (margin > 2000.0) margin = 2000.0;
     $display(
-        "handover after frame %0d of chain %0d: it starts at %.1f, its next at %.1f, chain %0d's next at %.1f",
-        f, old_chain, old_start, old_next, new_chain, new_start);
-    return longint'($floor(
-        limit - ((limit - old_start) / 2.0 < 2000.0 ? (limit - old_start) / 2.0 : 2000.0)
-    ));
+        "HANDOVER after frame %0d of chain %0d (%.1f to %.1f): frame %0d of chain %0d starts at %.1f",
+        f, old_chain, old_start, old_end, g, new_chain, new_start);
+    return longint'($floor(old_end - margin));
   endfunction
 
   // Entries still armed when an ARM completes in cycle now
@@ -1283,10 +1289,6 @@ module tb_top;
     host.read(TL_CORR_HI, high, c);
     tl_corr = longint'({high, low});
     tl_corr_samples[c] = real'(tl_corr) / 1099511627776.0;
-    if (CHAINS > 1 && status[12] != serving_seen[c]) begin
-      serving_seen[c] = status[12];
-      $fdisplay(sel_fd, "serving %0d %0d %0d", done, c, status[12]);
-    end
 
     // truth at the input cycle of the probed slot
     input_cycle = done - ((ingest_latency[c] < 0) ? 0 : ingest_latency[c]);
@@ -1353,18 +1355,6 @@ module tb_top;
         $fdisplay(acq_fd[chain], "%0d %0d %0d %0d %0d %0d", bus.cycle, frame, code[7:0] == 8'h0C,
                   $signed(cfo), $signed(timing), attempt_preamble(chain, {stamp_high, stamp_low}));
       end
-      if (CHAINS > 1 && code[7:0] >= 8'h12 && code[7:0] <= 8'h14)
-        $fdisplay(
-            sel_fd,
-            "%s %0d %0d %0d %0d",
-            (code[7:0] == 8'h12) ? "cut" : (code[7:0] == 8'h13) ? "refused" : "not_ready",
-            bus.cycle,
-            chain,
-            {
-              stamp_high, stamp_low
-            },
-            data
-        );
       event_cycle.push_back(bus.cycle);
       event_code.push_back(int'(code[7:0]));
       event_chain.push_back(chain);
@@ -1765,9 +1755,10 @@ module tb_top;
       fail($sformatf("switch %0d: ARM completed in cycle %0d, planned %0d", n, done, item.arm_cycle
            ));
     $fdisplay(sw_fd, "arm %0d %0d %s %0d %0d %0d %0d %0d %0d %0d %s %0d %0d", done, last_index(
-              status), item.kind, 64'(host.host_t(item.at)) << 16, item.at - done, item.link,
-              item.config_word[1], 64'(host.host_t(item.epoch_cycle)) << 16, item.config_word[2],
-              item.config_word[26:16], item.expected, status, item.chain);
+              status), item.handover() ? "handover" : item.kind, 64'(host.host_t(item.at)) << 16,
+              item.at - done, item.link, item.config_word[1], 64'(host.host_t(item.epoch_cycle
+              )) << 16, item.config_word[2], item.config_word[26:16], item.expected, status,
+              item.chain);
     if (item.expected == "reject") begin
       if (!status[8] || status[9] != item.reason[0] ||
           (!item.reason[0] && status[10] != item.reason[1]) ||
@@ -2274,8 +2265,9 @@ module tb_top;
       end
     end
     for (int c = 0; c < CHAINS; c++) begin
-      $fdisplay(sel_fd, "count %0d %0d %0d %0d", c, seen[c]["SEL_CUT_COUNT"],
-                seen[c]["SEL_REFUSED_COUNT"], seen[c]["SEL_PASSED_COUNT"]);
+      $fdisplay(sel_fd, "SEL_CUT_COUNT %0d %0d", c, seen[c]["SEL_CUT_COUNT"]);
+      $fdisplay(sel_fd, "SEL_REFUSED_COUNT %0d %0d", c, seen[c]["SEL_REFUSED_COUNT"]);
+      $fdisplay(sel_fd, "SEL_PASSED_COUNT %0d %0d", c, seen[c]["SEL_PASSED_COUNT"]);
       if (events_whole && cuts[c] != seen[c]["SEL_CUT_COUNT"])
         fail($sformatf(
              "chain %0d: %0d FRAME_CUT events, SEL_CUT_COUNT %0d",
@@ -2377,8 +2369,6 @@ module tb_top;
       if (event_code[k] == 'h14 && event_chain[k] == item.chain && event_t[k] >= sw_t &&
           event_t[k] < sw_t + 64'(8 * 65536))
         found = int'(event_data[k][2:0]);
-      $fdisplay(sel_fd, "handover %0d %0d %0d %0d %0d", item.at, item.chain, sw_t, item.applied_t,
-                found);
       if (steady && mode != 3 && found != mode)
         fail($sformatf(
              "HANDOVER to chain %0d at cycle %0d finds mode %0d: HANDOVER_NOT_READY %s",
@@ -2408,9 +2398,10 @@ module tb_top;
              )
              ));
     end
-    $fdisplay(sel_fd, "status %0d %0d %0d", common["SEL_STATUS"], {common["SEL_HANDOVER_T_HI"],
-                                                                   common["SEL_HANDOVER_T_LO"]},
-              common["SEL_HANDOVER_COUNT"]);
+    $fdisplay(sel_fd, "SEL_STATUS - %0d", common["SEL_STATUS"]);
+    $fdisplay(sel_fd, "SEL_HANDOVER_T - %0d", {common["SEL_HANDOVER_T_HI"],
+                                               common["SEL_HANDOVER_T_LO"]});
+    $fdisplay(sel_fd, "SEL_HANDOVER_COUNT - %0d", common["SEL_HANDOVER_COUNT"]);
     if (common["SEL_HANDOVER_COUNT"] != list.size())
       fail($sformatf(
            "SEL_HANDOVER_COUNT %0d, %0d HANDOVER entries applied",
@@ -2469,7 +2460,73 @@ module tb_top;
              )
              ));
     end
+    check_drops();
     check_event_chains();
+  endfunction
+
+  // LLR_DROP events inside the case's chain:frame:first:last bounds, at least
+  // one of them, and the drop flag on exactly the chain:frame:symbol items listed
+  function automatic void check_drops();
+    string bounds[$];
+    string items[$];
+    int dropped = 0;
+    split_list(cfg.text("expect_drops", ""), bounds);
+    foreach (event_code[k]) begin
+      bit bounded = 0;
+      if (event_code[k] != 'h10) continue;
+      dropped++;
+      foreach (bounds[n]) begin
+        string parts[$];
+        split_text(bounds[n], ":", parts);
+        if (event_chain[k] == to_long(
+                parts[0]
+            ) && event_data[k][22:7] == to_long(
+                parts[1]
+            ) && event_data[k][6:0] >= to_long(
+                parts[2]
+            ) && event_data[k][6:0] <= to_long(
+                parts[3]
+            ))
+          bounded = 1;
+      end
+      if (cfg.is_set("expect_drops") && !bounded)
+        fail($sformatf(
+             "LLR_DROP of chain %0d frame %0d symbol %0d, outside %s",
+             event_chain[k],
+             event_data[k][22:7],
+             event_data[k][6:0],
+             cfg.text(
+                 "expect_drops", ""
+             )
+             ));
+    end
+    if (cfg.is_set("expect_drops") && dropped == 0) fail("no LLR_DROP event");
+    if (!cfg.is_set("expect_flagged")) return;
+    split_list(cfg.text("expect_flagged", ""), items);
+    foreach (board.symbol_flag[n]) begin
+      bit listed = 0;
+      foreach (items[k]) begin
+        string parts[$];
+        split_text(items[k], ":", parts);
+        if (board.symbol_chain[n] == to_long(
+                parts[0]
+            ) && board.symbol_frame[n] == to_long(
+                parts[1]
+            ) && board.symbol_number[n] == to_long(
+                parts[2]
+            ))
+          listed = 1;
+      end
+      if (listed != board.symbol_flag[n])
+        fail($sformatf(
+             "chain %0d frame %0d symbol %0d: drop flag %0d, expected %0d",
+             board.symbol_chain[n],
+             board.symbol_frame[n],
+             board.symbol_number[n],
+             board.symbol_flag[n],
+             listed
+             ));
+    end
   endfunction
 
   // Each event names the chain that raised it, as its own chain's probes saw it
@@ -2841,7 +2898,6 @@ module tb_top;
       preamble_now[c] = 0;
       boundary_skips[c] = 0;
       boundary_omits[c] = 0;
-      serving_seen[c] = 4;
       config_frame[c] = 1;
     end
     build();
