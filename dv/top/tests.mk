@@ -16,7 +16,13 @@ TOP_LOOP_TESTS := top_acq_16qam top_acq_doppler_zero top_acq_retry top_acq_decoy
   top_switch_acq top_switch_stall top_switch_two_sat top_timing_pullin top_timing_snr10 top_switch_pps \
   top_arrival_echo40_snr10 top_arrival_echo200 top_arrival_echo450 top_arrival_rate_error \
   top_arrival_offset_step top_arrival_switch top_arrival_reset_dp top_arrival_no_tap top_arrival_fl_lol \
-  top_arrival_outside
+  top_arrival_outside top_switch_absent
+# Two receive chains, built with RX_CHAINS = 2: handovers, the selector's
+# frame decisions and chain 1 on its own. The reference receiver checks both
+# chains of the run folder.
+TOP_TWO_TESTS := top_ho_no_loss top_ho_overlap top_ho_overlap_rev top_ho_sat top_ho_cut \
+  top_ho_lock_lost top_ho_stall top_ho_not_ready top_chain1_targets top_chain1_reset_ref \
+  top_chain1_reset
 # Arrival statistics: jobs of 4 frames, pooled to at least 12 frames in TRACK
 TOP_ARRIVAL_SNR10_JOBS := $(foreach n,1 2 3 4 5,top_arrival_snr10_$(n))
 TOP_ARRIVAL_ECHO40_JOBS := $(foreach n,1 2 3 4 5,top_arrival_echo40_$(n))
@@ -24,7 +30,7 @@ TOP_ARRIVAL_POOLS := top_arrival_pool_snr10 top_arrival_pool_echo40
 # The 100 ms blockage writes no input record; the testbench checks it alone
 TOP_LONG_BENCH_TESTS := top_blockage_100ms
 TOP_TESTS := top_models $(TOP_CHAIN_TESTS) top_skip_boundary top_omit_boundary $(TOP_PPS_TESTS) \
-  $(TOP_LOOP_TESTS)
+  $(TOP_LOOP_TESTS) $(TOP_TWO_TESTS)
 TOP_LONG_TESTS := $(TOP_LONG_CHAIN_TESTS) $(TOP_LONG_BENCH_TESTS) $(TOP_ARRIVAL_SNR10_JOBS) \
   $(TOP_ARRIVAL_ECHO40_JOBS) $(TOP_ARRIVAL_POOLS)
 TOP_SIM_SEED ?= 1
@@ -34,7 +40,8 @@ TOP_STEER_TESTS := top_switch_pps
 
 # $(1) test name; run folder $(BUILD)/top/$(1)
 top_gen = $(PYTHON) dv/model/gen_tx.py dv/tests/cases/$(1).cfg $(BUILD)/top/$(1)
-top_list = dv/top/$(if $(filter $(TOP_STEER_TESTS),$(1)),tb_top_steer.f,tb_top.f)
+top_list = dv/top/$(if $(filter $(TOP_STEER_TESTS),$(1)),tb_top_steer.f,$(if $(filter \
+  $(TOP_TWO_TESTS),$(1)),tb_top2.f,tb_top.f))
 top_sim = $(call sim_run,$(call top_list,$(1)),tb_top,$(TOP_SIM_SEED),+dir=$(BUILD)/top/$(1) \
   $(call sim_random_start,$(TOP_SIM_SEED),cup_rx_top))
 # The EVM sweep measures against the ideal floating-point receiver; the other
@@ -43,6 +50,8 @@ top_check = $(PYTHON) dv/model/check_top.py $(BUILD)/top/$(1) $(if $(filter top_
 
 top_loop_check = $(PYTHON) dv/model/check_top.py $(BUILD)/top/$(1) --sync loops \
   $(if $(filter top_evm_%,$(1)),,--interp farrow)
+
+top_two_check = $(PYTHON) dv/model/check_top.py $(BUILD)/top/$(1) --sync loops --interp farrow
 
 top_models:
 	$(call run_test,top_models,$(call sim_run,dv/top/tb_top_models.f,tb_top_models,1,))
@@ -57,6 +66,14 @@ top_arrival_pool_snr10: $(TOP_ARRIVAL_SNR10_JOBS)
 top_arrival_pool_echo40: $(TOP_ARRIVAL_ECHO40_JOBS)
 $(TOP_ARRIVAL_POOLS):
 	$(call run_test,$@,$(PYTHON) dv/top/pool_arrival.py $(addprefix $(BUILD)/top/,$^))
+
+$(filter-out top_chain1_reset,$(TOP_TWO_TESTS)):
+	$(call run_test,$@,$(call top_gen,$@) && $(call top_sim,$@) && $(call top_two_check,$@))
+
+# Chain 1's datapath reset leaves chain 0's LLR packets as in the run without it
+top_chain1_reset: top_chain1_reset_ref
+	$(call run_test,$@,$(call top_gen,$@) && $(call top_sim,$@) && $(call top_two_check,$@) && \
+	  $(PYTHON) dv/top/compare_llr.py $(BUILD)/top/top_chain1_reset_ref $(BUILD)/top/$@ --chain 0)
 
 $(TOP_LONG_BENCH_TESTS):
 	$(call run_test,$@,$(call top_gen,$@) && $(call top_sim,$@))
