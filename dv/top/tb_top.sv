@@ -2158,6 +2158,20 @@ module tb_top;
     end
   endfunction
 
+  // Those that move the serving chain. A HANDOVER naming the chain that
+  // serves changes nothing, T_h included.
+  function automatic void moving_handovers(ref tb_switch_item list[$]);
+    tb_switch_item all[$];
+    int serving = 0;
+    applied_handovers(all);
+    list.delete();
+    foreach (all[n])
+    if (all[n].chain != serving) begin
+      serving = all[n].chain;
+      list.push_back(all[n]);
+    end
+  endfunction
+
   // Whether a frame of chain c that starts at cycle commit belongs to the
   // serving chain by its T when its first data symbol reaches the selector:
   // 1 or 0, and -1 where a HANDOVER lies too close to judge.
@@ -2167,7 +2181,7 @@ module tb_top;
     int previous = 0;
     longint last_at = -1;
     int last_chain = 0;
-    applied_handovers(list);
+    moving_handovers(list);
     foreach (list[n]) begin
       if (real'(list[n].at) <= commit + real'(SYMBOL_SAMPLES)) begin
         previous = serving;
@@ -2205,6 +2219,7 @@ module tb_top;
   function automatic void check_selection(int unsigned seen[2][string],
                                           int unsigned common[string]);
     tb_switch_item list[$];
+    tb_switch_item moving[$];
     bit judged[int];
     int cuts[2], refusals[2], drops[2], distinct[2];
     int serving_end = 0;
@@ -2354,8 +2369,10 @@ module tb_top;
 
     // HANDOVER entries: selector registers and the not-ready event
     applied_handovers(list);
+    moving_handovers(moving);
     foreach (list[n]) begin
       tb_switch_item item = list[n];
+      bit moves = 0;
       longint unsigned sw_t = 64'(host.host_t(item.at)) << 16;
       int mode = mode_in(item.chain, item.at);
       bit steady = mode_in(
@@ -2364,11 +2381,21 @@ module tb_top;
           item.chain, item.at + 16
       ) == mode;
       int found = -1;
-      serving_end = item.chain;
+      foreach (moving[k]) if (moving[k] == item) moves = 1;
       foreach (event_code[k])
       if (event_code[k] == 'h14 && event_chain[k] == item.chain && event_t[k] >= sw_t &&
           event_t[k] < sw_t + 64'(8 * 65536))
         found = int'(event_data[k][2:0]);
+      if (!moves) begin
+        if (found >= 0)
+          fail($sformatf(
+               "HANDOVER to chain %0d at cycle %0d, which serves, raised HANDOVER_NOT_READY",
+               item.chain,
+               item.at
+               ));
+        continue;
+      end
+      serving_end = item.chain;
       if (steady && mode != 3 && found != mode)
         fail($sformatf(
              "HANDOVER to chain %0d at cycle %0d finds mode %0d: HANDOVER_NOT_READY %s",
@@ -2408,17 +2435,17 @@ module tb_top;
            common["SEL_HANDOVER_COUNT"],
            list.size()
            ));
-    if (list.size() > 0 && {common["SEL_HANDOVER_T_HI"], common["SEL_HANDOVER_T_LO"]} !=
-        64'(host.host_t(
-            list[list.size()-1].at
-        )) << 16)
+    if ({common["SEL_HANDOVER_T_HI"], common["SEL_HANDOVER_T_LO"]} != ((moving.size() == 0) ? 0 :
+                                                                         64'(host.host_t(
+            moving[moving.size()-1].at
+        )) << 16))
       fail($sformatf(
-           "SEL_HANDOVER_T %0d, the last HANDOVER has T %0d",
+           "SEL_HANDOVER_T %0d, the last HANDOVER that moved the serving chain has T %0d",
            {
              common["SEL_HANDOVER_T_HI"], common["SEL_HANDOVER_T_LO"]
            },
-           64'(host.host_t(
-               list[list.size()-1].at
+           (moving.size() == 0) ? 0 : 64'(host.host_t(
+               moving[moving.size()-1].at
            )) << 16
            ));
     if (int'(common["SEL_STATUS"] & 1) != serving_end)
