@@ -246,12 +246,16 @@ module tb_top;
     return (c == 0) ? {dir, "/", name, ".txt"} : {dir, "/", name, "_1.txt"};
   endfunction
 
+  // Seed of a satellite's bits, which also seeds the noise of its beam
+  function automatic longint satellite_seed(int c);
+    return (c == 0) ? cfg.whole("seed", 1) : cfg.whole("satb_seed", cfg.whole("seed", 1) + 1);
+  endfunction
+
   // CONFIGURATION OF THE CASE
   function automatic void build_chain(int c, real ppm);
     string taps_key = chain_key(c, "taps");
     tb_channel other;
-    channel[c] = new(orbit[c], carrier_hz, real'(tx_epoch[c]), ppm,
-                     64'(cfg.whole("seed", 1)) + 101 + 1000 * c);
+    channel[c] = new(orbit[c], carrier_hz, real'(tx_epoch[c]), ppm, 64'(satellite_seed(c)) + 101);
     if (!channel[c].load_tx({dir, (c == 0) ? "/tx.txt" : "/tx_b.txt"}))
       $fatal(1, "cannot read the TX stream of chain %0d in %s", c, dir);
     channel[c].set_taps(cfg.text(taps_key, cfg.text("taps", "0:0:0")));
@@ -272,7 +276,7 @@ module tb_top;
         ) != "off"
     );
     fit[c].delay_rate_error = cfg.number(chain_key(c, "eph_delay_rate_err_ppm"), 0.0) * 1.0e-6;
-    gap_rng[c] = new(64'(cfg.whole("seed", 1)) + 404 + 1000 * c);
+    gap_rng[c] = new(64'(satellite_seed(c)) + 404);
     fit_first[c] = fit[c];
   endfunction
 
