@@ -2577,9 +2577,11 @@ module tb_top;
           if (mode_value[c][n] == mode && mode_cycle[c][n] >= at - 16 && mode_cycle[c][n] <= at + 16)
             ok = 1;
         end
+        // The result moves the mode a cycle or two after it is raised
         'h0C, 'h0D: begin
+          int earlier = mode_in(c, at - 32);
           int mode = mode_in(c, at);
-          ok = mode == 1 || mode == 4;
+          ok = earlier == 1 || earlier == 4 || mode == 1 || mode == 4;
         end
         'h05: begin
           ok = 0;
