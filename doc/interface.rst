@@ -179,14 +179,28 @@ one of these ends:
   frame), applies a BEAM or SATELLITE switch, enters the datapath reset,
   is disabled, or leaves TRACK.
 
-The pass decision is taken when the first data symbol of the frame (the
-first symbol with a number from 1 to 127) reaches the selector. The frame
+A re-anchor commit cuts the chain's frames and starts a new frame in
+flight, whose C is the commit time of the re-anchor. Within one cycle the
+selector takes a HANDOVER first, then the cuts, then the commits and last
+the symbols and their decisions, so a symbol never belongs to a frame
+committed in the same cycle.
+
+Every symbol that a chain's FFT delivers reaches the selector with the
+channel estimator's pass, in every mode, with its demap flag clear where it
+is not demapped. The pass decision is taken when the first data symbol of
+the frame (the first symbol with a number from 1 to 127) reaches the
+selector. The frame
 is passed if, at that moment,
 
 * its chain is in TRACK,
 * it belongs to the serving chain by its T, and
-* no frame of the other chain is in flight, belongs to the serving chain by
-  its T, has an earlier C and has not been refused.
+* no frame of the other chain blocks it. A frame of the other chain blocks
+  while it is in flight and either passed, or not yet decided, belonging to
+  the serving chain by its T and with an earlier C.
+
+A passed frame blocks even when a later HANDOVER has made it no longer
+belong (two HANDOVER entries within one frame), so two chains never reach
+the equalizer at once.
 
 Otherwise the frame is refused whole. A passed frame's data symbols go to
 the equalizer until the frame ends. A refused frame's symbols go nowhere.
@@ -206,7 +220,11 @@ cut before its decision, is not counted.
 So when the new chain's first frame starts after the old chain's last frame
 has ended at the terminal, no frame is lost. When the two overlap, the new
 chain's frame is refused, because the old one has the earlier C, and the
-next frame of the new chain is passed. The order in which the two chains'
+next frame of the new chain is passed. The exact condition is the one at the
+selector: the new frame is refused when its first data symbol arrives while
+the old frame is still in flight, so an overlap shorter than about one
+symbol (plus the difference of the two backoffs and latencies) loses no
+frame either. The order in which the two chains'
 first data symbols reach the selector (their backoffs and latencies differ)
 does not change the outcome.
 
@@ -215,7 +233,8 @@ SW_APPLIED with the new chain. If the new chain is not in TRACK in that
 cycle it still applies, and HANDOVER_NOT_READY is raised with the new
 chain. The chain's frames are then passed from its first frame at or after
 ``T_h`` whose first data symbol finds it in TRACK. A HANDOVER naming the
-chain that already serves applies and changes nothing else.
+chain that already serves applies and changes nothing else: it raises no
+HANDOVER_NOT_READY and keeps T_h and the chain from before.
 
 The selector hands the chain index on with every symbol, so the equalizer
 and the LLR output use that chain's per-frame configuration table. TUSER
@@ -254,13 +273,13 @@ Derotator                           chain   ``DEROT_*``
 Resampler and TX epoch              chain   ``TX_EPOCH_*``, ``RS_*``
 Per-frame configuration             chain   ``FRAME_*``
 Channel estimator                   chain   ``WIENER_*``, ``CH_*``
-FFT and LLR output                  chain   ``FFT_*``, ``LLR_*``, ``SEL_*_COUNT``
+FFT and LLR output                  chain   ``FFT_*``, ``LLR_*``
 Acquisition                         chain   ``ACQ_*``
 Delay profile                       chain   ``PROF_*``
 Tracking loops                      chain   ``LOOP_*`` to ``TL_OFFSET``, ``HOLDOVER_TIMEOUT``
 Switch table                        common  ``SW_*``
 Event FIFO                          common  ``EVQ_*``
-Output selection                    common  ``SEL_STATUS``, ``SEL_HANDOVER_*``
+Output selection registers          both    ``SEL_STATUS`` common, ``SEL_HANDOVER_*`` common, the others chain
 Per-frame metrics                   chain   ``MET_*``
 ==================================  ======  =========================================
 
@@ -300,8 +319,9 @@ offset  name                 access  reset        impl  fields
 0x4C8   SEL_PASSED_COUNT     RO      0x00000000   yes   passed frames of the chain
 0x7C0   SEL_STATUS           RO      0x00000000   yes   [0] SERVING, [8] PASSING,
                                                         [9] PASSING_CHAIN
-0x7C4   SEL_HANDOVER_T_LO    RO      0x00000000   yes   T_h of the last applied HANDOVER,
-                                                        bits 31:0, snapshot of the high half
+0x7C4   SEL_HANDOVER_T_LO    RO      0x00000000   yes   T_h of the last HANDOVER that moved
+                                                        the serving chain, bits 31:0,
+                                                        snapshot of the high half
 0x7C8   SEL_HANDOVER_T_HI    RO      0x00000000   yes   bits 63:32 from the snapshot
 0x7CC   SEL_HANDOVER_COUNT   RO      0x00000000   yes   applied HANDOVER entries
 ======  ===================  ======  ===========  ====  ==========================================
@@ -361,7 +381,7 @@ offset  name            access  reset        impl  fields
 ======  ==============  ======  ===========  ====  ==============================================
 0x000   ID              RO      0x43550001   yes   block identifier and version
 0x004   CTRL            RW      0x00000000   yes   [0] ENABLE, [1] DP_RESET, [2] ACQ_BYPASS
-0x008   STATUS          RO      0x00000000   yes   [2:0] MODE, [3] COMB_VALID, [4] TB_LOCKED,
+0x008   STATUS          RO      0x00001000   yes   [2:0] MODE, [3] COMB_VALID, [4] TB_LOCKED,
                                                    [5] PPS_MISSING, [6] TB_HOLDOVER,
                                                    [7] EPH_ACTIVE, [8] EPH_PENDING,
                                                    [9] DP_RESET_ACTIVE, [10] FREQ_LOCKED,
@@ -376,7 +396,8 @@ MODE uses the receiver-mode codes: 0 DISABLED, 1 ACQUIRE, 2 SYNC, 3 TRACK,
 4 HOLDOVER. DP_RESET_ACTIVE is high while the datapath reset is in effect.
 FREQ_LOCKED and TIMING_LOCKED are the lock flags of ``LOOP_STATUS``, each
 from its own loop's detector. SERVING is set while the window's chain is the
-serving chain of the output selector.
+serving chain of the output selector, so ``STATUS`` resets to 0x00001000 in
+chain 0's window and to zero in the others.
 
 ``o_irq`` is ``OR(ERR_STATUS & ERR_ENABLE) | OR(EVT_STATUS & EVT_ENABLE)``,
 registered, so it rises one cycle after the sticky bit or the enable bit is
@@ -872,10 +893,11 @@ offset  name                access  reset        impl  fields
                                                        [26:16] ZC_ROOT
 0x714   SW_CMD              WO      0x00000000   yes   [0] ARM, [1] CANCEL, [6:4] CANCEL_INDEX,
                                                        [8] CLEAR_ALL
-0x718   SW_STATUS           RO      0x00000000   yes   [3:0] ARMED entries 3:0, [6:4] LAST_INDEX,
-                                                       [8] LAST_REJECTED, [9] LAST_LATE,
-                                                       [10] LAST_CONFLICT, [11] LAST_ABSENT,
-                                                       [15:12] ARMED entries 7:4
+0x718   SW_STATUS           RO      0x00000000   yes   [3:0] ARMED (entries 3:0),
+                                                       [6:4] LAST_INDEX, [8] LAST_REJECTED,
+                                                       [9] LAST_LATE, [10] LAST_CONFLICT,
+                                                       [11] LAST_ABSENT,
+                                                       [15:12] ARMED_HI (entries 7:4)
 0x71C   SW_APPLIED_COUNT    RO      0x00000000   yes   applied switches
 0x720   SW_REJECTED_COUNT   RO      0x00000000   yes   rejected switch commands
 ======  ==================  ======  ===========  ====  ==========================================
