@@ -2669,17 +2669,18 @@ module tb_top;
     longint done;
     hold_poll();
     if (poll_on) poll();
-    // The selector checks need every event, so the rest of the FIFO is read too
+    for (int c = 0; c < CHAINS; c++) set_ctrl(c, 0, done);
+    repeat (8) @(posedge clk);
+    input_on = 0;
+    repeat (16) @(posedge clk);
+    // The selector checks need every event, the disable's cut included, so
+    // the rest of the FIFO is read too
     if (CHAINS > 1)
       repeat (8) begin
         host.read(EVQ_STATUS, value);
         if (value[8]) break;
         poll_events();
       end
-    for (int c = 0; c < CHAINS; c++) set_ctrl(c, 0, done);
-    repeat (8) @(posedge clk);
-    input_on = 0;
-    repeat (16) @(posedge clk);
     counters = '{
         '{"STATUS", STATUS},
         '{"ERR_STATUS", ERR_STATUS},
