@@ -2111,8 +2111,10 @@ module tb_top;
       return;
     second_start = channel[c].arrival_via(link, real'(first_full + 1) * FRAME_SAMPLES);
     if (belongs(c, second_start) != 1) begin
-      // A chain that does not serve shows it by its mode at the first data symbol
-      longint due = longint'(second_start) + 2 * SYMBOL_SAMPLES;
+      // A chain that does not serve shows it by its mode when the first data
+      // symbol has passed the FFT and the channel estimator, well inside four
+      // symbols of the frame's start
+      longint due = longint'(second_start) + 4 * SYMBOL_SAMPLES;
       if (mode_in(c, due) != 3)
         fail($sformatf(
              "switch %0d: chain %0d in mode %0d at frame %0d symbol 1, the second full frame",
