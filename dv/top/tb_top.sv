@@ -1959,6 +1959,9 @@ module tb_top;
   function automatic void check_switches(int unsigned common[string]);
     int applied = 0;
     int rejected = 0;
+    if (CHAINS > 1)
+      foreach (switches[n])
+      if (switches[n].expected == "apply" && switches[n].at <= end_cycle) check_applied_event(n);
     foreach (switches[n]) begin
       tb_switch_item item = switches[n];
       string outcome = (item.marks > 0) ? "applied" : "not applied";
@@ -1980,12 +1983,16 @@ module tb_top;
                item.expected,
                item.fcw_step
                ));
-        if (item.applied_t >= 0)
-          fail($sformatf("switch %0d (%s): SW_APPLIED event for it", n, item.expected));
+        foreach (event_code[k])
+        if (CHAINS > 1 && event_code[k] == 'h09 && event_chain[k] == item.chain && event_t[k] >= 64'(host.host_t(
+                item.at
+            )) << 16 && event_t[k] < (64'(host.host_t(
+                item.at
+            )) << 16) + 64'(8 * 65536))
+          fail($sformatf("switch %0d (%s): SW_APPLIED event at its time", n, item.expected));
         continue;
       end
       applied++;
-      if (CHAINS > 1) check_applied_event(n);
       if (item.handover()) begin
         if (item.marks != 0) fail($sformatf("HANDOVER %0d marked %0d slots", n, item.marks));
         continue;
