@@ -309,6 +309,44 @@ LLR handshake in the first cycle after it ends, is checked by
 ``top_reset_dp`` and ``top_reset_block``, and the event FIFO and an access
 in the first cycle after each reset by ``ctrl_resets``.
 
+Two receive chains
+------------------
+
+Every test of the single-chain build is a release-1.0 test and runs on the
+single-chain build (``RX_CHAINS`` = 1), so the release-1.0 block keeps its
+checks. Only what depends on the chain count runs on the two-chain build:
+
+==========================  ====================================================
+tests                       what they check
+==========================  ====================================================
+``select_*``                the selector against a frame-level model: handover
+                            with and without overlap, cuts by each of the old
+                            chain's events, both backoff orders, not ready,
+                            HANDOVER to the serving chain, one-cycle decisions,
+                            random traffic
+``switch_*`` (two chains)   kinds, same-time entries, HANDOVER with a satellite
+                            switch of the other chain, chain clear, conflicts,
+                            the full eight-entry table, random traffic
+``regs_dual_*``             both windows, event order and chain, per-window
+                            status and interrupt, selector registers
+``eq_chains``,              per-chain frame tables, per-chain flush under
+``llr_out_flush``,          stalls, cut symbols
+``llr_out_cut``
+``ctrl2_*``                 the control plane of the two-chain build through the
+                            ports (register windows, switch table, HANDOVER
+                            rules, per-chain resets, collisions, interrupts)
+``top_ho_*``,               handovers against the reference receiver of two
+``top_chain1_*``            chains and its selector model, and chain 1's
+                            acquisition, switch, CFO and arrival targets
+==========================  ====================================================
+
+The single-chain build also runs ``switch_absent``, ``ctrl_switch_absent``
+and ``top_switch_absent``, which arm entries naming a chain that it does
+not have. The selector proof (``make formal``) shows at small sizes that
+never two chains reach the equalizer, that a passed frame ends only at its
+last symbol or by its own chain's cut, and that the new chain's next frame
+in TRACK is passed within a bound after the old frame ends.
+
 Formal proofs
 -------------
 
@@ -333,14 +371,16 @@ cycle watchdog included, and never when the copy does not build, the test
 fails without the mutant, or the run reaches its time limit. The table, the
 draw and the equivalence proofs are described in the note in ``dv/mutants``.
 
-The table holds 57 rows. Rows whose lines moved follow them, and rows
-whose lines are gone are listed in ``dv/mutants/removed.txt`` with the
-reason. The last clean-clone run (``make mutants``) gave:
+The table holds 63 rows, four of them drawn from the selector and two more
+from the switch table when their tests first passed. Rows whose lines moved
+follow them, and rows whose lines are gone are listed in
+``dv/mutants/removed.txt`` with the reason. The last run of ``make
+mutants`` gave:
 
 ==============================  ==========================================
 result                          mutants
 ==============================  ==========================================
-killed                          50
+killed                          56
 proved equivalent (eqy)         M01, M31, M35, M46, M59
 waived                          M02 (reset value never observed), M49
                                 (region boundary, proof does not finish)

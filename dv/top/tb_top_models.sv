@@ -69,11 +69,12 @@ module tb_top_models;
           1.4724, 1.0e-3);
 
     for (int c = 0; c < 2; c++) begin
+      tb_orbit sat;
       for (int m = 0; m < 40000; m++) begin
         re[c].push_back((0.5 + 0.5 * c) * rng.gauss());
         im[c].push_back((0.5 + 0.5 * c) * rng.gauss());
       end
-      tb_orbit sat = (c == 0) ? first : next;
+      sat = (c == 0) ? first : next;
       beam[c] = new(sat, 20.0e9, -sat.delay_s(0.0) * SAMPLE_RATE - 5000.0, 0.0, 21 + c);
       beam[c].set_tx(re[c], im[c]);
     end
