@@ -351,11 +351,14 @@ Formal proofs
 -------------
 
 ``make formal`` proves the FIFO wrapper, the ingest accounting, the mode
-machine, the frame-configuration table and the event FIFO (at 3 event codes
-and 4 entries) without a bound. Bounded runs cover the switch table (depth 10
-on a package copy with a minimum lead of 40 samples, and depth 9 at its real
-size), the event FIFO at its real size (depth 9) and the LLR output (depth 12
-on a reduced package). Each property also runs as concurrent SVA in the
+machines, the frame-configuration table, the event FIFO of two chains (at 3
+event codes and 4 entries) and the output selector (by k-induction at depth
+6, frames of 4 symbols) without a bound. Bounded runs cover the two-chain
+switch table (depth 9 on a package copy with a minimum lead of 40 samples
+and two entries a chain, depth 9 at its real size, depth 8 for commands in
+the first cycle after a chain's reset), the event FIFO at its real size on
+the single-chain build (depth 9) and the LLR output (depth 12 on a reduced
+package). Each property also runs as concurrent SVA in the
 simulator (``formal_sim_*`` in ``make test``). The properties, sizes and run
 times are listed in the Formal proofs note in ``dv/formal``.
 
