@@ -190,12 +190,14 @@ Coverage
   (``fft_flush_edge`` and the coverage note give the reason), so its cover
   point was replaced by an assertion and the refusal path is a guard that no
   test reaches.
-* ``.ci/run`` took 35.6 minutes (2,136 s) on 8 cores on a clean clone,
-  against an aim of 30, while the gate-level simulation ran on the same
-  machine. The job pool was full to the end, so the run is bounded by its
-  total CPU time (about 4,600 CPU seconds of tests and 8,700 of coverage
-  tests, plus the mutants and proofs), not by one job. The last landing's
-  CI took 1,820 s.
+* ``.ci/run`` on a clean clone of the two-chain RTL had run for 61
+  minutes on 8 cores, against an aim of 30, when this was written. Lint,
+  elab, the proofs and the mutants had passed, and no test had failed. The
+  run is bounded by its total CPU time: the tests and coverage tests of the
+  two-chain build (the control-plane testbench of two chains in Verilator
+  alone takes about 20 CPU minutes with its build), the larger proofs of
+  the switch table and event FIFO, and a host that gave about a tenth of
+  its time to other guests. Release 1.0's run took 35.6 minutes.
 * The gate-level chain test ``gate_top_bypass_qpsk`` passed on commit
   5663aa8 and had not finished on the final RTL (commit 683f053) when this
   list was written. ``gate_reset`` passes on the final RTL.
