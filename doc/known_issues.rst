@@ -190,10 +190,11 @@ Coverage
   (``fft_flush_edge`` and the coverage note give the reason), so its cover
   point was replaced by an assertion and the refusal path is a guard that no
   test reaches.
-* ``.ci/run`` on a clean clone of the two-chain RTL had run for 61
-  minutes on 8 cores, against an aim of 30, when this was written. Lint,
-  elab, the proofs and the mutants had passed, and no test had failed. The
-  run is bounded by its total CPU time: the tests and coverage tests of the
+* ``.ci/run`` on a clean clone of the two-chain RTL passed in 81 minutes
+  on 8 cores (job pool span 4,829 s), against an aim of 30: 308 tests, 233
+  coverage tests, the proofs and the mutants, with no known failure. The
+  run is bounded by its total CPU time (10,900 CPU seconds of tests and
+  18,800 of coverage tests): the tests and coverage tests of the
   two-chain build (the control-plane testbench of two chains in Verilator
   alone takes about 20 CPU minutes with its build), the larger proofs of
   the switch table and event FIFO, and a host that gave about a tenth of
