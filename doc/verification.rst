@@ -395,10 +395,11 @@ Coverage
 Line and branch coverage is measured with Verilator by ``make coverage``,
 which runs the unit tests, the control-plane tests and one chain test for
 each feature of the top level, every one from a random register state. In
-the clean-clone CI run all 190 of them pass in Verilator, and the run
-reaches 99.3 % of the lines and 97.8 % of the branches of the whole block,
-the top level and the delay profile included, against a target of 90 %.
-All 33 cover points of the test plan are reached. An inverse FFT block
+the clean-clone CI run all 233 of them pass in Verilator, the two-chain
+unit and control-plane tests included, and the run reaches 99.3 % of the
+lines and 97.9 % of the branches of the whole block, the top level, the
+delay profile and the selector included, against a target of 90 %. All 41
+cover points of the test plan are reached. An inverse FFT block
 refused by a busy ring cannot occur from the ports and is an assertion.
 Every exclusion has its reason in the exclusion file, and the per-unit
 results, the cover points and the differences between the two simulators
