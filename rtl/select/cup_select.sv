@@ -222,8 +222,7 @@ module cup_select
         if (o != c) begin
           for (int s = 0; s < SLOTS; s++) begin
             logic open_blocks;
-            open_blocks = belongs(chain_t'(o), flight_shift[o][s].after, serving_nxt, prior_nxt) &&
-                !flight_shift[o][s].after;
+            open_blocks = !flight_shift[o][s].after && (chain_t'(o) == prior_nxt);
             if (flight_shift[o][s].valid) begin
               if (flight_shift[o][s].decision == DECISION_PASSED) begin
                 blocked[c] = 1'b1;
