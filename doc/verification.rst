@@ -362,6 +362,25 @@ package). Each property also runs as concurrent SVA in the
 simulator (``formal_sim_*`` in ``make test``). The properties, sizes and run
 times are listed in the Formal proofs note in ``dv/formal``.
 
+The selector proof states the three rules of the two-chain block for free
+inputs, with a HANDOVER, a cut or a commit allowed in the cycle of every
+decision:
+
+* never two chains at the equalizer, as passed frames and as bins,
+* a passed frame ends only at its last symbol, by its own chain's cut, at a
+  symbol of its chain's newer frame or at a third commit of its chain, and
+  its data symbols with demap set reach the equalizer whole until then,
+* once the old chain holds no passed frame and no undecided frame from
+  before T_h, the next frame of the new chain whose first data symbol finds
+  it in TRACK is passed, with that first bin at the equalizer input two
+  cycles after it reached the selector.
+
+The bound is counted from the first data symbol, because the selector
+decides there and the symbol's arrival is set by the chain's frame timing.
+The simulation twin fails on each of four faults planted in copies of the
+selector, one for each of these rules and one in which an undecided old
+frame never blocks.
+
 Mutants
 -------
 
