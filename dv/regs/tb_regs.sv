@@ -435,78 +435,120 @@ module tb_regs #(
 
   // APB DRIVER
   // Inputs change at the falling edge; the DUT samples at the rising edge.
+  // One process runs every transfer, and the access tasks only hand it a
+  // request. A task with delays is compiled into each place that calls it, and
+  // a copy of the whole transfer at every call made the coverage build of
+  // this testbench take several CPU minutes.
+  typedef struct {
+    bit          write;
+    logic [15:0] addr;
+    logic [31:0] data;
+    logic [3:0]  strb;
+    bit          expect_err;
+    bit          compare;
+    logic [31:0] expected;
+    string       name;
+  } request_t;
+
   bit commit_in_access;
   bit commit_in_access_gen;
   bit apply_in_access;
   sw_apply_t apply_in_access_value;
   int last_access_cycle;
+  request_t request;
+  bit request_pending;
+  logic [31:0] response;
 
   task automatic idle(int n);
     repeat (n) @(negedge clk);
   endtask
 
-  task automatic apb(bit write, logic [15:0] addr, logic [31:0] data, logic [3:0] strb,
-                     output logic [31:0] rdata, output logic err);
+  initial begin : apb_driver
     int waits;
-    psel = 1'b1;
-    penable = 1'b0;
-    pwrite = write;
-    paddr = addr;
-    pwdata = write ? data : 32'hDEAD_BEEF;
-    pstrb = write ? strb : 4'h0;
-    pprot = 3'($urandom);
-    @(negedge clk);
-    penable = 1'b1;
-    if (commit_in_access) begin
-      commit = 1'b1;
-      commit_gen = commit_in_access_gen;
-    end
-    if (apply_in_access) begin
-      sw_apply = apply_in_access_value;
-      sw_apply.apply = 1'b1;
-    end
-    waits = 0;
-    while (pready !== 1'b1) begin
+    forever begin
+      wait (request_pending);
+      psel = 1'b1;
+      penable = 1'b0;
+      pwrite = request.write;
+      paddr = request.addr;
+      pwdata = request.write ? request.data : 32'hDEAD_BEEF;
+      pstrb = request.write ? request.strb : 4'h0;
+      pprot = 3'($urandom);
+      @(negedge clk);
+      penable = 1'b1;
+      if (commit_in_access) begin
+        commit = 1'b1;
+        commit_gen = commit_in_access_gen;
+      end
+      if (apply_in_access) begin
+        sw_apply = apply_in_access_value;
+        sw_apply.apply = 1'b1;
+      end
+      waits = 0;
+      while (pready !== 1'b1) begin
+        @(negedge clk);
+        commit = 1'b0;
+        waits++;
+        if (waits > 4) begin
+          check(0, $sformatf("no PREADY for %0h", request.addr));
+          break;
+        end
+      end
+      check(waits == (request.write ? 0 : 1), $sformatf(
+            "%0d wait states on %s of %0h", waits, request.write ? "write" : "read", request.addr));
+      check(pslverr === request.expect_err, $sformatf(
+            "%s %0h: PSLVERR %b, expected %b",
+            request.write ? "write" : "read",
+            request.addr,
+            pslverr,
+            request.expect_err
+            ));
+      if (request.compare)
+        check(prdata === request.expected, $sformatf(
+              "%s reads %08h, expected %08h", request.name, prdata, request.expected));
+      response = prdata;
+      last_access_cycle = cycle;
       @(negedge clk);
       commit = 1'b0;
-      waits++;
-      if (waits > 4) begin
-        check(0, $sformatf("no PREADY for %0h", addr));
-        break;
-      end
+      if (apply_in_access) sw_apply = '0;
+      psel = 1'b0;
+      penable = 1'b0;
+      request_pending = 1'b0;
     end
-    check(waits == (write ? 0 : 1), $sformatf(
-          "%0d wait states on %s of %0h", waits, write ? "write" : "read", addr));
-    rdata = prdata;
-    err = pslverr;
-    last_access_cycle = cycle;
-    @(negedge clk);
-    commit = 1'b0;
-    if (apply_in_access) sw_apply = '0;
-    psel = 1'b0;
-    penable = 1'b0;
+  end
+
+  task automatic transfer(bit write, logic [15:0] addr, logic [31:0] data, logic [3:0] strb,
+                          bit expect_err, output logic [31:0] rdata);
+    request.write = write;
+    request.addr = addr;
+    request.data = data;
+    request.strb = strb;
+    request.expect_err = expect_err;
+    request.compare = 1'b0;
+    request_pending = 1'b1;
+    wait (!request_pending);
+    rdata = response;
   endtask
 
   task automatic write_reg(logic [15:0] addr, logic [31:0] data, logic [3:0] strb = 4'hF,
                            bit expect_err = 0);
     logic [31:0] rdata;
-    logic err;
-    apb(1, addr, data, strb, rdata, err);
-    check(err === expect_err, $sformatf("write %0h: PSLVERR %b, expected %b", addr, err, expect_err
-          ));
+    transfer(1, addr, data, strb, expect_err, rdata);
   endtask
 
   task automatic read_reg(logic [15:0] addr, output logic [31:0] data, input bit expect_err = 0);
-    logic err;
-    apb(0, addr, '0, '0, data, err);
-    check(err === expect_err, $sformatf("read %0h: PSLVERR %b, expected %b", addr, err, expect_err
-          ));
+    transfer(0, addr, '0, '0, expect_err, data);
   endtask
 
   task automatic expect_reg(string name, logic [31:0] expected);
-    logic [31:0] data;
-    read_reg(addr_of(name), data);
-    check(data === expected, $sformatf("%s reads %08h, expected %08h", name, data, expected));
+    request.write = 1'b0;
+    request.addr = addr_of(name);
+    request.expect_err = 1'b0;
+    request.compare = 1'b1;
+    request.expected = expected;
+    request.name = name;
+    request_pending = 1'b1;
+    wait (!request_pending);
   endtask
 
   // UNIT INPUTS
@@ -1540,6 +1582,39 @@ module tb_regs #(
     check(evq_model.size() == 0, {what, ": FIFO did not drain"});
   endtask
 
+  // Random bursts of every chain for 3000 cycles against 700 pops at random gaps
+  task automatic random_traffic(int fewest);
+    ev_vec_t burst[RX_CHAINS];
+    fork
+      begin
+        for (int i = 0; i < 3000; i++) begin
+          foreach (burst[c]) burst[c].raise = '0;
+          if ($urandom_range(0, 9) == 0) begin
+            foreach (burst[c]) begin
+              burst[c].raise =
+                  random_mask($urandom_range(fewest, $urandom_range(0, 3) == 0 ? EV_CODES : 3));
+              for (int k = 0; k < EV_CODES; k++) burst[c].data[k] = $urandom;
+            end
+          end
+          foreach (burst[c]) begin
+            if (c == test_chain) events = burst[c];
+            else other_events[c] = burst[c];
+          end
+          @(negedge clk);
+        end
+        events.raise = '0;
+        foreach (other_events[c]) other_events[c].raise = '0;
+      end
+      begin
+        repeat (700) begin
+          if ($urandom_range(0, 2) == 0) idle($urandom_range(1, 6));
+          write_reg(addr_of("EVQ_POP"), 32'h1);
+        end
+      end
+    join
+    idle(4);
+  endtask
+
   task automatic run_evq_burst();
     logic [31:0] data;
     reset_block();
@@ -1673,27 +1748,7 @@ module tb_regs #(
     run_t = 1;
     idle(1);
     write_reg(addr_of("EVQ_LEVEL"), 32'd20);
-    fork
-      begin
-        for (int i = 0; i < 3000; i++) begin
-          if ($urandom_range(0, 9) == 0) begin
-            events.raise = random_mask($urandom_range(1, $urandom_range(0, 3) == 0 ? EV_CODES : 3));
-            for (int c = 0; c < EV_CODES; c++) events.data[c] = $urandom;
-          end else begin
-            events.raise = '0;
-          end
-          @(negedge clk);
-        end
-        events.raise = '0;
-      end
-      begin
-        repeat (700) begin
-          if ($urandom_range(0, 2) == 0) idle($urandom_range(1, 6));
-          write_reg(addr_of("EVQ_POP"), 32'h1);
-        end
-      end
-    join
-    idle(4);
+    random_traffic(1);
     check(evq_pops > 100 && evq_drop_model > 0, $sformatf(
           "random traffic reached %0d pops and %0d drops", evq_pops, evq_drop_model));
     drain_evq("random traffic");
@@ -2082,6 +2137,22 @@ module tb_regs #(
     check(metric_ready_count == ready_before + 1, "one METRICS_READY per frame");
   endtask
 
+  // Frame f closed by the commit and preamble of f + 1 before its own profile
+  // result arrives, so no set may latch yet; a stray result of another frame
+  // is given just before the close when its valid bit is set
+  task automatic close_pending(logic [15:0] frame, prof_result_t result, prof_result_t stray,
+                               string what, output metric_set_t set, output int ready_before);
+    frame_body(frame, 2, 3);
+    commit_frame(frame + 1'b1, 0);
+    frame_result[frame[0]] = result;
+    set = expected_set(frame);
+    ready_before = metric_ready_count;
+    if (stray.valid) send_result(stray);
+    open_frame(frame + 1'b1);
+    idle(60);
+    check(metric_ready_count == ready_before, what);
+  endtask
+
   task automatic run_metrics();
     metric_set_t set_a;
     metric_set_t set_b;
@@ -2204,29 +2275,15 @@ module tb_regs #(
     expect_metrics(set_a, "no kept tap");
 
     // a result for another frame is kept aside, the right one latches
-    frame_body(16'd15, 2, 3);
-    commit_frame(16'd16, 0);
-    frame_result[1] = make_result(16'd15, 1);
-    set_a = expected_set(16'd15);
-    ready_before = metric_ready_count;
-    send_result(make_result(16'd21, 1));
-    open_frame(16'd16);
-    idle(60);
-    check(metric_ready_count == ready_before, "latched with another frame's result");
+    close_pending(16'd15, make_result(16'd15, 1), make_result(16'd21, 1),
+                  "latched with another frame's result", set_a, ready_before);
     send_result(frame_result[1]);
     idle(6);
     check(metric_ready_count == ready_before + 1, "not latched with its own result");
     expect_metrics(set_a, "result of another frame first");
 
     // no result by the next close: latched without it at that close
-    frame_body(16'd16, 2, 3);
-    commit_frame(16'd17, 0);
-    frame_result[0] = '0;
-    set_a = expected_set(16'd16);
-    ready_before = metric_ready_count;
-    open_frame(16'd17);
-    idle(60);
-    check(metric_ready_count == ready_before, "latched with no result");
+    close_pending(16'd16, '0, '0, "latched with no result", set_a, ready_before);
     frame_body(16'd17, 2, 3);
     commit_frame(16'd18, 0);
     frame_result[1] = make_result(16'd17, 1);
@@ -2242,14 +2299,7 @@ module tb_regs #(
     expect_metrics(set_b, "set after one without a result");
 
     // a held set goes out without its result when the chain stops
-    frame_body(16'd18, 2, 3);
-    commit_frame(16'd19, 0);
-    frame_result[0] = '0;
-    set_a = expected_set(16'd18);
-    ready_before = metric_ready_count;
-    open_frame(16'd19);
-    idle(60);
-    check(metric_ready_count == ready_before, "latched with no result before the reset");
+    close_pending(16'd18, '0, '0, "latched with no result before the reset", set_a, ready_before);
     write_reg(addr_of("CTRL"), 32'h3);
     idle(4);
     check(metric_ready_count == ready_before + 1, "held set not latched at the datapath reset");
@@ -2560,66 +2610,52 @@ module tb_regs #(
       end
     end
 
-    // random accesses to random windows against the model
+    // every register of both windows against the model, twice; the windows
+    // take different random contents, so a write that reaches the other
+    // window shows, and RO registers refuse their writes in both
     reads = 0;
-    repeat (4000) begin
-      index  = $urandom_range(0, model.size() - 1);
-      window = model[index].common ? 0 : $urandom_range(0, int'(RX_CHAINS) - 1);
-      case (model[index].access)
-        ACC_RW: begin
-          if ($urandom_range(0, 1) == 0) begin
-            value = $urandom;
-            strb  = 4'($urandom);
-            // CTRL keeps its datapath reset clear, so the chain commands stay open
-            if (model[index].name == "CTRL") value[1] = 1'b0;
-            write_reg(addr_in(model[index].name, window), value, strb);
-            strobe_mask = {{8{strb[3]}}, {8{strb[2]}}, {8{strb[1]}}, {8{strb[0]}}};
-            shadow[window][index] = (shadow[window][index] & ~(model[index].mask & strobe_mask))
-                | (value & model[index].mask & strobe_mask);
-          end else begin
-            read_reg(addr_in(model[index].name, window), data);
-            reads++;
-            check(data === shadow[window][index], $sformatf(
-                  "%s of window %0d reads %08h, expected %08h",
-                  model[index].name,
-                  window,
-                  data,
-                  shadow[window][index]
-                  ));
-          end
-        end
-        ACC_RO: begin
-          if (known_input(model[index].name, window, expected)) begin
-            read_reg(addr_in(model[index].name, window), data);
-            reads++;
-            check(data === expected, $sformatf(
-                  "%s of window %0d reads %08h, expected %08h",
-                  model[index].name,
-                  window,
-                  data,
-                  expected
-                  ));
-          end
-          write_reg(addr_in(model[index].name, window), $urandom, 4'hF, 1);
-        end
-        default: ;
-      endcase
-    end
-    check(reads > 1000, $sformatf("only %0d reads in the random phase", reads));
-
-    // every RW register of every window against the model at the end
-    for (window = 0; window < int'(RX_CHAINS); window++) begin
+    for (int pass = 0; pass < 2; pass++) begin
       foreach (model[i]) begin
-        if (model[i].access != ACC_RW || (window > 0 && model[i].common)) continue;
-        read_reg(addr_in(model[i].name, window), data);
-        check(data === shadow[window][i], $sformatf(
-              "%s of window %0d reads %08h at the end, expected %08h",
-              model[i].name,
-              window,
-              data,
-              shadow[window][i]
-              ));
+        for (window = 0; window < int'(RX_CHAINS); window++) begin
+          if (window > 0 && model[i].common) continue;
+          if (model[i].access == ACC_RW) begin
+            value = $urandom;
+            strb  = (pass == 0) ? 4'hF : 4'($urandom);
+            // CTRL keeps its datapath reset clear, so the chain commands stay open
+            if (model[i].name == "CTRL") value[1] = 1'b0;
+            write_reg(addr_in(model[i].name, window), value, strb);
+            strobe_mask = {{8{strb[3]}}, {8{strb[2]}}, {8{strb[1]}}, {8{strb[0]}}};
+            shadow[window][i] = (shadow[window][i] & ~(model[i].mask & strobe_mask))
+                | (value & model[i].mask & strobe_mask);
+          end else if (model[i].access == ACC_RO) begin
+            write_reg(addr_in(model[i].name, window), $urandom, 4'hF, 1);
+          end
+        end
       end
+
+      for (window = 0; window < int'(RX_CHAINS); window++) begin
+        foreach (model[i]) begin
+          if (window > 0 && model[i].common) continue;
+          if (model[i].access == ACC_RW) expected = shadow[window][i];
+          else if (model[i].access != ACC_RO || !known_input(model[i].name, window, expected))
+            continue;
+          read_reg(addr_in(model[i].name, window), data);
+          reads++;
+          check(data === expected, $sformatf(
+                "%s of window %0d reads %08h in pass %0d, expected %08h",
+                model[i].name,
+                window,
+                data,
+                pass,
+                expected
+                ));
+        end
+      end
+    end
+    check(reads > 200, $sformatf("only %0d reads against the model", reads));
+
+    // outputs of each chain follow its own window
+    for (window = 0; window < int'(RX_CHAINS); window++) begin
       check(
           enable_bus[window] === shadow[window][by_name["CTRL"]][0]
             && acq_bypass_bus[window] === shadow[window][by_name["CTRL"]][2]
@@ -2628,6 +2664,185 @@ module tb_regs #(
             && acq_cfg_bus[window].window === shadow[window][by_name["ACQ_WINDOW"]][9:0],
           $sformatf("outputs of chain %0d differ from its window", window));
     end
+  endtask
+
+  // CASE: CHAIN PORTS OF EACH WINDOW
+  // The same steps run on each window in turn, with the scalar ports standing
+  // for that window's chain and the other chain on its background inputs.
+  task automatic run_dual_window();
+    logic [31:0] data;
+    logic [31:0] low;
+    logic [31:0] high;
+    logic [31:0] words[18];
+    int other;
+    frame_cfg_tab_t other_table;
+    eph_seg_t other_segment;
+    tstamp_t other_epoch;
+    loop_cfg_t other_loops;
+    acq_cfg_t other_acq;
+    disc_t discriminator;
+    metric_set_t metrics[2];
+    reset_block();
+    t = 64'h0000_0030_0000_0000;
+    run_t = 1;
+    idle(1);
+
+    for (int window = 0; window < int'(RX_CHAINS); window++) begin
+      test_chain = window;
+      other = 1 - window;
+      other_table = frame_cfg_bus[other];
+      other_segment = eph_seg_bus[other];
+      other_epoch = tx_epoch_bus[other];
+      other_loops = loop_cfg_bus[other];
+      other_acq = acq_cfg_bus[other];
+
+      // frame table: follow while disabled, commit while running
+      write_reg(addr_of("FRAME_CFG0"), 32'h0007_0013 + 32'(window));
+      write_reg(addr_of("FRAME_CFG1"), 32'h00C8_0050);
+      @(negedge clk);
+      check(frame_cfg[0] === cfg_of(32'h0007_0013 + 32'(window), 32'h00C8_0050
+            ) && frame_cfg[1] === frame_cfg[0], $sformatf(
+            "table of chain %0d does not follow its window", window));
+      write_reg(addr_of("CTRL"), 32'h1);
+      write_reg(addr_of("FRAME_CFG0"), 32'h0641_0001);
+      pulse_commit(1);
+      check(frame_cfg[1] === cfg_of(32'h0641_0001, 32'h00C8_0050) && frame_cfg[0] === cfg_of(
+            32'h0007_0013 + 32'(window), 32'h00C8_0050), $sformatf("commit of chain %0d", window));
+      write_reg(addr_of("CTRL"), 32'h0);
+
+      // ephemeris staging and command
+      foreach (words[k]) begin
+        words[k] = $urandom;
+        write_reg(addr_of("EPH_START_LO") + 16'(4 * k), words[k]);
+      end
+      check(
+          eph_seg.start === {words[1], words[0]} && eph_seg.doppler[2] === {words[7], words[6]}
+              && eph_seg.delay[3] === {words[17], words[16]},
+          $sformatf("segment of chain %0d", window));
+      fork
+        write_reg(addr_of("EPH_CMD"), 32'h1);
+        begin
+          @(negedge clk);
+          @(negedge clk);
+          check(eph_arm && !eph_arm_bus[other], $sformatf("ARM of chain %0d", window));
+        end
+      join
+      eph_active_valid  = 1'b1;
+      eph_pending_armed = 1'b0;
+      expect_reg("EPH_STATUS", 32'h1);
+
+      // derotator phase
+      write_reg(addr_of("DEROT_PHASE_LO"), 32'h1111_2222 + 32'(window));
+      write_reg(addr_of("DEROT_PHASE_HI"), 32'h0000_3333);
+      fork
+        write_reg(addr_of("DEROT_CMD"), 32'h1);
+        begin
+          @(negedge clk);
+          @(negedge clk);
+          check(
+              phase_load && !phase_load_bus[other]
+                  && phase_value === 48'h3333_1111_2222 + 48'(window),
+              $sformatf("phase load of chain %0d", window));
+        end
+      join
+
+      // TX epoch follows while disabled
+      write_reg(addr_of("TX_EPOCH_LO"), 32'h0000_1000 + 32'(window));
+      write_reg(addr_of("TX_EPOCH_HI"), 32'h0000_0002);
+      @(negedge clk);
+      check(tx_epoch === 64'h0000_0002_0000_1000 + 64'(window), $sformatf(
+            "TX epoch of chain %0d", window));
+
+      // Wiener window
+      write_reg(addr_of("WIENER_ADDR"), 32'h0000_0100 + 32'(window));
+      fork
+        write_reg(addr_of("WIENER_DATA"), 32'hAB00 + 32'(window));
+        begin
+          @(negedge clk);
+          @(negedge clk);
+          check(
+              coef_we && !coef_we_bus[other] && coef_addr === 10'h100 + 10'(window)
+                  && coef_wdata === 16'hAB00 + 16'(window),
+              $sformatf("coefficient write of chain %0d", window));
+        end
+      join
+
+      // acquisition, loop and switch banks
+      foreach (model[i]) begin
+        if (model[i].access == ACC_RW && model[i].offset >= 16'h0500 && model[i].offset < 16'h0780)
+          write_reg(addr_of(model[i].name), $urandom, 4'($urandom));
+      end
+      expect_chain_outputs($sformatf("chain %0d", window));
+
+      // the other chain's outputs kept their values
+      check(frame_cfg_bus[other] === other_table && tx_epoch_bus[other] === other_epoch, $sformatf(
+            "table or epoch of chain %0d changed by window %0d", other, window));
+      check(
+          eph_seg_bus[other] === other_segment && loop_cfg_bus[other] === other_loops
+              && acq_cfg_bus[other] === other_acq,
+          $sformatf("segment or banks of chain %0d changed by window %0d", other, window));
+
+      // status inputs of the chain
+      acq_status = '0;
+      acq_status.busy = 1'b1;
+      acq_status.cfo = -32'sd1000 - 32'(window);
+      loop_status = '0;
+      loop_status.timing_locked = 1'b1;
+      loop_status.timing_gear = 2'(window + 1);
+      loop_status.timing_offset = 64'sh00AA_BBCC_DD00_0000 + (64'(window) << 24);
+      loop_status.freq_corr = 48'sh0765_4321_0FED + 48'(window);
+      mode = MODE_TRACK;
+      comb_valid = 1'b1;
+      expect_reg("ACQ_STATUS", 32'h1);
+      expect_reg("ACQ_CFO", 32'hFFFF_FC18 - 32'(window));
+      expect_reg("LOOP_STATUS", 32'h0000_0002 | (32'(window + 1) << 4));
+      expect_reg("TL_OFFSET", 32'hAABB_CCDD + 32'(window));
+      read_reg(addr_of("FL_CORR_LO"), low);
+      read_reg(addr_of("FL_CORR_HI"), high);
+      check({high, low} === 64'(loop_status.freq_corr), $sformatf("FL_CORR of window %0d", window));
+      read_reg(addr_of("STATUS"), data);
+      check(
+          data[3:0] === 4'hB && data[8:7] === 2'b01 && data[11:10] === 2'b10
+              && data[12] === (window == 0),
+          $sformatf("STATUS of window %0d reads %08h", window, data));
+
+      // preamble snapshot and discriminator bank
+      preamble_t = 64'hAAAA_0001_5555_0002 + 64'(window);
+      read_reg(addr_of("RS_PREAMBLE_T_LO"), low);
+      preamble_t = 64'hBBBB_0001_6666_0002;
+      read_reg(addr_of("RS_PREAMBLE_T_HI"), high);
+      check({high, low} === 64'hAAAA_0001_5555_0002 + 64'(window), $sformatf(
+            "RS_PREAMBLE_T of window %0d", window));
+      discriminator = '0;
+      discriminator.valid = 1'b1;
+      discriminator.tag.frame = 16'h1234 + 16'(window);
+      discriminator.tag.symbol = 7'd5;
+      discriminator.cpe = -16'sd300;
+      disc = discriminator;
+      @(negedge clk);
+      disc = '0;
+      idle(2);
+      expect_reg("CH_DISC_TAG", {1'b1, 8'd0, 16'h1234 + 16'(window), 7'd5});
+      expect_reg("CH_CPE", 32'hFFFF_FED4);
+
+      // one metric set of the chain
+      write_reg(addr_of("CTRL"), 32'h1);
+      commit_frame(16'd40, 0);
+      open_frame(16'd40);
+      frame_body(16'd40, 2, 6);
+      close_frame(16'd40, 1, metrics[window]);
+      expect_metrics(metrics[window], $sformatf("window %0d", window));
+      write_reg(addr_of("CTRL"), 32'h0);
+      idle(1);
+      acq_status = '0;
+      loop_status = '0;
+      mode = MODE_DISABLED;
+      comb_valid = 1'b0;
+    end
+
+    // window 0 kept its own metric set
+    test_chain = 0;
+    expect_metrics(metrics[0], "window 0 after window 1's frame");
   endtask
 
   // CASE: EVENTS OF BOTH CHAINS
@@ -2704,33 +2919,7 @@ module tb_regs #(
 
     // random bursts of both chains against random pops
     write_reg(addr_in("EVQ_LEVEL", 0), 32'd24);
-    fork
-      begin
-        for (int i = 0; i < 3000; i++) begin
-          events.raise = '0;
-          other_events[1-test_chain].raise = '0;
-          if ($urandom_range(0, 9) == 0) begin
-            events.raise = random_mask($urandom_range(0, $urandom_range(0, 3) == 0 ? EV_CODES : 3));
-            other_events[1-test_chain].raise =
-                random_mask($urandom_range(0, $urandom_range(0, 3) == 0 ? EV_CODES : 3));
-            for (int c = 0; c < EV_CODES; c++) begin
-              events.data[c] = $urandom;
-              other_events[1-test_chain].data[c] = $urandom;
-            end
-          end
-          @(negedge clk);
-        end
-        events.raise = '0;
-        other_events[1-test_chain].raise = '0;
-      end
-      begin
-        repeat (700) begin
-          if ($urandom_range(0, 2) == 0) idle($urandom_range(1, 6));
-          write_reg(addr_of("EVQ_POP"), 32'h1);
-        end
-      end
-    join
-    idle(4);
+    random_traffic(0);
     check(evq_pops > 100 && evq_drop_model > 8, $sformatf(
           "random traffic reached %0d pops and %0d drops", evq_pops, evq_drop_model));
     drain_evq("random traffic of two chains");
@@ -3083,175 +3272,41 @@ module tb_regs #(
 
   // CASE PROCESSES
   // One process per case keeps each compiled process small. Verilator
-  // otherwise builds every case into one function that takes minutes to compile.
-  initial begin
-    wait (case_started);
-    if (test_case == "map") begin
-      case_known = 1'b1;
-      void'($urandom(11));
-      run_map();
-      case_done = 1'b1;
-    end
+  // otherwise builds every case into one function that takes minutes to
+  // compile. Each build holds only its own cases for the same reason.
+  `define REGS_CASE(NAME, RUN) \
+  initial begin \
+    wait (case_started); \
+    if (test_case == NAME) begin \
+      case_known = 1'b1; \
+      void'($urandom(11)); \
+      RUN(); \
+      case_done = 1'b1; \
+    end \
   end
 
-  initial begin
-    wait (case_started);
-    if (test_case == "commit") begin
-      case_known = 1'b1;
-      void'($urandom(11));
-      run_commit();
-      case_done = 1'b1;
-    end
+  if (RX_CHAINS == 1) begin : g_cases
+    `REGS_CASE("map", run_map)
+    `REGS_CASE("commit", run_commit)
+    `REGS_CASE("sticky", run_sticky)
+    `REGS_CASE("snapshot", run_snapshot)
+    `REGS_CASE("commands", run_commands)
+    `REGS_CASE("resets", run_resets)
+    `REGS_CASE("chain", run_chain)
+    `REGS_CASE("evq_burst", run_evq_burst)
+    `REGS_CASE("evq_full", run_evq_full)
+    `REGS_CASE("evq_random", run_evq_random)
+    `REGS_CASE("evq_reset", run_evq_reset)
+    `REGS_CASE("metrics", run_metrics)
+    `REGS_CASE("irq", run_irq)
+  end else begin : g_cases
+    `REGS_CASE("dual_map", run_dual_map)
+    `REGS_CASE("dual_window", run_dual_window)
+    `REGS_CASE("dual_evq", run_dual_evq)
+    `REGS_CASE("dual_irq", run_dual_irq)
+    `REGS_CASE("dual_select", run_dual_select)
   end
 
-  initial begin
-    wait (case_started);
-    if (test_case == "sticky") begin
-      case_known = 1'b1;
-      void'($urandom(11));
-      run_sticky();
-      case_done = 1'b1;
-    end
-  end
-
-  initial begin
-    wait (case_started);
-    if (test_case == "snapshot") begin
-      case_known = 1'b1;
-      void'($urandom(11));
-      run_snapshot();
-      case_done = 1'b1;
-    end
-  end
-
-  initial begin
-    wait (case_started);
-    if (test_case == "commands") begin
-      case_known = 1'b1;
-      void'($urandom(11));
-      run_commands();
-      case_done = 1'b1;
-    end
-  end
-
-  initial begin
-    wait (case_started);
-    if (test_case == "resets") begin
-      case_known = 1'b1;
-      void'($urandom(11));
-      run_resets();
-      case_done = 1'b1;
-    end
-  end
-
-  initial begin
-    wait (case_started);
-    if (test_case == "chain") begin
-      case_known = 1'b1;
-      void'($urandom(11));
-      run_chain();
-      case_done = 1'b1;
-    end
-  end
-
-  initial begin
-    wait (case_started);
-    if (test_case == "evq_burst") begin
-      case_known = 1'b1;
-      void'($urandom(11));
-      run_evq_burst();
-      case_done = 1'b1;
-    end
-  end
-
-  initial begin
-    wait (case_started);
-    if (test_case == "evq_full") begin
-      case_known = 1'b1;
-      void'($urandom(11));
-      run_evq_full();
-      case_done = 1'b1;
-    end
-  end
-
-  initial begin
-    wait (case_started);
-    if (test_case == "evq_random") begin
-      case_known = 1'b1;
-      void'($urandom(11));
-      run_evq_random();
-      case_done = 1'b1;
-    end
-  end
-
-  initial begin
-    wait (case_started);
-    if (test_case == "evq_reset") begin
-      case_known = 1'b1;
-      void'($urandom(11));
-      run_evq_reset();
-      case_done = 1'b1;
-    end
-  end
-
-  initial begin
-    wait (case_started);
-    if (test_case == "metrics") begin
-      case_known = 1'b1;
-      void'($urandom(11));
-      run_metrics();
-      case_done = 1'b1;
-    end
-  end
-
-  initial begin
-    wait (case_started);
-    if (test_case == "irq") begin
-      case_known = 1'b1;
-      void'($urandom(11));
-      run_irq();
-      case_done = 1'b1;
-    end
-  end
-
-  initial begin
-    wait (case_started);
-    if (test_case == "dual_map") begin
-      case_known = 1'b1;
-      void'($urandom(11));
-      run_dual_map();
-      case_done = 1'b1;
-    end
-  end
-
-  initial begin
-    wait (case_started);
-    if (test_case == "dual_evq") begin
-      case_known = 1'b1;
-      void'($urandom(11));
-      run_dual_evq();
-      case_done = 1'b1;
-    end
-  end
-
-  initial begin
-    wait (case_started);
-    if (test_case == "dual_irq") begin
-      case_known = 1'b1;
-      void'($urandom(11));
-      run_dual_irq();
-      case_done = 1'b1;
-    end
-  end
-
-  initial begin
-    wait (case_started);
-    if (test_case == "dual_select") begin
-      case_known = 1'b1;
-      void'($urandom(11));
-      run_dual_select();
-      case_done = 1'b1;
-    end
-  end
+  `undef REGS_CASE
 
 endmodule
