@@ -2753,6 +2753,27 @@ module tb_regs #(
       check(tx_epoch === 64'h0000_0002_0000_1000 + 64'(window), $sformatf(
             "TX epoch of chain %0d", window));
 
+      // switch apply into the working epoch and the root while the chain runs
+      write_reg(addr_of("CTRL"), 32'h1);
+      sw_apply = '0;
+      sw_apply.new_epoch = 1'b1;
+      sw_apply.tx_epoch = 64'h0000_0077_0000_0000 + 64'(window);
+      sw_apply.new_root = 1'b1;
+      sw_apply.zc_root = 11'd900 + 11'(window);
+      sw_apply.apply = 1'b1;
+      @(negedge clk);
+      sw_apply = '0;
+      idle(1);
+      check(
+          tx_epoch === 64'h0000_0077_0000_0000 + 64'(window) && tx_epoch_bus[other] === other_epoch,
+          $sformatf("switch epoch of chain %0d", window));
+      read_reg(addr_of("FRAME_CFG0"), data);
+      check(data[26:16] === 11'd900 + 11'(window), $sformatf("switch root of chain %0d", window));
+      read_reg(addr_in("FRAME_CFG0", other), data);
+      check(data[26:16] === 11'd1, $sformatf("switch root of chain %0d in window %0d", window, other
+            ));
+      write_reg(addr_of("CTRL"), 32'h0);
+
       // Wiener window
       write_reg(addr_of("WIENER_ADDR"), 32'h0000_0100 + 32'(window));
       fork
