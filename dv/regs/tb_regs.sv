@@ -435,10 +435,10 @@ module tb_regs #(
 
   // APB DRIVER
   // Inputs change at the falling edge; the DUT samples at the rising edge.
-  // One process runs every transfer, and the access tasks only hand it a
-  // request. A task with delays is compiled into each place that calls it, and
-  // a copy of the whole transfer at every call made the coverage build of
-  // this testbench take several CPU minutes.
+  // Verilator compiles a task with delays into every place that calls it, so
+  // the access tasks only hand a request to this one process. A whole transfer
+  // at each call site made the coverage build of the testbench about twice as
+  // long.
   typedef struct {
     bit          write;
     logic [15:0] addr;
@@ -2138,8 +2138,8 @@ module tb_regs #(
   endtask
 
   // Frame f closed by the commit and preamble of f + 1 before its own profile
-  // result arrives, so no set may latch yet; a stray result of another frame
-  // is given just before the close when its valid bit is set
+  // result arrives, so no set may latch yet. A stray result of another frame
+  // goes in just before the close when its valid bit is set.
   task automatic close_pending(logic [15:0] frame, prof_result_t result, prof_result_t stray,
                                string what, output metric_set_t set, output int ready_before);
     frame_body(frame, 2, 3);
@@ -2610,9 +2610,9 @@ module tb_regs #(
       end
     end
 
-    // every register of both windows against the model, twice; the windows
-    // take different random contents, so a write that reaches the other
-    // window shows, and RO registers refuse their writes in both
+    // Every register of both windows against the model, in two passes. The
+    // windows take different random contents, so a write that reaches the
+    // other window shows.
     reads = 0;
     for (int pass = 0; pass < 2; pass++) begin
       foreach (model[i]) begin
