@@ -474,11 +474,10 @@ test                     checks (two-chain build)
 =======================  ==========================================================================
 ``regs_dual_map``        reset values of both windows and of the common block; every common
                          offset in window 1 refused with PSLVERR and zero data, its common
-                         register unchanged; windows 2 to 15 refused; 4,000 random accesses to
-                         random windows (RW writes with random strobes, RW reads against the
-                         model, counter reads against each chain's own input, RO writes
-                         refused); every RW register of both windows against the model at the
-                         end, and each chain's outputs from its own window
+                         register unchanged; windows 2 to 15 refused; two passes over every
+                         register of both windows (RW writes with random strobes and reads
+                         against the model, RO reads against each chain's own input, RO writes
+                         refused); each chain's outputs from its own window
 ``regs_dual_evq``        a chain-1 event alone, with CHAIN in EVQ_CODE and its latency; one code
                          on both chains (chain 0 first); interleaved codes of both chains;
                          chain 1's events only in the low codes and chain 0's only in the high
@@ -500,14 +499,19 @@ test                     checks (two-chain build)
                          naming chain 0, chain 0's LOAD_PHASE and chain 1's Wiener write; CTRL
                          of each window at its own chain's ports; a switch apply of one chain
                          leaves the other chain's epoch and root
-``regs_dual_commit``     ``regs_commit_cycle`` on chain 1, with chain 0's inputs at their constants
-``regs_dual_snapshot``   ``regs_snapshot`` on chain 1
-``regs_dual_commands``   ``regs_commands`` on chain 1
-``regs_dual_resets``     ``regs_resets`` on chain 1
-``regs_dual_chain``      ``regs_chain`` on chain 1
-``regs_dual_metrics``    ``regs_metrics`` on chain 1, which also ignores trace bins of chain 0 with
-                         chain 1's frame number
+``regs_dual_window``     for each window in turn, the chain's own ports against its window with
+                         the other chain left alone: frame table and commit, ephemeris staging
+                         and ARM, EPH_STATUS, phase load, TX epoch, switch apply at each chain's
+                         epoch and root, Wiener write, the acquisition, loop and switch outputs,
+                         the status inputs, RS_PREAMBLE_T, the discriminator bank and one
+                         metric set
 =======================  ==========================================================================
+
+Both windows are instances of one module, so the behaviour inside a window
+(a write in the commit cycle, snapshot order, Wiener wrap, the metric
+scenarios) is checked in window 0 by the single-chain tests, and the
+two-chain tests check window 1's wiring and that each window leaves the
+other chain alone.
 
 The event FIFO model in the testbench samples the raise bits of every chain,
 T and every pop at each rising edge, writes a burst two edges later with the
