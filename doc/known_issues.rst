@@ -138,14 +138,17 @@ Known weaknesses
   commits one frame per 589,824 samples, so this needs a frame whose
   symbols never reach the selector (for example one whose windows were all
   discarded).
-* The selector's simulation twin of its proof does not catch a planted
-  fault in which a frame not yet decided never blocks. The proof and
-  ``select_backoff`` do.
+* The selector proof's progress and wait properties are not applied in a
+  cycle where the other chain's first bin reaches the selector too. That
+  case is covered by ``select_same_cycle`` only.
 * The switch proof is bounded (depth 9 on the two-chain table, depth 8 for
   commands in the first cycle after a chain's reset). In its simulation
   twin two cover counts were lowered when the table grew to eight entries
   (table-full rejections from 400 to 200, ARMs right after a reset from 40
-  to 20), because both events are rarer in the larger table.
+  to 20), because both events are rarer in the larger table. Its counts of
+  applications on both chains in one sample, HANDOVERs applied during a
+  chain reset and block resets are marginal, and fall below their
+  thresholds when its random stream is changed.
 * The event FIFO's full-size proof runs on the single-chain build (depth 9).
   The two-chain FIFO is proved unbounded only at its reduced size, because
   the full-size two-chain run reached depth 5 in 11 minutes.
