@@ -661,6 +661,9 @@ module tb_select;
       set_mode(0, at + 1, MODE_DISABLED);
     end else if (how == "disable") begin
       set_mode(0, at, MODE_DISABLED);
+    end else if (how == "reanchor") begin
+      // chain 0 stays in TRACK, and its new frame starts after T_h, so it does not belong
+      commit_at(0, at, 12, t_of(at - lag_commit), 1'b1);
     end else begin
       set_mode(0, at, MODE_HOLDOVER);
     end
@@ -924,6 +927,7 @@ module tb_select;
       "cut_dp_reset": case_cut("dp_reset");
       "cut_disable": case_cut("disable");
       "cut_track": case_cut("track");
+      "cut_reanchor": case_cut("reanchor");
       "backoff": begin
         case_backoff(1'b0);
         passed_log.delete();

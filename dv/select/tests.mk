@@ -44,3 +44,10 @@ select_random:
 
 select_stale:
 	$(call run_test,select_stale,$(call select_case,stale,82))
+
+# The old chain re-anchors inside its passed frame after T_h
+SELECT_TESTS += select_cut_reanchor
+TESTS += select_cut_reanchor
+
+select_cut_reanchor:
+	$(call run_test,select_cut_reanchor,$(call select_case,cut_reanchor,83))
