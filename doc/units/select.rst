@@ -171,6 +171,8 @@ select_cut_switch    SATELLITE switch of the old chain on the HANDOVER's      pa
 select_cut_dp_reset  datapath reset of the old chain after T_h in mid-frame   pass
 select_cut_disable   disable of the old chain after T_h in mid-frame          pass
 select_cut_track     the old chain leaves TRACK after T_h in mid-frame        pass
+select_cut_reanchor  re-anchor of the old chain in TRACK after T_h in         pass
+                     mid-frame
 select_backoff       backoffs 16 and 200, frames 100 samples apart around     pass
                      T_h, both orders of the first data symbols
 select_not_ready     HANDOVER to a chain in SYNC, TRACK reached in its        pass
