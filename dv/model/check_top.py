@@ -225,14 +225,13 @@ def run_reference(run, cfg, truth, sync, interpolator="ideal", receive=True):
 
 def tx_mapper(tx_epoch, eph, times):
     """Receive T (samples) of a TX index on the ephemeris mapping of a part of the record."""
-    grid = times[::64]
-
     def delay_fn(t):
         return eph.delay(np.asarray(t) * float(ephem.T_ONE))
 
+    mapping = frontend.Mapping(tx_epoch, delay_fn, times[::64]) if eph.segments else None
+
     def mapper(m):
-        return float(frontend.rx_position(np.array([m]), tx_epoch, delay_fn, times=grid)[0]) if eph.segments \
-            else np.nan
+        return float(mapping(np.array([m]))[0]) if eph.segments else np.nan
 
     return mapper
 
@@ -309,8 +308,9 @@ def run_piece(slots, times, tx_epoch, eph, cfg, truth, sync, interpolator, bypas
         meta["frame_results"] += [dict(r, piece=meta["pieces"][-1]["id"]) for r in receiver.frame_results]
         meta["losses"] += receiver.losses
         meta["steps"] += [dict(s, piece=meta["pieces"][-1]["id"]) for s in receiver.steps]
-        meta["loop_trace"] += [dict(slot_t=float(np.interp(t[0], np.arange(times.size), times)), freq=t[1],
-                                    delay=t[2], locked=bool(t[3]), gear=int(t[4])) for t in receiver.trace]
+        slot_t = np.interp([t[0] for t in receiver.trace], np.arange(times.size), times)
+        meta["loop_trace"] += [dict(slot_t=float(at), freq=t[1], delay=t[2], locked=bool(t[3]), gear=int(t[4]))
+                               for at, t in zip(slot_t, receiver.trace)]
         return results
 
     extra_delay = None
@@ -420,6 +420,37 @@ def check_framing(beats, cfgs, status, piece_of=lambda cycle, frame, symbol: [0]
 
 
 def parse_symbol(beats, cfgs, chain=None):
+    """A symbol's key and LLRs from its beats, checked on arrays; a symbol with any fault takes the
+    beat-by-beat parse, so that its errors read the same."""
+    tuser = np.array([b[2] for b in beats], dtype=np.int64)
+    symbol, frame = tuser & 0x7F, (tuser >> 7) & 0xFFFF
+    modulation, drop = (tuser >> 23) & 3, (tuser >> 25) & 1
+    count, zero = ((tuser >> 26) & 7) + 1, (tuser >> 29) & 7
+    own = (tuser >> 29) & 1
+    key = (int(frame[0]), int(symbol[0]))
+    same = all(np.all(field == field[0]) for field in (symbol, frame, modulation, drop, own))
+    if chain is None:
+        tags_ok = not np.any(zero)
+    else:
+        tags_ok = not np.any((tuser >> 30) & 3) and np.all(own == chain)
+    columns_ok = all(len(b) <= 4 or b[4] is None or b[4] == int(own[0]) for b in beats)
+    if not (same and tags_ok and columns_ok and 1 <= key[1] < wf.SYMS_PER_FRAME):
+        return parse_symbol_by_beat(beats, cfgs, chain)
+    transmitted = cfgs[min(key[0], len(cfgs) - 1)]["modulation"]
+    q = wf.BITS_PER_BIN[wf.MODULATIONS[int(modulation[0])]]
+    total = wf.data_bins(key[1]).size * q
+    want = np.minimum(8, total - 8 * np.arange(len(beats)))
+    tdata = np.array([b[1] for b in beats], dtype=np.int64)
+    values = (tdata[:, None] >> (6 * np.arange(8))) & 0x3F
+    values = np.where(values & 0x20, values - 0x40, values)
+    unused = np.arange(8)[None, :] >= count[:, None]
+    if (int(modulation[0]) != wf.MOD_CODE[transmitted] or len(beats) != -(-total // 8) or np.any(count != want)
+            or np.any(values == -32) or np.any(values[unused] != 0)):
+        return parse_symbol_by_beat(beats, cfgs, chain)
+    return key, values.ravel()[:total].reshape(-1, q), []
+
+
+def parse_symbol_by_beat(beats, cfgs, chain=None):
     errors = []
     users = [files.unpack_tuser(b[2]) for b in beats]
     first = users[0]
@@ -507,16 +538,20 @@ def compare_evm(obs, ref_by_key, grid, piece_of=lambda cycle, frame, symbol: np.
     starts = np.r_[0, np.flatnonzero(np.diff(order)) + 1]
     piece = np.repeat(piece_of(obs["cycle"][starts], obs["frame"][starts], obs["symbol"][starts]),
                       np.diff(np.r_[starts, order.size]))
-    for key in sorted(set(zip(piece.tolist(), obs["frame"].tolist(), obs["symbol"].tolist()))):
+    # rows of each (piece, frame, symbol) in key order, each group in record order
+    combined = (piece.astype(np.int64) * (1 << 16) + obs["frame"]) * wf.SYMS_PER_FRAME + obs["symbol"]
+    rows = np.argsort(combined, kind="stable")
+    bounds = np.r_[0, np.flatnonzero(np.diff(combined[rows])) + 1, rows.size]
+    for first, end in zip(bounds[:-1], bounds[1:]):
+        sel = rows[first:end]
+        key = (int(piece[sel[0]]), int(obs["frame"][sel[0]]), int(obs["symbol"][sel[0]]))
         ref = ref_by_key.get(key)
         if ref is None:
             missing += 1
             continue
-        sel = (piece == key[0]) & (obs["frame"] == key[1]) & (obs["symbol"] == key[2])
         bins = obs["bin"][sel]
         a = wf.active_of_bin(bins)
-        lookup = {int(n): i for i, n in enumerate(ref.bins)}
-        index = np.array([lookup.get(int(n), -1) for n in bins])
+        index = bin_index(ref.bins, bins)
         if np.any(index < 0) or np.any(a < 0):
             missing += 1
             continue
@@ -528,6 +563,18 @@ def compare_evm(obs, ref_by_key, grid, piece_of=lambda cycle, frame, symbol: np.
     if symbols == 0:
         return None
     return evm_figures(dict(symbols=symbols, unmatched_symbols=missing, err_dut=err_dut, err_ref=err_ref, power=power))
+
+
+def bin_index(ref_bins, bins):
+    """Position of each bin in ref_bins (the last one where a bin repeats), -1 where it is absent."""
+    ref_bins = np.asarray(ref_bins, dtype=np.int64)
+    if ref_bins.size == 0:
+        return np.full(np.size(bins), -1)
+    order = np.argsort(ref_bins, kind="stable")
+    ordered = ref_bins[order]
+    last = np.searchsorted(ordered, bins, side="right") - 1
+    found = (last >= 0) & (ordered[np.maximum(last, 0)] == bins)
+    return np.where(found, order[np.maximum(last, 0)], -1)
 
 
 def evm_figures(sums):
@@ -1002,7 +1049,7 @@ def main():
     if {"framing", "llr", "switch"} & {split_check(x)[0] for x in checks}:
         framing = {}
         for c, ctx in contexts.items():
-            mine = beats if chains == 1 else [b for b in beats if files.unpack_tuser(b[2])["chain"] == c]
+            mine = beats if chains == 1 else [b for b in beats if (b[2] >> 29) & 1 == c]
             duts[c], errors, drops, warnings = check_framing(mine, ctx["cfgs"], ctx["status"], ctx["piece_of"],
                                                              None if chains == 1 else c)
             framing[c] = dict(symbols=len(duts[c]), drop_flags=drops, errors=errors[:20], error_count=len(errors),

@@ -2,6 +2,7 @@
 import argparse
 import pathlib
 import sys
+import zipfile
 
 import numpy as np
 
@@ -16,7 +17,16 @@ def write_samples(path, samples):
     with open(path, "w") as f:
         for start in range(0, len(pairs), 1 << 16):
             chunk = pairs[start:start + (1 << 16)]
-            f.write("".join("%.9e %.9e\n" % (i, q) for i, q in chunk))
+            f.write(("%.9e %.9e\n" * len(chunk)) % tuple(chunk.ravel().tolist()))
+
+
+def save_arrays(path, **arrays):
+    """An .npz file at the fastest compression level, because the default level took most of the
+    generator's time after the sample text."""
+    with zipfile.ZipFile(path, "w", compression=zipfile.ZIP_DEFLATED, compresslevel=1) as archive:
+        for name, array in arrays.items():
+            with archive.open(f"{name}.npy", "w", force_zip64=True) as member:
+                np.lib.format.write_array(member, np.asanyarray(array), allow_pickle=False)
 
 
 # Tap sets of the channel's links, with the testbench's defaults
@@ -66,13 +76,13 @@ def write_stream(cfg, out, suffix=""):
         sent[frame].grid[symbol] = tx.decoy_grid(decoy_rng, float(gain_db))
 
     write_samples(out / f"tx{suffix}.txt", np.concatenate([f.samples() for f in sent]))
-    np.savez_compressed(
+    save_arrays(
         out / f"tx_bits{suffix}.npz",
         bits=np.stack([f.bits for f in sent]),
         bits_per_bin=np.array([wf.BITS_PER_BIN[f.modulation] for f in sent]),
         data_bins=np.array([wf.data_bins(s).size for s in range(1, wf.SYMS_PER_FRAME)]),
     )
-    np.savez_compressed(
+    save_arrays(
         out / f"tx_syms{suffix}.npz",
         grid=np.stack([f.grid for f in sent]),
         data=np.stack([f.data for f in sent]),

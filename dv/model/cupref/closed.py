@@ -68,6 +68,7 @@ class ClosedLoop:
         self.latency = latency
         self.derotated = frontend.derotate(slots, fcw_fn(times))
         self.grid_times = times[::64]
+        self.mapping = frontend.Mapping(tx_epoch, delay_fn, self.grid_times)
         self.freq = Steps()  # cycles per sample, by slot
         self.delay = Steps()  # samples, by TX index
         self.rate = Steps()  # timing-loop rate state, samples per update, by TX index
@@ -94,7 +95,7 @@ class ClosedLoop:
         return np.interp(t, self.times, self.index, left=np.nan, right=np.nan)
 
     def positions(self, m):
-        t = frontend.rx_position(m, self.tx_epoch, self.delay_fn, self.delay, times=self.grid_times)
+        t = self.mapping(m, self.delay)
         return self.to_slot(t)
 
     def samples(self, first, last):
@@ -150,14 +151,14 @@ class ClosedLoop:
     def commit_time(self, frame):
         """Receive T of a frame's first TX sample on the model's own mapping."""
         m0 = np.array([float(frame * wf.FRAME_LEN)])
-        return float(frontend.rx_position(m0, self.tx_epoch, self.delay_fn, self.delay, times=self.grid_times)[0])
+        return float(self.mapping(m0, self.delay)[0])
 
     def commit_mapper(self):
         """Receive T of a TX index with the loop delay that the run left, for the selector's event times."""
 
         def mapper(m):
             m = np.array([float(m)])
-            return float(frontend.rx_position(m, self.tx_epoch, self.delay_fn, self.delay, times=self.grid_times)[0])
+            return float(self.mapping(m, self.delay)[0])
 
         return mapper
 

@@ -1,22 +1,40 @@
+import functools
+import io
 import pathlib
+import warnings
 
 import numpy as np
 
 FULL_SCALE = 32768.0
 
 
-def _numbers(path, columns, base=10):
+def _decimal_rows(path, columns):
+    """A file of decimal integers, columns a row, parsed in C; malformed text raises."""
     text = pathlib.Path(path).read_text()
-    if base == 10:
-        values = np.array(text.split(), dtype=np.int64)
-        return values.reshape(-1, columns)
-    rows = [line.split() for line in text.splitlines() if line.strip()]
+    if not text.strip():
+        return np.zeros((0, columns), dtype=np.int64)
+    rows = np.loadtxt(io.StringIO(text), dtype=np.int64, ndmin=2, comments=None)
+    if rows.shape[1] != columns:
+        raise ValueError(f"{path}: {rows.shape[1]} columns, expected {columns}")
     return rows
+
+
+def _integer_rows(path, hex_columns):
+    """Rows of decimal and hexadecimal (hex_columns) integers parsed in C, or None unless every line
+    has the same number of fields (the callers then parse line by line)."""
+    converters = {column: functools.partial(int, base=16) for column in hex_columns}
+    try:
+        with warnings.catch_warnings():
+            warnings.simplefilter("ignore", UserWarning)
+            rows = np.loadtxt(path, dtype=np.int64, comments=None, ndmin=2, converters=converters)
+    except ValueError:
+        return None
+    return rows if rows.size else None
 
 
 def read_input(path):
     """in.txt as (first cycle, complex samples per cycle); gaps and missing cycles are zero."""
-    rows = _numbers(path, 4)
+    rows = _decimal_rows(path, 4)
     if rows.size == 0:
         return 0, np.zeros(0, dtype=complex)
     first = int(rows[0, 0])
@@ -83,6 +101,10 @@ def read_llr(path):
     p = pathlib.Path(path)
     if not p.exists():
         return beats
+    rows = _integer_rows(p, (1, 2))
+    if rows is not None and rows.shape[1] in (4, 5):
+        chain = rows[:, 4].tolist() if rows.shape[1] == 5 else [None] * rows.shape[0]
+        return list(zip(*(rows[:, n].tolist() for n in range(4)), chain))
     for line in p.read_text().splitlines():
         f = line.split()
         if len(f) in (4, 5):
@@ -112,6 +134,18 @@ def pack_beat(llrs, symbol, frame, modulation, drop, chain=0):
 def read_obs(path, chain=None):
     """obs.txt: arrays cycle, complex value (1.0 = 4096), bin, frame, symbol; only chain's rows when given."""
     p = pathlib.Path(path)
+    table = _integer_rows(p, (1, 3)) if p.exists() else None
+    if table is not None and table.shape[1] >= 4:
+        if chain is not None:
+            own = table[:, 4] if table.shape[1] > 4 else np.zeros(table.shape[0], dtype=np.int64)
+            table = table[own == chain]
+        if table.shape[0] == 0:
+            return None
+        data, tag = table[:, 1], table[:, 3]
+        re = np.where(data & 0x8000, (data & 0xFFFF) - 0x10000, data & 0xFFFF)
+        im = np.where(data & 0x80000000, ((data >> 16) & 0xFFFF) - 0x10000, (data >> 16) & 0xFFFF)
+        return dict(cycle=table[:, 0].copy(), x=(re + 1j * im) / 4096.0, bin=table[:, 2].copy(),
+                    frame=(tag >> 7) & 0xFFFF, symbol=tag & 0x7F)
     rows = [line.split() for line in p.read_text().splitlines() if line.strip()] if p.exists() else []
     if chain is not None:
         rows = [r for r in rows if (int(r[4]) if len(r) > 4 else 0) == chain]

@@ -67,17 +67,30 @@ def rx_position(m, tx_epoch, delay_fn, extra_delay=None, times=None):
     With times (the slot times of a record) the TX position of every slot is
     inverted by interpolation, otherwise by fixed-point iteration.
     """
+    if times is not None:
+        return Mapping(tx_epoch, delay_fn, times)(m, extra_delay)
     m = np.asarray(m, dtype=float)
     extra = 0.0 if extra_delay is None else extra_delay(m)
-    if times is not None:
-        tx_pos = times - tx_epoch - delay_fn(times)
-        known = np.isfinite(tx_pos)
-        t = np.interp(m, tx_pos[known], times[known], left=np.nan, right=np.nan)
-        return t + extra
     t = tx_epoch + m
     for _ in range(4):
         t = tx_epoch + m + delay_fn(t) + extra
     return t
+
+
+class Mapping:
+    """rx_position on the slot times of a record, with the TX position of every slot found once."""
+
+    def __init__(self, tx_epoch, delay_fn, times):
+        tx_pos = times - tx_epoch - delay_fn(times)
+        known = np.isfinite(tx_pos)
+        self.tx_pos = tx_pos[known]
+        self.times = times[known]
+
+    def __call__(self, m, extra_delay=None):
+        m = np.asarray(m, dtype=float)
+        extra = 0.0 if extra_delay is None else extra_delay(m)
+        t = np.interp(m, self.tx_pos, self.times, left=np.nan, right=np.nan)
+        return t + extra
 
 
 def window_indices(frame, symbol, backoff):

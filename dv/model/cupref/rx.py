@@ -128,15 +128,14 @@ def receive(slots, t0, tx_epoch, fcw_fn, delay_fn, frame_cfgs, receiver=None,
     times = t0 + index if np.ndim(t0) == 0 else np.asarray(t0, dtype=float)
     t0 = times[0]
     derotated = frontend.derotate(slots, fcw_fn(times))
-    grid_times = times[::64]
+    mapping = frontend.Mapping(tx_epoch, delay_fn, times[::64])
     results = []
     started = False
     for f in range(first_frame, len(frame_cfgs)):
         cfg = frame_cfgs[f]
         for s in range(last_symbol + 1):
             m = frontend.window_indices(f, s, cfg["backoff"])
-            pos = np.interp(frontend.rx_position(m, tx_epoch, delay_fn, extra_delay, times=grid_times),
-                            times, index, left=np.nan, right=np.nan)
+            pos = np.interp(mapping(m, extra_delay), times, index, left=np.nan, right=np.nan)
             window = frontend.interpolate(derotated, pos, interpolator)
             if np.any(np.isnan(window)):
                 if started:
