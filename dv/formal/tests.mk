@@ -1,14 +1,15 @@
 # Formal proofs (not part of TESTS) and simulation runs of the same properties.
 
 FORMAL_DIR := $(BUILD)/formal
-FORMAL_JOBS := fifo ingest switch regs_frame regs_evq llr_out select
+# Longest proofs first
+FORMAL_JOBS := regs_evq switch llr_out select fifo ingest regs_frame
 FORMAL_RTL := rtl/pkg/cup_pkg.sv rtl/common/cup_fifo.sv rtl/ingest/cup_ingest.sv \
   rtl/switch/cup_switch_due.sv rtl/switch/cup_switch_arm.sv rtl/switch/cup_switch_lane.sv \
   rtl/switch/cup_switch_mode.sv rtl/switch/cup_switch.sv rtl/regs/cup_reg_pkg.sv rtl/regs/cup_regs_frame.sv rtl/regs/cup_regs_evq.sv \
   rtl/llr_out/cup_llr_out_pkg.sv rtl/llr_out/cup_llr_out_pack.sv rtl/llr_out/cup_llr_out.sv \
   rtl/common/cup_ram_sp.sv rtl/macros/fakeram7_2048x39.sv rtl/select/cup_select.sv
 
-.PHONY: formal formal-src $(addprefix formal-,$(FORMAL_JOBS))
+.PHONY: formal formal-src formal-tasks $(addprefix formal-,$(FORMAL_JOBS))
 
 # The proof reader takes no implication or sequence, so the units' own
 # assertion sections are cut from a build copy of each file. The wrappers
@@ -54,9 +55,31 @@ $(addprefix formal-,$(FORMAL_JOBS)): formal-%:
 	  echo "FAIL formal $* (log: $(FORMAL_DIR)/$*.log)"; exit 1; \
 	fi
 
+# Each task of a proof file runs as a job of its own. Run by one sby call,
+# the tasks of a file all started at once, and a task that waited for a job
+# slot spent its wall-clock limit waiting.
+formal-tasks:
+	@mkdir -p $(FORMAL_DIR)
+	@cd dv/formal && for job in $(FORMAL_JOBS); do \
+	  tasks=$$(sby --dumpdefaults $$job.sby) || exit 1; \
+	  if [ -z "$$tasks" ]; then echo "formal-task-$$job"; fi; \
+	  for task in $$tasks; do echo "formal-task-$$job.$$task"; done; \
+	done > $(CURDIR)/$(FORMAL_DIR)/tasks.txt
+	@test -s $(FORMAL_DIR)/tasks.txt || { echo "FAIL formal: no proof task found"; exit 1; }
+
+# formal-task-FILE.TASK, or formal-task-FILE for a file without tasks
+formal-task-%:
+	@job=$(word 1,$(subst ., ,$*)); task=$(word 2,$(subst ., ,$*)); name=$${job}$${task:+_$$task}; \
+	if ( cd $(FORMAL_DIR) && sby -f $$job.sby $$task ) > $(FORMAL_DIR)/$$name.log 2>&1; then \
+	  echo "PASS formal $$name"; \
+	else \
+	  echo "FAIL formal $$name (log: $(FORMAL_DIR)/$$name.log)"; exit 1; \
+	fi
+
 formal:
 	@$(MAKE) --no-print-directory formal-src
-	@$(MAKE) --no-print-directory -k $(SUB_JOBS) $(addprefix formal-,$(FORMAL_JOBS))
+	@$(MAKE) --no-print-directory formal-tasks
+	@$(MAKE) --no-print-directory -k $(SUB_JOBS) $$(cat $(FORMAL_DIR)/tasks.txt)
 
 # SIMULATION TWINS
 FORMAL_SIM = $(call sim_run,dv/formal/tb_fv_$(1).f,tb_fv_$(1),$(2),$(call sim_random_start,$(2),$(3)))
