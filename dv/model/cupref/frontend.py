@@ -1,5 +1,4 @@
 import numpy as np
-from scipy import special
 
 from . import waveform as wf
 
@@ -28,6 +27,10 @@ def interpolate(samples, position, method="ideal"):
     """Samples at fractional indices; NaN where the kernel leaves the record."""
     if method == "farrow":
         return farrow(samples, position)
+
+    # SciPy is loaded here only, because its import took a second of every check that never reads it
+    from scipy import special
+
     position = np.asarray(position, dtype=float)
     finite = np.isfinite(position)
     base = np.floor(np.where(finite, position, -1.0e9)).astype(np.int64)

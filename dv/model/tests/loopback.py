@@ -59,12 +59,19 @@ def write_chain(run, cfg, suffix, delay, snr_db, taps, seed, stream="tx.txt"):
             f.write(f"{frame} {start << 16} {arrival} 0.0 {delay} 0.0\n")
 
 
-def write_dut(run, cfg, corrupt=None):
-    """llr.txt and obs.txt from the reference, optionally with one kind of fault."""
+def reference(run, cfg):
+    """The reference receiver's symbols on a run folder, as write_dut takes them."""
     import check_top  # noqa: E402
 
     truth = files.read_truth(run / "truth.txt")
-    results, _ = check_top.run_reference(run, cfg, truth, "ephem")
+    return check_top.run_reference(run, cfg, truth, "ephem")[0]
+
+
+def write_dut(run, cfg, corrupt=None, results=None):
+    """llr.txt and obs.txt from the reference, optionally with one kind of fault. Pass the results of
+    reference() to write several faults of one run without receiving it again."""
+    if results is None:
+        results = reference(run, cfg)
     cycle = 0
     with open(run / "llr.txt", "w") as llr_file, open(run / "obs.txt", "w") as obs_file:
         for n, r in enumerate(results):

@@ -20,9 +20,10 @@ def main():
                                  ["frames 1", "mods 64qam", "seed 9", "tx_epoch 2000"],
                                  snr_db=22, taps=((0.0, 1.0), (30.0, 0.4)))
     failed = []
+    clean = loopback.reference(run, cfg)
     for corrupt, should_pass, field in ((None, True, None), ("sign", False, "llr"),
                                         ("beats", False, "framing"), ("evm", False, "evm")):
-        loopback.write_dut(run, cfg, corrupt)
+        loopback.write_dut(run, cfg, corrupt, clean)
         code, report = check(run)
         caught = any(f.startswith(field) for f in report["failures"]) if field else True
         ok = (code == 0) == should_pass and caught
