@@ -106,10 +106,12 @@ mutants:
 # CONTINUOUS INTEGRATION
 # The six checks share one job pool and one queue. The first coverage test of
 # each testbench leads, so that the Verilator models build while the other
-# jobs run, then come the mutant runner, the proofs, lint and elab, and then
+# jobs run, then come the proofs, the mutant runner, lint and elab, and then
 # the tests of make test and make coverage together, longest first, so that
-# no long coverage run waits behind short tests.
-CI_STREAMS := mutants formal lint elab
+# no long coverage run waits behind short tests. The proofs go ahead of the
+# mutant runner because their longest tasks take five minutes or more on one
+# core, while most of the runner's jobs are one unit test.
+CI_STREAMS := formal mutants lint elab
 CI_CHECKS := $(addprefix check-,$(CI_STREAMS))
 CI_CHECK_DIR := $(BUILD)/checks
 uniq = $(if $(1),$(firstword $(1)) $(call uniq,$(filter-out $(firstword $(1)),$(1))))
