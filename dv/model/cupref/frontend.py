@@ -41,9 +41,12 @@ def interpolate(samples, position, method="ideal"):
     if not np.any(inside):
         return out
     b = base[inside]
-    t = taps[None, :] - mu[inside][:, None]
+
+    # One kernel row per distinct fraction, which a record with a constant delay repeats at every sample
+    fractions, row = np.unique(mu[inside], return_inverse=True)
+    t = taps[None, :] - fractions[:, None]
     window = special.i0(KAISER_BETA * np.sqrt(np.clip(1.0 - (t / HALF_TAPS) ** 2, 0.0, None)))
-    kernel = np.sinc(t) * window / special.i0(KAISER_BETA)
+    kernel = (np.sinc(t) * window / special.i0(KAISER_BETA))[row.ravel()]
     out[inside] = np.sum(samples[b[:, None] + taps[None, :]] * kernel, axis=1)
     return out
 
