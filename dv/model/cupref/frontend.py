@@ -1,5 +1,4 @@
 import numpy as np
-from scipy import special
 
 from . import waveform as wf
 
@@ -28,6 +27,10 @@ def interpolate(samples, position, method="ideal"):
     """Samples at fractional indices; NaN where the kernel leaves the record."""
     if method == "farrow":
         return farrow(samples, position)
+
+    # SciPy is loaded here only, because its import took a second of every check that never reads it
+    from scipy import special
+
     position = np.asarray(position, dtype=float)
     finite = np.isfinite(position)
     base = np.floor(np.where(finite, position, -1.0e9)).astype(np.int64)
@@ -38,9 +41,12 @@ def interpolate(samples, position, method="ideal"):
     if not np.any(inside):
         return out
     b = base[inside]
-    t = taps[None, :] - mu[inside][:, None]
+
+    # One kernel row per distinct fraction, which a record with a constant delay repeats at every sample
+    fractions, row = np.unique(mu[inside], return_inverse=True)
+    t = taps[None, :] - fractions[:, None]
     window = special.i0(KAISER_BETA * np.sqrt(np.clip(1.0 - (t / HALF_TAPS) ** 2, 0.0, None)))
-    kernel = np.sinc(t) * window / special.i0(KAISER_BETA)
+    kernel = (np.sinc(t) * window / special.i0(KAISER_BETA))[row.ravel()]
     out[inside] = np.sum(samples[b[:, None] + taps[None, :]] * kernel, axis=1)
     return out
 
@@ -67,17 +73,30 @@ def rx_position(m, tx_epoch, delay_fn, extra_delay=None, times=None):
     With times (the slot times of a record) the TX position of every slot is
     inverted by interpolation, otherwise by fixed-point iteration.
     """
+    if times is not None:
+        return Mapping(tx_epoch, delay_fn, times)(m, extra_delay)
     m = np.asarray(m, dtype=float)
     extra = 0.0 if extra_delay is None else extra_delay(m)
-    if times is not None:
-        tx_pos = times - tx_epoch - delay_fn(times)
-        known = np.isfinite(tx_pos)
-        t = np.interp(m, tx_pos[known], times[known], left=np.nan, right=np.nan)
-        return t + extra
     t = tx_epoch + m
     for _ in range(4):
         t = tx_epoch + m + delay_fn(t) + extra
     return t
+
+
+class Mapping:
+    """rx_position on the slot times of a record, with the TX position of every slot found once."""
+
+    def __init__(self, tx_epoch, delay_fn, times):
+        tx_pos = times - tx_epoch - delay_fn(times)
+        known = np.isfinite(tx_pos)
+        self.tx_pos = tx_pos[known]
+        self.times = times[known]
+
+    def __call__(self, m, extra_delay=None):
+        m = np.asarray(m, dtype=float)
+        extra = 0.0 if extra_delay is None else extra_delay(m)
+        t = np.interp(m, self.tx_pos, self.times, left=np.nan, right=np.nan)
+        return t + extra
 
 
 def window_indices(frame, symbol, backoff):
