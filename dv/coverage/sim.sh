@@ -13,6 +13,7 @@ shift 5
 model=$(basename "$file_list" .f)
 obj_dir=$cov_dir/obj/$model
 mkdir -p "$obj_dir" "$cov_dir/dat"
+echo "$test $model" >>"$cov_dir/models.txt"
 
 # Source files of a file list, nested lists included
 sources() {
@@ -95,6 +96,23 @@ initial_files() {
   done
 }
 
+build_model() {
+  verilator --cc --exe --main --timing --assert \
+    --coverage-line --coverage-user \
+    --timescale 1ns/1ps \
+    --x-initial unique --x-assign unique \
+    -Wno-fatal -Wno-lint -Wno-style \
+    --verilate-jobs 1 --output-split 4000 --output-split-cfuncs 4000 --output-groups 24 \
+    ${COV_VFLAGS:-} \
+    dv/coverage/cup_coverage.vlt \
+    -f "$file_list" "${cover_files[@]}" --top-module "$top" \
+    -Mdir "$obj_dir" &&
+    initial_files "$obj_dir" "$top" &&
+    MAKEFLAGS="$compile_flags" make -C "$obj_dir" "${compile_jobs[@]}" -f build.mk "V$top"
+}
+
+# The CPU seconds of a build are kept beside the model with the test that
+# ran it, because that test's own time includes them
 (
   take_lock
   if [ -e "$obj_dir/failed" ]; then
@@ -102,20 +120,8 @@ initial_files() {
     exit 1
   fi
   if [ ! -x "$obj_dir/V$top" ]; then
-    if ! {
-      verilator --cc --exe --main --timing --assert \
-        --coverage-line --coverage-user \
-        --timescale 1ns/1ps \
-        --x-initial unique --x-assign unique \
-        -Wno-fatal -Wno-lint -Wno-style \
-        --verilate-jobs 1 --output-split 4000 --output-split-cfuncs 4000 --output-groups 24 \
-        ${COV_VFLAGS:-} \
-        dv/coverage/cup_coverage.vlt \
-        -f "$file_list" "${cover_files[@]}" --top-module "$top" \
-        -Mdir "$obj_dir" &&
-        initial_files "$obj_dir" "$top" &&
-        MAKEFLAGS="$compile_flags" make -C "$obj_dir" "${compile_jobs[@]}" -f build.mk "V$top"
-    } >"$obj_dir/build.log" 2>&1; then
+    TIMEFORMAT="$test %U %S"
+    if ! { time build_model >"$obj_dir/build.log" 2>&1; } 2>"$obj_dir.cpu"; then
       touch "$obj_dir/failed"
       tail -40 "$obj_dir/build.log"
       exit 1

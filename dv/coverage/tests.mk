@@ -20,7 +20,20 @@ COV_TOP_TESTS ?= $(filter $(COV_TOP_CHOSEN),$(TESTS))
 COV_UNIT_TESTS = $(filter-out model_% formal_% top_%,$(TESTS))
 # Directed cases that the unit tests do not reach, run with make coverage only
 COV_OWN_TESTS := coverage_fft_inverse_abort
-COV_TESTS = $(COV_UNIT_TESTS) $(COV_OWN_TESTS) $(COV_TOP_TESTS)
+# Tests named in keep.txt always run, top-level tests among them included
+COV_KEEP := $(shell awk '!/^#/ && NF { print $$1 }' dv/coverage/keep.txt)
+COV_BASE_TESTS = $(COV_UNIT_TESTS) $(COV_OWN_TESTS) $(COV_TOP_TESTS)
+COV_FULL_TESTS = $(COV_BASE_TESTS) $(filter-out $(COV_BASE_TESTS),$(COV_KEEP))
+
+# CHOSEN TESTS
+# make coverage and make ci leave out the tests in chosen.mk, which reach
+# nothing that the others miss in the last full run. A test that run did not
+# have always runs. COV_SET=full runs them all, and make coverage-select then
+# writes chosen.mk again from its data.
+COV_SET ?= chosen
+include dv/coverage/chosen.mk
+COV_TESTS = $(if $(filter full,$(COV_SET)),$(COV_FULL_TESTS), \
+  $(filter-out $(filter-out $(COV_KEEP),$(COV_DROPPED)),$(COV_FULL_TESTS)))
 
 # The first test of each testbench goes first, the whole-block testbenches
 # ahead of the units, so that the models build side by side and the largest
@@ -45,14 +58,14 @@ COV_ARGS = --no-print-directory BUILD=$(COV_RUN) COV_BUILD=$(COV_BUILD) 'sim_run
 # Coverage tests under the names that make ci queues beside the other tests
 COV_JOBS = $(addprefix cov-,$(COV_TESTS))
 
-.PHONY: coverage coverage-prep coverage-summary coverage-report $(COV_OWN_TESTS)
+.PHONY: coverage coverage-prep coverage-summary coverage-report coverage-select $(COV_OWN_TESTS)
 
 coverage: coverage-prep
 	@$(COV_ENV) $(MAKE) $(COV_ARGS) -k $(SUB_JOBS) $(COV_ORDER) || true
 	@$(MAKE) --no-print-directory coverage-summary
 
 coverage-prep:
-	@rm -rf $(COV_RUN) $(COV_BUILD)/dat $(COV_BUILD)/obj; mkdir -p $(COV_RUN)/test
+	@rm -rf $(COV_RUN) $(COV_BUILD)/dat $(COV_BUILD)/obj $(COV_BUILD)/models.txt; mkdir -p $(COV_RUN)/test
 
 # One coverage test in a make of its own, which runs on the slot of its caller.
 # A pattern rule, because TESTS is complete only after every tests.mk is read.
@@ -70,6 +83,11 @@ coverage-report:
 	verilator_coverage --write-info $(COV_BUILD)/coverage.info $(COV_BUILD)/dat/*.dat
 	$(PYTHON) dv/coverage/report.py $(COV_BUILD)/coverage.info --dat $(COV_BUILD)/dat/*.dat \
 	  --out $(COV_BUILD)/report.rst --require $(RTL_F)
+
+# Writes chosen.mk from the data of a full run (make coverage COV_SET=full)
+coverage-select:
+	$(PYTHON) dv/coverage/choose.py $(COV_BUILD) --keep dv/coverage/keep.txt \
+	  --out dv/coverage/chosen.mk $(COV_FULL_TESTS)
 
 # DIRECTED TESTS
 
