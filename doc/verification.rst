@@ -392,24 +392,43 @@ waived                          M02 (reset value never observed), M49
 Coverage
 --------
 
-Line and branch coverage is measured with Verilator by ``make coverage``,
-which runs the unit tests, the control-plane tests and one chain test for
-each feature of the top level, every one from a random register state. In
-the clean-clone CI run all 233 of them pass in Verilator, the two-chain
-unit and control-plane tests included, and the run reaches 99.3 % of the
-lines and 97.9 % of the branches of the whole block, the top level, the
-delay profile and the selector included, against a target of 90 %. All 41
-cover points of the test plan are reached. An inverse FFT block
-refused by a busy ring cannot occur from the ports and is an assertion.
-Every exclusion has its reason in the exclusion file, and the per-unit
-results, the cover points and the differences between the two simulators
-are in the coverage note in ``dv/coverage``. Every top-level test of
-``make test`` has also passed in Verilator, in two passes outside CI that
-the coverage note lists.
+Line and branch coverage is measured with Verilator. The full set of
+coverage tests holds the unit tests, the control-plane tests of both builds,
+a directed FFT case and one chain test for each feature of the top level,
+every one from a random register state. ``make coverage COV_SET=full`` runs
+them all, and ``make coverage-select`` then chooses from that run's
+per-test data the set that reaches every line, branch and cover point of
+the full run, with the same totals, at the least CPU time it finds. ``make
+coverage`` and ``make ci`` run only that set. Tests without data from the
+full run, and tests named in the hand-kept list of the coverage folder,
+always run.
+
+The last full run, on the RTL of commit ab0f017, was stopped after 215 of
+its 233 tests, so the other 18 are kept. The set of CI holds 75 tests:
+
+==============================  =====  ===========  ======  ========  ============
+tests                           count  CPU seconds  lines   branches  cover points
+==============================  =====  ===========  ======  ========  ============
+full run, measured part         215    11,301       99.3 %  97.9 %    41 of 41
+chosen from them                57     6,147        99.3 %  97.9 %    41 of 41
+kept without data               18     about 6,100
+==============================  =====  ===========  ======  ========  ============
+
+The figures are those of the whole two-chain block, the top level, the
+selector and both receive chains included, against a target of 90 %, from
+the data of ``make coverage COV_SET=full``. ``make coverage`` runs the 18
+kept tests too, so it reaches at least these figures. It was not run on its
+own as a subset. An inverse FFT block refused by a busy ring cannot occur
+from the ports and is an assertion. Every exclusion has its reason in the
+exclusion file, and the choice, the per-unit results, the cover points and
+the differences between the two simulators are in the coverage note in
+``dv/coverage``. Every top-level test of ``make test`` has also passed in
+Verilator, in two passes outside CI that the coverage note lists.
 
 Not run
 -------
 
 The gate-level tests run with ``make gate`` and the layouts with ``make
-pnr``, outside the per-landing checks. In CI the chain tests other than the
-one per feature, and the PPS testbench, run in the simulator only.
+pnr``, outside the per-landing checks. In CI the chain tests outside the
+chosen coverage set, and the PPS testbench, run in the simulator only. The
+full coverage set runs only with ``make coverage COV_SET=full``.
