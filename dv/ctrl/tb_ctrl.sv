@@ -424,51 +424,120 @@ module tb_ctrl;
     pprot <= 0;
   endtask
 
-  // Starts right after an edge, so the setup phase is cycle + 1
-  task automatic transfer(bit write, int unsigned offset, bit [31:0] wdata, bit [3:0] strobe,
-                          output bit [31:0] rdata, output bit slverr);
-    int waits = 0;
-    bus_busy = 1;
-    psel <= 1;
-    penable <= 0;
-    pwrite <= write;
-    paddr <= 16'(offset);
-    pwdata <= wdata;
-    pstrb <= write ? strobe : 4'h0;
-    pprot <= 3'(rng.below(8));
-    @(posedge clk);
-    penable <= 1;
-    @(posedge clk);
-    while (pready !== 1'b1) begin
-      waits++;
-      if (waits > 8) $fatal(1, "APB access to 0x%04x never completed", offset);
+  // APB DRIVER
+  // The coverage build copies a task with timing controls into every place
+  // that calls it, so the access tasks only post a request to this one
+  // process and wait for it. A request posted right after an edge has its
+  // setup phase in cycle + 1.
+  typedef struct {
+    bit write;
+    int unsigned offset;
+    bit [31:0] data;
+    bit [3:0] strobe;
+    bit [2:0] prot;
+    bit error_expected;
+    bit compare;  // check the read data under mask
+    bit [31:0] mask;
+    bit [31:0] expected;
+    string name;
+    string why;
+    int chain;
+  } request_t;
+
+  request_t request;
+  bit request_pending;
+  bit [31:0] response;
+
+  initial begin : apb_driver
+    int waits;
+    bit [31:0] rdata;
+    bit slverr;
+    request_pending = 0;
+    forever begin
+      wait (request_pending);
+
+      // Setup and access phases
+      waits = 0;
+      bus_busy = 1;
+      psel <= 1;
+      penable <= 0;
+      pwrite <= request.write;
+      paddr <= 16'(request.offset);
+      pwdata <= request.data;
+      pstrb <= request.write ? request.strobe : 4'h0;
+      pprot <= request.prot;
       @(posedge clk);
+      penable <= 1;
+      @(posedge clk);
+      while (pready !== 1'b1) begin
+        waits++;
+        if (waits > 8) $fatal(1, "APB access to 0x%04x never completed", request.offset);
+        @(posedge clk);
+      end
+      rdata = prdata;
+      slverr = pslverr;
+      last_done = cycle;
+      if (waits != (request.write ? 0 : 1))
+        fail($sformatf(
+             "%s of 0x%04x took %0d wait states",
+             request.write ? "write" : "read",
+             request.offset,
+             waits
+             ));
+      bus_busy = 0;
+
+      // Response checks
+      if (slverr !== request.error_expected)
+        fail($sformatf(
+             "%s of 0x%04x: PSLVERR %b, expected %b",
+             request.write ? "write" : "read",
+             request.offset,
+             slverr,
+             request.error_expected
+             ));
+      if (!request.write && request.error_expected && rdata != 0)
+        fail($sformatf("read of 0x%04x with PSLVERR returned 0x%08x", request.offset, rdata));
+      if (request.compare && (rdata & request.mask) != (request.expected & request.mask))
+        fail($sformatf(
+             "%s: %s of window %0d reads 0x%08x, expected 0x%08x under mask 0x%08x",
+             request.why,
+             request.name,
+             request.chain,
+             rdata,
+             request.expected,
+             request.mask
+             ));
+
+      response = rdata;
+      request_pending = 0;
     end
-    rdata = prdata;
-    slverr = pslverr;
-    last_done = cycle;
-    if (waits != (write ? 0 : 1))
-      fail($sformatf("%s of 0x%04x took %0d wait states", write ? "write" : "read", offset, waits));
-    bus_busy = 0;
+  end
+
+  // PPROT is drawn in the calling process, because the noise source draws
+  // from the same generator in the same time step and the order must hold.
+  task automatic post(bit write, int unsigned offset, bit [31:0] data, bit [3:0] strobe,
+                      bit error_expected, bit compare, output bit [31:0] value);
+    request.write = write;
+    request.offset = offset;
+    request.data = data;
+    request.strobe = strobe;
+    request.prot = 3'(rng.below(8));
+    request.error_expected = error_expected;
+    request.compare = compare;
+    request_pending = 1;
+    wait (!request_pending);
+    value = response;
   endtask
 
   task automatic write_offset(int unsigned offset, bit [31:0] value, bit [3:0] strobe,
                               bit error_expected);
-    bit [31:0] rdata;
-    bit slverr;
-    transfer(1, offset, value, strobe, rdata, slverr);
-    if (slverr !== error_expected)
-      fail($sformatf("write of 0x%04x: PSLVERR %b, expected %b", offset, slverr, error_expected));
+    bit [31:0] ignored;
+    post(1, offset, value, strobe, error_expected, 0, ignored);
   endtask
 
   task automatic read_offset(int unsigned offset, output bit [31:0] value,
                              input bit error_expected);
-    bit slverr;
-    transfer(0, offset, 0, 4'h0, value, slverr);
-    if (slverr !== error_expected)
-      fail($sformatf("read of 0x%04x: PSLVERR %b, expected %b", offset, slverr, error_expected));
-    if (error_expected && value != 0)
-      fail($sformatf("read of 0x%04x with PSLVERR returned 0x%08x", offset, value));
+    post(0, offset, 0, 4'h0, error_expected, 0, value);
   endtask
 
   // Registers by name; chain picks the window of a chain register
@@ -513,17 +582,12 @@ module tb_ctrl;
   task automatic expect_value(string name, bit [31:0] mask, bit [31:0] value, string why,
                               input int chain = 0);
     bit [31:0] seen;
-    read(name, seen, chain);
-    if ((seen & mask) != (value & mask))
-      fail($sformatf(
-           "%s: %s of window %0d reads 0x%08x, expected 0x%08x under mask 0x%08x",
-           why,
-           name,
-           chain,
-           seen,
-           value,
-           mask
-           ));
+    request.mask = mask;
+    request.expected = value;
+    request.name = name;
+    request.why = why;
+    request.chain = chain;
+    post(0, addr(name, chain), 0, 4'h0, 0, 1, seen);
   endtask
 
   task automatic expect_bit(string name, int position, bit value, string why, input int chain = 0);
