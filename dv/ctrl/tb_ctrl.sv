@@ -431,6 +431,7 @@ module tb_ctrl;
   // setup phase in cycle + 1.
   typedef struct {
     bit write;
+    bit named;  // offset of name in the window of chain
     int unsigned offset;
     bit [31:0] data;
     bit [3:0] strobe;
@@ -455,6 +456,7 @@ module tb_ctrl;
     request_pending = 0;
     forever begin
       wait (request_pending);
+      if (request.named) request.offset = addr(request.name, request.chain);
 
       // Setup and access phases
       waits = 0;
@@ -508,6 +510,8 @@ module tb_ctrl;
              request.mask
              ));
 
+      if (request.named && request.write && request.name == "CTRL")
+        ctrl_value[request.chain] = request.data;
       response = rdata;
       request_pending = 0;
     end
@@ -515,39 +519,59 @@ module tb_ctrl;
 
   // PPROT is drawn in the calling process, because the noise source draws
   // from the same generator in the same time step and the order must hold.
-  task automatic post(bit write, int unsigned offset, bit [31:0] data, bit [3:0] strobe,
-                      bit error_expected, bit compare, output bit [31:0] value);
-    request.write = write;
-    request.offset = offset;
-    request.data = data;
-    request.strobe = strobe;
+  task automatic post();
     request.prot = 3'(rng.below(8));
-    request.error_expected = error_expected;
-    request.compare = compare;
     request_pending = 1;
     wait (!request_pending);
-    value = response;
   endtask
 
   task automatic write_offset(int unsigned offset, bit [31:0] value, bit [3:0] strobe,
                               bit error_expected);
-    bit [31:0] ignored;
-    post(1, offset, value, strobe, error_expected, 0, ignored);
+    request.write = 1;
+    request.named = 0;
+    request.offset = offset;
+    request.data = value;
+    request.strobe = strobe;
+    request.error_expected = error_expected;
+    request.compare = 0;
+    post();
   endtask
 
   task automatic read_offset(int unsigned offset, output bit [31:0] value,
                              input bit error_expected);
-    post(0, offset, 0, 4'h0, error_expected, 0, value);
+    request.write = 0;
+    request.named = 0;
+    request.offset = offset;
+    request.data = 0;
+    request.error_expected = error_expected;
+    request.compare = 0;
+    post();
+    value = response;
   endtask
 
   // Registers by name; chain picks the window of a chain register
   task automatic write(string name, bit [31:0] value, input int chain = 0);
-    write_offset(addr(name, chain), value, 4'hF, 0);
-    if (name == "CTRL") ctrl_value[chain] = value;
+    request.write = 1;
+    request.named = 1;
+    request.name = name;
+    request.chain = chain;
+    request.data = value;
+    request.strobe = 4'hF;
+    request.error_expected = 0;
+    request.compare = 0;
+    post();
   endtask
 
   task automatic read(string name, output bit [31:0] value, input int chain = 0);
-    read_offset(addr(name, chain), value, 0);
+    request.write = 0;
+    request.named = 1;
+    request.name = name;
+    request.chain = chain;
+    request.data = 0;
+    request.error_expected = 0;
+    request.compare = 0;
+    post();
+    value = response;
   endtask
 
   task automatic write64(string name, bit [63:0] value, input int chain = 0);
@@ -581,13 +605,17 @@ module tb_ctrl;
 
   task automatic expect_value(string name, bit [31:0] mask, bit [31:0] value, string why,
                               input int chain = 0);
-    bit [31:0] seen;
+    request.write = 0;
+    request.named = 1;
+    request.name = name;
+    request.chain = chain;
+    request.data = 0;
+    request.error_expected = 0;
+    request.compare = 1;
     request.mask = mask;
     request.expected = value;
-    request.name = name;
     request.why = why;
-    request.chain = chain;
-    post(0, addr(name, chain), 0, 4'h0, 0, 1, seen);
+    post();
   endtask
 
   task automatic expect_bit(string name, int position, bit value, string why, input int chain = 0);
