@@ -435,7 +435,7 @@ module tb_regs #(
 
   // APB DRIVER
   // Inputs change at the falling edge; the DUT samples at the rising edge.
-  // Verilator compiles a task with delays into every place that calls it, so
+  // A task with delays is compiled by Verilator into every place that calls it, so
   // the access tasks only hand a request to this one process. A whole transfer
   // at each call site made the coverage build of the testbench about twice as
   // long.
