@@ -23,9 +23,17 @@ export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
 
 # FLOORPLAN
+# The register file carries a window for each chain, close to 8,000 ports, and
+# a die sized by utilization has too few pin positions on its edge. Its die is
+# therefore given outright, about a tenth above what its pins need.
+ifeq ($(UNIT),regs)
+export DIE_AREA = 0 0 210 210
+export CORE_AREA = 2 2 208 208
+else
 export CORE_UTILIZATION ?= 45
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
+endif
 export PLACE_DENSITY ?= 0.60
 
 # Hold is repaired on estimated wires, and the fast corner lost up to 9 ps
