@@ -9,7 +9,7 @@ PNR_DIR = $(BUILD)/pnr
 PNR_REV ?= HEAD
 
 # Units laid out by `make pnr`, longest first; `make -j2 pnr` runs two at a time
-PNR_UNITS ?= chest profile regs eq resamp acq ephem fft switch llr_out derot timebase loops ingest select
+PNR_UNITS ?= chest profile regs eq resamp acq ephem fft switch llr_out derot timebase loops ingest select switch_mode
 
 PNR_SS_LIBS = \
   $(ASAP7_LIB_DIR)/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
