@@ -30,29 +30,70 @@ module cup_rx_top #(
     output logic                       o_obs_chain
 );
 
+  localparam int unsigned NETLIST_CHAINS = 2;
+
+  // SAMPLE INPUTS
+  // A testbench of fewer chains than the netlist leaves the other inputs idle.
+  logic [NETLIST_CHAINS-1:0]       rx_tvalid;
+  logic [NETLIST_CHAINS-1:0][31:0] rx_tdata;
+
+  always_comb begin
+    rx_tvalid                = '0;
+    rx_tdata                 = '0;
+    rx_tvalid[RX_CHAINS-1:0] = i_rx_tvalid;
+    rx_tdata[RX_CHAINS-1:0]  = i_rx_tdata;
+  end
+
   // PROBES
   // The netlist keeps the unit boundaries, so the nets between units are read
-  // at unit ports. The probes read chain 0.
-  cup_pkg::slot_t   slot;
-  cup_pkg::eslot_t  eph_eslot;
-  cup_pkg::eslot_t  derot_eslot;
-  cup_pkg::txs_t    txs;
-  cup_pkg::mode_e   mode;
-  cup_pkg::tstamp_t preamble_t;
+  // at unit ports. An escaped instance name takes no index, so each chain of
+  // the netlist is named once here.
+  cup_pkg::slot_t      chain_slot       [NETLIST_CHAINS];
+  cup_pkg::eslot_t     chain_eph_eslot  [NETLIST_CHAINS];
+  cup_pkg::eslot_t     chain_derot_eslot[NETLIST_CHAINS];
+  cup_pkg::txs_t       chain_txs        [NETLIST_CHAINS];
+  cup_pkg::mode_e      chain_mode       [NETLIST_CHAINS];
+  cup_pkg::tstamp_t    chain_preamble_t [NETLIST_CHAINS];
+  cup_pkg::loop_corr_t chain_loop       [NETLIST_CHAINS];
 
-  assign slot        = u_netlist.\g_chain[0].u_chain .u_ingest.o_slot;
-  assign eph_eslot   = u_netlist.\g_chain[0].u_chain .u_ephem.o_eslot;
-  assign derot_eslot = u_netlist.\g_chain[0].u_chain .u_derot.o_eslot;
-  assign txs         = u_netlist.\g_chain[0].u_chain .u_resamp.o_txs;
-  assign mode        = cup_pkg::mode_e'(u_netlist.\g_chain[0].u_chain .o_mode);
-  assign preamble_t  = u_netlist.\g_chain[0].u_chain .o_preamble_t;
+  assign chain_slot[0]        = u_netlist.\g_chain[0].u_chain .u_ingest.o_slot;
+  assign chain_eph_eslot[0]   = u_netlist.\g_chain[0].u_chain .u_ephem.o_eslot;
+  assign chain_derot_eslot[0] = u_netlist.\g_chain[0].u_chain .u_derot.o_eslot;
+  assign chain_txs[0]         = u_netlist.\g_chain[0].u_chain .u_resamp.o_txs;
+  assign chain_mode[0]        = cup_pkg::mode_e'(u_netlist.\g_chain[0].u_chain .o_mode);
+  assign chain_preamble_t[0]  = u_netlist.\g_chain[0].u_chain .o_preamble_t;
+  assign chain_loop[0]        = u_netlist.\g_chain[0].u_chain .u_derot.i_loop;
 
-  tb_gate_loop_probe u_derot (.i_loop(u_netlist.\g_chain[0].u_chain .u_derot.i_loop));
+  assign chain_slot[1]        = u_netlist.\g_chain[1].u_chain .u_ingest.o_slot;
+  assign chain_eph_eslot[1]   = u_netlist.\g_chain[1].u_chain .u_ephem.o_eslot;
+  assign chain_derot_eslot[1] = u_netlist.\g_chain[1].u_chain .u_derot.o_eslot;
+  assign chain_txs[1]         = u_netlist.\g_chain[1].u_chain .u_resamp.o_txs;
+  assign chain_mode[1]        = cup_pkg::mode_e'(u_netlist.\g_chain[1].u_chain .o_mode);
+  assign chain_preamble_t[1]  = u_netlist.\g_chain[1].u_chain .o_preamble_t;
+  assign chain_loop[1]        = u_netlist.\g_chain[1].u_chain .u_derot.i_loop;
+
+  for (genvar c = 0; c < RX_CHAINS; c++) begin : g_chain
+    tb_gate_chain_probe u_chain (
+        .i_slot       (chain_slot[c]),
+        .i_eph_eslot  (chain_eph_eslot[c]),
+        .i_derot_eslot(chain_derot_eslot[c]),
+        .i_txs        (chain_txs[c]),
+        .i_mode       (chain_mode[c]),
+        .i_preamble_t (chain_preamble_t[c]),
+        .i_loop       (chain_loop[c])
+    );
+  end
 
   // The netlist is synthesized from the default build
   initial begin
-    assert (RX_CHAINS == 2)
-    else $fatal(1, "the netlist has two receive chains, the testbench asks for %0d", RX_CHAINS);
+    assert (RX_CHAINS >= 1 && RX_CHAINS <= NETLIST_CHAINS)
+    else
+      $fatal(
+          1,
+          "the netlist has %0d receive chains, the testbench asks for %0d",
+          NETLIST_CHAINS,
+          RX_CHAINS
+      );
   end
 
   // NETLIST
@@ -60,8 +101,8 @@ module cup_rx_top #(
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
       .i_pps        (i_pps),
-      .i_rx_tvalid  (i_rx_tvalid),
-      .i_rx_tdata   (i_rx_tdata),
+      .i_rx_tvalid  (rx_tvalid),
+      .i_rx_tdata   (rx_tdata),
       .o_llr_tvalid (o_llr_tvalid),
       .i_llr_tready (i_llr_tready),
       .o_llr_tdata  (o_llr_tdata),
