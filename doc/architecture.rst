@@ -216,8 +216,8 @@ Synthesis
 times it against the constraints as written, a 2,500 ps clock with 50 ps of
 setup uncertainty. It prints the layout estimate that the build aims at,
 every endpoint with negative slack in the ideal-clock report before repair,
-and the worst endpoint of each unit. The target fails if the report is
-missing or names an endpoint with negative slack.
+and the worst endpoint of each unit in each chain. The target fails if the
+report is missing, lacks a unit or names an endpoint with negative slack.
 
 Synthesis gives every spare picosecond back to area, measured against its
 own layout estimate, and it does so path by path. A multiplier or a carry
@@ -233,65 +233,79 @@ We therefore build against 300 ps of setup uncertainty and report against
 50 ps.
 
 The same RTL built at the constraints' 50 ps still misses in the
-ideal-clock report. The table gives the default build (``make synth``) and
-the build at 50 ps (``make synth SYN_BUILD_UNCERTAINTY=50``) of the same
-commit:
+ideal-clock report. The sign-off note gives the totals of both builds of the
+two-chain block. In the single-chain build, before the copies, splits and
+registered selections listed below, the 50 ps build showed 799 negative
+endpoints, worst -257 ps and -65.3 ns in total. Its figures move by up to
+100 ps between builds of nearly the same RTL, because area recovery picks
+other cells each time, so one endpoint is no measure of a single change.
 
-==================================  ===================  ===================
-item                                built at 300 ps      built at 50 ps
-==================================  ===================  ===================
-cells                               512,886              510,546
-registers                           128,123              128,123
-cell area, macros included          156,959 um^2         156,773 um^2
-layout estimate                     met, 13 ps to spare  met, 9 ps to spare
-ideal clocks, worst slack           +9.8 ps              -195.6 ps
-ideal clocks, negative endpoints    0                    214
-ideal clocks, total negative slack  0                    -14.2 ns
-==================================  ===================  ===================
+A second build keeps the unit boundaries for the split below (``make
+synth-units``, commit ab0f017). Kept boundaries stop optimization across
+them, so the split gives cells, registers and SRAM only, and its totals
+differ a little from the flat build.
+Cells include the SRAM macros, and SRAM is counted as macro capacity. The
+worst slack of each unit in each chain comes from the flat builds of the
+same commit (``make synth`` at 300 ps and ``make synth
+SYN_BUILD_UNCERTAINTY=-`` at 50 ps). The two chains are the same RTL and
+come out of the kept build alike, but the flat builds place and size each
+copy on its own, so their slacks differ.
 
-Before the copies, splits and registered selections listed below, the
-50 ps build showed 799 negative endpoints, worst -257 ps and -65.3 ns in
-total. Its figures move by up to 100 ps between builds of nearly the same
-RTL, because area recovery picks other cells each time, so one endpoint is
-no measure of a single change. The builds made while the changes went in
-showed 181 to 459 negative endpoints, a worst slack of -196 to -337 ps and
-a total of -10.8 to -42.3 ns.
+==============  ======  =======  =========  ======  =========  ===========  ===========
+unit            chain   cells    registers  macros  SRAM bits  worst slack  worst slack
+                                                               (ps)         at 50 ps
+                                                                            (ps)
+==============  ======  =======  =========  ======  =========  ===========  ===========
+chest           0       153,432     38,677       5    399,360       +131.6        -92.9
+chest           1       153,432     38,677       5    399,360       +120.9       -135.7
+profile         0        58,130     13,461      30    245,760       +106.7       -106.6
+profile         1        58,130     13,461      30    245,760       +105.4        -74.5
+fft             0        50,927     12,181      20    522,240       +151.9        +43.5
+fft             1        50,927     12,181      20    522,240       +133.5        +41.3
+acq             0        48,077     10,612      17    210,944       +144.2       -260.9
+acq             1        48,077     10,612      17    210,944        +66.8        -36.6
+resamp          0        34,479      9,567       0          0        +69.6        -18.0
+resamp          1        34,479      9,567       0          0        +77.1        -13.4
+ephem           0        25,512      7,286       0          0       +171.3        -35.3
+ephem           1        25,512      7,286       0          0       +171.3        +11.5
+derot           0        17,959      7,007       0          0       +232.3       +144.5
+derot           1        17,959      7,007       0          0       +231.1       +165.2
+loops           0        10,845      2,853       0          0       +146.1       -101.0
+loops           1        10,845      2,853       0          0       +144.5        -33.7
+ingest          0           812        195       0          0       +802.7       +618.4
+ingest          1           812        195       0          0       +797.1       +616.6
+switch_mode     0           164         26       0          0       +950.1      +1112.3
+switch_mode     1           164         26       0          0       +945.2      +1075.6
+regs            shared   70,189     15,495       0          0       +198.6        -18.3
+switch          shared   37,398     10,606       0          0       +274.7       +146.6
+eq              shared   39,555      7,735       0          0       +117.4       -147.0
+select          shared    5,514      1,323       0          0       +470.9       +306.7
+timebase        shared    7,782      1,680       0          0       +136.5       -158.6
+llr_out         shared    8,258      1,833       6    479,232       +354.5       +170.3
+chain glue      0         1,248         50       0          0
+chain glue      1         1,248         50       0          0
+top level                   250         66       0          0
+total                   972,116    242,568     150  3,235,840
+==============  ======  =======  =========  ======  =========  ===========  ===========
 
-A second build keeps the unit boundaries for the split below
-(``make synth-units``). Kept boundaries stop optimization across them, so
-the split gives cells, registers and SRAM only, and its totals differ a
-little from the flat build. SRAM is counted as macro capacity. The worst
-slack of each unit comes from the flat builds above.
+In the 50 ps build the negative endpoints are outputs of 16x16 products and
+of the sums right behind them, where the operand register and the Booth
+selects of one multiplier are the slow nets:
 
-===========  =======  =========  =========  ===========  ===========
-unit         cells    registers  SRAM bits  worst slack  worst slack
-                                            (ps)         at 50 ps
-                                                         (ps)
-===========  =======  =========  =========  ===========  ===========
-chest        153,617  38,677     399,360    +32.2        -195.6
-profile      58,374   13,461     245,760    +188.8       +18.2
-fft          50,512   12,181     522,240    +97.2        -87.5
-acq          48,131   10,612     210,944    +9.8         -147.8
-regs         47,110   10,046     0          +190.2       -21.7
-eq           39,444   7,551      0          +78.7        -162.3
-resamp       34,204   9,567      0          +98.3        -147.1
-ephem        25,783   7,286      0          +113.3       -112.2
-derot        18,108   7,007      0          +224.1       -144.1
-switch       16,617   5,796      0          +124.8       -176.0
-loops        10,795   2,853      0          +123.1       -141.9
-timebase     7,837    1,680      0          +58.1        -169.7
-llr_out      6,838    1,686      479,232    +281.0       +198.8
-ingest       817      195        0          +456.7       +182.3
-top level    272      65         0
-total        518,459  128,663    1,857,536
-===========  =======  =========  =========  ===========  ===========
+* the acquisition's discriminator products, slope terms and one
+  correlator product (24 endpoints, 17 of them in chain 0),
+* the channel estimator's slope products, pilot-engine sums and two
+  least-squares factors of its pass (21),
+* the loops' SNR test products, offset sums and delay-speed sum (15),
+* the time base's proportional and integral products (13),
+* the equalizer's weight product and LLR offsets (6),
+* the resampler's delay prediction and one Farrow tap (3), the delay
+  profile's path step (2), the ephemeris multiplier (2) and one metric of the
+  register file (1).
 
-In the 50 ps build most negative endpoints are still the outputs of 16x16
-products, now mostly those whose only slow nets are the operand register and
-the Booth selects of one multiplier (the pilot engine's sums, the slope
-products of the acquisition and the channel estimator, the time base, the
-loops' offset sums, the Farrow filter), and the switch table's due compare
-behind its fill select. The RTL keeps its stages short in these ways:
+The switch table's due compare, which missed at 50 ps in the single-chain
+build, now meets.
+The RTL keeps its stages short in these ways:
 
 * No stage holds a multiplier whose operands are both wider than about 10
   bits. A 16x16 product is taken as two 16x8 halves in one stage and summed
