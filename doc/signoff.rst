@@ -2,12 +2,21 @@ Sign-off
 ========
 
 We lay out Cupola-OFDMRX one unit at a time on ASAP7, because the whole block
-is far larger than a layout or an equivalence proof can take in one run.
+is far larger than a layout or an equivalence proof can take in one run. The
+block has two receive chains. Each chain holds ingest, ephem, derot,
+resamp, fft, chest, acq, loops, profile and the receiver-mode machine
+(switch_mode), and the chains share regs, timebase, switch, select, eq and
+llr_out. Both chains instantiate the same chain modules with the same
+parameters, so one layout of a chain unit stands for both of its copies.
 Every unit is taken whole and at full size, also the five past 40,000 cells
-(chest, fft, regs, profile and acq). Each unit is synthesized alone against
-the unit constraints, placed and routed by the stock OpenROAD flow at the slow
-(WC) and fast (BC) corners, and its routed netlist is proved equal to its
-RTL. The tool of each step is listed in ``tools/README.rst``.
+(chest, regs, profile, fft and acq). Each unit is synthesized alone against
+the unit constraints, placed and routed by the stock OpenROAD flow at the
+slow (WC) and fast (BC) corners, and its routed netlist is proved equal to
+its RTL. The tool of each step is listed in ``tools/README.rst``.
+
+The logic of the chain and of the top level outside the units has no layout
+of its own. It is small (the architecture note, section Synthesis, gives its
+cells), and full-size synthesis and the gate-level tests cover it.
 
 Flow
 ----
@@ -31,7 +40,14 @@ file (``syn/cup_unit.sdc``):
 - a maximum delay of 750 ps and a minimum delay of 50 ps on every input and
   output, because a neighbouring unit launches or captures each port from a
   register,
-- the SRAM macros with a 2 um halo, and a hold repair margin of 25 ps.
+- a core at 45 % utilization, the SRAM macros with a 2 um halo, and a hold
+  repair margin of 25 ps.
+
+The register file is the one unit with a fixed die, 210 um by 210 um. With a
+window for each chain it has 7,977 ports, and the edge of a die at 45 %
+utilization has only 7,004 pin positions, so pin placement stopped there.
+The fixed die offers 8,688 positions and leaves the core at 29 %
+utilization.
 
 The constraint file has two exceptions:
 
@@ -63,49 +79,82 @@ whose reference is unchanged holds for that commit without a new layout.
 Results
 -------
 
-The table gives the figures of ``make -j2 pnr`` on the commits in its last
-column. Cells are standard cells without fill, first in the synthesized
-netlist and then in the routed layout, which adds taps, clock buffers and
-repair buffers. Area is the standard-cell area of the layout. Slack is the
-worst and total negative slack in ps. Time is the whole run of one unit on a
-shared machine, from synthesis to the proof, on 3 cores, with two units
-running at once.
+The table gives the figures of ``make -j2 pnr PNR_REV=ab0f017``, the RTL
+of the two-chain release, for every unit. Cells are standard cells without
+fill, first in the synthesized netlist and then in the routed layout, which
+adds taps, clock buffers and repair buffers. Area is the standard-cell area
+of the layout. Slack is the worst and total negative slack in ps. Time is the
+whole run of one unit on a shared machine, from synthesis to the proof, on 3
+cores, with two units running at once.
 
-========  =============  ============  ======  ==========  ========  =======  ========  =======  ===  =====  =======  =======
-unit      netlist cells  layout cells  macros  area (um2)  WC setup  WC hold  BC setup  BC hold  DRC  equal  minutes  RTL
-========  =============  ============  ======  ==========  ========  =======  ========  =======  ===  =====  =======  =======
-ingest    787            1,362         0       142         841/0     35/0     1287/0    31/0     0    yes    1        c1c1fc9
-llr_out   7,144          17,713        6       1,456       330/0     67/0     755/0     25/0     0    yes    1        c1c1fc9
-timebase  7,523          9,372         0       1,262       176/0     67/0     969/0     25/0     0    yes    2        ead60f4
-loops     11,161         15,768        0       2,038       312/0     50/0     844/0     22/0     0    yes    3        aad7582
-switch    15,859         27,921        0       3,828       43/0      61/0     620/0     23/0     0    yes    2        683f053
-derot     18,731         28,912        0       3,852       736/0     54/0     1416/0    20/0     0    yes    1        ead60f4
-ephem     25,140         39,876        0       5,186       171/0     55/0     1289/0    21/0     0    yes    2        ead60f4
-resamp    34,987         43,288        0       6,211       191/0     61/0     974/0     23/0     0    yes    6        ead60f4
-eq        38,655         46,414        0       6,400       424/0     61/0     1378/0    22/0     0    yes    3        ead60f4
-acq       47,995         62,343        17      8,155       326/0     57/0     1045/0    18/0     0    yes    3        ead60f4
-profile   57,703         77,743        30      9,793       509/0     60/0     1185/0    19/0     0    yes    6        aad7582
-regs      47,986         72,944        0       9,226       287/0     60/0     762/0     22/0     0    yes    4        7ca3fda
-fft       51,737         67,789        20      8,600       462/0     52/0     1137/0    20/0     0    yes    5        ead60f4
-chest     150,911        194,310       5       26,561      351/0     54/0     1097/0    20/0     0    yes    9        ead60f4
-========  =============  ============  ======  ==========  ========  =======  ========  =======  ===  =====  =======  =======
+===========  =============  ============  ======  ==========  ========  =======  ========  =======  ===  =====  =======  =======
+unit         netlist cells  layout cells  macros  area (um2)  WC setup  WC hold  BC setup  BC hold  DRC  equal  minutes  RTL
+===========  =============  ============  ======  ==========  ========  =======  ========  =======  ===  =====  =======  =======
+switch_mode  161            240           0       23          872/0     31/0     1309/0    32/0     0    yes    1        ab0f017
+ingest       787            1,362         0       142         841/0     35/0     1287/0    31/0     0    yes    2        ab0f017
+select       4,978          8,265         0       991         427/0     54/0     1466/0    25/0     0    yes    2        ab0f017
+timebase     7,523          9,372         0       1,262       176/0     67/0     969/0     25/0     0    yes    3        ab0f017
+llr_out      8,153          18,544        6       1,564       137/0     72/0     807/0     27/0     0    yes    3        ab0f017
+loops        11,161         15,768        0       2,038       312/0     50/0     844/0     22/0     0    yes    3        ab0f017
+derot        18,731         28,912        0       3,852       736/0     54/0     1416/0    20/0     0    yes    3        ab0f017
+ephem        25,140         39,876        0       5,186       171/0     55/0     1289/0    21/0     0    yes    5        ab0f017
+switch       34,055         51,246        0       7,238       85/0      62/0     573/0     24/0     0    yes    5        ab0f017
+resamp       34,987         43,351        0       6,235       154/0     64/0     962/0     24/0     0    yes    11       ab0f017
+eq           39,352         46,989        0       6,486       409/0     60/0     1326/0    21/0     0    yes    10       ab0f017
+acq          47,995         62,343        17      8,155       326/0     57/0     1045/0    18/0     0    yes    8        ab0f017
+fft          51,737         67,789        20      8,600       462/0     52/0     1137/0    20/0     0    yes    8        ab0f017
+profile      57,703         77,743        30      9,793       509/0     60/0     1185/0    19/0     0    yes    21       ab0f017
+regs         84,904         156,439       0       18,441      64/0      44/0     630/0     12/0     0    yes    46       ab0f017
+chest        151,201        195,627       5       26,480      413/0     51/0     1118/0    15/0     0    yes    36       ab0f017
+===========  =============  ============  ======  ==========  ========  =======  ========  =======  ===  =====  =======  =======
 
 Every unit routes with no DRC violation, meets setup and hold at both
 corners, and its routed netlist is proved equal to its RTL (exit code 0).
-The switch table has the least setup slack at the WC corner (43 ps).
+Fifteen units ran in one ``make -j2 pnr`` call. The receiver-mode machine
+(switch_mode), which left the switch table for the chains, ran in a second
+call at the same commit.
 
-The layout found two paths that the synthesis estimate had passed, both
-from an input port, where 750 ps of input delay and the hold buffers that
-the port's 50 ps minimum delay needs leave about 1.6 ns for logic. The
-register file missed by 42 ps where the event FIFO ranked the raised
-events ahead of its capture register, so the ranking went back behind it.
-The switch table missed by 2 to 5 ps in the ripple subtractors of its ARM
-stage, so it now takes the lead against T and against the previewed T and
-picks one after the register, and forms each 32-bit difference as two
+The register file has the least slack of all units, 64 ps of setup at the
+WC corner and 12 ps of hold at the BC corner. Its layout has 71,535 more
+cells than its netlist. Repair found 7,856 endpoints with hold violations,
+close to its number of ports, and inserted about 47,800 hold buffers.
+
+In release 1.0 the layout found two paths that the synthesis estimate had
+passed, both from an input port, where 750 ps of input delay and the hold
+buffers that the port's 50 ps minimum delay needs leave about 1.6 ns for
+logic. The register file missed by 42 ps where the event FIFO ranked the
+raised events ahead of its capture register, so the ranking went back behind
+it. The switch table missed by 2 to 5 ps in the ripple subtractors of its
+ARM stage, so it now takes the lead against T and against the previewed T
+and picks one after the register, and forms each 32-bit difference as two
 16-bit parts.
 
-``make pnr-current`` finds the reference of every unit unchanged at commit
-c1c1fc9, so all fourteen layouts hold for that RTL.
+Full-size synthesis
+-------------------
+
+``make synth`` synthesizes the whole two-chain block flat, and the
+architecture note (section Synthesis) explains why it builds against 300 ps
+of setup uncertainty and times against the constraints' 50 ps. Both builds of
+commit ab0f017 give:
+
+==================================  ======================  ======================
+item                                built at 300 ps         built at 50 ps
+                                    (``make synth``)        (``make synth
+                                                            SYN_BUILD_UNCERTAINTY=-``)
+==================================  ======================  ======================
+cells                               966,752                 960,094
+registers                           242,074                 242,074
+cell area, macros included          284,324 um^2            283,672 um^2
+layout estimate                     met, 13 ps to spare     met, 117 ps to spare
+ideal clocks, worst slack           +66.8 ps                -260.9 ps
+ideal clocks, negative endpoints    0                       87
+ideal clocks, total negative slack  0                       -5.44 ns
+==================================  ======================  ======================
+
+The default build is clean. The build at 50 ps misses, as the single-chain
+build did, and its negative endpoints are listed by unit in the architecture
+note. The worst endpoint of the default build is in the acquisition of
+chain 1.
 
 Gate-level simulation
 ---------------------
@@ -115,23 +164,24 @@ the unit boundaries kept, and runs two tests on that netlist in the
 simulator, with the kit's cell models and no timing:
 
 - ``gate_top_bypass_qpsk`` runs the chain test ``top_bypass_qpsk`` through
-  the same generator, testbench and checker as ``make test``. The testbench
-  reads its probes at the unit ports.
+  the same generator, testbench and checker as ``make test``. The case has
+  one chain, so the testbench drives chain 0 of the two-chain netlist and
+  the wrapper holds the sample input of chain 1 idle. The testbench reads
+  its probes at the unit ports of the chain it drives.
 - ``gate_reset`` starts every register unknown, holds reset for 64 cycles,
   reads ``ID`` and checks for 2,000 cycles that ``o_llr_tvalid``,
-  ``o_apb_pready``, ``o_irq`` and ``o_obs_valid`` are known, with
-  ``o_llr_tlast`` and ``o_apb_pslverr`` known while their valid is high.
+  ``o_apb_pready``, ``o_irq``, ``o_obs_valid`` and ``o_obs_chain`` are
+  known, with ``o_llr_tlast`` and ``o_apb_pslverr`` known while their valid
+  is high.
 
 Both tests start from unknown state. Neither is part of the per-landing CI.
 
-On the final RTL (commit 683f053) ``gate_reset`` passes. Its chain test
-was still running, on a machine shared with the CI run, when this note was
-written, so the last full result of ``make gate`` is that of commit
-5663aa8. Both tests pass there (``make gate``), in 39 minutes. The chain test runs all 1.32 M cycles of the case with every
-output known, delivers 258 symbols whose LLRs agree with the model, and gives
-an equalized EVM of -18.36 dB, as the model does. Two faults showed only
-from the unknown start and were fixed in the RTL: the loops read record
-registers that a held loop never wrote, and the pilot engine read comb
-entries before the first preamble had written them. Under
-the random two-state start of ``make test`` the simulator runs the netlist
-at a few cycles per second, too slow for the 1.3 M cycles of the case.
+Both pass on commit ab0f017 (``make -j2 gate PNR_REV=ab0f017``). The
+netlist has 984,110 cells and 245,370 registers. The chain test runs all
+1.32 M cycles of the case with every output known and delivers 258 symbols
+with no drop flag. The 254 symbols of the transmitted frames give LLRs whose
+signs agree with the model everywhere (largest difference 1) and an
+equalized EVM of -18.364 dB, as the model does. It took 131 minutes on a
+shared machine, and ``gate_reset`` about one minute.
+
+Chain 1 and the handover are not run at gate level.
