@@ -21,26 +21,36 @@ Targets
   kept after the gain, so a gear change steps nothing, and the timing gears
   advance only on updates near lock, but a second-order loop still
   overshoots a step.
-* The ideal-clock report of ``make synth`` is clean (worst slack +9.8 ps)
-  only because synthesis builds against 300 ps of setup uncertainty while
-  the report uses the constraints' 50 ps. Built at 50 ps (``make synth
-  SYN_BUILD_UNCERTAINTY=50``), it shows 214 negative endpoints, worst
-  -195.6 ps, total -14.2 ns (799, -257 ps and -65.3 ns before the operand
-  copies, split products and registered decisions that the architecture
-  note lists). The figures move by up to 100 ps between builds of nearly
-  the same RTL. Most remaining misses are 16x16 products whose operand
-  register and Booth selects drive 16 to 30 pins from the smallest cells,
-  and the switch table's due compare behind its fill select. Three rounds
-  of RTL changes have not closed it. The routed units meet 400 MHz at both
-  corners (``make pnr``).
-* The switch table routes with 43 ps of setup slack at the WC corner
-  (``make pnr``), the least of the fourteen units. Paths that start at a
-  unit's input port keep little margin, because the port's 750 ps input
-  delay and its hold buffers leave about 1.6 ns for logic, and synthesis
-  builds narrow adders on them. Every unit routes with no DRC violation,
+* The ideal-clock report of ``make synth`` is clean (worst slack +66.8 ps
+  on the two-chain build) only because synthesis builds against 300 ps of
+  setup uncertainty while the report uses the constraints' 50 ps. Built at
+  50 ps (``make synth SYN_BUILD_UNCERTAINTY=-``), the two-chain build shows
+  87 negative endpoints, worst -260.9 ps, total -5.44 ns (the single-chain
+  build showed 799, -257 ps and -65.3 ns before the operand copies, split
+  products and registered decisions that the architecture note lists). The
+  figures move by up to 100 ps between builds of nearly the same RTL, and
+  the two copies of one chain unit differ by up to 220 ps in one build. The
+  remaining misses are 16x16 products whose operand register and Booth
+  selects drive 16 to 30 pins from the smallest cells, in the acquisition,
+  the channel estimator, the loops, the time base and the equalizer. Three
+  rounds of RTL changes have not closed it. The routed units meet 400 MHz
+  at both corners (``make pnr``).
+* The register file routes with 64 ps of setup slack at the WC corner and
+  12 ps of hold slack at the BC corner (``make pnr``), the least of the
+  sixteen units. With a window for each chain it has 7,977 ports, so it
+  needs a fixed die for its pins, and hold repair adds about 47,800 buffers
+  on paths from its ports. Paths that start at a unit's input port keep
+  little margin, because the port's 750 ps input delay and its hold buffers
+  leave about 1.6 ns for logic. Every unit routes with no DRC violation,
   meets setup and hold at both corners and is proved equal to its RTL.
-* The SRAM macros hold 1.86 Mbit against the plan's 1.0 Mbit (``make
-  synth-units``). The figure is
+* The logic of each chain outside its units (about 1,250 cells) and of the
+  top level (about 250 cells) has no layout of its own. Full-size synthesis
+  and the gate-level tests cover it.
+* The gate-level chain test drives chain 0 only. Chain 1 and the handover
+  are not run at gate level.
+* The SRAM macros hold 3.24 Mbit in the two-chain build (1.38 Mbit a chain
+  and 0.48 Mbit in the LLR output, ``make synth-units``), against the
+  plan's 1.0 Mbit for one chain. The figure is
   macro capacity, so it includes the tiling onto the fixed macro sizes, the
   FFT's input RAM (kept for the reason given in the FFT note) and the
   acquisition delay lines. The delay profile alone holds 245,760 bits
@@ -126,13 +136,6 @@ Known weaknesses
   for its first profile result. No test puts a skip on a boundary while
   the timing loop moves the window.
 
-* The two-chain build has not been synthesized whole, laid out or run at
-  gate level. The units that changed for it (selector, register file,
-  switch table, equalizer, LLR output, channel estimator, resampler) were
-  synthesized alone against the 2,500 ps clock while they were built (the
-  selector, switch table and register file meet it by the layout estimate,
-  the LLR output with 13 ps to spare), but the layouts and equivalence
-  proofs of the sign-off note are those of the release-1.0 RTL.
 * A third frame committed by a chain while two of its frames are in flight
   at the selector pushes the oldest out without a count. The resampler
   commits one frame per 589,824 samples, so this needs a frame whose
@@ -176,19 +179,30 @@ Known weaknesses
 * No two-chain top-level test runs in ``make coverage``. The selector, the
   switch table, the register windows and the LLR output's chain handling
   are covered by their unit tests and by the two-chain control-plane tests,
-  and chain 1 by the same modules as chain 0.
+  and chain 1 by the same modules as chain 0. The handover cover points
+  are reached by the selector's and the switch table's unit tests. The cut
+  points tell a switch from a datapath reset by what the selector sees in
+  the next cycle, so a switch, a disable and a datapath reset one cycle
+  apart could be counted as the reset.
+* Window 1 of the register file is checked for its wiring and its
+  independence from window 0. The behaviour inside a window (a write in
+  the commit cycle, snapshot order, Wiener wrap, the metric scenarios) is
+  checked in window 0, which is the same module.
 * A chain that does not serve reports zero EVM, as specified, so the
   checker's metric check is left out of ``top_chain1_targets``.
 
 Coverage
 --------
 
-* ``make coverage`` runs the unit tests, the control-plane tests and one
-  chain test per feature of the top level. The other chain tests and the
-  PPS testbench run in the simulator only in CI, because a chain test costs
-  several times its simulator CPU time in Verilator. Every top-level test
-  has passed in Verilator in two passes outside CI, but not all on the
-  final RTL, as the coverage note lists.
+* ``make coverage`` in CI runs the 64 coverage tests that a full run found
+  to reach a line, branch or cover point that the others miss, plus the
+  tests of ``dv/coverage/keep.txt`` and tests added since that run. The
+  full set (``make coverage COV_SET=full``) was last run on commit ab0f017,
+  partly on the earlier register and control-plane testbenches, and gave
+  the same figures. The other chain tests and the PPS testbench run in the
+  simulator only, because a chain test costs several times its simulator
+  CPU time in Verilator. The chosen list goes stale as the tests change,
+  so it has to be written again from a new full run.
 * An inverse FFT block refused by a busy ring cannot occur from the ports
   (``fft_flush_edge`` and the coverage note give the reason), so its cover
   point was replaced by an assertion and the refusal path is a guard that no
@@ -202,9 +216,6 @@ Coverage
   alone takes about 20 CPU minutes with its build), the larger proofs of
   the switch table and event FIFO, and a host that gave about a tenth of
   its time to other guests. Release 1.0's run took 35.6 minutes.
-* The gate-level chain test ``gate_top_bypass_qpsk`` passed on commit
-  5663aa8 and had not finished on the final RTL (commit 683f053) when this
-  list was written. ``gate_reset`` passes on the final RTL.
 * Verilator 5.052 prints ``$signed`` of a positive struct field wrongly in
   ``$display`` (it shows bits of the next field). Assigned values are right,
   and the testbenches print such fields through casts.
