@@ -141,6 +141,9 @@ def main():
         text += ["Cover points", "", table(point_rows, ["point", "count", "tests"]), ""]
         hit = sum(1 for count, _ in points.values() if count)
         print(f"cover points hit: {hit} of {len(points)}")
+    unhit = [f"{module}.{name}" for (module, name), (count, _) in sorted(points.items()) if not count]
+    for name in unhit:
+        print(f"cover point not reached: {name}")
     report = "\n".join(text)
     pathlib.Path(args.out).write_text(report + "\n")
     pathlib.Path(args.out).with_suffix(".missed").write_text("\n".join(missed) + "\n")
@@ -162,7 +165,7 @@ def main():
     if min(line_pct, branch_pct) < args.target:
         print(f"coverage below {args.target:.0f}%: lines {line_pct:.1f}%, branches {branch_pct:.1f}%")
         sys.exit(1)
-    if absent:
+    if absent or unhit:
         sys.exit(1)
 
 
