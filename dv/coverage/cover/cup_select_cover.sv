@@ -144,28 +144,31 @@ module cup_select_cover
   end
 
   // COVER POINTS
-  c_ho_no_overlap :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n)
-      moved && !handover_moves && new_pass && !new_passed_r && first_valid_r &&
-      eq_in_r[serving_nxt].tag.frame == first_frame_r && old_end_r && !loss_r && !loss);
-  c_ho_overlap_refused :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n)
-      moved && refused[serving_nxt] && old_passed);
-  c_ho_overlap_open :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n)
-      moved && refused[serving_nxt] && !old_passed && open_before[prior_nxt]);
-  c_ho_cut_switch :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) cut_switch != '0);
-  c_ho_cut_dp_reset :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) cut_dp_reset != '0);
-  c_ho_cut_disable :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) cut_disable != '0);
-  c_ho_cut_lock_lost :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) cut_lock_lost != '0);
-  c_ho_cut_reanchor :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) cut_reanchor != '0);
-  c_ho_not_ready :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) not_ready != '0);
+  // The single-chain build has no handover to cover
+  if (RX_CHAINS > 1) begin : g_chains
+    c_ho_no_overlap :
+    cover property (@(posedge i_clk) disable iff (!i_rst_n)
+        moved && !handover_moves && new_pass && !new_passed_r && first_valid_r &&
+        eq_in_r[serving_nxt].tag.frame == first_frame_r && old_end_r && !loss_r && !loss);
+    c_ho_overlap_refused :
+    cover property (@(posedge i_clk) disable iff (!i_rst_n)
+        moved && refused[serving_nxt] && old_passed);
+    c_ho_overlap_open :
+    cover property (@(posedge i_clk) disable iff (!i_rst_n)
+        moved && refused[serving_nxt] && !old_passed && open_before[prior_nxt]);
+    c_ho_cut_switch :
+    cover property (@(posedge i_clk) disable iff (!i_rst_n) cut_switch != '0);
+    c_ho_cut_dp_reset :
+    cover property (@(posedge i_clk) disable iff (!i_rst_n) cut_dp_reset != '0);
+    c_ho_cut_disable :
+    cover property (@(posedge i_clk) disable iff (!i_rst_n) cut_disable != '0);
+    c_ho_cut_lock_lost :
+    cover property (@(posedge i_clk) disable iff (!i_rst_n) cut_lock_lost != '0);
+    c_ho_cut_reanchor :
+    cover property (@(posedge i_clk) disable iff (!i_rst_n) cut_reanchor != '0);
+    c_ho_not_ready :
+    cover property (@(posedge i_clk) disable iff (!i_rst_n) not_ready != '0);
+  end
 endmodule
 
 bind cup_select cup_select_cover #(
