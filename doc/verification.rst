@@ -436,13 +436,18 @@ tests                           count  CPU seconds  lines   branches  cover poin
 ==============================  =====  ===========  ======  ========  ============
 full run                        227    18,824       99.3 %  97.9 %    41 of 41
 chosen from it                  64     6,733        99.3 %  97.9 %    41 of 41
+``make ci``, clean clone        66     4,439        99.4 %  97.9 %    52 of 52
 ==============================  =====  ===========  ======  ========  ============
 
 The figures are those of the whole two-chain block, the top level, the
 selector and both receive chains included, against a target of 90 %. The
-eleven handover cover points came after the full run. The hand-kept list
-holds the selector and switch-table tests that reach them, so every CI run
-counts them with the others. An inverse FFT block refused by a busy ring
+CI run reaches the same lines and branches as the full run, over two lines
+fewer after two exclusions were moved onto their default arms. The eleven
+handover cover points came after the full run. The hand-kept list holds
+the selector and switch-table tests that reach them, so every CI run counts
+them with the others. The selector's points exist only in builds with a
+second chain, because the single-chain build has no handover. The report
+fails the run when any cover point is not reached. An inverse FFT block refused by a busy ring
 cannot occur from the ports and is an assertion. Every exclusion has its reason in the
 exclusion file, and the choice, the per-unit results, the cover points and
 the differences between the two simulators are in the coverage note in
