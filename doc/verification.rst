@@ -445,9 +445,11 @@ CI run reaches the same lines and branches as the full run, over two lines
 fewer after two exclusions were moved onto their default arms. The eleven
 handover cover points came after the full run. The hand-kept list holds
 the selector and switch-table tests that reach them, so every CI run counts
-them with the others. The selector's points exist only in builds with a
-second chain, because the single-chain build has no handover. The report
-fails the run when any cover point is not reached. An inverse FFT block refused by a busy ring
+them with the others. The clean-clone run listed 61 points: the 52 of the
+table, all reached, and the nine selector points of the single-chain build,
+which has no handover and cannot reach them. The selector's points now
+exist only in builds with a second chain, and the report fails the run
+when any cover point is not reached. An inverse FFT block refused by a busy ring
 cannot occur from the ports and is an assertion. Every exclusion has its reason in the
 exclusion file, and the choice, the per-unit results, the cover points and
 the differences between the two simulators are in the coverage note in
