@@ -2009,6 +2009,8 @@ module tb_ctrl;
   task automatic case_pps_drop();
     longint edge_cycle[3];
     bit [31:0] value;
+    // a pulse needs a low sample after the reset to be an edge
+    tick(1);
     for (int n = 0; n < 3; n++) begin
       pps <= 1;
       edge_cycle[n] = cycle + 1;
