@@ -481,10 +481,12 @@ offset  name                access  reset        impl  fields
 0x13C   TB_RATE_OFFSET      RO      0x00000000   yes   signed, 2^-40 per cycle
 ======  ==================  ======  ===========  ====  ==========================================
 
-The first edge after ``i_rst_n`` sets the reference and counts in
-``TB_PPS_COUNT``. The next edge measures the frequency. Within 50,000
-samples of one second after the reference it sets the rate and locks the
-time base, and otherwise it is an outlier and becomes the new reference.
+An edge needs a low sample of ``i_pps`` after ``i_rst_n``, so a pulse that
+is still high when the reset ends is no edge. The first edge after
+``i_rst_n`` sets the reference and counts in ``TB_PPS_COUNT``. The next
+edge measures the frequency. Within 50,000 samples of one second after the
+reference it sets the rate and locks the time base, and otherwise it is an
+outlier and becomes the new reference.
 Once locked, the time base expects the next edge one
 nominal second (400,000,000 samples of T) after the last. An edge within
 ``TB_PPS_WINDOW`` samples of the expected time is good and counts in

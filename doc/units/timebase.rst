@@ -32,6 +32,10 @@ closing clock edge first samples ``i_pps`` high. The two synchronizer cycles
 are removed by taking T from a two-deep delay line, so nothing else is
 subtracted. The edge quantization is therefore one cycle.
 
+The synchronizer and the edge register leave reset high, so an edge needs a
+low sample of ``i_pps`` after ``i_rst_n``. A pulse that is still high when
+the reset ends is no edge.
+
 Loop states
 -----------
 
@@ -310,6 +314,10 @@ timebase_load_in_flight   -37.5 ppm: a command 0 to 9, 12, 16 and 20 cycles
                           after each load edge, in lock and at a load edge
                           far outside the window in ACQ, kept for the next
                           edge, which loads it exactly
+timebase_pps_at_reset     +21.3 ppm: ``i_rst_n`` released 20 and 150 cycles
+                          into a PPS pulse, no edge until the next rise,
+                          which sets the reference, then lock on the load
+                          edge, T error bound and rate
 ========================  ====================================================
 
 The largest T error over the checked edges, as the tests print it
@@ -324,10 +332,11 @@ timebase_lock_random      +41.8 ppm    61               1.68 samples
 timebase_lock_pullin      -14.2 ppm    61               1.95 samples
 timebase_acq_load         +8.6 ppm     29               1.64 samples
 timebase_acq_load_far     +40.0 ppm    29               1.69 samples
+timebase_pps_at_reset     +21.3 ppm    21               1.65 samples
 ========================  ===========  ===============  =============
 
 Every test starts the block from a random register state and runs with
-the assertions on. ``make test-timebase`` runs them all, in about 5 s each.
+the assertions on. ``make test-timebase`` runs them all, in under 20 s each.
 At the block's ports, ``ctrl_pps_burst`` checks edges that wait, take a
 waiting edge's place or are dropped, with their event data and counts, and
 ``ctrl_holdover_load`` checks a load edge in holdover on a shortened second.

@@ -790,6 +790,60 @@ module tb_timebase;
     $display("load in flight: ppm %f worst error %f samples over %0d edges", ppm, worst, checks);
   endtask
 
+  // PPS HIGH THROUGH THE RESET
+  // A pulse that rose before i_rst_n ends is no edge. The first edge is the
+  // next rise, which only sets the reference, and the load edge after it
+  // locks. A release within ACQ_WINDOW of the rise would otherwise lock on a
+  // false rate at the next edge, and a later one would make it an outlier.
+  task automatic scenario_pps_at_reset();
+    real worst;
+    tstamp_t stamp;
+    int release_delay[2] = '{20, 150};
+    foreach (release_delay[k]) begin
+      worst = 0.0;
+      @(posedge clk);
+      #0.1;
+      rst_n = 1'b0;
+      edge_origin = real'(cycle) + 100.0;
+      wait_cycle(longint'($floor(edge_time(0))));
+      #0.4;
+      pps = 1'b1;
+      repeat (release_delay[k]) @(posedge clk);
+      #0.1;
+      rst_n = 1'b1;
+      events_missing = 0;
+      events_outlier = 0;
+      events_dropped = 0;
+      events_loaded = 0;
+      repeat (200) @(posedge clk);
+      #0.4;
+      pps = 1'b0;
+      repeat (200) @(posedge clk);
+      check_counts($sformatf("pulse %0d cycles into it at the release", release_delay[k]), 0, 0, 0);
+      check_status("pulse high at the release", 1'b0, 1'b0, 1'b0);
+
+      pulse_at(edge_time(1) + jitter(), stamp);
+      check_counts("first rise after the release", 1, 0, 0);
+      check_status("first rise after the release", 1'b0, 1'b0, 1'b0);
+      check_load(2, 64'h0000_0f00_0000_0000 + (tstamp_t'(k) << 40));
+      check_status("load edge after the release", 1'b1, 1'b0, 1'b0);
+      // the release inside the capture range is the case that locked on a false rate
+      if (k == 0) begin
+        run_seconds(3, SETTLE_EDGES + 20, SETTLE_EDGES, worst);
+        check_rate($sformatf("release %0d cycles into the pulse", release_delay[k]));
+        check_counts($sformatf("release %0d cycles into the pulse", release_delay[k]),
+                     SETTLE_EDGES + 20, 0, 0);
+        $display("pps at reset: release %0d cycles into the pulse, worst error %f samples",
+                 release_delay[k], worst);
+      end else begin
+        run_seconds(3, 12, 13, worst);
+        check_counts($sformatf("release %0d cycles into the pulse", release_delay[k]), 12, 0, 0);
+        $display("pps at reset: release %0d cycles into the pulse, locked", release_delay[k]);
+      end
+      check_status("locked after the release", 1'b1, 1'b0, 1'b0);
+    end
+  endtask
+
   initial begin
     string scenario;
     string jitter_name[2] = '{"first_jitter_milli", "second_jitter_milli"};
@@ -831,6 +885,7 @@ module tb_timebase;
       "holdover_load": scenario_holdover_load();
       "holdover_good": scenario_holdover_good();
       "load_in_flight": scenario_load_in_flight();
+      "pps_at_reset": scenario_pps_at_reset();
       default: fail({"unknown scenario ", scenario});
     endcase
     if (events_dropped != dropped_expected)

@@ -1,6 +1,7 @@
 TIMEBASE_TESTS := timebase_lock_fast timebase_lock_slow timebase_lock_random timebase_holdover \
 	timebase_reset timebase_busy_edges timebase_holdover_load timebase_acq_load \
-	timebase_holdover_good timebase_lock_pullin timebase_acq_load_far timebase_load_in_flight
+	timebase_holdover_good timebase_lock_pullin timebase_acq_load_far timebase_load_in_flight \
+	timebase_pps_at_reset
 
 TESTS += $(TIMEBASE_TESTS)
 
@@ -43,6 +44,9 @@ timebase_acq_load_far: ; $(call run_test,timebase_acq_load_far,$(call TB_TIMEBAS
 
 timebase_load_in_flight:
 	$(call run_test,timebase_load_in_flight,$(call TB_TIMEBASE,32,+scenario=load_in_flight +ppm_milli=-37500 +seed=12))
+
+timebase_pps_at_reset:
+	$(call run_test,timebase_pps_at_reset,$(call TB_TIMEBASE,33,+scenario=pps_at_reset +ppm_milli=21300 +seed=13))
 
 test-timebase:
 	$(MAKE) --no-print-directory -k $(TIMEBASE_TESTS)

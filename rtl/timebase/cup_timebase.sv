@@ -75,7 +75,8 @@ module cup_timebase
   // PPS EDGE
   // The synchronizer and the edge register delay the edge by two cycles. The
   // edge is stamped with o_t of the cycle whose closing clock edge first
-  // sampled i_pps high, which is the T two cycles back.
+  // sampled i_pps high, which is the T two cycles back. Both leave reset
+  // high, so a pulse that is still high when i_rst_n ends is no edge.
   logic    pps_sync;
   logic    pps_prev_r;
   logic    rise;
@@ -83,7 +84,7 @@ module cup_timebase
   tstamp_t t_d2_r;
 
   cup_sync #(
-      .RESET_VALUE(1'b0)
+      .RESET_VALUE(1'b1)
   ) u_pps_sync (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
@@ -469,7 +470,7 @@ module cup_timebase
   // REGISTERS
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      pps_prev_r       <= 1'b0;
+      pps_prev_r       <= 1'b1;
       t_d1_r           <= '0;
       t_d2_r           <= '0;
       load_pending_r   <= 1'b0;
