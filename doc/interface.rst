@@ -505,7 +505,10 @@ arrives while another is evaluated waits, with its own stamp, and its
 evaluation starts in the cycle after the other's ends. An edge that arrives
 while another one waits is dropped without evaluation. It counts as an outlier and raises
 PPS_OUTLIER with data zero, which no evaluated outlier carries, because its
-error lies outside the window. When a dropped edge and an evaluated outlier
+error lies outside the window. An edge that falls in one of the seven
+cycles after a load edge is dropped in the same way, because T reads the
+loaded epoch only from the eighth cycle and the edge's stamp lies on the
+time line that the load leaves. When a dropped edge and an evaluated outlier
 fall in one cycle, ``TB_OUTLIER_COUNT`` grows by two and one PPS_OUTLIER is
 raised, with the evaluated edge's error. ``TB_LAST_ERROR`` is the error of
 the last evaluated edge, good or outlier, and a dropped edge leaves it
@@ -527,6 +530,17 @@ on the loaded time line. That load raises EPOCH_LOADED and is accepted like
 a commanded one, so an edge that again misses the range repeats it. A
 LOAD_EPOCH written before that edge replaces it, and a missing edge, which
 restarts the acquisition, cancels it.
+
+When edges wait, the follow-on load goes to the first edge that arrives
+after the sixth of the load edge's 13 cycles and is not dropped, whether
+that edge waits or not. When the load edge is evaluated as it arrives,
+every edge that arrives before its sixth cycle ends is one of the seven
+dropped ones, so the first edge after the load edge that is not dropped
+takes the follow-on load. When the load edge
+itself waited, another edge can arrive by its sixth cycle and wait behind
+it. That edge is judged first, as an ordinary edge, and the next one takes
+the follow-on load. If the waiting edge took a LOAD_EPOCH, that load wins
+and no follow-on load is armed.
 
 The edge falls in the cycle at whose end ``i_pps`` is first sampled high,
 and T of that cycle is its stamp. A LOAD_EPOCH whose ``TB_CMD`` write

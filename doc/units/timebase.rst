@@ -128,6 +128,10 @@ Missing edges and outliers
   evaluation and never takes a pending load. Its event carries
   ``o_ev_outlier_error`` zero, while an evaluated outlier carries its
   clipped error, which is never zero.
+- An edge detected in the seven cycles after a load edge (``load_age_r``)
+  is dropped in the same way. Its stamp comes from cycles c + 1 to c + 7,
+  before T reads the loaded epoch, so it lies on the time line that the
+  load leaves.
 - ``pps_count`` counts accepted edges: every edge that reaches the classify
   step and is not an outlier. All counters saturate.
 - ``last_error`` is the error of the last edge evaluated in ACQ, LOCK or
@@ -197,11 +201,19 @@ assumption, and ``a_command_taken`` checks the take.
 
 A commanded load wins. The follow-on load is not armed when a load is
 pending, commanded in that cycle or still in ``command_pipe_r``, deferred
-or in flight, or when an edge waits in the holding register, because that
-edge was detected before the load existed.
-A command that comes later replaces it (``follow_pending_r`` clears). A
-missing edge in ACQ drops it, because the state returns to FREE and the
+or in flight, or when the edge waiting in the holding register has taken
+one. A command that comes later replaces it (``follow_pending_r`` clears).
+A missing edge in ACQ drops it, because the state returns to FREE and the
 next edges are no longer one period from the loaded one.
+
+The first edge detected after ``STEP_MUL_B`` that is not dropped takes the
+follow-on load, also one that then waits. For a load edge evaluated as it
+is detected, in cycle c + 2, that step is cycle c + 7, and the edges
+detected up to cycle c + 9 are dropped as edges of the old time line. Only
+behind a load edge that itself waited can an edge without a load wait at
+``STEP_MUL_B``. It is stamped on the loaded time line, is judged first as
+an ordinary edge and does not cancel the follow-on load, which the next
+edge takes.
 
 The switch table must know the new T before it arrives, so the time base
 forms the value of cycle c + 8 ahead of time, from the epoch and the same
@@ -318,6 +330,15 @@ timebase_pps_at_reset     +21.3 ppm: ``i_rst_n`` released 20 and 150 cycles
                           into a PPS pulse, no edge until the next rise,
                           which sets the reference, then lock on the load
                           edge, T error bound and rate
+timebase_follow_close     +8.6 ppm: an edge 2 to 8 cycles after a load edge
+                          that takes a follow-on load in ACQ, dropped up to
+                          7 cycles and taking the next follow-on load at 8,
+                          no lock on a close edge after it, and lock with
+                          the exact T one second later
+timebase_follow_held      +8.6 ppm: a load edge that waits and an edge that
+                          waits behind it, without a load (the next edge
+                          takes the follow-on load) and with a second
+                          command (which wins)
 ========================  ====================================================
 
 The largest T error over the checked edges, as the tests print it

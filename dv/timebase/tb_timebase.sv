@@ -844,6 +844,147 @@ module tb_timebase;
     end
   endtask
 
+  // EDGES AROUND A FOLLOW-ON LOAD
+  // Pulse with a single high sample in cycle floor(instant); return T of that cycle
+  task automatic short_pulse_at(real instant, output tstamp_t stamp);
+    wait_cycle(longint'($floor(instant)));
+    #0.4;
+    pps = 1'b1;
+    @(posedge clk);
+    stamp = t;
+    #0.4;
+    pps = 1'b0;
+  endtask
+
+  // Two such pulses, the second first sampled high spacing cycles after the first
+  task automatic pulse_pair(real instant, int spacing, output tstamp_t first,
+                            output tstamp_t second);
+    short_pulse_at(instant, first);
+    repeat (spacing - 1) @(posedge clk);
+    #0.4;
+    pps = 1'b1;
+    @(posedge clk);
+    second = t;
+    #0.4;
+    pps = 1'b0;
+  endtask
+
+  // Load edge A takes the follow-on load of an earlier load edge L and arms
+  // the next, and edge B comes d cycles after A. A B stamped before T reads
+  // A's epoch (d up to 7) is dropped. From d = 8 on it is on the loaded time
+  // line, waits and takes the next follow-on load. Edge C, too close to be
+  // the next second, takes one more, and edge D one second after C locks on
+  // the epoch plus one second per load edge since L.
+  localparam int unsigned LOAD_GAP = 60;
+  localparam int unsigned CLOSE_GAP = 70;  // C against the expected edge of a B taken as reference
+
+  task automatic scenario_follow_close();
+    tstamp_t            stamp;
+    tstamp_t            stamp_a;
+    tstamp_t            stamp_b;
+    tstamp_t            epoch_l;
+    real                instant;
+    real                worst;
+    int                 follow;
+    int                 pulses;
+    int                 outliers;
+    logic signed [31:0] last_error;
+    for (int d = 2; d <= 8; d++) begin
+      reset_block();
+      epoch_l = 64'h0000_1100_0000_0000 + (tstamp_t'(d) << 40);
+      instant = real'(cycle) + 5000.0;
+      short_pulse_at(instant, stamp);
+      host_load(epoch_l);
+      short_pulse_at(instant + LOAD_GAP, stamp);
+      pulse_pair(instant + 2 * LOAD_GAP, d, stamp_a, stamp_b);
+      last_error = status.last_error;
+      if (d <= 7 && stamp_b - stamp_a !== tstamp_t'(d) << 16)
+        fail($sformatf("B %0d cycles after A: stamps %h and %h", d, stamp_a, stamp_b));
+      short_pulse_at(instant + 2 * LOAD_GAP + d + CLOSE_GAP, stamp);
+      repeat (300) @(posedge clk);
+
+      follow   = (d <= 7) ? 2 : 3;
+      pulses   = 5;
+      outliers = (d <= 7) ? 1 : 0;
+      check_status($sformatf("C with B %0d cycles after A", d), 1'b0, 1'b0, 1'b0);
+      check_counts($sformatf("C with B %0d cycles after A", d), pulses, outliers, 0);
+      if (events_loaded != 1 + follow)
+        fail($sformatf(
+             "B %0d cycles after A: %0d EPOCH_LOADED, expected %0d", d, events_loaded, 1 + follow));
+      if (events_dropped != outliers)
+        fail($sformatf(
+             "B %0d cycles after A: %0d dropped edges, expected %0d", d, events_dropped, outliers));
+      if (d <= 7 && status.last_error !== last_error)
+        fail($sformatf("dropped B %0d cycles after A changed the last error", d));
+
+      edge_origin = instant + 2 * LOAD_GAP + d + CLOSE_GAP - real'(PERIOD) * (1.0 + ppm * 1.0e-6);
+      check_load(2, epoch_l + tstamp_t'(follow + 1) * (tstamp_t'(PERIOD) << 16), 1'b0);
+      check_status($sformatf("D with B %0d cycles after A", d), 1'b1, 1'b0, 1'b0);
+      run_seconds(3, 4, 5, worst);
+      check_counts($sformatf("after D with B %0d cycles after A", d), pulses + 3, outliers, 0);
+      check_status($sformatf("after D with B %0d cycles after A", d), 1'b1, 1'b0, 1'b0);
+      checks++;
+      $display("follow close: B %0d cycles after A, %0d follow-on loads before D", d, follow);
+    end
+    dropped_expected = events_dropped;
+  endtask
+
+  // Load edge A waits behind edge X, and edge W waits behind A with a stamp on
+  // A's time line. W takes no follow-on load and is judged as an ordinary
+  // edge, and the frequency edge F one second after A takes A's follow-on
+  // load. When W takes a second command instead, that load wins and F takes
+  // W's follow-on load.
+  task automatic scenario_follow_held();
+    tstamp_t stamp;
+    tstamp_t epoch_a;
+    tstamp_t epoch_w;
+    longint  x;
+    for (int variant = 0; variant < 2; variant++) begin
+      reset_block();
+      epoch_a = 64'h0000_1300_0000_0000 + (tstamp_t'(variant) << 40);
+      epoch_w = epoch_a + (tstamp_t'(1) << 36);
+      edge_origin = real'(cycle) + 5000.0;
+      short_pulse_at(edge_time(0), stamp);
+      x = longint'($floor(edge_time(0))) + 300;
+
+      // the command comes with X's first high sample, so A takes it
+      wait_cycle(x);
+      #0.4;
+      pps = 1'b1;
+      epoch = epoch_a;
+      epoch_load = 1'b1;
+      @(posedge clk);
+      #0.4;
+      pps = 1'b0;
+      epoch_load = 1'b0;
+      short_pulse_at(real'(x + 3), stamp);
+      if (variant == 1) begin
+        wait_cycle(x + 8);
+        #0.4;
+        epoch = epoch_w;
+        epoch_load = 1'b1;
+        @(posedge clk);
+        #0.4;
+        epoch_load = 1'b0;
+      end
+      short_pulse_at(real'(x + 14), stamp);
+      repeat (300) @(posedge clk);
+      check_status($sformatf("W, variant %0d", variant), 1'b0, 1'b0, 1'b0);
+      check_counts($sformatf("W, variant %0d", variant), 4, 2 - variant, 0);
+      if (events_loaded != 1 + variant)
+        fail($sformatf("W, variant %0d: %0d EPOCH_LOADED", variant, events_loaded));
+
+      edge_origin = real'(x + 3);
+      check_load(1, ((variant == 0) ? epoch_a : epoch_w) + (tstamp_t'(PERIOD) << 16), 1'b0);
+      check_status($sformatf("F, variant %0d", variant), 1'b1, 1'b0, 1'b0);
+      check_counts($sformatf("F, variant %0d", variant), 5, 2 - variant, 0);
+      if (events_loaded != 2 + variant)
+        fail($sformatf("F, variant %0d: %0d EPOCH_LOADED", variant, events_loaded));
+      checks++;
+      $display("follow held: variant %0d", variant);
+    end
+  endtask
+
   initial begin
     string scenario;
     string jitter_name[2] = '{"first_jitter_milli", "second_jitter_milli"};
@@ -886,6 +1027,8 @@ module tb_timebase;
       "holdover_good": scenario_holdover_good();
       "load_in_flight": scenario_load_in_flight();
       "pps_at_reset": scenario_pps_at_reset();
+      "follow_close": scenario_follow_close();
+      "follow_held": scenario_follow_held();
       default: fail({"unknown scenario ", scenario});
     endcase
     if (events_dropped != dropped_expected)

@@ -1,7 +1,7 @@
 TIMEBASE_TESTS := timebase_lock_fast timebase_lock_slow timebase_lock_random timebase_holdover \
 	timebase_reset timebase_busy_edges timebase_holdover_load timebase_acq_load \
 	timebase_holdover_good timebase_lock_pullin timebase_acq_load_far timebase_load_in_flight \
-	timebase_pps_at_reset
+	timebase_pps_at_reset timebase_follow_close timebase_follow_held
 
 TESTS += $(TIMEBASE_TESTS)
 
@@ -47,6 +47,12 @@ timebase_load_in_flight:
 
 timebase_pps_at_reset:
 	$(call run_test,timebase_pps_at_reset,$(call TB_TIMEBASE,33,+scenario=pps_at_reset +ppm_milli=21300 +seed=13))
+
+timebase_follow_close:
+	$(call run_test,timebase_follow_close,$(call TB_TIMEBASE,34,+scenario=follow_close +ppm_milli=8600 +seed=14))
+
+timebase_follow_held:
+	$(call run_test,timebase_follow_held,$(call TB_TIMEBASE,35,+scenario=follow_held +ppm_milli=8600 +seed=15))
 
 test-timebase:
 	$(MAKE) --no-print-directory -k $(TIMEBASE_TESTS)

@@ -111,6 +111,17 @@ module cup_timebase
   logic                       follow_drop;
   tstamp_t                    follow_epoch;
 
+  // EDGES OF THE OLD TIME LINE
+  // T reads a loaded epoch from the eighth cycle after the load edge's, so
+  // an edge detected in the seven cycles after the load edge carries a stamp
+  // of the time line that the load leaves
+  localparam int unsigned OLD_LINE_CYCLES = 7;
+
+  logic [OLD_LINE_CYCLES-1:0] load_age_r;
+  logic                       old_line;
+
+  assign old_line = load_age_r != '0;
+
   // A dropped edge never takes the load, which then waits for the next edge
   assign load_now = rise && !drop_edge && load_pending_r && (state_r != TB_FREE);
 
@@ -212,9 +223,10 @@ module cup_timebase
   assign start_rise = (step_r == STEP_IDLE) && !held_valid_r && rise;
   assign start_missing = (step_r == STEP_IDLE) && !held_valid_r && !rise &&
       deadline_armed_r && late_r;
-  // An edge that arrives as the waiting one starts takes its place, and only
-  // an edge that finds another one still waiting is dropped
-  assign drop_edge = rise && held_valid_r && !start_held;
+  // An edge that arrives as the waiting one starts takes its place. An edge
+  // that finds another one still waiting is dropped, and so is one stamped
+  // before T reads a loaded epoch.
+  assign drop_edge = rise && ((held_valid_r && !start_held) || old_line);
   assign hold_edge = rise && !drop_edge && ((step_r != STEP_IDLE) || held_valid_r);
 
   // EDGE ERROR
@@ -441,12 +453,14 @@ module cup_timebase
   // FOLLOW-ON LOAD
   // The frequency edge after a load edge in ACQ takes the epoch plus one
   // period through the normal load path, so the drift of that second stays
-  // out of T. A host load that is pending, arriving or in flight wins, and an
-  // edge already waiting in the holding register cancels it.
+  // out of T. A host load that is pending, arriving or in flight wins, also
+  // one that an edge waiting in the holding register has taken. A waiting
+  // edge without a load is judged first and leaves the follow-on load to
+  // the next edge.
   assign follow_epoch = {exp_high, exp_low_r};
   assign follow_take = (step_r == STEP_MUL_B) && act_follow_r && !load_pending_r &&
       !i_epoch_load && (command_pipe_r == '0) && !load_deferred_r && (load_pipe_r == '0) &&
-      !held_valid_r;
+      !(held_valid_r && held_load_r);
   assign follow_drop = (step_r == STEP_CLASSIFY) && ev_missing_r && (state_r == TB_ACQ) &&
       follow_pending_r;
 
@@ -479,8 +493,10 @@ module cup_timebase
       follow_pending_r <= 1'b0;
       epoch_r          <= '0;
       load_pipe_r      <= '0;
+      load_age_r       <= '0;
     end else begin
       pps_prev_r      <= pps_sync;
+      load_age_r      <= {load_age_r[OLD_LINE_CYCLES-2:0], load_now};
       t_d1_r          <= o_t;
       t_d2_r          <= t_d1_r;
       load_pipe_r     <= {load_pipe_r[LOAD_DELAY-2:0], load_now};
@@ -811,6 +827,18 @@ module cup_timebase
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       follow_pending_r |-> load_pending_r && (state_r == TB_ACQ))
   else $error("follow-on load pending outside ACQ");
+
+  // A load edge is evaluated or waits, so the edges of its old time line
+  // always find the sequencer busy
+  a_old_line_busy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      old_line |-> (step_r != STEP_IDLE) || held_valid_r);
+
+  // Old stamps end with the last cycle before T reads the epoch
+  a_old_line_end :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      ahead_r[2], 2
+  ) |-> old_line ##1 !old_line);
 
   a_missing_needs_reference :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) start_missing |-> state_r != TB_FREE);
