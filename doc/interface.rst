@@ -357,8 +357,9 @@ access is allowed whatever its protection type.
 * PSTRB selects the byte lanes that a write changes. A byte lane whose PSTRB
   bit is low keeps its old value on RW registers and counts as zero on W1C
   and command (WO) registers. A write with PSTRB zero therefore changes
-  nothing and completes without error. ``WIENER_DATA`` is written to the
-  coefficient memory only when PSTRB[1:0] are both high.
+  nothing. The PSLVERR cases apply whatever PSTRB holds. A write of
+  ``WIENER_DATA`` without both PSTRB[1:0] high neither writes the
+  coefficient memory nor increments ``WIENER_ADDR``.
 * A read of a WO register returns zero without error. Reserved bits read
   zero and ignore writes.
 
@@ -671,10 +672,10 @@ offset  name                access  reset        impl  fields
 0x41C   CH_OVERRUN_COUNT    RO      0x00000000   yes   estimator overruns
 ======  ==================  ======  ===========  ====  ==========================================
 
-A write of ``WIENER_DATA`` writes its low 16 bits to coefficient address
-``WIENER_ADDR`` of the channel estimator, one cycle after the APB access, and
-then increments ``WIENER_ADDR`` (1023 wraps to 0). The coefficient layout is
-in the channel estimator's unit note.
+A write of ``WIENER_DATA`` with PSTRB[1:0] both high writes its low 16 bits
+to coefficient address ``WIENER_ADDR`` of the channel estimator, one cycle
+after the APB access, and then increments ``WIENER_ADDR`` (1023 wraps to
+0). The coefficient layout is in the channel estimator's unit note.
 
 The measurement registers show the last discriminator set that the channel
 estimator delivered. Reading ``CH_DISC_TAG`` copies the current set into a
