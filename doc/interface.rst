@@ -563,6 +563,13 @@ bank of the ephemeris, which activates the segment on the first sample with
 ``T >= EPH_START``. An ARM whose start is not at least 65,536 samples
 (``MIN_LEAD``) ahead of T is rejected whole.
 
+The pending segment fires in the cycle after the cycle of the first sample
+with ``T >= EPH_START``, so an ARM or CANCEL whose write completes in that
+sample's cycle comes in the fire cycle (section "Collisions and
+ordering"), and one whose write completes a cycle earlier finds the segment
+still armed. SEG_ACTIVATED is raised, and ``EPH_STATUS`` ACTIVE_VALID is
+set, three cycles after the sample's cycle.
+
 ======  ==================  ======  ===========  ====  ==========================================
 offset  name                access  reset        impl  fields
 ======  ==================  ======  ===========  ====  ==========================================
@@ -915,9 +922,9 @@ have. Entries of different chains may share a time, and all of them apply
 on that sample.
 
 ARM copies the staging registers in the cycle of the write. The command is
-judged one cycle later against the entries armed in that cycle, and an
-accepted switch takes the lowest free entry. All reasons are reported
-together:
+judged two cycles after its write completes, against the entries armed in
+that cycle, and an accepted switch takes the lowest free entry. All reasons
+are reported together:
 
 * late when ``SW_TIME - T < 65536 * 65536``, as a signed 64-bit difference
   with T of the cycle in which the ``SW_CMD`` write completes,
@@ -929,10 +936,11 @@ together:
 CANCEL frees entry ``CANCEL_INDEX`` and CLEAR_ALL frees every entry, in the
 cycle of the write. An ARM written together with CANCEL or CLEAR_ALL is
 judged after the cancel, and the cancel stands even if the ARM is rejected.
-An accepted ARM fills its entry one cycle after its ``SW_CMD`` write
-completes. Two APB writes complete at least two cycles apart, so a later
-CANCEL or CLEAR_ALL can never be written in the cycle in which an ARM fills
-an entry, and it always finds the entry either free or filled.
+An accepted ARM fills its entry at the end of the second cycle after its
+``SW_CMD`` write completes, and ``SW_STATUS`` shows the entry from the third
+cycle. Two APB writes complete at least two cycles apart, so a later CANCEL
+or CLEAR_ALL acts from the third cycle at the earliest and always finds the
+entry either free or filled.
 LAST_INDEX is the entry taken, or for a rejected ARM the lowest conflicting
 entry (0 without a conflict). Only ARM updates LAST_INDEX, LAST_REJECTED,
 LAST_LATE, LAST_CONFLICT and LAST_ABSENT. ``SW_APPLIED_COUNT`` counts every
@@ -974,7 +982,8 @@ is the T of that sample, the first T at or after ``SW_TIME``, and
 EVT_STATUS SW_APPLIED is set two cycles later. The host can therefore
 check the landing of every switch from its event. The apply strobe that
 moves the mode is seen in the next cycle, so MODE_CHANGE to ACQUIRE is
-raised two cycles after SW_APPLIED.
+raised two cycles after SW_APPLIED (none if the chain is already in
+ACQUIRE).
 
 A switch applied while ENABLE is low changes the ephemeris and the ZC root
 as usual and leaves the mode DISABLED. Its TX epoch does not persist,
@@ -1320,7 +1329,9 @@ ACQUIRE       acquisition result added to the loops       SYNC          yes
 HOLDOVER      acquisition result added to the loops       SYNC          yes
 SYNC          a preamble initializes the comb             TRACK         no
 SYNC          third frame start in SYNC without a comb    ACQUIRE       no
-              initialization
+              initialization (every commit of the
+              resampler, the first sample after a
+              re-anchor included)
 TRACK         loss of lock                                HOLDOVER      no
 any           switch applied, ENABLE high                 ACQUIRE       no
 any           ENABLE low                                  DISABLED      no
@@ -1459,9 +1470,10 @@ cycle before it.
      - Counts towards ``HOLDOVER_TIMEOUT``, not towards the frame starts of
        SYNC.
    * - CANCEL of an entry that an ARM is filling
-     - Cannot happen, because the fill comes one cycle after the ARM write
-       and the next APB write completes two cycles after it at the
-       earliest. The design asserts it.
+     - Cannot happen, because the entry is filled at the end of the second
+       cycle after the ARM's write completes, and the next APB write
+       completes in that cycle at the earliest and acts from the next. The
+       design asserts it.
    * - discriminator set read across a symbol end
      - As for the metrics, with ``CH_DISC_TAG`` as the first register.
    * - event push and pop on a full FIFO in one cycle
