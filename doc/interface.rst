@@ -1138,9 +1138,11 @@ the close the metrics of F are computed, within 50 cycles, and held until
 F's delay-profile result is there. The profile delivers one result for
 every frame that the resampler commits, a few thousand cycles after the
 commit of the next frame, so the result can come before or after the
-close. The held set is latched into the live set together with the result,
-and EVT_STATUS METRICS_READY is set. The set can be read at most 50 cycles
-after the close and at most 5 cycles after the result, whichever is later.
+close. A frame interrupted by a re-anchor that jumps the frame number
+gets no result. The held set is latched into the live set together with the
+result, and EVT_STATUS METRICS_READY is set. The set can be read at most
+50 cycles after the close and at most 5 cycles after the result, whichever
+is later.
 
 A result is matched to a held set by its frame number. The register file
 keeps the last result that has not been used, so a result that comes before
