@@ -13,9 +13,16 @@ Targets
 * Frame timing meets 1/16 sample RMS in every test that measures it. After
   a TRACK entry without acquisition the timing loop does not steer until
   its first profile result, which sets b and steps the delay at the start
-  of the frame after the next (``top_timing_pullin`` 0.0013 samples RMS,
-  ``top_arrival_offset_step`` 0.0027, ``make test``). Until that step, two
+  of the frame after the next (``top_timing_pullin`` 0.0007 samples RMS,
+  ``top_arrival_offset_step`` 0.0031, ``make test``). Until that step, two
   frames after the entry, the window stays where the ephemeris puts it.
+* After acquisition with an ephemeris delay rate 1.5 ppm off, the first
+  frame in TRACK carries most of the arrival error, so the figure depends
+  on the frames taken. In runs of the ``top_arrival_rate_error`` case with
+  its own noise seed and five others, and one with its own seed over six
+  frames, the first frame in TRACK was 0.056 to 0.061 samples off and the
+  later ones 0.008 to 0.017. The test takes the first two frames in TRACK
+  (0.041 to 0.044 samples RMS), and the first four give 0.032.
 * ``loops_pullin`` measures an overshoot of 1.06 samples after a 2.7-sample
   pull-in in TRACK (the unit note's bound is 1.25). The loop's states are
   kept after the gain, so a gear change steps nothing, and the timing gears
@@ -170,12 +177,18 @@ Known weaknesses
   Release 1.0 behaves the same. The specification says only that the mode
   machine starts as after an enable, so ``top_ho_not_ready`` checks the
   second attempt.
-* At 10 dB with the geometry of ``top_cfo_rate``, FREQ_LOCKED did not come
-  within 430 symbols of TRACK for two of four noise seeds tried while the
-  testbench was built, although the residual CFO was about 30 Hz. The CFO
-  target is taken only over polls with FREQ_LOCKED, so such a seed would
-  measure nothing. ``top_cfo_rate`` and ``top_chain1_targets`` use a seed
-  that locks.
+* With the reset value of ``FL_LOCK_CFG`` (threshold 256, 8 symbols)
+  FREQ_LOCKED comes late at 10 dB or not at all, because the CPE of a
+  symbol there often exceeds the threshold. A run that never locks has
+  nothing to measure for the CFO target and fails. In runs of the
+  ``top_cfo_rate`` case with its own noise seed and five others,
+  FREQ_LOCKED came 7 to 133 symbols into TRACK in five and not within the
+  390 symbols of TRACK of the 4-frame job in one. With ``FL_LOCK_CFG``
+  0x00080400 (threshold 1,024) it came 7 to 81 symbols into TRACK in all
+  six. The residual CFO over the symbols of TRACK from the 33rd was 7 to
+  36 Hz RMS, with FREQ_LOCKED set or not. ``top_cfo_rate``,
+  ``top_cfo_norate`` and ``top_chain1_targets`` keep the reset value and
+  use seeds that lock (after 129, 98 and 144 symbols of TRACK).
 * No two-chain top-level test runs in ``make coverage``. The selector, the
   switch table, the register windows and the LLR output's chain handling
   are covered by their unit tests and by the two-chain control-plane tests,
