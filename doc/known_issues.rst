@@ -99,9 +99,33 @@ Known weaknesses
 * An inverse FFT block carries the tag of the last forward window.
 * The channel estimator's CPE drifts from the model by up to 3 LSB
   (5e-5 cycles) over about ten comb updates.
-* Where P/nvar is very large and the received point lies far outside the
-  constellation, an LLR can be 2 LSB from the floating-point formula before
-  clamping (``eq_extremes``).
+* The demapper applies the LLR formula to the block's own Y, G and nvar
+  within 1 LSB, and within 2 LSB where P/nvar is very large and the
+  received point lies far outside the constellation (``eq_extremes``).
+  Against the floating-point receiver fed with the same samples, every
+  LLR of our runs lay within 1 + 0.17 sqrt(S) LLR_SCALE/64 LSB of the
+  receiver's, with S the SNR as a power ratio. The largest errors fall on
+  LLRs near zero, where a large LLR_SCALE magnifies them, and they are
+  larger with the loops closed. We measured this with the checker's
+  reference receiver on copies of the cases of ``make top_bypass_qpsk``
+  and its siblings (loops held) and of ``make top_evm_loops_snr25`` (loops
+  closed), at the SNRs and scales below:
+
+  ==========  =============  ===========  ======  =============  ============
+  modulation  SNR            LLR_SCALE    loops   largest error  LLRs off by
+                                                  (LSB)          3 LSB or
+                                                                 more
+  ==========  =============  ===========  ======  =============  ============
+  QPSK        5 dB           4,095        held    3              0.0001 %
+  16-QAM      10 dB          4,095        held    6              0.003 %
+  64-QAM      17 to 25 dB    2,027 and    held    5 to 22        0.19 %
+                             4,095
+  64-QAM      17 dB          2,027        closed  37             0.46 %
+  64-QAM      25 dB          4,095        closed  57             0.044 %
+  256-QAM     30 to 34 dB    64           held    2              none
+  256-QAM     33 to 35 dB    200 and 210  held    5              0.004 %
+  256-QAM     33 and 34 dB   200          closed  17             0.023 %
+  ==========  =============  ===========  ======  =============  ============
 * The default Wiener set 0 serves a delay spread of up to 48 samples after
   the first path. It hides echoes more than about 250 samples late from the
   profile, so channels with long echoes need set 1.
