@@ -1482,6 +1482,9 @@ cycle before it.
    * - PPS edge while one edge is evaluated and another waits
      - Dropped without evaluation, counted as an outlier, PPS_OUTLIER with
        data zero (section "Time base").
+   * - PPS edge in the seven cycles after a load edge
+     - Dropped without evaluation, counted as an outlier, PPS_OUTLIER with
+       data zero (section "Time base").
    * - comb initialization in the cycle of the third frame start in SYNC
      - The mode goes to TRACK.
    * - frame start in the cycle that leaves HOLDOVER

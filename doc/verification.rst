@@ -151,8 +151,8 @@ channel truth:
 target                     measured by                          limit           test
 =========================  ===================================  ==============  =======================
 residual CFO after lock    truth minus ephemeris minus loop,    200 Hz RMS      ``top_cfo_rate``,
-                           every symbol in TRACK after                          ``top_cfo_norate``
-                           settling
+                           every symbol from the 33rd in                        ``top_cfo_norate``
+                           TRACK with FREQ_LOCKED
 frame timing               ``MET_ARRIVAL`` of every frame in    1/16 sample     ``top_timing_*``,
                            TRACK with ARRIVAL_VALID against     RMS             ``top_arrival_*``,
                            the first-path arrival                               ``top_arrival_pool_*``
