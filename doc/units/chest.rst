@@ -131,6 +131,14 @@ ramp step               cos and sin of ``2 pi B / 4096``, Q2.14, from a
 Wiener coefficients     16-bit components, Q1.14
 ======================  =====================================================
 
+The saturated ``o_disc.timing`` loses the discriminator once ``|tau - B|``
+passes 128 samples, which every backoff above 170.67 samples causes. The set
+therefore also carries ``o_disc.timing_wrapped``, the same ``tau - B`` of a
+data symbol wrapped into [-170.67, 170.67] samples (Q9.8), which the timing
+loop takes. Because ``tau`` lies within half a period and B below 512, we add
+zero, one or two periods (87,381 and 174,763 in Q8.8) in one register stage
+after the unsaturated difference. The field is zero in the preamble's set.
+
 Note that Q24.8 holds powers up to 2^24 LSB^2. With the FFT's block exponent
 rule, OFDM at -12 dBFS gives ``y`` near 600 LSB RMS and a pilot power near
 2^18.3, well inside the range.

@@ -75,7 +75,9 @@ Timing-loop offset
 The offset ``b`` is kept in Q16.16 samples. A record's timing error is formed
 in the same unit and then rounded to Q8.8:
 
-* ``d = (i_disc.timing << 8) - b``,
+* ``d = (i_disc.timing_wrapped << 8) - b``, where ``timing_wrapped`` is the
+  discriminator ``tau - B`` wrapped into one period of 4096/12 samples
+  (Q9.8), so the loop sees it for every backoff below 512,
 * ``e16 = d - P`` when ``d > H``, ``d + P`` when ``d < -H``, else ``d``, with
   ``P = 22,369,621`` (4096/12 samples, rounded) and ``H = 11,184,810``,
 * ``t = (e16 + 128) >>> 8``, an 18-bit value, because the wrapped error
@@ -468,6 +470,11 @@ test                         checks
                              move before the step, one step in four parts at the commit of
                              frame 2, error at most 0.25 samples after it and 0.5 over the
                              next three frames, no loss of lock, ``b`` on the slope bias
+``loops_backoff``            as ``loops_bypass`` with a backoff of 300 samples, and of 511
+                             (``loops_backoff_max``), where the saturated timing reads
+                             -128 samples on every record
+``loops_backoff_wrap``       as ``loops_bypass`` with a backoff of 161 samples and a slope bias
+                             of 12 samples, which moves the slope delay past 170.67 samples
 ``loops_held``               both loops held from reset through acquisition, SYNC and two
                              frames of TRACK at 20 dB: no ``o_lol``, no lock reported, from a
                              random start (seeds 43 and 44, ``loops_held_seed``)

@@ -247,7 +247,7 @@ module tb_loops;
     lol_rhs = longint'(cfg.lol_threshold) * longint'(d.nvar);
 
     // timing error against the offset, wrapped, and v = b + e
-    slope = longint'(d.timing) <<< 8;
+    slope = longint'(d.timing_wrapped) <<< 8;
     diff = slope - m_offset;
     if (diff > HALF) begin
       wide_error = diff - PERIOD;
@@ -568,10 +568,18 @@ module tb_loops;
     return x - $floor(x + 0.5);
   endfunction
 
-  // Discriminators of one symbol from the phase and delay it was received with
+  function automatic real wrap_samples(real x);
+    real period;
+    period = 4096.0 / 12.0;
+    return x - period * $floor(x / period + 0.5);
+  endfunction
+
+  // Discriminators of one symbol from the phase and delay it was received with.
+  // The slope delay tau of the first path, B samples into the window, is
+  // ambiguous modulo 4096/12 samples; the set carries tau - B saturated and wrapped.
   function automatic disc_t measure(int symbol, real residual_delay);
     disc_t d;
-    real snr, cpe_sigma, timing_sigma, cpe, timing;
+    real snr, cpe_sigma, timing_sigma, cpe, timing, tau;
     d = '0;
     d.valid = 1'b1;
     d.tag.symbol = 7'(symbol % SYMS_PER_FRAME);
@@ -591,6 +599,9 @@ module tb_loops;
       timing = residual_delay + slope_bias + timing_sigma * gauss();
     end
     d.cpe = 16'($rtoi($floor(cpe * 65536.0 + 0.5)));
+    tau = wrap_samples(real'(backoff) + timing);
+    timing = tau - real'(backoff);
+    d.timing_wrapped = TIMING_WRAPPED_W'($rtoi($floor(wrap_samples(timing) * 256.0 + 0.5)));
     if (timing > 127.99) timing = 127.99;
     if (timing < -128.0) timing = -128.0;
     d.timing = 16'($rtoi($floor(timing * 256.0 + 0.5)));
@@ -631,12 +642,6 @@ module tb_loops;
 
   function automatic delay_t to_delay(real samples);
     return delay_t'(longint'(samples * 65536.0)) <<< 24;
-  endfunction
-
-  function automatic real wrap_samples(real x);
-    real period;
-    period = 4096.0 / 12.0;
-    return x - period * $floor(x / period + 0.5);
   endfunction
 
   // Result of the frame before the current one, a few slots after it closed
@@ -1150,6 +1155,7 @@ module tb_loops;
       d.preamble = 1'b0;
       d.cpe = (k % 2 == 0) ? cfg.fl_lock_threshold : -cfg.fl_lock_threshold;
       d.timing = 16'((m_offset + 128) >>> 8);
+      d.timing_wrapped = TIMING_WRAPPED_W'(d.timing);
       d.nvar = NVAR_W'(1000 + 37 * k);
       d.pilot_power = NVAR_W'((longint'(cfg.lock_threshold) * longint'(d.nvar)) >>> 8);
       send_disc(d);
@@ -1163,6 +1169,7 @@ module tb_loops;
     d.preamble = 1'b0;
     d.cpe = cfg.fl_lol_threshold + 16'd1;
     d.timing = 16'(((m_offset + 128) >>> 8) + longint'(cfg.tl_lol_threshold) + 1);
+    d.timing_wrapped = TIMING_WRAPPED_W'(d.timing);
     send_disc(d);
     repeat (20) @(negedge clk);
     check_status();
@@ -1204,6 +1211,7 @@ module tb_loops;
         end else begin
           d.timing = 16'(((m_offset + 128) >>> 8) + ((k % 2 == 0) ? 1 : -1) *
                          (longint'(cfg.tl_lol_threshold) + 2));
+          d.timing_wrapped = TIMING_WRAPPED_W'(d.timing);
         end
         send_disc(d);
         repeat (40) @(negedge clk);
@@ -1262,7 +1270,7 @@ module tb_loops;
     if (!$value$plusargs("ppm=%f", drift)) drift = 23.0;
     if (!$value$plusargs("bias=%f", slope_bias)) slope_bias = 0.0;
     if (!$value$plusargs("step=%f", step)) step = 2.7;
-    backoff = int'(BACKOFF_DEFAULT);
+    if (!$value$plusargs("backoff=%d", backoff)) backoff = int'(BACKOFF_DEFAULT);
     prof = '0;
     offset_ready = 0;
     outside_next = 0;

@@ -1,5 +1,6 @@
 LOOPS_TESTS := loops_track_pos loops_track_neg loops_spacing loops_gears loops_blockage \
 	loops_sw_reset loops_dp_reset loops_collide loops_snr_edge loops_outside loops_pullin loops_bypass loops_detectors loops_held loops_held_seed \
+	loops_backoff loops_backoff_wrap loops_backoff_max \
 	loops_analysis loops_analysis_detects
 TESTS += $(LOOPS_TESTS)
 
@@ -62,3 +63,14 @@ loops_held:
 
 loops_held_seed:
 	$(call run_test,loops_held_seed,$(call LOOPS_SIM,44,+case=held +snr=20))
+
+# Backoffs past 170.67 samples, and a slope delay pushed past it by the bias,
+# where the saturated timing no longer tells the delay
+loops_backoff:
+	$(call run_test,loops_backoff,$(call LOOPS_SIM,46,+case=bypass +snr=20 +ppm=0 +bias=9.0 +backoff=300))
+
+loops_backoff_wrap:
+	$(call run_test,loops_backoff_wrap,$(call LOOPS_SIM,47,+case=bypass +snr=20 +ppm=0 +bias=12.0 +backoff=161))
+
+loops_backoff_max:
+	$(call run_test,loops_backoff_max,$(call LOOPS_SIM,48,+case=bypass +snr=20 +ppm=0 +bias=9.0 +backoff=511))

@@ -4,7 +4,8 @@ module cup_loops
 (
     input  logic         i_clk,
     input  logic         i_rst_n,
-    // Of the tag only the frame is used, and the result's frame not at all
+    // Of the tag only the frame is used, of the timings only the wrapped one,
+    // and the result's frame not at all
     /* verilator lint_off UNUSEDSIGNAL */
     input  disc_t        i_disc,
     input  mode_e        i_mode,
@@ -247,7 +248,7 @@ module cup_loops
       .i_rst_n     (i_rst_n),
       .i_clear     (i_sw_reset),
       .i_accept    (update_accept),
-      .i_timing    (i_disc.timing),
+      .i_timing    (i_disc.timing_wrapped),
       .i_frame     (i_disc.tag.frame),
       .i_take      (update_pass && update_take_r),
       .i_acq_load  (acq_accept),

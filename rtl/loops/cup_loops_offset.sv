@@ -2,26 +2,27 @@
 module cup_loops_offset
   import cup_pkg::*;
 #(
-    parameter int unsigned ERROR_W = 18
+    parameter int unsigned ERROR_W  = 18,
+    parameter int unsigned TIMING_W = TIMING_WRAPPED_W
 ) (
-    input  logic                       i_clk,
-    input  logic                       i_rst_n,
-    input  logic                       i_clear,       // switch
-    input  logic                       i_accept,      // record taken into the pending register
-    input  logic signed  [       15:0] i_timing,      // t, Q8.8 samples
-    input  logic         [FRAME_W-1:0] i_frame,
-    input  logic                       i_take,        // the timing loop takes the pending record
-    input  logic                       i_acq_load,
-    input  logic signed  [       31:0] i_acq_offset,  // b, Q16.16
+    input  logic                        i_clk,
+    input  logic                        i_rst_n,
+    input  logic                        i_clear,       // switch
+    input  logic                        i_accept,      // record taken into the pending register
+    input  logic signed  [TIMING_W-1:0] i_timing,      // wrap(tau - B), Q9.8
+    input  logic         [ FRAME_W-1:0] i_frame,
+    input  logic                        i_take,        // the timing loop takes the pending record
+    input  logic                        i_acq_load,
+    input  logic signed  [        31:0] i_acq_offset,  // b, Q16.16
     // The profile's statistics beyond the first path are for the metrics
     /* verilator lint_off UNUSEDSIGNAL */
-    input  prof_result_t               i_prof,
+    input  prof_result_t                i_prof,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic signed  [ERROR_W-1:0] o_error,       // e, Q8.8, four cycles after i_accept
-    output logic         [       15:0] o_error_mag,   // |e|, five cycles after i_accept
-    output logic signed  [       31:0] o_offset,      // b, Q16.16
-    output logic                       o_load,        // b replaced by a profile result
-    output logic signed  [       31:0] o_path_error   // d_m - B of that result, Q16.16
+    output logic signed  [ ERROR_W-1:0] o_error,       // e, Q8.8, four cycles after i_accept
+    output logic         [        15:0] o_error_mag,   // |e|, five cycles after i_accept
+    output logic signed  [        31:0] o_offset,      // b, Q16.16
+    output logic                        o_load,        // b replaced by a profile result
+    output logic signed  [        31:0] o_path_error   // d_m - B of that result, Q16.16
 );
 
   localparam int unsigned WIDE_W = 34;

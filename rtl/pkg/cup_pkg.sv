@@ -38,6 +38,7 @@ package cup_pkg;
   localparam int unsigned BACKOFF_W = 9;
   localparam int unsigned ROOT_W = 11;
   localparam int unsigned NVAR_W = 32;
+  localparam int unsigned TIMING_WRAPPED_W = 17;  // Q9.8 samples
   localparam int unsigned CNT_W = 32;
 
   // Minimum lead of an armed segment start or switch time ahead of T, in samples
@@ -174,7 +175,8 @@ package cup_pkg;
     logic               preamble;
     sym_tag_t           tag;
     logic signed [15:0] cpe;          // 2^-16 cycles
-    logic signed [15:0] timing;       // samples, Q8.8
+    logic signed [15:0] timing;       // samples, Q8.8, saturated
+    logic signed [TIMING_WRAPPED_W-1:0] timing_wrapped;  // data symbols only
     logic [NVAR_W-1:0]  nvar;
     logic [NVAR_W-1:0]  pilot_power;
   } disc_t;
