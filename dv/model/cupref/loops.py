@@ -188,8 +188,7 @@ class Loops:
     def update(self, cpe_cycles, timing_disc, ppow, nvar):
         """One data record in TRACK. Returns 'lost' on loss of lock, else None."""
         e = np.round(cpe_cycles * 2.0 ** 16) / 2.0 ** 16
-        t = np.clip(np.round(timing_disc * 256.0), -32768, 32767) / 256.0
-        t = acq.wrap_offset(t - self.offset)
+        t = acq.wrap_offset(np.round(timing_disc * 256.0) / 256.0 - self.offset)
         weak = ppow < self.cfg.lol_threshold * nvar
         if not self.cfg.freq_hold and not weak:
             k1, k2, k3 = self.cfg.fl_shifts[self.gear_of(self.freq_updates)]
