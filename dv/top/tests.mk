@@ -16,7 +16,7 @@ TOP_LOOP_TESTS := top_acq_16qam top_acq_doppler_zero top_acq_retry top_acq_decoy
   top_switch_acq top_switch_stall top_switch_two_sat top_timing_pullin top_timing_snr10 top_switch_pps \
   top_arrival_echo40_snr10 top_arrival_echo200 top_arrival_echo450 top_arrival_rate_error \
   top_arrival_offset_step top_arrival_switch top_arrival_reset_dp top_arrival_no_tap top_arrival_fl_lol \
-  top_arrival_outside top_arrival_backoff300 top_switch_absent
+  top_arrival_outside top_arrival_backoff300 top_timing_backoff300 top_switch_absent
 # Two receive chains, built with RX_CHAINS = 2: handovers, the selector's
 # frame decisions and chain 1 on its own. The reference receiver checks both
 # chains of the run folder.
