@@ -48,8 +48,9 @@ fft           chest (and acq)     ``fbin_t``: bit-reversed bins with natural ind
                                   tag, block exponent, framing and direction
 chest         eq                  ``eqin_t``: active bins in natural order with
                                   ``Y``, ``G``, noise variance and demap flag
-chest         regs, loops         ``disc_t``: per-symbol CPE, timing discriminator,
-                                  noise variance, pilot power
+chest         regs, loops         ``disc_t``: per-symbol CPE, timing discriminator
+                                  saturated for the registers and wrapped for
+                                  the timing loop, noise variance, pilot power
 chest         fft, acq            ``finv_t``: preamble product ``Y * conj(Z)``
                                   in ACQUIRE and HOLDOVER
 derot         acq                 ``eslot_t``: derotated slot stream
