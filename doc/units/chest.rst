@@ -35,6 +35,8 @@ Structure
 * ``cup_chest_pre`` handles the preamble pass in natural bin order.
 * ``cup_chest_slope`` measures the preamble's timing from its even-bin
   estimate (see Preamble timing).
+* ``cup_chest_wrap`` wraps the data symbols' timing discriminator into one
+  period for the timing loop.
 * ``cup_chest_cordic`` (unrolled, 22 micro-rotations, angle in 2^-24 cycles),
   ``cup_chest_norm`` (block normalization) and ``cup_chest_fscale``
   (multiplication of a wide value by a constant) serve the pilot engine,
@@ -135,9 +137,10 @@ The saturated ``o_disc.timing`` loses the discriminator once ``|tau - B|``
 passes 128 samples, which every backoff above 170.67 samples causes. The set
 therefore also carries ``o_disc.timing_wrapped``, the same ``tau - B`` of a
 data symbol wrapped into [-170.67, 170.67] samples (Q9.8), which the timing
-loop takes. Because ``tau`` lies within half a period and B below 512, we add
-zero, one or two periods (87,381 and 174,763 in Q8.8) in one register stage
-after the unsaturated difference. The field is zero in the preamble's set.
+loop takes. Because ``tau`` lies within half a period and B below 512,
+``cup_chest_wrap`` registers the unsaturated difference and adds zero, one or
+two periods (87,381 and 174,763 in Q8.8) in the next stage. The field is zero
+in the preamble's set.
 
 Note that Q24.8 holds powers up to 2^24 LSB^2. With the FFT's block exponent
 rule, OFDM at -12 dBFS gives ``y`` near 600 LSB RMS and a pilot power near

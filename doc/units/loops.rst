@@ -475,6 +475,9 @@ test                         checks
                              -128 samples on every record
 ``loops_backoff_wrap``       as ``loops_bypass`` with a backoff of 161 samples and a slope bias
                              of 12 samples, which moves the slope delay past 170.67 samples
+``loops_timing_wrap``        ``cup_chest_wrap`` of the channel estimator for every backoff from 0
+                             to 511 with ``tau`` swept over one period, and the inputs at its
+                             branch edges, against a real-valued wrap
 ``loops_held``               both loops held from reset through acquisition, SYNC and two
                              frames of TRACK at 20 dB: no ``o_lol``, no lock reported, from a
                              random start (seeds 43 and 44, ``loops_held_seed``)

@@ -1,6 +1,6 @@
 LOOPS_TESTS := loops_track_pos loops_track_neg loops_spacing loops_gears loops_blockage \
 	loops_sw_reset loops_dp_reset loops_collide loops_snr_edge loops_outside loops_pullin loops_bypass loops_detectors loops_held loops_held_seed \
-	loops_backoff loops_backoff_wrap loops_backoff_max \
+	loops_backoff loops_backoff_wrap loops_backoff_max loops_timing_wrap \
 	loops_analysis loops_analysis_detects
 TESTS += $(LOOPS_TESTS)
 
@@ -74,3 +74,6 @@ loops_backoff_wrap:
 
 loops_backoff_max:
 	$(call run_test,loops_backoff_max,$(call LOOPS_SIM,48,+case=bypass +snr=20 +ppm=0 +bias=9.0 +backoff=511))
+
+loops_timing_wrap:
+	$(call run_test,loops_timing_wrap,$(call sim_run,dv/loops/tb_timing_wrap.f,tb_timing_wrap,49,))

@@ -6,6 +6,7 @@ rtl/chest/cup_chest_norm.sv
 rtl/chest/cup_chest_fscale.sv
 rtl/chest/cup_chest_coef.sv
 rtl/chest/cup_chest_wr.sv
+rtl/chest/cup_chest_wrap.sv
 rtl/chest/cup_chest_pilot.sv
 rtl/chest/cup_chest_pre.sv
 rtl/chest/cup_chest_slope.sv

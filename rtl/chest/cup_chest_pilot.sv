@@ -540,39 +540,21 @@ module cup_chest_pilot
   end
 
   // WRAPPED DISCRIMINATOR
-  // The timing loop needs tau - B modulo 4096/12 samples, which the saturated
-  // timing loses once B passes 128 samples. B reaches 511, so up to two
-  // periods are added back.
-  localparam logic signed [25:0] HALF_PERIOD = 26'sd43690;  // Q8.8
-  localparam logic signed [25:0] PERIOD = 26'sd87381;
-  localparam logic signed [25:0] TWO_PERIODS = 26'sd174763;
+  // The timing loop takes tau - B modulo 4096/12 samples, which the saturated
+  // timing loses once B passes 128 samples.
+  logic                               wrap_valid_unused;
+  logic signed [TIMING_WRAPPED_W-1:0] timing_wrapped;
 
-  logic                               wrap_valid_r;
-  logic signed [                25:0] unwrapped_r;
-  logic signed [TIMING_WRAPPED_W-1:0] timing_wrapped_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      wrap_valid_r <= 1'b0;
-    end else begin
-      wrap_valid_r <= theta_valid_r;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (theta_valid_r) begin
-      unwrapped_r <= timing_wide;
-    end
-    if (wrap_valid_r) begin
-      if (unwrapped_r < -(HALF_PERIOD + PERIOD)) begin
-        timing_wrapped_r <= TIMING_WRAPPED_W'(unwrapped_r + TWO_PERIODS);
-      end else if (unwrapped_r < -HALF_PERIOD) begin
-        timing_wrapped_r <= TIMING_WRAPPED_W'(unwrapped_r + PERIOD);
-      end else begin
-        timing_wrapped_r <= TIMING_WRAPPED_W'(unwrapped_r);
-      end
-    end
-  end
+  cup_chest_wrap #(
+      .IN_W(26)
+  ) u_wrap (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(theta_valid_r),
+      .i_value(timing_wide),
+      .o_valid(wrap_valid_unused),
+      .o_value(timing_wrapped)
+  );
 
   // RESULTS
   logic [NVAR_W-1:0] nvar_r;
@@ -627,7 +609,7 @@ module cup_chest_pilot
       o_disc.tag <= (state_r == ST_IDLE) ? i_job.tag : job_r.tag;
       o_disc.cpe <= (state_r == ST_IDLE) ? '0 : cpe_r;
       o_disc.timing <= (state_r == ST_IDLE) ? '0 : timing_r;
-      o_disc.timing_wrapped <= (state_r == ST_IDLE) ? '0 : timing_wrapped_r;
+      o_disc.timing_wrapped <= (state_r == ST_IDLE) ? '0 : timing_wrapped;
       o_disc.nvar <= (state_r == ST_IDLE) ? '0 : nvar_r;
       o_disc.pilot_power <= (state_r == ST_IDLE) ? '0 : power_r;
     end
@@ -648,12 +630,9 @@ module cup_chest_pilot
   a_take_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_cfg_take |-> o_cfg_valid);
   a_results_first :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) rot_valid |-> !numerator_valid && !nvar_valid && !theta_valid_r && !wrap_valid_r);
-  a_timing_wrapped :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_disc.valid |-> (26'(o_disc.timing_wrapped) <= HALF_PERIOD + 26'sd1) &&
-    (26'(o_disc.timing_wrapped) >= -HALF_PERIOD))
-  else $error("wrapped timing outside one period");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rot_valid |-> !numerator_valid && !nvar_valid && !theta_valid_r && !$past(
+      theta_valid_r
+  ));
   a_mag_positive :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) phi_valid |-> !corr_mag[MAG_W-1]);
   a_comb_known :
