@@ -539,6 +539,23 @@ module cup_chest_pilot
     end
   end
 
+  // WRAPPED DISCRIMINATOR
+  // The timing loop takes tau - B modulo 4096/12 samples, which the saturated
+  // timing loses once B passes 128 samples.
+  logic                               wrap_valid_unused;
+  logic signed [TIMING_WRAPPED_W-1:0] timing_wrapped;
+
+  cup_chest_wrap #(
+      .IN_W(26)
+  ) u_wrap (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(theta_valid_r),
+      .i_value(timing_wide),
+      .o_valid(wrap_valid_unused),
+      .o_value(timing_wrapped)
+  );
+
   // RESULTS
   logic [NVAR_W-1:0] nvar_r;
   logic [NVAR_W-1:0] power_r;
@@ -592,6 +609,7 @@ module cup_chest_pilot
       o_disc.tag <= (state_r == ST_IDLE) ? i_job.tag : job_r.tag;
       o_disc.cpe <= (state_r == ST_IDLE) ? '0 : cpe_r;
       o_disc.timing <= (state_r == ST_IDLE) ? '0 : timing_r;
+      o_disc.timing_wrapped <= (state_r == ST_IDLE) ? '0 : timing_wrapped;
       o_disc.nvar <= (state_r == ST_IDLE) ? '0 : nvar_r;
       o_disc.pilot_power <= (state_r == ST_IDLE) ? '0 : power_r;
     end
@@ -612,7 +630,9 @@ module cup_chest_pilot
   a_take_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_cfg_take |-> o_cfg_valid);
   a_results_first :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) rot_valid |-> !numerator_valid && !nvar_valid && !theta_valid_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rot_valid |-> !numerator_valid && !nvar_valid && !theta_valid_r && !$past(
+      theta_valid_r
+  ));
   a_mag_positive :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) phi_valid |-> !corr_mag[MAG_W-1]);
   a_comb_known :
