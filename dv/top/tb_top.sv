@@ -1543,6 +1543,7 @@ module tb_top;
   // Keep a pending segment armed behind the active one
   task automatic service_segments(int c);
     bit [31:0] value;
+    if (sat_switch_unfollowed(c)) return;
     host.read(EPH_STATUS, value, c);
     if (!value[1] && host.host_t(
             bus.cycle
@@ -1800,6 +1801,17 @@ module tb_top;
         fail($sformatf("SW_STATUS 0x%08x after CLEAR_ALL", status));
     end
   endtask
+
+  // A satellite switch discards the pending segment, and until the host has
+  // taken up the new orbit an empty pending bank must not be refilled from
+  // the old one
+  function automatic bit sat_switch_unfollowed(int c);
+    foreach (switches[n])
+    if (switches[n].kind == "sat" && switches[n].expected == "apply" && switches[n].chain == c &&
+        !switch_passed.exists(n) && bus.cycle >= switches[n].at)
+      return 1;
+    return 0;
+  endfunction
 
   task automatic run_switch_actions();
     foreach (switches[n]) begin
