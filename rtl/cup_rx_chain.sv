@@ -8,6 +8,7 @@ module cup_rx_chain
     input  logic                  i_rx_tvalid,
     input  logic           [31:0] i_rx_tdata,
     input  tstamp_t               i_t,
+    input  tstamp_t               i_load_epoch,
     // CONTROL
     input  logic                  i_enable,
     input  logic                  i_dp_reset,
@@ -158,6 +159,7 @@ module cup_rx_chain
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
       .i_slot         (slot),
+      .i_load_epoch   (i_load_epoch),
       .i_seg          (i_eph_seg),
       .i_arm          (i_eph_arm),
       .i_cancel       (i_eph_cancel),

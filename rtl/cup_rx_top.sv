@@ -298,6 +298,7 @@ module cup_rx_top
         .i_rx_tvalid            (i_rx_tvalid[c]),
         .i_rx_tdata             (i_rx_tdata[c]),
         .i_t                    (t_now),
+        .i_load_epoch           (tb_epoch),
         .i_enable               (ctrl_enable[c]),
         .i_dp_reset             (ctrl_dp_reset[c]),
         .i_acq_bypass           (ctrl_acq_bypass[c]),

@@ -50,12 +50,15 @@ def main():
     # Commands act from the slot whose T they carry, and outputs come a few
     # cycles later in the log, so commands are applied by T
     commands = []
+    wanted = (2, 1)
     for row in rows:
+        if row[0] == "X":
+            wanted = (int(row[1]), int(row[2]))
         if row[0] == "J":
             commands.append((int(row[1], 16), row))
         elif row[0] in "AW":
             commands.append((int(row[2], 16), row))
-        elif row[0] == "C":
+        elif row[0] in "CE":
             commands.append((int(row[1], 16), row))
     commands.sort(key=lambda item: item[0])
     previous = (0, 0)
@@ -68,6 +71,9 @@ def main():
             kind = command[0]
             if kind == "J":
                 settle_until = int(command[1], 16) + SETTLE_SLOTS * 65536
+            elif kind == "E":
+                # an epoch load in time is followed from its first slot
+                settle_until = None
             elif kind == "A":
                 t_now, start = int(command[2], 16), int(command[3], 16)
                 if signed((start - t_now) & MASK) >= MIN_LEAD_Q:
@@ -126,7 +132,7 @@ def main():
 
     print(f"checked {checked} slots, {activations} activations, {rejections} rejections, "
           f"worst Doppler error {worst_hz:.3e} Hz, worst delay error {worst_samples:.3e} samples")
-    if checked < 10000 or activations != 2 or rejections != 1:
+    if checked < 10000 or (activations, rejections) != wanted:
         print("the run did not reach every case")
         failures += 1
     if failures:

@@ -6,10 +6,12 @@ module tb_ephem;
   localparam int unsigned SEGMENTS = 3;
   localparam tstamp_t RATE_STEP = 64'h1_0003;  // T per slot, about +46 ppm
   localparam tstamp_t SAMPLE = 64'h1_0000;
+  localparam int EPOCH_LEAD = 1024;  // cycles from a load command to its edge
 
   logic     clk;
   logic     rst_n;
   slot_t    slot;
+  tstamp_t  load_epoch;
   eph_seg_t seg;
   logic     arm;
   logic     cancel;
@@ -27,6 +29,7 @@ module tb_ephem;
       .i_clk          (clk),
       .i_rst_n        (rst_n),
       .i_slot         (slot),
+      .i_load_epoch   (load_epoch),
       .i_seg          (seg),
       .i_arm          (arm),
       .i_cancel       (cancel),
@@ -87,6 +90,15 @@ module tb_ephem;
     $fdisplay(log_file, "J %h", to);
   endtask
 
+  // The time base gives the load edge the epoch, so its first slot reads the
+  // epoch plus eight increments
+  task automatic epoch_load(tstamp_t epoch, int lead);
+    load_epoch = epoch;
+    step(lead);
+    slot.t = epoch + 8 * RATE_STEP;
+    $fdisplay(log_file, "%s %h", (lead >= EPOCH_LEAD) ? "E" : "J", slot.t);
+  endtask
+
   task automatic host_arm(int index, tstamp_t start);
     seg = segments[index];
     seg.start = start;
@@ -115,6 +127,44 @@ module tb_ephem;
       errors++;
       $error("%s: %0d events, expected %0d", what, seen, wanted);
     end
+  endtask
+
+  // EPOCH LOADS
+  task automatic run_epoch_loads();
+    tstamp_t start;
+    tstamp_t pending_start;
+    dump_all = 1'b1;
+    start = slot.t + 64'd70_000 * SAMPLE + 64'h2345;
+    host_arm(0, start);
+    step(69_990);
+    step(600);
+    expect_count("activation", count_activated, 1);
+
+    // forward on the active segment, command at several phases of the block
+    for (int k = 0; k < 4; k++) begin
+      epoch_load(start + 64'(k + 1) * 64'd150_000_000 * SAMPLE + 64'(k * 4321),
+                 EPOCH_LEAD + 97 * k);
+      step(1500);
+    end
+
+    // a command late for its edge, followed from the second boundary on
+    epoch_load(start + 64'd900_000_000 * SAMPLE + 64'h777, 20);
+    step(1500);
+
+    // onto a pending segment whose start lies between the two time lines
+    pending_start = slot.t + 64'd200_000 * SAMPLE + 64'h4000;
+    host_arm(1, pending_start);
+    step(200);
+    epoch_load(pending_start + 64'd3_000_000 * SAMPLE + 64'h1111, EPOCH_LEAD);
+    step(1500);
+    expect_count("activation at the load", count_activated, 2);
+
+    // backwards on the active segment
+    epoch_load(pending_start + 64'd1_000_000 * SAMPLE + 64'h0abc, EPOCH_LEAD + 150);
+    step(1500);
+    expect_count("rejections", count_rejected, 0);
+    $fdisplay(log_file, "X 2 0");
+    step(10);
   endtask
 
   initial begin
@@ -154,6 +204,7 @@ module tb_ephem;
     rst_n = 1'b0;
     slot = '0;
     slot.t = 64'h0000_0100_0000_0000;
+    load_epoch = '0;
     seg = '0;
     sw_seg = '0;
     arm = 1'b0;
@@ -164,6 +215,14 @@ module tb_ephem;
     repeat (3) @(posedge clk);
     #0.2;
     rst_n = 1'b1;
+
+    if ($test$plusargs("epoch")) begin
+      run_epoch_loads();
+      $fclose(log_file);
+      if (errors != 0) $fatal(1, "tb_ephem FAILED");
+      $display("tb_ephem done, outputs checked by the model");
+      $finish;
+    end
 
     // an arm in the first cycle after reset, too late, then one in time
     host_arm(0, slot.t + 64'd50_000 * SAMPLE);

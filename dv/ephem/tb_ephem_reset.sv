@@ -32,6 +32,7 @@ module tb_ephem_reset;
       .i_clk          (clk),
       .i_rst_n        (rst_n),
       .i_slot         (slot),
+      .i_load_epoch   ('0),
       .i_seg          (seg),
       .i_arm          (arm),
       .i_cancel       (cancel),

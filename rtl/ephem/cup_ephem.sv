@@ -7,6 +7,7 @@ module cup_ephem
     input  logic     i_clk,
     input  logic     i_rst_n,
     input  slot_t    i_slot,
+    input  tstamp_t  i_load_epoch,     // T that the next epoch load gives to its PPS edge
     input  eph_seg_t i_seg,
     input  logic     i_arm,
     input  logic     i_cancel,
@@ -29,6 +30,9 @@ module cup_ephem
   localparam tstamp_t BLOCK_Q = tstamp_t'(BLOCK) << T_FRAC_W;
   localparam int unsigned TAU_W = 48;  // T - start below 2^32 samples
   localparam logic [31:0] FCW_ROUND = 32'h0000_8000;
+  // The first slot of a loaded epoch carries the epoch plus eight increments
+  localparam tstamp_t LOAD_STEP_Q = tstamp_t'(8) << T_FRAC_W;
+  localparam int unsigned NEAR_LSB = T_FRAC_W - 2;  // within a quarter sample
 
   function automatic logic [HALF_W:0] sub_low(logic [HALF_W-1:0] a, logic [HALF_W-1:0] b);
     return {1'b0, a} - {1'b0, b};
@@ -38,6 +42,13 @@ module cup_ephem
                                        logic [HALF_W:0] low);
     return {a - b - {{(HALF_W - 1) {1'b0}}, low[HALF_W]}, low[HALF_W-1:0]};
   endfunction
+
+  // Only the bits from a quarter sample up decide
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic near(tstamp_t difference);
+    return (difference[T_W-1:NEAR_LSB] == '0) || (difference[T_W-1:NEAR_LSB] == '1);
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // BANKS
   eph_seg_t               active_r;
@@ -62,6 +73,8 @@ module cup_ephem
   logic     [   HALF_W:0] lead_low_r;  // start - T of an arm
   logic     [   HALF_W:0] due_low_r;  // T - pending start
   logic     [   HALF_W:0] age_low_r;  // T - active start
+  logic     [   HALF_W:0] point_low_r;  // T - point of the block result
+  logic     [   HALF_W:0] epoch_low_r;  // T - point of the epoch result
   logic     [BLOCK_W-1:0] block_count_r;
 
   // STAGE B: decisions
@@ -75,6 +88,10 @@ module cup_ephem
   logic                   arm_reject;
   logic                   now_expired;
   logic                   boundary;
+  tstamp_t                point_diff;
+  tstamp_t                epoch_diff;
+  logic                   point_near;
+  logic                   epoch_near;
 
   assign lead = sub_high(seg_a_r.start[T_W-1:HALF_W], slot_a_r.t[T_W-1:HALF_W], lead_low_r);
   assign due = sub_high(slot_a_r.t[T_W-1:HALF_W], pending_r.start[T_W-1:HALF_W], due_low_r);
@@ -99,10 +116,22 @@ module cup_ephem
       !age[T_W-1] && (age[T_W-1:TAU_W] != '0);
   assign boundary = (block_count_r == '0);
 
+  // EVALUATION POINTS
+  tstamp_t result_point_r;
+  tstamp_t epoch_point_r;
+
+  assign point_diff = sub_high(slot_a_r.t[T_W-1:HALF_W], result_point_r[T_W-1:HALF_W], point_low_r);
+  assign epoch_diff = sub_high(slot_a_r.t[T_W-1:HALF_W], epoch_point_r[T_W-1:HALF_W], epoch_low_r);
+  assign point_near = near(point_diff);
+  assign epoch_near = near(epoch_diff);
+
   // EVALUATION REQUEST
   // At a boundary the segment that will be active one block later is
   // evaluated at T + BLOCK, and its result is loaded at the next boundary if
-  // that segment is active then.
+  // that segment is active then and T is still on the same time line. A
+  // block whose banks or load epoch moved evaluates instead the segment for
+  // the first slot of the next epoch load, at epoch + 8, so that a load is
+  // followed from that slot on.
   typedef enum logic [2:0] {
     PREP_IDLE   = 3'd0,
     PREP_T_LOW  = 3'd1,
@@ -113,33 +142,56 @@ module cup_ephem
     PREP_SELECT = 3'd6
   } prep_e;
 
-  prep_e               prep_r;
-  tstamp_t             prep_t_r;
-  logic    [ HALF_W:0] prep_t_low_r;
-  tstamp_t             t_next_r;
-  logic    [ HALF_W:0] pend_low_r;
-  logic    [ HALF_W:0] act_low_r;
-  logic    [ ID_W-1:0] prep_active_id_r;
-  logic    [ ID_W-1:0] prep_pending_id_r;
-  logic                prep_pending_armed_r;
-  logic                prep_active_valid_r;
-  tstamp_t             pend_diff;
-  tstamp_t             act_diff;
-  tstamp_t             pend_diff_r;
-  tstamp_t             act_diff_r;
-  logic                use_pending;
-  tstamp_t             use_diff;
-  logic                eval_start;
-  logic    [TAU_W-1:0] eval_tau;
-  logic                eval_done;
-  coef_t               eval_dop;
-  coef_t               eval_dop_slope;
-  coef_t               eval_del;
-  coef_t               eval_del_slope;
-  logic    [ ID_W-1:0] eval_id_r;
-  logic                eval_flat_r;  // before the start: value at tau = 0, no slope
-  logic                result_valid_r;
-  logic                banks_same;
+  prep_e                prep_r;
+  tstamp_t              prep_t_r;
+  logic    [  HALF_W:0] prep_t_low_r;
+  tstamp_t              t_next_r;
+  logic    [  HALF_W:0] pend_low_r;
+  logic    [  HALF_W:0] act_low_r;
+  logic    [  ID_W-1:0] prep_active_id_r;
+  logic    [  ID_W-1:0] prep_pending_id_r;
+  logic                 prep_pending_armed_r;
+  logic                 prep_active_valid_r;
+  tstamp_t              pend_diff;
+  tstamp_t              act_diff;
+  tstamp_t              pend_diff_r;
+  tstamp_t              act_diff_r;
+  logic                 use_pending;
+  tstamp_t              use_diff;
+  logic                 eval_start;
+  logic    [ TAU_W-1:0] eval_tau;
+  logic                 eval_done;
+  coef_t                eval_dop;
+  coef_t                eval_dop_slope;
+  coef_t                eval_del;
+  coef_t                eval_del_slope;
+  logic    [  ID_W-1:0] eval_id_r;
+  logic                 eval_flat_r;  // before the start: value at tau = 0, no slope
+  logic                 result_valid_r;
+  logic                 banks_same;
+  logic                 prep_epoch_r;  // this block evaluates the epoch
+  logic                 prep_moved_r;  // the load epoch moved during the preparation
+  tstamp_t              epoch_in_r;
+  logic                 epoch_moved_low_r;
+  logic                 epoch_moved_high_r;
+  logic                 epoch_moved;
+  logic                 epoch_current_r;
+  logic                 epoch_ready_r;
+  logic                 epoch_last_r;  // the previous block evaluated the epoch
+  logic                 epoch_due;
+  logic                 line_lost;  // T left the time line of the block result
+  logic    [HALF_W-1:0] prep_base_high;
+  logic    [  ID_W-1:0] epoch_active_id_r;
+  logic    [  ID_W-1:0] epoch_pending_id_r;
+  logic                 epoch_pending_armed_r;
+  logic                 epoch_active_valid_r;
+  logic                 epoch_banks_moved;
+  logic    [  ID_W-1:0] epoch_id_r;
+  logic                 epoch_flat_r;
+  coef_t                epoch_dop_r;
+  coef_t                epoch_dop_slope_r;
+  coef_t                epoch_del_r;
+  coef_t                epoch_del_slope_r;
 
   assign pend_diff = sub_high(t_next_r[T_W-1:HALF_W], pending_r.start[T_W-1:HALF_W], pend_low_r);
   assign act_diff = sub_high(t_next_r[T_W-1:HALF_W], active_r.start[T_W-1:HALF_W], act_low_r);
@@ -148,6 +200,13 @@ module cup_ephem
   assign banks_same = (prep_active_id_r == active_id_r) && (prep_pending_id_r == pending_id_r) &&
       (prep_pending_armed_r == pending_armed_r) && (prep_active_valid_r == active_valid_r);
   assign eval_start = (prep_r == PREP_SELECT) && banks_same && (use_pending || prep_active_valid_r);
+  assign epoch_moved = epoch_moved_low_r || epoch_moved_high_r;
+  assign line_lost = boundary && result_valid_r && !point_near;
+  assign epoch_due = !epoch_current_r && !epoch_last_r && !line_lost;
+  assign prep_base_high = prep_epoch_r ? epoch_in_r[T_W-1:HALF_W] : prep_t_r[T_W-1:HALF_W];
+  assign epoch_banks_moved = (epoch_active_id_r != active_id_r) ||
+      (epoch_pending_id_r != pending_id_r) || (epoch_pending_armed_r != pending_armed_r) ||
+      (epoch_active_valid_r != active_valid_r);
 
   always_comb begin
     if (use_diff[T_W-1]) begin
@@ -182,9 +241,12 @@ module cup_ephem
   coef_t            del_load_slope;
   logic  [ID_W-1:0] id_after;
   logic             result_use;
+  logic             epoch_use;
 
   assign id_after = sw_take ? next_id_r : (activate ? pending_id_r : active_id_r);
-  assign result_use = boundary && result_valid_r && (eval_id_r == id_after) &&
+  assign result_use = boundary && result_valid_r && (eval_id_r == id_after) && point_near &&
+      !now_expired && !expired_r;
+  assign epoch_use = epoch_current_r && epoch_ready_r && (epoch_id_r == id_after) && epoch_near &&
       !now_expired && !expired_r;
 
   always_comb begin
@@ -200,6 +262,12 @@ module cup_ephem
       dop_load_slope = sw_seg_a_r.doppler[1];
       del_load_value = sw_seg_a_r.delay[0];
       del_load_slope = sw_seg_a_r.delay[1];
+    end else if (epoch_use) begin
+      ramp_load      = 1'b1;
+      dop_load_value = epoch_dop_r;
+      dop_load_slope = epoch_flat_r ? '0 : epoch_dop_slope_r;
+      del_load_value = epoch_del_r;
+      del_load_slope = epoch_flat_r ? '0 : epoch_del_slope_r;
     end else if (activate) begin
       ramp_load      = 1'b1;
       dop_load_value = pending_r.doppler[0];
@@ -263,6 +331,8 @@ module cup_ephem
       lead_low_r    <= '0;
       due_low_r     <= '0;
       age_low_r     <= '0;
+      point_low_r   <= '0;
+      epoch_low_r   <= '0;
       block_count_r <= '0;
       for (int i = 0; i < RAMP_LATENCY; i++) slot_d_r[i] <= '0;
     end else begin
@@ -276,6 +346,8 @@ module cup_ephem
       lead_low_r    <= sub_low(i_seg.start[HALF_W-1:0], i_slot.t[HALF_W-1:0]);
       due_low_r     <= sub_low(i_slot.t[HALF_W-1:0], pending_r.start[HALF_W-1:0]);
       age_low_r     <= sub_low(i_slot.t[HALF_W-1:0], active_r.start[HALF_W-1:0]);
+      point_low_r   <= sub_low(i_slot.t[HALF_W-1:0], result_point_r[HALF_W-1:0]);
+      epoch_low_r   <= sub_low(i_slot.t[HALF_W-1:0], epoch_point_r[HALF_W-1:0]);
       block_count_r <= block_count_r + 1'b1;
       slot_d_r[0]   <= slot_a_r;
       for (int i = 1; i < RAMP_LATENCY; i++) slot_d_r[i] <= slot_d_r[i-1];
@@ -347,28 +419,38 @@ module cup_ephem
       prep_pending_id_r    <= '0;
       prep_pending_armed_r <= 1'b0;
       prep_active_valid_r  <= 1'b0;
+      prep_epoch_r         <= 1'b0;
+      prep_moved_r         <= 1'b0;
       eval_id_r            <= '0;
       eval_flat_r          <= 1'b0;
       result_valid_r       <= 1'b0;
+      result_point_r       <= '0;
     end else begin
       if (boundary) result_valid_r <= 1'b0;
-      if (eval_done) result_valid_r <= 1'b1;
+      if (eval_done && !prep_epoch_r) result_valid_r <= 1'b1;
+      if (epoch_moved) prep_moved_r <= 1'b1;
       case (prep_r)
         PREP_IDLE: begin
           if (boundary) begin
-            prep_r   <= PREP_T_LOW;
-            prep_t_r <= slot_a_r.t;
+            prep_r       <= PREP_T_LOW;
+            prep_t_r     <= slot_a_r.t;
+            prep_epoch_r <= epoch_due;
+            prep_moved_r <= epoch_moved;
           end
         end
         PREP_T_LOW: begin
-          prep_r       <= PREP_T_HIGH;
-          prep_t_low_r <= {1'b0, prep_t_r[HALF_W-1:0]} + {1'b0, BLOCK_Q[HALF_W-1:0]};
+          prep_r <= PREP_T_HIGH;
+          if (prep_epoch_r) begin
+            prep_t_low_r <= {1'b0, epoch_in_r[HALF_W-1:0]} + {1'b0, LOAD_STEP_Q[HALF_W-1:0]};
+          end else begin
+            prep_t_low_r <= {1'b0, prep_t_r[HALF_W-1:0]} + {1'b0, BLOCK_Q[HALF_W-1:0]};
+          end
         end
+        // Both steps are below 2^16 samples, so their high halves are zero
         PREP_T_HIGH: begin
           prep_r <= PREP_D_LOW;
           t_next_r <= {
-            prep_t_r[T_W-1:HALF_W] + BLOCK_Q[T_W-1:HALF_W] +
-                {{(HALF_W - 1) {1'b0}}, prep_t_low_r[HALF_W]},
+            prep_base_high + BLOCK_Q[T_W-1:HALF_W] + {{(HALF_W - 1) {1'b0}}, prep_t_low_r[HALF_W]},
             prep_t_low_r[HALF_W-1:0]
           };
         end
@@ -387,14 +469,67 @@ module cup_ephem
           act_diff_r  <= act_diff;
         end
         PREP_SELECT: begin
-          prep_r      <= eval_start ? PREP_WAIT : PREP_IDLE;
-          eval_id_r   <= use_pending ? prep_pending_id_r : prep_active_id_r;
-          eval_flat_r <= use_diff[T_W-1];
+          prep_r <= eval_start ? PREP_WAIT : PREP_IDLE;
+          if (!prep_epoch_r) begin
+            eval_id_r   <= use_pending ? prep_pending_id_r : prep_active_id_r;
+            eval_flat_r <= use_diff[T_W-1];
+            if (eval_start) result_point_r <= t_next_r;
+          end
         end
         default: begin
           if (eval_done) prep_r <= PREP_IDLE;
         end
       endcase
+    end
+  end
+
+  // epoch result
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      epoch_in_r            <= '0;
+      epoch_moved_low_r     <= 1'b0;
+      epoch_moved_high_r    <= 1'b0;
+      epoch_current_r       <= 1'b0;
+      epoch_ready_r         <= 1'b0;
+      epoch_last_r          <= 1'b0;
+      epoch_active_id_r     <= '0;
+      epoch_pending_id_r    <= '0;
+      epoch_pending_armed_r <= 1'b0;
+      epoch_active_valid_r  <= 1'b0;
+      epoch_id_r            <= '0;
+      epoch_flat_r          <= 1'b0;
+      epoch_point_r         <= '0;
+      epoch_dop_r           <= '0;
+      epoch_dop_slope_r     <= '0;
+      epoch_del_r           <= '0;
+      epoch_del_slope_r     <= '0;
+    end else begin
+      epoch_in_r         <= i_load_epoch;
+      epoch_moved_low_r  <= i_load_epoch[HALF_W-1:0] != epoch_in_r[HALF_W-1:0];
+      epoch_moved_high_r <= i_load_epoch[T_W-1:HALF_W] != epoch_in_r[T_W-1:HALF_W];
+      if (boundary && (prep_r == PREP_IDLE)) epoch_last_r <= epoch_due;
+
+      if ((prep_r == PREP_SELECT) && prep_epoch_r) begin
+        epoch_current_r       <= banks_same && !prep_moved_r && !epoch_moved;
+        epoch_ready_r         <= 1'b0;
+        epoch_active_id_r     <= prep_active_id_r;
+        epoch_pending_id_r    <= prep_pending_id_r;
+        epoch_pending_armed_r <= prep_pending_armed_r;
+        epoch_active_valid_r  <= prep_active_valid_r;
+        epoch_id_r            <= use_pending ? prep_pending_id_r : prep_active_id_r;
+        epoch_flat_r          <= use_diff[T_W-1];
+        epoch_point_r         <= t_next_r;
+      end else if (epoch_moved || epoch_banks_moved) begin
+        epoch_current_r <= 1'b0;
+      end
+
+      if (eval_done && prep_epoch_r) begin
+        epoch_ready_r     <= 1'b1;
+        epoch_dop_r       <= eval_dop;
+        epoch_dop_slope_r <= eval_dop_slope;
+        epoch_del_r       <= eval_del;
+        epoch_del_slope_r <= eval_del_slope;
+      end
     end
   end
 
