@@ -234,8 +234,8 @@ assertion                   checks
 Frame close and clearing
 ------------------------
 
-Every profile carries the parity of the frame in which it was accepted and
-its group. A frame commit closes the frame. The top forms it from the
+Every profile carries a two-bit tag of the frame in which it was accepted
+and its group. A frame commit closes the frame. The top forms it from the
 resampler's commit and a register of the open frame number, and passes a
 commit only when its sample lies in a newer frame, modulo 2^16 in the half
 range, and in TRACK only. A re-anchor inside the open frame therefore neither closes the frame
@@ -248,14 +248,25 @@ progress at the commit is counted. A profile of the new frame may load and
 transform meanwhile, but its power pass waits for the evaluation. The
 first profile of each group overwrites its accumulator.
 
-A frame commit that arrives while a close is still pending is taken as the
-start of a frame and nothing else. The parity, the closing frame and the
-pending close stay as they are, so the pending close reports its own frame.
-Only a re-anchor can bring a frame commit this early (a switch, or an anchor
-mark with a large step), and it also invalidates the comb, which clears the
-profiles of the interrupted frame. If that invalidation arrives before the
-evaluation starts, it clears the closing frame as well. Assertion
-``a_close_done`` checks that such a commit carries ``disc``.
+Only a re-anchor can bring frame commits closer together than a close
+takes (a switch, or an anchor mark with a large step). A re-anchor's
+commit (``disc`` set) that arrives while a close is still pending opens no
+frame. The tag, the closing frame and the pending close stay as they are,
+so the pending close reports its own frame and the profiles since the last
+frame commit stay in the open frame. The re-anchor also invalidates the
+comb, which clears the profiles of the interrupted frame. If that
+invalidation arrives before the evaluation starts, it clears the closing
+frame as well.
+
+Any other frame commit that meets a pending close, such as the new time
+line's first frame commit after a re-anchor, closes the open frame
+behind it. Its close waits in a second slot and starts, with its own frame
+number, once the first evaluation has finished and its own profiles have
+left the pipeline. Profiles of the frame that it opens load and transform
+meanwhile and wait for their power pass. A close never starts in the cycle
+of the previous frame's clear. Assertion ``a_close_done`` checks that a
+frame commit never finds both slots taken, and ``a_queue_behind_close``
+that the second slot is only taken behind the first.
 
 The fall of ``i_comb_valid`` abandons the profile in flight and clears both
 groups, their counts and the loop terms, so the frame reports only the
@@ -413,6 +424,10 @@ profile_close       a commit on bin 1,500 of a refresh pass: the frame closes
 profile_jump        as ``profile_close``, then 20 cycles later a commit with
                     ``disc`` of frame 3 while frame 1 still waits for that
                     profile: results for frames 1 and 3 only
+profile_queue       as ``profile_jump``, then 2,000 cycles later the new line's
+                    first frame commit (frame 4) while frame 1 still waits:
+                    results for frame 1, for frame 3 without profiles, and for
+                    frame 4 with its two profiles
 profile_line        both groups found, a loop that moves 0.006 samples an
                     update with its rate state at 0.0025, and a path that
                     drifts 0.004 samples an update: all 31 profiles
@@ -464,6 +479,7 @@ two arms of the group evaluation that these groups never take, the default
 arms of the state machines and the package's full cosine lookup, which only
 an assertion calls.
 
-``make test-profile`` runs the fifteen tests in about 35 seconds. The
+``make test-profile`` runs the seventeen tests in about 36 seconds of CPU
+time. The
 mutant rows of the unit (M45 to M48 and M51 to M54) are killed by their
 tests, except M46, which is proved equivalent (``make mutants``).

@@ -369,6 +369,35 @@ def case_jump(script):
     tail(script)
 
 
+def case_queue(script):
+    script.config(32)
+    script.valid(1)
+    old = [(21.4, 1.0)]
+    new = [(13.7, 1.0)]
+    script.frame(1, [(old, {}), (old, {})])
+    script.wait(PROFILE_PERIOD - PASS_DELAY - PASS)
+    script.symbol(1, 12)
+    script.wait(PASS_DELAY - 1)
+    script.commit_during_pass(1500, 2)
+    script.profile(1, 12, old)
+    # a re-anchor, then the new line's first frame commit while frame 1 still waits
+    script.wait(20)
+    script.reanchor_commit(3)
+    script.wait(2000)
+    script.commit(4)
+    script.wait(PROFILE_PERIOD - PASS - 2000)
+    script.symbol(4, 4)
+    script.wait(PASS_DELAY - 1)
+    script.profile(4, 4, new)
+    script.wait(PROFILE_PERIOD - PASS_DELAY - PASS)
+    script.symbol(4, 8)
+    script.wait(PASS_DELAY - 1)
+    script.profile(4, 8, new)
+    between_frames(script)
+    script.commit(5)
+    tail(script)
+
+
 class Loop:
     """Timing loop that moves its delay by step a symbol and reports rate as its rate state.
 
@@ -543,6 +572,7 @@ CASES = {
     "split": case_split,
     "close": case_close,
     "jump": case_jump,
+    "queue": case_queue,
     "strong": case_strong,
     "random": case_random,
     "frac": case_frac,

@@ -32,9 +32,12 @@ module cup_profile
 
   // PROFILE PIPELINE
   // One profile at a time in each of load, transform and power pass. Every
-  // profile carries the parity of the frame it was accepted in, so a frame
-  // close waits only for its own profiles.
-  logic frame_parity_r;
+  // profile carries the tag of the frame it was accepted in, so a frame
+  // close waits only for its own profiles. Two bits tell apart the open
+  // frame and the two frames whose closes can wait.
+  localparam int unsigned FRAME_TAG_W = 2;
+
+  logic [FRAME_TAG_W-1:0] frame_tag_r;
   logic in_busy;
   logic in_done;
   logic fft_busy;
@@ -48,10 +51,10 @@ module cup_profile
   logic power_start;
   logic loaded_r;
   logic power_pending_r;
-  logic in_parity_r;
-  logic loaded_parity_r;
-  logic fft_parity_r;
-  logic power_parity_r;
+  logic [FRAME_TAG_W-1:0] in_tag_r;
+  logic [FRAME_TAG_W-1:0] loaded_tag_r;
+  logic [FRAME_TAG_W-1:0] fft_tag_r;
+  logic [FRAME_TAG_W-1:0] power_tag_r;
   logic [SYMBOL_W-1:0] in_symbol_r;
   logic [SYMBOL_W-1:0] loaded_symbol_r;
   logic in_group_r;
@@ -63,7 +66,10 @@ module cup_profile
   logic [BACKOFF_W-1:0] fft_backoff_r;
   logic [BACKOFF_W-1:0] power_backoff_r;
   logic close_pending_r;
-  logic closing_parity_r;
+  logic [FRAME_TAG_W-1:0] closing_tag_r;
+  logic close_queued_r;
+  logic [FRAME_TAG_W-1:0] queued_tag_r;
+  logic frame_commit;
   logic old_in_flight;
   logic eval_start;
   logic abort;
@@ -73,7 +79,7 @@ module cup_profile
       !loaded_r && !fft_busy && !power_pending_r && !power_busy && !invalidate;
   assign fft_start = loaded_r && !fft_busy && !power_busy && !power_pending_r && !abort;
   assign power_start = power_pending_r && !power_busy && !eval_busy && !abort &&
-      (!close_pending_r || fft_parity_r == closing_parity_r);
+      (!close_pending_r || fft_tag_r == closing_tag_r);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || abort) begin
@@ -94,27 +100,44 @@ module cup_profile
   end
 
   always_ff @(posedge i_clk) begin
-    if (accept) begin
-      in_parity_r  <= frame_parity_r;
-      in_symbol_r  <= i_prof.tag.symbol;
-      in_group_r   <= i_prof.tag.symbol >= SYMBOL_W'(LATE_SYMBOL);
-      in_backoff_r <= i_frame_cfg[i_prof.tag.frame_gen].backoff;
-    end
-    if (in_done) begin
-      loaded_parity_r  <= in_parity_r;
-      loaded_symbol_r  <= in_symbol_r;
-      loaded_group_r   <= in_group_r;
-      loaded_backoff_r <= in_backoff_r;
-    end
-    if (fft_start) begin
-      fft_parity_r  <= loaded_parity_r;
-      fft_group_r   <= loaded_group_r;
-      fft_backoff_r <= loaded_backoff_r;
-    end
-    if (power_start) begin
-      power_parity_r  <= fft_parity_r;
-      power_group_r   <= fft_group_r;
-      power_backoff_r <= fft_backoff_r;
+    if (!i_rst_n) begin
+      in_tag_r         <= '0;
+      in_symbol_r      <= '0;
+      in_group_r       <= 1'b0;
+      in_backoff_r     <= '0;
+      loaded_tag_r     <= '0;
+      loaded_symbol_r  <= '0;
+      loaded_group_r   <= 1'b0;
+      loaded_backoff_r <= '0;
+      fft_tag_r        <= '0;
+      fft_group_r      <= 1'b0;
+      fft_backoff_r    <= '0;
+      power_tag_r      <= '0;
+      power_group_r    <= 1'b0;
+      power_backoff_r  <= '0;
+    end else begin
+      if (accept) begin
+        in_tag_r <= frame_tag_r;
+        in_symbol_r <= i_prof.tag.symbol;
+        in_group_r <= i_prof.tag.symbol >= SYMBOL_W'(LATE_SYMBOL);
+        in_backoff_r <= i_frame_cfg[i_prof.tag.frame_gen].backoff;
+      end
+      if (in_done) begin
+        loaded_tag_r <= in_tag_r;
+        loaded_symbol_r <= in_symbol_r;
+        loaded_group_r <= in_group_r;
+        loaded_backoff_r <= in_backoff_r;
+      end
+      if (fft_start) begin
+        fft_tag_r <= loaded_tag_r;
+        fft_group_r <= loaded_group_r;
+        fft_backoff_r <= loaded_backoff_r;
+      end
+      if (power_start) begin
+        power_tag_r <= fft_tag_r;
+        power_group_r <= fft_group_r;
+        power_backoff_r <= fft_backoff_r;
+      end
     end
   end
 
@@ -188,39 +211,68 @@ module cup_profile
 
   // FRAME STATE
   logic [FRAME_W-1:0] closing_frame_r;
+  logic [FRAME_W-1:0] queued_frame_r;
+  logic [FRAME_W-1:0] eval_frame_r;
   logic [BACKOFF_W-1:0] frame_backoff_r;
   logic [COUNT_W-1:0] eval_count_r;
   logic frame_clear;
 
   assign frame_clear = eval_done || (invalidate && !eval_busy);
-  assign old_in_flight = ((in_busy || in_done) && in_parity_r == closing_parity_r) ||
-      (loaded_r && loaded_parity_r == closing_parity_r) ||
-      ((fft_busy || fft_done || power_pending_r) && fft_parity_r == closing_parity_r) ||
-      (power_busy && power_parity_r == closing_parity_r) || power_done;
-  assign eval_start = close_pending_r && !old_in_flight && !eval_busy && !invalidate;
+  assign old_in_flight = ((in_busy || in_done) && in_tag_r == closing_tag_r) ||
+      (loaded_r && loaded_tag_r == closing_tag_r) ||
+      ((fft_busy || fft_done || power_pending_r) && fft_tag_r == closing_tag_r) ||
+      (power_busy && power_tag_r == closing_tag_r) || power_done;
+  // A close never starts in the cycle that clears the previous frame, which
+  // would also clear the loop terms' close request.
+  assign eval_start = close_pending_r && !old_in_flight && !eval_busy && !eval_done && !invalidate;
+
+  // A re-anchor's commit while a close waits opens no frame, so the pending
+  // close keeps its frame and the profiles since the last frame commit stay
+  // in the open frame.
+  assign frame_commit = i_commit && !(close_pending_r && i_txs.disc);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      frame_parity_r <= 1'b0;
-      closing_parity_r <= 1'b0;
+      frame_tag_r <= '0;
+      closing_tag_r <= '0;
       close_pending_r <= 1'b0;
+      close_queued_r <= 1'b0;
+      queued_tag_r <= '0;
       count_r <= '0;
       group_count_r <= '0;
       eval_count_r <= '0;
       closing_frame_r <= '0;
+      queued_frame_r <= '0;
+      eval_frame_r <= '0;
       frame_backoff_r <= '0;
     end else begin
-      // A newer frame that commits while a close is pending came with a
-      // re-anchor, which also invalidates the comb. It opens the frame without
-      // closing the interrupted one, so the pending close keeps its frame.
-      if (i_commit && !close_pending_r) begin
-        frame_parity_r   <= !frame_parity_r;
-        closing_parity_r <= frame_parity_r;
-        close_pending_r  <= 1'b1;
-        closing_frame_r  <= i_txs.tag.frame - 1'b1;
+      // CLOSE QUEUE
+      // A frame commit takes the pending close if it is free or starts in
+      // this cycle, and waits behind it otherwise.
+      if (frame_commit) begin
+        frame_tag_r <= frame_tag_r + 1'b1;
+      end
+      if (eval_start) begin
+        eval_frame_r <= closing_frame_r;
+      end
+      if (frame_commit && (!close_pending_r || (eval_start && !close_queued_r))) begin
+        closing_tag_r   <= frame_tag_r;
+        close_pending_r <= 1'b1;
+        closing_frame_r <= i_txs.tag.frame - 1'b1;
+      end else if (eval_start && close_queued_r) begin
+        closing_tag_r   <= queued_tag_r;
+        closing_frame_r <= queued_frame_r;
       end else if (eval_start) begin
         close_pending_r <= 1'b0;
       end
+      if (frame_commit && close_pending_r && (close_queued_r || !eval_start)) begin
+        queued_tag_r   <= frame_tag_r;
+        close_queued_r <= 1'b1;
+        queued_frame_r <= i_txs.tag.frame - 1'b1;
+      end else if (eval_start) begin
+        close_queued_r <= 1'b0;
+      end
+
       if (eval_start) begin
         eval_count_r <= count_r;
       end
@@ -376,24 +428,21 @@ module cup_profile
   // RESULT
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      o_result.valid <= 1'b0;
+      o_result <= '0;
     end else begin
       o_result.valid <= eval_done;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (eval_done) begin
-      o_result.frame <= closing_frame_r;
-      o_result.found <= found;
-      o_result.outside <= outside;
-      o_result.count <= eval_count_r;
-      o_result.backoff <= frame_backoff_r;
-      o_result.first_path <= first_path;
-      o_result.mean_path <= mean_path;
-      o_result.last_tap <= last_tap;
-      o_result.kept_power <= kept_power;
-      o_result.offset <= offset;
+      if (eval_done) begin
+        o_result.frame <= eval_frame_r;
+        o_result.found <= found;
+        o_result.outside <= outside;
+        o_result.count <= eval_count_r;
+        o_result.backoff <= frame_backoff_r;
+        o_result.first_path <= first_path;
+        o_result.mean_path <= mean_path;
+        o_result.last_tap <= last_tap;
+        o_result.kept_power <= kept_power;
+        o_result.offset <= offset;
+      end
     end
   end
 
@@ -402,8 +451,12 @@ module cup_profile
   a_refresh_taken :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_prof.valid && i_prof.first && i_prof.refresh && i_comb_valid |-> accept);
+  // Every frame commit finds a free close
   a_close_done :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_commit && close_pending_r |-> i_txs.disc);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      frame_commit && close_queued_r |-> eval_start);
+  a_queue_behind_close :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) close_queued_r |-> close_pending_r);
   a_commit_sample :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_commit |-> i_txs.valid);
   a_power_outside_eval :
