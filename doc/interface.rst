@@ -589,6 +589,12 @@ offset  name                access  reset        impl  fields
 
 A write with both ARM and CANCEL set acts as CANCEL alone.
 
+An epoch load moves the ephemeris output with T. The output follows the
+loaded time line from its first sample if LOAD_EPOCH completes at least
+1,024 cycles before the edge that takes it, and no segment is armed,
+cancelled, activated or loaded by a switch in those cycles. Otherwise it
+follows the loaded line within 600 cycles of the edge.
+
 Derotator
 ~~~~~~~~~
 

@@ -51,7 +51,10 @@ value and two for the derivative ``3 c3 tau^2 + 2 c2 tau + c1``. The ten
 steps take 150 cycles, well inside a block.
 
 At the next boundary the results are loaded into two ramp accumulators
-(88 bits, 24 fraction bits) if the evaluated segment is still the active one.
+(88 bits, 24 fraction bits) if the evaluated segment is still the active one
+and the boundary's T lies within a quarter sample of the evaluation point.
+A result is therefore never loaded after T has jumped, and the block that
+follows such a boundary always evaluates the new time line.
 The derivative per ``tau`` unit is, read with 24 fraction bits, the slope per
 sample, and every slot adds it once. The rate of the time base is handled
 this way: slot T advances by the rate (about 1.0, up to 50 ppm off), while
@@ -90,6 +93,29 @@ time. Otherwise the values are extrapolated from ``tau = 0`` until the
 second boundary after the switch, which is the first one evaluated for the
 new segment.
 
+Epoch loads
+-----------
+
+``i_load_epoch`` is the load register of the time base, which holds the
+epoch of the last LOAD_EPOCH command. The first slot of a load carries the
+epoch plus eight increments, so the predictor keeps a second result for
+``epoch + 8.0``, evaluated for the segment that will be active on that slot
+(the pending one if it is armed and its start is not later). The result is
+current while neither the epoch nor a bank has moved since its evaluation
+began. When it is not current, the next block evaluates it instead of
+``T + 256``, but never two blocks in a row and never the block after a jump
+of T. That block's boundary then loads nothing and the ramps run on.
+
+On every slot whose T lies within a quarter sample of ``epoch + 8.0`` the
+ramps take the current result, if its segment is the one active on that
+slot (also when the pending segment activates on it) and the segment has
+not expired. A load commanded in time is therefore followed from its first
+slot, with the error of a switch slot. The lead that the host must give is
+in the interface's section "Ephemeris". A later load, and the follow-on
+load of the time base, are followed from the second boundary after them.
+A slot that reaches the point without a load takes the same values, which
+are exact there.
+
 Once ``T - start`` reaches 2^32 samples the ramps hold their last value and
 ``o_ev_expired`` pulses once. Loading a new segment clears the state. A
 segment whose start lies after T (only possible through a switch load) is
@@ -119,7 +145,8 @@ The bounds include the switch slot, where the error is one slope (about
 Tests
 -----
 
-``make test-ephem`` runs ``ephem_segments``. ``gen.py`` writes three
+``make test-ephem`` runs ``ephem_segments``, ``ephem_epoch`` and
+``ephem_reset``. ``gen.py`` writes three
 segments at the worst coefficients (+-600 kHz, +-6 kHz/s, 40 Hz/s^2,
 3 Hz/s^3, 23 ppm of delay rate with second and third order terms), the
 testbench drives slots with T advancing by 1.0 + 46 ppm and random gaps,
@@ -135,3 +162,11 @@ slot with an exact evaluation in Python fractions. It covers:
 - a switch load that discards an armed pending segment and applies on its
   own slot
 - the numbers of rejected, activated and expired events
+
+``ephem_epoch`` drives the same segments with epoch loads as the time base
+gives them. It checks every slot, without a settling time, after four
+forward loads on the active segment (commands 1,024 to 1,315 cycles ahead
+of the edge), one onto a pending segment whose start lies between the two
+time lines, which activates on the load's first slot, and one backwards.
+A load commanded 20 cycles ahead of its edge is checked from the second
+boundary on.
