@@ -58,16 +58,17 @@ module cup_profile_corr
       sample_valid_r <= 1'b0;
       loop_update_r <= 1'b0;
       tl_update_r <= 1'b0;
+      sample_symbol_r <= '0;
     end else begin
       commit_r <= i_commit;
       sample_valid_r <= i_txs.valid;
+      sample_symbol_r <= i_txs.tag.symbol;
       loop_update_r <= i_loop.update;
       tl_update_r <= i_tl.update;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    sample_symbol_r <= i_txs.tag.symbol;
     loop_delay_r <= i_loop.delay[55:24];
     tl_rate_r <= i_tl.rate;
   end
@@ -287,6 +288,9 @@ module cup_profile_corr
     if (!i_rst_n) begin
       state_r <= ST_IDLE;
       take_pending_r <= 1'b0;
+      index_r <= '0;
+      entry_group_r <= 1'b0;
+      term_r <= TERM_U;
     end else begin
       if (i_take) begin
         take_pending_r <= 1'b1;
@@ -393,6 +397,7 @@ module cup_profile_corr
       total_low_r <= '0;
       total_high_r <= '0;
       total_carry_r <= 1'b0;
+      store_group_r <= 1'b0;
     end else begin
       total_carry_r <= 1'b0;
       if (i_close) begin

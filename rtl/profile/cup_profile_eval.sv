@@ -149,13 +149,26 @@ module cup_profile_eval
   end
 
   always_ff @(posedge i_clk) begin
-    half_r   <= tap_quarter(tap);
-    lambda_r <= tap_t'($signed(tap));
-    tap_r    <= tap;
+    if (!i_rst_n) begin
+      half_r         <= '0;
+      lambda_r       <= '0;
+      tap_r          <= '0;
+      value_lambda_r <= '0;
+      value_tap_r    <= '0;
+    end else begin
+      half_r   <= tap_quarter(tap);
+      lambda_r <= tap_t'($signed(tap));
+      tap_r    <= tap;
+      if (data_valid_r) begin
+        value_lambda_r <= lambda_r;
+        value_tap_r    <= tap_r;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
     if (data_valid_r) begin
       value_r <= i_rd_data[half_r];
-      value_lambda_r <= lambda_r;
-      value_tap_r <= tap_r;
     end
   end
 

@@ -199,15 +199,26 @@ module cup_profile_fft
   end
 
   always_ff @(posedge i_clk) begin
-    pair_word_r[0] <= first_word;
-    pair_word_r[1] <= pair_word_r[0];
+    if (!i_rst_n) begin
+      pair_word_r[0] <= '0;
+      pair_word_r[1] <= '0;
+      feed_word_r <= '0;
+    end else begin
+      pair_word_r[0] <= first_word;
+      pair_word_r[1] <= pair_word_r[0];
+      if (second_data_r) begin
+        feed_word_r <= pair_word_r[1];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
     if (first_data_r) begin
       first_r <= bank_rdata;
     end
     if (second_data_r) begin
       upper_r <= first_r;
       lower_r <= bank_rdata;
-      feed_word_r <= pair_word_r[1];
     end else if (feed_r != '0) begin
       upper_r <= {upper_r[0], upper_r[WORD_POINTS-1:1]};
       lower_r <= {lower_r[0], lower_r[WORD_POINTS-1:1]};
@@ -268,9 +279,14 @@ module cup_profile_fft
   end
 
   always_ff @(posedge i_clk) begin
-    if (twiddle_start) begin
+    if (!i_rst_n) begin
+      twiddle_word_r <= '0;
+    end else if (twiddle_start) begin
       twiddle_word_r <= first_word;
     end
+  end
+
+  always_ff @(posedge i_clk) begin
     cos_ref_r <= cos_ref(twiddle_angle);
     sin_ref_r <= sin_ref(twiddle_angle);
     cos_magnitude_r <= quarter_cos(cos_ref_r.index);
@@ -406,12 +422,30 @@ module cup_profile_fft
   logic write_full_r;
 
   always_ff @(posedge i_clk) begin
-    out_index_r[0] <= feed_index;
-    out_word_r[0]  <= feed_word_r;
-    for (int stage = 1; stage < 3; stage++) begin
-      out_index_r[stage] <= out_index_r[stage-1];
-      out_word_r[stage]  <= out_word_r[stage-1];
+    if (!i_rst_n) begin
+      for (int stage = 0; stage < 3; stage++) begin
+        out_index_r[stage] <= '0;
+        out_word_r[stage]  <= '0;
+      end
+      write_word_r <= '0;
+      hold_word_r  <= '0;
+    end else begin
+      out_index_r[0] <= feed_index;
+      out_word_r[0]  <= feed_word_r;
+      for (int stage = 1; stage < 3; stage++) begin
+        out_index_r[stage] <= out_index_r[stage-1];
+        out_word_r[stage]  <= out_word_r[stage-1];
+      end
+      if (pair_done) begin
+        write_word_r <= out_word_r[2];
+      end
+      if (pair_write_first) begin
+        hold_word_r <= write_word_r | span_words;
+      end
     end
+  end
+
+  always_ff @(posedge i_clk) begin
     if (live_r[2] && out_index_r[2] != 2'd3) begin
       sums_r[out_index_r[2]] <= sum_r[2];
       rotated_r[out_index_r[2]] <= rotated;
@@ -419,11 +453,9 @@ module cup_profile_fft
     if (pair_done) begin
       write_sums_r <= {sum_r[2], sums_r[2:0]};
       write_rotated_r <= {rotated, rotated_r[2:0]};
-      write_word_r <= out_word_r[2];
     end
     if (pair_write_first) begin
       hold_rotated_r <= write_rotated_r;
-      hold_word_r <= write_word_r | span_words;
     end
   end
 
@@ -475,16 +507,24 @@ module cup_profile_fft
   end
 
   always_ff @(posedge i_clk) begin
-    inner_word_r <= word;
-    outer_word_r <= inner_word_r;
-    inner_r[0]   <= half_sum(bank_rdata[0], bank_rdata[2]);
-    inner_r[2]   <= half_difference(bank_rdata[0], bank_rdata[2]);
-    inner_r[1]   <= half_sum(bank_rdata[1], bank_rdata[3]);
-    inner_r[3]   <= '{re: -odd_difference.im, im: odd_difference.re};
-    outer_r[0]   <= half_sum(inner_r[0], inner_r[1]);
-    outer_r[1]   <= half_difference(inner_r[0], inner_r[1]);
-    outer_r[2]   <= half_sum(inner_r[2], inner_r[3]);
-    outer_r[3]   <= half_difference(inner_r[2], inner_r[3]);
+    if (!i_rst_n) begin
+      inner_word_r <= '0;
+      outer_word_r <= '0;
+    end else begin
+      inner_word_r <= word;
+      outer_word_r <= inner_word_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    inner_r[0] <= half_sum(bank_rdata[0], bank_rdata[2]);
+    inner_r[2] <= half_difference(bank_rdata[0], bank_rdata[2]);
+    inner_r[1] <= half_sum(bank_rdata[1], bank_rdata[3]);
+    inner_r[3] <= '{re: -odd_difference.im, im: odd_difference.re};
+    outer_r[0] <= half_sum(inner_r[0], inner_r[1]);
+    outer_r[1] <= half_difference(inner_r[0], inner_r[1]);
+    outer_r[2] <= half_sum(inner_r[2], inner_r[3]);
+    outer_r[3] <= half_difference(inner_r[2], inner_r[3]);
   end
 
   // WRITE PORT

@@ -126,17 +126,28 @@ module cup_profile_in
       entry1_r + ENTRY_W'(NEG_BASE);
 
   always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      entry1_r <= '0;
+      point2_r <= '0;
+      point3_r <= '0;
+      point4_r <= '0;
+      point5_r <= '0;
+    end else begin
+      entry1_r <= entry_r;
+      point2_r <= point1;
+      point3_r <= point2_r;
+      point4_r <= point3_r;
+      point5_r <= point4_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
     h1_r <= i_prof.h;
-    entry1_r <= entry_r;
     h2_r <= h1_r;
-    point2_r <= point1;
     taper2_r <= TAPER[taper_index];
     taper3_r <= taper2_r;
     im3_r <= h2_r.q;
-    point3_r <= point2_r;
-    point4_r <= point3_r;
     product_re5_r <= product_re4;
-    point5_r <= point4_r;
   end
 
   // TAPER PRODUCTS
@@ -211,7 +222,7 @@ module cup_profile_in
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_start) begin
+    if (!i_rst_n || i_start) begin
       held_r <= '0;
       word0_full_r <= 1'b0;
     end else if (valid_r[4]) begin

@@ -44,6 +44,8 @@ module cup_profile_power
       phase_r <= 1'b0;
       word_r <= '0;
       issued_all_r <= 1'b0;
+      first_r <= 1'b0;
+      group_r <= 1'b0;
     end else if (i_start) begin
       busy_r <= 1'b1;
       phase_r <= 1'b0;
@@ -76,9 +78,15 @@ module cup_profile_power
   end
 
   always_ff @(posedge i_clk) begin
-    addr_r[0] <= word_r;
-    for (int stage = 1; stage < PIPE; stage++) begin
-      addr_r[stage] <= addr_r[stage-1];
+    if (!i_rst_n) begin
+      for (int stage = 0; stage < PIPE; stage++) begin
+        addr_r[stage] <= '0;
+      end
+    end else begin
+      addr_r[0] <= word_r;
+      for (int stage = 1; stage < PIPE; stage++) begin
+        addr_r[stage] <= addr_r[stage-1];
+      end
     end
   end
 
@@ -127,7 +135,9 @@ module cup_profile_power
   end
 
   always_ff @(posedge i_clk) begin
-    if (acc_en && !acc_we) begin
+    if (!i_rst_n) begin
+      read_group_r <= 1'b0;
+    end else if (acc_en && !acc_we) begin
       read_group_r <= acc_group;
     end
   end
