@@ -103,8 +103,10 @@ epoch plus eight increments, so the predictor keeps a second result for
 (the pending one if it is armed and its start is not later). The result is
 current while neither the epoch nor a bank has moved since its evaluation
 began. When it is not current, the next block evaluates it instead of
-``T + 256``, but never two blocks in a row and never the block after a jump
-of T. That block's boundary then loads nothing and the ramps run on.
+``T + 256``, but never two blocks in a row, and never from a boundary whose
+block result was not loaded because T had jumped or the segment had
+changed. The boundary after such a block loads nothing and the ramps run
+on.
 
 On every slot whose T lies within a quarter sample of ``epoch + 8.0`` the
 ramps take the current result, if its segment is the one active on that

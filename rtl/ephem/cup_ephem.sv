@@ -179,7 +179,6 @@ module cup_ephem
   logic                 epoch_ready_r;
   logic                 epoch_last_r;  // the previous block evaluated the epoch
   logic                 epoch_due;
-  logic                 line_lost;  // T left the time line of the block result
   logic    [HALF_W-1:0] prep_base_high;
   logic    [  ID_W-1:0] epoch_active_id_r;
   logic    [  ID_W-1:0] epoch_pending_id_r;
@@ -201,8 +200,6 @@ module cup_ephem
       (prep_pending_armed_r == pending_armed_r) && (prep_active_valid_r == active_valid_r);
   assign eval_start = (prep_r == PREP_SELECT) && banks_same && (use_pending || prep_active_valid_r);
   assign epoch_moved = epoch_moved_low_r || epoch_moved_high_r;
-  assign line_lost = boundary && result_valid_r && !point_near;
-  assign epoch_due = !epoch_current_r && !epoch_last_r && !line_lost;
   assign prep_base_high = prep_epoch_r ? epoch_in_r[T_W-1:HALF_W] : prep_t_r[T_W-1:HALF_W];
   assign epoch_banks_moved = (epoch_active_id_r != active_id_r) ||
       (epoch_pending_id_r != pending_id_r) || (epoch_pending_armed_r != pending_armed_r) ||
@@ -242,10 +239,13 @@ module cup_ephem
   logic  [ID_W-1:0] id_after;
   logic             result_use;
   logic             epoch_use;
+  logic             result_lost;  // the block result missed its segment or time line
 
   assign id_after = sw_take ? next_id_r : (activate ? pending_id_r : active_id_r);
   assign result_use = boundary && result_valid_r && (eval_id_r == id_after) && point_near &&
       !now_expired && !expired_r;
+  assign result_lost = boundary && result_valid_r && !((eval_id_r == id_after) && point_near);
+  assign epoch_due = !epoch_current_r && !epoch_last_r && !result_lost;
   assign epoch_use = epoch_current_r && epoch_ready_r && (epoch_id_r == id_after) && epoch_near &&
       !now_expired && !expired_r;
 
