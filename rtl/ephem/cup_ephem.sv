@@ -128,10 +128,10 @@ module cup_ephem
   // EVALUATION REQUEST
   // At a boundary the segment that will be active one block later is
   // evaluated at T + BLOCK, and its result is loaded at the next boundary if
-  // that segment is active then and T is still on the same time line. A
-  // block whose banks or load epoch moved evaluates instead the segment for
-  // the first slot of the next epoch load, at epoch + 8, so that a load is
-  // followed from that slot on.
+  // that segment is active then and T is still on the same time line. After
+  // the banks or the load epoch have moved, a block evaluates instead the
+  // segment for the first slot of the next epoch load, at epoch + 8, so that
+  // a load is followed from that slot on.
   typedef enum logic [2:0] {
     PREP_IDLE   = 3'd0,
     PREP_T_LOW  = 3'd1,
