@@ -113,10 +113,10 @@ ramps take the current result, if its segment is the one active on that
 slot (also when the pending segment activates on it) and the segment has
 not expired. A load commanded in time is therefore followed from its first
 slot, with the error of a switch slot. The lead that the host must give is
-in the interface's section "Ephemeris". A later load, and the follow-on
-load of the time base, are followed from the second boundary after them.
-A slot that reaches the point without a load takes the same values, which
-are exact there.
+in the interface specification, section "Ephemeris". A later load, and the
+follow-on load of the time base, are followed from the second boundary
+after them. A slot that reaches the point without a load takes the same
+values, which are exact there.
 
 Once ``T - start`` reaches 2^32 samples the ramps hold their last value and
 ``o_ev_expired`` pulses once. Loading a new segment clears the state. A
