@@ -397,50 +397,53 @@ every accepted profile, which the testbench logs from the write port of the
 bank. Each test starts from a random two-state register state, with
 assertions on, and the testbench also builds and runs in Verilator.
 
-==================  ===========================================================
-test                checks
-==================  ===========================================================
-profile_frac        one path at 3 + i/8 samples (i = 0..7), noiseless, B = 32
-profile_dc          a -6 dB echo 200 samples late, B = 100, the DC words
-profile_edge        an echo at ``d = 514.3`` (outside set), at ``502.6``
-                    (outside clear) and at ``519.6``, whose last kept tap is
-                    the span's last (520)
-profile_late        a -6 dB echo 420.4 samples late at 25 dB SNR, thresholds
-                    0x1000 and 0x0800
-profile_empty       zero estimates, a frame without profiles and a frame of
-                    passes without ``refresh``: no arrival
-profile_invalid     comb invalidation between the second and third profile
-profile_reset       datapath reset during a transform and a pass in the first
-                    cycle after it
-profile_corr        a loop that ramps at its rate state, steps by 0.75 samples
-                    and changes its rate, with profile weights of 1.0, 0.16,
-                    0.64 and 0.36
-profile_random      three frames with random paths inside the prefix, backoffs,
-                    thresholds, SNR from 10 to 25 dB, gains and a drifting loop
-profile_strong      a path near full scale, so the centroid cuts its powers,
-                    and a frame at 3 dB SNR
-profile_close       a commit on bin 1,500 of a refresh pass: the frame closes
-                    with that profile in it
-profile_jump        as ``profile_close``, then 20 cycles later a commit with
-                    ``disc`` of frame 3 while frame 1 still waits for that
-                    profile: results for frames 1 and 3 only
-profile_queue       as ``profile_jump``, then 2,000 cycles later the new line's
-                    first frame commit (frame 4) while frame 1 still waits:
-                    results for frame 1, for frame 3 without profiles, and for
-                    frame 4 with its two profiles
-profile_line        both groups found, a loop that moves 0.006 samples an
-                    update with its rate state at 0.0025, and a path that
-                    drifts 0.004 samples an update: all 31 profiles
-                    noiseless, then eight profiles at 20 dB with an echo,
-                    then eight noiseless profiles with loop, rate state and
-                    drift negated and an echo in the late group only
-profile_fallback    the early group alone, the late group alone, and a late
-                    group whose profiles keep no tap
-profile_span        groups 15.5, 16.5 and 18 updates apart, so the first
-                    frame falls back and the others take the line
-profile_split       comb invalidation between the groups, and inside the
-                    late group
-==================  ===========================================================
+===================  ===========================================================
+test                 checks
+===================  ===========================================================
+profile_frac         one path at 3 + i/8 samples (i = 0..7), noiseless, B = 32
+profile_dc           a -6 dB echo 200 samples late, B = 100, the DC words
+profile_edge         an echo at ``d = 514.3`` (outside set), at ``502.6``
+                     (outside clear) and at ``519.6``, whose last kept tap is
+                     the span's last (520)
+profile_late         a -6 dB echo 420.4 samples late at 25 dB SNR, thresholds
+                     0x1000 and 0x0800
+profile_empty        zero estimates, a frame without profiles and a frame of
+                     passes without ``refresh``: no arrival
+profile_invalid      comb invalidation between the second and third profile
+profile_reset        datapath reset during a transform and a pass in the first
+                     cycle after it
+profile_corr         a loop that ramps at its rate state, steps by 0.75 samples
+                     and changes its rate, with profile weights of 1.0, 0.16,
+                     0.64 and 0.36
+profile_random       three frames with random paths inside the prefix, backoffs,
+                     thresholds, SNR from 10 to 25 dB, gains and a drifting loop
+profile_strong       a path near full scale, so the centroid cuts its powers,
+                     and a frame at 3 dB SNR
+profile_close        a commit on bin 1,500 of a refresh pass: the frame closes
+                     with that profile in it
+profile_jump         as ``profile_close``, then 20 cycles later a commit with
+                     ``disc`` of frame 3 while frame 1 still waits for that
+                     profile: results for frames 1 and 3 only
+profile_queue        as ``profile_jump``, then 2,000 cycles later the new line's
+                     first frame commit (frame 4) while frame 1 still waits:
+                     results for frame 1, for frame 3 without profiles, and for
+                     frame 4 with its two profiles
+profile_queue_start  as ``profile_queue``, with the commit of frame 4 in the
+                     cycle in which the close of frame 1 starts, which the
+                     check confirms from the logged cycles
+profile_line         both groups found, a loop that moves 0.006 samples an
+                     update with its rate state at 0.0025, and a path that
+                     drifts 0.004 samples an update: all 31 profiles
+                     noiseless, then eight profiles at 20 dB with an echo,
+                     then eight noiseless profiles with loop, rate state and
+                     drift negated and an echo in the late group only
+profile_fallback     the early group alone, the late group alone, and a late
+                     group whose profiles keep no tap
+profile_span         groups 15.5, 16.5 and 18 updates apart, so the first
+                     frame falls back and the others take the line
+profile_split        comb invalidation between the groups, and inside the
+                     late group
+===================  ===========================================================
 
 Every result must have the model's count, found and outside flags, ``o``,
 ``d_m`` and the offset within 1/256 sample, the last tap within 0.001 sample
@@ -479,7 +482,7 @@ two arms of the group evaluation that these groups never take, the default
 arms of the state machines and the package's full cosine lookup, which only
 an assertion calls.
 
-``make test-profile`` runs the seventeen tests in about 36 seconds of CPU
+``make test-profile`` runs the eighteen tests in about 35 seconds of CPU
 time. The
 mutant rows of the unit (M45 to M48 and M51 to M54) are killed by their
 tests, except M46, which is proved equivalent (``make mutants``).

@@ -243,6 +243,13 @@ def main():
         if flags[:len(meta["found"])] != meta["found"]:
             errors.append(f"found flags {flags}, expected {meta['found']}")
 
+    if meta.get("commit_at_close"):
+        marks = [line.split() for line in (folder / "out.txt").read_text().split("\n")]
+        commits = {m[2] for m in marks if m[:2] == ["A", "commit"]}
+        starts = {m[2] for m in marks if m[:2] == ["A", "evaluate"]}
+        if not commits & starts:
+            errors.append("no frame commit fell in the cycle of a close start")
+
     print("\n".join(report))
     if errors:
         print("\n".join(errors))

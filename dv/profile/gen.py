@@ -369,7 +369,8 @@ def case_jump(script):
     tail(script)
 
 
-def case_queue(script):
+def queue_case(script, gap):
+    """profile_jump, then the new line's first frame commit gap cycles after the re-anchor."""
     script.config(32)
     script.valid(1)
     old = [(21.4, 1.0)]
@@ -383,9 +384,9 @@ def case_queue(script):
     # a re-anchor, then the new line's first frame commit while frame 1 still waits
     script.wait(20)
     script.reanchor_commit(3)
-    script.wait(2000)
+    script.wait(gap)
     script.commit(4)
-    script.wait(PROFILE_PERIOD - PASS - 2000)
+    script.wait(PROFILE_PERIOD - PASS - gap)
     script.symbol(4, 4)
     script.wait(PASS_DELAY - 1)
     script.profile(4, 4, new)
@@ -396,6 +397,16 @@ def case_queue(script):
     between_frames(script)
     script.commit(5)
     tail(script)
+
+
+def case_queue(script):
+    queue_case(script, 2000)
+
+
+def case_queue_start(script):
+    # the commit falls in the cycle in which the close of frame 1 starts
+    queue_case(script, 11382)
+    script.meta["commit_at_close"] = True
 
 
 class Loop:
@@ -573,6 +584,7 @@ CASES = {
     "close": case_close,
     "jump": case_jump,
     "queue": case_queue,
+    "queue_start": case_queue_start,
     "strong": case_strong,
     "random": case_random,
     "frac": case_frac,

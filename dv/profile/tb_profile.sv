@@ -55,6 +55,7 @@ module tb_profile;
     if (rst_n && u_dut.fft_done) $fdisplay(out_fd, "A transformed %0d", cycle);
     if (rst_n && u_dut.power_done) $fdisplay(out_fd, "A accumulated %0d", cycle);
     if (rst_n && u_dut.eval_start) $fdisplay(out_fd, "A evaluate %0d", cycle);
+    if (rst_n && commit) $fdisplay(out_fd, "A commit %0d", cycle);
   end
 
   // Word 0 of the transform input holds the DC fill and the entry of m = 1

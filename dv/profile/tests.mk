@@ -1,4 +1,4 @@
-PROFILE_CASES := frac dc edge late empty invalid reset corr random strong close jump queue line fallback span split
+PROFILE_CASES := frac dc edge late empty invalid reset corr random strong close jump queue queue_start line fallback span split
 PROFILE_TESTS := $(addprefix profile_,$(PROFILE_CASES))
 TESTS += $(PROFILE_TESTS)
 
