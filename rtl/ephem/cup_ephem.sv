@@ -550,6 +550,10 @@ module cup_ephem
   a_eval_in_time :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) boundary |-> (prep_r == PREP_IDLE));
 
+  // The quarter-sample window holds one slot of a time line
+  a_epoch_used_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) epoch_use |=> !epoch_use);
+
   a_one_bank_change :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(sw_take && activate));
 
