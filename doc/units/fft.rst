@@ -67,8 +67,17 @@ An inverse block starts with ``first = 1`` and takes 4,096 valid samples. A new
 block (one count). The inverse block always wins against a window being
 collected.
 
-Output ``disc`` is set for every bin of the first block completed after a drop
-or after a sample with ``disc = 1``.
+Output ``disc`` is set for every bin of the first forward block completed
+after a sample with ``disc = 1``, that is the first block after a re-anchor.
+Inverse blocks never carry it. A dropped window marks nothing, so it costs
+only its own symbol.
+
+``o_anchor`` pulses one cycle after a sample with ``disc = 1`` arrives while
+no marked block is pending. Several such samples before the next forward
+block completes give one pulse and one marked block, so pulses and marked
+blocks pair one to one in stream order, and every block that leaves before
+the marked one was completed before the re-anchor. The channel estimator
+drops those blocks with this count.
 
 Block floating point
 --------------------
@@ -132,6 +141,7 @@ port                  dir  use
 ``o_bin``             out  bins in bit-reversed order, no backpressure
 ``o_sat_count``       out  output bins with a saturated component
 ``o_discard_count``   out  windows and inverse blocks dropped
+``o_anchor``          out  first sample after a re-anchor, no marked block pending
 ====================  ===  ======================================================
 
 For an inverse block ``o_bin.tag`` repeats the tag of the last forward window.
@@ -178,7 +188,8 @@ state. ``dv/fft/gen.py`` writes the cycle-by-cycle stimulus and the expected
 blocks, and ``dv/fft/check.py`` compares each output block with NumPy's FFT
 (``N * ifft`` for inverse blocks). The checker requires every expected block in
 order, the bins in bit-reversed order, the exponent of the rule above, the
-``disc`` flag, the discard count, and an SQNR of at least 50 dB (or, for blocks
+``disc`` flag, the discard count, the number of ``o_anchor`` pulses (each
+ahead of its marked block), and an SQNR of at least 50 dB (or, for blocks
 too weak for that, an error below 1 LSB RMS). The testbench also checks the
 framing of every block.
 
@@ -201,6 +212,11 @@ fft_exponent_edge   two -54 dBFS blocks whose magnitude bound sits   held to the
 fft_flush_edge      a block starting on each of ten cycles around    58.3 dB
                     the flush start, after an inverse and after a
                     forward block, two inverse blocks behind it
+fft_anchor          windows dropped by a skipped and a repeated
+                    sample mark nothing, two disc samples before
+                    the next block give one pulse and one marked
+                    block behind an inverse block, a disc sample
+                    that starts a window marks that window
 ==================  ===============================================  ==========
 
 In fft_tones the SQNR limit applies to tones down to 2^-6 of full scale and to

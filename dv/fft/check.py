@@ -15,9 +15,13 @@ def bit_reversed(n):
 
 
 def read_output(path):
-    blocks, current, counts = [], None, None
+    blocks, current, counts, anchors = [], None, None, []
     for line in path.read_text().splitlines():
         fields = line.split()
+        if fields[0] == "ANCHOR":
+            # the number of blocks already out, to place the pulse in the stream
+            anchors.append(len(blocks))
+            continue
         if fields[0] == "RESET":
             current = None
             continue
@@ -35,13 +39,13 @@ def read_output(path):
         if last:
             blocks.append(current)
             current = None
-    return blocks, counts
+    return blocks, counts, anchors
 
 
 def main():
     folder = pathlib.Path(sys.argv[1])
     expected = json.loads((folder / "expected.json").read_text())
-    blocks, counts = read_output(folder / "out.txt")
+    blocks, counts, anchors = read_output(folder / "out.txt")
     if counts is None:
         raise SystemExit("no final counts")
     failures = []
@@ -91,6 +95,17 @@ def main():
     discards = expected["discards"]
     if counts[1] != discards:
         failures.append(f"discard count {counts[1]} expected {discards}")
+    # One re-anchor pulse for each first sample after a re-anchor that finds no
+    # marked block pending, ahead of the block that it marks
+    if len(anchors) != expected["anchors"]:
+        failures.append(f"{len(anchors)} re-anchor pulses expected {expected['anchors']}")
+    marked = [n for n, block in enumerate(blocks) if block["disc"] and not block["inverse"]]
+    for pulse, block_index in zip(anchors, marked):
+        if pulse > block_index:
+            failures.append(f"re-anchor pulse after its marked block {block_index}")
+    if len(marked) > len(anchors):
+        failures.append(f"{len(marked)} marked blocks for {len(anchors)} re-anchor pulses")
+    print(f"re-anchor pulses {len(anchors)}, marked blocks {len(marked)}")
     print(f"blocks {position}, optional blocks absent {skipped}, saturations {counts[0]}, "
           f"discards {counts[1]}, worst SQNR {worst if worst is None else round(worst, 1)} dB")
     for failure in failures:

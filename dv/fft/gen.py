@@ -33,6 +33,7 @@ class Stimulus:
         self.blocks = []
         self.discards = 0
         self.optional_discards = 0
+        self.anchors = 0
         self.pending_disc = False
         self.last_tag = (0, 0, 0)
 
@@ -40,18 +41,30 @@ class Stimulus:
         self.rows += [[reset] + [0] * 13 for _ in range(cycles)]
 
     def _expect(self, data, inverse, tag, optional=False, sqnr=True):
-        self.blocks.append({"inverse": inverse, "tag": list(tag), "disc": self.pending_disc,
+        # Only the next forward block after a re-anchor carries disc
+        disc = self.pending_disc and not inverse
+        self.blocks.append({"inverse": inverse, "tag": list(tag), "disc": disc,
                             "optional": optional, "exponent": exponent_rule(data), "sqnr": sqnr,
                             "re": data.real.astype(int).tolist(),
                             "im": data.imag.astype(int).tolist()})
-        self.pending_disc = False
+        if not inverse:
+            self.pending_disc = False
 
     def lose(self):
         self.discards += 1
+
+    def reanchor(self):
+        """First sample after a re-anchor: one pulse unless a marked block is still pending."""
+        if not self.pending_disc:
+            self.anchors += 1
         self.pending_disc = True
 
-    def symbol(self, body, frame=0, symbol=0, bubbles=0.0, cut=None, optional=False, sqnr=True):
-        """TX symbol with its cyclic prefix; cut = (kind, window index) breaks the window."""
+    def symbol(self, body, frame=0, symbol=0, bubbles=0.0, cut=None, optional=False, sqnr=True,
+               disc_at_start=False):
+        """TX symbol with its cyclic prefix; cut = (kind, window index) breaks the window.
+
+        With disc_at_start the first window sample carries disc and starts the window.
+        """
         gen = frame & 1
         start = CP - self.backoff[gen]
         tx = [body[(i - CP) % N] for i in range(SYM)]
@@ -65,13 +78,16 @@ class Stimulus:
             disc = 0
             sample = i
             tag = (gen, frame, symbol)
+            if disc_at_start and w == 0:
+                disc = 1
+                self.reanchor()
             if cut is not None and w == cut[1] and not broken:
                 broken = True
                 self.lose()
                 kind = cut[0]
                 if kind == "disc":
                     disc = 1
-                    self.pending_disc = True
+                    self.reanchor()
                 elif kind == "skip":
                     i += 1
                     continue
@@ -113,7 +129,7 @@ class Stimulus:
                 handle.write(" ".join(str(v) for v in row) + "\n")
         with open(out / "expected.json", "w", encoding="ascii") as handle:
             json.dump({"blocks": self.blocks, "discards": self.discards,
-                       "optional_discards": self.optional_discards}, handle)
+                       "optional_discards": self.optional_discards, "anchors": self.anchors}, handle)
 
 
 def ofdm(rng, dbfs=-12.0):
@@ -199,6 +215,22 @@ def build(case, rng):
         stim.symbol(ofdm(rng), frame=9, symbol=9, cut=("stop", 2222))
         stim.symbol(ofdm(rng), frame=10, symbol=0, bubbles=0.02)
         stim.symbol(ofdm(rng), frame=10, symbol=1)
+    elif case == "anchor":
+        # Dropped windows mark nothing. A re-anchor marks the next forward block
+        # and pulses once, however many disc samples come before that block.
+        stim.symbol(ofdm(rng), frame=14, symbol=1)
+        stim.symbol(ofdm(rng), frame=14, symbol=2, cut=("skip", 2000))
+        stim.symbol(ofdm(rng), frame=14, symbol=3, bubbles=0.01)
+        stim.symbol(ofdm(rng), frame=14, symbol=4, cut=("repeat", 100))
+        stim.symbol(ofdm(rng), frame=14, symbol=5)
+        stim.symbol(ofdm(rng), frame=14, symbol=6, cut=("disc", 1000))
+        stim.symbol(ofdm(rng), frame=14, symbol=7, cut=("disc", 3000))
+        stim.inverse(ofdm(rng))
+        stim.symbol(ofdm(rng), frame=14, symbol=8)
+        stim.symbol(ofdm(rng), frame=14, symbol=9, cut=("skip", 4000))
+        stim.symbol(ofdm(rng), frame=14, symbol=10)
+        stim.symbol(ofdm(rng), frame=15, symbol=0, disc_at_start=True)
+        stim.symbol(ofdm(rng), frame=15, symbol=1)
     elif case == "exponent_edge":
         # magnitude bound exactly at 2^18, then one below it: the exponent turns on
         # the rounding of min(|I|, |Q|) / 2; at -54 dBFS they are held to the LSB bound

@@ -13,6 +13,7 @@ module tb_fft;
   fbin_t o_bin;
   count_t o_sat_count;
   count_t o_discard_count;
+  logic o_anchor;
 
   cup_fft u_dut (
       .i_clk          (i_clk),
@@ -22,7 +23,8 @@ module tb_fft;
       .i_frame_cfg    (i_frame_cfg),
       .o_bin          (o_bin),
       .o_sat_count    (o_sat_count),
-      .o_discard_count(o_discard_count)
+      .o_discard_count(o_discard_count),
+      .o_anchor       (o_anchor)
   );
 
   // CLOCK
@@ -50,6 +52,9 @@ module tb_fft;
     if (!i_rst_n && in_block) begin
       $fdisplay(out_file, "RESET");
       in_block = 1'b0;
+    end
+    if (i_rst_n && o_anchor) begin
+      $fdisplay(out_file, "ANCHOR");
     end
     if (i_rst_n && o_bin.valid) begin
       $fdisplay(out_file, "%0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d", o_bin.first, o_bin.last,

@@ -1,4 +1,4 @@
-FFT_CASES := random ofdm tones inverse abort reset exponent_edge flush_edge
+FFT_CASES := random ofdm tones inverse abort reset exponent_edge flush_edge anchor
 FFT_TESTS := $(addprefix fft_,$(FFT_CASES))
 TESTS += $(FFT_TESTS)
 
@@ -32,6 +32,9 @@ fft_exponent_edge:
 
 fft_flush_edge:
 	$(call fft_case,flush_edge,23)
+
+fft_anchor:
+	$(call fft_case,anchor,29)
 
 test-fft:
 	@mkdir -p $(BUILD)/test

@@ -7,7 +7,8 @@ module cup_fft (
     input  cup_pkg::frame_cfg_tab_t i_frame_cfg,
     output cup_pkg::fbin_t          o_bin,
     output cup_pkg::count_t         o_sat_count,
-    output cup_pkg::count_t         o_discard_count
+    output cup_pkg::count_t         o_discard_count,
+    output logic                    o_anchor          // a re-anchor reached the window input
 );
 
   import cup_pkg::*;
@@ -35,7 +36,8 @@ module cup_fft (
       .o_write     (write),
       .o_write_last(write_last),
       .o_busy      (busy),
-      .o_discards  (discards)
+      .o_discards  (discards),
+      .o_anchor    (o_anchor)
   );
 
   fbeat_t feed;

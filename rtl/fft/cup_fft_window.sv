@@ -1,15 +1,16 @@
 // Window selection of the FFT input: CP removal and inverse blocks.
 module cup_fft_window (
-    input  logic                          i_clk,
-    input  logic                          i_rst_n,
-    input  cup_pkg::txs_t                 i_txs,
-    input  cup_pkg::finv_t                i_finv,
-    input  cup_pkg::frame_cfg_tab_t       i_frame_cfg,
-    input  logic                          i_free,        // a new block may start
-    output cup_fft_pkg::fwrite_t          o_write,
-    output logic                          o_write_last,  // with o_write: block complete
-    output logic                          o_busy,        // a block is being collected
-    output logic                    [1:0] o_discards     // windows or blocks dropped this cycle
+    input logic i_clk,
+    input logic i_rst_n,
+    input cup_pkg::txs_t i_txs,
+    input cup_pkg::finv_t i_finv,
+    input cup_pkg::frame_cfg_tab_t i_frame_cfg,
+    input logic i_free,  // a new block may start
+    output cup_fft_pkg::fwrite_t o_write,
+    output logic o_write_last,  // with o_write: block complete
+    output logic o_busy,  // a block is being collected
+    output logic [1:0] o_discards,  // windows or blocks dropped this cycle
+    output logic o_anchor  // first sample after a re-anchor, none pending
 );
 
   import cup_pkg::*;
@@ -31,17 +32,22 @@ module cup_fft_window (
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       txs_r.valid  <= 1'b0;
+      txs_r.disc   <= 1'b0;
+      txs_r.tag    <= '0;
+      txs_r.sample <= '0;
       finv_r.valid <= 1'b0;
+      finv_r.first <= 1'b0;
+      finv_r.last  <= 1'b0;
     end else begin
       txs_r.valid  <= i_txs.valid;
+      txs_r.disc   <= i_txs.disc;
+      txs_r.tag    <= i_txs.tag;
+      txs_r.sample <= i_txs.sample;
       finv_r.valid <= i_finv.valid;
+      finv_r.first <= i_finv.first;
+      finv_r.last  <= i_finv.last;
     end
-    txs_r.disc <= i_txs.disc;
-    txs_r.data <= i_txs.data;
-    txs_r.tag <= i_txs.tag;
-    txs_r.sample <= i_txs.sample;
-    finv_r.first <= i_finv.first;
-    finv_r.last <= i_finv.last;
+    txs_r.data  <= i_txs.data;
     finv_r.data <= i_finv.data;
   end
 
@@ -67,8 +73,8 @@ module cup_fft_window (
   sym_tag_t tag_nxt;
   sym_tag_t skip_tag_r;
   sym_tag_t skip_tag_nxt;
-  logic disc_pending_r;
-  logic disc_pending_nxt;
+  logic anchor_pending_r;  // re-anchor seen, its first block not yet complete
+  logic anchor_pending_nxt;
 
   // INVERSE BLOCKS
   logic inv_start;
@@ -128,7 +134,6 @@ module cup_fft_window (
     tag_nxt = tag_r;
     write_nxt = '0;
     write_nxt.tag = tag_r;
-    write_nxt.disc = disc_pending_r;
     if (inv_accept) begin
       inv_active_nxt = 1'b1;
       write_nxt.valid = 1'b1;
@@ -145,11 +150,13 @@ module cup_fft_window (
       write_nxt.data = txs_r.data;
       write_nxt.index = '0;
       write_nxt.tag = txs_r.tag;
+      write_nxt.disc = anchor_pending_r;
       tag_nxt = txs_r.tag;
     end else if (fwd_continue) begin
       write_nxt.valid = 1'b1;
       write_nxt.data  = txs_r.data;
       write_nxt.index = index_r;
+      write_nxt.disc  = anchor_pending_r;
     end
     if ((inv_abort && !inv_accept) || inv_refuse) begin
       inv_active_nxt = 1'b0;
@@ -164,12 +171,18 @@ module cup_fft_window (
 
   assign last_nxt = write_nxt.valid && write_nxt.index == LAST_INDEX;
 
-  // DISCONTINUITY
+  // RE-ANCHOR
+  // Only a re-anchor marks the next forward block. A dropped window costs its
+  // own symbol and nothing else. The pulse goes out once per marked block, so
+  // the estimator can pair the two.
   logic [1:0] losses;
+  logic anchor_sample;
+  logic forward_last;
 
   assign losses = 2'(fwd_abort) + 2'(fwd_new_loss) + 2'(inv_abort || inv_refuse);
-  assign disc_pending_nxt = (disc_pending_r && !last_nxt) || (txs_r.valid && txs_r.disc)
-                         || losses != '0;
+  assign anchor_sample = txs_r.valid && txs_r.disc;
+  assign forward_last = last_nxt && !write_nxt.inverse;
+  assign anchor_pending_nxt = (anchor_pending_r && !forward_last) || anchor_sample;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -178,26 +191,32 @@ module cup_fft_window (
       index_r <= '0;
       tag_r <= '0;
       skip_tag_r <= '0;
-      disc_pending_r <= 1'b0;
+      anchor_pending_r <= 1'b0;
       o_write.valid <= 1'b0;
+      o_write.index <= '0;
+      o_write.inverse <= 1'b0;
+      o_write.tag <= '0;
+      o_write.disc <= 1'b0;
       o_write_last <= 1'b0;
       o_discards <= '0;
+      o_anchor <= 1'b0;
     end else begin
       fwd_state_r <= fwd_state_nxt;
       inv_active_r <= inv_active_nxt;
       index_r <= index_nxt;
       tag_r <= tag_nxt;
       skip_tag_r <= skip_tag_nxt;
-      disc_pending_r <= disc_pending_nxt;
+      anchor_pending_r <= anchor_pending_nxt;
       o_write.valid <= write_nxt.valid;
       o_write_last <= last_nxt;
       o_discards <= losses;
+      o_anchor <= anchor_sample && !anchor_pending_r;
+      o_write.index <= write_nxt.index;
+      o_write.inverse <= write_nxt.inverse;
+      o_write.tag <= write_nxt.tag;
+      o_write.disc <= write_nxt.disc;
     end
-    o_write.index <= write_nxt.index;
     o_write.data <= write_nxt.data;
-    o_write.inverse <= write_nxt.inverse;
-    o_write.tag <= write_nxt.tag;
-    o_write.disc <= write_nxt.disc;
   end
 
   assign o_busy = fwd_state_r == FWD_COLLECT || inv_active_r;
@@ -214,6 +233,10 @@ module cup_fft_window (
 
   // The ring is busy only in a flush with a block waiting, and that block
   // completes after the flush ends, so the refusal path is a guard only.
+  a_anchor_forward_only :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_write.valid && o_write.inverse |-> !o_write.disc)
+  else $error("cup_fft_window: inverse block marked as the first after a re-anchor");
+
   a_inv_never_refused :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !inv_refuse)
   else $error("cup_fft_window: inverse block refused");

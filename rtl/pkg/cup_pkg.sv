@@ -147,7 +147,7 @@ package cup_pkg;
     logic                 first;
     logic                 last;
     logic                 inverse;
-    logic                 disc;      // first block after a discontinuity
+    logic                 disc;      // first forward block after a re-anchor
     cplx16_t              data;
     logic [BIN_W-1:0]     bin;
     sym_tag_t             tag;
