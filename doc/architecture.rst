@@ -46,6 +46,8 @@ resamp        fft                 ``txs_t``: TX-grid sample with symbol tag, sam
 chest         fft                 ``finv_t``: natural-order block for an inverse FFT
 fft           chest (and acq)     ``fbin_t``: bit-reversed bins with natural index,
                                   tag, block exponent, framing and direction
+fft           chest               re-anchor pulse, one for each block marked
+                                  ``disc``
 chest         eq                  ``eqin_t``: active bins in natural order with
                                   ``Y``, ``G``, noise variance and demap flag
 chest         regs, loops         ``disc_t``: per-symbol CPE, timing discriminator,

@@ -50,7 +50,7 @@ failing case, its severity, the fix, and the test or run that covers it.
      - SYNC mode after acquisition with no LLRs and the comb invalid until
        the next preamble. Every re-anchor, switch and datapath reset
        invalidates the comb.
-     - ``switch_modes``, ``switch_bypass_modes``, ``chest_disc``, ``chest_mode``, ``top_switch_beam``, ``top_switch_sat``, ``top_switch_acq``, ``top_switch_two_sat``, ``top_acq_16qam``
+     - ``switch_modes``, ``switch_bypass_modes``, ``chest_disc``, ``chest_anchor``, ``fft_anchor``, ``chest_mode``, ``top_switch_beam``, ``top_switch_sat``, ``top_switch_acq``, ``top_switch_two_sat``, ``top_acq_16qam``
    * - R5
      - The autocorrelation metric at n covers n-4,095..n but the window was
        placed on the predicted preamble start, so a late preamble's plateau

@@ -99,6 +99,7 @@ module cup_rx_chain
   // BACK END
   finv_t        finv;
   fbin_t        fft_bin;
+  logic         fft_anchor;
   disc_t        disc;
   logic         comb_init;
   logic         comb_valid;
@@ -246,7 +247,8 @@ module cup_rx_chain
       .i_frame_cfg    (i_frame_cfg),
       .o_bin          (fft_bin),
       .o_sat_count    (o_fft_sat_count),
-      .o_discard_count(o_fft_discard_count)
+      .o_discard_count(o_fft_discard_count),
+      .o_anchor       (fft_anchor)
   );
 
   // CHANNEL ESTIMATION
@@ -255,6 +257,8 @@ module cup_rx_chain
       .i_rst_n        (dp_rst_n),
       .i_coef_rst_n   (i_rst_n),
       .i_bin          (fft_bin),
+      .i_fft_anchor   (fft_anchor),
+      .i_mode_anchor  (anchor),
       .i_frame_cfg    (i_frame_cfg),
       .i_mode         (mode),
       .i_coef_we      (i_coef_we),

@@ -22,8 +22,8 @@ Structure
                            o_disc                   cup_chest_pre (preamble) --> o_finv
 
 * ``cup_chest_wr`` writes a block at its natural bin index into the bank
-  that is free, keeps the block's job (tag, exponent, disc, preamble) and
-  counts overruns.
+  that is free, keeps the block's job (tag, exponent, disc, preamble),
+  drops blocks older than a re-anchor and counts overruns.
 * ``cup_chest_pilot`` reads the symbol's pilots and their comb entries once,
   accumulates the sums in ``cup_chest_sums``, and computes the angles, noise
   variance and pilot power. It hands the pass its cos/sin and noise variance and emits
@@ -92,6 +92,50 @@ the outputs, and the pass never reads a bank that is being written (an
 assertion checks this). With the FFT's 4,608-cycle symbol spacing no overrun
 occurs. Back-to-back blocks (no gap) drop the second data symbol after a
 preamble, because the preamble pass holds its bank for 4,096 reads.
+
+Re-anchor
+---------
+
+Every symbol in the unit at a re-anchor of the resampler is older than it.
+Two pulses report the re-anchor:
+
+* ``i_mode_anchor``, the mode machine's re-anchor pulse (enable with
+  ACQ_BYPASS, or an acquisition result), in the cycle in which the mode
+  enters SYNC,
+* ``i_fft_anchor``, the FFT's pulse for the first sample after any
+  re-anchor of the resampler.
+
+Either pulse acts in its own cycle:
+
+* The comb becomes invalid.
+* Jobs whose bank the pilot engine has not taken are dropped with their
+  banks, and a block being written is abandoned. Writes restart on the bank
+  of the next job.
+* A job in the pilot engine finishes its sums, but its discriminator set is
+  not sent and its pass never starts. Its bank is freed once the pass in
+  flight has ended.
+* A pass in flight runs to its end. A data pass delivers its symbol whole
+  with the demap flag of its start, and the selector cuts its frame at the
+  re-anchor commit. A preamble pass still writes every comb entry and sends
+  ``o_finv``, but it neither validates the comb nor pulses ``o_comb_init``,
+  and its discriminator set is not sent.
+* ``o_comb_init`` is held low in that cycle, because the mode machine
+  enters SYNC in the cycle of ``i_mode_anchor``.
+
+Blocks that the FFT completed before the re-anchor arrive after
+``i_fft_anchor``. The FFT marks exactly one block with ``disc`` for each of
+its pulses, so the unit counts the pulses whose block has not arrived and
+drops every block that starts while that count, after the block, is above
+zero. The marked block takes one off the count and is the first one kept.
+A block that starts in the cycle of either pulse is dropped too. Dropped
+blocks are not overruns. The count holds three pulses (assertion
+``a_anchor_wait_room``), more than the FFT's ring and its two runs in flight
+can hold back.
+
+This costs the new run nothing. Its first block reaches the unit at least
+a window and one FFT block of latency, about 8,200 cycles, after
+``i_fft_anchor``, and by then the pass in flight, which needs at most 4,132
+cycles, has ended and every bank is free again.
 
 Fixed-point formats
 -------------------
@@ -257,9 +301,10 @@ writes five cycles later, so the one-port comb never sees both in one cycle.
 pilots, ``nvar`` and the tag. The preamble produces no ``o_eq`` bins.
 
 ``demap`` is ``comb valid and i_mode == MODE_TRACK`` at the start of the
-symbol's pass. The comb becomes invalid on reset and when the pilot engine
-starts a job whose block carried ``disc`` (before that symbol's pass), and
-valid one cycle after a preamble's last comb write.
+symbol's pass. The comb becomes invalid on reset, on a re-anchor pulse and
+when the pilot engine starts a job whose block carried ``disc`` (before that
+symbol's pass). It becomes valid one cycle after the last comb write of a
+preamble whose pass started after the last re-anchor pulse.
 
 The comb RAM holds no written value until the first preamble after reset has
 filled it. A pilot job that starts before then takes zero for every comb
@@ -360,7 +405,9 @@ Reset
 -----
 
 ``i_rst_n`` is the datapath reset. It clears the bank state, the job queue,
-the comb valid flag, ``E_c``, the overrun count and all valid pipelines.
+the comb valid flag, ``E_c``, the overrun count, the count of re-anchors
+waiting for their block, and every valid bit, flag and tag of the
+pipelines.
 The coefficient sets have their own reset, ``i_coef_rst_n``, which the top
 level drives from the block reset, so they keep their values through a
 datapath reset. Work in flight is lost and no output
@@ -393,6 +440,8 @@ Ports
 port                 dir  use
 ===================  ===  ===================================================
 ``i_bin``            in   FFT bins, bit-reversed order, no backpressure
+``i_fft_anchor``     in   FFT's pulse for the first sample after a re-anchor
+``i_mode_anchor``    in   mode machine's re-anchor pulse
 ``i_frame_cfg``      in   Wiener set, ZC root and backoff per frame generation
 ``i_mode``           in   ACQUIRE and HOLDOVER (``o_finv``), TRACK
                           (``demap``), sampled at the start of each pass
@@ -436,6 +485,12 @@ chest_first           second frame with a new channel and root: the first data
                       symbol's CPE and noise use the new preamble's comb
 chest_disc            disc clears the comb valid flag and ``demap`` until the
                       next preamble
+chest_anchor          frame taken by an old run, re-anchor request while its
+                      preamble pass runs and symbol 1 waits, FFT pulse, an
+                      old block dropped, the same frame taken again and each
+                      symbol delivered once, a re-anchor while the pilot
+                      engine holds a job (no output) and while a demapped
+                      pass runs (delivered whole)
 chest_mode            ``demap`` follows SYNC, TRACK and HOLDOVER, a preamble in
                       HOLDOVER is sent on ``o_finv``
 chest_acq             ``o_finv`` in ACQUIRE against ``Hp``, inverse block
@@ -474,6 +529,8 @@ model of Preamble timing, computed on the floating-point ``Hp``. The CPE margin 
 over ten symbols of one phase, where the RTL and the model drift apart by up
 to 3.2 LSB (5e-5 cycles). ``o_finv`` and the preamble's comb are compared
 with an error below -50 dB (measured -55.7 dB and -61.7 to -68.6 dB).
+Every tag must leave ``o_eq`` and ``o_disc`` exactly as often as the model
+expects, so a symbol delivered twice under a reused tag fails.
 
 In chest_ramp the true comb entry is ``g exp(-j 2 pi k B / 4096)``, with the
 gain ``g`` fitted on the even bins of the input. Every odd entry and the

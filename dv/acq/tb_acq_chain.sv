@@ -25,6 +25,7 @@ module tb_acq_chain;
   sym_tag_t       overrun_tag_unused;
   count_t         sat_count_unused;
   count_t         discard_count_unused;
+  logic           fft_anchor;
 
   cup_fft u_fft (
       .i_clk          (clk),
@@ -34,7 +35,8 @@ module tb_acq_chain;
       .i_frame_cfg    (frame_cfg),
       .o_bin          (bin),
       .o_sat_count    (sat_count_unused),
-      .o_discard_count(discard_count_unused)
+      .o_discard_count(discard_count_unused),
+      .o_anchor       (fft_anchor)
   );
 
   cup_chest u_chest (
@@ -42,6 +44,8 @@ module tb_acq_chain;
       .i_rst_n        (rst_n),
       .i_coef_rst_n   (rst_n),
       .i_bin          (bin),
+      .i_fft_anchor   (fft_anchor),
+      .i_mode_anchor  (1'b0),
       .i_frame_cfg    (frame_cfg),
       .i_mode         (mode),
       .i_coef_we      (1'b0),

@@ -106,6 +106,14 @@ def main():
     model = cm.Model(sets)
     chk = Checker()
     disc_rows = {(row[1], row[2], row[3]): row for row in disc}
+    disc_count = {}
+    for row in disc:
+        key = (row[1], row[2], row[3])
+        disc_count[key] = disc_count.get(key, 0) + 1
+    # Outputs expected per tag: a new run may take a frame again, and then
+    # only the count shows a symbol delivered twice
+    eq_expect, disc_expect = {}, {}
+    cut_keys = [tuple(key) for key in settings.get("cut", [])]
     expected_inits = 0
     finv_at = 0
     pre_at = 0
@@ -140,8 +148,24 @@ def main():
         key = (info["gen"], info["frame"], info["symbol"])
         scale = 2.0 ** info["exponent"]
         ydft = y * scale
+        fate = info.get("fate", "normal")
+        # A block queued at a re-anchor, or completed before it, leaves no trace
+        if fate == "drop":
+            eq_expect.setdefault(key, 0)
+            disc_expect.setdefault(key, 0)
+            continue
         if disc_flag:
             model.valid = False
+        # A preamble pass in flight at a re-anchor writes the comb but leaves it
+        # invalid, with no comb_init and no discriminator set
+        if fate == "stale":
+            model.preamble(ydft, info["cfg"]["root"], info["cfg"]["backoff"])
+            model.valid = False
+            pre_at += cm.COMB
+            disc_expect.setdefault(key, 0)
+            continue
+        if key not in cut_keys:
+            disc_expect[key] = disc_expect.get(key, 0) + 1
         if info["symbol"] == 0:
             hp = model.preamble(ydft, info["cfg"]["root"], info["cfg"]["backoff"])
             expected_inits += 1
@@ -190,9 +214,15 @@ def main():
             continue
 
         res = model.data(ydft, info["symbol"], info["cfg"]["set"], info["cfg"]["backoff"])
+        if info.get("reanchor_after"):
+            demap_before = model.valid
+            model.valid = False
+        else:
+            demap_before = model.valid
         if list(key) in settings.get("cut", []):
             continue
-        demap = model.valid and info["mode"] == cm.MODE_TRACK
+        eq_expect[key] = eq_expect.get(key, 0) + 1
+        demap = demap_before and info["mode"] == cm.MODE_TRACK
         rows = eq.get(key)
         chk.expect(rows is not None and len(rows) == 3200, "symbol %s has %s eq bins" % (key, None if rows is None else len(rows)))
         if rows is None or len(rows) != 3200:
@@ -238,6 +268,12 @@ def main():
         ppow_want = min(res["ppow"] / scale ** 2 * 256, U32)
         chk.expect(abs(d[7] - ppow_want) <= 0.002 * ppow_want + 4, "ppow %d want %.0f %s" % (d[7], ppow_want, key))
 
+    for key, want in eq_expect.items():
+        got = len(eq.get(key, [])) / 3200
+        chk.expect(got == want, "symbol %s delivered %g times, want %d" % (key, got, want))
+    for key, want in disc_expect.items():
+        chk.expect(disc_count.get(key, 0) == want,
+                   "%d discriminator sets for %s, want %d" % (disc_count.get(key, 0), key, want))
     chk.expect(inits == expected_inits, "comb_init pulses %d want %d" % (inits, expected_inits))
     chk.expect(finv_at == len(finv), "finv rows %d want %d" % (len(finv), finv_at))
     chk.expect(pre_at == len(pre), "preamble comb writes %d want %d" % (len(pre), pre_at))

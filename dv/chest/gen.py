@@ -7,6 +7,7 @@ import numpy as np
 import chest_model as cm
 
 CASES = ["flat", "twopath", "first", "disc", "mode", "acq", "coef", "keep", "long", "reset", "timing", "overrun", "random",
+         "anchor",
          "echo", "ramp"]
 
 
@@ -151,6 +152,45 @@ def build(case, rng):
         script.block(received(rng, data_symbol(rng, 2), h, 20.0), 0, 11, 2, mode=cm.MODE_ACQUIRE)
         script.cmd("M %d" % cm.MODE_SYNC)
         script.block(received(rng, data_symbol(rng, 3), h, 20.0), 0, 11, 3, mode=cm.MODE_SYNC)
+    elif case == "anchor":
+        # Frame 3 is taken, the chain is disabled while its preamble pass runs
+        # and symbol 1 waits, and a new run takes frame 3 again after the
+        # re-anchor. The old run's work must neither initialize the comb nor
+        # reach the outputs, so every symbol leaves once.
+        cfg(0, 33, 0, 128)
+        cfg(1, 47, 0, 128)
+        h = channel([(128, 1.0)])
+        h_new = channel([(131, 0.9 * np.exp(0.4j))])
+        script.cmd("M %d" % cm.MODE_DISABLED)
+        script.block(received(rng, cm.preamble_x(33), h, 25.0), 0, 3, 0, gap=0, root=33,
+                     mode=cm.MODE_DISABLED, fate="stale")
+        script.block(received(rng, data_symbol(rng, 1), h, 25.0), 0, 3, 1, gap=0,
+                     mode=cm.MODE_DISABLED, fate="drop")
+        script.cmd("A %d" % cm.MODE_SYNC)
+        script.cmd("G 90")
+        script.cmd("K")
+        script.block(received(rng, data_symbol(rng, 2), h, 25.0), 0, 3, 2, mode=cm.MODE_SYNC, fate="drop")
+        script.block(received(rng, cm.preamble_x(33), h_new, 25.0), 0, 3, 0, disc=1, root=33, mode=cm.MODE_SYNC)
+        script.cmd("M %d" % cm.MODE_TRACK)
+        for symbol in (1, 2, 3):
+            script.block(received(rng, data_symbol(rng, symbol), h_new, 25.0, 0.05 * symbol), 0, 3, symbol,
+                         mode=cm.MODE_TRACK)
+        # A re-anchor in TRACK while the pilot engine has symbol 4: it leaves
+        # no trace, and the old symbol 5 behind it is dropped too
+        script.block(received(rng, data_symbol(rng, 4), h_new, 25.0, 0.2), 0, 3, 4, gap=100,
+                     mode=cm.MODE_TRACK, fate="drop")
+        script.cmd("K")
+        script.cmd("G 412")
+        script.block(received(rng, data_symbol(rng, 5), h_new, 25.0, 0.25), 0, 3, 5, mode=cm.MODE_TRACK,
+                     fate="drop")
+        script.block(received(rng, data_symbol(rng, 6), h_new, 25.0, 0.3), 0, 3, 6, disc=1, mode=cm.MODE_TRACK)
+        # A re-anchor while a demapped pass runs: that symbol leaves whole
+        frame(script, rng, 1, 4, 1, h, root=47)
+        script.block(received(rng, data_symbol(rng, 2), h, 25.0, 0.1), 1, 4, 2, gap=1000,
+                     mode=cm.MODE_TRACK, reanchor_after=True)
+        script.cmd("K")
+        script.cmd("G 512")
+        script.block(received(rng, data_symbol(rng, 3), h, 25.0, 0.15), 1, 4, 3, disc=1, mode=cm.MODE_TRACK)
     elif case == "coef":
         cfg(0, 77, 1, 128)
         taps = cm.quantize_q14(cm.wiener_rule(110, 150, 20.0) * np.exp(0.1j))

@@ -6,6 +6,8 @@ module tb_chest;
   logic rst_n;
   logic coef_rst_n;  // block reset, which alone returns the coefficients to their defaults
   fbin_t bin;
+  logic anchor;
+  logic anchor_request;
   frame_cfg_tab_t frame_cfg;
   mode_e mode;
   logic coef_we;
@@ -26,6 +28,8 @@ module tb_chest;
       .i_rst_n        (rst_n),
       .i_coef_rst_n   (coef_rst_n),
       .i_bin          (bin),
+      .i_fft_anchor   (anchor),
+      .i_mode_anchor  (anchor_request),
       .i_frame_cfg    (frame_cfg),
       .i_mode         (mode),
       .i_coef_we      (coef_we),
@@ -142,6 +146,8 @@ module tb_chest;
     rst_n = 1'b0;
     coef_rst_n = 1'b0;
     bin = '0;
+    anchor = 1'b0;
+    anchor_request = 1'b0;
     mode = MODE_TRACK;
     coef_we = 1'b0;
     coef_addr = '0;
@@ -168,6 +174,8 @@ module tb_chest;
       // source order and takes a variable index at the commit.
       coef_we <= 1'b0;
       bin <= '0;
+      anchor <= 1'b0;
+      anchor_request <= 1'b0;
       code = $fscanf(in_fd, "%s", cmd);
       if (code != 1) begin
         break;
@@ -197,6 +205,18 @@ module tb_chest;
         "M": begin
           code = $fscanf(in_fd, "%d", value[0]);
           mode <= mode_e'(value[0]);
+        end
+        // re-anchor request of the mode machine, with the mode it enters
+        "A": begin
+          code = $fscanf(in_fd, "%d", value[0]);
+          mode <= mode_e'(value[0]);
+          anchor_request <= 1'b1;
+          @(posedge clk);
+        end
+        // the FFT's pulse of a re-anchor's first sample
+        "K": begin
+          anchor <= 1'b1;
+          @(posedge clk);
         end
         "F": begin
           code = $fscanf(in_fd, "%d %d %d %d", value[0], value[1], value[2], value[3]);

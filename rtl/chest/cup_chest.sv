@@ -7,6 +7,8 @@ module cup_chest
     input  logic                  i_rst_n,
     input  logic                  i_coef_rst_n,     // block reset of the Wiener coefficient store
     input  fbin_t                 i_bin,
+    input  logic                  i_fft_anchor,     // a re-anchor reached the FFT input
+    input  logic                  i_mode_anchor,    // the mode machine re-anchors the resampler
     input  frame_cfg_tab_t        i_frame_cfg,
     input  mode_e                 i_mode,
     input  logic                  i_coef_we,
@@ -22,6 +24,15 @@ module cup_chest
     output sym_tag_t              o_overrun_tag
 );
 
+  // RE-ANCHOR
+  // Everything in the unit when a re-anchor is requested or reaches the FFT
+  // is older than the re-anchor. Queued jobs are dropped, and a job already
+  // in the pilot engine or the pass runs on without initializing the comb or
+  // sending its discriminators.
+  logic drop;
+
+  assign drop = i_fft_anchor || i_mode_anchor;
+
   // WRITE SIDE
   logic [1:0] wr_we;
   logic [BIN_W-1:0] wr_addr;
@@ -30,14 +41,21 @@ module cup_chest
   logic [1:0] bank_writing;
   job_t [1:0] bank_job;
   logic release_bank;
+  logic release_index;
   logic pass_bank_r;
+  logic job_bank_r;
+  logic [1:0] claimed_r;
 
   cup_chest_wr u_wr (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
       .i_bin          (i_bin),
       .i_release      (release_bank),
-      .i_release_bank (pass_bank_r),
+      .i_release_bank (release_index),
+      .i_drop         (drop),
+      .i_claimed      (claimed_r),
+      .i_next_bank    (job_bank_r),
+      .i_fft_anchor   (i_fft_anchor),
       .o_we           (wr_we),
       .o_addr         (wr_addr),
       .o_wdata        (wr_wdata),
@@ -52,9 +70,7 @@ module cup_chest
   // Jobs take the banks in turn. The pilot engine of a symbol starts only once the
   // previous pass has made its last comb access, so its sums see the comb as left
   // by every earlier symbol.
-  logic job_bank_r;
   logic pilot_bank_r;
-  logic [1:0] claimed_r;
   logic pilot_start;
   logic pilot_busy;
   logic pilot_reading;
@@ -66,10 +82,19 @@ module cup_chest
   logic [FFT_EXP_W-1:0] comb_exp;
   logic comb_written;
   job_t next_job;
+  logic pilot_stale_r;  // the pilot engine's job is older than a re-anchor
+  logic cfg_discard;
+  logic pass_done;
 
   assign next_job = bank_job[job_bank_r];
-  assign pilot_start = bank_full[job_bank_r] && !claimed_r[job_bank_r] && !pilot_busy && !pass_comb_busy;
-  assign pass_start = cfg_valid && !pass_busy;
+  assign pilot_start = bank_full[job_bank_r] && !claimed_r[job_bank_r] && !pilot_busy && !pass_comb_busy
+                    && !drop;
+  assign pass_start = cfg_valid && !pass_busy && !pilot_stale_r && !drop;
+
+  // A stale job leaves the pilot engine without a pass and frees its bank
+  assign cfg_discard = cfg_valid && !pass_busy && pilot_stale_r;
+  assign release_bank = pass_done || cfg_discard;
+  assign release_index = cfg_discard ? pilot_bank_r : pass_bank_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -77,7 +102,13 @@ module cup_chest
       pilot_bank_r <= 1'b0;
       pass_bank_r <= 1'b0;
       claimed_r <= '0;
+      pilot_stale_r <= 1'b0;
     end else begin
+      if (pilot_start) begin
+        pilot_stale_r <= 1'b0;
+      end else if (drop && pilot_busy) begin
+        pilot_stale_r <= 1'b1;
+      end
       if (pilot_start) begin
         job_bank_r   <= !job_bank_r;
         pilot_bank_r <= job_bank_r;
@@ -88,7 +119,7 @@ module cup_chest
       for (int bank = 0; bank < 2; bank++) begin
         if (pilot_start && job_bank_r == 1'(bank)) begin
           claimed_r[bank] <= 1'b1;
-        end else if (release_bank && pass_bank_r == 1'(bank)) begin
+        end else if (release_bank && release_index == 1'(bank)) begin
           claimed_r[bank] <= 1'b0;
         end
       end
@@ -165,7 +196,7 @@ module cup_chest
       .o_reading     (pilot_reading),
       .o_cfg_valid   (cfg_valid),
       .o_cfg         (cfg),
-      .i_cfg_take    (pass_start),
+      .i_cfg_take    (pass_start || cfg_discard),
       .o_disc        (pilot_disc)
   );
 
@@ -179,6 +210,7 @@ module cup_chest
       .i_cfg         (cfg),
       .i_frame_cfg   (i_frame_cfg),
       .i_mode        (i_mode),
+      .i_drop        (drop),
       .i_disc_clear  (pilot_start && next_job.disc),
       .o_bank_rd     (pass_rd),
       .o_bank_addr   (pass_addr),
@@ -202,7 +234,7 @@ module cup_chest
       .o_comb_exp    (comb_exp),
       .o_busy        (pass_busy),
       .o_comb_busy   (pass_comb_busy),
-      .o_bank_done   (release_bank)
+      .o_bank_done   (pass_done)
   );
 
   // PREAMBLE TIMING
@@ -212,6 +244,13 @@ module cup_chest
   logic signed [15:0] slope_timing;
   disc_t              preamble_set_r;
   logic               preamble_held_r;
+  logic               slope_owed_r;  // a preamble pass has started, its timing is still to come
+  logic               slope_stale_r;  // that timing belongs to a job older than a re-anchor
+  logic               slope_live;
+  logic               pilot_disc_live;
+
+  assign pilot_disc_live = pilot_disc.valid && !pilot_stale_r && !drop;
+  assign slope_live = slope_valid && !slope_stale_r && !drop;
 
   cup_chest_slope u_slope (
       .i_clk    (i_clk),
@@ -225,7 +264,9 @@ module cup_chest
   );
 
   always_ff @(posedge i_clk) begin
-    if (pilot_disc.valid && pilot_disc.preamble) begin
+    if (!i_rst_n) begin
+      preamble_set_r <= '0;
+    end else if (pilot_disc_live && pilot_disc.preamble) begin
       preamble_set_r <= pilot_disc;
     end
   end
@@ -233,17 +274,35 @@ module cup_chest
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       preamble_held_r <= 1'b0;
-    end else if (pilot_disc.valid && pilot_disc.preamble) begin
-      preamble_held_r <= 1'b1;
-    end else if (slope_valid) begin
-      preamble_held_r <= 1'b0;
+      slope_owed_r <= 1'b0;
+      slope_stale_r <= 1'b0;
+    end else begin
+      if (drop) begin
+        preamble_held_r <= 1'b0;
+      end else if (pilot_disc_live && pilot_disc.preamble) begin
+        preamble_held_r <= 1'b1;
+      end else if (slope_live) begin
+        preamble_held_r <= 1'b0;
+      end
+
+      if (pass_start && cfg.job.preamble) begin
+        slope_owed_r <= 1'b1;
+      end else if (slope_valid) begin
+        slope_owed_r <= 1'b0;
+      end
+
+      if (slope_valid) begin
+        slope_stale_r <= 1'b0;
+      end else if (drop && slope_owed_r) begin
+        slope_stale_r <= 1'b1;
+      end
     end
   end
 
   always_comb begin
     o_disc = pilot_disc;
-    o_disc.valid = pilot_disc.valid && !pilot_disc.preamble;
-    if (slope_valid) begin
+    o_disc.valid = pilot_disc_live && !pilot_disc.preamble;
+    if (slope_live) begin
       o_disc = preamble_set_r;
       o_disc.valid = 1'b1;
       o_disc.timing = slope_timing;
@@ -253,7 +312,13 @@ module cup_chest
   // ASSERTIONS
 `ifndef SYNTHESIS
   a_preamble_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) slope_valid |-> preamble_held_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) slope_live |-> preamble_held_r);
+  a_slope_owed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) slope_valid |-> slope_owed_r);
+  a_one_slope_owed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pass_start && cfg.job.preamble |-> !slope_owed_r);
+  a_release_apart :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(pass_done && cfg_discard));
   a_disc_apart :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) slope_valid |-> !pilot_disc.valid);
   a_pass_bank_free :

@@ -10,6 +10,7 @@ module cup_chest_pass
     input pass_cfg_t i_cfg,
     input frame_cfg_tab_t i_frame_cfg,
     input mode_e i_mode,
+    input logic i_drop,  // re-anchor: the comb is invalid and the pass in flight is stale
     input logic i_disc_clear,
     output logic o_bank_rd,
     output logic [BIN_W-1:0] o_bank_addr,
@@ -62,6 +63,8 @@ module cup_chest_pass
   logic signed [TRIG_W-1:0] ls_cos_r;  // 3/4 cos, Q2.14
   logic signed [TRIG_W-1:0] ls_sin_r;
   logic comb_valid_r;
+  logic comb_init_r;
+  logic stale_r;  // the pass in flight is older than a re-anchor
   logic comb_written_r;
   logic [FFT_EXP_W-1:0] comb_exp_r;
 
@@ -92,16 +95,28 @@ module cup_chest_pass
   end
 
   always_ff @(posedge i_clk) begin
-    if (state_r == ST_IDLE && i_start) begin
+    if (!i_rst_n) begin
+      cfg_r <= '0;
+      preamble_r <= 1'b0;
+      set_r <= 1'b0;
+      demap_r <= 1'b0;
+      refresh_r <= 1'b0;
+      finv_on_r <= 1'b0;
+    end else if (state_r == ST_IDLE && i_start) begin
       cfg_r <= i_cfg;
       preamble_r <= i_cfg.job.preamble;
       set_r <= i_frame_cfg[i_cfg.job.tag.frame_gen].wiener_set;
-      root_r <= i_frame_cfg[i_cfg.job.tag.frame_gen].zc_root;
-      backoff_r <= i_frame_cfg[i_cfg.job.tag.frame_gen].backoff;
       demap_r <= comb_valid_r && !i_disc_clear && (i_mode == MODE_TRACK);
       refresh_r <= comb_valid_r && !i_disc_clear && (i_mode == MODE_TRACK) &&
           !i_cfg.job.preamble && (i_cfg.phase == 2'd3);
       finv_on_r <= i_cfg.job.preamble && (i_mode == MODE_ACQUIRE || i_mode == MODE_HOLDOVER);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (state_r == ST_IDLE && i_start) begin
+      root_r <= i_frame_cfg[i_cfg.job.tag.frame_gen].zc_root;
+      backoff_r <= i_frame_cfg[i_cfg.job.tag.frame_gen].backoff;
       diff_r <= exp_diff(i_cfg.job.exponent, comb_exp_r);
       ls_cos_r <= TRIG_W'((18'(i_cfg.cos_phi) * 18'sd3 + 18'sd2) >>> 2);
       ls_sin_r <= TRIG_W'((18'(i_cfg.sin_phi) * 18'sd3 + 18'sd2) >>> 2);
@@ -109,21 +124,35 @@ module cup_chest_pass
   end
 
   // COMB STATE
+  // A preamble pass that was in flight at a re-anchor still writes every comb
+  // entry, but the comb stays invalid. The comb initialization of the cycle
+  // of a re-anchor request is held back too, because the mode machine enters
+  // SYNC in that cycle.
+  logic pre_live;
+
+  assign pre_live = pre_done && !stale_r && !i_drop;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       comb_valid_r   <= 1'b0;
       comb_written_r <= 1'b0;
       comb_exp_r     <= '0;
-      o_comb_init    <= 1'b0;
+      comb_init_r    <= 1'b0;
+      stale_r        <= 1'b0;
     end else begin
-      o_comb_init <= pre_done;
+      comb_init_r <= pre_live;
       if (pre_done) begin
         comb_written_r <= 1'b1;
       end
-      if (i_disc_clear) begin
+      if (i_disc_clear || i_drop) begin
         comb_valid_r <= 1'b0;
-      end else if (pre_done) begin
+      end else if (pre_live) begin
         comb_valid_r <= 1'b1;
+      end
+      if (state_r == ST_IDLE && i_start) begin
+        stale_r <= 1'b0;
+      end else if (i_drop && state_r != ST_IDLE) begin
+        stale_r <= 1'b1;
       end
       if (state_r == ST_IDLE && i_start && i_cfg.job.preamble) begin
         comb_exp_r <= i_cfg.job.exponent;
@@ -131,6 +160,7 @@ module cup_chest_pass
     end
   end
 
+  assign o_comb_init = comb_init_r && !i_drop;
   assign o_comb_valid = comb_valid_r;
   assign o_comb_written = comb_written_r;
   assign o_comb_exp = comb_exp_r;
@@ -141,7 +171,7 @@ module cup_chest_pass
   assign t_next = t_r + 1'b1;
 
   always_ff @(posedge i_clk) begin
-    if (state_r == ST_PREP) begin
+    if (!i_rst_n || state_r == ST_PREP) begin
       t_r <= '0;
       addr_r <= preamble_r ? '0 : bin_of_active('0);
       r3_r <= '0;
@@ -185,14 +215,15 @@ module cup_chest_pass
     if (!i_rst_n) begin
       entry_r <= '0;
       pilot_r <= '0;
+      neg_r   <= 1'b0;
     end else begin
       entry_r <= {entry_r[LS_STAGE-1:1], running && entry0};
       pilot_r <= {pilot_r[LS_STAGE-1:1], running && pilot0};
+      neg_r   <= (c_r < COMB_W'(COMB_ENTRIES)) && PILOT_NEG[c_r];
     end
   end
 
   always_ff @(posedge i_clk) begin
-    neg_r <= (c_r < COMB_W'(COMB_ENTRIES)) && PILOT_NEG[c_r];
     entry_c_r[1] <= c_r;
     for (int stage = 2; stage <= LS_STAGE; stage++) begin
       entry_c_r[stage] <= entry_c_r[stage-1];
@@ -357,12 +388,22 @@ module cup_chest_pass
 
   // Y AND PILOT FLAG TO THE OUTPUT
   localparam int unsigned Y_DELAY = PIPE - 2;
-  logic [32:0] y_pipe_r[Y_DELAY];
+  cplx16_t y_pipe_r[Y_DELAY];
+  logic [Y_DELAY-1:0] pilot_pipe_r;
   logic pilot2_r;
 
   always_ff @(posedge i_clk) begin
-    pilot2_r <= pilot_r[1];
-    y_pipe_r[0] <= {pilot2_r, y2_r};
+    if (!i_rst_n) begin
+      pilot2_r <= 1'b0;
+      pilot_pipe_r <= '0;
+    end else begin
+      pilot2_r <= pilot_r[1];
+      pilot_pipe_r <= {pilot_pipe_r[Y_DELAY-2:0], pilot2_r};
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    y_pipe_r[0] <= y2_r;
     for (int stage = 1; stage < Y_DELAY; stage++) begin
       y_pipe_r[stage] <= y_pipe_r[stage-1];
     end
@@ -372,21 +413,27 @@ module cup_chest_pass
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       o_eq.valid <= 1'b0;
+      o_eq.first <= 1'b0;
+      o_eq.last  <= 1'b0;
+      o_eq.pilot <= 1'b0;
+      o_eq.demap <= 1'b0;
+      o_eq.bin   <= '0;
+      o_eq.tag   <= '0;
     end else begin
       o_eq.valid <= fir_valid;
+      o_eq.first <= fir_a == '0;
+      o_eq.last  <= fir_a == ACTIVE_W'(ACTIVE_BINS - 1);
+      o_eq.pilot <= pilot_pipe_r[Y_DELAY-1];
+      o_eq.demap <= demap_r;
+      o_eq.bin   <= bin_of_active(fir_a);
+      o_eq.tag   <= cfg_r.job.tag;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    o_eq.first <= fir_a == '0;
-    o_eq.last <= fir_a == ACTIVE_W'(ACTIVE_BINS - 1);
-    o_eq.pilot <= y_pipe_r[Y_DELAY-1][32];
-    o_eq.demap <= demap_r;
-    o_eq.y <= y_pipe_r[Y_DELAY-1][31:0];
+    o_eq.y <= y_pipe_r[Y_DELAY-1];
     o_eq.h <= fir_h;
     o_eq.nvar <= cfg_r.nvar;
-    o_eq.bin <= bin_of_active(fir_a);
-    o_eq.tag <= cfg_r.job.tag;
   end
 
   // PROFILE TAP
@@ -395,18 +442,23 @@ module cup_chest_pass
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       o_prof.valid <= 1'b0;
+      o_prof.first <= 1'b0;
+      o_prof.last <= 1'b0;
+      o_prof.refresh <= 1'b0;
+      o_prof.bin <= '0;
+      o_prof.tag <= '0;
     end else begin
       o_prof.valid <= fir_valid;
+      o_prof.first <= fir_a == '0;
+      o_prof.last <= fir_a == ACTIVE_W'(ACTIVE_BINS - 1);
+      o_prof.refresh <= refresh_r;
+      o_prof.bin <= bin_of_active(fir_a);
+      o_prof.tag <= cfg_r.job.tag;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    o_prof.first <= fir_a == '0;
-    o_prof.last <= fir_a == ACTIVE_W'(ACTIVE_BINS - 1);
-    o_prof.refresh <= refresh_r;
     o_prof.h <= fir_h_comb;
-    o_prof.bin <= bin_of_active(fir_a);
-    o_prof.tag <= cfg_r.job.tag;
   end
 
   assign o_busy = state_r != ST_IDLE;
@@ -425,6 +477,10 @@ module cup_chest_pass
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_prof.valid && o_prof.refresh |-> o_eq.demap);
   a_fir_aligned :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) fir_valid == (live_r[PIPE-1] && !preamble_r));
+  a_pre_done_busy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pre_done |-> state_r != ST_IDLE);
+  a_start_not_dropped :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> !i_drop);
   a_comb_written :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) comb_valid_r |-> comb_written_r);
 `endif

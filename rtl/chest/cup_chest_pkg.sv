@@ -14,6 +14,7 @@ package cup_chest_pkg;
   localparam int unsigned COEF_FRAC = 14;
   localparam int unsigned CSHIFT_W = 19;  // comb entry scaled to the symbol, 18 bits used
   localparam int unsigned SR_DEPTH = 16;  // comb entries visible to the Wiener window
+  localparam int unsigned ANCHOR_WAIT_W = 2;  // re-anchors whose first block is still in the FFT
 
   // Comb entries carry COMB_FRAC bits below the LSB of the last preamble
   localparam int unsigned COMB_FRAC = 3;
