@@ -146,7 +146,8 @@ port                  dir  use
 
 For an inverse block ``o_bin.tag`` repeats the tag of the last forward window.
 Both counters wrap. A reset clears both counters and drops every block in
-flight, including one that is leaving. Inputs are ignored during reset, and a
+flight, including one that is leaving. It clears every valid bit, flag, tag,
+index and exponent of the pipeline, and leaves only sample data unreset. Inputs are ignored during reset, and a
 window whose first sample arrives in the first cycle after reset is taken.
 
 SRAM
@@ -212,7 +213,7 @@ fft_exponent_edge   two -54 dBFS blocks whose magnitude bound sits   held to the
 fft_flush_edge      a block starting on each of ten cycles around    58.3 dB
                     the flush start, after an inverse and after a
                     forward block, two inverse blocks behind it
-fft_anchor          windows dropped by a skipped and a repeated
+fft_anchor          windows dropped by a skipped and a repeated      61.4 dB
                     sample mark nothing, two disc samples before
                     the next block give one pulse and one marked
                     block behind an inverse block, a disc sample

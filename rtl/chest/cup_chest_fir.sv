@@ -415,16 +415,14 @@ module cup_chest_fir
   // VALID PIPE
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      valid_r <= '0;
+      valid_r  <= '0;
+      a_pipe_r <= '{default: '0};
     end else begin
       valid_r <= {valid_r[STAGES-2:0], i_bin};
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    a_pipe_r[0] <= a_r;
-    for (int stage = 1; stage < STAGES; stage++) begin
-      a_pipe_r[stage] <= a_pipe_r[stage-1];
+      a_pipe_r[0] <= a_r;
+      for (int stage = 1; stage < STAGES; stage++) begin
+        a_pipe_r[stage] <= a_pipe_r[stage-1];
+      end
     end
   end
 

@@ -107,7 +107,13 @@ module cup_chest_pilot
   end
 
   always_ff @(posedge i_clk) begin
-    if (state_r == ST_IDLE && i_start) begin
+    if (!i_rst_n) begin
+      job_r <= '0;
+      phase_r <= '0;
+      pilot_total_r <= '0;
+      pilot_count_r <= '0;
+      first_pilot_r <= 1'b0;
+    end else if (state_r == ST_IDLE && i_start) begin
       job_r <= i_job;
       phase_r <= pilot_phase(i_job.tag.symbol);
       backoff_r <= i_backoff;
@@ -141,21 +147,20 @@ module cup_chest_pilot
   logic read_negative_r;
   logic read_pair_r;
 
+  // Pairs 12 bins apart must lie on one side of DC
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       read_valid_r <= 1'b0;
-      read_last_r  <= 1'b0;
+      read_last_r <= 1'b0;
+      read_negative_r <= 1'b0;
+      read_pair_r <= 1'b0;
     end else begin
       read_valid_r <= reading_r;
-      read_last_r  <= last_read;
+      read_last_r <= last_read;
+      read_negative_r <= (entry_r < COMB_W'(COMB_ENTRIES)) && PILOT_NEG[entry_r];
+      read_pair_r <= !first_pilot_r && !((active_r >= ACTIVE_W'(ACTIVE_HALF)) &&
+          (active_r < ACTIVE_W'(ACTIVE_HALF + PILOT_SPACING)));
     end
-  end
-
-  // Pairs 12 bins apart must lie on one side of DC
-  always_ff @(posedge i_clk) begin
-    read_negative_r <= (entry_r < COMB_W'(COMB_ENTRIES)) && PILOT_NEG[entry_r];
-    read_pair_r <= !first_pilot_r && !((active_r >= ACTIVE_W'(ACTIVE_HALF)) &&
-        (active_r < ACTIVE_W'(ACTIVE_HALF + PILOT_SPACING)));
   end
 
   // SCALE COMB TO THE SYMBOL
@@ -206,10 +211,20 @@ module cup_chest_pilot
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       scale_valid_r <= 1'b0;
-      scale_last_r  <= 1'b0;
+      scale_last_r <= 1'b0;
+      scale_negative_r <= 1'b0;
+      scale_pair_negative_r <= 1'b0;
+      scale_pair_r <= 1'b0;
+      previous_negative_r <= 1'b0;
     end else begin
       scale_valid_r <= read_valid_r;
       scale_last_r  <= read_last_r;
+      if (read_valid_r) begin
+        scale_negative_r <= read_negative_r;
+        scale_pair_negative_r <= read_negative_r ^ previous_negative_r;
+        scale_pair_r <= read_pair_r;
+        previous_negative_r <= read_negative_r;
+      end
     end
   end
 
@@ -225,10 +240,6 @@ module cup_chest_pilot
       comb_im_r <= comb_live_r ? comb_to_symbol(
           sample_t'(i_comb_rdata[31:16]), comb_left_r, comb_right_r, comb_half_r
       ) : '0;
-      scale_negative_r <= read_negative_r;
-      scale_pair_negative_r <= read_negative_r ^ previous_negative_r;
-      scale_pair_r <= read_pair_r;
-      previous_negative_r <= read_negative_r;
     end
   end
 
@@ -581,15 +592,19 @@ module cup_chest_pilot
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       o_disc.valid <= 1'b0;
+      o_disc.preamble <= 1'b0;
+      o_disc.tag <= '0;
     end else begin
       o_disc.valid <= hold_enter;
+      if (hold_enter) begin
+        o_disc.preamble <= (state_r == ST_IDLE) ? 1'b1 : 1'b0;
+        o_disc.tag <= (state_r == ST_IDLE) ? i_job.tag : job_r.tag;
+      end
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (hold_enter) begin
-      o_disc.preamble <= (state_r == ST_IDLE) ? 1'b1 : 1'b0;
-      o_disc.tag <= (state_r == ST_IDLE) ? i_job.tag : job_r.tag;
       o_disc.cpe <= (state_r == ST_IDLE) ? '0 : cpe_r;
       o_disc.timing <= (state_r == ST_IDLE) ? '0 : timing_r;
       o_disc.nvar <= (state_r == ST_IDLE) ? '0 : nvar_r;

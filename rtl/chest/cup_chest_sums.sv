@@ -74,10 +74,16 @@ module cup_chest_sums
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       product_valid_r <= 1'b0;
-      product_last_r  <= 1'b0;
+      product_last_r <= 1'b0;
+      product_negative_r <= 1'b0;
+      product_pair_negative_r <= 1'b0;
+      product_pair_r <= 1'b0;
     end else begin
       product_valid_r <= i_valid;
-      product_last_r  <= i_last;
+      product_last_r <= i_last;
+      product_negative_r <= i_negative;
+      product_pair_negative_r <= i_pair_negative;
+      product_pair_r <= i_pair;
     end
   end
 
@@ -102,9 +108,6 @@ module cup_chest_sums
     slope_qq_r <= i_pilot.q * i_previous_pilot.q;
     slope_qi_r <= i_pilot.q * i_previous_pilot.i;
     slope_iq_r <= i_pilot.i * i_previous_pilot.q;
-    product_negative_r <= i_negative;
-    product_pair_negative_r <= i_pair_negative;
-    product_pair_r <= i_pair;
   end
 
   // JOIN
@@ -139,10 +142,16 @@ module cup_chest_sums
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       join_valid_r <= 1'b0;
-      join_last_r  <= 1'b0;
+      join_last_r <= 1'b0;
+      join_negative_r <= 1'b0;
+      join_pair_negative_r <= 1'b0;
+      join_pair_r <= 1'b0;
     end else begin
       join_valid_r <= product_valid_r;
-      join_last_r  <= product_last_r;
+      join_last_r <= product_last_r;
+      join_negative_r <= product_negative_r;
+      join_pair_negative_r <= product_pair_negative_r;
+      join_pair_r <= product_pair_r;
     end
   end
 
@@ -169,9 +178,6 @@ module cup_chest_sums
     slope_qq_2_r <= slope_qq_r;
     slope_qi_2_r <= slope_qi_r;
     slope_iq_2_r <= slope_iq_r;
-    join_negative_r <= product_negative_r;
-    join_pair_negative_r <= product_pair_negative_r;
-    join_pair_r <= product_pair_r;
   end
 
   // TERMS
@@ -203,10 +209,16 @@ module cup_chest_sums
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       term_valid_r <= 1'b0;
-      term_last_r  <= 1'b0;
+      term_last_r <= 1'b0;
+      term_negative_r <= 1'b0;
+      term_pair_negative_r <= 1'b0;
+      term_pair_r <= 1'b0;
     end else begin
       term_valid_r <= join_valid_r;
-      term_last_r  <= join_last_r;
+      term_last_r <= join_last_r;
+      term_negative_r <= join_negative_r;
+      term_pair_negative_r <= join_pair_negative_r;
+      term_pair_r <= join_pair_r;
     end
   end
 
@@ -223,9 +235,6 @@ module cup_chest_sums
     slope_qq_3_r <= slope_qq_2_r;
     slope_qi_3_r <= slope_qi_2_r;
     slope_iq_3_r <= slope_iq_2_r;
-    term_negative_r <= join_negative_r;
-    term_pair_negative_r <= join_pair_negative_r;
-    term_pair_r <= join_pair_r;
   end
 
   // SUMS

@@ -98,9 +98,16 @@ module cup_fft (
   fbeat_t aligned;
 
   always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      held_exponent_r <= '0;
+    end else if (result.valid) begin
+      held_exponent_r <= result.exponent;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
     if (result.valid) begin
       held_data_r <= result.data;
-      held_exponent_r <= result.exponent;
     end
   end
 
@@ -128,6 +135,7 @@ module cup_fft (
       position_r <= '0;
       block_valid_r <= 1'b0;
       primed_r <= 1'b0;
+      block_r <= '0;
     end else begin
       if (aligned.valid) begin
         position_r <= position_r + 1'b1;
@@ -135,10 +143,8 @@ module cup_fft (
       if (block_start) begin
         block_valid_r <= primed_r;
         primed_r <= 1'b1;
+        block_r <= queue_head;
       end
-    end
-    if (block_start) begin
-      block_r <= queue_head;
     end
   end
 
@@ -182,24 +188,31 @@ module cup_fft (
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       bin_r.valid <= 1'b0;
+      bin_r.first <= 1'b0;
+      bin_r.last <= 1'b0;
+      bin_r.inverse <= 1'b0;
+      bin_r.disc <= 1'b0;
+      bin_r.bin <= '0;
+      bin_r.tag <= '0;
+      bin_r.exponent <= '0;
       sat_count_r <= '0;
       discard_count_r <= '0;
     end else begin
       bin_r.valid <= emit;
+      bin_r.first <= position_r == '0;
+      bin_r.last <= position_r == POS_W'(FFT_N - 1);
+      bin_r.inverse <= block.inverse;
+      bin_r.disc <= block.disc;
+      bin_r.bin <= natural_bin;
+      bin_r.tag <= block.tag;
+      bin_r.exponent <= block.exponent;
       if (emit && saturated) begin
         sat_count_r <= sat_count_r + 1'b1;
       end
       discard_count_r <= discard_count_r + CNT_W'(discards);
     end
-    bin_r.first <= position_r == '0;
-    bin_r.last <= position_r == POS_W'(FFT_N - 1);
-    bin_r.inverse <= block.inverse;
-    bin_r.disc <= block.disc;
     bin_r.data.i <= block.inverse ? clipped(out_im) : clipped(out_re);
     bin_r.data.q <= block.inverse ? clipped(out_re) : clipped(out_im);
-    bin_r.bin <= natural_bin;
-    bin_r.tag <= block.tag;
-    bin_r.exponent <= block.exponent;
   end
 
   assign o_bin = bin_r;

@@ -87,7 +87,9 @@ module cup_fft_bf #(
 
   // OUTPUT
   always_ff @(posedge i_clk) begin
-    if (i_beat.valid && butterfly) begin
+    if (!i_rst_n) begin
+      stored_exponent_r <= '0;
+    end else if (i_beat.valid && butterfly) begin
       stored_exponent_r <= i_beat.exponent;
     end
   end
@@ -101,11 +103,12 @@ module cup_fft_bf #(
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       beat_r.valid <= 1'b0;
+      beat_r.exponent <= '0;
     end else begin
       beat_r.valid <= beat_nxt.valid;
+      beat_r.exponent <= beat_nxt.exponent;
     end
     beat_r.data <= beat_nxt.data;
-    beat_r.exponent <= beat_nxt.exponent;
   end
 
   assign o_beat = beat_r;

@@ -67,17 +67,21 @@ module cup_fft_ring (
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      late_valid_r <= '0;
+      late_valid_r   <= '0;
+      late_index_r   <= '{default: '0};
+      parity_delay_r <= '0;
     end else begin
       late_valid_r <= {late_valid_r[WRITE_DELAY-2:0], i_write.valid};
+      late_index_r[0] <= i_write.index;
+      for (int i = 1; i < WRITE_DELAY; i++) begin
+        late_index_r[i] <= late_index_r[i-1];
+      end
+      parity_delay_r <= {parity_delay_r[WRITE_DELAY-2:0], parity};
     end
-    late_index_r[0] <= i_write.index;
-    late_data_r[0]  <= i_write.data;
+    late_data_r[0] <= i_write.data;
     for (int i = 1; i < WRITE_DELAY; i++) begin
-      late_index_r[i] <= late_index_r[i-1];
-      late_data_r[i]  <= late_data_r[i-1];
+      late_data_r[i] <= late_data_r[i-1];
     end
-    parity_delay_r <= {parity_delay_r[WRITE_DELAY-2:0], parity};
   end
 
   assign late_valid  = late_valid_r[WRITE_DELAY-1];
@@ -106,13 +110,21 @@ module cup_fft_ring (
   end
 
   always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pend_addr_r   <= '0;
+      pend_parity_r <= 1'b0;
+    end else if (late_valid && late_index[0]) begin
+      pend_addr_r   <= late_index[POS_W-1:1];
+      pend_parity_r <= parity_late;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
     if (late_valid && !late_index[0]) begin
       low_r <= late_data;
     end
     if (late_valid && late_index[0]) begin
-      pend_word_r   <= {late_data, low_r};
-      pend_addr_r   <= late_index[POS_W-1:1];
-      pend_parity_r <= parity_late;
+      pend_word_r <= {late_data, low_r};
     end
   end
 
@@ -137,12 +149,19 @@ module cup_fft_ring (
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       mag_valid_r <= '0;
-      mag_last_r  <= '0;
+      mag_last_r <= '0;
+      mag_first_r <= '0;
+      info_r <= '{default: '0};
+      info_parity_r <= '0;
     end else begin
       mag_valid_r <= {mag_valid_r[0], i_write.valid};
-      mag_last_r  <= {mag_last_r[1:0], i_write.valid && i_write_last};
+      mag_last_r <= {mag_last_r[1:0], i_write.valid && i_write_last};
+      mag_first_r <= {mag_first_r[0], i_write.index == '0};
+      info_r[0] <= i_write;
+      info_r[1] <= info_r[0];
+      info_r[2] <= info_r[1];
+      info_parity_r <= {info_parity_r[1:0], parity};
     end
-    mag_first_r <= {mag_first_r[0], i_write.index == '0};
     abs_re_r <= magnitude(i_write.data.i);
     abs_im_r <= magnitude(i_write.data.q);
     if (abs_re_r >= abs_im_r) begin
@@ -153,10 +172,6 @@ module cup_fft_ring (
     if (mag_valid_r[1]) begin
       l1_r <= (mag_first_r[1] ? '0 : l1_r) + L1_W'(mag_r);
     end
-    info_r[0] <= i_write;
-    info_r[1] <= info_r[0];
-    info_r[2] <= info_r[1];
-    info_parity_r <= {info_parity_r[1:0], parity};
   end
 
   // EXPONENT
@@ -248,21 +263,29 @@ module cup_fft_ring (
   end
 
   always_ff @(posedge i_clk) begin
-    if (complete) begin
-      ready_block_r.transform <= 1'b1;
-      ready_block_r.inverse <= info_r[2].inverse;
-      ready_block_r.disc <= info_r[2].disc;
-      ready_block_r.tag <= info_r[2].tag;
-      ready_block_r.exponent <= exponent_of(l1_r);
-      ready_parity_r <= info_parity_r[2];
-    end
-    if (start_read) begin
-      run_inverse_r  <= ready_block_r.inverse;
-      run_exponent_r <= ready_block_r.exponent;
-      read_parity_r  <= ready_parity_r;
-    end else if (start_flush) begin
+    if (!i_rst_n) begin
+      ready_block_r  <= '0;
+      ready_parity_r <= 1'b0;
       run_inverse_r  <= 1'b0;
       run_exponent_r <= '0;
+      read_parity_r  <= 1'b0;
+    end else begin
+      if (complete) begin
+        ready_block_r.transform <= 1'b1;
+        ready_block_r.inverse <= info_r[2].inverse;
+        ready_block_r.disc <= info_r[2].disc;
+        ready_block_r.tag <= info_r[2].tag;
+        ready_block_r.exponent <= exponent_of(l1_r);
+        ready_parity_r <= info_parity_r[2];
+      end
+      if (start_read) begin
+        run_inverse_r  <= ready_block_r.inverse;
+        run_exponent_r <= ready_block_r.exponent;
+        read_parity_r  <= ready_parity_r;
+      end else if (start_flush) begin
+        run_inverse_r  <= 1'b0;
+        run_exponent_r <= '0;
+      end
     end
   end
 
@@ -302,11 +325,12 @@ module cup_fft_ring (
     if (!i_rst_n) begin
       lane0_valid_r <= 1'b0;
       lane1_valid_r <= 1'b0;
+      lane0_ram_r   <= 1'b0;
     end else begin
       lane0_valid_r <= issue;
       lane1_valid_r <= lane0_valid_r;
+      lane0_ram_r   <= issue_ram;
     end
-    lane0_ram_r <= issue_ram;
     if (lane0_valid_r) begin
       high_r <= lane0_ram_r ? ram_rdata[WORD_W-1-:$bits(cplx16_t)] : '0;
     end
@@ -325,12 +349,13 @@ module cup_fft_ring (
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       beat_r.valid <= 1'b0;
+      beat_r.exponent <= '0;
     end else begin
       beat_r.valid <= lane0_valid_r || lane1_valid_r;
+      beat_r.exponent <= run_exponent_r;
     end
-    beat_r.data.re  <= fdata_t'(signed'({run_inverse_r ? sample.q : sample.i, FRAC_W'(0)}));
-    beat_r.data.im  <= fdata_t'(signed'({run_inverse_r ? sample.i : sample.q, FRAC_W'(0)}));
-    beat_r.exponent <= run_exponent_r;
+    beat_r.data.re <= fdata_t'(signed'({run_inverse_r ? sample.q : sample.i, FRAC_W'(0)}));
+    beat_r.data.im <= fdata_t'(signed'({run_inverse_r ? sample.i : sample.q, FRAC_W'(0)}));
   end
 
   assign o_beat = beat_r;

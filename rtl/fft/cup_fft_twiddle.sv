@@ -61,8 +61,13 @@ module cup_fft_twiddle #(
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       valid_r <= '0;
+      exponent_r <= '{default: '0};
     end else begin
       valid_r <= {valid_r[LATENCY-2:0], i_beat.valid};
+      exponent_r[0] <= i_beat.exponent;
+      for (int i = 1; i < LATENCY; i++) begin
+        exponent_r[i] <= exponent_r[i-1];
+      end
     end
   end
 
@@ -70,10 +75,6 @@ module cup_fft_twiddle #(
     data_r[0] <= i_beat.data;
     for (int i = 1; i < 4; i++) begin
       data_r[i] <= data_r[i-1];
-    end
-    exponent_r[0] <= i_beat.exponent;
-    for (int i = 1; i < LATENCY; i++) begin
-      exponent_r[i] <= exponent_r[i-1];
     end
   end
 
