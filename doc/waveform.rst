@@ -235,10 +235,11 @@ LLRs flow, so the comb never mixes estimates taken at different timing.
 Acquisition runs in ACQUIRE and HOLDOVER, one attempt per frame, on the
 preamble that the resampler predicts to start at ``T_p``. It uses the
 derotated samples ``r(n)`` with their ``T(n)`` (valid slots only, gap slots
-as zeros), the preamble product ``Hp(k) = Y(k) * conj(Z(k))`` and the inverse
-FFT output ``h(l)`` of that product, which is 2,048-periodic. Below,
-``W = min(ACQ_WINDOW, 1000)``, and B and u are the backoff and ZC root of the
-preamble's frame.
+as zeros), the preamble product ``Hp(k) = Yc(k) * conj(Z(k))`` of the
+preamble window's spectrum ``Y(k)`` with the measured CFO taken out
+(``Yc``, below), and the inverse FFT output ``h(l)`` of that product, which
+is 2,048-periodic. Below, ``W = min(ACQ_WINDOW, 1000)``, and B and u are the
+backoff and ZC root of the preamble's frame.
 
 Autocorrelation
   ``P(n) = sum over m = n-2047..n of r(m) * conj(r(m-2048))`` and
@@ -250,6 +251,23 @@ Autocorrelation
   CFO is ``df = angle(P(n*)) / (2*pi*2048)`` cycles per sample. A preamble
   arriving at a has its plateau at candidates a to a + 512. The plateaus of
   data symbols lie 4,608 samples apart and never enter the gate.
+
+Bin shift
+  A CFO of e subcarriers puts the preamble's lines at bins 2q + e, so every
+  even bin collects its neighbours' lines, which through the ZC sequence
+  appear in ``h(l)`` as copies of the channel shifted by multiples of
+  ``2048 * u / 1601`` samples. The even bins are cleared of them with three
+  taps, ``Yc(k) = w(-1) * Y(k-1) + w(0) * Y(k) + w(1) * Y(k+1)``, which use
+  the odd bins because the window's two halves sample the half-period's
+  spectrum twice. The taps are taken at ``e = round(64 * 4096 * df) / 64``
+  and minimize
+
+  ``sum over q = -1024..1023 of |sum over j of w(j) * D(2q + e - j) / 4096 - [q = 0]|^2 + 10^-3 * (|w(-1)|^2 + |w(1)|^2)``
+
+  with ``D(f) = sum over n = 0..4095 of exp(j*2*pi*f*n/4096)``. The
+  remaining copies lie more than 30 dB below the path. The small weight on
+  the odd taps keeps their noise out when e is near zero, where the taps
+  become ``(0, 1, 0)``.
 
 CIR peak
   For l = 0..2047, ``p(l) = |h(l)|^2`` and
@@ -268,11 +286,7 @@ Agreement
 Preamble slope
   ``S = sum of Hp(k+12) * conj(Hp(k))`` over even k with k and k + 12 both in
   2..1600 or both in -1600..-2, and ``phi = -angle(S) / (2*pi)``. The slope
-  delay is ``tau_p = phi * 4096/12 + L`` samples from the window start. The
-  term ``L = 4096/(24*pi) * e^3 * ((1/2 + e^2/4) * sin(2*pi*theta) +
-  sin(4*pi*theta)/16 + sin(6*pi*theta)/54)``, with ``e = df * 4096`` limited
-  to +-1/2 and ``theta = 6u/1601``, removes the bias that a residual CFO
-  leaves in the phase slope through the ZC sequence.
+  delay is ``tau_p = phi * 4096/12`` samples from the window start.
 
 First path
   With ``thr = ACQ_FP_THRESHOLD / 2^16``, the earliest tap ``l_e`` is the tap

@@ -8,6 +8,8 @@ PLATEAU = wf.SYM_LEN - wf.FFT_N  # candidate arrivals on the plateau of one prea
 PEAK_REST = HALF - 3  # lags in the mean of the peak test
 PAIR_STEP = 12
 WINDOW_MAX = 1000
+SHIFT_STEPS = 64  # bin-shift taps per subcarrier of CFO
+SHIFT_RIDGE = 1e-3  # weight of the odd taps' power in their fit
 
 
 class Config:
@@ -58,6 +60,42 @@ def wrap_offset(value):
     """Value taken into [-2048/12, 2048/12) modulo the 12-bin slope's period."""
     period = wf.FFT_N / PAIR_STEP
     return float(np.mod(value + period / 2, period) - period / 2)
+
+
+# BIN SHIFT
+def dirichlet(f):
+    """Sum of exp(j 2 pi f n / 4096) over n = 0 .. 4095."""
+    f = np.asarray(f, dtype=float)
+    s = np.sin(np.pi * f / wf.FFT_N)
+    near = np.abs(s) < 1e-12
+    safe = np.where(near, 1.0, s)
+    return np.where(near, float(wf.FFT_N), np.exp(1j * np.pi * f * (wf.FFT_N - 1) / wf.FFT_N) * np.sin(np.pi * f) / safe)
+
+
+def shift_step(cfo):
+    """CFO in subcarriers rounded to the taps' grid, within +-1."""
+    return float(np.clip(np.round(cfo * wf.FFT_N * SHIFT_STEPS), -SHIFT_STEPS, SHIFT_STEPS) / SHIFT_STEPS)
+
+
+def shift_taps(e):
+    """Taps on bins k - 1, k and k + 1 that take a CFO of e subcarriers out of the even bins.
+
+    A 2,048-periodic window with CFO e has its lines at 2q + e. The taps make
+    the even bin 2m hold line m alone, by least squares over every line, with
+    the odd taps' power weighted by SHIFT_RIDGE.
+    """
+    offsets = np.arange(-1, 2)
+    lines = np.arange(-HALF // 2, HALF // 2)
+    rows = dirichlet(2 * lines[:, None] + e - offsets[None, :]) / wf.FFT_N
+    ridge = np.sqrt(SHIFT_RIDGE) * np.diag([1.0, 0.0, 1.0])
+    target = np.concatenate([(lines == 0).astype(complex), np.zeros(3)])
+    return np.linalg.lstsq(np.vstack([rows, ridge]), target, rcond=None)[0]
+
+
+def shift_bins(spectrum, cfo):
+    """Natural-order spectrum with the CFO taken out of the even bins."""
+    taps = shift_taps(shift_step(cfo))
+    return sum(tap * np.roll(spectrum, -offset) for offset, tap in zip(range(-1, 2), taps))
 
 
 # CHANNEL IMPULSE RESPONSE
@@ -126,22 +164,14 @@ def slope_phase(product):
     return -np.angle(np.sum(upper) + np.sum(lower)) / (2 * np.pi)
 
 
-def leakage(cfo, root):
-    """Centroid bias in samples that a residual CFO leaves through the ZC sequence."""
-    e = float(np.clip(cfo * wf.FFT_N, -0.5, 0.5))
-    theta = 6.0 * root / wf.ZC_LEN
-    shape = ((0.5 + e * e / 4.0) * np.sin(2 * np.pi * theta) + np.sin(4 * np.pi * theta) / 16.0 +
-             np.sin(6 * np.pi * theta) / 54.0)
-    return wf.FFT_N / (24 * np.pi) * e ** 3 * shape
-
-
 # ATTEMPT
 def attempt(x, predicted, spectrum, root, backoff, cfg, times=None):
     """One attempt on the preamble predicted to start at T = predicted.
 
     x holds the derotated samples, gap slots as zeros, and times their T in
     samples (the index when omitted). spectrum is the natural-order FFT of
-    the preamble's window, which starts at symbol sample 512 - B.
+    the preamble's window, which starts at symbol sample 512 - B. The CFO
+    measured on the plateau is taken out of its bins before the product.
     """
     times = np.arange(x.size, dtype=float) if times is None else np.asarray(times, dtype=float)
     w = cfg.window
@@ -161,7 +191,7 @@ def attempt(x, predicted, spectrum, root, backoff, cfg, times=None):
     c_star = int(np.floor(candidate[gate[0] + best] - predicted))
 
     # peak test
-    product = preamble_product(spectrum, root)
+    product = preamble_product(shift_bins(spectrum, cfo), root)
     peak = cir_peak(product, backoff, cfg)
 
     # agreement
@@ -173,7 +203,7 @@ def attempt(x, predicted, spectrum, root, backoff, cfg, times=None):
     # first path, slope offset and result
     fraction = peak_fraction(peak["below"], peak["top"], peak["above"])
     path = first_path(product, backoff, peak["lag"], cfg)
-    slope = slope_phase(product) * wf.FFT_N / PAIR_STEP + leakage(cfo, root)
+    slope = slope_phase(product) * wf.FFT_N / PAIR_STEP
     offset = wrap_offset(slope - backoff - path["delay"])
     return Result(ok=bool(ac_ok and peak["ok"] and agree_ok), ac_ok=bool(ac_ok), peak_ok=peak["ok"],
                   agree_ok=bool(agree_ok), ac_metric=float(ac_metric), cfo=cfo, plateau=c_star,

@@ -13,22 +13,22 @@ LEAD = 12000.0
 SAMPLE_RATE = 400e6
 
 
-def record(cfo=0.0, snr_db=None, taps=((0.0, 1.0),), frames=2, decoy=None, seed=3, mods=("qpsk",)):
-    sent = tx.transmit(frames, list(mods), [25], 1)
+def record(cfo=0.0, snr_db=None, taps=((0.0, 1.0),), frames=2, decoy=None, seed=3, mods=("qpsk",), root=25):
+    sent = tx.transmit(frames, list(mods), [root], 1)
     if decoy is not None:
         sent[decoy[0]].grid[decoy[1]] = tx.decoy_grid(np.random.default_rng(5), decoy[2])
     samples = np.concatenate([f.samples() for f in sent])
     return sent, channel.awgn_channel(samples, delay=LEAD + 0.3, cfo=cfo, snr_db=snr_db, taps=taps, seed=seed)
 
 
-def attempt(rx_record, error, frame=1, taps=((0.0, 1.0),), window=1000, backoff=128, cfg=None):
+def attempt(rx_record, error, frame=1, taps=((0.0, 1.0),), window=1000, backoff=128, cfg=None, root=25):
     """Attempt on a frame's preamble with the prediction `error` samples early."""
     first = min(d for d, _ in taps)
     arrival = LEAD + 0.3 + frame * wf.FRAME_LEN + first
     predicted = arrival - first - error
     values = frontend.interpolate(rx_record, predicted + wf.CP_LEN - backoff + np.arange(wf.FFT_N))
     cfg = acq.Config(window=window) if cfg is None else cfg
-    result = acq.attempt(rx_record, predicted, np.fft.fft(values), 25, backoff, cfg)
+    result = acq.attempt(rx_record, predicted, np.fft.fft(values), root, backoff, cfg)
     return result, arrival - predicted
 
 
@@ -53,14 +53,31 @@ class Acquisition(unittest.TestCase):
         # the echo turns the slope towards the power centroid, 4 samples after the first path
         self.assertAlmostEqual(result.offset, 4.0, delta=0.5)
 
-    def test_leakage_correction(self):
-        # 0.39 subcarrier of CFO moves the phase slope by 1.2 samples for root 25, which L takes out of b
+    def test_cfo_out_of_the_bins(self):
+        # 0.39 subcarrier of CFO would move the phase slope by 1.2 samples for root 25
         _, rx_record = record(cfo=9.5e-5)
         result, truth = attempt(rx_record, 0.0)
         self.assertTrue(result.ok, result.as_dict())
         self.assertAlmostEqual(result.timing, truth, delta=0.05)
         self.assertAlmostEqual(result.offset, 0.0, delta=0.05)
-        self.assertGreater(abs(result.offset - acq.leakage(result.cfo, 25)), 1.0)
+
+    def test_no_alias_at_large_cfo(self):
+        # without the bin shift, root 1404 at -0.6 subcarrier put the first path on the alias 252 samples early
+        for cfo in (-0.6, 0.45, 0.8, -1.0):
+            _, rx_record = record(cfo=cfo / wf.FFT_N, snr_db=25, root=1404)
+            result, truth = attempt(rx_record, -80.0, backoff=70, root=1404)
+            self.assertTrue(result.ok, result.as_dict())
+            self.assertAlmostEqual(result.timing, truth, delta=0.25)
+            self.assertAlmostEqual(result.offset, 0.0, delta=0.5)
+
+    def test_shift_taps(self):
+        lines = np.arange(-acq.HALF // 2, acq.HALF // 2)
+        for e in (0.0, 0.3, -0.6, 1.0):
+            taps = acq.shift_taps(e)
+            gain = acq.dirichlet(2 * lines[:, None] + e - np.arange(-1, 2)[None, :]) @ taps / wf.FFT_N
+            self.assertAlmostEqual(abs(gain[lines == 0][0]), 1.0, delta=3e-3)
+            self.assertLess(np.max(np.abs(gain[lines != 0])), 0.03)
+        self.assertTrue(np.allclose(acq.shift_taps(0.0), [0.0, 1.0, 0.0]))
 
     def test_first_path_before_stronger_echo(self):
         # a path at half the peak's power 30 samples early is the arrival, not the peak
