@@ -50,8 +50,11 @@ chest         eq                  ``eqin_t``: active bins in natural order with
                                   ``Y``, ``G``, noise variance and demap flag
 chest         regs, loops         ``disc_t``: per-symbol CPE, timing discriminator,
                                   noise variance, pilot power
-chest         fft, acq            ``finv_t``: preamble product ``Y * conj(Z)``
+chest         fft, acq            ``finv_t``: preamble product ``Yc * conj(Z)``
                                   in ACQUIRE and HOLDOVER
+acq           chest               ``cplx16_t``: autocorrelation at the best
+                                  plateau point, whose CFO the product leaves
+                                  out
 derot         acq                 ``eslot_t``: derotated slot stream
 acq           loops, switch       ``acq_result_t``: one pulse per attempt with
                                   the CFO and delay corrections to add and the

@@ -44,8 +44,8 @@ registers    every register's reset value and access, PSLVERR, PSTRB,   register
              metrics and their read bank, every interrupt source        specification
 acquisition  CFO to +-30 kHz, delays to +-1,000 samples, window,        NumPy model
              echo against the first path, periodic decoys, noise,       from the
-             abort and reset, and a run with the real FFT and channel   specification
-             estimator
+             abort and reset, and runs with the real FFT and channel    specification
+             estimator, one at 0.35 to 0.97 subcarrier of CFO
 loops        closed loop at +-30 kHz, +-6 kHz/s and +-23 ppm, gears,    loop equations
              hold bits, lock and loss of lock, blockage, switch and     in the
              datapath reset, colliding requests, SNR on each            testbench,

@@ -110,6 +110,7 @@ module cup_rx_chain
 
   // ACQUISITION, LOOPS AND PROFILE
   acq_result_t  acq_result;
+  cplx16_t      acq_plateau_p;
   loop_corr_t   loop_corr;
   logic         loop_acq_applied;
   logic         loop_lol;
@@ -257,6 +258,7 @@ module cup_rx_chain
       .i_bin          (fft_bin),
       .i_frame_cfg    (i_frame_cfg),
       .i_mode         (mode),
+      .i_plateau_p    (acq_plateau_p),
       .i_coef_we      (i_coef_we),
       .i_coef_addr    (i_coef_addr),
       .i_coef_wdata   (i_coef_wdata),
@@ -287,7 +289,8 @@ module cup_rx_chain
       .i_abort     (i_sw_apply),
       .i_cfg       (i_acq_cfg),
       .o_result    (acq_result),
-      .o_status    (o_acq_status)
+      .o_status    (o_acq_status),
+      .o_plateau_p (acq_plateau_p)
   );
 
   // TRACKING LOOPS

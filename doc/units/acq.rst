@@ -5,10 +5,12 @@ The acquisition unit (``cup_acq``) finds the preamble that the resampler
 predicts, measures the residual CFO on the derotated stream and the channel's
 first path on the preamble's impulse response, and hands both to the
 tracking loops as corrections. It also reports the timing loop's offset
-``b``, the preamble's 12-bin slope less the first path. The algorithm and the result it must give are defined in the
-waveform specification (section "Arrival time and acquisition"). This note
-covers the implementation, its fixed-point formats and where it departs from
-floating point.
+``b``, the preamble's 12-bin slope less the first path, and hands its best
+plateau point to the channel estimator, which takes the measured CFO out of
+the preamble product. The algorithm and the result it must give are defined
+in the waveform specification (section "Arrival time and acquisition"). This
+note covers the implementation, its fixed-point formats and where it departs
+from floating point.
 
 Structure
 ---------
@@ -34,8 +36,7 @@ Structure
   block, tracks the peak inside the lag window and the total power, writes
   every lag power into a RAM and reads the two neighbours of the peak once
   the block has passed. It then scans the RAM for the first path (below).
-* ``cup_acq_cordic`` (vectoring, 20 micro-rotations), the shared
-  ``cup_sincos`` (rotation, 16 micro-rotations) and ``cup_acq_div``
+* ``cup_acq_cordic`` (vectoring, 20 micro-rotations) and ``cup_acq_div``
   (restoring, one quotient bit per cycle) serve the post-processing in
   ``cup_acq``.
 
@@ -91,8 +92,7 @@ two neighbours. The three-point interpolation runs on these powers.
   1/256 sample.
 * ``o_result.offset`` is ``wrap(tau_p - B - lambda(l_f) - d)`` in Q24.40 with
   16 fraction bits filled. ``tau_p`` is the slope delay from the CORDIC angle
-  of ``S`` plus the leakage term, in Q16.16, and any turn of the slope is
-  removed by the wrap. The wrap subtracts ``k`` periods of 22,369,621
+  of ``S`` in Q16.16, and any turn of the slope is removed by the wrap. The wrap subtracts ``k`` periods of 22,369,621
   (4096/12 samples in Q16.16, rounded), ``k`` from the value times 3/2^26,
   and then at most one more period.
 
@@ -125,10 +125,6 @@ CORDIC angle            units of 3 * 2^-24 cycles
 ``o_result.offset``     Q24.40, from Q16.16 within +-170.7 samples
 first-path test         ``p * 2^16`` against ``thr * p0``, 48 bits, compared in
                         two halves
-leakage phase           ``6u / 1601`` cycles as ``6u * round(2^32 / 1601)``
-                        modulo 2^32, then 24 bits
-leakage term            ``eps`` in Q1.15, weights in 2^-12 samples, sines with
-                        a peak of 32,760, sum in 2^-27 samples
 ======================  ==========================================================
 
 The CORDIC works in units of 3 * 2^-24 cycles because the discriminator
@@ -139,11 +135,48 @@ recomputed from the same delay-line values with the same truncation as when
 it entered. Until a line has been filled after reset its output is taken as
 zero, and a point is used only once its whole window lies after the reset.
 
+CFO in the preamble product
+---------------------------
+
+A fractional CFO puts the preamble's lines between the even bins, so each
+even bin of the product also carries its neighbours' lines. Through the ZC
+sequence these appear in the CIR as copies of the channel shifted by
+multiples of ``2048 u / 1601`` samples, about 4 dB below the path at 0.6
+subcarrier. The first-path scan took such a copy whenever it stood above
+ACQ_FP_THRESHOLD and ahead of the path. We considered three mends:
+
+* Derotate the window in time by ``df`` before its FFT. ``df`` is known
+  only when the gate closes, up to 1,000 samples after the window has left
+  the FFT's input ring, so this needs a second copy of the window (128 kbit)
+  and another forward pass.
+* Reject attempts that may have taken a copy. Without a sure test for a
+  copy, every attempt above about 0.3 subcarrier would fail, and a CFO
+  that the ephemeris leaves there would not be acquired.
+* Take the CFO out of the bins. The window's two halves sample the
+  half-period's spectrum twice, so three taps over ``Y(k-1)``, ``Y(k)`` and
+  ``Y(k+1)`` put each even bin back on its own line. The copies fall below
+  -30 dB over the whole +-1 subcarrier.
+
+We build the third. It costs a 3-tap complex filter and a second rotation
+CORDIC in the channel estimator's preamble path, a vectoring CORDIC and a
+table of 129 tap sets, and one 32-bit port from this unit. It also removes
+the CFO's bias from the preamble's slope, so the specification's leakage
+term is gone. In a floating-point study of the specified algorithm over
+random roots, delays and backoffs at 15 to 27 dB, the unshifted product
+took a copy in 27 % of attempts at 0.31 to 0.5 subcarrier and 75 % at 0.5
+to 1, and the shifted product in none, with the offset within 0.24 samples
+of zero. Near zero CFO the odd taps add up to 1.2 dB of noise to the CIR,
+which the peak over mean absorbs.
+
 Departures from floating point
 ------------------------------
 
 * The best point is ranked by the 16-bit mantissa of ``|P|^2``, so two
   plateau points within 2^-15 of each other may rank either way.
+* The estimator rounds the plateau's angle to its tap table in a CORDIC, so
+  within about 10^-4 subcarrier of a step edge it may take the
+  neighbouring entry. On the chain tests the product was 61 dB from the
+  model's.
 * The candidate arrival is ``T(n) - 4095`` rather than ``T(n - 4095)``. The
   two differ by the time-base rate error over 4,095 samples, below 0.3
   samples at 73 ppm.
@@ -167,6 +200,8 @@ port                dir  use
 ``i_cfg``           in   window, thresholds, agreement tolerance, first-path threshold
 ``o_result``        out  one pulse per completed attempt
 ``o_status``        out  BUSY, LAST_OK, CFO, TIMING and the two counts
+``o_plateau_p``     out  ``P`` at the best plateau point, normalized, zero
+                         without one, held until the next gate
 ==================  ===  =========================================================
 
 ``o_status.cfo`` is ``o_result.cfo`` shifted right by 8 bits and
@@ -215,14 +250,17 @@ waveform code of the reference model, passes them through a channel (delay,
 echo, CFO, AWGN) and plays the derotated slots with 1 % invalid and 0.5 %
 gap slots. In ``tb_acq`` it also computes the FFT and channel-estimator
 streams from the formats of their unit notes with NumPy (block exponent,
-bit-reversed order, ``Hp = Y conj(X_0) / 2``). ``tb_acq_chain`` instead
+bit-reversed order, ``Hp = Yc conj(X_0) / 2`` with the CFO of the model's
+own plateau). ``tb_acq_chain`` instead
 feeds the TX-grid samples to the real ``cup_fft`` and ``cup_chest`` and
 records the streams they produce for the reference. The checker
 ``dv/acq/check.py`` runs the detection tests of ``dv/acq/model.py`` and the
 first path, slope and offset functions of the reference model
 (``cupref.acq``) on the same streams, and compares every result with them (ok
 exactly, CFO within 1e-3 subcarrier, timing and offset within 0.02 samples,
-the offset modulo its period) and with the channel truth. The
+the offset modulo its period) and with the channel truth. With the real
+estimator it also compares the product with the model's, computed from the
+FFT's own preamble bins, within -30 dB. The
 testbench checks the status against each result. Every run starts from a
 random register state. In simulation the correlator also recomputes ``P``
 and ``2R`` from a sample history every 1,024 samples and asserts that the
@@ -257,6 +295,11 @@ test                stimulus                                       truth limits
                     samples ahead, a -16.5 dB early path under
                     the threshold, paths 4 and 1.5 samples apart,
                     an echo 300 samples late
+``acq_alias``       real FFT and estimator, root 1404, B = 70,     see below
+                    CFO 0.35 to 0.97 subcarrier, 25 to 27 dB,
+                    the path 80 samples late at -0.6 subcarrier
+                    and an echo at -0.7
+``acq_shift_taps`` tap table against its generator               equal
 ``acq_bypass``      samples in TRACK and SYNC before the first     no result, then
                     attempt, run from unknown state instead of a   ok, and no
                     random one                                     assertion fires
@@ -277,9 +320,6 @@ Known weaknesses
 * The three-point fraction on the powers of a band-limited path is pulled
   toward the integer lag: on single paths at 15 dB the timing was up to 0.18
   samples from the truth, while the model agreed within 0.006.
-* The leakage correction follows a first-order model of the bin leakage
-  and holds only for half a subcarrier (49 kHz) of CFO, so the offset ``b``
-  carries the rest of the CFO's effect on the slope.
 * A preamble that starts more than B samples early or 512 - B samples late
   leaves part of a data symbol in the FFT window, which spreads the lag
   powers that the first-path scan compares.

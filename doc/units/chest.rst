@@ -32,7 +32,8 @@ Structure
   the least-squares estimate of each pilot, updates the comb and feeds the
   comb stream to ``cup_chest_fir``, which interpolates, rotates by the common
   phase and scales to the symbol.
-* ``cup_chest_pre`` handles the preamble pass in natural bin order.
+* ``cup_chest_pre`` handles the preamble pass in natural bin order and takes
+  the acquisition's CFO out of the product it sends on ``o_finv``.
 * ``cup_chest_slope`` measures the preamble's timing from its even-bin
   estimate (see Preamble timing).
 * ``cup_chest_cordic`` (unrolled, 22 micro-rotations, angle in 2^-24 cycles),
@@ -69,8 +70,8 @@ pass start                             352
 first ``o_eq`` bin                     397
 last ``o_eq`` bin                      3,596
 bank released                          about 3,554
-first ``o_finv`` bin                   32
-last ``o_finv`` bin                    4,127
+first ``o_finv`` bin                   37
+last ``o_finv`` bin                    4,132
 ``o_comb_init``                        4,132
 preamble ``o_disc``                    4,159
 =====================================  =============================
@@ -116,7 +117,7 @@ quantity                format
 ``o_disc.cpe``          ``phi`` in 2^-16 cycles, rounded
 ``o_disc.timing``       ``tau - B`` in samples, Q8.8, saturated (data symbols
                         and preamble, each with its own ``tau``)
-``o_finv.data``         ``Hp(k) = Y(k) conj(X_0(k)) / 2`` in units of the
+``o_finv.data``         ``Yc(k) conj(X_0(k)) / 2`` in units of the
                         preamble's ``2^e``, zero off the even active bins
 comb entry              16-bit components, units ``2^(E_c - 3)``
 pilot sums              exact, 48 bits
@@ -207,6 +208,21 @@ In ACQUIRE or HOLDOVER (``i_mode`` at the start of the pass) every bin of
 the preamble is sent on ``o_finv``, ``first`` on bin 0 and ``last`` on bin
 4,095, in 4,096
 consecutive cycles. The comb is initialized in every mode.
+
+The product on ``o_finv`` is formed from ``Yc``, the bins with the CFO of
+the acquisition's last plateau taken out (waveform specification, section
+"Arrival time and acquisition", bin shift). A vectoring CORDIC turns
+``i_plateau_p`` into its angle, which is pi times the CFO in subcarriers,
+and the angle rounded to 2^-17 cycles selects one of the 129 tap sets of
+``cup_chest_shift_pkg`` (written by ``rtl/chest/gen/gen_shift.py``). A zero
+``i_plateau_p`` selects the middle set, which passes the bins unchanged. The
+set is taken at bin 0, and outside ACQUIRE and HOLDOVER the middle set is
+taken instead. The taps carry the preamble's prescale, so three complex
+products of 16 by 16 bits replace the prescale ahead of a second rotation
+CORDIC. Bin ``k`` leaves the filter when bin ``k + 1`` has arrived. The
+products, the tap sums, the sum of the three taps and the rounding take one
+stage each, so ``o_finv`` trails the comb path by five cycles. The comb and
+the preamble timing keep the unshifted ``Hp``.
 
 Preamble timing
 ---------------
@@ -396,6 +412,8 @@ port                 dir  use
 ``i_frame_cfg``      in   Wiener set, ZC root and backoff per frame generation
 ``i_mode``           in   ACQUIRE and HOLDOVER (``o_finv``), TRACK
                           (``demap``), sampled at the start of each pass
+``i_plateau_p``      in   acquisition's best plateau point, sets the CFO
+                          shift of ``o_finv``
 ``i_coef_rst_n``     in   block reset of the coefficient sets, to the defaults
 ``i_coef_*``         in   coefficient memory write port
 ``o_eq``             out  active bins of data symbols with ``y``, ``h``,
@@ -438,7 +456,8 @@ chest_disc            disc clears the comb valid flag and ``demap`` until the
                       next preamble
 chest_mode            ``demap`` follows SYNC, TRACK and HOLDOVER, a preamble in
                       HOLDOVER is sent on ``o_finv``
-chest_acq             ``o_finv`` in ACQUIRE against ``Hp``, inverse block
+chest_acq             ``o_finv`` in ACQUIRE against ``Hp`` (``i_plateau_p``
+                      zero, as in every test here), inverse block
                       ignored, its disc flag carried to the next block
 chest_coef            coefficient writes to set 1 used by a frame
 chest_keep            coefficient writes to set 1 used by a frame, kept

@@ -27,8 +27,7 @@ module               function                                 used by
 ``cup_acc``          accumulator split into two halves        ``cup_chest_sums``,
                                                               ``cup_slope_sum``
 ``cup_mul_split``    product over two stages, one operand     ``cup_acq_corr``,
-                     split in two halves                      ``cup_acq``,
-                                                              ``cup_chest_fir``,
+                     split in two halves                      ``cup_chest_fir``,
                                                               ``cup_eq``,
                                                               ``cup_eq_scale``,
                                                               ``cup_eq_recip``,
@@ -42,8 +41,7 @@ module               function                                 used by
 ``cup_norm``         phase-slope normalizer for a CORDIC      ``cup_slope_sum``
 ``cup_slope_sum``    block sum of ``a conj(b)``, normalized   ``cup_chest_slope``,
                                                               ``cup_acq_disc``
-``cup_sincos``       rotation CORDIC, phase to cos and sin    ``cup_derot``,
-                                                              ``cup_acq``
+``cup_sincos``       rotation CORDIC, phase to cos and sin    ``cup_derot``
 ``cup_cordic_pkg``   angle table and start amplitude          ``cup_sincos``,
                                                               ``cup_chest_cordic``
 ===================  =======================================  ========================
@@ -178,7 +176,6 @@ user                   products  form
 =====================  ========  ===========================================
 ``cup_acq_corr``       12        16 x 16 signed, ``i_valid`` from the mask
                                  stage
-``cup_acq``            1         14 x 22 unsigned, by the constant root step
 ``cup_chest_fir``      36        16 x 16 signed, rounding addend on tap 0
 ``cup_eq``             9         16 x 16 and 18 x 18 signed by unsigned,
                                  17 x 20 unsigned for the amplitude weight
@@ -304,8 +301,7 @@ port           dir  type          use
 ``o_sin``      out  ``sample_t``
 =============  ===  ============  =========================================
 
-The derotator runs 18 stages on 21-bit vectors, and the acquisition's
-leakage sine 16 stages on 22-bit vectors. The table package
+The derotator runs 18 stages on 21-bit vectors. The table package
 ``cup_cordic_pkg`` is written by ``rtl/common/gen/cordic_table.py``. It
 holds 22 angles, which the channel estimator's 22-stage CORDIC also reads.
 The script checks that the start amplitude is the same for every stage

@@ -13,6 +13,7 @@ CFO_MODEL_TOL = 1e-3     # subcarriers, unit against reference model
 TIMING_MODEL_TOL = 0.02  # samples, unit against reference model
 OFFSET_MODEL_TOL = 0.02  # samples, modulo the slope's period
 OFFSET_TRUTH_TOL = 0.5   # samples, single path inside the window
+SHIFT_MODEL_TOL_DB = -30.0  # product against the model, an adjacent tap entry lies about 35 dB down
 PERIOD = 4096 / 12
 
 
@@ -42,7 +43,7 @@ def read_results(path):
 
 def read_blocks(path):
     """Product and inverse blocks recorded at the ports, as (first cycle, last cycle, values)."""
-    blocks = {"f": [], "c": []}
+    blocks = {"f": [], "c": [], "y": []}
     current = {}
     for line in path.read_text().splitlines():
         words = line.split()
@@ -125,8 +126,19 @@ def main():
         cir_product = np.fft.fft(cir)
         peak = ref_acq.cir_peak(cir_product, att["backoff"], ref_cfg)
         path = ref_acq.first_path(cir_product, att["backoff"], peak["lag"], ref_cfg)
-        slope = (ref_acq.slope_phase(finv) * PERIOD
-                 + ref_acq.leakage(ref["cfo"], truth.get("root", meta["root"])))
+        slope = ref_acq.slope_phase(finv) * PERIOD
+        if blocks is not None:
+            # the estimator's product against the model's, on the FFT's own preamble bins
+            spectra = [b for b in blocks["y"] if att["first_cycle"] <= b[0] < r["cycle"]]
+            if not spectra:
+                failures.append(f"{label}: no preamble spectrum before the result")
+                continue
+            expected = ref_acq.preamble_product(ref_acq.shift_bins(spectra[-1][2], ref["cfo"]),
+                                                truth.get("root", meta["root"])) / np.sqrt(2)
+            shift_error = 10 * np.log10(np.sum(np.abs(finv - expected) ** 2) / np.sum(np.abs(expected) ** 2))
+            print(f"{label}: product {shift_error:.1f} dB from the model")
+            if shift_error > SHIFT_MODEL_TOL_DB:
+                failures.append(f"{label}: product {shift_error:.1f} dB from the model")
         ref_timing = path["delay"]
         ref_offset = ref_acq.wrap_offset(slope - att["backoff"] - ref_timing)
         offset_error = ref_acq.wrap_offset(r["offset"] - ref_offset)

@@ -7,7 +7,10 @@ import sys
 import numpy as np
 
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[1] / "model"))
+from cupref import acq as ref_acq  # noqa: E402
 from cupref import waveform as wf  # noqa: E402
+
+import model  # noqa: E402
 
 FS = 400e6
 T_ONE = 1 << 16
@@ -102,11 +105,11 @@ def fft_block(block, inverse):
     return quantize(y / 2.0 ** e), e
 
 
-def preamble_product(y, root):
-    """Channel estimator's o_finv: Y conj(X_0) / 2 on the even active bins."""
+def preamble_product(y, root, cfo):
+    """Channel estimator's o_finv: Y with the CFO shifted out, times conj(X_0) / 2 on the even active bins."""
     x0 = np.zeros(4096, dtype=complex)
     x0[wf.ACTIVE_BIN] = wf.preamble_grid(root)
-    return quantize(y * np.conj(x0) / 2)
+    return quantize(ref_acq.shift_bins(y, cfo) * np.conj(x0) / 2)
 
 
 class Stream:
@@ -189,8 +192,8 @@ def default_timing_tol(att, backoff):
 
     A preamble that starts more than B samples early or 512 - B late leaves
     part of a data symbol in the FFT window, which costs about 0.4 samples
-    RMS at 15 dB. What the leakage correction leaves of the CFO's effect is
-    covered by a quarter sample above 8 kHz.
+    RMS at 15 dB. What the bin shift leaves of the CFO's effect is covered by
+    a quarter sample above 8 kHz.
     """
     cfo = abs(att.get("cfo_hz", 0.0))
     tol = 0.5 if -backoff <= att["tau"] <= 512 - backoff else 2.0
@@ -255,7 +258,12 @@ def play(args):
         preamble_end = int(np.flatnonzero(slots == 4607 - u[0])[0])
 
         y, e_fwd = fft_block(window_samples, inverse=False)
-        hp = preamble_product(y, truth["root"])
+        # the estimator takes the CFO of the unit's own plateau
+        seen = valid == 1
+        plateau = model.autocorrelation(data[seen], t_slot[seen] // T_ONE - predicted, 0,
+                                        model.Config(cfg["window"], cfg["ac_threshold"], cfg["peak_threshold"],
+                                                     cfg["agree_tol"]))
+        hp = preamble_product(y, truth["root"], plateau["cfo"] if plateau else 0.0)
         h, e_inv = fft_block(hp, inverse=True)
 
         jitter = int(rng.integers(0, 64))

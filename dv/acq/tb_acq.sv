@@ -16,6 +16,7 @@ module tb_acq;
   acq_cfg_t       cfg;
   acq_result_t    result;
   acq_status_t    status;
+  cplx16_t        plateau_p_unused;
 
   cup_acq u_dut (
       .i_clk       (clk),
@@ -29,7 +30,8 @@ module tb_acq;
       .i_abort     (abort),
       .i_cfg       (cfg),
       .o_result    (result),
-      .o_status    (status)
+      .o_status    (status),
+      .o_plateau_p (plateau_p_unused)
   );
 
   // CLOCK
@@ -107,7 +109,7 @@ module tb_acq;
     cfg.ac_threshold     = 16'(ac_thr);
     cfg.peak_threshold   = 16'(peak_thr);
     cfg.agree_tol        = 10'(tol);
-    cfg.fp_threshold = $value$plusargs("fp_thr=%d", fp_thr) ? 16'(fp_thr) : 16'h1000;
+    cfg.fp_threshold     = $value$plusargs("fp_thr=%d", fp_thr) ? 16'(fp_thr) : 16'h1000;
     frame_cfg            = '0;
     frame_cfg[0].backoff = 9'(backoff);
     frame_cfg[1].backoff = 9'(backoff);

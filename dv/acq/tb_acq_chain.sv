@@ -17,6 +17,7 @@ module tb_acq_chain;
   acq_cfg_t       cfg;
   acq_result_t    result;
   acq_status_t    status;
+  cplx16_t        plateau_p;
   eqin_t          eq_unused;
   disc_t          disc_unused;
   logic           comb_init_unused;
@@ -44,6 +45,7 @@ module tb_acq_chain;
       .i_bin          (bin),
       .i_frame_cfg    (frame_cfg),
       .i_mode         (mode),
+      .i_plateau_p    (plateau_p),
       .i_coef_we      (1'b0),
       .i_coef_addr    ('0),
       .i_coef_wdata   ('0),
@@ -68,7 +70,8 @@ module tb_acq_chain;
       .i_abort     (abort),
       .i_cfg       (cfg),
       .o_result    (result),
-      .o_status    (status)
+      .o_status    (status),
+      .o_plateau_p (plateau_p)
   );
 
   // CLOCK
@@ -162,6 +165,10 @@ module tb_acq_chain;
       if (finv.valid) begin
         $fwrite(block_file, "f %0d %0d %0d %0h %0h\n", cycle, finv.first, finv.last, finv.data.i,
                 finv.data.q);
+      end
+      if (bin.valid && !bin.inverse && bin.tag.symbol == '0) begin
+        $fwrite(block_file, "y %0d %0d %0d %0h %0h %0h\n", cycle, bin.first, bin.last, bin.bin,
+                bin.data.i, bin.data.q);
       end
       if (bin.valid && bin.inverse) begin
         $fwrite(block_file, "c %0d %0d %0d %0h %0h %0h\n", cycle, bin.first, bin.last, bin.bin,

@@ -1,5 +1,5 @@
 ACQ_TESTS := acq_cfo acq_delay acq_window acq_multipath acq_pattern acq_decoy acq_noise acq_abort \
-  acq_reset acq_chain acq_first_path acq_bypass
+  acq_reset acq_chain acq_first_path acq_bypass acq_alias acq_shift_taps
 TESTS += $(ACQ_TESTS)
 
 # $(1) case, $(2) seed, $(3) testbench
@@ -47,6 +47,15 @@ acq_reset:
 # The FFT and the channel estimator in the loop instead of their stream models
 acq_chain:
 	$(call run_test,acq_chain,$(call acq_case,acq_chain,39,tb_acq_chain))
+
+# The alias case of large fractional CFO, 0.35 to 0.97 subcarrier, with the
+# real channel estimator's bin shift in the loop
+acq_alias:
+	$(call run_test,acq_alias,$(call acq_case,acq_alias,46,tb_acq_chain))
+
+# The bin-shift taps are generated and must match their generator
+acq_shift_taps:
+	$(call run_test,acq_shift_taps,mkdir -p $(BUILD)/acq && $(PYTHON) rtl/chest/gen/gen_shift.py --out $(BUILD)/acq/cup_chest_shift_pkg.sv && diff rtl/chest/cup_chest_shift_pkg.sv $(BUILD)/acq/cup_chest_shift_pkg.sv)
 
 acq_first_path:
 	$(call run_test,acq_first_path,$(call acq_case,acq_first_path,41,tb_acq))

@@ -28,6 +28,7 @@ module tb_chest;
       .i_bin          (bin),
       .i_frame_cfg    (frame_cfg),
       .i_mode         (mode),
+      .i_plateau_p    ('0),
       .i_coef_we      (coef_we),
       .i_coef_addr    (coef_addr),
       .i_coef_wdata   (coef_wdata),

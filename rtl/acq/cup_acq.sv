@@ -14,7 +14,8 @@ module cup_acq
     input  logic           i_abort,
     input  acq_cfg_t       i_cfg,
     output acq_result_t    o_result,
-    output acq_status_t    o_status
+    output acq_status_t    o_status,
+    output cplx16_t        o_plateau_p    // best plateau point, for the CFO shift of the product
 );
 
   localparam int unsigned TIMEOUT_W = 16;
@@ -22,7 +23,6 @@ module cup_acq
   localparam logic [POST_W-1:0] POST_ANGLE_P = POST_W'(CORDIC_STAGES + 2);
   localparam logic [POST_W-1:0] POST_ANGLE_S = POST_W'(CORDIC_STAGES + 4);
   localparam logic [POST_W-1:0] POST_DIV_START = POST_W'(6);
-  localparam logic [POST_W-1:0] POST_SINE = POST_W'(18);
   localparam logic [POST_W-1:0] POST_CYCLES = POST_W'(CORDIC_STAGES + 20);
   localparam logic [31:0] ARM_LEAD = 32'd512 << T_FRAC_W;
   localparam logic [31:0] FREEZE_LEAD = 32'd256 << T_FRAC_W;
@@ -220,7 +220,6 @@ module cup_acq
   logic        [  TOTAL_W-1:0] total;
   logic        [BACKOFF_W-1:0] backoff;
   logic        [  FRAME_W-1:0] frame;
-  logic        [   ROOT_W-1:0] root;
   logic signed [    LAG_W-1:0] path_lag;
   logic        [  POWER_W-1:0] path_mid;
   logic        [  POWER_W-1:0] path_below;
@@ -243,7 +242,6 @@ module cup_acq
       .o_total       (total),
       .o_backoff     (backoff),
       .o_frame       (frame),
-      .o_root        (root),
       .o_path_lag    (path_lag),
       .o_path_mid    (path_mid),
       .o_path_below  (path_below),
@@ -492,121 +490,6 @@ module cup_acq
     end
   end
 
-  // POST: CFO LEAKAGE
-  // The CFO left on the preamble leaks each bin into its even neighbours, and
-  // through the ZC sequence that leakage shifts the phase slope by
-  // 4096/(24 pi) * eps^3 * ((1/2 + eps^2/4) sin(2 pi th) + sin(4 pi th)/16
-  // + sin(6 pi th)/54) samples, th = 6u/1601. We add it back, with eps
-  // limited to half a subcarrier.
-  logic        [13:0] six_root_r;
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic signed [31:0] root_phase;  // bits below 7 are dropped
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic               root_phase_valid_unused;
-  logic        [24:0] leak_phase_r;  // phase bits 31 .. 7
-  logic        [23:0] leak_phase3_r;
-  logic        [23:0] sine_phase;
-  logic signed [15:0] sine;
-  logic signed [15:0] cosine_unused;
-  logic signed [15:0] sin1_r;
-  logic signed [15:0] sin2_r;
-  logic signed [15:0] sin3_r;
-  logic signed [25:0] eps6_r;
-  logic signed [15:0] eps_r;
-  logic signed [15:0] eps2_r;
-  logic signed [15:0] eps3_r;
-  logic        [15:0] w1_scale_r;
-  logic signed [15:0] w1_r;
-  logic signed [15:0] w2_r;
-  logic signed [15:0] w3_r;
-  logic signed [31:0] term1_r;
-  logic signed [31:0] term2_r;
-  logic signed [31:0] term3_r;
-  logic signed [31:0] term12_r;
-  logic signed [31:0] leak_r;
-  logic signed [16:0] eps_wide;
-
-  assign eps_wide = 17'(eps6_r >>> 9);
-
-  always_ff @(posedge i_clk) begin
-    six_root_r <= (14'(root) << 2) + (14'(root) << 1);
-    leak_phase3_r <= leak_phase_r[24:1] + {leak_phase_r[23:1], 1'b0};
-  end
-
-  cup_mul_split #(
-      .A_W      (14),
-      .B_W      (22),
-      .LOW_W    (11),
-      .A_SIGNED (1'b0),
-      .B_SIGNED (1'b0),
-      .PRODUCT_W(32)
-  ) u_root_phase (
-      .i_clk    (i_clk),
-      .i_rst_n  (i_rst_n),
-      .i_valid  (1'b1),
-      .i_a      (six_root_r),
-      .i_b      (ROOT_STEP),
-      .i_addend ('0),
-      .o_valid  (root_phase_valid_unused),
-      .o_product(root_phase)
-  );
-
-  assign leak_phase_r = root_phase[31:7];
-
-  always_comb begin
-    if (post_count_r == '0) begin
-      sine_phase = leak_phase_r[24:1];
-    end else if (post_count_r == POST_W'(1)) begin
-      sine_phase = leak_phase_r[23:0];
-    end else begin
-      sine_phase = leak_phase3_r;
-    end
-  end
-
-  cup_sincos #(
-      .STAGES(16),
-      .XY_W  (22)
-  ) u_sine (
-      .i_clk  (i_clk),
-      .i_phase(sine_phase),
-      .o_cos  (cosine_unused),
-      .o_sin  (sine)
-  );
-
-  always_ff @(posedge i_clk) begin
-    if (post_count_r == POST_SINE) begin
-      sin1_r <= sine;
-    end
-    if (post_count_r == POST_SINE + POST_W'(1)) begin
-      sin2_r <= sine;
-    end
-    if (post_count_r == POST_SINE + POST_W'(2)) begin
-      sin3_r <= sine;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    eps6_r <= (26'(angle_p_r) <<< 2) + (26'(angle_p_r) <<< 1);
-    if (eps_wide > 17'(LEAK_EPS_MAX)) begin
-      eps_r <= LEAK_EPS_MAX;
-    end else if (eps_wide < -17'(LEAK_EPS_MAX)) begin
-      eps_r <= -LEAK_EPS_MAX;
-    end else begin
-      eps_r <= 16'(eps_wide);
-    end
-    eps2_r <= 16'((32'(eps_r) * 32'(eps_r)) >>> 15);
-    eps3_r <= 16'((32'(eps2_r) * 32'(eps_r)) >>> 15);
-    w1_scale_r <= LEAK_W1_BASE + 16'((32'(LEAK_W1_SLOPE) * 32'(unsigned'(eps2_r))) >> 15);
-    w1_r <= 16'((32'(eps3_r) * $signed(32'(w1_scale_r))) >>> 13);
-    w2_r <= 16'((32'(eps3_r) * $signed(32'(LEAK_W2))) >>> 13);
-    w3_r <= 16'((32'(eps3_r) * $signed(32'(LEAK_W3))) >>> 13);
-    term1_r <= 32'(w1_r) * 32'(sin1_r);
-    term2_r <= 32'(w2_r) * 32'(sin2_r);
-    term3_r <= 32'(w3_r) * 32'(sin3_r);
-    term12_r <= term1_r + term2_r;
-    leak_r <= term12_r + term3_r;
-  end
-
   // POST: TIMING AND OFFSET
   // The timing is the path tap's lag plus its fraction. The offset is the
   // preamble slope less B and the timing, wrapped by the slope's period. The
@@ -633,7 +516,7 @@ module cup_acq
     timing_q8_r <= (21'(path_lag) <<< 8) + 21'(fraction);
     timing_r <= 64'(timing_q8_r) <<< 32;
     path_q16_r <= -(32'(timing_q8_r) <<< 8) - (32'({1'b0, backoff}) <<< 16);
-    slope_q16_r <= (leak_r >>> 11) - (32'(angle_s_r) <<< 2);
+    slope_q16_r <= -(32'(angle_s_r) <<< 2);
     offset_raw_r <= slope_q16_r + path_q16_r;
     offset_raw_d_r <= offset_raw_r;
     offset_three_r <= (34'(offset_raw_r) <<< 1) + 34'(offset_raw_r);
@@ -725,6 +608,9 @@ module cup_acq
           offset: result_offset_r,
           frame: result_frame_r
       };
+
+  // Without a plateau the estimator takes no CFO out
+  assign o_plateau_p = plateau_found ? '{i: best_re, q: best_im} : '0;
 
   assign busy = (state_r == ST_GATE) || (state_r == ST_FINV) || (state_r == ST_CIR) ||
                 (state_r == ST_POST);

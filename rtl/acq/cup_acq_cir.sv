@@ -19,7 +19,6 @@ module cup_acq_cir
     output logic [TOTAL_W-1:0] o_total,
     output logic [BACKOFF_W-1:0] o_backoff,
     output logic [FRAME_W-1:0] o_frame,
-    output logic [ROOT_W-1:0] o_root,
     output logic signed [LAG_W-1:0] o_path_lag,  // lambda of the path tap
     output logic [POWER_W-1:0] o_path_mid,
     output logic [POWER_W-1:0] o_path_below,
@@ -99,7 +98,6 @@ module cup_acq_cir
     if (take && i_bin.first) begin
       o_backoff <= backoff;
       o_frame   <= i_bin.tag.frame;
-      o_root    <= i_frame_cfg[i_bin.tag.frame_gen].zc_root;
     end
   end
 

@@ -51,14 +51,6 @@ package cup_acq_pkg;
     24'd699051
   };
 
-  // CFO LEAKAGE
-  localparam logic [21:0] ROOT_STEP = 22'd2682678;  // 2^32 / 1601, cycles of 1 / 1601
-  localparam logic signed [15:0] LEAK_EPS_MAX = 16'sd16384;  // 0.5 subcarrier in Q1.15
-  localparam logic [15:0] LEAK_W1_BASE = 16'd27814;  // 4096 / (48 pi), Q6.10
-  localparam logic [15:0] LEAK_W1_SLOPE = 16'd13907;  // 4096 / (96 pi), Q6.10
-  localparam logic [15:0] LEAK_W2 = 16'd3477;  // 4096 / (384 pi), Q6.10
-  localparam logic [15:0] LEAK_W3 = 16'd1030;  // 4096 / (1296 pi), Q6.10
-
   // HELPERS
   // Position of the highest set bit, zero for zero
   function automatic logic [6:0] lead_one(logic [63:0] value);

@@ -1,4 +1,5 @@
 rtl/chest/cup_chest_tables_pkg.sv
+rtl/chest/cup_chest_shift_pkg.sv
 rtl/chest/cup_chest_pkg.sv
 rtl/chest/cup_chest_cordic.sv
 rtl/chest/cup_chest_sums.sv

@@ -9,6 +9,7 @@ module cup_chest
     input  fbin_t                 i_bin,
     input  frame_cfg_tab_t        i_frame_cfg,
     input  mode_e                 i_mode,
+    input  cplx16_t               i_plateau_p,      // sets the CFO shift of the product
     input  logic                  i_coef_we,
     input  logic           [ 9:0] i_coef_addr,
     input  logic           [15:0] i_coef_wdata,
@@ -170,7 +171,9 @@ module cup_chest
   );
 
   // PASS
-  logic pre_valid;
+  /* verilator lint_off UNUSEDSIGNAL */
+  finv_t pre_est;  // the slope counts the bins itself and needs no last
+  /* verilator lint_on UNUSEDSIGNAL */
 
   cup_chest_pass u_pass (
       .i_clk         (i_clk),
@@ -180,6 +183,7 @@ module cup_chest
       .i_frame_cfg   (i_frame_cfg),
       .i_mode        (i_mode),
       .i_disc_clear  (pilot_start && next_job.disc),
+      .i_plateau_p   (i_plateau_p),
       .o_bank_rd     (pass_rd),
       .o_bank_addr   (pass_addr),
       .i_bank_rdata  (bank_rdata[pass_bank_r]),
@@ -195,7 +199,7 @@ module cup_chest
       .o_eq          (o_eq),
       .o_prof        (o_prof),
       .o_finv        (o_finv),
-      .o_pre_valid   (pre_valid),
+      .o_pre_est     (pre_est),
       .o_comb_init   (o_comb_init),
       .o_comb_valid  (o_comb_valid),
       .o_comb_written(comb_written),
@@ -216,9 +220,9 @@ module cup_chest
   cup_chest_slope u_slope (
       .i_clk    (i_clk),
       .i_rst_n  (i_rst_n),
-      .i_valid  (pre_valid),
-      .i_first  (o_finv.first),
-      .i_hp     (o_finv.data),
+      .i_valid  (pre_est.valid),
+      .i_first  (pre_est.first),
+      .i_hp     (pre_est.data),
       .i_backoff(i_frame_cfg[preamble_set_r.tag.frame_gen].backoff),
       .o_valid  (slope_valid),
       .o_timing (slope_timing)

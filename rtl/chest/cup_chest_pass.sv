@@ -11,6 +11,7 @@ module cup_chest_pass
     input frame_cfg_tab_t i_frame_cfg,
     input mode_e i_mode,
     input logic i_disc_clear,
+    input cplx16_t i_plateau_p,
     output logic o_bank_rd,
     output logic [BIN_W-1:0] o_bank_addr,
     input cplx16_t i_bank_rdata,
@@ -26,7 +27,7 @@ module cup_chest_pass
     output eqin_t o_eq,
     output prof_in_t o_prof,
     output finv_t o_finv,
-    output logic o_pre_valid,
+    output finv_t o_pre_est,  // preamble estimate of every pass, CFO left in
     output logic o_comb_init,
     output logic o_comb_valid,
     output logic o_comb_written,  // a preamble has filled the comb since reset
@@ -308,6 +309,7 @@ module cup_chest_pass
       .i_backoff   (backoff_r),
       .i_load      (state_r == ST_PREP),
       .i_finv_on   (finv_on_r),
+      .i_plateau_p (i_plateau_p),
       .i_bin       (running && preamble_r),
       .i_n         (addr_r),
       .i_y         (y2_r),
@@ -316,7 +318,7 @@ module cup_chest_pass
       .o_comb_wdata(pre_wdata),
       .o_done      (pre_done),
       .o_finv      (pre_finv),
-      .o_est_valid (o_pre_valid)
+      .o_est       (o_pre_est)
   );
 
   assign o_finv = pre_finv;

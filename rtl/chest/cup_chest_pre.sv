@@ -1,8 +1,9 @@
-// Preamble path: Zadoff-Chu derotation, even-bin estimate, comb initialization and inverse stream.
+// Preamble path: Zadoff-Chu derotation, even-bin estimate, comb initialization and CFO-free inverse stream.
 module cup_chest_pre
   import cup_pkg::*;
   import cup_chest_pkg::*;
   import cup_chest_tables_pkg::*;
+  import cup_chest_shift_pkg::*;
 (
     input  logic                    i_clk,
     input  logic                    i_rst_n,
@@ -10,6 +11,7 @@ module cup_chest_pre
     input  logic    [BACKOFF_W-1:0] i_backoff,
     input  logic                    i_load,        // root valid, one cycle before the first bin
     input  logic                    i_finv_on,
+    input  cplx16_t                 i_plateau_p,   // autocorrelation at the last plateau
     input  logic                    i_bin,         // bin n issued to the buffer this cycle
     input  logic    [    BIN_W-1:0] i_n,
     input  cplx16_t                 i_y,           // buffer data, two cycles after i_bin
@@ -17,8 +19,8 @@ module cup_chest_pre
     output logic    [   COMB_W-1:0] o_comb_addr,
     output logic    [         31:0] o_comb_wdata,
     output logic                    o_done,        // last comb write issued
-    output finv_t                   o_finv,
-    output logic                    o_est_valid    // o_finv data, first and last of every pass
+    output finv_t                   o_finv,        // CFO shifted out, ACQUIRE and HOLDOVER
+    output finv_t                   o_est          // every pass, CFO left in
 );
 
   localparam logic [ROOT_W-1:0] ZC_MOD = ROOT_W'(ZC_LEN);
@@ -26,6 +28,13 @@ module cup_chest_pre
   localparam logic signed [15:0] PRE_SCALE = 16'sd28140;  // 2^16 / (sqrt(2) * CORDIC gain)
   localparam int unsigned META_STAGES = 26;
   localparam int unsigned RAMP_STAGES = 3;  // odd-entry rotation after the registered estimate
+  localparam int unsigned SHIFT_STAGES = 5;  // bin shift ahead of the inverse stream's rotation
+  localparam int unsigned LIVE_STAGES = META_STAGES + SHIFT_STAGES;
+  localparam int unsigned SHIFT_SUM_W = 2 * SAMPLE_W + 3;
+  // Half a turn and half a table step, so the entry is the rounded angle
+  localparam logic signed [ANGLE_W:0] ENTRY_BIAS = (ANGLE_W + 1)'(
+      (1 << (ANGLE_W - 1)) + (1 << (ANGLE_W - 8)));
+  localparam int unsigned SHIFT_Y_W = SAMPLE_W + 4;
 
   // ZADOFF-CHU INDEX
   // Phase index q(m) = u*m*(m+1)/2 mod 1601 is stepped in natural bin order. Positive
@@ -121,7 +130,7 @@ module cup_chest_pre
   } meta_t;
 
   meta_t meta_r[META_STAGES];
-  logic [META_STAGES-1:0] live_r;
+  logic [LIVE_STAGES-1:0] live_r;
 
   always_ff @(posedge i_clk) begin
     meta_r[0].write <= write_now;
@@ -140,7 +149,7 @@ module cup_chest_pre
     if (!i_rst_n) begin
       live_r <= '0;
     end else begin
-      live_r <= {live_r[META_STAGES-2:0], i_bin};
+      live_r <= {live_r[LIVE_STAGES-2:0], i_bin};
     end
   end
 
@@ -228,25 +237,182 @@ module cup_chest_pre
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       late_valid_r <= 1'b0;
+      o_est.valid  <= 1'b0;
     end else begin
       late_valid_r <= rot_valid;
+      o_est.valid  <= rot_valid;
     end
   end
 
+  always_ff @(posedge i_clk) begin
+    o_est.first <= meta.first;
+    o_est.last  <= meta.last;
+    o_est.data  <= meta.even_active ? {hp_im, hp_re} : '0;
+  end
+
+  // BIN-SHIFT TAPS
+  // The plateau's angle is pi times the CFO in subcarriers, so the table
+  // entry is the angle rounded to 2^-17 turns. A zero vector has no angle
+  // and takes the middle entry, which passes the bins unchanged. The taps
+  // are taken at the first bin and hold for the pass.
+  logic signed [ANGLE_W-1:0] plateau_angle;
+  logic signed [SHIFT_Y_W+1:0] plateau_x_unused;
+  logic signed [SHIFT_Y_W+1:0] plateau_y_unused;
+  logic plateau_nonzero;
+  logic plateau_angle_valid;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [ANGLE_W:0] angle_biased;  // bits below the table step are dropped
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [7:0] shift_entry_r;
+  shift_taps_t entry_taps_r;
+  shift_taps_t taps_r;
+
+  cup_chest_cordic #(
+      .DATA_W   (SHIFT_Y_W),
+      .VECTORING(1'b1)
+  ) u_plateau_angle (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(plateau_nonzero),
+      .i_x    ({i_plateau_p.i, 4'd0}),
+      .i_y    ({i_plateau_p.q, 4'd0}),
+      .i_z    ('0),
+      .o_valid(plateau_angle_valid),
+      .o_x    (plateau_x_unused),
+      .o_y    (plateau_y_unused),
+      .o_z    (plateau_angle)
+  );
+
+  assign plateau_nonzero = i_plateau_p != '0;
+  assign angle_biased = ENTRY_BIAS + plateau_angle;
+
+  always_ff @(posedge i_clk) begin
+    shift_entry_r <= plateau_angle_valid ? angle_biased[ANGLE_W:ANGLE_W-7] : 8'(SHIFT_STEPS);
+    entry_taps_r  <= SHIFT_TAPS[shift_entry_r];
+    if (i_bin && i_n == '0) begin
+      taps_r <= i_finv_on ? entry_taps_r : SHIFT_TAPS[SHIFT_STEPS];
+    end
+  end
+
+  // BIN SHIFT
+  // Bin n leaves when bin n + 1 arrives, so each tap sees its own bin.
+  cplx16_t y_mid_r;
+  cplx16_t y_below_r;
+  cplx16_t shift_in[3];
+  cplx16_t shift_tap[3];
+  logic signed [2*SAMPLE_W-1:0] prod_ii_r[3];
+  logic signed [2*SAMPLE_W-1:0] prod_qq_r[3];
+  logic signed [2*SAMPLE_W-1:0] prod_iq_r[3];
+  logic signed [2*SAMPLE_W-1:0] prod_qi_r[3];
+  logic signed [2*SAMPLE_W:0] tap_re_r[3];
+  logic signed [2*SAMPLE_W:0] tap_im_r[3];
+  logic signed [SHIFT_SUM_W-1:0] pair_re_r;
+  logic signed [SHIFT_SUM_W-1:0] pair_im_r;
+  logic signed [SHIFT_SUM_W-1:0] above_re_r;
+  logic signed [SHIFT_SUM_W-1:0] above_im_r;
+  logic signed [SHIFT_SUM_W-1:0] total_re_r;
+  logic signed [SHIFT_SUM_W-1:0] total_im_r;
+  logic signed [SHIFT_Y_W-1:0] shift_re_r;  // four fraction bits, as y3
+  logic signed [SHIFT_Y_W-1:0] shift_im_r;
+
+  assign shift_in[0]  = y_below_r;
+  assign shift_in[1]  = y_mid_r;
+  assign shift_in[2]  = i_y;
+  assign shift_tap[0] = taps_r.below;
+  assign shift_tap[1] = taps_r.mid;
+  assign shift_tap[2] = taps_r.above;
+
+  function automatic logic signed [SHIFT_Y_W-1:0] shift_out(logic signed [SHIFT_SUM_W-1:0] sum);
+    logic signed [SHIFT_SUM_W-1:0] scaled;
+    scaled = sum >>> SHIFT_OUT_SHIFT;
+    if (scaled > SHIFT_SUM_W'((1 << (SHIFT_Y_W - 1)) - 1)) begin
+      return {1'b0, {(SHIFT_Y_W - 1) {1'b1}}};
+    end else if (scaled < -SHIFT_SUM_W'(1 << (SHIFT_Y_W - 1))) begin
+      return {1'b1, {(SHIFT_Y_W - 1) {1'b0}}};
+    end
+    return SHIFT_Y_W'(scaled);
+  endfunction
+
+  always_ff @(posedge i_clk) begin
+    y_mid_r   <= i_y;
+    y_below_r <= y_mid_r;
+    for (int tap = 0; tap < 3; tap++) begin
+      prod_ii_r[tap] <= shift_in[tap].i * shift_tap[tap].i;
+      prod_qq_r[tap] <= shift_in[tap].q * shift_tap[tap].q;
+      prod_iq_r[tap] <= shift_in[tap].i * shift_tap[tap].q;
+      prod_qi_r[tap] <= shift_in[tap].q * shift_tap[tap].i;
+      tap_re_r[tap]  <= (2 * SAMPLE_W + 1)'(prod_ii_r[tap]) - (2 * SAMPLE_W + 1)'(prod_qq_r[tap]);
+      tap_im_r[tap]  <= (2 * SAMPLE_W + 1)'(prod_iq_r[tap]) + (2 * SAMPLE_W + 1)'(prod_qi_r[tap]);
+    end
+    pair_re_r  <= SHIFT_SUM_W'(tap_re_r[0]) + SHIFT_SUM_W'(tap_re_r[1]);
+    pair_im_r  <= SHIFT_SUM_W'(tap_im_r[0]) + SHIFT_SUM_W'(tap_im_r[1]);
+    above_re_r <= SHIFT_SUM_W'(tap_re_r[2]);
+    above_im_r <= SHIFT_SUM_W'(tap_im_r[2]);
+    total_re_r <= pair_re_r + above_re_r;
+    total_im_r <= pair_im_r + above_im_r;
+    shift_re_r <= shift_out(total_re_r);
+    shift_im_r <= shift_out(total_im_r);
+  end
+
+  // INVERSE-STREAM ROTATION BY conj(z)
+  logic signed [ANGLE_W-1:0] shift_angle_r[SHIFT_STAGES];
+  typedef struct packed {
+    logic even_active;
+    logic first;
+    logic last;
+  } finv_meta_t;
+
+  finv_meta_t shift_meta_r[SHIFT_STAGES];
+  logic shift_valid;
+  logic signed [21:0] shift_hp_re_wide;
+  logic signed [21:0] shift_hp_im_wide;
+  logic signed [ANGLE_W-1:0] shift_z_unused;
+  finv_meta_t shift_meta;
+
+  always_ff @(posedge i_clk) begin
+    shift_angle_r[0] <= angle3_r;
+    shift_meta_r[0]  <= '{even_active: meta.even_active, first: meta.first, last: meta.last};
+    for (int stage = 1; stage < SHIFT_STAGES; stage++) begin
+      shift_angle_r[stage] <= shift_angle_r[stage-1];
+      shift_meta_r[stage]  <= shift_meta_r[stage-1];
+    end
+  end
+
+  cup_chest_cordic #(
+      .DATA_W   (SHIFT_Y_W),
+      .VECTORING(1'b0)
+  ) u_shift_cordic (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(live_r[2+SHIFT_STAGES]),
+      .i_x    (shift_re_r),
+      .i_y    (shift_im_r),
+      .i_z    (shift_angle_r[SHIFT_STAGES-1]),
+      .o_valid(shift_valid),
+      .o_x    (shift_hp_re_wide),
+      .o_y    (shift_hp_im_wide),
+      .o_z    (shift_z_unused)
+  );
+
+  assign shift_meta = shift_meta_r[SHIFT_STAGES-1];
+
+  // INVERSE STREAM
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       o_finv.valid <= 1'b0;
-      o_est_valid  <= 1'b0;
     end else begin
-      o_finv.valid <= rot_valid && i_finv_on;
-      o_est_valid  <= rot_valid;
+      o_finv.valid <= shift_valid && i_finv_on;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    o_finv.first <= meta.first;
-    o_finv.last  <= meta.last;
-    o_finv.data  <= meta.even_active ? {hp_im, hp_re} : '0;
+    o_finv.first <= shift_meta.first;
+    o_finv.last <= shift_meta.last;
+    o_finv.data <= shift_meta.even_active ? {round_sat16(
+        48'(shift_hp_im_wide), 5'd4
+    ), round_sat16(
+        48'(shift_hp_re_wide), 5'd4
+    )} : '0;
   end
 
   // RAMP STEP OF THE FRAME
@@ -363,6 +529,16 @@ module cup_chest_pre
 `ifndef SYNTHESIS
   a_meta_aligned :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) rot_valid == live_r[META_STAGES-1]);
+  a_shift_aligned :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) shift_valid == live_r[META_STAGES-1+SHIFT_STAGES]);
+  a_taps_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_bin && i_n == '0 |=> !$isunknown(
+      taps_r
+  ));
+  a_taps_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) live_r[3+:SHIFT_STAGES] != '0 |-> $stable(
+      taps_r
+  ));
   a_last_written :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) rot_valid && meta.last |-> meta.write);
   a_ramp_copies :
