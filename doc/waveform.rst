@@ -259,14 +259,14 @@ Bin shift
   ``2048 * u / 1601`` samples. The even bins are cleared of them with three
   taps, ``Yc(k) = w(-1) * Y(k-1) + w(0) * Y(k) + w(1) * Y(k+1)``, which use
   the odd bins because the window's two halves sample the half-period's
-  spectrum twice. The taps are taken at ``e = round(64 * 4096 * df) / 64``
-  and minimize
-
-  ``sum over q = -1024..1023 of |sum over j of w(j) * D(2q + e - j) / 4096 - [q = 0]|^2 + 10^-3 * (|w(-1)|^2 + |w(1)|^2)``
-
-  with ``D(f) = sum over n = 0..4095 of exp(j*2*pi*f*n/4096)``. The
-  remaining copies lie more than 30 dB below the path. The small weight on
-  the odd taps keeps their noise out when e is near zero, where the taps
+  spectrum twice. The taps are taken at ``e = round(64 * 4096 * df) / 64``.
+  The line q lines away from an even bin reaches it with the gain
+  ``g(q) = sum over j = -1..1 of w(j) * D(2q + e - j) / 4096``, where
+  ``D(f) = sum over n = 0..4095 of exp(j*2*pi*f*n/4096)``, and the taps
+  minimize
+  ``|g(0) - 1|^2 + sum over q = -1024..1023, q != 0 of |g(q)|^2 + 10^-3 * (|w(-1)|^2 + |w(1)|^2)``.
+  The remaining copies lie about 30 dB or more below the path. The small
+  weight on the odd taps keeps their noise out near e = 0, where the taps
   become ``(0, 1, 0)``.
 
 CIR peak

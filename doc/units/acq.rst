@@ -236,9 +236,9 @@ Synthesis
 ---------
 
 The unit alone was synthesized at the ASAP7 slow corner with a 2.5 ns clock
-and input and output delays of 750 ps. It has 44,681 cells, 9,596 of them
-registers, and a reported area of 15,601 um^2 beside its 17 macros. The clock
-is met by the layout estimate with 15 ps to spare. Synthesis trades spare
+and input and output delays of 750 ps. It has 40,895 cells, 9,186 of them
+registers, and a reported area of 14,984 um^2 beside its 17 macros. The clock
+is met by the layout estimate with 11 ps to spare. Synthesis trades spare
 time for area here, and by its estimate a build for speed has more than
 1 ns to spare. The latest path runs in the correlator.
 

@@ -213,16 +213,19 @@ The product on ``o_finv`` is formed from ``Yc``, the bins with the CFO of
 the acquisition's last plateau taken out (waveform specification, section
 "Arrival time and acquisition", bin shift). A vectoring CORDIC turns
 ``i_plateau_p`` into its angle, which is pi times the CFO in subcarriers,
-and the angle rounded to 2^-17 cycles selects one of the 129 tap sets of
+and the angle rounded to 1/128 cycle selects one of the 129 tap sets of
 ``cup_chest_shift_pkg`` (written by ``rtl/chest/gen/gen_shift.py``). A zero
 ``i_plateau_p`` selects the middle set, which passes the bins unchanged. The
 set is taken at bin 0, and outside ACQUIRE and HOLDOVER the middle set is
 taken instead. The taps carry the preamble's prescale, so three complex
 products of 16 by 16 bits replace the prescale ahead of a second rotation
 CORDIC. Bin ``k`` leaves the filter when bin ``k + 1`` has arrived. The
-products, the tap sums, the sum of the three taps and the rounding take one
-stage each, so ``o_finv`` trails the comb path by five cycles. The comb and
-the preamble timing keep the unshifted ``Hp``.
+products lose their low 8 bits, which keeps three bits below the rotation
+input's LSB and no add wider than 27 bits, and the middle tap set still
+gives exactly the prescaled bins. The products, the tap sums, the pair
+sum, the sum of the three taps and the rounding take one stage each, so
+``o_finv`` trails the comb path by five cycles. The comb and the preamble
+timing keep the unshifted ``Hp``.
 
 Preamble timing
 ---------------
@@ -388,13 +391,13 @@ Synthesis
 ---------
 
 The unit alone was synthesized at the ASAP7 slow corner with a 2.5 ns clock
-and the top level's port delays. It has 122,288 cells, 31,987 of them
+and the top level's port delays. It has 169,496 cells, 42,661 of them
 registers (12,800 in the coefficient sets), and a reported area of
-36,417 um^2 beside its five SRAM macros. The clock is met by the layout
-estimate with 1 ps to spare. Synthesis trades spare time for area here, and
-by its estimate a build for speed would have about 1.1 ns to spare. The
-latest path is a least-squares product of the pass, a 16x16 multiply behind
-the sign select of its factor.
+42,979 um^2 beside its five SRAM macros. The preamble's bin shift accounts
+for about 18,000 cells and 2,900 um^2 of this. The clock is met by the
+layout estimate with 26 ps to spare. Synthesis trades spare time for area
+here, and by its estimate a build for speed would have about 1.2 ns to spare.
+The latest path runs in the pilot sums.
 
 No stage holds more than one 16x16 product or one add of 32 bits. The
 vectoring CORDIC that measures ``|R'|`` works on 34 bits, because the 32-bit

@@ -30,7 +30,9 @@ module cup_chest_pre
   localparam int unsigned RAMP_STAGES = 3;  // odd-entry rotation after the registered estimate
   localparam int unsigned SHIFT_STAGES = 5;  // bin shift ahead of the inverse stream's rotation
   localparam int unsigned LIVE_STAGES = META_STAGES + SHIFT_STAGES;
-  localparam int unsigned SHIFT_SUM_W = 2 * SAMPLE_W + 3;
+  localparam int unsigned SHIFT_DROP = 8;  // product bits below three guard bits
+  localparam int unsigned SHIFT_TAP_W = 2 * SAMPLE_W - SHIFT_DROP + 1;
+  localparam int unsigned SHIFT_SUM_W = SHIFT_TAP_W + 2;
   // Half a turn and half a table step, so the entry is the rounded angle
   localparam logic signed [ANGLE_W:0] ENTRY_BIAS = (ANGLE_W + 1)'(
       (1 << (ANGLE_W - 1)) + (1 << (ANGLE_W - 8)));
@@ -252,9 +254,10 @@ module cup_chest_pre
 
   // BIN-SHIFT TAPS
   // The plateau's angle is pi times the CFO in subcarriers, so the table
-  // entry is the angle rounded to 2^-17 turns. A zero vector has no angle
+  // entry is the angle rounded to 1/128 turn. A zero vector has no angle
   // and takes the middle entry, which passes the bins unchanged. The taps
   // are taken at the first bin and hold for the pass.
+  cplx16_t plateau_r;
   logic signed [ANGLE_W-1:0] plateau_angle;
   logic signed [SHIFT_Y_W+1:0] plateau_x_unused;
   logic signed [SHIFT_Y_W+1:0] plateau_y_unused;
@@ -263,7 +266,8 @@ module cup_chest_pre
   /* verilator lint_off UNUSEDSIGNAL */
   logic [ANGLE_W:0] angle_biased;  // bits below the table step are dropped
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [7:0] shift_entry_r;
+  logic shift_last_r;  // the angle rounds up to the last entry
+  logic [6:0] shift_entry_r;
   shift_taps_t entry_taps_r;
   shift_taps_t taps_r;
 
@@ -274,8 +278,8 @@ module cup_chest_pre
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_valid(plateau_nonzero),
-      .i_x    ({i_plateau_p.i, 4'd0}),
-      .i_y    ({i_plateau_p.q, 4'd0}),
+      .i_x    ({plateau_r.i, 4'd0}),
+      .i_y    ({plateau_r.q, 4'd0}),
       .i_z    ('0),
       .o_valid(plateau_angle_valid),
       .o_x    (plateau_x_unused),
@@ -283,12 +287,14 @@ module cup_chest_pre
       .o_z    (plateau_angle)
   );
 
-  assign plateau_nonzero = i_plateau_p != '0;
+  assign plateau_nonzero = plateau_r != '0;
   assign angle_biased = ENTRY_BIAS + plateau_angle;
 
   always_ff @(posedge i_clk) begin
-    shift_entry_r <= plateau_angle_valid ? angle_biased[ANGLE_W:ANGLE_W-7] : 8'(SHIFT_STEPS);
-    entry_taps_r  <= SHIFT_TAPS[shift_entry_r];
+    plateau_r     <= i_plateau_p;
+    shift_last_r  <= plateau_angle_valid && angle_biased[ANGLE_W];
+    shift_entry_r <= plateau_angle_valid ? angle_biased[ANGLE_W-1:ANGLE_W-7] : 7'(SHIFT_STEPS);
+    entry_taps_r  <= shift_last_r ? SHIFT_TAPS[SHIFT_ENTRIES-1] : SHIFT_TAPS[{1'b0, shift_entry_r}];
     if (i_bin && i_n == '0) begin
       taps_r <= i_finv_on ? entry_taps_r : SHIFT_TAPS[SHIFT_STEPS];
     end
@@ -304,8 +310,8 @@ module cup_chest_pre
   logic signed [2*SAMPLE_W-1:0] prod_qq_r[3];
   logic signed [2*SAMPLE_W-1:0] prod_iq_r[3];
   logic signed [2*SAMPLE_W-1:0] prod_qi_r[3];
-  logic signed [2*SAMPLE_W:0] tap_re_r[3];
-  logic signed [2*SAMPLE_W:0] tap_im_r[3];
+  logic signed [SHIFT_TAP_W-1:0] tap_re_r[3];
+  logic signed [SHIFT_TAP_W-1:0] tap_im_r[3];
   logic signed [SHIFT_SUM_W-1:0] pair_re_r;
   logic signed [SHIFT_SUM_W-1:0] pair_im_r;
   logic signed [SHIFT_SUM_W-1:0] above_re_r;
@@ -324,7 +330,7 @@ module cup_chest_pre
 
   function automatic logic signed [SHIFT_Y_W-1:0] shift_out(logic signed [SHIFT_SUM_W-1:0] sum);
     logic signed [SHIFT_SUM_W-1:0] scaled;
-    scaled = sum >>> SHIFT_OUT_SHIFT;
+    scaled = sum >>> (SHIFT_OUT_SHIFT - SHIFT_DROP);
     if (scaled > SHIFT_SUM_W'((1 << (SHIFT_Y_W - 1)) - 1)) begin
       return {1'b0, {(SHIFT_Y_W - 1) {1'b1}}};
     end else if (scaled < -SHIFT_SUM_W'(1 << (SHIFT_Y_W - 1))) begin
@@ -341,8 +347,10 @@ module cup_chest_pre
       prod_qq_r[tap] <= shift_in[tap].q * shift_tap[tap].q;
       prod_iq_r[tap] <= shift_in[tap].i * shift_tap[tap].q;
       prod_qi_r[tap] <= shift_in[tap].q * shift_tap[tap].i;
-      tap_re_r[tap]  <= (2 * SAMPLE_W + 1)'(prod_ii_r[tap]) - (2 * SAMPLE_W + 1)'(prod_qq_r[tap]);
-      tap_im_r[tap]  <= (2 * SAMPLE_W + 1)'(prod_iq_r[tap]) + (2 * SAMPLE_W + 1)'(prod_qi_r[tap]);
+      tap_re_r[tap]  <= SHIFT_TAP_W'(prod_ii_r[tap] >>> SHIFT_DROP) -
+          SHIFT_TAP_W'(prod_qq_r[tap] >>> SHIFT_DROP);
+      tap_im_r[tap]  <= SHIFT_TAP_W'(prod_iq_r[tap] >>> SHIFT_DROP) +
+          SHIFT_TAP_W'(prod_qi_r[tap] >>> SHIFT_DROP);
     end
     pair_re_r  <= SHIFT_SUM_W'(tap_re_r[0]) + SHIFT_SUM_W'(tap_re_r[1]);
     pair_im_r  <= SHIFT_SUM_W'(tap_im_r[0]) + SHIFT_SUM_W'(tap_im_r[1]);
@@ -368,6 +376,8 @@ module cup_chest_pre
   logic signed [21:0] shift_hp_im_wide;
   logic signed [ANGLE_W-1:0] shift_z_unused;
   finv_meta_t shift_meta;
+  sample_t shift_hp_re;
+  sample_t shift_hp_im;
 
   always_ff @(posedge i_clk) begin
     shift_angle_r[0] <= angle3_r;
@@ -394,7 +404,9 @@ module cup_chest_pre
       .o_z    (shift_z_unused)
   );
 
-  assign shift_meta = shift_meta_r[SHIFT_STAGES-1];
+  assign shift_meta  = shift_meta_r[SHIFT_STAGES-1];
+  assign shift_hp_re = round_sat16(48'(shift_hp_re_wide), 5'd4);
+  assign shift_hp_im = round_sat16(48'(shift_hp_im_wide), 5'd4);
 
   // INVERSE STREAM
   always_ff @(posedge i_clk) begin
@@ -407,12 +419,8 @@ module cup_chest_pre
 
   always_ff @(posedge i_clk) begin
     o_finv.first <= shift_meta.first;
-    o_finv.last <= shift_meta.last;
-    o_finv.data <= shift_meta.even_active ? {round_sat16(
-        48'(shift_hp_im_wide), 5'd4
-    ), round_sat16(
-        48'(shift_hp_re_wide), 5'd4
-    )} : '0;
+    o_finv.last  <= shift_meta.last;
+    o_finv.data  <= shift_meta.even_active ? {shift_hp_im, shift_hp_re} : '0;
   end
 
   // RAMP STEP OF THE FRAME

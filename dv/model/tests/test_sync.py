@@ -70,6 +70,23 @@ class Acquisition(unittest.TestCase):
             self.assertAlmostEqual(result.timing, truth, delta=0.25)
             self.assertAlmostEqual(result.offset, 0.0, delta=0.5)
 
+    def test_no_copy_over_roots(self):
+        # random roots, backoffs and delays at 0.31 to 0.97 subcarrier and 20 dB: the path, never a copy
+        rng = np.random.default_rng(11)
+        frame = tx.transmit(1, ["qpsk"], [25], 2)[0]
+        for _ in range(20):
+            root, backoff = int(rng.integers(1, wf.ZC_LEN)), int(rng.integers(16, 128))
+            delay, cfo = rng.uniform(-10.0, 300.0), rng.uniform(0.31, 0.97) * rng.choice((-1.0, 1.0))
+            grids = (frame.grid[127], wf.preamble_grid(root), frame.grid[1], frame.grid[2])
+            sent = np.concatenate([tx.symbol_samples(g) for g in grids])
+            rx = channel.awgn_channel(sent, delay=delay, cfo=cfo / wf.FFT_N, snr_db=20,
+                                      seed=int(rng.integers(1 << 30)))
+            predicted = float(wf.SYM_LEN)
+            values = frontend.interpolate(rx, predicted + wf.CP_LEN - backoff + np.arange(wf.FFT_N))
+            result = acq.attempt(rx, predicted, np.fft.fft(values), root, backoff, acq.Config(window=400))
+            self.assertTrue(result.ok, result.as_dict())
+            self.assertAlmostEqual(result.timing, delay, delta=0.5, msg=(root, backoff, delay, cfo))
+
     def test_shift_taps(self):
         lines = np.arange(-acq.HALF // 2, acq.HALF // 2)
         for e in (0.0, 0.3, -0.6, 1.0):
