@@ -391,11 +391,11 @@ Synthesis
 ---------
 
 The unit alone was synthesized at the ASAP7 slow corner with a 2.5 ns clock
-and the top level's port delays. It has 169,496 cells, 42,661 of them
+and the top level's port delays. It has 169,119 cells, 42,485 of them
 registers (12,800 in the coefficient sets), and a reported area of
-42,979 um^2 beside its five SRAM macros. The preamble's bin shift accounts
-for about 18,000 cells and 2,900 um^2 of this. The clock is met by the
-layout estimate with 26 ps to spare. Synthesis trades spare time for area
+42,907 um^2 beside its five SRAM macros. The preamble's bin shift accounts
+for about 17,900 cells and 2,800 um^2 of this. The clock is met by the
+layout estimate with 20 ps to spare. Synthesis trades spare time for area
 here, and by its estimate a build for speed would have about 1.2 ns to spare.
 The latest path runs in the pilot sums.
 
