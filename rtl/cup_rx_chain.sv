@@ -95,6 +95,7 @@ module cup_rx_chain
   logic         commit;
   tstamp_t      commit_t;
   tstamp_t      preamble_t;
+  logic         preamble_valid;
 
   // BACK END
   finv_t        finv;
@@ -201,6 +202,7 @@ module cup_rx_chain
       .o_commit_gen        (o_commit_gen),
       .o_commit_t          (commit_t),
       .o_preamble_t        (preamble_t),
+      .o_preamble_valid    (preamble_valid),
       .o_skip_count        (o_rs_skip_count),
       .o_omit_count        (o_rs_omit_count),
       .o_anchor_count      (o_rs_anchor_count),
@@ -276,18 +278,19 @@ module cup_rx_chain
 
   // ACQUISITION
   cup_acq u_acq (
-      .i_clk       (i_clk),
-      .i_rst_n     (dp_rst_n),
-      .i_eslot     (derot_eslot),
-      .i_preamble_t(preamble_t),
-      .i_bin       (fft_bin),
-      .i_finv      (finv),
-      .i_frame_cfg (i_frame_cfg),
-      .i_mode      (mode),
-      .i_abort     (i_sw_apply),
-      .i_cfg       (i_acq_cfg),
-      .o_result    (acq_result),
-      .o_status    (o_acq_status)
+      .i_clk           (i_clk),
+      .i_rst_n         (dp_rst_n),
+      .i_eslot         (derot_eslot),
+      .i_preamble_t    (preamble_t),
+      .i_preamble_valid(preamble_valid),
+      .i_bin           (fft_bin),
+      .i_finv          (finv),
+      .i_frame_cfg     (i_frame_cfg),
+      .i_mode          (mode),
+      .i_abort         (i_sw_apply),
+      .i_cfg           (i_acq_cfg),
+      .o_result        (acq_result),
+      .o_status        (o_acq_status)
   );
 
   // TRACKING LOOPS

@@ -7,6 +7,7 @@ module cup_acq
     input  logic           i_rst_n,
     input  eslot_t         i_eslot,
     input  tstamp_t        i_preamble_t,
+    input  logic           i_preamble_valid,
     input  fbin_t          i_bin,
     input  finv_t          i_finv,
     input  frame_cfg_tab_t i_frame_cfg,
@@ -74,9 +75,13 @@ module cup_acq
   // The prediction follows the resampler until 256 samples before the
   // predicted preamble and is frozen from then on, because the resampler
   // moves it to the next frame once the preamble has started. The gate opens
-  // thousands of samples later.
+  // thousands of samples later. The lead is taken against the T of every
+  // slot, valid or not, so it never rests on the time of a stopped stream.
   tstamp_t        t_now_r;
   tstamp_t        pred_r;
+  logic           pred_valid_r;
+  logic           lead_valid_1_r;
+  logic           lead_valid_r;
   logic    [31:0] lead_lo_r;
   logic    [31:0] lead_lo_d_r;
   logic           lead_borrow_r;
@@ -89,13 +94,15 @@ module cup_acq
 
   assign lead_lo = {1'b0, pred_r[31:0]} - {1'b0, t_now_r[31:0]};
 
-  // Reset the prediction and its lead. WAIT reads the lead three cycles
-  // before a loaded prediction reaches it, and the plateau gate compares
+  // Reset the prediction and its lead, because the plateau gate compares
   // every sample against the prediction, also when acquisition is bypassed.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       t_now_r        <= '0;
       pred_r         <= '0;
+      pred_valid_r   <= 1'b0;
+      lead_valid_1_r <= 1'b0;
+      lead_valid_r   <= 1'b0;
       lead_lo_r      <= '0;
       lead_borrow_r  <= 1'b0;
       lead_pred_hi_r <= '0;
@@ -103,9 +110,10 @@ module cup_acq
       lead_lo_d_r    <= '0;
       lead_hi_r      <= '0;
     end else begin
-      if (i_eslot.slot.valid) begin
-        t_now_r <= i_eslot.slot.t;
-      end
+      t_now_r        <= i_eslot.slot.t;
+      pred_valid_r   <= (state_r == ST_WAIT || state_r == ST_ARMED) && i_preamble_valid;
+      lead_valid_1_r <= pred_valid_r;
+      lead_valid_r   <= lead_valid_1_r;
       if (state_r == ST_WAIT || state_r == ST_ARMED) begin
         pred_r <= i_preamble_t;
       end
@@ -118,8 +126,10 @@ module cup_acq
     end
   end
 
-  assign lead_above_arm = !lead_hi_r[31] && (lead_hi_r != '0 || lead_lo_d_r > ARM_LEAD);
-  assign lead_at_freeze = lead_hi_r[31] || (lead_hi_r == '0 && lead_lo_d_r <= FREEZE_LEAD);
+  assign lead_above_arm = lead_valid_r && !lead_hi_r[31] &&
+      (lead_hi_r != '0 || lead_lo_d_r > ARM_LEAD);
+  assign lead_at_freeze = lead_valid_r &&
+      (lead_hi_r[31] || (lead_hi_r == '0 && lead_lo_d_r <= FREEZE_LEAD));
 
   // Gate reference: prediction plus 4,095 samples
   tstamp_t        gate_t;
@@ -279,7 +289,9 @@ module cup_acq
           end
         end
         ST_ARMED: begin
-          if (lead_at_freeze) begin
+          if (!lead_valid_r) begin
+            state_r <= ST_WAIT;
+          end else if (lead_at_freeze) begin
             state_r <= ST_GATE;
           end
         end
@@ -662,7 +674,9 @@ module cup_acq
   logic [FRAME_W-1:0] preamble_frame_r;
 
   always_ff @(posedge i_clk) begin
-    if (i_bin.valid && i_bin.first && !i_bin.inverse && i_bin.tag.symbol == '0) begin
+    if (!i_rst_n) begin
+      preamble_frame_r <= '0;
+    end else if (i_bin.valid && i_bin.first && !i_bin.inverse && i_bin.tag.symbol == '0) begin
       preamble_frame_r <= i_bin.tag.frame;
     end
   end
@@ -708,12 +722,20 @@ module cup_acq
   end
 
   always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      result_ok_r    <= 1'b0;
+      result_frame_r <= '0;
+    end else if (result_now) begin
+      result_ok_r    <= ok;
+      result_frame_r <= timed_out_r ? preamble_frame_r : frame;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
     if (result_now) begin
-      result_ok_r     <= ok;
       result_cfo_r    <= cfo_r;
       result_timing_r <= timing_r;
       result_offset_r <= delay_t'(offset_r) <<< 24;
-      result_frame_r  <= timed_out_r ? preamble_frame_r : frame;
     end
   end
 

@@ -36,8 +36,12 @@ module cup_derot
   localparam sum_t SAMPLE_MIN = -sum_t'(1 << (SAMPLE_W - 1));
 
   // SLOT DELAY LINE
-  eslot_t eslot_r[1:PIPE_DEPTH];
-  logic   valid_r[1:PIPE_DEPTH];
+  // The flags travel in their own reset registers, and their copies in
+  // eslot_r are not used.
+  eslot_t eslot_r [1:PIPE_DEPTH];
+  logic   valid_r [1:PIPE_DEPTH];
+  logic   gap_r   [1:PIPE_DEPTH];
+  logic   switch_r[1:PIPE_DEPTH];
 
   always_ff @(posedge i_clk) begin
     eslot_r[1] <= i_eslot;
@@ -49,12 +53,18 @@ module cup_derot
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       for (int stage = 1; stage <= PIPE_DEPTH; stage++) begin
-        valid_r[stage] <= 1'b0;
+        valid_r[stage]  <= 1'b0;
+        gap_r[stage]    <= 1'b0;
+        switch_r[stage] <= 1'b0;
       end
     end else begin
-      valid_r[1] <= i_eslot.slot.valid;
+      valid_r[1]  <= i_eslot.slot.valid;
+      gap_r[1]    <= i_eslot.slot.gap;
+      switch_r[1] <= i_eslot.slot.sw;
       for (int stage = 2; stage <= PIPE_DEPTH; stage++) begin
-        valid_r[stage] <= valid_r[stage-1];
+        valid_r[stage]  <= valid_r[stage-1];
+        gap_r[stage]    <= gap_r[stage-1];
+        switch_r[stage] <= switch_r[stage-1];
       end
     end
   end
@@ -237,6 +247,8 @@ module cup_derot
   // SATURATION AND OUTPUT
   eslot_t  eslot_out_r;
   logic    valid_out_r;
+  logic    gap_out_r;
+  logic    switch_out_r;
   logic    sat_i;
   logic    sat_q;
   logic    sat_r;
@@ -264,9 +276,13 @@ module cup_derot
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      valid_out_r <= 1'b0;
+      valid_out_r  <= 1'b0;
+      gap_out_r    <= 1'b0;
+      switch_out_r <= 1'b0;
     end else begin
-      valid_out_r <= valid_r[PIPE_DEPTH];
+      valid_out_r  <= valid_r[PIPE_DEPTH];
+      gap_out_r    <= gap_r[PIPE_DEPTH];
+      switch_out_r <= switch_r[PIPE_DEPTH];
     end
   end
 
@@ -283,6 +299,8 @@ module cup_derot
   always_comb begin
     o_eslot            = eslot_out_r;
     o_eslot.slot.valid = valid_out_r;
+    o_eslot.slot.gap   = gap_out_r;
+    o_eslot.slot.sw    = switch_out_r;
   end
 
   assign o_sat_count = sat_count_r;
@@ -336,6 +354,10 @@ module cup_derot
   ));
   a_out_valid_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(o_eslot.slot.valid));
+  a_out_flags_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
+      {o_eslot.slot.gap, o_eslot.slot.sw}
+  ));
 `endif
 
 endmodule

@@ -16,6 +16,7 @@ module cup_resamp
     output logic           o_commit_gen,
     output tstamp_t        o_commit_t,
     output tstamp_t        o_preamble_t,
+    output logic           o_preamble_valid,
     output count_t         o_skip_count,
     output count_t         o_omit_count,
     output count_t         o_anchor_count,
@@ -33,6 +34,9 @@ module cup_resamp
   localparam int unsigned OUT_DELAY = 14;  // decision to interpolated sample
   localparam int unsigned FRAME_START_STEP = FRAME_LEN >> T_FRAC_W;
   localparam int unsigned PROTECT = 32;  // first samples of a frame are never omitted
+  localparam int unsigned HALF_T_W = T_W / 2;
+  localparam logic [HALF_T_W-1:0] STEP_MIN = 1 << (T_FRAC_W - 1);  // 0.5 samples
+  localparam logic [HALF_T_W-1:0] STEP_MAX = 3 << (T_FRAC_W - 1);  // 1.5 samples
 
   typedef logic signed [INDEX_W-1:0] index_t;
 
@@ -88,9 +92,22 @@ module cup_resamp
   // The epoch copy changes only on a slot that is no sample or on a switch slot,
   // so the slots still in flight ahead of a switch keep the old epoch. Between
   // a switch apply and its flagged slot an invalid slot must not load it either.
+  logic epoch_load;
+  logic epoch_changed_r;
+
+  assign epoch_load = !i_rst_n || i_eslot.slot.sw || (!i_eslot.slot.valid && !switch_pending_r);
+
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_eslot.slot.sw || (!i_eslot.slot.valid && !switch_pending_r)) begin
+    if (epoch_load) begin
       epoch_r <= i_tx_epoch;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      epoch_changed_r <= 1'b0;
+    end else begin
+      epoch_changed_r <= epoch_load && (i_tx_epoch != epoch_r);
     end
   end
 
@@ -123,6 +140,52 @@ module cup_resamp
       anchor_carry_r <= anchor_in && !i_eslot.slot.valid;
     end
   end
+
+  // STREAM BREAK
+  // A valid slot whose T is not 0.5 to 1.5 samples after the previous valid
+  // slot's T follows lost samples, so the window restarts on it. The low half
+  // of the step and the high halves are compared one stage apart.
+  logic [HALF_T_W-1:0] last_t_lo_r;
+  logic [HALF_T_W-1:0] last_t_hi_r;
+  logic [HALF_T_W-1:0] last_t_hi_next_r;
+  logic                last_primed_r;
+  logic [  HALF_T_W:0] step_lo;
+  logic [HALF_T_W-1:0] step_lo_r;
+  logic                step_wrap_r;
+  logic                hi_same_r;
+  logic                hi_next_r;
+  logic                step_primed_r;
+  logic                step_valid_r;
+  logic                step_break;
+
+  assign step_lo = {1'b0, in_t_r[HALF_T_W-1:0]} - {1'b0, last_t_lo_r};
+
+  always_ff @(posedge i_clk) begin
+    if (in_valid_r) begin
+      last_t_lo_r      <= in_t_r[HALF_T_W-1:0];
+      last_t_hi_r      <= in_t_r[T_W-1:HALF_T_W];
+      last_t_hi_next_r <= in_t_r[T_W-1:HALF_T_W] + 1'b1;
+    end
+    step_lo_r   <= step_lo[HALF_T_W-1:0];
+    step_wrap_r <= step_lo[HALF_T_W];
+    hi_same_r   <= in_t_r[T_W-1:HALF_T_W] == last_t_hi_r;
+    hi_next_r   <= in_t_r[T_W-1:HALF_T_W] == last_t_hi_next_r;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      last_primed_r <= 1'b0;
+      step_primed_r <= 1'b0;
+      step_valid_r  <= 1'b0;
+    end else begin
+      last_primed_r <= last_primed_r || in_valid_r;
+      step_primed_r <= last_primed_r;
+      step_valid_r  <= in_valid_r;
+    end
+  end
+
+  assign step_break = step_valid_r && (!step_primed_r || (step_wrap_r ? !hi_next_r : !hi_same_r) ||
+      step_lo_r < STEP_MIN || step_lo_r > STEP_MAX);
 
   // LOOP CORRECTION
   // An update in the same cycle as a switch slot wins, because the loops reset
@@ -200,6 +263,7 @@ module cup_resamp
   logic    align_valid_r [1:ALIGN];
   logic    align_switch_r[1:ALIGN];
   logic    align_anchor_r[1:ALIGN];
+  logic    align_break_r [2:ALIGN];
   cplx16_t align_data_r  [1:ALIGN];
 
   always_ff @(posedge i_clk) begin
@@ -216,14 +280,21 @@ module cup_resamp
         align_switch_r[stage] <= 1'b0;
         align_anchor_r[stage] <= 1'b0;
       end
+      for (int stage = 2; stage <= ALIGN; stage++) begin
+        align_break_r[stage] <= 1'b0;
+      end
     end else begin
       align_valid_r[1]  <= in_valid_r;
       align_switch_r[1] <= in_switch_r;
       align_anchor_r[1] <= in_anchor_r;
+      align_break_r[2]  <= step_break;
       for (int stage = 2; stage <= ALIGN; stage++) begin
         align_valid_r[stage]  <= align_valid_r[stage-1];
         align_switch_r[stage] <= align_switch_r[stage-1];
         align_anchor_r[stage] <= align_anchor_r[stage-1];
+      end
+      for (int stage = 3; stage <= ALIGN; stage++) begin
+        align_break_r[stage] <= align_break_r[stage-1];
       end
     end
   end
@@ -233,6 +304,7 @@ module cup_resamp
   logic                  slot_valid_r;
   logic                  slot_switch_r;
   logic                  slot_anchor_r;
+  logic                  slot_break_r;
   cplx16_t               slot_data_r;
   logic    [INDEX_W-1:0] slot_ceil_r;
   logic    [   MU_W-1:0] slot_mu_r;
@@ -252,10 +324,12 @@ module cup_resamp
       slot_valid_r  <= 1'b0;
       slot_switch_r <= 1'b0;
       slot_anchor_r <= 1'b0;
+      slot_break_r  <= 1'b0;
     end else begin
       slot_valid_r  <= align_valid_r[ALIGN];
       slot_switch_r <= align_switch_r[ALIGN];
       slot_anchor_r <= align_anchor_r[ALIGN];
+      slot_break_r  <= align_break_r[ALIGN];
     end
   end
 
@@ -308,14 +382,20 @@ module cup_resamp
     end
   end
 
-  // The first CENTER slots after a reset fill the window and have no decision
+  // The first CENTER slots after a reset or a break fill the window and have no decision
+  logic restart;
+
+  assign restart = slot_valid_r && slot_break_r;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       item_r <= 1'b0;
       fill_r <= '0;
     end else begin
-      item_r <= slot_valid_r && fill_r == FILL_W'(CENTER);
-      if (slot_valid_r && fill_r != FILL_W'(CENTER)) begin
+      item_r <= slot_valid_r && !slot_break_r && fill_r == FILL_W'(CENTER);
+      if (restart) begin
+        fill_r <= FILL_W'(1);
+      end else if (slot_valid_r && fill_r != FILL_W'(CENTER)) begin
         fill_r <= fill_r + 1'b1;
       end
     end
@@ -576,7 +656,7 @@ module cup_resamp
       window_error_count_r <= '0;
     end else begin
       state_r      <= state_nxt;
-      anchor_req_r <= anchor_req_r && !item_r;
+      anchor_req_r <= (anchor_req_r && !item_r) || restart;
 
       if (do_anchor) begin
         next_index_r   <= win_ceil_r[CENTER] + ANCHOR_LEAD;
@@ -604,6 +684,34 @@ module cup_resamp
     end
   end
 
+  // PREDICTION VALID
+  // The prediction holds for the epoch and the frame start of a re-anchor
+  // whose division has finished. A switch apply, a new epoch or a break
+  // spoils the re-anchor in progress, and a later re-anchor is needed.
+  logic anchor_current_r;
+  logic prediction_valid_r;
+  logic prediction_spoiled;
+
+  assign prediction_spoiled = epoch_changed_r || i_sw_apply || switch_pending_r || restart;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      anchor_current_r   <= 1'b0;
+      prediction_valid_r <= 1'b0;
+    end else begin
+      if (prediction_spoiled) begin
+        anchor_current_r <= 1'b0;
+      end else if (do_anchor) begin
+        anchor_current_r <= 1'b1;
+      end
+      if (prediction_spoiled || do_anchor) begin
+        prediction_valid_r <= 1'b0;
+      end else if (div_done) begin
+        prediction_valid_r <= anchor_current_r;
+      end
+    end
+  end
+
   // EMISSION PIPELINE
   logic              emit_r                                                     [1:OUT_DELAY+1];
   logic              commit_r                                                   [1:OUT_DELAY+1];
@@ -627,28 +735,29 @@ module cup_resamp
   end
 
   always_ff @(posedge i_clk) begin
-    use_prev_r    <= use_prev;
-    mu_r          <= win_mu_r[CENTER];
-    disc_r[1]     <= disc_pending_r || (state_r == ST_WAIT);
-    emit_tag_r[1] <= emit_tag;
-    for (int stage = 2; stage <= OUT_DELAY + 1; stage++) begin
-      disc_r[stage]     <= disc_r[stage-1];
-      emit_tag_r[stage] <= emit_tag_r[stage-1];
-    end
+    mu_r <= win_mu_r[CENTER];
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      use_prev_r <= 1'b0;
       for (int stage = 1; stage <= OUT_DELAY + 1; stage++) begin
-        emit_r[stage]   <= 1'b0;
-        commit_r[stage] <= 1'b0;
+        emit_r[stage]     <= 1'b0;
+        commit_r[stage]   <= 1'b0;
+        disc_r[stage]     <= 1'b0;
+        emit_tag_r[stage] <= '0;
       end
     end else begin
-      emit_r[1]   <= do_emit;
-      commit_r[1] <= do_emit && (first_of_frame || disc_pending_r || state_r == ST_WAIT);
+      use_prev_r    <= use_prev;
+      emit_r[1]     <= do_emit;
+      commit_r[1]   <= do_emit && (first_of_frame || disc_pending_r || state_r == ST_WAIT);
+      disc_r[1]     <= disc_pending_r || (state_r == ST_WAIT);
+      emit_tag_r[1] <= emit_tag;
       for (int stage = 2; stage <= OUT_DELAY + 1; stage++) begin
-        emit_r[stage]   <= emit_r[stage-1];
-        commit_r[stage] <= commit_r[stage-1];
+        emit_r[stage]     <= emit_r[stage-1];
+        commit_r[stage]   <= commit_r[stage-1];
+        disc_r[stage]     <= disc_r[stage-1];
+        emit_tag_r[stage] <= emit_tag_r[stage-1];
       end
     end
   end
@@ -700,6 +809,7 @@ module cup_resamp
       .MU_W(MU_W)
   ) u_farrow (
       .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
       .i_item    (item_r),
       .i_window  (farrow_window),
       .i_use_prev(use_prev_r),
@@ -737,7 +847,9 @@ module cup_resamp
       .i_tx_sample  (tx_time[T_FRAC_W+:LEAD_W]),
       .i_epoch      (epoch_r),
       .i_frame_start(frame_start_r),
-      .o_preamble_t (o_preamble_t)
+      .i_start_valid(prediction_valid_r),
+      .o_preamble_t (o_preamble_t),
+      .o_valid      (o_preamble_valid)
   );
 
   // ASSERTIONS
@@ -756,6 +868,10 @@ module cup_resamp
   a_lead_covers_division :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       item_r && !anchor_req_r && state_r == ST_WAIT && !tags_ready_r |-> lag > 0);
+  a_valid_after_division :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) prediction_valid_r |-> tags_ready_r);
+  a_no_item_on_break :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) restart |=> !item_r);
   a_one_action :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0({do_anchor, do_emit, do_skip}));
   a_commit_with_sample :

@@ -6,6 +6,7 @@ module cup_resamp_farrow
     parameter int unsigned MU_W = 16
 ) (
     input  logic               i_clk,
+    input  logic               i_rst_n,
     input  logic               i_item,                   // new base sample in the window
     input  cplx16_t            i_window  [FARROW_TAPS],  // x[n+4] first, x[n-3] last
     input  logic               i_use_prev,               // one cycle after the window
@@ -106,10 +107,16 @@ module cup_resamp_farrow
   end
 
   always_ff @(posedge i_clk) begin
-    item_r[1] <= i_item;
-    item_r[2] <= item_r[1];
-    item_r[3] <= item_r[2];
-    item_r[4] <= item_r[3];
+    if (!i_rst_n) begin
+      for (int stage = 1; stage <= 4; stage++) begin
+        item_r[stage] <= 1'b0;
+      end
+    end else begin
+      item_r[1] <= i_item;
+      item_r[2] <= item_r[1];
+      item_r[3] <= item_r[2];
+      item_r[4] <= item_r[3];
+    end
   end
 
   // DECISION ALIGNMENT
@@ -117,10 +124,19 @@ module cup_resamp_farrow
   logic [MU_W-1:0] mu_r      [2:LAST_STAGE-STEP_STAGES+1];
 
   always_ff @(posedge i_clk) begin
-    use_prev_r[2] <= i_use_prev;
-    use_prev_r[3] <= use_prev_r[2];
-    use_prev_r[4] <= use_prev_r[3];
-    mu_r[2]       <= i_mu;
+    if (!i_rst_n) begin
+      use_prev_r[2] <= 1'b0;
+      use_prev_r[3] <= 1'b0;
+      use_prev_r[4] <= 1'b0;
+    end else begin
+      use_prev_r[2] <= i_use_prev;
+      use_prev_r[3] <= use_prev_r[2];
+      use_prev_r[4] <= use_prev_r[3];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    mu_r[2] <= i_mu;
     for (int stage = 3; stage <= LAST_STAGE - STEP_STAGES + 1; stage++) begin
       mu_r[stage] <= mu_r[stage-1];
     end

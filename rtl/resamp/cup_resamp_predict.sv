@@ -11,10 +11,13 @@ module cup_resamp_predict
     input  logic    [LEAD_W-1:0] i_tx_sample,    // whole samples of the TX time u
     input  tstamp_t              i_epoch,
     input  logic    [      31:0] i_frame_start,  // next frame start, 2^16 samples
-    output tstamp_t              o_preamble_t
+    input  logic                 i_start_valid,  // the frame start holds for the epoch
+    output tstamp_t              o_preamble_t,
+    output logic                 o_valid
 );
 
   localparam int unsigned SPAN_W = 12;  // slots per delay-slope span, log2
+  localparam int unsigned VALID_DELAY = 6;  // frame start to the extended prediction
 
   // DELAY SLOPE
   // The ephemeris delay of every 4,096th valid slot. The difference over the
@@ -108,6 +111,26 @@ module cup_resamp_predict
       .i_b  (delay_ahead),
       .o_sum(o_preamble_t)
   );
+
+  // VALID
+  // Rises once a new frame start has passed the lead, the extension and both
+  // adders, and falls with its input.
+  logic start_valid_r[1:VALID_DELAY];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int stage = 1; stage <= VALID_DELAY; stage++) begin
+        start_valid_r[stage] <= 1'b0;
+      end
+    end else begin
+      start_valid_r[1] <= i_start_valid;
+      for (int stage = 2; stage <= VALID_DELAY; stage++) begin
+        start_valid_r[stage] <= start_valid_r[stage-1] && i_start_valid;
+      end
+    end
+  end
+
+  assign o_valid = start_valid_r[VALID_DELAY] && i_start_valid;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
