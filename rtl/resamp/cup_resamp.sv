@@ -34,9 +34,6 @@ module cup_resamp
   localparam int unsigned OUT_DELAY = 14;  // decision to interpolated sample
   localparam int unsigned FRAME_START_STEP = FRAME_LEN >> T_FRAC_W;
   localparam int unsigned PROTECT = 32;  // first samples of a frame are never omitted
-  localparam int unsigned HALF_T_W = T_W / 2;
-  localparam logic [HALF_T_W-1:0] STEP_MIN = 1 << (T_FRAC_W - 1);  // 0.5 samples
-  localparam logic [HALF_T_W-1:0] STEP_MAX = 3 << (T_FRAC_W - 1);  // 1.5 samples
 
   typedef logic signed [INDEX_W-1:0] index_t;
 
@@ -143,49 +140,16 @@ module cup_resamp
 
   // STREAM BREAK
   // A valid slot whose T is not 0.5 to 1.5 samples after the previous valid
-  // slot's T follows lost samples, so the window restarts on it. The low half
-  // of the step and the high halves are compared one stage apart.
-  logic [HALF_T_W-1:0] last_t_lo_r;
-  logic [HALF_T_W-1:0] last_t_hi_r;
-  logic [HALF_T_W-1:0] last_t_hi_next_r;
-  logic                last_primed_r;
-  logic [  HALF_T_W:0] step_lo;
-  logic [HALF_T_W-1:0] step_lo_r;
-  logic                step_wrap_r;
-  logic                hi_same_r;
-  logic                hi_next_r;
-  logic                step_primed_r;
-  logic                step_valid_r;
-  logic                step_break;
+  // slot's T follows lost samples, so the window restarts on it.
+  logic step_break;
 
-  assign step_lo = {1'b0, in_t_r[HALF_T_W-1:0]} - {1'b0, last_t_lo_r};
-
-  always_ff @(posedge i_clk) begin
-    if (in_valid_r) begin
-      last_t_lo_r      <= in_t_r[HALF_T_W-1:0];
-      last_t_hi_r      <= in_t_r[T_W-1:HALF_T_W];
-      last_t_hi_next_r <= in_t_r[T_W-1:HALF_T_W] + 1'b1;
-    end
-    step_lo_r   <= step_lo[HALF_T_W-1:0];
-    step_wrap_r <= step_lo[HALF_T_W];
-    hi_same_r   <= in_t_r[T_W-1:HALF_T_W] == last_t_hi_r;
-    hi_next_r   <= in_t_r[T_W-1:HALF_T_W] == last_t_hi_next_r;
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      last_primed_r <= 1'b0;
-      step_primed_r <= 1'b0;
-      step_valid_r  <= 1'b0;
-    end else begin
-      last_primed_r <= last_primed_r || in_valid_r;
-      step_primed_r <= last_primed_r;
-      step_valid_r  <= in_valid_r;
-    end
-  end
-
-  assign step_break = step_valid_r && (!step_primed_r || (step_wrap_r ? !hi_next_r : !hi_same_r) ||
-      step_lo_r < STEP_MIN || step_lo_r > STEP_MAX);
+  cup_resamp_break u_break (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(in_valid_r),
+      .i_t    (in_t_r),
+      .o_break(step_break)
+  );
 
   // LOOP CORRECTION
   // An update in the same cycle as a switch slot wins, because the loops reset
@@ -263,7 +227,7 @@ module cup_resamp
   logic    align_valid_r [1:ALIGN];
   logic    align_switch_r[1:ALIGN];
   logic    align_anchor_r[1:ALIGN];
-  logic    align_break_r [2:ALIGN];
+  logic    align_break_r [3:ALIGN];  // stage 2 is in the detector
   cplx16_t align_data_r  [1:ALIGN];
 
   always_ff @(posedge i_clk) begin
@@ -280,20 +244,20 @@ module cup_resamp
         align_switch_r[stage] <= 1'b0;
         align_anchor_r[stage] <= 1'b0;
       end
-      for (int stage = 2; stage <= ALIGN; stage++) begin
+      for (int stage = 3; stage <= ALIGN; stage++) begin
         align_break_r[stage] <= 1'b0;
       end
     end else begin
       align_valid_r[1]  <= in_valid_r;
       align_switch_r[1] <= in_switch_r;
       align_anchor_r[1] <= in_anchor_r;
-      align_break_r[2]  <= step_break;
       for (int stage = 2; stage <= ALIGN; stage++) begin
         align_valid_r[stage]  <= align_valid_r[stage-1];
         align_switch_r[stage] <= align_switch_r[stage-1];
         align_anchor_r[stage] <= align_anchor_r[stage-1];
       end
-      for (int stage = 3; stage <= ALIGN; stage++) begin
+      align_break_r[3] <= step_break;
+      for (int stage = 4; stage <= ALIGN; stage++) begin
         align_break_r[stage] <= align_break_r[stage-1];
       end
     end
@@ -684,33 +648,10 @@ module cup_resamp
     end
   end
 
-  // PREDICTION VALID
-  // The prediction holds for the epoch and the frame start of a re-anchor
-  // whose division has finished. A switch apply, a new epoch or a break
-  // spoils the re-anchor in progress, and a later re-anchor is needed.
-  logic anchor_current_r;
-  logic prediction_valid_r;
+  // A switch apply, a new epoch or a break spoils the prediction
   logic prediction_spoiled;
 
   assign prediction_spoiled = epoch_changed_r || i_sw_apply || switch_pending_r || restart;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      anchor_current_r   <= 1'b0;
-      prediction_valid_r <= 1'b0;
-    end else begin
-      if (prediction_spoiled) begin
-        anchor_current_r <= 1'b0;
-      end else if (do_anchor) begin
-        anchor_current_r <= 1'b1;
-      end
-      if (prediction_spoiled || do_anchor) begin
-        prediction_valid_r <= 1'b0;
-      end else if (div_done) begin
-        prediction_valid_r <= anchor_current_r;
-      end
-    end
-  end
 
   // EMISSION PIPELINE
   logic              emit_r                                                     [1:OUT_DELAY+1];
@@ -847,7 +788,9 @@ module cup_resamp
       .i_tx_sample  (tx_time[T_FRAC_W+:LEAD_W]),
       .i_epoch      (epoch_r),
       .i_frame_start(frame_start_r),
-      .i_start_valid(prediction_valid_r),
+      .i_anchor     (do_anchor),
+      .i_anchor_done(div_done),
+      .i_spoiled    (prediction_spoiled),
       .o_preamble_t (o_preamble_t),
       .o_valid      (o_preamble_valid)
   );
@@ -869,7 +812,7 @@ module cup_resamp
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       item_r && !anchor_req_r && state_r == ST_WAIT && !tags_ready_r |-> lag > 0);
   a_valid_after_division :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) prediction_valid_r |-> tags_ready_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_preamble_valid |-> tags_ready_r);
   a_no_item_on_break :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) restart |=> !item_r);
   a_one_action :

@@ -11,7 +11,9 @@ module cup_resamp_predict
     input  logic    [LEAD_W-1:0] i_tx_sample,    // whole samples of the TX time u
     input  tstamp_t              i_epoch,
     input  logic    [      31:0] i_frame_start,  // next frame start, 2^16 samples
-    input  logic                 i_start_valid,  // the frame start holds for the epoch
+    input  logic                 i_anchor,       // re-anchor decision
+    input  logic                 i_anchor_done,  // i_frame_start loaded next cycle
+    input  logic                 i_spoiled,      // apply, switch hold, new epoch or break
     output tstamp_t              o_preamble_t,
     output logic                 o_valid
 );
@@ -113,24 +115,45 @@ module cup_resamp_predict
   );
 
   // VALID
-  // Rises once a new frame start has passed the lead, the extension and both
-  // adders, and falls with its input.
-  logic start_valid_r[1:VALID_DELAY];
+  // The frame start holds for the epoch of a re-anchor that nothing spoiled
+  // before its division finished. The output rises once that frame start
+  // has passed the lead, the extension and both adders.
+  logic anchor_current_r;
+  logic start_valid_r;
+  logic delay_valid_r[1:VALID_DELAY];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      for (int stage = 1; stage <= VALID_DELAY; stage++) begin
-        start_valid_r[stage] <= 1'b0;
-      end
+      anchor_current_r <= 1'b0;
+      start_valid_r    <= 1'b0;
     end else begin
-      start_valid_r[1] <= i_start_valid;
-      for (int stage = 2; stage <= VALID_DELAY; stage++) begin
-        start_valid_r[stage] <= start_valid_r[stage-1] && i_start_valid;
+      if (i_spoiled) begin
+        anchor_current_r <= 1'b0;
+      end else if (i_anchor) begin
+        anchor_current_r <= 1'b1;
+      end
+      if (i_spoiled || i_anchor) begin
+        start_valid_r <= 1'b0;
+      end else if (i_anchor_done) begin
+        start_valid_r <= anchor_current_r;
       end
     end
   end
 
-  assign o_valid = start_valid_r[VALID_DELAY] && i_start_valid;
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int stage = 1; stage <= VALID_DELAY; stage++) begin
+        delay_valid_r[stage] <= 1'b0;
+      end
+    end else begin
+      delay_valid_r[1] <= start_valid_r;
+      for (int stage = 2; stage <= VALID_DELAY; stage++) begin
+        delay_valid_r[stage] <= delay_valid_r[stage-1] && start_valid_r;
+      end
+    end
+  end
+
+  assign o_valid = delay_valid_r[VALID_DELAY] && start_valid_r;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
