@@ -114,7 +114,7 @@ class Stream:
         self.cols = {name: [] for name in (
             "rst", "mode", "abort", "valid", "gap", "i", "q", "t", "pt",
             "fflags", "fi", "fq", "bflags", "bi", "bq", "bin", "frame", "exp",
-            "txv", "txdisc", "txframe", "txsym", "txsample")}
+            "txv", "txdisc", "txframe", "txsym", "txsample", "pv")}
 
     def add(self, count, **values):
         for name, col in self.cols.items():
@@ -210,8 +210,9 @@ def play(args):
     epoch = (0x0123_4567 << 20) + int(rng.integers(0, 1 << 20))
     frame0 = int(rng.integers(0, 60000))
     stream = Stream()
-    stream.add(6, rst=0, mode=MODE["acquire"])
-    cycle = 6
+    reset_cycles = spec.get("reset_cycles", 6)
+    stream.add(reset_cycles, rst=0, mode=MODE["acquire"])
+    cycle = reset_cycles
     attempts = []
     invalid_rate = spec.get("invalid_rate", 0.01)
     gap_rate = spec.get("gap_rate", 0.005)
@@ -241,9 +242,10 @@ def play(args):
         sample_index = np.maximum.accumulate(np.where(slots >= 0, slots, 0))
         data = np.where(gap == 1, 0, samples[sample_index])
         data = np.where(valid == 1, data, 0)
+        # an invalid slot carries the T of the last sample
         t_slot = (predicted + u[sample_index]) * T_ONE
-        t_slot = np.where(valid == 1, t_slot, 0)
         pt = np.where(u[sample_index] <= 40, predicted, predicted + FRAME_LEN) * T_ONE
+        pv = np.ones(count, dtype=int)
 
         # received stream as the FFT window sees it
         eff = samples.copy()
@@ -315,6 +317,36 @@ def play(args):
             elif event["kind"] == "mode_until":
                 modes[:at] = MODE[event["mode"]]
 
+        # A stale prefix: invalid slots with T running on ahead of the segment,
+        # then predictions that the resampler has not marked valid, each held
+        # for its number of cycles from the start of the prefix
+        stale = att.get("stale")
+        prefix = None
+        if stale:
+            idle = stale.get("idle", 0)
+            t_first = predicted + u[0]
+            prefix = dict(rst=np.ones(idle, dtype=int),
+                          mode=np.full(idle, MODE[stale.get("mode", "disabled")], dtype=int),
+                          abort=np.zeros(idle, dtype=int),
+                          t=np.array([(t_first - idle + k) * T_ONE for k in range(idle)], dtype=object),
+                          pt=np.zeros(idle, dtype=object), pv=np.zeros(idle, dtype=int))
+            prefix["mode"][max(idle - stale.get("enable_lead", 0), 0):] = mode
+            prefix["rst"][:stale.get("reset", 0)] = 0
+            if stale.get("abort"):
+                (prefix["abort"] if idle else abort)[0] = 1
+            at = 0
+            for length, value in stale["steps"]:
+                value = epoch if value == "epoch" else predicted + value
+                for k in range(at, at + length):
+                    if k < idle:
+                        prefix["pt"][k] = value * T_ONE
+                    else:
+                        pt[k - idle] = value * T_ONE
+                        pv[k - idle] = 0
+                at += length
+            stream.add(idle, **prefix)
+            cycle += idle
+
         # TX-grid stream for the FFT when the real FFT and estimator are in the loop
         m = frame * FRAME_LEN + u[sample_index]
         txv = valid.copy()
@@ -325,14 +357,14 @@ def play(args):
                    txsym=(m[:end] % FRAME_LEN) // SYM_LEN, txsample=m[:end] % SYM_LEN,
                    rst=rst[:end], mode=modes[:end], abort=abort[:end], valid=valid[:end],
                    gap=gap[:end], i=data.real[:end].astype(int), q=data.imag[:end].astype(int),
-                   t=t_slot[:end], pt=pt[:end], fflags=fflags[:end], fi=fi[:end], fq=fq[:end],
+                   t=t_slot[:end], pt=pt[:end], pv=pv[:end], fflags=fflags[:end], fi=fi[:end], fq=fq[:end],
                    bflags=bflags[:end], bi=bi[:end], bq=bq[:end], bin=bbin[:end],
                    frame=frame & 0xFFFF, exp=bexp[:end])
 
         # a segment without product and inverse blocks runs into the unit's timeout
         idle = att.get("idle_after", 0)
         if idle:
-            stream.add(idle, rst=1, mode=mode, pt=int(pt[end - 1]))
+            stream.add(idle, rst=1, mode=mode, pt=int(pt[end - 1]), pv=1)
         # reference model inputs: the valid samples of this segment as the unit sees them
         take = valid[:end] == 1
         attempts.append(dict(
@@ -354,21 +386,21 @@ def play(args):
     if spec.get("chain"):
         with open(args.out / "stim.txt", "w") as f:
             for c in range(total):
-                f.write("%x %x %x %x %x %x %x %x %x %x %x %x %x %x\n" % (
+                f.write("%x %x %x %x %x %x %x %x %x %x %x %x %x %x %x\n" % (
                     cols["rst"][c], cols["mode"][c], cols["abort"][c], cols["valid"][c], cols["gap"][c],
                     int(cols["i"][c]) & 0xFFFF, int(cols["q"][c]) & 0xFFFF,
                     int(cols["t"][c]) & ((1 << 64) - 1), int(cols["pt"][c]) & ((1 << 64) - 1),
                     cols["txv"][c], cols["txdisc"][c], cols["txframe"][c], cols["txsym"][c],
-                    cols["txsample"][c]))
+                    cols["txsample"][c], cols["pv"][c]))
     with open(args.out / "stim.txt", "w") if not spec.get("chain") else open(os.devnull, "w") as f:
         for c in range(total if not spec.get("chain") else 0):
-            f.write("%x %x %x %x %x %x %x %x %x %x %x %x %x %x %x %x %x %x\n" % (
+            f.write("%x %x %x %x %x %x %x %x %x %x %x %x %x %x %x %x %x %x %x\n" % (
                 cols["rst"][c], cols["mode"][c], cols["abort"][c], cols["valid"][c], cols["gap"][c],
                 int(cols["i"][c]) & 0xFFFF, int(cols["q"][c]) & 0xFFFF, int(cols["t"][c]) & ((1 << 64) - 1),
                 int(cols["pt"][c]) & ((1 << 64) - 1), cols["fflags"][c],
                 int(cols["fi"][c]) & 0xFFFF, int(cols["fq"][c]) & 0xFFFF, cols["bflags"][c],
                 int(cols["bi"][c]) & 0xFFFF, int(cols["bq"][c]) & 0xFFFF, cols["bin"][c],
-                cols["frame"][c], cols["exp"][c]))
+                cols["frame"][c], cols["exp"][c], cols["pv"][c]))
     meta = dict(case=spec.get("name", args.case), cfg=cfg, attempts=attempts, cycles=total,
                 root=spec.get("root", 25),
                 chain=bool(spec.get("chain")))

@@ -2,12 +2,13 @@
 module tb_acq;
   import cup_pkg::*;
 
-  localparam int unsigned FIELDS = 18;
+  localparam int unsigned FIELDS = 19;
 
   logic           clk;
   logic           rst_n;
   eslot_t         eslot;
   tstamp_t        preamble_t;
+  logic           preamble_valid;
   fbin_t          bin;
   finv_t          finv;
   frame_cfg_tab_t frame_cfg;
@@ -18,18 +19,19 @@ module tb_acq;
   acq_status_t    status;
 
   cup_acq u_dut (
-      .i_clk       (clk),
-      .i_rst_n     (rst_n),
-      .i_eslot     (eslot),
-      .i_preamble_t(preamble_t),
-      .i_bin       (bin),
-      .i_finv      (finv),
-      .i_frame_cfg (frame_cfg),
-      .i_mode      (mode),
-      .i_abort     (abort),
-      .i_cfg       (cfg),
-      .o_result    (result),
-      .o_status    (status)
+      .i_clk           (clk),
+      .i_rst_n         (rst_n),
+      .i_eslot         (eslot),
+      .i_preamble_t    (preamble_t),
+      .i_preamble_valid(preamble_valid),
+      .i_bin           (bin),
+      .i_finv          (finv),
+      .i_frame_cfg     (frame_cfg),
+      .i_mode          (mode),
+      .i_abort         (abort),
+      .i_cfg           (cfg),
+      .o_result        (result),
+      .o_status        (status)
   );
 
   // CLOCK
@@ -107,7 +109,7 @@ module tb_acq;
     cfg.ac_threshold     = 16'(ac_thr);
     cfg.peak_threshold   = 16'(peak_thr);
     cfg.agree_tol        = 10'(tol);
-    cfg.fp_threshold = $value$plusargs("fp_thr=%d", fp_thr) ? 16'(fp_thr) : 16'h1000;
+    cfg.fp_threshold     = $value$plusargs("fp_thr=%d", fp_thr) ? 16'(fp_thr) : 16'h1000;
     frame_cfg            = '0;
     frame_cfg[0].backoff = 9'(backoff);
     frame_cfg[1].backoff = 9'(backoff);
@@ -118,6 +120,7 @@ module tb_acq;
     abort                = 1'b0;
     eslot                = '0;
     preamble_t           = '0;
+    preamble_valid       = 1'b0;
     bin                  = '0;
     finv                 = '0;
     errors               = 0;
@@ -128,7 +131,7 @@ module tb_acq;
     )) begin
       fields = $fscanf(
           stim_file,
-          "%h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h\n",
+          "%h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h\n",
           word[0],
           word[1],
           word[2],
@@ -146,7 +149,8 @@ module tb_acq;
           word[14],
           word[15],
           word[16],
-          word[17]
+          word[17],
+          word[18]
       );
       if (fields != FIELDS) begin
         break;
@@ -171,6 +175,7 @@ module tb_acq;
       eslot.fcw         = fcw_t'(48'h0123_4567_89AB);
       eslot.delay       = delay_t'(cycle);
       preamble_t        = word[8];
+      preamble_valid    = word[18][0];
       finv.valid        = word[9][0];
       finv.first        = word[9][1];
       finv.last         = word[9][2];

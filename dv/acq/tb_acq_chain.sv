@@ -2,13 +2,14 @@
 module tb_acq_chain;
   import cup_pkg::*;
 
-  localparam int unsigned FIELDS = 14;
+  localparam int unsigned FIELDS = 15;
 
   logic           clk;
   logic           rst_n;
   eslot_t         eslot;
   txs_t           txs;
   tstamp_t        preamble_t;
+  logic           preamble_valid;
   fbin_t          bin;
   finv_t          finv;
   frame_cfg_tab_t frame_cfg;
@@ -57,18 +58,19 @@ module tb_acq_chain;
   );
 
   cup_acq u_dut (
-      .i_clk       (clk),
-      .i_rst_n     (rst_n),
-      .i_eslot     (eslot),
-      .i_preamble_t(preamble_t),
-      .i_bin       (bin),
-      .i_finv      (finv),
-      .i_frame_cfg (frame_cfg),
-      .i_mode      (mode),
-      .i_abort     (abort),
-      .i_cfg       (cfg),
-      .o_result    (result),
-      .o_status    (status)
+      .i_clk           (clk),
+      .i_rst_n         (rst_n),
+      .i_eslot         (eslot),
+      .i_preamble_t    (preamble_t),
+      .i_preamble_valid(preamble_valid),
+      .i_bin           (bin),
+      .i_finv          (finv),
+      .i_frame_cfg     (frame_cfg),
+      .i_mode          (mode),
+      .i_abort         (abort),
+      .i_cfg           (cfg),
+      .o_result        (result),
+      .o_status        (status)
   );
 
   // CLOCK
@@ -122,20 +124,21 @@ module tb_acq_chain;
       frame_cfg[gen].llr_scale  = 12'd64;
       frame_cfg[gen].backoff    = 9'(backoff);
     end
-    rst_n      = 1'b0;
-    mode       = MODE_DISABLED;
-    abort      = 1'b0;
-    eslot      = '0;
-    txs        = '0;
-    preamble_t = '0;
-    cycle      = 0;
+    rst_n          = 1'b0;
+    mode           = MODE_DISABLED;
+    abort          = 1'b0;
+    eslot          = '0;
+    txs            = '0;
+    preamble_t     = '0;
+    preamble_valid = 1'b0;
+    cycle          = 0;
 
     while (!$feof(
         stim_file
     )) begin
       fields = $fscanf(
           stim_file,
-          "%h %h %h %h %h %h %h %h %h %h %h %h %h %h\n",
+          "%h %h %h %h %h %h %h %h %h %h %h %h %h %h %h\n",
           word[0],
           word[1],
           word[2],
@@ -149,7 +152,8 @@ module tb_acq_chain;
           word[10],
           word[11],
           word[12],
-          word[13]
+          word[13],
+          word[14]
       );
       if (fields != FIELDS) begin
         break;
@@ -179,6 +183,7 @@ module tb_acq_chain;
       eslot.fcw         = '0;
       eslot.delay       = '0;
       preamble_t        = word[8];
+      preamble_valid    = word[14][0];
       txs.valid         = word[9][0];
       txs.disc          = word[10][0];
       txs.data          = eslot.slot.gap ? '0 : eslot.slot.data;

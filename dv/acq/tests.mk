@@ -1,5 +1,5 @@
 ACQ_TESTS := acq_cfo acq_delay acq_window acq_multipath acq_pattern acq_decoy acq_noise acq_abort \
-  acq_reset acq_chain acq_first_path acq_bypass
+  acq_reset acq_chain acq_first_path acq_bypass acq_stale_prediction
 TESTS += $(ACQ_TESTS)
 
 # $(1) case, $(2) seed, $(3) testbench
@@ -54,3 +54,7 @@ acq_first_path:
 # Samples flow in TRACK and SYNC before the first attempt, as with acquisition bypassed
 acq_bypass:
 	$(call run_test,acq_bypass,$(call acq_case_x,acq_bypass,45,tb_acq))
+
+# Predictions not yet marked valid after a short reset, a re-enable and a switch
+acq_stale_prediction:
+	$(call run_test,acq_stale_prediction,$(call acq_case,acq_stale_prediction,46,tb_acq))
