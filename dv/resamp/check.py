@@ -52,20 +52,33 @@ def main():
     switch = carried(12)
     anchored = carried(9)
 
-    # Slots that enter the window, grouped by reset epochs
-    epochs = [[]]
+    # Slots that enter the window, grouped by resets, and within a reset by
+    # breaks. A break is a valid slot whose T step from the previous valid
+    # slot is out of range, and the window restarts on it.
+    epochs = [[[]]]
+    breaks = []
+    last_t = None
     for c in range(cycles):
         if reset[c]:
-            if epochs[-1]:
-                epochs.append([])
+            if epochs[-1][-1]:
+                epochs.append([[]])
+            last_t = None
             continue
-        if stim[c][1] != 1 or any(reset[c:c + SLOT_TO_ITEM]):
+        if stim[c][1] != 1:
+            continue
+        t_step = None if last_t is None else (stim[c][5] - last_t) % 2**64
+        last_t = stim[c][5]
+        if t_step is not None and model.is_break(t_step):
+            breaks.append(c)
+            if epochs[-1][-1]:
+                epochs[-1].append([])
+        if any(reset[c:c + SLOT_TO_ITEM]):
             continue
         gap, xi, xq, t, delay = stim[c][2:7]
         u = model.tx_time(t, signed(delay, 64), epoch_used[c], loop_used[c])
         offset = epoch_used[c] + (signed(delay, 64) >> 24) + (loop_used[c] >> 24)
-        epochs[-1].append(dict(cycle=c, u=u, offset=offset, gap=gap, sw=switch[c],
-                               anchor=anchored[c], x=complex(signed(xi, 16), signed(xq, 16))))
+        epochs[-1][-1].append(dict(cycle=c, u=u, offset=offset, gap=gap, sw=switch[c],
+                                   anchor=anchored[c], x=complex(signed(xi, 16), signed(xq, 16))))
 
     shadow = lambda cycle: stim[min(cycle, cycles - 1)][10]
     entries = [stim[0][10], stim[0][10]]
@@ -73,23 +86,30 @@ def main():
     counts = None
     m_next = None
     lost = []
-    for slots in epochs:
+    anchors = []
+    for groups in epochs:
         decided = []
-        for i in range(len(slots) - 4):
-            decision = slots[i + 4]["cycle"] + SLOT_TO_ITEM
-            if any(reset[slots[i + 4]["cycle"]:decision + 1]):
-                break
-            slot = dict(n=i, u=slots[i]["u"], cycle=decision,
-                        anchor=bool(slots[i]["sw"] or slots[i]["anchor"]),
-                        pulse=bool(slots[i]["anchor"]))
-            decided.append(slot)
+        group_of = {}
+        for slots in groups:
+            first = len(decided)
+            for i in range(len(slots) - 4):
+                decision = slots[i + 4]["cycle"] + SLOT_TO_ITEM
+                if any(reset[slots[i + 4]["cycle"]:decision + 1]):
+                    break
+                decided.append(dict(n=i, u=slots[i]["u"], cycle=decision,
+                                    anchor=bool(slots[i]["sw"] or slots[i]["anchor"]),
+                                    pulse=bool(slots[i]["anchor"])))
+                group_of[decision] = slots
+            if len(decided) > first:
+                decided[first]["restart_before"] = True
         if not decided:
             continue
         decided[0]["reset_before"] = True
-        found, counts, m_next, lost_here = model.run(decided, shadow, entries)
+        found, counts, m_next, lost_here, anchors_here = model.run(decided, shadow, entries)
         lost += lost_here
+        anchors += anchors_here
         for item in found:
-            item["slots"] = slots
+            item["slots"] = group_of[item["cycle"]]
             if not any(reset[item["cycle"]:item["cycle"] + model.DECISION_TO_OUTPUT]):
                 emissions.append(item)
 
@@ -186,6 +206,37 @@ def main():
         print(f"switch slots {sum(switch)}")
         if sum(switch) != 4:
             errors.append("switch slots missing")
+
+    # Prediction valid: spoiled by an apply and the hold up to its switch slot,
+    # by a new epoch copy a cycle after its load and by a break six cycles
+    # after its slot, and cleared by every re-anchor
+    spoiled = set(c + 6 for c in breaks)
+    pending = False
+    for c in range(cycles):
+        row = stim[c]
+        if reset[c]:
+            pending = False
+            continue
+        if row[13] or pending:
+            spoiled.add(c)
+        if row[12]:
+            pending = False
+        elif row[13]:
+            pending = True
+        if c > 0 and epoch_used[c] != epoch_used[c - 1]:
+            spoiled.add(c + 1)
+    expect_valid = model.prediction_valid(len(out), reset, anchors, spoiled)
+    got_valid = [bool(row[15]) for row in out]
+    mismatch = [c for c in range(len(out)) if got_valid[c] != expect_valid[c]]
+    print(f"prediction valid in {sum(got_valid)} cycles, {len(anchors)} re-anchors, "
+          f"{len(breaks)} breaks")
+    if mismatch:
+        errors.append(f"prediction valid differs in {len(mismatch)} cycles, first {mismatch[:5]}")
+    if meta["case"] == "restart":
+        if len(breaks) < 4:
+            errors.append("breaks missing")
+    if not got_valid[-1]:
+        errors.append("prediction not valid at the end")
 
     # Preamble prediction after the last sample: the latest delay carried to
     # the frame start by the slope between the last two checkpoints, which are

@@ -31,7 +31,7 @@ def scenario(case, rng):
     p = dict(cycles=60000, t_rate=0, delay0=1234.25, rate=23e-6, curve=0.0, valid_p=1.0,
              gap_p=0.0, resets=[], anchors=[], loop_steps=[], epoch_steps=[], backoff=[128, 128],
              backoff_switch=None, align=None, band=BAND, start_index=None, switches=[],
-             delay_steps=[], holes=[], step_cycle=None, applies=[])
+             delay_steps=[], holes=[], step_cycle=None, applies=[], lost=[])
     if case == "values":
         p.update(t_rate=3, rate=23e-6, cycles=50000)
     elif case == "insert_boundary":
@@ -96,6 +96,12 @@ def scenario(case, rng):
     elif case == "negative_index":
         # TX index negative at the anchor, crossing zero (the epoch) during the run
         p.update(cycles=60000, t_rate=1, rate=23e-6, start_index=-20000)
+    elif case == "restart":
+        # an enable of three slots, 60 lost slots, then the stream; later lost
+        # slots: 2,000, 500 with a new epoch among them, and one
+        p.update(cycles=45000, t_rate=1, rate=23e-6,
+                 lost=[(7, 60), (15000, 2000), (25000, 500), (32000, 1)],
+                 epoch_steps=[(25100, 3 * 589824 * 65536 + 999)], backoff=[150, 150])
     elif case == "reset":
         p.update(cycles=60000, t_rate=-2, rate=-23e-6, valid_p=0.9, gap_p=0.02,
                  resets=[(12000, 3), (12500, 1), (30000, 5)], anchors=[45000], backoff=[200, 200])
@@ -116,11 +122,16 @@ def build(case, seed):
     for start, length in p["resets"]:
         rst[start:start + length] = 0
         valid[start + length] = True
+    # Lost slots are invalid and let T run on, as when the input is stopped
+    lost = np.zeros(cycles, dtype=bool)
+    for start, length in p["lost"]:
+        valid[start:start + length] = False
+        lost[start:start + length] = True
     gap = valid & (rng.random(cycles) < p["gap_p"])
-    # T advances on valid slots only
+    # T advances on valid and lost slots only
     t0 = (0x0000_0123_4567 << 16) + 0x3A5C
     step = 65536 + p["t_rate"]
-    t = t0 + step * np.cumsum(valid.astype(np.int64)).astype(object)
+    t = t0 + step * np.cumsum((valid | lost).astype(np.int64)).astype(object)
     k = np.arange(cycles, dtype=float)
     delay = p["delay0"] + p["rate"] * k + 0.5 * p["curve"] * k**2
     for cycle, value in p["delay_steps"]:

@@ -8,6 +8,10 @@ ANCHOR_LEAD = 64
 PROTECT = 32
 SLOT_TO_DECISION = 7  # port cycle of a slot to its decision cycle
 DECISION_TO_OUTPUT = 15
+STEP_MIN = 1 << 15  # a valid slot's T step outside [0.5, 1.5] samples is a break
+STEP_MAX = 3 << 15
+DIVISION = 44  # re-anchor decision to the division's last cycle
+PREDICTION_DELAY = 6  # frame start to the extended prediction
 
 
 def tx_time(t, delay, epoch, loop):
@@ -72,6 +76,7 @@ def run(slots, shadow, entries):
     disc, commit, cycle (decision cycle).
     """
     emissions = []
+    anchor_cycles = []
     counts = dict(skip=0, omit=0, anchor=0, window_error=0, held=0)
     lost = []  # window samples dropped by a window error
     last_frame = None
@@ -85,6 +90,8 @@ def run(slots, shadow, entries):
             state, anchor_req, m_next, disc = "wait", True, None, False
             last_frame = None
             counts = dict(skip=0, omit=0, anchor=0, window_error=0, held=0)
+        if slot.get("restart_before"):
+            state, anchor_req = "wait", True
         if slot.get("anchor"):
             anchor_req = True
         u = slot["u"]
@@ -107,6 +114,7 @@ def run(slots, shadow, entries):
             m_next = ceil_u + ANCHOR_LEAD
             state, disc = "wait", True
             counts["anchor"] += 1
+            anchor_cycles.append(slot["cycle"])
             continue
         lag = m_next - ceil_u
         if state == "wait":
@@ -119,6 +127,7 @@ def run(slots, shadow, entries):
             m_next = ceil_u + ANCHOR_LEAD
             state, disc = "wait", True
             counts["anchor"] += 1
+            anchor_cycles.append(slot["cycle"])
         elif lag > 0:
             counts["skip"] += 1
         elif lag == 0:
@@ -148,7 +157,47 @@ def run(slots, shadow, entries):
                 counts["omit"] += 1
                 emit(m_next + 1, True)
                 m_next += 2
-    return emissions, counts, m_next, lost
+    return emissions, counts, m_next, lost, anchor_cycles
+
+
+def is_break(t_step):
+    return not STEP_MIN <= t_step <= STEP_MAX
+
+
+def prediction_valid(cycles, reset, anchors, spoiled):
+    """o_preamble_valid per cycle.
+
+    anchors: decision cycles of the re-anchors; spoiled: cycles in which an
+    apply, the switch hold, a new epoch or a break spoils the prediction.
+    The internal flag falls after a spoiled or re-anchor cycle and rises after
+    the last cycle of a division that no spoil met, and the output is high
+    once the flag has been high for PREDICTION_DELAY cycles.
+    """
+    anchors = set(anchors)
+    flag = [False] * cycles
+    current = False
+    valid = False
+    done_at = None
+    for c in range(cycles):
+        flag[c] = valid
+        if reset[c]:
+            current, valid, done_at = False, False, None
+            continue
+        if c in spoiled:
+            current = False
+        elif c in anchors:
+            current = True
+        if c in spoiled or c in anchors:
+            valid = False
+        elif c == done_at:
+            valid = current
+        if c in anchors:
+            done_at = c + DIVISION
+    out = [False] * cycles
+    for c in range(cycles):
+        out[c] = all(flag[k] for k in range(max(c - PREDICTION_DELAY, 0), c + 1)) and \
+            c >= PREDICTION_DELAY
+    return out
 
 
 def farrow(coef, samples, base, mu):

@@ -18,6 +18,7 @@ module tb_resamp;
   logic           commit_gen;
   tstamp_t        commit_t;
   tstamp_t        preamble_t;
+  logic           preamble_valid;
   count_t         skip_count;
   count_t         omit_count;
   count_t         anchor_count;
@@ -37,6 +38,7 @@ module tb_resamp;
       .o_commit_gen        (commit_gen),
       .o_commit_t          (commit_t),
       .o_preamble_t        (preamble_t),
+      .o_preamble_valid    (preamble_valid),
       .o_skip_count        (skip_count),
       .o_omit_count        (omit_count),
       .o_anchor_count      (anchor_count),
@@ -59,10 +61,10 @@ module tb_resamp;
 
   // STIMULUS AND RECORD
   task automatic record(int out_file);
-    $fwrite(out_file, "%0h %0h %0h %0h %0h %0h %0h %0h %0h %0h %0h %0h %0h %0h %0h\n", txs.valid,
-            txs.disc, txs.data.i[15:0], txs.data.q[15:0], txs.tag.frame, txs.tag.symbol,
+    $fwrite(out_file, "%0h %0h %0h %0h %0h %0h %0h %0h %0h %0h %0h %0h %0h %0h %0h %0h\n",
+            txs.valid, txs.disc, txs.data.i[15:0], txs.data.q[15:0], txs.tag.frame, txs.tag.symbol,
             txs.sample, txs.tag.frame_gen, commit, commit_gen, preamble_t, skip_count, omit_count,
-            {anchor_count[15:0], window_error_count[15:0]}, commit_t);
+            {anchor_count[15:0], window_error_count[15:0]}, commit_t, preamble_valid);
   endtask
 
   initial begin

@@ -1,4 +1,4 @@
-RESAMP_TESTS := resamp_values resamp_insert_boundary resamp_skip_boundary resamp_insert_late_window resamp_sign_change resamp_anchor resamp_reset resamp_negative_index resamp_window_error resamp_window_error_frame resamp_switch resamp_anchor_step resamp_acq_small_step
+RESAMP_TESTS := resamp_values resamp_insert_boundary resamp_skip_boundary resamp_insert_late_window resamp_sign_change resamp_anchor resamp_reset resamp_negative_index resamp_window_error resamp_window_error_frame resamp_switch resamp_anchor_step resamp_acq_small_step resamp_restart
 TESTS += $(RESAMP_TESTS)
 
 # $(1) case, $(2) seed
@@ -46,3 +46,6 @@ resamp_anchor_step:
 
 resamp_acq_small_step:
 	$(call run_test,resamp_acq_small_step,$(call resamp_case,acq_small_step,53))
+
+resamp_restart:
+	$(call run_test,resamp_restart,$(call resamp_case,restart,54))
