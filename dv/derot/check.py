@@ -116,6 +116,20 @@ def main():
         if abs(di) > bound + 0.5 * maybe or abs(dq) > bound + 0.5 * maybe:
             errors.append(f"cycle {index}: data {signed(i, 16)},{signed(q, 16)} expected {ri:.2f},{rq:.2f}")
         got.append(complex(signed(i, 16), signed(q, 16)))
+    # Flags of every output slot, valid or not: those of the input slot if it
+    # survived, and zero for a slot that a reset removed or never entered
+    flag_errors = 0
+    for index in range(len(out)):
+        source = index - LATENCY
+        kept = 0 <= source < len(stim) and stim[source][0] == 1 and \
+            not any(stim[c][0] == 0 for c in range(source, min(source + LATENCY, len(stim))))
+        want = (stim[source][2], stim[source][12]) if kept else (0, 0)
+        if (out[index][1], out[index][8]) != want:
+            flag_errors += 1
+            if flag_errors <= 5:
+                errors.append(f"cycle {index}: gap and switch flags {out[index][1]},{out[index][8]} "
+                              f"expected {want[0]},{want[1]}")
+    print(f"flag errors {flag_errors}")
     sat_count = out[-1][7]
     print(f"{len(got)} slots compared, max error {max_error:.3f} LSB outside saturation, saturations {sat_count} "
           f"(model {sat_low}..{sat_high})")

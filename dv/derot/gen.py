@@ -46,7 +46,7 @@ def tone(rng, bin_in, bin_fcw, amplitude, loop_part):
     return rows, meta
 
 
-def traffic(rng, count, resets):
+def traffic(rng, count, resets, first_reset=4, switch_rate=0.001):
     """Random data, FCW steps and ramps over the full range, gaps, holes, loads, switch
     slots, loop updates and resets."""
     rows = []
@@ -75,7 +75,7 @@ def traffic(rng, count, resets):
         gap = 1 if valid and rng.random() < 0.05 else 0
         if gap:
             i, q = 0, 0
-        if cycle < 4:
+        if cycle < first_reset:
             rst = 0
         elif resets and reset_left > 0:
             rst = 0
@@ -94,7 +94,7 @@ def traffic(rng, count, resets):
             load=1 if rng.random() < 0.002 else 0,
             value=int(rng.integers(0, PHASE_MOD)),
             update=update,
-            sw=1 if rng.random() < 0.001 else 0,
+            sw=1 if rng.random() < switch_rate else 0,
         ))
     # Switch slots that meet an update, and switch slots with a load
     for cycle in range(500, count, 7919):
@@ -112,7 +112,8 @@ def traffic(rng, count, resets):
 
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("--case", required=True, choices=["tone", "tone_high", "random", "reset"])
+    parser.add_argument("--case", required=True, choices=["tone", "tone_high", "random", "reset",
+                                                         "short_reset"])
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--out", required=True)
     args = parser.parse_args()
@@ -126,6 +127,10 @@ def main():
                           loop_part=-987654321)
     elif args.case == "random":
         rows, meta = traffic(rng, 60000, resets=False)
+    elif args.case == "short_reset":
+        # two reset cycles from the random start state, and dense switch flags
+        # on valid and invalid slots ahead of the resets in traffic
+        rows, meta = traffic(rng, 30000, resets=True, first_reset=2, switch_rate=0.05)
     else:
         rows, meta = traffic(rng, 60000, resets=True)
     out = pathlib.Path(args.out)

@@ -1,4 +1,4 @@
-DEROT_TESTS := derot_tone derot_tone_high derot_random derot_reset
+DEROT_TESTS := derot_tone derot_tone_high derot_random derot_reset derot_short_reset
 TESTS += $(DEROT_TESTS)
 
 # $(1) case, $(2) seed
@@ -19,3 +19,6 @@ derot_random:
 
 derot_reset:
 	$(call run_test,derot_reset,$(call derot_case,reset,14))
+
+derot_short_reset:
+	$(call run_test,derot_short_reset,$(call derot_case,short_reset,15))
