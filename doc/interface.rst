@@ -720,7 +720,9 @@ offset  name                access  reset        impl  fields
 The acquisition algorithm is in the waveform and receiver algorithm
 specification, section "Arrival time and acquisition". The configuration
 registers are taken 256 samples before each predicted preamble, so a write
-applies from the next attempt. BUSY is high from then until the result or
+applies from the next attempt. A preamble is predicted only once the resampler
+has re-anchored after an enable, a switch or the datapath reset, and an
+attempt starts only on a preamble predicted more than 512 samples ahead. BUSY is high from then until the result or
 until the attempt is abandoned. ``ACQ_CFO`` is the CFO correction shifted
 right by 8 and ``ACQ_TIMING`` the timing correction shifted right by 24,
 both updated by every result, successful or not. The datapath reset clears
@@ -1300,7 +1302,9 @@ m + 1, and ``STATUS.DP_RESET_ACTIVE`` is high in exactly those cycles.
 
 Clearing ENABLE without the datapath reset stops the chain at the input (every
 sample is counted as dropped) and returns the mode to DISABLED with a
-MODE_CHANGE event. The chain units are not reset by it.
+MODE_CHANGE event. The chain units are not reset by it. When ENABLE is set
+again, the resampler re-anchors on the first samples, as after the datapath
+reset.
 
 Receiver modes
 --------------

@@ -47,11 +47,15 @@ Attempt sequence
 
 An attempt runs while ``i_mode`` is ACQUIRE or HOLDOVER.
 
-1. The unit waits until the predicted preamble start ``i_preamble_t`` lies
-   more than 512 samples ahead of the current slot, and then follows it.
-   256 samples before the predicted start it freezes the prediction, latches
-   ``i_cfg`` and raises BUSY. The resampler moves its prediction to the next
-   frame once the preamble has started, so the freeze must come first.
+1. The unit waits until the resampler marks its prediction valid
+   (``i_preamble_valid``) and the predicted preamble start ``i_preamble_t``
+   lies more than 512 samples ahead of the T of the current slot, and then
+   follows it. 256 samples before the predicted start it freezes the
+   prediction, latches ``i_cfg`` and raises BUSY. The resampler moves its
+   prediction to the next frame once the preamble has started, so the freeze
+   must come first. A prediction that loses its valid mark before the freeze
+   sends the unit back to waiting. The lead is taken against the T of every
+   slot, valid or not, because T runs on while the chain is stopped.
 2. The gate covers the samples whose candidate arrival ``T - 4095`` lies
    within ``W`` of the prediction. It closes with the first sample past it.
 3. The next complete ``i_finv`` block (``first`` to ``last``, 4,096 bins)
@@ -72,8 +76,9 @@ The attempt is abandoned, with no result, when ``i_abort`` is high, when the
 mode leaves ACQUIRE and HOLDOVER, or by the datapath reset. An abort or mode
 change in the cycle before the result pulse suppresses it. The pulse itself is
 not taken back by an abort in its own cycle. After an abort the unit waits for
-a prediction more than 512 samples ahead, which after a switch is normally
-the next frame's.
+a valid prediction more than 512 samples ahead. After a switch the
+resampler marks its prediction valid once it has re-anchored on the switch
+slot.
 
 First path and offset
 ---------------------
@@ -213,7 +218,7 @@ Tests
 The generator ``dv/acq/gen.py`` builds preambles and data symbols with the
 waveform code of the reference model, passes them through a channel (delay,
 echo, CFO, AWGN) and plays the derotated slots with 1 % invalid and 0.5 %
-gap slots. In ``tb_acq`` it also computes the FFT and channel-estimator
+gap slots. An invalid slot carries the T of the last sample. In ``tb_acq`` it also computes the FFT and channel-estimator
 streams from the formats of their unit notes with NumPy (block exponent,
 bit-reversed order, ``Hp = Y conj(X_0) / 2``). ``tb_acq_chain`` instead
 feeds the TX-grid samples to the real ``cup_fft`` and ``cup_chest`` and
@@ -228,39 +233,45 @@ random register state. In simulation the correlator also recomputes ``P``
 and ``2R`` from a sample history every 1,024 samples and asserts that the
 running sums are equal to them, and the divider asserts every quotient.
 
-==================  =============================================  ================
-test                stimulus                                       truth limits
-==================  =============================================  ================
-``acq_cfo``         CFO from -30 to +30 kHz, 10 and 15 dB SNR      see below
-``acq_delay``       preamble 1,000 samples early and late,         see below
-                    fractional delays, peak at the lag wrap,
-                    HOLDOVER, ACQ_WINDOW 1,023 taken as 1,000
-``acq_window``      W of 300 and a tolerance of 8, preambles       fail outside
-                    just inside and well outside the window        the window
-``acq_multipath``   -6 dB echo 40 samples late                     see below
-``acq_pattern``     stronger 2,048-periodic pattern with another   fail, or the
-                    CFO whose plateau lies in the gate ahead of    preamble's own
-                    the preamble                                   values
-``acq_decoy``       periodic symbol 127 at +6 dB with the          fail, ok when
-                    preamble 3,800 to 4,200 samples late, and      the preamble is
-                    900 early or 700 late                          in the gate
-``acq_noise``       noise only, and a silent stream                fail every time
-``acq_abort``       abort in the gate, product, CIR and post       no result, unit
-                    phases, mode changes, late ACQUIRE entry,      busy at the
-                    attempt without product and inverse blocks     event, timeout
-``acq_reset``       datapath reset in the gate, CIR and post       no result, counts
-                    phases                                         cleared
-``acq_chain``       FFT and channel estimator in the loop, CFO     see below
-                    up to 25 kHz, echo, 900 samples late,
-                    HOLDOVER, noise
-``acq_first_path``  B of 32, first path 6 dB below the peak 40     see below
-                    samples ahead, a -16.5 dB early path under
-                    the threshold, paths 4 and 1.5 samples apart,
-                    an echo 300 samples late
-``acq_bypass``      samples in TRACK and SYNC before the first     no result, then
-                    attempt, run from unknown state instead of a   ok, and no
-                    random one                                     assertion fires
-==================  =============================================  ================
+========================  =============================================  ================
+test                      stimulus                                       truth limits
+========================  =============================================  ================
+``acq_cfo``               CFO from -30 to +30 kHz, 10 and 15 dB SNR      see below
+``acq_delay``             preamble 1,000 samples early and late,         see below
+                          fractional delays, peak at the lag wrap,
+                          HOLDOVER, ACQ_WINDOW 1,023 taken as 1,000
+``acq_window``            W of 300 and a tolerance of 8, preambles       fail outside
+                          just inside and well outside the window        the window
+``acq_multipath``         -6 dB echo 40 samples late                     see below
+``acq_pattern``           stronger 2,048-periodic pattern with another   fail, or the
+                          CFO whose plateau lies in the gate ahead of    preamble's own
+                          the preamble                                   values
+``acq_decoy``             periodic symbol 127 at +6 dB with the          fail, ok when
+                          preamble 3,800 to 4,200 samples late, and      the preamble is
+                          900 early or 700 late                          in the gate
+``acq_noise``             noise only, and a silent stream                fail every time
+``acq_abort``             abort in the gate, product, CIR and post       no result, unit
+                          phases, mode changes, late ACQUIRE entry,      busy at the
+                          attempt without product and inverse blocks     event, timeout
+``acq_reset``             datapath reset in the gate, CIR and post       no result, counts
+                          phases                                         cleared
+``acq_chain``             FFT and channel estimator in the loop, CFO     see below
+                          up to 25 kHz, echo, 900 samples late,
+                          HOLDOVER, noise
+``acq_first_path``        B of 32, first path 6 dB below the peak 40     see below
+                          samples ahead, a -16.5 dB early path under
+                          the threshold, paths 4 and 1.5 samples apart,
+                          an echo 300 samples late
+``acq_bypass``            samples in TRACK and SYNC before the first     no result, then
+                          attempt, run from unknown state instead of a   ok, and no
+                          random one                                     assertion fires
+``acq_stale_prediction``  predictions not marked valid ahead of each     ok every time
+                          attempt: the epoch after a two-cycle reset,
+                          an old frame start after 3,000 stopped slots
+                          with ACQUIRE entered 40 slots before the
+                          stream, and a future then a past frame start
+                          after an abort
+========================  =============================================  ================
 
 Against the channel the CFO must be within 0.01 subcarrier (977 Hz). The
 timing must be within 0.5 samples of the first path (the earliest tap at or

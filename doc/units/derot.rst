@@ -68,7 +68,8 @@ Behaviour
 * A load replaces the phase of its own slot. The slot's increment is added
   on top as usual, so the next slot continues from the loaded value.
 * The datapath reset clears the accumulator to zero and removes every slot in
-  flight. A slot presented in cycle ``k`` leaves only if ``i_rst_n`` is high
+  flight, with its valid, gap and switch flags, so no later cycle shows a
+  flag that its input slot did not carry. A slot presented in cycle ``k`` leaves only if ``i_rst_n`` is high
   in cycles ``k`` to ``k + 26``. The first slot after the reset has phase zero
   unless a load comes with it, and it is accepted in the first cycle after
   the reset ends. Loads are ignored during the reset.
@@ -112,7 +113,8 @@ Tests
 The testbench plays a file of one line per cycle into the unit and records
 every output cycle. The checker in ``dv/derot/check.py`` runs a
 floating-point model of the phase accumulator and mixer and compares every
-cycle. The unit starts from a random register state.
+cycle. It also checks the gap and switch flags of every output cycle, valid
+or not. The unit starts from a random register state.
 
 =====================  ============================================================
 test                   content
@@ -128,6 +130,8 @@ test                   content
                        slots, phase loads. The saturation count is checked
 ``derot_reset``        the same with datapath resets of 1 to 6 cycles in traffic
                        and a valid slot in the first cycle after each reset
+``derot_short_reset``  30,000 cycles as ``derot_reset`` after a reset of two
+                       cycles, with switch flags on 5 % of the slots
 =====================  ============================================================
 
 Run them with ``make test-derot``.

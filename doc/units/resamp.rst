@@ -22,7 +22,8 @@ Design
 * Three split 64-bit adders (two cycles each) form ``u``. The ceiling, the
   low 16 bits of ``c`` and ``mu`` are registered next.
 * A window of nine slots shifts on valid slots. The slot in position 4 is the
-  base sample ``n``. The first four slots after a reset only fill the window.
+  base sample ``n``. The first four slots after a reset or a break (below)
+  only fill the window.
 * The decision stage keeps the low 16 bits of the next TX index ``m`` and its
   tag (frame, symbol, sample), and compares ``lag = m - c`` (rules below).
   The loop is a 16-bit subtract and a few compares.
@@ -45,7 +46,9 @@ module                     content
                            pipeline, commit time and counters
 ``cup_resamp_anchor_div``  serial division of a re-anchor's TX index into frame, symbol
                            and sample, with the start of the next frame
-``cup_resamp_predict``     delay slope and the preamble prediction ``o_preamble_t``
+``cup_resamp_predict``     delay slope, the preamble prediction ``o_preamble_t`` and its
+                           valid mark
+``cup_resamp_break``       break in the slot stream from the T step of valid slots
 ``cup_resamp_farrow``      Farrow interpolator
 ``cup_resamp_add64``       64-bit add or subtract split over two stages
 ``cup_resamp_pkg``         TX tag type and the anchor lead
@@ -107,6 +110,19 @@ taken by the next decision, the base would be a slot still in flight with the
 old correction, and a step of a hundred samples would leave ``lag`` far below
 zero while the division runs.
 
+Breaks in the slot stream
+-------------------------
+
+A valid slot whose T is not 0.5 to 1.5 samples after the T of the previous
+valid slot follows lost samples, because the chain was stopped or T was
+loaded. The window's older slots do not belong to the new stream, so the
+window restarts on this slot: it and the next three slots only fill the
+window, and the first base slot after them re-anchors. The first valid slot
+after the datapath reset is a break too. Samples already decided leave as
+usual, and the counters are kept. The break is found from the low 32 bits of
+the step and an equality test of the high halves, one stage apart
+(``cup_resamp_break``).
+
 Switches and loop corrections
 -----------------------------
 
@@ -153,8 +169,23 @@ Outputs
 * ``o_preamble_t = E + M + floor(delay / 2^24) + floor(L / 2^24) + X``
   in Q48.16, where ``M`` is the first TX index of the frame after the next
   sample ``m``, delay is that of the latest slot and ``X`` carries that delay
-  to the frame start. It is valid after the first re-anchor and follows the
-  delay with a few cycles of latency.
+  to the frame start. It follows the delay with a few cycles of latency.
+* ``o_preamble_valid`` is high while ``o_preamble_t`` holds for the current
+  ``E`` and the last re-anchor. It rises 51 cycles after the decision of a
+  re-anchor (45 for the division and six for the prediction's adders). It
+  falls in the cycle after each of these events, and a re-anchor whose
+  division one of them meets does not raise it:
+
+  * a re-anchor decision,
+  * ``i_sw_apply``, and every cycle of the hold that follows it,
+  * the cycle after a slot that loads a different ``E``,
+  * the sixth cycle after a break slot is presented, when it reaches the
+    window.
+
+  It is low after reset. A switch or a break always leads to a re-anchor.
+  At the block level ``E`` changes only on a switch slot or while the chain
+  is stopped, so the prediction is valid again by the first re-anchor after
+  every event above.
 * ``X = (s * floor(l / 32)) >>> 7``, with the lead ``l = (M - floor(u))``
   taken modulo 2^21 (zero when bit 20 is set) and the slope ``s`` in 2^-28
   samples per slot. ``s`` is the difference of bits 47:16 of the delays of
@@ -231,8 +262,9 @@ Tests
 
 The checker compares every sample with a behavioral model of the rules
 above (``dv/resamp/model.py``): TX index, tags, ``disc``, ``o_commit``,
-output cycle, counters, ``o_commit_t`` and ``o_preamble_t`` (at the end of
-the run, with the slope from the stimulus). Values are compared with the
+output cycle, counters, ``o_commit_t``, ``o_preamble_valid`` in every cycle
+and ``o_preamble_t`` (at the end of the run, with the slope from the
+stimulus). Values are compared with the
 floating-point Farrow sum (bound 2 LSB) and with the analytic signal at the
 exact TX times (limit -34 dB). Runs start from a random register state.
 
@@ -266,6 +298,10 @@ test                            content
                                 anchor pulse a cycle after the update: no window error and one
                                 anchor each (the model counts the slots that waited), and the
                                 preamble prediction carried by the slope over a frame's lead
+``resamp_restart``              an enable of three slots followed by 60 lost slots (T runs
+                                on), later 2,000, 500 (with a new epoch) and one lost slots:
+                                each break restarts the window and re-anchors, and
+                                ``a_lead_covers_division`` holds
 ``resamp_anchor_step``          an acquisition step of -117.3 samples with its anchor pulse
                                 a cycle later, and a satellite switch applied 30 cycles
                                 ahead of its flagged slot, with the cleared loop update,
