@@ -117,9 +117,9 @@ A valid slot whose T is not 0.5 to 1.5 samples after the T of the previous
 valid slot follows lost samples, because the chain was stopped or T was
 loaded. The window's older slots do not belong to the new stream, so the
 window restarts on this slot: it and the next three slots only fill the
-window, and the first base slot after them re-anchors. The first valid slot
-after the datapath reset is a break too. Samples already decided leave as
-usual, and the counters are kept. The break is found from the low 32 bits of
+window, and the first base slot after them re-anchors, as after the
+datapath reset. Samples already decided leave as usual, and the counters are
+kept. The break is found from the low 32 bits of
 the step and an equality test of the high halves, one stage apart
 (``cup_resamp_break``).
 

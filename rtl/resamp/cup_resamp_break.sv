@@ -56,12 +56,13 @@ module cup_resamp_break
   end
 
   // BREAK
-  // The first valid slot after reset is a break too
+  // The first valid slot after reset has no step, and the reset itself
+  // restarts the window
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       o_break <= 1'b0;
     end else begin
-      o_break <= step_valid_r && (!step_primed_r || (step_wrap_r ? !hi_next_r : !hi_same_r) ||
+      o_break <= step_valid_r && step_primed_r && ((step_wrap_r ? !hi_next_r : !hi_same_r) ||
           step_lo_r < STEP_MIN || step_lo_r > STEP_MAX);
     end
   end
