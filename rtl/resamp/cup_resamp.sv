@@ -90,7 +90,9 @@ module cup_resamp
   // so the slots still in flight ahead of a switch keep the old epoch. Between
   // a switch apply and its flagged slot an invalid slot must not load it either.
   logic epoch_load;
-  logic epoch_changed_r;
+  logic epoch_changed_lo_r;
+  logic epoch_changed_hi_r;
+  logic epoch_changed;
 
   assign epoch_load = !i_rst_n || i_eslot.slot.sw || (!i_eslot.slot.valid && !switch_pending_r);
 
@@ -100,13 +102,18 @@ module cup_resamp
     end
   end
 
+  // New epoch, compared in halves
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      epoch_changed_r <= 1'b0;
+      epoch_changed_lo_r <= 1'b0;
+      epoch_changed_hi_r <= 1'b0;
     end else begin
-      epoch_changed_r <= epoch_load && (i_tx_epoch != epoch_r);
+      epoch_changed_lo_r <= epoch_load && (i_tx_epoch[T_W/2-1:0] != epoch_r[T_W/2-1:0]);
+      epoch_changed_hi_r <= epoch_load && (i_tx_epoch[T_W-1:T_W/2] != epoch_r[T_W-1:T_W/2]);
     end
   end
+
+  assign epoch_changed = epoch_changed_lo_r || epoch_changed_hi_r;
 
   // SWITCH IN FLIGHT
   // From the apply until the flagged slot reaches this input, the slots ahead
@@ -651,7 +658,7 @@ module cup_resamp
   // A switch apply, a new epoch or a break spoils the prediction
   logic prediction_spoiled;
 
-  assign prediction_spoiled = epoch_changed_r || i_sw_apply || switch_pending_r || restart;
+  assign prediction_spoiled = epoch_changed || i_sw_apply || switch_pending_r || restart;
 
   // EMISSION PIPELINE
   logic              emit_r                                                     [1:OUT_DELAY+1];
