@@ -2,12 +2,13 @@
 module tb_acq;
   import cup_pkg::*;
 
-  localparam int unsigned FIELDS = 18;
+  localparam int unsigned FIELDS = 19;
 
   logic           clk;
   logic           rst_n;
   eslot_t         eslot;
   tstamp_t        preamble_t;
+  logic           preamble_valid;
   fbin_t          bin;
   finv_t          finv;
   frame_cfg_tab_t frame_cfg;
@@ -19,19 +20,20 @@ module tb_acq;
   cplx16_t        plateau_p_unused;
 
   cup_acq u_dut (
-      .i_clk       (clk),
-      .i_rst_n     (rst_n),
-      .i_eslot     (eslot),
-      .i_preamble_t(preamble_t),
-      .i_bin       (bin),
-      .i_finv      (finv),
-      .i_frame_cfg (frame_cfg),
-      .i_mode      (mode),
-      .i_abort     (abort),
-      .i_cfg       (cfg),
-      .o_result    (result),
-      .o_status    (status),
-      .o_plateau_p (plateau_p_unused)
+      .i_clk           (clk),
+      .i_rst_n         (rst_n),
+      .i_eslot         (eslot),
+      .i_preamble_t    (preamble_t),
+      .i_preamble_valid(preamble_valid),
+      .i_bin           (bin),
+      .i_finv          (finv),
+      .i_frame_cfg     (frame_cfg),
+      .i_mode          (mode),
+      .i_abort         (abort),
+      .i_cfg           (cfg),
+      .o_result        (result),
+      .o_status        (status),
+      .o_plateau_p     (plateau_p_unused)
   );
 
   // CLOCK
@@ -120,6 +122,7 @@ module tb_acq;
     abort                = 1'b0;
     eslot                = '0;
     preamble_t           = '0;
+    preamble_valid       = 1'b0;
     bin                  = '0;
     finv                 = '0;
     errors               = 0;
@@ -130,7 +133,7 @@ module tb_acq;
     )) begin
       fields = $fscanf(
           stim_file,
-          "%h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h\n",
+          "%h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h\n",
           word[0],
           word[1],
           word[2],
@@ -148,7 +151,8 @@ module tb_acq;
           word[14],
           word[15],
           word[16],
-          word[17]
+          word[17],
+          word[18]
       );
       if (fields != FIELDS) begin
         break;
@@ -173,6 +177,7 @@ module tb_acq;
       eslot.fcw         = fcw_t'(48'h0123_4567_89AB);
       eslot.delay       = delay_t'(cycle);
       preamble_t        = word[8];
+      preamble_valid    = word[18][0];
       finv.valid        = word[9][0];
       finv.first        = word[9][1];
       finv.last         = word[9][2];

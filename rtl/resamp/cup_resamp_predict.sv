@@ -11,10 +11,15 @@ module cup_resamp_predict
     input  logic    [LEAD_W-1:0] i_tx_sample,    // whole samples of the TX time u
     input  tstamp_t              i_epoch,
     input  logic    [      31:0] i_frame_start,  // next frame start, 2^16 samples
-    output tstamp_t              o_preamble_t
+    input  logic                 i_anchor,       // re-anchor decision
+    input  logic                 i_anchor_done,  // i_frame_start loaded next cycle
+    input  logic                 i_spoiled,      // apply, switch hold, new epoch or break
+    output tstamp_t              o_preamble_t,
+    output logic                 o_valid
 );
 
   localparam int unsigned SPAN_W = 12;  // slots per delay-slope span, log2
+  localparam int unsigned VALID_DELAY = 6;  // frame start to the extended prediction
 
   // DELAY SLOPE
   // The ephemeris delay of every 4,096th valid slot. The difference over the
@@ -108,6 +113,47 @@ module cup_resamp_predict
       .i_b  (delay_ahead),
       .o_sum(o_preamble_t)
   );
+
+  // VALID
+  // The frame start holds for the epoch of a re-anchor that nothing spoiled
+  // before its division finished. The output rises once that frame start
+  // has passed the lead, the extension and both adders.
+  logic anchor_current_r;
+  logic start_valid_r;
+  logic delay_valid_r[1:VALID_DELAY];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      anchor_current_r <= 1'b0;
+      start_valid_r    <= 1'b0;
+    end else begin
+      if (i_spoiled) begin
+        anchor_current_r <= 1'b0;
+      end else if (i_anchor) begin
+        anchor_current_r <= 1'b1;
+      end
+      if (i_spoiled || i_anchor) begin
+        start_valid_r <= 1'b0;
+      end else if (i_anchor_done) begin
+        start_valid_r <= anchor_current_r;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int stage = 1; stage <= VALID_DELAY; stage++) begin
+        delay_valid_r[stage] <= 1'b0;
+      end
+    end else begin
+      delay_valid_r[1] <= start_valid_r;
+      for (int stage = 2; stage <= VALID_DELAY; stage++) begin
+        delay_valid_r[stage] <= delay_valid_r[stage-1] && start_valid_r;
+      end
+    end
+  end
+
+  assign o_valid = delay_valid_r[VALID_DELAY] && start_valid_r;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
