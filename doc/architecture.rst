@@ -50,9 +50,10 @@ fft           chest               re-anchor pulse, one for each block marked
                                   ``disc``
 chest         eq                  ``eqin_t``: active bins in natural order with
                                   ``Y``, ``G``, noise variance and demap flag
-chest         regs, loops         ``disc_t``: per-symbol CPE, timing discriminator
-                                  saturated for the registers and wrapped for
-                                  the timing loop, noise variance, pilot power
+chest         regs, loops         ``disc_t``: per-symbol CPE, saturated timing
+                                  discriminator, noise variance, pilot power
+chest         loops               timing discriminator of a data symbol wrapped
+                                  into one pilot period, valid with ``disc_t``
 chest         fft, acq            ``finv_t``: preamble product ``Y * conj(Z)``
                                   in ACQUIRE and HOLDOVER
 derot         acq                 ``eslot_t``: derotated slot stream

@@ -254,26 +254,29 @@ module cup_rx_chain
   );
 
   // CHANNEL ESTIMATION
+  logic signed [TIMING_WRAPPED_W-1:0] timing_wrapped;
+
   cup_chest u_chest (
-      .i_clk          (i_clk),
-      .i_rst_n        (dp_rst_n),
-      .i_coef_rst_n   (i_rst_n),
-      .i_bin          (fft_bin),
-      .i_fft_anchor   (fft_anchor),
-      .i_mode_anchor  (anchor),
-      .i_frame_cfg    (i_frame_cfg),
-      .i_mode         (mode),
-      .i_coef_we      (i_coef_we),
-      .i_coef_addr    (i_coef_addr),
-      .i_coef_wdata   (i_coef_wdata),
-      .o_eq           (o_eq),
-      .o_finv         (finv),
-      .o_disc         (disc),
-      .o_comb_init    (comb_init),
-      .o_comb_valid   (comb_valid),
-      .o_overrun_count(ch_overrun_count),
-      .o_overrun_tag  (ch_overrun_tag),
-      .o_prof         (prof_in)
+      .i_clk           (i_clk),
+      .i_rst_n         (dp_rst_n),
+      .i_coef_rst_n    (i_rst_n),
+      .i_bin           (fft_bin),
+      .i_fft_anchor    (fft_anchor),
+      .i_mode_anchor   (anchor),
+      .i_frame_cfg     (i_frame_cfg),
+      .i_mode          (mode),
+      .i_coef_we       (i_coef_we),
+      .i_coef_addr     (i_coef_addr),
+      .i_coef_wdata    (i_coef_wdata),
+      .o_eq            (o_eq),
+      .o_finv          (finv),
+      .o_disc          (disc),
+      .o_timing_wrapped(timing_wrapped),
+      .o_comb_init     (comb_init),
+      .o_comb_valid    (comb_valid),
+      .o_overrun_count (ch_overrun_count),
+      .o_overrun_tag   (ch_overrun_tag),
+      .o_prof          (prof_in)
   );
 
   assign o_disc             = disc;
@@ -298,20 +301,21 @@ module cup_rx_chain
 
   // TRACKING LOOPS
   cup_loops u_loops (
-      .i_clk        (i_clk),
-      .i_rst_n      (dp_rst_n),
-      .i_disc       (disc),
-      .i_mode       (mode),
-      .i_acq        (acq_result),
-      .i_sw_reset   (i_sw_apply),
-      .i_commit     (frame_commit),
-      .i_cfg        (i_loop_cfg),
-      .i_prof       (prof_result),
-      .o_corr       (loop_corr),
-      .o_acq_applied(loop_acq_applied),
-      .o_lol        (loop_lol),
-      .o_status     (o_loop_status),
-      .o_tl         (tl_state)
+      .i_clk           (i_clk),
+      .i_rst_n         (dp_rst_n),
+      .i_disc          (disc),
+      .i_timing_wrapped(timing_wrapped),
+      .i_mode          (mode),
+      .i_acq           (acq_result),
+      .i_sw_reset      (i_sw_apply),
+      .i_commit        (frame_commit),
+      .i_cfg           (i_loop_cfg),
+      .i_prof          (prof_result),
+      .o_corr          (loop_corr),
+      .o_acq_applied   (loop_acq_applied),
+      .o_lol           (loop_lol),
+      .o_status        (o_loop_status),
+      .o_tl            (tl_state)
   );
 
   // DELAY PROFILE

@@ -178,13 +178,13 @@ Wiener coefficients     16-bit components, Q1.14
 ======================  =====================================================
 
 The saturated ``o_disc.timing`` loses the discriminator once ``|tau - B|``
-passes 128 samples, which every backoff above 170.67 samples causes. The set
-therefore also carries ``o_disc.timing_wrapped``, the same ``tau - B`` of a
-data symbol wrapped into [-170.67, 170.67] samples (Q9.8), which the timing
-loop takes. Because ``tau`` lies within half a period and B below 512,
-``cup_chest_wrap`` registers the unsaturated difference and adds zero, one or
-two periods (87,381 and 174,763 in Q8.8) in the next stage. The field is zero
-in the preamble's set.
+passes 128 samples, which every backoff above 170.67 samples causes. The
+pilot engine therefore also registers ``o_timing_wrapped`` with the set, the
+same ``tau - B`` of a data symbol wrapped into [-170.67, 170.67] samples
+(Q9.8), which goes to the timing loop alone. Because ``tau`` lies within half
+a period and B below 512, ``cup_chest_wrap`` registers the unsaturated
+difference and adds zero, one or two periods (87,381 and 174,763 in Q8.8) in
+the next stage. The value is zero with the preamble's set.
 
 Note that Q24.8 holds powers up to 2^24 LSB^2. With the FFT's block exponent
 rule, OFDM at -12 dBFS gives ``y`` near 600 LSB RMS and a pilot power near
@@ -447,30 +447,32 @@ in one stage and the high halves with the carry in the next. Its latency is
 Ports
 -----
 
-===================  ===  ===================================================
-port                 dir  use
-===================  ===  ===================================================
-``i_bin``            in   FFT bins, bit-reversed order, no backpressure
-``i_fft_anchor``     in   FFT's pulse for the first sample after a re-anchor
-``i_mode_anchor``    in   mode machine's re-anchor pulse
-``i_frame_cfg``      in   Wiener set, ZC root and backoff per frame generation
-``i_mode``           in   ACQUIRE and HOLDOVER (``o_finv``), TRACK
-                          (``demap``), sampled at the start of each pass
-``i_coef_rst_n``     in   block reset of the coefficient sets, to the defaults
-``i_coef_*``         in   coefficient memory write port
-``o_eq``             out  active bins of data symbols with ``y``, ``h``,
-                          ``nvar``
-``o_prof``           out  comb-format estimates of the same bins, ``refresh``
-                          on profile symbols
-``o_finv``           out  preamble product in ACQUIRE and HOLDOVER
-``o_disc``           out  one per job, ``preamble`` set for a preamble (other
-                          fields zero)
-``o_comb_init``      out  one-cycle pulse after a preamble's comb write
-``o_comb_valid``     out  comb valid flag
-``o_overrun_count``  out  dropped blocks
-``o_overrun_tag``    out  tag of the last dropped block, valid from the cycle
-                          in which the count changes
-===================  ===  ===================================================
+====================  ===  ===================================================
+port                  dir  use
+====================  ===  ===================================================
+``i_bin``             in   FFT bins, bit-reversed order, no backpressure
+``i_fft_anchor``      in   FFT's pulse for the first sample after a re-anchor
+``i_mode_anchor``     in   mode machine's re-anchor pulse
+``i_frame_cfg``       in   Wiener set, ZC root and backoff per frame generation
+``i_mode``            in   ACQUIRE and HOLDOVER (``o_finv``), TRACK
+                           (``demap``), sampled at the start of each pass
+``i_coef_rst_n``      in   block reset of the coefficient sets, to the defaults
+``i_coef_*``          in   coefficient memory write port
+``o_eq``              out  active bins of data symbols with ``y``, ``h``,
+                           ``nvar``
+``o_prof``            out  comb-format estimates of the same bins, ``refresh``
+                           on profile symbols
+``o_finv``            out  preamble product in ACQUIRE and HOLDOVER
+``o_disc``            out  one per job, ``preamble`` set for a preamble (other
+                           fields zero)
+``o_timing_wrapped``  out  wrapped ``tau - B`` (signed Q9.8), valid with ``o_disc``,
+                           zero for a preamble
+``o_comb_init``       out  one-cycle pulse after a preamble's comb write
+``o_comb_valid``      out  comb valid flag
+``o_overrun_count``   out  dropped blocks
+``o_overrun_tag``     out  tag of the last dropped block, valid from the cycle
+                           in which the count changes
+====================  ===  ===================================================
 
 Verification
 ------------

@@ -75,7 +75,7 @@ Timing-loop offset
 The offset ``b`` is kept in Q16.16 samples. A record's timing error is formed
 in the same unit and then rounded to Q8.8:
 
-* ``d = (i_disc.timing_wrapped << 8) - b``, where ``timing_wrapped`` is the
+* ``d = (i_timing_wrapped << 8) - b``, where ``i_timing_wrapped`` is the
   discriminator ``tau - B`` wrapped into one period of 4096/12 samples
   (Q9.8), so the loop sees it for every backoff below 512,
 * ``e16 = d - P`` when ``d > H``, ``d + P`` when ``d < -H``, else ``d``, with
@@ -383,24 +383,25 @@ module                 content
 Ports
 -----
 
-===================  ===  ===============  ===============================================
-port                 dir  type             use
-===================  ===  ===============  ===============================================
-``i_clk``            in   logic            clock
-``i_rst_n``          in   logic            datapath reset
-``i_disc``           in   disc_t           one record per symbol from the channel estimator
-``i_mode``           in   mode_e           receiver mode
-``i_acq``            in   acq_result_t     acquisition result, added when ``ok``
-``i_sw_reset``       in   logic            switch applied: states to zero
-``i_commit``         in   logic            frame commit, for the first step
-``i_cfg``            in   loop_cfg_t       gears, schedule, holds, lock settings
-``i_prof``           in   prof_result_t    profile result of a closed frame
-``o_corr``           out  loop_corr_t      corrections and update pulse
-``o_acq_applied``    out  logic            pulse with the update that carries a result
-``o_lol``            out  logic            pulse: loss of lock in TRACK
-``o_status``         out  loop_status_t    lock flags, gears, corrections, ``b``, loss count
-``o_tl``             out  tl_state_t       timing update pulse and the rate it used
-===================  ===  ===============  ===============================================
+====================  ===  ===============  ===============================================
+port                  dir  type             use
+====================  ===  ===============  ===============================================
+``i_clk``             in   logic            clock
+``i_rst_n``           in   logic            datapath reset
+``i_disc``            in   disc_t           one record per symbol from the channel estimator
+``i_timing_wrapped``  in   logic [16:0]     wrapped ``tau - B``, signed Q9.8, valid with ``i_disc``
+``i_mode``            in   mode_e           receiver mode
+``i_acq``             in   acq_result_t     acquisition result, added when ``ok``
+``i_sw_reset``        in   logic            switch applied: states to zero
+``i_commit``          in   logic            frame commit, for the first step
+``i_cfg``             in   loop_cfg_t       gears, schedule, holds, lock settings
+``i_prof``            in   prof_result_t    profile result of a closed frame
+``o_corr``            out  loop_corr_t      corrections and update pulse
+``o_acq_applied``     out  logic            pulse with the update that carries a result
+``o_lol``             out  logic            pulse: loss of lock in TRACK
+``o_status``          out  loop_status_t    lock flags, gears, corrections, ``b``, loss count
+``o_tl``              out  tl_state_t       timing update pulse and the rate it used
+====================  ===  ===============  ===============================================
 
 ``o_status.freq_corr`` and ``o_status.delay_corr`` equal ``o_corr.fcw`` and
 ``o_corr.delay``. ``o_status.timing_offset`` is ``b`` in Q24.40.

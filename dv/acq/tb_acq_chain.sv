@@ -39,25 +39,28 @@ module tb_acq_chain;
       .o_anchor       (fft_anchor)
   );
 
+  logic signed [TIMING_WRAPPED_W-1:0] timing_wrapped_unused;
+
   cup_chest u_chest (
-      .i_clk          (clk),
-      .i_rst_n        (rst_n),
-      .i_coef_rst_n   (rst_n),
-      .i_bin          (bin),
-      .i_fft_anchor   (fft_anchor),
-      .i_mode_anchor  (1'b0),
-      .i_frame_cfg    (frame_cfg),
-      .i_mode         (mode),
-      .i_coef_we      (1'b0),
-      .i_coef_addr    ('0),
-      .i_coef_wdata   ('0),
-      .o_eq           (eq_unused),
-      .o_finv         (finv),
-      .o_disc         (disc_unused),
-      .o_comb_init    (comb_init_unused),
-      .o_comb_valid   (comb_valid_unused),
-      .o_overrun_count(overrun_count),
-      .o_overrun_tag  (overrun_tag_unused)
+      .i_clk           (clk),
+      .i_rst_n         (rst_n),
+      .i_coef_rst_n    (rst_n),
+      .i_bin           (bin),
+      .i_fft_anchor    (fft_anchor),
+      .i_mode_anchor   (1'b0),
+      .i_frame_cfg     (frame_cfg),
+      .i_mode          (mode),
+      .i_coef_we       (1'b0),
+      .i_coef_addr     ('0),
+      .i_coef_wdata    ('0),
+      .o_eq            (eq_unused),
+      .o_finv          (finv),
+      .o_disc          (disc_unused),
+      .o_timing_wrapped(timing_wrapped_unused),
+      .o_comb_init     (comb_init_unused),
+      .o_comb_valid    (comb_valid_unused),
+      .o_overrun_count (overrun_count),
+      .o_overrun_tag   (overrun_tag_unused)
   );
 
   cup_acq u_dut (

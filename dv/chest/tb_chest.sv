@@ -16,6 +16,7 @@ module tb_chest;
   eqin_t eq;
   finv_t finv;
   disc_t disc;
+  logic signed [TIMING_WRAPPED_W-1:0] timing_wrapped;
   logic comb_init;
   logic comb_valid;
   count_t overrun_count;
@@ -24,24 +25,25 @@ module tb_chest;
   always #1 clk = !clk;
 
   cup_chest u_dut (
-      .i_clk          (clk),
-      .i_rst_n        (rst_n),
-      .i_coef_rst_n   (coef_rst_n),
-      .i_bin          (bin),
-      .i_fft_anchor   (anchor),
-      .i_mode_anchor  (anchor_request),
-      .i_frame_cfg    (frame_cfg),
-      .i_mode         (mode),
-      .i_coef_we      (coef_we),
-      .i_coef_addr    (coef_addr),
-      .i_coef_wdata   (coef_wdata),
-      .o_eq           (eq),
-      .o_finv         (finv),
-      .o_disc         (disc),
-      .o_comb_init    (comb_init),
-      .o_comb_valid   (comb_valid),
-      .o_overrun_count(overrun_count),
-      .o_overrun_tag  (overrun_tag)
+      .i_clk           (clk),
+      .i_rst_n         (rst_n),
+      .i_coef_rst_n    (coef_rst_n),
+      .i_bin           (bin),
+      .i_fft_anchor    (anchor),
+      .i_mode_anchor   (anchor_request),
+      .i_frame_cfg     (frame_cfg),
+      .i_mode          (mode),
+      .i_coef_we       (coef_we),
+      .i_coef_addr     (coef_addr),
+      .i_coef_wdata    (coef_wdata),
+      .o_eq            (eq),
+      .o_finv          (finv),
+      .o_disc          (disc),
+      .o_timing_wrapped(timing_wrapped),
+      .o_comb_init     (comb_init),
+      .o_comb_valid    (comb_valid),
+      .o_overrun_count (overrun_count),
+      .o_overrun_tag   (overrun_tag)
   );
 
   // OUTPUT LOG

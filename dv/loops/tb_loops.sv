@@ -23,6 +23,8 @@ module tb_loops;
   // One frame's offset spreads by about 0.07 samples RMS at 10 dB
   localparam real OFFSET_BOUND = 0.3;  // samples
 
+  typedef logic signed [TIMING_WRAPPED_W-1:0] wrapped_t;
+
   // Wrap of the timing error, 4096/12 samples in 2^-16 units
   localparam longint PERIOD = 22369621;
   localparam longint HALF = 11184810;
@@ -30,6 +32,7 @@ module tb_loops;
   logic clk;
   logic rst_n;
   disc_t disc;
+  wrapped_t timing_wrapped;
   mode_e mode;
   acq_result_t acq;
   logic sw_reset;
@@ -43,20 +46,21 @@ module tb_loops;
   tl_state_t tl;
 
   cup_loops dut (
-      .i_clk        (clk),
-      .i_rst_n      (rst_n),
-      .i_disc       (disc),
-      .i_mode       (mode),
-      .i_acq        (acq),
-      .i_sw_reset   (sw_reset),
-      .i_commit     (commit),
-      .i_cfg        (cfg),
-      .i_prof       (prof),
-      .o_corr       (corr),
-      .o_acq_applied(acq_applied),
-      .o_lol        (lol),
-      .o_status     (status),
-      .o_tl         (tl)
+      .i_clk           (clk),
+      .i_rst_n         (rst_n),
+      .i_disc          (disc),
+      .i_timing_wrapped(timing_wrapped),
+      .i_mode          (mode),
+      .i_acq           (acq),
+      .i_sw_reset      (sw_reset),
+      .i_commit        (commit),
+      .i_cfg           (cfg),
+      .i_prof          (prof),
+      .o_corr          (corr),
+      .o_acq_applied   (acq_applied),
+      .o_lol           (lol),
+      .o_status        (status),
+      .o_tl            (tl)
   );
 
   initial clk = 1'b0;
@@ -229,7 +233,7 @@ module tb_loops;
     return (x < 0) ? -x : x;
   endfunction
 
-  task automatic model_disc(disc_t d);
+  task automatic model_disc(disc_t d, wrapped_t wrapped);
     bit f_en, t_en, t_take, qualified, lost;
     fl_gear_t fg;
     tl_gear_t tg;
@@ -247,7 +251,7 @@ module tb_loops;
     lol_rhs = longint'(cfg.lol_threshold) * longint'(d.nvar);
 
     // timing error against the offset, wrapped, and v = b + e
-    slope = longint'(d.timing_wrapped) <<< 8;
+    slope = longint'(wrapped) <<< 8;
     diff = slope - m_offset;
     if (diff > HALF) begin
       wide_error = diff - PERIOD;
@@ -434,12 +438,14 @@ module tb_loops;
   end
 
   // STIMULUS HELPERS
-  task automatic send_disc(disc_t d);
+  task automatic send_disc(disc_t d, wrapped_t wrapped);
     @(negedge clk);
     disc = d;
-    model_disc(d);
+    timing_wrapped = wrapped;
+    model_disc(d, wrapped);
     @(negedge clk);
     disc = '0;
+    timing_wrapped = '0;
   endtask
 
   task automatic send_acq(fcw_t cfo, delay_t timing, delay_t offset);
@@ -576,11 +582,13 @@ module tb_loops;
 
   // Discriminators of one symbol from the phase and delay it was received with.
   // The slope delay tau of the first path, B samples into the window, is
-  // ambiguous modulo 4096/12 samples; the set carries tau - B saturated and wrapped.
-  function automatic disc_t measure(int symbol, real residual_delay);
+  // ambiguous modulo 4096/12 samples. The set carries tau - B saturated, and
+  // the wrapped tau - B comes beside it.
+  function automatic disc_t measure(int symbol, real residual_delay, output wrapped_t wrapped);
     disc_t d;
     real snr, cpe_sigma, timing_sigma, cpe, timing, tau;
     d = '0;
+    wrapped = '0;
     d.valid = 1'b1;
     d.tag.symbol = 7'(symbol % SYMS_PER_FRAME);
     d.tag.frame = 16'(symbol / SYMS_PER_FRAME);
@@ -601,7 +609,7 @@ module tb_loops;
     d.cpe = 16'($rtoi($floor(cpe * 65536.0 + 0.5)));
     tau = wrap_samples(real'(backoff) + timing);
     timing = tau - real'(backoff);
-    d.timing_wrapped = TIMING_WRAPPED_W'($rtoi($floor(wrap_samples(timing) * 256.0 + 0.5)));
+    wrapped = TIMING_WRAPPED_W'($rtoi($floor(wrap_samples(timing) * 256.0 + 0.5)));
     if (timing > 127.99) timing = 127.99;
     if (timing < -128.0) timing = -128.0;
     d.timing = 16'($rtoi($floor(timing * 256.0 + 0.5)));
@@ -628,6 +636,7 @@ module tb_loops;
   // its start; the discriminator of symbol s - 1 arrives inside it.
   int symbol;
   disc_t pending_disc;
+  wrapped_t pending_wrapped;
   bit pending_valid;
   int acq_due;
   bit acq_armed;
@@ -671,6 +680,7 @@ module tb_loops;
   task automatic run_symbols(int count);
     real residual, residual_delay, f_err, t_err;
     disc_t d;
+    wrapped_t wrapped;
     for (int n = 0; n < count; n++) begin
       if (symbol % SYMS_PER_FRAME == 0) send_commit();
 
@@ -681,7 +691,7 @@ module tb_loops;
       psi = psi + 0.5 * (prev_residual + residual) * T_SYM;
       prev_residual = residual;
       if (symbol % SYMS_PER_FRAME == 0) psi_ref = psi;
-      d = measure(symbol, residual_delay);
+      d = measure(symbol, residual_delay, wrapped);
       if (verbose)
         $display(
             "symbol %0d mode %s f_err %.2f t_err %.4f cpe %0d timing %0d",
@@ -746,13 +756,14 @@ module tb_loops;
       end
       if (pending_valid) begin
         if ((mode == MODE_TRACK) && !pending_disc.preamble) track_updates++;
-        send_disc(pending_disc);
+        send_disc(pending_disc, pending_wrapped);
       end
       if (symbol % SYMS_PER_FRAME == 2) begin
         repeat (10) @(negedge clk);
         frame_result();
       end
-      pending_disc  = d;
+      pending_disc = d;
+      pending_wrapped = wrapped;
       pending_valid = 1;
       while (cycle % slot_cycles != 0) @(negedge clk);
       symbol++;
@@ -1012,12 +1023,13 @@ module tb_loops;
   // Switch reset with a job in flight and in TRACK, then a full reacquisition
   task automatic scenario_sw_reset();
     disc_t d;
+    wrapped_t wrapped;
     wait_mode(MODE_TRACK, 2 * SYMS_PER_FRAME, "sync");
     run_symbols(SYMS_PER_FRAME);
     for (int k = 0; k < 12; k++) begin
-      d = measure(symbol, 0.0);
+      d = measure(symbol, 0.0, wrapped);
       d.preamble = 1'b0;
-      send_disc(d);
+      send_disc(d, wrapped);
       repeat (k) @(negedge clk);
       send_sw_reset();
       repeat (20) @(negedge clk);
@@ -1048,14 +1060,15 @@ module tb_loops;
   // Datapath reset in the middle of jobs, then a full reacquisition
   task automatic scenario_dp_reset();
     disc_t d;
+    wrapped_t wrapped;
     wait_mode(MODE_TRACK, 2 * SYMS_PER_FRAME, "sync");
     run_symbols(SYMS_PER_FRAME);
     for (int k = 0; k < 10; k++) begin
       mode = MODE_TRACK;
       model_clear_track();
-      d = measure(symbol, 0.0);
+      d = measure(symbol, 0.0, wrapped);
       d.preamble = 1'b0;
-      send_disc(d);
+      send_disc(d, wrapped);
       repeat (k) @(negedge clk);
       dp_reset(1 + k % 3, fcw_t'(48'd1000 * k), delay_t'(64'd77 << 32), to_delay(real'(k) - 4.0));
       if ((corr.fcw !== '0) || (corr.delay !== '0) || corr.update)
@@ -1075,20 +1088,22 @@ module tb_loops;
   // failed results, discriminators outside TRACK
   task automatic scenario_collide();
     disc_t d;
+    wrapped_t wrapped;
     fcw_t cfo;
     int applied_before;
     wait_mode(MODE_TRACK, 2 * SYMS_PER_FRAME, "sync");
     run_symbols(30);
     applied_before = acq_applied_seen;
     for (int k = 0; k < 12; k++) begin
-      d = measure(symbol, 0.0);
+      d = measure(symbol, 0.0, wrapped);
       d.preamble = 1'b0;
       cfo = fcw_t'(48'd5000 - 48'(k * 900));
       if (k == 0) begin
         // same cycle: the update is applied first
         @(negedge clk);
         disc = d;
-        model_disc(d);
+        timing_wrapped = wrapped;
+        model_disc(d, wrapped);
         acq.valid = 1'b1;
         acq.ok = 1'b1;
         acq.cfo = cfo;
@@ -1097,9 +1112,10 @@ module tb_loops;
         model_acq(cfo, acq.timing, acq.offset);
         @(negedge clk);
         disc = '0;
-        acq  = '0;
+        timing_wrapped = '0;
+        acq = '0;
       end else begin
-        send_disc(d);
+        send_disc(d, wrapped);
         repeat (k - 1) @(negedge clk);
         send_acq(cfo, delay_t'(64'(k) << 30), to_delay(real'(k) * 14.25 - 80.0));
       end
@@ -1111,15 +1127,15 @@ module tb_loops;
       mode = mode_e'(m);
       model_clear_track();
       if (mode == MODE_TRACK) continue;
-      d = measure(symbol, 0.0);
+      d = measure(symbol, 0.0, wrapped);
       d.preamble = 1'b0;
-      send_disc(d);
+      send_disc(d, wrapped);
       repeat (20) @(negedge clk);
     end
-    d = measure(0, 0.0);
+    d = measure(0, 0.0, wrapped);
     mode = MODE_TRACK;
     model_clear_track();
-    send_disc(d);  // preamble in TRACK
+    send_disc(d, wrapped);  // preamble in TRACK
     repeat (20) @(negedge clk);
     if (acq_applied_seen != applied_before + 12)
       fail($sformatf("%0d results applied, expected 12", acq_applied_seen - applied_before));
@@ -1137,40 +1153,41 @@ module tb_loops;
   // Pilot SNR exactly on each threshold passes that test
   task automatic scenario_snr_edge();
     disc_t d;
+    wrapped_t wrapped;
     wait_mode(MODE_TRACK, 2 * SYMS_PER_FRAME, "sync");
     run_symbols(SYMS_PER_FRAME);
     for (int k = 0; k < 2 * int'(cfg.lol_count); k++) begin
-      d = measure(symbol, 0.0);
+      d = measure(symbol, 0.0, wrapped);
       d.preamble = 1'b0;
       d.nvar = NVAR_W'(1000 + 37 * k);
       d.pilot_power = NVAR_W'((longint'(cfg.lol_threshold) * longint'(d.nvar)) >>> 8);
-      send_disc(d);
+      send_disc(d, wrapped);
       repeat (20) @(negedge clk);
     end
     check_status();
     if (lol_seen != 0) fail("loss of lock on records at the threshold");
     // CPE exactly on the frequency lock threshold, timing on the offset
     for (int k = 0; k < 2 * int'(cfg.fl_lock_count); k++) begin
-      d = measure(symbol, 0.0);
+      d = measure(symbol, 0.0, wrapped);
       d.preamble = 1'b0;
       d.cpe = (k % 2 == 0) ? cfg.fl_lock_threshold : -cfg.fl_lock_threshold;
       d.timing = 16'((m_offset + 128) >>> 8);
-      d.timing_wrapped = TIMING_WRAPPED_W'(d.timing);
+      wrapped = TIMING_WRAPPED_W'(d.timing);
       d.nvar = NVAR_W'(1000 + 37 * k);
       d.pilot_power = NVAR_W'((longint'(cfg.lock_threshold) * longint'(d.nvar)) >>> 8);
-      send_disc(d);
+      send_disc(d, wrapped);
       repeat (20) @(negedge clk);
       check_status();
     end
     if (!status.freq_locked || !status.timing_locked) fail("no lock on records at the threshold");
 
     // one record past the loss threshold of each loop detector is not yet a loss
-    d = measure(symbol, 0.0);
+    d = measure(symbol, 0.0, wrapped);
     d.preamble = 1'b0;
     d.cpe = cfg.fl_lol_threshold + 16'd1;
     d.timing = 16'(((m_offset + 128) >>> 8) + longint'(cfg.tl_lol_threshold) + 1);
-    d.timing_wrapped = TIMING_WRAPPED_W'(d.timing);
-    send_disc(d);
+    wrapped = TIMING_WRAPPED_W'(d.timing);
+    send_disc(d, wrapped);
     repeat (20) @(negedge clk);
     check_status();
     if (lol_seen != 0) fail("loss of lock after one record past the loop thresholds");
@@ -1179,23 +1196,24 @@ module tb_loops;
   // Each loop detector alone reaches its loss of lock on qualified records
   task automatic scenario_detectors();
     disc_t d;
+    wrapped_t wrapped;
     for (int loop = 0; loop < 2; loop++) begin
       wait_mode(MODE_TRACK, 3 * SYMS_PER_FRAME, "sync");
       run_symbols(SYMS_PER_FRAME);
       if (lol_seen != loop) fail($sformatf("%0d loss-of-lock pulses before the run", lol_seen));
       if (loop == 0) begin
         // with both loops held no detector counts, whatever the last record left
-        d = measure(symbol, 0.0);
+        d = measure(symbol, 0.0, wrapped);
         d.preamble = 1'b0;
         d.cpe = cfg.fl_lol_threshold + 16'd1;
-        send_disc(d);
+        send_disc(d, wrapped);
         repeat (40) @(negedge clk);
         cfg.freq_hold   = 1'b1;
         cfg.timing_hold = 1'b1;
         for (int k = 0; k < int'(cfg.fl_lol_count) + 2; k++) begin
-          d = measure(symbol, 0.0);
+          d = measure(symbol, 0.0, wrapped);
           d.preamble = 1'b0;
-          send_disc(d);
+          send_disc(d, wrapped);
           repeat (40) @(negedge clk);
         end
         check_status();
@@ -1204,16 +1222,16 @@ module tb_loops;
         cfg.timing_hold = 1'b0;
       end
       for (int k = 0; k < int'(loop ? cfg.tl_lol_count : cfg.fl_lol_count); k++) begin
-        d = measure(symbol, 0.0);
+        d = measure(symbol, 0.0, wrapped);
         d.preamble = 1'b0;
         if (loop == 0) begin
           d.cpe = (k % 2 == 0) ? cfg.fl_lol_threshold + 16'd1 : -cfg.fl_lol_threshold - 16'd1;
         end else begin
           d.timing = 16'(((m_offset + 128) >>> 8) + ((k % 2 == 0) ? 1 : -1) *
                          (longint'(cfg.tl_lol_threshold) + 2));
-          d.timing_wrapped = TIMING_WRAPPED_W'(d.timing);
+          wrapped = TIMING_WRAPPED_W'(d.timing);
         end
-        send_disc(d);
+        send_disc(d, wrapped);
         repeat (40) @(negedge clk);
         check_status();
       end
@@ -1258,6 +1276,7 @@ module tb_loops;
     if ($value$plusargs("tl3_k1=%d", k1)) cfg.tl_gear[3].k1 = 5'(k1);
     if ($value$plusargs("tl3_k2=%d", k2)) cfg.tl_gear[3].k2 = 5'(k2);
     disc = '0;
+    timing_wrapped = '0;
     acq = '0;
     sw_reset = 1'b0;
     commit = 1'b0;

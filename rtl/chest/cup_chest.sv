@@ -3,25 +3,26 @@ module cup_chest
   import cup_pkg::*;
   import cup_chest_pkg::*;
 (
-    input  logic                  i_clk,
-    input  logic                  i_rst_n,
-    input  logic                  i_coef_rst_n,     // block reset of the Wiener coefficient store
-    input  fbin_t                 i_bin,
-    input  logic                  i_fft_anchor,     // a re-anchor reached the FFT input
-    input  logic                  i_mode_anchor,    // the mode machine re-anchors the resampler
-    input  frame_cfg_tab_t        i_frame_cfg,
-    input  mode_e                 i_mode,
-    input  logic                  i_coef_we,
-    input  logic           [ 9:0] i_coef_addr,
-    input  logic           [15:0] i_coef_wdata,
-    output eqin_t                 o_eq,
-    output prof_in_t              o_prof,
-    output finv_t                 o_finv,
-    output disc_t                 o_disc,
-    output logic                  o_comb_init,
-    output logic                  o_comb_valid,
-    output count_t                o_overrun_count,
-    output sym_tag_t              o_overrun_tag
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_coef_rst_n,  // block reset of the Wiener coefficient store
+    input fbin_t i_bin,
+    input logic i_fft_anchor,  // a re-anchor reached the FFT input
+    input logic i_mode_anchor,  // the mode machine re-anchors the resampler
+    input frame_cfg_tab_t i_frame_cfg,
+    input mode_e i_mode,
+    input logic i_coef_we,
+    input logic [9:0] i_coef_addr,
+    input logic [15:0] i_coef_wdata,
+    output eqin_t o_eq,
+    output prof_in_t o_prof,
+    output finv_t o_finv,
+    output disc_t o_disc,
+    output logic signed [TIMING_WRAPPED_W-1:0] o_timing_wrapped,
+    output logic o_comb_init,
+    output logic o_comb_valid,
+    output count_t o_overrun_count,
+    output sym_tag_t o_overrun_tag
 );
 
   // RE-ANCHOR
@@ -177,27 +178,29 @@ module cup_chest
 
   // PILOT ENGINE
   disc_t pilot_disc;
+  logic signed [TIMING_WRAPPED_W-1:0] pilot_timing_wrapped;
 
   cup_chest_pilot u_pilot (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .i_start       (pilot_start),
-      .i_job         (next_job),
-      .i_backoff     (i_frame_cfg[next_job.tag.frame_gen].backoff),
-      .i_comb_exp    (comb_exp),
-      .i_comb_written(comb_written),
-      .o_bank_rd     (pilot_rd),
-      .o_bank_addr   (pilot_addr),
-      .i_bank_rdata  (bank_rdata[pilot_bank_r]),
-      .o_comb_rd     (pilot_comb_rd),
-      .o_comb_addr   (pilot_comb_addr),
-      .i_comb_rdata  (comb_rdata),
-      .o_busy        (pilot_busy),
-      .o_reading     (pilot_reading),
-      .o_cfg_valid   (cfg_valid),
-      .o_cfg         (cfg),
-      .i_cfg_take    (pass_start || cfg_discard),
-      .o_disc        (pilot_disc)
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_start         (pilot_start),
+      .i_job           (next_job),
+      .i_backoff       (i_frame_cfg[next_job.tag.frame_gen].backoff),
+      .i_comb_exp      (comb_exp),
+      .i_comb_written  (comb_written),
+      .o_bank_rd       (pilot_rd),
+      .o_bank_addr     (pilot_addr),
+      .i_bank_rdata    (bank_rdata[pilot_bank_r]),
+      .o_comb_rd       (pilot_comb_rd),
+      .o_comb_addr     (pilot_comb_addr),
+      .i_comb_rdata    (comb_rdata),
+      .o_busy          (pilot_busy),
+      .o_reading       (pilot_reading),
+      .o_cfg_valid     (cfg_valid),
+      .o_cfg           (cfg),
+      .i_cfg_take      (pass_start || cfg_discard),
+      .o_disc          (pilot_disc),
+      .o_timing_wrapped(pilot_timing_wrapped)
   );
 
   // PASS
@@ -302,10 +305,12 @@ module cup_chest
   always_comb begin
     o_disc = pilot_disc;
     o_disc.valid = pilot_disc_live && !pilot_disc.preamble;
+    o_timing_wrapped = pilot_timing_wrapped;
     if (slope_live) begin
       o_disc = preamble_set_r;
       o_disc.valid = 1'b1;
       o_disc.timing = slope_timing;
+      o_timing_wrapped = '0;
     end
   end
 

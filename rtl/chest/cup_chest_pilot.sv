@@ -4,25 +4,26 @@ module cup_chest_pilot
   import cup_chest_pkg::*;
   import cup_chest_tables_pkg::*;
 (
-    input  logic                      i_clk,
-    input  logic                      i_rst_n,
-    input  logic                      i_start,
-    input  job_t                      i_job,
-    input  logic      [BACKOFF_W-1:0] i_backoff,
-    input  logic      [FFT_EXP_W-1:0] i_comb_exp,
-    input  logic                      i_comb_written,
-    output logic                      o_bank_rd,
-    output logic      [    BIN_W-1:0] o_bank_addr,
-    input  cplx16_t                   i_bank_rdata,
-    output logic                      o_comb_rd,
-    output logic      [   COMB_W-1:0] o_comb_addr,
-    input  logic      [         31:0] i_comb_rdata,
-    output logic                      o_busy,
-    output logic                      o_reading,
-    output logic                      o_cfg_valid,
-    output pass_cfg_t                 o_cfg,
-    input  logic                      i_cfg_take,
-    output disc_t                     o_disc
+    input  logic                               i_clk,
+    input  logic                               i_rst_n,
+    input  logic                               i_start,
+    input  job_t                               i_job,
+    input  logic        [       BACKOFF_W-1:0] i_backoff,
+    input  logic        [       FFT_EXP_W-1:0] i_comb_exp,
+    input  logic                               i_comb_written,
+    output logic                               o_bank_rd,
+    output logic        [           BIN_W-1:0] o_bank_addr,
+    input  cplx16_t                            i_bank_rdata,
+    output logic                               o_comb_rd,
+    output logic        [          COMB_W-1:0] o_comb_addr,
+    input  logic        [                31:0] i_comb_rdata,
+    output logic                               o_busy,
+    output logic                               o_reading,
+    output logic                               o_cfg_valid,
+    output pass_cfg_t                          o_cfg,
+    input  logic                               i_cfg_take,
+    output disc_t                              o_disc,
+    output logic signed [TIMING_WRAPPED_W-1:0] o_timing_wrapped  // with o_disc, Q9.8
 );
 
   localparam int unsigned NP_MAX = 267;
@@ -624,7 +625,7 @@ module cup_chest_pilot
     if (hold_enter) begin
       o_disc.cpe <= (state_r == ST_IDLE) ? '0 : cpe_r;
       o_disc.timing <= (state_r == ST_IDLE) ? '0 : timing_r;
-      o_disc.timing_wrapped <= (state_r == ST_IDLE) ? '0 : timing_wrapped;
+      o_timing_wrapped <= (state_r == ST_IDLE) ? '0 : timing_wrapped;
       o_disc.nvar <= (state_r == ST_IDLE) ? '0 : nvar_r;
       o_disc.pilot_power <= (state_r == ST_IDLE) ? '0 : power_r;
     end

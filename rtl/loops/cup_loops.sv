@@ -2,24 +2,25 @@
 module cup_loops
   import cup_pkg::*;
 (
-    input  logic         i_clk,
-    input  logic         i_rst_n,
-    // Of the tag only the frame is used, of the timings only the wrapped one,
-    // and the result's frame not at all
+    input  logic                                i_clk,
+    input  logic                                i_rst_n,
+    // Of the tag only the frame is used, and neither the saturated timing nor
+    // the result's frame
     /* verilator lint_off UNUSEDSIGNAL */
-    input  disc_t        i_disc,
-    input  mode_e        i_mode,
-    input  acq_result_t  i_acq,
+    input  disc_t                               i_disc,
+    input  mode_e                               i_mode,
+    input  acq_result_t                         i_acq,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic         i_sw_reset,
-    input  logic         i_commit,       // first sample of a newer frame
-    input  loop_cfg_t    i_cfg,
-    input  prof_result_t i_prof,
-    output loop_corr_t   o_corr,
-    output logic         o_acq_applied,
-    output logic         o_lol,
-    output loop_status_t o_status,
-    output tl_state_t    o_tl
+    input  logic signed  [TIMING_WRAPPED_W-1:0] i_timing_wrapped,  // with a data set of i_disc
+    input  logic                                i_sw_reset,
+    input  logic                                i_commit,          // first sample of a newer frame
+    input  loop_cfg_t                           i_cfg,
+    input  prof_result_t                        i_prof,
+    output loop_corr_t                          o_corr,
+    output logic                                o_acq_applied,
+    output logic                                o_lol,
+    output loop_status_t                        o_status,
+    output tl_state_t                           o_tl
 );
 
   localparam int unsigned STATE_W = 64;
@@ -248,7 +249,7 @@ module cup_loops
       .i_rst_n     (i_rst_n),
       .i_clear     (i_sw_reset),
       .i_accept    (update_accept),
-      .i_timing    (i_disc.timing_wrapped),
+      .i_timing    (i_timing_wrapped),
       .i_frame     (i_disc.tag.frame),
       .i_take      (update_pass && update_take_r),
       .i_acq_load  (acq_accept),

@@ -176,7 +176,6 @@ package cup_pkg;
     sym_tag_t           tag;
     logic signed [15:0] cpe;          // 2^-16 cycles
     logic signed [15:0] timing;       // samples, Q8.8, saturated
-    logic signed [TIMING_WRAPPED_W-1:0] timing_wrapped;  // data symbols only
     logic [NVAR_W-1:0]  nvar;
     logic [NVAR_W-1:0]  pilot_power;
   } disc_t;
