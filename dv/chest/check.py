@@ -8,6 +8,7 @@ import chest_model as cm
 
 U32 = 2 ** 32 - 1
 COMB_FRAC = 3  # comb fraction bits below the preamble's LSB
+SLOPE_PERIOD = 4096 / 12 * 256  # pilot slope ambiguity, Q8.8 samples
 
 
 def parse(path):
@@ -189,6 +190,7 @@ def main():
                 pre_got = disc_rows[key][5]
                 print("preamble %s timing %d want %.0f" % (key, pre_got, pre_want))
                 chk.expect(abs(pre_got - pre_want) <= 2, "preamble timing %d want %.0f %s" % (pre_got, pre_want, key))
+                chk.expect(disc_rows[key][8] == 0, "preamble wrapped timing %d %s" % (disc_rows[key][8], key))
                 truth = settings.get("centroid", {}).get(str(info["frame"]))
                 if truth is not None:
                     truth -= backoff
@@ -264,6 +266,12 @@ def main():
         chk.expect(abs(d[5] - timing_want) <= 3, "timing %d want %.1f %s" % (d[5], timing_want, key))
         if settings["truth_timing"] is not None:
             chk.expect(abs(d[5] / 256 - settings["truth_timing"]) < 0.5, "timing %.2f vs truth %s" % (d[5] / 256, settings["truth_timing"]))
+        # The wrapped timing may land on either edge of the period, and the
+        # period multiples it adds are rounded to the LSB
+        wrapped_want = (res["timing"] * 256 + SLOPE_PERIOD / 2) % SLOPE_PERIOD - SLOPE_PERIOD / 2
+        wrapped_err = (d[8] - wrapped_want + SLOPE_PERIOD / 2) % SLOPE_PERIOD - SLOPE_PERIOD / 2
+        chk.expect(abs(wrapped_err) <= 3 + 1 / 3 and abs(d[8]) <= SLOPE_PERIOD / 2 + 1,
+                   "wrapped timing %d want %.1f %s" % (d[8], wrapped_want, key))
         chk.expect(abs(d[6] - nvar_want) <= 0.01 * nvar_want + 4, "disc nvar %d want %.0f %s" % (d[6], nvar_want, key))
         ppow_want = min(res["ppow"] / scale ** 2 * 256, U32)
         chk.expect(abs(d[7] - ppow_want) <= 0.002 * ppow_want + 4, "ppow %d want %.0f %s" % (d[7], ppow_want, key))

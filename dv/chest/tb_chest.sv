@@ -67,9 +67,9 @@ module tb_chest;
                 int'(eq.y.i), int'(eq.y.q), int'(eq.h.i), int'(eq.h.q), eq.nvar);
     end
     if (rst_n && disc.valid) begin
-      $fdisplay(out_fd, "D %0d %0d %0d %0d %0d %0d %0d %0d %0d", disc.preamble, disc.tag.frame_gen,
-                disc.tag.frame, disc.tag.symbol, int'(disc.cpe), int'(disc.timing), disc.nvar,
-                disc.pilot_power, cycle);
+      $fdisplay(out_fd, "D %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d", disc.preamble,
+                disc.tag.frame_gen, disc.tag.frame, disc.tag.symbol, int'(disc.cpe),
+                int'(disc.timing), disc.nvar, disc.pilot_power, int'(timing_wrapped), cycle);
     end
     if (rst_n && finv.valid) begin
       $fdisplay(out_fd, "V %0d %0d %0d %0d", finv.first, finv.last, int'(finv.data.i),
