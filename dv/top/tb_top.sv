@@ -135,6 +135,12 @@ module tb_top;
   int run_frames;
   tb_ephem_fit fit_first[2];  // first satellite of each chain
   bit configured[2];  // the host loads the chain's segments and configuration
+  longint bring_up_base;  // cycle from which the host brings the chains up
+  longint enable_done;  // completion of chain 0's first ENABLE write
+  bit ephemeris_on;  // the host loads segments
+  longint step_at;  // start of the time-started segment with a delay step, -1 for none
+  real step_samples;
+  bit step_armed;
   longint enable_at[2];  // chain enabled at bring-up (0), at a cycle, or never (-1)
 
   // T of every input cycle, from the ingest slots
@@ -345,7 +351,7 @@ module tb_top;
       $fatal(1, "pps_period must be %0d in the steering build", STEER_PPS_PERIOD);
 `endif
     gap_chance = cfg.number("gap_chance", 0.0);
-    strict = !cfg.is_set("resets");
+    strict = !cfg.is_set("resets") && !cfg.is_set("restarts");
     board = new(cfg, strict, CHAINS);
     run_frames = int'(cfg.whole("run_frames", frames[0]));
     if (run_frames != frames[0]) begin
@@ -362,6 +368,7 @@ module tb_top;
     window_check = cfg.text("window_check", "off") == "on";
     log_input = cfg.text("log_input", "on") == "on";
     settle_symbols = int'(cfg.whole("settle_symbols", 32));
+    ephemeris_on = cfg.text("ephemeris", "on") == "on";
     configured[0] = 1;
     enable_at[0] = 0;
     configured[1] = CHAINS > 1 && cfg.text("satb_enable", "on") != "off";
@@ -371,6 +378,7 @@ module tb_top;
     else if (configured[1]) enable_at[1] = 0;
     plan_resets();
     plan_switches();
+    plan_delay_step();
     end_cycle = 0;
     for (int c = 0; c < CHAINS; c++) begin
       longint last = longint'(channel[c].arrival_cycle(real'(frames[c]) * FRAME_SAMPLES)) + DRAIN;
@@ -400,6 +408,7 @@ module tb_top;
     sum_fd = $fopen({dir, "/llr_sum.txt"}, "w");
     if (CHAINS > 1) sel_fd = $fopen({dir, "/sel.txt"}, "w");
     host = new(bus, regs_fd, eph_fd);
+    host.epoch_shift = cfg.whole("frame_base", 0) * FRAME_SAMPLES * 65536;
     $display("case %s: %0d frames, carrier %.0f GHz, elevation %.2f deg, %0d TX samples", dir,
              frames[0], carrier_hz / 1.0e9, orbit[0].elevation_deg(0.0), channel[0].tx_length);
     $display("first frame arrives at cycle %.1f, run ends at cycle %0d", channel[0].arrival_cycle(
@@ -576,6 +585,9 @@ module tb_top;
       watch_phase(c, cycle);
     end
     watch_handovers(cycle);
+    // The window that the step cuts may be lost; expect_delivered judges the rest
+    if (step_at >= 0 && cycle >= step_at && cycle < step_at + 8 * SYMBOL_SAMPLES)
+      board.gap_excused[0] = 1;
 
     // first cycle after a reset: APB setup phase, input sample, LLR handshake
     if (cycle == first_dp_cycle || cycle == first_block_cycle) begin
@@ -642,7 +654,7 @@ module tb_top;
     pps = 0;
     wait (started);
     if (cfg.text("pps", "off") == "on") begin
-      for (int k = 0; k < 1000000; k++) begin
+      for (int k = 0; k < cfg.whole("pps_edges", 1000000); k++) begin
         real edge_ps;
         edge_ps = pps_source.edge_time_ps(k);
         if (edge_ps < 0.0) continue;
@@ -677,6 +689,35 @@ module tb_top;
   a_obs_chain :
   assert property (@(posedge clk) disable iff (!bus.rst_n) obs_valid |-> obs_chain < CHAINS)
   else fail("trace names a chain that the build does not have");
+
+  // DELAY STEP
+  // eph_step T:samples: a time-started segment at T whose delay is off by
+  // that much from the one before, and the channel's delay steps with it on
+  // the same cycle
+  function automatic void plan_delay_step();
+    string parts[$];
+    step_at = -1;
+    step_armed = 0;
+    if (!cfg.is_set("eph_step")) return;
+    split_text(cfg.text("eph_step", ""), ":", parts);
+    step_at = parse_time(parts[0]);
+    step_samples = to_real(parts[1]);
+    void'(channel[0].restart(
+        channel[0].links[channel[0].links.size()-1].tx_epoch + step_samples, step_at
+    ));
+    $display("delay step of %.3f samples at cycle %0d", step_samples, step_at);
+  endfunction
+
+  // The pending segment gives way to the one that carries the step
+  task automatic arm_delay_step();
+    hold_poll();
+    host.write_quiet("EPH_CMD", EPH_CMD, 32'h2);
+    fit[0].delay_error += step_samples;
+    segment_start[0] = step_at;
+    arm_next_segment(0);
+    step_armed = 1;
+    poll_hold  = 0;
+  endtask
 
   // SWITCH PLAN
   function automatic void split_text(string text, byte separator, ref string items[$]);
@@ -912,6 +953,16 @@ module tb_top;
       else
         channel[c].add_link(last.orbit, last.tx_epoch, cfg.text("beam_taps", "0:0:90,30:-6:200"),
                             applied[n].at);
+      // beam_frame G:lead puts frame G of the new epoch lead samples after the switch
+      if (applied[n].kind == "beam" && cfg.is_set("beam_frame")) begin
+        string parts[$];
+        int link = channel[c].links.size() - 1;
+        split_text(cfg.text("beam_frame", ""), ":", parts);
+        channel[c].place(link, real'(to_long(parts[0])) * FRAME_SAMPLES,
+                         real'(applied[n].at + to_long(parts[1])));
+        applied[n].epoch_cycle = longint'(channel[c].links[link].tx_epoch);
+        applied[n].config_word |= SW_NEW_EPOCH;
+      end
       first_path_key = (applied[n].kind == "sat") ? "sat2_taps_first_path" : "beam_taps_first_path";
       if (cfg.has_value(first_path_key))
         channel[c].links[channel[c].links.size()-1].set_first_path(cfg.number(first_path_key, 0.0));
@@ -1502,17 +1553,28 @@ module tb_top;
 `ifdef TB_STEER
     write_time_base();
 `endif
+    // Without segments the delay is zero, so the TX epoch written holds the
+    // delay of frame 0, and the enable follows the first writes
+    if (!ephemeris_on) begin
+      for (int c = 0; c < CHAINS; c++) begin
+        if (!configured[c]) continue;
+        frame_config(c, 0);
+        host.epoch_shift =
+            -round_long((channel[c].arrival_cycle(0.0) - real'(tx_epoch[c])) * T_ONE);
+        host.tx_epoch(tx_epoch[c], c);
+      end
+    end
     for (int c = 0; c < CHAINS; c++) begin
       int f = next_frame(c, bus.cycle + SEGMENT_LEAD);
-      if (!configured[c]) continue;
+      if (!configured[c] || !ephemeris_on) continue;
       frame_config(c, (f < frames[c]) ? f : frames[c] - 1);
       host.tx_epoch(tx_epoch[c], c);
-      segment_start[c] = host.origin + SEGMENT_LEAD;
+      segment_start[c] = bring_up_base + SEGMENT_LEAD;
       arm_next_segment(c);
     end
-    host.wait_cycle(host.origin + SEGMENT_LEAD + 8);
+    if (ephemeris_on) host.wait_cycle(bring_up_base + SEGMENT_LEAD + 8);
     for (int c = 0; c < CHAINS; c++) begin
-      if (!configured[c]) continue;
+      if (!configured[c] || !ephemeris_on) continue;
       host.read(EPH_STATUS, value, c);
       if (!value[0])
         fail($sformatf(
@@ -1525,8 +1587,56 @@ module tb_top;
       arm_next_segment(c);
     end
     for (int c = 0; c < CHAINS; c++) if (configured[c]) write_settings(c);
+    if (cfg.is_set("load_step")) load_epoch();
     for (int c = 0; c < CHAINS; c++)
-      if (configured[c] && enable_at[c] == 0) set_ctrl(c, enable_word(c), done);
+      if (configured[c] && enable_at[c] == 0) begin
+        set_ctrl(c, enable_word(c), done);
+        if (c == 0) enable_done = done;
+      end
+  endtask
+
+  // EPOCH LOAD
+  // The second PPS edge takes the load. With load_epoch it is T of that
+  // edge, loaded before the bring-up. With load_step it moves T while the
+  // first segment is active and the chain disabled, and the enable follows
+  // load_enable cycles after the edge. The host learns the new origin of T
+  // from TB_T, read once before and once after the edge.
+  task automatic load_epoch();
+    bit [63:0] t_before, t_after;
+    longint read_before, read_after, latency, load_edge, moved;
+    bit step = cfg.is_set("load_step");
+    longint epoch;
+    hold_poll();
+    load_edge = longint'($ceil(pps_source.edge_cycle(1)));
+    if (bus.cycle + 100 > load_edge)
+      $fatal(1, "the load edge at cycle %0d comes too soon", load_edge);
+    host.read_t(t_before, read_before);
+    latency = read_before - host.origin - longint'(t_before >> 16);
+    epoch = step ? host.host_t(load_edge) + cfg.whole("load_step", 0) : cfg.whole("load_epoch", 0);
+    host.write64("TB_EPOCH", TB_EPOCH_LO, 64'(epoch) << 16);
+    host.write_quiet("TB_CMD", TB_CMD, 32'h1);
+    host.wait_cycle(load_edge + 20);
+    host.read_t(t_after, read_after);
+    if (t_after[15:0] != 0)
+      fail($sformatf("T 0x%016x after the epoch load has a fraction", t_after));
+    moved = host.origin - (read_after - latency - longint'(t_after >> 16));
+    host.origin -= moved;
+    $display("epoch load at cycle %0d: T moved by %0d samples, T = %0d at cycle %0d", load_edge,
+             moved, longint'(t_after >> 16), read_after - latency);
+    if (step) begin
+      // The active segment was fitted on the old time line, so its delay
+      // moves with T. The TX epoch takes that move, which keeps the receive
+      // time of every TX sample where the channel puts it.
+      real shift = fit_first[0].predicted_delay(
+          real'(load_edge + moved)
+      ) - fit_first[0].predicted_delay(
+          real'(load_edge)
+      );
+      host.epoch_shift += round_long(shift * T_ONE);
+      for (int c = 0; c < CHAINS; c++) if (configured[c]) host.tx_epoch(tx_epoch[c], c);
+      host.wait_cycle(load_edge + cfg.whole("load_enable", 100) - 2);
+    end else bring_up_base = bus.cycle;
+    poll_hold = 0;
   endtask
 
   // A chain whose enable the case puts later, on its exact cycle
@@ -1543,6 +1653,7 @@ module tb_top;
   // Keep a pending segment armed behind the active one
   task automatic service_segments(int c);
     bit [31:0] value;
+    if (!ephemeris_on) return;
     host.read(EPH_STATUS, value, c);
     if (!value[1] && host.host_t(
             bus.cycle
@@ -1654,6 +1765,62 @@ module tb_top;
     poll_hold = 0;
   endtask
 
+  // RESTARTS
+  // Each restart clears ENABLE of chain 0 and sets it again length cycles
+  // later, with ACQ_BYPASS as its last field says. A frame field other than
+  // "-" restarts the transmitter too: from the disable on, the channel sends
+  // on a new TX epoch that puts that frame's preamble lead samples after the
+  // enable, and the host writes the epoch before the enable. The disable
+  // comes at a cycle, at F/S/K, at eN (N cycles after the first enable) or at
+  // lF/S/N (N cycles after the LLR packet of frame F symbol S has left).
+  task automatic run_restarts();
+    string items[$];
+    split_list(cfg.text("restarts", ""), items);
+    foreach (items[n]) begin
+      string fields[$];
+      string at;
+      longint length, off_done, on_cycle, done;
+      bit [31:0] word;
+      split_text(items[n], ":", fields);
+      if (fields.size() != 5 || (fields[4] != "acq" && fields[4] != "bypass"))
+        $fatal(1, "bad restart item %s", items[n]);
+      at = fields[0];
+      length = to_long(fields[1]);
+      if (at[0] == "e") host.wait_cycle(enable_done + to_long(at.substr(1, at.len() - 1)) - 2);
+      else if (at[0] == "l") begin
+        string parts[$];
+        split_text(at.substr(1, at.len() - 1), "/", parts);
+        while (!board.was_delivered(
+            0, int'(to_long(parts[0])), int'(to_long(parts[1]))
+        ) || board.in_packet)
+        @(posedge clk);
+        host.wait_cycle(bus.cycle + to_long(parts[2]) - 2);
+      end else host.wait_cycle(parse_time(at) - 2);
+      hold_poll();
+      set_ctrl(0, host.ctrl[0] & ~CTRL_ENABLE, off_done);
+      board.gap_excused[0] = 1;
+      on_cycle = off_done + length;
+      word = CTRL_ENABLE | ((fields[4] == "bypass") ? CTRL_ACQ_BYPASS : 0);
+      if (fields[2] != "-") begin
+        int link;
+        void'(channel[0].restart(real'(tx_epoch[0]), bus.cycle + 4));
+        link = channel[0].links.size() - 1;
+        channel[0].place(link, real'(to_long(fields[2])) * FRAME_SAMPLES, real'(on_cycle + to_long(
+                         fields[3])));
+        tx_epoch[0] = longint'(channel[0].links[link].tx_epoch);
+        $display("restart %0d: TX epoch %0d from cycle %0d, frame %s at cycle %.1f", n,
+                 tx_epoch[0], bus.cycle + 4, fields[2], channel[0].arrival_via(
+                 link, real'(to_long(fields[2])) * FRAME_SAMPLES));
+        host.wait_cycle(on_cycle - 8);
+        host.tx_epoch(tx_epoch[0]);
+      end
+      host.wait_cycle(on_cycle - 2);
+      set_ctrl(0, word, done);
+      $display("restart %0d: disabled from cycle %0d, enabled in cycle %0d", n, off_done + 1, done);
+      poll_hold = 0;
+    end
+  endtask
+
   task automatic block_reset(longint length);
     bit [31:0] value;
     longint release_cycle;
@@ -1672,6 +1839,7 @@ module tb_top;
     rst_block <= 0;
     release_cycle = bus.cycle + 1;
     host.origin = release_cycle;
+    bring_up_base = release_cycle;
     host.ctrl = '{0, 0};
     board.block_reset();
     $fdisplay(regs_fd[0], "%0d RESET 1", release_cycle);
@@ -1951,6 +2119,58 @@ module tb_top;
              "chain %0d: no LLR symbol delivered after the blockage ended at cycle %0d",
              c,
              last_block
+             ));
+    end
+  endfunction
+
+  // Chain 0's counters (NAME=value or NAME=lo:hi), the first of its mode
+  // changes, its symbols delivered (frame:first:last) and, in the
+  // single-chain build, its frames delivered whole
+  function automatic void check_expected(int unsigned seen[string]);
+    string items[$];
+    string modes = "";
+    string expect_modes = cfg.text("expect_modes", "");
+    split_list(cfg.text("expect_counters", ""), items);
+    foreach (items[n]) begin
+      string parts[$];
+      string range[$];
+      longint low, high;
+      split_text(items[n], "=", parts);
+      if (parts.size() != 2 || !seen.exists(parts[0]))
+        $fatal(1, "bad expect_counters item %s", items[n]);
+      split_text(parts[1], ":", range);
+      low  = to_long(range[0]);
+      high = to_long(range[range.size()-1]);
+      if (seen[parts[0]] < low || seen[parts[0]] > high)
+        fail($sformatf("%s %0d, expected %s", parts[0], seen[parts[0]], parts[1]));
+    end
+    for (int n = 0; n < mode_value[0].size(); n++)
+    modes = {modes, (n > 0) ? "," : "", $sformatf("%0d", mode_value[0][n])};
+    $display("modes of chain 0: %s", modes);
+    if (modes.len() < expect_modes.len() || (expect_modes != "" && modes.substr(
+            0, expect_modes.len() - 1
+        ) != expect_modes))
+      fail($sformatf("modes of chain 0 %s, expected to begin with %s", modes, expect_modes));
+    split_list(cfg.text("expect_delivered", ""), items);
+    foreach (items[n]) begin
+      string parts[$];
+      split_text(items[n], ":", parts);
+      for (int k = int'(to_long(parts[1])); k <= int'(to_long(parts[2])); k++)
+      if (!board.was_delivered(0, int'(to_long(parts[0])), k))
+        fail($sformatf("frame %s symbol %0d not delivered", parts[0], k));
+    end
+    if (CHAINS > 1) return;
+    split_list(cfg.text("expect_whole", ""), items);
+    foreach (items[n]) begin
+      string parts[$];
+      split_text(items[n], ":", parts);
+      if (board.symbols_of(0, int'(to_long(parts[1]))) != 127)
+        fail($sformatf(
+             "%0d LLR symbols of frame %s, expected all 127",
+             board.symbols_of(
+                 0, int'(to_long(parts[1]))
+             ),
+             parts[1]
              ));
     end
   endfunction
@@ -2775,6 +2995,7 @@ module tb_top;
            board.first_symbol[0]
            ));
     for (int c = 0; c < CHAINS; c++) if (configured[c]) check_acquisition(c, seen[c]);
+    check_expected(seen[0]);
     if (CHAINS == 1) common = seen[0];
     check_switches(common);
     if (CHAINS > 1) check_selection(seen, common);
@@ -2949,10 +3170,15 @@ module tb_top;
     plan_sink_holds();
     segment_span = cfg.whole("eph_span", 1048576);
 
-    repeat (16) @(posedge clk);
+    repeat (int'(cfg.whole("reset_cycles", 16))) @(posedge clk);
     release_request = 1;
     @(posedge clk);
+    bring_up_base = host.origin;
+    if (cfg.is_set("load_epoch")) load_epoch();
     bring_up();
+    fork
+      run_restarts();
+    join_none
 
     // per-frame configuration, segments, enables and resets until the end
     forever begin
@@ -2970,6 +3196,8 @@ module tb_top;
         longint next_stop;
         next_stop = (write_at < bus.cycle + 50000) ? write_at : bus.cycle + 50000;
         if (reset_at.size() > 0 && reset_at[0] < next_stop) next_stop = reset_at[0];
+        if (step_at >= 0 && !step_armed && step_at - 2 * MIN_LEAD < next_stop)
+          next_stop = step_at - 2 * MIN_LEAD;
         if (next_switch_cycle() < next_stop) next_stop = next_switch_cycle();
         for (int c = 0; c < CHAINS; c++)
         if (enable_at[c] > 0 && enable_at[c] - 2000 < next_stop) next_stop = enable_at[c] - 2000;
@@ -2990,6 +3218,7 @@ module tb_top;
           else if (kind == "off") disable_pause(chain, length);
           else block_reset(length);
         end
+        if (step_at >= 0 && !step_armed && bus.cycle >= step_at - 2 * MIN_LEAD) arm_delay_step();
         for (int c = 0; c < CHAINS; c++) if (configured[c]) service_segments(c);
       end
       if (config_frame[due] < frames[due]) frame_config(due, config_frame[due]);

@@ -163,7 +163,8 @@ package tb_top_host_pkg;
     virtual tb_host_if bus;
     int regs_fd[2];  // writes of each chain's window, the common block with chain 0's
     int eph_fd[2];
-    longint origin;  // cycle of the last block reset release, T = 0 there
+    longint origin;  // cycle in which T was 0, moved by a block reset or an epoch load
+    longint epoch_shift;  // T units taken off every TX epoch written
     bit [31:0] ctrl[2];
     int errors;
     semaphore bus_lock;  // the main sequence and the poller share the bus
@@ -174,6 +175,7 @@ package tb_top_host_pkg;
       this.regs_fd = regs_fd;
       this.eph_fd = eph_fd;
       origin = 0;
+      epoch_shift = 0;
       ctrl = '{0, 0};
       errors = 0;
     endfunction
@@ -268,7 +270,8 @@ package tb_top_host_pkg;
     endtask
 
     task automatic tx_epoch(longint epoch_samples, input int chain = 0);
-      write64("TX_EPOCH", TX_EPOCH_LO, 64'(host_t(epoch_samples)) << 16, chain);
+      write64("TX_EPOCH", TX_EPOCH_LO, (64'(host_t(epoch_samples)) << 16) - 64'(epoch_shift),
+              chain);
     endtask
 
     // Ephemeris staging registers from a fit; start in cycles of the testbench
@@ -302,7 +305,7 @@ package tb_top_host_pkg;
     // Staging registers of one switch; times in cycles of the testbench
     task automatic stage_switch(longint apply_cycle, bit [31:0] config_word, longint epoch_cycle);
       write64("SW_TIME", SW_TIME_LO, 64'(host_t(apply_cycle)) << 16);
-      write64("SW_TX_EPOCH", SW_TX_EPOCH_LO, 64'(host_t(epoch_cycle)) << 16);
+      write64("SW_TX_EPOCH", SW_TX_EPOCH_LO, (64'(host_t(epoch_cycle)) << 16) - 64'(epoch_shift));
       write_quiet("SW_CFG", SW_CFG, config_word);
     endtask
 
@@ -317,6 +320,15 @@ package tb_top_host_pkg;
       bit [31:0] low, high;
       read(offset, low, chain);
       read(offset + 4, high, chain);
+      value = {high, low};
+    endtask
+
+    // T from TB_T_LO and TB_T_HI, with the cycle in which the low half was read
+    task automatic read_t(output bit [63:0] value, output longint cycle);
+      bit [31:0] low, high;
+      bit slverr;
+      transfer(0, TB_T_LO, 0, 4'h0, low, slverr, cycle);
+      read(TB_T_HI, high);
       value = {high, low};
     endtask
   endclass

@@ -480,6 +480,21 @@ package tb_top_pkg;
       links.push_back(link);
     endfunction
 
+    // The transmitter restarts on a new TX epoch from a cycle, beam and taps kept
+    function tb_link restart(real tx_epoch, longint from_cycle);
+      tb_link link = new links[links.size()-1];
+      link.tx_epoch   = tx_epoch;
+      link.from_cycle = from_cycle;
+      links.push_back(link);
+      return link;
+    endfunction
+
+    // Whole-sample TX epoch of a link that puts TX sample m at a receive cycle
+    function void place(int link, real m, real cycle);
+      repeat (3)
+      links[link].tx_epoch = $floor(links[link].tx_epoch + cycle - arrival_via(link, m) + 0.5);
+    endfunction
+
     function int link_index(real cycle);
       int index = 0;
       foreach (links[n]) if (real'(links[n].from_cycle) <= cycle) index = n;
@@ -963,6 +978,7 @@ package tb_top_pkg;
     int chains;
     int frames[2];
     bit strict;  // no reset or disable, so every gap is a drop
+    int frame_base;  // frame number that the block gives to frame 0 of the TX stream
     bit gap_excused[2];  // a reset, disable or mode change of the chain came since its last symbol
 
     // packet in progress
@@ -1002,6 +1018,7 @@ package tb_top_pkg;
       this.chains = chains;
       frames[0] = int'(cfg.whole("frames", 2));
       frames[1] = int'(cfg.whole("satb_frames", frames[0]));
+      frame_base = int'(cfg.whole("frame_base", 0));
       in_packet = 0;
       last_chain = -1;
       for (int c = 0; c < 2; c++) begin
@@ -1025,6 +1042,12 @@ package tb_top_pkg;
     function void fail(string text);
       errors++;
       $error("LLR: %s", text);
+    endfunction
+
+    // Frame of the TX stream that a beat's TUSER names
+    function int frame_of(bit [31:0] user);
+      bit [15:0] frame = user[22:7] - 16'(frame_base);
+      return int'(frame);
     endfunction
 
     static function int position(int frame, int symbol);
@@ -1054,7 +1077,7 @@ package tb_top_pkg;
 
     function void start_symbol(longint cycle, bit [31:0] user);
       int symbol = int'(user[6:0]);
-      int frame = int'(user[22:7]);
+      int frame = frame_of(user);
       int modulation = int'(user[24:23]);
       bit drop = user[25];
       int chain = int'(user[29]);
@@ -1158,7 +1181,7 @@ package tb_top_pkg;
         int chain = int'(first_user[29]);
         in_packet = 0;
         have_last[chain] = 1;
-        last_frame[chain] = int'(first_user[22:7]);
+        last_frame[chain] = frame_of(first_user);
         last_symbol[chain] = int'(first_user[6:0]);
         last_chain = chain;
         delivered++;
@@ -1178,7 +1201,7 @@ package tb_top_pkg;
 
     // A packet still open at the end is excused only after the transmitted frames
     function bit open_in_sent_frame();
-      return in_packet && int'(first_user[22:7]) < frames[first_user[29]];
+      return in_packet && frame_of(first_user) < frames[first_user[29]];
     endfunction
 
     // Block reset: a packet in progress is abandoned
