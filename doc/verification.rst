@@ -134,10 +134,42 @@ top_skip_boundary_loop   a resampler skip on the boundary before frame 0
                          symbol 75, in TRACK with the loops closed while the
                          timing loop waits for its first profile result
 top_blockage_reacq       a short blockage with HOLDOVER and reacquisition
+top_acq_epoch_load       T of 2^40 loaded at a PPS edge, a positive TX epoch
+                         and frame 40,000 3,000 samples after the enable: its
+                         preamble acquires
+top_acq_reenable         a disable 4,000 cycles after an acquisition and an
+                         enable on a new TX epoch two frames on: its first
+                         preamble acquires and the next frame is delivered
+top_acq_short_reset      a reset of two cycles from the random start state
+                         and an enable a few cycles later, with no segment
+                         loaded: the first preamble acquires
+top_enable_stale_symbol  a disable while an attempt is busy and an enable
+                         with ACQ_BYPASS on the same frame again: every
+                         symbol is delivered once
+top_enable_restart       an enable cleared by the next write and set 60
+                         cycles later, then a disable in TRACK and an enable
+                         on a new TX epoch, with every assertion holding
+top_load_enable          an epoch load with the chain disabled that moves the
+                         active segment's delay by 5.2 samples, and an enable
+                         100 cycles after the load edge: one anchor and TRACK
+                         on the first preamble
+top_switch_epoch_up,     a beam switch in TRACK with NEW_EPOCH into a higher
+top_switch_epoch_close   frame, 40,000 and 12,000 samples after the switch:
+                         that frame acquires, the next is delivered and every
+                         assertion holds
+top_window_step          a time-started segment whose delay steps by -1.5
+                         samples inside the window of symbol 22: every later
+                         symbol of the frame is delivered
 top_blockage_100ms,      (``make test-long``) 100 ms of blockage with the
 top_blockage             holdover timeout and reacquisition, and a blockage of
                          300,000 cycles with the loops held
 =======================  ====================================================
+
+The tests from ``top_acq_epoch_load`` to ``top_window_step`` restart the
+transmitter, move T or switch onto a new TX epoch. The reference receiver
+follows one TX epoch and one time line per block reset, so the testbench
+judges them alone, from the acquisition events, the counters, the mode
+probe and the LLR sequence.
 
 The tests with acquisition and the loops run the reference receiver with its
 own acquisition and loops (``--sync loops``), which follow the specification.

@@ -23,6 +23,11 @@ TOP_LOOP_TESTS := top_acq_16qam top_acq_doppler_zero top_acq_retry top_acq_decoy
 TOP_TWO_TESTS := top_ho_no_loss top_ho_overlap top_ho_overlap_rev top_ho_sat top_ho_cut \
   top_ho_lock_lost top_ho_stall top_ho_not_ready top_chain1_targets top_chain1_reset_ref \
   top_chain1_reset
+# Enables, disables, epoch loads and switches onto a new TX epoch. The
+# testbench judges them alone, because the reference receiver follows one TX
+# epoch and one time line per block reset.
+TOP_ENABLE_TESTS := top_acq_epoch_load top_acq_reenable top_acq_short_reset top_enable_stale_symbol \
+  top_enable_restart top_load_enable top_switch_epoch_up top_switch_epoch_close top_window_step
 # Arrival statistics: jobs of 4 frames, pooled to at least 12 frames in TRACK
 TOP_ARRIVAL_SNR10_JOBS := $(foreach n,1 2 3 4 5,top_arrival_snr10_$(n))
 TOP_ARRIVAL_ECHO40_JOBS := $(foreach n,1 2 3 4 5,top_arrival_echo40_$(n))
@@ -30,7 +35,7 @@ TOP_ARRIVAL_POOLS := top_arrival_pool_snr10 top_arrival_pool_echo40
 # The 100 ms blockage writes no input record; the testbench checks it alone
 TOP_LONG_BENCH_TESTS := top_blockage_100ms
 TOP_TESTS := top_models $(TOP_CHAIN_TESTS) top_skip_boundary top_omit_boundary $(TOP_PPS_TESTS) \
-  $(TOP_LOOP_TESTS) $(TOP_TWO_TESTS)
+  $(TOP_LOOP_TESTS) $(TOP_TWO_TESTS) $(TOP_ENABLE_TESTS)
 TOP_LONG_TESTS := $(TOP_LONG_CHAIN_TESTS) $(TOP_LONG_BENCH_TESTS) $(TOP_ARRIVAL_SNR10_JOBS) \
   $(TOP_ARRIVAL_ECHO40_JOBS) $(TOP_ARRIVAL_POOLS)
 TOP_SIM_SEED ?= 1
@@ -75,7 +80,7 @@ top_chain1_reset: top_chain1_reset_ref
 	$(call run_test,$@,$(call top_gen,$@) && $(call top_sim,$@) && $(call top_two_check,$@) && \
 	  $(PYTHON) dv/top/compare_llr.py $(BUILD)/top/top_chain1_reset_ref $(BUILD)/top/$@ --chain 0)
 
-$(TOP_LONG_BENCH_TESTS):
+$(TOP_LONG_BENCH_TESTS) $(TOP_ENABLE_TESTS):
 	$(call run_test,$@,$(call top_gen,$@) && $(call top_sim,$@))
 
 # The skip or omission must fall on a symbol boundary, placed from the run's own ephemeris
