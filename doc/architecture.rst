@@ -46,12 +46,18 @@ resamp        fft                 ``txs_t``: TX-grid sample with symbol tag, sam
 chest         fft                 ``finv_t``: natural-order block for an inverse FFT
 fft           chest (and acq)     ``fbin_t``: bit-reversed bins with natural index,
                                   tag, block exponent, framing and direction
+fft           chest               re-anchor pulse, one for each block marked
+                                  ``disc``
 chest         eq                  ``eqin_t``: active bins in natural order with
                                   ``Y``, ``G``, noise variance and demap flag
-chest         regs, loops         ``disc_t``: per-symbol CPE, timing discriminator,
-                                  noise variance, pilot power
-chest         fft, acq            ``finv_t``: preamble product ``Y * conj(Z)``
+chest         regs, loops         ``disc_t``: per-symbol CPE, timing discriminator
+                                  saturated for the registers and wrapped for
+                                  the timing loop, noise variance, pilot power
+chest         fft, acq            ``finv_t``: preamble product ``Yc * conj(Z)``
                                   in ACQUIRE and HOLDOVER
+acq           chest               ``cplx16_t``: autocorrelation at the best
+                                  plateau point, whose CFO the product leaves
+                                  out
 derot         acq                 ``eslot_t``: derotated slot stream
 acq           loops, switch       ``acq_result_t``: one pulse per attempt with
                                   the CFO and delay corrections to add and the

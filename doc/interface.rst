@@ -357,8 +357,9 @@ access is allowed whatever its protection type.
 * PSTRB selects the byte lanes that a write changes. A byte lane whose PSTRB
   bit is low keeps its old value on RW registers and counts as zero on W1C
   and command (WO) registers. A write with PSTRB zero therefore changes
-  nothing and completes without error. ``WIENER_DATA`` is written to the
-  coefficient memory only when PSTRB[1:0] are both high.
+  nothing. The PSLVERR cases apply whatever PSTRB holds. A write of
+  ``WIENER_DATA`` without both PSTRB[1:0] high neither writes the
+  coefficient memory nor increments ``WIENER_ADDR``.
 * A read of a WO register returns zero without error. Reserved bits read
   zero and ignore writes.
 
@@ -481,10 +482,12 @@ offset  name                access  reset        impl  fields
 0x13C   TB_RATE_OFFSET      RO      0x00000000   yes   signed, 2^-40 per cycle
 ======  ==================  ======  ===========  ====  ==========================================
 
-The first edge after ``i_rst_n`` sets the reference and counts in
-``TB_PPS_COUNT``. The next edge measures the frequency. Within 50,000
-samples of one second after the reference it sets the rate and locks the
-time base, and otherwise it is an outlier and becomes the new reference.
+An edge needs a low sample of ``i_pps`` after ``i_rst_n``, so a pulse that
+is still high when the reset ends is no edge. The first edge after
+``i_rst_n`` sets the reference and counts in ``TB_PPS_COUNT``. The next
+edge measures the frequency. Within 50,000 samples of one second after the
+reference it sets the rate and locks the time base, and otherwise it is an
+outlier and becomes the new reference.
 Once locked, the time base expects the next edge one
 nominal second (400,000,000 samples of T) after the last. An edge within
 ``TB_PPS_WINDOW`` samples of the expected time is good and counts in
@@ -503,7 +506,10 @@ arrives while another is evaluated waits, with its own stamp, and its
 evaluation starts in the cycle after the other's ends. An edge that arrives
 while another one waits is dropped without evaluation. It counts as an outlier and raises
 PPS_OUTLIER with data zero, which no evaluated outlier carries, because its
-error lies outside the window. When a dropped edge and an evaluated outlier
+error lies outside the window. An edge that falls in one of the seven
+cycles after a load edge is dropped in the same way, because T reads the
+loaded epoch only from the eighth cycle and the edge's stamp lies on the
+time line that the load leaves. When a dropped edge and an evaluated outlier
 fall in one cycle, ``TB_OUTLIER_COUNT`` grows by two and one PPS_OUTLIER is
 raised, with the evaluated edge's error. ``TB_LAST_ERROR`` is the error of
 the last evaluated edge, good or outlier, and a dropped edge leaves it
@@ -525,6 +531,17 @@ on the loaded time line. That load raises EPOCH_LOADED and is accepted like
 a commanded one, so an edge that again misses the range repeats it. A
 LOAD_EPOCH written before that edge replaces it, and a missing edge, which
 restarts the acquisition, cancels it.
+
+When edges wait, the follow-on load goes to the first edge that arrives
+after the sixth of the load edge's 13 cycles and is not dropped, whether
+that edge waits or not. When the load edge is evaluated as it arrives,
+every edge that arrives before its sixth cycle ends is one of the seven
+dropped ones, so the first edge after the load edge that is not dropped
+takes the follow-on load. When the load edge
+itself waited, another edge can arrive by its sixth cycle and wait behind
+it. That edge is judged first, as an ordinary edge, and the next one takes
+the follow-on load. If the waiting edge took a LOAD_EPOCH, that load wins
+and no follow-on load is armed.
 
 The edge falls in the cycle at whose end ``i_pps`` is first sampled high,
 and T of that cycle is its stamp. A LOAD_EPOCH whose ``TB_CMD`` write
@@ -562,6 +579,13 @@ bank of the ephemeris, which activates the segment on the first sample with
 ``T >= EPH_START``. An ARM whose start is not at least 65,536 samples
 (``MIN_LEAD``) ahead of T is rejected whole.
 
+The pending segment fires in the cycle after the cycle of the first sample
+with ``T >= EPH_START``, so an ARM or CANCEL whose write completes in that
+sample's cycle comes in the fire cycle (section "Collisions and
+ordering"), and one whose write completes a cycle earlier finds the segment
+still armed. SEG_ACTIVATED is raised, and ``EPH_STATUS`` ACTIVE_VALID is
+set, three cycles after the sample's cycle.
+
 ======  ==================  ======  ===========  ====  ==========================================
 offset  name                access  reset        impl  fields
 ======  ==================  ======  ===========  ====  ==========================================
@@ -588,6 +612,12 @@ offset  name                access  reset        impl  fields
 ======  ==================  ======  ===========  ====  ==========================================
 
 A write with both ARM and CANCEL set acts as CANCEL alone.
+
+An epoch load moves the ephemeris output with T. The output follows the
+loaded time line from its first sample if LOAD_EPOCH completes at least
+1,024 cycles before the edge that takes it, and no segment is armed,
+cancelled, activated or loaded by a switch in those cycles. Otherwise it
+follows the loaded line within 600 cycles of the edge.
 
 Derotator
 ~~~~~~~~~
@@ -671,10 +701,10 @@ offset  name                access  reset        impl  fields
 0x41C   CH_OVERRUN_COUNT    RO      0x00000000   yes   estimator overruns
 ======  ==================  ======  ===========  ====  ==========================================
 
-A write of ``WIENER_DATA`` writes its low 16 bits to coefficient address
-``WIENER_ADDR`` of the channel estimator, one cycle after the APB access, and
-then increments ``WIENER_ADDR`` (1023 wraps to 0). The coefficient layout is
-in the channel estimator's unit note.
+A write of ``WIENER_DATA`` with PSTRB[1:0] both high writes its low 16 bits
+to coefficient address ``WIENER_ADDR`` of the channel estimator, one cycle
+after the APB access, and then increments ``WIENER_ADDR`` (1023 wraps to
+0). The coefficient layout is in the channel estimator's unit note.
 
 The measurement registers show the last discriminator set that the channel
 estimator delivered. Reading ``CH_DISC_TAG`` copies the current set into a
@@ -914,9 +944,9 @@ have. Entries of different chains may share a time, and all of them apply
 on that sample.
 
 ARM copies the staging registers in the cycle of the write. The command is
-judged one cycle later against the entries armed in that cycle, and an
-accepted switch takes the lowest free entry. All reasons are reported
-together:
+judged two cycles after its write completes, against the entries armed in
+that cycle, and an accepted switch takes the lowest free entry. All reasons
+are reported together:
 
 * late when ``SW_TIME - T < 65536 * 65536``, as a signed 64-bit difference
   with T of the cycle in which the ``SW_CMD`` write completes,
@@ -928,10 +958,11 @@ together:
 CANCEL frees entry ``CANCEL_INDEX`` and CLEAR_ALL frees every entry, in the
 cycle of the write. An ARM written together with CANCEL or CLEAR_ALL is
 judged after the cancel, and the cancel stands even if the ARM is rejected.
-An accepted ARM fills its entry one cycle after its ``SW_CMD`` write
-completes. Two APB writes complete at least two cycles apart, so a later
-CANCEL or CLEAR_ALL can never be written in the cycle in which an ARM fills
-an entry, and it always finds the entry either free or filled.
+An accepted ARM fills its entry at the end of the second cycle after its
+``SW_CMD`` write completes, and ``SW_STATUS`` shows the entry from the third
+cycle. Two APB writes complete at least two cycles apart, so a later CANCEL
+or CLEAR_ALL acts from the third cycle at the earliest and always finds the
+entry either free or filled.
 LAST_INDEX is the entry taken, or for a rejected ARM the lowest conflicting
 entry (0 without a conflict). Only ARM updates LAST_INDEX, LAST_REJECTED,
 LAST_LATE, LAST_CONFLICT and LAST_ABSENT. ``SW_APPLIED_COUNT`` counts every
@@ -973,7 +1004,8 @@ is the T of that sample, the first T at or after ``SW_TIME``, and
 EVT_STATUS SW_APPLIED is set two cycles later. The host can therefore
 check the landing of every switch from its event. The apply strobe that
 moves the mode is seen in the next cycle, so MODE_CHANGE to ACQUIRE is
-raised two cycles after SW_APPLIED.
+raised two cycles after SW_APPLIED (none if the chain is already in
+ACQUIRE).
 
 A switch applied while ENABLE is low changes the ephemeris and the ZC root
 as usual and leaves the mode DISABLED. Its TX epoch does not persist,
@@ -1128,9 +1160,11 @@ the close the metrics of F are computed, within 50 cycles, and held until
 F's delay-profile result is there. The profile delivers one result for
 every frame that the resampler commits, a few thousand cycles after the
 commit of the next frame, so the result can come before or after the
-close. The held set is latched into the live set together with the result,
-and EVT_STATUS METRICS_READY is set. The set can be read at most 50 cycles
-after the close and at most 5 cycles after the result, whichever is later.
+close. A frame interrupted by a re-anchor that jumps the frame number
+gets no result. The held set is latched into the live set together with the
+result, and EVT_STATUS METRICS_READY is set. The set can be read at most
+50 cycles after the close and at most 5 cycles after the result, whichever
+is later.
 
 A result is matched to a held set by its frame number. The register file
 keeps the last result that has not been used, so a result that comes before
@@ -1319,7 +1353,9 @@ ACQUIRE       acquisition result added to the loops       SYNC          yes
 HOLDOVER      acquisition result added to the loops       SYNC          yes
 SYNC          a preamble initializes the comb             TRACK         no
 SYNC          third frame start in SYNC without a comb    ACQUIRE       no
-              initialization
+              initialization (every commit of the
+              resampler, the first sample after a
+              re-anchor included)
 TRACK         loss of lock                                HOLDOVER      no
 any           switch applied, ENABLE high                 ACQUIRE       no
 any           ENABLE low                                  DISABLED      no
@@ -1452,15 +1488,19 @@ cycle before it.
    * - PPS edge while one edge is evaluated and another waits
      - Dropped without evaluation, counted as an outlier, PPS_OUTLIER with
        data zero (section "Time base").
+   * - PPS edge in the seven cycles after a load edge
+     - Dropped without evaluation, counted as an outlier, PPS_OUTLIER with
+       data zero (section "Time base").
    * - comb initialization in the cycle of the third frame start in SYNC
      - The mode goes to TRACK.
    * - frame start in the cycle that leaves HOLDOVER
      - Counts towards ``HOLDOVER_TIMEOUT``, not towards the frame starts of
        SYNC.
    * - CANCEL of an entry that an ARM is filling
-     - Cannot happen, because the fill comes one cycle after the ARM write
-       and the next APB write completes two cycles after it at the
-       earliest. The design asserts it.
+     - Cannot happen, because the entry is filled at the end of the second
+       cycle after the ARM's write completes, and the next APB write
+       completes in that cycle at the earliest and acts from the next. The
+       design asserts it.
    * - discriminator set read across a symbol end
      - As for the metrics, with ``CH_DISC_TAG`` as the first register.
    * - event push and pop on a full FIFO in one cycle

@@ -13,9 +13,16 @@ Targets
 * Frame timing meets 1/16 sample RMS in every test that measures it. After
   a TRACK entry without acquisition the timing loop does not steer until
   its first profile result, which sets b and steps the delay at the start
-  of the frame after the next (``top_timing_pullin`` 0.0013 samples RMS,
-  ``top_arrival_offset_step`` 0.0027, ``make test``). Until that step, two
+  of the frame after the next (``top_timing_pullin`` 0.0007 samples RMS,
+  ``top_arrival_offset_step`` 0.0031, ``make test``). Until that step, two
   frames after the entry, the window stays where the ephemeris puts it.
+* After acquisition with an ephemeris delay rate 1.5 ppm off, the first
+  frame in TRACK carries most of the arrival error, so the figure depends
+  on the frames taken. In runs of the ``top_arrival_rate_error`` case with
+  its own noise seed and five others, and one with its own seed over six
+  frames, the first frame in TRACK was 0.056 to 0.061 samples off and the
+  later ones 0.008 to 0.017. The test takes the first two frames in TRACK
+  (0.041 to 0.044 samples RMS), and the first four give 0.032.
 * ``loops_pullin`` measures an overshoot of 1.06 samples after a 2.7-sample
   pull-in in TRACK (the unit note's bound is 1.25). The loop's states are
   kept after the gain, so a gear change steps nothing, and the timing gears
@@ -92,9 +99,33 @@ Known weaknesses
 * An inverse FFT block carries the tag of the last forward window.
 * The channel estimator's CPE drifts from the model by up to 3 LSB
   (5e-5 cycles) over about ten comb updates.
-* Where P/nvar is very large and the received point lies far outside the
-  constellation, an LLR can be 2 LSB from the floating-point formula before
-  clamping (``eq_extremes``).
+* The demapper applies the LLR formula to the block's own Y, G and nvar
+  within 1 LSB, and within 2 LSB where P/nvar is very large and the
+  received point lies far outside the constellation (``eq_extremes``).
+  Against the floating-point receiver fed with the same samples, every
+  LLR of our runs lay within 1 + 0.17 sqrt(S) LLR_SCALE/64 LSB of the
+  receiver's, with S the SNR as a power ratio. The largest errors fall on
+  LLRs near zero, where a large LLR_SCALE magnifies them, and they are
+  larger with the loops closed. We measured this with the checker's
+  reference receiver on copies of the cases of ``make top_bypass_qpsk``
+  and its siblings (loops held) and of ``make top_evm_loops_snr25`` (loops
+  closed), at the SNRs and scales below:
+
+  ==========  =============  ===========  ======  =============  ============
+  modulation  SNR            LLR_SCALE    loops   largest error  LLRs off by
+                                                  (LSB)          3 LSB or
+                                                                 more
+  ==========  =============  ===========  ======  =============  ============
+  QPSK        5 dB           4,095        held    3              0.0001 %
+  16-QAM      10 dB          4,095        held    6              0.003 %
+  64-QAM      17 to 25 dB    2,027 and    held    5 to 22        0.19 %
+                             4,095
+  64-QAM      17 dB          2,027        closed  37             0.46 %
+  64-QAM      25 dB          4,095        closed  57             0.044 %
+  256-QAM     30 to 34 dB    64           held    2              none
+  256-QAM     33 to 35 dB    200 and 210  held    5              0.004 %
+  256-QAM     33 and 34 dB   200          closed  17             0.023 %
+  ==========  =============  ===========  ======  =============  ============
 * The default Wiener set 0 serves a delay spread of up to 48 samples after
   the first path. It hides echoes more than about 250 samples late from the
   profile, so channels with long echoes need set 1.
@@ -170,12 +201,18 @@ Known weaknesses
   Release 1.0 behaves the same. The specification says only that the mode
   machine starts as after an enable, so ``top_ho_not_ready`` checks the
   second attempt.
-* At 10 dB with the geometry of ``top_cfo_rate``, FREQ_LOCKED did not come
-  within 430 symbols of TRACK for two of four noise seeds tried while the
-  testbench was built, although the residual CFO was about 30 Hz. The CFO
-  target is taken only over polls with FREQ_LOCKED, so such a seed would
-  measure nothing. ``top_cfo_rate`` and ``top_chain1_targets`` use a seed
-  that locks.
+* With the reset value of ``FL_LOCK_CFG`` (threshold 256, 8 symbols)
+  FREQ_LOCKED comes late at 10 dB or not at all, because the CPE of a
+  symbol there often exceeds the threshold. A run that never locks has
+  nothing to measure for the CFO target and fails. In runs of the
+  ``top_cfo_rate`` case with its own noise seed and five others,
+  FREQ_LOCKED came 7 to 133 symbols into TRACK in five and not within the
+  390 symbols of TRACK of the 4-frame job in one. With ``FL_LOCK_CFG``
+  0x00080400 (threshold 1,024) it came 7 to 81 symbols into TRACK in all
+  six. The residual CFO over the symbols of TRACK from the 33rd was 7 to
+  36 Hz RMS, with FREQ_LOCKED set or not. ``top_cfo_rate``,
+  ``top_cfo_norate`` and ``top_chain1_targets`` keep the reset value and
+  use seeds that lock (after 129, 98 and 144 symbols of TRACK).
 * No two-chain top-level test runs in ``make coverage``. The selector, the
   switch table, the register windows and the LLR output's chain handling
   are covered by their unit tests and by the two-chain control-plane tests,

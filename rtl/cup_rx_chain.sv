@@ -8,6 +8,7 @@ module cup_rx_chain
     input  logic                  i_rx_tvalid,
     input  logic           [31:0] i_rx_tdata,
     input  tstamp_t               i_t,
+    input  tstamp_t               i_load_epoch,
     // CONTROL
     input  logic                  i_enable,
     input  logic                  i_dp_reset,
@@ -99,6 +100,7 @@ module cup_rx_chain
   // BACK END
   finv_t        finv;
   fbin_t        fft_bin;
+  logic         fft_anchor;
   disc_t        disc;
   logic         comb_init;
   logic         comb_valid;
@@ -110,6 +112,7 @@ module cup_rx_chain
 
   // ACQUISITION, LOOPS AND PROFILE
   acq_result_t  acq_result;
+  cplx16_t      acq_plateau_p;
   loop_corr_t   loop_corr;
   logic         loop_acq_applied;
   logic         loop_lol;
@@ -158,6 +161,7 @@ module cup_rx_chain
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
       .i_slot         (slot),
+      .i_load_epoch   (i_load_epoch),
       .i_seg          (i_eph_seg),
       .i_arm          (i_eph_arm),
       .i_cancel       (i_eph_cancel),
@@ -246,7 +250,8 @@ module cup_rx_chain
       .i_frame_cfg    (i_frame_cfg),
       .o_bin          (fft_bin),
       .o_sat_count    (o_fft_sat_count),
-      .o_discard_count(o_fft_discard_count)
+      .o_discard_count(o_fft_discard_count),
+      .o_anchor       (fft_anchor)
   );
 
   // CHANNEL ESTIMATION
@@ -255,8 +260,11 @@ module cup_rx_chain
       .i_rst_n        (dp_rst_n),
       .i_coef_rst_n   (i_rst_n),
       .i_bin          (fft_bin),
+      .i_fft_anchor   (fft_anchor),
+      .i_mode_anchor  (anchor),
       .i_frame_cfg    (i_frame_cfg),
       .i_mode         (mode),
+      .i_plateau_p    (acq_plateau_p),
       .i_coef_we      (i_coef_we),
       .i_coef_addr    (i_coef_addr),
       .i_coef_wdata   (i_coef_wdata),
@@ -287,7 +295,8 @@ module cup_rx_chain
       .i_abort     (i_sw_apply),
       .i_cfg       (i_acq_cfg),
       .o_result    (acq_result),
-      .o_status    (o_acq_status)
+      .o_status    (o_acq_status),
+      .o_plateau_p (acq_plateau_p)
   );
 
   // TRACKING LOOPS

@@ -22,8 +22,8 @@ Structure
                            o_disc                   cup_chest_pre (preamble) --> o_finv
 
 * ``cup_chest_wr`` writes a block at its natural bin index into the bank
-  that is free, keeps the block's job (tag, exponent, disc, preamble) and
-  counts overruns.
+  that is free, keeps the block's job (tag, exponent, disc, preamble),
+  drops blocks older than a re-anchor and counts overruns.
 * ``cup_chest_pilot`` reads the symbol's pilots and their comb entries once,
   accumulates the sums in ``cup_chest_sums``, and computes the angles, noise
   variance and pilot power. It hands the pass its cos/sin and noise variance and emits
@@ -32,9 +32,12 @@ Structure
   the least-squares estimate of each pilot, updates the comb and feeds the
   comb stream to ``cup_chest_fir``, which interpolates, rotates by the common
   phase and scales to the symbol.
-* ``cup_chest_pre`` handles the preamble pass in natural bin order.
+* ``cup_chest_pre`` handles the preamble pass in natural bin order and takes
+  the acquisition's CFO out of the product it sends on ``o_finv``.
 * ``cup_chest_slope`` measures the preamble's timing from its even-bin
   estimate (see Preamble timing).
+* ``cup_chest_wrap`` wraps the data symbols' timing discriminator into one
+  period for the timing loop.
 * ``cup_chest_cordic`` (unrolled, 22 micro-rotations, angle in 2^-24 cycles),
   ``cup_chest_norm`` (block normalization) and ``cup_chest_fscale``
   (multiplication of a wide value by a constant) serve the pilot engine,
@@ -69,8 +72,8 @@ pass start                             352
 first ``o_eq`` bin                     397
 last ``o_eq`` bin                      3,596
 bank released                          about 3,554
-first ``o_finv`` bin                   32
-last ``o_finv`` bin                    4,127
+first ``o_finv`` bin                   37
+last ``o_finv`` bin                    4,132
 ``o_comb_init``                        4,132
 preamble ``o_disc``                    4,159
 =====================================  =============================
@@ -92,6 +95,50 @@ the outputs, and the pass never reads a bank that is being written (an
 assertion checks this). With the FFT's 4,608-cycle symbol spacing no overrun
 occurs. Back-to-back blocks (no gap) drop the second data symbol after a
 preamble, because the preamble pass holds its bank for 4,096 reads.
+
+Re-anchor
+---------
+
+Every symbol in the unit at a re-anchor of the resampler is older than it.
+Two pulses report the re-anchor:
+
+* ``i_mode_anchor``, the mode machine's re-anchor pulse (enable with
+  ACQ_BYPASS, or an acquisition result), in the cycle in which the mode
+  enters SYNC,
+* ``i_fft_anchor``, the FFT's pulse for the first sample after any
+  re-anchor of the resampler.
+
+Either pulse acts in its own cycle:
+
+* The comb becomes invalid.
+* Jobs whose bank the pilot engine has not taken are dropped with their
+  banks, and a block being written is abandoned. Writes restart on the bank
+  of the next job.
+* A job in the pilot engine finishes its sums, but its discriminator set is
+  not sent and its pass never starts. Its bank is freed once the pass in
+  flight has ended.
+* A pass in flight runs to its end. A data pass delivers its symbol whole
+  with the demap flag of its start, and the selector cuts its frame at the
+  re-anchor commit. A preamble pass still writes every comb entry and sends
+  ``o_finv``, but it neither validates the comb nor pulses ``o_comb_init``,
+  and its discriminator set is not sent.
+* ``o_comb_init`` is held low in that cycle, because the mode machine
+  enters SYNC in the cycle of ``i_mode_anchor``.
+
+Blocks that the FFT completed before the re-anchor arrive after
+``i_fft_anchor``. The FFT marks exactly one block with ``disc`` for each of
+its pulses, so the unit counts the pulses whose block has not arrived and
+drops every block that starts while that count, after the block, is above
+zero. The marked block takes one off the count and is the first one kept.
+A block that starts in the cycle of either pulse is dropped too. Dropped
+blocks are not overruns. The count holds three pulses (assertion
+``a_anchor_wait_room``), more than the FFT's ring and its two runs in flight
+can hold back.
+
+This costs the new run nothing. Its first block reaches the unit at least
+a window and one FFT block of latency, about 8,200 cycles, after
+``i_fft_anchor``, and by then the pass in flight, which needs at most 4,132
+cycles, has ended and every bank is free again.
 
 Fixed-point formats
 -------------------
@@ -116,7 +163,7 @@ quantity                format
 ``o_disc.cpe``          ``phi`` in 2^-16 cycles, rounded
 ``o_disc.timing``       ``tau - B`` in samples, Q8.8, saturated (data symbols
                         and preamble, each with its own ``tau``)
-``o_finv.data``         ``Hp(k) = Y(k) conj(X_0(k)) / 2`` in units of the
+``o_finv.data``         ``Yc(k) conj(X_0(k)) / 2`` in units of the
                         preamble's ``2^e``, zero off the even active bins
 comb entry              16-bit components, units ``2^(E_c - 3)``
 pilot sums              exact, 48 bits
@@ -130,6 +177,15 @@ ramp step               cos and sin of ``2 pi B / 4096``, Q2.14, from a
                         table of 512 entries
 Wiener coefficients     16-bit components, Q1.14
 ======================  =====================================================
+
+The saturated ``o_disc.timing`` loses the discriminator once ``|tau - B|``
+passes 128 samples, which every backoff above 170.67 samples causes. The set
+therefore also carries ``o_disc.timing_wrapped``, the same ``tau - B`` of a
+data symbol wrapped into [-170.67, 170.67] samples (Q9.8), which the timing
+loop takes. Because ``tau`` lies within half a period and B below 512,
+``cup_chest_wrap`` registers the unsaturated difference and adds zero, one or
+two periods (87,381 and 174,763 in Q8.8) in the next stage. The field is zero
+in the preamble's set.
 
 Note that Q24.8 holds powers up to 2^24 LSB^2. With the FFT's block exponent
 rule, OFDM at -12 dBFS gives ``y`` near 600 LSB RMS and a pilot power near
@@ -208,6 +264,24 @@ the preamble is sent on ``o_finv``, ``first`` on bin 0 and ``last`` on bin
 4,095, in 4,096
 consecutive cycles. The comb is initialized in every mode.
 
+The product on ``o_finv`` is formed from ``Yc``, the bins with the CFO of
+the acquisition's last plateau taken out (waveform specification, section
+"Arrival time and acquisition", bin shift). A vectoring CORDIC turns
+``i_plateau_p`` into its angle, which is pi times the CFO in subcarriers,
+and the angle rounded to 1/128 cycle selects one of the 129 tap sets of
+``cup_chest_shift_pkg`` (written by ``rtl/chest/gen/gen_shift.py``). A zero
+``i_plateau_p`` selects the middle set, which passes the bins unchanged. The
+set is taken at bin 0, and outside ACQUIRE and HOLDOVER the middle set is
+taken instead. The taps carry the preamble's prescale, so three complex
+products of 16 by 16 bits replace the prescale ahead of a second rotation
+CORDIC. Bin ``k`` leaves the filter when bin ``k + 1`` has arrived. The
+products lose their low 8 bits, which keeps three bits below the rotation
+input's LSB and no add wider than 27 bits, and the middle tap set still
+gives exactly the prescaled bins. The products, the tap sums, the pair
+sum, the sum of the three taps and the rounding take one stage each, so
+``o_finv`` trails the comb path by five cycles. The comb and the preamble
+timing keep the unshifted ``Hp``.
+
 Preamble timing
 ---------------
 
@@ -257,9 +331,10 @@ writes five cycles later, so the one-port comb never sees both in one cycle.
 pilots, ``nvar`` and the tag. The preamble produces no ``o_eq`` bins.
 
 ``demap`` is ``comb valid and i_mode == MODE_TRACK`` at the start of the
-symbol's pass. The comb becomes invalid on reset and when the pilot engine
-starts a job whose block carried ``disc`` (before that symbol's pass), and
-valid one cycle after a preamble's last comb write.
+symbol's pass. The comb becomes invalid on reset, on a re-anchor pulse and
+when the pilot engine starts a job whose block carried ``disc`` (before that
+symbol's pass). It becomes valid one cycle after the last comb write of a
+preamble whose pass started after the last re-anchor pulse.
 
 The comb RAM holds no written value until the first preamble after reset has
 filled it. A pilot job that starts before then takes zero for every comb
@@ -360,7 +435,9 @@ Reset
 -----
 
 ``i_rst_n`` is the datapath reset. It clears the bank state, the job queue,
-the comb valid flag, ``E_c``, the overrun count and all valid pipelines.
+the comb valid flag, ``E_c``, the overrun count, the count of re-anchors
+waiting for their block, and every valid bit, flag and tag of the
+pipelines.
 The coefficient sets have their own reset, ``i_coef_rst_n``, which the top
 level drives from the block reset, so they keep their values through a
 datapath reset. Work in flight is lost and no output
@@ -372,13 +449,13 @@ Synthesis
 ---------
 
 The unit alone was synthesized at the ASAP7 slow corner with a 2.5 ns clock
-and the top level's port delays. It has 122,288 cells, 31,987 of them
+and the top level's port delays. It has 169,119 cells, 42,485 of them
 registers (12,800 in the coefficient sets), and a reported area of
-36,417 um^2 beside its five SRAM macros. The clock is met by the layout
-estimate with 1 ps to spare. Synthesis trades spare time for area here, and
-by its estimate a build for speed would have about 1.1 ns to spare. The
-latest path is a least-squares product of the pass, a 16x16 multiply behind
-the sign select of its factor.
+42,907 um^2 beside its five SRAM macros. The preamble's bin shift accounts
+for about 17,900 cells and 2,800 um^2 of this. The clock is met by the
+layout estimate with 20 ps to spare. Synthesis trades spare time for area
+here, and by its estimate a build for speed would have about 1.2 ns to spare.
+The latest path runs in the pilot sums.
 
 No stage holds more than one 16x16 product or one add of 32 bits. The
 vectoring CORDIC that measures ``|R'|`` works on 34 bits, because the 32-bit
@@ -393,9 +470,13 @@ Ports
 port                 dir  use
 ===================  ===  ===================================================
 ``i_bin``            in   FFT bins, bit-reversed order, no backpressure
+``i_fft_anchor``     in   FFT's pulse for the first sample after a re-anchor
+``i_mode_anchor``    in   mode machine's re-anchor pulse
 ``i_frame_cfg``      in   Wiener set, ZC root and backoff per frame generation
 ``i_mode``           in   ACQUIRE and HOLDOVER (``o_finv``), TRACK
                           (``demap``), sampled at the start of each pass
+``i_plateau_p``      in   acquisition's best plateau point, sets the CFO
+                          shift of ``o_finv``
 ``i_coef_rst_n``     in   block reset of the coefficient sets, to the defaults
 ``i_coef_*``         in   coefficient memory write port
 ``o_eq``             out  active bins of data symbols with ``y``, ``h``,
@@ -436,9 +517,16 @@ chest_first           second frame with a new channel and root: the first data
                       symbol's CPE and noise use the new preamble's comb
 chest_disc            disc clears the comb valid flag and ``demap`` until the
                       next preamble
+chest_anchor          frame taken by an old run, re-anchor request while its
+                      preamble pass runs and symbol 1 waits, FFT pulse, an
+                      old block dropped, the same frame taken again and each
+                      symbol delivered once, a re-anchor while the pilot
+                      engine holds a job (no output) and while a demapped
+                      pass runs (delivered whole)
 chest_mode            ``demap`` follows SYNC, TRACK and HOLDOVER, a preamble in
                       HOLDOVER is sent on ``o_finv``
-chest_acq             ``o_finv`` in ACQUIRE against ``Hp``, inverse block
+chest_acq             ``o_finv`` in ACQUIRE against ``Hp`` (``i_plateau_p``
+                      zero, as in every test here), inverse block
                       ignored, its disc flag carried to the next block
 chest_coef            coefficient writes to set 1 used by a frame
 chest_keep            coefficient writes to set 1 used by a frame, kept
@@ -474,6 +562,8 @@ model of Preamble timing, computed on the floating-point ``Hp``. The CPE margin 
 over ten symbols of one phase, where the RTL and the model drift apart by up
 to 3.2 LSB (5e-5 cycles). ``o_finv`` and the preamble's comb are compared
 with an error below -50 dB (measured -55.7 dB and -61.7 to -68.6 dB).
+Every tag must leave ``o_eq`` and ``o_disc`` exactly as often as the model
+expects, so a symbol delivered twice under a reused tag fails.
 
 In chest_ramp the true comb entry is ``g exp(-j 2 pi k B / 4096)``, with the
 gain ``g`` fitted on the even bins of the input. Every odd entry and the

@@ -369,6 +369,46 @@ def case_jump(script):
     tail(script)
 
 
+def queue_case(script, gap):
+    """profile_jump, then the new line's first frame commit gap cycles after the re-anchor."""
+    script.config(32)
+    script.valid(1)
+    old = [(21.4, 1.0)]
+    new = [(13.7, 1.0)]
+    script.frame(1, [(old, {}), (old, {})])
+    script.wait(PROFILE_PERIOD - PASS_DELAY - PASS)
+    script.symbol(1, 12)
+    script.wait(PASS_DELAY - 1)
+    script.commit_during_pass(1500, 2)
+    script.profile(1, 12, old)
+    # a re-anchor, then the new line's first frame commit while frame 1 still waits
+    script.wait(20)
+    script.reanchor_commit(3)
+    script.wait(gap)
+    script.commit(4)
+    script.wait(PROFILE_PERIOD - PASS - gap)
+    script.symbol(4, 4)
+    script.wait(PASS_DELAY - 1)
+    script.profile(4, 4, new)
+    script.wait(PROFILE_PERIOD - PASS_DELAY - PASS)
+    script.symbol(4, 8)
+    script.wait(PASS_DELAY - 1)
+    script.profile(4, 8, new)
+    between_frames(script)
+    script.commit(5)
+    tail(script)
+
+
+def case_queue(script):
+    queue_case(script, 2000)
+
+
+def case_queue_start(script):
+    # the commit falls in the cycle in which the close of frame 1 starts
+    queue_case(script, 11382)
+    script.meta["commit_at_close"] = True
+
+
 class Loop:
     """Timing loop that moves its delay by step a symbol and reports rate as its rate state.
 
@@ -543,6 +583,8 @@ CASES = {
     "split": case_split,
     "close": case_close,
     "jump": case_jump,
+    "queue": case_queue,
+    "queue_start": case_queue_start,
     "strong": case_strong,
     "random": case_random,
     "frac": case_frac,

@@ -107,7 +107,13 @@ module cup_chest_pilot
   end
 
   always_ff @(posedge i_clk) begin
-    if (state_r == ST_IDLE && i_start) begin
+    if (!i_rst_n) begin
+      job_r <= '0;
+      phase_r <= '0;
+      pilot_total_r <= '0;
+      pilot_count_r <= '0;
+      first_pilot_r <= 1'b0;
+    end else if (state_r == ST_IDLE && i_start) begin
       job_r <= i_job;
       phase_r <= pilot_phase(i_job.tag.symbol);
       backoff_r <= i_backoff;
@@ -141,21 +147,20 @@ module cup_chest_pilot
   logic read_negative_r;
   logic read_pair_r;
 
+  // Pairs 12 bins apart must lie on one side of DC
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       read_valid_r <= 1'b0;
-      read_last_r  <= 1'b0;
+      read_last_r <= 1'b0;
+      read_negative_r <= 1'b0;
+      read_pair_r <= 1'b0;
     end else begin
       read_valid_r <= reading_r;
-      read_last_r  <= last_read;
+      read_last_r <= last_read;
+      read_negative_r <= (entry_r < COMB_W'(COMB_ENTRIES)) && PILOT_NEG[entry_r];
+      read_pair_r <= !first_pilot_r && !((active_r >= ACTIVE_W'(ACTIVE_HALF)) &&
+          (active_r < ACTIVE_W'(ACTIVE_HALF + PILOT_SPACING)));
     end
-  end
-
-  // Pairs 12 bins apart must lie on one side of DC
-  always_ff @(posedge i_clk) begin
-    read_negative_r <= (entry_r < COMB_W'(COMB_ENTRIES)) && PILOT_NEG[entry_r];
-    read_pair_r <= !first_pilot_r && !((active_r >= ACTIVE_W'(ACTIVE_HALF)) &&
-        (active_r < ACTIVE_W'(ACTIVE_HALF + PILOT_SPACING)));
   end
 
   // SCALE COMB TO THE SYMBOL
@@ -206,10 +211,20 @@ module cup_chest_pilot
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       scale_valid_r <= 1'b0;
-      scale_last_r  <= 1'b0;
+      scale_last_r <= 1'b0;
+      scale_negative_r <= 1'b0;
+      scale_pair_negative_r <= 1'b0;
+      scale_pair_r <= 1'b0;
+      previous_negative_r <= 1'b0;
     end else begin
       scale_valid_r <= read_valid_r;
       scale_last_r  <= read_last_r;
+      if (read_valid_r) begin
+        scale_negative_r <= read_negative_r;
+        scale_pair_negative_r <= read_negative_r ^ previous_negative_r;
+        scale_pair_r <= read_pair_r;
+        previous_negative_r <= read_negative_r;
+      end
     end
   end
 
@@ -225,10 +240,6 @@ module cup_chest_pilot
       comb_im_r <= comb_live_r ? comb_to_symbol(
           sample_t'(i_comb_rdata[31:16]), comb_left_r, comb_right_r, comb_half_r
       ) : '0;
-      scale_negative_r <= read_negative_r;
-      scale_pair_negative_r <= read_negative_r ^ previous_negative_r;
-      scale_pair_r <= read_pair_r;
-      previous_negative_r <= read_negative_r;
     end
   end
 
@@ -539,6 +550,23 @@ module cup_chest_pilot
     end
   end
 
+  // WRAPPED DISCRIMINATOR
+  // The timing loop takes tau - B modulo 4096/12 samples, which the saturated
+  // timing loses once B passes 128 samples.
+  logic                               wrap_valid_unused;
+  logic signed [TIMING_WRAPPED_W-1:0] timing_wrapped;
+
+  cup_chest_wrap #(
+      .IN_W(26)
+  ) u_wrap (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(theta_valid_r),
+      .i_value(timing_wide),
+      .o_valid(wrap_valid_unused),
+      .o_value(timing_wrapped)
+  );
+
   // RESULTS
   logic [NVAR_W-1:0] nvar_r;
   logic [NVAR_W-1:0] power_r;
@@ -581,17 +609,22 @@ module cup_chest_pilot
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       o_disc.valid <= 1'b0;
+      o_disc.preamble <= 1'b0;
+      o_disc.tag <= '0;
     end else begin
       o_disc.valid <= hold_enter;
+      if (hold_enter) begin
+        o_disc.preamble <= (state_r == ST_IDLE) ? 1'b1 : 1'b0;
+        o_disc.tag <= (state_r == ST_IDLE) ? i_job.tag : job_r.tag;
+      end
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (hold_enter) begin
-      o_disc.preamble <= (state_r == ST_IDLE) ? 1'b1 : 1'b0;
-      o_disc.tag <= (state_r == ST_IDLE) ? i_job.tag : job_r.tag;
       o_disc.cpe <= (state_r == ST_IDLE) ? '0 : cpe_r;
       o_disc.timing <= (state_r == ST_IDLE) ? '0 : timing_r;
+      o_disc.timing_wrapped <= (state_r == ST_IDLE) ? '0 : timing_wrapped;
       o_disc.nvar <= (state_r == ST_IDLE) ? '0 : nvar_r;
       o_disc.pilot_power <= (state_r == ST_IDLE) ? '0 : power_r;
     end
@@ -612,7 +645,9 @@ module cup_chest_pilot
   a_take_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_cfg_take |-> o_cfg_valid);
   a_results_first :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) rot_valid |-> !numerator_valid && !nvar_valid && !theta_valid_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rot_valid |-> !numerator_valid && !nvar_valid && !theta_valid_r && !$past(
+      theta_valid_r
+  ));
   a_mag_positive :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) phi_valid |-> !corr_mag[MAG_W-1]);
   a_comb_known :
