@@ -231,29 +231,21 @@ Known weaknesses
 Failing tests
 -------------
 
-These top-level tests show faults at the block's ports that are being
-mended. They are listed in ``dv/xfail.txt`` until the mends land.
+These top-level tests fail on the current design, at the block's ports.
+They are listed in ``dv/xfail.txt``.
 
 * ``top_acq_epoch_load``: with T = 2^40 the attempt on the first preamble
   after an enable fails, and the next frame acquires.
 * ``top_acq_reenable``: after a re-enable on a new TX epoch the first
   attempt fails with the old run's CFO, so LLRs come a frame late.
 * ``top_acq_short_reset``: after a reset of two cycles from the start state
-  the first attempt fails with a CFO far from the truth.
-* ``top_enable_stale_symbol``: a symbol still queued at a disable is
-  demapped after the re-enable, so it leaves the port twice.
+  the time base's ``a_old_line_end`` fires, and the first attempt fails
+  with a CFO far from the truth.
 * ``top_enable_restart``: ``a_lead_covers_division`` fires after an enable
-  cleared by the next write, and ``a_close_done`` after a re-enable in
-  TRACK on a new epoch.
-* ``top_load_enable``: an enable 100 cycles after an epoch load anchors a
-  second time and falls back from SYNC to ACQUIRE.
+  cleared by the next write and set again 60 cycles later.
 * ``top_switch_epoch_up``: after a beam switch into a higher frame the
   attempt on that frame fails, so the second full frame after the switch
   has no LLRs.
-* ``top_switch_epoch_close``: a beam switch in TRACK onto a frame 12,000
-  samples later fires assertions of the delay profile.
-* ``top_window_step``: a delay step inside a window loses the rest of the
-  frame instead of that one window.
 
 Coverage
 --------
