@@ -228,6 +228,25 @@ Known weaknesses
 * A chain that does not serve reports zero EVM, as specified, so the
   checker's metric check is left out of ``top_chain1_targets``.
 
+Failing tests
+-------------
+
+These top-level tests fail on the current design, at the block's ports.
+They are listed in ``dv/xfail.txt``.
+
+* ``top_acq_epoch_load``: with T = 2^40 the attempt on the first preamble
+  after an enable fails, and the next frame acquires.
+* ``top_acq_reenable``: after a re-enable on a new TX epoch the first
+  attempt fails with the old run's CFO, so LLRs come a frame late.
+* ``top_acq_short_reset``: after a reset of two cycles from the start state
+  the time base's ``a_old_line_end`` fires, and the first attempt fails
+  with a CFO far from the truth.
+* ``top_enable_restart``: ``a_lead_covers_division`` fires after an enable
+  cleared by the next write and set again 60 cycles later.
+* ``top_switch_epoch_up``: after a beam switch into a higher frame the
+  attempt on that frame fails, so the second full frame after the switch
+  has no LLRs.
+
 Coverage
 --------
 
