@@ -834,10 +834,14 @@ module cup_timebase
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       old_line |-> (step_r != STEP_IDLE) || held_valid_r);
 
-  // Old stamps end with the last cycle before T reads the epoch
+  // Old stamps end with the last cycle before T reads the epoch. The past
+  // values count only outside reset, because a short reset leaves the
+  // power-up state of ahead_r in them.
   a_old_line_end :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
-      ahead_r[2], 2
+      ahead_r[2] && i_rst_n, 2
+  ) && $past(
+      i_rst_n
   ) |-> old_line ##1 !old_line);
 
   a_missing_needs_reference :
