@@ -80,10 +80,33 @@ Known weaknesses
   reset value is 64.0. A periodic pattern that starts less than about 530
   samples ahead of the preamble can still pass the agreement test, and the
   CFO then comes from the mixture.
-* The CFO-leakage correction of the preamble's slope covers only +-1/2
-  subcarrier. The three-point fraction of the acquisition's first path,
+* The three-point fraction of the acquisition's first path,
   taken on band-limited powers, is up to 0.18 samples from the truth on a
   single path, the model alike. The timing loop removes it.
+* The acquisition's bin shift moves the measured CFO out of the preamble
+  product with a 3-tap filter across bins. Its odd taps add up to 1.2 dB
+  of noise to the CIR below 0.5 subcarrier of CFO, and up to 2.8 dB near
+  0.9 subcarrier. The tap set for exactly +1 subcarrier is never reached
+  by a test.
+* The ephemeris follows an epoch load from its first sample only when the
+  LOAD_EPOCH command completes at least 1,024 cycles before its PPS edge,
+  with no arm, cancel, activation or switch load in those cycles. After
+  a later command, and after the time base's own follow-on load, its
+  output catches up within 600 cycles of the edge. After a backwards epoch
+  load the ephemeris keeps the "segment expired" state of the old time
+  line.
+* The delay profile queues one frame close behind a pending one. A third
+  frame commit while both wait, which needs two re-anchors that each reach
+  TRACK within about 27,000 cycles, would fire ``a_close_done``. This was
+  found by reasoning and is not tested.
+* A preamble pass that is in flight at a re-anchor and started in ACQUIRE
+  or HOLDOVER still sends its product to the FFT, because cutting the
+  inverse block short would leave the FFT window waiting for the rest of
+  it. The attempt it belongs to is abandoned by the same re-anchor.
+* With ACQ_BYPASS and 23 ppm of clock error, the FFT window drifts about
+  27 samples while the timing loop waits for its first profile result.
+  In a run outside the suite the arrival error reached 2.4 to 5.7 samples
+  RMS and the chain entered HOLDOVER in frame 2.
 * Each loop input has a one-entry pending register. A second record within
   about 14 cycles of the first would be lost (an assertion flags it). The
   channel estimator never sends them that close.
@@ -194,13 +217,6 @@ Known weaknesses
   because the testbench infers the selector's timing from the port.
 * ``ctrl_mode_order`` and one switch-landing check of the control-plane
   testbench reach inside the design, at the receive chain's instance names.
-* After a datapath reset in mid-frame with ACQ_BYPASS clear, the first
-  acquisition attempt is made on the preamble that has already passed and
-  fails (ACQ_FAIL naming the frame of the reset), and the next frame
-  acquires (``top_arrival_reset_dp``, chain 1 in ``top_ho_not_ready``).
-  Release 1.0 behaves the same. The specification says only that the mode
-  machine starts as after an enable, so ``top_ho_not_ready`` checks the
-  second attempt.
 * With the reset value of ``FL_LOCK_CFG`` (threshold 256, 8 symbols)
   FREQ_LOCKED comes late at 10 dB or not at all, because the CPE of a
   symbol there often exceeds the threshold. A run that never locks has
@@ -227,25 +243,6 @@ Known weaknesses
   checked in window 0, which is the same module.
 * A chain that does not serve reports zero EVM, as specified, so the
   checker's metric check is left out of ``top_chain1_targets``.
-
-Failing tests
--------------
-
-These top-level tests fail on the current design, at the block's ports.
-They are listed in ``dv/xfail.txt``.
-
-* ``top_acq_epoch_load``: with T = 2^40 the attempt on the first preamble
-  after an enable fails, and the next frame acquires.
-* ``top_acq_reenable``: after a re-enable on a new TX epoch the first
-  attempt fails with the old run's CFO, so LLRs come a frame late.
-* ``top_acq_short_reset``: after a reset of two cycles from the start state
-  the time base's ``a_old_line_end`` fires, and the first attempt fails
-  with a CFO far from the truth.
-* ``top_enable_restart``: ``a_lead_covers_division`` fires after an enable
-  cleared by the next write and set again 60 cycles later.
-* ``top_switch_epoch_up``: after a beam switch into a higher frame the
-  attempt on that frame fails, so the second full frame after the switch
-  has no LLRs.
 
 Coverage
 --------
