@@ -98,6 +98,33 @@ pnr-current:
 	  fi; \
 	done; exit $$status
 
+# Whether the RTL of PNR_REV still gives each unit the reference of an earlier
+# commit, PNR_BASE, at which the unit was laid out and proved: an unchanged
+# reference carries that layout and its proof over to PNR_REV
+PNR_BASE ?=
+REF_DIR = $(BUILD)/refcmp
+
+.PHONY: pnr-same
+pnr-same:
+	@test -n "$(PNR_BASE)" || { echo "PNR_BASE is not set"; exit 1; }
+	@status=0; for unit in $(PNR_UNITS); do \
+	  for rev in $(PNR_BASE) $(PNR_REV); do \
+	    dir=$(abspath $(REF_DIR))/$$unit/$$(git rev-parse --short=7 $$rev); \
+	    rm -rf $$dir; mkdir -p $$dir/src; \
+	    git archive $$rev rtl | tar -x -C $$dir/src; \
+	    ( cd $$dir/src && $(SYN_EXE) ref --top cup_$$unit $(PNR_LIB_ARGS) -o ../ref.v -f $(RTL_F) > ../ref.log 2>&1 ) || \
+	      { echo "$$unit: no reference of $$rev"; status=1; }; \
+	  done; \
+	  base=$(abspath $(REF_DIR))/$$unit/$$(git rev-parse --short=7 $(PNR_BASE)); \
+	  head=$(abspath $(REF_DIR))/$$unit/$$(git rev-parse --short=7 $(PNR_REV)); \
+	  if [ -s $$base/ref.v ] && [ -s $$head/ref.v ] && \
+	     cmp -s <(grep -v generated-by $$base/ref.v) <(grep -v generated-by $$head/ref.v); then \
+	    echo "$$unit: same reference at $(PNR_BASE) and $(PNR_REV)"; \
+	  else \
+	    echo "$$unit: reference differs or is missing"; status=1; \
+	  fi; \
+	done; exit $$status
+
 # GATE-LEVEL NETLIST
 # The unit boundaries are kept so that the chain testbench finds its probes at
 # the unit ports. The netlist is built from the RTL of PNR_REV, and the commit
