@@ -17,22 +17,29 @@ unit         what the tests check                                       independ
                                                                         model
 ===========  =========================================================  ==============
 time base    lock from +-50 ppm with PPS jitter, T error at each edge,  behavioral
-             missing and outlier edges, holdover, epoch load, reset     model in the
-                                                                        testbench
+             missing and outlier edges, holdover, epoch load, reset,    model in the
+             PPS high through the reset, edges waiting behind a         testbench
+             follow-on load
 ingest       every slot, gaps, drops, full-scale count, saturation,     testbench
              reset in traffic                                           model
 ephemeris    exact polynomial evaluation over a whole segment, arm,     Python
-             late rejection, activation on the exact slot, switch load  fractions
+             late rejection, activation on the exact slot, switch       fractions
+             load, an epoch load ahead of the next boundary
 derotator    gain, spurs, every sample against a floating-point NCO,    NumPy
-             phase load, gap and invalid slots, reset
+             phase load, gap and invalid slots, reset, a two-cycle
+             reset with the delay line's flags
 resampler    values against a floating-point Farrow and the analytic    NumPy model
              signal, skip and insert on symbol boundaries, +-23 ppm,    from the note
-             sign change, anchors, negative TX index, reset
+             sign change, anchors, negative TX index, reset, window
+             refill after a stream break, prediction valid flag
 FFT          random, OFDM, tones, impulses, zero blocks, forward and    ``numpy.fft``
-             inverse, aborted windows, exponent rule edge, reset
+             inverse, aborted windows, exponent rule edge, reset,
+             discontinuity flag only after a re-anchor
 channel      flat, two-path and random channels, first data symbol      NumPy model
 estimator    after a preamble, comb invalidation, mode, inverse         from the
-             stream, coefficient writes, budget, timing, preamble ramp  specification
+             stream, coefficient writes, budget, timing, preamble       specification
+             ramp, wrapped timing discriminator, older anchor's jobs
+             dropped
 equalizer    all modulations, LLRs against brute-force max-log,         NumPy
              saturation, modulation change, reset
 LLR output   short and long stalls, backlog, datapath reset in mid      reference
@@ -45,12 +52,13 @@ registers    every register's reset value and access, PSLVERR, PSTRB,   register
 acquisition  CFO to +-30 kHz, delays to +-1,000 samples, window,        NumPy model
              echo against the first path, periodic decoys, noise,       from the
              abort and reset, and runs with the real FFT and channel    specification
-             estimator, one at 0.35 to 0.97 subcarrier of CFO
+             estimator, one at 0.35 to 0.97 subcarrier of CFO, aliases
+             at fractional CFO, bin-shift taps, stale predictions
 loops        closed loop at +-30 kHz, +-6 kHz/s and +-23 ppm, gears,    loop equations
              hold bits, lock and loss of lock, blockage, switch and     in the
              datapath reset, colliding requests, SNR on each            testbench,
-             threshold, stability margins of every gear                 z-domain
-                                                                        analysis
+             threshold, stability margins of every gear, backoffs       z-domain
+             up to 511 on the wrapped discriminator                     analysis
 switch       arm exactly at the lead and one cycle late, full table,    cycle model in
 table and    conflicts, cancel and clear-all, exact mark under steered  the testbench
 modes        T, every mode transition, holdover timeout, reset, 20 M
@@ -115,6 +123,11 @@ top_arrival_fl_lol       a CPE loss-of-lock threshold below the CPE noise at
                          HOLDOVER
 top_arrival_outside      an echo kept 517 samples after the window start:
                          OUTSIDE and a timing loss of lock
+top_arrival_backoff300,  BACKOFF 300, where tau - B lies near -341.33
+top_timing_backoff300    samples: the timing loop's offset comes from the
+                         wrapped discriminator, without acquisition at
+                         25 dB, and with acquisition and a 2.5-sample
+                         ephemeris delay error at 20 dB
 top_arrival_snr10_*,     (``make test-long``) five jobs each of the one-path
 top_arrival_echo40_*     10 dB case and the 40-sample echo at 10 dB, pooled by
                          ``top_arrival_pool_snr10`` and
