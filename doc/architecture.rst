@@ -248,7 +248,7 @@ endpoints, worst -257 ps and -65.3 ns in total. Its figures move by up to
 other cells each time, so one endpoint is no measure of a single change.
 
 A second build keeps the unit boundaries for the split below (``make
-synth-units``, commit ab0f017). Kept boundaries stop optimization across
+synth-units``, commit 210d856). Kept boundaries stop optimization across
 them, so the split gives cells, registers and SRAM only, and its totals
 differ a little from the flat build.
 Cells include the SRAM macros, and SRAM is counted as macro capacity. The
@@ -263,55 +263,54 @@ unit            chain   cells    registers  macros  SRAM bits  worst slack  wors
                                                                (ps)         at 50 ps
                                                                             (ps)
 ==============  ======  =======  =========  ======  =========  ===========  ===========
-chest           0       153,432     38,677       5    399,360       +131.6        -92.9
-chest           1       153,432     38,677       5    399,360       +120.9       -135.7
-profile         0        58,130     13,461      30    245,760       +106.7       -106.6
-profile         1        58,130     13,461      30    245,760       +105.4        -74.5
-fft             0        50,927     12,181      20    522,240       +151.9        +43.5
-fft             1        50,927     12,181      20    522,240       +133.5        +41.3
-acq             0        48,077     10,612      17    210,944       +144.2       -260.9
-acq             1        48,077     10,612      17    210,944        +66.8        -36.6
-resamp          0        34,479      9,567       0          0        +69.6        -18.0
-resamp          1        34,479      9,567       0          0        +77.1        -13.4
-ephem           0        25,512      7,286       0          0       +171.3        -35.3
-ephem           1        25,512      7,286       0          0       +171.3        +11.5
-derot           0        17,959      7,007       0          0       +232.3       +144.5
-derot           1        17,959      7,007       0          0       +231.1       +165.2
-loops           0        10,845      2,853       0          0       +146.1       -101.0
-loops           1        10,845      2,853       0          0       +144.5        -33.7
-ingest          0           812        195       0          0       +802.7       +618.4
-ingest          1           812        195       0          0       +797.1       +616.6
-switch_mode     0           164         26       0          0       +950.1      +1112.3
-switch_mode     1           164         26       0          0       +945.2      +1075.6
-regs            shared   70,189     15,495       0          0       +198.6        -18.3
-switch          shared   37,398     10,606       0          0       +274.7       +146.6
-eq              shared   39,555      7,735       0          0       +117.4       -147.0
-select          shared    5,514      1,323       0          0       +470.9       +306.7
-timebase        shared    7,782      1,680       0          0       +136.5       -158.6
-llr_out         shared    8,258      1,833       6    479,232       +354.5       +170.3
-chain glue      0         1,248         50       0          0
-chain glue      1         1,248         50       0          0
-top level                   250         66       0          0
-total                   972,116    242,568     150  3,235,840
+chest           0       171,323     42,511       5    399,360        +90.5       -107.0
+chest           1       171,323     42,511       5    399,360        +86.8       -173.2
+profile         0        57,834     13,511      30    245,760       +142.0        -45.3
+profile         1        57,834     13,511      30    245,760       +138.2        -60.5
+fft             0        50,944     12,155      20    522,240       +180.2        +54.3
+fft             1        50,944     12,155      20    522,240       +159.6        +49.4
+acq             0        41,080      9,188      17    210,944       +104.3       -156.0
+acq             1        41,080      9,188      17    210,944       +201.5        -66.6
+resamp          0        35,238      9,713       0          0       +115.5       -145.2
+resamp          1        35,238      9,713       0          0       +114.8       -145.9
+ephem           0        27,654      7,805       0          0       +249.3       -111.4
+ephem           1        27,654      7,805       0          0       +227.6        +27.0
+derot           0        17,973      7,007       0          0       +211.6        -39.9
+derot           1        17,973      7,007       0          0       +205.8        -59.5
+loops           0        10,891      2,858       0          0       +152.4       -109.5
+loops           1        10,891      2,858       0          0       +121.7        -97.0
+ingest          0           806        195       0          0       +752.8       +558.9
+ingest          1           806        195       0          0       +753.3       +558.8
+switch_mode     0           176         26       0          0      +1067.4      +1063.8
+switch_mode     1           176         26       0          0      +1041.8      +1025.3
+regs            shared   70,174     15,495       0          0       +144.4        -43.7
+switch          shared   36,881     10,606       0          0       +274.8        -61.8
+eq              shared   39,437      7,735       0          0       +160.7        -25.9
+select          shared    5,502      1,323       0          0       +375.6       +201.8
+timebase        shared    7,784      1,682       0          0       +176.2       -164.2
+llr_out         shared    8,234      1,833       6    479,232       +357.7        +26.7
+chain glue      0           993         50       0          0
+chain glue      1           993         50       0          0
+top level                   247         66       0          0
+total                   998,083    248,778     150  3,235,840
 ==============  ======  =======  =========  ======  =========  ===========  ===========
 
-In the 50 ps build the negative endpoints are outputs of 16x16 products and
-of the sums right behind them, where the operand register and the Booth
-selects of one multiplier are the slow nets:
+In the 50 ps build the 176 negative endpoints are outputs of 16x16
+products and of the sums right behind them, where the operand register and
+the Booth selects of one multiplier are the slow nets, and a few wide
+compares:
 
-* the acquisition's discriminator products, slope terms and one
-  correlator product (24 endpoints, 17 of them in chain 0),
-* the channel estimator's slope products, pilot-engine sums and two
-  least-squares factors of its pass (21),
-* the loops' SNR test products, offset sums and delay-speed sum (15),
-* the time base's proportional and integral products (13),
-* the equalizer's weight product and LLR offsets (6),
-* the resampler's delay prediction and one Farrow tap (3), the delay
-  profile's path step (2), the ephemeris multiplier (2) and one metric of the
-  register file (1).
-
-The switch table's due compare, which missed at 50 ps in the single-chain
-build, now meets.
+* the channel estimator's preamble products and bin-shift rotation terms,
+  slope products and pilot-engine sums (64 endpoints, 41 of them in
+  chain 0),
+* the resampler's commit start, delay prediction and two Farrow taps (26),
+* the loops' offset sums and job value and one SNR test product (23),
+* the acquisition's discriminator products and one offset compare (20),
+* the time base's proportional and integral products and new rate (13),
+* the derotator's products (10), the ephemeris multiplier and Doppler ramp
+  (7), the switch table's due compares (7), and two each of the delay
+  profile's path step, the equalizer's LLR offsets and one metric of the
+  register file.
 The RTL keeps its stages short in these ways:
 
 * No stage holds a multiplier whose operands are both wider than about 10

@@ -75,44 +75,47 @@ relation between the registers, and the reset made no difference.
 ``make pnr-current`` writes the reference of ``PNR_REV`` for each unit and
 compares it with the one that its routed netlist was proved against. A unit
 whose reference is unchanged holds for that commit without a new layout.
+``make pnr-same PNR_BASE=a PNR_REV=b`` writes the references of both
+commits and compares them, without a layout folder. Run with
+``PNR_BASE=ab0f017 PNR_REV=210d856``, it found the same reference for
+regs, eq, switch, llr_out, ingest, select and switch_mode, and their new
+layouts below came out with the figures of the two-chain release.
 
 Results
 -------
 
-The table gives the figures of ``make -j2 pnr PNR_REV=ab0f017``, the RTL
-of the two-chain release, for every unit. Cells are standard cells without
-fill, first in the synthesized netlist and then in the routed layout, which
-adds taps, clock buffers and repair buffers. Area is the standard-cell area
-of the layout. Slack is the worst and total negative slack in ps. Time is the
-whole run of one unit on a shared machine, from synthesis to the proof, on 3
-cores, with two units running at once.
+The table gives the figures of ``make -j3 pnr PNR_REV=210d856
+PNR_CORES=2``, for every unit, in two calls (the ten units whose RTL changed
+since the two-chain release, then the other six). Cells are standard cells
+without fill, first in the synthesized netlist and then in the routed
+layout, which adds taps, clock buffers and repair buffers. Area is the
+standard-cell area of the layout. Slack is the worst and total negative
+slack in ps. Time is the whole run of one unit, from synthesis to the
+proof, on 2 cores, with three units running at once.
 
 ===========  =============  ============  ======  ==========  ========  =======  ========  =======  ===  =====  =======  =======
 unit         netlist cells  layout cells  macros  area (um2)  WC setup  WC hold  BC setup  BC hold  DRC  equal  minutes  RTL
 ===========  =============  ============  ======  ==========  ========  =======  ========  =======  ===  =====  =======  =======
-switch_mode  161            240           0       23          872/0     31/0     1309/0    32/0     0    yes    1        ab0f017
-ingest       787            1,362         0       142         841/0     35/0     1287/0    31/0     0    yes    2        ab0f017
-select       4,978          8,265         0       991         427/0     54/0     1466/0    25/0     0    yes    2        ab0f017
-timebase     7,523          9,372         0       1,262       176/0     67/0     969/0     25/0     0    yes    3        ab0f017
-llr_out      8,153          18,544        6       1,564       137/0     72/0     807/0     27/0     0    yes    3        ab0f017
-loops        11,161         15,768        0       2,038       312/0     50/0     844/0     22/0     0    yes    3        ab0f017
-derot        18,731         28,912        0       3,852       736/0     54/0     1416/0    20/0     0    yes    3        ab0f017
-ephem        25,140         39,876        0       5,186       171/0     55/0     1289/0    21/0     0    yes    5        ab0f017
-switch       34,055         51,246        0       7,238       85/0      62/0     573/0     24/0     0    yes    5        ab0f017
-resamp       34,987         43,351        0       6,235       154/0     64/0     962/0     24/0     0    yes    11       ab0f017
-eq           39,352         46,989        0       6,486       409/0     60/0     1326/0    21/0     0    yes    10       ab0f017
-acq          47,995         62,343        17      8,155       326/0     57/0     1045/0    18/0     0    yes    8        ab0f017
-fft          51,737         67,789        20      8,600       462/0     52/0     1137/0    20/0     0    yes    8        ab0f017
-profile      57,703         77,743        30      9,793       509/0     60/0     1185/0    19/0     0    yes    21       ab0f017
-regs         84,904         156,439       0       18,441      64/0      44/0     630/0     12/0     0    yes    46       ab0f017
-chest        151,201        195,627       5       26,480      413/0     51/0     1118/0    15/0     0    yes    36       ab0f017
+switch_mode  161            240           0       23          872/0     31/0     1309/0    32/0     0    yes    0        210d856
+ingest       787            1,362         0       142         841/0     35/0     1287/0    31/0     0    yes    1        210d856
+select       4,978          8,265         0       991         427/0     54/0     1466/0    25/0     0    yes    1        210d856
+timebase     7,474          9,246         0       1,256       179/0     66/0     970/0     25/0     0    yes    1        210d856
+llr_out      8,153          18,544        6       1,564       137/0     72/0     807/0     27/0     0    yes    1        210d856
+loops        11,124         15,839        0       2,043       361/0     53/0     835/0     22/0     0    yes    1        210d856
+derot        18,739         29,025        0       3,856       707/0     59/0     1425/0    24/0     0    yes    1        210d856
+ephem        26,857         42,373        0       5,627       232/0     56/0     992/0     23/0     0    yes    1        210d856
+switch       34,055         51,246        0       7,238       85/0      62/0     573/0     24/0     0    yes    2        210d856
+resamp       35,789         43,945        0       6,333       126/0     62/0     946/0     22/0     0    yes    2        210d856
+eq           39,352         46,989        0       6,486       409/0     60/0     1326/0    21/0     0    yes    3        210d856
+acq          40,902         55,699        17      7,177       118/0     56/0     962/0     19/0     0    yes    1        210d856
+fft          51,475         67,181        20      8,572       582/0     46/0     1187/0    17/0     0    yes    2        210d856
+profile      58,178         72,790        30      9,531       487/0     60/0     1161/0    23/0     0    yes    2        210d856
+regs         84,904         156,439       0       18,441      64/0      44/0     630/0     12/0     0    yes    12       210d856
+chest        169,180        216,642       5       29,721      384/0     54/0     699/0     13/0     0    yes    5        210d856
 ===========  =============  ============  ======  ==========  ========  =======  ========  =======  ===  =====  =======  =======
 
 Every unit routes with no DRC violation, meets setup and hold at both
 corners, and its routed netlist is proved equal to its RTL (exit code 0).
-Fifteen units ran in one ``make -j2 pnr`` call. The receiver-mode machine
-(switch_mode), which left the switch table for the chains, ran in a second
-call at the same commit.
 
 The register file has the least slack of all units, 64 ps of setup at the
 WC corner and 12 ps of hold at the BC corner. Its layout has 71,535 more
@@ -135,26 +138,26 @@ Full-size synthesis
 ``make synth`` synthesizes the whole two-chain block flat, and the
 architecture note (section Synthesis) explains why it builds against 300 ps
 of setup uncertainty and times against the constraints' 50 ps. Both builds of
-commit ab0f017 give:
+commit 210d856 give:
 
 ==================================  ======================  ======================
 item                                built at 300 ps         built at 50 ps
                                     (``make synth``)        (``make synth
                                                             SYN_BUILD_UNCERTAINTY=-``)
 ==================================  ======================  ======================
-cells                               966,752                 960,094
-registers                           242,074                 242,074
-cell area, macros included          284,324 um^2            283,672 um^2
-layout estimate                     met, 13 ps to spare     met, 117 ps to spare
-ideal clocks, worst slack           +66.8 ps                -260.9 ps
-ideal clocks, negative endpoints    0                       87
-ideal clocks, total negative slack  0                       -5.44 ns
+cells                               996,279                 993,343
+registers                           248,466                 248,466
+cell area, macros included          288,792 um^2            288,291 um^2
+layout estimate                     met, 60 ps to spare     met, 61 ps to spare
+ideal clocks, worst slack           +86.8 ps                -173.2 ps
+ideal clocks, negative endpoints    0                       176
+ideal clocks, total negative slack  0                       -8.61 ns
 ==================================  ======================  ======================
 
 The default build is clean. The build at 50 ps misses, as the single-chain
-build did, and its negative endpoints are listed by unit in the architecture
-note. The worst endpoint of the default build is in the acquisition of
-chain 1.
+build did, and its negative endpoints are listed by unit in the
+architecture note. The worst endpoint of the default build is in the
+channel estimator of chain 1.
 
 Gate-level simulation
 ---------------------
@@ -176,12 +179,12 @@ simulator, with the kit's cell models and no timing:
 
 Both tests start from unknown state. Neither is part of the per-landing CI.
 
-Both pass on commit ab0f017 (``make -j2 gate PNR_REV=ab0f017``). The
-netlist has 984,110 cells and 245,370 registers. The chain test runs all
+Both pass on commit 210d856 (``make -j2 gate PNR_REV=210d856``). The
+netlist has 1,014,022 cells and 251,608 registers. The chain test runs all
 1.32 M cycles of the case with every output known and delivers 258 symbols
 with no drop flag. The 254 symbols of the transmitted frames give LLRs whose
 signs agree with the model everywhere (largest difference 1) and an
-equalized EVM of -18.364 dB, as the model does. It took 131 minutes on a
-shared machine, and ``gate_reset`` about one minute.
+equalized EVM of -18.364 dB, as the model does. It took 16 minutes, and
+``gate_reset`` 4 seconds.
 
 Chain 1 and the handover are not run at gate level.
