@@ -311,6 +311,7 @@ compares:
   (7), the switch table's due compares (7), and two each of the delay
   profile's path step, the equalizer's LLR offsets and one metric of the
   register file.
+
 The RTL keeps its stages short in these ways:
 
 * No stage holds a multiplier whose operands are both wider than about 10
