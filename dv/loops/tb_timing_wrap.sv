@@ -68,14 +68,16 @@ module tb_timing_wrap;
     end
   end
 
+  // Inputs change on the falling edge, so that no simulator's ordering of
+  // one time step decides what the rising edge takes
   task automatic send(int x);
-    in_valid <= 1'b1;
-    in_value <= IN_W'(x);
+    in_valid = 1'b1;
+    in_value = IN_W'(x);
     expected.push_back(x);
     sent++;
-    @(posedge clk);
-    in_valid <= 1'b0;
-    if ($urandom_range(0, 7) == 0) @(posedge clk);
+    @(negedge clk);
+    in_valid = 1'b0;
+    if ($urandom_range(0, 7) == 0) @(negedge clk);
   endtask
 
   // MAIN
@@ -89,7 +91,7 @@ module tb_timing_wrap;
     in_value = '0;
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
-    @(posedge clk);
+    @(negedge clk);
 
     // every backoff the host may set, tau swept over half a period each side
     for (int b = 0; b <= BACKOFF_MAX; b++) begin
