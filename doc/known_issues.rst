@@ -18,11 +18,13 @@ Targets
   frames after the entry, the window stays where the ephemeris puts it.
 * After acquisition with an ephemeris delay rate 1.5 ppm off, the first
   frame in TRACK carries most of the arrival error, so the figure depends
-  on the frames taken. In runs of the ``top_arrival_rate_error`` case with
-  its own noise seed and five others, and one with its own seed over six
-  frames, the first frame in TRACK was 0.056 to 0.061 samples off and the
-  later ones 0.008 to 0.017. The test takes the first two frames in TRACK
-  (0.041 to 0.044 samples RMS), and the first four give 0.032.
+  on the frames taken. The test takes the first two frames in TRACK: with
+  its own noise seed the first is 0.063 samples off and the next two 0.015
+  and 0.009, 0.046 samples RMS over the two (``make test``). Runs with five
+  other seeds and one over six frames, where the first frame was 0.056 to
+  0.061 samples off and the later ones 0.008 to 0.017, were made on RTL
+  before the wrapped timing discriminator and the acquisition's bin shift,
+  and were not repeated on the current RTL.
 * ``loops_pullin`` measures an overshoot of 1.06 samples after a 2.7-sample
   pull-in in TRACK (the unit note's bound is 1.25). The loop's states are
   kept after the gain, so a gear change steps nothing, and the timing gears
@@ -248,15 +250,14 @@ Known weaknesses
 Coverage
 --------
 
-* ``make coverage`` in CI runs the 64 coverage tests that a full run found
+* ``make coverage`` in CI runs the 61 coverage tests that a full run found
   to reach a line, branch or cover point that the others miss, plus the
-  tests of ``dv/coverage/keep.txt`` and tests added since that run. The
-  full set (``make coverage COV_SET=full``) was last run on commit ab0f017,
-  partly on the earlier register and control-plane testbenches, and gave
-  the same figures. The other chain tests and the PPS testbench run in the
-  simulator only, because a chain test costs several times its simulator
-  CPU time in Verilator. The chosen list goes stale as the tests change,
-  so it has to be written again from a new full run.
+  tests of ``dv/coverage/keep.txt``. The full set (``make coverage
+  COV_SET=full``) was last run on the RTL of commit 210d856. The other
+  chain tests and the PPS testbench run in the simulator only, because a
+  chain test costs several times its simulator CPU time in Verilator. The
+  chosen list goes stale as the tests change, so it has to be written again
+  from a new full run.
 * An inverse FFT block refused by a busy ring cannot occur from the ports
   (``fft_flush_edge`` and the coverage note give the reason), so its cover
   point was replaced by an assertion and the refusal path is a guard that no

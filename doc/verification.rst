@@ -259,13 +259,13 @@ test                          frames  RMS        worst      prefix   model RMS
 ``top_arrival_echo200``       3       0.0005     0.0009     32.0     0.0034
 ``top_arrival_echo450``       3       0.0020     0.0033     29.9     0.0011
 ``top_arrival_offset_step``   4       0.0027     0.0052     32.0     0.0033
-``top_arrival_rate_error``    3       0.036      0.060      31.7     0.032
+``top_arrival_rate_error``    3       0.038      0.063      31.7     0.034
 ============================  ======  =========  =========  =======  =========
 
 In every one of these runs the block's arrival lies within 0.008 samples of
 the reference model's on the same input. With a 1.5 ppm delay-rate error the
-first frame after acquisition still arrives 0.060 samples late (0.052 in the
-model), and the next two 0.016 and 0.010. The switch, datapath-reset and no-tap
+first frame after acquisition still arrives 0.063 samples late (0.056 in the
+model), and the next two 0.015 and 0.009. The switch, datapath-reset and no-tap
 cases report no arrival for the affected frame, the outside case sets
 OUTSIDE and enters HOLDOVER, and the CPE loss-of-lock case enters HOLDOVER
 through the frequency detector, each as the model does.
@@ -468,33 +468,21 @@ coverage`` and ``make ci`` run only that set. Tests without data from the
 full run, and tests named in the hand-kept list of the coverage folder,
 always run.
 
-The last full run, on the RTL of commit ab0f017, measured 227 tests in two
-passes, the second for the 18 tests that the first had not reached. The
-register and control-plane testbenches have since moved their bus
-transfers into one driver process each, which shortens their Verilator
-builds and changes no check. Two tests added since then
-(``regs_dual_window`` and ``select_cut_reanchor``) have no data and always
-run.
+The last full run, on the RTL of commit 210d856, measured 246 tests.
 
 ==============================  =====  ===========  ======  ========  ============
 tests                           count  CPU seconds  lines   branches  cover points
 ==============================  =====  ===========  ======  ========  ============
-full run                        227    18,824       99.3 %  97.9 %    41 of 41
-chosen from it                  64     6,733        99.3 %  97.9 %    41 of 41
+full run                        246    4,743        99.4 %  97.9 %    52 of 52
+chosen from it                  61     1,358        99.4 %  97.9 %    52 of 52
 ``make ci``, clean clone        66     4,439        99.4 %  97.9 %    52 of 52
 ==============================  =====  ===========  ======  ========  ============
 
 The figures are those of the whole two-chain block, the top level, the
 selector and both receive chains included, against a target of 90 %. The
-CI run reaches the same lines and branches as the full run, over two lines
-fewer after two exclusions were moved onto their default arms. The eleven
-handover cover points came after the full run. The hand-kept list holds
-the selector and switch-table tests that reach them, so every CI run counts
-them with the others. The clean-clone run listed 61 points: the 52 of the
-table, all reached, and the nine selector points of the single-chain build,
-which has no handover and cannot reach them. The selector's points now
-exist only in builds with a second chain, and the report fails the run
-when any cover point is not reached. An inverse FFT block refused by a busy ring
+CI run reaches the same lines, branches and cover points as the full run.
+The selector's points exist only in builds with a second chain, and the
+report fails the run when any cover point is not reached. An inverse FFT block refused by a busy ring
 cannot occur from the ports and is an assertion. Every exclusion has its reason in the
 exclusion file, and the choice, the per-unit results, the cover points and
 the differences between the two simulators are in the coverage note in
