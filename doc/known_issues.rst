@@ -262,20 +262,14 @@ Coverage
   (``fft_flush_edge`` and the coverage note give the reason), so its cover
   point was replaced by an assertion and the refusal path is a guard that no
   test reaches.
-* ``.ci/run`` on a clean clone of the two-chain block passed in 37.5
-  minutes on 8 cores (job pool span 2,240 s), against an aim of 30: 304
-  tests, 66 coverage tests, the proofs and the mutants, with no known
-  failure. Two rounds of cuts brought it down from 81 minutes: the
-  single-chain build for every test that does not depend on the chain
-  count, then the chosen coverage tests, a faster reference checker and
-  transmitter, one bus driver process in the register and control-plane
-  testbenches (half their Verilator build), a cheaper build check in the
-  mutant runner and one job per proof task. The run is bounded by its CPU
-  time (about 9,000 CPU seconds of tests, 4,400 of coverage tests, plus
-  the proofs and the mutants). The simulator's top-level runs are the
-  largest part, about 100 CPU seconds for each of about 70 chain tests, and
-  no setting of the simulator shortened them. Release 1.0's run took 35.6
-  minutes.
+* ``.ci/run`` on a clean clone passed in 17.0 minutes on 8 cores (job pool
+  span 1,017 s), within the aim of 30: 332 tests, 61 coverage tests, the
+  proofs and the mutants, with no known failure. The figure depends on the
+  machine: the run of the two-chain release, with fewer tests, took 37.5
+  minutes on a machine whose tests took about twice the CPU seconds. The
+  run is bounded by its CPU time (about 4,400 CPU seconds of tests and
+  2,000 of coverage tests, plus the proofs and the mutants), and the
+  simulator's chain tests are its largest part.
 * Verilator 5.052 prints ``$signed`` of a positive struct field wrongly in
   ``$display`` (it shows bits of the next field). Assigned values are right,
   and the testbenches print such fields through casts.

@@ -475,7 +475,7 @@ tests                           count  CPU seconds  lines   branches  cover poin
 ==============================  =====  ===========  ======  ========  ============
 full run                        246    4,743        99.4 %  97.9 %    52 of 52
 chosen from it                  61     1,358        99.4 %  97.9 %    52 of 52
-``make ci``, clean clone        66     4,439        99.4 %  97.9 %    52 of 52
+``make ci``, clean clone        61     2,012        99.4 %  97.9 %    52 of 52
 ==============================  =====  ===========  ======  ========  ============
 
 The figures are those of the whole two-chain block, the top level, the
