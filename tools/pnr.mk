@@ -81,17 +81,22 @@ pnr-unit:
 	@date +%s > $(PNR_UNIT_DIR)/end_time
 	$(PYTHON) syn/check_layout.py $(PNR_DIR)/$(UNIT)
 
+# $(1) unit, $(2) folder, $(3) commit: the unit's reference of that commit's
+# RTL, written to $(2)/ref.v from a snapshot in $(2)/src
+pnr_write_ref = { rm -rf $(2); mkdir -p $(2)/src; git archive $(3) rtl | tar -x -C $(2)/src; \
+  ( cd $(2)/src && $(SYN_EXE) ref --top cup_$(1) $(PNR_LIB_ARGS) -o ../ref.v -f $(RTL_F) > ../ref.log 2>&1 ); }
+# $(1), $(2) references: equal but for the line that names the generator
+pnr_same_ref = cmp -s <(grep -v generated-by $(1)) <(grep -v generated-by $(2))
+
 # Whether each routed unit still holds for the RTL of PNR_REV: the reference of
 # that RTL has to match, line for line, the one that the unit was proved against
 pnr-current:
 	@status=0; for unit in $(PNR_UNITS); do \
 	  dir=$(abspath $(PNR_DIR))/$$unit; \
 	  if [ ! -f $$dir/eq/in/ref.v ] || [ ! -f $$dir/rtl_commit ]; then echo "$$unit: no layout run"; status=1; continue; fi; \
-	  rm -rf $$dir/head; mkdir -p $$dir/head/src; \
-	  git archive $(PNR_REV) rtl | tar -x -C $$dir/head/src; \
-	  if ! ( cd $$dir/head/src && $(SYN_EXE) ref --top cup_$$unit $(PNR_LIB_ARGS) -o ../ref.v -f $(RTL_F) > ../ref.log 2>&1 ); then \
+	  if ! $(call pnr_write_ref,$$unit,$$dir/head,$(PNR_REV)); then \
 	    echo "$$unit: no reference of $(PNR_REV)"; status=1; \
-	  elif cmp -s <(grep -v generated-by $$dir/eq/in/ref.v) <(grep -v generated-by $$dir/head/ref.v); then \
+	  elif $(call pnr_same_ref,$$dir/eq/in/ref.v,$$dir/head/ref.v); then \
 	    echo "$$unit: current, run on $$(cut -c1-7 $$dir/rtl_commit)"; rm -rf $$dir/head; \
 	  else \
 	    echo "$$unit: RTL changed since $$(cut -c1-7 $$dir/rtl_commit)"; status=1; \
@@ -108,20 +113,15 @@ REF_DIR = $(BUILD)/refcmp
 pnr-same:
 	@test -n "$(PNR_BASE)" || { echo "PNR_BASE is not set"; exit 1; }
 	@status=0; for unit in $(PNR_UNITS); do \
-	  for rev in $(PNR_BASE) $(PNR_REV); do \
-	    dir=$(abspath $(REF_DIR))/$$unit/$$(git rev-parse --short=7 $$rev); \
-	    rm -rf $$dir; mkdir -p $$dir/src; \
-	    git archive $$rev rtl | tar -x -C $$dir/src; \
-	    ( cd $$dir/src && $(SYN_EXE) ref --top cup_$$unit $(PNR_LIB_ARGS) -o ../ref.v -f $(RTL_F) > ../ref.log 2>&1 ) || \
-	      { echo "$$unit: no reference of $$rev"; status=1; }; \
-	  done; \
-	  base=$(abspath $(REF_DIR))/$$unit/$$(git rev-parse --short=7 $(PNR_BASE)); \
-	  head=$(abspath $(REF_DIR))/$$unit/$$(git rev-parse --short=7 $(PNR_REV)); \
-	  if [ -s $$base/ref.v ] && [ -s $$head/ref.v ] && \
-	     cmp -s <(grep -v generated-by $$base/ref.v) <(grep -v generated-by $$head/ref.v); then \
+	  dir=$(abspath $(REF_DIR))/$$unit; \
+	  if ! $(call pnr_write_ref,$$unit,$$dir/base,$(PNR_BASE)); then \
+	    echo "$$unit: no reference of $(PNR_BASE)"; status=1; \
+	  elif ! $(call pnr_write_ref,$$unit,$$dir/head,$(PNR_REV)); then \
+	    echo "$$unit: no reference of $(PNR_REV)"; status=1; \
+	  elif $(call pnr_same_ref,$$dir/base/ref.v,$$dir/head/ref.v); then \
 	    echo "$$unit: same reference at $(PNR_BASE) and $(PNR_REV)"; \
 	  else \
-	    echo "$$unit: reference differs or is missing"; status=1; \
+	    echo "$$unit: reference differs between $(PNR_BASE) and $(PNR_REV)"; status=1; \
 	  fi; \
 	done; exit $$status
 
