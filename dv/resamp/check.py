@@ -85,6 +85,7 @@ def main():
     emissions = []
     counts = None
     m_next = None
+    anchor_u = None
     lost = []
     anchors = []
     for groups in epochs:
@@ -105,7 +106,7 @@ def main():
         if not decided:
             continue
         decided[0]["reset_before"] = True
-        found, counts, m_next, lost_here, anchors_here = model.run(decided, shadow, entries)
+        found, counts, m_next, lost_here, anchors_here, anchor_u = model.run(decided, shadow, entries)
         lost += lost_here
         anchors += anchors_here
         for item in found:
@@ -238,11 +239,47 @@ def main():
     if not got_valid[-1]:
         errors.append("prediction not valid at the end")
 
+    # After a switch re-anchor the prediction names the first frame that starts
+    # at or after the switch slot from its first valid cycle until the decision
+    # reaches that frame's symbol 1, and the next frame from a few cycles later.
+    # The slope carries the delay over the lead by up to 72 samples a frame,
+    # and frames lie 589,824 samples apart.
+    def names(c, start):
+        want = epoch_used[c] + start * 65536 + (signed(stim[c][6], 64) >> 24) + (loop_used[c] >> 24)
+        return abs(signed((out[c][10] - want) % 2**64, 64)) < 4096 * 65536
+
+    starts = meta.get("switch_starts", [])
+    for index, (sw_cycle, d) in enumerate(starts):
+        u_sw = model.tx_time(stim[sw_cycle][5], signed(stim[sw_cycle][6], 64), epoch_used[sw_cycle],
+                             loop_used[sw_cycle])
+        start = model.predicted_frame(u_sw)
+        decision = min(c for c in anchors if c >= sw_cycle)
+        end = starts[index + 1][0] if index + 1 < len(starts) else cycles
+        first = next(c for c in range(decision, end) if got_valid[c])
+        leave = next((w["cycle"] for w in emissions
+                      if w["cycle"] > decision and w["m"] >= start + model.SYM_LEN), end)
+        held = [c for c in range(first, min(leave, end)) if got_valid[c]]
+        moved = [c for c in range(leave + 8, end) if got_valid[c]]
+        wrong = [c for c in held if not names(c, start)]
+        wrong += [c for c in moved if not names(c, start + model.FRAME_LEN)]
+        lead = start - (-((-u_sw) >> 16))
+        print(f"switch in cycle {sw_cycle}: frame start {lead} samples after its slot, prediction "
+              f"valid {first - sw_cycle} cycles later, held {len(held)} cycles"
+              + (", then moved" if leave < end else ""))
+        if not names(first, start):
+            errors.append(f"switch in cycle {sw_cycle}: first valid prediction is not the frame "
+                          f"{lead} samples after the switch slot")
+        elif wrong:
+            errors.append(f"switch in cycle {sw_cycle}: prediction names another frame in "
+                          f"{len(wrong)} cycles, first {wrong[:3]}")
+        if lead != (d % model.FRAME_LEN):
+            errors.append(f"switch in cycle {sw_cycle}: case built {lead} samples, not {d}")
+
     # Preamble prediction after the last sample: the latest delay carried to
     # the frame start by the slope between the last two checkpoints, which are
     # every 4,096th valid slot after the last reset
     row = stim[-1]
-    frame_start = (m_next // model.FRAME_LEN + 1) * model.FRAME_LEN
+    frame_start = model.predicted_start(m_next, anchor_u)
     last_reset = max((c for c in range(cycles) if reset[c]), default=-1)
     checkpoints = [signed(stim[c][6], 64) for c in range(last_reset + 1, cycles) if stim[c][1]][::4096]
     slope = 0

@@ -31,7 +31,7 @@ def scenario(case, rng):
     p = dict(cycles=60000, t_rate=0, delay0=1234.25, rate=23e-6, curve=0.0, valid_p=1.0,
              gap_p=0.0, resets=[], anchors=[], loop_steps=[], epoch_steps=[], backoff=[128, 128],
              backoff_switch=None, align=None, band=BAND, start_index=None, switches=[],
-             delay_steps=[], holes=[], step_cycle=None, applies=[], lost=[])
+             delay_steps=[], holes=[], step_cycle=None, applies=[], lost=[], switch_starts=[])
     if case == "values":
         p.update(t_rate=3, rate=23e-6, cycles=50000)
     elif case == "insert_boundary":
@@ -93,6 +93,15 @@ def scenario(case, rng):
                  loop_steps=[(12000, int(-1.99 * 2**40)), (33000, int(-3.99 * 2**40)),
                              (45000, int(-8.5 * 2**40))],
                  anchors=[12001, 33001, 45001])
+    elif case == "switch_frame_start":
+        # switches whose new epoch puts a frame start d samples after the
+        # switch slot: inside the anchor lead, before and after the prediction
+        # is ready, and just before the slot
+        p.update(cycles=70000, t_rate=2, rate=23e-6,
+                 switches=[10000, 20000, 30000, 40000, 50000, 60000],
+                 switch_starts=[(10000, 0), (20000, 10), (30000, 40), (40000, 150), (50000, 400),
+                                (60000, -5)],
+                 delay_steps=[(20000, 37.25), (40000, -12.5), (60000, 3.0)])
     elif case == "negative_index":
         # TX index negative at the anchor, crossing zero (the epoch) during the run
         p.update(cycles=60000, t_rate=1, rate=23e-6, start_index=-20000)
@@ -201,6 +210,13 @@ def build(case, seed):
         epoch = epoch + shift * 65536
         u = u - shift * 65536
         epoch_used = [e + shift * 65536 for e in epoch_used]
+    # A switch's epoch step that puts a frame start d samples after its slot
+    for cycle, d in p["switch_starts"]:
+        ceil_sw = -((-int(u[cycle])) >> 16)
+        shift = (ceil_sw + d) % model.FRAME_LEN
+        epoch[cycle:] += shift * 65536
+        u[cycle:] -= shift * 65536
+        epoch_used = epoch_used[:cycle] + [e + shift * 65536 for e in epoch_used[cycle:]]
     tau = np.array([float(int(x)) / 65536.0 for x in u]) \
         + np.array([(dq % (1 << 24)) / 2.0**40 for dq in delay_q]) \
         + np.array([(int(lp) % (1 << 24)) / 2.0**40 for lp in loop_used])
@@ -213,7 +229,7 @@ def build(case, seed):
                      int(t[c]) % 2**64, delay_q[c] % 2**64, int(epoch[c]) % 2**64,
                      int(loop[c]) % 2**64, int(anchor[c]), b, int(update[c]), int(sw[c]),
                      int(apply[c])])
-    meta = dict(case=case, signal=sig, backoff=p["backoff"])
+    meta = dict(case=case, signal=sig, backoff=p["backoff"], switch_starts=p["switch_starts"])
     return rows, meta
 
 

@@ -77,6 +77,7 @@ def run(slots, shadow, entries):
     """
     emissions = []
     anchor_cycles = []
+    anchor_u = None  # TX time of the last re-anchor's slot
     counts = dict(skip=0, omit=0, anchor=0, window_error=0, held=0)
     lost = []  # window samples dropped by a window error
     last_frame = None
@@ -115,6 +116,7 @@ def run(slots, shadow, entries):
             state, disc = "wait", True
             counts["anchor"] += 1
             anchor_cycles.append(slot["cycle"])
+            anchor_u = u
             continue
         lag = m_next - ceil_u
         if state == "wait":
@@ -128,6 +130,7 @@ def run(slots, shadow, entries):
             state, disc = "wait", True
             counts["anchor"] += 1
             anchor_cycles.append(slot["cycle"])
+            anchor_u = u
         elif lag > 0:
             counts["skip"] += 1
         elif lag == 0:
@@ -157,7 +160,25 @@ def run(slots, shadow, entries):
                 counts["omit"] += 1
                 emit(m_next + 1, True)
                 m_next += 2
-    return emissions, counts, m_next, lost, anchor_cycles
+    return emissions, counts, m_next, lost, anchor_cycles, anchor_u
+
+
+def predicted_frame(u):
+    """TX index of the frame that the prediction names after a re-anchor on a slot with TX time u.
+
+    It is the first frame that starts at or after the slot, and the prediction
+    stays on it until the decision reaches that frame's symbol 1.
+    """
+    ceil_u = -((-u) >> 16)
+    return -((-ceil_u) // FRAME_LEN) * FRAME_LEN
+
+
+def predicted_start(m_next, anchor_u):
+    """Frame start that the prediction names with next TX index m_next after a re-anchor at anchor_u."""
+    first = predicted_frame(anchor_u)
+    if m_next < first + SYM_LEN:
+        return first
+    return (m_next // FRAME_LEN + 1) * FRAME_LEN
 
 
 def is_break(t_step):

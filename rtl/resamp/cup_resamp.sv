@@ -786,6 +786,36 @@ module cup_resamp
   assign o_window_error_count = window_error_count_r;
 
   // PREAMBLE PREDICTION
+  // After a re-anchor the prediction names the first frame that starts at or
+  // after the anchor slot, and it stays on that frame until the decision
+  // leaves the frame's preamble. Its division can end after that frame has
+  // started, and acquisition must still see the frame.
+  logic        predict_own_r;  // the frame of tag_r
+  logic        predict_next_r;  // the frame after tag_r is the first after the anchor
+  logic        loaded_start;
+  logic [31:0] predict_start;
+
+  assign loaded_start  = tag_loaded.symbol == '0 && tag_loaded.sample <= SAMPLE_IDX_W'(ANCHOR_LEAD);
+  assign predict_start = predict_own_r ? frame_start_r - FRAME_START_STEP : frame_start_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      predict_own_r  <= 1'b0;
+      predict_next_r <= 1'b0;
+    end else if (do_anchor) begin
+      predict_own_r  <= 1'b0;
+      predict_next_r <= 1'b0;
+    end else if (div_done) begin
+      predict_own_r  <= loaded_start;
+      predict_next_r <= !loaded_start;
+    end else if (step_tag.frame != tag_r.frame) begin
+      predict_own_r  <= predict_next_r;
+      predict_next_r <= 1'b0;
+    end else if (step_tag.symbol != '0) begin
+      predict_own_r <= 1'b0;
+    end
+  end
+
   cup_resamp_predict u_predict (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
@@ -794,7 +824,7 @@ module cup_resamp
       .i_delay_sum  (delay_sum),
       .i_tx_sample  (tx_time[T_FRAC_W+:LEAD_W]),
       .i_epoch      (epoch_r),
-      .i_frame_start(frame_start_r),
+      .i_frame_start(predict_start),
       .i_anchor     (do_anchor),
       .i_anchor_done(div_done),
       .i_spoiled    (prediction_spoiled),

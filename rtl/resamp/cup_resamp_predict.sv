@@ -10,7 +10,7 @@ module cup_resamp_predict
     input  logic    [   T_W-1:0] i_delay_sum,    // delay plus loop correction, Q48.16
     input  logic    [LEAD_W-1:0] i_tx_sample,    // whole samples of the TX time u
     input  tstamp_t              i_epoch,
-    input  logic    [      31:0] i_frame_start,  // next frame start, 2^16 samples
+    input  logic    [      31:0] i_frame_start,  // predicted frame start, 2^16 samples
     input  logic                 i_anchor,       // re-anchor decision
     input  logic                 i_anchor_done,  // i_frame_start loaded next cycle
     input  logic                 i_spoiled,      // apply, switch hold, new epoch or break
