@@ -51,7 +51,8 @@ An attempt runs while ``i_mode`` is ACQUIRE or HOLDOVER.
 1. The unit waits until the resampler marks its prediction valid
    (``i_preamble_valid``) and the predicted preamble start ``i_preamble_t``
    lies more than 512 samples ahead of the T of the current slot, and then
-   follows it. 256 samples before the predicted start it freezes the
+   follows it. 256 samples before the predicted start, and no earlier than
+   eight cycles after the prediction became valid, it freezes the
    prediction, latches ``i_cfg`` and raises BUSY. The resampler moves its
    prediction to the next frame once the preamble has started, so the freeze
    must come first. A prediction that loses its valid mark before the freeze
@@ -68,6 +69,23 @@ An attempt runs while ``i_mode`` is ACQUIRE or HOLDOVER.
    post-processing later ``o_result`` pulses, ok or fail. The unit then waits
    for the next prediction.
 
+The gate opens 4,095 - W samples after the predicted start, at least 3,095
+samples, so a preamble can still be acquired whole on a prediction that
+comes after its start. This is what happens after a re-anchor of the
+resampler: it withdraws its prediction until its division is done, about 60
+cycles, and then names the first frame that starts at or after the
+re-anchored slot, even if that frame has already started (resampler note,
+section "Outputs"). When the unit has waited in ACQUIRE or HOLDOVER without
+a valid prediction, as after a switch or an enable, it therefore also takes
+the first valid prediction on a shorter or negative lead, down to -3,072
+samples, and freezes it eight cycles later. The margin of 23 samples to the
+widest gate covers the lead and freeze pipeline. The eight cycles let the
+plateau's stages drain the candidates that they judged against the
+withdrawn prediction. A first prediction further behind, or any other
+prediction within 512 samples, waits for the next frame. Assertion
+``a_gate_ahead`` checks that no candidate in or past the gate has reached
+the plateau's last stage when an attempt starts.
+
 Blocks that start before their step is reached are ignored, as are forward
 bins. An attempt that has not received both blocks 65,535 cycles after its
 gate closed ends as a failure. It then reports the frame of the last forward
@@ -76,10 +94,12 @@ block of a symbol 0.
 The attempt is abandoned, with no result, when ``i_abort`` is high, when the
 mode leaves ACQUIRE and HOLDOVER, or by the datapath reset. An abort or mode
 change in the cycle before the result pulse suppresses it. The pulse itself is
-not taken back by an abort in its own cycle. After an abort the unit waits for
-a valid prediction more than 512 samples ahead. After a switch the
-resampler marks its prediction valid once it has re-anchored on the switch
-slot.
+not taken back by an abort in its own cycle. After an abort the unit waits
+for the next prediction under the rules above. A switch withdraws the
+resampler's prediction until it has re-anchored on the switch slot, so the
+first frame of the new line that starts at or after the switch slot gets an
+attempt. A preamble that started before the switch slot is not predicted,
+and the attempt goes to the frame after it.
 
 First path and offset
 ---------------------
@@ -314,6 +334,10 @@ test                      stimulus                                       truth l
                           with ACQUIRE entered 40 slots before the
                           stream, and a future then a past frame start
                           after an abort
+``acq_late_prediction``   first valid predictions 300 samples ahead      ok, none for the
+                          and 150 and 2,950 samples behind T, held       last, whose gate
+                          until the end of the preamble, and one 3,300   has begun
+                          samples behind
 ========================  =============================================  ================
 
 Against the channel the CFO must be within 0.01 subcarrier (977 Hz). The

@@ -247,8 +247,14 @@ def play(args):
         data = np.where(valid == 1, data, 0)
         # an invalid slot carries the T of the last sample
         t_slot = (predicted + u[sample_index]) * T_ONE
-        pt = np.where(u[sample_index] <= 40, predicted, predicted + FRAME_LEN) * T_ONE
+        # The prediction moves to the next frame once the preamble has started,
+        # or at moves_at. With valid_from it is marked valid only from that
+        # sample on, as after a re-anchor that ends late.
+        moves_at = att.get("moves_at", 40)
+        pt = np.where(u[sample_index] <= moves_at, predicted, predicted + FRAME_LEN) * T_ONE
         pv = np.ones(count, dtype=int)
+        if "valid_from" in att:
+            pv[u[sample_index] < att["valid_from"]] = 0
 
         # received stream as the FFT window sees it
         eff = samples.copy()

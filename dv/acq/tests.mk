@@ -1,5 +1,6 @@
 ACQ_TESTS := acq_cfo acq_delay acq_window acq_multipath acq_pattern acq_decoy acq_noise acq_abort \
-  acq_reset acq_chain acq_first_path acq_bypass acq_alias acq_shift_taps acq_stale_prediction
+  acq_reset acq_chain acq_first_path acq_bypass acq_alias acq_shift_taps acq_stale_prediction \
+  acq_late_prediction
 TESTS += $(ACQ_TESTS)
 
 # $(1) case, $(2) seed, $(3) testbench
@@ -67,3 +68,8 @@ acq_bypass:
 # Predictions not yet marked valid after a short reset, a re-enable and a switch
 acq_stale_prediction:
 	$(call run_test,acq_stale_prediction,$(call acq_case,acq_stale_prediction,46,tb_acq))
+
+# First valid predictions 300 samples ahead, 150 and 2,950 behind, with the
+# gate still ahead, and 3,300 behind, where the gate has begun
+acq_late_prediction:
+	$(call run_test,acq_late_prediction,$(call acq_case,acq_late_prediction,47,tb_acq))

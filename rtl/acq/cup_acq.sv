@@ -27,6 +27,7 @@ module cup_acq
   localparam logic [POST_W-1:0] POST_CYCLES = POST_W'(CORDIC_STAGES + 20);
   localparam logic [31:0] ARM_LEAD = 32'd512 << T_FRAC_W;
   localparam logic [31:0] FREEZE_LEAD = 32'd256 << T_FRAC_W;
+  localparam logic [31:0] LATE_LEAD = 32'd0 - (32'd3072 << T_FRAC_W);  // low word of -3,072
   localparam logic [31:0] SPAN_T = AC_SPAN << T_FRAC_W;
 
   // Wrap of the offset, 4,096 / 12 samples in Q16.16, rounded
@@ -77,11 +78,22 @@ module cup_acq
   // moves it to the next frame once the preamble has started. The gate opens
   // thousands of samples later. The lead is taken against the T of every
   // slot, valid or not, so it never rests on the time of a stopped stream.
+  // The first valid prediction after a wait without one comes from a fresh
+  // re-anchor, which can be ready only after its preamble has started. It is
+  // taken on any lead above -3,072 samples, where the widest gate still lies
+  // ahead, and frozen once it has held for eight cycles, so that the
+  // plateau's stages no longer judge candidates against the gate of an
+  // invalid prediction.
   tstamp_t        t_now_r;
   tstamp_t        pred_r;
   logic           pred_valid_r;
+  logic           pred_gap_r;  // waiting without a valid prediction
   logic           lead_valid_1_r;
+  logic           lead_gap_1_r;
   logic           lead_valid_r;
+  logic           lead_gap_r;
+  logic           lead_fresh_r;  // a gap came before the next valid lead
+  logic    [ 2:0] lead_age_r;  // cycles of valid lead, saturating
   logic    [31:0] lead_lo_r;
   logic    [31:0] lead_lo_d_r;
   logic           lead_borrow_r;
@@ -90,7 +102,11 @@ module cup_acq
   logic    [31:0] lead_hi_r;
   logic    [32:0] lead_lo;
   logic           lead_above_arm;
+  logic           lead_above_late;
   logic           lead_at_freeze;
+  logic           waiting;
+
+  assign waiting = (state_r == ST_WAIT) || (state_r == ST_ARMED);
 
   assign lead_lo = {1'b0, pred_r[31:0]} - {1'b0, t_now_r[31:0]};
 
@@ -101,8 +117,13 @@ module cup_acq
       t_now_r        <= '0;
       pred_r         <= '0;
       pred_valid_r   <= 1'b0;
+      pred_gap_r     <= 1'b0;
       lead_valid_1_r <= 1'b0;
+      lead_gap_1_r   <= 1'b0;
       lead_valid_r   <= 1'b0;
+      lead_gap_r     <= 1'b0;
+      lead_fresh_r   <= 1'b0;
+      lead_age_r     <= '0;
       lead_lo_r      <= '0;
       lead_borrow_r  <= 1'b0;
       lead_pred_hi_r <= '0;
@@ -111,10 +132,23 @@ module cup_acq
       lead_hi_r      <= '0;
     end else begin
       t_now_r        <= i_eslot.slot.t;
-      pred_valid_r   <= (state_r == ST_WAIT || state_r == ST_ARMED) && i_preamble_valid;
+      pred_valid_r   <= waiting && i_preamble_valid;
+      pred_gap_r     <= waiting && !i_preamble_valid;
       lead_valid_1_r <= pred_valid_r;
+      lead_gap_1_r   <= pred_gap_r;
       lead_valid_r   <= lead_valid_1_r;
-      if (state_r == ST_WAIT || state_r == ST_ARMED) begin
+      lead_gap_r     <= lead_gap_1_r;
+      if (!waiting || lead_valid_r) begin
+        lead_fresh_r <= 1'b0;
+      end else if (lead_gap_r) begin
+        lead_fresh_r <= 1'b1;
+      end
+      if (!lead_valid_r) begin
+        lead_age_r <= '0;
+      end else if (lead_age_r != '1) begin
+        lead_age_r <= lead_age_r + 3'd1;
+      end
+      if (waiting) begin
         pred_r <= i_preamble_t;
       end
       lead_lo_r      <= lead_lo[31:0];
@@ -128,7 +162,9 @@ module cup_acq
 
   assign lead_above_arm = lead_valid_r && !lead_hi_r[31] &&
       (lead_hi_r != '0 || lead_lo_d_r > ARM_LEAD);
-  assign lead_at_freeze = lead_valid_r &&
+  assign lead_above_late = lead_valid_r &&
+      (!lead_hi_r[31] || (lead_hi_r == '1 && lead_lo_d_r > LATE_LEAD));
+  assign lead_at_freeze = lead_valid_r && lead_age_r == '1 &&
       (lead_hi_r[31] || (lead_hi_r == '0 && lead_lo_d_r <= FREEZE_LEAD));
 
   // Gate reference: prediction plus 4,095 samples
@@ -282,7 +318,7 @@ module cup_acq
       case (state_r)
         ST_IDLE: state_r <= ST_WAIT;
         ST_WAIT: begin
-          if (lead_above_arm) begin
+          if (lead_above_arm || (lead_fresh_r && lead_above_late)) begin
             state_r <= ST_ARMED;
           end
         end
@@ -667,6 +703,13 @@ module cup_acq
       pred_r
   ))
   else $error("cup_acq: prediction moved inside the gate");
+
+  // An attempt starts with its whole gate ahead of the plateau's last stage
+  a_gate_ahead :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) state_r == ST_GATE && $past(
+      state_r == ST_ARMED
+  ) && u_plateau.s6_valid_r |-> !u_plateau.s6_in_gate_r && !u_plateau.s6_past_r)
+  else $error("cup_acq: attempt armed after its gate began");
 `endif
 
 endmodule
