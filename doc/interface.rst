@@ -748,12 +748,23 @@ offset  name                access  reset        impl  fields
 ======  ==================  ======  ===========  ====  ==========================================
 
 The acquisition algorithm is in the waveform and receiver algorithm
-specification, section "Arrival time and acquisition". The configuration
-registers are taken 256 samples before each predicted preamble, so a write
-applies from the next attempt. A preamble is predicted only once the resampler
-has re-anchored after an enable, a switch or the datapath reset, and an
-attempt starts only on a preamble predicted more than 512 samples ahead. BUSY is high from then until the result or
-until the attempt is abandoned. ``ACQ_CFO`` is the CFO correction shifted
+specification, section "Arrival time and acquisition". A preamble is
+predicted only once the resampler has re-anchored after an enable, a switch
+or the datapath reset. The first prediction after a re-anchor
+(``RS_PREAMBLE_T``) names the first frame that starts at or after the
+re-anchored sample, and keeps it until that frame's preamble has passed,
+even when the frame started before the prediction was ready. An attempt
+starts on a preamble predicted more than 512 samples ahead of T. When
+acquisition has waited in ACQUIRE or HOLDOVER without a prediction, as after
+an enable or a switch, it also starts on the first prediction that follows
+if that lies at most 3,072 samples behind T, where the whole gate is still
+ahead. A switch therefore gets an attempt on the first frame of the new line
+that starts at or after its sample, and a preamble that started before the
+switch sends the attempt to the next frame. An attempt starts 256 samples
+before its predicted preamble, or eight cycles after the prediction is ready
+if that is later. It takes the configuration registers then, so a write
+applies from the next attempt. BUSY is high from the start until the result
+or until the attempt is abandoned. ``ACQ_CFO`` is the CFO correction shifted
 right by 8 and ``ACQ_TIMING`` the timing correction shifted right by 24,
 both updated by every result, successful or not. The datapath reset clears
 the counts, LAST_OK, ``ACQ_CFO`` and ``ACQ_TIMING``. An attempt is abandoned

@@ -167,9 +167,16 @@ Outputs
   (with the slot step taken as 1.0). A commit after a re-anchor or a window
   error extrapolates back to ``M`` with the same slot's delay.
 * ``o_preamble_t = E + M + floor(delay / 2^24) + floor(L / 2^24) + X``
-  in Q48.16, where ``M`` is the first TX index of the frame after the next
-  sample ``m``, delay is that of the latest slot and ``X`` carries that delay
-  to the frame start. It follows the delay with a few cycles of latency.
+  in Q48.16, where ``M`` is the first TX index of the predicted frame, delay
+  is that of the latest slot and ``X`` carries that delay to the frame
+  start. It follows the delay with a few cycles of latency. The predicted
+  frame is the one after the frame of the next sample ``m``, except after a
+  re-anchor. A re-anchor predicts the first frame that starts at or after
+  ``ceil(u)`` of its slot, which is the frame of ``m = ceil(u) + 64`` when
+  ``m`` lies at most 64 samples into that frame's symbol 0, and keeps it
+  until ``m`` reaches its symbol 1. The prediction becomes valid only after
+  the division, when that frame may have started, and acquisition must
+  still be able to take it.
 * ``o_preamble_valid`` is high while ``o_preamble_t`` holds for the current
   ``E`` and the last re-anchor. It rises 51 cycles after the decision of a
   re-anchor (45 for the division and six for the prediction's adders). It
@@ -264,7 +271,7 @@ The checker compares every sample with a behavioral model of the rules
 above (``dv/resamp/model.py``): TX index, tags, ``disc``, ``o_commit``,
 output cycle, counters, ``o_commit_t``, ``o_preamble_valid`` in every cycle
 and ``o_preamble_t`` (at the end of the run, with the slope from the
-stimulus). Values are compared with the
+stimulus, and to the frame in every valid cycle after a switch). Values are compared with the
 floating-point Farrow sum (bound 2 LSB) and with the analytic signal at the
 exact TX times (limit -34 dB). Runs start from a random register state.
 
@@ -302,6 +309,11 @@ test                            content
                                 on), later 2,000, 500 (with a new epoch) and one lost slots:
                                 each break restarts the window and re-anchors, and
                                 ``a_lead_covers_division`` holds
+``resamp_switch_frame_start``   switch slots 0, 10, 40, 150 and 400 samples before a frame
+                                start of the new epoch and 5 samples after one: the
+                                prediction names that frame (the next one for the last)
+                                from its first valid cycle until the decision reaches
+                                symbol 1, and the frame after it from then on
 ``resamp_anchor_step``          an acquisition step of -117.3 samples with its anchor pulse
                                 a cycle later, and a satellite switch applied 30 cycles
                                 ahead of its flagged slot, with the cleared loop update,
