@@ -31,7 +31,8 @@ derotator    gain, spurs, every sample against a floating-point NCO,    NumPy
 resampler    values against a floating-point Farrow and the analytic    NumPy model
              signal, skip and insert on symbol boundaries, +-23 ppm,    from the note
              sign change, anchors, negative TX index, reset, window
-             refill after a stream break, prediction valid flag
+             refill after a stream break, prediction valid flag,
+             predicted frame after a switch
 FFT          random, OFDM, tones, impulses, zero blocks, forward and    ``numpy.fft``
              inverse, aborted windows, exponent rule edge, reset,
              discontinuity flag only after a re-anchor
@@ -53,7 +54,8 @@ acquisition  CFO to +-30 kHz, delays to +-1,000 samples, window,        NumPy mo
              echo against the first path, periodic decoys, noise,       from the
              abort and reset, and runs with the real FFT and channel    specification
              estimator, one at 0.35 to 0.97 subcarrier of CFO, aliases
-             at fractional CFO, bin-shift taps, stale predictions
+             at fractional CFO, bin-shift taps, stale predictions,
+             first predictions after the preamble start
 loops        closed loop at +-30 kHz, +-6 kHz/s and +-23 ppm, gears,    loop equations
              hold bits, lock and loss of lock, blockage, switch and     in the
              datapath reset, colliding requests, SNR on each            testbench,

@@ -73,7 +73,7 @@ The gate opens 4,095 - W samples after the predicted start, at least 3,095
 samples, so a preamble can still be acquired whole on a prediction that
 comes after its start. This is what happens after a re-anchor of the
 resampler: it withdraws its prediction until its division is done, about 60
-cycles, and then names the first frame that starts at or after the
+cycles after the re-anchored slot enters it, and then names the first frame that starts at or after the
 re-anchored slot, even if that frame has already started (resampler note,
 section "Outputs"). When the unit has waited in ACQUIRE or HOLDOVER without
 a valid prediction, as after a switch or an enable, it therefore also takes
