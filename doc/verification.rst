@@ -166,6 +166,10 @@ top_load_enable          an epoch load with the chain disabled that moves the
                          active segment's delay by 5.2 samples, and an enable
                          100 cycles after the load edge: one anchor and TRACK
                          on the first preamble
+top_load_lead5,          the same with the LOAD_EPOCH write completing 5
+top_load_lead2           cycles and 2 cycles (the latest that the edge takes)
+                         before the load edge: one anchor and TRACK on the
+                         first preamble
 top_switch_epoch_up,     a beam switch in TRACK with NEW_EPOCH into a higher
 top_switch_epoch_close   frame, 40,000 and 12,000 samples after the switch:
                          that frame acquires, the next is delivered and every

@@ -1614,7 +1614,8 @@ module tb_top;
     latency = read_before - host.origin - longint'(t_before >> 16);
     epoch = step ? host.host_t(load_edge) + cfg.whole("load_step", 0) : cfg.whole("load_epoch", 0);
     host.write64("TB_EPOCH", TB_EPOCH_LO, 64'(epoch) << 16);
-    host.write_quiet("TB_CMD", TB_CMD, 32'h1);
+    if (cfg.is_set("load_lead")) command_load(cfg.whole("load_lead", 0));
+    else host.write_quiet("TB_CMD", TB_CMD, 32'h1);
     host.wait_cycle(load_edge + 20);
     host.read_t(t_after, read_after);
     if (t_after[15:0] != 0)
@@ -1637,6 +1638,22 @@ module tb_top;
       host.wait_cycle(load_edge + cfg.whole("load_enable", 100) - 2);
     end else bring_up_base = bus.cycle;
     poll_hold = 0;
+  endtask
+
+  // load_lead N: the LOAD_EPOCH write completes exactly N cycles before the
+  // cycle of the load edge, the one at whose end i_pps is first sampled high.
+  // The edge must fall between clock edges, or that cycle would be a race.
+  task automatic command_load(longint lead);
+    real edge_at = pps_source.edge_cycle(1);
+    longint edge_cycle = longint'($floor(edge_at));
+    longint done;
+    if (edge_at == $floor(edge_at) || cfg.number("pps_jitter_ns", 0.0) != 0.0)
+      $fatal(1, "load_lead needs a PPS edge without jitter between two clock edges");
+    host.command_at("TB_CMD", TB_CMD, 32'h1, edge_cycle - lead, done);
+    $display("LOAD_EPOCH completed in cycle %0d, %0d cycles before the load edge in cycle %0d",
+             done, edge_cycle - done, edge_cycle);
+    if (done != edge_cycle - lead)
+      fail($sformatf("LOAD_EPOCH completed in cycle %0d, not %0d", done, edge_cycle - lead));
   endtask
 
   // A chain whose enable the case puts later, on its exact cycle
