@@ -143,6 +143,13 @@ top_switch_pps           a beam switch while the PPS loop steers T: the time
                          clock, the reference takes T of every slot from the
                          run's log, and the switch must land on the first slot
                          whose T reaches ``SW_TIME``
+top_switch_beam_g200,    a beam switch in TRACK at 22 dB with NEW_EPOCH
+top_switch_beam_g500     predicting the next frame 200 and 500 samples after
+                         the switch, the new path 25 samples early and 90
+                         late: that frame acquires and the next is delivered
+                         and matches the reference
+top_switch_sat_g200,     the same with a satellite switch, the first path 60
+top_switch_sat_g500      samples late and 25 early
 top_skip_boundary_loop   a resampler skip on the boundary before frame 0
                          symbol 75, in TRACK with the loops closed while the
                          timing loop waits for its first profile result

@@ -953,11 +953,12 @@ module tb_top;
       else
         channel[c].add_link(last.orbit, last.tx_epoch, cfg.text("beam_taps", "0:0:90,30:-6:200"),
                             applied[n].at);
-      // beam_frame G:lead puts frame G of the new epoch lead samples after the switch
-      if (applied[n].kind == "beam" && cfg.is_set("beam_frame")) begin
+      // beam_frame and sat_frame G:lead put frame G of the new epoch lead
+      // samples after a switch of their kind
+      if (cfg.is_set({applied[n].kind, "_frame"})) begin
         string parts[$];
         int link = channel[c].links.size() - 1;
-        split_text(cfg.text("beam_frame", ""), ":", parts);
+        split_text(cfg.text({applied[n].kind, "_frame"}, ""), ":", parts);
         channel[c].place(link, real'(to_long(parts[0])) * FRAME_SAMPLES,
                          real'(applied[n].at + to_long(parts[1])));
         applied[n].epoch_cycle = longint'(channel[c].links[link].tx_epoch);
