@@ -177,6 +177,11 @@ top_load_lead5,          the same with the LOAD_EPOCH write completing 5
 top_load_lead2           cycles and 2 cycles (the latest that the edge takes)
                          before the load edge: one anchor and TRACK on the
                          first preamble
+top_load_follow          a load edge outside the frequency range on the
+                         200,000-cycle second, whose follow-on load moves T
+                         by 150,000 samples at the next edge, and an enable
+                         100 cycles after that edge: one anchor and TRACK on
+                         the first preamble
 top_switch_epoch_up,     a beam switch in TRACK with NEW_EPOCH into a higher
 top_switch_epoch_close   frame, 40,000 and 12,000 samples after the switch:
                          that frame acquires, the next is delivered and every

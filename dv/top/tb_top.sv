@@ -347,7 +347,14 @@ module tb_top;
         )) + 303
     );
 `ifdef TB_STEER
-    if (cfg.text("pps", "off") == "on" && cfg.number("pps_period", 0.0) != real'(STEER_PPS_PERIOD))
+    // A follow-on load needs edges that miss the frequency range
+    if (cfg.text(
+            "pps", "off"
+        ) == "on" && cfg.number(
+            "pps_period", 0.0
+        ) != real'(STEER_PPS_PERIOD) && cfg.text(
+            "load_follow", "off"
+        ) != "on")
       $fatal(1, "pps_period must be %0d in the steering build", STEER_PPS_PERIOD);
 `endif
     gap_chance = cfg.number("gap_chance", 0.0);
@@ -1626,14 +1633,27 @@ module tb_top;
     $display("epoch load at cycle %0d: T moved by %0d samples, T = %0d at cycle %0d", load_edge,
              moved, longint'(t_after >> 16), read_after - latency);
     if (step) begin
+      real shift;
+      // load_follow on: the load edge misses the frequency range, so the
+      // next edge loads the epoch plus one second by itself, and the enable
+      // follows that edge
+      if (cfg.text("load_follow", "off") == "on") begin
+        longint follow_moved;
+        load_edge = longint'($ceil(pps_source.edge_cycle(2)));
+        host.wait_cycle(load_edge + 20);
+        host.read_t(t_after, read_after);
+        follow_moved = host.origin - (read_after - latency - longint'(t_after >> 16));
+        host.origin -= follow_moved;
+        moved += follow_moved;
+        $display("follow-on load at cycle %0d: T moved by %0d samples, T = %0d at cycle %0d",
+                 load_edge, follow_moved, longint'(t_after >> 16), read_after - latency);
+        if (follow_moved == 0) fail("no follow-on load moved T");
+      end
       // The active segment was fitted on the old time line, so its delay
       // moves with T. The TX epoch takes that move, which keeps the receive
       // time of every TX sample where the channel puts it.
-      real shift = fit_first[0].predicted_delay(
-          real'(load_edge + moved)
-      ) - fit_first[0].predicted_delay(
-          real'(load_edge)
-      );
+      shift = fit_first[0].predicted_delay(real'(load_edge + moved)) -
+          fit_first[0].predicted_delay(real'(load_edge));
       host.epoch_shift += round_long(shift * T_ONE);
       for (int c = 0; c < CHAINS; c++) if (configured[c]) host.tx_epoch(tx_epoch[c], c);
       host.wait_cycle(load_edge + cfg.whole("load_enable", 100) - 2);
@@ -3030,7 +3050,8 @@ module tb_top;
     if (CHAINS > 1) check_selection(seen, common);
     else check_absent_chain();
 `ifdef TB_STEER
-    check_steering();
+    // The edges of a follow-on load case never lock the time base
+    if (cfg.text("load_follow", "off") != "on") check_steering();
 `endif
     for (int c = 0; c < CHAINS; c++) if (configured[c]) check_targets(c);
     failures += board.errors + host.errors;

@@ -28,8 +28,8 @@ TOP_TWO_TESTS := top_ho_no_loss top_ho_overlap top_ho_overlap_rev top_ho_sat top
 # testbench judges them alone, because the reference receiver follows one TX
 # epoch and one time line per block reset.
 TOP_ENABLE_TESTS := top_acq_epoch_load top_acq_reenable top_acq_short_reset top_enable_stale_symbol \
-  top_enable_restart top_load_enable top_load_lead5 top_load_lead2 top_switch_epoch_up \
-  top_switch_epoch_close top_window_step
+  top_enable_restart top_load_enable top_load_lead5 top_load_lead2 top_load_follow \
+  top_switch_epoch_up top_switch_epoch_close top_window_step
 # Arrival statistics: jobs of 4 frames, pooled to at least 12 frames in TRACK
 TOP_ARRIVAL_SNR10_JOBS := $(foreach n,1 2 3 4 5,top_arrival_snr10_$(n))
 TOP_ARRIVAL_ECHO40_JOBS := $(foreach n,1 2 3 4 5,top_arrival_echo40_$(n))
@@ -42,8 +42,9 @@ TOP_LONG_TESTS := $(TOP_LONG_CHAIN_TESTS) $(TOP_LONG_BENCH_TESTS) $(TOP_ARRIVAL_
   $(TOP_ARRIVAL_ECHO40_JOBS) $(TOP_ARRIVAL_POOLS)
 TOP_SIM_SEED ?= 1
 
-# Chain tests whose PPS loop steers T build the testbench on the shortened second
-TOP_STEER_TESTS := top_switch_pps
+# Chain tests whose PPS loop steers T, or whose edges make a follow-on load,
+# build the testbench on the shortened second
+TOP_STEER_TESTS := top_switch_pps top_load_follow
 
 # $(1) test name; run folder $(BUILD)/top/$(1)
 top_gen = $(PYTHON) dv/model/gen_tx.py dv/tests/cases/$(1).cfg $(BUILD)/top/$(1)
