@@ -145,6 +145,13 @@ top_switch_pps           a beam switch while the PPS loop steers T: the time
                          clock, the reference takes T of every slot from the
                          run's log, and the switch must land on the first slot
                          whose T reaches ``SW_TIME``
+top_switch_beam_g200,    a beam switch in TRACK at 22 dB with NEW_EPOCH
+top_switch_beam_g500     predicting the next frame 200 and 500 samples after
+                         the switch, the new path 25 samples early and 90
+                         late: that frame acquires and the next is delivered
+                         and matches the reference
+top_switch_sat_g200,     the same with a satellite switch, the first path 60
+top_switch_sat_g500      samples late and 25 early
 top_skip_boundary_loop   a resampler skip on the boundary before frame 0
                          symbol 75, in TRACK with the loops closed while the
                          timing loop waits for its first profile result
@@ -168,6 +175,15 @@ top_load_enable          an epoch load with the chain disabled that moves the
                          active segment's delay by 5.2 samples, and an enable
                          100 cycles after the load edge: one anchor and TRACK
                          on the first preamble
+top_load_lead5,          the same with the LOAD_EPOCH write completing 5
+top_load_lead2           cycles and 2 cycles (the latest that the edge takes)
+                         before the load edge: one anchor and TRACK on the
+                         first preamble
+top_load_follow          a load edge outside the frequency range on the
+                         200,000-cycle second, whose follow-on load moves T
+                         by 150,000 samples at the next edge, and an enable
+                         100 cycles after that edge: one anchor and TRACK on
+                         the first preamble
 top_switch_epoch_up,     a beam switch in TRACK with NEW_EPOCH into a higher
 top_switch_epoch_close   frame, 40,000 and 12,000 samples after the switch:
                          that frame acquires, the next is delivered and every

@@ -347,7 +347,14 @@ module tb_top;
         )) + 303
     );
 `ifdef TB_STEER
-    if (cfg.text("pps", "off") == "on" && cfg.number("pps_period", 0.0) != real'(STEER_PPS_PERIOD))
+    // A follow-on load needs edges that miss the frequency range
+    if (cfg.text(
+            "pps", "off"
+        ) == "on" && cfg.number(
+            "pps_period", 0.0
+        ) != real'(STEER_PPS_PERIOD) && cfg.text(
+            "load_follow", "off"
+        ) != "on")
       $fatal(1, "pps_period must be %0d in the steering build", STEER_PPS_PERIOD);
 `endif
     gap_chance = cfg.number("gap_chance", 0.0);
@@ -953,11 +960,12 @@ module tb_top;
       else
         channel[c].add_link(last.orbit, last.tx_epoch, cfg.text("beam_taps", "0:0:90,30:-6:200"),
                             applied[n].at);
-      // beam_frame G:lead puts frame G of the new epoch lead samples after the switch
-      if (applied[n].kind == "beam" && cfg.is_set("beam_frame")) begin
+      // beam_frame and sat_frame G:lead put frame G of the new epoch lead
+      // samples after a switch of their kind
+      if (cfg.is_set({applied[n].kind, "_frame"})) begin
         string parts[$];
         int link = channel[c].links.size() - 1;
-        split_text(cfg.text("beam_frame", ""), ":", parts);
+        split_text(cfg.text({applied[n].kind, "_frame"}, ""), ":", parts);
         channel[c].place(link, real'(to_long(parts[0])) * FRAME_SAMPLES,
                          real'(applied[n].at + to_long(parts[1])));
         applied[n].epoch_cycle = longint'(channel[c].links[link].tx_epoch);
@@ -1614,7 +1622,8 @@ module tb_top;
     latency = read_before - host.origin - longint'(t_before >> 16);
     epoch = step ? host.host_t(load_edge) + cfg.whole("load_step", 0) : cfg.whole("load_epoch", 0);
     host.write64("TB_EPOCH", TB_EPOCH_LO, 64'(epoch) << 16);
-    host.write_quiet("TB_CMD", TB_CMD, 32'h1);
+    if (cfg.is_set("load_lead")) command_load(cfg.whole("load_lead", 0));
+    else host.write_quiet("TB_CMD", TB_CMD, 32'h1);
     host.wait_cycle(load_edge + 20);
     host.read_t(t_after, read_after);
     if (t_after[15:0] != 0)
@@ -1624,19 +1633,48 @@ module tb_top;
     $display("epoch load at cycle %0d: T moved by %0d samples, T = %0d at cycle %0d", load_edge,
              moved, longint'(t_after >> 16), read_after - latency);
     if (step) begin
+      real shift;
+      // load_follow on: the load edge misses the frequency range, so the
+      // next edge loads the epoch plus one second by itself, and the enable
+      // follows that edge
+      if (cfg.text("load_follow", "off") == "on") begin
+        longint follow_moved;
+        load_edge = longint'($ceil(pps_source.edge_cycle(2)));
+        host.wait_cycle(load_edge + 20);
+        host.read_t(t_after, read_after);
+        follow_moved = host.origin - (read_after - latency - longint'(t_after >> 16));
+        host.origin -= follow_moved;
+        moved += follow_moved;
+        $display("follow-on load at cycle %0d: T moved by %0d samples, T = %0d at cycle %0d",
+                 load_edge, follow_moved, longint'(t_after >> 16), read_after - latency);
+        if (follow_moved == 0) fail("no follow-on load moved T");
+      end
       // The active segment was fitted on the old time line, so its delay
       // moves with T. The TX epoch takes that move, which keeps the receive
       // time of every TX sample where the channel puts it.
-      real shift = fit_first[0].predicted_delay(
-          real'(load_edge + moved)
-      ) - fit_first[0].predicted_delay(
-          real'(load_edge)
-      );
+      shift = fit_first[0].predicted_delay(real'(load_edge + moved)) -
+          fit_first[0].predicted_delay(real'(load_edge));
       host.epoch_shift += round_long(shift * T_ONE);
       for (int c = 0; c < CHAINS; c++) if (configured[c]) host.tx_epoch(tx_epoch[c], c);
       host.wait_cycle(load_edge + cfg.whole("load_enable", 100) - 2);
     end else bring_up_base = bus.cycle;
     poll_hold = 0;
+  endtask
+
+  // load_lead N: the LOAD_EPOCH write completes exactly N cycles before the
+  // cycle of the load edge, the one at whose end i_pps is first sampled high.
+  // The edge must fall between clock edges, or that cycle would be a race.
+  task automatic command_load(longint lead);
+    real edge_at = pps_source.edge_cycle(1);
+    longint edge_cycle = longint'($floor(edge_at));
+    longint done;
+    if (edge_at == $floor(edge_at) || cfg.number("pps_jitter_ns", 0.0) != 0.0)
+      $fatal(1, "load_lead needs a PPS edge without jitter between two clock edges");
+    host.command_at("TB_CMD", TB_CMD, 32'h1, edge_cycle - lead, done);
+    $display("LOAD_EPOCH completed in cycle %0d, %0d cycles before the load edge in cycle %0d",
+             done, edge_cycle - done, edge_cycle);
+    if (done != edge_cycle - lead)
+      fail($sformatf("LOAD_EPOCH completed in cycle %0d, not %0d", done, edge_cycle - lead));
   endtask
 
   // A chain whose enable the case puts later, on its exact cycle
@@ -3012,7 +3050,8 @@ module tb_top;
     if (CHAINS > 1) check_selection(seen, common);
     else check_absent_chain();
 `ifdef TB_STEER
-    check_steering();
+    // The edges of a follow-on load case never lock the time base
+    if (cfg.text("load_follow", "off") != "on") check_steering();
 `endif
     for (int c = 0; c < CHAINS; c++) if (configured[c]) check_targets(c);
     failures += board.errors + host.errors;

@@ -12,7 +12,8 @@ TOP_PPS_TESTS := top_pps top_pps_outlier
 TOP_LOOP_TESTS := top_acq_16qam top_acq_doppler_zero top_acq_retry top_acq_decoy top_acq_decoy_far \
   top_acq_noise top_cfo_rate top_cfo_norate top_timing_drift23 top_timing_echo \
   top_evm_loops_snr10 top_evm_loops_snr25 top_reset_acq top_blockage_reacq top_skip_boundary_loop \
-  top_switch_beam top_switch_sat top_switch_lead top_switch_late top_switch_cancel top_switch_table \
+  top_switch_beam top_switch_sat top_switch_beam_g200 top_switch_beam_g500 top_switch_sat_g200 \
+  top_switch_sat_g500 top_switch_lead top_switch_late top_switch_cancel top_switch_table \
   top_switch_acq top_switch_stall top_switch_two_sat top_timing_pullin top_timing_snr10 top_switch_pps \
   top_arrival_echo40_snr10 top_arrival_echo200 top_arrival_echo450 top_arrival_rate_error \
   top_arrival_offset_step top_arrival_switch top_arrival_reset_dp top_arrival_no_tap top_arrival_fl_lol \
@@ -27,7 +28,8 @@ TOP_TWO_TESTS := top_ho_no_loss top_ho_overlap top_ho_overlap_rev top_ho_sat top
 # testbench judges them alone, because the reference receiver follows one TX
 # epoch and one time line per block reset.
 TOP_ENABLE_TESTS := top_acq_epoch_load top_acq_reenable top_acq_short_reset top_enable_stale_symbol \
-  top_enable_restart top_load_enable top_switch_epoch_up top_switch_epoch_close top_window_step
+  top_enable_restart top_load_enable top_load_lead5 top_load_lead2 top_load_follow \
+  top_switch_epoch_up top_switch_epoch_close top_window_step
 # Arrival statistics: jobs of 4 frames, pooled to at least 12 frames in TRACK
 TOP_ARRIVAL_SNR10_JOBS := $(foreach n,1 2 3 4 5,top_arrival_snr10_$(n))
 TOP_ARRIVAL_ECHO40_JOBS := $(foreach n,1 2 3 4 5,top_arrival_echo40_$(n))
@@ -40,8 +42,9 @@ TOP_LONG_TESTS := $(TOP_LONG_CHAIN_TESTS) $(TOP_LONG_BENCH_TESTS) $(TOP_ARRIVAL_
   $(TOP_ARRIVAL_ECHO40_JOBS) $(TOP_ARRIVAL_POOLS)
 TOP_SIM_SEED ?= 1
 
-# Chain tests whose PPS loop steers T build the testbench on the shortened second
-TOP_STEER_TESTS := top_switch_pps
+# Chain tests whose PPS loop steers T, or whose edges make a follow-on load,
+# build the testbench on the shortened second
+TOP_STEER_TESTS := top_switch_pps top_load_follow
 
 # $(1) test name; run folder $(BUILD)/top/$(1)
 top_gen = $(PYTHON) dv/model/gen_tx.py dv/tests/cases/$(1).cfg $(BUILD)/top/$(1)
