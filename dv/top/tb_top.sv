@@ -132,6 +132,7 @@ module tb_top;
   int settle_symbols;
   real tl_corr_samples[2];  // last TL_CORR read
   bit [31:0] met_last[2];
+  bit [31:0] first_profile[int];  // MET_PROFILE of chain 0's first valid set of each frame
   int run_frames;
   tb_ephem_fit fit_first[2];  // first satellite of each chain
   bit configured[2];  // the host loads the chain's segments and configuration
@@ -1431,6 +1432,8 @@ module tb_top;
               cycle, metrics[0], arrival_t, $signed(metrics[3]), metrics[4], metrics[5], metrics[6],
               metrics[7], metrics[8], metrics[9], round_long(truth_t), channel[c].doppler_at(arrival
               ), link, $signed(metrics[10]), $signed(metrics[11]), metrics[12], metrics[13]);
+    if (c == 0 && metrics[0][31] && !first_profile.exists(frame))
+      first_profile[frame] = metrics[13];
     // A set read in the first symbols of TRACK belongs to the frame that was
     // acquired, whose preamble was measured before the re-anchor
     if (metrics[0][31] && metrics[13][8] && mode == 3 && track_polls[c] > 4 && frame >= 0 &&
@@ -2169,6 +2172,19 @@ module tb_top;
       for (int k = int'(to_long(parts[1])); k <= int'(to_long(parts[2])); k++)
       if (!board.was_delivered(0, int'(to_long(parts[0])), k))
         fail($sformatf("frame %s symbol %0d not delivered", parts[0], k));
+    end
+    split_list(cfg.text("expect_profiles", ""), items);
+    foreach (items[n]) begin
+      string parts[$];
+      int frame;
+      split_text(items[n], ":", parts);
+      frame = int'(to_long(parts[0]));
+      if (!first_profile.exists(frame)) fail($sformatf("no metric set of frame %0d", frame));
+      else if (first_profile[frame][7:0] != to_long(parts[1]))
+        fail(
+            $sformatf(
+            "frame %0d: MET_PROFILE 0x%0x, expected COUNT %s", frame, first_profile[frame], parts[1]
+            ));
     end
     if (CHAINS > 1) return;
     split_list(cfg.text("expect_whole", ""), items);
