@@ -173,6 +173,12 @@ top_switch_epoch_close   frame, 40,000 and 12,000 samples after the switch:
 top_window_step          a time-started segment whose delay steps by -1.5
                          samples inside the window of symbol 22: every later
                          symbol of the frame is delivered
+top_window_step_s21,     steps of -1.5 samples inside the windows of symbols
+top_window_step_s25,     21 and 25, and of -1.06 samples inside that of
+top_window_step_small    symbol 25, each right after a profile symbol: one
+                         window error, only that symbol lost, TRACK kept,
+                         the later LLRs checked against the reference
+                         receiver and 31 profiles in the frame's metric set
 top_blockage_100ms,      (``make test-long``) 100 ms of blockage with the
 top_blockage             holdover timeout and reacquisition, and a blockage of
                          300,000 cycles with the loops held

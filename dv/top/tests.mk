@@ -28,6 +28,10 @@ TOP_TWO_TESTS := top_ho_no_loss top_ho_overlap top_ho_overlap_rev top_ho_sat top
 # epoch and one time line per block reset.
 TOP_ENABLE_TESTS := top_acq_epoch_load top_acq_reenable top_acq_short_reset top_enable_stale_symbol \
   top_enable_restart top_load_enable top_switch_epoch_up top_switch_epoch_close top_window_step
+# Delay steps inside the window of the symbol after a profile symbol. The
+# reference receiver follows the step through the ephemeris, so it checks the
+# LLRs after the lost window too.
+TOP_STEP_TESTS := top_window_step_s21 top_window_step_s25 top_window_step_small
 # Arrival statistics: jobs of 4 frames, pooled to at least 12 frames in TRACK
 TOP_ARRIVAL_SNR10_JOBS := $(foreach n,1 2 3 4 5,top_arrival_snr10_$(n))
 TOP_ARRIVAL_ECHO40_JOBS := $(foreach n,1 2 3 4 5,top_arrival_echo40_$(n))
@@ -35,7 +39,7 @@ TOP_ARRIVAL_POOLS := top_arrival_pool_snr10 top_arrival_pool_echo40
 # The 100 ms blockage writes no input record; the testbench checks it alone
 TOP_LONG_BENCH_TESTS := top_blockage_100ms
 TOP_TESTS := top_models $(TOP_CHAIN_TESTS) top_skip_boundary top_omit_boundary $(TOP_PPS_TESTS) \
-  $(TOP_LOOP_TESTS) $(TOP_TWO_TESTS) $(TOP_ENABLE_TESTS)
+  $(TOP_LOOP_TESTS) $(TOP_TWO_TESTS) $(TOP_ENABLE_TESTS) $(TOP_STEP_TESTS)
 TOP_LONG_TESTS := $(TOP_LONG_CHAIN_TESTS) $(TOP_LONG_BENCH_TESTS) $(TOP_ARRIVAL_SNR10_JOBS) \
   $(TOP_ARRIVAL_ECHO40_JOBS) $(TOP_ARRIVAL_POOLS)
 TOP_SIM_SEED ?= 1
@@ -82,6 +86,9 @@ top_chain1_reset: top_chain1_reset_ref
 
 $(TOP_LONG_BENCH_TESTS) $(TOP_ENABLE_TESTS):
 	$(call run_test,$@,$(call top_gen,$@) && $(call top_sim,$@))
+
+$(TOP_STEP_TESTS):
+	$(call run_test,$@,$(call top_gen,$@) && $(call top_sim,$@) && $(call top_check,$@))
 
 # The skip or omission must fall on a symbol boundary, placed from the run's own ephemeris
 top_skip_boundary top_omit_boundary: top_%_boundary:
