@@ -5,6 +5,7 @@ import sys
 import numpy as np
 
 import chest_model as cm
+import check_profile
 
 U32 = 2 ** 32 - 1
 COMB_FRAC = 3  # comb fraction bits below the preamble's LSB
@@ -292,6 +293,8 @@ def main():
     want_overruns = [[n + 1] + tag for n, tag in enumerate(settings.get("dropped", []))]
     chk.expect(overruns == want_overruns, "overrun tags %s want %s" % (overruns, want_overruns))
     chk.expect(final is not None and final[1] == int(model.valid), "final comb_valid %s want %d" % (final, model.valid))
+    if "profile" in settings:
+        check_profile.check(chk, folder, settings)
     print("worst G error %.1f dB, cpe error max %.2f LSB" % (worst_h, max(np.abs(cpe_errors)) if cpe_errors else 0))
     print("%d checks, %d errors" % (chk.checks, chk.errors))
     sys.exit(1 if chk.errors or chk.checks == 0 else 0)

@@ -8,7 +8,7 @@ import chest_model as cm
 
 CASES = ["flat", "twopath", "first", "disc", "mode", "acq", "coef", "keep", "long", "reset", "timing", "overrun", "random",
          "anchor",
-         "echo", "ramp"]
+         "echo", "ramp", "late"]
 
 
 def bitrev(count, bits=12):
@@ -281,6 +281,29 @@ def build(case, rng):
             cfg(gen, 613 + gen, wiener, backoff)
             settings["truth_paths"][frame_no] = [[backoff, 1.0, 0.0]]
             frame(script, rng, gen, frame_no, 2, channel([(backoff, 1.0)]), snr_db=None, root=613 + gen)
+    elif case == "late":
+        # The FFT releases a block when the next window is complete. Dropped
+        # windows of symbols 9, 25 and 26 hold the blocks of symbols 8 and 24
+        # back by one and two periods, so their passes come only 13,824 and
+        # 9,216 cycles ahead of the passes of symbols 12 and 28.
+        cfg(0, 25, 0, 128)
+        h = channel([(140.3, 1.0), (190.0, 0.4 * np.exp(1j))])
+        settings["profile"] = dict(threshold=0x1000, frame=7)
+        script.cmd("E %d" % settings["profile"]["threshold"])
+        script.cmd("M %d" % cm.MODE_TRACK)
+        script.cmd("C 7")
+        script.block(received(rng, cm.preamble_x(25), h, 25.0), 0, 7, 0, root=25, mode=cm.MODE_TRACK)
+        held = {8: 1, 24: 2}
+        dropped = {9, 25, 26}
+        symbols = [s for s in range(1, 30) if s not in dropped]
+        for number, symbol in enumerate(symbols):
+            following = symbols[number + 1] if number + 1 < len(symbols) else None
+            gap = 512 + 4608 * held.get(following, 0)
+            script.block(received(rng, data_symbol(rng, symbol), h, 25.0, 0.05 * symbol), 0, 7, symbol,
+                         mode=cm.MODE_TRACK, cpe=0.05 * symbol, gap=gap)
+        script.cmd("G 20000")
+        script.cmd("C 8")
+        script.cmd("G 12000")
     else:
         raise ValueError(case)
     return script, settings

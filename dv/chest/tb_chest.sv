@@ -21,6 +21,7 @@ module tb_chest;
   logic comb_valid;
   count_t overrun_count;
   sym_tag_t overrun_tag;
+  prof_in_t prof;
 
   always #1 clk = !clk;
 
@@ -38,6 +39,7 @@ module tb_chest;
       .i_coef_addr     (coef_addr),
       .i_coef_wdata    (coef_wdata),
       .o_eq            (eq),
+      .o_prof          (prof),
       .o_finv          (finv),
       .o_disc          (disc),
       .o_timing_wrapped(timing_wrapped),
@@ -45,6 +47,32 @@ module tb_chest;
       .o_comb_valid    (comb_valid),
       .o_overrun_count (overrun_count),
       .o_overrun_tag   (overrun_tag)
+  );
+
+  // DELAY PROFILE
+  // The profile runs on the estimator's output only in the cases that enable
+  // it, and stays in reset otherwise.
+  logic profile_on;
+  logic profile_rst_n;
+  logic [15:0] threshold;
+  txs_t txs;
+  logic commit;
+  prof_result_t profile_result;
+
+  assign profile_rst_n = rst_n && profile_on;
+
+  cup_profile u_profile (
+      .i_clk       (clk),
+      .i_rst_n     (profile_rst_n),
+      .i_prof      (prof),
+      .i_frame_cfg (frame_cfg),
+      .i_comb_valid(comb_valid),
+      .i_threshold (threshold),
+      .i_txs       (txs),
+      .i_commit    (commit),
+      .i_loop      ('0),
+      .i_tl        ('0),
+      .o_result    (profile_result)
   );
 
   // OUTPUT LOG
@@ -87,6 +115,26 @@ module tb_chest;
     end
     if (rst_n && comb_init) begin
       $fdisplay(out_fd, "I %0d", cycle);
+    end
+  end
+
+  // Profile passes, the estimates of those offered to the profile, its
+  // accepts and its results
+  always @(posedge clk) begin
+    if (profile_rst_n && prof.valid && prof.first) begin
+      $fdisplay(out_fd, "J %0d %0d %0d %0d", prof.tag.frame, prof.tag.symbol, prof.refresh, cycle);
+    end
+    if (profile_rst_n && prof.valid && prof.refresh) begin
+      $fdisplay(out_fd, "H %0d %0d", int'(prof.h.i), int'(prof.h.q));
+    end
+    if (profile_rst_n && u_profile.accept) begin
+      $fdisplay(out_fd, "N %0d %0d", prof.tag.symbol, cycle);
+    end
+    if (profile_rst_n && profile_result.valid) begin
+      $fdisplay(out_fd, "Y %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d", profile_result.frame,
+                profile_result.found, profile_result.outside, profile_result.count,
+                profile_result.backoff, profile_result.first_path, profile_result.mean_path,
+                profile_result.last_tap, profile_result.kept_power, profile_result.offset, cycle);
     end
   end
 
@@ -155,6 +203,10 @@ module tb_chest;
     coef_we = 1'b0;
     coef_addr = '0;
     coef_wdata = '0;
+    profile_on = 1'b0;
+    threshold = '0;
+    txs = '0;
+    commit = 1'b0;
     for (int entry = 0; entry < 2; entry++) begin
       frame_cfg[entry] = '{
           modulation: MOD_QPSK,
@@ -179,6 +231,8 @@ module tb_chest;
       bin <= '0;
       anchor <= 1'b0;
       anchor_request <= 1'b0;
+      commit <= 1'b0;
+      txs <= '0;
       code = $fscanf(in_fd, "%s", cmd);
       if (code != 1) begin
         break;
@@ -230,6 +284,20 @@ module tb_chest;
               frame_cfg[entry].backoff <= 9'(value[3]);
             end
           end
+        end
+        // profile out of reset, with its threshold
+        "E": begin
+          code = $fscanf(in_fd, "%d", value[0]);
+          threshold  <= 16'(value[0]);
+          profile_on <= 1'b1;
+        end
+        // frame commit on a resampler sample of the given frame
+        "C": begin
+          code = $fscanf(in_fd, "%d", value[0]);
+          txs.valid <= 1'b1;
+          txs.tag.frame <= 16'(value[0]);
+          commit <= 1'b1;
+          @(posedge clk);
         end
         "W": begin
           code = $fscanf(in_fd, "%d %d", value[0], value[1]);

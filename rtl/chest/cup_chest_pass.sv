@@ -109,7 +109,7 @@ module cup_chest_pass
       set_r <= i_frame_cfg[i_cfg.job.tag.frame_gen].wiener_set;
       demap_r <= comb_valid_r && !i_disc_clear && (i_mode == MODE_TRACK);
       refresh_r <= comb_valid_r && !i_disc_clear && (i_mode == MODE_TRACK) &&
-          !i_cfg.job.preamble && (i_cfg.phase == 2'd3);
+          !i_cfg.job.preamble && (i_cfg.phase == 2'd3) && i_cfg.job.prompt;
       finv_on_r <= i_cfg.job.preamble && (i_mode == MODE_ACQUIRE || i_mode == MODE_HOLDOVER);
     end
   end

@@ -16,6 +16,13 @@ package cup_chest_pkg;
   localparam int unsigned SR_DEPTH = 16;  // comb entries visible to the Wiener window
   localparam int unsigned ANCHOR_WAIT_W = 2;  // re-anchors whose first block is still in the FFT
 
+  // A block is prompt when its first bin comes at most 1.5 symbol periods
+  // after that of the block before it. The FFT releases a block when the next
+  // window is complete, so a dropped window stretches that spacing from one
+  // period to 8,704 cycles or more.
+  localparam int unsigned PROMPT_GAP = SYM_LEN * 3 / 2;
+  localparam int unsigned GAP_W = $clog2(PROMPT_GAP + 2);
+
   // Comb entries carry COMB_FRAC bits below the LSB of the last preamble
   localparam int unsigned COMB_FRAC = 3;
 
@@ -81,6 +88,7 @@ package cup_chest_pkg;
   typedef struct packed {
     logic                 preamble;
     logic                 disc;
+    logic                 prompt;    // left the FFT within PROMPT_GAP of the previous block
     logic [FFT_EXP_W-1:0] exponent;
     sym_tag_t             tag;
   } job_t;

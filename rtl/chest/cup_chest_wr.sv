@@ -54,6 +54,24 @@ module cup_chest_wr
   assign block_drop = block_start && !block_stale && full_r[wr_bank_r];
   assign block_accept = block_start && !block_stale && !full_r[wr_bank_r];
 
+  // BLOCK SPACING
+  // Cycles since the first bin of the previous forward block, held at the
+  // limit. The count starts at the limit, so the first block is never prompt.
+  logic [GAP_W-1:0] gap_r;
+  logic prompt;
+
+  assign prompt = gap_r <= GAP_W'(PROMPT_GAP);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      gap_r <= '1;
+    end else if (block_start) begin
+      gap_r <= GAP_W'(1);
+    end else if (gap_r != '1) begin
+      gap_r <= gap_r + 1'b1;
+    end
+  end
+
   // WRITE PORT
   logic we_r;
   logic last_r;
@@ -114,6 +132,7 @@ module cup_chest_wr
         disc_pending_r <= 1'b0;
         job_r[wr_bank_r].preamble <= i_bin.tag.symbol == '0;
         job_r[wr_bank_r].disc <= i_bin.disc || disc_pending_r;
+        job_r[wr_bank_r].prompt <= prompt;
         job_r[wr_bank_r].exponent <= i_bin.exponent;
         job_r[wr_bank_r].tag <= i_bin.tag;
       end else if (block_start) begin
