@@ -316,8 +316,17 @@ Delay profile
 
 In TRACK the block measures the channel's delay profile once per comb
 refresh. The profile symbols are the data symbols of pilot phase 3
-(``s = 4, 8, .., 124``), 31 in a frame, whose natural-order pass starts while
-the comb is valid and the mode is TRACK. Each takes the Wiener-interpolated
+(``s = 4, 8, .., 124``), up to 31 in a frame, whose natural-order pass starts
+while the comb is valid and the mode is TRACK, and whose FFT block is prompt.
+A block is prompt when it leaves the FFT at most 6,912 cycles (1.5 symbol
+periods) after the block before it. The FFT releases a block when the next
+window is complete, so the blocks of an intact stream are one symbol period
+apart, and a dropped window holds back the block of the symbol before it by
+at least 4,096 cycles. A profile symbol whose next window is dropped is
+therefore not measured. Every profile of a frame is released by the window
+of the symbol after it, which puts it at least four symbol periods after the
+previous profile and two symbol periods ahead of the next frame's first
+sample. Each takes the Wiener-interpolated
 estimate ``H(k)`` of its pass (the CPE rotation changes no power, so
 ``G(k)`` serves as well) on the bins ``k = 3m``,
 ``m = -533..533``, ``m != 0``. The entry on DC, which is a null bin, is

@@ -22,7 +22,8 @@ Structure
                            o_disc                   cup_chest_pre (preamble) --> o_finv
 
 * ``cup_chest_wr`` writes a block at its natural bin index into the bank
-  that is free, keeps the block's job (tag, exponent, disc, preamble),
+  that is free, keeps the block's job (tag, exponent, disc, preamble,
+  prompt),
   drops blocks older than a re-anchor and counts overruns.
 * ``cup_chest_pilot`` reads the symbol's pilots and their comb entries once,
   accumulates the sums in ``cup_chest_sums``, and computes the angles, noise
@@ -356,8 +357,23 @@ cycle and order, for the delay profile. Its ``h`` is the interpolated
 estimate rounded to the comb format, before the common-phase rotation and
 the scaling to the symbol, so every pass between two preambles is on the
 comb's scale whatever the symbols' exponents. ``refresh`` is set on every bin
-of a pass whose symbol has pilot phase 3 and that starts while the comb is
-valid and ``i_mode`` is TRACK, which is the ``demap`` condition of that pass.
+of a pass whose symbol has pilot phase 3, whose block was prompt, and that
+starts while the comb is valid and ``i_mode`` is TRACK, so ``refresh``
+implies ``demap``.
+
+The write side counts the cycles from the first bin of each forward block to
+the first bin of the next one, inverse blocks aside, and holds the count at
+its limit. A block is prompt when that count is at most 6,912 cycles (1.5
+symbol periods, ``PROMPT_GAP``). The count starts at its limit after reset,
+so the first block is never prompt. The FFT releases a block when the next
+window is complete, so in an intact stream blocks come one symbol period
+apart. A dropped window holds back the block of the symbol before it until
+the next window is complete or the ring flushes. Its first bin then comes
+8,704 cycles or more after that of the block before it (the 4,096-cycle run
+that released that block and 4,608 idle cycles ahead of a flush), and it is
+not prompt. A block after a gap in the stream is not prompt either. Every
+pass with ``refresh`` is therefore released by the window of the next
+symbol, and two such passes start at least four symbol periods apart.
 
 Wiener interpolation
 --------------------
@@ -506,7 +522,12 @@ floating-point model written from the waveform specification and the rule
 above, on the same 16-bit inputs and compares every output. The testbench
 also logs the preamble's comb writes from inside the pass, because the comb
 is not visible at the ports, and every preamble's 1,067 entries are compared
-with the model's comb. Every test
+with the model's comb. In ``chest_late`` the testbench also runs the delay
+profile on ``o_prof`` and gives it frame commits. ``check_profile.py``
+derives the profile symbols from the block timing by the rule above and
+compares the profile's result with the reference model (``cupref.profile``)
+fed the offered estimates. In the other tests the profile stays in reset.
+Every test
 starts from a random two-state register state, with assertions on.
 
 ====================  ==========================================================
@@ -551,6 +572,11 @@ chest_random          four frames with random roots, backoffs, paths, SNR (10
                       set 1 for long channels
 chest_ramp            flat channel without noise at B = 128 and B = 300: the
                       odd and ``k = -1`` comb entries against the true channel
+chest_late            dropped windows of symbols 9, 25 and 26 hold the blocks
+                      of symbols 8 and 24 back by one and two periods: their
+                      passes carry no ``refresh``, and the delay profile, run
+                      on ``o_prof`` with frame commits, takes symbols 4, 12,
+                      16, 20 and 28 and gives the model's result for them
 chest_random_seed111  chest_random on seed 111, high-SNR ``nvar``
 chest_random_seed113  the same on seed 113
 chest_random_seed119  the same on seed 119

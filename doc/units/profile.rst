@@ -73,9 +73,28 @@ port               dir  use
 
 A pass is accepted on its first bin when ``refresh`` is set, the comb is
 valid and the previous profile has left the bank, which load, transform and
-power pass share. The engine takes one profile every 14,600 cycles or so,
-against one every 18,432 in TRACK, and the assertion ``a_refresh_taken``
-checks that no refresh pass is ever refused.
+power pass share. A profile takes about 14,600 cycles from its accept to the
+end of its power pass. The assertion ``a_refresh_taken`` checks that no
+refresh pass is ever refused, and the channel estimator's refresh rule makes
+that hold for every spacing of symbols that the chain can give:
+
+* The estimator sets ``refresh`` only on a prompt block (waveform
+  specification, section "Delay profile"), which the FFT releases with the
+  window of the next symbol. A refresh pass of symbol s therefore starts a
+  fixed time after the window of s + 1 is complete, and the next one, of
+  s + 4 or later, at least four windows later, 18,432 cycles less the few
+  samples that delay steps omit.
+* A dropped window delays only the block before it, which then is not
+  prompt and carries no ``refresh``. This holds for a run of dropped
+  windows too, and for the flush that can release such a block.
+* Skips and inserts move a window by one sample, and a delay step of more
+  than two samples re-anchors the resampler, which invalidates the comb.
+* A frame boundary adds the preamble's window, so the last profile of a
+  frame and the first of the next lie eight windows apart. The first one's
+  power pass waits for the previous frame's evaluation, about 6,000 cycles a
+  group, which starts after the frame commit. The frame's last profile
+  starts two windows before that commit, so the evaluation ends long before
+  the first profile's transform does.
 
 The result carries ``first_path = o``, ``mean_path = d_m``,
 ``offset = o - B``, the profile count of both groups, ``found`` when either
@@ -481,6 +500,10 @@ centroid cut, update mean, line step, weight ratio, kept power and counts),
 two arms of the group evaluation that these groups never take, the default
 arms of the state machines and the package's full cosine lookup, which only
 an assertion calls.
+
+The channel estimator's test ``chest_late`` runs the unit behind the
+estimator, with blocks held back by dropped windows, and checks that every
+refresh pass is taken and that the result matches the model.
 
 ``make test-profile`` runs the eighteen tests in about 35 seconds of CPU
 time. The

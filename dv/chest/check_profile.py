@@ -21,7 +21,7 @@ ACTIVE = np.concatenate([np.arange(-1600, 0), np.arange(1, 1601)])
 
 
 def parse(path):
-    blocks, passes, estimates, accepts, results = [], [], [], [], []
+    blocks, passes, estimates, accepts, results, stored = [], [], [], [], [], []
     for line in pathlib.Path(path).read_text().split("\n"):
         f = line.split()
         if not f:
@@ -33,13 +33,15 @@ def parse(path):
         elif f[0] == "H":
             estimates.append(int(f[1]) + 1j * int(f[2]))
         elif f[0] == "N":
-            accepts.append(int(f[1]))
+            accepts.append((int(f[1]), int(f[2])))
+        elif f[0] == "S":
+            stored.append(int(f[1]))
         elif f[0] == "Y":
             v = [int(x) for x in f[1:]]
             results.append(dict(frame=v[0], found=bool(v[1]), outside=bool(v[2]), count=v[3], backoff=v[4],
                                 first_path=v[5] / Q16, mean_path=v[6] / Q16, last_tap=v[7] / Q16,
                                 kept_power=v[8], offset=v[9] / Q16))
-    return blocks, passes, estimates, accepts, results
+    return blocks, passes, estimates, accepts, results, stored
 
 
 def profile_symbols(blocks):
@@ -66,17 +68,20 @@ def check(chk, folder, settings):
     cfg = settings["profile"]
     code, frame = cfg["threshold"], cfg["frame"]
     backoff = settings["backoff"][0]
-    blocks, passes, estimates, accepts, results = parse(pathlib.Path(folder) / "out.txt")
+    blocks, passes, estimates, accepts, results, stored = parse(pathlib.Path(folder) / "out.txt")
 
     want = profile_symbols(blocks)
     offered = [p["symbol"] for p in passes if p["refresh"]]
     chk.expect(offered == want, "profile passes %s want %s" % (offered, want))
-    chk.expect(accepts == offered, "profile accepts %s for passes %s" % (accepts, offered))
+    chk.expect([symbol for symbol, _ in accepts] == offered, "profile accepts %s for passes %s" % (accepts, offered))
+    chk.expect(len(stored) == len(accepts), "%d profiles accumulated of %d accepted" % (len(stored), len(accepts)))
+    busy = [done - start for (_, start), done in zip(accepts, stored)]
     chk.expect(len(estimates) == PASS * len(offered), "%d estimates for %d passes" % (len(estimates), len(offered)))
     if len(estimates) != PASS * len(offered):
         return
     starts = [p["cycle"] for p in passes if p["refresh"]]
-    print("profile passes %s, least spacing %s cycles" % (offered, min(np.diff(starts)) if len(starts) > 1 else "-"))
+    print("profile passes %s, least spacing %s cycles, longest profile %s cycles"
+          % (offered, min(np.diff(starts)) if len(starts) > 1 else "-", max(busy) if busy else "-"))
 
     profiles = [(symbol, comb_of(estimates[n * PASS:(n + 1) * PASS])) for n, symbol in enumerate(offered)]
     model = predict(profiles, backoff, code)

@@ -130,6 +130,9 @@ module tb_chest;
     if (profile_rst_n && u_profile.accept) begin
       $fdisplay(out_fd, "N %0d %0d", prof.tag.symbol, cycle);
     end
+    if (profile_rst_n && u_profile.power_done) begin
+      $fdisplay(out_fd, "S %0d", cycle);
+    end
     if (profile_rst_n && profile_result.valid) begin
       $fdisplay(out_fd, "Y %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d", profile_result.frame,
                 profile_result.found, profile_result.outside, profile_result.count,
