@@ -74,7 +74,8 @@ port               dir  use
 A pass is accepted on its first bin when ``refresh`` is set, the comb is
 valid and the previous profile has left the bank, which load, transform and
 power pass share. A profile takes about 14,600 cycles from its accept to the
-end of its power pass. The assertion ``a_refresh_taken`` checks that no
+end of its power pass, unless its power pass waits for an evaluation. The
+assertion ``a_refresh_taken`` checks that no
 refresh pass is ever refused, and the channel estimator's refresh rule makes
 that hold for every spacing of symbols that the chain can give:
 
