@@ -196,7 +196,9 @@ top_window_step_s25,     21 and 25, and of -1.06 samples inside that of
 top_window_step_small    symbol 25, each right after a profile symbol: one
                          window error, only that symbol lost, TRACK kept,
                          the later LLRs checked against the reference
-                         receiver and 31 profiles in the frame's metric set
+                         receiver, no assertion firing and 30 profiles in
+                         the frame's metric set (the held-back profile
+                         symbol is not prompt)
 top_blockage_100ms,      (``make test-long``) 100 ms of blockage with the
 top_blockage             holdover timeout and reacquisition, and a blockage of
                          300,000 cycles with the loops held
