@@ -152,6 +152,11 @@ top_switch_beam_g500     predicting the next frame 200 and 500 samples after
                          and matches the reference
 top_switch_sat_g200,     the same with a satellite switch, the first path 60
 top_switch_sat_g500      samples late and 25 early
+top_switch_late_path     a beam switch with NEW_EPOCH predicting the next
+                         frame 50 samples before the switch and its path 100
+                         samples late, so the frame arrives 50 samples after
+                         the switch: that frame acquires and the next is
+                         delivered
 top_skip_boundary_loop   a resampler skip on the boundary before frame 0
                          symbol 75, in TRACK with the loops closed while the
                          timing loop waits for its first profile result
