@@ -6,7 +6,7 @@ from fractions import Fraction
 MIN_LEAD_Q = 65536 << 16
 VALID_Q = 1 << 48            # 2^32 samples in Q48.16
 BLOCK = 256
-SETTLE_SLOTS = 2 * BLOCK + 16
+SETTLE_SLOTS = 3 * BLOCK + 16  # a boundary may find the evaluator busy
 FCW_TOL = 16                 # FCW LSBs
 DELAY_TOL = 1 << 26          # 2^-40 samples
 MASK = (1 << 64) - 1
@@ -39,7 +39,9 @@ def main():
 
     active = None          # (index, start)
     pending = None
-    settle_until = None
+    settle_until = None    # end of the time a marked output may last
+    marked_slots = 0
+    late_loads = 0
     expired_value = None
     failures = 0
     checked = 0
@@ -54,7 +56,7 @@ def main():
     for row in rows:
         if row[0] == "X":
             wanted = (int(row[1]), int(row[2]))
-        if row[0] == "J":
+        if row[0] in "JL":
             commands.append((int(row[1], 16), row))
         elif row[0] in "AW":
             commands.append((int(row[2], 16), row))
@@ -69,8 +71,10 @@ def main():
         while commands and commands[0][0] <= t_row:
             command = commands.pop(0)[1]
             kind = command[0]
-            if kind == "J":
+            if kind in "JL":
+                # a jump without a result ready is marked until it is followed
                 settle_until = int(command[1], 16) + SETTLE_SLOTS * 65536
+                late_loads += kind == "L"
             elif kind == "E":
                 # an epoch load in time is followed from its first slot
                 settle_until = None
@@ -87,6 +91,13 @@ def main():
                 pending = None
                 expired_value = None
         t, fcw, delay = int(row[1], 16), signed(int(row[2], 16), 48), signed(int(row[3], 16))
+        stale = row[4] == "1"
+        if stale:
+            if settle_until is None or signed((t - settle_until) & MASK) >= 0:
+                failures += 1
+                print(f"slot at T {t:x} marked outside the time after a load without a result")
+            marked_slots += 1
+            continue
         if pending is not None and signed((t - pending[1]) & MASK) >= 0:
             active = pending
             pending = None
@@ -97,8 +108,6 @@ def main():
                 failures += 1
                 print(f"output {fcw} {delay} before any segment at T {t:x}")
             checked += 1
-            continue
-        if settle_until is not None and signed((t - settle_until) & MASK) < 0:
             continue
         age = (t - active[1]) & MASK
         if age >= VALID_Q and age < (1 << 63):
@@ -131,6 +140,7 @@ def main():
         previous = (fcw, delay)
 
     print(f"checked {checked} slots, {activations} activations, {rejections} rejections, "
+          f"{late_loads} late loads, {marked_slots} marked slots, "
           f"worst Doppler error {worst_hz:.3e} Hz, worst delay error {worst_samples:.3e} samples")
     if checked < 10000 or (activations, rejections) != wanted:
         print("the run did not reach every case")

@@ -6,7 +6,9 @@ module tb_ephem;
   localparam int unsigned SEGMENTS = 3;
   localparam tstamp_t RATE_STEP = 64'h1_0003;  // T per slot, about +46 ppm
   localparam tstamp_t SAMPLE = 64'h1_0000;
-  localparam int EPOCH_LEAD = 1024;  // cycles from a load command to its edge
+  localparam int EPOCH_LEAD = 400;  // cycles from a load command to its edge
+  localparam int ARM_EPOCH_LEAD = 1024;  // the same after a bank change
+  localparam int FOLLOW_LAG = 3;  // cycles from a load edge to the follow-on epoch
 
   logic     clk;
   logic     rst_n;
@@ -19,6 +21,7 @@ module tb_ephem;
   logic     sw_load;
   eph_seg_t sw_seg;
   eslot_t   eslot;
+  logic     stale;
   logic     active_valid;
   logic     pending_armed;
   logic     ev_rejected;
@@ -37,6 +40,7 @@ module tb_ephem;
       .i_sw_load      (sw_load),
       .i_sw_seg       (sw_seg),
       .o_eslot        (eslot),
+      .o_stale        (stale),
       .o_active_valid (active_valid),
       .o_pending_armed(pending_armed),
       .o_ev_rejected  (ev_rejected),
@@ -65,7 +69,7 @@ module tb_ephem;
       if (eslot.slot.valid) begin
         out_count++;
         if (dump_all || (out_count % 16 == 0))
-          $fdisplay(log_file, "S %h %h %h", eslot.slot.t, eslot.fcw, eslot.delay);
+          $fdisplay(log_file, "S %h %h %h %0d", eslot.slot.t, eslot.fcw, eslot.delay, stale);
       end
     end
   end
@@ -91,12 +95,24 @@ module tb_ephem;
   endtask
 
   // The time base gives the load edge the epoch, so its first slot reads the
-  // epoch plus eight increments
+  // epoch plus eight increments. A load with less lead is either followed
+  // from its first slot or marked until it is.
   task automatic epoch_load(tstamp_t epoch, int lead);
     load_epoch = epoch;
     step(lead);
     slot.t = epoch + 8 * RATE_STEP;
-    $fdisplay(log_file, "%s %h", (lead >= EPOCH_LEAD) ? "E" : "J", slot.t);
+    $fdisplay(log_file, "%s %h", (lead >= EPOCH_LEAD) ? "E" : "L", slot.t);
+  endtask
+
+  // The time base arms its follow-on load a few cycles after the load edge,
+  // for the epoch plus one period, and takes it at the next edge
+  task automatic follow_on_load(tstamp_t epoch, int lead, int period);
+    epoch_load(epoch, lead);
+    step(FOLLOW_LAG);
+    load_epoch = epoch + 64'(period) * SAMPLE;
+    step(period - FOLLOW_LAG);
+    slot.t = load_epoch + 8 * RATE_STEP;
+    $fdisplay(log_file, "E %h", slot.t);
   endtask
 
   task automatic host_arm(int index, tstamp_t start);
@@ -147,15 +163,23 @@ module tb_ephem;
       step(1500);
     end
 
-    // a command late for its edge, followed from the second boundary on
+    // commands late for their edges, marked until followed
     epoch_load(start + 64'd900_000_000 * SAMPLE + 64'h777, 20);
+    step(1500);
+    epoch_load(start + 64'd910_000_000 * SAMPLE + 64'h2468, 5);
+    step(1500);
+    epoch_load(start + 64'd920_000_000 * SAMPLE + 64'h1357, 2);
+    step(1500);
+
+    // a late command, then the follow-on load of the time base at its next edge
+    follow_on_load(start + 64'd930_000_000 * SAMPLE + 64'h0bcd, 5, 40_000);
     step(1500);
 
     // onto a pending segment whose start lies between the two time lines
     pending_start = slot.t + 64'd200_000 * SAMPLE + 64'h4000;
     host_arm(1, pending_start);
     step(200);
-    epoch_load(pending_start + 64'd3_000_000 * SAMPLE + 64'h1111, EPOCH_LEAD);
+    epoch_load(pending_start + 64'd3_000_000 * SAMPLE + 64'h1111, ARM_EPOCH_LEAD);
     step(1500);
     expect_count("activation at the load", count_activated, 2);
 

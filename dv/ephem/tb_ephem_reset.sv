@@ -22,6 +22,7 @@ module tb_ephem_reset;
   logic     sw_load;
   eph_seg_t sw_seg;
   eslot_t   eslot;
+  logic     stale;
   logic     active_valid;
   logic     pending_armed;
   logic     ev_rejected;
@@ -40,6 +41,7 @@ module tb_ephem_reset;
       .i_sw_load      (sw_load),
       .i_sw_seg       (sw_seg),
       .o_eslot        (eslot),
+      .o_stale        (stale),
       .o_active_valid (active_valid),
       .o_pending_armed(pending_armed),
       .o_ev_rejected  (ev_rejected),
@@ -85,7 +87,7 @@ module tb_ephem_reset;
     if (!rst_n) begin
       rst_cycles++;
       // the banks and the slot pipeline are cleared from the first reset edge
-      if (rst_cycles > 1 && (active_valid || pending_armed || eslot.slot.valid ||
+      if (rst_cycles > 1 && (active_valid || pending_armed || eslot.slot.valid || stale ||
                              eslot.fcw != 0 || eslot.delay != 0)) begin
         errors++;
         $error("state visible in reset: active %b pending %b slot %b", active_valid, pending_armed,

@@ -15,6 +15,7 @@ module cup_ephem
     input  logic     i_sw_load,
     input  eph_seg_t i_sw_seg,
     output eslot_t   o_eslot,
+    output logic     o_stale,          // o_eslot not yet on the time line of its T
     output logic     o_active_valid,
     output logic     o_pending_armed,
     output logic     o_ev_rejected,
@@ -33,6 +34,9 @@ module cup_ephem
   // The first slot of a loaded epoch carries the epoch plus eight increments
   localparam tstamp_t LOAD_STEP_Q = tstamp_t'(8) << T_FRAC_W;
   localparam int unsigned NEAR_LSB = T_FRAC_W - 2;  // within a quarter sample
+  localparam int unsigned QUARTER_W = 4;  // slot step in quarter samples
+  localparam logic [QUARTER_W-1:0] STEP_MIN = 4'd3;  // 0.75 samples
+  localparam logic [QUARTER_W-1:0] STEP_MAX = 4'd4;  // below 1.25 samples
 
   function automatic logic [HALF_W:0] sub_low(logic [HALF_W-1:0] a, logic [HALF_W-1:0] b);
     return {1'b0, a} - {1'b0, b};
@@ -75,6 +79,7 @@ module cup_ephem
   logic     [   HALF_W:0] age_low_r;  // T - active start
   logic     [   HALF_W:0] point_low_r;  // T - point of the block result
   logic     [   HALF_W:0] epoch_low_r;  // T - point of the epoch result
+  logic     [   HALF_W:0] step_low_r;  // T - T of the slot before
   logic     [BLOCK_W-1:0] block_count_r;
 
   // STAGE B: decisions
@@ -92,6 +97,7 @@ module cup_ephem
   tstamp_t                epoch_diff;
   logic                   point_near;
   logic                   epoch_near;
+  logic                   t_jump;
 
   assign lead = sub_high(seg_a_r.start[T_W-1:HALF_W], slot_a_r.t[T_W-1:HALF_W], lead_low_r);
   assign due = sub_high(slot_a_r.t[T_W-1:HALF_W], pending_r.start[T_W-1:HALF_W], due_low_r);
@@ -116,6 +122,20 @@ module cup_ephem
       !age[T_W-1] && (age[T_W-1:TAU_W] != '0);
   assign boundary = (block_count_r == '0);
 
+  // TIME LINE STEP
+  // Slots come in every cycle, so a T step outside [0.75, 1.25) samples is a load
+  slot_t                   slot_d_r      [RAMP_LATENCY];  // slot path beside the ramps
+  logic    [QUARTER_W-1:0] step_quarters;
+  // Bits below a quarter sample do not decide
+  /* verilator lint_off UNUSEDSIGNAL */
+  tstamp_t                 t_step;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign t_step = sub_high(slot_a_r.t[T_W-1:HALF_W], slot_d_r[0].t[T_W-1:HALF_W], step_low_r);
+  assign step_quarters = t_step[NEAR_LSB+:QUARTER_W];
+  assign t_jump = (t_step[T_W-1:NEAR_LSB+QUARTER_W] != '0) || (step_quarters < STEP_MIN) ||
+      (step_quarters > STEP_MAX);
+
   // EVALUATION POINTS
   tstamp_t result_point_r;
   tstamp_t epoch_point_r;
@@ -129,9 +149,13 @@ module cup_ephem
   // At a boundary the segment that will be active one block later is
   // evaluated at T + BLOCK, and its result is loaded at the next boundary if
   // that segment is active then and T is still on the same time line. After
-  // the banks or the load epoch have moved, a block evaluates instead the
-  // segment for the first slot of the next epoch load, at epoch + 8, so that
-  // a load is followed from that slot on.
+  // the banks or the load epoch have moved, the segment for the first slot of
+  // the next epoch load is evaluated at epoch + 8, so that a load is followed
+  // from that slot on. After a move of the load epoch that evaluation starts
+  // as soon as the evaluator is free, also between boundaries. It overwrites
+  // the evaluator's outputs, so the block result waiting for the next
+  // boundary is given up, and a boundary that finds it running starts no
+  // block evaluation.
   typedef enum logic [2:0] {
     PREP_IDLE   = 3'd0,
     PREP_T_LOW  = 3'd1,
@@ -177,8 +201,10 @@ module cup_ephem
   logic                 epoch_moved;
   logic                 epoch_current_r;
   logic                 epoch_ready_r;
-  logic                 epoch_last_r;  // the previous block evaluated the epoch
+  logic                 epoch_last_r;  // the last evaluation started was the epoch's
   logic                 epoch_due;
+  logic                 epoch_early;  // epoch evaluation between boundaries
+  logic                 epoch_fresh_r;  // the load epoch moved since its last evaluation
   logic    [HALF_W-1:0] prep_base_high;
   logic    [  ID_W-1:0] epoch_active_id_r;
   logic    [  ID_W-1:0] epoch_pending_id_r;
@@ -230,22 +256,26 @@ module cup_ephem
   );
 
   // RAMP CONTROL
-  logic             ramp_load;
-  logic             ramp_hold;
-  coef_t            dop_load_value;
-  coef_t            dop_load_slope;
-  coef_t            del_load_value;
-  coef_t            del_load_slope;
-  logic  [ID_W-1:0] id_after;
-  logic             result_use;
-  logic             epoch_use;
-  logic             result_lost;  // the block result missed its segment or time line
+  logic ramp_load;
+  logic ramp_hold;
+  coef_t dop_load_value;
+  coef_t dop_load_slope;
+  coef_t del_load_value;
+  coef_t del_load_slope;
+  logic [ID_W-1:0] id_after;
+  logic result_use;
+  logic epoch_use;
+  logic result_lost;  // the block result missed its segment or time line
+  logic stale;
+  logic stale_d_r[RAMP_LATENCY];  // first stage holds the last slot's mark
 
   assign id_after = sw_take ? next_id_r : (activate ? pending_id_r : active_id_r);
   assign result_use = boundary && result_valid_r && (eval_id_r == id_after) && point_near &&
       !now_expired && !expired_r;
   assign result_lost = boundary && result_valid_r && !((eval_id_r == id_after) && point_near);
-  assign epoch_due = !epoch_current_r && !epoch_last_r && !result_lost;
+  assign epoch_due = !epoch_current_r && !epoch_last_r && !result_lost && !stale_d_r[0];
+  assign epoch_early = !boundary && (prep_r == PREP_IDLE) && epoch_fresh_r && !epoch_last_r &&
+      !epoch_moved && !stale_d_r[0];
   assign epoch_use = epoch_current_r && epoch_ready_r && (epoch_id_r == id_after) && epoch_near &&
       !now_expired && !expired_r;
 
@@ -285,6 +315,23 @@ module cup_ephem
     end
   end
 
+  // TIME LINE MARK
+  // A load whose first slot takes no epoch result leaves the ramps on the old
+  // time line until a result for the new one is loaded, and its slots are
+  // marked until then. Without an active segment, and after expiry, the
+  // output does not follow T, so nothing is marked.
+  always_comb begin
+    if (sw_take || epoch_use || !(active_valid_r || activate) || ramp_hold) begin
+      stale = 1'b0;
+    end else if (t_jump) begin
+      stale = 1'b1;
+    end else if (activate || result_use) begin
+      stale = 1'b0;
+    end else begin
+      stale = stale_d_r[0];
+    end
+  end
+
   // Bits 15:0 of the Doppler ramp are below the FCW and only round it
   /* verilator lint_off UNUSEDSIGNAL */
   coef_t doppler_ramp;
@@ -315,9 +362,6 @@ module cup_ephem
       .o_value(delay_ramp)
   );
 
-  // SLOT DELAY
-  slot_t slot_d_r[RAMP_LATENCY];
-
   // REGISTERS
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -333,8 +377,12 @@ module cup_ephem
       age_low_r     <= '0;
       point_low_r   <= '0;
       epoch_low_r   <= '0;
+      step_low_r    <= '0;
       block_count_r <= '0;
-      for (int i = 0; i < RAMP_LATENCY; i++) slot_d_r[i] <= '0;
+      for (int i = 0; i < RAMP_LATENCY; i++) begin
+        slot_d_r[i]  <= '0;
+        stale_d_r[i] <= 1'b0;
+      end
     end else begin
       slot_a_r      <= i_slot;
       arm_a_r       <= i_arm;
@@ -348,9 +396,14 @@ module cup_ephem
       age_low_r     <= sub_low(i_slot.t[HALF_W-1:0], active_r.start[HALF_W-1:0]);
       point_low_r   <= sub_low(i_slot.t[HALF_W-1:0], result_point_r[HALF_W-1:0]);
       epoch_low_r   <= sub_low(i_slot.t[HALF_W-1:0], epoch_point_r[HALF_W-1:0]);
+      step_low_r    <= sub_low(i_slot.t[HALF_W-1:0], slot_a_r.t[HALF_W-1:0]);
       block_count_r <= block_count_r + 1'b1;
       slot_d_r[0]   <= slot_a_r;
-      for (int i = 1; i < RAMP_LATENCY; i++) slot_d_r[i] <= slot_d_r[i-1];
+      stale_d_r[0]  <= stale;
+      for (int i = 1; i < RAMP_LATENCY; i++) begin
+        slot_d_r[i]  <= slot_d_r[i-1];
+        stale_d_r[i] <= stale_d_r[i-1];
+      end
     end
   end
 
@@ -426,7 +479,7 @@ module cup_ephem
       result_valid_r       <= 1'b0;
       result_point_r       <= '0;
     end else begin
-      if (boundary) result_valid_r <= 1'b0;
+      if (boundary || epoch_early) result_valid_r <= 1'b0;
       if (eval_done && !prep_epoch_r) result_valid_r <= 1'b1;
       if (epoch_moved) prep_moved_r <= 1'b1;
       case (prep_r)
@@ -436,6 +489,10 @@ module cup_ephem
             prep_t_r     <= slot_a_r.t;
             prep_epoch_r <= epoch_due;
             prep_moved_r <= epoch_moved;
+          end else if (epoch_early) begin
+            prep_r       <= PREP_T_LOW;
+            prep_epoch_r <= 1'b1;
+            prep_moved_r <= 1'b0;
           end
         end
         PREP_T_LOW: begin
@@ -492,6 +549,7 @@ module cup_ephem
       epoch_current_r       <= 1'b0;
       epoch_ready_r         <= 1'b0;
       epoch_last_r          <= 1'b0;
+      epoch_fresh_r         <= 1'b0;
       epoch_active_id_r     <= '0;
       epoch_pending_id_r    <= '0;
       epoch_pending_armed_r <= 1'b0;
@@ -508,6 +566,12 @@ module cup_ephem
       epoch_moved_low_r  <= i_load_epoch[HALF_W-1:0] != epoch_in_r[HALF_W-1:0];
       epoch_moved_high_r <= i_load_epoch[T_W-1:HALF_W] != epoch_in_r[T_W-1:HALF_W];
       if (boundary && (prep_r == PREP_IDLE)) epoch_last_r <= epoch_due;
+      if (epoch_early) epoch_last_r <= 1'b1;
+      if (epoch_moved) begin
+        epoch_fresh_r <= 1'b1;
+      end else if (epoch_early || (boundary && (prep_r == PREP_IDLE) && epoch_due)) begin
+        epoch_fresh_r <= 1'b0;
+      end
 
       if ((prep_r == PREP_SELECT) && prep_epoch_r) begin
         epoch_current_r       <= banks_same && !prep_moved_r && !epoch_moved;
@@ -541,6 +605,7 @@ module cup_ephem
     o_eslot.delay = delay_ramp;
   end
 
+  assign o_stale         = stale_d_r[RAMP_LATENCY-1];
   assign o_active_valid  = active_valid_r;
   assign o_pending_armed = pending_armed_r;
 
@@ -548,7 +613,8 @@ module cup_ephem
 `ifndef SYNTHESIS
   // The evaluation of one block finishes before the next boundary
   a_eval_in_time :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) boundary |-> (prep_r == PREP_IDLE));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      boundary |-> (prep_r == PREP_IDLE) || prep_epoch_r);
 
   // The quarter-sample window holds one slot of a time line
   a_epoch_used_once :
