@@ -88,6 +88,7 @@ module cup_rx_chain
   // FRONT END
   slot_t        slot;
   eslot_t       eph_eslot;
+  logic         eph_stale;
   logic         eph_ev_rejected;
   logic         eph_ev_activated;
   logic         eph_ev_expired;
@@ -170,6 +171,7 @@ module cup_rx_chain
       .i_sw_load      (i_sw_load),
       .i_sw_seg       (i_sw_seg),
       .o_eslot        (eph_eslot),
+      .o_stale        (eph_stale),
       .o_active_valid (o_eph_active_valid),
       .o_pending_armed(o_eph_pending_armed),
       .o_ev_rejected  (eph_ev_rejected),
@@ -191,11 +193,30 @@ module cup_rx_chain
 
   assign o_fcw_ephem = derot_eslot.fcw;
 
+  // EPHEMERIS MARK
+  // The derotator has no lane for the mark, so it is delayed here by the
+  // derotator's latency to stay with its slot.
+  localparam int unsigned DEROT_LATENCY = 27;
+
+  logic eph_stale_d_r[DEROT_LATENCY];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int stage = 0; stage < DEROT_LATENCY; stage++) eph_stale_d_r[stage] <= 1'b0;
+    end else begin
+      eph_stale_d_r[0] <= eph_stale;
+      for (int stage = 1; stage < DEROT_LATENCY; stage++) begin
+        eph_stale_d_r[stage] <= eph_stale_d_r[stage-1];
+      end
+    end
+  end
+
   // RESAMPLER
   cup_resamp u_resamp (
       .i_clk               (i_clk),
       .i_rst_n             (dp_rst_n),
       .i_eslot             (derot_eslot),
+      .i_stale             (eph_stale_d_r[DEROT_LATENCY-1]),
       .i_tx_epoch          (i_tx_epoch),
       .i_loop              (loop_corr),
       .i_sw_apply          (i_sw_apply),
@@ -438,6 +459,25 @@ module cup_rx_chain
       i_sw_mark
   ))
   else $error("switch applied without its mark");
+
+  // The delayed mark stays with the slot that the derotator delivers
+  tstamp_t     eph_t_d_r    [DEROT_LATENCY];
+  int unsigned eph_t_filled;
+
+  always_ff @(posedge i_clk) begin
+    eph_t_d_r[0] <= eph_eslot.slot.t;
+    for (int stage = 1; stage < DEROT_LATENCY; stage++) eph_t_d_r[stage] <= eph_t_d_r[stage-1];
+    if (!i_rst_n) begin
+      eph_t_filled <= 0;
+    end else if (eph_t_filled < DEROT_LATENCY) begin
+      eph_t_filled <= eph_t_filled + 1;
+    end
+  end
+
+  a_stale_aligned :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      eph_t_filled == DEROT_LATENCY |-> derot_eslot.slot.t == eph_t_d_r[DEROT_LATENCY-1])
+  else $error("ephemeris mark out of step with the derotated slot");
 
   a_frame_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(

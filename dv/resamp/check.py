@@ -55,17 +55,22 @@ def main():
     # Slots that enter the window, grouped by resets, and within a reset by
     # breaks. A break is a valid slot whose T step from the previous valid
     # slot is out of range, and the window restarts on it.
+    # Each slot also carries the number of valid unmarked slots up to it since
+    # the last marked one, counted over breaks and up to the window length.
     epochs = [[[]]]
     breaks = []
     last_t = None
+    clean = model.WINDOW
     for c in range(cycles):
         if reset[c]:
             if epochs[-1][-1]:
                 epochs.append([[]])
             last_t = None
+            clean = model.WINDOW
             continue
         if stim[c][1] != 1:
             continue
+        clean = 0 if stim[c][14] else min(clean + 1, model.WINDOW)
         t_step = None if last_t is None else (stim[c][5] - last_t) % 2**64
         last_t = stim[c][5]
         if t_step is not None and model.is_break(t_step):
@@ -78,7 +83,8 @@ def main():
         u = model.tx_time(t, signed(delay, 64), epoch_used[c], loop_used[c])
         offset = epoch_used[c] + (signed(delay, 64) >> 24) + (loop_used[c] >> 24)
         epochs[-1][-1].append(dict(cycle=c, u=u, offset=offset, gap=gap, sw=switch[c],
-                                   anchor=anchored[c], x=complex(signed(xi, 16), signed(xq, 16))))
+                                   anchor=anchored[c], x=complex(signed(xi, 16), signed(xq, 16)),
+                                   stale=stim[c][14], clean=clean))
 
     shadow = lambda cycle: stim[min(cycle, cycles - 1)][10]
     entries = [stim[0][10], stim[0][10]]
@@ -98,7 +104,8 @@ def main():
                     break
                 decided.append(dict(n=i, u=slots[i]["u"], cycle=decision,
                                     anchor=bool(slots[i]["sw"] or slots[i]["anchor"]),
-                                    pulse=bool(slots[i]["anchor"])))
+                                    pulse=bool(slots[i]["anchor"]), switch=bool(slots[i]["sw"]),
+                                    marked=slots[i + 4]["clean"] < model.WINDOW))
                 group_of[decision] = slots
             if len(decided) > first:
                 decided[first]["restart_before"] = True
@@ -202,6 +209,32 @@ def main():
         print(f"window samples held for a re-anchor: {held}")
         if held < 1:
             errors.append("no step met the slot before its anchor inside a window")
+    if meta["case"] == "stale":
+        # No emitted sample is interpolated from a window that held a marked
+        # slot, and each mark ends in exactly one re-anchor, after it
+        for want in emissions:
+            slots, base = want["slots"], want["base"]
+            if any(slots[k]["stale"] for k in range(max(base - 4, 0), min(base + 5, len(slots)))):
+                errors.append(f"sample m={want['m']} interpolated from a marked slot")
+        runs = []
+        for c in range(cycles):
+            if stim[c][14] and (c == 0 or not stim[c - 1][14]):
+                runs.append([c, c])
+            if stim[c][14]:
+                runs[-1][1] = c
+        for k, (start, end) in enumerate(runs):
+            stop = runs[k + 1][0] if k + 1 < len(runs) else cycles
+            inside = [a for a in anchors if start <= a < stop]
+            print(f"mark over cycles {start} to {end}: re-anchors in decision cycles {inside}")
+            # the first unmarked window is decided with slot end + WINDOW
+            clean_at = end + model.WINDOW + SLOT_TO_ITEM
+            if sum(1 for a in inside if a < clean_at) != \
+                    sum(1 for c in range(start, end + 5) if switch[c]):
+                errors.append(f"re-anchor inside the mark from cycle {start}")
+            if len(inside) != 1:
+                errors.append(f"{len(inside)} re-anchors for the mark from cycle {start}")
+        if counts is None or counts["stale_held"] == 0:
+            errors.append("no decision held by a marked window")
     if meta["case"] == "switch":
         print(f"switch slots {sum(switch)}")
         if sum(switch) != 4:

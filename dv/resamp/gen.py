@@ -31,7 +31,8 @@ def scenario(case, rng):
     p = dict(cycles=60000, t_rate=0, delay0=1234.25, rate=23e-6, curve=0.0, valid_p=1.0,
              gap_p=0.0, resets=[], anchors=[], loop_steps=[], epoch_steps=[], backoff=[128, 128],
              backoff_switch=None, align=None, band=BAND, start_index=None, switches=[],
-             delay_steps=[], holes=[], step_cycle=None, applies=[], lost=[])
+             delay_steps=[], holes=[], step_cycle=None, applies=[], lost=[], t_jumps=[],
+             stale=[])
     if case == "values":
         p.update(t_rate=3, rate=23e-6, cycles=50000)
     elif case == "insert_boundary":
@@ -102,6 +103,17 @@ def scenario(case, rng):
         p.update(cycles=45000, t_rate=1, rate=23e-6,
                  lost=[(7, 60), (15000, 2000), (25000, 500), (32000, 1)],
                  epoch_steps=[(25100, 3 * 589824 * 65536 + 999)], backoff=[150, 150])
+    elif case == "stale":
+        # Marked slots carry the delay of the old time line. An enable into a
+        # mark; an epoch load of 0.05 tau in the run that steps the delay by
+        # 5.2 samples; a mark without a step of T; an anchor pulse inside a
+        # mark; and a switch slot right after one.
+        p.update(cycles=62000, t_rate=2, rate=23e-6,
+                 t_jumps=[(15000, 838861), (40000, 1000)],
+                 delay_steps=[(4, 3.0), (15000, 5.2), (30000, 0.3), (40000, -1.0), (50000, 0.7)],
+                 stale=[(4, 300, -3.0), (15000, 500, -5.2), (30000, 200, -0.3),
+                        (40000, 400, 1.0), (49900, 100, -0.7)],
+                 anchors=[40100], switches=[50000])
     elif case == "reset":
         p.update(cycles=60000, t_rate=-2, rate=-23e-6, valid_p=0.9, gap_p=0.02,
                  resets=[(12000, 3), (12500, 1), (30000, 5)], anchors=[45000], backoff=[200, 200])
@@ -132,11 +144,20 @@ def build(case, seed):
     t0 = (0x0000_0123_4567 << 16) + 0x3A5C
     step = 65536 + p["t_rate"]
     t = t0 + step * np.cumsum((valid | lost).astype(np.int64)).astype(object)
+    for cycle, samples in p["t_jumps"]:
+        t[cycle:] += samples * 65536
     k = np.arange(cycles, dtype=float)
     delay = p["delay0"] + p["rate"] * k + 0.5 * p["curve"] * k**2
     for cycle, value in p["delay_steps"]:
         delay[cycle:] += value
     delay_q = [int(round(d * 2**40)) for d in delay]
+    # A marked slot is fed the old line's delay, the signal follows the true one
+    stale = np.zeros(cycles, dtype=int)
+    fed_q = list(delay_q)
+    for start, length, offset in p["stale"]:
+        stale[start:start + length] = 1
+        for c in range(start, start + length):
+            fed_q[c] = delay_q[c] + int(round(offset * 2**40))
     loop = np.zeros(cycles, dtype=object)
     for cycle, value in p["loop_steps"]:
         loop[cycle:] += value
@@ -210,9 +231,9 @@ def build(case, seed):
         xi, xq = (0, 0) if gap[c] else (int(round(x[c].real)), int(round(x[c].imag)))
         b = p["backoff"][1] if p["backoff_switch"] and c >= p["backoff_switch"] else p["backoff"][0]
         rows.append([int(rst[c]), int(valid[c]), int(gap[c]), xi % 65536, xq % 65536,
-                     int(t[c]) % 2**64, delay_q[c] % 2**64, int(epoch[c]) % 2**64,
+                     int(t[c]) % 2**64, fed_q[c] % 2**64, int(epoch[c]) % 2**64,
                      int(loop[c]) % 2**64, int(anchor[c]), b, int(update[c]), int(sw[c]),
-                     int(apply[c])])
+                     int(apply[c]), int(stale[c])])
     meta = dict(case=case, signal=sig, backoff=p["backoff"])
     return rows, meta
 

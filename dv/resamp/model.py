@@ -12,6 +12,7 @@ STEP_MIN = 1 << 15  # a valid slot's T step outside [0.5, 1.5] samples is a brea
 STEP_MAX = 3 << 15
 DIVISION = 44  # re-anchor decision to the division's last cycle
 PREDICTION_DELAY = 6  # frame start to the extended prediction
+WINDOW = 9  # slots that one decision's interpolation can read
 
 
 def tx_time(t, delay, epoch, loop):
@@ -67,9 +68,11 @@ def in_window(m, entries):
 
 
 def run(slots, shadow, entries):
-    """slots: list of dict(n, u, cycle, anchor, pulse) for surviving valid slots in order.
-    A slot with anchor set (an anchor pulse or a switch slot) re-anchors on itself,
-    and pulse marks an anchor pulse alone.
+    """slots: list of dict(n, u, cycle, anchor, pulse, switch, marked) for surviving valid
+    slots in order. A slot with anchor set (an anchor pulse or a switch slot) re-anchors on
+    itself, and pulse marks an anchor pulse alone. A slot whose window holds a marked slot
+    takes none of the actions below and leaves a re-anchor for the first unmarked window,
+    unless it is a switch slot. While waiting for the lag to reach zero it simply waits.
 
     shadow(cycle) gives the backoff that a commit in that cycle copies into
     entries[frame & 1]. Returns emissions and counts. Each emission: m, base (slot index), mu (2^-16),
@@ -77,7 +80,7 @@ def run(slots, shadow, entries):
     """
     emissions = []
     anchor_cycles = []
-    counts = dict(skip=0, omit=0, anchor=0, window_error=0, held=0)
+    counts = dict(skip=0, omit=0, anchor=0, window_error=0, held=0, stale_held=0)
     lost = []  # window samples dropped by a window error
     last_frame = None
     state = "wait"
@@ -89,11 +92,12 @@ def run(slots, shadow, entries):
         if slot.get("reset_before"):
             state, anchor_req, m_next, disc = "wait", True, None, False
             last_frame = None
-            counts = dict(skip=0, omit=0, anchor=0, window_error=0, held=0)
+            counts = dict(skip=0, omit=0, anchor=0, window_error=0, held=0, stale_held=0)
         if slot.get("restart_before"):
             state, anchor_req = "wait", True
         if slot.get("anchor"):
             anchor_req = True
+        marked = slot.get("marked") and not slot.get("switch")
         u = slot["u"]
         ceil_u = -((-u) >> 16)
         mu = (ceil_u << 16) - u
@@ -109,6 +113,9 @@ def run(slots, shadow, entries):
                                   disc=disc, commit=commit, cycle=slot["cycle"]))
             disc = False
 
+        if anchor_req and marked:
+            counts["stale_held"] += 1
+            continue
         if anchor_req:
             anchor_req = False
             m_next = ceil_u + ANCHOR_LEAD
@@ -117,9 +124,13 @@ def run(slots, shadow, entries):
             anchor_cycles.append(slot["cycle"])
             continue
         lag = m_next - ceil_u
+        if state == "wait" and lag > 0:
+            continue
+        if marked:
+            anchor_req = True
+            counts["stale_held"] += 1
+            continue
         if state == "wait":
-            if lag > 0:
-                continue
             state = "run"
         if (lag > 2 or lag < -2) and next_pulse:
             counts["held"] += 1  # the next slot re-anchors

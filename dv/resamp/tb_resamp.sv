@@ -2,11 +2,12 @@
 module tb_resamp;
   import cup_pkg::*;
 
-  localparam int unsigned FIELDS = 14;
+  localparam int unsigned FIELDS = 15;
 
   logic           clk;
   logic           rst_n;
   eslot_t         eslot_in;
+  logic           stale;
   tstamp_t        tx_epoch;
   loop_corr_t     loop;
   logic           anchor;
@@ -28,6 +29,7 @@ module tb_resamp;
       .i_clk               (clk),
       .i_rst_n             (rst_n),
       .i_eslot             (eslot_in),
+      .i_stale             (stale),
       .i_tx_epoch          (tx_epoch),
       .i_loop              (loop),
       .i_anchor            (anchor),
@@ -86,6 +88,7 @@ module tb_resamp;
 
     rst_n    = 1'b0;
     eslot_in = '0;
+    stale    = 1'b0;
     tx_epoch = '0;
     loop     = '0;
     anchor   = 1'b0;
@@ -98,7 +101,7 @@ module tb_resamp;
     )) begin
       fields = $fscanf(
           stim_file,
-          "%h %h %h %h %h %h %h %h %h %h %h %h %h %h\n",
+          "%h %h %h %h %h %h %h %h %h %h %h %h %h %h %h\n",
           word[0],
           word[1],
           word[2],
@@ -112,7 +115,8 @@ module tb_resamp;
           word[10],
           word[11],
           word[12],
-          word[13]
+          word[13],
+          word[14]
       );
       if (fields != FIELDS) begin
         break;
@@ -132,6 +136,7 @@ module tb_resamp;
       eslot_in.slot.sw     = word[12][0];
       anchor               = word[9][0];
       sw_apply             = word[13][0];
+      stale                = word[14][0];
       shadow.backoff       = word[10][BACKOFF_W-1:0];
       if (cycles == 0) begin
         frame_cfg[0] = shadow;
@@ -144,6 +149,7 @@ module tb_resamp;
       @(negedge clk);
       eslot_in.slot.valid = 1'b0;
       eslot_in.slot.sw = 1'b0;
+      stale = 1'b0;
       loop.update = 1'b0;
       anchor = 1'b0;
       sw_apply = 1'b0;

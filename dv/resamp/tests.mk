@@ -1,4 +1,4 @@
-RESAMP_TESTS := resamp_values resamp_insert_boundary resamp_skip_boundary resamp_insert_late_window resamp_sign_change resamp_anchor resamp_reset resamp_negative_index resamp_window_error resamp_window_error_frame resamp_switch resamp_anchor_step resamp_acq_small_step resamp_restart
+RESAMP_TESTS := resamp_values resamp_insert_boundary resamp_skip_boundary resamp_insert_late_window resamp_sign_change resamp_anchor resamp_reset resamp_negative_index resamp_window_error resamp_window_error_frame resamp_switch resamp_anchor_step resamp_acq_small_step resamp_restart resamp_stale
 TESTS += $(RESAMP_TESTS)
 
 # $(1) case, $(2) seed
@@ -49,3 +49,6 @@ resamp_acq_small_step:
 
 resamp_restart:
 	$(call run_test,resamp_restart,$(call resamp_case,restart,54))
+
+resamp_stale:
+	$(call run_test,resamp_stale,$(call resamp_case,stale,55))

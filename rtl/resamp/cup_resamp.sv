@@ -6,6 +6,7 @@ module cup_resamp
     input  logic           i_clk,
     input  logic           i_rst_n,
     input  eslot_t         i_eslot,
+    input  logic           i_stale,              // i_eslot not yet on the time line of its T
     input  tstamp_t        i_tx_epoch,
     input  loop_corr_t     i_loop,
     input  logic           i_anchor,
@@ -28,6 +29,7 @@ module cup_resamp
   localparam int unsigned CENTER = 4;  // window position of the base sample
   localparam int unsigned WINDOW = TAPS + 1;
   localparam int unsigned FILL_W = 3;
+  localparam int unsigned CLEAN_W = $clog2(WINDOW + 1);
   localparam int unsigned MU_W = T_FRAC_W;
   localparam int unsigned DELAY_SHIFT = DELAY_FRAC_W - T_FRAC_W;
   localparam int unsigned ALIGN = 4;  // input register to time-offset result
@@ -64,6 +66,7 @@ module cup_resamp
 
   // INPUT REGISTERS
   logic    in_valid_r;
+  logic    in_stale_r;
   logic    in_switch_r;  // base slot of a switch re-anchor
   logic    in_anchor_r;  // base slot of a requested re-anchor
   logic    switch_carry_r;
@@ -132,12 +135,14 @@ module cup_resamp
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       in_valid_r     <= 1'b0;
+      in_stale_r     <= 1'b0;
       in_switch_r    <= 1'b0;
       in_anchor_r    <= 1'b0;
       switch_carry_r <= 1'b0;
       anchor_carry_r <= 1'b0;
     end else begin
       in_valid_r     <= i_eslot.slot.valid;
+      in_stale_r     <= i_stale;
       in_switch_r    <= switch_in && i_eslot.slot.valid;
       in_anchor_r    <= anchor_in && i_eslot.slot.valid;
       switch_carry_r <= switch_in && !i_eslot.slot.valid;
@@ -232,6 +237,7 @@ module cup_resamp
 
   // SLOT ALIGNMENT
   logic    align_valid_r [1:ALIGN];
+  logic    align_stale_r [1:ALIGN];
   logic    align_switch_r[1:ALIGN];
   logic    align_anchor_r[1:ALIGN];
   logic    align_break_r [3:ALIGN];  // stage 2 is in the detector
@@ -248,6 +254,7 @@ module cup_resamp
     if (!i_rst_n) begin
       for (int stage = 1; stage <= ALIGN; stage++) begin
         align_valid_r[stage]  <= 1'b0;
+        align_stale_r[stage]  <= 1'b0;
         align_switch_r[stage] <= 1'b0;
         align_anchor_r[stage] <= 1'b0;
       end
@@ -256,10 +263,12 @@ module cup_resamp
       end
     end else begin
       align_valid_r[1]  <= in_valid_r;
+      align_stale_r[1]  <= in_stale_r;
       align_switch_r[1] <= in_switch_r;
       align_anchor_r[1] <= in_anchor_r;
       for (int stage = 2; stage <= ALIGN; stage++) begin
         align_valid_r[stage]  <= align_valid_r[stage-1];
+        align_stale_r[stage]  <= align_stale_r[stage-1];
         align_switch_r[stage] <= align_switch_r[stage-1];
         align_anchor_r[stage] <= align_anchor_r[stage-1];
       end
@@ -273,6 +282,7 @@ module cup_resamp
   // CEILING AND FRACTION
   // TX sample ceil(u) lies mu = ceil(u) - u after this slot.
   logic                  slot_valid_r;
+  logic                  slot_stale_r;
   logic                  slot_switch_r;
   logic                  slot_anchor_r;
   logic                  slot_break_r;
@@ -293,11 +303,13 @@ module cup_resamp
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       slot_valid_r  <= 1'b0;
+      slot_stale_r  <= 1'b0;
       slot_switch_r <= 1'b0;
       slot_anchor_r <= 1'b0;
       slot_break_r  <= 1'b0;
     end else begin
       slot_valid_r  <= align_valid_r[ALIGN];
+      slot_stale_r  <= align_stale_r[ALIGN];
       slot_switch_r <= align_switch_r[ALIGN];
       slot_anchor_r <= align_anchor_r[ALIGN];
       slot_break_r  <= align_break_r[ALIGN];
@@ -372,6 +384,27 @@ module cup_resamp
     end
   end
 
+  // MARKED SLOTS
+  // Valid unmarked slots since the last marked one. A slot whose delay and
+  // FCW do not yet follow its time line must neither be a base nor reach an
+  // interpolation, so decisions wait until the whole window is unmarked.
+  logic [CLEAN_W-1:0] clean_slots_r;
+  logic               window_stale;
+
+  assign window_stale = clean_slots_r != CLEAN_W'(WINDOW);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      clean_slots_r <= CLEAN_W'(WINDOW);
+    end else if (slot_valid_r) begin
+      if (slot_stale_r) begin
+        clean_slots_r <= '0;
+      end else if (window_stale) begin
+        clean_slots_r <= clean_slots_r + 1'b1;
+      end
+    end
+  end
+
   // WINDOW LIMITS PER FRAME GENERATION
   logic [SAMPLE_IDX_W-1:0] win_start_r[2];
   logic [SAMPLE_IDX_W-1:0] win_end_r[2];
@@ -432,6 +465,7 @@ module cup_resamp
   logic                 flag_loaded                                      [2];
   txtag_t               tag_far;
   logic                 do_anchor;
+  logic                 stale_hold;
   logic                 do_emit;
   logic                 do_skip;
   logic                 use_prev;
@@ -511,6 +545,24 @@ module cup_resamp
           end
         end
       end
+    end
+
+    // A marked window holds any action and leaves a re-anchor for the first
+    // unmarked one, so that nothing is anchored on or interpolated from a
+    // marked slot and a load costs one re-anchor. A switch slot still
+    // re-anchors, because it is never marked itself.
+    stale_hold = item_r && window_stale && !win_switch_r[CENTER] &&
+        (do_anchor || do_emit || do_skip || state_r == ST_RUN);
+    if (stale_hold) begin
+      do_anchor    = 1'b0;
+      do_emit      = 1'b0;
+      do_skip      = 1'b0;
+      use_prev     = 1'b0;
+      window_error = 1'b0;
+      omitted      = 2'd0;
+      step         = 2'd0;
+      emit_tag     = tag_r;
+      state_nxt    = state_r;
     end
   end
 
@@ -627,7 +679,7 @@ module cup_resamp
       window_error_count_r <= '0;
     end else begin
       state_r      <= state_nxt;
-      anchor_req_r <= (anchor_req_r && !item_r) || restart;
+      anchor_req_r <= (anchor_req_r && !do_anchor) || restart || stale_hold;
 
       if (do_anchor) begin
         next_index_r   <= win_ceil_r[CENTER] + ANCHOR_LEAD;
