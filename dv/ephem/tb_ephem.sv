@@ -8,7 +8,7 @@ module tb_ephem;
   localparam tstamp_t SAMPLE = 64'h1_0000;
   localparam int EPOCH_LEAD = 400;  // cycles from a load command to its edge
   localparam int ARM_EPOCH_LEAD = 1024;  // the same after a bank change
-  localparam int FOLLOW_LAG = 3;  // cycles from a load edge to the follow-on epoch
+  localparam int FOLLOW_LAG = 3;  // cycles from a load's first slot to its follow-on epoch
 
   logic     clk;
   logic     rst_n;
@@ -104,14 +104,27 @@ module tb_ephem;
     $fdisplay(log_file, "%s %h", (lead >= EPOCH_LEAD) ? "E" : "L", slot.t);
   endtask
 
-  // The time base arms its follow-on load a few cycles after the load edge,
-  // for the epoch plus one period, and takes it at the next edge
-  task automatic follow_on_load(tstamp_t epoch, int lead, int period);
-    epoch_load(epoch, lead);
-    step(FOLLOW_LAG);
-    load_epoch = epoch + 64'(period) * SAMPLE;
-    step(period - FOLLOW_LAG);
-    slot.t = load_epoch + 8 * RATE_STEP;
+  // The time base arms its follow-on load for the epoch plus one period a few
+  // cycles after the load edge, which can be before the load's first slot
+  // reaches the predictor (arm < 0, in cycles from that slot), and takes it
+  // at the next edge
+  task automatic follow_on_load(tstamp_t epoch, int lead, int arm, int period);
+    load_epoch = epoch;
+    if (arm < 0) begin
+      step(lead + arm);
+      load_epoch = epoch + 64'(period) * SAMPLE;
+      step(-arm);
+    end else begin
+      step(lead);
+    end
+    slot.t = epoch + 8 * RATE_STEP;
+    $fdisplay(log_file, "%s %h", (lead >= EPOCH_LEAD) ? "E" : "L", slot.t);
+    if (arm >= 0) begin
+      step(arm);
+      load_epoch = epoch + 64'(period) * SAMPLE;
+    end
+    step(period - ((arm > 0) ? arm : 0));
+    slot.t = epoch + 64'(period) * SAMPLE + 8 * RATE_STEP;
     $fdisplay(log_file, "E %h", slot.t);
   endtask
 
@@ -171,8 +184,11 @@ module tb_ephem;
     epoch_load(start + 64'd920_000_000 * SAMPLE + 64'h1357, 2);
     step(1500);
 
-    // a late command, then the follow-on load of the time base at its next edge
-    follow_on_load(start + 64'd930_000_000 * SAMPLE + 64'h0bcd, 5, 40_000);
+    // follow-on loads of the time base after a late command and after one
+    // in time whose follow-on is armed two cycles ahead of its first slot
+    follow_on_load(start + 64'd930_000_000 * SAMPLE + 64'h0bcd, 5, FOLLOW_LAG, 40_000);
+    step(1500);
+    follow_on_load(start + 64'd940_000_000 * SAMPLE + 64'h5a5a, EPOCH_LEAD, -2, 40_000);
     step(1500);
 
     // onto a pending segment whose start lies between the two time lines

@@ -276,8 +276,12 @@ module cup_ephem
   assign epoch_due = !epoch_current_r && !epoch_last_r && !result_lost && !stale_d_r[0];
   assign epoch_early = !boundary && (prep_r == PREP_IDLE) && epoch_fresh_r && !epoch_last_r &&
       !epoch_moved && !stale_d_r[0];
-  assign epoch_use = epoch_current_r && epoch_ready_r && (epoch_id_r == id_after) && epoch_near &&
-      !now_expired && !expired_r;
+  // The epoch result is exact at its own point whatever the load register
+  // holds by then, so it is taken also after the register has moved on. The
+  // time base arms its follow-on load a few cycles after a load edge, before
+  // that load's first slot arrives here.
+  assign epoch_use = epoch_ready_r && (epoch_id_r == id_after) && epoch_near && !now_expired &&
+      !expired_r;
 
   always_comb begin
     ramp_load      = 1'b0;
