@@ -104,6 +104,7 @@ module cup_rx_top
   logic signed    [         31:0]                 tb_outlier_error;
   logic                                           tb_load_ahead;
   tstamp_t                                        tb_load_t;
+  tstamp_t                                        tb_load_epoch;
   tstamp_t                                        tb_epoch;
   logic                                           tb_epoch_load;
   logic           [         15:0]                 tb_kp;
@@ -260,7 +261,8 @@ module cup_rx_top
       .o_ev_outlier_error(tb_outlier_error),
       .o_ev_epoch_loaded (tb_ev_epoch_loaded),
       .o_load_ahead      (tb_load_ahead),
-      .o_load_t          (tb_load_t)
+      .o_load_t          (tb_load_t),
+      .o_load_epoch      (tb_load_epoch)
   );
 
   // SWITCH TABLE
@@ -298,7 +300,7 @@ module cup_rx_top
         .i_rx_tvalid            (i_rx_tvalid[c]),
         .i_rx_tdata             (i_rx_tdata[c]),
         .i_t                    (t_now),
-        .i_load_epoch           (tb_epoch),
+        .i_load_epoch           (tb_load_epoch),
         .i_enable               (ctrl_enable[c]),
         .i_dp_reset             (ctrl_dp_reset[c]),
         .i_acq_bypass           (ctrl_acq_bypass[c]),

@@ -26,7 +26,8 @@ module cup_timebase
     output logic signed [31:0] o_ev_outlier_error,  // zero for an edge dropped unevaluated
     output logic               o_ev_epoch_loaded,
     output logic               o_load_ahead,        // T takes o_load_t in the cycle after this
-    output tstamp_t            o_load_t
+    output tstamp_t            o_load_t,
+    output tstamp_t            o_load_epoch         // epoch of the pending or last load
 );
 
   localparam int unsigned HALF_W = 32;
@@ -186,6 +187,7 @@ module cup_timebase
   end
 
   assign o_load_ahead = |ahead_r;
+  assign o_load_epoch = epoch_r;
   assign o_load_t = {preview_high_r, preview_low_r[HALF_W-1:0]};
 
   // MISSING EDGE COMPARE
