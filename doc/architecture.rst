@@ -33,7 +33,10 @@ Units and streams
 
 The streams between units are packed structures from ``cup_pkg``. Each
 carries its own sideband, so no unit has to align a side signal with a
-pipeline delay of another unit.
+pipeline delay of another unit. The one exception is the ephemeris mark,
+which stays off ``eslot_t`` because every unit that takes the derotated
+slot would carry it. The chain delays it by the derotator's latency
+(27 cycles, checked by an assertion on T).
 
 ============  ==================  ====================================================
 from          to                  stream (``cup_pkg`` type) and content
@@ -41,6 +44,8 @@ from          to                  stream (``cup_pkg`` type) and content
 ingest        ephem               ``slot_t``: one slot per cycle, sample, gap flag, T
 ephem         derot               ``eslot_t``: slot with predicted FCW and delay
 derot         resamp              ``eslot_t``: derotated slot
+ephem         resamp              mark of slots not yet on their time line, past the
+                                  derotator
 resamp        fft                 ``txs_t``: TX-grid sample with symbol tag, sample
                                   index and discontinuity flag
 chest         fft                 ``finv_t``: natural-order block for an inverse FFT

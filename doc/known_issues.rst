@@ -91,13 +91,8 @@ Known weaknesses
   of noise to the CIR below 0.5 subcarrier of CFO, and up to 2.8 dB near
   0.9 subcarrier. The tap set for exactly +1 subcarrier is never reached
   by a test.
-* The ephemeris follows an epoch load from its first sample only when the
-  LOAD_EPOCH command completes at least 1,024 cycles before its PPS edge,
-  with no arm, cancel, activation or switch load in those cycles. After
-  a later command, and after the time base's own follow-on load, its
-  output catches up within 600 cycles of the edge. After a backwards epoch
-  load the ephemeris keeps the "segment expired" state of the old time
-  line.
+* After a backwards epoch load the ephemeris keeps the "segment expired"
+  state of the old time line.
 * The delay profile queues one frame close behind a pending one. A third
   frame commit while both wait, which needs two re-anchors that each reach
   TRACK within about 27,000 cycles, would fire ``a_close_done``. This was

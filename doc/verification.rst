@@ -24,14 +24,16 @@ ingest       every slot, gaps, drops, full-scale count, saturation,     testbenc
              reset in traffic                                           model
 ephemeris    exact polynomial evaluation over a whole segment, arm,     Python
              late rejection, activation on the exact slot, switch       fractions
-             load, an epoch load ahead of the next boundary
+             load, epoch loads in time, late and follow-on, the mark
+             until a late load is followed
 derotator    gain, spurs, every sample against a floating-point NCO,    NumPy
              phase load, gap and invalid slots, reset, a two-cycle
              reset with the delay line's flags
 resampler    values against a floating-point Farrow and the analytic    NumPy model
              signal, skip and insert on symbol boundaries, +-23 ppm,    from the note
              sign change, anchors, negative TX index, reset, window
-             refill after a stream break, prediction valid flag
+             refill after a stream break, prediction valid flag,
+             decisions held by marked slots
 FFT          random, OFDM, tones, impulses, zero blocks, forward and    ``numpy.fft``
              inverse, aborted windows, exponent rule edge, reset,
              discontinuity flag only after a re-anchor

@@ -53,15 +53,15 @@ steps take 150 cycles, well inside a block.
 At the next boundary the results are loaded into two ramp accumulators
 (88 bits, 24 fraction bits) if the evaluated segment is still the active one
 and the boundary's T lies within a quarter sample of the evaluation point.
-A result is therefore never loaded after T has jumped, and the block that
-follows such a boundary always evaluates the new time line.
+A result is therefore never loaded after T has jumped.
 The derivative per ``tau`` unit is, read with 24 fraction bits, the slope per
 sample, and every slot adds it once. The rate of the time base is handled
 this way: slot T advances by the rate (about 1.0, up to 50 ppm off), while
 the ramp assumes 1.0 per slot. The evaluation point is taken from the real T
-of the previous boundary, so the difference never accumulates beyond one
-block. It is at most ``256 x 2 x 50e-6`` samples of time, which is
-below 1e-9 Hz and 1e-9 samples at the worst coefficients.
+of the previous boundary, so the difference accumulates only while the
+ramps run on without a load, at most three blocks (see Epoch loads). It is
+then at most ``768 x 2 x 50e-6`` samples of time, which is below 1e-6 Hz
+and 1e-6 samples at the worst coefficients.
 
 The Doppler ramp adds 2^15 on every load, so its bits 63:16 are the rounded
 FCW without a further adder.
@@ -96,27 +96,38 @@ new segment.
 Epoch loads
 -----------
 
-``i_load_epoch`` is the load register of the time base, which holds the
-epoch of the last LOAD_EPOCH command. The first slot of a load carries the
-epoch plus eight increments, so the predictor keeps a second result for
-``epoch + 8.0``, evaluated for the segment that will be active on that slot
-(the pending one if it is armed and its start is not later). The result is
-current while neither the epoch nor a bank has moved since its evaluation
-began. When it is not current, the next block evaluates it instead of
-``T + 256``, but never two blocks in a row, and never from a boundary whose
-block result was not loaded because T had jumped or the segment had
-changed. The boundary after such a block loads nothing and the ramps run
-on.
+``i_load_epoch`` is the time base's load register, which holds the epoch
+of the pending or last load, commanded or follow-on. The first slot of a
+load carries the epoch plus eight increments, so the predictor keeps a
+second result for ``epoch + 8.0``, evaluated for the segment that will be
+active on that slot (the pending one if it is armed and its start is not
+later). The result is current while neither the epoch nor a bank has moved
+since its evaluation began.
 
-On every slot whose T lies within a quarter sample of ``epoch + 8.0`` the
-ramps take the current result, if its segment is the one active on that
-slot (also when the pending segment activates on it) and the segment has
-not expired. A load commanded in time is therefore followed from its first
-slot, with the error of a switch slot. The lead that the host must give is
-in the interface specification, section "Ephemeris". A later load, and the
-follow-on load of the time base, are followed from the second boundary
-after them. A slot that reaches the point without a load takes the same
-values, which are exact there.
+After a move of the epoch the evaluation starts as soon as the evaluator is
+free, also between boundaries. It overwrites the evaluator's outputs, so
+the block result that waits for the next boundary is given up, and a
+boundary that finds the epoch evaluation running starts no block
+evaluation. After a bank move the next boundary evaluates the epoch instead
+of ``T + 256``. Either way the epoch is never evaluated twice in a row
+without a block evaluation between, and never from a boundary whose block
+result was not loaded because T had jumped or the segment had changed. The
+ramps then run on for at most three blocks, which the accuracy bounds
+below include.
+
+On every slot whose T lies within a quarter sample of the result's point the
+ramps take the result, if its segment is the one active on that slot (also
+when the pending segment activates on it) and the segment has not expired.
+The result stays exact at its point after the load register has moved on, so
+it is taken then too. The time base arms its follow-on load a few cycles
+after a load edge, before the load's first slot arrives here. A load whose
+epoch enters the load register two evaluations (about 320 cycles) before its
+first slot is therefore followed from that slot, with the error of a switch
+slot, unless the last evaluation was the epoch's, which adds up to a block
+and one more evaluation. The follow-on load, armed a second ahead, is
+followed from its first slot. The lead that the host must give is in the
+interface specification, section "Ephemeris". A slot that reaches the point
+without a load takes the same values, which are exact there.
 
 Once ``T - start`` reaches 2^32 samples the ramps hold their last value and
 ``o_ev_expired`` pulses once. Loading a new segment clears the state. A
@@ -126,6 +137,25 @@ evaluated at ``tau = 0`` with zero slope.
 Before any segment is active, ``o_active_valid`` is low and the FCW and delay
 are zero. ``o_active_valid`` and ``o_pending_armed`` show the banks'
 present state, not that of the slot on ``o_eslot``.
+
+Time line mark
+--------------
+
+``o_stale`` marks the slots on ``o_eslot`` whose FCW and delay still belong
+to the time line before a load. Slots come in every cycle, so a step of T
+outside [0.75, 1.25) samples between consecutive slots is a load. A load
+slot that takes no epoch result is marked, and so is every later slot until
+the ramps are loaded with a result on the new line: a block result (its
+point is checked against T), an activation on a later slot, or a switch
+load. While the output is marked, no epoch evaluation starts and every
+boundary evaluates the block, so the mark ends at the second boundary after
+the load, or at the third if the first found the evaluator busy with an
+epoch evaluation, within three blocks of the load slot. An arm or cancel
+while a block evaluation is prepared stops that evaluation and adds a block.
+Nothing is marked while no segment is active or after the segment has
+expired, because the output does not follow T there. ``o_stale`` has the
+latency of ``o_eslot``, and the chain carries it past the derotator to the
+resampler.
 
 Accuracy
 --------
@@ -153,12 +183,14 @@ segments at the worst coefficients (+-600 kHz, +-6 kHz/s, 40 Hz/s^2,
 3 Hz/s^3, 23 ppm of delay rate with second and third order terms), the
 testbench drives slots with T advancing by 1.0 + 46 ppm and random gaps,
 and ``check.py`` replays the host commands by T and compares every logged
-slot with an exact evaluation in Python fractions. It covers:
+unmarked slot with an exact evaluation in Python fractions. A marked slot
+fails the check unless it lies within 784 samples after a jump of T or a
+load that came too late for its result. It covers:
 
 - an arm in the first cycle after reset that is too late (rejected)
 - activation on the exact slot, with the slot before it still at zero
 - spot checks across the segment at 1e8, 1e9, 2^31, 3e9 and
-  2^32 - 7,000 samples, skipping the two blocks after each jump of T
+  2^32 - 7,000 samples, marked after each jump of T until followed
 - expiry at 2^32 samples, one event and held values
 - cancel, then a second activation of another segment
 - a switch load that discards an armed pending segment and applies on its
@@ -167,8 +199,10 @@ slot with an exact evaluation in Python fractions. It covers:
 
 ``ephem_epoch`` drives the same segments with epoch loads as the time base
 gives them. It checks every slot, without a settling time, after four
-forward loads on the active segment (commands 1,024 to 1,315 cycles ahead
-of the edge), one onto a pending segment whose start lies between the two
-time lines, which activates on the load's first slot, and one backwards.
-A load commanded 20 cycles ahead of its edge is checked from the second
-boundary on.
+forward loads on the active segment (epoch in the load register 400 to 691
+cycles ahead of the edge), one onto a pending segment whose start lies
+between the two time lines, which activates on the load's first slot, and
+one backwards. Loads whose epoch comes 20, 5 and 2 cycles ahead of the edge
+are marked until followed. Two follow-on loads, a period after a late load
+and after one in time whose follow-on epoch enters the load register two
+cycles ahead of its first slot, are checked from their first slots.

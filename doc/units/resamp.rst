@@ -83,6 +83,21 @@ cycle ahead of its anchor pulse, so the slot presented with the update sees
 the step unmarked, and a step of one to two samples would otherwise drop a
 window sample with a window error, and a larger one would re-anchor twice.
 
+Slots marked by the ephemeris (``i_stale``, in step with ``i_eslot``) still
+carry the delay of the time line before an epoch load, and the derotator has
+used their old FCW. A decision whose window of nine slots holds a marked
+valid slot takes none of the actions above, and no re-anchor on an anchor
+mark or a pending request either. It leaves a re-anchor for the first
+decision whose window holds no marked slot. The count of valid unmarked
+slots since the last marked one decides this. Nothing is therefore anchored
+on, or interpolated from, a marked slot, and a load costs one re-anchor,
+also in TRACK, where the load's break asks for one anyway. Two decisions are
+exempt. A switch slot as base re-anchors as usual, because the ephemeris
+never marks the slot that takes the switch segment. A decision in the wait
+after a re-anchor that would only wait for ``lag <= 0`` still waits, so
+marked slots just ahead of a switch slot add no second re-anchor. Without
+marks every decision is as above.
+
 The FFT window of every symbol is ``[512 - B, 4608 - B)`` in symbol samples,
 with B from ``i_frame_cfg[frame & 1].backoff``. Samples 0 to 31 of symbol 0
 also count as window samples, because the new frame's backoff is committed
@@ -95,8 +110,9 @@ Re-anchor
 ---------
 
 A re-anchor happens on the first base slot after the datapath reset, on a
-lag outside [-2, 2], and on a base slot that carries an anchor mark or a
-switch flag. It sets
+lag outside [-2, 2], on a base slot that carries an anchor mark or a
+switch flag, and on the first unmarked window after marked slots held a
+decision. It sets
 ``m = ceil(u) + 64`` for that slot, counts an anchor and stops emission.
 A serial division by 9 of ``m / 512`` (``cup_resamp_anchor_div``) then gives
 frame, symbol and sample in 45 cycles. The lead of 64 samples covers the division (assertion
@@ -302,6 +318,11 @@ test                            content
                                 on), later 2,000, 500 (with a new epoch) and one lost slots:
                                 each break restarts the window and re-anchors, and
                                 ``a_lead_covers_division`` holds
+``resamp_stale``                marked slots with the old line's delay: an enable into a mark,
+                                a 0.05 tau epoch load in the run with a 5.2-sample delay step,
+                                a mark without a step of T, an anchor pulse inside a mark and
+                                a switch slot right after one. No sample is interpolated from
+                                a marked slot, and each mark ends in one re-anchor after it
 ``resamp_anchor_step``          an acquisition step of -117.3 samples with its anchor pulse
                                 a cycle later, and a satellite switch applied 30 cycles
                                 ahead of its flagged slot, with the cleared loop update,

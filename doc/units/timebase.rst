@@ -222,6 +222,10 @@ is high in cycles c + 5 to c + 7. The rate word does not change while a
 load is in flight (``a_preview_rate_stable``), and ``a_preview_exact``
 checks that ``o_t`` of cycle c + 8 equals ``o_load_t``.
 
+``o_load_epoch`` is the load register itself, the epoch of the pending or
+last load, commanded or follow-on. The ephemeris predictors read it to
+evaluate a load's first slot before its edge.
+
 Error bound
 -----------
 
