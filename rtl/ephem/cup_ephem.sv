@@ -124,11 +124,12 @@ module cup_ephem
 
   // TIME LINE STEP
   // Slots come in every cycle, so a T step outside [0.75, 1.25) samples is a load
-  slot_t                   slot_d_r      [RAMP_LATENCY];  // slot path beside the ramps
-  logic    [QUARTER_W-1:0] step_quarters;
+  slot_t slot_d_r[RAMP_LATENCY];  // slot path beside the ramps
+  logic [QUARTER_W-1:0] step_quarters;
+  logic [RAMP_LATENCY-1:0] stale_d_r;  // mark per ramp stage, the first of the last slot
   // Bits below a quarter sample do not decide
   /* verilator lint_off UNUSEDSIGNAL */
-  tstamp_t                 t_step;
+  tstamp_t t_step;
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign t_step = sub_high(slot_a_r.t[T_W-1:HALF_W], slot_d_r[0].t[T_W-1:HALF_W], step_low_r);
@@ -256,18 +257,17 @@ module cup_ephem
   );
 
   // RAMP CONTROL
-  logic ramp_load;
-  logic ramp_hold;
-  coef_t dop_load_value;
-  coef_t dop_load_slope;
-  coef_t del_load_value;
-  coef_t del_load_slope;
-  logic [ID_W-1:0] id_after;
-  logic result_use;
-  logic epoch_use;
-  logic result_lost;  // the block result missed its segment or time line
-  logic stale;
-  logic stale_d_r[RAMP_LATENCY];  // first stage holds the last slot's mark
+  logic             ramp_load;
+  logic             ramp_hold;
+  coef_t            dop_load_value;
+  coef_t            dop_load_slope;
+  coef_t            del_load_value;
+  coef_t            del_load_slope;
+  logic  [ID_W-1:0] id_after;
+  logic             result_use;
+  logic             epoch_use;
+  logic             result_lost;  // the block result missed its segment or time line
+  logic             stale;
 
   assign id_after = sw_take ? next_id_r : (activate ? pending_id_r : active_id_r);
   assign result_use = boundary && result_valid_r && (eval_id_r == id_after) && point_near &&
