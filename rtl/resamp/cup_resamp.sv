@@ -477,6 +477,14 @@ module cup_resamp
 
   assign lag = lag_r;
 
+  // A marked window holds every decision that would act and leaves a
+  // re-anchor for the first unmarked one, so that nothing is anchored on or
+  // interpolated from a marked slot and a load costs one re-anchor. A switch
+  // slot still re-anchors, because it is never marked itself, and a wait for
+  // the lag to reach zero goes on.
+  assign stale_hold = item_r && window_stale && !win_switch_r[CENTER] &&
+      (anchor_req_r || win_anchor_r[CENTER] || state_r == ST_RUN || (tags_ready_r && lag <= 0));
+
   always_comb begin
     tag_plus[0] = tag_r;
     for (int k = 1; k < 4; k++) begin
@@ -498,7 +506,9 @@ module cup_resamp
     state_nxt    = state_r;
 
     if (item_r) begin
-      if (anchor_req_r || win_switch_r[CENTER] || win_anchor_r[CENTER]) begin
+      if (stale_hold) begin
+        // Held, a re-anchor follows on the first unmarked window
+      end else if (anchor_req_r || win_switch_r[CENTER] || win_anchor_r[CENTER]) begin
         do_anchor = 1'b1;
         state_nxt = ST_WAIT;
       end else if (state_r == ST_RUN || (tags_ready_r && lag <= 0)) begin
@@ -545,24 +555,6 @@ module cup_resamp
           end
         end
       end
-    end
-
-    // A marked window holds any action and leaves a re-anchor for the first
-    // unmarked one, so that nothing is anchored on or interpolated from a
-    // marked slot and a load costs one re-anchor. A switch slot still
-    // re-anchors, because it is never marked itself.
-    stale_hold = item_r && window_stale && !win_switch_r[CENTER] &&
-        (do_anchor || do_emit || do_skip || state_r == ST_RUN);
-    if (stale_hold) begin
-      do_anchor    = 1'b0;
-      do_emit      = 1'b0;
-      do_skip      = 1'b0;
-      use_prev     = 1'b0;
-      window_error = 1'b0;
-      omitted      = 2'd0;
-      step         = 2'd0;
-      emit_tag     = tag_r;
-      state_nxt    = state_r;
     end
   end
 
