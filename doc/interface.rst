@@ -614,21 +614,21 @@ offset  name                access  reset        impl  fields
 A write with both ARM and CANCEL set acts as CANCEL alone.
 
 An epoch load moves the ephemeris output with T. The output follows the
-loaded time line from the load's first sample when the epoch is in the time
-base's load register at least 1,024 cycles before the edge that takes it,
-and no segment is armed, cancelled, activated or loaded by a switch, and no
-other load is taken, in those cycles. A LOAD_EPOCH whose ``TB_CMD`` write
-completes that early is such a load, and so is the time base's follow-on
-load, which is armed a second ahead of its edge.
+loaded time line from the load's first sample when LOAD_EPOCH completes at
+least 1,024 cycles before the edge that takes it, no segment is armed,
+cancelled, activated or loaded by a switch in those cycles, and no other
+load is taken in the 2,048 cycles before that edge. The time base's
+follow-on load, whose epoch is armed with the load edge before it, is
+followed in the same way when its edge comes the expected second later.
 
 After any other load the chain marks the ephemeris output internally, from
 the load's first sample until the output follows the loaded line. The mark
 lasts at most 768 samples if no segment is armed or cancelled meanwhile.
 No unit anchors on a marked sample or interpolates one. The resampler
 re-anchors once, on the loaded line, when its interpolation window no longer
-holds a marked sample. Every load that the time base takes
-therefore leaves the chain anchored on the loaded time line's delay, with
-one re-anchor at most (``RS_ANCHOR_COUNT``).
+holds a marked sample. Every load that the time base takes therefore leaves
+the chain anchored on the loaded time line's delay, with one re-anchor at
+most (``RS_ANCHOR_COUNT``).
 
 Derotator
 ~~~~~~~~~

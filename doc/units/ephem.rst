@@ -124,8 +124,9 @@ after a load edge, before the load's first slot arrives here. A load whose
 epoch enters the load register two evaluations (about 320 cycles) before its
 first slot is therefore followed from that slot, with the error of a switch
 slot, unless the last evaluation was the epoch's, which adds up to a block
-and one more evaluation. The follow-on load, armed a second ahead, is
-followed from its first slot. The lead that the host must give is in the
+and one more evaluation. A late load before it blocks the evaluation
+while its mark lasts. The follow-on load, armed a second ahead of its edge,
+is followed from its first slot. The lead that the host must give is in the
 interface specification, section "Ephemeris". A slot that reaches the point
 without a load takes the same values, which are exact there.
 
