@@ -85,7 +85,7 @@ def main():
     emissions = []
     counts = None
     m_next = None
-    anchor_u = None
+    anchor_frames = []
     lost = []
     anchors = []
     for groups in epochs:
@@ -106,9 +106,10 @@ def main():
         if not decided:
             continue
         decided[0]["reset_before"] = True
-        found, counts, m_next, lost_here, anchors_here, anchor_u = model.run(decided, shadow, entries)
+        found, counts, m_next, lost_here, anchors_here, frames_here = model.run(decided, shadow, entries)
         lost += lost_here
         anchors += anchors_here
+        anchor_frames += frames_here
         for item in found:
             item["slots"] = group_of[item["cycle"]]
             if not any(reset[item["cycle"]:item["cycle"] + model.DECISION_TO_OUTPUT]):
@@ -239,9 +240,10 @@ def main():
     if not got_valid[-1]:
         errors.append("prediction not valid at the end")
 
-    # After a switch re-anchor the prediction names the first frame that starts
-    # at or after the switch slot from its first valid cycle until the decision
-    # reaches that frame's symbol 1, and the next frame from a few cycles later.
+    # After a switch re-anchor the prediction names the first frame whose
+    # symbol 0 window starts at or after the first sample, ceil(u) + 64, from
+    # its first valid cycle until the decision reaches that frame's symbol 1,
+    # and the next frame from a few cycles later.
     # The slope carries the delay over the lead by up to 72 samples a frame,
     # and frames lie 589,824 samples apart.
     def names(c, start):
@@ -252,8 +254,8 @@ def main():
     for index, (sw_cycle, d) in enumerate(starts):
         u_sw = model.tx_time(stim[sw_cycle][5], signed(stim[sw_cycle][6], 64), epoch_used[sw_cycle],
                              loop_used[sw_cycle])
-        start = model.predicted_frame(u_sw)
         decision = min(c for c in anchors if c >= sw_cycle)
+        start = anchor_frames[anchors.index(decision)]
         end = starts[index + 1][0] if index + 1 < len(starts) else cycles
         first = next(c for c in range(decision, end) if got_valid[c])
         leave = next((w["cycle"] for w in emissions
@@ -272,14 +274,20 @@ def main():
         elif wrong:
             errors.append(f"switch in cycle {sw_cycle}: prediction names another frame in "
                           f"{len(wrong)} cycles, first {wrong[:3]}")
-        if lead != (d % model.FRAME_LEN):
-            errors.append(f"switch in cycle {sw_cycle}: case built {lead} samples, not {d}")
+        # The built frame start d samples after the slot is taken when its
+        # window start 512 - B lies at or after the first sample, 64 samples
+        # after the slot (backoff constant in these cases).
+        backoff = stim[sw_cycle][10]
+        want = d if d + model.CP_LEN - backoff >= model.ANCHOR_LEAD else d + model.FRAME_LEN
+        if lead != want:
+            errors.append(f"switch in cycle {sw_cycle}: predicted frame {lead} samples after the "
+                          f"slot, case built {d} at backoff {backoff}, expected {want}")
 
     # Preamble prediction after the last sample: the latest delay carried to
     # the frame start by the slope between the last two checkpoints, which are
     # every 4,096th valid slot after the last reset
     row = stim[-1]
-    frame_start = model.predicted_start(m_next, anchor_u)
+    frame_start = model.predicted_start(m_next, anchor_frames[-1])
     last_reset = max((c for c in range(cycles) if reset[c]), default=-1)
     checkpoints = [signed(stim[c][6], 64) for c in range(last_reset + 1, cycles) if stim[c][1]][::4096]
     slope = 0

@@ -96,12 +96,22 @@ def scenario(case, rng):
     elif case == "switch_frame_start":
         # switches whose new epoch puts a frame start d samples after the
         # switch slot: inside the anchor lead, before and after the prediction
-        # is ready, and just before the slot
-        p.update(cycles=70000, t_rate=2, rate=23e-6,
-                 switches=[10000, 20000, 30000, 40000, 50000, 60000],
-                 switch_starts=[(10000, 0), (20000, 10), (30000, 40), (40000, 150), (50000, 400),
-                                (60000, -5)],
-                 delay_steps=[(20000, 37.25), (40000, -12.5), (60000, 3.0)])
+        # is ready, and before the slot by less than, exactly and more than
+        # the margin of 416 samples at backoff 32
+        starts = [0, 10, 40, 150, 400, -5, -300, -416, -417, -1000]
+        at = [10000 * (k + 1) for k in range(len(starts))]
+        p.update(cycles=10000 * (len(starts) + 1), t_rate=2, rate=23e-6, backoff=[32, 32],
+                 switches=at, switch_starts=list(zip(at, starts)),
+                 delay_steps=[(20000, 37.25), (40000, -12.5), (60000, 3.0), (80000, -4.75)])
+    elif case == "switch_frame_start_backoff":
+        # the same at backoff 480, where the window starts 32 samples into
+        # symbol 0 and a frame is taken only if it starts at least 32 samples
+        # after the slot
+        starts = [0, 10, 31, 32, 40, 400, -5, -100]
+        at = [10000 * (k + 1) for k in range(len(starts))]
+        p.update(cycles=10000 * (len(starts) + 1), t_rate=2, rate=23e-6, backoff=[480, 480],
+                 switches=at, switch_starts=list(zip(at, starts)),
+                 delay_steps=[(20000, 37.25), (50000, -12.5), (70000, 3.0)])
     elif case == "negative_index":
         # TX index negative at the anchor, crossing zero (the epoch) during the run
         p.update(cycles=60000, t_rate=1, rate=23e-6, start_index=-20000)

@@ -77,7 +77,7 @@ def run(slots, shadow, entries):
     """
     emissions = []
     anchor_cycles = []
-    anchor_u = None  # TX time of the last re-anchor's slot
+    anchor_frames = []  # frame that each re-anchor predicts first
     counts = dict(skip=0, omit=0, anchor=0, window_error=0, held=0)
     lost = []  # window samples dropped by a window error
     last_frame = None
@@ -116,7 +116,7 @@ def run(slots, shadow, entries):
             state, disc = "wait", True
             counts["anchor"] += 1
             anchor_cycles.append(slot["cycle"])
-            anchor_u = u
+            anchor_frames.append(predicted_frame(u, entries))
             continue
         lag = m_next - ceil_u
         if state == "wait":
@@ -130,7 +130,7 @@ def run(slots, shadow, entries):
             state, disc = "wait", True
             counts["anchor"] += 1
             anchor_cycles.append(slot["cycle"])
-            anchor_u = u
+            anchor_frames.append(predicted_frame(u, entries))
         elif lag > 0:
             counts["skip"] += 1
         elif lag == 0:
@@ -160,22 +160,27 @@ def run(slots, shadow, entries):
                 counts["omit"] += 1
                 emit(m_next + 1, True)
                 m_next += 2
-    return emissions, counts, m_next, lost, anchor_cycles, anchor_u
+    return emissions, counts, m_next, lost, anchor_cycles, anchor_frames
 
 
-def predicted_frame(u):
+def predicted_frame(u, entries):
     """TX index of the frame that the prediction names after a re-anchor on a slot with TX time u.
 
-    It is the first frame that starts at or after the slot, and the prediction
-    stays on it until the decision reaches that frame's symbol 1.
+    It is the first frame whose symbol 0 window, at the backoff of its entry,
+    starts at or after the first emitted sample m = ceil(u) + 64, and the
+    prediction stays on it until the decision reaches that frame's symbol 1.
     """
-    ceil_u = -((-u) >> 16)
-    return -((-ceil_u) // FRAME_LEN) * FRAME_LEN
+    m = -((-u) >> 16) + ANCHOR_LEAD
+    frame = (m // FRAME_LEN) * FRAME_LEN
+    backoff = entries[(m // FRAME_LEN) & 1]
+    if m - frame <= CP_LEN - backoff:
+        return frame
+    return frame + FRAME_LEN
 
 
-def predicted_start(m_next, anchor_u):
-    """Frame start that the prediction names with next TX index m_next after a re-anchor at anchor_u."""
-    first = predicted_frame(anchor_u)
+def predicted_start(m_next, first):
+    """Frame start that the prediction names with next TX index m_next after a re-anchor that
+    predicted the frame starting at first."""
     if m_next < first + SYM_LEN:
         return first
     return (m_next // FRAME_LEN + 1) * FRAME_LEN

@@ -1,5 +1,5 @@
 RESAMP_TESTS := resamp_values resamp_insert_boundary resamp_skip_boundary resamp_insert_late_window resamp_sign_change resamp_anchor resamp_reset resamp_negative_index resamp_window_error resamp_window_error_frame resamp_switch resamp_anchor_step resamp_acq_small_step resamp_restart \
-  resamp_switch_frame_start
+  resamp_switch_frame_start resamp_switch_frame_start_backoff
 TESTS += $(RESAMP_TESTS)
 
 # $(1) case, $(2) seed
@@ -53,3 +53,6 @@ resamp_restart:
 
 resamp_switch_frame_start:
 	$(call run_test,resamp_switch_frame_start,$(call resamp_case,switch_frame_start,55))
+
+resamp_switch_frame_start_backoff:
+	$(call run_test,resamp_switch_frame_start_backoff,$(call resamp_case,switch_frame_start_backoff,56))

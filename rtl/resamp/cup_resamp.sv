@@ -786,16 +786,18 @@ module cup_resamp
   assign o_window_error_count = window_error_count_r;
 
   // PREAMBLE PREDICTION
-  // After a re-anchor the prediction names the first frame that starts at or
-  // after the anchor slot, and it stays on that frame until the decision
-  // leaves the frame's preamble. Its division can end after that frame has
-  // started, and acquisition must still see the frame.
+  // After a re-anchor the prediction names the first frame whose preamble
+  // window is emitted whole from the first sample m on, and it stays on that
+  // frame until the decision leaves the frame's preamble. The frame can start
+  // up to 512 - B - 64 samples before the anchor slot and still arrive after
+  // it, because the path may lie up to 100 samples after the prediction.
   logic        predict_own_r;  // the frame of tag_r
   logic        predict_next_r;  // the frame after tag_r is the first after the anchor
   logic        loaded_start;
   logic [31:0] predict_start;
 
-  assign loaded_start  = tag_loaded.symbol == '0 && tag_loaded.sample <= SAMPLE_IDX_W'(ANCHOR_LEAD);
+  assign loaded_start = tag_loaded.symbol == '0 &&
+      tag_loaded.sample <= win_start_nxt[tag_loaded.frame[0]];
   assign predict_start = predict_own_r ? frame_start_r - FRAME_START_STEP : frame_start_r;
 
   always_ff @(posedge i_clk) begin
