@@ -117,7 +117,8 @@ field                     format
 ``EPH_DELAYk``            coefficient of tau^k, samples, signed Q24.40
 ``DEROT_PHASE``           NCO phase, unsigned, 2^-48 cycles
 ``TX_EPOCH``              T of TX sample 0, Q48.16
-``RS_PREAMBLE_T``         predicted receive T of the next preamble's first sample, Q48.16
+``RS_PREAMBLE_T``         predicted receive T of the predicted preamble's first sample
+                          (section "Acquisition"), Q48.16
 ``SW_TIME``               switch apply time, Q48.16, applied on the first sample with
                           T >= SW_TIME
 ``MET_ARRIVAL``           T of the frame's first path, Q48.16
@@ -750,17 +751,24 @@ offset  name                access  reset        impl  fields
 The acquisition algorithm is in the waveform and receiver algorithm
 specification, section "Arrival time and acquisition". A preamble is
 predicted only once the resampler has re-anchored after an enable, a switch
-or the datapath reset. The first prediction after a re-anchor
-(``RS_PREAMBLE_T``) names the first frame that starts at or after the
-re-anchored sample, and keeps it until that frame's preamble has passed,
-even when the frame started before the prediction was ready. An attempt
+or the datapath reset. The prediction (``RS_PREAMBLE_T``)
+names the next frame, except after a re-anchor. The resampler's first sample
+after a re-anchor is TX sample ``ceil(u) + 64`` of the re-anchored slot, and
+its first prediction names the first frame whose preamble FFT window
+(samples ``512 - B`` to ``4607 - B`` of symbol 0, with B the BACKOFF of
+the table entry of the frame's parity) starts at or after that sample. It keeps that frame until its preamble
+has passed, even when the frame started before the re-anchored sample or
+before the prediction was ready. At the default backoff of 32 this takes a
+frame predicted up to 416 samples before the re-anchored sample. An attempt
 starts on a preamble predicted more than 512 samples ahead of T. When
 acquisition has waited in ACQUIRE or HOLDOVER without a prediction, as after
 an enable or a switch, it also starts on the first prediction that follows
 if that lies at most 3,072 samples behind T, where the whole gate is still
 ahead. A switch therefore gets an attempt on the first frame of the new line
-that starts at or after its sample, and a preamble that started before the
-switch sends the attempt to the next frame. An attempt starts 256 samples
+whose preamble window lies after the switch, so a path up to 100 samples
+after the prediction still gets the attempt on the first full frame. If
+that frame's preamble began before the switch and the attempt fails, the
+next frame gets the attempt. An attempt starts 256 samples
 before its predicted preamble, or eight cycles after the prediction is ready
 if that is later. It takes the configuration registers then, so a write
 applies from the next attempt. BUSY is high from the start until the result

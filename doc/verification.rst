@@ -157,6 +157,10 @@ top_switch_late_path     a beam switch with NEW_EPOCH predicting the next
                          samples late, so the frame arrives 50 samples after
                          the switch: that frame acquires and the next is
                          delivered
+top_switch_early_path    the same with the frame predicted 250 samples
+                         before the switch, so its preamble begins 150
+                         samples before it: that frame acquires and the next
+                         two are delivered
 top_skip_boundary_loop   a resampler skip on the boundary before frame 0
                          symbol 75, in TRACK with the loops closed while the
                          timing loop waits for its first profile result

@@ -73,9 +73,10 @@ The gate opens 4,095 - W samples after the predicted start, at least 3,095
 samples, so a preamble can still be acquired whole on a prediction that
 comes after its start. This is what happens after a re-anchor of the
 resampler: it withdraws its prediction until its division is done, about 60
-cycles after the re-anchored slot enters it, and then names the first frame that starts at or after the
-re-anchored slot, even if that frame has already started (resampler note,
-section "Outputs"). When the unit has waited in ACQUIRE or HOLDOVER without
+cycles after the re-anchored slot enters it, and then names the first frame
+whose preamble window it emits whole, even if that frame has already started
+(resampler note, section "Outputs"). At the default backoff that frame can
+start up to 416 samples before the re-anchored slot. When the unit has waited in ACQUIRE or HOLDOVER without
 a valid prediction, as after a switch or an enable, it therefore also takes
 the first valid prediction on a shorter or negative lead, down to -3,072
 samples, and freezes it eight cycles later. The margin of 23 samples to the
@@ -97,9 +98,11 @@ change in the cycle before the result pulse suppresses it. The pulse itself is
 not taken back by an abort in its own cycle. After an abort the unit waits
 for the next prediction under the rules above. A switch withdraws the
 resampler's prediction until it has re-anchored on the switch slot, so the
-first frame of the new line that starts at or after the switch slot gets an
-attempt. A preamble that started before the switch slot is not predicted,
-and the attempt goes to the frame after it.
+first frame of the new line whose preamble window lies after the switch
+gets an attempt. When that preamble began before the switch, the candidates
+before the switch correlate samples of the old link and only the part of
+the plateau after it is clean. The attempt then either succeeds on that part
+or fails, and the next frame gets an attempt.
 
 First path and offset
 ---------------------

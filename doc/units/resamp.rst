@@ -171,12 +171,16 @@ Outputs
   is that of the latest slot and ``X`` carries that delay to the frame
   start. It follows the delay with a few cycles of latency. The predicted
   frame is the one after the frame of the next sample ``m``, except after a
-  re-anchor. A re-anchor predicts the first frame that starts at or after
-  ``ceil(u)`` of its slot, which is the frame of ``m = ceil(u) + 64`` when
-  ``m`` lies at most 64 samples into that frame's symbol 0, and keeps it
-  until ``m`` reaches its symbol 1. The prediction becomes valid only after
-  the division, when that frame may have started, and acquisition must
-  still be able to take it.
+  re-anchor. A re-anchor predicts the first frame whose symbol 0 window
+  starts at or after its first sample ``m = ceil(u) + 64``. That is the
+  frame of ``m`` when ``m`` lies in its symbol 0 at or before the window
+  start ``512 - B`` (B from ``i_frame_cfg[frame & 1]``, as for the window
+  rules), and the next frame otherwise. The prediction keeps it until ``m``
+  reaches its symbol 1. Such a frame can start up to ``448 - B`` samples
+  before the slot, because the path may arrive up to 100 samples after the
+  prediction and its preamble then lies after the slot. The prediction
+  becomes valid only after the division, when that frame may have started,
+  and acquisition must still be able to take it.
 * ``o_preamble_valid`` is high while ``o_preamble_t`` holds for the current
   ``E`` and the last re-anchor. It rises 51 cycles after the decision of a
   re-anchor (45 for the division and six for the prediction's adders). It
@@ -309,11 +313,15 @@ test                            content
                                 on), later 2,000, 500 (with a new epoch) and one lost slots:
                                 each break restarts the window and re-anchors, and
                                 ``a_lead_covers_division`` holds
-``resamp_switch_frame_start``   switch slots 0, 10, 40, 150 and 400 samples before a frame
-                                start of the new epoch and 5 samples after one: the
-                                prediction names that frame (the next one for the last)
-                                from its first valid cycle until the decision reaches
-                                symbol 1, and the frame after it from then on
+``resamp_switch_frame_start``   backoff 32, switch slots 0, 10, 40, 150 and 400 samples
+                                before a frame start of the new epoch and 5, 300, 416, 417
+                                and 1,000 samples after one: the prediction names that
+                                frame (the next one for the last two) from its first valid
+                                cycle until the decision reaches symbol 1, and the frame
+                                after it from then on
+``resamp_switch_frame_start_    the same at backoff 480 with frame starts 0, 10, 31 (next
+backoff``                       frame), 32, 40 and 400 samples after the slot and 5 and
+                                100 samples before it (next frame)
 ``resamp_anchor_step``          an acquisition step of -117.3 samples with its anchor pulse
                                 a cycle later, and a satellite switch applied 30 cycles
                                 ahead of its flagged slot, with the cleared loop update,
