@@ -42,6 +42,20 @@ def parse_taps(spec):
     return taps
 
 
+def link_first_path(taps, backoff, threshold):
+    """First path of a link relative to the TX grid, from the noiseless profile of a window placed B samples
+    ahead of it.
+
+    A path earlier than -B lies before a window placed on the TX grid, where the chain never puts it after
+    acquiring on that path, so its profile is taken with every tap moved by whole samples to put the earliest
+    at 0, and the move is taken off the result.
+    """
+    earliest = min(delay for delay, _ in taps)
+    shift = int(np.ceil(-earliest)) if earliest < -backoff else 0
+    found = profile.truth_first_path([(delay + shift, gain) for delay, gain in taps], backoff, threshold)
+    return None if found is None else found - shift
+
+
 def first_paths(cfg):
     """Truth of each link's first path relative to the TX grid, from its noiseless profile."""
     backoff = config.as_list(cfg["backoff"], int)[0]
@@ -49,7 +63,7 @@ def first_paths(cfg):
     out = {}
     for key, default in LINK_TAPS:
         spec = cfg.get(key, default if default is not None else cfg.get("taps", "0:0:0"))
-        found = profile.truth_first_path(parse_taps(spec), backoff, threshold)
+        found = link_first_path(parse_taps(spec), backoff, threshold)
         if found is None:
             sys.exit(f"{key} {spec} has no kept tap in its noiseless profile")
         out[f"{key}_first_path"] = f"{found:.6f}"
@@ -109,8 +123,8 @@ def main():
         view = config.chain_view(cfg, 1)
         write_stream(view, out, "_b")
         spec = view.get("taps", "0:0:0")
-        found = profile.truth_first_path(parse_taps(spec), config.as_list(view["backoff"], int)[0],
-                                         int(view.get("prof_threshold", "0x1000"), 0))
+        found = link_first_path(parse_taps(spec), config.as_list(view["backoff"], int)[0],
+                                int(view.get("prof_threshold", "0x1000"), 0))
         if found is None:
             sys.exit(f"satb_taps {spec} has no kept tap in its noiseless profile")
         cfg["satb_taps_first_path"] = f"{found:.6f}"
