@@ -157,6 +157,11 @@ top_switch_late_path     a beam switch with NEW_EPOCH predicting the next
                          samples late, so the frame arrives 50 samples after
                          the switch: that frame acquires and the next is
                          delivered
+top_switch_early_path    a beam switch with NEW_EPOCH predicting the next
+                         frame 700 samples after the switch and its path 750
+                         samples early, so the frame straddles the switch:
+                         the frame after it may be delivered, the one after
+                         that must be, and nothing of the straddling frame
 top_skip_boundary_loop   a resampler skip on the boundary before frame 0
                          symbol 75, in TRACK with the loops closed while the
                          timing loop waits for its first profile result

@@ -206,10 +206,14 @@ def run_reference(run, cfg, truth, sync, interpolator="ideal", receive=True):
                                        mark_t=None if mark is None else mark["slot_t"] / t_one))
             meta.setdefault("_mappers", {})[piece_id] = tx_mapper(tx_epoch, eph, times)
             meta.setdefault("_ephemeris", {})[piece_id] = eph
+            sat = sum(1 for c in (switches or {}).get("channel", []) if c["cycle"] <= piece_first)
+            piece_truth = files.read_truth(run / "truth.txt", sat)
+
+            # first frame whose first path arrives wholly inside this part, on the truth's cycle line
+            full = [f for f in sorted(piece_truth) if piece_truth[f]["arrival_t"] / t_one >= piece_first]
+            meta["pieces"][-1]["first_full_frame"] = full[0] if full else None
             if eph.segments and record.size and receive:
-                sat = sum(1 for c in (switches or {}).get("channel", []) if c["cycle"] <= piece_first)
                 meta["pieces"][-1]["sat"] = sat
-                piece_truth = files.read_truth(run / "truth.txt", sat)
                 bypass = cfg.get("acq_bypass", "on") != "off" and mark is None
                 piece_results = run_piece(record, piece_times, tx_epoch, eph, cfg,
                                           piece_truth if first == 0 else {}, sync, interpolator, bypass, meta,
@@ -287,12 +291,6 @@ def run_piece(slots, times, tx_epoch, eph, cfg, truth, sync, interpolator, bypas
 
     def fcw_fn(t):
         return eph.fcw(np.asarray(t) * t_one)
-
-    # first frame whose preamble starts inside this part of the record
-    starts = frontend.rx_position(np.arange(len(frame_configs(cfg))) * float(wf.FRAME_LEN), tx_epoch, delay_fn,
-                                  times=times[::64])
-    inside = np.flatnonzero(np.isfinite(starts) & (starts >= times[0]))
-    meta["pieces"][-1]["first_full_frame"] = int(inside[0]) if inside.size else None
 
     if sync == "loops":
         latency = loop_latency(run)
@@ -879,7 +877,8 @@ def check_switch(run, cfg, meta, dut, ref_by_key, bits, serving=None):
                                     f"segment then the new one (FCW {fcw_error[0]:.1f}, {fcw_error[1]:.1f} Hz, delay "
                                     f"{delay_error[0]:.4f}, {delay_error[1]:.4f} samples)")
 
-        # no LLRs of the first full frame after it, every symbol of the second, all like the model
+        # no LLRs of a frame that straddles it or comes before it, every symbol of the second full frame, all
+        # like the model
         if piece is None or piece.get("first_full_frame") is None:
             failures.append(f"switch {arm['index']}: no full frame after it")
             rows.append(row)
@@ -887,13 +886,13 @@ def check_switch(run, cfg, meta, dut, ref_by_key, bits, serving=None):
         first_full = piece["first_full_frame"]
         second_full = first_full + 1
         mine = {k: v for k, v in dut.items() if k[0] == piece["id"]}
-        early = sorted(k for k in mine if k[1] <= first_full)
+        early = sorted(k for k in mine if k[1] < first_full)
         wanted = [(piece["id"], second_full, s) for s in range(1, wf.SYMS_PER_FRAME)]
         missing = [k for k in wanted if k not in mine]
         row.update(first_full_frame=first_full, early_symbols=len(early), second_frame_missing=len(missing))
         if early:
-            failures.append(f"switch {arm['index']}: {len(early)} symbols delivered from the first full frame "
-                            f"{first_full} or before")
+            failures.append(f"switch {arm['index']}: {len(early)} symbols delivered from before the first full "
+                            f"frame {first_full}")
         serves, in_track = (True, None) if serving is None else serving(piece["id"], second_full)
         if not serves:
             row.update(serving=False, track_at_second_frame=in_track)

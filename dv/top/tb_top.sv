@@ -2377,8 +2377,10 @@ module tb_top;
            ));
   endfunction
 
-  // After a switch the first full frame is for acquisition and the next one
-  // must be whole: on the port when the chain serves it, else in TRACK.
+  // A frame is full after a switch when its first path arrives after the
+  // applied sample. The second full frame must be whole: on the port when the
+  // chain serves it, else in TRACK. The first full frame may be delivered, and
+  // a frame that straddles the switch or lies before it may not.
   function automatic void check_resume(int n);
     tb_switch_item item = switches[n];
     int c = item.chain;
@@ -2433,9 +2435,9 @@ module tb_top;
            ));
     foreach (board.symbol_cycle[k])
     if (board.symbol_chain[k] == c && board.symbol_cycle[k] > settle &&
-        board.symbol_frame[k] <= first_full)
+        board.symbol_frame[k] < first_full)
       fail($sformatf(
-           "switch %0d: frame %0d symbol delivered at cycle %0d, before the second full frame",
+           "switch %0d: frame %0d symbol delivered at cycle %0d, before the first full frame",
            n,
            board.symbol_frame[k],
            board.symbol_cycle[k]

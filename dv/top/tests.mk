@@ -13,8 +13,9 @@ TOP_LOOP_TESTS := top_acq_16qam top_acq_doppler_zero top_acq_retry top_acq_decoy
   top_acq_noise top_cfo_rate top_cfo_norate top_timing_drift23 top_timing_echo \
   top_evm_loops_snr10 top_evm_loops_snr25 top_reset_acq top_blockage_reacq top_skip_boundary_loop \
   top_switch_beam top_switch_sat top_switch_beam_g200 top_switch_beam_g500 top_switch_sat_g200 \
-  top_switch_sat_g500 top_switch_late_path top_switch_lead top_switch_late top_switch_cancel top_switch_table \
-  top_switch_acq top_switch_stall top_switch_two_sat top_timing_pullin top_timing_snr10 top_switch_pps \
+  top_switch_sat_g500 top_switch_late_path top_switch_early_path top_switch_lead top_switch_late \
+  top_switch_cancel top_switch_table top_switch_acq top_switch_stall top_switch_two_sat top_timing_pullin \
+  top_timing_snr10 top_switch_pps \
   top_arrival_echo40_snr10 top_arrival_echo200 top_arrival_echo450 top_arrival_rate_error \
   top_arrival_offset_step top_arrival_switch top_arrival_reset_dp top_arrival_no_tap top_arrival_fl_lol \
   top_arrival_outside top_arrival_backoff300 top_timing_backoff300 top_switch_absent
