@@ -93,6 +93,36 @@ Known weaknesses
   by a test.
 * After a backwards epoch load the ephemeris keeps the "segment expired"
   state of the old time line.
+* While the ephemeris marks its output after an epoch load, the
+  acquisition's autocorrelation still reads the marked slots, which were
+  derotated with the old time line's Doppler. Attempts are armed only from
+  a prediction made after the re-anchor, so this matters only for a
+  preamble within about 4,000 samples of such a load.
+* An ARM or CANCEL while a block evaluation is prepared lengthens the mark
+  by one block, so commands repeated in every block would hold it. No
+  assertion bounds the mark's length.
+* An epoch evaluation between block boundaries gives up the pending block
+  result, and the ramps then extrapolate for up to three blocks. The error
+  stays within the accuracy bounds in ``ephem_segments`` and
+  ``ephem_epoch``.
+* A profile symbol whose block follows a gap in the input stream is never
+  prompt, so it is not measured. Nothing checks the spacing of the passes
+  that the running chain offers the profile. The margin of 18,432 against
+  about 14,600 cycles rests on the argument in the profile note, and
+  ``chest_late`` covers a dropped window inside a frame only, not one next
+  to a frame boundary.
+* After a re-anchor the prediction takes the backoff from the frame table
+  entry of the frame's parity, as the window rules do, so a BACKOFF changed
+  between two frames of one parity near a switch can make it name the wrong
+  frame. At the default backoff of 32 a frame that starts more than 416
+  samples before the switch is not predicted, also when a late path would
+  put its whole preamble after the switch.
+* Acquisition takes the first prediction after a wait at most 3,072
+  samples behind T, the limit for the widest window. With a smaller
+  ``ACQ_WINDOW`` a prediction 3,072 to 4,095 - W samples behind could
+  still be served and goes to the next frame instead.
+* After a datapath reset in mid-frame the first acquisition attempt is made
+  on a preamble that has already passed. Release 1.0 does the same.
 * The delay profile queues one frame close behind a pending one. A third
   frame commit while both wait, which needs two re-anchors that each reach
   TRACK within about 27,000 cycles, would fire ``a_close_done``. This was
@@ -241,6 +271,27 @@ Known weaknesses
   checked in window 0, which is the same module.
 * A chain that does not serve reports zero EVM, as specified, so the
   checker's metric check is left out of ``top_chain1_targets``.
+* The epoch-load tests (``top_load_*``) are judged by the testbench alone
+  (framing, counters, modes, whole frames), so their LLR values are not
+  compared with the reference receiver, which follows one time line per
+  block reset.
+* The switch tests that place a frame start of the new line close to the
+  switch (``top_switch_*_g200``, ``_g500``, ``_late_path``,
+  ``_cut_preamble``, ``_early_path``) have no CFO error on the new link,
+  because the fitted ephemeris is exact. Runs outside the suite with a
+  0.15-subcarrier Doppler error and with smaller acquisition windows
+  passed.
+* After a switch the testbench ignores symbols delivered within 30,000
+  cycles of it, because symbols of the old line are still in flight, so up
+  to about three symbols of a frame that straddles the switch would pass
+  its check. The reference receiver's switch check catches them by where
+  their window ends.
+* The window-step tests check that the symbol of the lost window is missing
+  only through ``RS_WINDOW_ERROR_COUNT`` and the delivered ranges, and the
+  testbench excuses symbols missing within 8 symbols after the step.
+* A planted fault was found that the selector's proof catches and its
+  simulation twin misses. The table in the proof note lists only faults
+  that both catch.
 
 Coverage
 --------
