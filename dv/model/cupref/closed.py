@@ -121,9 +121,20 @@ class ClosedLoop:
         m0 = frame * wf.FRAME_LEN
         predicted = self.positions(np.array([float(m0)]))[0]
         values, _ = self.window(m0 + wf.CP_LEN - cfg["backoff"] + np.arange(wf.FFT_N))
-        if values is None or np.isnan(predicted):
+        if values is None:
             return None
-        predicted_t = float(np.interp(predicted, self.index, self.times))
+        if np.isnan(predicted):
+            # After a switch the frame whose preamble window the part still holds whole is attempted, also
+            # when its start lies before the part's first slot
+            lead = wf.CP_LEN - cfg["backoff"]
+            ends = self.positions(np.array([float(m0 + lead), float(m0 + lead + wf.FFT_N)]))
+            predicted = ends[0] - (ends[1] - ends[0]) * lead / wf.FFT_N
+            if not predicted < self.index[0]:
+                return None
+            predicted_t = self.times[0] - (self.index[0] - predicted) * (self.times[1] - self.times[0]) / \
+                (self.index[1] - self.index[0])
+        else:
+            predicted_t = float(np.interp(predicted, self.index, self.times))
         reach = self.acq_cfg.window + 8
         first = int(np.floor(predicted)) - reach
         base, x = self.samples(first, first + 2 * reach + acq.SPAN)
