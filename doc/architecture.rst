@@ -253,7 +253,7 @@ endpoints, worst -257 ps and -65.3 ns in total. Its figures move by up to
 other cells each time, so one endpoint is no measure of a single change.
 
 A second build keeps the unit boundaries for the split below (``make
-synth-units``, commit 210d856). Kept boundaries stop optimization across
+synth-units``, commit 40d20a7). Kept boundaries stop optimization across
 them, so the split gives cells, registers and SRAM only, and its totals
 differ a little from the flat build.
 Cells include the SRAM macros, and SRAM is counted as macro capacity. The
@@ -263,59 +263,62 @@ SYN_BUILD_UNCERTAINTY=-`` at 50 ps). The two chains are the same RTL and
 come out of the kept build alike, but the flat builds place and size each
 copy on its own, so their slacks differ.
 
-==============  ======  =======  =========  ======  =========  ===========  ===========
-unit            chain   cells    registers  macros  SRAM bits  worst slack  worst slack
-                                                               (ps)         at 50 ps
-                                                                            (ps)
-==============  ======  =======  =========  ======  =========  ===========  ===========
-chest           0       171,323     42,511       5    399,360        +90.5       -107.0
-chest           1       171,323     42,511       5    399,360        +86.8       -173.2
-profile         0        57,834     13,511      30    245,760       +142.0        -45.3
-profile         1        57,834     13,511      30    245,760       +138.2        -60.5
-fft             0        50,944     12,155      20    522,240       +180.2        +54.3
-fft             1        50,944     12,155      20    522,240       +159.6        +49.4
-acq             0        41,080      9,188      17    210,944       +104.3       -156.0
-acq             1        41,080      9,188      17    210,944       +201.5        -66.6
-resamp          0        35,238      9,713       0          0       +115.5       -145.2
-resamp          1        35,238      9,713       0          0       +114.8       -145.9
-ephem           0        27,654      7,805       0          0       +249.3       -111.4
-ephem           1        27,654      7,805       0          0       +227.6        +27.0
-derot           0        17,973      7,007       0          0       +211.6        -39.9
-derot           1        17,973      7,007       0          0       +205.8        -59.5
-loops           0        10,891      2,858       0          0       +152.4       -109.5
-loops           1        10,891      2,858       0          0       +121.7        -97.0
-ingest          0           806        195       0          0       +752.8       +558.9
-ingest          1           806        195       0          0       +753.3       +558.8
-switch_mode     0           176         26       0          0      +1067.4      +1063.8
-switch_mode     1           176         26       0          0      +1041.8      +1025.3
-regs            shared   70,174     15,495       0          0       +144.4        -43.7
-switch          shared   36,881     10,606       0          0       +274.8        -61.8
-eq              shared   39,437      7,735       0          0       +160.7        -25.9
-select          shared    5,502      1,323       0          0       +375.6       +201.8
-timebase        shared    7,784      1,682       0          0       +176.2       -164.2
-llr_out         shared    8,234      1,833       6    479,232       +357.7        +26.7
-chain glue      0           993         50       0          0
-chain glue      1           993         50       0          0
-top level                   247         66       0          0
-total                   998,083    248,778     150  3,235,840
-==============  ======  =======  =========  ======  =========  ===========  ===========
+==============  ======  =========  =========  ======  =========  ===========  ===========
+unit            chain     cells    registers  macros  SRAM bits  worst slack  worst slack
+                                                                 (ps)         at 50 ps
+                                                                              (ps)
+==============  ======  =========  =========  ======  =========  ===========  ===========
+chest           0         172,025     42,527       5    399,360       +153.1        -81.6
+chest           1         172,025     42,527       5    399,360       +135.3        -87.3
+profile         0          58,319     13,511      30    245,760       +217.5        +19.4
+profile         1          58,319     13,511      30    245,760       +239.3       -134.0
+fft             0          50,867     12,155      20    522,240       +251.5        +16.8
+fft             1          50,867     12,155      20    522,240       +211.5        +56.5
+acq             0          41,065      9,195      17    210,944       +193.6        -13.7
+acq             1          41,065      9,195      17    210,944       +185.4        -47.7
+resamp          0          35,093      9,725       0          0       +180.9        -44.3
+resamp          1          35,093      9,725       0          0       +181.4        -99.3
+ephem           0          28,023      7,829       0          0       +278.8        -48.3
+ephem           1          28,023      7,829       0          0       +216.8        -64.9
+derot           0          17,955      7,007       0          0       +245.8        +65.7
+derot           1          17,955      7,007       0          0       +250.4        +73.8
+loops           0          10,860      2,858       0          0       +204.8       -146.9
+loops           1          10,860      2,858       0          0       +148.4       -108.5
+ingest          0             801        195       0          0       +691.2       +582.7
+ingest          1             801        195       0          0       +691.1       +580.5
+switch_mode     0             175         26       0          0      +1039.0      +1014.0
+switch_mode     1             175         26       0          0       +952.0      +1008.6
+regs            shared     70,485     15,495       0          0       +229.2        +19.7
+switch          shared     37,235     10,606       0          0       +306.2        -62.2
+eq              shared     39,438      7,735       0          0       +216.0        +11.0
+select          shared      5,459      1,323       0          0       +445.9       +238.7
+timebase        shared      7,807      1,682       0          0       +188.2       -114.7
+llr_out         shared      8,061      1,833       6    479,232       +489.0       +111.6
+chain glue      0           1,398         77       0          0
+chain glue      1           1,398         77       0          0
+top level                     249         66       0          0
+total                   1,001,896    248,950     150  3,235,840
+==============  ======  =========  =========  ======  =========  ===========  ===========
 
-In the 50 ps build the 176 negative endpoints are outputs of 16x16
+In the 50 ps build the 206 negative endpoints are mostly outputs of 16x16
 products and of the sums right behind them, where the operand register and
-the Booth selects of one multiplier are the slow nets, and a few wide
-compares:
+the Booth selects of one multiplier are the slow nets:
 
-* the channel estimator's preamble products and bin-shift rotation terms,
-  slope products and pilot-engine sums (64 endpoints, 41 of them in
-  chain 0),
-* the resampler's commit start, delay prediction and two Farrow taps (26),
-* the loops' offset sums and job value and one SNR test product (23),
-* the acquisition's discriminator products and one offset compare (20),
-* the time base's proportional and integral products and new rate (13),
-* the derotator's products (10), the ephemeris multiplier and Doppler ramp
-  (7), the switch table's due compares (7), and two each of the delay
-  profile's path step, the equalizer's LLR offsets and one metric of the
-  register file.
+* the ephemeris of chain 1 (110), of which 101 are the pending segment
+  bank, whose load enable comes from the activation compare and drives
+  every bit of the bank, and 9 its multiplier (chain 0 has 3),
+* the channel estimator's preamble products and rotation terms, pilot
+  sums and slope products (54, 27 in each chain),
+* the loops' offset sums, job value and SNR test products (14),
+* the time base's proportional and integral products (7), the
+  resampler's delay prediction and two Farrow taps (7), the switch
+  table's due compares (5), the acquisition's discriminator products (5)
+  and the delay profile's path step in chain 1 (4).
+
+The same ephemeris RTL in chain 0 misses at 3 endpoints only, and the unit's
+layout meets setup with 262 ps to spare at the WC corner, so the bank
+enable is one of the paths that area recovery builds differently in each
+copy.
 
 The RTL keeps its stages short in these ways:
 

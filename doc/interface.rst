@@ -117,8 +117,8 @@ field                     format
 ``EPH_DELAYk``            coefficient of tau^k, samples, signed Q24.40
 ``DEROT_PHASE``           NCO phase, unsigned, 2^-48 cycles
 ``TX_EPOCH``              T of TX sample 0, Q48.16
-``RS_PREAMBLE_T``         predicted receive T of the predicted preamble's first sample
-                          (section "Acquisition"), Q48.16
+``RS_PREAMBLE_T``         predicted receive T of the first sample of the preamble that
+                          acquisition follows (section "Acquisition"), Q48.16
 ``SW_TIME``               switch apply time, Q48.16, applied on the first sample with
                           T >= SW_TIME
 ``MET_ARRIVAL``           T of the frame's first path, Q48.16

@@ -30,19 +30,21 @@ Targets
   kept after the gain, so a gear change steps nothing, and the timing gears
   advance only on updates near lock, but a second-order loop still
   overshoots a step.
-* The ideal-clock report of ``make synth`` is clean (worst slack +86.8 ps
+* The ideal-clock report of ``make synth`` is clean (worst slack +135.3 ps
   on the two-chain build) only because synthesis builds against 300 ps of
   setup uncertainty while the report uses the constraints' 50 ps. Built at
   50 ps (``make synth SYN_BUILD_UNCERTAINTY=-``), the two-chain build shows
-  176 negative endpoints, worst -173.2 ps, total -8.61 ns (the single-chain
+  206 negative endpoints, worst -146.9 ps, total -5.26 ns (the single-chain
   build showed 799, -257 ps and -65.3 ns before the operand copies, split
   products and registered decisions that the architecture note lists). The
   figures move by up to 100 ps between builds of nearly the same RTL, and
   the two copies of one chain unit differ by up to 220 ps in one build. The
   remaining misses are mostly 16x16 products whose operand register and
   Booth selects drive 16 to 30 pins from the smallest cells, in the channel
-  estimator, the resampler, the loops, the acquisition, the time base and
-  the derotator (the architecture note lists them by unit). Three
+  estimator, the loops, the time base, the resampler, the acquisition and
+  the delay profile, and in the 50 ps build of commit 40d20a7 the load
+  enable of one chain's ephemeris segment bank (the architecture note lists
+  them by unit). Three
   rounds of RTL changes have not closed it. The routed units meet 400 MHz
   at both corners (``make pnr``).
 * The register file routes with 64 ps of setup slack at the WC corner and
@@ -53,7 +55,7 @@ Targets
   little margin, because the port's 750 ps input delay and its hold buffers
   leave about 1.6 ns for logic. Every unit routes with no DRC violation,
   meets setup and hold at both corners and is proved equal to its RTL.
-* The logic of each chain outside its units (about 1,000 cells) and of the
+* The logic of each chain outside its units (about 1,400 cells) and of the
   top level (about 250 cells) has no layout of its own. Full-size synthesis
   and the gate-level tests cover it.
 * The gate-level chain test drives chain 0 only. Chain 1 and the handover

@@ -77,21 +77,26 @@ compares it with the one that its routed netlist was proved against. A unit
 whose reference is unchanged holds for that commit without a new layout.
 ``make pnr-same PNR_BASE=a PNR_REV=b`` writes the references of both
 commits and compares them, without a layout folder. Run with
-``PNR_BASE=ab0f017 PNR_REV=210d856``, it found the same reference for
-regs, eq, switch, llr_out, ingest, select and switch_mode, and their new
-layouts below came out with the figures of the two-chain release.
+``PNR_BASE=210d856 PNR_REV=40d20a7``, it found the same reference for the
+eleven units whose layouts below were made on commit 210d856 (switch_mode,
+ingest, select, llr_out, loops, derot, switch, eq, fft, profile and regs),
+so those layouts and proofs hold for commit 40d20a7. ``make pnr-current
+PNR_REV=40d20a7`` found the references of the other five units (acq,
+chest, ephem, resamp and timebase) unchanged since the commits of their
+runs.
 
 Results
 -------
 
-The table gives the figures of ``make -j3 pnr PNR_REV=210d856
-PNR_CORES=2``, for every unit, in two calls (the ten units whose RTL changed
-since the two-chain release, then the other six). Cells are standard cells
-without fill, first in the synthesized netlist and then in the routed
-layout, which adds taps, clock buffers and repair buffers. Area is the
-standard-cell area of the layout. Slack is the worst and total negative
-slack in ps. Time is the whole run of one unit, from synthesis to the
-proof, on 2 cores, with three units running at once.
+The table gives the figures of ``make pnr-unit`` for the five units whose
+RTL changed after commit 210d856 (acq, chest, ephem, resamp and timebase),
+each run on the commit named in its row with ``PNR_CORES=2`` or 3, and of
+``make -j3 pnr PNR_REV=210d856 PNR_CORES=2`` for the other eleven. Cells are
+standard cells without fill, first in the synthesized netlist and then in
+the routed layout, which adds taps, clock buffers and repair buffers. Area
+is the standard-cell area of the layout. Slack is the worst and total
+negative slack in ps. Time is the whole run of one unit, from synthesis to
+the proof, with up to three runs at once.
 
 ===========  =============  ============  ======  ==========  ========  =======  ========  =======  ===  =====  =======  =======
 unit         netlist cells  layout cells  macros  area (um2)  WC setup  WC hold  BC setup  BC hold  DRC  equal  minutes  RTL
@@ -99,19 +104,19 @@ unit         netlist cells  layout cells  macros  area (um2)  WC setup  WC hold 
 switch_mode  161            240           0       23          872/0     31/0     1309/0    32/0     0    yes    0        210d856
 ingest       787            1,362         0       142         841/0     35/0     1287/0    31/0     0    yes    1        210d856
 select       4,978          8,265         0       991         427/0     54/0     1466/0    25/0     0    yes    1        210d856
-timebase     7,474          9,246         0       1,256       179/0     66/0     970/0     25/0     0    yes    1        210d856
+timebase     7,532          9,410         0       1,260       172/0     60/0     968/0     24/0     0    yes    1        9869a4a
 llr_out      8,153          18,544        6       1,564       137/0     72/0     807/0     27/0     0    yes    1        210d856
 loops        11,124         15,839        0       2,043       361/0     53/0     835/0     22/0     0    yes    1        210d856
 derot        18,739         29,025        0       3,856       707/0     59/0     1425/0    24/0     0    yes    1        210d856
-ephem        26,857         42,373        0       5,627       232/0     56/0     992/0     23/0     0    yes    1        210d856
+ephem        27,128         43,615        0       5,735       262/0     54/0     1008/0    22/0     0    yes    2        9869a4a
 switch       34,055         51,246        0       7,238       85/0      62/0     573/0     24/0     0    yes    2        210d856
-resamp       35,789         43,945        0       6,333       126/0     62/0     946/0     22/0     0    yes    2        210d856
+resamp       35,866         43,896        0       6,337       245/0     62/0     1006/0    22/0     0    yes    5        0f3fb72
 eq           39,352         46,989        0       6,486       409/0     60/0     1326/0    21/0     0    yes    3        210d856
-acq          40,902         55,699        17      7,177       118/0     56/0     962/0     19/0     0    yes    1        210d856
+acq          40,984         53,872        17      6,986       296/0     63/0     1033/0    21/0     0    yes    2        023b088
 fft          51,475         67,181        20      8,572       582/0     46/0     1187/0    17/0     0    yes    2        210d856
 profile      58,178         72,790        30      9,531       487/0     60/0     1161/0    23/0     0    yes    2        210d856
 regs         84,904         156,439       0       18,441      64/0      44/0     630/0     12/0     0    yes    12       210d856
-chest        169,180        216,642       5       29,721      384/0     54/0     699/0     13/0     0    yes    5        210d856
+chest        169,397        218,026       5       29,743      335/0     51/0     713/0     15/0     0    yes    6        7dd0b6e
 ===========  =============  ============  ======  ==========  ========  =======  ========  =======  ===  =====  =======  =======
 
 Every unit routes with no DRC violation, meets setup and hold at both
@@ -138,20 +143,20 @@ Full-size synthesis
 ``make synth`` synthesizes the whole two-chain block flat, and the
 architecture note (section Synthesis) explains why it builds against 300 ps
 of setup uncertainty and times against the constraints' 50 ps. Both builds of
-commit 210d856 give:
+commit 40d20a7 give:
 
 ==================================  ======================  ======================
 item                                built at 300 ps         built at 50 ps
                                     (``make synth``)        (``make synth
                                                             SYN_BUILD_UNCERTAINTY=-``)
 ==================================  ======================  ======================
-cells                               996,279                 993,343
-registers                           248,466                 248,466
-cell area, macros included          288,792 um^2            288,291 um^2
-layout estimate                     met, 60 ps to spare     met, 61 ps to spare
-ideal clocks, worst slack           +86.8 ps                -173.2 ps
-ideal clocks, negative endpoints    0                       176
-ideal clocks, total negative slack  0                       -8.61 ns
+cells                               997,766                 993,154
+registers                           248,638                 248,638
+cell area, macros included          288,939 um^2            288,437 um^2
+layout estimate                     met, 47 ps to spare     met, 26 ps to spare
+ideal clocks, worst slack           +135.3 ps               -146.9 ps
+ideal clocks, negative endpoints    0                       206
+ideal clocks, total negative slack  0                       -5.26 ns
 ==================================  ======================  ======================
 
 The default build is clean. The build at 50 ps misses, as the single-chain
