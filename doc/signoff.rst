@@ -121,6 +121,8 @@ chest        169,397        218,026       5       29,743      335/0     51/0    
 
 Every unit routes with no DRC violation, meets setup and hold at both
 corners, and its routed netlist is proved equal to its RTL (exit code 0).
+Each changed unit was laid out anew from its RTL, so the tree holds no ECO
+or metal-change script.
 
 The register file has the least slack of all units, 64 ps of setup at the
 WC corner and 12 ps of hold at the BC corner. Its layout has 71,535 more
@@ -184,12 +186,13 @@ simulator, with the kit's cell models and no timing:
 
 Both tests start from unknown state. Neither is part of the per-landing CI.
 
-Both pass on commit 210d856 (``make -j2 gate PNR_REV=210d856``). The
-netlist has 1,014,022 cells and 251,608 registers. The chain test runs all
-1.32 M cycles of the case with every output known and delivers 258 symbols
-with no drop flag. The 254 symbols of the transmitted frames give LLRs whose
-signs agree with the model everywhere (largest difference 1) and an
-equalized EVM of -18.364 dB, as the model does. It took 16 minutes, and
-``gate_reset`` 4 seconds.
+Both pass on commit 40d20a7 (``make gate PNR_CORES=4``). The netlist has
+1,014,668 cells and 251,780 registers. The chain test runs all 1.32 M cycles
+of the case with every output known and delivers 258 symbols with no drop
+flag. The 254 symbols of the transmitted frames give LLRs whose signs agree
+with the model everywhere (largest difference 1) and an equalized EVM of
+-18.364 dB, as the model does. It took 60 minutes on a machine shared with
+the CI run and other tests (16 minutes alone on commit 210d856), and
+``gate_reset`` 10 seconds.
 
 Chain 1 and the handover are not run at gate level.
