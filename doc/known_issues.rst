@@ -310,18 +310,16 @@ Coverage
   (``fft_flush_edge`` and the coverage note give the reason), so its cover
   point was replaced by an assertion and the refusal path is a guard that no
   test reaches.
-* ``.ci/run`` on a clean clone of commit 40d20a7 passed in 22.5 minutes on
-  8 cores (job pool span 1,347 s), within the aim of 30: 350 tests, 66
-  coverage tests, the proofs and the mutants, with no known failure. A
-  gate-level simulation and other runs shared the machine during its first
-  twelve minutes. The clean-clone run of commit 677ee99, before the
-  mends of the epoch load, the profile refresh and the prediction after a
-  re-anchor, took 17.0 minutes on an idle machine. The figure depends on the machine: the run of the
-  two-chain release, with fewer tests, took 37.5 minutes on a machine whose
-  tests took about twice the CPU seconds. The run is bounded by its CPU
-  time (about 5,100 CPU seconds of tests and 1,900 of coverage tests, plus
-  the proofs and the mutants), and the simulator's chain tests are its
-  largest part.
+* ``.ci/run`` on a clean clone of commit 4e2b6f4 passed in 16.9 minutes on
+  8 cores (job pool span 1,011 s), within the aim of 30: 350 tests, 66
+  coverage tests, the proofs and the mutants, with no known failure. A run
+  of commit 40d20a7 on the same machine, shared with a gate-level
+  simulation, took 22.5 minutes. The figure depends on the machine: the
+  run of the two-chain release, with fewer tests, took 37.5 minutes on a
+  machine whose tests took about twice the CPU seconds. The run is bounded
+  by its CPU time (about 4,600 CPU seconds of tests and 1,800 of coverage
+  tests, plus the proofs and the mutants), and the simulator's chain tests
+  are its largest part.
 * Verilator 5.052 prints ``$signed`` of a positive struct field wrongly in
   ``$display`` (it shows bits of the next field). Assigned values are right,
   and the testbenches print such fields through casts.
