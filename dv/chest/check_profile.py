@@ -1,23 +1,17 @@
 """Profile symbols of a case with late blocks, and the profile result against the reference model."""
 
+import importlib.util
 import pathlib
-import sys
 
 import numpy as np
 
-sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[1] / "model"))
-from cupref import profile as pm  # noqa: E402
+# The profile testbench's checker holds the tolerances and the model's frame result
+_SPEC = importlib.util.spec_from_file_location(
+    "profile_check", pathlib.Path(__file__).resolve().parents[1] / "profile" / "check.py")
+pc = importlib.util.module_from_spec(_SPEC)
+_SPEC.loader.exec_module(pc)
 
-N = 4096
-PASS = 3200
 PROMPT_GAP = 6912  # 1.5 symbol periods between the first bins of two blocks
-Q16 = float(1 << 16)
-POWER_SCALE = float(1 << 20)  # model power over the unit's power
-DELAY_TOL = 1.0 / 256
-LAST_TOL = 1e-3
-POWER_TOL = 0.005
-THRESHOLD_SPREAD = 0.005
-ACTIVE = np.concatenate([np.arange(-1600, 0), np.arange(1, 1601)])
 
 
 def parse(path):
@@ -39,8 +33,8 @@ def parse(path):
         elif f[0] == "Y":
             v = [int(x) for x in f[1:]]
             results.append(dict(frame=v[0], found=bool(v[1]), outside=bool(v[2]), count=v[3], backoff=v[4],
-                                first_path=v[5] / Q16, mean_path=v[6] / Q16, last_tap=v[7] / Q16,
-                                kept_power=v[8], offset=v[9] / Q16))
+                                first_path=v[5] / pc.Q16, mean_path=v[6] / pc.Q16, last_tap=v[7] / pc.Q16,
+                                kept_power=v[8], offset=v[9] / pc.Q16))
     return blocks, passes, estimates, accepts, results, stored
 
 
@@ -53,15 +47,10 @@ def profile_symbols(blocks):
     return chosen
 
 
-def comb_of(values):
-    return {int(k): v for k, v in zip(ACTIVE, values) if k % 3 == 0 and abs(k) <= 1599}
-
-
 def predict(profiles, backoff, code):
-    groups = [pm.Group(), pm.Group()]
-    for symbol, h in profiles:
-        groups[pm.group_of(symbol)].add(pm.powers(pm.entries(h, backoff)), *pm.terms(0.0, 0.0, 0.0, 0))
-    return pm.frame_result(groups[0], groups[1], backoff, code)
+    frame = pc.Frame()
+    frame.profiles = [(h, backoff, symbol, pc.pm.terms(0.0, 0.0, 0.0, 0)) for symbol, h in profiles]
+    return pc.predict(frame, code)
 
 
 def check(chk, folder, settings):
@@ -76,14 +65,14 @@ def check(chk, folder, settings):
     chk.expect([symbol for symbol, _ in accepts] == offered, "profile accepts %s for passes %s" % (accepts, offered))
     chk.expect(len(stored) == len(accepts), "%d profiles accumulated of %d accepted" % (len(stored), len(accepts)))
     busy = [done - start for (_, start), done in zip(accepts, stored)]
-    chk.expect(len(estimates) == PASS * len(offered), "%d estimates for %d passes" % (len(estimates), len(offered)))
-    if len(estimates) != PASS * len(offered):
+    chk.expect(len(estimates) == pc.PASS * len(offered), "%d estimates for %d passes" % (len(estimates), len(offered)))
+    if len(estimates) != pc.PASS * len(offered):
         return
     starts = [p["cycle"] for p in passes if p["refresh"]]
     print("profile passes %s, least spacing %s cycles, longest profile %s cycles"
           % (offered, min(np.diff(starts)) if len(starts) > 1 else "-", max(busy) if busy else "-"))
 
-    profiles = [(symbol, comb_of(estimates[n * PASS:(n + 1) * PASS])) for n, symbol in enumerate(offered)]
+    profiles = [(symbol, pc.comb_of(estimates[n * pc.PASS:(n + 1) * pc.PASS])) for n, symbol in enumerate(offered)]
     model = predict(profiles, backoff, code)
     mine = [r for r in results if r["frame"] == frame]
     chk.expect(len(mine) == 1, "%d profile results for frame %d" % (len(mine), frame))
@@ -96,15 +85,15 @@ def check(chk, folder, settings):
     if not model["found"]:
         return
     chk.expect(rtl["outside"] == model["outside"], "profile outside %s, model %s" % (rtl["outside"], model["outside"]))
-    for field, tol in (("first_path", DELAY_TOL), ("mean_path", DELAY_TOL), ("offset", DELAY_TOL),
-                       ("last_tap", LAST_TOL)):
+    for field, tol in (("first_path", pc.DELAY_TOL), ("mean_path", pc.DELAY_TOL), ("offset", pc.DELAY_TOL),
+                       ("last_tap", pc.LAST_TOL)):
         chk.expect(abs(rtl[field] - model[field]) <= tol,
                    "profile %s %.5f, model %.5f" % (field, rtl[field], model[field]))
-    bounds = [predict(profiles, backoff, min(0xFFFF, round(code * factor)))["kept_power"] / POWER_SCALE
-              for factor in (1 - THRESHOLD_SPREAD, 1 + THRESHOLD_SPREAD)]
-    power = model["kept_power"] / POWER_SCALE
+    bounds = [predict(profiles, backoff, min(0xFFFF, round(code * factor)))["kept_power"] / pc.POWER_SCALE
+              for factor in (1 - pc.THRESHOLD_SPREAD, 1 + pc.THRESHOLD_SPREAD)]
+    power = model["kept_power"] / pc.POWER_SCALE
     low, high = min(bounds + [power]), max(bounds + [power])
-    chk.expect(low * (1 - POWER_TOL) <= rtl["kept_power"] <= high * (1 + POWER_TOL),
+    chk.expect(low * (1 - pc.POWER_TOL) <= rtl["kept_power"] <= high * (1 + pc.POWER_TOL),
                "profile kept power %d, model %.1f" % (rtl["kept_power"], power))
     print("profile of frame %d: count %d, o %.5f (model %.5f), kept power %d (model %.1f)"
           % (frame, rtl["count"], rtl["first_path"], model["first_path"], rtl["kept_power"], power))
