@@ -5,7 +5,7 @@ package cup_acq_pkg;
   localparam int unsigned AC_LAG = 2048;
   localparam int unsigned AC_SPAN = 4095;  // metric at n covers n - AC_SPAN .. n
   localparam int unsigned PLATEAU_LEN = 512;
-  localparam int unsigned WINDOW_MAX = 1000;
+  localparam int unsigned WINDOW_MAX = cup_pkg::ACQ_WINDOW_MAX;
   localparam int unsigned ACC_W = 42;  // running sums, split in two halves
   localparam int unsigned ACC_LO_W = 21;
   localparam int unsigned KEY_W = 23;  // exponent 7 bits, mantissa 16 bits

@@ -19,6 +19,7 @@ package cup_pkg;
   localparam int unsigned MAX_SYM_BEATS = 2934;
   localparam int unsigned LLRS_PER_BEAT = 8;
   localparam int unsigned BACKOFF_DEFAULT = 32;
+  localparam int unsigned ACQ_WINDOW_MAX = 1000;  // widest acquisition gate, samples
 
   // WIDTHS
   localparam int unsigned SAMPLE_W = 16;
@@ -149,6 +150,7 @@ package cup_pkg;
     logic                 last;
     logic                 inverse;
     logic                 disc;      // first forward block after a re-anchor
+    logic                 partial;   // preamble window whose head before the re-anchor is zero
     cplx16_t              data;
     logic [BIN_W-1:0]     bin;
     sym_tag_t             tag;
