@@ -447,7 +447,7 @@ module cup_acq_cir
   // The block exponent scales every lag alike
   logic unused_fields;
 
-  assign unused_fields = ^{i_bin.disc, i_bin.exponent};
+  assign unused_fields = ^{i_bin.disc, i_bin.partial, i_bin.exponent};
 
   // ASSERTIONS
 `ifndef SYNTHESIS
