@@ -10,6 +10,9 @@ SETTLE_SLOTS = 3 * BLOCK + 16  # a boundary may find the evaluator busy
 FCW_TOL = 16                 # FCW LSBs
 DELAY_TOL = 1 << 26          # 2^-40 samples
 MASK = (1 << 64) - 1
+# A step of T between slots from 0.5 up to 1.5 samples continues the stream
+STEP_MIN = 1 << 15
+STEP_MAX = 3 << 15
 
 
 def signed(value, bits=64):
@@ -40,8 +43,10 @@ def main():
     active = None          # (index, start)
     pending = None
     settle_until = None    # end of the time a marked output may last
+    mark_due = False       # the first slot of a break must be marked
     marked_slots = 0
     late_loads = 0
+    small_steps = 0
     expired_value = None
     failures = 0
     checked = 0
@@ -72,12 +77,23 @@ def main():
             command = commands.pop(0)[1]
             kind = command[0]
             if kind in "JL":
-                # a jump without a result ready is marked until it is followed
-                settle_until = int(command[1], 16) + SETTLE_SLOTS * 65536
+                # A step that the stream continues across is never marked, and
+                # the ramps run on within a slope of the loaded line. A break
+                # without a result ready is marked from its first slot until
+                # it is followed, while a segment is active and not expired.
+                t_load, t_before = int(command[1], 16), int(command[2], 16)
                 late_loads += kind == "L"
+                if STEP_MIN <= signed((t_load - t_before) & MASK) < STEP_MAX:
+                    small_steps += 1
+                    settle_until = None
+                    mark_due = False
+                else:
+                    settle_until = t_load + SETTLE_SLOTS * 65536
+                    mark_due = active is not None and expired_value is None
             elif kind == "E":
                 # an epoch load in time is followed from its first slot
                 settle_until = None
+                mark_due = False
             elif kind == "A":
                 t_now, start = int(command[2], 16), int(command[3], 16)
                 if signed((start - t_now) & MASK) >= MIN_LEAD_Q:
@@ -92,12 +108,18 @@ def main():
                 expired_value = None
         t, fcw, delay = int(row[1], 16), signed(int(row[2], 16), 48), signed(int(row[3], 16))
         stale = row[4] == "1"
+        if mark_due and not stale:
+            failures += 1
+            print(f"slot at T {t:x} not marked after a break of T")
+        mark_due = False
         if stale:
             if settle_until is None or signed((t - settle_until) & MASK) >= 0:
                 failures += 1
-                print(f"slot at T {t:x} marked outside the time after a load without a result")
+                print(f"slot at T {t:x} marked outside the time after a break without a result")
             marked_slots += 1
             continue
+        # the mark ends once, when the ramps follow the new line
+        settle_until = None
         if pending is not None and signed((t - pending[1]) & MASK) >= 0:
             active = pending
             pending = None
@@ -140,7 +162,8 @@ def main():
         previous = (fcw, delay)
 
     print(f"checked {checked} slots, {activations} activations, {rejections} rejections, "
-          f"{late_loads} late loads, {marked_slots} marked slots, "
+          f"{late_loads} late loads, {small_steps} steps inside the stream's limits, "
+          f"{marked_slots} marked slots, "
           f"worst Doppler error {worst_hz:.3e} Hz, worst delay error {worst_samples:.3e} samples")
     if checked < 10000 or (activations, rejections) != wanted:
         print("the run did not reach every case")

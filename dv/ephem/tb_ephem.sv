@@ -59,6 +59,7 @@ module tb_ephem;
   int unsigned     count_expired;
   int unsigned     errors;
   longint unsigned out_count;
+  tstamp_t         last_t;  // T of the slot presented last
 
   // OUTPUT LOG
   always @(posedge clk) begin
@@ -78,6 +79,7 @@ module tb_ephem;
     repeat (n) begin
       @(posedge clk);
       #0.2;
+      last_t     = slot.t;
       arm        = 1'b0;
       cancel     = 1'b0;
       sw_apply   = 1'b0;
@@ -89,9 +91,11 @@ module tb_ephem;
     end
   endtask
 
+  // Loads and jumps are logged with the T of the slot before them, from
+  // which the model tells whether the step is a break
   task automatic jump(tstamp_t to);
     slot.t = to;
-    $fdisplay(log_file, "J %h", to);
+    $fdisplay(log_file, "J %h %h", to, last_t);
   endtask
 
   // The time base gives the load edge the epoch, so its first slot reads the
@@ -101,7 +105,13 @@ module tb_ephem;
     load_epoch = epoch;
     step(lead);
     slot.t = epoch + 8 * RATE_STEP;
-    $fdisplay(log_file, "%s %h", (lead >= EPOCH_LEAD) ? "E" : "L", slot.t);
+    $fdisplay(log_file, "%s %h %h", (lead >= EPOCH_LEAD) ? "E" : "L", slot.t, last_t);
+  endtask
+
+  // A load whose first slot lies offset from the T that slot would have had
+  // without it, in 2^-16 samples
+  task automatic epoch_step(longint offset, int lead);
+    epoch_load(slot.t + 64'(lead) * RATE_STEP - 8 * RATE_STEP + tstamp_t'(offset), lead);
   endtask
 
   // The time base arms its follow-on load for the epoch plus one period a few
@@ -118,14 +128,14 @@ module tb_ephem;
       step(lead);
     end
     slot.t = epoch + 8 * RATE_STEP;
-    $fdisplay(log_file, "%s %h", (lead >= EPOCH_LEAD) ? "E" : "L", slot.t);
+    $fdisplay(log_file, "%s %h %h", (lead >= EPOCH_LEAD) ? "E" : "L", slot.t, last_t);
     if (arm >= 0) begin
       step(arm);
       load_epoch = epoch + 64'(period) * SAMPLE;
     end
     step(period - ((arm > 0) ? arm : 0));
     slot.t = epoch + 64'(period) * SAMPLE + 8 * RATE_STEP;
-    $fdisplay(log_file, "E %h", slot.t);
+    $fdisplay(log_file, "E %h %h", slot.t, last_t);
   endtask
 
   task automatic host_arm(int index, tstamp_t start);
@@ -207,6 +217,36 @@ module tb_ephem;
     step(10);
   endtask
 
+  // SMALL STEPS OF T
+  // Loads commanded a few cycles before their edges with steps that the
+  // resampler's window continues across and with steps that break it, at
+  // several phases of the evaluation block, then two in time
+  task automatic run_step_loads();
+    tstamp_t start;
+    longint  offsets[8];
+    int      leads[8];
+    dump_all = 1'b1;
+    start = slot.t + 64'd70_000 * SAMPLE + 64'h2345;
+    host_arm(0, start);
+    step(70_100);
+    expect_count("activation", count_activated, 1);
+
+    offsets = '{19_661, 29_491, -19_661, -29_491, 36_045, -36_045, 52_429, 64'd5_000_000 << 16};
+    leads = '{5, 24, 11, 17, 8, 20, 14, 5};
+    for (int k = 0; k < 8; k++) begin
+      epoch_step(offsets[k], leads[k]);
+      step(1500 + 37 * k);
+    end
+
+    epoch_step(29_491, ARM_EPOCH_LEAD);
+    step(1500);
+    epoch_step(-29_491, ARM_EPOCH_LEAD);
+    step(1500);
+    expect_count("rejections", count_rejected, 0);
+    $fdisplay(log_file, "X 1 0");
+    step(10);
+  endtask
+
   initial begin
     string dir;
     int    file;
@@ -242,6 +282,7 @@ module tb_ephem;
     log_file = $fopen({dir, "/out.txt"}, "w");
 
     rst_n = 1'b0;
+    last_t = '0;
     slot = '0;
     slot.t = 64'h0000_0100_0000_0000;
     load_epoch = '0;
@@ -256,8 +297,12 @@ module tb_ephem;
     #0.2;
     rst_n = 1'b1;
 
-    if ($test$plusargs("epoch")) begin
-      run_epoch_loads();
+    if ($test$plusargs("epoch") || $test$plusargs("step")) begin
+      if ($test$plusargs("step")) begin
+        run_step_loads();
+      end else begin
+        run_epoch_loads();
+      end
       $fclose(log_file);
       if (errors != 0) $fatal(1, "tb_ephem FAILED");
       $display("tb_ephem done, outputs checked by the model");
