@@ -144,7 +144,9 @@ Time line mark
 
 ``o_stale`` marks the slots on ``o_eslot`` whose FCW and delay still belong
 to the time line before a load. Slots come in every cycle, so a step of T
-outside [0.75, 1.25) samples between consecutive slots is a load. A load
+outside [0.5, 1.5) samples between consecutive slots is a load. These are
+the resampler's break limits. A step that the resampler's window continues
+across needs no new anchor, so it is not marked. A load
 slot that takes no epoch result is marked, and so is every later slot until
 the ramps are loaded with a result on the new line: a block result (its
 point is checked against T), an activation on a later slot, or a switch
@@ -157,6 +159,16 @@ Nothing is marked while no segment is active or after the segment has
 expired, because the output does not follow T there. ``o_stale`` has the
 latency of ``o_eslot``, and the chain carries it past the derotator to the
 resampler.
+
+After a step inside the limits the ramps run on. Until the next result is
+loaded, the output differs from the loaded line only by the change of delay
+and Doppler over the step's offset from one sample, which is below half a
+sample (at most 5.3 FCW LSB and 1.2e-5 samples at the worst coefficients).
+A block result whose point misses the boundary's T by a quarter sample or
+more is given up as after any load, the boundary evaluates the block on the
+new line, and that result is taken at the next boundary. The ramps therefore
+follow the loaded line again within three blocks. A load in time takes its
+epoch result on its first slot, whatever its step.
 
 Accuracy
 --------
@@ -178,15 +190,17 @@ The bounds include the switch slot, where the error is one slope (about
 Tests
 -----
 
-``make test-ephem`` runs ``ephem_segments``, ``ephem_epoch`` and
-``ephem_reset``. ``gen.py`` writes three
+``make test-ephem`` runs ``ephem_segments``, ``ephem_epoch``, ``ephem_step``
+and ``ephem_reset``. ``gen.py`` writes three
 segments at the worst coefficients (+-600 kHz, +-6 kHz/s, 40 Hz/s^2,
 3 Hz/s^3, 23 ppm of delay rate with second and third order terms), the
 testbench drives slots with T advancing by 1.0 + 46 ppm and random gaps,
 and ``check.py`` replays the host commands by T and compares every logged
-unmarked slot with an exact evaluation in Python fractions. A marked slot
-fails the check unless it lies within 784 samples after a jump of T or a
-load that came too late for its result. It covers:
+unmarked slot with an exact evaluation in Python fractions. The log gives
+every jump and load with the T of the slot before it. After a step from 0.5
+up to 1.5 samples no slot may be marked. After any other step without a
+result ready the first slot must be marked, and the mark must end once,
+within 784 samples. It covers:
 
 - an arm in the first cycle after reset that is too late (rejected)
 - activation on the exact slot, with the slot before it still at zero
@@ -207,3 +221,10 @@ one backwards. Loads whose epoch comes 20, 5 and 2 cycles ahead of the edge
 are marked until followed. Two follow-on loads, a period after a late load
 and after one in time whose follow-on epoch enters the load register two
 cycles ahead of its first slot, are checked from their first slots.
+
+``ephem_step`` commands loads 5 to 24 cycles before their edges, at
+several phases of the block. Their first slots lie off the T they would have
+had by +0.3, +0.45, -0.3 and -0.45 samples, which are not marked, and by
++0.55, -0.55, +0.8 and 5e6 samples, which are marked until followed. Two
+more loads with offsets of +-0.45 samples are commanded in time and checked
+from their first slots.

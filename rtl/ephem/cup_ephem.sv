@@ -35,8 +35,10 @@ module cup_ephem
   localparam tstamp_t LOAD_STEP_Q = tstamp_t'(8) << T_FRAC_W;
   localparam int unsigned NEAR_LSB = T_FRAC_W - 2;  // within a quarter sample
   localparam int unsigned QUARTER_W = 4;  // slot step in quarter samples
-  localparam logic [QUARTER_W-1:0] STEP_MIN = 4'd3;  // 0.75 samples
-  localparam logic [QUARTER_W-1:0] STEP_MAX = 4'd4;  // below 1.25 samples
+  // The resampler's break limits, so that a step its window continues
+  // across is never marked
+  localparam logic [QUARTER_W-1:0] STEP_MIN = 4'd2;  // 0.5 samples
+  localparam logic [QUARTER_W-1:0] STEP_MAX = 4'd5;  // below 1.5 samples
 
   function automatic logic [HALF_W:0] sub_low(logic [HALF_W-1:0] a, logic [HALF_W-1:0] b);
     return {1'b0, a} - {1'b0, b};
@@ -123,7 +125,7 @@ module cup_ephem
   assign boundary = (block_count_r == '0);
 
   // TIME LINE STEP
-  // Slots come in every cycle, so a T step outside [0.75, 1.25) samples is a load
+  // Slots come in every cycle, so a T step outside [0.5, 1.5) samples is a load
   slot_t slot_d_r[RAMP_LATENCY];  // slot path beside the ramps
   logic [QUARTER_W-1:0] step_quarters;
   logic [RAMP_LATENCY-1:0] stale_d_r;  // mark per ramp stage, the first of the last slot
