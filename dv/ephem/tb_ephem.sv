@@ -13,6 +13,7 @@ module tb_ephem;
   logic     clk;
   logic     rst_n;
   slot_t    slot;
+  tstamp_t  last_t;  // T of the slot presented last
   tstamp_t  load_epoch;
   eph_seg_t seg;
   logic     arm;
@@ -59,7 +60,6 @@ module tb_ephem;
   int unsigned     count_expired;
   int unsigned     errors;
   longint unsigned out_count;
-  tstamp_t         last_t;  // T of the slot presented last
 
   // OUTPUT LOG
   always @(posedge clk) begin
@@ -220,11 +220,11 @@ module tb_ephem;
   // SMALL STEPS OF T
   // Loads commanded a few cycles before their edges with steps that the
   // resampler's window continues across and with steps that break it, at
-  // several phases of the evaluation block, then two in time
+  // several phases of the evaluation block, then four in time
   task automatic run_step_loads();
     tstamp_t start;
     longint  offsets[8];
-    int      leads[8];
+    int      leads  [8];
     dump_all = 1'b1;
     start = slot.t + 64'd70_000 * SAMPLE + 64'h2345;
     host_arm(0, start);
@@ -232,7 +232,7 @@ module tb_ephem;
     expect_count("activation", count_activated, 1);
 
     offsets = '{19_661, 29_491, -19_661, -29_491, 36_045, -36_045, 52_429, 64'd5_000_000 << 16};
-    leads = '{5, 24, 11, 17, 8, 20, 14, 5};
+    leads   = '{5, 24, 11, 17, 8, 20, 14, 5};
     for (int k = 0; k < 8; k++) begin
       epoch_step(offsets[k], leads[k]);
       step(1500 + 37 * k);
@@ -241,6 +241,13 @@ module tb_ephem;
     epoch_step(29_491, ARM_EPOCH_LEAD);
     step(1500);
     epoch_step(-29_491, ARM_EPOCH_LEAD);
+    step(1500);
+
+    // in time and back by about a sample, so that the slot before the load
+    // also lies within a quarter sample of the epoch result's point
+    epoch_step(-52_429, ARM_EPOCH_LEAD);
+    step(1500);
+    epoch_step(-65_536, ARM_EPOCH_LEAD + 61);
     step(1500);
     expect_count("rejections", count_rejected, 0);
     $fdisplay(log_file, "X 1 0");
