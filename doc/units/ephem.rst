@@ -128,7 +128,10 @@ and one more evaluation. A late load before it blocks the evaluation
 while its mark lasts. The follow-on load, armed a second ahead of its edge,
 is followed from its first slot. The lead that the host must give is in the
 interface specification, section "Ephemeris". A slot that reaches the point
-without a load takes the same values, which are exact there.
+without a load takes the same values, which are exact there. A load that
+sets T back by 0.75 to 1.25 samples puts the slot before it within a quarter
+sample of the point too. That slot takes the result, and the load slot takes
+it again, so the output is exact from the load slot.
 
 Once ``T - start`` reaches 2^32 samples the ramps hold their last value and
 ``o_ev_expired`` pulses once. Loading a new segment clears the state. A
@@ -225,6 +228,6 @@ cycles ahead of its first slot, are checked from their first slots.
 ``ephem_step`` commands loads 5 to 24 cycles before their edges, at
 several phases of the block. Their first slots lie off the T they would have
 had by +0.3, +0.45, -0.3 and -0.45 samples, which are not marked, and by
-+0.55, -0.55, +0.8 and 5e6 samples, which are marked until followed. Two
-more loads with offsets of +-0.45 samples are commanded in time and checked
-from their first slots.
++0.55, -0.55, +0.8 and 5e6 samples, which are marked until followed. Four
+more loads with offsets of +-0.45, -0.8 and -1.0 samples are commanded in
+time and checked from their first slots.

@@ -622,9 +622,11 @@ module cup_ephem
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       boundary |-> (prep_r == PREP_IDLE) || prep_epoch_r);
 
-  // The quarter-sample window holds one slot of a time line
+  // The quarter-sample window holds one slot of a time line. A load that sets
+  // T back by about a sample puts the slot before it in the window too, and
+  // the load slot takes the result again.
   a_epoch_used_once :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) epoch_use |=> !epoch_use);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) epoch_use |=> !epoch_use || t_jump);
 
   a_one_bank_change :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(sw_take && activate));
