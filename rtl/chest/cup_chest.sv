@@ -292,7 +292,7 @@ module cup_chest
         preamble_held_r <= 1'b0;
       end
 
-      if (pass_start && cfg.job.preamble) begin
+      if (pass_start && cfg.job.preamble && !cfg.job.partial) begin
         slope_owed_r <= 1'b1;
       end else if (slope_valid) begin
         slope_owed_r <= 1'b0;
@@ -328,6 +328,9 @@ module cup_chest
   assert property (@(posedge i_clk) disable iff (!i_rst_n) pass_start && cfg.job.preamble |-> !slope_owed_r);
   a_release_apart :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(pass_done && cfg_discard));
+  a_partial_no_set :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pilot_disc.valid && pilot_disc.preamble |->
+      !cfg.job.partial);
   a_disc_apart :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) slope_valid |-> !pilot_disc.valid);
   a_pass_bank_free :

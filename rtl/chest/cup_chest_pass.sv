@@ -54,6 +54,7 @@ module cup_chest_pass
   state_e state_r;
   pass_cfg_t cfg_r;
   logic preamble_r;
+  logic partial_r;  // window head read as zeros: product only, comb untouched
   logic set_r;
   logic [ROOT_W-1:0] root_r;
   logic [BACKOFF_W-1:0] backoff_r;
@@ -99,6 +100,7 @@ module cup_chest_pass
     if (!i_rst_n) begin
       cfg_r <= '0;
       preamble_r <= 1'b0;
+      partial_r <= 1'b0;
       set_r <= 1'b0;
       demap_r <= 1'b0;
       refresh_r <= 1'b0;
@@ -106,6 +108,7 @@ module cup_chest_pass
     end else if (state_r == ST_IDLE && i_start) begin
       cfg_r <= i_cfg;
       preamble_r <= i_cfg.job.preamble;
+      partial_r <= i_cfg.job.partial;
       set_r <= i_frame_cfg[i_cfg.job.tag.frame_gen].wiener_set;
       demap_r <= comb_valid_r && !i_disc_clear && (i_mode == MODE_TRACK);
       refresh_r <= comb_valid_r && !i_disc_clear && (i_mode == MODE_TRACK) &&
@@ -128,7 +131,9 @@ module cup_chest_pass
   // A preamble pass that was in flight at a re-anchor still writes every comb
   // entry, but the comb stays invalid. The comb initialization of the cycle
   // of a re-anchor request is held back too, because the mode machine enters
-  // SYNC in that cycle.
+  // SYNC in that cycle. A partial preamble, whose window head before a
+  // re-anchor reads as zeros, only feeds the inverse stream. It writes no comb
+  // entry, keeps the comb's exponent and gives the slope no estimate.
   logic pre_live;
 
   assign pre_live = pre_done && !stale_r && !i_drop;
@@ -155,7 +160,7 @@ module cup_chest_pass
       end else if (i_drop && state_r != ST_IDLE) begin
         stale_r <= 1'b1;
       end
-      if (state_r == ST_IDLE && i_start && i_cfg.job.preamble) begin
+      if (state_r == ST_IDLE && i_start && i_cfg.job.preamble && !i_cfg.job.partial) begin
         comb_exp_r <= i_cfg.job.exponent;
       end
     end
@@ -340,6 +345,7 @@ module cup_chest_pass
       .i_backoff   (backoff_r),
       .i_load      (state_r == ST_PREP),
       .i_finv_on   (finv_on_r),
+      .i_whole     (!partial_r),
       .i_plateau_p (i_plateau_p),
       .i_bin       (running && preamble_r),
       .i_n         (addr_r),
@@ -485,6 +491,13 @@ module cup_chest_pass
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> !i_drop);
   a_comb_written :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) comb_valid_r |-> comb_written_r);
+  a_partial_comb_untouched :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) partial_r |->
+      !o_comb_en && !pre_done && !o_pre_est.valid);
+  a_partial_exp_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) partial_r && state_r != ST_IDLE |-> $stable(
+      comb_exp_r
+  ));
 `endif
 
 endmodule

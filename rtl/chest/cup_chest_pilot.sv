@@ -605,7 +605,9 @@ module cup_chest_pilot
   // OUTPUTS
   logic hold_enter;
 
-  assign hold_enter = (state_r == ST_SOLVE && rot_valid) || (state_r == ST_IDLE && i_start && i_job.preamble);
+  // A partial preamble raises no set, because it is never measured
+  assign hold_enter = (state_r == ST_SOLVE && rot_valid) ||
+      (state_r == ST_IDLE && i_start && i_job.preamble && !i_job.partial);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

@@ -88,6 +88,7 @@ package cup_chest_pkg;
   typedef struct packed {
     logic                 preamble;
     logic                 disc;
+    logic                 partial;   // window head before a re-anchor read as zeros
     logic                 prompt;    // left the FFT within PROMPT_GAP of the previous block
     logic [FFT_EXP_W-1:0] exponent;
     sym_tag_t             tag;

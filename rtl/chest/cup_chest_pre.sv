@@ -11,6 +11,7 @@ module cup_chest_pre
     input  logic    [BACKOFF_W-1:0] i_backoff,
     input  logic                    i_load,        // root valid, one cycle before the first bin
     input  logic                    i_finv_on,
+    input  logic                    i_whole,       // comb writes and estimate
     input  cplx16_t                 i_plateau_p,   // autocorrelation at the last plateau
     input  logic                    i_bin,         // bin n issued to the buffer this cycle
     input  logic    [    BIN_W-1:0] i_n,
@@ -20,7 +21,7 @@ module cup_chest_pre
     output logic    [         31:0] o_comb_wdata,
     output logic                    o_done,        // last comb write issued
     output finv_t                   o_finv,        // CFO shifted out, ACQUIRE and HOLDOVER
-    output finv_t                   o_est          // every pass, CFO left in
+    output finv_t                   o_est          // whole preambles, CFO left in
 );
 
   localparam logic [ROOT_W-1:0] ZC_MOD = ROOT_W'(ZC_LEN);
@@ -242,7 +243,7 @@ module cup_chest_pre
       o_est.valid  <= 1'b0;
     end else begin
       late_valid_r <= rot_valid;
-      o_est.valid  <= rot_valid;
+      o_est.valid  <= rot_valid && i_whole;
     end
   end
 
@@ -489,7 +490,7 @@ module cup_chest_pre
     if (!i_rst_n) begin
       write_r <= '0;
     end else begin
-      write_r <= {write_r[RAMP_STAGES-1:1], late_valid_r && late_write_r};
+      write_r <= {write_r[RAMP_STAGES-1:1], late_valid_r && late_write_r && i_whole};
     end
   end
 

@@ -132,6 +132,7 @@ module cup_chest_wr
         disc_pending_r <= 1'b0;
         job_r[wr_bank_r].preamble <= i_bin.tag.symbol == '0;
         job_r[wr_bank_r].disc <= i_bin.disc || disc_pending_r;
+        job_r[wr_bank_r].partial <= i_bin.partial;
         job_r[wr_bank_r].prompt <= prompt;
         job_r[wr_bank_r].exponent <= i_bin.exponent;
         job_r[wr_bank_r].tag <= i_bin.tag;
@@ -176,6 +177,9 @@ module cup_chest_wr
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_fft_anchor |-> anchor_wait_r != '1);
   a_drop_with_anchor :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_fft_anchor |-> i_drop);
+  a_partial_preamble :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) block_start && i_bin.partial |->
+      i_bin.tag.symbol == '0 && i_bin.disc);
 `endif
 
 endmodule
