@@ -95,6 +95,21 @@ def check_truth(chk, key, hp, comb, paths, scale):
     chk.expect(plain_mag > 5e-3 and plain_ang > 5e-3, "comb %s ramp too small to show" % (key,))
 
 
+def check_finv(chk, key, rows, hp, scale):
+    """One preamble product on o_finv against Hp in units of the block's 2^e."""
+    chk.expect(len(rows) == cm.N, "finv length %d" % len(rows))
+    if len(rows) != cm.N:
+        return
+    got = rows[:, 2] + 1j * rows[:, 3]
+    want = hp / scale
+    e = err_db(got, want)
+    print("finv %s error %.1f dB" % (key, e))
+    chk.expect(e < -50, "finv error %.1f dB" % e)
+    chk.expect(rows[0, 0] == 1 and rows[-1, 1] == 1 and rows[:, 0].sum() == 1 and rows[:, 1].sum() == 1,
+               "finv first/last flags")
+    chk.expect(np.all(got[hp == 0] == 0), "finv nonzero off the even active bins")
+
+
 def main():
     folder = sys.argv[1]
     case = json.load(open(os.path.join(folder, "case.json")))
@@ -127,6 +142,7 @@ def main():
     defaults_after = settings.get("defaults_after")
     cpe_errors = []
 
+    partial_done = 0
     pending_disc = False
     for index, (info, y) in enumerate(zip(case["blocks"], data)):
         if reset_after is not None and index == reset_after:
@@ -166,6 +182,18 @@ def main():
             pre_at += cm.COMB
             disc_expect.setdefault(key, 0)
             continue
+        # A preamble whose window head reads as zeros leaves the comb, its
+        # exponent and the discriminators alone, and feeds acquisition exactly
+        # as a whole one
+        if info.get("partial"):
+            disc_expect.setdefault(key, 0)
+            chk.expect(key not in eq, "partial preamble produced eq output %s" % (key,))
+            if info["mode"] in (cm.MODE_ACQUIRE, cm.MODE_HOLDOVER):
+                hp = cm.preamble_product(ydft, info["cfg"]["root"])
+                check_finv(chk, key, np.array(finv[finv_at:finv_at + cm.N]), hp, scale)
+                finv_at += cm.N
+            partial_done += 1
+            continue
         if key not in cut_keys:
             disc_expect[key] = disc_expect.get(key, 0) + 1
         if info["symbol"] == 0:
@@ -202,18 +230,8 @@ def main():
             chk.expect(key not in eq, "preamble produced eq output %s" % (key,))
             # Acquisition runs on the preambles of ACQUIRE and HOLDOVER
             if info["mode"] in (cm.MODE_ACQUIRE, cm.MODE_HOLDOVER):
-                rows = np.array(finv[finv_at:finv_at + cm.N])
+                check_finv(chk, key, np.array(finv[finv_at:finv_at + cm.N]), hp, scale)
                 finv_at += cm.N
-                chk.expect(len(rows) == cm.N, "finv length %d" % len(rows))
-                if len(rows) == cm.N:
-                    got = rows[:, 2] + 1j * rows[:, 3]
-                    want = hp / scale
-                    e = err_db(got, want)
-                    print("finv %s error %.1f dB" % (key, e))
-                    chk.expect(e < -50, "finv error %.1f dB" % e)
-                    chk.expect(rows[0, 0] == 1 and rows[-1, 1] == 1 and rows[:, 0].sum() == 1 and rows[:, 1].sum() == 1,
-                               "finv first/last flags")
-                    chk.expect(np.all(got[hp == 0] == 0), "finv nonzero off the even active bins")
             continue
 
         res = model.data(ydft, info["symbol"], info["cfg"]["set"], info["cfg"]["backoff"])
@@ -287,6 +305,8 @@ def main():
     chk.expect(finv_at == len(finv), "finv rows %d want %d" % (len(finv), finv_at))
     chk.expect(pre_at == len(pre), "preamble comb writes %d want %d" % (len(pre), pre_at))
     chk.expect(centroid_done == len(settings.get("centroid", {})), "centroid checks %d" % centroid_done)
+    partial_want = sum(1 for info in case["blocks"] if info.get("partial"))
+    chk.expect(partial_done == partial_want, "partial preamble checks %d want %d" % (partial_done, partial_want))
     chk.expect(truth_done == len(truth_paths), "true-channel comb checks %d want %d" % (truth_done, len(truth_paths)))
     chk.expect(final is not None and final[0] == settings["overrun"], "overrun count %s" % (final,))
     # Each overrun count change shows the tag of the symbol lost

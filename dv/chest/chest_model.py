@@ -75,6 +75,14 @@ def window(a):
     return w, a - 3 * w + 2
 
 
+def preamble_product(y, root):
+    """Hp = Y conj(X_0) / 2 by bin, zero off the even active bins."""
+    x0 = preamble_x(root)
+    hp = y * np.conj(x0) / 2
+    hp[x0 == 0] = 0
+    return hp
+
+
 class Model:
     def __init__(self, sets=None):
         self.comb = np.zeros(COMB, dtype=complex)
@@ -86,9 +94,7 @@ class Model:
 
     def preamble(self, y, root, backoff):
         """y: DFT values by bin. Returns Hp by bin (zero off the even active bins)."""
-        x0 = preamble_x(root)
-        hp = y * np.conj(x0) / 2
-        hp[x0 == 0] = 0
+        hp = preamble_product(y, root)
         # One bin step of the backoff ramp is taken out of each neighbour
         step = np.exp(2j * np.pi * backoff / N)
         for c in range(COMB):

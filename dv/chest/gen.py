@@ -8,7 +8,7 @@ import chest_model as cm
 
 CASES = ["flat", "twopath", "first", "disc", "mode", "acq", "coef", "keep", "long", "reset", "timing", "overrun", "random",
          "anchor",
-         "echo", "ramp", "late"]
+         "echo", "ramp", "late", "partial"]
 
 
 def bitrev(count, bits=12):
@@ -31,7 +31,7 @@ class Script:
     def cmd(self, text):
         self.lines.append(text)
 
-    def block(self, y_dft, gen, frame, symbol, inverse=0, disc=0, count=cm.N, gap=512, **meta):
+    def block(self, y_dft, gen, frame, symbol, inverse=0, disc=0, count=cm.N, gap=512, partial=0, **meta):
         # Block exponent by the FFT rule: smallest e with S < 2^(15 + e), S the sum of the
         # magnitude bounds of the time samples
         x = np.fft.ifft(y_dft)
@@ -43,13 +43,13 @@ class Script:
             exponent += 1
         data = np.round(y_dft / 2 ** exponent)
         data = np.clip(data.real, -32768, 32767) + 1j * np.clip(data.imag, -32768, 32767)
-        self.cmd("B %d %d %d %d %d %d %d" % (inverse, disc, gen, frame, symbol, exponent, count))
+        self.cmd("B %d %d %d %d %d %d %d %d" % (inverse, disc, gen, frame, symbol, exponent, count, partial))
         for n in ORDER[:count]:
             self.lines.append("%d %d %d" % (n, data[n].real, data[n].imag))
         if gap:
             self.cmd("G %d" % gap)
         info = dict(inverse=inverse, disc=disc, gen=gen, frame=frame, symbol=symbol, exponent=exponent,
-                    complete=count == cm.N, cfg=dict(self.cfg.get(gen, {})))
+                    complete=count == cm.N, partial=partial, cfg=dict(self.cfg.get(gen, {})))
         info.update(meta)
         self.blocks.append((info, data))
 
@@ -82,6 +82,13 @@ def received(rng, x, h, snr_db, cpe=0.0, level=1.0):
     y = h * x * np.exp(1j * cpe) + noise
     rms = np.sqrt(np.mean(np.abs(np.fft.ifft(y)) ** 2))
     return level * 8192.0 / rms * y
+
+
+def zero_head(y, head):
+    """DFT sums of the same window with its first head samples read as zeros."""
+    x = np.fft.ifft(y)
+    x[:head] = 0
+    return np.fft.fft(x)
 
 
 def frame(script, rng, gen, frame_no, symbols, h, snr_db=25.0, root=25, cpe_step=0.05, level=1.0,
@@ -304,6 +311,46 @@ def build(case, rng):
         script.cmd("G 20000")
         script.cmd("C 8")
         script.cmd("G 12000")
+    elif case == "partial":
+        # After each re-anchor the first block is a preamble whose window head,
+        # before the re-anchor, reads as zeros. Its channel differs from the
+        # comb's, so a comb written from it would show in the next symbols.
+        cfg(0, 211, 0, 128)
+        cfg(1, 1013, 0, 128)
+        h = channel([(128, 1.0)])
+        h_cut = channel([(150, 0.8 * np.exp(-1.1j)), (210, 0.3j)])
+        frame(script, rng, 0, 3, 3, h, root=211)
+        # Re-anchor into SYNC: the symbols behind the partial preamble read the
+        # old comb and are not demapped, even with the mode in TRACK
+        script.cmd("G 8000")
+        script.cmd("A %d" % cm.MODE_SYNC)
+        script.cmd("G 100")
+        script.cmd("K")
+        script.cmd("G 4608")
+        script.block(zero_head(received(rng, cm.preamble_x(1013), h_cut, 25.0, level=0.5), 300), 1, 4, 0,
+                     disc=1, partial=1, root=1013, mode=cm.MODE_SYNC)
+        script.cmd("M %d" % cm.MODE_TRACK)
+        for symbol in (1, 2, 3):
+            script.block(received(rng, data_symbol(rng, symbol), h, 25.0, 0.05 * symbol), 1, 4, symbol,
+                         mode=cm.MODE_TRACK)
+        # The next whole preamble initializes the comb
+        frame(script, rng, 0, 5, 2, h_cut, root=211, first_mode=cm.MODE_SYNC)
+        # Partial preambles in ACQUIRE and HOLDOVER feed acquisition
+        script.cmd("G 8000")
+        script.cmd("M %d" % cm.MODE_ACQUIRE)
+        script.cmd("K")
+        script.cmd("G 4608")
+        script.block(zero_head(received(rng, cm.preamble_x(1013), h, 20.0), 700), 1, 6, 0,
+                     disc=1, partial=1, root=1013, mode=cm.MODE_ACQUIRE)
+        script.block(received(rng, data_symbol(rng, 1), h_cut, 20.0), 1, 6, 1, mode=cm.MODE_ACQUIRE)
+        script.cmd("G 8000")
+        script.cmd("M %d" % cm.MODE_HOLDOVER)
+        script.cmd("K")
+        script.cmd("G 4608")
+        script.block(zero_head(received(rng, cm.preamble_x(211), h, 20.0), 1064), 0, 7, 0,
+                     disc=1, partial=1, root=211, mode=cm.MODE_HOLDOVER)
+        script.block(received(rng, data_symbol(rng, 1), h_cut, 20.0), 0, 7, 1, mode=cm.MODE_HOLDOVER)
+        frame(script, rng, 1, 8, 1, h_cut, root=1013, mode=cm.MODE_ACQUIRE)
     else:
         raise ValueError(case)
     return script, settings

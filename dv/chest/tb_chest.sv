@@ -312,14 +312,15 @@ module tb_chest;
         "B": begin
           code = $fscanf(
               in_fd,
-              "%d %d %d %d %d %d %d",
+              "%d %d %d %d %d %d %d %d",
               value[0],
               value[1],
               value[2],
               value[3],
               value[4],
               value[5],
-              value[6]
+              value[6],
+              value[7]
           );
           for (int index = 0; index < value[6]; index++) begin
             code = $fscanf(in_fd, "%d %d %d", bin_index, re, im);
@@ -328,6 +329,7 @@ module tb_chest;
             bin.last <= index == FFT_N - 1;
             bin.inverse <= value[0][0];
             bin.disc <= value[1][0];
+            bin.partial <= value[7][0];
             bin.data.i <= 16'(re);
             bin.data.q <= 16'(im);
             bin.bin <= 12'(bin_index);

@@ -1,4 +1,4 @@
-CHEST_CASES := flat twopath first disc mode acq coef keep long reset timing overrun random ramp echo anchor late
+CHEST_CASES := flat twopath first disc mode acq coef keep long reset timing overrun random ramp echo anchor late partial
 CHEST_TESTS := $(addprefix chest_,$(CHEST_CASES))
 TESTS += $(CHEST_TESTS)
 
