@@ -22,8 +22,8 @@ Structure
                            o_disc                   cup_chest_pre (preamble) --> o_finv
 
 * ``cup_chest_wr`` writes a block at its natural bin index into the bank
-  that is free, keeps the block's job (tag, exponent, disc, preamble,
-  prompt),
+  that is free, keeps the block's job (tag, exponent, disc, partial,
+  preamble, prompt),
   drops blocks older than a re-anchor and counts overruns.
 * ``cup_chest_pilot`` reads the symbol's pilots and their comb entries once,
   accumulates the sums in ``cup_chest_sums``, and computes the angles, noise
@@ -140,6 +140,24 @@ This costs the new run nothing. Its first block reaches the unit at least
 a window and one FFT block of latency, about 8,200 cycles, after
 ``i_fft_anchor``, and by then the pass in flight, which needs at most 4,132
 cycles, has ended and every bank is free again.
+
+Partial preamble
+----------------
+
+The first forward block after a re-anchor may be a preamble whose window
+starts before the re-anchor. The FFT reads the window samples ahead of the
+re-anchor as zeros and sets ``partial`` on every bin of that block, which
+also carries ``disc``. The job keeps the flag. The pilot engine raises no
+discriminator set for a partial job, and its pass runs on the schedule of a
+whole preamble but writes no comb entry and gives the preamble timing no
+estimate. The comb's entries, exponent and valid flag stay as they were, and
+``o_comb_init`` is not pulsed. In ACQUIRE and HOLDOVER the pass sends the
+product on ``o_finv`` as it would for a whole preamble, so the acquisition
+still makes its attempt on that frame. The symbols behind it read the old
+comb and are not demapped, because the ``disc`` has left the comb invalid
+until a whole preamble initializes it. Assertions check that a partial pass
+never accesses the comb and that the flag comes only with the ``disc`` block
+of a preamble.
 
 Fixed-point formats
 -------------------
@@ -500,8 +518,8 @@ port                  dir  use
 ``o_prof``            out  comb-format estimates of the same bins, ``refresh``
                            on profile symbols
 ``o_finv``            out  preamble product in ACQUIRE and HOLDOVER
-``o_disc``            out  one per job, ``preamble`` set for a preamble (other
-                           fields zero)
+``o_disc``            out  one per job except a partial preamble, ``preamble``
+                           set for a preamble (other fields zero)
 ``o_timing_wrapped``  out  wrapped ``tau - B`` (signed Q9.8), valid with ``o_disc``,
                            zero for a preamble
 ``o_comb_init``       out  one-cycle pulse after a preamble's comb write
@@ -577,6 +595,13 @@ chest_late            dropped windows of symbols 9, 25 and 26 hold the blocks
                       passes carry no ``refresh``, and the delay profile, run
                       on ``o_prof`` with frame commits, takes symbols 4, 12,
                       16, 20 and 28 and gives the model's result for them
+chest_partial         re-anchor in TRACK onto a partial preamble with another
+                      channel and exponent: no comb write, ``o_comb_init`` or
+                      discriminator set, the next symbols use the old comb
+                      and are not demapped, the next whole preamble
+                      initializes; partial preambles in ACQUIRE and HOLDOVER
+                      (heads of 700 and 1,064 zero samples) give the model's
+                      product of the zero-head window on ``o_finv``
 chest_random_seed111  chest_random on seed 111, high-SNR ``nvar``
 chest_random_seed113  the same on seed 113
 chest_random_seed119  the same on seed 119
