@@ -273,10 +273,10 @@ def main():
     if not got_valid[-1]:
         errors.append("prediction not valid at the end")
 
-    # After a switch re-anchor the prediction names the first frame whose
-    # symbol 0 window starts at or after the first sample, ceil(u) + 64, from
-    # its first valid cycle until the decision reaches that frame's symbol 1,
-    # and the next frame from a few cycles later.
+    # After a switch re-anchor the prediction names the first frame that
+    # starts at most 1,000 samples before the slot, from its first valid cycle
+    # until the decision reaches that frame's symbol 1, and the next frame from
+    # a few cycles later.
     # The slope carries the delay over the lead by up to 72 samples a frame,
     # and frames lie 589,824 samples apart.
     def names(c, start):
@@ -307,11 +307,10 @@ def main():
         elif wrong:
             errors.append(f"switch in cycle {sw_cycle}: prediction names another frame in "
                           f"{len(wrong)} cycles, first {wrong[:3]}")
-        # The built frame start d samples after the slot is taken when its
-        # window start 512 - B lies at or after the first sample, 64 samples
-        # after the slot (backoff constant in these cases).
+        # The built frame start d samples after the slot is taken down to
+        # d = -1,000, whatever the backoff
         backoff = stim[sw_cycle][10]
-        want = d if d + model.CP_LEN - backoff >= model.ANCHOR_LEAD else d + model.FRAME_LEN
+        want = d if d >= -model.ACQ_WINDOW_MAX else d + model.FRAME_LEN
         if lead != want:
             errors.append(f"switch in cycle {sw_cycle}: predicted frame {lead} samples after the "
                           f"slot, case built {d} at backoff {backoff}, expected {want}")

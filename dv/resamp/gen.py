@@ -97,8 +97,7 @@ def scenario(case, rng):
     elif case == "switch_frame_start":
         # switches whose new epoch puts a frame start d samples after the
         # switch slot: inside the anchor lead, before and after the prediction
-        # is ready, and before the slot by less than, exactly and more than
-        # the margin of 416 samples at backoff 32
+        # is ready, and before the slot by up to 1,000 samples
         starts = [0, 10, 40, 150, 400, -5, -300, -416, -417, -1000]
         at = [10000 * (k + 1) for k in range(len(starts))]
         p.update(cycles=10000 * (len(starts) + 1), t_rate=2, rate=23e-6, backoff=[32, 32],
@@ -106,12 +105,21 @@ def scenario(case, rng):
                  delay_steps=[(20000, 37.25), (40000, -12.5), (60000, 3.0), (80000, -4.75)])
     elif case == "switch_frame_start_backoff":
         # the same at backoff 480, where the window starts 32 samples into
-        # symbol 0 and a frame is taken only if it starts at least 32 samples
-        # after the slot
+        # symbol 0, after the first sample for some of these frames
         starts = [0, 10, 31, 32, 40, 400, -5, -100]
         at = [10000 * (k + 1) for k in range(len(starts))]
         p.update(cycles=10000 * (len(starts) + 1), t_rate=2, rate=23e-6, backoff=[480, 480],
                  switches=at, switch_starts=list(zip(at, starts)),
+                 delay_steps=[(20000, 37.25), (50000, -12.5), (70000, 3.0)])
+    elif case.startswith("switch_frame_reach_"):
+        # switches whose slot lies 161 to 1,500 samples after a frame start of
+        # the new epoch, at the backoff in the case name: the frame is taken up
+        # to 1,000 samples before the slot
+        backoff = int(case.rsplit("_", 1)[1])
+        starts = [-161, -195, -500, -750, -999, -1000, -1001, -1064, -1500]
+        at = [10000 * (k + 1) for k in range(len(starts))]
+        p.update(cycles=10000 * (len(starts) + 1), t_rate=2, rate=23e-6,
+                 backoff=[backoff, backoff], switches=at, switch_starts=list(zip(at, starts)),
                  delay_steps=[(20000, 37.25), (50000, -12.5), (70000, 3.0)])
     elif case == "negative_index":
         # TX index negative at the anchor, crossing zero (the epoch) during the run

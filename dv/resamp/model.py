@@ -6,6 +6,7 @@ SYM_LEN = 4608
 CP_LEN = 512
 ANCHOR_LEAD = 64
 PROTECT = 32
+ACQ_WINDOW_MAX = 1000  # widest acquisition gate: reach of the first prediction before the slot
 SLOT_TO_DECISION = 7  # port cycle of a slot to its decision cycle
 DECISION_TO_OUTPUT = 15
 STEP_MIN = 1 << 15  # a valid slot's T step outside [0.5, 1.5] samples is a break
@@ -123,7 +124,7 @@ def run(slots, shadow, entries):
             state, disc = "wait", True
             counts["anchor"] += 1
             anchor_cycles.append(slot["cycle"])
-            anchor_frames.append(predicted_frame(u, entries))
+            anchor_frames.append(predicted_frame(u))
             continue
         lag = m_next - ceil_u
         if state == "wait" and lag > 0:
@@ -141,7 +142,7 @@ def run(slots, shadow, entries):
             state, disc = "wait", True
             counts["anchor"] += 1
             anchor_cycles.append(slot["cycle"])
-            anchor_frames.append(predicted_frame(u, entries))
+            anchor_frames.append(predicted_frame(u))
         elif lag > 0:
             counts["skip"] += 1
         elif lag == 0:
@@ -174,19 +175,15 @@ def run(slots, shadow, entries):
     return emissions, counts, m_next, lost, anchor_cycles, anchor_frames
 
 
-def predicted_frame(u, entries):
+def predicted_frame(u):
     """TX index of the frame that the prediction names after a re-anchor on a slot with TX time u.
 
-    It is the first frame whose symbol 0 window, at the backoff of its entry,
-    starts at or after the first emitted sample m = ceil(u) + 64, and the
-    prediction stays on it until the decision reaches that frame's symbol 1.
+    It is the first frame that starts at most ACQ_WINDOW_MAX samples before ceil(u), whatever
+    the backoff, and the prediction stays on it until the decision reaches that frame's
+    symbol 1.
     """
-    m = -((-u) >> 16) + ANCHOR_LEAD
-    frame = (m // FRAME_LEN) * FRAME_LEN
-    backoff = entries[(m // FRAME_LEN) & 1]
-    if m - frame <= CP_LEN - backoff:
-        return frame
-    return frame + FRAME_LEN
+    c = -((-u) >> 16)
+    return -((ACQ_WINDOW_MAX - c) // FRAME_LEN) * FRAME_LEN
 
 
 def predicted_start(m_next, first):

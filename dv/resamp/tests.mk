@@ -1,5 +1,7 @@
 RESAMP_TESTS := resamp_values resamp_insert_boundary resamp_skip_boundary resamp_insert_late_window resamp_sign_change resamp_anchor resamp_reset resamp_negative_index resamp_window_error resamp_window_error_frame resamp_switch resamp_anchor_step resamp_acq_small_step resamp_restart \
-  resamp_switch_frame_start resamp_switch_frame_start_backoff resamp_stale
+  resamp_switch_frame_start resamp_switch_frame_start_backoff resamp_stale \
+  resamp_switch_frame_reach_32 resamp_switch_frame_reach_102 resamp_switch_frame_reach_288 \
+  resamp_switch_frame_reach_480
 TESTS += $(RESAMP_TESTS)
 
 # $(1) case, $(2) seed
@@ -59,3 +61,15 @@ resamp_stale:
 
 resamp_switch_frame_start_backoff:
 	$(call run_test,resamp_switch_frame_start_backoff,$(call resamp_case,switch_frame_start_backoff,56))
+
+resamp_switch_frame_reach_32:
+	$(call run_test,resamp_switch_frame_reach_32,$(call resamp_case,switch_frame_reach_32,58))
+
+resamp_switch_frame_reach_102:
+	$(call run_test,resamp_switch_frame_reach_102,$(call resamp_case,switch_frame_reach_102,59))
+
+resamp_switch_frame_reach_288:
+	$(call run_test,resamp_switch_frame_reach_288,$(call resamp_case,switch_frame_reach_288,60))
+
+resamp_switch_frame_reach_480:
+	$(call run_test,resamp_switch_frame_reach_480,$(call resamp_case,switch_frame_reach_480,61))

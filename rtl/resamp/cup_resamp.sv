@@ -36,6 +36,8 @@ module cup_resamp
   localparam int unsigned OUT_DELAY = 14;  // decision to interpolated sample
   localparam int unsigned FRAME_START_STEP = FRAME_LEN >> T_FRAC_W;
   localparam int unsigned PROTECT = 32;  // first samples of a frame are never omitted
+  // Last symbol 0 sample at which a re-anchor's first sample predicts its own frame
+  localparam logic [SAMPLE_IDX_W-1:0] PREDICT_REACH = SAMPLE_IDX_W'(ACQ_WINDOW_MAX + ANCHOR_LEAD);
 
   typedef logic signed [INDEX_W-1:0] index_t;
 
@@ -830,18 +832,18 @@ module cup_resamp
   assign o_window_error_count = window_error_count_r;
 
   // PREAMBLE PREDICTION
-  // After a re-anchor the prediction names the first frame whose preamble
-  // window is emitted whole from the first sample m on, and it stays on that
-  // frame until the decision leaves the frame's preamble. The frame can start
-  // up to 512 - B - 64 samples before the anchor slot and still arrive after
-  // it, because the path may lie up to 100 samples after the prediction.
+  // After a re-anchor the prediction names the first frame that starts at
+  // most ACQ_WINDOW_MAX samples before the anchor slot, which is the frame of
+  // the first sample m while m lies in its symbol 0 at PREDICT_REACH or
+  // earlier. It stays on that frame until the decision leaves the frame's
+  // preamble. Such a frame's path can still arrive after the slot anywhere in
+  // the widest gate, and the head of its window before m is taken as zeros.
   logic        predict_own_r;  // the frame of tag_r
   logic        predict_next_r;  // the frame after tag_r is the first after the anchor
   logic        loaded_start;
   logic [31:0] predict_start;
 
-  assign loaded_start = tag_loaded.symbol == '0 &&
-      tag_loaded.sample <= win_start_nxt[tag_loaded.frame[0]];
+  assign loaded_start  = tag_loaded.symbol == '0 && tag_loaded.sample <= PREDICT_REACH;
   assign predict_start = predict_own_r ? frame_start_r - FRAME_START_STEP : frame_start_r;
 
   always_ff @(posedge i_clk) begin
@@ -924,6 +926,26 @@ module cup_resamp
   a_no_update_in_switch :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_loop.update && switch_pending_r |-> i_loop.delay == '0);
+
+  // The first prediction after a division names the first frame that starts
+  // at most ACQ_WINDOW_MAX samples before the anchor slot
+  localparam logic signed [T_W-1:0] REACH_LATE = T_W'(ACQ_WINDOW_MAX) <<< T_FRAC_W;
+  localparam logic signed [T_W-1:0] REACH_EARLY = -(T_W'(FRAME_LEN - ACQ_WINDOW_MAX) <<< T_FRAC_W);
+  logic        [T_W-1:0] anchor_time_r;
+  logic signed [T_W-1:0] predict_lead;
+
+  always_ff @(posedge i_clk) begin
+    if (do_anchor) begin
+      anchor_time_r <= win_time_r[CENTER];
+    end
+  end
+
+  assign predict_lead = anchor_time_r - {predict_start, 32'd0};
+
+  a_prediction_reach :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      div_done && !do_anchor |=> predict_lead <= REACH_LATE && predict_lead > REACH_EARLY);
+
   // A window sample is dropped only with a window error
   a_window_kept :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
