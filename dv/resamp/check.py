@@ -164,7 +164,8 @@ def main():
         deltas.append((y - expect, want["mu"], abs(expect)))
         if error > MAX_FARROW_ERROR:
             errors.append(f"cycle {cycle}: data {y} expected {expect:.2f}")
-        if not any(slots[k]["gap"] for k in range(base - 3, base + 5)):
+        # A marked slot may carry the old line's delay, so only the Farrow sum checks it
+        if not any(slots[k]["gap"] or slots[k]["stale"] for k in range(base - 3, base + 5)):
             exact = sum(sig["amp"] * np.exp(1j * (2 * np.pi * fr * want["m"] + ph))
                         for fr, ph in zip(sig["freqs"], sig["phases"]))
             diff_power += abs(y - exact) ** 2
@@ -211,32 +212,79 @@ def main():
         print(f"window samples held for a re-anchor: {held}")
         if held < 1:
             errors.append("no step met the slot before its anchor inside a window")
-    if meta["case"] == "stale":
-        # No emitted sample is interpolated from a window that held a marked
-        # slot, and each mark ends in exactly one re-anchor, after it
-        for want in emissions:
-            slots, base = want["slots"], want["base"]
-            if any(slots[k]["stale"] for k in range(max(base - 4, 0), min(base + 5, len(slots)))):
-                errors.append(f"sample m={want['m']} interpolated from a marked slot")
+    if meta["case"] in ("stale", "stale_run"):
+        # A marked window never re-anchors, unless its base is a switch slot
+        valid_cycles = [c for c in range(cycles) if stim[c][1] and not reset[c]]
+        position = {c: k for k, c in enumerate(valid_cycles)}
+        for a in anchors:
+            newest = position.get(a - SLOT_TO_ITEM)
+            if newest is None or newest < model.WINDOW - 1:
+                continue
+            window = valid_cycles[newest - model.WINDOW + 1:newest + 1]
+            if switch[window[model.WINDOW // 2]]:
+                continue
+            if any(stim[c][14] for c in window):
+                errors.append(f"re-anchor in decision cycle {a} on a marked window")
+        # A mark holds only a re-anchor, which comes on the first unmarked
+        # window: one for a mark over the first slot after the enable, a break,
+        # an anchor pulse or a delay step that takes the lag out of [-2, 2],
+        # none for a mark alone, and the switch's own for a switch slot that
+        # is the base of a marked window
+        first_valid = valid_cycles[0]
+        fed = [signed(row[6], 64) / 2.0**40 for row in stim]
         runs = []
         for c in range(cycles):
             if stim[c][14] and (c == 0 or not stim[c - 1][14]):
                 runs.append([c, c])
             if stim[c][14]:
                 runs[-1][1] = c
+        alone = 0
         for k, (start, end) in enumerate(runs):
             stop = runs[k + 1][0] if k + 1 < len(runs) else cycles
             inside = [a for a in anchors if start <= a < stop]
-            print(f"mark over cycles {start} to {end}: re-anchors in decision cycles {inside}")
+            switches = sum(1 for c in range(start, end + 5) if switch[c])
+            reasons = [c for c in range(start, end + 1)
+                       if c == first_valid or c in breaks or anchored[c]]
+            reasons += [c for c in range(start + 1, end + 5) if abs(fed[c] - fed[c - 1]) > 3.5]
             # the first unmarked window is decided with slot end + WINDOW
             clean_at = end + model.WINDOW + SLOT_TO_ITEM
-            if sum(1 for a in inside if a < clean_at) != \
-                    sum(1 for c in range(start, end + 5) if switch[c]):
+            print(f"mark over cycles {start} to {end}: re-anchors in decision cycles {inside}, "
+                  f"{len(reasons)} re-anchor causes, {switches} switch slots")
+            if sum(1 for a in inside if a < clean_at) != switches:
                 errors.append(f"re-anchor inside the mark from cycle {start}")
-            if len(inside) != 1:
-                errors.append(f"{len(inside)} re-anchors for the mark from cycle {start}")
+            if switches or reasons:
+                if len(inside) != 1:
+                    errors.append(f"{len(inside)} re-anchors for the mark from cycle {start}")
+                elif not switches and inside[0] != clean_at:
+                    errors.append(f"mark from cycle {start}: re-anchor in decision cycle "
+                                  f"{inside[0]}, first unmarked window in {clean_at}")
+                continue
+            # A mark alone: the anchor count holds, and emission goes on with at
+            # most one bubble or omission for the step
+            alone += 1
+            if inside:
+                errors.append(f"mark from cycle {start} alone re-anchors in {inside}")
+            decided = range(start + SLOT_TO_ITEM, clean_at)
+            counts_at = {out[c][13] >> 16 for c in range(start, clean_at + 2)}
+            emitted = [row for row in out[decided.start + model.DECISION_TO_OUTPUT:
+                                          decided.stop + model.DECISION_TO_OUTPUT] if row[0]]
+            slots_in = sum(1 for c in range(start, clean_at - SLOT_TO_ITEM) if stim[c][1])
+            from_mark = sum(1 for w in emissions if w["cycle"] in decided and
+                            any(w["slots"][j]["stale"]
+                                for j in range(max(w["base"] - 4, 0),
+                                               min(w["base"] + 5, len(w["slots"])))))
+            print(f"  {len(emitted)} samples out for {slots_in} slots, {from_mark} of them from "
+                  f"marked windows, anchor count {sorted(counts_at)}")
+            if len(counts_at) != 1:
+                errors.append(f"mark from cycle {start} alone: anchor count changes")
+            if any(row[1] for row in emitted) or len(emitted) < slots_in - 1:
+                errors.append(f"mark from cycle {start} alone: emission stops")
+            if from_mark == 0:
+                errors.append(f"mark from cycle {start} alone: nothing from a marked window")
         if counts is None or counts["stale_held"] == 0:
-            errors.append("no decision held by a marked window")
+            errors.append("no re-anchor held by a marked window")
+        if meta["case"] == "stale_run" and alone < 2:
+            errors.append("marks alone missing")
     if meta["case"] == "switch":
         print(f"switch slots {sum(switch)}")
         if sum(switch) != 4:

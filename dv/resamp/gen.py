@@ -141,6 +141,14 @@ def scenario(case, rng):
                  stale=[(4, 300, -3.0), (15000, 500, -5.2), (30000, 200, -0.3),
                         (40000, 400, 1.0), (49900, 100, -0.7)],
                  anchors=[40100], switches=[50000])
+    elif case == "stale_run":
+        # Marks in the run with a T step that the stream continues across:
+        # +0.4 and -0.4 samples, each with the delay unchanged, and +0.4 with a
+        # 4-sample delay step inside the mark that takes the lag out of [-2, 2]
+        p.update(cycles=60000, t_rate=2, rate=23e-6,
+                 t_jumps=[(15000, 0.4), (30000, -0.4), (45000, 0.4)],
+                 delay_steps=[(45100, 4.0)],
+                 stale=[(15000, 300, 0.0), (30000, 300, 0.0), (45000, 300, 0.0)])
     elif case == "reset":
         p.update(cycles=60000, t_rate=-2, rate=-23e-6, valid_p=0.9, gap_p=0.02,
                  resets=[(12000, 3), (12500, 1), (30000, 5)], anchors=[45000], backoff=[200, 200])
@@ -172,7 +180,7 @@ def build(case, seed):
     step = 65536 + p["t_rate"]
     t = t0 + step * np.cumsum((valid | lost).astype(np.int64)).astype(object)
     for cycle, samples in p["t_jumps"]:
-        t[cycle:] += samples * 65536
+        t[cycle:] += int(round(samples * 65536))
     k = np.arange(cycles, dtype=float)
     delay = p["delay0"] + p["rate"] * k + 0.5 * p["curve"] * k**2
     for cycle, value in p["delay_steps"]:

@@ -72,8 +72,9 @@ def run(slots, shadow, entries):
     """slots: list of dict(n, u, cycle, anchor, pulse, switch, marked) for surviving valid
     slots in order. A slot with anchor set (an anchor pulse or a switch slot) re-anchors on
     itself, and pulse marks an anchor pulse alone. A slot whose window holds a marked slot
-    takes none of the actions below and leaves a re-anchor for the first unmarked window,
-    unless it is a switch slot. While waiting for the lag to reach zero it simply waits.
+    does not re-anchor, unless it is a switch slot: a pending request, an anchor mark and a
+    lag outside [-2, 2] leave a re-anchor for the first unmarked window. Every other action
+    of a marked window (waiting, emitting, skipping, omitting) is as without the mark.
 
     shadow(cycle) gives the backoff that a commit in that cycle copies into
     entries[frame & 1]. Returns emissions and counts. Each emission: m, base (slot index), mu (2^-16),
@@ -129,7 +130,7 @@ def run(slots, shadow, entries):
         lag = m_next - ceil_u
         if state == "wait" and lag > 0:
             continue
-        if marked:
+        if marked and (lag > 2 or lag < -2):
             anchor_req = True
             counts["stale_held"] += 1
             continue

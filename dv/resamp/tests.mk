@@ -1,5 +1,5 @@
 RESAMP_TESTS := resamp_values resamp_insert_boundary resamp_skip_boundary resamp_insert_late_window resamp_sign_change resamp_anchor resamp_reset resamp_negative_index resamp_window_error resamp_window_error_frame resamp_switch resamp_anchor_step resamp_acq_small_step resamp_restart \
-  resamp_switch_frame_start resamp_switch_frame_start_backoff resamp_stale \
+  resamp_switch_frame_start resamp_switch_frame_start_backoff resamp_stale resamp_stale_run \
   resamp_switch_frame_reach_32 resamp_switch_frame_reach_102 resamp_switch_frame_reach_288 \
   resamp_switch_frame_reach_480
 TESTS += $(RESAMP_TESTS)
@@ -61,6 +61,9 @@ resamp_stale:
 
 resamp_switch_frame_start_backoff:
 	$(call run_test,resamp_switch_frame_start_backoff,$(call resamp_case,switch_frame_start_backoff,56))
+
+resamp_stale_run:
+	$(call run_test,resamp_stale_run,$(call resamp_case,stale_run,57))
 
 resamp_switch_frame_reach_32:
 	$(call run_test,resamp_switch_frame_reach_32,$(call resamp_case,switch_frame_reach_32,58))

@@ -388,8 +388,8 @@ module cup_resamp
 
   // MARKED SLOTS
   // Valid unmarked slots since the last marked one. A slot whose delay and
-  // FCW do not yet follow its time line must neither be a base nor reach an
-  // interpolation, so decisions wait until the whole window is unmarked.
+  // FCW do not yet follow its time line must not be the base of a re-anchor,
+  // so a re-anchor waits until the whole window is unmarked.
   logic [CLEAN_W-1:0] clean_slots_r;
   logic               window_stale;
 
@@ -467,6 +467,7 @@ module cup_resamp
   logic                 flag_loaded                                      [2];
   txtag_t               tag_far;
   logic                 do_anchor;
+  logic                 lag_far;
   logic                 stale_hold;
   logic                 do_emit;
   logic                 do_skip;
@@ -478,14 +479,18 @@ module cup_resamp
   state_e               state_nxt;
 
   assign lag = lag_r;
+  assign lag_far = lag > 2 || lag < -2;
 
-  // A marked window holds every decision that would act and leaves a
-  // re-anchor for the first unmarked one, so that nothing is anchored on or
-  // interpolated from a marked slot and a load costs one re-anchor. A switch
-  // slot still re-anchors, because it is never marked itself, and a wait for
-  // the lag to reach zero goes on.
+  // A marked window holds only a re-anchor (a pending one, an anchor mark or
+  // the run's own on a lag outside [-2, 2]) and leaves it for the first
+  // unmarked window, so that no re-anchor takes its base from a slot off the
+  // time line. Emission goes on through the mark, because without a break the
+  // marked slots differ from their time line only by the delay's change over
+  // less than half a sample. A switch slot still re-anchors, as it is never
+  // marked itself.
   assign stale_hold = item_r && window_stale && !win_switch_r[CENTER] &&
-      (anchor_req_r || win_anchor_r[CENTER] || state_r == ST_RUN || (tags_ready_r && lag <= 0));
+      (anchor_req_r || win_anchor_r[CENTER] ||
+       ((state_r == ST_RUN || (tags_ready_r && lag <= 0)) && lag_far));
 
   always_comb begin
     tag_plus[0] = tag_r;
@@ -515,7 +520,7 @@ module cup_resamp
         state_nxt = ST_WAIT;
       end else if (state_r == ST_RUN || (tags_ready_r && lag <= 0)) begin
         state_nxt = ST_RUN;
-        if (lag > 2 || lag < -2) begin
+        if (lag_far) begin
           if (!win_anchor_r[CENTER-1]) begin
             do_anchor = 1'b1;
             state_nxt = ST_WAIT;
@@ -926,6 +931,15 @@ module cup_resamp
   a_no_update_in_switch :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_loop.update && switch_pending_r |-> i_loop.delay == '0);
+  // Nothing is anchored on a marked window but a switch slot
+  a_mark_not_anchored :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      item_r && window_stale && !win_switch_r[CENTER] |-> !do_anchor);
+  // A mark alone keeps the run going
+  a_mark_keeps_run :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      item_r && window_stale && state_r == ST_RUN && !anchor_req_r && !win_anchor_r[CENTER] &&
+      !win_switch_r[CENTER] && !lag_far && !restart |=> state_r == ST_RUN && !anchor_req_r);
 
   // The first prediction after a division names the first frame that starts
   // at most ACQ_WINDOW_MAX samples before the anchor slot
