@@ -83,20 +83,23 @@ cycle ahead of its anchor pulse, so the slot presented with the update sees
 the step unmarked, and a step of one to two samples would otherwise drop a
 window sample with a window error, and a larger one would re-anchor twice.
 
-Slots marked by the ephemeris (``i_stale``, in step with ``i_eslot``) still
-carry the delay of the time line before an epoch load, and the derotator has
-used their old FCW. A decision whose window of nine slots holds a marked
-valid slot takes none of the actions above, and no re-anchor on an anchor
-mark or a pending request either. It leaves a re-anchor for the first
-decision whose window holds no marked slot. The count of valid unmarked
-slots since the last marked one decides this. Nothing is therefore anchored
-on, or interpolated from, a marked slot, and a load costs one re-anchor,
-also in TRACK, where the load's break asks for one anyway. Two decisions are
-exempt. A switch slot as base re-anchors as usual, because the ephemeris
-never marks the slot that takes the switch segment. A decision in the wait
-after a re-anchor that would only wait for ``lag <= 0`` still waits, so
-marked slots just ahead of a switch slot add no second re-anchor. Without
-marks every decision is as above.
+Slots marked by the ephemeris (``i_stale``, in step with ``i_eslot``) may
+still carry the delay of the time line before an epoch load, and the
+derotator has used their old FCW. No re-anchor may take its base from such a
+slot. A decision whose window of nine slots holds a marked valid slot
+therefore holds a re-anchor, whether it is a pending request, an anchor mark
+or its own on a lag outside [-2, 2], and leaves it for the first decision
+whose window holds no marked slot. The count of valid unmarked slots since
+the last marked one decides this. Every other decision is taken as without
+the mark, so emission goes on in the run, and the wait after a re-anchor
+ends at ``lag <= 0`` as usual. Without a break the marked slots differ from
+their time line only by the delay's change over less than half a sample,
+and they are interpolated like any other.
+
+A mark alone thus never re-anchors. A load that breaks the stream costs the
+one re-anchor of its break, on the first unmarked window. A switch slot as
+base re-anchors as usual, because the ephemeris never marks the slot that
+takes the switch segment.
 
 The FFT window of every symbol is ``[512 - B, 4608 - B)`` in symbol samples,
 with B from ``i_frame_cfg[frame & 1].backoff``. Samples 0 to 31 of symbol 0
@@ -112,7 +115,7 @@ Re-anchor
 A re-anchor happens on the first base slot after the datapath reset, on a
 lag outside [-2, 2], on a base slot that carries an anchor mark or a
 switch flag, and on the first unmarked window after marked slots held a
-decision. It sets
+re-anchor. It sets
 ``m = ceil(u) + 64`` for that slot, counts an anchor and stops emission.
 A serial division by 9 of ``m / 512`` (``cup_resamp_anchor_div``) then gives
 frame, symbol and sample in 45 cycles. The lead of 64 samples covers the division (assertion
@@ -187,16 +190,16 @@ Outputs
   is that of the latest slot and ``X`` carries that delay to the frame
   start. It follows the delay with a few cycles of latency. The predicted
   frame is the one after the frame of the next sample ``m``, except after a
-  re-anchor. A re-anchor predicts the first frame whose symbol 0 window
-  starts at or after its first sample ``m = ceil(u) + 64``. That is the
-  frame of ``m`` when ``m`` lies in its symbol 0 at or before the window
-  start ``512 - B`` (B from ``i_frame_cfg[frame & 1]``, as for the window
-  rules), and the next frame otherwise. The prediction keeps it until ``m``
-  reaches its symbol 1. Such a frame can start up to ``448 - B`` samples
-  before the slot, because the path may arrive up to 100 samples after the
-  prediction and its preamble then lies after the slot. The prediction
-  becomes valid only after the division, when that frame may have started,
-  and acquisition must still be able to take it.
+  re-anchor. A re-anchor predicts the first frame that starts at most 1,000
+  samples (``ACQ_WINDOW_MAX``, the widest acquisition gate) before
+  ``ceil(u)`` of its slot, whatever the backoff. That is the frame of its
+  first sample ``m = ceil(u) + 64`` when ``m`` lies in that frame's symbol 0
+  at sample 1,064 or earlier, and the next frame otherwise. The prediction
+  keeps it until ``m`` reaches its symbol 1. The path of such a frame can
+  arrive after the slot anywhere in the gate, and the FFT counts the part of
+  its preamble window before ``m`` as zeros. The prediction becomes valid
+  only after the division, when that frame may have started, and
+  acquisition must still be able to take it.
 * ``o_preamble_valid`` is high while ``o_preamble_t`` holds for the current
   ``E`` and the last re-anchor. It rises 51 cycles after the decision of a
   re-anchor (45 for the division and six for the prediction's adders). It
@@ -291,65 +294,75 @@ The checker compares every sample with a behavioral model of the rules
 above (``dv/resamp/model.py``): TX index, tags, ``disc``, ``o_commit``,
 output cycle, counters, ``o_commit_t``, ``o_preamble_valid`` in every cycle
 and ``o_preamble_t`` (at the end of the run, with the slope from the
-stimulus, and to the frame in every valid cycle after a switch). Values are compared with the
-floating-point Farrow sum (bound 2 LSB) and with the analytic signal at the
-exact TX times (limit -34 dB). Runs start from a random register state.
+stimulus, and to the frame in every valid cycle after a switch). Values are
+compared with the floating-point Farrow sum (bound 2 LSB) and, unless their
+window holds a marked slot, with the analytic signal at the exact TX times
+(limit -34 dB). Runs start from a random register state.
 
-==============================  ==============================================================
-test                            content
-==============================  ==============================================================
-``resamp_values``               +23 ppm delay rate and +46 ppm time base, 50,000 slots
-``resamp_insert_boundary``      inserts at -23 ppm, the first late sample is sample 0 of a
-                                symbol and is omitted on the boundary
-``resamp_insert_late_window``   the first late sample falls 1,000 samples into a window,
-                                emitted late until the next prefix
-``resamp_skip_boundary``        skips at +23 ppm, the first bubble falls between sample
-                                4,607 and sample 0
-``resamp_sign_change``          delay rate from +46 ppm to -46 ppm, skip and insert
-``resamp_anchor``               frame boundary and commit, backoff 100 then 300, anchor
-                                pulses (two in a row), a 500-sample loop step (self
-                                re-anchor), a -1.6 sample step, epoch step on an invalid
-                                slot
-``resamp_reset``                three datapath resets in traffic, 10 % invalid and 2 % gap
-                                slots, a valid slot in the first cycle after each reset
-``resamp_negative_index``       the TX index is negative at the anchor and crosses the
-                                epoch, frames -1 and 0
-``resamp_window_error``         five timing-loop steps of about -1.7 samples, three of them
-                                inside a window (window errors counted against the model)
-``resamp_window_error_frame``   a -2 sample loop step drops sample 0 of a frame by a window
-                                error, the frame still commits its new backoff
-``resamp_switch``               four switch slots: with epoch and delay steps, with a loop
-                                update in the same cycle, on an invalid slot, with an epoch
-                                step back. Loop updates and an anchor pulse between them
-``resamp_acq_small_step``       acquisition steps of -1.99, -2 and -4.51 samples, each with its
-                                anchor pulse a cycle after the update: no window error and one
-                                anchor each (the model counts the slots that waited), and the
-                                preamble prediction carried by the slope over a frame's lead
-``resamp_restart``              an enable of three slots followed by 60 lost slots (T runs
-                                on), later 2,000, 500 (with a new epoch) and one lost slots:
-                                each break restarts the window and re-anchors, and
-                                ``a_lead_covers_division`` holds
-``resamp_switch_frame_start``   backoff 32, switch slots 0, 10, 40, 150 and 400 samples
-                                before a frame start of the new epoch and 5, 300, 416, 417
-                                and 1,000 samples after one: the prediction names that
-                                frame (the next one for the last two) from its first valid
-                                cycle until the decision reaches symbol 1, and the frame
-                                after it from then on
-``resamp_switch_frame_start_    the same at backoff 480 with frame starts 0, 10, 31 (next
-backoff``                       frame), 32, 40 and 400 samples after the slot and 5 and
-                                100 samples before it (next frame)
-``resamp_stale``                marked slots with the old line's delay: an enable into a mark,
-                                a 0.05 tau epoch load in the run with a 5.2-sample delay step,
-                                a mark without a step of T, an anchor pulse inside a mark and
-                                a switch slot right after one. No sample is interpolated from
-                                a marked slot, and each mark ends in one re-anchor after it
-``resamp_anchor_step``          an acquisition step of -117.3 samples with its anchor pulse
-                                a cycle later, and a satellite switch applied 30 cycles
-                                ahead of its flagged slot, with the cleared loop update,
-                                the new epoch and three invalid slots in between and a
-                                1.3 ms delay step on the flagged slot. Both steps broke
-                                ``a_lead_covers_division`` before the anchor mark and the
-                                hold
-==============================  ==============================================================
+=====================================  ==============================================================
+test                                   content
+=====================================  ==============================================================
+``resamp_values``                      +23 ppm delay rate and +46 ppm time base, 50,000 slots
+``resamp_insert_boundary``             inserts at -23 ppm, the first late sample is sample 0 of a
+                                       symbol and is omitted on the boundary
+``resamp_insert_late_window``          the first late sample falls 1,000 samples into a window,
+                                       emitted late until the next prefix
+``resamp_skip_boundary``               skips at +23 ppm, the first bubble falls between sample
+                                       4,607 and sample 0
+``resamp_sign_change``                 delay rate from +46 ppm to -46 ppm, skip and insert
+``resamp_anchor``                      frame boundary and commit, backoff 100 then 300, anchor
+                                       pulses (two in a row), a 500-sample loop step (self
+                                       re-anchor), a -1.6 sample step, epoch step on an invalid
+                                       slot
+``resamp_reset``                       three datapath resets in traffic, 10 % invalid and 2 % gap
+                                       slots, a valid slot in the first cycle after each reset
+``resamp_negative_index``              the TX index is negative at the anchor and crosses the
+                                       epoch, frames -1 and 0
+``resamp_window_error``                five timing-loop steps of about -1.7 samples, three of them
+                                       inside a window (window errors counted against the model)
+``resamp_window_error_frame``          a -2 sample loop step drops sample 0 of a frame by a window
+                                       error, the frame still commits its new backoff
+``resamp_switch``                      four switch slots: with epoch and delay steps, with a loop
+                                       update in the same cycle, on an invalid slot, with an epoch
+                                       step back. Loop updates and an anchor pulse between them
+``resamp_acq_small_step``              acquisition steps of -1.99, -2 and -4.51 samples, each with its
+                                       anchor pulse a cycle after the update: no window error and one
+                                       anchor each (the model counts the slots that waited), and the
+                                       preamble prediction carried by the slope over a frame's lead
+``resamp_restart``                     an enable of three slots followed by 60 lost slots (T runs
+                                       on), later 2,000, 500 (with a new epoch) and one lost slots:
+                                       each break restarts the window and re-anchors, and
+                                       ``a_lead_covers_division`` holds
+``resamp_switch_frame_start``          backoff 32, switch slots 0, 10, 40, 150 and 400 samples
+                                       before a frame start of the new epoch and 5, 300, 416, 417
+                                       and 1,000 samples after one: the prediction names that
+                                       frame from its first valid cycle until the decision
+                                       reaches symbol 1, and the frame after it from then on
+``resamp_switch_frame_start_backoff``  the same at backoff 480 with frame starts 0, 10, 31, 32, 40
+                                       and 400 samples after the slot and 5 and 100 samples
+                                       before it
+``resamp_switch_frame_reach_B``        one test each at backoff B of 32, 102, 288 and 480, switch
+                                       slots 161, 195, 500, 750, 999 and 1,000 samples after a
+                                       frame start (that frame is named) and 1,001, 1,064 and
+                                       1,500 samples after one (the next frame is named)
+``resamp_stale``                       marked slots with the old line's delay: an enable into a mark,
+                                       a 0.05 tau epoch load in the run with a 5.2-sample delay step,
+                                       a mark without a step of T, an anchor pulse inside a mark and
+                                       a switch slot right after one. No re-anchor is based on a
+                                       marked window, the mark without a step re-anchors nowhere and
+                                       emits every sample, and each other mark ends in one re-anchor,
+                                       on the first unmarked window or on the switch slot
+``resamp_stale_run``                   marks in the run with T steps of +0.4 and -0.4 samples: the
+                                       anchor count holds and emission goes on. A third with a
+                                       4-sample delay step inside the mark re-anchors once, on the
+                                       first unmarked window
+``resamp_anchor_step``                 an acquisition step of -117.3 samples with its anchor pulse
+                                       a cycle later, and a satellite switch applied 30 cycles
+                                       ahead of its flagged slot, with the cleared loop update,
+                                       the new epoch and three invalid slots in between and a
+                                       1.3 ms delay step on the flagged slot. Both steps broke
+                                       ``a_lead_covers_division`` before the anchor mark and the
+                                       hold
+=====================================  ==============================================================
 
 Run them with ``make test-resamp``.
