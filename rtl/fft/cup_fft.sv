@@ -23,6 +23,7 @@ module cup_fft (
   fwrite_t write;
   logic write_last;
   logic free;
+  index_limit_t head_limit;
   logic busy;
   logic [1:0] discards;
 
@@ -33,6 +34,7 @@ module cup_fft (
       .i_finv      (i_finv),
       .i_frame_cfg (i_frame_cfg),
       .i_free      (free),
+      .i_head_limit(head_limit),
       .o_write     (write),
       .o_write_last(write_last),
       .o_busy      (busy),
@@ -51,6 +53,7 @@ module cup_fft (
       .i_write_last(write_last),
       .i_busy      (busy),
       .o_free      (free),
+      .o_head_limit(head_limit),
       .o_beat      (feed),
       .o_run_start (run_start),
       .o_run       (run)
@@ -192,6 +195,7 @@ module cup_fft (
       bin_r.last <= 1'b0;
       bin_r.inverse <= 1'b0;
       bin_r.disc <= 1'b0;
+      bin_r.partial <= 1'b0;
       bin_r.bin <= '0;
       bin_r.tag <= '0;
       bin_r.exponent <= '0;
@@ -203,6 +207,7 @@ module cup_fft (
       bin_r.last <= position_r == POS_W'(FFT_N - 1);
       bin_r.inverse <= block.inverse;
       bin_r.disc <= block.disc;
+      bin_r.partial <= block.partial;
       bin_r.bin <= natural_bin;
       bin_r.tag <= block.tag;
       bin_r.exponent <= block.exponent;
@@ -255,8 +260,16 @@ module cup_fft (
       o_bin.tag
   ) && $stable(
       o_bin.inverse
+  ) && $stable(
+      o_bin.disc
+  ) && $stable(
+      o_bin.partial
   ))
   else $error("cup_fft: block fields change inside a block");
+
+  a_partial_forward :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_bin.valid && o_bin.partial |-> o_bin.disc && !o_bin.inverse)
+  else $error("cup_fft: partial bin outside the first forward block after a re-anchor");
 `endif
 
 endmodule

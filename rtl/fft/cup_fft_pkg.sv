@@ -29,6 +29,7 @@ package cup_fft_pkg;
   localparam int unsigned IDLE_W = $clog2(IDLE_LIMIT + 1);
 
   typedef logic signed [DATA_W-1:0] fdata_t;
+  typedef logic [POS_W:0] index_limit_t;  // window index bound, up to FFT_N
 
   typedef struct packed {
     fdata_t im;
@@ -47,6 +48,7 @@ package cup_fft_pkg;
     logic                 transform;  // low for a flush
     logic                 inverse;
     logic                 disc;
+    logic                 partial;    // window head before the block start is zero
     sym_tag_t             tag;
     logic [FFT_EXP_W-1:0] exponent;
   } fblock_t;
@@ -54,7 +56,9 @@ package cup_fft_pkg;
   // One accepted input sample on its way into the ring
   typedef struct packed {
     logic             valid;
+    logic             first;    // first write of a block
     logic [POS_W-1:0] index;
+    logic [POS_W-1:0] head;     // index of the block's first write
     cplx16_t          data;
     logic             inverse;
     sym_tag_t         tag;

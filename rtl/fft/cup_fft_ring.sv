@@ -1,14 +1,15 @@
 // Input ring of the FFT: holds one whole block and feeds it to the pipeline without gaps.
 module cup_fft_ring (
-    input  logic                 i_clk,
-    input  logic                 i_rst_n,
-    input  cup_fft_pkg::fwrite_t i_write,
-    input  logic                 i_write_last,
-    input  logic                 i_busy,        // the window side is collecting a block
-    output logic                 o_free,        // a new block may start writing
-    output cup_fft_pkg::fbeat_t  o_beat,
-    output logic                 o_run_start,   // pulse, with o_run
-    output cup_fft_pkg::fblock_t o_run
+    input  logic                      i_clk,
+    input  logic                      i_rst_n,
+    input  cup_fft_pkg::fwrite_t      i_write,
+    input  logic                      i_write_last,
+    input  logic                      i_busy,        // the window side is collecting a block
+    output logic                      o_free,        // a new block may start writing
+    output cup_fft_pkg::index_limit_t o_head_limit,  // a block may start below this index
+    output cup_fft_pkg::fbeat_t       o_beat,
+    output logic                      o_run_start,   // pulse, with o_run
+    output cup_fft_pkg::fblock_t      o_run
 );
 
   import cup_pkg::*;
@@ -42,7 +43,7 @@ module cup_fft_ring (
   logic parity_r;
   logic parity;
 
-  assign parity = (i_write.valid && i_write.index == '0) ? !parity_r : parity_r;
+  assign parity = (i_write.valid && i_write.first) ? !parity_r : parity_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -156,7 +157,7 @@ module cup_fft_ring (
     end else begin
       mag_valid_r <= {mag_valid_r[0], i_write.valid};
       mag_last_r <= {mag_last_r[1:0], i_write.valid && i_write_last};
-      mag_first_r <= {mag_first_r[0], i_write.index == '0};
+      mag_first_r <= {mag_first_r[0], i_write.first};
       info_r[0] <= i_write;
       info_r[1] <= info_r[0];
       info_r[2] <= info_r[1];
@@ -211,10 +212,13 @@ module cup_fft_ring (
   logic [RING_ADDR_W-1:0] issue_word;
   logic run_inverse_r;
   logic [FFT_EXP_W-1:0] run_exponent_r;
+  logic [POS_W-1:0] ready_head_r;
+  logic [POS_W-1:0] run_head_r;
 
   assign start_read = read_slot && read_state_r == RD_IDLE && ready_r;
-  // A flush starts only while no block is being collected, so any block that
-  // starts during it completes after it.
+  // A flush starts only while no block is being collected, and a block that
+  // starts inside its window waits for head room, so any block that starts
+  // during a flush completes after it.
   assign start_flush = read_slot && read_state_r == RD_IDLE && !pend_block && !i_busy && undrained_r
                     && (last_inverse_r || idle_r == IDLE_W'(IDLE_LIMIT));
   assign issue = read_slot && (read_state_r != RD_IDLE || start_read || start_flush);
@@ -266,30 +270,52 @@ module cup_fft_ring (
     if (!i_rst_n) begin
       ready_block_r  <= '0;
       ready_parity_r <= 1'b0;
+      ready_head_r   <= '0;
       run_inverse_r  <= 1'b0;
       run_exponent_r <= '0;
+      run_head_r     <= '0;
       read_parity_r  <= 1'b0;
     end else begin
       if (complete) begin
         ready_block_r.transform <= 1'b1;
         ready_block_r.inverse <= info_r[2].inverse;
         ready_block_r.disc <= info_r[2].disc;
+        ready_block_r.partial <= info_r[2].head != '0;
         ready_block_r.tag <= info_r[2].tag;
         ready_block_r.exponent <= exponent_of(l1_r);
         ready_parity_r <= info_parity_r[2];
+        ready_head_r <= info_r[2].head;
       end
       if (start_read) begin
         run_inverse_r  <= ready_block_r.inverse;
         run_exponent_r <= ready_block_r.exponent;
+        run_head_r     <= ready_head_r;
         read_parity_r  <= ready_parity_r;
       end else if (start_flush) begin
         run_inverse_r  <= 1'b0;
         run_exponent_r <= '0;
+        run_head_r     <= '0;
       end
     end
   end
 
   assign o_free = !(read_state_r == RD_FLUSH && pend_block);
+
+  // HEAD ROOM
+  // A block that starts at index k > 0 writes word k / 2 first. It may start
+  // only below the reader's position in the run being read, so that it never
+  // overwrites an unread word and completes after that run ends. The reader
+  // is at sample 2 * read_word_r, and the write delay keeps the writes behind.
+  always_comb begin
+    if (pend_block) begin
+      o_head_limit = '0;
+    end else if (read_state_r == RD_IDLE && !start_flush) begin
+      o_head_limit = index_limit_t'(FFT_N);
+    end else begin
+      o_head_limit = index_limit_t'({read_word_r, 1'b0});
+    end
+  end
+
   assign o_run_start = start_read || start_flush;
   assign o_run = start_read ? ready_block_r : '0;
 
@@ -313,9 +339,20 @@ module cup_fft_ring (
       .o_rdata(ram_rdata)
   );
 
+  // HEAD MASK
+  // Samples below the head of a block were never written and read as zero
+  logic [POS_W-1:0] issue_head;
+  logic issue_low;
+  logic issue_high;
+
+  assign issue_head = start_read ? ready_head_r : run_head_r;
+  assign issue_low  = issue_ram && {issue_word, 1'b0} >= issue_head;
+  assign issue_high = issue_ram && {issue_word, 1'b1} >= issue_head;
+
   // STREAM OUT
   logic lane0_valid_r;
-  logic lane0_ram_r;
+  logic lane0_low_r;
+  logic lane0_high_r;
   logic lane1_valid_r;
   cplx16_t high_r;
   cplx16_t sample;
@@ -325,20 +362,22 @@ module cup_fft_ring (
     if (!i_rst_n) begin
       lane0_valid_r <= 1'b0;
       lane1_valid_r <= 1'b0;
-      lane0_ram_r   <= 1'b0;
+      lane0_low_r   <= 1'b0;
+      lane0_high_r  <= 1'b0;
     end else begin
       lane0_valid_r <= issue;
       lane1_valid_r <= lane0_valid_r;
-      lane0_ram_r   <= issue_ram;
+      lane0_low_r   <= issue_low;
+      lane0_high_r  <= issue_high;
     end
     if (lane0_valid_r) begin
-      high_r <= lane0_ram_r ? ram_rdata[WORD_W-1-:$bits(cplx16_t)] : '0;
+      high_r <= lane0_high_r ? ram_rdata[WORD_W-1-:$bits(cplx16_t)] : '0;
     end
   end
 
   always_comb begin
     sample = '0;
-    if (lane0_valid_r && lane0_ram_r) begin
+    if (lane0_valid_r && lane0_low_r) begin
       sample = ram_rdata[$bits(cplx16_t)-1:0];
     end else if (lane1_valid_r) begin
       sample = high_r;
@@ -374,6 +413,21 @@ module cup_fft_ring (
   a_slots :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(issue_ram && write_now))
   else $error("cup_fft_ring: read and write in one cycle");
+
+  a_no_write_below_head :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_write.valid |-> i_write.index >= i_write.head)
+  else $error("cup_fft_ring: write below the block head");
+
+  a_head_behind_reader :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_write.valid && i_write.first && i_write.head != '0 && read_state_r != RD_IDLE
+      |-> i_write.head < {read_word_r, 1'b0})
+  else $error("cup_fft_ring: block head ahead of the reader");
+
+  a_partial_forward :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_run_start && o_run.partial |-> o_run.disc && !o_run.inverse)
+  else $error("cup_fft_ring: partial block that is not the first forward block after a re-anchor");
 `endif
 
 endmodule

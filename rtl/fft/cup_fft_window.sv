@@ -6,6 +6,7 @@ module cup_fft_window (
     input cup_pkg::finv_t i_finv,
     input cup_pkg::frame_cfg_tab_t i_frame_cfg,
     input logic i_free,  // a new block may start
+    input cup_fft_pkg::index_limit_t i_head_limit,  // a block may start at an index below this
     output cup_fft_pkg::fwrite_t o_write,
     output logic o_write_last,  // with o_write: block complete
     output logic o_busy,  // a block is being collected
@@ -73,8 +74,11 @@ module cup_fft_window (
   sym_tag_t tag_nxt;
   sym_tag_t skip_tag_r;
   sym_tag_t skip_tag_nxt;
-  logic anchor_pending_r;  // re-anchor seen, its first block not yet complete
+  logic [POS_W-1:0] head_r;
+  logic [POS_W-1:0] head_nxt;
+  logic anchor_pending_r;  // re-anchor seen, its first forward block not yet complete
   logic anchor_pending_nxt;
+  logic anchor_sample;
 
   // INVERSE BLOCKS
   logic inv_start;
@@ -96,23 +100,34 @@ module cup_fft_window (
   logic fwd_fresh;
   logic fwd_start;
   logic fwd_new_loss;
+  logic given_up;
+  logic head_allowed;
+  logic head_room;
   fwd_state_e state_after_abort;
   sym_tag_t skip_tag_after_abort;
 
+  assign anchor_sample = txs_r.valid && txs_r.disc;
   assign fwd_continue = fwd_state_r == FWD_COLLECT && txs_r.valid && !txs_r.disc && !inv_start
                      && txs_r.tag == tag_r && in_window && window_index == index_r;
   assign fwd_abort = fwd_state_r == FWD_COLLECT && !fwd_continue && (txs_r.valid || inv_start);
   assign state_after_abort = fwd_abort ? FWD_SKIP : fwd_state_r;
   assign skip_tag_after_abort = fwd_abort ? tag_r : skip_tag_r;
+  assign given_up = state_after_abort == FWD_SKIP && skip_tag_after_abort == txs_r.tag;
   assign fwd_fresh = txs_r.valid && !fwd_continue && in_window;
-  assign fwd_start = fwd_fresh && window_index == '0 && !inv_start && !inv_active_r && i_free;
-  assign fwd_new_loss = fwd_fresh && !fwd_start
-                     && !(state_after_abort == FWD_SKIP && skip_tag_after_abort == txs_r.tag);
+
+  // Head start
+  // Only a disc sample takes up a preamble window that was already given up.
+  // A later sample of that window would restart a window counted as lost.
+  assign head_allowed = txs_r.tag.symbol == '0 && (anchor_sample || (anchor_pending_r && !given_up));
+  assign head_room = index_limit_t'(window_index) < i_head_limit;
+  assign fwd_start = fwd_fresh && (window_index == '0 || (head_allowed && head_room))
+                  && !inv_start && !inv_active_r && i_free;
+  assign fwd_new_loss = fwd_fresh && !fwd_start && !given_up;
 
   always_comb begin
     fwd_state_nxt = state_after_abort;
     skip_tag_nxt  = skip_tag_after_abort;
-    if (fwd_continue && window_index == LAST_INDEX) begin
+    if ((fwd_continue || fwd_start) && window_index == LAST_INDEX) begin
       fwd_state_nxt = FWD_IDLE;
     end else if (fwd_start) begin
       fwd_state_nxt = FWD_COLLECT;
@@ -132,25 +147,33 @@ module cup_fft_window (
     inv_active_nxt = inv_active_r;
     index_nxt = index_r;
     tag_nxt = tag_r;
+    head_nxt = head_r;
     write_nxt = '0;
     write_nxt.tag = tag_r;
+    write_nxt.head = head_r;
     if (inv_accept) begin
       inv_active_nxt = 1'b1;
+      head_nxt = '0;
       write_nxt.valid = 1'b1;
+      write_nxt.first = 1'b1;
       write_nxt.inverse = 1'b1;
       write_nxt.data = finv_r.data;
       write_nxt.index = '0;
+      write_nxt.head = '0;
     end else if (inv_continue) begin
       write_nxt.valid = 1'b1;
       write_nxt.inverse = 1'b1;
       write_nxt.data = finv_r.data;
       write_nxt.index = index_r;
     end else if (fwd_start) begin
+      head_nxt = window_index;
       write_nxt.valid = 1'b1;
+      write_nxt.first = 1'b1;
       write_nxt.data = txs_r.data;
-      write_nxt.index = '0;
+      write_nxt.index = window_index;
+      write_nxt.head = window_index;
       write_nxt.tag = txs_r.tag;
-      write_nxt.disc = anchor_pending_r;
+      write_nxt.disc = anchor_pending_r || anchor_sample;
       tag_nxt = txs_r.tag;
     end else if (fwd_continue) begin
       write_nxt.valid = 1'b1;
@@ -176,13 +199,12 @@ module cup_fft_window (
   // own symbol and nothing else. The pulse goes out once per marked block, so
   // the estimator can pair the two.
   logic [1:0] losses;
-  logic anchor_sample;
   logic forward_last;
 
   assign losses = 2'(fwd_abort) + 2'(fwd_new_loss) + 2'(inv_abort || inv_refuse);
-  assign anchor_sample = txs_r.valid && txs_r.disc;
   assign forward_last = last_nxt && !write_nxt.inverse;
-  assign anchor_pending_nxt = (anchor_pending_r && !forward_last) || anchor_sample;
+  // A head start on the last window index completes on its own disc sample
+  assign anchor_pending_nxt = (anchor_pending_r || anchor_sample) && !forward_last;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -191,9 +213,12 @@ module cup_fft_window (
       index_r <= '0;
       tag_r <= '0;
       skip_tag_r <= '0;
+      head_r <= '0;
       anchor_pending_r <= 1'b0;
       o_write.valid <= 1'b0;
+      o_write.first <= 1'b0;
       o_write.index <= '0;
+      o_write.head <= '0;
       o_write.inverse <= 1'b0;
       o_write.tag <= '0;
       o_write.disc <= 1'b0;
@@ -206,8 +231,11 @@ module cup_fft_window (
       index_r <= index_nxt;
       tag_r <= tag_nxt;
       skip_tag_r <= skip_tag_nxt;
+      head_r <= head_nxt;
       anchor_pending_r <= anchor_pending_nxt;
       o_write.valid <= write_nxt.valid;
+      o_write.first <= write_nxt.first;
+      o_write.head <= write_nxt.head;
       o_write_last <= last_nxt;
       o_discards <= losses;
       o_anchor <= anchor_sample && !anchor_pending_r;
@@ -240,6 +268,16 @@ module cup_fft_window (
   a_inv_never_refused :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !inv_refuse)
   else $error("cup_fft_window: inverse block refused");
+
+  a_head_after_anchor :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_write.valid && o_write.head != '0 |-> !o_write.inverse && o_write.disc && o_write.tag.symbol == '0)
+  else $error("cup_fft_window: block started inside a window without a pending re-anchor");
+
+  a_write_from_head :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_write.valid |-> o_write.index >= o_write.head && (o_write.first == (o_write.index == o_write.head)))
+  else $error("cup_fft_window: write below the block head");
 `endif
 
 endmodule
