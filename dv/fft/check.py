@@ -28,13 +28,16 @@ def read_output(path):
         if fields[0] == "COUNTS":
             counts = (int(fields[1]), int(fields[2]))
             continue
-        first, last, inverse, disc, re, im, index, gen, frame, symbol, exponent = map(int, fields)
+        (first, last, inverse, disc, partial, re, im, index, gen, frame, symbol,
+         exponent) = map(int, fields)
         if first:
-            current = {"inverse": inverse, "disc": disc, "tag": [gen, frame, symbol],
-                       "exponent": exponent, "bins": np.zeros(N, complex), "seen": []}
+            current = {"inverse": inverse, "disc": disc, "partial": partial,
+                       "tag": [gen, frame, symbol], "exponent": exponent,
+                       "bins": np.zeros(N, complex), "seen": []}
         current["bins"][index] = re + 1j * im
         current["seen"].append(index)
-        if (inverse, disc, exponent) != (current["inverse"], current["disc"], current["exponent"]):
+        fields_now = (inverse, disc, partial, exponent)
+        if fields_now != tuple(current[k] for k in ("inverse", "disc", "partial", "exponent")):
             raise SystemExit("block fields change inside a block")
         if last:
             blocks.append(current)
@@ -66,12 +69,15 @@ def main():
             continue
         position += 1
         label = f"{'inverse' if want['inverse'] else 'forward'} {want['tag']}"
+        label += " partial" if want["partial"] else ""
         if got["seen"] != order:
             failures.append(f"{label}: bins not in bit-reversed order")
         if got["exponent"] != want["exponent"]:
             failures.append(f"{label}: exponent {got['exponent']} expected {want['exponent']}")
         if bool(got["disc"]) != want["disc"]:
             failures.append(f"{label}: disc {got['disc']} expected {int(want['disc'])}")
+        if bool(got["partial"]) != want["partial"]:
+            failures.append(f"{label}: partial {got['partial']} expected {int(want['partial'])}")
         value = got["bins"] * 2.0 ** got["exponent"]
         signal = np.sum(np.abs(reference) ** 2)
         noise = np.sum(np.abs(value - reference) ** 2)

@@ -12,6 +12,12 @@ IDLE_FLUSH = 4608  # idle cycles after a forward block's run before a flush
 FLUSH_LEAD = 2  # cycles the sweep starts ahead of the nominal flush start
 FLUSH_SWEEP = 10
 FLUSH_DRAIN = 9000
+# A head start D cycles after the last sample of a block finds the reader of
+# that block at sample D - 7 or so, depending on the read-slot phase: a head
+# k <= D - 8 is always taken, and k >= D - 4 never
+HEAD_GAPS = (600, 601)
+HEAD_TAKEN = 8
+HEAD_REFUSED = 4
 
 
 def exponent_rule(block):
@@ -40,11 +46,12 @@ class Stimulus:
     def idle(self, cycles, reset=0):
         self.rows += [[reset] + [0] * 13 for _ in range(cycles)]
 
-    def _expect(self, data, inverse, tag, optional=False, sqnr=True):
+    def _expect(self, data, inverse, tag, optional=False, sqnr=True, partial=False):
         # Only the next forward block after a re-anchor carries disc
         disc = self.pending_disc and not inverse
         self.blocks.append({"inverse": inverse, "tag": list(tag), "disc": disc,
-                            "optional": optional, "exponent": exponent_rule(data), "sqnr": sqnr,
+                            "partial": partial, "optional": optional,
+                            "exponent": exponent_rule(data), "sqnr": sqnr,
                             "re": data.real.astype(int).tolist(),
                             "im": data.imag.astype(int).tolist()})
         if not inverse:
@@ -108,6 +115,54 @@ class Stimulus:
             window = np.roll(body, self.backoff[gen])
             self.last_tag = (gen, frame, symbol)
             self._expect(window, False, (gen, frame, symbol), optional, sqnr)
+
+    def restart(self, body, frame, symbol, head, accepted=True, stop=None, skip=None,
+                bubbles=0.0):
+        """Stream of a new line after a re-anchor, from window index head to symbol end.
+
+        The first sample carries disc. A restart in a preamble window that the
+        FFT can take gives a block whose samples below head count as zeros;
+        otherwise the window is lost. stop = window index where the stream
+        breaks off again, skip = window index of a sample left out.
+        """
+        gen = frame & 1
+        start = CP - self.backoff[gen]
+        tag = (gen, frame, symbol)
+        tx = [body[(i - CP) % N] for i in range(SYM)]
+        self.reanchor()
+        taken = accepted and symbol == 0
+        if not taken:
+            self.lose()
+        i = start + head
+        while i < SYM:
+            if bubbles and self.rng.random() < bubbles:
+                self.rows.append([0] + [0] * 13)
+                continue
+            if stop is not None and i - start == stop:
+                if taken:
+                    self.lose()
+                return
+            if skip is not None and i - start == skip:
+                if taken:
+                    self.lose()
+                taken = False
+                i += 1
+                continue
+            v = tx[i]
+            self.rows.append([0, 1, int(i == start + head), int(v.real), int(v.imag),
+                              gen, frame, symbol, i, 0, 0, 0, 0, 0])
+            i += 1
+        if taken:
+            window = np.roll(body, self.backoff[gen])
+            window[:head] = 0
+            self.last_tag = tag
+            self._expect(window, False, tag, partial=True)
+
+    def overlay(self, first, rows):
+        """Put the inverse-block columns of rows on the stimulus from row first on."""
+        self.idle(max(0, first + len(rows) - len(self.rows)))
+        for n, row in enumerate(rows):
+            self.rows[first + n][9:] = row[9:]
 
     def inverse(self, body, bubbles=0.0, optional=False):
         i = 0
@@ -231,6 +286,102 @@ def build(case, rng):
         stim.symbol(ofdm(rng), frame=14, symbol=10)
         stim.symbol(ofdm(rng), frame=15, symbol=0, disc_at_start=True)
         stim.symbol(ofdm(rng), frame=15, symbol=1)
+    elif case == "head":
+        # The first forward block after a re-anchor may start inside a preamble
+        # window, its head zero and every bin marked partial
+        stim.symbol(ofdm(rng), frame=20, symbol=1)
+        stim.symbol(ofdm(rng), frame=20, symbol=2, cut=("stop", 2500))
+        stim.idle(100)
+        stim.restart(ofdm(rng), frame=30, symbol=0, head=1, bubbles=0.01)
+        stim.symbol(ofdm(rng), frame=30, symbol=1)
+        stim.inverse(ofdm(rng))
+        stim.idle(9000)
+        stim.symbol(ofdm(rng), frame=30, symbol=2, cut=("stop", 1000))
+        stim.restart(ofdm(rng), frame=31, symbol=0, head=300)
+        stim.symbol(ofdm(rng), frame=31, symbol=1, bubbles=0.01)
+        # a re-anchor into a data symbol loses that window, as before
+        stim.symbol(ofdm(rng), frame=31, symbol=2, cut=("stop", 3000))
+        stim.restart(ofdm(rng), frame=40, symbol=3, head=700)
+        stim.symbol(ofdm(rng), frame=40, symbol=4)
+        # a second disc sample before the block: one pulse, the block still marked
+        stim.symbol(ofdm(rng), frame=40, symbol=5)
+        stim.restart(ofdm(rng), frame=41, symbol=6, head=2000)
+        stim.idle(50)
+        stim.restart(ofdm(rng), frame=50, symbol=0, head=1000)
+        stim.symbol(ofdm(rng), frame=50, symbol=1)
+        # odd head, the window of the old line broken off by the disc sample
+        stim.symbol(ofdm(rng), frame=50, symbol=2, cut=("stop", 3500))
+        stim.restart(ofdm(rng), frame=51, symbol=0, head=1001, bubbles=0.01)
+        stim.inverse(ofdm(rng))
+        stim.symbol(ofdm(rng), frame=51, symbol=1)
+        stim.inverse(uniform(rng))
+        stim.idle(9000)
+        # a re-anchor inside a head block starts it again further on
+        stim.restart(ofdm(rng), frame=60, symbol=0, head=777, stop=2100)
+        stim.restart(ofdm(rng), frame=60, symbol=0, head=2100)
+        stim.symbol(ofdm(rng), frame=60, symbol=1)
+        # a skipped sample loses the head block, and the rest of the window
+        # stays lost, so the next block carries disc
+        stim.symbol(ofdm(rng), frame=62, symbol=5, cut=("stop", 2000))
+        stim.restart(ofdm(rng), frame=63, symbol=0, head=600, skip=1800)
+        stim.symbol(ofdm(rng), frame=63, symbol=1)
+        # full-range block whose exponent counts the written part only
+        stim.symbol(ofdm(rng), frame=64, symbol=2, cut=("stop", 4000))
+        stim.restart(uniform(rng), frame=65, symbol=0, head=3000)
+        stim.symbol(ofdm(rng), frame=65, symbol=1)
+        # a one-sample block, then a preamble window first seen at w = 1
+        # without a re-anchor, lost as before (the idle time lets the flush
+        # after the last block end, which would leave no room for the head)
+        stim.idle(14000)
+        stim.restart(ofdm(rng), frame=70, symbol=0, head=4095)
+        stim.symbol(ofdm(rng), frame=70, symbol=1)
+        stim.symbol(ofdm(rng), frame=71, symbol=0, cut=("skip", 0))
+        stim.symbol(ofdm(rng), frame=71, symbol=1)
+    elif case == "head_room":
+        # A head start needs the ring to have read the block before past the
+        # head index, and during a flush the same, so that the block completes
+        # after the flush. The first restarts sit far from that limit, the
+        # last ones just either side of it.
+        stim.symbol(ofdm(rng), frame=20, symbol=1)
+        stim.restart(ofdm(rng), frame=30, symbol=0, head=2000, accepted=False)
+        stim.symbol(ofdm(rng), frame=30, symbol=1)
+        stim.symbol(ofdm(rng), frame=30, symbol=2, cut=("stop", 500))
+        stim.idle(2000)
+        stim.restart(ofdm(rng), frame=31, symbol=0, head=2000)
+        stim.symbol(ofdm(rng), frame=31, symbol=1)
+        # during the flush that follows an inverse block
+        stim.inverse(ofdm(rng))
+        stim.idle(N + 300)
+        stim.restart(ofdm(rng), frame=40, symbol=0, head=3000, accepted=False)
+        stim.symbol(ofdm(rng), frame=40, symbol=1)
+        stim.inverse(ofdm(rng))
+        stim.idle(N + 1500)
+        stim.restart(ofdm(rng), frame=41, symbol=0, head=500)
+        stim.symbol(ofdm(rng), frame=41, symbol=1)
+        # an inverse block in progress takes the ring, and the rest of the
+        # window stays lost after it
+        stim.idle(9000)
+        first = len(stim.rows)
+        stim.inverse(ofdm(rng))
+        rows = stim.rows[first:]
+        stim.rows = stim.rows[:first]
+        stim.idle(1000)
+        stim.restart(ofdm(rng), frame=50, symbol=0, head=400, accepted=False)
+        stim.overlay(first, rows)
+        stim.symbol(ofdm(rng), frame=50, symbol=1)
+        # heads just inside and just outside the room behind a block being
+        # read, on both read-slot phases
+        frame = 60
+        for lead in (0, 1):
+            for gap in HEAD_GAPS:
+                for taken in (True, False):
+                    stim.idle(lead)
+                    window(stim, ofdm(rng), frame=frame, symbol=1)
+                    stim.idle(gap - 1)
+                    head = gap - (HEAD_TAKEN if taken else HEAD_REFUSED)
+                    stim.restart(ofdm(rng), frame=frame + 1, symbol=0, head=head, accepted=taken)
+                    stim.symbol(ofdm(rng), frame=frame + 1, symbol=1)
+                    frame += 2
     elif case == "exponent_edge":
         # magnitude bound exactly at 2^18, then one below it: the exponent turns on
         # the rounding of min(|I|, |Q|) / 2; at -54 dBFS they are held to the LSB bound

@@ -57,9 +57,10 @@ module tb_fft;
       $fdisplay(out_file, "ANCHOR");
     end
     if (i_rst_n && o_bin.valid) begin
-      $fdisplay(out_file, "%0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d", o_bin.first, o_bin.last,
-                o_bin.inverse, o_bin.disc, int'(o_bin.data.i), int'(o_bin.data.q), o_bin.bin,
-                o_bin.tag.frame_gen, o_bin.tag.frame, o_bin.tag.symbol, o_bin.exponent);
+      $fdisplay(out_file, "%0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d", o_bin.first,
+                o_bin.last, o_bin.inverse, o_bin.disc, o_bin.partial, int'(o_bin.data.i),
+                int'(o_bin.data.q), o_bin.bin, o_bin.tag.frame_gen, o_bin.tag.frame,
+                o_bin.tag.symbol, o_bin.exponent);
       if (o_bin.first) begin
         if (in_block) $error("tb_fft: first bin inside a block");
         in_block = 1'b1;

@@ -1,4 +1,4 @@
-FFT_CASES := random ofdm tones inverse abort reset exponent_edge flush_edge anchor
+FFT_CASES := random ofdm tones inverse abort reset exponent_edge flush_edge anchor head head_room
 FFT_TESTS := $(addprefix fft_,$(FFT_CASES))
 TESTS += $(FFT_TESTS)
 
@@ -35,6 +35,12 @@ fft_flush_edge:
 
 fft_anchor:
 	$(call fft_case,anchor,29)
+
+fft_head:
+	$(call fft_case,head,31)
+
+fft_head_room:
+	$(call fft_case,head_room,37)
 
 test-fft:
 	@mkdir -p $(BUILD)/test
