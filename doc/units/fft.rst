@@ -19,8 +19,8 @@ Structure
   that every block arrives whole and in order, and counts what it drops.
 * ``cup_fft_ring`` stores one block in a one-port RAM of 2,048 words of two
   samples. Reads take the even cycles and writes the odd ones. A block enters
-  the pipeline only when it is complete, so the pipeline never sees a partial
-  block, and bubbles never reach it. The reader streams the block in 4,096
+  the pipeline only when it is complete, so the pipeline never sees an
+  unfinished block, and bubbles never reach it. The reader streams the block in 4,096
   consecutive cycles.
 * ``cup_fft_core`` holds the twelve butterfly stages (``cup_fft_bf``) and the
   five twiddle multipliers (``cup_fft_twiddle``). Stage delays are 2,048 down
@@ -41,8 +41,9 @@ runs a flush (4,096 zeros, no output) to drain the last block:
 * at once after an inverse block, and
 * after 4,608 idle cycles after a forward block.
 
-A flush starts only while no block is being collected, so a block that
-starts during a flush always completes after it and nothing waits.
+A flush starts only while no block is being collected, and a head start
+(below) needs the same room during a flush as behind a block, so a block
+that starts during a flush always completes after it and nothing waits.
 
 Window selection
 ----------------
@@ -59,7 +60,8 @@ A window is dropped whole, and ``o_discard_count`` counts it once, when:
   start a new window),
 * a window sample is skipped or repeated, or the tag changes,
 * a sample outside the window arrives before ``w = 4095``,
-* the window is first seen at ``w > 0`` (one count per tag),
+* the window is first seen at ``w > 0`` (one count per tag) and no head
+  start (below) takes it,
 * an inverse block starts while it is collected.
 
 An inverse block starts with ``first = 1`` and takes 4,096 valid samples. A new
@@ -79,13 +81,56 @@ blocks pair one to one in stream order, and every block that leaves before
 the marked one was completed before the re-anchor. The channel estimator
 drops those blocks with this count.
 
+Head start after a re-anchor
+----------------------------
+
+After a re-anchor the resampler may name a frame whose preamble window began
+before its first sample. The first forward block after a re-anchor may
+therefore start at any index k of a preamble window (``tag.symbol = 0``).
+We call it a head start. The window samples 0 .. k-1 count as zeros. They
+are never written, and the ring reads them as zeros. Every bin of such a
+block has ``partial = 1`` (and ``disc = 1``). Every other block, inverse
+blocks included, has ``partial = 0``.
+
+A sample at index k > 0 of a preamble window starts a block when all of
+these hold:
+
+* a re-anchor is pending, from the sample with ``disc = 1`` (that sample
+  included) until a forward block completes,
+* the sample carries ``disc = 1``, or its window has not been given up
+  since the re-anchor (dropped, or refused at an earlier sample),
+* no inverse block is collected or starts in the same cycle,
+* the ring has room for the head (below).
+
+A window that fails these at its first sample is dropped and counted once,
+as a window first seen at ``w > 0``, and its later samples never start a
+block. Only a new sample with ``disc = 1`` takes it up again. A head-start
+block is therefore never counted as a lost window, while a window it breaks
+off (the one being collected when the ``disc`` sample arrives) still is.
+A re-anchor into any data-symbol window loses that window as before, and
+the next window is collected from ``w = 0`` and marked.
+
+A head-start block writes word k / 2 of the ring first, while the block
+before it may still be read from word 0 up. The ring therefore takes a head
+start at k only when nothing waits to be read and either the reader is idle
+or k lies below the sample that the reader (or a flush) has reached. The
+reader reads one sample a cycle, so the head block never overtakes it and
+completes after the run ends. A head start D cycles after the last sample of
+a forward block is always taken for k <= D - 8 and never for k >= D - 4. The
+exact limit depends on the read-slot phase. When the previous block
+completed too recently the head window is lost and counted. After a switch
+the first sample of the new line comes at least the anchor lead (64 samples)
+after the last sample of the old line, so heads up to 56 always have room.
+
 Block floating point
 --------------------
 
 The exponent of a block is fixed before the block enters the pipeline. While
 the block is written, the ring sums the bound ``max(|I|, |Q|) + ceil(min(|I|,
-|Q|) / 2)``, which is never below ``|x|``. With that sum S, the exponent is
-the smallest e in 0..12 with ``S < 2^(15 + e)``. Because ``|X[n]| <= S``, the
+|Q|) / 2)``, which is never below ``|x|``. The sum restarts at the first
+write of a block, so for a head start it covers the written samples only.
+With that sum S, the exponent is the smallest e in 0..12 with
+``S < 2^(15 + e)``. Because ``|X[n]| <= S``, the
 output fits 16 bits for every e below 12. At e = 12 only a non-circular
 full-scale pattern can exceed it. The output then saturates and
 ``o_sat_count`` counts the bins.
@@ -138,7 +183,8 @@ port                  dir  use
 ``i_txs``             in   resampler stream, windows taken by tag and sample
 ``i_finv``            in   inverse block, natural order, ``first`` .. ``last``
 ``i_frame_cfg``       in   backoff per frame generation
-``o_bin``             out  bins in bit-reversed order, no backpressure
+``o_bin``             out  bins in bit-reversed order, no backpressure,
+                           ``disc`` and ``partial`` as above
 ``o_sat_count``       out  output bins with a saturated component
 ``o_discard_count``   out  windows and inverse blocks dropped
 ``o_anchor``          out  first sample after a re-anchor, no marked block pending
@@ -187,9 +233,10 @@ Tests
 ``make test-fft`` runs every case through the simulator from a random start
 state. ``dv/fft/gen.py`` writes the cycle-by-cycle stimulus and the expected
 blocks, and ``dv/fft/check.py`` compares each output block with NumPy's FFT
-(``N * ifft`` for inverse blocks). The checker requires every expected block in
+(``N * ifft`` for inverse blocks). For a head start the expected block is the
+window with its head set to zero. The checker requires every expected block in
 order, the bins in bit-reversed order, the exponent of the rule above, the
-``disc`` flag, the discard count, the number of ``o_anchor`` pulses (each
+``disc`` and ``partial`` flags, the discard count, the number of ``o_anchor`` pulses (each
 ahead of its marked block), and an SQNR of at least 50 dB (or, for blocks
 too weak for that, an error below 1 LSB RMS). The testbench also checks the
 framing of every block.
@@ -218,10 +265,29 @@ fft_anchor          windows dropped by a skipped and a repeated      61.4 dB
                     the next block give one pulse and one marked
                     block behind an inverse block, a disc sample
                     that starts a window marks that window
+fft_head            head starts at k = 1, 300, 1,000, 1,001,         59.9 dB
+                    2,100, 3,000 and 4,095 (one sample) with
+                    partial = 1, the next blocks and inverse blocks
+                    with partial = 0, a re-anchor into a data
+                    symbol or inside a head block, a skip inside a
+                    head block, a full-range block whose exponent
+                    counts only its 1,096 written samples, a
+                    preamble window first seen at w = 1 with no
+                    re-anchor
+fft_head_room       head starts refused right behind a block, in a   60.7 dB
+                    flush and during an inverse block, taken with
+                    room, taken at k = D - 8 and refused at D - 4
+                    behind a block (D = 600, 601) on both read-slot
+                    phases
 ==================  ===============================================  ==========
 
 In fft_tones the SQNR limit applies to tones down to 2^-6 of full scale and to
 the full-scale impulses. Weaker tones measured between 48.8 dB (2 LSB) and
-64.8 dB and are held to the error bound, as is the unit impulse. RTL assertions check the ring's read-before-write order, the
-run queue, whole blocks at the output, and a stable exponent, tag and
-direction through every block.
+64.8 dB and are held to the error bound, as is the unit impulse.
+
+RTL assertions check the ring's read-before-write order, the run queue, whole
+blocks at the output, and a stable exponent, tag, direction, ``disc`` and
+``partial`` through every block. For head starts they check that
+a head only starts a forward preamble block with ``disc`` set, that no write
+falls below the head, that a head lies behind the reader, and that
+``partial`` comes only with ``disc`` on a forward block.
