@@ -622,14 +622,23 @@ load is taken in the 2,048 cycles before that edge. The time base's
 follow-on load, whose epoch is armed with the load edge before it, is
 followed in the same way when its edge comes the expected second later.
 
-After any other load the chain marks the ephemeris output internally, from
-the load's first sample until the output follows the loaded line. The mark
-lasts at most 768 samples if no segment is armed or cancelled meanwhile.
-No unit anchors on a marked sample or interpolates one. The resampler
-re-anchors once, on the loaded line, when its interpolation window no longer
-holds a marked sample. Every load that the time base takes therefore leaves
-the chain anchored on the loaded time line's delay, with one re-anchor at
-most (``RS_ANCHOR_COUNT``).
+After any other load the output can still follow the old time line for a
+while. Where T steps by 0.5 to 1.5 samples from one sample to the next, the
+resampler's limits for an unbroken stream, the output is used as it is.
+It then differs from the loaded line by the change of the delay and
+Doppler over less than half a sample, and a chain in TRACK goes on without
+a re-anchor, as after an early command. A larger step breaks the
+resampler's stream, which re-anchors it in any case. The chain then marks
+the ephemeris output internally, from the load's first sample until the
+output follows the loaded line. The mark lasts at most 768 samples if no
+segment is armed or cancelled meanwhile. No unit anchors on a marked
+sample, and the resampler re-anchors once, on the loaded line, when its
+interpolation window no longer holds a marked sample. A marked sample is
+interpolated only where the resampler's stream has no break, which takes a
+gap of lost samples that the load's step makes up. A load commanded late
+therefore costs a chain what the same load commanded early costs, that is
+nothing for a step below half a sample and one re-anchor
+(``RS_ANCHOR_COUNT``) otherwise.
 
 Derotator
 ~~~~~~~~~
@@ -765,20 +774,23 @@ predicted only once the resampler has re-anchored after an enable, a switch
 or the datapath reset. The prediction (``RS_PREAMBLE_T``)
 names the next frame, except after a re-anchor. The resampler's first sample
 after a re-anchor is TX sample ``ceil(u) + 64`` of the re-anchored slot, and
-its first prediction names the first frame whose preamble FFT window
-(samples ``512 - B`` to ``4607 - B`` of symbol 0, with B the BACKOFF of
-the table entry of the frame's parity) starts at or after that sample. It keeps that frame until its preamble
-has passed, even when the frame started before the re-anchored sample or
-before the prediction was ready. At the default backoff of 32 this takes a
-frame predicted up to 416 samples before the re-anchored sample. An attempt
-starts on a preamble predicted more than 512 samples ahead of T. When
-acquisition has waited in ACQUIRE or HOLDOVER without a prediction, as after
-an enable or a switch, it also starts on the first prediction that follows
-if that lies at most 3,072 samples behind T, where the whole gate is still
-ahead. A switch therefore gets an attempt on the first frame of the new line
-whose preamble window lies after the switch, so a path up to 100 samples
-after the prediction still gets the attempt on the first full frame. If
-that frame's preamble began before the switch and the attempt fails, the
+its first prediction names the first frame whose predicted start lies at
+most 1,000 samples, the widest gate, before ``ceil(u)``. It keeps that frame
+until its preamble has passed, even when the frame started before the
+re-anchored sample or before the prediction was ready. When the frame's
+preamble FFT window (samples ``512 - B`` to ``4607 - B`` of symbol 0, with B
+the BACKOFF of the table entry of the frame's parity) starts before the
+resampler's first sample, the FFT takes the window with the samples before
+that one as zeros. Such a partial window serves the acquisition only and
+never initializes the comb. An attempt starts on a preamble predicted more
+than 512 samples ahead of T. When acquisition has waited in ACQUIRE or
+HOLDOVER without a prediction, as after an enable or a switch, it also
+starts on the first prediction that follows if that lies at most 3,072
+samples behind T, where the whole gate is still ahead. A switch therefore
+gets an attempt on the first frame of the new line whose preamble arrives
+after the switch on any path inside the gate, and the zeros stand only for
+samples ahead of that preamble's arrival. If the frame's preamble began
+before the switch and the attempt fails, the
 next frame gets the attempt. An attempt starts 256 samples
 before its predicted preamble, or eight cycles after the prediction is ready
 if that is later. It takes the configuration registers then, so a write

@@ -116,9 +116,7 @@ Known weaknesses
 * After a re-anchor the prediction takes the backoff from the frame table
   entry of the frame's parity, as the window rules do, so a BACKOFF changed
   between two frames of one parity near a switch can make it name the wrong
-  frame. At the default backoff of 32 a frame that starts more than 416
-  samples before the switch is not predicted, also when a late path would
-  put its whole preamble after the switch.
+  frame.
 * Acquisition takes the first prediction after a wait at most 3,072
   samples behind T, the limit for the widest window. With a smaller
   ``ACQ_WINDOW`` a prediction 3,072 to 4,095 - W samples behind could

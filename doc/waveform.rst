@@ -240,6 +240,9 @@ preamble window's spectrum ``Y(k)`` with the measured CFO taken out
 (``Yc``, below), and the inverse FFT output ``h(l)`` of that product, which
 is 2,048-periodic. Below, ``W = min(ACQ_WINDOW, 1000)``, and B and u are the
 backoff and ZC root of the preamble's frame.
+When the preamble window starts before the resampler's first sample after
+a re-anchor, its samples ahead of that one are zeros (interface
+specification, section "Acquisition").
 
 Autocorrelation
   ``P(n) = sum over m = n-2047..n of r(m) * conj(r(m-2048))`` and

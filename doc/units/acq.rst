@@ -74,9 +74,10 @@ samples, so a preamble can still be acquired whole on a prediction that
 comes after its start. This is what happens after a re-anchor of the
 resampler: it withdraws its prediction until its division is done, about 60
 cycles after the re-anchored slot enters it, and then names the first frame
-whose preamble window it emits whole, even if that frame has already started
-(resampler note, section "Outputs"). At the default backoff that frame can
-start up to 416 samples before the re-anchored slot. When the unit has waited in ACQUIRE or HOLDOVER without
+that starts at most 1,000 samples before the re-anchored slot, even if that
+frame has already started (resampler note, section "Outputs"). The FFT
+then takes the part of its preamble window ahead of the resampler's first
+sample as zeros. When the unit has waited in ACQUIRE or HOLDOVER without
 a valid prediction, as after a switch or an enable, it therefore also takes
 the first valid prediction on a shorter or negative lead, down to -3,072
 samples, and freezes it eight cycles later. The margin of 23 samples to the
