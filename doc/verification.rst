@@ -24,7 +24,8 @@ ingest       every slot, gaps, drops, full-scale count, saturation,     testbenc
              reset in traffic                                           model
 ephemeris    exact polynomial evaluation over a whole segment, arm,     Python
              late rejection, activation on the exact slot, switch       fractions
-             load, epoch loads in time, late and follow-on, the mark
+             load, epoch loads in time, late and follow-on, late loads
+             with steps inside and outside the break limits, the mark
              until a late load is followed
 derotator    gain, spurs, every sample against a floating-point NCO,    NumPy
              phase load, gap and invalid slots, reset, a two-cycle
@@ -33,16 +34,17 @@ resampler    values against a floating-point Farrow and the analytic    NumPy mo
              signal, skip and insert on symbol boundaries, +-23 ppm,    from the note
              sign change, anchors, negative TX index, reset, window
              refill after a stream break, prediction valid flag,
-             predicted frame after a switch, decisions held by
-             marked slots
+             predicted frame after a switch up to 1,000 samples back,
+             re-anchors held by marked slots, emission through a mark
 FFT          random, OFDM, tones, impulses, zero blocks, forward and    ``numpy.fft``
              inverse, aborted windows, exponent rule edge, reset,
-             discontinuity flag only after a re-anchor
+             discontinuity flag only after a re-anchor, head starts
+             with a zero head after a re-anchor
 channel      flat, two-path and random channels, first data symbol      NumPy model
 estimator    after a preamble, comb invalidation, mode, inverse         from the
              stream, coefficient writes, budget, timing, preamble       specification
              ramp, wrapped timing discriminator, older anchor's jobs
-             dropped
+             dropped, partial preambles kept off the comb
 equalizer    all modulations, LLRs against brute-force max-log,         NumPy
              saturation, modulation change, reset
 LLR output   short and long stalls, backlog, datapath reset in mid      reference
