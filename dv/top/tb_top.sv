@@ -142,6 +142,17 @@ module tb_top;
   longint step_at;  // start of the time-started segment with a delay step, -1 for none
   real step_samples;
   bit step_armed;
+  real load_epoch_moved;  // samples that a load before the enable took off the TX epochs
+  longint load_edge_cycle;  // edge of an epoch load in the run (load_at), -1 for none
+  longint load_line_cycle;  // first input cycle stamped on the loaded time line
+  longint load_step_t;  // move of T by that load, T units
+  real load_origin[2];  // cycle in which T was 0, before and after that load
+  bit load_done;
+  bit load_breaks;  // the load's step of T lies outside the resampler's break limits
+  int load_frame;  // frame in which the load edge falls
+  longint load_seen_cycle;  // first input cycle after the load edge whose T step is not one sample
+  longint load_seen_step;
+  const string LOAD_AT_EXCLUDES[5] = '{"load_epoch", "resets", "restarts", "switches", "eph_step"};
   longint enable_at[2];  // chain enabled at bring-up (0), at a cycle, or never (-1)
 
   // T of every input cycle, from the ingest slots
@@ -387,6 +398,7 @@ module tb_top;
     plan_resets();
     plan_switches();
     plan_delay_step();
+    plan_track_load();
     end_cycle = 0;
     for (int c = 0; c < CHAINS; c++) begin
       longint last = longint'(channel[c].arrival_cycle(real'(frames[c]) * FRAME_SAMPLES)) + DRAIN;
@@ -596,6 +608,11 @@ module tb_top;
     // The window that the step cuts may be lost; expect_delivered judges the rest
     if (step_at >= 0 && cycle >= step_at && cycle < step_at + 8 * SYMBOL_SAMPLES)
       board.gap_excused[0] = 1;
+    // A load that breaks the slot stream re-anchors in TRACK, which cuts its
+    // frame. The cut symbols never reach the output, so they are not drops.
+    if (load_breaks && cycle >= load_edge_cycle &&
+        !(board.have_last[0] && board.last_frame[0] > load_frame))
+      board.gap_excused[0] = 1;
 
     // first cycle after a reset: APB setup phase, input sample, LLR handshake
     if (cycle == first_dp_cycle || cycle == first_block_cycle) begin
@@ -714,6 +731,97 @@ module tb_top;
         channel[0].links[channel[0].links.size()-1].tx_epoch + step_samples, step_at
     ));
     $display("delay step of %.3f samples at cycle %0d", step_samples, step_at);
+  endfunction
+
+  // EPOCH LOAD IN THE RUN
+  // load_at puts the second PPS edge a quarter cycle into the given cycle, and
+  // that edge loads T of its own cycle plus load_step. T reads the loaded line
+  // from the eighth cycle after the edge's, and ingest stamps a sample with T
+  // of its own cycle, so the channel moves its TX epoch by the step from that
+  // input cycle on. The TX sample that T names then still arrives, and the
+  // block's TX epoch stays as it is.
+  function automatic void plan_track_load();
+    tb_link last;
+    load_epoch_moved = 0.0;
+    load_edge_cycle = -1;
+    load_line_cycle = -1;
+    load_done = 0;
+    load_breaks = 0;
+    load_frame = -1;
+    load_seen_cycle = -1;
+    load_seen_step = 0;
+    if (!cfg.is_set("load_at")) return;
+    if (cfg.text("pps", "off") != "on" || !cfg.is_set("load_step") || !cfg.is_set("load_lead"))
+      $fatal(1, "load_at needs pps on, load_step and load_lead");
+    foreach (LOAD_AT_EXCLUDES[n])
+    if (cfg.is_set(LOAD_AT_EXCLUDES[n])) $fatal(1, "load_at runs without %s", LOAD_AT_EXCLUDES[n]);
+    if (cfg.text("load_follow", "off") == "on" || CHAINS > 1)
+      $fatal(1, "load_at runs on one chain without a follow-on load");
+    load_edge_cycle = parse_time(cfg.text("load_at", ""));
+    pps_source.period = (real'(load_edge_cycle) + 0.25) / (1.0 + pps_source.clock_ppm * 1.0e-6) -
+        pps_source.first;
+    if (pps_source.period <= 0.0)
+      $fatal(1, "the load edge at cycle %0d comes before the first PPS edge", load_edge_cycle);
+    load_step_t = round_long(cfg.number("load_step", 0.0) * T_ONE);
+    load_line_cycle = load_edge_cycle + 8;
+    load_breaks = load_step_t < -32768 || load_step_t >= 32768;
+    load_frame = next_frame(0, load_edge_cycle) - 1;
+    load_origin[0] = 0.0;
+    load_origin[1] = -real'(load_step_t) / T_ONE;
+    last = channel[0].links[channel[0].links.size()-1];
+    void'(channel[0].restart(last.tx_epoch - real'(load_step_t) / T_ONE, load_line_cycle));
+    $display("epoch load of %.5f samples at the edge in cycle %0d, channel from cycle %0d",
+             real'(load_step_t) / T_ONE, load_edge_cycle, load_line_cycle);
+  endfunction
+
+  function automatic longint load_start();
+    return load_edge_cycle - cfg.whole("load_lead", 0) - 400;
+  endfunction
+
+  // TB_EPOCH is T of the edge's cycle plus the step. The load must move T by
+  // exactly the step, as TB_T shows 20 cycles after the edge.
+  task automatic load_in_run();
+    bit [63:0] t_before, t_after, epoch, expected;
+    longint read_before, read_after, latency;
+    hold_poll();
+    host.read_t(t_before, read_before);
+    latency = read_before - host.origin - longint'(t_before >> 16);
+    epoch   = (64'(host.host_t(load_edge_cycle)) << 16) + 64'(load_step_t);
+    host.write64("TB_EPOCH", TB_EPOCH_LO, epoch);
+    command_load(cfg.whole("load_lead", 0));
+    host.wait_cycle(load_edge_cycle + 20);
+    host.read_t(t_after, read_after);
+    expected = (64'(read_after - latency - host.origin) << 16) + 64'(load_step_t);
+    if (t_after != expected)
+      fail($sformatf(
+           "T 0x%016x after the epoch load at cycle %0d, expected 0x%016x",
+           t_after,
+           load_edge_cycle,
+           expected
+           ));
+    $display("epoch load at cycle %0d: T = 0x%016x at cycle %0d", load_edge_cycle, t_after,
+             read_after - latency);
+    load_done = 1;
+    poll_hold = 0;
+  endtask
+
+  // The load moves T once, by the step, on the planned input cycle
+  function automatic void check_track_load();
+    if (load_edge_cycle < 0) return;
+    if (!load_done) fail("the epoch load of load_at was never commanded");
+    else if (load_seen_cycle < 0) fail("no step of T followed the load edge");
+    else begin
+      $display("T stepped by %.5f samples into input cycle %0d", real'(load_seen_step) / T_ONE,
+               load_seen_cycle);
+      if (load_seen_cycle != load_line_cycle || load_seen_step != 65536 + load_step_t)
+        fail($sformatf(
+             "T stepped by %.5f samples into input cycle %0d, expected %.5f into cycle %0d",
+             real'(load_seen_step) / T_ONE,
+             load_seen_cycle,
+             1.0 + real'(load_step_t) / T_ONE,
+             load_line_cycle
+             ));
+    end
   endfunction
 
   // The pending segment gives way to the one that carries the step
@@ -990,11 +1098,17 @@ module tb_top;
   endfunction
 
   // PROBES
+  // Cycle in which T was 0, for the time line that a cycle lies on
+  function automatic real origin_of(real cycle);
+    if (load_edge_cycle < 0) return real'(host.origin);
+    return (cycle < real'(load_line_cycle)) ? load_origin[0] : load_origin[1];
+  endfunction
+
   // T of an input cycle: exact on the nominal time base, else from the slots seen
   function automatic real t_of(real cycle);
     longint base;
     if (cfg.text("pps", "off") != "on" || ingest_latency[0] < 0)
-      return (cycle - real'(host.origin)) * T_ONE;
+      return (cycle - origin_of(cycle)) * T_ONE;
     base = longint'($floor(cycle));
     if (base >= t_ring_last - T_RING + 2 && base < t_ring_last)
       return real'(t_ring[base%T_RING]) + (cycle - real'(base)) * real'(
@@ -1002,10 +1116,15 @@ module tb_top;
     return real'(t_ring[t_ring_last%T_RING]) + (cycle - real'(t_ring_last)) * T_ONE;
   endfunction
 
+  // TX epoch of a link in samples of T, as the block holds it for a receive cycle
+  function automatic real block_epoch(int c, int link, real cycle);
+    return channel[c].links[link].tx_epoch - origin_of(cycle) - load_epoch_moved;
+  endfunction
+
   // Delay the resampler needs so that TX index m is read at its first path
   function automatic real truth_delay(int c, int link, real m);
     real arrival = channel[c].arrival_via(link, m);
-    return t_of(arrival) / T_ONE - (channel[c].links[link].tx_epoch - real'(host.origin)) - m;
+    return t_of(arrival) / T_ONE - block_epoch(c, link, arrival) - m;
   endfunction
 
   function automatic int link_now(int c, longint cycle);
@@ -1036,6 +1155,10 @@ module tb_top;
     if (c == 0 && slot_cycle_last[0] == input_cycle - 1 && slot.t - slot_t_last[0] != 65536) begin
       if (steer_steps == 0) steer_first = input_cycle;
       steer_steps++;
+      if (load_edge_cycle >= 0 && load_seen_cycle < 0 && input_cycle > load_edge_cycle) begin
+        load_seen_cycle = input_cycle;
+        load_seen_step  = longint'(slot.t - slot_t_last[0]);
+      end
     end
     foreach (switches[n])
     if (switches[n].due_cycle < 0 && slot.t >= 64'(host.host_t(switches[n].at)) << 16)
@@ -1155,7 +1278,7 @@ module tb_top;
                   txs.sample, c);
       end
     // frame numbers wrap at 2^16, and the frames before TX sample 0 count down from it
-    frame = int'(txs.tag.frame);
+    frame = int'(16'(txs.tag.frame - 16'(board.frame_base)));
     if (frame >= 32768) frame -= 65536;
     symbol  = int'(txs.tag.symbol);
     backoff = int'(to_long(chain_per_frame(c, "backoff", "128", (frame < 0) ? 0 : frame)));
@@ -1280,6 +1403,7 @@ module tb_top;
   function automatic int attempt_frame(int c, longint unsigned preamble_t);
     real cycle = real'(preamble_t) / T_ONE + real'(host.origin);
     int  best = 0;
+    cycle = real'(preamble_t) / T_ONE + origin_of(cycle);
     for (int f = 0; f <= frames[c]; f++)
     if (abs_real(
             channel[c].arrival_cycle(real'(f) * FRAME_SAMPLES) - cycle
@@ -1363,8 +1487,7 @@ module tb_top;
       end
     link = link_now(c, input_cycle);
     truth_hz = channel[c].doppler_at(real'(input_cycle));
-    truth =
-        t_of(real'(input_cycle)) / T_ONE - (channel[c].links[link].tx_epoch - real'(host.origin)) -
+    truth = t_of(real'(input_cycle)) / T_ONE - block_epoch(c, link, real'(input_cycle)) -
         channel[c].position_via(link, real'(input_cycle), channel[c].links[link].first_path);
     host.read(TL_OFFSET, tl_offset, c);
     $fdisplay(loop_fd[c], "%0d %0d %0d %0d %0d %0d %0d %0d %.3f %.6f %0d %0d", done, status[2:0],
@@ -1430,7 +1553,7 @@ module tb_top;
 
   function automatic void log_metrics(int c, longint cycle, bit [31:0] metrics[MET_WORDS],
                                       bit [2:0] mode);
-    int frame = int'(metrics[0][15:0]) - (metrics[0][15] ? 65536 : 0);
+    int frame = int'($signed(16'(metrics[0][15:0] - 16'(board.frame_base))));
     real m = real'(frame) * FRAME_SAMPLES;
     int link = channel[c].link_of(m);
     real arrival = channel[c].arrival_via(link, m);
@@ -1598,7 +1721,7 @@ module tb_top;
       arm_next_segment(c);
     end
     for (int c = 0; c < CHAINS; c++) if (configured[c]) write_settings(c);
-    if (cfg.is_set("load_step")) load_epoch();
+    if (cfg.is_set("load_step") && !cfg.is_set("load_at")) load_epoch();
     for (int c = 0; c < CHAINS; c++)
       if (configured[c] && enable_at[c] == 0) begin
         set_ctrl(c, enable_word(c), done);
@@ -1658,6 +1781,7 @@ module tb_top;
       shift = fit_first[0].predicted_delay(real'(load_edge + moved)) -
           fit_first[0].predicted_delay(real'(load_edge));
       host.epoch_shift += round_long(shift * T_ONE);
+      load_epoch_moved = real'(round_long(shift * T_ONE)) / T_ONE;
       for (int c = 0; c < CHAINS; c++) if (configured[c]) host.tx_epoch(tx_epoch[c], c);
       host.wait_cycle(load_edge + cfg.whole("load_enable", 100) - 2);
     end else bring_up_base = bus.cycle;
@@ -3063,6 +3187,7 @@ module tb_top;
            ));
     for (int c = 0; c < CHAINS; c++) if (configured[c]) check_acquisition(c, seen[c]);
     check_expected(seen[0]);
+    check_track_load();
     if (CHAINS == 1) common = seen[0];
     check_switches(common);
     if (CHAINS > 1) check_selection(seen, common);
@@ -3267,6 +3392,8 @@ module tb_top;
         if (step_at >= 0 && !step_armed && step_at - 2 * MIN_LEAD < next_stop)
           next_stop = step_at - 2 * MIN_LEAD;
         if (next_switch_cycle() < next_stop) next_stop = next_switch_cycle();
+        if (load_edge_cycle >= 0 && !load_done && load_start() < next_stop)
+          next_stop = load_start();
         for (int c = 0; c < CHAINS; c++)
         if (enable_at[c] > 0 && enable_at[c] - 2000 < next_stop) next_stop = enable_at[c] - 2000;
         host.wait_cycle(next_stop);
@@ -3287,6 +3414,7 @@ module tb_top;
           else block_reset(length);
         end
         if (step_at >= 0 && !step_armed && bus.cycle >= step_at - 2 * MIN_LEAD) arm_delay_step();
+        if (load_edge_cycle >= 0 && !load_done && bus.cycle >= load_start()) load_in_run();
         for (int c = 0; c < CHAINS; c++) if (configured[c]) service_segments(c);
       end
       if (config_frame[due] < frames[due]) frame_config(due, config_frame[due]);
