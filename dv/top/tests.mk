@@ -26,12 +26,16 @@ TOP_LOOP_TESTS := top_acq_16qam top_acq_doppler_zero top_acq_retry top_acq_decoy
 TOP_TWO_TESTS := top_ho_no_loss top_ho_overlap top_ho_overlap_rev top_ho_sat top_ho_cut \
   top_ho_lock_lost top_ho_stall top_ho_not_ready top_chain1_targets top_chain1_reset_ref \
   top_chain1_reset
+# Epoch loads in TRACK, commanded a few cycles or 2,000 cycles before the load
+# edge. The LLRs are also checked bit by bit against the transmitted frames.
+TOP_LOAD_TRACK_TESTS := top_load_track_lead5 top_load_track_lead24 top_load_track_early \
+  top_load_track_early_neg top_load_track_break_early top_load_track_break
 # Enables, disables, epoch loads and switches onto a new TX epoch. The
 # testbench judges them alone, because the reference receiver follows one TX
 # epoch and one time line per block reset.
 TOP_ENABLE_TESTS := top_acq_epoch_load top_acq_reenable top_acq_short_reset top_enable_stale_symbol \
   top_enable_restart top_load_enable top_load_lead5 top_load_lead2 top_load_follow \
-  top_switch_epoch_up top_switch_epoch_close top_window_step
+  top_switch_epoch_up top_switch_epoch_close top_window_step $(TOP_LOAD_TRACK_TESTS)
 # Delay steps inside the window of the symbol after a profile symbol. The
 # reference receiver follows the step through the ephemeris, so it checks the
 # LLRs after the lost window too.
@@ -89,8 +93,19 @@ top_chain1_reset: top_chain1_reset_ref
 	$(call run_test,$@,$(call top_gen,$@) && $(call top_sim,$@) && $(call top_two_check,$@) && \
 	  $(PYTHON) dv/top/compare_llr.py $(BUILD)/top/top_chain1_reset_ref $(BUILD)/top/$@ --chain 0)
 
-$(TOP_LONG_BENCH_TESTS) $(TOP_ENABLE_TESTS):
+$(TOP_LONG_BENCH_TESTS) $(filter-out $(TOP_LOAD_TRACK_TESTS),$(TOP_ENABLE_TESTS)):
 	$(call run_test,$@,$(call top_gen,$@) && $(call top_sim,$@))
+
+$(filter-out top_load_track_break,$(TOP_LOAD_TRACK_TESTS)):
+	$(call run_test,$@,$(call top_gen,$@) && $(call top_sim,$@) && \
+	  $(PYTHON) dv/top/llr_bits.py $(BUILD)/top/$@)
+
+# A step that breaks the slot stream costs the one re-anchor of the break,
+# however late the load was commanded
+top_load_track_break: top_load_track_break_early
+	$(call run_test,$@,$(call top_gen,$@) && $(call top_sim,$@) && \
+	  $(PYTHON) dv/top/llr_bits.py $(BUILD)/top/$@ && \
+	  $(PYTHON) dv/top/compare_outcome.py $(BUILD)/top/top_load_track_break_early $(BUILD)/top/$@)
 
 $(TOP_STEP_TESTS):
 	$(call run_test,$@,$(call top_gen,$@) && $(call top_sim,$@) && $(call top_check,$@))
