@@ -1,12 +1,12 @@
 #!/usr/bin/env python3
-"""Compare the outcome of two runs of one case: chain 0's counters and the symbols delivered per frame."""
+"""Outcome of two runs of one case: chain 0's counters and the symbols delivered per frame."""
 import argparse
 import pathlib
 import sys
 
 COUNTERS = ("RS_ANCHOR_COUNT", "RS_WINDOW_ERROR_COUNT", "LLR_SYMBOL_COUNT", "LLR_DROP_COUNT",
-            "LOCK_LOST_COUNT", "ACQ_FAIL_COUNT", "ACQ_SUCCESS_COUNT", "IN_DROP_COUNT", "IN_GAP_COUNT",
-            "TB_LLR_MISSING")
+            "LOCK_LOST_COUNT", "ACQ_FAIL_COUNT", "ACQ_SUCCESS_COUNT", "IN_DROP_COUNT",
+            "IN_GAP_COUNT", "TB_LLR_MISSING")
 # Shown only: they depend on where in a window the re-anchor falls, and a
 # window cut by it belongs to a symbol that the cut frame loses anyway
 SHOWN = ("FFT_DISCARD_COUNT", "RS_SKIP_COUNT", "RS_OMIT_COUNT")

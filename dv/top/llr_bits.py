@@ -61,7 +61,7 @@ def main():
         if llrs.size != want.size:
             sys.exit(f"frame {frame} symbol {symbol}: {llrs.size} LLRs, {want.size} bits sent")
         # a positive LLR favours 0, and zero decides nothing
-        wrong = int(np.count_nonzero((llrs <= 0) & (want == 0)) + np.count_nonzero((llrs >= 0) & (want == 1)))
+        wrong = int(np.count_nonzero(np.where(want == 0, llrs <= 0, llrs >= 0)))
         checked += want.size
         errors += wrong
         count = per_frame.setdefault(frame, [0, 0, 0])
