@@ -202,6 +202,14 @@ top_load_follow          a load edge outside the frequency range on the
                          by 150,000 samples at the next edge, and an enable
                          100 cycles after that edge: one anchor and TRACK on
                          the first preamble
+top_load_track_*         epoch loads in TRACK at symbol 7 or 8 of a frame,
+                         with the input following T: steps of +0.381 and
+                         -0.389 samples commanded 5 and 24 cycles before the
+                         edge and 2,000 cycles ahead, with one anchor, TRACK
+                         kept, both frames whole and no wrong LLR sign, and
+                         a step of +0.8 samples commanded 5 and 2,000 cycles
+                         ahead, with one re-anchor each and the same counters
+                         and symbols in both runs
 top_switch_epoch_up,     a beam switch in TRACK with NEW_EPOCH into a higher
 top_switch_epoch_close   frame, 40,000 and 12,000 samples after the switch:
                          that frame acquires, the next is delivered and every
