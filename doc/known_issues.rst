@@ -274,7 +274,8 @@ Known weaknesses
 * The epoch-load tests (``top_load_*``) are judged by the testbench alone
   (framing, counters, modes, whole frames), so their LLR values are not
   compared with the reference receiver, which follows one time line per
-  block reset.
+  block reset. The tests in TRACK (``top_load_track_*``) compare only the
+  sign of every LLR with the transmitted bits.
 * The switch tests that place a frame start of the new line close to the
   switch (``top_switch_*_g200``, ``_g500``, ``_late_path``,
   ``_cut_preamble``, ``_early_path``) have no CFO error on the new link,
