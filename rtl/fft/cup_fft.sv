@@ -23,7 +23,7 @@ module cup_fft (
   fwrite_t write;
   logic write_last;
   logic free;
-  index_limit_t head_limit;
+  logic waiting;
   logic busy;
   logic [1:0] discards;
 
@@ -34,7 +34,7 @@ module cup_fft (
       .i_finv      (i_finv),
       .i_frame_cfg (i_frame_cfg),
       .i_free      (free),
-      .i_head_limit(head_limit),
+      .i_waiting   (waiting),
       .o_write     (write),
       .o_write_last(write_last),
       .o_busy      (busy),
@@ -53,7 +53,7 @@ module cup_fft (
       .i_write_last(write_last),
       .i_busy      (busy),
       .o_free      (free),
-      .o_head_limit(head_limit),
+      .o_waiting   (waiting),
       .o_beat      (feed),
       .o_run_start (run_start),
       .o_run       (run)

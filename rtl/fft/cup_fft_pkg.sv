@@ -27,9 +27,11 @@ package cup_fft_pkg;
   localparam int unsigned WRITE_DELAY = 4;
   localparam int unsigned IDLE_LIMIT = SYM_LEN;
   localparam int unsigned IDLE_W = $clog2(IDLE_LIMIT + 1);
+  localparam int unsigned RUN_TAIL = 2;  // words a run may have left when a block starts behind an untaken one
+  localparam int unsigned SHORT_BLOCK = 4;  // fewest samples of a block that starts behind an untaken one
 
   typedef logic signed [DATA_W-1:0] fdata_t;
-  typedef logic [POS_W:0] index_limit_t;  // window index bound, up to FFT_N
+  typedef logic [1:0] block_seq_t;  // block count, tells apart the blocks in the ring
 
   typedef struct packed {
     fdata_t im;

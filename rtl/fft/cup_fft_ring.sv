@@ -1,15 +1,15 @@
 // Input ring of the FFT: holds one whole block and feeds it to the pipeline without gaps.
 module cup_fft_ring (
-    input  logic                      i_clk,
-    input  logic                      i_rst_n,
-    input  cup_fft_pkg::fwrite_t      i_write,
-    input  logic                      i_write_last,
-    input  logic                      i_busy,        // the window side is collecting a block
-    output logic                      o_free,        // a new block may start writing
-    output cup_fft_pkg::index_limit_t o_head_limit,  // a block may start below this index
-    output cup_fft_pkg::fbeat_t       o_beat,
-    output logic                      o_run_start,   // pulse, with o_run
-    output cup_fft_pkg::fblock_t      o_run
+    input  logic                 i_clk,
+    input  logic                 i_rst_n,
+    input  cup_fft_pkg::fwrite_t i_write,
+    input  logic                 i_write_last,
+    input  logic                 i_busy,        // the window side is collecting a block
+    output logic                 o_free,        // a new block may start writing
+    output logic                 o_waiting,     // a completed block is not yet taken
+    output cup_fft_pkg::fbeat_t  o_beat,
+    output logic                 o_run_start,   // pulse, with o_run
+    output cup_fft_pkg::fblock_t o_run
 );
 
   import cup_pkg::*;
@@ -22,6 +22,7 @@ module cup_fft_ring (
   } read_state_e;
 
   localparam logic [RING_ADDR_W-1:0] LAST_WORD = RING_ADDR_W'(RING_WORDS - 1);
+  localparam logic [RING_ADDR_W-1:0] TAIL_WORD = RING_ADDR_W'(RING_WORDS - RUN_TAIL);
   localparam int unsigned WORD_W = 2 * $bits(cplx16_t);
 
   // SLOTS
@@ -39,45 +40,67 @@ module cup_fft_ring (
 
   assign read_slot = !phase_r;
 
-  // BLOCK PARITY
-  logic parity_r;
-  logic parity;
+  // BLOCK SEQUENCE
+  block_seq_t seq_r;
+  block_seq_t seq;
 
-  assign parity = (i_write.valid && i_write.first) ? !parity_r : parity_r;
+  assign seq = (i_write.valid && i_write.first) ? seq_r + 1'b1 : seq_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      parity_r <= 1'b0;
+      seq_r <= '0;
     end else begin
-      parity_r <= parity;
+      seq_r <= seq;
+    end
+  end
+
+  // RING BASE
+  // A block keeps window index j at sample address j + 2 * base. A block that
+  // starts at head k moves the base down by k / 2 words, so its first write
+  // lands on the word that the block before it reads first, as for a block
+  // that starts at index 0.
+  logic [RING_ADDR_W-1:0] base_r;
+  logic [RING_ADDR_W-1:0] base;
+
+  assign base = (i_write.valid && i_write.first) ? base_r - i_write.head[POS_W-1:1] : base_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      base_r <= '0;
+    end else begin
+      base_r <= base;
     end
   end
 
   // WRITE DELAY
   // Writes trail the block completion by a few cycles, which lets the reader
   // start a block after its exponent is known and still stay ahead of the
-  // next block's writes.
+  // next block's writes. The second stage adds the ring base to the index.
   logic [WRITE_DELAY-1:0] late_valid_r;
   logic [POS_W-1:0] late_index_r[WRITE_DELAY];
   cplx16_t late_data_r[WRITE_DELAY];
-  logic [WRITE_DELAY-1:0] parity_delay_r;
+  block_seq_t late_seq_r[WRITE_DELAY];
   logic late_valid;
   logic [POS_W-1:0] late_index;
   cplx16_t late_data;
-  logic parity_late;
+  block_seq_t seq_late;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      late_valid_r   <= '0;
-      late_index_r   <= '{default: '0};
-      parity_delay_r <= '0;
+      late_valid_r <= '0;
+      late_index_r <= '{default: '0};
+      late_seq_r   <= '{default: '0};
     end else begin
       late_valid_r <= {late_valid_r[WRITE_DELAY-2:0], i_write.valid};
       late_index_r[0] <= i_write.index;
-      for (int i = 1; i < WRITE_DELAY; i++) begin
+      late_index_r[1] <= late_index_r[0] + {base_r, 1'b0};
+      for (int i = 2; i < WRITE_DELAY; i++) begin
         late_index_r[i] <= late_index_r[i-1];
       end
-      parity_delay_r <= {parity_delay_r[WRITE_DELAY-2:0], parity};
+      late_seq_r[0] <= seq;
+      for (int i = 1; i < WRITE_DELAY; i++) begin
+        late_seq_r[i] <= late_seq_r[i-1];
+      end
     end
     late_data_r[0] <= i_write.data;
     for (int i = 1; i < WRITE_DELAY; i++) begin
@@ -85,25 +108,41 @@ module cup_fft_ring (
     end
   end
 
-  assign late_valid  = late_valid_r[WRITE_DELAY-1];
-  assign late_index  = late_index_r[WRITE_DELAY-1];
-  assign late_data   = late_data_r[WRITE_DELAY-1];
-  assign parity_late = parity_delay_r[WRITE_DELAY-1];
+  assign late_valid = late_valid_r[WRITE_DELAY-1];
+  assign late_index = late_index_r[WRITE_DELAY-1];
+  assign late_data  = late_data_r[WRITE_DELAY-1];
+  assign seq_late   = late_seq_r[WRITE_DELAY-1];
 
   // WORD ASSEMBLY
+  // A word goes to the RAM in its own cycle when that is a write slot, and
+  // waits one slot otherwise. An odd head right behind the last word of a
+  // block gives two words in consecutive cycles, and the first of them has
+  // then always left the pending register.
   cplx16_t low_r;
+  logic fresh;
+  logic direct;
+  logic [WORD_W-1:0] fresh_word;
   logic pend_valid_r;
   logic [RING_ADDR_W-1:0] pend_addr_r;
   logic [WORD_W-1:0] pend_word_r;
-  logic pend_parity_r;
+  block_seq_t pend_seq_r;
   logic write_now;
+  logic [RING_ADDR_W-1:0] write_addr;
+  logic [WORD_W-1:0] write_word;
+  block_seq_t write_seq;
 
-  assign write_now = pend_valid_r && phase_r;
+  assign fresh = late_valid && late_index[0];
+  assign fresh_word = {late_data, low_r};
+  assign direct = fresh && phase_r && !pend_valid_r;
+  assign write_now = phase_r && (pend_valid_r || fresh);
+  assign write_addr = pend_valid_r ? pend_addr_r : late_index[POS_W-1:1];
+  assign write_word = pend_valid_r ? pend_word_r : fresh_word;
+  assign write_seq = pend_valid_r ? pend_seq_r : seq_late;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       pend_valid_r <= 1'b0;
-    end else if (late_valid && late_index[0]) begin
+    end else if (fresh && !direct) begin
       pend_valid_r <= 1'b1;
     end else if (write_now) begin
       pend_valid_r <= 1'b0;
@@ -112,11 +151,11 @@ module cup_fft_ring (
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      pend_addr_r   <= '0;
-      pend_parity_r <= 1'b0;
-    end else if (late_valid && late_index[0]) begin
-      pend_addr_r   <= late_index[POS_W-1:1];
-      pend_parity_r <= parity_late;
+      pend_addr_r <= '0;
+      pend_seq_r  <= '0;
+    end else if (fresh && !direct) begin
+      pend_addr_r <= late_index[POS_W-1:1];
+      pend_seq_r  <= seq_late;
     end
   end
 
@@ -124,8 +163,8 @@ module cup_fft_ring (
     if (late_valid && !late_index[0]) begin
       low_r <= late_data;
     end
-    if (late_valid && late_index[0]) begin
-      pend_word_r <= {late_data, low_r};
+    if (fresh && !direct) begin
+      pend_word_r <= fresh_word;
     end
   end
 
@@ -139,7 +178,8 @@ module cup_fft_ring (
   logic [MAG_W-1:0] mag_r;
   logic [L1_W-1:0] l1_r;
   fwrite_t info_r[3];
-  logic [2:0] info_parity_r;
+  block_seq_t info_seq_r[3];
+  logic [RING_ADDR_W-1:0] info_base_r[3];
 
   function automatic logic [MAG_W-2:0] magnitude(sample_t value);
     logic signed [MAG_W-2:0] wide;
@@ -153,7 +193,8 @@ module cup_fft_ring (
       mag_last_r <= '0;
       mag_first_r <= '0;
       info_r <= '{default: '0};
-      info_parity_r <= '0;
+      info_seq_r <= '{default: '0};
+      info_base_r <= '{default: '0};
     end else begin
       mag_valid_r <= {mag_valid_r[0], i_write.valid};
       mag_last_r <= {mag_last_r[1:0], i_write.valid && i_write_last};
@@ -161,7 +202,12 @@ module cup_fft_ring (
       info_r[0] <= i_write;
       info_r[1] <= info_r[0];
       info_r[2] <= info_r[1];
-      info_parity_r <= {info_parity_r[1:0], parity};
+      info_seq_r[0] <= seq;
+      info_seq_r[1] <= info_seq_r[0];
+      info_seq_r[2] <= info_seq_r[1];
+      info_base_r[0] <= base;
+      info_base_r[1] <= info_base_r[0];
+      info_base_r[2] <= info_base_r[1];
     end
     abs_re_r <= magnitude(i_write.data.i);
     abs_im_r <= magnitude(i_write.data.q);
@@ -191,7 +237,8 @@ module cup_fft_ring (
   // READY BLOCK
   logic ready_r;
   fblock_t ready_block_r;
-  logic ready_parity_r;
+  block_seq_t ready_seq_r;
+  logic [RING_ADDR_W-1:0] ready_base_r;
   logic pend_block;
   logic complete;
 
@@ -201,35 +248,41 @@ module cup_fft_ring (
   // READER
   read_state_e read_state_r;
   logic [RING_ADDR_W-1:0] read_word_r;
+  logic [RING_ADDR_W-1:0] read_pos_r;  // words of the run issued
   logic [IDLE_W-1:0] idle_r;
   logic undrained_r;
   logic last_inverse_r;
-  logic read_parity_r;
+  block_seq_t read_seq_r;
   logic start_read;
   logic start_flush;
+  logic run_start;
   logic issue;
   logic issue_ram;
   logic [RING_ADDR_W-1:0] issue_word;
+  logic [RING_ADDR_W-1:0] issue_pos;
   logic run_inverse_r;
   logic [FFT_EXP_W-1:0] run_exponent_r;
   logic [POS_W-1:0] ready_head_r;
   logic [POS_W-1:0] run_head_r;
+  logic [RING_ADDR_W-1:0] run_base_r;
 
   assign start_read = read_slot && read_state_r == RD_IDLE && ready_r;
-  // A flush starts only while no block is being collected, and a block that
-  // starts inside its window waits for head room, so any block that starts
-  // during a flush completes after it.
   assign start_flush = read_slot && read_state_r == RD_IDLE && !pend_block && !i_busy && undrained_r
                     && (last_inverse_r || idle_r == IDLE_W'(IDLE_LIMIT));
-  assign issue = read_slot && (read_state_r != RD_IDLE || start_read || start_flush);
+  assign run_start = start_read || start_flush;
+  assign issue = read_slot && (read_state_r != RD_IDLE || run_start);
   assign issue_ram = read_slot && (read_state_r == RD_READ || start_read);
-  assign issue_word = (start_read || start_flush) ? '0 : read_word_r;
+  // The start word is registered with the ready block, so the address loop
+  // holds a mux and the increment only
+  assign issue_word = start_read ? ready_base_r : read_word_r;
+  assign issue_pos = run_start ? '0 : read_pos_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       ready_r <= 1'b0;
       read_state_r <= RD_IDLE;
       read_word_r <= '0;
+      read_pos_r <= '0;
       idle_r <= '0;
       undrained_r <= 1'b0;
       last_inverse_r <= 1'b0;
@@ -242,7 +295,8 @@ module cup_fft_ring (
 
       if (issue) begin
         read_word_r <= issue_word + 1'b1;
-        if (issue_word == LAST_WORD) begin
+        read_pos_r  <= issue_pos + 1'b1;
+        if (issue_pos == LAST_WORD) begin
           read_state_r <= RD_IDLE;
         end else if (start_read) begin
           read_state_r <= RD_READ;
@@ -269,12 +323,14 @@ module cup_fft_ring (
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       ready_block_r  <= '0;
-      ready_parity_r <= 1'b0;
+      ready_seq_r    <= '0;
       ready_head_r   <= '0;
+      ready_base_r   <= '0;
       run_inverse_r  <= 1'b0;
       run_exponent_r <= '0;
       run_head_r     <= '0;
-      read_parity_r  <= 1'b0;
+      run_base_r     <= '0;
+      read_seq_r     <= '0;
     end else begin
       if (complete) begin
         ready_block_r.transform <= 1'b1;
@@ -283,14 +339,16 @@ module cup_fft_ring (
         ready_block_r.partial <= info_r[2].head != '0;
         ready_block_r.tag <= info_r[2].tag;
         ready_block_r.exponent <= exponent_of(l1_r);
-        ready_parity_r <= info_parity_r[2];
+        ready_seq_r <= info_seq_r[2];
         ready_head_r <= info_r[2].head;
+        ready_base_r <= info_base_r[2];
       end
       if (start_read) begin
         run_inverse_r  <= ready_block_r.inverse;
         run_exponent_r <= ready_block_r.exponent;
         run_head_r     <= ready_head_r;
-        read_parity_r  <= ready_parity_r;
+        run_base_r     <= ready_base_r;
+        read_seq_r     <= ready_seq_r;
       end else if (start_flush) begin
         run_inverse_r  <= 1'b0;
         run_exponent_r <= '0;
@@ -299,24 +357,21 @@ module cup_fft_ring (
     end
   end
 
-  assign o_free = !(read_state_r == RD_FLUSH && pend_block);
+  // START ROOM
+  // A new block first writes the word that the last completed block reads
+  // first, a few cycles after its own first sample. That block must therefore
+  // be taken for reading by then: either it is already being read, or the
+  // reader is idle, or the run in progress has at most RUN_TAIL words left.
+  logic untaken;
+  logic reader_ends;
 
-  // HEAD ROOM
-  // A block that starts at index k > 0 writes word k / 2 first. It may start
-  // only below the reader's position in the run being read, so that it never
-  // overwrites an unread word and completes after that run ends. The reader
-  // is at sample 2 * read_word_r, and the write delay keeps the writes behind.
-  always_comb begin
-    if (pend_block) begin
-      o_head_limit = '0;
-    end else if (read_state_r == RD_IDLE && !start_flush) begin
-      o_head_limit = index_limit_t'(FFT_N);
-    end else begin
-      o_head_limit = index_limit_t'({read_word_r, 1'b0});
-    end
-  end
+  assign untaken = (ready_r && !start_read) || complete || (mag_last_r[1:0] != '0)
+                || (i_write.valid && i_write_last);
+  assign reader_ends = (read_state_r == RD_IDLE && !start_read) || (read_state_r != RD_IDLE && read_pos_r >= TAIL_WORD);
+  assign o_free = !untaken || reader_ends;
+  assign o_waiting = pend_block;
 
-  assign o_run_start = start_read || start_flush;
+  assign o_run_start = run_start;
   assign o_run = start_read ? ready_block_r : '0;
 
   // RAM
@@ -325,7 +380,7 @@ module cup_fft_ring (
   logic [WORD_W-1:0] ram_rdata;
 
   assign ram_en   = issue_ram || write_now;
-  assign ram_addr = write_now ? pend_addr_r : issue_word;
+  assign ram_addr = write_now ? write_addr : issue_word;
 
   cup_ram_sp #(
       .DEPTH(RING_WORDS),
@@ -335,7 +390,7 @@ module cup_fft_ring (
       .i_en   (ram_en),
       .i_we   (write_now),
       .i_addr (ram_addr),
-      .i_wdata(pend_word_r),
+      .i_wdata(write_word),
       .o_rdata(ram_rdata)
   );
 
@@ -346,8 +401,8 @@ module cup_fft_ring (
   logic issue_high;
 
   assign issue_head = start_read ? ready_head_r : run_head_r;
-  assign issue_low  = issue_ram && {issue_word, 1'b0} >= issue_head;
-  assign issue_high = issue_ram && {issue_word, 1'b1} >= issue_head;
+  assign issue_low  = issue_ram && {issue_pos, 1'b0} >= issue_head;
+  assign issue_high = issue_ram && {issue_pos, 1'b1} >= issue_head;
 
   // STREAM OUT
   logic lane0_valid_r;
@@ -401,10 +456,52 @@ module cup_fft_ring (
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  // Position in a block's read order of the word being written
+  logic [RING_ADDR_W-1:0] run_offset;
+  logic [RING_ADDR_W-1:0] ready_offset;
+  logic [RING_ADDR_W-1:0] lane0_pos_r;
+  logic [RING_ADDR_W-1:0] lane1_pos_r;
+  logic [POS_W-1:0] lane0_head_r;
+  logic [POS_W-1:0] lane1_head_r;
+  logic lane0_read_r;
+  logic lane1_read_r;
+
+  assign run_offset   = write_addr - run_base_r;
+  assign ready_offset = write_addr - ready_base_r;
+
+  always_ff @(posedge i_clk) begin
+    lane0_pos_r  <= issue_pos;
+    lane0_head_r <= issue_head;
+    lane0_read_r <= issue_ram;
+    lane1_pos_r  <= lane0_pos_r;
+    lane1_head_r <= lane0_head_r;
+    lane1_read_r <= lane0_read_r;
+  end
+
   a_no_overwrite :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      write_now && read_state_r == RD_READ && pend_parity_r != read_parity_r |-> pend_addr_r < read_word_r)
+      write_now && read_state_r == RD_READ && write_seq != read_seq_r
+      |-> run_offset < read_pos_r || {run_offset, 1'b1} < run_head_r)
   else $error("cup_fft_ring: word overwritten before it was read");
+
+  a_no_overwrite_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      write_now && ready_r && write_seq != ready_seq_r |-> {ready_offset, 1'b1} < ready_head_r)
+  else $error("cup_fft_ring: word of a block waiting to be read overwritten");
+
+  a_masked_low :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      lane0_valid_r && lane0_read_r && {lane0_pos_r, 1'b0} < lane0_head_r |-> sample == '0)
+  else $error("cup_fft_ring: sample below the block head fed to the pipeline");
+
+  a_masked_high :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      lane1_valid_r && lane1_read_r && {lane1_pos_r, 1'b1} < lane1_head_r |-> sample == '0)
+  else $error("cup_fft_ring: sample below the block head fed to the pipeline");
+
+  a_pend_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pend_valid_r && fresh |-> phase_r)
+  else $error("cup_fft_ring: pending word replaced before it was written");
 
   a_ready_taken :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) complete |-> !ready_r)
@@ -418,11 +515,10 @@ module cup_fft_ring (
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_write.valid |-> i_write.index >= i_write.head)
   else $error("cup_fft_ring: write below the block head");
 
-  a_head_behind_reader :
+  a_run_whole :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_write.valid && i_write.first && i_write.head != '0 && read_state_r != RD_IDLE
-      |-> i_write.head < {read_word_r, 1'b0})
-  else $error("cup_fft_ring: block head ahead of the reader");
+      issue && issue_pos == LAST_WORD && read_state_r == RD_READ |-> issue_word == run_base_r - 1'b1)
+  else $error("cup_fft_ring: run does not end on the word before its start");
 
   a_partial_forward :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

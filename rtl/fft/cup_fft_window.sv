@@ -6,7 +6,7 @@ module cup_fft_window (
     input cup_pkg::finv_t i_finv,
     input cup_pkg::frame_cfg_tab_t i_frame_cfg,
     input logic i_free,  // a new block may start
-    input cup_fft_pkg::index_limit_t i_head_limit,  // a block may start at an index below this
+    input logic i_waiting,  // a completed block is not yet taken by the reader
     output cup_fft_pkg::fwrite_t o_write,
     output logic o_write_last,  // with o_write: block complete
     output logic o_busy,  // a block is being collected
@@ -20,10 +20,12 @@ module cup_fft_window (
   typedef enum logic [1:0] {
     FWD_IDLE    = 2'd0,
     FWD_COLLECT = 2'd1,
-    FWD_SKIP    = 2'd2
+    FWD_SKIP    = 2'd2,
+    FWD_WAIT    = 2'd3
   } fwd_state_e;
 
   localparam logic [POS_W-1:0] LAST_INDEX = POS_W'(FFT_N - 1);
+  localparam logic [POS_W-1:0] SHORT_INDEX = POS_W'(FFT_N - SHORT_BLOCK);
   localparam int unsigned OFFSET_W = SAMPLE_IDX_W + 1;
 
   // INPUT REGISTERS
@@ -72,7 +74,7 @@ module cup_fft_window (
   logic [POS_W-1:0] index_nxt;
   sym_tag_t tag_r;
   sym_tag_t tag_nxt;
-  sym_tag_t skip_tag_r;
+  sym_tag_t skip_tag_r;  // window given up, or waited for in FWD_WAIT
   sym_tag_t skip_tag_nxt;
   logic [POS_W-1:0] head_r;
   logic [POS_W-1:0] head_nxt;
@@ -100,9 +102,13 @@ module cup_fft_window (
   logic fwd_fresh;
   logic fwd_start;
   logic fwd_new_loss;
+  logic fwd_wait;
+  logic wait_kept;
+  logic wait_lost;
   logic given_up;
   logic head_allowed;
-  logic head_room;
+  logic head_candidate;
+  logic room;
   fwd_state_e state_after_abort;
   sym_tag_t skip_tag_after_abort;
 
@@ -118,11 +124,17 @@ module cup_fft_window (
   // Head start
   // Only a disc sample takes up a preamble window that was already given up.
   // A later sample of that window would restart a window counted as lost.
+  // A head refused only for want of room waits for a later sample instead.
   assign head_allowed = txs_r.tag.symbol == '0 && (anchor_sample || (anchor_pending_r && !given_up));
-  assign head_room = index_limit_t'(window_index) < i_head_limit;
-  assign fwd_start = fwd_fresh && (window_index == '0 || (head_allowed && head_room))
-                  && !inv_start && !inv_active_r && i_free;
-  assign fwd_new_loss = fwd_fresh && !fwd_start && !given_up;
+  assign head_candidate = fwd_fresh && head_allowed && !inv_start && !inv_active_r;
+  assign room = i_free && (window_index < SHORT_INDEX || !i_waiting);
+  assign fwd_start = fwd_fresh && (window_index == '0 || head_allowed) && !inv_start && !inv_active_r && room;
+  assign fwd_wait = head_candidate && !room && window_index != LAST_INDEX;
+  assign fwd_new_loss = fwd_fresh && !fwd_start && !fwd_wait && !given_up;
+
+  // A waited-for window that no sample of its own follows is lost once
+  assign wait_kept = txs_r.tag == skip_tag_r && in_window;
+  assign wait_lost = fwd_state_r == FWD_WAIT && txs_r.valid && !wait_kept;
 
   always_comb begin
     fwd_state_nxt = state_after_abort;
@@ -131,6 +143,9 @@ module cup_fft_window (
       fwd_state_nxt = FWD_IDLE;
     end else if (fwd_start) begin
       fwd_state_nxt = FWD_COLLECT;
+    end else if (fwd_wait) begin
+      fwd_state_nxt = FWD_WAIT;
+      skip_tag_nxt  = txs_r.tag;
     end else if (fwd_fresh) begin
       fwd_state_nxt = FWD_SKIP;
       skip_tag_nxt  = txs_r.tag;
@@ -201,7 +216,7 @@ module cup_fft_window (
   logic [1:0] losses;
   logic forward_last;
 
-  assign losses = 2'(fwd_abort) + 2'(fwd_new_loss) + 2'(inv_abort || inv_refuse);
+  assign losses = 2'(fwd_abort || wait_lost) + 2'(fwd_new_loss) + 2'(inv_abort || inv_refuse);
   assign forward_last = last_nxt && !write_nxt.inverse;
   // A head start on the last window index completes on its own disc sample
   assign anchor_pending_nxt = (anchor_pending_r || anchor_sample) && !forward_last;
@@ -259,15 +274,24 @@ module cup_fft_window (
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (inv_accept || fwd_start) |-> i_free)
   else $error("cup_fft_window: block started while the ring is not free");
 
-  // The ring is busy only in a flush with a block waiting, and that block
-  // completes after the flush ends, so the refusal path is a guard only.
   a_anchor_forward_only :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_write.valid && o_write.inverse |-> !o_write.disc)
   else $error("cup_fft_window: inverse block marked as the first after a re-anchor");
 
+  // The ring refuses a block only while a head block waits for the reader.
+  // Inverse blocks are built from bins that leave long after that, so the
+  // refusal path is a guard only.
   a_inv_never_refused :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !inv_refuse)
   else $error("cup_fft_window: inverse block refused");
+
+  a_wait_for_head :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) fwd_state_r == FWD_WAIT |-> anchor_pending_r)
+  else $error("cup_fft_window: window waits for room without a pending re-anchor");
+
+  a_short_behind_untaken :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) fwd_start && i_waiting |-> window_index < SHORT_INDEX)
+  else $error("cup_fft_window: short block started behind a block not yet taken");
 
   a_head_after_anchor :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
