@@ -12,12 +12,13 @@ IDLE_FLUSH = 4608  # idle cycles after a forward block's run before a flush
 FLUSH_LEAD = 2  # cycles the sweep starts ahead of the nominal flush start
 FLUSH_SWEEP = 10
 FLUSH_DRAIN = 9000
-# A head start D cycles after the last sample of a block finds the reader of
-# that block at sample D - 7 or so, depending on the read-slot phase: a head
-# k <= D - 8 is always taken, and k >= D - 4 never
-HEAD_GAPS = (600, 601)
-HEAD_TAKEN = 8
-HEAD_REFUSED = 4
+# With the block before a head block at k ending D cycles ahead of the head
+# sample, the window that starts 513 samples after the head block is always
+# taken for k <= D + 511 and refused for k >= D + 513 (D + 512 depends on the
+# read-slot phase)
+NEXT_TAKEN = 511
+NEXT_REFUSED = 513
+HEADS = ((1, 1), (56, 3), (300, 8), (600, 12), (1000, 17), (1063, 20))
 
 
 def exponent_rule(block):
@@ -67,10 +68,11 @@ class Stimulus:
         self.pending_disc = True
 
     def symbol(self, body, frame=0, symbol=0, bubbles=0.0, cut=None, optional=False, sqnr=True,
-               disc_at_start=False):
+               disc_at_start=False, refused=False):
         """TX symbol with its cyclic prefix; cut = (kind, window index) breaks the window.
 
         With disc_at_start the first window sample carries disc and starts the window.
+        A refused window is streamed whole and counted as lost.
         """
         gen = frame & 1
         start = CP - self.backoff[gen]
@@ -111,23 +113,34 @@ class Stimulus:
             self.rows.append([0, 1, disc, int(v.real), int(v.imag), tag[0], tag[1], tag[2],
                               sample, 0, 0, 0, 0, 0])
             i += 1
-        if not broken:
+        if refused:
+            self.lose()
+        elif not broken:
             window = np.roll(body, self.backoff[gen])
             self.last_tag = (gen, frame, symbol)
             self._expect(window, False, (gen, frame, symbol), optional, sqnr)
 
     def restart(self, body, frame, symbol, head, accepted=True, stop=None, skip=None,
-                bubbles=0.0):
+                bubbles=0.0, wait=None):
         """Stream of a new line after a re-anchor, from window index head to symbol end.
 
         The first sample carries disc. A restart in a preamble window that the
         FFT can take gives a block whose samples below head count as zeros;
         otherwise the window is lost. stop = window index where the stream
-        breaks off again, skip = window index of a sample left out.
+        breaks off again, skip = window index of a sample left out. wait =
+        (low, high) window indices between which a head that finds no room
+        starts. The window is zero there, so the block is the same for any
+        start in that range.
         """
         gen = frame & 1
         start = CP - self.backoff[gen]
         tag = (gen, frame, symbol)
+        if wait is not None:
+            body = body.copy()
+            body[(np.arange(*wait) - self.backoff[gen]) % N] = 0
+            head_zero = wait[1]
+        else:
+            head_zero = head
         tx = [body[(i - CP) % N] for i in range(SYM)]
         self.reanchor()
         taken = accepted and symbol == 0
@@ -154,7 +167,7 @@ class Stimulus:
             i += 1
         if taken:
             window = np.roll(body, self.backoff[gen])
-            window[:head] = 0
+            window[:head_zero] = 0
             self.last_tag = tag
             self._expect(window, False, tag, partial=True)
 
@@ -329,35 +342,73 @@ def build(case, rng):
         stim.symbol(ofdm(rng), frame=64, symbol=2, cut=("stop", 4000))
         stim.restart(uniform(rng), frame=65, symbol=0, head=3000)
         stim.symbol(ofdm(rng), frame=65, symbol=1)
-        # a one-sample block, then a preamble window first seen at w = 1
-        # without a re-anchor, lost as before (the idle time lets the flush
-        # after the last block end, which would leave no room for the head)
+        # a one-sample block with the ring empty, then a preamble window
+        # first seen at w = 1 without a re-anchor, lost as before
         stim.idle(14000)
         stim.restart(ofdm(rng), frame=70, symbol=0, head=4095)
         stim.symbol(ofdm(rng), frame=70, symbol=1)
         stim.symbol(ofdm(rng), frame=71, symbol=0, cut=("skip", 0))
         stim.symbol(ofdm(rng), frame=71, symbol=1)
     elif case == "head_room":
-        # A head start needs the ring to have read the block before past the
-        # head index, and during a flush the same, so that the block completes
-        # after the flush. The first restarts sit far from that limit, the
-        # last ones just either side of it.
-        stim.symbol(ofdm(rng), frame=20, symbol=1)
-        stim.restart(ofdm(rng), frame=30, symbol=0, head=2000, accepted=False)
-        stim.symbol(ofdm(rng), frame=30, symbol=1)
-        stim.symbol(ofdm(rng), frame=30, symbol=2, cut=("stop", 500))
-        stim.idle(2000)
-        stim.restart(ofdm(rng), frame=31, symbol=0, head=2000)
-        stim.symbol(ofdm(rng), frame=31, symbol=1)
-        # during the flush that follows an inverse block
+        # A head block is written from the word that the block before it
+        # reads first, so it is taken right behind that block. The window
+        # after it needs the head block taken by the reader, which is late
+        # when the run before it is still being read.
+        frame = 20
+        for head, gap in HEADS:
+            window(stim, ofdm(rng), frame=frame, symbol=1)
+            stim.idle(gap - 1)
+            stim.restart(ofdm(rng), frame=frame + 1, symbol=0, head=head)
+            stim.symbol(ofdm(rng), frame=frame + 1, symbol=1,
+                        refused=head > gap + NEXT_TAKEN)
+            stim.inverse(ofdm(rng))
+            stim.symbol(ofdm(rng), frame=frame + 1, symbol=2)
+            stim.idle(9000)
+            frame += 2
+        # the window after a head block just inside and just outside the
+        # rule, on both read-slot phases
+        for lead in (0, 1):
+            for gap in (1, 6):
+                for offset in (NEXT_TAKEN, NEXT_REFUSED):
+                    stim.idle(lead)
+                    window(stim, ofdm(rng), frame=frame, symbol=1)
+                    stim.idle(gap - 1)
+                    stim.restart(ofdm(rng), frame=frame + 1, symbol=0, head=gap + offset)
+                    stim.symbol(ofdm(rng), frame=frame + 1, symbol=1,
+                                refused=offset == NEXT_REFUSED)
+                    stim.symbol(ofdm(rng), frame=frame + 1, symbol=2)
+                    stim.idle(9000)
+                    frame += 2
+        # A head block waits behind the run before it. A second re-anchor
+        # finds no room until that run has two words left, about 2,770
+        # samples on, and its block starts there with a longer head. The
+        # window after that block is refused.
+        window(stim, ofdm(rng), frame=frame, symbol=1)
+        stim.restart(ofdm(rng), frame=frame + 1, symbol=0, head=3000)
+        stim.idle(100)
+        stim.restart(ofdm(rng), frame=frame + 2, symbol=0, head=500, wait=(3240, 3300))
+        stim.symbol(ofdm(rng), frame=frame + 2, symbol=1, refused=True)
+        stim.symbol(ofdm(rng), frame=frame + 2, symbol=2)
+        stim.idle(9000)
+        frame += 3
+        # a block of fewer than four samples is not started behind a block
+        # not yet taken, and the window is lost once; the next window
+        # carries disc
+        window(stim, ofdm(rng), frame=frame, symbol=1)
+        stim.restart(ofdm(rng), frame=frame + 1, symbol=0, head=4093, accepted=False)
+        stim.symbol(ofdm(rng), frame=frame + 1, symbol=1)
+        stim.idle(9000)
+        # two heads in the run of the flush that follows an inverse block:
+        # a long one waits for the flush to end, so the window after it is
+        # refused, a short one completes after the flush
         stim.inverse(ofdm(rng))
         stim.idle(N + 300)
-        stim.restart(ofdm(rng), frame=40, symbol=0, head=3000, accepted=False)
-        stim.symbol(ofdm(rng), frame=40, symbol=1)
+        stim.restart(ofdm(rng), frame=frame + 2, symbol=0, head=3000)
+        stim.symbol(ofdm(rng), frame=frame + 2, symbol=1, refused=True)
         stim.inverse(ofdm(rng))
-        stim.idle(N + 1500)
-        stim.restart(ofdm(rng), frame=41, symbol=0, head=500)
-        stim.symbol(ofdm(rng), frame=41, symbol=1)
+        stim.idle(N + 300)
+        stim.restart(ofdm(rng), frame=frame + 4, symbol=0, head=200)
+        stim.symbol(ofdm(rng), frame=frame + 4, symbol=1)
         # an inverse block in progress takes the ring, and the rest of the
         # window stays lost after it
         stim.idle(9000)
@@ -366,22 +417,9 @@ def build(case, rng):
         rows = stim.rows[first:]
         stim.rows = stim.rows[:first]
         stim.idle(1000)
-        stim.restart(ofdm(rng), frame=50, symbol=0, head=400, accepted=False)
+        stim.restart(ofdm(rng), frame=frame + 6, symbol=0, head=400, accepted=False)
         stim.overlay(first, rows)
-        stim.symbol(ofdm(rng), frame=50, symbol=1)
-        # heads just inside and just outside the room behind a block being
-        # read, on both read-slot phases
-        frame = 60
-        for lead in (0, 1):
-            for gap in HEAD_GAPS:
-                for taken in (True, False):
-                    stim.idle(lead)
-                    window(stim, ofdm(rng), frame=frame, symbol=1)
-                    stim.idle(gap - 1)
-                    head = gap - (HEAD_TAKEN if taken else HEAD_REFUSED)
-                    stim.restart(ofdm(rng), frame=frame + 1, symbol=0, head=head, accepted=taken)
-                    stim.symbol(ofdm(rng), frame=frame + 1, symbol=1)
-                    frame += 2
+        stim.symbol(ofdm(rng), frame=frame + 6, symbol=1)
     elif case == "exponent_edge":
         # magnitude bound exactly at 2^18, then one below it: the exponent turns on
         # the rounding of min(|I|, |Q|) / 2; at -54 dBFS they are held to the LSB bound
