@@ -41,9 +41,10 @@ runs a flush (4,096 zeros, no output) to drain the last block:
 * at once after an inverse block, and
 * after 4,608 idle cycles after a forward block.
 
-A flush starts only while no block is being collected, and a head start
-(below) needs the same room during a flush as behind a block, so a block
-that starts during a flush always completes after it and nothing waits.
+A flush starts only while no block is being collected and no completed
+block waits to be read. A whole block that starts during a flush completes
+after it. A head block (below) may complete earlier and then waits for the
+flush to end.
 
 Window selection
 ----------------
@@ -100,27 +101,65 @@ these hold:
 * the sample carries ``disc = 1``, or its window has not been given up
   since the re-anchor (dropped, or refused at an earlier sample),
 * no inverse block is collected or starts in the same cycle,
-* the ring has room for the head (below).
+* the ring has room for a new block (below).
 
-A window that fails these at its first sample is dropped and counted once,
-as a window first seen at ``w > 0``, and its later samples never start a
-block. Only a new sample with ``disc = 1`` takes it up again. A head-start
+When only the room is missing (at ``w = 0`` too), the window is not given up. Each later
+sample of it tries again, and the block starts at the first one that finds
+room, with a head that has grown by the samples waited. If no sample up to
+``w = 4095`` finds room, the window is dropped and counted once. A window
+that fails any other condition at its first sample is dropped and counted
+once, as a window first seen at ``w > 0``, and its later samples never start
+a block. Only a new sample with ``disc = 1`` takes it up again. A head-start
 block is therefore never counted as a lost window, while a window it breaks
 off (the one being collected when the ``disc`` sample arrives) still is.
 A re-anchor into any data-symbol window loses that window as before, and
 the next window is collected from ``w = 0`` and marked.
 
-A head-start block writes word k / 2 of the ring first, while the block
-before it may still be read from word 0 up. The ring therefore takes a head
-start at k only when nothing waits to be read and either the reader is idle
-or k lies below the sample that the reader (or a flush) has reached. The
-reader reads one sample a cycle, so the head block never overtakes it and
-completes after the run ends. A head start D cycles after the last sample of
-a forward block is always taken for k <= D - 8 and never for k >= D - 4. The
-exact limit depends on the read-slot phase. When the previous block
-completed too recently the head window is lost and counted. After a switch
-the first sample of the new line comes at least the anchor lead (64 samples)
-after the last sample of the old line, so heads up to 56 always have room.
+Ring placement
+~~~~~~~~~~~~~~
+
+The ring keeps a base address b. A block holds window index j at sample
+address ``(j + b) mod 4096`` and is read from address b for 4,096 samples, so
+index j is read at read position j. A head block at k takes the base
+``b - h``, where h is k rounded down to even, which keeps two samples a
+word. Its first written sample (index k) then falls on the word that the
+block before it reads first, exactly as the first word of a block that
+starts at index 0 would. The head positions 0 .. k-1 are masked to zero when
+read, whatever the RAM holds there. The base stays until the next head
+block, and the start word of each block is registered with it when it
+completes, so the read address only increments.
+
+A new block first writes the word that the last completed block reads
+first, a few cycles after its first sample. The ring therefore has
+room for a new block in a cycle unless a completed block is not yet taken
+by the reader and the reader has more than two words of its current run
+(a block or a flush) left. With room, the waiting block is taken before the
+new block writes, and the reader stays ahead of the writes from then on. A
+block behind a whole block always finds room, because that block took at
+least 4,096 cycles to fill. Inverse blocks are never refused, because they
+start from bins that leave the pipeline long after any head block is read.
+
+The room is missing only behind a head block that completed before the run
+ahead of it ended, which happens in two cases:
+
+* The head block itself finds no room when the block before it is still
+  waiting. It then starts on a later sample.
+* The window after a head block (normally symbol 1, starting 513 samples
+  after the head block completes) finds no room while the head block still
+  waits. It is dropped and counted once. With the block before a head block
+  at k ending D cycles before the head sample, and no bubbles, that window
+  is taken for k <= D + 511 and refused for k >= D + 513. At D + 512 the
+  outcome depends on the read-slot phase. A head block that completes
+  during a flush waits for the flush to end in the same way.
+
+Dropping that window costs nothing downstream. The channel estimator needs
+a whole preamble before its comb is valid again, so the symbol after a
+re-anchor gives no output in any case.
+
+A block of fewer than four samples (k >= 4093) completes before a waiting
+block would be taken, so it starts only when no completed block waits.
+Otherwise the window is dropped and counted once. Heads from the resampler
+stay far below this, so the case does not arise in the receiver.
 
 Block floating point
 --------------------
@@ -274,11 +313,16 @@ fft_head            head starts at k = 1, 300, 1,000, 1,001,         59.9 dB
                     counts only its 1,096 written samples, a
                     preamble window first seen at w = 1 with no
                     re-anchor
-fft_head_room       head starts refused right behind a block, in a   60.7 dB
-                    flush and during an inverse block, taken with
-                    room, taken at k = D - 8 and refused at D - 4
-                    behind a block (D = 600, 601) on both read-slot
-                    phases
+fft_head_room       heads of 1, 56, 300, 600, 1,000 and 1,063 taken  59.0 dB
+                    1 to 20 cycles behind a block, each followed by
+                    symbol 1 (refused from k = 600 on), an inverse
+                    block and symbol 2, symbol 1 taken at
+                    k = D + 511 and refused at D + 513 (D = 1, 6)
+                    on both read-slot phases, a head that waits
+                    about 2,770 samples for room behind a waiting
+                    head block, a four-sample block refused behind
+                    a block, heads in a flush, a head refused during
+                    an inverse block
 ==================  ===============================================  ==========
 
 In fft_tones the SQNR limit applies to tones down to 2^-6 of full scale and to
@@ -289,5 +333,8 @@ RTL assertions check the ring's read-before-write order, the run queue, whole
 blocks at the output, and a stable exponent, tag, direction, ``disc`` and
 ``partial`` through every block. For head starts they check that
 a head only starts a forward preamble block with ``disc`` set, that no write
-falls below the head, that a head lies behind the reader, and that
+falls below the head, that no write hits an unmasked word of the block being
+read or waiting before it is read, that masked positions feed zeros, that a
+run ends on the word before its start, that a window waits for room only
+with a re-anchor pending, that no inverse block is refused, and that
 ``partial`` comes only with ``disc`` on a forward block.
