@@ -46,12 +46,18 @@ def link_first_path(taps, backoff, threshold):
     """First path of a link relative to the TX grid, from the noiseless profile of a window placed B samples
     ahead of it.
 
-    A path earlier than -B lies before a window placed on the TX grid, where the chain never puts it after
-    acquiring on that path, so its profile is taken with every tap moved by whole samples to put the earliest
-    at 0, and the move is taken off the result.
+    A path earlier than -B lies before a window placed on the TX grid, and a tap later than 512 - B after
+    its prefix, where the chain never puts them after acquiring on the first path. Such a link has its
+    profile taken with every tap moved by whole samples to put the earliest at 0, and the move is taken off
+    the result.
     """
     earliest = min(delay for delay, _ in taps)
-    shift = int(np.ceil(-earliest)) if earliest < -backoff else 0
+    latest = max(delay for delay, _ in taps)
+    shift = 0
+    if earliest < -backoff:
+        shift = int(np.ceil(-earliest))
+    elif latest > wf.CP_LEN - backoff:
+        shift = -int(np.floor(earliest))
     found = profile.truth_first_path([(delay + shift, gain) for delay, gain in taps], backoff, threshold)
     return None if found is None else found - shift
 
