@@ -215,9 +215,10 @@ def run_reference(run, cfg, truth, sync, interpolator="ideal", receive=True):
             if eph.segments and record.size and receive:
                 meta["pieces"][-1]["sat"] = sat
                 bypass = cfg.get("acq_bypass", "on") != "off" and mark is None
+                # a part after a switch starts on the switch slot, on which the resampler re-anchors
                 piece_results = run_piece(record, piece_times, tx_epoch, eph, cfg,
                                           piece_truth if first == 0 else {}, sync, interpolator, bypass, meta,
-                                          run)
+                                          run, anchor=None if mark is None else 0)
                 for r in piece_results:
                     # Window starts on the testbench's cycle line, which the truth uses
                     r.window_start += first
@@ -283,7 +284,7 @@ def acq_config(cfg):
     return acq.Config.from_regs(regs)
 
 
-def run_piece(slots, times, tx_epoch, eph, cfg, truth, sync, interpolator, bypass, meta, run):
+def run_piece(slots, times, tx_epoch, eph, cfg, truth, sync, interpolator, bypass, meta, run, anchor=None):
     t_one = float(ephem.T_ONE)
 
     def delay_fn(t):
@@ -297,8 +298,10 @@ def run_piece(slots, times, tx_epoch, eph, cfg, truth, sync, interpolator, bypas
         meta["loop_latency"] = latency
         receiver = closed.ClosedLoop(slots, times, tx_epoch, fcw_fn, delay_fn, frame_configs(cfg),
                                      loop_config(cfg), acq_config(cfg), bypass=bypass, interpolator=interpolator,
-                                     latency=latency, prof_threshold=int(cfg.get("prof_threshold", "0x1000"), 0))
+                                     latency=latency, prof_threshold=int(cfg.get("prof_threshold", "0x1000"), 0),
+                                     anchor=anchor)
         results = receiver.run()
+        meta["pieces"][-1]["first_sample"] = receiver.first_sample
         meta.setdefault("_loop_mappers", {})[meta["pieces"][-1]["id"]] = receiver.commit_mapper()
         meta["attempts"] += [dict(a.as_dict(), piece=meta["pieces"][-1]["id"], sat=meta["pieces"][-1]["sat"])
                              for a in receiver.attempts]
@@ -736,7 +739,10 @@ def check_acq(run, cfg, status, meta, truth):
             row["preamble_t_error"] = a["preamble_t"] / 65536.0 - predicted
         if predicted is None and a["preamble_t"] is not None:
             predicted = a["preamble_t"] / 65536.0
-        sat_truth = files.read_truth(run / "truth.txt", model[0]["sat"]) if model else truth
+        # a switch abandons an attempt, so a result belongs to the part in which it comes
+        parts = [p for p in meta.get("pieces", []) if p["first"] <= a["cycle"] and "sat" in p]
+        sat = model[0]["sat"] if model else (parts[-1]["sat"] if parts else None)
+        sat_truth = truth if sat is None else files.read_truth(run / "truth.txt", sat)
         if predicted is not None and sat_truth:
             arrival = predicted + row["timing"]
             frame = min(sat_truth, key=lambda f: abs(sat_truth[f]["arrival_t"] / 65536.0 - predicted))

@@ -9,6 +9,7 @@ from . import waveform as wf
 # first measured effect fall in symbol s + 2.
 LOOP_LATENCY = 9000
 ACQ_LATENCY = 20000  # slots from the end of the preamble to the acquisition result
+ANCHOR_LEAD = 64  # TX samples from ceil(u) of a re-anchored slot to the first sample emitted after it
 
 
 class Steps:
@@ -54,7 +55,7 @@ class ClosedLoop:
     """Reference receiver with its own acquisition and tracking loops, symbol by symbol."""
 
     def __init__(self, slots, times, tx_epoch, fcw_fn, delay_fn, frame_cfgs, loop_cfg, acq_cfg,
-                 bypass=True, interpolator="ideal", latency=LOOP_LATENCY, prof_threshold=0x1000):
+                 bypass=True, interpolator="ideal", latency=LOOP_LATENCY, prof_threshold=0x1000, anchor=None):
         self.slots = slots
         self.times = times
         self.index = np.arange(slots.size, dtype=float)
@@ -82,6 +83,14 @@ class ClosedLoop:
         self.frame_results = []
         self.losses = []  # detector of each loss of lock in TRACK
         self.steps = []  # timing-loop steps of the first profile result
+
+        # A record that starts on a re-anchor (a switch slot as its first slot, anchor = 0) emits from TX
+        # sample ceil(u) + 64 of that slot, with the loop delay cleared
+        self.first_sample = None
+        if anchor is not None:
+            t = np.array([times[anchor]], dtype=float)
+            u = float(t[0] - tx_epoch - delay_fn(t)[0])
+            self.first_sample = int(np.ceil(u)) + ANCHOR_LEAD
 
     def clear_profiles(self):
         self.groups = (profile.Group(), profile.Group())
@@ -116,19 +125,46 @@ class ClosedLoop:
         values = frontend.interpolate(x, pos - base, self.interpolator)
         return (None if np.any(np.isnan(values)) else values), pos
 
+    def predicted_frame(self, frame):
+        """Whether the prediction after the record's re-anchor can name this frame.
+
+        The first prediction names the first frame that starts at most the widest gate before ceil(u), so
+        an earlier frame gets no attempt. Without a re-anchor every frame whose window the record holds
+        can be attempted.
+        """
+        if self.first_sample is None:
+            return True
+        return self.first_sample - ANCHOR_LEAD - frame * wf.FRAME_LEN <= acq.WINDOW_MAX
+
+    def preamble_window(self, frame, backoff):
+        """Samples of a frame's preamble window and how many of them precede the first emitted sample.
+
+        Those samples are zeros, and the window serves the acquisition only.
+        """
+        m = frame * wf.FRAME_LEN + wf.CP_LEN - backoff + np.arange(wf.FFT_N)
+        head = 0 if self.first_sample is None else int(np.clip(self.first_sample - m[0], 0, wf.FFT_N))
+        if head == wf.FFT_N:
+            return None, head
+        values, _ = self.window(m[head:])
+        if values is None:
+            return None, head
+        return np.concatenate([np.zeros(head, dtype=complex), values]), head
+
     def acquire(self, frame):
         cfg = self.frame_cfgs[frame]
         m0 = frame * wf.FRAME_LEN
+        if not self.predicted_frame(frame):
+            return None
         predicted = self.positions(np.array([float(m0)]))[0]
-        values, _ = self.window(m0 + wf.CP_LEN - cfg["backoff"] + np.arange(wf.FFT_N))
+        values, head = self.preamble_window(frame, cfg["backoff"])
         if values is None:
             return None
         if np.isnan(predicted):
-            # After a switch the frame whose preamble window the part still holds whole is attempted, also
-            # when its start lies before the part's first slot
-            lead = wf.CP_LEN - cfg["backoff"]
-            ends = self.positions(np.array([float(m0 + lead), float(m0 + lead + wf.FFT_N)]))
-            predicted = ends[0] - (ends[1] - ends[0]) * lead / wf.FFT_N
+            # a frame that starts before the record's first slot, placed by the mapping of its window
+            lead = wf.CP_LEN - cfg["backoff"] + head
+            span = wf.FFT_N - head
+            ends = self.positions(np.array([float(m0 + lead), float(m0 + lead + span)]))
+            predicted = ends[0] - (ends[1] - ends[0]) * lead / span
             if not predicted < self.index[0]:
                 return None
             predicted_t = self.times[0] - (self.index[0] - predicted) * (self.times[1] - self.times[0]) / \
@@ -144,6 +180,7 @@ class ClosedLoop:
         if result is None:
             return None
         result.frame = frame
+        result.partial = head
         result.slot = float(predicted)
         result.slot_t = predicted_t
         result.loop_freq = float(self.freq(predicted))

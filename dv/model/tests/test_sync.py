@@ -380,6 +380,47 @@ class ClosedLoopReceiver(unittest.TestCase):
         self.assertLess(np.sqrt(np.mean(np.square(residual))), 200.0)
         self.assertLess(np.sqrt(np.mean([(r.loop_delay + 3.0) ** 2 for r in late])), 1.0 / 16.0)
 
+    def switch_record(self, behind, path, cfo=0.0, frames=3):
+        """Part of a record that starts on a switch slot, frame 1 predicted `behind` samples before it
+        and its path `path` samples after the prediction."""
+        sent = tx.transmit(frames, ["qpsk"], [25], 6)
+        samples = np.concatenate([f.samples() for f in sent])
+        start = int(LEAD + wf.FRAME_LEN + np.floor(behind))
+        full = channel.awgn_channel(samples, delay=LEAD + path, cfo=cfo, snr_db=22, seed=8)
+        times = np.arange(full.size - start, dtype=float) + start + (behind - np.floor(behind))
+        return full[start:], times
+
+    def switch_receiver(self, part, times, backoff):
+        cfgs = [dict(modulation="qpsk", zc_root=25, backoff=backoff, llr_scale=64, wiener_set=0)] * 3
+        return closed.ClosedLoop(part, times, 0.0, np.zeros_like, lambda t: np.full_like(t, LEAD), cfgs,
+                                 loops.Config(), acq.Config(), bypass=False, anchor=0)
+
+    def test_prediction_after_a_switch(self):
+        # the first prediction names a frame that starts at most 1,000 samples before ceil(u)
+        for behind, named in ((999.3, True), (999.7, True), (1000.2, False), (-30.0, True)):
+            part, times = self.switch_record(behind, 0.0, frames=2)
+            receiver = self.switch_receiver(part, times, 32)
+            self.assertEqual(receiver.first_sample, wf.FRAME_LEN + int(np.ceil(behind)) + closed.ANCHOR_LEAD)
+            self.assertEqual(receiver.predicted_frame(1), named, behind)
+            self.assertFalse(receiver.predicted_frame(0))
+
+    def test_attempt_on_a_window_cut_by_a_switch(self):
+        # frame 1 predicted 195 samples before the switch at backoff 288, its path 366 samples late and 0.15
+        # subcarrier off: the window's first 35 samples precede the first emitted sample and are zeros, the
+        # attempt on frame 1 succeeds, and frame 2's preamble starts the comb
+        part, times = self.switch_record(195.0, 366.0, cfo=0.15 / wf.FFT_N)
+        receiver = self.switch_receiver(part, times, 288)
+        values, head = receiver.preamble_window(1, 288)
+        self.assertEqual(head, 35)
+        self.assertTrue(np.all(values[:head] == 0) and np.all(np.abs(values[head:head + 64]) > 0))
+        results = receiver.run()
+        first = receiver.attempts[0]
+        self.assertEqual((first.frame, first.partial, first.ok), (1, 35, True), first.as_dict())
+        self.assertAlmostEqual(first.timing, 366.0, delta=0.25)
+        self.assertAlmostEqual(first.cfo * wf.FFT_N, 0.15, delta=0.01)
+        self.assertEqual({r.frame for r in results}, {2})
+        self.assertEqual(len(results), wf.DATA_SYMS)
+
 
 if __name__ == "__main__":
     unittest.main()
