@@ -19,7 +19,8 @@ TOP_LOOP_TESTS := top_acq_16qam top_acq_doppler_zero top_acq_retry top_acq_decoy
   top_timing_snr10 top_switch_pps \
   top_arrival_echo40_snr10 top_arrival_echo200 top_arrival_echo450 top_arrival_rate_error \
   top_arrival_offset_step top_arrival_switch top_arrival_reset_dp top_arrival_no_tap top_arrival_fl_lol \
-  top_arrival_outside top_arrival_backoff300 top_timing_backoff300 top_switch_absent
+  top_arrival_outside top_arrival_backoff300 top_timing_backoff300 top_switch_absent \
+  top_switch_beam_b288 top_switch_beam_x900 top_switch_sat_b102 top_switch_sat_b389
 # Two receive chains, built with RX_CHAINS = 2: handovers, the selector's
 # frame decisions and chain 1 on its own. The reference receiver checks both
 # chains of the run folder.
