@@ -97,8 +97,7 @@ def scenario(case, rng):
     elif case == "switch_frame_start":
         # switches whose new epoch puts a frame start d samples after the
         # switch slot: inside the anchor lead, before and after the prediction
-        # is ready, and before the slot by less than, exactly and more than
-        # the margin of 416 samples at backoff 32
+        # is ready, and before the slot by up to 1,000 samples
         starts = [0, 10, 40, 150, 400, -5, -300, -416, -417, -1000]
         at = [10000 * (k + 1) for k in range(len(starts))]
         p.update(cycles=10000 * (len(starts) + 1), t_rate=2, rate=23e-6, backoff=[32, 32],
@@ -106,12 +105,21 @@ def scenario(case, rng):
                  delay_steps=[(20000, 37.25), (40000, -12.5), (60000, 3.0), (80000, -4.75)])
     elif case == "switch_frame_start_backoff":
         # the same at backoff 480, where the window starts 32 samples into
-        # symbol 0 and a frame is taken only if it starts at least 32 samples
-        # after the slot
+        # symbol 0, after the first sample for some of these frames
         starts = [0, 10, 31, 32, 40, 400, -5, -100]
         at = [10000 * (k + 1) for k in range(len(starts))]
         p.update(cycles=10000 * (len(starts) + 1), t_rate=2, rate=23e-6, backoff=[480, 480],
                  switches=at, switch_starts=list(zip(at, starts)),
+                 delay_steps=[(20000, 37.25), (50000, -12.5), (70000, 3.0)])
+    elif case.startswith("switch_frame_reach_"):
+        # switches whose slot lies 161 to 1,500 samples after a frame start of
+        # the new epoch, at the backoff in the case name: the frame is taken up
+        # to 1,000 samples before the slot
+        backoff = int(case.rsplit("_", 1)[1])
+        starts = [-161, -195, -500, -750, -999, -1000, -1001, -1064, -1500]
+        at = [10000 * (k + 1) for k in range(len(starts))]
+        p.update(cycles=10000 * (len(starts) + 1), t_rate=2, rate=23e-6,
+                 backoff=[backoff, backoff], switches=at, switch_starts=list(zip(at, starts)),
                  delay_steps=[(20000, 37.25), (50000, -12.5), (70000, 3.0)])
     elif case == "negative_index":
         # TX index negative at the anchor, crossing zero (the epoch) during the run
@@ -133,6 +141,14 @@ def scenario(case, rng):
                  stale=[(4, 300, -3.0), (15000, 500, -5.2), (30000, 200, -0.3),
                         (40000, 400, 1.0), (49900, 100, -0.7)],
                  anchors=[40100], switches=[50000])
+    elif case == "stale_run":
+        # Marks in the run with a T step that the stream continues across:
+        # +0.4 and -0.4 samples, each with the delay unchanged, and +0.4 with a
+        # 4-sample delay step inside the mark that takes the lag out of [-2, 2]
+        p.update(cycles=60000, t_rate=2, rate=23e-6,
+                 t_jumps=[(15000, 0.4), (30000, -0.4), (45000, 0.4)],
+                 delay_steps=[(45100, 4.0)],
+                 stale=[(15000, 300, 0.0), (30000, 300, 0.0), (45000, 300, 0.0)])
     elif case == "reset":
         p.update(cycles=60000, t_rate=-2, rate=-23e-6, valid_p=0.9, gap_p=0.02,
                  resets=[(12000, 3), (12500, 1), (30000, 5)], anchors=[45000], backoff=[200, 200])
@@ -164,7 +180,7 @@ def build(case, seed):
     step = 65536 + p["t_rate"]
     t = t0 + step * np.cumsum((valid | lost).astype(np.int64)).astype(object)
     for cycle, samples in p["t_jumps"]:
-        t[cycle:] += samples * 65536
+        t[cycle:] += int(round(samples * 65536))
     k = np.arange(cycles, dtype=float)
     delay = p["delay0"] + p["rate"] * k + 0.5 * p["curve"] * k**2
     for cycle, value in p["delay_steps"]:
