@@ -728,6 +728,15 @@ def check_acq(run, cfg, status, meta, truth):
             poll = max(np.searchsorted(poll_t, float(a["preamble_t"])) - 1, 0)
         elif loop is not None:
             poll = max(np.searchsorted(loop["cycle"].astype(np.int64), a["cycle"] - ACQ_RESULT_CYCLES) - 1, 0)
+
+        # A switch abandons an attempt, so a result belongs to the part in which it comes. The switch resets
+        # the loops and, after a re-anchor, a preamble can be predicted to start before it, so the corrections
+        # are those of the part's first poll when the last poll before the preamble precedes the switch.
+        parts = [p for p in meta.get("pieces", []) if p["first"] <= a["cycle"]]
+        mark = parts[-1]["mark"] if parts else None
+        if poll is not None and mark is not None and loop["cycle"][poll] <= mark:
+            after = np.flatnonzero((loop["cycle"] > mark) & (loop["cycle"] < a["cycle"]))
+            poll = int(after[0]) if after.size else poll
         block_delay = 0.0 if poll is None else targets.signed(loop["tl_corr"][poll]) / 2.0 ** 40
         block_freq = 0.0 if poll is None else targets.signed(loop["fl_corr"][poll]) / 2.0 ** 48
 
@@ -739,9 +748,7 @@ def check_acq(run, cfg, status, meta, truth):
             row["preamble_t_error"] = a["preamble_t"] / 65536.0 - predicted
         if predicted is None and a["preamble_t"] is not None:
             predicted = a["preamble_t"] / 65536.0
-        # a switch abandons an attempt, so a result belongs to the part in which it comes
-        parts = [p for p in meta.get("pieces", []) if p["first"] <= a["cycle"] and "sat" in p]
-        sat = model[0]["sat"] if model else (parts[-1]["sat"] if parts else None)
+        sat = model[0]["sat"] if model else (parts[-1].get("sat") if parts else None)
         sat_truth = truth if sat is None else files.read_truth(run / "truth.txt", sat)
         if predicted is not None and sat_truth:
             arrival = predicted + row["timing"]
