@@ -740,7 +740,7 @@ FFT and LLR output
 offset  name                access  reset        impl  fields
 ======  ==================  ======  ===========  ====  ==========================================
 0x440   FFT_SAT_COUNT       RO      0x00000000   yes   saturated butterfly outputs
-0x444   FFT_DISCARD_COUNT   RO      0x00000000   yes   discarded partial windows
+0x444   FFT_DISCARD_COUNT   RO      0x00000000   yes   windows and inverse blocks dropped
 0x480   LLR_DROP_COUNT      RO      0x00000000   yes   symbols dropped whole
 0x484   LLR_SYMBOL_COUNT    RO      0x00000000   yes   symbols delivered
 ======  ==================  ======  ===========  ====  ==========================================

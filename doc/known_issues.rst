@@ -117,6 +117,27 @@ Known weaknesses
   entry of the frame's parity, as the window rules do, so a BACKOFF changed
   between two frames of one parity near a switch can make it name the wrong
   frame.
+* After a re-anchor the prediction reaches 1,000 samples back, the widest
+  gate, whatever ``ACQ_WINDOW`` holds. With a smaller window a frame
+  predicted more than W samples before the switch gets an attempt that
+  cannot find a path arriving after the switch, and the next frame is
+  attempted one frame later than it could be. The requirement is met,
+  because such a path lies outside the gate.
+* The FFT window after a head block, normally that of symbol 1, is dropped
+  and counted in ``FFT_DISCARD_COUNT`` when the head is longer than about
+  512 samples plus the gap to the previous block. After a re-anchor that
+  symbol produces nothing, because the comb waits for a whole preamble,
+  but the count differs from that of a whole preamble window. A window
+  that waits for ring room is counted as lost only when the next valid
+  sample arrives.
+* A late epoch load whose step breaks the stream can count one more
+  dropped window than the same load commanded early, because the
+  re-anchor waits for the mark to clear and may land inside a window. The
+  anchors, modes and delivered symbols are the same
+  (``top_load_track_break`` against ``top_load_track_break_early``).
+* The ephemeris marks a T step of exactly 1.5 samples, which the
+  resampler's break rule still takes as unbroken. The resampler then goes
+  on through the mark without a re-anchor.
 * Acquisition takes the first prediction after a wait at most 3,072
   samples behind T, the limit for the widest window. With a smaller
   ``ACQ_WINDOW`` a prediction 3,072 to 4,095 - W samples behind could
@@ -282,6 +303,15 @@ Known weaknesses
   because the fitted ephemeris is exact. Runs outside the suite with a
   0.15-subcarrier Doppler error and with smaller acquisition windows
   passed.
+* The switch tests judge the delivered LLRs against the reference
+  receiver only. A run with an unsuitable Wiener set gave about 46 % wrong
+  bits in both the block and the model and passed, so no test of these
+  compares the bits with the transmitted stream. The reference receiver
+  also starts its part at the block reset and ignores the enable, so a
+  case must put its first preamble after the enable.
+* ``chest_partial`` runs the symbols after a partial preamble in TRACK to
+  make its demap check strict, where the mode machine would still be in
+  SYNC.
 * After a switch the testbench ignores symbols delivered within 30,000
   cycles of it, because symbols of the old line are still in flight, so up
   to about three symbols of a frame that straddles the switch would pass

@@ -170,6 +170,13 @@ top_switch_early_path    a beam switch with NEW_EPOCH predicting the next
                          samples early, so the frame straddles the switch:
                          the frame after it may be delivered, the one after
                          that must be, and nothing of the straddling frame
+top_switch_beam_b288,    beam and satellite switches onto a frame predicted
+top_switch_beam_x900,    195, 900, 370 and 90 samples before the switch at
+top_switch_sat_b102,     backoffs 288, 32, 102 and 389, whose path arrives
+top_switch_sat_b389      366, 950, 485 and 250 samples after the prediction,
+                         one with a 15 kHz CFO: that frame acquires on a
+                         preamble window with a zero head, the next is
+                         delivered and matches the reference
 top_skip_boundary_loop   a resampler skip on the boundary before frame 0
                          symbol 75, in TRACK with the loops closed while the
                          timing loop waits for its first profile result
