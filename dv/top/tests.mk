@@ -21,6 +21,7 @@ TOP_LOOP_TESTS := top_acq_16qam top_acq_doppler_zero top_acq_retry top_acq_decoy
   top_arrival_offset_step top_arrival_switch top_arrival_reset_dp top_arrival_no_tap top_arrival_fl_lol \
   top_arrival_outside top_arrival_backoff300 top_timing_backoff300 top_switch_absent \
   top_switch_beam_b288 top_switch_beam_x900 top_switch_sat_b102 top_switch_sat_b389
+TOP_SWITCH_BITS_TESTS := top_switch_beam_b288 top_switch_beam_x900 top_switch_sat_b102 top_switch_sat_b389
 # Two receive chains, built with RX_CHAINS = 2: handovers, the selector's
 # frame decisions and chain 1 on its own. The reference receiver checks both
 # chains of the run folder.
@@ -78,8 +79,15 @@ top_models:
 $(TOP_CHAIN_TESTS) $(TOP_LONG_CHAIN_TESTS): top_%:
 	$(call run_test,$@,$(call top_gen,$@) && $(call top_sim,$@) && $(call top_check,$@)$(if $(filter top_eph_error,$@), && $(call top_check,$@) --sync truth))
 
-$(TOP_LOOP_TESTS) $(TOP_ARRIVAL_SNR10_JOBS) $(TOP_ARRIVAL_ECHO40_JOBS):
+$(filter-out $(TOP_SWITCH_BITS_TESTS),$(TOP_LOOP_TESTS)) $(TOP_ARRIVAL_SNR10_JOBS) $(TOP_ARRIVAL_ECHO40_JOBS):
 	$(call run_test,$@,$(call top_gen,$@) && $(call top_sim,$@) && $(call top_loop_check,$@))
+
+# Switches onto a frame predicted before the switch: the reference receiver
+# judges the LLRs, and the delivered bits must match the transmitted ones to
+# a bit error ratio of 1e-3 at their 22 dB
+$(TOP_SWITCH_BITS_TESTS):
+	$(call run_test,$@,$(call top_gen,$@) && $(call top_sim,$@) && $(call top_loop_check,$@) && \
+	  $(PYTHON) dv/top/llr_bits.py $(BUILD)/top/$@ --max-ber 1e-3)
 
 top_arrival_pool_snr10: $(TOP_ARRIVAL_SNR10_JOBS)
 top_arrival_pool_echo40: $(TOP_ARRIVAL_ECHO40_JOBS)
