@@ -253,7 +253,7 @@ endpoints, worst -257 ps and -65.3 ns in total. Its figures move by up to
 other cells each time, so one endpoint is no measure of a single change.
 
 A second build keeps the unit boundaries for the split below (``make
-synth-units``, commit 40d20a7). Kept boundaries stop optimization across
+synth-units``, commit dab8cc9). Kept boundaries stop optimization across
 them, so the split gives cells, registers and SRAM only, and its totals
 differ a little from the flat build.
 Cells include the SRAM macros, and SRAM is counted as macro capacity. The
@@ -268,57 +268,57 @@ unit            chain     cells    registers  macros  SRAM bits  worst slack  wo
                                                                  (ps)         at 50 ps
                                                                               (ps)
 ==============  ======  =========  =========  ======  =========  ===========  ===========
-chest           0         172,025     42,527       5    399,360       +153.1        -81.6
-chest           1         172,025     42,527       5    399,360       +135.3        -87.3
-profile         0          58,319     13,511      30    245,760       +217.5        +19.4
-profile         1          58,319     13,511      30    245,760       +239.3       -134.0
-fft             0          50,867     12,155      20    522,240       +251.5        +16.8
-fft             1          50,867     12,155      20    522,240       +211.5        +56.5
-acq             0          41,065      9,195      17    210,944       +193.6        -13.7
-acq             1          41,065      9,195      17    210,944       +185.4        -47.7
-resamp          0          35,093      9,725       0          0       +180.9        -44.3
-resamp          1          35,093      9,725       0          0       +181.4        -99.3
-ephem           0          28,023      7,829       0          0       +278.8        -48.3
-ephem           1          28,023      7,829       0          0       +216.8        -64.9
-derot           0          17,955      7,007       0          0       +245.8        +65.7
-derot           1          17,955      7,007       0          0       +250.4        +73.8
-loops           0          10,860      2,858       0          0       +204.8       -146.9
-loops           1          10,860      2,858       0          0       +148.4       -108.5
-ingest          0             801        195       0          0       +691.2       +582.7
-ingest          1             801        195       0          0       +691.1       +580.5
-switch_mode     0             175         26       0          0      +1039.0      +1014.0
-switch_mode     1             175         26       0          0       +952.0      +1008.6
-regs            shared     70,485     15,495       0          0       +229.2        +19.7
-switch          shared     37,235     10,606       0          0       +306.2        -62.2
-eq              shared     39,438      7,735       0          0       +216.0        +11.0
-select          shared      5,459      1,323       0          0       +445.9       +238.7
-timebase        shared      7,807      1,682       0          0       +188.2       -114.7
-llr_out         shared      8,061      1,833       6    479,232       +489.0       +111.6
-chain glue      0           1,398         77       0          0
-chain glue      1           1,398         77       0          0
-top level                     249         66       0          0
-total                   1,001,896    248,950     150  3,235,840
+chest           0         172,039     42,531       5    399,360        +83.9       -351.5
+chest           1         172,039     42,531       5    399,360       +102.6       -201.3
+profile         0          58,150     13,511      30    245,760       +143.8       -119.8
+profile         1          58,150     13,511      30    245,760       +181.5       -147.0
+fft             0          51,262     12,313      20    522,240       +180.6        +22.8
+fft             1          51,262     12,313      20    522,240       +204.5        +20.6
+acq             0          41,045      9,195      17    210,944       +172.5        -45.9
+acq             1          41,045      9,195      17    210,944       +132.4       -100.4
+resamp          0          35,287      9,725       0          0       +140.6        -58.3
+resamp          1          35,287      9,725       0          0       +168.3        -58.3
+ephem           0          27,817      7,828       0          0       +222.0       -102.9
+ephem           1          27,817      7,828       0          0       +210.0        -97.8
+derot           0          17,960      7,007       0          0       +198.3       +172.5
+derot           1          17,960      7,007       0          0       +198.5        -30.3
+loops           0          10,894      2,858       0          0       +187.9        -88.8
+loops           1          10,894      2,858       0          0        +19.2        -98.4
+ingest          0             827        195       0          0       +775.8       +734.7
+ingest          1             827        195       0          0       +776.0       +734.7
+switch_mode     0             179         26       0          0       +864.7      +1009.2
+switch_mode     1             179         26       0          0       +875.7      +1032.3
+regs            shared     70,535     15,495       0          0       +229.1        -38.4
+switch          shared     37,360     10,606       0          0       +301.1        +76.2
+eq              shared     39,492      7,735       0          0       +166.2         +1.6
+select          shared      5,531      1,323       0          0       +333.6       +176.7
+timebase        shared      7,816      1,682       0          0       +137.0       -377.2
+llr_out         shared      7,938      1,833       6    479,232       +388.6       +195.6
+chain glue      0           1,115         77       0          0
+chain glue      1           1,115         77       0          0
+top level                     246         66       0          0
+total                   1,002,068    249,272     150  3,235,840
 ==============  ======  =========  =========  ======  =========  ===========  ===========
 
-In the 50 ps build the 206 negative endpoints are mostly outputs of 16x16
-products and of the sums right behind them, where the operand register and
-the Booth selects of one multiplier are the slow nets:
+In the 50 ps build of commit dab8cc9 the 165 negative endpoints are mostly
+outputs of 16x16 products and of the sums right behind them, where the
+operand register and the Booth selects of one multiplier are the slow nets:
 
-* the ephemeris of chain 1 (110), of which 101 are the pending segment
-  bank, whose load enable comes from the activation compare and drives
-  every bit of the bank, and 9 its multiplier (chain 0 has 3),
-* the channel estimator's preamble products and rotation terms, pilot
-  sums and slope products (54, 27 in each chain),
-* the loops' offset sums, job value and SNR test products (14),
-* the time base's proportional and integral products (7), the
-  resampler's delay prediction and two Farrow taps (7), the switch
-  table's due compares (5), the acquisition's discriminator products (5)
-  and the delay profile's path step in chain 1 (4).
+* the channel estimator's slope products, pass terms and pilot sums (81,
+  39 in chain 0 and 42 in chain 1),
+* the time base's integral and proportional products (18), whose worst
+  endpoint, -377 ps, is the worst of the build,
+* the loops' SNR test products, offset sums and delay speed (16),
+* the ephemeris multiplier and delay ramp (14) and the acquisition's
+  discriminator products and threshold compare (14),
+* the resampler's Farrow taps, delay prediction and window flag (8), the
+  derotator's products in chain 1 (7), the delay profile's path step and
+  correlator (5) and the register file's metric error (2).
 
-The same ephemeris RTL in chain 0 misses at 3 endpoints only, and the unit's
-layout meets setup with 262 ps to spare at the WC corner, so the bank
-enable is one of the paths that area recovery builds differently in each
-copy.
+The time base's RTL has not changed since the build of commit 40d20a7, in
+which its worst endpoint missed by less than 115 ps, and its layout meets
+setup with 172 ps to spare at the WC corner. Area recovery builds these
+multipliers differently from one build to the next.
 
 The RTL keeps its stages short in these ways:
 

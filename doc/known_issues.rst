@@ -30,23 +30,23 @@ Targets
   kept after the gain, so a gear change steps nothing, and the timing gears
   advance only on updates near lock, but a second-order loop still
   overshoots a step.
-* The ideal-clock report of ``make synth`` is clean (worst slack +135.3 ps
-  on the two-chain build) only because synthesis builds against 300 ps of
-  setup uncertainty while the report uses the constraints' 50 ps. Built at
-  50 ps (``make synth SYN_BUILD_UNCERTAINTY=-``), the two-chain build shows
-  206 negative endpoints, worst -146.9 ps, total -5.26 ns (the single-chain
-  build showed 799, -257 ps and -65.3 ns before the operand copies, split
-  products and registered decisions that the architecture note lists). The
-  figures move by up to 100 ps between builds of nearly the same RTL, and
-  the two copies of one chain unit differ by up to 220 ps in one build. The
-  remaining misses are mostly 16x16 products whose operand register and
-  Booth selects drive 16 to 30 pins from the smallest cells, in the channel
-  estimator, the loops, the time base, the resampler, the acquisition and
-  the delay profile, and in the 50 ps build of commit 40d20a7 the load
-  enable of one chain's ephemeris segment bank (the architecture note lists
-  them by unit). Three
-  rounds of RTL changes have not closed it. The routed units meet 400 MHz
-  at both corners (``make pnr``).
+* The ideal-clock report of ``make synth`` is clean (worst slack +19.2 ps
+  on the two-chain build of commit dab8cc9) only because synthesis builds
+  against 300 ps of setup uncertainty while the report uses the
+  constraints' 50 ps. Built at 50 ps (``make synth
+  SYN_BUILD_UNCERTAINTY=-``), the two-chain build shows 165 negative
+  endpoints, worst -377.2 ps, total -13.80 ns (206, -146.9 ps and -5.26 ns
+  on commit 40d20a7, and in the single-chain build 799, -257 ps and
+  -65.3 ns before the operand copies, split products and registered
+  decisions that the architecture note lists). The figures move by up to
+  several hundred ps between builds of nearly the same RTL: the worst
+  endpoint of this build is in the time base, whose RTL has not changed
+  since commit 40d20a7. The remaining misses are mostly 16x16 products whose
+  operand register and Booth selects drive 16 to 30 pins from the smallest
+  cells, in the channel estimator, the time base, the loops, the
+  ephemeris, the acquisition and the resampler (the architecture note lists
+  them by unit). Three rounds of RTL changes have not closed it. The routed
+  units meet 400 MHz at both corners (``make pnr``).
 * The register file routes with 64 ps of setup slack at the WC corner and
   12 ps of hold slack at the BC corner (``make pnr``), the least of the
   sixteen units. With a window for each chain it has 7,977 ports, so it

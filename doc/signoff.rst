@@ -78,20 +78,22 @@ whose reference is unchanged holds for that commit without a new layout.
 ``make pnr-same PNR_BASE=a PNR_REV=b`` writes the references of both
 commits and compares them, without a layout folder. Run with
 ``PNR_BASE=210d856 PNR_REV=40d20a7``, it found the same reference for the
-eleven units whose layouts below were made on commit 210d856 (switch_mode,
-ingest, select, llr_out, loops, derot, switch, eq, fft, profile and regs),
-so those layouts and proofs hold for commit 40d20a7. ``make pnr-current
-PNR_REV=40d20a7`` found the references of the other five units (acq,
-chest, ephem, resamp and timebase) unchanged since the commits of their
-runs.
+ten units whose layouts below were made on commit 210d856 (switch_mode,
+ingest, select, llr_out, loops, derot, switch, eq, profile and regs), and
+with ``PNR_BASE=40d20a7 PNR_REV=dab8cc9`` it found the same reference for
+those ten and for timebase, laid out on commit 9869a4a, whose reference
+``make pnr-current PNR_REV=40d20a7`` had found unchanged. Those layouts and
+proofs therefore hold for commit dab8cc9. ``make pnr-current
+PNR_REV=dab8cc9`` found the references of the other five units (acq,
+chest, ephem, fft and resamp) unchanged since the commits of their runs.
 
 Results
 -------
 
-The table gives the figures of ``make pnr-unit`` for the five units whose
-RTL changed after commit 210d856 (acq, chest, ephem, resamp and timebase),
-each run on the commit named in its row with ``PNR_CORES=2`` or 3, and of
-``make -j3 pnr PNR_REV=210d856 PNR_CORES=2`` for the other eleven. Cells are
+The table gives the figures of ``make pnr-unit`` for the six units whose
+RTL changed after commit 210d856 (acq, chest, ephem, fft, resamp and
+timebase), each run on the commit named in its row with ``PNR_CORES=2`` or
+3, and of ``make -j3 pnr PNR_REV=210d856 PNR_CORES=2`` for the other ten. Cells are
 standard cells without fill, first in the synthesized netlist and then in
 the routed layout, which adds taps, clock buffers and repair buffers. Area
 is the standard-cell area of the layout. Slack is the worst and total
@@ -108,15 +110,15 @@ timebase     7,532          9,410         0       1,260       172/0     60/0    
 llr_out      8,153          18,544        6       1,564       137/0     72/0     807/0     27/0     0    yes    1        210d856
 loops        11,124         15,839        0       2,043       361/0     53/0     835/0     22/0     0    yes    1        210d856
 derot        18,739         29,025        0       3,856       707/0     59/0     1425/0    24/0     0    yes    1        210d856
-ephem        27,128         43,615        0       5,735       262/0     54/0     1008/0    22/0     0    yes    2        9869a4a
+ephem        26,971         42,390        0       5,639       248/0     62/0     999/0     23/0     0    yes    1        d7221fd
 switch       34,055         51,246        0       7,238       85/0      62/0     573/0     24/0     0    yes    2        210d856
-resamp       35,866         43,896        0       6,337       245/0     62/0     1006/0    22/0     0    yes    5        0f3fb72
+resamp       35,884         44,506        0       6,379       139/0     57/0     950/0     22/0     0    yes    3        d7221fd
 eq           39,352         46,989        0       6,486       409/0     60/0     1326/0    21/0     0    yes    3        210d856
-acq          40,984         53,872        17      6,986       296/0     63/0     1033/0    21/0     0    yes    2        023b088
-fft          51,475         67,181        20      8,572       582/0     46/0     1187/0    17/0     0    yes    2        210d856
+acq          40,976         53,681        17      7,013       332/0     49/0     1055/0    18/0     0    yes    2        d7221fd
+fft          52,866         69,289        20      8,796       188/0     52/0     1002/0    14/0     0    yes    2        f78928d
 profile      58,178         72,790        30      9,531       487/0     60/0     1161/0    23/0     0    yes    2        210d856
 regs         84,904         156,439       0       18,441      64/0      44/0     630/0     12/0     0    yes    12       210d856
-chest        169,397        218,026       5       29,743      335/0     51/0     713/0     15/0     0    yes    6        7dd0b6e
+chest        169,378        212,205       5       29,383      363/0     48/0     674/0     10/0     0    yes    5        d7221fd
 ===========  =============  ============  ======  ==========  ========  =======  ========  =======  ===  =====  =======  =======
 
 Every unit routes with no DRC violation, meets setup and hold at both
@@ -145,26 +147,27 @@ Full-size synthesis
 ``make synth`` synthesizes the whole two-chain block flat, and the
 architecture note (section Synthesis) explains why it builds against 300 ps
 of setup uncertainty and times against the constraints' 50 ps. Both builds of
-commit 40d20a7 give:
+commit dab8cc9 give:
 
 ==================================  ======================  ======================
 item                                built at 300 ps         built at 50 ps
                                     (``make synth``)        (``make synth
                                                             SYN_BUILD_UNCERTAINTY=-``)
 ==================================  ======================  ======================
-cells                               997,766                 993,154
-registers                           248,638                 248,638
-cell area, macros included          288,939 um^2            288,437 um^2
-layout estimate                     met, 47 ps to spare     met, 26 ps to spare
-ideal clocks, worst slack           +135.3 ps               -146.9 ps
-ideal clocks, negative endpoints    0                       206
-ideal clocks, total negative slack  0                       -5.26 ns
+cells                               998,178                 994,888
+registers                           248,922                 248,922
+cell area, macros included          289,075 um^2            288,689 um^2
+layout estimate                     met, 29 ps to spare     met, 61 ps to spare
+ideal clocks, worst slack           +19.2 ps                -377.2 ps
+ideal clocks, negative endpoints    0                       165
+ideal clocks, total negative slack  0                       -13.80 ns
 ==================================  ======================  ======================
 
 The default build is clean. The build at 50 ps misses, as the single-chain
 build did, and its negative endpoints are listed by unit in the
-architecture note. The worst endpoint of the default build is in the
-channel estimator of chain 1.
+architecture note. The worst endpoint of the default build is in the SNR
+test of chain 1's loops, whose routed unit meets setup with 361 ps to spare
+at the WC corner.
 
 Gate-level simulation
 ---------------------
