@@ -312,6 +312,21 @@ Known weaknesses
 * ``chest_partial`` runs the symbols after a partial preamble in TRACK to
   make its demap check strict, where the mode machine would still be in
   SYNC.
+* The reference receiver's acquisition check books an attempt that
+  succeeds on a preamble cut by a switch (path earlier than the switch's
+  distance to the predicted start) against the next frame, and fails it as
+  a frame off the true arrival. Probe runs of such cases delivered the next
+  two frames whole with no wrong bit, and no test of the suite has such a
+  case. The testbench counts a path arriving exactly on the switch cycle as
+  a cut frame, while the checker counts it as a full one.
+* With Wiener set 0 and a BACKOFF of 286 to 292 a chain in TRACK without
+  any switch loses lock after its first frame (the profile reports the
+  path outside the window), and the model does the same. Set 0 is meant
+  for a first path 16 to 80 samples into the window, so such backoffs need
+  set 1. Probe runs that entered TRACK in bypass with 15 to 19.5 kHz of
+  ephemeris error gave LLRs 1 to 3.5 LSB apart from the model on average,
+  and one at -8 kHz with a backoff of 288 lost lock. Neither was followed
+  up.
 * After a switch the testbench ignores symbols delivered within 30,000
   cycles of it, because symbols of the old line are still in flight, so up
   to about three symbols of a frame that straddles the switch would pass
