@@ -354,11 +354,11 @@ Coverage
   (``fft_flush_edge`` and the coverage note give the reason), so its cover
   point was replaced by an assertion and the refusal path is a guard that no
   test reaches.
-* ``.ci/run`` on a clean clone of commit 4e2b6f4 passed in 16.9 minutes on
-  8 cores (job pool span 1,011 s), within the aim of 30: 350 tests, 66
-  coverage tests, the proofs and the mutants, with no known failure. A run
-  of commit 40d20a7 on the same machine, shared with a gate-level
-  simulation, took 22.5 minutes. The figure depends on the machine: the
+* ``.ci/run`` on a clean clone of commit 5a630e8 passed in 19.4 minutes on
+  8 cores (job pool span 1,159 s), within the aim of 30, on a machine
+  shared with a gate-level simulation: 369 tests, 75 coverage tests, the
+  proofs and the mutants, with no known failure. A run of commit 4e2b6f4
+  on the same machine alone took 16.9 minutes. The figure depends on the machine: the
   run of the two-chain release, with fewer tests, took 37.5 minutes on a
   machine whose tests took about twice the CPU seconds. The run is bounded
   by its CPU time (about 4,600 CPU seconds of tests and 1,800 of coverage
