@@ -189,13 +189,13 @@ simulator, with the kit's cell models and no timing:
 
 Both tests start from unknown state. Neither is part of the per-landing CI.
 
-Both pass on commit 40d20a7 (``make gate PNR_CORES=4``). The netlist has
-1,014,668 cells and 251,780 registers. The chain test runs all 1.32 M cycles
+Both pass on commit dab8cc9 (``make gate PNR_CORES=3``). The netlist has
+1,016,286 cells and 252,106 registers. The chain test runs all 1.32 M cycles
 of the case with every output known and delivers 258 symbols with no drop
 flag. The 254 symbols of the transmitted frames give LLRs whose signs agree
 with the model everywhere (largest difference 1) and an equalized EVM of
--18.364 dB, as the model does. It took 60 minutes on a machine shared with
-the CI run and other tests (16 minutes alone on commit 210d856), and
-``gate_reset`` 10 seconds.
+-18.364 dB, as the model does. It took 45 minutes on a machine shared with
+the CI run (16 minutes alone on commit 210d856), and ``gate_reset`` 10
+seconds.
 
 Chain 1 and the handover are not run at gate level.
