@@ -336,20 +336,15 @@ def build(case, rng):
         # The next whole preamble initializes the comb
         frame(script, rng, 0, 5, 2, h_cut, root=211, first_mode=cm.MODE_SYNC)
         # Partial preambles in ACQUIRE and HOLDOVER feed acquisition
-        script.cmd("G 8000")
-        script.cmd("M %d" % cm.MODE_ACQUIRE)
-        script.cmd("K")
-        script.cmd("G 4608")
-        script.block(zero_head(received(rng, cm.preamble_x(1013), h, 20.0), 700), 1, 6, 0,
-                     disc=1, partial=1, root=1013, mode=cm.MODE_ACQUIRE)
-        script.block(received(rng, data_symbol(rng, 1), h_cut, 20.0), 1, 6, 1, mode=cm.MODE_ACQUIRE)
-        script.cmd("G 8000")
-        script.cmd("M %d" % cm.MODE_HOLDOVER)
-        script.cmd("K")
-        script.cmd("G 4608")
-        script.block(zero_head(received(rng, cm.preamble_x(211), h, 20.0), 1064), 0, 7, 0,
-                     disc=1, partial=1, root=211, mode=cm.MODE_HOLDOVER)
-        script.block(received(rng, data_symbol(rng, 1), h_cut, 20.0), 0, 7, 1, mode=cm.MODE_HOLDOVER)
+        for mode, root, head, bank, frame_no in ((cm.MODE_ACQUIRE, 1013, 700, 1, 6),
+                                                 (cm.MODE_HOLDOVER, 211, 1064, 0, 7)):
+            script.cmd("G 8000")
+            script.cmd("M %d" % mode)
+            script.cmd("K")
+            script.cmd("G 4608")
+            script.block(zero_head(received(rng, cm.preamble_x(root), h, 20.0), head), bank, frame_no, 0,
+                         disc=1, partial=1, root=root, mode=mode)
+            script.block(received(rng, data_symbol(rng, 1), h_cut, 20.0), bank, frame_no, 1, mode=mode)
         frame(script, rng, 1, 8, 1, h_cut, root=1013, mode=cm.MODE_ACQUIRE)
     else:
         raise ValueError(case)
