@@ -6,18 +6,9 @@ import sys
 
 import numpy as np
 
-
-def case_value(folder, key, default):
-    for line in (folder / "case.cfg").read_text().splitlines():
-        words = line.split("#", 1)[0].split()
-        if len(words) >= 2 and words[0] == key:
-            return words[1]
-    return default
-
-
-def signed6(word, slot):
-    value = (word >> (6 * slot)) & 0x3F
-    return value - 64 if value & 0x20 else value
+sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[1] / "model"))
+from cupref import config  # noqa: E402
+from cupref.files import read_llr, unpack_llrs, unpack_tuser  # noqa: E402
 
 
 def symbols(folder):
@@ -26,18 +17,14 @@ def symbols(folder):
     if not path.exists():
         sys.exit(f"{path} is missing")
     llrs = []
-    with path.open() as lines:
-        for line in lines:
-            _, data, user, last, chain = line.split()
-            if int(chain) != 0:
-                continue
-            data = int(data, 16)
-            user = int(user, 16)
-            count = ((user >> 26) & 0x7) + 1
-            llrs.extend(signed6(data, slot) for slot in range(count))
-            if int(last):
-                yield (user >> 7) & 0xFFFF, user & 0x7F, np.array(llrs)
-                llrs = []
+    for _, tdata, tuser, last, chain in read_llr(path):
+        if chain != 0:
+            continue
+        fields = unpack_tuser(tuser)
+        llrs.extend(unpack_llrs(tdata)[:fields["count"]])
+        if last:
+            yield fields["frame"], fields["symbol"], np.array(llrs)
+            llrs = []
 
 
 def main():
@@ -49,7 +36,7 @@ def main():
     folder = pathlib.Path(args.run)
     sent = np.load(folder / "tx_bits.npz")
     bits, bits_per_bin, data_bins = sent["bits"], sent["bits_per_bin"], sent["data_bins"]
-    frame_base = int(case_value(folder, "frame_base", "0"))
+    frame_base = int(config.read(folder / "case.cfg").get("frame_base", "0"))
     checked = errors = 0
     per_frame = {}
     worst = None
