@@ -951,9 +951,28 @@ module tb_regs #(
   endtask
 
   // CASE: COMMANDS AND UNIT OUTPUTS
+  localparam int EPOCH_HOLD_CYCLES = 12;  // cycles watched after the last TB_EPOCH write
+
+  // Random word that differs from both given words
+  function automatic logic [31:0] fresh_word(logic [31:0] first, logic [31:0] second);
+    logic [31:0] word;
+    word = $urandom;
+    while (word == first || word == second) word = $urandom;
+    return word;
+  endfunction
+
   task automatic run_commands();
     logic [31:0] words[18];
     int writes_before;
+    logic [63:0] epoch_written;  // TB_EPOCH as written
+    logic [63:0] epoch_loaded;  // load register after the last LOAD_EPOCH
+    logic [63:0] epoch_before;
+    logic [31:0] word;
+    string stage;
+    string rewrite;
+    bit writes_done;
+    int cycles_after;
+    int pulses;
     reset_block();
     idle(1);
     check(
@@ -961,20 +980,82 @@ module tb_regs #(
           && tb_good_edges === 4'h3,
         "time-base defaults at the outputs");
 
-    // epoch load takes the value at the command
-    write_reg(addr_of("TB_EPOCH_LO"), 32'h89AB_CDEF);
-    write_reg(addr_of("TB_EPOCH_HI"), 32'h0123_4567);
-    fork
-      write_reg(addr_of("TB_CMD"), 32'h1);
-      begin
-        @(negedge clk);
-        @(negedge clk);
-        check(tb_epoch_load === 1'b1, "epoch load pulse");
-        check(tb_epoch === 64'h0123_4567_89AB_CDEF, "epoch value at the load");
+    // EPOCH LOAD REGISTER
+    // Until the first LOAD_EPOCH the load register keeps the reset value of TB_EPOCH.
+    // Every rewrite below differs from the loaded value in the half it writes, so an
+    // output that follows TB_EPOCH in any cycle is seen.
+    epoch_written = {model[by_name["TB_EPOCH_HI"]].reset, model[by_name["TB_EPOCH_LO"]].reset};
+    epoch_loaded  = epoch_written;
+    check(tb_epoch === epoch_loaded && tb_epoch_load === 1'b0, $sformatf(
+          "epoch %016h, load %b after reset, expected %016h", tb_epoch, tb_epoch_load, epoch_loaded
+          ));
+    for (int load = 0; load < 3; load++) begin
+      stage = load == 0 ? "before any command" : $sformatf("after command %0d", load);
+
+      // command: one pulse in the cycle after the write, with TB_EPOCH of the command
+      if (load > 0) begin
+        epoch_before = epoch_loaded;
+        epoch_loaded = epoch_written;
+        pulses = 0;
+        fork
+          write_reg(addr_of("TB_CMD"), 32'h1);
+          begin
+            for (int k = 1; k <= 2 + EPOCH_HOLD_CYCLES; k++) begin
+              @(negedge clk);
+              if (tb_epoch_load === 1'b1) pulses++;
+              check(tb_epoch_load === (k == 2), $sformatf(
+                    "command %0d: load pulse %b in cycle %0d", load, tb_epoch_load, k));
+              check(tb_epoch === (k < 2 ? epoch_before : epoch_loaded), $sformatf(
+                    "command %0d: epoch %016h in cycle %0d, expected %016h",
+                    load,
+                    tb_epoch,
+                    k,
+                    k < 2 ? epoch_before : epoch_loaded
+                    ));
+            end
+          end
+        join
+        check(pulses == 1, $sformatf("command %0d: %0d load pulses", load, pulses));
       end
-    join
-    write_reg(addr_of("TB_EPOCH_HI"), 32'h7777_7777);
-    check(!tb_epoch_load && tb_epoch === 64'h0123_4567_89AB_CDEF, "epoch held after the command");
+
+      // low half alone, high half alone, both back to back
+      for (int group = 0; group < 3; group++) begin
+        rewrite = group == 0 ? "TB_EPOCH_LO" : group == 1 ? "TB_EPOCH_HI" : "both halves";
+        writes_done = 1'b0;
+        cycles_after = 0;
+        fork
+          begin
+            if (group != 1) begin
+              word = fresh_word(epoch_loaded[31:0], epoch_written[31:0]);
+              write_reg(addr_of("TB_EPOCH_LO"), word);
+              epoch_written[31:0] = word;
+            end
+            if (group != 0) begin
+              word = fresh_word(epoch_loaded[63:32], epoch_written[63:32]);
+              write_reg(addr_of("TB_EPOCH_HI"), word);
+              epoch_written[63:32] = word;
+            end
+            writes_done = 1'b1;
+          end
+          begin
+            while (cycles_after < EPOCH_HOLD_CYCLES) begin
+              @(negedge clk);
+              check(tb_epoch === epoch_loaded && tb_epoch_load === 1'b0, $sformatf(
+                    "%s, %s written: epoch %016h, load %b, expected %016h held",
+                    stage,
+                    rewrite,
+                    tb_epoch,
+                    tb_epoch_load,
+                    epoch_loaded
+                    ));
+              if (writes_done) cycles_after++;
+            end
+          end
+        join
+      end
+    end
+    expect_reg("TB_EPOCH_LO", epoch_written[31:0]);
+    expect_reg("TB_EPOCH_HI", epoch_written[63:32]);
 
     // ephemeris staging to the segment
     foreach (words[k]) begin
