@@ -1,6 +1,8 @@
-// Top-level time-base testbench: PPS jitter, dropouts and glitches on a shortened second.
+// Top-level time-base testbench: PPS faults and epoch reloads on a shortened second.
 `timescale 1ps / 1ps
-module tb_top_pps;
+module tb_top_pps #(
+    parameter int RX_CHAINS = 1
+);
   import tb_top_pkg::*;
   import tb_top_host_pkg::*;
 
@@ -21,6 +23,11 @@ module tb_top_pps;
   localparam int SETTLE_EDGES = 100;  // edges after the frequency step before the bound holds
   localparam real BOUND = 5.0;  // samples, plus one per missing edge in holdover
   localparam real RATE_BOUND = 2.0e-6;
+  localparam real STAMP_TOLERANCE = 0.05;  // samples, T at an edge's stamp cycle
+  localparam int EVENT_DRAIN_LIMIT = 40;  // event FIFO entries read per snapshot at most
+  localparam bit [7:0] EV_PPS_MISSING = 8'h02;
+  localparam bit [7:0] EV_PPS_OUTLIER = 8'h03;
+  localparam bit [7:0] EV_EPOCH_LOADED = 8'h04;
 
   // CLOCK AND PORTS
   logic clk = 0;
@@ -29,8 +36,8 @@ module tb_top_pps;
   tb_host_if bus (.clk(clk));
 
   logic pps;
-  logic rx_tvalid;
-  logic [31:0] rx_tdata;
+  logic [RX_CHAINS-1:0] rx_tvalid;
+  logic [RX_CHAINS-1:0][31:0] rx_tdata;
   logic llr_tvalid;
   logic [47:0] llr_tdata;
   logic llr_tlast;
@@ -40,9 +47,10 @@ module tb_top_pps;
   logic [31:0] obs_data;
   logic [11:0] obs_bin;
   logic [23:0] obs_tag;
+  logic obs_chain;
 
   cup_rx_top #(
-      .RX_CHAINS (1),
+      .RX_CHAINS (RX_CHAINS),
       .PPS_PERIOD(PPS_PERIOD),
       .ACQ_WINDOW(ACQ_WINDOW),
       .KP_SHIFT  (KP_SHIFT),
@@ -74,7 +82,7 @@ module tb_top_pps;
       .o_obs_data   (obs_data),
       .o_obs_bin    (obs_bin),
       .o_obs_tag    (obs_tag),
-      .o_obs_chain  ()
+      .o_obs_chain  (obs_chain)
   );
 
   // CASE
@@ -95,21 +103,37 @@ module tb_top_pps;
   bit glitch_after[];
   bit dropped[];
 
+  // Epoch loads after the first, each placed against the stamp cycle of an edge
+  typedef struct {
+    int edge_index;  // edge whose stamp cycle places the command
+    longint offset;  // TB_CMD completion cycle minus the edge's stamp cycle
+    longint epoch;  // samples
+    bit rewrite;  // TB_EPOCH written again right after the command
+    longint rewrite_epoch;
+    int take;  // edge expected to take the load
+  } load_command_t;
+  load_command_t commands[$];
+  bit load_at[];  // edge k takes a load
+  longint load_epoch_at[];
+  bit event_check;  // drain the event FIFO at every snapshot
+
   // TICK
   // bus.cycle is the cycle that ends at the current clock edge, 0 for the
   // first cycle after the reset release.
   bit started;
   realtime release_time;
   bit input_on;
-  longint driven;
+  longint driven[RX_CHAINS];
 
   always @(posedge clk) begin
     if (bus.rst_n === 1'b1) begin
-      if (rx_tvalid) driven++;
+      for (int c = 0; c < RX_CHAINS; c++) if (rx_tvalid[c]) driven[c]++;
       bus.cycle <= bus.cycle + 1;
     end
-    rx_tvalid <= bus.rst_n === 1'b1 && input_on;
-    rx_tdata  <= bus.rst_n === 1'b1 && input_on ? 32'(sample_rng.next()) : 32'h0;
+    for (int c = 0; c < RX_CHAINS; c++) begin
+      rx_tvalid[c] <= bus.rst_n === 1'b1 && input_on;
+      rx_tdata[c]  <= bus.rst_n === 1'b1 && input_on ? 32'(sample_rng.next()) : 32'h0;
+    end
   end
 
   function automatic void fail(string text);
@@ -159,11 +183,86 @@ module tb_top_pps;
         glitch_after[k] = 1;
       end
     end
+    event_check = cfg.is_set("event_check");
+    plan_loads();
     regs_fd = $fopen({dir, "/regs.txt"}, "w");
     eph_fd = $fopen({dir, "/eph.txt"}, "w");
     status_fd = $fopen({dir, "/status.txt"}, "w");
     pps_fd = $fopen({dir, "/pps.txt"}, "w");
     host = new(bus, '{regs_fd, 0}, '{eph_fd, 0});
+  endfunction
+
+  // LOAD PLAN
+  // The startup command goes to edge 1, the frequency edge. Each tb_load item
+  // edge:offset:epoch[:rewrite] writes TB_EPOCH, then LOAD_EPOCH so that it
+  // completes offset cycles after the edge's stamp cycle, then optionally
+  // TB_EPOCH again, all back to back. A command that completes two cycles
+  // before the stamp cycle or earlier is taken at that edge. A later one goes
+  // to the next edge, also when it falls while that edge takes a load of its
+  // own. The last command before an edge wins.
+  function automatic void plan_loads();
+    string items [$];
+    real   fields[$];
+    load_at = new[edges];
+    load_epoch_at = new[edges];
+    foreach (load_at[k]) begin
+      load_at[k] = 0;
+      load_epoch_at[k] = 0;
+    end
+    if (edges < 2 || dropped[0] || dropped[1])
+      $fatal(1, "edges 0 and 1 must be present, because edge 1 takes the first load");
+    load_at[1] = 1;
+    load_epoch_at[1] = epoch;
+
+    split_list(cfg.text("tb_load", ""), items);
+    foreach (items[n]) begin
+      load_command_t command;
+      real placed;
+      real phase;
+      split_fields(items[n], fields);
+      if (fields.size() != 3 && fields.size() != 4)
+        $fatal(1, "tb_load item %s is not edge:offset:epoch[:rewrite]", items[n]);
+      command.edge_index = int'(round_long(fields[0]));
+      command.offset = round_long(fields[1]);
+      command.epoch = round_long(fields[2]);
+      command.rewrite = fields.size() == 4;
+      command.rewrite_epoch = command.rewrite ? round_long(fields[3]) : 0;
+      if (command.edge_index < 2 || command.edge_index >= edges || dropped[command.edge_index])
+        $fatal(1, "tb_load item %s needs a present edge from 2 to %0d", items[n], edges - 1);
+      if (command.offset > CHECK_DELAY - 100 ||
+          command.offset < 2 * CHECK_DELAY - longint'(PPS_PERIOD))
+        $fatal(1, "tb_load item %s overlaps a snapshot", items[n]);
+      if (n > 0 && (command.edge_index < commands[n-1].edge_index ||
+                    (command.edge_index == commands[n-1].edge_index &&
+                     command.offset < commands[n-1].offset + 12)))
+        $fatal(1, "tb_load item %s is not 12 or more cycles after the one before", items[n]);
+
+      // An edge within a few ps of a clock edge would make its stamp cycle a race
+      phase = edge_ps[command.edge_index] -
+          PERIOD_PS * $floor(edge_ps[command.edge_index] / PERIOD_PS);
+      if (phase < 3.0 || phase > PERIOD_PS - 3.0)
+        $fatal(
+            1,
+            "edge %0d falls %.1f ps from a clock edge, choose another seed",
+            command.edge_index,
+            phase
+        );
+
+      command.take = (command.offset <= -2) ? command.edge_index : command.edge_index + 1;
+      while (command.take < edges && dropped[command.take]) command.take++;
+      if (command.take >= edges)
+        $fatal(1, "tb_load item %s is taken after the last edge", items[n]);
+
+      // A glitch while the command waits would take the load
+      placed = pps_source.edge_cycle(command.edge_index) + command.offset;
+      for (int k = command.edge_index - 1; k < command.take; k++)
+      if (glitch_after[k] && pps_source.edge_cycle(k) + PPS_PERIOD / 2 > placed)
+        $fatal(1, "tb_load item %s waits across the glitch after edge %0d", items[n], k);
+
+      load_at[command.take] = 1;
+      load_epoch_at[command.take] = command.epoch;
+      commands.push_back(command);
+    end
   endfunction
 
   // PPS SOURCE
@@ -199,8 +298,8 @@ module tb_top_pps;
     return pps_first + real'(k) * PPS_PERIOD;
   endfunction
 
-  function automatic real ideal_t(longint cycle, int k_load);
-    return real'(epoch) + real'(cycle) / (1.0 + ppm * 1.0e-6) - true_edge(k_load);
+  function automatic real ideal_t(longint cycle, int k_load, longint load_epoch);
+    return real'(load_epoch) + real'(cycle) / (1.0 + ppm * 1.0e-6) - true_edge(k_load);
   endfunction
 
   // Cycle whose closing edge first samples the pulse high
@@ -225,6 +324,10 @@ module tb_top_pps;
     bit [31:0] rate;
     bit [31:0] err_status;
     bit [31:0] evt_status;
+    int loaded_events;  // event FIFO entries since the last snapshot
+    int missing_events;
+    int outlier_events;
+    int other_events;
   } snapshot_t;
 
   longint read_delay;  // cycles from a TB_T_LO completion to the T it returns
@@ -247,11 +350,55 @@ module tb_top_pps;
     // clear the sticky bits seen
     if (s.err_status != 0) host.write_quiet("ERR_STATUS", ERR_STATUS, s.err_status);
     if (s.evt_status != 0) host.write_quiet("EVT_STATUS", EVT_STATUS, s.evt_status);
+    if (event_check) drain_events(s);
+  endtask
+
+  // EVENT FIFO
+  task automatic drain_events(inout snapshot_t s);
+    bit [31:0] code;
+    bit [31:0] data;
+    bit [63:0] stamp;
+    s.loaded_events  = 0;
+    s.missing_events = 0;
+    s.outlier_events = 0;
+    s.other_events   = 0;
+    host.read(EVQ_CODE, code);
+    for (int n = 0; code[31]; n++) begin
+      if (n == EVENT_DRAIN_LIMIT) begin
+        fail($sformatf("event FIFO still valid after %0d pops", n));
+        break;
+      end
+      host.read(EVQ_DATA, data);
+      host.read(EVQ_T_LO, stamp[31:0]);
+      host.read(EVQ_T_HI, stamp[63:32]);
+      host.write_quiet("EVQ_POP", EVQ_POP, 32'h1);
+      $fdisplay(pps_fd, "# event 0x%02x chain %0d T %.4f data 0x%08x", code[7:0], code[9:8],
+                real'(stamp) / T_ONE, data);
+      if (code[9:8] != 0) fail($sformatf("event 0x%02x names chain %0d", code[7:0], code[9:8]));
+      case (code[7:0])
+        EV_PPS_MISSING: s.missing_events++;
+        EV_PPS_OUTLIER: s.outlier_events++;
+        EV_EPOCH_LOADED: begin
+          s.loaded_events++;
+          if (data != 0) fail($sformatf("EPOCH_LOADED event with data 0x%08x", data));
+        end
+        default: begin
+          s.other_events++;
+          fail($sformatf("event 0x%02x with the chain disabled", code[7:0]));
+        end
+      endcase
+      host.read(EVQ_CODE, code);
+    end
   endtask
 
   // SEQUENCE
   // Expected loop state, kept by the testbench from the edge plan
-  int k_load;
+  int k_first;  // edge of the first load
+  int k_load;  // edge of the last load
+  longint load_epoch;  // its epoch, samples
+  int loads;
+  int missing_seen;  // expected counts at the last event drain
+  int outliers_seen;
   int accepted;
   int outliers;
   int missing;
@@ -266,20 +413,40 @@ module tb_top_pps;
 
   task automatic check_edge(int k, snapshot_t s);
     real t_read = real'(s.t) / T_ONE;
-    real t_error = t_read - ideal_t(s.done + read_delay, k_load);
+    real t_error;
     real bound = BOUND + missing_run;
     real last_error = signed_t(64'(signed'(s.last_error)));
     real expect_last = 0.0;
-    bit  settled = k_load >= 0 && k >= k_load + SETTLE_EDGES;
+    real rate = 1.0 + real'(signed'(s.rate)) / 1099511627776.0;
+    real t_at_stamp;
+    bit  settled;
     bit  loaded = s.evt_status[1];
 
-    // epoch load event at the frequency edge
-    if (loaded && k_load >= 0) fail($sformatf("edge %0d: EPOCH_LOADED again", k));
-    if (loaded) begin
+    // epoch loads of the plan
+    if (loaded && !load_at[k]) fail($sformatf("edge %0d: EPOCH_LOADED without a load due", k));
+    if (!loaded && load_at[k])
+      fail($sformatf("edge %0d: no EPOCH_LOADED, the edge takes epoch %0d", k, load_epoch_at[k]));
+    if (load_at[k]) begin
       k_load = k;
-      if (k != 1) fail($sformatf("epoch loaded at edge %0d, expected at edge 1", k));
-      t_error = t_read - ideal_t(s.done + read_delay, k_load);
+      load_epoch = load_epoch_at[k];
+      loads++;
+      if (k_first < 0) k_first = k;
+
+      // T of the stamp cycle is the loaded epoch
+      t_at_stamp = t_read - real'(s.done + read_delay - stamp_cycle(k)) * rate;
+      if (abs_real(t_at_stamp - real'(load_epoch)) > STAMP_TOLERANCE)
+        fail($sformatf(
+             "edge %0d: T %.4f at the stamp cycle %0d of a load edge, loaded epoch %0d",
+             k,
+             t_at_stamp,
+             stamp_cycle(
+                 k
+             ),
+             load_epoch
+             ));
     end
+    t_error = t_read - ideal_t(s.done + read_delay, k_load, load_epoch);
+    settled = k_first >= 0 && k >= k_first + SETTLE_EDGES;
 
     // expected state after this edge
     if (dropped[k] && k_load >= 0) begin
@@ -305,7 +472,7 @@ module tb_top_pps;
     // edge error from the edge's own stamp, for the edges that update the loop
     if (!dropped[k] && k_load >= 0 && k > k_load) begin
       real t_stamp = t_read - real'(s.done + read_delay - stamp_cycle(k));
-      expect_last = t_stamp - (real'(epoch) + real'(k - k_load) * PPS_PERIOD);
+      expect_last = t_stamp - (real'(load_epoch) + real'(k - k_load) * PPS_PERIOD);
       if (abs_real(last_error - expect_last) > 0.05)
         fail($sformatf(
              "edge %0d: TB_LAST_ERROR %.4f, T at the stamp cycle %0d minus target %.4f",
@@ -318,7 +485,7 @@ module tb_top_pps;
              ));
     end
 
-    if (k_load >= 0 && k > k_load + 20 && abs_real(t_error) > worst_error)
+    if (k_first >= 0 && k > k_first + 20 && abs_real(t_error) > worst_error)
       worst_error = abs_real(t_error);
     if (settled) begin
       if (abs_real(t_error) > worst_settled) worst_settled = abs_real(t_error);
@@ -364,9 +531,83 @@ module tb_top_pps;
            ));
     if (!holdover) frozen_rate = s.rate;
 
+    if (event_check) check_events($sformatf("edge %0d", k), s, load_at[k]);
+
     $fdisplay(pps_fd, "%0d %0d %0d %.4f %.4f %.4f %03b %0d %0d %0d %0d", k,
               dropped[k] ? -1 : stamp_cycle(k), s.done, t_read, t_error, last_error,
               s.tb_status[2:0], s.pps_count, s.outliers, s.missing, signed'(s.rate));
+  endtask
+
+  // Events since the last snapshot against the expected count changes
+  function automatic void check_events(string where, snapshot_t s, bit load);
+    if (s.loaded_events != int'(load))
+      fail($sformatf("%s: %0d EPOCH_LOADED events, expected %0d", where, s.loaded_events, load));
+    if (s.missing_events != missing - missing_seen)
+      fail($sformatf(
+           "%s: %0d PPS_MISSING events, expected %0d",
+           where,
+           s.missing_events,
+           missing - missing_seen
+           ));
+    if (s.outlier_events != outliers - outliers_seen)
+      fail($sformatf(
+           "%s: %0d PPS_OUTLIER events, expected %0d",
+           where,
+           s.outlier_events,
+           outliers - outliers_seen
+           ));
+    missing_seen  = missing;
+    outliers_seen = outliers;
+  endfunction
+
+  // A load command on its exact cycles, logged relative to the edge's stamp cycle
+  task automatic place_load(load_command_t command);
+    longint edge_cycle = stamp_cycle(command.edge_index);
+    longint target = edge_cycle + command.offset;
+    bit [63:0] value = 64'(command.epoch) << 16;
+    bit [63:0] rewrite = 64'(command.rewrite_epoch) << 16;
+    int writes = command.rewrite ? 5 : 3;
+    longint done[5];
+    string timing;
+    host.wait_cycle(target - 6);
+    host.write("TB_EPOCH_LO", TB_EPOCH_LO, value[31:0], done[0]);
+    host.write("TB_EPOCH_HI", TB_EPOCH_HI, value[63:32], done[1]);
+    host.write("TB_CMD", TB_CMD, 32'h1, done[2]);
+    if (command.rewrite) begin
+      host.write("TB_EPOCH_LO", TB_EPOCH_LO, rewrite[31:0], done[3]);
+      host.write("TB_EPOCH_HI", TB_EPOCH_HI, rewrite[63:32], done[4]);
+    end
+    for (int n = 0; n < writes; n++)
+      if (done[n] != target + 2 * (n - 2))
+        fail($sformatf(
+             "load before edge %0d: write %0d completed in cycle %0d, placed for %0d",
+             command.edge_index,
+             n,
+             done[n],
+             target + 2 * (n - 2)
+             ));
+    timing = $sformatf(
+        "edge %0d (stamp cycle %0d): TB_EPOCH %0d at %0d/%0d, LOAD_EPOCH at %0d",
+        command.edge_index,
+        edge_cycle,
+        command.epoch,
+        done[0] - edge_cycle,
+        done[1] - edge_cycle,
+        done[2] - edge_cycle
+    );
+    if (command.rewrite)
+      timing = {
+        timing,
+        $sformatf(
+            ", TB_EPOCH %0d at %0d/%0d",
+            command.rewrite_epoch,
+            done[3] - edge_cycle,
+            done[4] - edge_cycle
+        )
+      };
+    timing = {timing, $sformatf(", expected at edge %0d", command.take)};
+    $display("load command %s", timing);
+    $fdisplay(pps_fd, "# load command %s", timing);
   endtask
 
   task automatic check_glitch(int k);
@@ -385,6 +626,7 @@ module tb_top_pps;
            "glitch after edge %0d: TB_PPS_COUNT %0d, accepted edges %0d", k, s.pps_count, accepted
            ));
     if (!holdover) frozen_rate = s.rate;
+    if (event_check) check_events($sformatf("glitch after edge %0d", k), s, 0);
     $fdisplay(pps_fd, "# glitch after edge %0d: outliers %0d", k, s.outliers);
   endtask
 
@@ -392,6 +634,7 @@ module tb_top_pps;
     bit [31:0] value;
     bit [63:0] t0;
     snapshot_t s;
+    int next_command;
     bus.rst_n = 0;
     bus.cycle = -1;
     bus.sink_hold = 0;
@@ -409,8 +652,13 @@ module tb_top_pps;
     failures = 0;
     started = 0;
     input_on = 1;
-    driven = 0;
+    foreach (driven[c]) driven[c] = 0;
+    k_first = -1;
     k_load = -1;
+    load_epoch = 0;
+    loads = 0;
+    missing_seen = 0;
+    outliers_seen = 0;
     accepted = 0;
     outliers = 0;
     missing = 0;
@@ -422,6 +670,7 @@ module tb_top_pps;
     worst_error = 0.0;
     worst_settled = 0.0;
     build();
+    load_epoch = epoch;
 
     repeat (16) @(posedge clk);
     bus.rst_n <= 1;
@@ -445,7 +694,12 @@ module tb_top_pps;
     host.write64("TB_EPOCH", TB_EPOCH_LO, 64'(epoch) << 16);
     host.write_quiet("TB_CMD", TB_CMD, 32'h1);
 
+    next_command = 0;
     for (int k = 0; k < edges; k++) begin
+      while (next_command < commands.size() && commands[next_command].edge_index == k) begin
+        place_load(commands[next_command]);
+        next_command++;
+      end
       host.wait_cycle(longint'(pps_source.edge_cycle(k)) + CHECK_DELAY);
       snapshot(s);
       check_edge(k, s);
@@ -459,9 +713,19 @@ module tb_top_pps;
       fail($sformatf("TB_RATE_OFFSET %0d, clock error %.2f ppm", signed'(s.rate), ppm));
     input_on = 0;
     repeat (64) @(posedge clk);
-    host.read(IN_DROP_COUNT, value);
-    if (value != driven)
-      fail($sformatf("IN_DROP_COUNT %0d, samples driven to the disabled chain %0d", value, driven));
+    for (int c = RX_CHAINS - 1; c >= 0; c--) begin
+      host.read(IN_DROP_COUNT, value, c);
+      if (value != driven[c])
+        fail($sformatf(
+             "IN_DROP_COUNT %0d, samples driven to the disabled chain %0d: %0d", value, c, driven[c]
+             ));
+      if (c > 0) $fdisplay(status_fd, "IN_DROP_COUNT_CHAIN%0d %0d", c, value);
+    end
+    if (event_check) begin
+      bit [31:0] dropped_events;
+      host.read(EVQ_DROP_COUNT, dropped_events);
+      if (dropped_events != 0) fail($sformatf("EVQ_DROP_COUNT %0d", dropped_events));
+    end
     $fdisplay(status_fd, "TB_STATUS %0d", s.tb_status);
     $fdisplay(status_fd, "TB_PPS_COUNT %0d", s.pps_count);
     $fdisplay(status_fd, "TB_OUTLIER_COUNT %0d", s.outliers);
@@ -474,8 +738,9 @@ module tb_top_pps;
     $fdisplay(status_fd, "TB_CYCLES %0d", bus.cycle);
     if (k_load < 0) fail("the epoch was never loaded");
     failures += host.errors;
-    $display("edges %0d, load at edge %0d, worst T error %.3f after 20 edges, %.3f after %0d",
-             edges, k_load, worst_error, worst_settled, SETTLE_EDGES);
+    $display(
+        "edges %0d, %0d loads, the last at edge %0d, worst T error %.3f after 20 edges, %.3f after %0d",
+        edges, loads, k_load, worst_error, worst_settled, SETTLE_EDGES);
     if (failures == 0) $display("PASS tb_top_pps %s", dir);
     else $error("FAIL tb_top_pps %s: %0d failures", dir, failures);
     $fclose(regs_fd);

@@ -6,7 +6,7 @@ TOP_CHAIN_TESTS := top_bypass_qpsk top_bypass_16qam top_bypass_64qam top_bypass_
   top_drift23 top_mod_change top_sink_short top_sink_long top_reset_dp top_reset_block \
   top_doppler_zero top_eph_error
 TOP_LONG_CHAIN_TESTS := top_blockage
-TOP_PPS_TESTS := top_pps top_pps_outlier
+TOP_PPS_TESTS := top_pps top_pps_outlier top_pps_reload
 # Acquisition, tracking loops and switches, checked against the closed-loop
 # reference; each case file lists its checks.
 TOP_LOOP_TESTS := top_acq_16qam top_acq_doppler_zero top_acq_retry top_acq_decoy top_acq_decoy_far \
