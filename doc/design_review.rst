@@ -325,8 +325,10 @@ that the plan left open.
        flight to the counter was dropped without a sign.
      - minor
      - The command is deferred and taken at the next edge. A write that
-       completes in the cycle before an edge counts as after it.
-     - ``timebase_load_in_flight``, ``ctrl_load_in_flight``
+       completes in the cycle before an edge counts as after it. The
+       register file holds the commanded epoch until the next command,
+       because the deferred take reads it after the flight.
+     - ``timebase_load_in_flight``, ``ctrl_load_in_flight``, ``regs_commands``, ``top_pps_reload``
    * - H1
      - A HANDOVER to chain 1 and a SATELLITE switch on chain 0 at the same
        T_h. Chain 0's frame at symbol 65 was to be passed to its end, but

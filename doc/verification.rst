@@ -53,7 +53,8 @@ LLR output   short and long stalls, backlog, datapath reset in mid      referenc
 registers    every register's reset value and access, PSLVERR, PSTRB,   register model
              commit cycle, sticky bits, snapshots, resets, C header,    read from the
              configuration banks, event FIFO bursts and overflow,       interface
-             metrics and their read bank, every interrupt source        specification
+             metrics and their read bank, every interrupt source, the   specification
+             epoch load register held through ``TB_EPOCH`` writes
 acquisition  CFO to +-30 kHz, delays to +-1,000 samples, window,        NumPy model
              echo against the first path, periodic decoys, noise,       from the
              abort and reset, and runs with the real FFT and channel    specification
@@ -103,6 +104,11 @@ top_reset_block          an input sample and an LLR handshake in the first
                          cycle after it ends
 top_pps,                 time base with PPS jitter, dropouts and glitches on
 top_pps_outlier          a shortened second
+top_pps_reload           epoch loads while locked, commands written from one
+                         cycle before to one cycle after a load edge's stamp
+                         cycle and kept for the next edge, ``TB_EPOCH``
+                         rewritten after them, each load with the value at
+                         its command
 top_acq_*                acquisition from an 8 kHz and 120-sample ephemeris
                          error, a Doppler zero crossing in the acquired
                          preamble, a failure then a success, noise only, a
@@ -546,7 +552,8 @@ cannot occur from the ports and is an assertion. Every exclusion has its reason 
 exclusion file, and the choice, the per-unit results, the cover points and
 the differences between the two simulators are in the coverage note in
 ``dv/coverage``. Every top-level test of ``make test`` has also passed in
-Verilator, in two passes outside CI that the coverage note lists.
+Verilator, in runs outside CI that the coverage note lists. The exception is
+``top_pps_reload``, which was added later and has not run there yet.
 
 Not run
 -------

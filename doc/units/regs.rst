@@ -212,6 +212,9 @@ event                                         effect
 ============================================  =========================================
 write completes in cycle w                    register holds the value from w + 1
 LOAD_EPOCH, ARM, CANCEL, LOAD_PHASE in w      output pulse in cycle w + 1
+LOAD_EPOCH in w                               ``o_tb_epoch`` takes ``TB_EPOCH`` of w
+                                              in w + 1 and holds it until the next
+                                              LOAD_EPOCH
 WIENER_DATA in w                              ``o_coef_we`` in w + 1, address then incremented
 counter changes at a port in cycle k          sticky bit set from k + 2
 sticky or enable bit set in cycle s           ``o_irq`` high from s + 1, in any window
@@ -226,6 +229,12 @@ frame closed by ``i_disc`` in cycle c         set held from c + 46 at most, c + 
 ``i_prof`` of the held frame in cycle r       live set from r + 5; METRICS_READY 2 later
 no result by the next close in cycle c        held set live from c + 1
 ============================================  =========================================
+
+``o_tb_epoch`` is a load register apart from ``TB_EPOCH``, and a later
+``TB_EPOCH`` write must never reach it. The time base reads its epoch input
+after the pulse, and for a command that it defers behind a load in flight
+only in the cycle after the flight ends, so a port that followed ``TB_EPOCH``
+would load the rewritten value.
 
 The read multiplexer works on the registered address, and its result is
 registered before PRDATA. The wide sums of the metrics add 32 bits per cycle
@@ -412,10 +421,13 @@ test                     checks (single-chain build)
                          counter set in the clearing cycle wins, ``o_irq`` on and off
 ``regs_snapshot``        TB_T read in halves across a carry of the low half, RS_PREAMBLE_T
                          snapshot, discriminator read bank across a new symbol
-``regs_commands``        time-base defaults, epoch load value held from the command, ephemeris
-                         staging to ``o_eph_seg``, ARM, ARM with CANCEL, LOAD_PHASE, TX epoch
-                         follow and hold, Wiener writes with auto-increment and wrap, partial
-                         strobe refused, status inputs with SERVING
+``regs_commands``        time-base defaults, ``o_tb_epoch`` at the reset value before the first
+                         LOAD_EPOCH and at ``TB_EPOCH`` of each of two commands from its one
+                         pulse on, checked in every cycle through rewrites of the low half, the
+                         high half and both back to back (before any command and after each),
+                         ephemeris staging to ``o_eph_seg``, ARM, ARM with CANCEL, LOAD_PHASE,
+                         TX epoch follow and hold, Wiener writes with auto-increment and wrap,
+                         partial strobe refused, status inputs with SERVING
 ``regs_resets``          ``i_rst_n`` in the wait state of a read and in a write access cycle
                          (PREADY stays low, the write is lost), an access in the first cycle after
                          the reset, LOAD_PHASE refused with PSLVERR and a Wiener write taken during
