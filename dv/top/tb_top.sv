@@ -1518,16 +1518,12 @@ module tb_top;
     bit [31:0] word;
     host.read(EVQ_STATUS, word);
     for (int k = 0; k < 8 && !word[8]; k++) begin
-      bit [31:0] code, stamp_low, stamp_high, data;
+      bit [31:0] code, data;
+      bit [63:0] stamp;
       int chain;
-      host.read(EVQ_CODE, code);
-      host.read(EVQ_T_LO, stamp_low);
-      host.read(EVQ_T_HI, stamp_high);
-      host.read(EVQ_DATA, data);
-      host.write_quiet("EVQ_POP", EVQ_POP, 32'h1);
+      host.pop_event(code, stamp, data);
       chain = int'(code[9:8]);
-      $fdisplay(evq_fd, "%0d %0d %0d %0d %0d", bus.cycle, code[7:0], {stamp_high, stamp_low}, data,
-                chain);
+      $fdisplay(evq_fd, "%0d %0d %0d %0d %0d", bus.cycle, code[7:0], stamp, data, chain);
       if (!code[31]) fail($sformatf("cycle %0d: EVQ_CODE 0x%08x without VALID", bus.cycle, code));
       if (chain >= CHAINS)
         fail($sformatf(
@@ -1536,16 +1532,16 @@ module tb_top;
         bit [31:0] cfo, timing;
         int frame;
         frame = (code[7:0] == 8'h0D) ? int'(data) :
-            attempt_frame(chain, attempt_preamble(chain, {stamp_high, stamp_low}));
+            attempt_frame(chain, attempt_preamble(chain, stamp));
         host.read(ACQ_CFO, cfo, chain);
         host.read(ACQ_TIMING, timing, chain);
         $fdisplay(acq_fd[chain], "%0d %0d %0d %0d %0d %0d", bus.cycle, frame, code[7:0] == 8'h0C,
-                  $signed(cfo), $signed(timing), attempt_preamble(chain, {stamp_high, stamp_low}));
+                  $signed(cfo), $signed(timing), attempt_preamble(chain, stamp));
       end
       event_cycle.push_back(bus.cycle);
       event_code.push_back(int'(code[7:0]));
       event_chain.push_back(chain);
-      event_t.push_back({stamp_high, stamp_low});
+      event_t.push_back(stamp);
       event_data.push_back(data);
       host.read(EVQ_STATUS, word);
     end

@@ -331,6 +331,17 @@ package tb_top_host_pkg;
       read(TB_T_HI, high);
       value = {high, low};
     endtask
+
+    // EVENT FIFO
+    // Head entry, then its pop
+    task automatic pop_event(output bit [31:0] code, output bit [63:0] stamp,
+                             output bit [31:0] data);
+      read(EVQ_CODE, code);
+      read(EVQ_T_LO, stamp[31:0]);
+      read(EVQ_T_HI, stamp[63:32]);
+      read(EVQ_DATA, data);
+      write_quiet("EVQ_POP", EVQ_POP, 32'h1);
+    endtask
   endclass
 
 endpackage
