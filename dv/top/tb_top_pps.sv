@@ -20,14 +20,18 @@ module tb_top_pps #(
   localparam bit [31:0] GOOD_EDGES = 3;
 
   localparam longint CHECK_DELAY = 300;  // cycles from an edge to its register reads
+  localparam longint LINE_READ_LEAD = 300;  // cycles from the T read to the load edge after it
+  localparam longint LOAD_SPACING = 12;  // cycles between the commands of two tb_load items
+  localparam longint LOADED_EVENT_DELAY = 6;  // cycles from a load edge's stamp to EPOCH_LOADED
   localparam int SETTLE_EDGES = 100;  // edges after the frequency step before the bound holds
   localparam real BOUND = 5.0;  // samples, plus one per missing edge in holdover
   localparam real RATE_BOUND = 2.0e-6;
   localparam real STAMP_TOLERANCE = 0.05;  // samples, T at an edge's stamp cycle
+  localparam real RACE_MARGIN_PS = 1.0;  // the PPS source moves on whole ps
   localparam int EVENT_DRAIN_LIMIT = 40;  // event FIFO entries read per snapshot at most
-  localparam bit [7:0] EV_PPS_MISSING = 8'h02;
-  localparam bit [7:0] EV_PPS_OUTLIER = 8'h03;
-  localparam bit [7:0] EV_EPOCH_LOADED = 8'h04;
+  localparam bit [7:0] CODE_PPS_MISSING = 8'h02;
+  localparam bit [7:0] CODE_PPS_OUTLIER = 8'h03;
+  localparam bit [7:0] CODE_EPOCH_LOADED = 8'h04;
 
   // CLOCK AND PORTS
   logic clk = 0;
@@ -193,13 +197,8 @@ module tb_top_pps #(
   endfunction
 
   // LOAD PLAN
-  // The startup command goes to edge 1, the frequency edge. Each tb_load item
-  // edge:offset:epoch[:rewrite] writes TB_EPOCH, then LOAD_EPOCH so that it
-  // completes offset cycles after the edge's stamp cycle, then optionally
-  // TB_EPOCH again, all back to back. A command that completes two cycles
-  // before the stamp cycle or earlier is taken at that edge. A later one goes
-  // to the next edge, also when it falls while that edge takes a load of its
-  // own. The last command before an edge wins.
+  // Edge 1 takes the startup load, and each tb_load item goes to the edge that
+  // the interface gives for the cycle of its TB_CMD write.
   function automatic void plan_loads();
     string items [$];
     real   fields[$];
@@ -218,7 +217,6 @@ module tb_top_pps #(
     foreach (items[n]) begin
       load_command_t command;
       real placed;
-      real phase;
       split_fields(items[n], fields);
       if (fields.size() != 3 && fields.size() != 4)
         $fatal(1, "tb_load item %s is not edge:offset:epoch[:rewrite]", items[n]);
@@ -232,20 +230,17 @@ module tb_top_pps #(
       if (command.offset > CHECK_DELAY - 100 ||
           command.offset < 2 * CHECK_DELAY - longint'(PPS_PERIOD))
         $fatal(1, "tb_load item %s overlaps a snapshot", items[n]);
+      if (command.offset > -LINE_READ_LEAD - LOAD_SPACING &&
+          command.offset < -LINE_READ_LEAD + LOAD_SPACING)
+        $fatal(1, "tb_load item %s overlaps the T read before its edge", items[n]);
       if (n > 0 && (command.edge_index < commands[n-1].edge_index ||
                     (command.edge_index == commands[n-1].edge_index &&
-                     command.offset < commands[n-1].offset + 12)))
-        $fatal(1, "tb_load item %s is not 12 or more cycles after the one before", items[n]);
-
-      // An edge within a few ps of a clock edge would make its stamp cycle a race
-      phase = edge_ps[command.edge_index] -
-          PERIOD_PS * $floor(edge_ps[command.edge_index] / PERIOD_PS);
-      if (phase < 3.0 || phase > PERIOD_PS - 3.0)
+                     command.offset < commands[n-1].offset + LOAD_SPACING)))
         $fatal(
             1,
-            "edge %0d falls %.1f ps from a clock edge, choose another seed",
-            command.edge_index,
-            phase
+            "tb_load item %s is not %0d or more cycles after the one before",
+            items[n],
+            LOAD_SPACING
         );
 
       command.take = (command.offset <= -2) ? command.edge_index : command.edge_index + 1;
@@ -262,6 +257,16 @@ module tb_top_pps #(
       load_at[command.take] = 1;
       load_epoch_at[command.take] = command.epoch;
       commands.push_back(command);
+    end
+
+    // Every present edge places a check by its stamp cycle. The pulse rises on
+    // the whole ps nearest its edge time, so an edge less than half a ps from
+    // a clock edge lands in that clock edge's time step and makes it a race.
+    foreach (edge_ps[k])
+    if (!dropped[k]) begin
+      real phase = edge_ps[k] - PERIOD_PS * $floor(edge_ps[k] / PERIOD_PS);
+      if (phase < RACE_MARGIN_PS || phase > PERIOD_PS - RACE_MARGIN_PS)
+        $fatal(1, "edge %0d falls %.1f ps from a clock edge, choose another seed", k, phase);
     end
   endfunction
 
@@ -302,6 +307,11 @@ module tb_top_pps #(
     return real'(load_epoch) + real'(cycle) / (1.0 + ppm * 1.0e-6) - true_edge(k_load);
   endfunction
 
+  // T per cycle: 1.0 until the frequency edge sets the rate, then true time
+  function automatic real line_rate(bit steered);
+    return steered ? 1.0 / (1.0 + ppm * 1.0e-6) : 1.0;
+  endfunction
+
   // Cycle whose closing edge first samples the pulse high
   function automatic longint stamp_cycle(int k);
     return longint'($ceil(edge_ps[k] / PERIOD_PS)) - 1;
@@ -324,10 +334,6 @@ module tb_top_pps #(
     bit [31:0] rate;
     bit [31:0] err_status;
     bit [31:0] evt_status;
-    int loaded_events;  // event FIFO entries since the last snapshot
-    int missing_events;
-    int outlier_events;
-    int other_events;
   } snapshot_t;
 
   longint read_delay;  // cycles from a TB_T_LO completion to the T it returns
@@ -350,44 +356,50 @@ module tb_top_pps #(
     // clear the sticky bits seen
     if (s.err_status != 0) host.write_quiet("ERR_STATUS", ERR_STATUS, s.err_status);
     if (s.evt_status != 0) host.write_quiet("EVT_STATUS", EVT_STATUS, s.evt_status);
-    if (event_check) drain_events(s);
+    if (event_check) drain_events();
+  endtask
+
+  // T BEFORE A LOAD EDGE
+  // The old time line at a load edge comes from a read just before it. The
+  // loop's proportional step moves T by up to a tenth of a sample against
+  // true time over a second, so the read after the last edge is too far away.
+  longint line_cycle;  // cycle whose T the read returned
+  real line_t;
+
+  task automatic read_line();
+    bit [63:0] value;
+    longint done;
+    host.read_t(value, done);
+    line_cycle = done + read_delay;
+    line_t = real'(value) / T_ONE;
   endtask
 
   // EVENT FIFO
-  task automatic drain_events(inout snapshot_t s);
-    bit [31:0] code;
-    bit [31:0] data;
+  typedef struct {
+    bit [7:0]  code;
     bit [63:0] stamp;
-    s.loaded_events  = 0;
-    s.missing_events = 0;
-    s.outlier_events = 0;
-    s.other_events   = 0;
-    host.read(EVQ_CODE, code);
-    for (int n = 0; code[31]; n++) begin
+    bit [31:0] data;
+  } fifo_entry_t;
+  fifo_entry_t entries[$];  // read at the last snapshot
+
+  task automatic drain_events();
+    bit [31:0] status;
+    entries.delete();
+    host.read(EVQ_STATUS, status);
+    for (int n = 0; !status[8]; n++) begin
+      bit [31:0] code, data;
+      bit [63:0] stamp;
       if (n == EVENT_DRAIN_LIMIT) begin
-        fail($sformatf("event FIFO still valid after %0d pops", n));
+        fail($sformatf("event FIFO not empty after %0d pops", n));
         break;
       end
-      host.read(EVQ_DATA, data);
-      host.read(EVQ_T_LO, stamp[31:0]);
-      host.read(EVQ_T_HI, stamp[63:32]);
-      host.write_quiet("EVQ_POP", EVQ_POP, 32'h1);
+      host.pop_event(code, stamp, data);
       $fdisplay(pps_fd, "# event 0x%02x chain %0d T %.4f data 0x%08x", code[7:0], code[9:8],
                 real'(stamp) / T_ONE, data);
+      if (!code[31]) fail($sformatf("EVQ_CODE 0x%08x without VALID", code));
       if (code[9:8] != 0) fail($sformatf("event 0x%02x names chain %0d", code[7:0], code[9:8]));
-      case (code[7:0])
-        EV_PPS_MISSING: s.missing_events++;
-        EV_PPS_OUTLIER: s.outlier_events++;
-        EV_EPOCH_LOADED: begin
-          s.loaded_events++;
-          if (data != 0) fail($sformatf("EPOCH_LOADED event with data 0x%08x", data));
-        end
-        default: begin
-          s.other_events++;
-          fail($sformatf("event 0x%02x with the chain disabled", code[7:0]));
-        end
-      endcase
-      host.read(EVQ_CODE, code);
+      entries.push_back('{code[7:0], stamp, data});
+      host.read(EVQ_STATUS, status);
     end
   endtask
 
@@ -396,6 +408,7 @@ module tb_top_pps #(
   int k_first;  // edge of the first load
   int k_load;  // edge of the last load
   longint load_epoch;  // its epoch, samples
+  real reference_t;  // T at the stamp of edge 0, the reference until the first load
   int loads;
   int missing_seen;  // expected counts at the last event drain
   int outliers_seen;
@@ -409,31 +422,67 @@ module tb_top_pps #(
   int since_holdover;
   real worst_error;
   real worst_settled;
+  real worst_load_error;  // deviations at the load edges after the first
+  real worst_load_stamp;
+  real worst_loaded_event;
   bit [31:0] frozen_rate;
+
+  // Expected stamp of edge k on the current time line
+  function automatic real expected_time(int k);
+    if (k_load < 0) return reference_t + real'(k) * PPS_PERIOD;
+    return real'(load_epoch) + real'(k - k_load) * PPS_PERIOD;
+  endfunction
 
   task automatic check_edge(int k, snapshot_t s);
     real t_read = real'(s.t) / T_ONE;
+    longint read_cycle = s.done + read_delay;
     real t_error;
     real bound = BOUND + missing_run;
     real last_error = signed_t(64'(signed'(s.last_error)));
     real expect_last = 0.0;
-    real rate = 1.0 + real'(signed'(s.rate)) / 1099511627776.0;
+    real loaded_t = 0.0;
     real t_at_stamp;
-    bit  settled;
-    bit  loaded = s.evt_status[1];
+    bit settled;
+    bit loaded = s.evt_status[1];
+
+    if (k == 0) reference_t = t_read - real'(read_cycle - stamp_cycle(0));
+
+    // Edge error. A load edge is evaluated on the time line that it leaves,
+    // and edge 1 against the reference one second before it.
+    if (!dropped[k] && k > 0) begin
+      real t_stamp;
+      if (load_at[k])
+        t_stamp = line_t + real'(stamp_cycle(k) - line_cycle) * line_rate(k_load >= 0);
+      else t_stamp = t_read - real'(read_cycle - stamp_cycle(k)) * line_rate(1);
+      expect_last = t_stamp - expected_time(k);
+      if (abs_real(last_error - expect_last) > STAMP_TOLERANCE)
+        fail($sformatf(
+             "edge %0d: TB_LAST_ERROR %.4f, T at the stamp cycle %0d minus target %.4f",
+             k,
+             last_error,
+             stamp_cycle(
+                 k
+             ),
+             expect_last
+             ));
+      if (load_at[k] && k > 1 && abs_real(last_error - expect_last) > worst_load_error)
+        worst_load_error = abs_real(last_error - expect_last);
+    end
 
     // epoch loads of the plan
     if (loaded && !load_at[k]) fail($sformatf("edge %0d: EPOCH_LOADED without a load due", k));
     if (!loaded && load_at[k])
       fail($sformatf("edge %0d: no EPOCH_LOADED, the edge takes epoch %0d", k, load_epoch_at[k]));
     if (load_at[k]) begin
+      loaded_t = line_t +
+          real'(stamp_cycle(k) + LOADED_EVENT_DELAY - line_cycle) * line_rate(k_load >= 0);
       k_load = k;
       load_epoch = load_epoch_at[k];
       loads++;
       if (k_first < 0) k_first = k;
 
       // T of the stamp cycle is the loaded epoch
-      t_at_stamp = t_read - real'(s.done + read_delay - stamp_cycle(k)) * rate;
+      t_at_stamp = t_read - real'(read_cycle - stamp_cycle(k)) * line_rate(1);
       if (abs_real(t_at_stamp - real'(load_epoch)) > STAMP_TOLERANCE)
         fail($sformatf(
              "edge %0d: T %.4f at the stamp cycle %0d of a load edge, loaded epoch %0d",
@@ -444,8 +493,10 @@ module tb_top_pps #(
              ),
              load_epoch
              ));
+      if (k > 1 && abs_real(t_at_stamp - real'(load_epoch)) > worst_load_stamp)
+        worst_load_stamp = abs_real(t_at_stamp - real'(load_epoch));
     end
-    t_error = t_read - ideal_t(s.done + read_delay, k_load, load_epoch);
+    t_error = t_read - ideal_t(read_cycle, k_load, load_epoch);
     settled = k_first >= 0 && k >= k_first + SETTLE_EDGES;
 
     // expected state after this edge
@@ -468,22 +519,6 @@ module tb_top_pps #(
     end
     if (!holdover && since_holdover < 20) since_holdover++;
     if (!holdover && since_holdover >= 20) missing_run = 0;
-
-    // edge error from the edge's own stamp, for the edges that update the loop
-    if (!dropped[k] && k_load >= 0 && k > k_load) begin
-      real t_stamp = t_read - real'(s.done + read_delay - stamp_cycle(k));
-      expect_last = t_stamp - (real'(load_epoch) + real'(k - k_load) * PPS_PERIOD);
-      if (abs_real(last_error - expect_last) > 0.05)
-        fail($sformatf(
-             "edge %0d: TB_LAST_ERROR %.4f, T at the stamp cycle %0d minus target %.4f",
-             k,
-             last_error,
-             stamp_cycle(
-                 k
-             ),
-             expect_last
-             ));
-    end
 
     if (k_first >= 0 && k > k_first + 20 && abs_real(t_error) > worst_error)
       worst_error = abs_real(t_error);
@@ -531,33 +566,57 @@ module tb_top_pps #(
            ));
     if (!holdover) frozen_rate = s.rate;
 
-    if (event_check) check_events($sformatf("edge %0d", k), s, load_at[k]);
+    if (event_check) check_events($sformatf("edge %0d", k), load_at[k], loaded_t);
 
     $fdisplay(pps_fd, "%0d %0d %0d %.4f %.4f %.4f %03b %0d %0d %0d %0d", k,
               dropped[k] ? -1 : stamp_cycle(k), s.done, t_read, t_error, last_error,
               s.tb_status[2:0], s.pps_count, s.outliers, s.missing, signed'(s.rate));
   endtask
 
-  // Events since the last snapshot against the expected count changes
-  function automatic void check_events(string where, snapshot_t s, bit load);
-    if (s.loaded_events != int'(load))
-      fail($sformatf("%s: %0d EPOCH_LOADED events, expected %0d", where, s.loaded_events, load));
-    if (s.missing_events != missing - missing_seen)
-      fail($sformatf(
-           "%s: %0d PPS_MISSING events, expected %0d",
-           where,
-           s.missing_events,
-           missing - missing_seen
-           ));
-    if (s.outlier_events != outliers - outliers_seen)
-      fail($sformatf(
-           "%s: %0d PPS_OUTLIER events, expected %0d",
-           where,
-           s.outlier_events,
-           outliers - outliers_seen
-           ));
+  // Events read at a snapshot against the changes of the plan since the last
+  // one; loaded_t is the expected EPOCH_LOADED stamp
+  function automatic void check_events(string where, bit load, real loaded_t);
+    expect_count(where, CODE_EPOCH_LOADED, "EPOCH_LOADED", int'(load));
+    expect_count(where, CODE_PPS_MISSING, "PPS_MISSING", missing - missing_seen);
+    expect_count(where, CODE_PPS_OUTLIER, "PPS_OUTLIER", outliers - outliers_seen);
+    foreach (entries[n]) begin
+      real stamp = real'(entries[n].stamp) / T_ONE;
+      case (entries[n].code)
+        CODE_PPS_MISSING:
+        if (entries[n].data != 32'(missing))
+          fail($sformatf(
+               "%s: PPS_MISSING with data %0d, missing count %0d", where, entries[n].data, missing
+               ));
+        // Every outlier here is a glitch, evaluated and far outside the window
+        CODE_PPS_OUTLIER:
+        if (entries[n].data == 0) fail($sformatf("%s: PPS_OUTLIER with data zero", where));
+        CODE_EPOCH_LOADED: begin
+          if (entries[n].data != 0)
+            fail($sformatf("%s: EPOCH_LOADED with data 0x%08x", where, entries[n].data));
+          if (abs_real(stamp - loaded_t) > STAMP_TOLERANCE)
+            fail($sformatf(
+                 "%s: EPOCH_LOADED stamp %.4f, T of the old line %0d cycles after the stamp %.4f",
+                 where,
+                 stamp,
+                 LOADED_EVENT_DELAY,
+                 loaded_t
+                 ));
+          if (k_load > 1 && abs_real(stamp - loaded_t) > worst_loaded_event)
+            worst_loaded_event = abs_real(stamp - loaded_t);
+        end
+        default:
+        fail($sformatf("%s: event 0x%02x with the chain disabled", where, entries[n].code));
+      endcase
+    end
     missing_seen  = missing;
     outliers_seen = outliers;
+  endfunction
+
+  function automatic void expect_count(string where, bit [7:0] code, string name, int expected);
+    int seen = 0;
+    foreach (entries[n]) if (entries[n].code == code) seen++;
+    if (seen != expected)
+      fail($sformatf("%s: %0d %s events, expected %0d", where, seen, name, expected));
   endfunction
 
   // A load command on its exact cycles, logged relative to the edge's stamp cycle
@@ -567,25 +626,28 @@ module tb_top_pps #(
     bit [63:0] value = 64'(command.epoch) << 16;
     bit [63:0] rewrite = 64'(command.rewrite_epoch) << 16;
     int writes = command.rewrite ? 5 : 3;
+    string names[5];
+    int unsigned offsets[5];
+    bit [31:0] values[5];
     longint done[5];
     string timing;
+    names   = '{"TB_EPOCH_LO", "TB_EPOCH_HI", "TB_CMD", "TB_EPOCH_LO", "TB_EPOCH_HI"};
+    offsets = '{TB_EPOCH_LO, TB_EPOCH_HI, TB_CMD, TB_EPOCH_LO, TB_EPOCH_HI};
+    values  = '{value[31:0], value[63:32], 32'h1, rewrite[31:0], rewrite[63:32]};
+
+    // back to back, TB_CMD in the target cycle
     host.wait_cycle(target - 6);
-    host.write("TB_EPOCH_LO", TB_EPOCH_LO, value[31:0], done[0]);
-    host.write("TB_EPOCH_HI", TB_EPOCH_HI, value[63:32], done[1]);
-    host.write("TB_CMD", TB_CMD, 32'h1, done[2]);
-    if (command.rewrite) begin
-      host.write("TB_EPOCH_LO", TB_EPOCH_LO, rewrite[31:0], done[3]);
-      host.write("TB_EPOCH_HI", TB_EPOCH_HI, rewrite[63:32], done[4]);
-    end
+    for (int n = 0; n < writes; n++) host.write(names[n], offsets[n], values[n], done[n]);
     for (int n = 0; n < writes; n++)
       if (done[n] != target + 2 * (n - 2))
         fail($sformatf(
-             "load before edge %0d: write %0d completed in cycle %0d, placed for %0d",
+             "load command for edge %0d: write %0d completed in cycle %0d, placed for %0d",
              command.edge_index,
              n,
              done[n],
              target + 2 * (n - 2)
              ));
+
     timing = $sformatf(
         "edge %0d (stamp cycle %0d): TB_EPOCH %0d at %0d/%0d, LOAD_EPOCH at %0d",
         command.edge_index,
@@ -626,12 +688,13 @@ module tb_top_pps #(
            "glitch after edge %0d: TB_PPS_COUNT %0d, accepted edges %0d", k, s.pps_count, accepted
            ));
     if (!holdover) frozen_rate = s.rate;
-    if (event_check) check_events($sformatf("glitch after edge %0d", k), s, 0);
+    if (event_check) check_events($sformatf("glitch after edge %0d", k), 0, 0.0);
     $fdisplay(pps_fd, "# glitch after edge %0d: outliers %0d", k, s.outliers);
   endtask
 
   initial begin
     bit [31:0] value;
+    bit [31:0] drop_count;  // chain 0, for the status file
     bit [63:0] t0;
     snapshot_t s;
     int next_command;
@@ -656,6 +719,9 @@ module tb_top_pps #(
     k_first = -1;
     k_load = -1;
     load_epoch = 0;
+    reference_t = 0.0;
+    line_cycle = 0;
+    line_t = 0.0;
     loads = 0;
     missing_seen = 0;
     outliers_seen = 0;
@@ -669,6 +735,9 @@ module tb_top_pps #(
     since_holdover = 20;
     worst_error = 0.0;
     worst_settled = 0.0;
+    worst_load_error = 0.0;
+    worst_load_stamp = 0.0;
+    worst_loaded_event = 0.0;
     build();
     load_epoch = epoch;
 
@@ -694,8 +763,18 @@ module tb_top_pps #(
     host.write64("TB_EPOCH", TB_EPOCH_LO, 64'(epoch) << 16);
     host.write_quiet("TB_CMD", TB_CMD, 32'h1);
 
+    // commands of each edge around the T read before it
     next_command = 0;
     for (int k = 0; k < edges; k++) begin
+      while (next_command < commands.size() && commands[next_command].edge_index == k &&
+             commands[next_command].offset < -LINE_READ_LEAD) begin
+        place_load(commands[next_command]);
+        next_command++;
+      end
+      if (load_at[k]) begin
+        host.wait_cycle(stamp_cycle(k) - LINE_READ_LEAD);
+        read_line();
+      end
       while (next_command < commands.size() && commands[next_command].edge_index == k) begin
         place_load(commands[next_command]);
         next_command++;
@@ -713,13 +792,15 @@ module tb_top_pps #(
       fail($sformatf("TB_RATE_OFFSET %0d, clock error %.2f ppm", signed'(s.rate), ppm));
     input_on = 0;
     repeat (64) @(posedge clk);
-    for (int c = RX_CHAINS - 1; c >= 0; c--) begin
+    drop_count = 0;
+    for (int c = 0; c < RX_CHAINS; c++) begin
       host.read(IN_DROP_COUNT, value, c);
       if (value != driven[c])
         fail($sformatf(
              "IN_DROP_COUNT %0d, samples driven to the disabled chain %0d: %0d", value, c, driven[c]
              ));
-      if (c > 0) $fdisplay(status_fd, "IN_DROP_COUNT_CHAIN%0d %0d", c, value);
+      if (c == 0) drop_count = value;
+      else $fdisplay(status_fd, "IN_DROP_COUNT_CHAIN%0d %0d", c, value);
     end
     if (event_check) begin
       bit [31:0] dropped_events;
@@ -732,15 +813,21 @@ module tb_top_pps #(
     $fdisplay(status_fd, "TB_MISSING_COUNT %0d", s.missing);
     $fdisplay(status_fd, "TB_LAST_ERROR %0d", signed'(s.last_error));
     $fdisplay(status_fd, "TB_RATE_OFFSET %0d", signed'(s.rate));
-    $fdisplay(status_fd, "IN_DROP_COUNT %0d", value);
+    $fdisplay(status_fd, "IN_DROP_COUNT %0d", drop_count);
     $fdisplay(status_fd, "TB_WORST_T_ERROR %.4f", worst_error);
     $fdisplay(status_fd, "TB_WORST_SETTLED_T_ERROR %.4f", worst_settled);
     $fdisplay(status_fd, "TB_CYCLES %0d", bus.cycle);
-    if (k_load < 0) fail("the epoch was never loaded");
     failures += host.errors;
     $display(
         "edges %0d, %0d loads, the last at edge %0d, worst T error %.3f after 20 edges, %.3f after %0d",
         edges, loads, k_load, worst_error, worst_settled, SETTLE_EDGES);
+    if (loads > 1)
+      $display(
+          "load edges after the first: worst deviation %.4f of TB_LAST_ERROR, %.4f of T at the stamp, %.4f of the EPOCH_LOADED stamp",
+          worst_load_error,
+          worst_load_stamp,
+          worst_loaded_event
+      );
     if (failures == 0) $display("PASS tb_top_pps %s", dir);
     else $error("FAIL tb_top_pps %s: %0d failures", dir, failures);
     $fclose(regs_fd);
