@@ -524,11 +524,13 @@ acquisition) does not take the load, and the next edge does. The edge that
 takes the load is accepted whatever its distance from the expected edge. It
 counts in ``TB_PPS_COUNT`` and never as an outlier, so a load also recovers
 a time base whose edges have left the window. The next edge is expected one
-second after the load edge. A load edge during frequency acquisition that
-lies more than 50,000 samples from its expected time does not lock the time
-base. The time base then loads the epoch plus one second (400,000,000
-samples) at the next edge by itself, so the edge that sets the rate keeps T
-on the loaded time line. That load raises EPOCH_LOADED and is accepted like
+second after the load edge. EPOCH_LOADED is raised in the sixth cycle after
+the load edge's cycle, so its stamp is T of that cycle on the time line that
+the load leaves. A load edge during frequency acquisition that lies more
+than 50,000 samples from its expected time does not lock the time base.
+The time base then loads the epoch plus one second (400,000,000 samples) at
+the next edge by itself, so the edge that sets the rate keeps T on the
+loaded time line. That load raises EPOCH_LOADED and is accepted like
 a commanded one, so an edge that again misses the range repeats it. A
 LOAD_EPOCH written before that edge replaces it, and a missing edge, which
 restarts the acquisition, cancels it.

@@ -111,7 +111,7 @@ port                          dir   type                      meaning
 ``o_accept``                  out   [N]                       ENABLE and no datapath reset in effect, to ingest
 ``i_t``                       in    tstamp_t                  time base T
 ``i_tb_status``               in    tb_status_t               time-base status
-``o_tb_epoch``                out   tstamp_t                  epoch copied at LOAD_EPOCH
+``o_tb_epoch``                out   tstamp_t                  epoch copied at LOAD_EPOCH, zero from reset
 ``o_tb_epoch_load``           out   logic                     LOAD_EPOCH pulse
 ``o_tb_kp``                   out   [15:0]                    TB_KP
 ``o_tb_ki``                   out   [15:0]                    TB_KI
