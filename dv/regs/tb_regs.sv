@@ -972,7 +972,8 @@ module tb_regs #(
     string rewrite;
     bit writes_done;
     int cycles_after;
-    int pulses;
+    int command_access;
+    int command_cycle;
     reset_block();
     idle(1);
     check(
@@ -992,30 +993,54 @@ module tb_regs #(
     for (int load = 0; load < 3; load++) begin
       stage = load == 0 ? "before any command" : $sformatf("after command %0d", load);
 
-      // command: one pulse in the cycle after the write, with TB_EPOCH of the command
+      // command, then both halves rewritten in the next two accesses
+      // The rewrites follow TB_CMD with no idle cycle, so a load that samples TB_EPOCH
+      // late, or an output that follows it while the load pulse is high, is seen.
       if (load > 0) begin
         epoch_before = epoch_loaded;
         epoch_loaded = epoch_written;
-        pulses = 0;
+        writes_done  = 1'b0;
+        cycles_after = 0;
         fork
-          write_reg(addr_of("TB_CMD"), 32'h1);
           begin
-            for (int k = 1; k <= 2 + EPOCH_HOLD_CYCLES; k++) begin
+            write_reg(addr_of("TB_CMD"), 32'h1);
+            command_access = last_access_cycle;
+            word = fresh_word(epoch_loaded[31:0], epoch_written[31:0]);
+            write_reg(addr_of("TB_EPOCH_LO"), word);
+            epoch_written[31:0] = word;
+            check(last_access_cycle == command_access + 2, $sformatf(
+                  "command %0d: TB_EPOCH_LO written %0d cycles after TB_CMD, expected 2",
+                  load,
+                  last_access_cycle - command_access
+                  ));
+            word = fresh_word(epoch_loaded[63:32], epoch_written[63:32]);
+            write_reg(addr_of("TB_EPOCH_HI"), word);
+            epoch_written[63:32] = word;
+            check(last_access_cycle == command_access + 4, $sformatf(
+                  "command %0d: TB_EPOCH_HI written %0d cycles after TB_CMD, expected 4",
+                  load,
+                  last_access_cycle - command_access
+                  ));
+            writes_done = 1'b1;
+          end
+          begin
+            command_cycle = 0;
+            while (cycles_after < EPOCH_HOLD_CYCLES) begin
               @(negedge clk);
-              if (tb_epoch_load === 1'b1) pulses++;
-              check(tb_epoch_load === (k == 2), $sformatf(
-                    "command %0d: load pulse %b in cycle %0d", load, tb_epoch_load, k));
-              check(tb_epoch === (k < 2 ? epoch_before : epoch_loaded), $sformatf(
-                    "command %0d: epoch %016h in cycle %0d, expected %016h",
+              command_cycle++;
+              check(tb_epoch_load === (command_cycle == 2), $sformatf(
+                    "command %0d: load pulse %b in cycle %0d", load, tb_epoch_load, command_cycle));
+              check(tb_epoch === (command_cycle < 2 ? epoch_before : epoch_loaded), $sformatf(
+                    "command %0d, both halves written: epoch %016h in cycle %0d, expected %016h",
                     load,
                     tb_epoch,
-                    k,
-                    k < 2 ? epoch_before : epoch_loaded
+                    command_cycle,
+                    command_cycle < 2 ? epoch_before : epoch_loaded
                     ));
+              if (writes_done) cycles_after++;
             end
           end
         join
-        check(pulses == 1, $sformatf("command %0d: %0d load pulses", load, pulses));
       end
 
       // low half alone, high half alone, both back to back
