@@ -504,8 +504,10 @@ cycle watchdog included, and never when the copy does not build, the test
 fails without the mutant, or the run reaches its time limit. The table, the
 draw and the equivalence proofs are described in the note in ``dv/mutants``.
 
-The table holds 63 rows, four of them drawn from the selector and two more
-from the switch table when their tests first passed. Rows whose lines moved
+The table holds 64 rows, four of them drawn from the selector and two more
+from the switch table when their tests first passed. M67 was added by hand
+for a register-file fault that passed every test, and ``top_pps_reload``
+was written to catch it. Rows whose lines moved
 follow them, and rows whose lines are gone are listed in
 ``dv/mutants/removed.txt`` with the reason. The last run of ``make
 mutants`` gave:
@@ -513,7 +515,7 @@ mutants`` gave:
 ==============================  ==========================================
 result                          mutants
 ==============================  ==========================================
-killed                          56
+killed                          57
 proved equivalent (eqy)         M01, M31, M35, M46, M59
 waived                          M02 (reset value never observed), M49
                                 (region boundary, proof does not finish)
