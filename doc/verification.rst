@@ -105,10 +105,10 @@ top_reset_block          an input sample and an LLR handshake in the first
 top_pps,                 time base with PPS jitter, dropouts and glitches on
 top_pps_outlier          a shortened second
 top_pps_reload           epoch loads while locked, commands written from one
-                         cycle before to one cycle after a load edge's stamp
-                         cycle and kept for the next edge, ``TB_EPOCH``
-                         rewritten after them, each load with the value at
-                         its command
+                         cycle before a load edge's stamp cycle to seven
+                         cycles after it and taken at the next edge,
+                         ``TB_EPOCH`` rewritten right after them, each load
+                         with the value at its command
 top_acq_*                acquisition from an 8 kHz and 120-sample ephemeris
                          error, a Doppler zero crossing in the acquired
                          preamble, a failure then a success, noise only, a
@@ -507,10 +507,9 @@ draw and the equivalence proofs are described in the note in ``dv/mutants``.
 The table holds 64 rows, four of them drawn from the selector and two more
 from the switch table when their tests first passed. M67 was added by hand
 for a register-file fault that passed every test, and ``top_pps_reload``
-was written to catch it. Rows whose lines moved
-follow them, and rows whose lines are gone are listed in
-``dv/mutants/removed.txt`` with the reason. The last run of ``make
-mutants`` gave:
+was written to catch it. Rows whose lines moved follow them, and rows whose
+lines are gone are listed in ``dv/mutants/removed.txt`` with the reason.
+The last run of ``make mutants`` gave:
 
 ==============================  ==========================================
 result                          mutants
