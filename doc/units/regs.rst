@@ -424,7 +424,8 @@ test                     checks (single-chain build)
 ``regs_commands``        time-base defaults, ``o_tb_epoch`` at the reset value before the first
                          LOAD_EPOCH and at ``TB_EPOCH`` of each of two commands from its one
                          pulse on, checked in every cycle through rewrites of the low half, the
-                         high half and both back to back (before any command and after each),
+                         high half and both back to back (before any command and after each)
+                         and through ``TB_CMD`` writes with LOAD_EPOCH zero or its strobe clear,
                          ephemeris staging to ``o_eph_seg``, ARM, ARM with CANCEL, LOAD_PHASE,
                          TX epoch follow and hold, Wiener writes with auto-increment and wrap,
                          partial strobe refused, status inputs with SERVING

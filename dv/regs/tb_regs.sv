@@ -1043,19 +1043,24 @@ module tb_regs #(
         join
       end
 
-      // low half alone, high half alone, both back to back
-      for (int group = 0; group < 3; group++) begin
-        rewrite = group == 0 ? "TB_EPOCH_LO" : group == 1 ? "TB_EPOCH_HI" : "both halves";
+      // low half alone, high half alone, both back to back, then TB_CMD with
+      // LOAD_EPOCH written zero or under a cleared strobe, which loads nothing
+      for (int group = 0; group < 4; group++) begin
+        rewrite = group == 0 ? "TB_EPOCH_LO" : group == 1 ? "TB_EPOCH_HI" :
+            group == 2 ? "both halves" : "TB_CMD without LOAD_EPOCH";
         writes_done = 1'b0;
         cycles_after = 0;
         fork
           begin
-            if (group != 1) begin
+            if (group == 3) begin
+              write_reg(addr_of("TB_CMD"), 32'h0);
+              write_reg(addr_of("TB_CMD"), 32'h1, 4'hE);
+            end else if (group != 1) begin
               word = fresh_word(epoch_loaded[31:0], epoch_written[31:0]);
               write_reg(addr_of("TB_EPOCH_LO"), word);
               epoch_written[31:0] = word;
             end
-            if (group != 0) begin
+            if (group == 1 || group == 2) begin
               word = fresh_word(epoch_loaded[63:32], epoch_written[63:32]);
               write_reg(addr_of("TB_EPOCH_HI"), word);
               epoch_written[63:32] = word;
