@@ -626,18 +626,20 @@ module tb_top_pps #(
     bit [63:0] value = 64'(command.epoch) << 16;
     bit [63:0] rewrite = 64'(command.rewrite_epoch) << 16;
     int writes = command.rewrite ? 5 : 3;
-    string names[5];
-    int unsigned offsets[5];
-    bit [31:0] values[5];
     longint done[5];
     string timing;
-    names   = '{"TB_EPOCH_LO", "TB_EPOCH_HI", "TB_CMD", "TB_EPOCH_LO", "TB_EPOCH_HI"};
-    offsets = '{TB_EPOCH_LO, TB_EPOCH_HI, TB_CMD, TB_EPOCH_LO, TB_EPOCH_HI};
-    values  = '{value[31:0], value[63:32], 32'h1, rewrite[31:0], rewrite[63:32]};
 
     // back to back, TB_CMD in the target cycle
+    // The writes are spelled out, because a loop over a local array of register
+    // names corrupts the heap of the Verilator model when the task resumes.
     host.wait_cycle(target - 6);
-    for (int n = 0; n < writes; n++) host.write(names[n], offsets[n], values[n], done[n]);
+    host.write("TB_EPOCH_LO", TB_EPOCH_LO, value[31:0], done[0]);
+    host.write("TB_EPOCH_HI", TB_EPOCH_HI, value[63:32], done[1]);
+    host.write("TB_CMD", TB_CMD, 32'h1, done[2]);
+    if (command.rewrite) begin
+      host.write("TB_EPOCH_LO", TB_EPOCH_LO, rewrite[31:0], done[3]);
+      host.write("TB_EPOCH_HI", TB_EPOCH_HI, rewrite[63:32], done[4]);
+    end
     for (int n = 0; n < writes; n++)
       if (done[n] != target + 2 * (n - 2))
         fail($sformatf(
