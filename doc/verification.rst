@@ -552,9 +552,11 @@ report fails the run when any cover point is not reached. An inverse FFT block r
 cannot occur from the ports and is an assertion. Every exclusion has its reason in the
 exclusion file, and the choice, the per-unit results, the cover points and
 the differences between the two simulators are in the coverage note in
-``dv/coverage``. Every top-level test of ``make test`` has also passed in
-Verilator, in runs outside CI that the coverage note lists. The exception is
-``top_pps_reload``, which was added later and has not run there yet.
+``dv/coverage``. The 60 top-level tests of ``make test`` when that note's
+table was made also passed in Verilator, in runs outside CI that the note
+lists, and ``top_pps``, ``top_pps_outlier`` and ``top_pps_reload`` passed
+there again on the current PPS testbench. The top-level tests added in
+between run in Verilator only where the coverage set takes them.
 
 Not run
 -------
