@@ -961,13 +961,20 @@ module tb_regs #(
     return word;
   endfunction
 
+  // One TB_EPOCH half (0 low, 1 high) written with a word new to both copies
+  task automatic rewrite_epoch_half(int half, logic [63:0] loaded, inout logic [63:0] written);
+    logic [31:0] word;
+    word = fresh_word(loaded[32*half+:32], written[32*half+:32]);
+    write_reg(half == 0 ? addr_of("TB_EPOCH_LO") : addr_of("TB_EPOCH_HI"), word);
+    written[32*half+:32] = word;
+  endtask
+
   task automatic run_commands();
     logic [31:0] words[18];
     int writes_before;
     logic [63:0] epoch_written;  // TB_EPOCH as written
     logic [63:0] epoch_loaded;  // load register after the last LOAD_EPOCH
     logic [63:0] epoch_before;
-    logic [31:0] word;
     string stage;
     string rewrite;
     bit writes_done;
@@ -1005,22 +1012,16 @@ module tb_regs #(
           begin
             write_reg(addr_of("TB_CMD"), 32'h1);
             command_access = last_access_cycle;
-            word = fresh_word(epoch_loaded[31:0], epoch_written[31:0]);
-            write_reg(addr_of("TB_EPOCH_LO"), word);
-            epoch_written[31:0] = word;
-            check(last_access_cycle == command_access + 2, $sformatf(
-                  "command %0d: TB_EPOCH_LO written %0d cycles after TB_CMD, expected 2",
-                  load,
-                  last_access_cycle - command_access
-                  ));
-            word = fresh_word(epoch_loaded[63:32], epoch_written[63:32]);
-            write_reg(addr_of("TB_EPOCH_HI"), word);
-            epoch_written[63:32] = word;
-            check(last_access_cycle == command_access + 4, $sformatf(
-                  "command %0d: TB_EPOCH_HI written %0d cycles after TB_CMD, expected 4",
-                  load,
-                  last_access_cycle - command_access
-                  ));
+            for (int half = 0; half < 2; half++) begin
+              rewrite_epoch_half(half, epoch_loaded, epoch_written);
+              check(last_access_cycle == command_access + 2 * (half + 1), $sformatf(
+                    "command %0d: TB_EPOCH half %0d written %0d cycles after TB_CMD, expected %0d",
+                    load,
+                    half,
+                    last_access_cycle - command_access,
+                    2 * (half + 1)
+                    ));
+            end
             writes_done = 1'b1;
           end
           begin
@@ -1055,15 +1056,9 @@ module tb_regs #(
             if (group == 3) begin
               write_reg(addr_of("TB_CMD"), 32'h0);
               write_reg(addr_of("TB_CMD"), 32'h1, 4'hE);
-            end else if (group != 1) begin
-              word = fresh_word(epoch_loaded[31:0], epoch_written[31:0]);
-              write_reg(addr_of("TB_EPOCH_LO"), word);
-              epoch_written[31:0] = word;
-            end
-            if (group == 1 || group == 2) begin
-              word = fresh_word(epoch_loaded[63:32], epoch_written[63:32]);
-              write_reg(addr_of("TB_EPOCH_HI"), word);
-              epoch_written[63:32] = word;
+            end else begin
+              if (group != 1) rewrite_epoch_half(0, epoch_loaded, epoch_written);
+              if (group != 0) rewrite_epoch_half(1, epoch_loaded, epoch_written);
             end
             writes_done = 1'b1;
           end
