@@ -374,6 +374,11 @@ module tb_top_pps #(
     line_t = real'(value) / T_ONE;
   endtask
 
+  // T of the old line in a cycle after that read
+  function automatic real old_line_t(longint cycle, bit steered);
+    return line_t + real'(cycle - line_cycle) * line_rate(steered);
+  endfunction
+
   // EVENT FIFO
   typedef struct {
     bit [7:0]  code;
@@ -441,7 +446,7 @@ module tb_top_pps #(
     real last_error = signed_t(64'(signed'(s.last_error)));
     real expect_last = 0.0;
     real loaded_t = 0.0;
-    real t_at_stamp;
+    real t_at_stamp = t_read - real'(read_cycle - stamp_cycle(k)) * line_rate(1);
     bit settled;
     bit loaded = s.evt_status[1];
 
@@ -451,9 +456,7 @@ module tb_top_pps #(
     // and edge 1 against the reference one second before it.
     if (!dropped[k] && k > 0) begin
       real t_stamp;
-      if (load_at[k])
-        t_stamp = line_t + real'(stamp_cycle(k) - line_cycle) * line_rate(k_load >= 0);
-      else t_stamp = t_read - real'(read_cycle - stamp_cycle(k)) * line_rate(1);
+      t_stamp = load_at[k] ? old_line_t(stamp_cycle(k), k_load >= 0) : t_at_stamp;
       expect_last = t_stamp - expected_time(k);
       if (abs_real(last_error - expect_last) > STAMP_TOLERANCE)
         fail($sformatf(
@@ -474,15 +477,13 @@ module tb_top_pps #(
     if (!loaded && load_at[k])
       fail($sformatf("edge %0d: no EPOCH_LOADED, the edge takes epoch %0d", k, load_epoch_at[k]));
     if (load_at[k]) begin
-      loaded_t = line_t +
-          real'(stamp_cycle(k) + LOADED_EVENT_DELAY - line_cycle) * line_rate(k_load >= 0);
+      loaded_t = old_line_t(stamp_cycle(k) + LOADED_EVENT_DELAY, k_load >= 0);
       k_load = k;
       load_epoch = load_epoch_at[k];
       loads++;
       if (k_first < 0) k_first = k;
 
       // T of the stamp cycle is the loaded epoch
-      t_at_stamp = t_read - real'(read_cycle - stamp_cycle(k)) * line_rate(1);
       if (abs_real(t_at_stamp - real'(load_epoch)) > STAMP_TOLERANCE)
         fail($sformatf(
              "edge %0d: T %.4f at the stamp cycle %0d of a load edge, loaded epoch %0d",
@@ -619,6 +620,17 @@ module tb_top_pps #(
       fail($sformatf("%s: %0d %s events, expected %0d", where, seen, name, expected));
   endfunction
 
+  // Commands of edge k that complete before the given offset from its stamp cycle
+  int next_command;
+
+  task automatic place_commands(int k, longint limit);
+    while (next_command < commands.size() && commands[next_command].edge_index == k &&
+           commands[next_command].offset < limit) begin
+      place_load(commands[next_command]);
+      next_command++;
+    end
+  endtask
+
   // A load command on its exact cycles, logged relative to the edge's stamp cycle
   task automatic place_load(load_command_t command);
     longint edge_cycle = stamp_cycle(command.edge_index);
@@ -699,7 +711,6 @@ module tb_top_pps #(
     bit [31:0] drop_count;  // chain 0, for the status file
     bit [63:0] t0;
     snapshot_t s;
-    int next_command;
     bus.rst_n = 0;
     bus.cycle = -1;
     bus.sink_hold = 0;
@@ -768,19 +779,12 @@ module tb_top_pps #(
     // commands of each edge around the T read before it
     next_command = 0;
     for (int k = 0; k < edges; k++) begin
-      while (next_command < commands.size() && commands[next_command].edge_index == k &&
-             commands[next_command].offset < -LINE_READ_LEAD) begin
-        place_load(commands[next_command]);
-        next_command++;
-      end
+      place_commands(k, -LINE_READ_LEAD);
       if (load_at[k]) begin
         host.wait_cycle(stamp_cycle(k) - LINE_READ_LEAD);
         read_line();
       end
-      while (next_command < commands.size() && commands[next_command].edge_index == k) begin
-        place_load(commands[next_command]);
-        next_command++;
-      end
+      place_commands(k, CHECK_DELAY);
       host.wait_cycle(longint'(pps_source.edge_cycle(k)) + CHECK_DELAY);
       snapshot(s);
       check_edge(k, s);
