@@ -179,25 +179,46 @@ Known weaknesses
   receiver's, with S the SNR as a power ratio. The largest errors fall on
   LLRs near zero, where a large LLR_SCALE magnifies them, and they are
   larger with the loops closed. We measured this with the checker's
-  reference receiver on copies of the cases of ``make top_bypass_qpsk``
-  and its siblings (loops held) and of ``make top_evm_loops_snr25`` (loops
-  closed), at the SNRs and scales below:
+  reference receiver and its Farrow interpolator on copies of the cases of
+  ``make top_bypass_qpsk`` and its siblings (loops held, 254 data symbols a
+  run) and of ``make top_evm_loops_snr25`` (loops closed, 381 symbols), at
+  the SNRs and scales below, on the single-chain build. Each setting ran
+  one seed, except QPSK and 16-QAM (three seeds) and 256-QAM at 17 to
+  21 dB (eight). A share counts the LLRs 3 LSB or more from the
+  receiver's, among all LLRs of the worst run of a setting or among those
+  of its worst symbol. A row of several settings gives the range over
+  them. One run of the two-chain build at each of 17 and 21 dB gave no
+  figure above those of the 256-QAM row at 17 to 21 dB on either chain.
 
-  ==========  =============  ===========  ======  =============  ============
-  modulation  SNR            LLR_SCALE    loops   largest error  LLRs off by
-                                                  (LSB)          3 LSB or
-                                                                 more
-  ==========  =============  ===========  ======  =============  ============
-  QPSK        5 dB           4,095        held    3              0.0001 %
-  16-QAM      10 dB          4,095        held    6              0.003 %
-  64-QAM      17 to 25 dB    2,027 and    held    5 to 22        0.19 %
-                             4,095
-  64-QAM      17 dB          2,027        closed  37             0.46 %
-  64-QAM      25 dB          4,095        closed  57             0.044 %
-  256-QAM     30 to 34 dB    64           held    2              none
-  256-QAM     33 to 35 dB    200 and 210  held    5              0.004 %
-  256-QAM     33 and 34 dB   200          closed  17             0.023 %
-  ==========  =============  ===========  ======  =============  ============
+  ==========  ============  ===========  ======  ========  =========  =========
+  modulation  SNR           LLR_SCALE    loops   largest   LLRs off   LLRs off
+                                                 error     by 3 LSB   by 3 LSB
+                                                 (LSB)     or more    or more
+                                                           in the     in the
+                                                           worst run  worst
+                                                                      symbol
+  ==========  ============  ===========  ======  ========  =========  =========
+  QPSK        5 dB          4,095        held    3         0.00013 %  0.017 %
+  16-QAM      10 dB         4,095        held    6         0.0028 %   0.026 %
+  64-QAM      17 to 25 dB   2,027 and    held    5 to 18   0.0039 to  0.028 to
+                            4,095                          0.19 %     0.38 %
+  64-QAM      17 dB         2,027        closed  34        0.46 %     4.8 %
+  64-QAM      25 dB         4,095        closed  57        0.044 %    0.085 %
+  256-QAM     17 to 21 dB   4,095        held    5 to 13   0.026 to   0.16 to
+                                                           0.63 %     3.2 %
+  256-QAM     30 to 34 dB   64           held    2         none       none
+  256-QAM     33 to 35 dB   200 and 210  held    5         0.0024 to  0.017 to
+                                                           0.0047 %   0.030 %
+  256-QAM     33 and 34 dB  200          closed  10 to 12  0.014 to   0.18 to
+                                                           0.017 %    0.38 %
+  ==========  ============  ===========  ======  ========  =========  =========
+* The resampler saturates its output to 16 bits without a count. Over the
+  66 million output samples of every 256-QAM run of the table at
+  LLR_SCALE 64 or 4,095 and every loops-closed run, at the tests' input
+  level of -12 dBFS RMS, one sample reached full scale (a Q of -32,768).
+  Its error spreads over every bin of its symbol, which is the 3.2 % symbol
+  of the 256-QAM row at 17 to 21 dB (at most 0.94 % in the other symbols
+  at 21 dB).
 * The default Wiener set 0 serves a delay spread of up to 48 samples after
   the first path. It hides echoes more than about 250 samples late from the
   profile, so channels with long echoes need set 1.
